@@ -1,0 +1,58 @@
+# Baudette-PCS build and test targets
+
+BUILD ?= build
+TOP := bd_port
+FLIST := rtl/bd_port.f
+INC := -Irtl/include
+UNITS := fenc fsyn fkes fcor lane pcs cdc mtx mrx csr
+LAYOUT_UNITS := fenc fsyn fkes fcor
+JOBS ?= $(shell nproc)
+
+export BUILD
+
+.PHONY: ci lint elab test mutants mutants-draw model synth pnr clean
+
+ci: lint elab test mutants
+
+-include $(wildcard dv/*/test.mk)
+
+# Lint the product build and the 20-symbol layout builds
+lint:
+	@echo "lint: verilator -Wall on $(TOP)"
+	verilator --lint-only -Wall $(INC) -f $(FLIST) --top-module $(TOP)
+	@echo "lint: slang on $(TOP)"
+	slang -q $(INC) -f $(FLIST) --top $(TOP)
+	@for unit in $(LAYOUT_UNITS); do \
+	  echo "lint: verilator -Wall on bd_$$unit at SYMS=20"; \
+	  verilator --lint-only -Wall $(INC) -f rtl/$$unit/$$unit.f --top-module bd_$$unit -GSYMS=20 || exit 1; \
+	done
+	@echo "lint: passed"
+
+# Elaborate in Yosys and refuse latches, loops, undriven and multiply driven nets
+elab:
+	@mkdir -p $(BUILD)/elab
+	@echo "elab: yosys read_slang $(TOP)"
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -p "read_slang $(INC) -f $(FLIST) --top $(TOP); hierarchy -top $(TOP); proc; opt_clean; check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
+	@echo "elab: passed"
+
+# Unit and top-level tests; known issues are listed in dv/known_issues.txt
+test:
+	python3 scripts/run_tests.py --jobs $(JOBS) $(foreach u,$(UNITS),test-$(u)) test-top
+
+mutants:
+	python3 scripts/mutants.py run --jobs $(JOBS)
+
+mutants-draw:
+	python3 scripts/mutants.py draw
+
+model:
+	$(MAKE) -C model
+
+synth:
+	$(MAKE) -C syn synth BUILD=$(abspath $(BUILD))/syn
+
+pnr:
+	$(MAKE) -C syn pnr BUILD=$(abspath $(BUILD))/syn
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,302 @@
+Line format specification
+=========================
+
+Baudette-PCS carries 400 Gb/s of Ethernet frames over eight lanes at 53.125 Gb/s.
+The MAC turns client frames into 64-bit words, the PCS packs sixteen words into a
+beat of four 257-bit blocks, and the FEC protects every five beats with an
+RS(544,514) codeword. Both clock domains run near 425 MHz and move 1,000 line bits
+(100 symbols, 125 bits a lane) a cycle. This document gives every bit of that
+format. The ports and registers are in the interface description, and the retry
+and credit messages in the retry and credit protocol description.
+
+Rates
+-----
+
+A codeword is 544 ten-bit symbols. Its 514 message symbols hold exactly twenty
+blocks, that is five beats. A new codeword starts every 5.44 cycles, so 25
+codewords fill exactly 136 cycles and carry 125 beats. At 425 MHz this gives
+425 MHz x 125/136 x 1,024 bits = 400 Gb/s of MAC words.
+
+Reed-Solomon code
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Field
+     - GF(2^10), primitive polynomial x^10 + x^6 + x^5 + x^3 + x^2 + x + 1 (0x46F)
+   * - Primitive element
+     - alpha = x (0x002)
+   * - Code
+     - RS(544,514), t = 15, systematic
+   * - Generator
+     - g(x) = (x - alpha^1)(x - alpha^2) ... (x - alpha^30)
+   * - Syndromes
+     - S_j = r(alpha^j), j = 1 to 30
+
+Symbols are numbered s = 0 to 543 in transmission order. Symbol s is the
+coefficient of x^(543-s), so symbols 0 to 513 are the message and 514 to 543 the
+parity. An error in symbol s has the locator alpha^(543-s).
+
+You can reproduce the code with reedsolo 1.7::
+
+   RSCodec(nsym=30, nsize=544, c_exp=10, prim=0x46F, generator=2, fcr=1)
+
+with a codeword given as a list of 544 integers in transmission order.
+
+Message bits
+------------
+
+A codeword carries 5,140 message bits m_0 to m_5139. Bit m_i is bit (i mod 10) of
+symbol floor(i/10), where bit 0 is the least significant bit of the symbol. Beat b
+(0 to 4) of a codeword is m_(1028b) to m_(1028b+1027), and block q (0 to 3) of a
+beat is beat bits 257q to 257q+256.
+
+Symbol stream and line bus
+--------------------------
+
+Codewords follow each other without gaps. Codeword j starts at stream symbol
+544j, and cycle c carries stream symbols 100c to 100c+99. On the 1,000-bit line
+bus the symbol at position k is bits [10k+9:10k], and position 0 is the earliest.
+Because 544 and 100 share the factor 4, a codeword starts at a position that is a
+multiple of 4, and one cycle can hold the tail of one codeword and the head of
+the next.
+
+Line mask
+---------
+
+A line stuck at zero or one would otherwise carry valid codewords. The
+transmitter therefore XORs the symbol value 0x2D5 onto symbols 96 to 543 of every
+codeword after encoding, and the receiver removes it before the syndromes. Symbols
+0 to 95 are not masked, so the alignment markers stand on the line as written.
+Received all-zero and all-one codewords are uncorrectable once the mask is
+removed (checked with reedsolo by the top-level testbench).
+
+Lanes
+-----
+
+Stream symbol i is sent on lane i mod 8. Every codeword starts on lane 0 and gives
+each lane 68 symbols. A lane sends its symbols in order, each with bit 0 first.
+A 125-bit lane word has its earliest bit at bit 0, and lane l occupies bits
+[125l+124:125l] of the lane buses. A lane carries 12.5 symbols a cycle, so the
+striping pattern repeats every two cycles.
+
+Alignment markers
+-----------------
+
+Every N-th codeword is a marker codeword, where N = 2^k and k is set by the
+marker period register (2 to 13, reset value 13, so N = 8,192). Beat 0 of a
+marker codeword is the marker group, and beats 1 to 4 carry data. The marker group
+is protected by the code and is neither scrambled nor masked.
+
+The marker group is beat bits 0 to 959, that is symbols 0 to 95. Symbol 8j+l
+(j = 0 to 11) belongs to lane l, so each lane gets a 120-bit marker at the start
+of its share of the codeword. Marker bit t (0 to 119) is bit (t mod 10) of symbol
+8(t div 10)+l, which is also the t-th bit of the lane's own bit stream for that
+codeword. Beat bits 960 to 1027 are zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Marker bits
+     - Field
+   * - 0 to 63
+     - fixed pattern 0xA5F0_3C96_E14B_7D28 (bit 0 is the least significant bit)
+   * - 64 to 67
+     - lane number
+   * - 68 to 71
+     - inverted lane number
+   * - 72 to 79
+     - BIP-8
+   * - 80 to 87
+     - inverted BIP-8
+   * - 88 to 119
+     - fixed pattern 0x5A0F_C369
+
+Bit b of the BIP-8 in marker k of a lane is the XOR of the lane's bits at stream
+positions p with (p - p0) mod 8 = b, for p from the first bit of marker k-2 (p0)
+up to the bit before the first bit of marker k-1. The interval lags by one marker
+because the marker group is built before its codeword is encoded. The BIP is taken
+on the transmitted lane bits before symbol error injection. The first two markers
+after a TX reset carry a BIP of zero, and the receiver checks no BIP until it has
+seen two markers since lock.
+
+Lock
+----
+
+Each lane searches all 125 bit offsets of its stream in parallel for the 64-bit
+fixed pattern and accepts a match with at most four bit errors. A marker is good
+when the pattern matches and the lane number agrees with its inverted copy. A lane
+locks after the number of good markers in the lock-good register (reset 2), each
+exactly 680N lane bits after the previous one. Once every lane is locked the lanes
+are reordered by their lane numbers and deskewed against the latest lane, up to 32
+cycles. A larger skew is reported and the lanes relock.
+
+Once a lane is locked its markers are judged after correction, not on the raw
+line. For each marker codeword the FEC compares every lane's corrected marker with
+the expected fixed pattern and lane number. The marker is bad when it does not
+match or its codeword is uncorrectable. A lane loses lock after the number of bad
+markers in a row in the lock-bad register (reset 4). A single bad marker is only
+counted. This keeps a lane whose errors the FEC corrects in lock, because such a
+lane puts errors into most raw markers.
+
+Scrambler
+---------
+
+The PCS scrambles the 256 payload bits of every data-carrying block with the
+additive sequence of x^58 + x^19 + 1. The state S[57:0] steps by computing
+o = S[57] XOR S[18] and shifting S to {S[56:0], o}. Payload bit j of block k
+(block bit j+1) is XORed with output bit o_(256k+j), where k counts blocks since
+the last reseed.
+
+The state is loaded with 0x2AA_5555_0F0F_33CC before the first data block of every
+marker codeword (block 0 of beat 1). The header bit and the marker group are never
+scrambled. The receiver has no scrambler state until it has seen a marker codeword
+after lock, and it marks earlier blocks invalid.
+
+Blocks
+------
+
+A block is a header bit and four 64-bit words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Header (bit 0)
+     - Bits 1 to 256
+   * - 1
+     - four data words, word w at block bits [64w+64:64w+1]
+   * - 0
+     - control mask in bits [4:1] (bit w set when word w is a control word),
+       then the four words in order from bit 5
+
+In a control block a data word takes 64 bits. The first control word takes 60
+bits, its type in the low 4 bits and its payload (word bits 8 to 63) above. Every
+later control word takes all 64 bits. A control block with mask 0 is invalid.
+
+Words
+-----
+
+A data word carries eight frame bytes, byte k in bits [8k+7:8k], byte 0 first. A
+control word has its type in bits [3:0], bits [7:4] zero and a 56-bit payload in
+bits [63:8].
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Name
+     - Payload
+   * - 0x0
+     - invalid
+     - never sent
+   * - 0x1
+     - IDLE
+     - zero
+   * - 0x2
+     - START
+     - sequence number [19:8], class [22:20], replay count [24:23], zero [55:25],
+       check [63:56]
+   * - 0x3
+     - ERROR
+     - zero; ends a frame the sender knows is bad
+   * - 0x4
+     - ABORT
+     - zero; ends a frame cut short for a replay
+   * - 0x5
+     - MSG
+     - kind [11:8], fields [55:12], check [63:56]
+   * - 0x6
+     - FAULT
+     - code [15:8] (0x01 local fault, 0x02 remote fault), zero elsewhere
+   * - 0x7
+     - SLOT
+     - used inside the transmitter only, never on the line
+   * - 0x8 + n
+     - TERM n (n = 0 to 7)
+     - the last n frame bytes, byte k in bits [8k+15:8k+8], zero above
+
+The check field is a CRC-8 with polynomial x^8 + x^2 + x + 1 and initial value
+0xFF, computed over word bits 8 to 55 in ascending order with no final XOR. For
+each bit d the register updates as fb = crc[7] XOR d, crc = {crc[6:0], 0} XOR
+(fb ? 0x07 : 0).
+
+The receiver turns a word it cannot accept into an ERROR word marked poisoned:
+an invalid block, type 0 or 7, nonzero reserved bits, or a START with a failed
+check. A MSG word with a failed check is dropped, counted and replaced by IDLE.
+
+Frames
+------
+
+A frame on the line is a START word, the frame from destination address through
+FCS (L = 64 to 9,216 bytes) in data words, and a TERM word with n = L mod 8
+carrying the last n bytes. Frames start only on a word boundary. MSG words can
+stand anywhere, inside a frame or between frames, and the receiver removes them.
+
+The transmitter keeps an average gap of 12 bytes with a deficit idle count D
+(0 to 7, reset 0). After each frame it adds 4 + (L mod 8) to D, sends
+floor(D/8) IDLE words and subtracts 8 for each. A frame therefore costs L + 20
+bytes on average, as on Ethernet.
+
+A marker beat takes the place of 16 words. The transmitter pays for it by
+deleting the next 16 IDLE words that the deficit idle count produces, never a
+TERM word, so the MAC rate stays at 400 Gb/s. The receiver accepts the shorter
+gaps.
+
+Messages
+--------
+
+A message replaces an IDLE word. The kinds are ACK and credit update (1), NACK
+(2), INIT (3) and INIT_ACK (4). Their fields are given in the retry and credit
+protocol description. A message that cannot wait for an IDLE word asks the MAC
+for slots: the MAC places a SLOT word at word 1 of every block (words 1, 5, 9 and
+13) of each beat it forms while the request is held, inside a frame if need be.
+The PCS fills slots with messages and turns unused ones into IDLE. A NACK is sent
+in word 1 of 32 successive blocks, so that 15 symbol errors in a codeword cannot
+hit every copy, and the receiver acts on the first good copy.
+
+Faults
+------
+
+While its receiver is not aligned a port sends FAULT words with the remote fault
+code in place of the whole stream. While it receives remote fault, it sends IDLE
+words only and holds the client TX bus. A port raises local fault while its lanes
+are not locked, reordered and deskewed.
+
+Fixed latencies
+---------------
+
+Every stage moves one beat or one line a cycle with a fixed latency. The
+transmit request loop is fixed at 7 cycles: the encoder asks for each beat 7
+cycles before it needs it. The receiver's FEC path is fixed as follows, where E
+is the cycle in which a codeword's last symbol enters the syndrome unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Cycle
+   * - Syndromes ready
+     - E + 2
+   * - Key equation solved
+     - E + 18
+   * - Chien search and error values done
+     - E + 26
+   * - A line leaves the codeword buffer
+     - 32 cycles after it entered
+
+The codeword buffer is a constant delay, so a codeword with 15 errors and an
+uncorrectable codeword leave exactly when a clean one does.
+
+Time stamps
+-----------
+
+The TX stamp of a frame is the time counter value of the core cycle in which the
+symbol holding the header bit of the block that contains its START word leaves on
+the TX lanes. The RX stamp is the time counter value of the core cycle in which
+that symbol arrived on the RX lanes, taken on the latest lane after deskew. The
+RX stamp is exact when both clocks are equal and in fixed phase. Otherwise the
+clock crossing makes it uncertain by one core cycle, and no other tolerance
+applies.

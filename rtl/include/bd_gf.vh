@@ -1,0 +1,45 @@
+// GF(2^10) arithmetic
+
+// Multiply two field elements
+function automatic [9:0] bd_gf_mul;
+  input [9:0] a;
+  input [9:0] b;
+  reg [18:0] prod;
+  integer i;
+  begin
+    prod = 19'd0;
+    for (i = 0; i < 10; i = i + 1) begin
+      if (b[i]) prod = prod ^ ({9'd0, a} << i);
+    end
+    for (i = 18; i >= 10; i = i - 1) begin
+      if (prod[i]) prod = prod ^ ({8'd0, 11'h46F} << (i - 10));
+    end
+    bd_gf_mul = prod[9:0];
+  end
+endfunction
+
+// Multiply by a constant (same logic, named for readability at call sites)
+function automatic [9:0] bd_gf_mulc;
+  input [9:0] a;
+  input [9:0] c;
+  begin
+    bd_gf_mulc = bd_gf_mul(a, c);
+  end
+endfunction
+
+// Power of alpha, for constants only
+function automatic [9:0] bd_gf_alpha_pow;
+  input integer k;
+  reg [9:0] x;
+  integer i;
+  integer e;
+  begin
+    e = k % 1023;
+    if (e < 0) e = e + 1023;
+    x = 10'd1;
+    for (i = 0; i < e; i = i + 1) begin
+      x = {x[8:0], 1'b0} ^ (x[9] ? 10'h06F : 10'h000);
+    end
+    bd_gf_alpha_pow = x;
+  end
+endfunction

@@ -1,0 +1,173 @@
+#!/usr/bin/env python3
+"""Draw and run the one-line RTL mutants listed in dv/mutants/mutants.tsv."""
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+TABLE = "dv/mutants/mutants.tsv"
+HEADER = ("# Deliberate test bugs: each row is a one-line fault applied to a copy of the RTL\n"
+          "# and run against the named test, which must fail. Never applied to the product.\n")
+COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "joined", "result"]
+UNITS = ["fenc", "fsyn", "fkes", "fcor", "lane", "pcs", "cdc", "mtx", "mrx", "csr"]
+SEED = "baudette-mutant-draw"
+
+# Fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    ("==", "!="), ("!=", "=="), (" && ", " || "), (" || ", " && "),
+    (" <= ", " < "), (" >= ", " > "), (" < ", " <= "), (" > ", " >= "),
+    (" + 1", " + 2"), (" - 1", " - 2"), ("1'b1", "1'b0"), ("1'b0", "1'b1"),
+    (" ^ ", " | "), (" & ", " | "), (" | ", " & "), ("~", ""), ("!", ""),
+]
+SKIP = re.compile(r"^\s*(module|input|output|inout|wire|reg|localparam|parameter|function|"
+                  r"endfunction|integer|genvar|`|//|end|begin|for \(|always|assign \w+ = \w+;)")
+CONTROL = re.compile(r"\b(if|case|state\w*|\w*valid\w*|\w*ready\w*|\w*req\w*|\w*start\w*|"
+                     r"\w*first\w*|\w*lock\w*|\w*cnt\w*|\w*count\w*|\w*fire\w*|\w*poison\w*|"
+                     r"\w*err\w*|\w*_en\b|\w*ptr\w*|\w*full\w*|\w*empty\w*)\b")
+
+
+def read_table():
+    rows = []
+    if not os.path.exists(TABLE):
+        return rows
+    for line in open(TABLE):
+        if line.startswith("#") or line.startswith("id\t") or not line.strip():
+            continue
+        rows.append(dict(zip(COLUMNS, line.rstrip("\n").split("\t"))))
+    return rows
+
+
+def write_table(rows):
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "w") as out:
+        out.write(HEADER)
+        out.write("\t".join(COLUMNS) + "\n")
+        for row in rows:
+            out.write("\t".join(str(row[c]) for c in COLUMNS) + "\n")
+
+
+def candidates():
+    found = []
+    for unit in UNITS:
+        folder = os.path.join("rtl", unit)
+        if not os.path.isdir(folder):
+            continue
+        for name in sorted(os.listdir(folder)):
+            if not name.endswith(".v"):
+                continue
+            path = os.path.join(folder, name)
+            for number, text in enumerate(open(path), 1):
+                code = text.split("//")[0].rstrip()
+                if not code.strip() or SKIP.match(code):
+                    continue
+                ops = [op for op in OPERATORS if op[0] in code]
+                if not ops:
+                    continue
+                kind = "control" if CONTROL.search(code) else "data"
+                found.append((unit, kind, path, number, code.strip(), ops))
+    return found
+
+
+def shuf(items, count):
+    if not items:
+        return []
+    lines = "\n".join(str(i) for i in range(len(items))) + "\n"
+    seed = subprocess.run(["bash", "-c", f"yes '{SEED}' | head -c 100000"],
+                          capture_output=True).stdout
+    with open("/tmp/bd_mutant_seed", "wb") as out:
+        out.write(seed)
+    picked = subprocess.run(["shuf", "-n", str(count), "--random-source=/tmp/bd_mutant_seed"],
+                            input=lines.encode(), capture_output=True, check=True).stdout.decode()
+    return [items[int(i)] for i in picked.split()]
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(r["file"], r["old"]) for r in rows}
+    pool = [c for c in candidates() if (c[2], c[4]) not in taken]
+    want = args.count - len(rows)
+    if want <= 0:
+        print(f"mutants: table already has {len(rows)} rows")
+        return
+    control = shuf([c for c in pool if c[1] == "control"], (want + 1) // 2)
+    data = shuf([c for c in pool if c[1] == "data"], want // 2)
+    for unit, kind, path, number, code, ops in control + data:
+        old, new = ops[(number * 7) % len(ops)]
+        mutated = code.replace(old, new, 1)
+        rows.append(dict(id=len(rows) + 1, unit=unit, kind=kind, file=path, line=number,
+                         old=code, new=mutated, test=f"test-{unit}", joined="no", result="-"))
+    write_table(rows)
+    print(f"mutants: table has {len(rows)} rows")
+
+
+def apply(root, row):
+    path = os.path.join(root, row["file"])
+    if not os.path.exists(path):
+        return False
+    lines = open(path).read().split("\n")
+    hits = [i for i, text in enumerate(lines) if text.split("//")[0].strip() == row["old"]]
+    if not hits:
+        return False
+    target = min(hits, key=lambda i: abs(i + 1 - int(row["line"])))
+    lines[target] = lines[target].replace(row["old"], row["new"], 1)
+    open(path, "w").write("\n".join(lines))
+    return True
+
+
+def run_one(row, build):
+    root = os.path.join(build, "mutants", f"m{row['id']}")
+    shutil.rmtree(root, ignore_errors=True)
+    shutil.copytree(".", root, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
+    if not apply(root, row):
+        return row, "line-gone"
+    log = os.path.join(root, "mutant.log")
+    with open(log, "w") as out:
+        try:
+            proc = subprocess.run(["make", "--no-print-directory", "-C", root, row["test"],
+                                   "BUILD=build"], stdout=out, stderr=subprocess.STDOUT,
+                                  timeout=1200)
+            code = proc.returncode
+        except subprocess.TimeoutExpired:
+            return row, "timeout"
+    text = open(log, errors="replace").read()
+    ran = re.search(r"\d+ passed, \d+ failed|WATCHDOG|FAIL", text)
+    if code == 0:
+        return row, "survived"
+    if not ran:
+        return row, "build-error"
+    return row, "killed"
+
+
+def run(args):
+    rows = read_table()
+    active = [r for r in rows if r["joined"] == "yes"]
+    print(f"mutants: {len(active)} of {len(rows)} rows have joined; running them", flush=True)
+    build = os.path.abspath(os.environ.get("BUILD", "build"))
+    bad = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, result in pool.map(lambda r: run_one(r, build), active):
+            waived = row["result"].startswith("waived")
+            print(f"mutant {row['id']} ({row['unit']}, {row['kind']}) {row['file']}:{row['line']}: "
+                  f"{result}{' (waived)' if waived and result == 'survived' else ''}", flush=True)
+            if result != "killed" and not waived:
+                bad += 1
+    print(f"mutants: {len(active) - bad} killed or waived, {bad} not killed")
+    sys.exit(1 if bad else 0)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="cmd", required=True)
+    d = sub.add_parser("draw")
+    d.add_argument("--count", type=int, default=30)
+    r = sub.add_parser("run")
+    r.add_argument("--jobs", type=int, default=4)
+    args = parser.parse_args()
+    draw(args) if args.cmd == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    main()
