@@ -1,0 +1,1119 @@
+Interface description
+=====================
+
+``bd_port`` is one 400 Gb/s Ethernet port. On the line side it drives and
+receives eight lanes of 125 bits a cycle. On the client side it has a 1,024-bit
+segmented transmit bus, a 1,024-bit segmented receive bus without back-pressure,
+time stamp ports, credit ports and an APB4 register interface with one interrupt
+line. Every client port and the APB4 port are synchronous to ``clk_core``. Only
+``lane_rx`` is synchronous to ``clk_rx``. The line format itself is given in the
+line format specification.
+
+Conventions
+-----------
+
+A cycle is one period of ``clk_core`` unless a port is said to be on ``clk_rx``.
+Every input is sampled on the rising edge and every output changes after the
+rising edge. Bit 0 of a bus is the least significant bit. Frame byte k of a
+segment or word is bits [8k+7:8k], and byte 0 is the earliest in the frame.
+
+Clocks and resets
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 8 68
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk_core``
+     - in
+     - 1
+     - Core clock, 425 MHz. Drives the TX path, the MAC, the registers and every
+       client port.
+   * - ``rst_core_n``
+     - in
+     - 1
+     - Core reset, active low, asynchronous.
+   * - ``clk_rx``
+     - in
+     - 1
+     - Recovered clock of the eight RX lanes, 425 MHz within 100 ppm of
+       ``clk_core``.
+   * - ``rst_rx_n``
+     - in
+     - 1
+     - RX reset, active low, asynchronous.
+
+Each reset is synchronized inside the port to its own clock. The internal reset is
+asserted at once and released on the second rising edge of its clock after the
+input goes high. In this document "in reset" means the internal reset. The
+register values never depend on the state of flip-flops before the first reset,
+so you must assert both resets once after power-up.
+
+No port accepts a transfer while the logic behind it is in reset. While the core
+domain is in reset, ``tx_ready`` is low, ``rx_valid``, ``rx_ts_valid`` and
+``txts_valid`` are low, the credit release port is ignored and every APB4
+transfer is answered with an error (see `APB4 port`_).
+
+**Core reset alone.** Every register returns to its reset value and every
+statistics counter and the time counter return to zero. The TX stream stops, so
+the link partner loses lock. The RX domain keeps running, but its data is dropped
+at the clock crossing until the core domain leaves reset. After the core domain
+leaves reset the TX restarts, the partner relocks, and frames are received again
+from the first frame that starts after the crossing has restarted.
+
+**RX reset alone.** Lane lock and alignment are lost, so the link goes down. A
+frame in progress on the RX client bus is ended with status 5 (error). Local fault is raised (``LINK_STATUS.LOCAL_FAULT``) and,
+with ``CTRL.FAULT_EN`` set, the TX sends remote fault words to the partner until
+the lanes are aligned again. The registers keep their values. The RX counters
+(``RX_CNT``) are kept in the RX domain and restart from zero.
+
+Lane buses
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 8 68
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``lane_tx``
+     - out
+     - 1000
+     - Eight TX lanes on ``clk_core``. Lane l is bits [125l+124:125l] and bit 0
+       of a lane word is the earliest bit in time.
+   * - ``lane_rx``
+     - in
+     - 1000
+     - Eight RX lanes on ``clk_rx``, same layout. The lanes may arrive in any
+       order, with any bit offset and with up to 32 cycles of skew between the
+       earliest and the latest lane.
+
+Client TX bus
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 8 68
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``tx_valid``
+     - in
+     - 1
+     - The beat on the bus is valid.
+   * - ``tx_ready``
+     - out
+     - 1
+     - A beat is taken in every cycle with ``tx_valid`` and ``tx_ready`` high.
+   * - ``tx_data``
+     - in
+     - 1024
+     - Eight segments of 16 bytes. Segment s is bytes 16s to 16s+15, and byte k
+       of the beat is bits [8k+7:8k].
+   * - ``tx_sop``
+     - in
+     - 8
+     - Bit s marks the first segment of a frame.
+   * - ``tx_eop``
+     - in
+     - 8
+     - Bit s marks the last segment of a frame.
+   * - ``tx_err``
+     - in
+     - 8
+     - Bit s, given with ``tx_eop[s]``, marks a frame that must be ended as bad.
+   * - ``tx_empty``
+     - in
+     - 32
+     - Bits [4s+3:4s], given with ``tx_eop[s]``, count the unused bytes at the top
+       of the last segment (0 to 15).
+   * - ``tx_class``
+     - in
+     - 24
+     - Bits [3s+2:3s], given with ``tx_sop[s]``, are the traffic class (0 to 7).
+   * - ``tx_ts_req``
+     - in
+     - 8
+     - Bit s, given with ``tx_sop[s]``, requests a TX time stamp for the frame.
+   * - ``tx_ts_tag``
+     - in
+     - 128
+     - Bits [16s+15:16s], given with ``tx_sop[s]``, are the tag returned with the
+       time stamp.
+   * - ``tx_credit_ok``
+     - out
+     - 8
+     - Bit c allows a frame of class c to start. Credit flow control is not built
+       yet, so this port is driven all ones.
+
+You send a frame of 1 to 9,212 bytes without its FCS. The port pads a frame under
+60 bytes to 60 bytes with zero bytes and appends the FCS, so a frame is 64 to
+9,216 bytes on the line. These rules apply to every beat that you present:
+
+- A frame starts at a segment boundary, in the segment marked by ``tx_sop``.
+- Every segment from the first to the last segment of a frame is full, except the
+  last one, whose unused bytes are counted by ``tx_empty``. A frame of up to 16
+  bytes has ``tx_sop`` and ``tx_eop`` in the same segment.
+- Two frames never share a segment. Segments between the end of one frame and the
+  start of the next carry no frame data and are ignored.
+- A beat holds at most two ``tx_sop`` bits and at most two ``tx_eop`` bits, so two
+  frames can end and a third start in one beat.
+- While ``tx_valid`` is high and ``tx_ready`` is low you must hold ``tx_data`` and
+  every flag unchanged. You can drop ``tx_valid`` between beats of a frame.
+
+``tx_ready`` is low while the core domain is in reset, while remote fault is
+received from the partner and while the port input buffer is full. A frame
+marked with ``tx_err`` is ended on the line with an ERROR word, and the partner
+receives it with status 5. A frame longer than 9,212 bytes is ended with an
+ERROR word and counted as a length error.
+
+Client RX bus
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 8 68
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``rx_valid``
+     - out
+     - 1
+     - The beat is valid. There is no ready: you must take every valid beat.
+   * - ``rx_data``
+     - out
+     - 1024
+     - Eight segments of 16 bytes, laid out as ``tx_data``.
+   * - ``rx_sop``
+     - out
+     - 8
+     - Bit s marks the first segment of a frame.
+   * - ``rx_eop``
+     - out
+     - 8
+     - Bit s marks the last segment of a frame.
+   * - ``rx_empty``
+     - out
+     - 32
+     - Bits [4s+3:4s], with ``rx_eop[s]``, count the unused bytes at the top of
+       the last segment.
+   * - ``rx_class``
+     - out
+     - 24
+     - Bits [3s+2:3s], with ``rx_sop[s]``, are the class of the frame.
+   * - ``rx_status``
+     - out
+     - 24
+     - Bits [3s+2:3s], with ``rx_eop[s]``, are the status of the frame.
+
+Received frames are 64 to 9,216 bytes including the FCS, which is delivered as
+the last four bytes. They follow the same segment rules as the TX bus, with at
+most two ``rx_sop`` and two ``rx_eop`` bits a beat. Frames are delivered as they
+arrive, so ``rx_valid`` can be low between beats of one frame, and a frame's
+status is known only with its last segment.
+
+.. list-table:: RX status codes
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - OK
+     - Good frame.
+   * - 1
+     - FCS error
+     - The frame check sequence is wrong.
+   * - 2
+     - Length error
+     - Shorter than 64 bytes, longer than 9,216 bytes (cut at that length), or
+       truncated.
+   * - 3
+     - Poisoned
+     - Part of the frame came from an uncorrectable codeword.
+   * - 4
+     - RETRY
+     - The frame will be delivered again by link-level retry. Retry is not built
+       yet, so this code is not given in this release.
+   * - 5
+     - Error
+     - The frame was ended by an ERROR word, or the link went down during it.
+
+Time stamps
+-----------
+
+The time counter (see `Time counter`_) gives both time stamps. A time is 80 bits:
+bits [79:16] are nanoseconds and bits [15:0] are a binary fraction of a
+nanosecond.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 8 68
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``txts_valid``
+     - out
+     - 1
+     - A TX time stamp is valid.
+   * - ``txts_tag``
+     - out
+     - 16
+     - The tag given with ``tx_ts_req``.
+   * - ``txts_time``
+     - out
+     - 80
+     - The time stamp.
+   * - ``txts_replay``
+     - out
+     - 2
+     - Replay count (mod 4) of the transmission that was stamped. It is 0
+       while retry is off.
+   * - ``rx_ts_valid``
+     - out
+     - 2
+     - Bit i marks RX time stamp i as valid. Two stamps can be given a cycle.
+   * - ``rx_ts_seg``
+     - out
+     - 6
+     - Bits [3i+2:3i] are the segment of the ``rx_sop`` in the same beat to which
+       stamp i belongs.
+   * - ``rx_ts_time``
+     - out
+     - 160
+     - Bits [80i+79:80i] are stamp i.
+
+The TX stamp is the time counter value of the core cycle in which the symbol
+holding the header bit of the block that contains the frame's START word leaves on
+``lane_tx``. Stamps are given in the order in which the frames were sent, at most
+one a cycle.
+
+The RX stamp is the time counter value of the core cycle in which the symbol
+holding the header bit of the block that contains the frame's START word arrived
+on ``lane_rx`` of the latest lane. It is exact when both clocks have the same
+frequency and a fixed phase. Otherwise it is within one core cycle.
+
+Credit ports
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 8 66
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``cr_release_valid``
+     - in
+     - 1
+     - You release receive buffer space.
+   * - ``cr_release_class``
+     - in
+     - 3
+     - Class of the released space.
+   * - ``cr_release_units``
+     - in
+     - 8
+     - Released space in 256-byte units.
+   * - ``cr_drained``
+     - in
+     - 8
+     - Bit c is high while your receive buffer holds no frame of class c from
+       before a core reset.
+
+Credit flow control is not built yet. These inputs are ignored in this release
+and ``tx_credit_ok`` is all ones.
+
+APB4 port
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 8 68
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``psel``
+     - in
+     - 1
+     - Select.
+   * - ``penable``
+     - in
+     - 1
+     - Access phase.
+   * - ``pwrite``
+     - in
+     - 1
+     - Write when high.
+   * - ``paddr``
+     - in
+     - 12
+     - Byte address. Bits [1:0] are ignored.
+   * - ``pwdata``
+     - in
+     - 32
+     - Write data.
+   * - ``pstrb``
+     - in
+     - 4
+     - Write byte strobes. Bit n enables bits [8n+7:8n].
+   * - ``pprot``
+     - in
+     - 3
+     - Ignored.
+   * - ``prdata``
+     - out
+     - 32
+     - Read data.
+   * - ``pready``
+     - out
+     - 1
+     - Ends the access phase.
+   * - ``pslverr``
+     - out
+     - 1
+     - Error response.
+   * - ``irq``
+     - out
+     - 1
+     - Interrupt, active high level.
+
+Every transfer has exactly one wait state. It takes three cycles: the setup cycle
+(``psel`` high, ``penable`` low), the first access cycle with ``pready`` low and
+the second access cycle with ``pready`` high. You can start the next setup cycle
+right after the second access cycle. ``prdata`` and ``pslverr`` are valid only in
+the cycle in which ``pready`` is high.
+
+The first access cycle is the sample cycle of the transfer. A read returns the
+value that the register has in the sample cycle. A write takes effect at the end
+of the sample cycle, so the configuration outputs and a following read show the
+new value from the second access cycle on. Bytes whose strobe is low keep their
+value. Reserved bits read as zero and ignore writes.
+
+A transfer ends with ``pslverr`` high and has no effect in these cases:
+
+- The address is not in the register map, for a read or a write. ``prdata`` is zero.
+- A write to a read-only (RO) register.
+
+Reading a write-only (WO) register returns zero without an error. A write with an
+error response still takes three cycles.
+
+While the core domain is in reset, ``pready`` and ``pslverr`` are driven high and
+``prdata`` is zero, so every transfer ends in its first access cycle with an error
+and has no effect. The same holds for a transfer whose setup cycle was in reset
+and whose access phase falls in the first cycle after reset. A transfer whose
+setup cycle is the first cycle after reset works normally. If reset is asserted
+during a transfer, the transfer ends with an error at the next rising edge in its
+access phase, and every register is at its reset value afterwards.
+
+Interrupt
+---------
+
+``irq`` is high in every cycle in which ``IRQ_STATUS & IRQ_ENABLE`` is not zero. It
+is a level, so it stays high until you clear the status bits or disable them. A
+status bit is set by an event and cleared by writing one to it. When a clear and
+a new event of the same bit meet in one sample cycle, the event wins and the bit
+stays set.
+
+The status inputs from the RX domain are registered once in the register block.
+A change of a status input that is first present in cycle t shows in the status
+registers from sample cycle t+1, and the interrupt bit it sets is set at the end
+of cycle t+1. After a core reset a fault input that is already high sets its
+interrupt bit at the end of the second cycle after reset, because the block
+compares every input with zero in the first cycle.
+
+Statistics
+----------
+
+Two banks of 64-bit counters, one for TX and one for RX, count frames as they end
+on the client side. A counter wraps at 2^64. Read the low word first. The
+low-word read returns bits [31:0] in its sample cycle and takes a snapshot of
+bits [63:32] at the same instant. A read of the high word returns that snapshot,
+whatever the counter has done since. Each counter has its own snapshot, which is
+zero after reset until the first low-word read.
+
+An event in cycle t of the frame event inputs counts in reads whose sample cycle
+is t+2 or later. An event in the sample cycle of a low-word read is therefore not
+in the value read, and shows in the next read.
+
+.. list-table:: Statistics counters (index i, low word at base + 8i, high word at base + 8i + 4)
+   :header-rows: 1
+   :widths: 6 20 37 37
+
+   * - i
+     - Name
+     - TX bank (base 0x200)
+     - RX bank (base 0x300)
+   * - 0
+     - FRAMES_OK
+     - Frames sent without error.
+     - Frames delivered with status 0.
+   * - 1
+     - FCS_ERR
+     - Always zero.
+     - Frames delivered with status 1.
+   * - 2
+     - LEN_ERR
+     - Frames longer than 9,212 bytes, cut and ended with an ERROR word.
+     - Frames delivered with status 2.
+   * - 3
+     - POISONED
+     - Always zero.
+     - Frames delivered with status 3.
+   * - 4
+     - BIN_64
+     - Frames of 64 bytes on the line, including padded frames.
+     - Frames of 64 bytes.
+   * - 5
+     - BIN_65_127
+     - Frames of 65 to 127 bytes.
+     - Same.
+   * - 6
+     - BIN_128_255
+     - Frames of 128 to 255 bytes.
+     - Same.
+   * - 7
+     - BIN_256_511
+     - Frames of 256 to 511 bytes.
+     - Same.
+   * - 8
+     - BIN_512_1023
+     - Frames of 512 to 1,023 bytes.
+     - Same.
+   * - 9
+     - BIN_1024_1518
+     - Frames of 1,024 to 1,518 bytes.
+     - Same.
+   * - 10
+     - BIN_1519_MAX
+     - Frames of 1,519 bytes or more.
+     - Same.
+   * - 11
+     - CLIENT_ERR
+     - Frames marked with ``tx_err``.
+     - Frames delivered with status 5.
+   * - 12
+     - DROP_LINK_DOWN
+     - Frames dropped whole because the link was down.
+     - Frames dropped whole because the link was down.
+   * - 13
+     - BYTES_OK
+     - Bytes of the frames counted in FRAMES_OK, including FCS.
+     - Bytes of the frames counted in FRAMES_OK, including FCS.
+
+Frame lengths in the size bins include the FCS. Every frame that ends is counted
+in one size bin, whatever its status, except a received frame shorter than 64
+bytes, which is counted only as a length error. Frames delivered with RETRY status
+are not counted, because they are delivered again.
+
+The RX counters below are counted in the RX domain, 32 bits wide and wrapping, and
+copied to the core domain by a repeating snapshot. A read returns the latest copy,
+which lags the RX domain by a few cycles.
+
+.. list-table:: RX counters (address 0x400 + 4i)
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - i
+     - Name
+     - Counts
+   * - 0 to 7
+     - BAD_MK
+     - Bad markers on physical lane i while locked.
+   * - 8 to 15
+     - BIP_ERR
+     - BIP-8 bit errors on physical lane i-8.
+   * - 16 to 23
+     - PRBS_ERR
+     - PRBS31 bit errors on physical lane i-16.
+   * - 24
+     - CORR_CW
+     - Codewords with at least one corrected symbol.
+   * - 25
+     - UNCORR_CW
+     - Uncorrectable codewords.
+   * - 26
+     - CORR_SYM
+     - Corrected symbols.
+   * - 27 to 34
+     - LANE_SYM
+     - Corrected symbols at codeword positions s with s mod 8 = i-27.
+   * - 35
+     - INVALID_BLOCK
+     - Invalid blocks and words turned into ERROR words.
+   * - 36
+     - MSG_DROP
+     - Message words dropped for a failed check.
+
+Time counter
+------------
+
+The time counter is 80 bits: bits [79:16] count nanoseconds and bits [15:0] a
+fraction of a nanosecond. If T(t) is the counter in cycle t and I(t) the value of
+``TIME_INCR`` in cycle t, then T(t+1) = T(t) + I(t) modulo 2^80. The reset value of ``TIME_INCR``, 0x0002_5A5A, is
+2.353 ns, one period of the 425 MHz clock. The counter is zero after a core reset.
+
+To load the counter, write the new value to ``TIME_LOAD0`` (bits [31:0]),
+``TIME_LOAD1`` (bits [63:32]) and ``TIME_LOAD2`` (bits [79:64]), then write 1 to
+``TIME_CMD.LOAD`` with ``pstrb[0]`` set. If t is the sample cycle of that write,
+T(t+1) is the loaded value, and the increment of cycle t is lost. A write to
+``TIME_INCR`` in sample cycle t changes I from cycle t+1 on, like any register.
+
+To read the counter, read ``TIME_NOW0`` first. It returns bits [31:0] in its
+sample cycle and takes a snapshot of bits [79:32] at the same instant.
+``TIME_NOW1`` and ``TIME_NOW2`` return that snapshot.
+
+Register map
+------------
+
+Addresses are byte offsets. Access types are RO (read-only, a write gives an
+error), RW (read and write), W1C (write one to clear) and WO (write-only, reads
+zero).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 8 14 48
+
+   * - Offset
+     - Register
+     - Access
+     - Reset
+     - Contents
+   * - 0x000
+     - ID
+     - RO
+     - 0x4244_5043
+     - Block identifier.
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x0001_0000
+     - Register map version: MAJOR [31:16], MINOR [15:0].
+   * - 0x008
+     - SCRATCH
+     - RW
+     - 0x0000_0000
+     - Free for software.
+   * - 0x040
+     - CTRL
+     - RW
+     - 0x0000_0002
+     - Mode enables.
+   * - 0x044
+     - LANE_CFG
+     - RW
+     - 0x0000_420D
+     - Marker period and lock counts.
+   * - 0x048
+     - INJ_CTRL
+     - RW
+     - 0x0000_0000
+     - Symbol error injection.
+   * - 0x04C
+     - INJ_PERIOD
+     - RW
+     - 0x0000_0000
+     - VALUE [15:0]: inject into every (VALUE+1)-th codeword.
+   * - 0x050
+     - INJ_SEED
+     - RW
+     - 0x0000_ACE1
+     - VALUE [15:0]: seed of the injection position generator.
+   * - 0x054
+     - DEG_WINDOW
+     - RW
+     - 0x0006_7C28
+     - Degraded alarm window in core cycles (reset 425,000, 1 ms).
+   * - 0x058
+     - DEG_THRESH
+     - RW
+     - 0x07D0_4E20
+     - Degraded alarm thresholds.
+   * - 0x060
+     - LLR_ACK
+     - RW
+     - 0x0080_0010
+     - Retry ACK coalescing.
+   * - 0x064
+     - LLR_REPLAY
+     - RW
+     - 0x0000_1000
+     - TIMEOUT [19:0]: cycles without ACK progress before a replay (reset 4,096).
+   * - 0x068
+     - LLR_NACK
+     - RW
+     - 0x0000_0800
+     - RESEND [15:0]: cycles before an outstanding NACK is sent again (reset
+       2,048).
+   * - 0x06C
+     - LLR_REFRESH
+     - RW
+     - 0x0000_0400
+     - TIME [15:0]: refresh timer of ACK and credit messages in cycles (reset
+       1,024).
+   * - 0x070
+     - CBF_DEADLINE
+     - RW
+     - 0x0000_0040
+     - TIME [15:0]: cycles a changed credit count may wait for an idle word
+       before it asks for a slot (reset 64).
+   * - 0x080 + 4c
+     - CBF_TX_BUF[c]
+     - RW
+     - 0x0000_0080
+     - UNITS [14:0]: receive buffer of the partner for class c in 256-byte units
+       (c = 0 to 7).
+   * - 0x0A0 + 4c
+     - CBF_RX_BUF[c]
+     - RW
+     - 0x0000_0080
+     - UNITS [14:0]: own receive buffer for class c in 256-byte units.
+   * - 0x0C0
+     - TIME_INCR
+     - RW
+     - 0x0002_5A5A
+     - Time counter increment per cycle.
+   * - 0x0C4
+     - TIME_LOAD0
+     - RW
+     - 0x0000_0000
+     - Load value bits [31:0].
+   * - 0x0C8
+     - TIME_LOAD1
+     - RW
+     - 0x0000_0000
+     - Load value bits [63:32].
+   * - 0x0CC
+     - TIME_LOAD2
+     - RW
+     - 0x0000_0000
+     - VALUE [15:0]: load value bits [79:64].
+   * - 0x0D0
+     - TIME_CMD
+     - WO
+     - 0x0000_0000
+     - LOAD [0]: writing 1 loads the time counter.
+   * - 0x0D4
+     - TIME_NOW0
+     - RO
+     - 0x0000_0000
+     - Time bits [31:0]. A read takes the snapshot.
+   * - 0x0D8
+     - TIME_NOW1
+     - RO
+     - 0x0000_0000
+     - Snapshot bits [63:32].
+   * - 0x0DC
+     - TIME_NOW2
+     - RO
+     - 0x0000_0000
+     - VALUE [15:0]: snapshot bits [79:64].
+   * - 0x100
+     - LANE_STATUS
+     - RO
+     - 0x0000_0000
+     - Lane lock, alignment and skew.
+   * - 0x104
+     - LANE_MAP
+     - RO
+     - 0x0000_0000
+     - MAP [23:0]: bits [3p+2:3p] are the logical lane found on physical lane p.
+   * - 0x108
+     - LINK_STATUS
+     - RO
+     - 0x0000_0000
+     - Faults and alarms.
+   * - 0x140
+     - IRQ_STATUS
+     - W1C
+     - 0x0000_0000
+     - Interrupt status.
+   * - 0x144
+     - IRQ_ENABLE
+     - RW
+     - 0x0000_0000
+     - Interrupt enables, same bits as IRQ_STATUS.
+   * - 0x148
+     - IRQ_PENDING
+     - RO
+     - 0x0000_0000
+     - IRQ_STATUS AND IRQ_ENABLE.
+   * - 0x200 to 0x26C
+     - TX_STAT
+     - RO
+     - 0
+     - TX statistics, see `Statistics`_.
+   * - 0x300 to 0x36C
+     - RX_STAT
+     - RO
+     - 0
+     - RX statistics.
+   * - 0x400 to 0x490
+     - RX_CNT
+     - RO
+     - 0
+     - RX counters, see `Statistics`_.
+
+Every other address is unmapped. The status registers show the inputs of the
+cycle before the sample cycle (see `Interrupt`_), and their reset value is what
+they show while the RX domain reports nothing.
+
+The retry and credit registers (``CTRL.RETRY_EN``, ``CTRL.CREDIT_EN``, ``LLR_*``,
+``CBF_*``) can be written and read back, but the retry and credit units are not
+built yet, so they have no effect in this release.
+
+Register fields
+~~~~~~~~~~~~~~~
+
+.. list-table:: CTRL (0x040)
+   :header-rows: 1
+   :widths: 10 18 10 62
+
+   * - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - 0
+     - BYPASS
+     - 0
+     - FEC detect-only bypass.
+   * - 1
+     - FAULT_EN
+     - 1
+     - Send remote fault while local fault is raised, and send idle only while
+       remote fault is received.
+   * - 2
+     - PRBS_TX_EN
+     - 0
+     - Send PRBS31 on every lane instead of data.
+   * - 3
+     - PRBS_RX_EN
+     - 0
+     - Check PRBS31 on every lane.
+   * - 4
+     - RETRY_EN
+     - 0
+     - Link-level retry (no effect yet).
+   * - 5
+     - CREDIT_EN
+     - 0
+     - Credit flow control (no effect yet).
+
+.. list-table:: LANE_CFG (0x044)
+   :header-rows: 1
+   :widths: 10 18 10 62
+
+   * - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - 3:0
+     - MK_PERIOD_LOG2
+     - 13
+     - A marker codeword every 2^MK_PERIOD_LOG2 codewords. A written value below
+       2 is stored as 2 and a value above 13 as 13.
+   * - 11:8
+     - LOCK_GOOD
+     - 2
+     - Good markers in a row to gain lock. A written 0 is stored as 1.
+   * - 15:12
+     - LOCK_BAD
+     - 4
+     - Bad markers in a row to lose lock. A written 0 is stored as 1.
+
+.. list-table:: INJ_CTRL (0x048)
+   :header-rows: 1
+   :widths: 10 18 10 62
+
+   * - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - 0
+     - EN
+     - 0
+     - Inject symbol errors on the TX lanes.
+   * - 12:8
+     - COUNT
+     - 0
+     - Symbols in error per injected codeword (0 to 31).
+   * - 17:16
+     - MODE
+     - 0
+     - 0 random positions, 1 one lane, 2 parity symbols only, 3 consecutive
+       burst.
+   * - 22:20
+     - LANE
+     - 0
+     - Lane used in mode 1.
+
+.. list-table:: DEG_THRESH (0x058)
+   :header-rows: 1
+   :widths: 10 18 10 62
+
+   * - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - 15:0
+     - SET
+     - 20,000
+     - The degraded alarm is raised when the corrected symbols in one window
+       exceed SET.
+   * - 31:16
+     - CLR
+     - 2,000
+     - The alarm is cleared when the corrected symbols in one window are below
+       CLR.
+
+.. list-table:: LLR_ACK (0x060)
+   :header-rows: 1
+   :widths: 10 18 10 62
+
+   * - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - 7:0
+     - FRAMES
+     - 16
+     - Send an ACK after this many accepted frames.
+   * - 31:16
+     - TIME
+     - 128
+     - Send an ACK after this many cycles with unacknowledged frames.
+
+.. list-table:: LANE_STATUS (0x100)
+   :header-rows: 1
+   :widths: 10 18 10 62
+
+   * - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - 7:0
+     - LOCK
+     - 0
+     - Bit p: physical lane p is locked.
+   * - 15:8
+     - PRBS_LOCK
+     - 0
+     - Bit 8+p: the PRBS31 checker of physical lane p is locked.
+   * - 16
+     - ALIGN
+     - 0
+     - Every lane locked, reordered and deskewed.
+   * - 17
+     - SKEW_ERR
+     - 0
+     - Skew beyond 32 cycles.
+   * - 29:24
+     - SKEW
+     - 0
+     - Cycles between the earliest and the latest lane.
+
+.. list-table:: LINK_STATUS (0x108)
+   :header-rows: 1
+   :widths: 10 18 10 62
+
+   * - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - 0
+     - LOCAL_FAULT
+     - 0
+     - The own RX is not aligned.
+   * - 1
+     - REMOTE_FAULT
+     - 0
+     - Remote fault is received from the partner.
+   * - 2
+     - DEG_ALARM
+     - 0
+     - Degraded error rate alarm.
+   * - 3
+     - CDC_ERR
+     - 0
+     - The RX clock crossing overflowed or underflowed (sticky until an RX
+       reset).
+
+.. list-table:: IRQ_STATUS (0x140), IRQ_ENABLE (0x144), IRQ_PENDING (0x148)
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - Bit
+     - Name
+     - Set by
+   * - 0
+     - LOCK_LOST
+     - Any bit of LANE_STATUS.LOCK falling.
+   * - 1
+     - ALIGN_CHANGE
+     - LANE_STATUS.ALIGN rising or falling.
+   * - 2
+     - LOCAL_FAULT
+     - LINK_STATUS.LOCAL_FAULT rising.
+   * - 3
+     - REMOTE_FAULT
+     - LINK_STATUS.REMOTE_FAULT rising.
+   * - 4
+     - DEG_ALARM
+     - LINK_STATUS.DEG_ALARM rising.
+   * - 5
+     - UNCORR
+     - An uncorrectable codeword.
+   * - 6
+     - CDC_ERR
+     - LINK_STATUS.CDC_ERR rising.
+   * - 7
+     - SKEW_ERR
+     - LANE_STATUS.SKEW_ERR rising.
+
+The software register header ``sw/bd_regs.h`` and the RTL include
+``rtl/include/bd_regs.vh`` carry these offsets, field positions and reset values.
+Both are generated by ``scripts/gen_regs.py``.
+
+Register block connections
+--------------------------
+
+This section is for the integrator of ``bd_port``. The register block
+``bd_csr`` runs on ``clk_core`` with the synchronized core reset. Its
+configuration outputs are named as the ``cfg_`` inputs of the units they drive.
+Outputs for RX-domain units go through the configuration crossing.
+
+.. list-table:: bd_csr inputs besides clock, reset and APB4
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``bd_cdc_rx_lock``
+     - 8
+     - Lock per physical lane.
+   * - ``bd_cdc_rx_align``
+     - 1
+     - Lanes aligned.
+   * - ``bd_cdc_rx_skew``
+     - 6
+     - Skew in cycles.
+   * - ``bd_cdc_rx_skew_err``
+     - 1
+     - Skew beyond the limit.
+   * - ``bd_cdc_rx_map``
+     - 24
+     - Logical lane of each physical lane.
+   * - ``bd_cdc_prbs_lock``
+     - 8
+     - PRBS31 checker lock per lane.
+   * - ``bd_cdc_local_fault``
+     - 1
+     - Own RX not aligned.
+   * - ``bd_cdc_remote_fault``
+     - 1
+     - Remote fault received.
+   * - ``bd_cdc_deg_alarm``
+     - 1
+     - Degraded alarm.
+   * - ``bd_cdc_uncorr``
+     - 1
+     - One-cycle pulse per uncorrectable codeword.
+   * - ``bd_cdc_err``
+     - 1
+     - Crossing error, a level.
+   * - ``bd_cdc_rx_counters``
+     - 37 x 32
+     - RX counter snapshot, counter i at [32i+31:32i]. The count is the
+       parameter ``RXCNT_NUM`` (37).
+   * - ``bd_mtx_ev_frame``
+     - 26
+     - TX frame events: bits [2i+1:2i] count the frames (0 to 2) that end in
+       this cycle and belong to statistic i (0 to 12).
+   * - ``bd_mtx_ev_bytes``
+     - 16
+     - TX bytes of the frames counted in FRAMES_OK in this cycle.
+   * - ``bd_mrx_ev_frame``
+     - 26
+     - RX frame events, as for TX.
+   * - ``bd_mrx_ev_bytes``
+     - 16
+     - RX bytes of the frames counted in FRAMES_OK in this cycle.
+
+All status inputs must already be synchronous to ``clk_core``. The frame events
+of one frame are given once, in one cycle, normally the cycle of its last segment.
+
+.. list-table:: bd_csr outputs besides APB4 and irq
+   :header-rows: 1
+   :widths: 28 10 62
+
+   * - Port
+     - Width
+     - Register field
+   * - ``cfg_bypass``
+     - 1
+     - CTRL.BYPASS
+   * - ``cfg_fault_en``
+     - 1
+     - CTRL.FAULT_EN
+   * - ``cfg_prbs_tx_en``, ``cfg_prbs_rx_en``
+     - 1
+     - CTRL.PRBS_TX_EN, CTRL.PRBS_RX_EN
+   * - ``cfg_retry_en``, ``cfg_credit_en``
+     - 1
+     - CTRL.RETRY_EN, CTRL.CREDIT_EN
+   * - ``cfg_mk_period_log2``
+     - 4
+     - LANE_CFG.MK_PERIOD_LOG2
+   * - ``cfg_lock_good``, ``cfg_lock_bad``
+     - 4
+     - LANE_CFG.LOCK_GOOD, LANE_CFG.LOCK_BAD
+   * - ``cfg_inj_en``, ``cfg_inj_count``, ``cfg_inj_mode``, ``cfg_inj_lane``
+     - 1, 5, 2, 3
+     - INJ_CTRL fields
+   * - ``cfg_inj_period``, ``cfg_inj_seed``
+     - 16
+     - INJ_PERIOD, INJ_SEED
+   * - ``cfg_deg_window``
+     - 32
+     - DEG_WINDOW
+   * - ``cfg_deg_set``, ``cfg_deg_clr``
+     - 16
+     - DEG_THRESH.SET, DEG_THRESH.CLR
+   * - ``cfg_llr_ack_frames``, ``cfg_llr_ack_time``
+     - 8, 16
+     - LLR_ACK fields
+   * - ``cfg_llr_replay_timeout``
+     - 20
+     - LLR_REPLAY.TIMEOUT
+   * - ``cfg_llr_nack_resend``, ``cfg_llr_refresh``
+     - 16
+     - LLR_NACK.RESEND, LLR_REFRESH.TIME
+   * - ``cfg_cbf_deadline``
+     - 16
+     - CBF_DEADLINE.TIME
+   * - ``cfg_cbf_tx_buf``, ``cfg_cbf_rx_buf``
+     - 8 x 15
+     - CBF_TX_BUF[c], CBF_RX_BUF[c] at [15c+14:15c]
+   * - ``time_now``
+     - 80
+     - Time counter
+   * - ``time_incr``
+     - 32
+     - TIME_INCR
