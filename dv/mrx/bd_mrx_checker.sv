@@ -1,0 +1,81 @@
+// MAC receive checker
+
+module bd_mrx_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        bd_cdc_valid,
+    input logic        bd_cdc_first,
+    input logic        bd_cdc_byp,
+    input logic        bd_cdc_verdict_valid,
+    input logic [ 2:0] verdict_fill,
+    input logic [ 3:0] delin_count,
+    input logic [ 6:0] fifo_fill,
+    input logic        overflow,
+    input logic [ 4:0] ts_fill,
+    input logic [ 1:0] ts_pop,
+    input logic        rx_valid,
+    input logic [ 7:0] rx_sop,
+    input logic [ 7:0] rx_eop,
+    input logic [31:0] rx_empty,
+    input logic [23:0] rx_status
+);
+
+  // A bypass codeword's verdict is there by its first beat
+  a_verdict_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (bd_cdc_valid && bd_cdc_byp && bd_cdc_first) |-> (verdict_fill != 0 || bd_cdc_verdict_valid));
+  a_verdict_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) verdict_fill <= 3'd4);
+
+  // Segment buffer never overflows
+  a_delin_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) delin_count <= 4'd9);
+  a_fifo_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_fill <= 7'd64);
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !overflow);
+
+  // Every start segment finds its stamp
+  a_stamp_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) {3'd0, ts_pop} <= ts_fill);
+
+  // Client bus shape
+  a_two_sop :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_valid |-> $countones(rx_sop) <= 2);
+  a_two_eop :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_valid |-> $countones(rx_eop) <= 2);
+  a_quiet_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rx_valid |-> (rx_sop == 8'd0 && rx_eop == 8'd0));
+
+  // Status and empty only on end segments
+  genvar s;
+  generate
+    for (s = 0; s < 8; s++) begin : g_seg
+      a_status_on_eop :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !rx_eop[s] |-> (rx_status[3*s+:3] == 3'd0 && rx_empty[4*s+:4] == 4'd0));
+    end
+  endgenerate
+
+endmodule
+
+bind bd_mrx bd_mrx_checker u_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .bd_cdc_valid        (bd_cdc_valid),
+    .bd_cdc_first        (bd_cdc_first),
+    .bd_cdc_byp          (bd_cdc_byp),
+    .bd_cdc_verdict_valid(bd_cdc_verdict_valid),
+    .verdict_fill        (u_delin.verdict_fill),
+    .delin_count         (bd_mrx_delin_count),
+    .fifo_fill           (u_fifo.fill),
+    .overflow            (bd_mrx_ev_overflow),
+    .ts_fill             (u_ts.fill),
+    .ts_pop              (bd_mrx_ts_pop),
+    .rx_valid            (rx_valid),
+    .rx_sop              (rx_sop),
+    .rx_eop              (rx_eop),
+    .rx_empty            (rx_empty),
+    .rx_status           (rx_status)
+);

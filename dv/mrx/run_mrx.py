@@ -1,0 +1,291 @@
+#!/usr/bin/env python3
+"""Run the MAC receive cases against the reference model."""
+import concurrent.futures
+import os
+import random
+import subprocess
+import sys
+import zlib
+
+import mrx_ref as mref
+from mrx_ref import ref
+
+INCR = 0x0002_5A5A
+T = ref
+
+
+def good_frame(rng, n):
+    body = rng.randbytes(n - 4)
+    return body + zlib.crc32(body).to_bytes(4, 'little')
+
+
+def frame_stream(rng, count, kinds):
+    """Line words for a list of frame kinds, with idles and messages between and inside."""
+    words = []
+    for i in range(count):
+        kind = rng.choice(kinds)
+        if kind == 'small':
+            fb = good_frame(rng, rng.randint(64, 200))
+        elif kind == 'mixed':
+            fb = good_frame(rng, rng.choice([rng.randint(64, 300), rng.randint(300, 9216)]))
+        elif kind == 'fcs':
+            fb = bytearray(good_frame(rng, rng.randint(64, 130)))
+            fb[rng.randrange(len(fb))] ^= 1 << rng.randrange(8)
+            fb = bytes(fb)
+        elif kind == 'runt':
+            fb = rng.randbytes(rng.randint(1, 63))
+        elif kind == 'over':
+            fb = rng.randbytes(rng.randint(9217, 9300))
+        elif kind == 'max':
+            fb = good_frame(rng, 9216)
+        else:
+            fb = good_frame(rng, rng.randint(64, 400))
+        fw = T.frame_words(fb, seq=rng.getrandbits(12), cls=rng.randrange(8))
+        if kind == 'abort':
+            cut = rng.randint(1, len(fw) - 1)
+            fw = fw[:cut] + [(T.ctrl_word(T.T_ABORT), 1)]
+        elif kind == 'error':
+            cut = rng.randint(1, len(fw) - 1)
+            fw = fw[:cut] + [(T.ctrl_word(T.T_ERROR), 1)]
+        elif kind == 'noend':
+            fw = fw[:rng.randint(1, len(fw) - 1)]
+        elif kind == 'empty':
+            fw = [fw[0], (T.ctrl_word(T.T_TERM0), 1)]
+        # Scatter idles and messages through the frame
+        out = []
+        for wd in fw:
+            while rng.randrange(100) < 8:
+                if rng.randrange(2):
+                    out.append((T.ctrl_word(T.T_IDLE), 1))
+                else:
+                    out.append((T.msg_word(rng.randint(1, 4), rng.getrandbits(44)), 1))
+            out.append(wd)
+        words += out
+        words += [(T.ctrl_word(T.T_IDLE), 1)] * rng.choice([0, 0, 1, 2])
+    return words
+
+
+def pack_lines(rng, words, valid_pct, poison_pct, byp_section):
+    """Beats of sixteen words, at most one message a block, with poison and verdicts."""
+    lines = []
+    i = 0
+    beat_no = 0
+    while i < len(words):
+        if rng.randrange(100) >= valid_pct:
+            lines.append(dict(valid=0))
+            continue
+        ws = []
+        msg_blocks = set()
+        while len(ws) < 16:
+            if i < len(words):
+                wd = words[i]
+                if wd[1] and wd[0] & 0xF == T.T_MSG and len(ws) // 4 in msg_blocks:
+                    wd = (T.ctrl_word(T.T_IDLE), 1)
+                if wd[1] and wd[0] & 0xF == T.T_MSG:
+                    msg_blocks.add(len(ws) // 4)
+                ws.append(wd)
+                i += 1
+            else:
+                ws.append((T.ctrl_word(T.T_IDLE), 1))
+        poison = sum(1 << q for q in range(4) if rng.randrange(1000) < poison_pct)
+        byp = byp_section[0] <= beat_no < byp_section[1]
+        first = beat_no % 5 == 0
+        if byp and first:
+            lines.append(dict(valid=0, vvalid=1, vbad=int(rng.randrange(100) < 15)))
+        lines.append(dict(valid=1, words=ws, poison=poison, first=int(first), byp=int(byp),
+                          age=rng.getrandbits(12)))
+        beat_no += 1
+    return lines
+
+
+def line_hex(ln):
+    v = ln.get('valid', 0) << 1063 | ln.get('vvalid', 0) << 1062 | ln.get('vbad', 0) << 1061
+    if ln.get('valid'):
+        words = sum(w << (64 * k) for k, (w, c) in enumerate(ln['words']))
+        ctrl = sum(c << k for k, (w, c) in enumerate(ln['words']))
+        v |= words << 37 | ctrl << 21 | ln['poison'] << 17 | ln['first'] << 16 | ln['byp'] << 15
+        v |= ln['age'] << 3
+    return '%0266x' % v
+
+
+CASES = {
+    'directed': dict(count=1500, kinds=['small', 'mixed', 'fcs', 'runt', 'over', 'max', 'abort',
+                                        'error', 'noend', 'empty'], valid=85, poison=10,
+                     byp=(400, 900)),
+    'twofcs': dict(count=800, kinds=['fcs'], valid=100, poison=0, byp=(0, 0)),
+    'poison': dict(count=600, kinds=['small', 'mixed'], valid=90, poison=60, byp=(100, 700)),
+    'reset': dict(count=1200, kinds=['small', 'mixed', 'fcs', 'runt'], valid=90, poison=5,
+                  byp=(0, 0), reset=1500),
+    'loop': dict(loop=True, count=900, valid=90, slot=5, msg=20, mk=5),
+    'loopfull': dict(loop=True, count=3000, valid=100, slot=2, msg=30, mk=13, small=True),
+}
+
+
+def run_case(name, cfg, simv, workdir, seed):
+    rng = random.Random(seed)
+    stim = os.path.join(workdir, name + '.hex')
+    log = os.path.join(workdir, name + '.log')
+    args = [simv, '+stim=' + stim, '+out=' + log, '+max_cycles=400000',
+            '+verilator+rand+reset+2', '+verilator+seed+%d' % (seed % 1000 + 1)]
+    frames = None
+    if cfg.get('loop'):
+        sizes = (lambda r: r.randint(1, 130)) if cfg.get('small') else \
+            (lambda r: r.choice([r.randint(1, 200), r.randint(200, 9212)]))
+        frames = ref.random_frames(rng, cfg['count'], sizes, err_pct=3, over_pct=1)
+        beats = ref.pack_beats(frames, rng, 5)
+        with open(stim, 'w') as fh:
+            for b in beats:
+                fh.write(ref.beat_hex(b) + '\n')
+        args += ['+loop=1', '+lines=%d' % len(beats), '+valid_pct=%d' % cfg['valid'],
+                 '+slot_pct=%d' % cfg['slot'], '+msg_pct=%d' % cfg['msg'],
+                 '+mk_log2=%d' % cfg['mk']]
+    else:
+        words = frame_stream(rng, cfg['count'], cfg['kinds'])
+        lines = pack_lines(rng, words, cfg['valid'], cfg['poison'], cfg['byp'])
+        with open(stim, 'w') as fh:
+            for ln in lines:
+                fh.write(line_hex(ln) + '\n')
+        args += ['+lines=%d' % len(lines)]
+        if cfg.get('reset'):
+            args += ['+reset_at=%d' % cfg['reset']]
+    subprocess.run(args, check=True, stdout=subprocess.DEVNULL)
+    rec = ref.parse_log(log)
+    errors = []
+    if rec['W']:
+        errors.append('cycle watchdog expired')
+    for x in rec['X']:
+        errors.append('buffer ' + ' '.join(x))
+
+    # Reference from the logged input stream, restarted at a reset
+    reset_cycle = int(rec['R'][0][0]) if rec['R'] else None
+    model = mref.Model(INCR)
+    pre = None
+    for b in mref.parse_input(rec['I']):
+        if reset_cycle is not None and pre is None and b['cycle'] > reset_cycle:
+            pre = (model.frames, model.msgs)
+            model.reset()
+        model.beat(b)
+    got, bus_err = mref.parse_output(rec, reset_cycle)
+    errors += bus_err
+    expect = model.frames
+    if pre is not None:
+        got_pre = [g for g in got if g['cycle'] <= reset_cycle]
+        got = [g for g in got if g['cycle'] > reset_cycle]
+        for g, e in zip(got_pre, pre[0]):
+            if g['bytes'] != e['bytes'] or g['status'] != e['status']:
+                errors.append('frame before the reset differs at cycle %d' % g['cycle'])
+                break
+        if len(pre[0]) - len(got_pre) > 4 or len(got_pre) > len(pre[0]):
+            errors.append('%d frames before the reset, expected up to %d' %
+                          (len(got_pre), len(pre[0])))
+    if len(got) != len(expect):
+        errors.append('%d frames out, expected %d' % (len(got), len(expect)))
+    lat = []
+    for g, e in zip(got, expect):
+        if g['bytes'] != e['bytes']:
+            errors.append('frame bytes differ at cycle %d (%d vs %d bytes)' %
+                          (g['cycle'], len(g['bytes']), len(e['bytes'])))
+        if g['status'] != e['status']:
+            errors.append('status %d, expected %d at cycle %d' %
+                          (g['status'], e['status'], g['end_cycle']))
+        if g['cls'] != e['cls'] or g['seq'] != e['seq']:
+            errors.append('class or sequence differs at cycle %d' % g['cycle'])
+        if e.get('stamp'):
+            if g['stamp'] != e['time'] & ((1 << 80) - 1):
+                errors.append('RX stamp %s, expected %x at cycle %d' %
+                              (g['stamp'] and hex(g['stamp']), e['time'], g['cycle']))
+        lat.append(g['end_cycle'] - e['end_cycle'])
+        if len(errors) > 20:
+            break
+
+    # Messages, statistics and dropped empty frames
+    last = int(rec['E'][0][0]) if rec['E'] else 1 << 40
+    got_msgs = [int(m[2], 16) for m in rec['M'] if (reset_cycle is None or
+                int(m[0]) > reset_cycle + 1) and int(m[0]) <= last - 2]
+    exp_msgs = [m for c, m in model.msgs if c <= last - 3]
+    if got_msgs != exp_msgs:
+        errors.append('%d messages out, expected %d' % (len(got_msgs), len(exp_msgs)))
+    if pre is None:
+        st = [0] * 6
+        for s in rec['S']:
+            st[0] += int(s[1])
+            for k in range(1, 6):
+                st[k] += int(s[2 + k])
+        ex = [sum(1 for e in expect if e['status'] == k) for k in range(6)]
+        if st != ex:
+            errors.append('status events %s, expected %s' % (st, ex))
+        good = [len(e['bytes']) for e in expect if e['status'] == mref.ST_OK]
+        got_bytes = sum(int(s[2]) for s in rec['S'])
+        got_bins = [sum((int(s[8]) >> (2 * b)) & 3 for s in rec['S']) for b in range(7)]
+        edges = [64, 127, 255, 511, 1023, 1518, 1 << 20]
+        exp_bins = [0] * 7
+        for n in good:
+            exp_bins[next(i for i, e in enumerate(edges) if n <= e)] += 1
+        if got_bytes != sum(good) or got_bins != exp_bins:
+            errors.append('good bytes %d and bins %s, expected %d and %s' %
+                          (got_bytes, got_bins, sum(good), exp_bins))
+        empties = sum(int(d[2]) for d in rec['D'])
+        if empties != model.empty:
+            errors.append('%d empty frames counted, expected %d' % (empties, model.empty))
+    two_fcs = 0
+    for o in rec['O']:
+        eop, status = int(o[2], 16), int(o[5], 16)
+        if sum(1 for s in range(8) if (eop >> s) & 1 and (status >> (3 * s)) & 7 == 1) == 2:
+            two_fcs += 1
+
+    # End to end against the client frames
+    if frames is not None:
+        sent = [f for f in frames]
+        if len(got) != len(sent):
+            errors.append('loopback delivered %d of %d frames' % (len(got), len(sent)))
+        for g, f in zip(got, sent):
+            if f.end_kind() == T.T_TERM0:
+                if g['bytes'] != T.line_frame(f.data) or g['status'] != mref.ST_OK:
+                    errors.append('loopback frame differs at cycle %d' % g['cycle'])
+            elif g['status'] != mref.ST_ERROR:
+                errors.append('loopback errored frame status %d' % g['status'])
+            if g['cls'] != f.cls:
+                errors.append('loopback class differs')
+            if len(errors) > 20:
+                break
+    status_mix = [sum(1 for e in expect if e['status'] == k) for k in range(6)]
+    info = '%d frames (ok %d fcs %d len %d poison %d retry %d error %d), %d msgs' % (
+        len(got), *status_mix, len(got_msgs))
+    if lat:
+        info += ', end latency min %d max %d' % (min(lat), max(lat))
+    if two_fcs:
+        info += ', %d beats with two FCS errors' % two_fcs
+    return errors, info
+
+
+def run_named(name, simv, workdir, seed):
+    return run_case(name, CASES[name], simv, workdir, seed)
+
+
+def main():
+    simv, workdir = sys.argv[1], sys.argv[2]
+    names = sys.argv[3:] or list(CASES)
+    workers = min(4, os.cpu_count() or 1)
+    passed = failed = 0
+    with concurrent.futures.ProcessPoolExecutor(workers) as pool:
+        jobs = {}
+        for i, name in enumerate(names):
+            print('%s case %s started' % ('mrx', name), flush=True)
+            jobs[pool.submit(run_named, name, simv, workdir, 2000 + i)] = name
+        for job in concurrent.futures.as_completed(jobs):
+            name = jobs[job]
+            errors, info = job.result()
+            if errors:
+                failed += 1
+                print('  FAIL %s: %s' % (name, info))
+                for e in errors[:10]:
+                    print('    ' + e)
+            else:
+                passed += 1
+                print('  pass %s: %s' % (name, info), flush=True)
+    print('%d passed, %d failed' % (passed, failed))
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == '__main__':
+    main()

@@ -1,0 +1,16 @@
+# MAC receive unit test
+
+BUILD ?= build
+VERILATOR ?= verilator
+MRX_SIM_FLAGS := --binary --timing --assert --x-initial unique --timescale 1ns/1ps \
+	-Irtl/include -O2 -j 8
+MRX_RTL := $(shell cat rtl/mtx/mtx.f) $(filter-out $(shell cat rtl/mtx/mtx.f),$(shell cat rtl/mrx/mrx.f))
+
+.PHONY: test-mrx
+test-mrx:
+	@mkdir -p $(BUILD)/mrx
+	@echo "mrx: building testbench with mtx for loopback"
+	$(VERILATOR) $(MRX_SIM_FLAGS) $(MRX_RTL) dv/mtx/bd_mtx_checker.sv dv/mrx/bd_mrx_checker.sv \
+		dv/mrx/tb_mrx.sv --top-module tb_mrx -Mdir $(BUILD)/mrx/obj -o simv > $(BUILD)/mrx/build.log
+	@echo "mrx: running cases"
+	python3 -B dv/mrx/run_mrx.py $(BUILD)/mrx/obj/simv $(BUILD)/mrx

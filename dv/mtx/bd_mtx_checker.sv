@@ -1,0 +1,86 @@
+// MAC transmit checker
+
+module bd_mtx_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       tx_valid,
+    input logic       tx_ready,
+    input logic [7:0] tx_sop,
+    input logic [7:0] tx_eop,
+    input logic       bd_pcs_req,
+    input logic       bd_mtx_beat_valid,
+    input logic [7:0] fifo_fill,
+    input logic [5:0] merge_count,
+    input logic [5:0] group_count,
+    input logic [7:0] group_end,
+    input logic       group_valid,
+    input logic [6:0] tag_fill,
+    input logic [1:0] fire,
+    input logic       link_ok,
+    input logic       client_in_frame_next,
+    input logic [6:0] debt
+);
+
+  // Exactly two cycles from request to beat
+  a_req_to_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) bd_pcs_req |-> ##2 bd_mtx_beat_valid);
+  a_beat_has_req :
+  assert property (@(posedge clk) disable iff (!rst_n) bd_mtx_beat_valid |-> $past(bd_pcs_req, 2));
+
+  // Client rules the design relies on
+  a_client_limits :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_valid |-> ($countones(
+      tx_sop
+  ) <= 2) && ($countones(
+      tx_eop
+  ) <= 2));
+
+  // No transfer while in reset or while the link is down between frames
+  a_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !tx_ready);
+  a_ready_link_down :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!link_ok && !client_in_frame_next) |=> !tx_ready);
+
+  // Word buffer and lists stay inside their bounds
+  a_fifo_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_fill <= 8'd128);
+  a_list_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_count <= 6'd36);
+  a_group_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) group_count <= 6'd36);
+  a_two_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) group_valid |-> $countones(group_end) <= 2);
+
+  // Tag queue neither overflows nor fires without a tag
+  a_tag_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_fill <= 7'd64);
+  a_fire_has_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) {5'd0, fire} <= tag_fill);
+
+  // Marker debt never passes its ceiling
+  a_debt_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) debt <= 7'd64);
+
+endmodule
+
+bind bd_mtx bd_mtx_checker u_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .tx_valid            (tx_valid),
+    .tx_ready            (tx_ready),
+    .tx_sop              (tx_sop),
+    .tx_eop              (tx_eop),
+    .bd_pcs_req          (bd_pcs_req),
+    .bd_mtx_beat_valid   (bd_mtx_beat_valid),
+    .fifo_fill           (bd_mtx_fifo_fill),
+    .merge_count         (bd_mtx_merge_count_s3),
+    .group_count         (bd_mtx_group_count),
+    .group_end           (bd_mtx_in_end_s1),
+    .group_valid         (bd_mtx_in_valid_s1),
+    .tag_fill            (u_ts.tag_fill),
+    .fire                (bd_fenc_ts_fire),
+    .link_ok             (u_in.link_ok),
+    .client_in_frame_next(u_in.client_in_frame_next),
+    .debt                (u_group.debt)
+);

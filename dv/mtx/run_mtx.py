@@ -1,0 +1,332 @@
+#!/usr/bin/env python3
+"""Run the MAC transmit cases against the reference model."""
+import concurrent.futures
+import os
+import random
+import subprocess
+import sys
+
+import mtx_ref as ref
+
+TIME0 = 0x1234_0000_0000_0000_0000
+INCR = 0x0002_5A5A
+LANE_TX_LAT = ref.include_constants('bd_lane.vh')['BD_LANE_TX_LAT']
+BITS_PER_CYCLE = 400e9 / 425e6
+
+
+def sizes_uniform(lo, hi):
+    return lambda rng: rng.randint(lo, hi)
+
+
+def sizes_mixed(rng):
+    r = rng.randrange(10)
+    if r < 5:
+        return rng.randint(1, 200)
+    if r < 8:
+        return rng.randint(200, 1600)
+    return rng.randint(1600, ref.CLIENT_MAX)
+
+
+CASES = {
+    'random': dict(count=900, sizes=sizes_mixed, err=5, ts=20, over=2, valid=70, slot=3,
+                   gap=20, mk=4, cycles=400000),
+    'small': dict(count=2500, sizes=sizes_uniform(1, 130), err=5, ts=30, over=0, valid=90,
+                  slot=0, gap=10, mk=6, cycles=200000),
+    'slots': dict(count=600, sizes=sizes_mixed, err=0, ts=10, over=0, valid=100, slot=20,
+                  gap=0, mk=5, cycles=400000),
+    'reset': dict(count=800, sizes=sizes_mixed, err=2, ts=0, over=1, valid=80, slot=2, gap=5,
+                  mk=4, cycles=400000, reset=True),
+    'linkdown': dict(count=800, sizes=sizes_mixed, err=0, ts=0, over=0, valid=80, slot=0,
+                     gap=5, mk=13, cycles=400000, down=True),
+    'abort': dict(count=300, sizes=sizes_uniform(2000, 9212), err=0, ts=0, over=0, valid=100,
+                  slot=0, gap=0, mk=13, cycles=200000, abort=True),
+    'rate64': dict(count=4, sizes=sizes_uniform(60, 60), valid=100, mk=13, cycles=100000,
+                   repeat=True),
+    'rate9216': dict(count=2, sizes=sizes_uniform(9212, 9212), valid=100, mk=13,
+                     cycles=100000, repeat=True),
+    'ratemix': dict(count=300, sizes=sizes_mixed, valid=100, mk=13, cycles=100000,
+                    repeat=True),
+    'rate64_n16': dict(count=4, sizes=sizes_uniform(60, 60), valid=100, mk=4, cycles=40000,
+                       repeat=True),
+}
+
+
+def run_case(name, cfg, simv, workdir, seed):
+    rng = random.Random(seed)
+    frames = ref.random_frames(rng, cfg['count'], cfg['sizes'], cfg.get('err', 0),
+                               cfg.get('ts', 0), cfg.get('over', 0))
+    beats = ref.pack_beats(frames, rng, cfg.get('gap', 0))
+    stim = os.path.join(workdir, name + '.hex')
+    log = os.path.join(workdir, name + '.log')
+    with open(stim, 'w') as fh:
+        for b in beats:
+            fh.write(ref.beat_hex(b) + '\n')
+    args = [simv, '+stim=' + stim, '+out=' + log, '+beats=%d' % len(beats),
+            '+valid_pct=%d' % cfg['valid'], '+slot_pct=%d' % cfg.get('slot', 0),
+            '+mk_log2=%d' % cfg['mk'], '+max_cycles=%d' % cfg['cycles'],
+            '+verilator+rand+reset+2', '+verilator+seed+%d' % (seed % 1000 + 1)]
+    resume = 0
+    reset_at = -1
+    if cfg.get('repeat'):
+        args.append('+repeat=1')
+    if cfg.get('reset'):
+        # Restart the client at a frame start after the reset
+        resume_frame = len(frames) // 2
+        resume = frames[resume_frame].beat
+        reset_at = 3000
+        args += ['+reset_at=%d' % reset_at, '+resume=%d' % resume]
+    if cfg.get('down'):
+        args += ['+down_from=4000', '+down_to=6000']
+    if cfg.get('abort'):
+        args += ['+abort_at=3000']
+    subprocess.run(args, check=True, stdout=subprocess.DEVNULL)
+    rec = ref.parse_log(log)
+    errors = []
+    if rec['W']:
+        errors.append('cycle watchdog expired')
+    for x in rec['X']:
+        errors.append('pacing: ' + ' '.join(x))
+
+    # Decode the line
+    parser = ref.LineParser()
+    epoch_of = []
+    reset_cycle = int(rec['R'][0][0]) if rec['R'] else None
+    epoch_frames = [0]
+    beat_list = []
+    for b in rec['B']:
+        cycle, slot, ctrl, mark, words = int(b[0]), int(b[1]), b[2], int(b[3], 16), b[4]
+        if reset_cycle is not None and cycle > reset_cycle and len(epoch_frames) == 1:
+            epoch_frames.append(len(parser.frames))
+            parser.cur = None
+        ws = ref.beat_words(words, ctrl)
+        beat_list.append((cycle, ws, mark))
+        for q, (w, c) in enumerate(ws):
+            is_slot = c and (w & 0xF) == ref.T_SLOT
+            if slot and q % 4 == 1:
+                if not is_slot or w >> 4:
+                    errors.append('missing SLOT at cycle %d word %d' % (cycle, q))
+                continue
+            before = len(parser.frames)
+            starting = c and (w & 0xF) == ref.T_START
+            parser.word(cycle, q, w, c)
+            if starting:
+                parser.cur['mark'] = (mark >> (q // 4)) & 1
+    errors += parser.errors
+
+    # Expected frame order
+    def expected_seq():
+        if cfg.get('repeat'):
+            i = 0
+            while True:
+                yield frames[i % len(frames)]
+                i += 1
+        else:
+            for f in frames:
+                yield f
+
+    got = parser.frames
+    matched = []
+    if cfg.get('reset'):
+        # Before the reset a prefix must match; after it the resumed frames
+        first = got[:epoch_frames[1]] if len(epoch_frames) > 1 else got
+        second = got[epoch_frames[1]:] if len(epoch_frames) > 1 else []
+        pairs = list(zip(first, frames)) + list(zip(second, frames[resume_frame_of(frames, resume):]))
+        if len(second) != len(frames) - resume_frame_of(frames, resume):
+            errors.append('after reset %d frames, expected %d' %
+                          (len(second), len(frames) - resume_frame_of(frames, resume)))
+    elif cfg.get('abort'):
+        # One frame is cut by ABORT and the next client frame follows it
+        aborted = [i for i, g in enumerate(got) if g['end'] == ref.T_ABORT]
+        if len(aborted) != 1:
+            errors.append('%d frames ended by ABORT, expected 1' % len(aborted))
+            pairs = []
+        else:
+            a = aborted[0]
+            cut = got[a]
+            if cut['bytes'] != frames[a].data[:len(cut['bytes'])]:
+                errors.append('aborted frame data differs')
+            pairs = list(zip(got[:a], frames[:a])) + list(zip(got[a + 1:], frames[a + 1:]))
+            if len(got) != len(frames):
+                errors.append('%d frames with the aborted one, expected %d' %
+                              (len(got), len(frames)))
+    elif cfg.get('down'):
+        # Frames cut or dropped while down must not appear as good frames
+        pairs = []
+        exp = list(frames)
+        j = 0
+        for g in got:
+            while j < len(exp) and exp[j].data[:16] != g['bytes'][:min(16, len(exp[j].data))]:
+                j += 1
+            if j == len(exp):
+                errors.append('frame at cycle %d not in the client order' % g['cycle'])
+                break
+            if g['end'] == ref.T_ERROR and g['end_cycle'] >= 4000:
+                j += 1
+                continue
+            pairs.append((g, exp[j]))
+            j += 1
+        dropped = len(frames) - len(got)
+        if dropped <= 0:
+            errors.append('no frame was dropped while the link was down')
+    else:
+        pairs = list(zip(got, expected_seq()))
+        if not cfg.get('repeat') and len(got) != len(frames):
+            errors.append('%d frames on the line, expected %d' % (len(got), len(frames)))
+    for g, f in pairs:
+        if (g['start'] >> 8) & 0xFFF != 0 or (g['start'] >> 20) & 7 != f.cls or \
+                (g['start'] >> 23) & 3 != 0 or (g['start'] >> 25) & ((1 << 31) - 1):
+            errors.append('START fields wrong at cycle %d' % g['cycle'])
+        if g['end'] == ref.T_ERROR:
+            if f.end_kind() != ref.T_ERROR:
+                errors.append('unexpected ERROR end at cycle %d' % g['end_cycle'])
+            n = min(len(f.data), len(g['bytes']), ref.CLIENT_MAX)
+            if g['bytes'][:n] != f.data[:n]:
+                errors.append('errored frame data differs at cycle %d' % g['cycle'])
+        elif g['end'] >= ref.T_TERM0:
+            if f.end_kind() != ref.T_TERM0:
+                errors.append('frame with error mark ended by TERM at cycle %d' % g['cycle'])
+            elif g['bytes'] != ref.line_frame(f.data):
+                errors.append('frame bytes or FCS differ at cycle %d (len %d)' %
+                              (g['cycle'], len(f.data)))
+        else:
+            errors.append('unexpected end type %d' % g['end'])
+        if g.get('mark', 0) != int(f.ts):
+            errors.append('time stamp mark wrong at cycle %d' % g['cycle'])
+        if len(errors) > 20:
+            break
+
+    # Time stamps: tags in order, time of the fire plus the lane delay
+    if not (cfg.get('reset') or cfg.get('down') or cfg.get('repeat') or cfg.get('abort')):
+        ts_frames = [f for f in frames if f.ts]
+        exp_ts = []
+        fi = 0
+        for fire in rec['F']:
+            cycle, count, tnow = int(fire[0]), int(fire[1]), int(fire[2], 16)
+            for _ in range(count):
+                if fi < len(ts_frames):
+                    exp_ts.append((ts_frames[fi].tag, tnow + LANE_TX_LAT * INCR))
+                fi += 1
+        got_ts = [(int(t[1], 16), int(t[2], 16)) for t in rec['T']]
+        if fi != len(ts_frames):
+            errors.append('%d fires for %d stamped frames' % (fi, len(ts_frames)))
+        if got_ts != exp_ts:
+            errors.append('TX stamps differ: %d got, %d expected, first %s vs %s' %
+                          (len(got_ts), len(exp_ts), got_ts[:1], exp_ts[:1]))
+
+    # Statistics events
+    if not (cfg.get('reset') or cfg.get('down') or cfg.get('repeat') or cfg.get('abort')):
+        ev = [sum(int(s[1]) for s in rec['S']), sum(int(s[2]) for s in rec['S']),
+              sum(int(s[3]) for s in rec['S']), sum(int(s[4]) for s in rec['S'])]
+        good = [f for f in frames if f.end_kind() == ref.T_TERM0]
+        exp = [len(good), sum(max(len(f.data), 60) + 4 for f in good),
+               sum(1 for f in frames if f.err and not f.oversize),
+               sum(1 for f in frames if f.oversize)]
+        if ev != exp:
+            errors.append('statistics events %s, expected %s' % (ev, exp))
+        got_bins = [sum((int(s[6], 16) >> (2 * b)) & 3 for s in rec['S']) for b in range(7)]
+        if got_bins != size_bins([max(len(f.data), 60) + 4 for f in good]):
+            errors.append('size bins %s, expected %s' %
+                          (got_bins, size_bins([max(len(f.data), 60) + 4 for f in good])))
+
+    # Latency from accept to the START word
+    acc = {}
+    for a in rec['A']:
+        acc.setdefault(int(a[1]), int(a[0]))
+    lat = []
+    if not (cfg.get('reset') or cfg.get('down') or cfg.get('repeat') or cfg.get('abort')):
+        for g, f in pairs:
+            if f.beat in acc:
+                lat.append(g['cycle'] - acc[f.beat])
+    info = ''
+    if lat:
+        info += ' START latency min %d max %d' % (min(lat), max(lat))
+        if min(lat) < ref_lat_floor():
+            errors.append('latency below the pipeline depth')
+
+    # Rate and idle accounting at minimum gap
+    if cfg.get('repeat'):
+        ends = [(g['end_cycle'], f) for g, f in pairs]
+        lo, hi = len(ends) // 10, len(ends) - len(ends) // 20
+        bits = sum((len(ref.line_frame(f.data)) + 20) * 8 for _, f in ends[lo + 1:hi + 1])
+        cycles = ends[hi][0] - ends[lo][0]
+        rate = bits / cycles * 425e6 / 1e9
+        slack = 2 * (ref.CLIENT_MAX + 24) * 8 / cycles * 0.425 if cfg['sizes'](
+            random.Random(0)) > 1000 else 2 * 200 * 8 / cycles * 0.425
+        info += ' MAC rate %.4f Gb/s over %d cycles (%d frames)' % (rate, cycles, hi - lo)
+        if abs(rate - 400.0) > slack:
+            errors.append('MAC rate %.4f Gb/s, tolerance %.4f' % (rate, slack))
+        # Idle words: each gap holds at most the deficit count, the rest paid the debt
+        dic = 0
+        expected_idles = 0
+        observed = 0
+        over = 0
+        for i, (g, f) in enumerate(pairs[:-1]):
+            s = dic + 4 + len(ref.line_frame(f.data)) % 8
+            dic = s % 8
+            expected_idles += s // 8
+            gap = pairs[i + 1][0]['gap']
+            observed += gap
+            if gap > s // 8:
+                over += 1
+        debts = len(rec['M'])
+        info += ' idles %d of %d, debt pulses %d' % (observed, expected_idles, debts)
+        if over:
+            errors.append('%d gaps longer than the deficit idle count' % over)
+        paid = expected_idles - observed
+        if not (16 * (debts - 1) <= paid <= 16 * debts + 2):
+            errors.append('debt paid %d words for %d pulses' % (paid, debts))
+        if parser.inner_idles:
+            errors.append('%d filler idles at minimum gap' % parser.inner_idles)
+    return errors, '%d frames%s' % (len(got), info)
+
+
+def size_bins(lengths):
+    edges = [64, 127, 255, 511, 1023, 1518, 1 << 20]
+    bins = [0] * 7
+    for n in lengths:
+        bins[next(i for i, e in enumerate(edges) if n <= e)] += 1
+    return bins
+
+
+def resume_frame_of(frames, beat):
+    for i, f in enumerate(frames):
+        if f.beat == beat:
+            return i
+    return len(frames)
+
+
+def ref_lat_floor():
+    return 5
+
+
+def run_named(name, simv, workdir, seed):
+    return run_case(name, CASES[name], simv, workdir, seed)
+
+
+def main():
+    simv, workdir = sys.argv[1], sys.argv[2]
+    names = sys.argv[3:] or list(CASES)
+    workers = min(4, os.cpu_count() or 1)
+    passed = failed = 0
+    with concurrent.futures.ProcessPoolExecutor(workers) as pool:
+        jobs = {}
+        for i, name in enumerate(names):
+            print('%s case %s started' % ('mtx', name), flush=True)
+            jobs[pool.submit(run_named, name, simv, workdir, 1000 + i)] = name
+        for job in concurrent.futures.as_completed(jobs):
+            name = jobs[job]
+            errors, info = job.result()
+            if errors:
+                failed += 1
+                print('  FAIL %s: %s' % (name, info))
+                for e in errors[:10]:
+                    print('    ' + e)
+            else:
+                passed += 1
+                print('  pass %s: %s' % (name, info), flush=True)
+    print('%d passed, %d failed' % (passed, failed))
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == '__main__':
+    main()

@@ -1,0 +1,265 @@
+// MAC transmit testbench
+
+
+module tb_mtx;
+
+  localparam integer MAX_BEATS = 40000;
+  localparam integer FIRE_DELAY = 9;
+
+  reg clk = 1'b0;
+  reg rst_n = 1'b1;
+  always #1 clk = ~clk;
+
+  // Stimulus from the generator
+  reg [1239:0] beats[0:MAX_BEATS-1];
+  integer n_beats;
+  integer valid_pct;
+  integer slot_pct;
+  integer mk_log2;
+  integer max_cycles;
+  integer reset_at;
+  integer resume_beat;
+  integer down_from;
+  integer down_to;
+  integer fd;
+  integer cycle;
+  integer bi;
+  reg [1023:0] file_name;
+
+  reg tx_valid;
+  wire tx_ready;
+  wire [1239:0] cur = beats[bi];
+  reg bd_pcs_req;
+  reg bd_pcs_slot_req;
+  reg bd_lane_mk_debt;
+  reg link_up;
+  reg [79:0] time_now;
+  reg [31:0] time_incr;
+  reg [1:0] bd_fenc_ts_fire;
+  reg llr_abort;
+  integer abort_at;
+
+  wire bd_mtx_beat_valid;
+  wire [1023:0] bd_mtx_beat;
+  wire [15:0] bd_mtx_beat_ctrl;
+  wire [3:0] bd_mtx_beat_mark;
+  wire txts_valid;
+  wire [15:0] txts_tag;
+  wire [79:0] txts_time;
+  wire [1:0] txts_replay;
+  wire [1:0] ev_frames;
+  wire [14:0] ev_bytes;
+  wire [13:0] ev_bins;
+  wire [1:0] ev_err;
+  wire [1:0] ev_oversize;
+  wire [1:0] ev_drop;
+  wire [1:0] ev_abort;
+  wire [4:0] ev_debt_paid;
+  wire [4:0] ev_filler;
+  wire ev_ts_lost;
+
+  bd_mtx dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .tx_valid           (tx_valid),
+      .tx_ready           (tx_ready),
+      .tx_data            (cur[1023:0]),
+      .tx_sop             (cur[1031:1024]),
+      .tx_eop             (cur[1039:1032]),
+      .tx_err             (cur[1047:1040]),
+      .tx_empty           (cur[1079:1048]),
+      .tx_class           (cur[1103:1080]),
+      .tx_ts_req          (cur[1111:1104]),
+      .tx_ts_tag          (cur[1239:1112]),
+      .bd_pcs_req         (bd_pcs_req),
+      .bd_pcs_slot_req    (bd_pcs_slot_req),
+      .bd_lane_mk_debt    (bd_lane_mk_debt),
+      .link_up            (link_up),
+      .bd_cdc_remote_fault(1'b0),
+      .bd_llr_seq         (12'd0),
+      .bd_llr_abort       (llr_abort),
+      .time_now           (time_now),
+      .time_incr          (time_incr),
+      .bd_fenc_ts_fire    (bd_fenc_ts_fire),
+      .bd_mtx_beat_valid  (bd_mtx_beat_valid),
+      .bd_mtx_beat        (bd_mtx_beat),
+      .bd_mtx_beat_ctrl   (bd_mtx_beat_ctrl),
+      .bd_mtx_beat_mark   (bd_mtx_beat_mark),
+      .txts_valid         (txts_valid),
+      .txts_tag           (txts_tag),
+      .txts_time          (txts_time),
+      .txts_replay        (txts_replay),
+      .bd_mtx_ev_frames   (ev_frames),
+      .bd_mtx_ev_bytes    (ev_bytes),
+      .bd_mtx_ev_bins     (ev_bins),
+      .bd_mtx_ev_err      (ev_err),
+      .bd_mtx_ev_oversize (ev_oversize),
+      .bd_mtx_ev_drop     (ev_drop),
+      .bd_mtx_ev_abort    (ev_abort),
+      .bd_mtx_ev_debt_paid(ev_debt_paid),
+      .bd_mtx_ev_filler   (ev_filler),
+      .bd_mtx_ev_ts_lost  (ev_ts_lost)
+  );
+
+  // Request schedule: 125 beats in 136 cycles, marker beat every 5N beats
+  integer sched;
+  integer req_beat;
+  integer period;
+  reg [3:0] mark_hist[0:FIRE_DELAY];
+  reg req_d1;
+  reg req_d2;
+  reg slot_d1;
+  integer k;
+  integer drain;
+  integer since_reset = 0;
+  integer repeat_on;
+  reg slot_d1_at_form;
+
+  initial begin
+    if (!$value$plusargs("stim=%s", file_name)) $fatal(1, "no +stim");
+    if (!$value$plusargs("beats=%d", n_beats)) n_beats = 0;
+    if (!$value$plusargs("valid_pct=%d", valid_pct)) valid_pct = 100;
+    if (!$value$plusargs("slot_pct=%d", slot_pct)) slot_pct = 0;
+    if (!$value$plusargs("mk_log2=%d", mk_log2)) mk_log2 = 13;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 200000;
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = -1;
+    if (!$value$plusargs("resume=%d", resume_beat)) resume_beat = 0;
+    if (!$value$plusargs("down_from=%d", down_from)) down_from = -1;
+    if (!$value$plusargs("down_to=%d", down_to)) down_to = -1;
+    if (!$value$plusargs("repeat=%d", repeat_on)) repeat_on = 0;
+    if (!$value$plusargs("abort_at=%d", abort_at)) abort_at = -1;
+    drain = 3000;
+    $readmemh(file_name, beats, 0, n_beats - 1);
+    if (!$value$plusargs("out=%s", file_name)) $fatal(1, "no +out");
+    fd = $fopen(file_name, "w");
+    period = 5 * (1 << mk_log2);
+  end
+
+  // Drive the bus, pacing and time
+  always @(posedge clk) begin
+    if (cycle == reset_at) $fwrite(fd, "R %0d\n", cycle);
+    if (tx_valid && tx_ready && rst_n) begin
+      $fwrite(fd, "A %0d %0d\n", cycle, bi);
+      bi <= (repeat_on != 0 && bi + 1 == n_beats) ? 0 : bi + 1;
+    end
+    if (!(tx_valid && !tx_ready) || !rst_n)
+      tx_valid <= ((bi + ((tx_valid && tx_ready) ? 1 : 0) < n_beats) || repeat_on != 0) &&
+                                              (($urandom % 100) < valid_pct);
+    if (reset_at > 0 && cycle >= reset_at && cycle <= reset_at + 5) begin
+      bi <= resume_beat;
+      tx_valid <= 1'b0;
+    end
+    // schedule
+    bd_pcs_req <= 1'b0;
+    bd_lane_mk_debt <= 1'b0;
+    if (((sched + 1) * 125) / 136 != (sched * 125) / 136) begin
+      if (req_beat % period == 0) bd_lane_mk_debt <= 1'b1;
+      else bd_pcs_req <= 1'b1;
+      req_beat <= req_beat + 1;
+    end
+    sched <= (sched + 1) % 136;
+    if (($urandom % 100) < slot_pct) bd_pcs_slot_req <= ~bd_pcs_slot_req;
+    else if (slot_pct == 0) bd_pcs_slot_req <= 1'b0;
+    req_d1 <= bd_pcs_req;
+    req_d2 <= req_d1;
+    slot_d1 <= bd_pcs_slot_req;
+    link_up <= !(cycle >= down_from && cycle < down_to);
+    llr_abort <= (cycle == abort_at);
+    if (cycle == abort_at) $fwrite(fd, "C %0d\n", cycle);
+    time_now <= time_now + {48'd0, time_incr};
+    cycle <= cycle + 1;
+    if (repeat_on != 0 && cycle == max_cycles) begin
+      $fwrite(fd, "E %0d\n", cycle);
+      $fclose(fd);
+      $finish;
+    end
+    if (cycle > max_cycles) begin
+      $display("watchdog: %0d cycles", cycle);
+      $fwrite(fd, "W %0d\n", cycle);
+      $fclose(fd);
+      $finish;
+    end
+    if (bi >= n_beats && cycle > 2000 && tx_valid == 1'b0) begin
+      if (drain == 0) begin
+        $fwrite(fd, "E %0d\n", cycle);
+        $fclose(fd);
+        $finish;
+      end
+    end
+  end
+
+  // Leave time to drain after the last beat
+  always @(posedge clk) if (bi >= n_beats && drain > 0) drain <= drain - 1;
+
+  // Fire time stamps a fixed delay after the marked beat
+  always @(posedge clk) begin
+    mark_hist[0] <= bd_mtx_beat_valid ? bd_mtx_beat_mark : 4'd0;
+    for (k = 1; k <= FIRE_DELAY; k = k + 1) mark_hist[k] <= mark_hist[k-1];
+    bd_fenc_ts_fire <= 2'(mark_hist[FIRE_DELAY-1][0] + mark_hist[FIRE_DELAY-1][1] +
+                          mark_hist[FIRE_DELAY-1][2] + mark_hist[FIRE_DELAY-1][3]);
+    if (bd_fenc_ts_fire != 0) $fwrite(fd, "F %0d %0d %0h\n", cycle, bd_fenc_ts_fire, time_now);
+  end
+
+  // Log beats and stamps
+  always @(posedge clk) begin
+    if (rst_n) since_reset <= since_reset + 1;
+    else since_reset <= 0;
+    if (rst_n && bd_mtx_beat_valid) begin
+      if (!req_d2) $fwrite(fd, "X %0d beat without request\n", cycle);
+      $fwrite(fd, "B %0d %0d %04h %0h %0256h\n", cycle, slot_d1_at_form, bd_mtx_beat_ctrl,
+              bd_mtx_beat_mark, bd_mtx_beat);
+    end else if (rst_n && req_d2 && since_reset > 3)
+      $fwrite(fd, "X %0d request without beat\n", cycle);
+    if (rst_n && txts_valid)
+      $fwrite(fd, "T %0d %04h %020h %0d\n", cycle, txts_tag, txts_time, txts_replay);
+    if (rst_n && (ev_frames != 0 || ev_err != 0 || ev_oversize != 0 || ev_drop != 0))
+      $fwrite(
+          fd,
+          "S %0d %0d %0d %0d %0d %0d %0h\n",
+          cycle,
+          ev_frames,
+          ev_bytes,
+          ev_err,
+          ev_oversize,
+          ev_drop,
+          ev_bins
+      );
+    if (ev_debt_paid != 0) $fwrite(fd, "P %0d %0d\n", cycle, ev_debt_paid);
+    if (bd_lane_mk_debt && rst_n) $fwrite(fd, "M %0d\n", cycle);
+  end
+
+  // Slot request as sampled when the beat was formed
+  always @(posedge clk) if (req_d1) slot_d1_at_form <= bd_pcs_slot_req;
+
+  // Reset, and again in mid-traffic on request
+  initial begin
+    cycle = 0;
+    bi = 0;
+    sched = 0;
+    req_beat = 1;
+    tx_valid = 1'b0;
+    bd_pcs_req = 1'b0;
+    bd_pcs_slot_req = 1'b0;
+    bd_lane_mk_debt = 1'b0;
+    link_up = 1'b1;
+    time_now = 80'h1234_0000_0000_0000_0000;
+    time_incr = 32'h0002_5A5A;
+    bd_fenc_ts_fire = 2'd0;
+    llr_abort = 1'b0;
+    req_d1 = 1'b0;
+    req_d2 = 1'b0;
+    slot_d1 = 1'b0;
+    slot_d1_at_form = 1'b0;
+    for (k = 0; k <= FIRE_DELAY; k = k + 1) mark_hist[k] = 4'd0;
+    #0.5 rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    if (reset_at > 0) begin
+      wait (cycle == reset_at);
+      rst_n = 1'b0;
+      repeat (3) @(posedge clk);
+      rst_n = 1'b1;
+    end
+  end
+
+endmodule

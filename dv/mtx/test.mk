@@ -1,0 +1,15 @@
+# MAC transmit unit test
+
+BUILD ?= build
+VERILATOR ?= verilator
+MTX_SIM_FLAGS := --binary --timing --assert --x-initial unique --timescale 1ns/1ps \
+	-Irtl/include -O2 -j 8
+
+.PHONY: test-mtx
+test-mtx:
+	@mkdir -p $(BUILD)/mtx
+	@echo "mtx: building testbench"
+	$(VERILATOR) $(MTX_SIM_FLAGS) -f rtl/mtx/mtx.f dv/mtx/bd_mtx_checker.sv dv/mtx/tb_mtx.sv \
+		--top-module tb_mtx -Mdir $(BUILD)/mtx/obj -o simv > $(BUILD)/mtx/build.log
+	@echo "mtx: running cases"
+	python3 -B dv/mtx/run_mtx.py $(BUILD)/mtx/obj/simv $(BUILD)/mtx

@@ -1,0 +1,34 @@
+// MAC receive constants
+
+// Segment entry fields
+localparam integer BD_MRX_SEGS = 8;
+localparam integer BD_MRX_SEG_W = 128;
+localparam integer BD_MRX_SE_SOP = 128;
+localparam integer BD_MRX_SE_EOP = 129;
+localparam integer BD_MRX_SE_EMPTY = 130;
+localparam integer BD_MRX_SE_STATUS = 134;
+localparam integer BD_MRX_SE_CLASS = 137;
+localparam integer BD_MRX_SE_SEQ = 140;
+localparam integer BD_MRX_SE_TS = 152;
+localparam integer BD_MRX_SE_W = 153;
+
+// Segments one beat can complete, and the segment buffer
+localparam integer BD_MRX_BEAT_SEGS = 9;
+localparam integer BD_MRX_FIFO_DEPTH = 64;
+localparam integer BD_MRX_FIFO_AW = 6;
+
+// Halves in a frame of the maximum length
+localparam integer BD_MRX_MAX_HALVES = 1152;
+localparam [10:0] BD_MRX_MIN_HALVES = 11'd8;
+localparam integer BD_MRX_HALF_CNT_W = 11;
+localparam integer BD_MRX_LEN_W = 14;
+
+// Verdicts waiting for their codeword
+localparam integer BD_MRX_VERDICT_DEPTH = 4;
+
+// Time stamp queue
+localparam integer BD_MRX_TS_DEPTH = 16;
+localparam integer BD_MRX_TS_AW = 4;
+
+// CRC-32 residue of a good frame, zero initial state and first word inverted
+localparam [31:0] BD_MRX_RESIDUE = 32'hDEBB_20E3;

@@ -1,0 +1,65 @@
+// MAC transmit constants
+
+// Client bus shape
+localparam integer BD_MTX_SEGS = 8;
+localparam integer BD_MTX_SEG_BYTES = 16;
+localparam integer BD_MTX_SEG_W = 128;
+localparam integer BD_MTX_BEAT_W = 1240;
+localparam integer BD_MTX_PAD_LEN = 60;
+localparam integer BD_MTX_FCS_BYTES = 4;
+localparam integer BD_MTX_SEG_CNT_W = 10;
+localparam integer BD_MTX_LEN_W = 14;
+
+// Segment and byte of the pad length and of the longest client frame
+localparam [9:0] BD_MTX_SHORT_SEGS = 10'd3;
+localparam [4:0] BD_MTX_SHORT_BYTES = 5'd12;
+localparam [9:0] BD_MTX_MAX_SEGS = 10'd575;
+localparam [4:0] BD_MTX_MAX_BYTES = 5'd12;
+
+// Internal word: data, control flag, type, time stamp request
+localparam integer BD_MTX_IW = 70;
+localparam integer BD_MTX_IW_CTRL = 64;
+localparam integer BD_MTX_IW_TYPE = 65;
+localparam integer BD_MTX_IW_TS = 69;
+
+// Word lists and buffers
+localparam integer BD_MTX_GROUP_MAX = 12;
+localparam integer BD_MTX_LIST_MAX = 36;
+localparam integer BD_MTX_FIFO_DEPTH = 128;
+localparam integer BD_MTX_FIFO_AW = 7;
+localparam integer BD_MTX_INBUF_DEPTH = 2;
+
+// Frame end kinds
+localparam [1:0] BD_MTX_END_TERM = 2'd0;
+localparam [1:0] BD_MTX_END_ERROR = 2'd1;
+localparam [1:0] BD_MTX_END_ABORT = 2'd2;
+
+// Marker debt saturates here
+localparam integer BD_MTX_DEBT_W = 7;
+localparam [6:0] BD_MTX_DEBT_MAX = 7'd64;
+localparam [6:0] BD_MTX_DEBT_STEP = 7'd16;
+
+// Time stamp queues
+localparam integer BD_MTX_TAG_DEPTH = 64;
+localparam integer BD_MTX_TAG_AW = 6;
+localparam integer BD_MTX_TXTS_DEPTH = 16;
+localparam integer BD_MTX_TXTS_AW = 4;
+
+// Client to beat latency at the best request phase
+localparam integer BD_MTX_LAT = 5;
+
+// Check field CRC-8 over word bits 8..55
+function automatic [7:0] bd_mtx_check;
+  input [47:0] bits;
+  reg [7:0] crc;
+  reg fb;
+  integer i;
+  begin
+    crc = 8'hFF;
+    for (i = 0; i < 48; i = i + 1) begin
+      fb  = crc[7] ^ bits[i];
+      crc = {crc[6:0], 1'b0} ^ (fb ? 8'h07 : 8'h00);
+    end
+    bd_mtx_check = crc;
+  end
+endfunction

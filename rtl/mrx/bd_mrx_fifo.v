@@ -1,0 +1,110 @@
+// MAC receive segment buffer and beat former
+
+module bd_mrx_fifo (
+    input  wire          clk,
+    input  wire          rst_n,
+    // segments from delineation
+    input  wire [1376:0] bd_mrx_delin_seg,
+    input  wire [   3:0] bd_mrx_delin_count,
+    input  wire          bd_mrx_delin_patch,
+    input  wire [   2:0] bd_mrx_delin_patch_status,
+    input  wire          bd_mrx_delin_tail_open,
+    // beat of segments
+    output reg           bd_mrx_fifo_valid_s2,
+    output reg  [1223:0] bd_mrx_fifo_seg_s2,
+    output reg           bd_mrx_ev_overflow
+);
+
+  // Shared constants: each unit uses only some of them
+  // verilator lint_off UNUSEDPARAM
+  `include "bd_defs.vh"
+  `include "bd_mrx.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer SW = BD_MRX_SE_W;
+
+  reg [SW-1:0] mem[0:BD_MRX_FIFO_DEPTH-1];
+  reg [BD_MRX_FIFO_AW-1:0] wr_ptr;
+  reg [BD_MRX_FIFO_AW-1:0] rd_ptr;
+  reg [BD_MRX_FIFO_AW:0] fill;
+  reg tail_open;
+
+  // Take whole frames, or eight segments, with at most two starts and two ends.
+  // The last segment of an open frame stays behind, because an end word in a
+  // later beat must still be able to set its end mark and status.
+  reg [SW*BD_MRX_SEGS-1:0] take_c;
+  reg [SW-1:0] entry;
+  reg [BD_MRX_FIFO_AW:0] avail;
+  reg [3:0] n;
+  reg [3:0] upto_eop;
+  reg [1:0] sops;
+  reg [1:0] eops;
+  reg stop;
+  integer i;
+  always @(*) begin
+    take_c   = {(SW * BD_MRX_SEGS) {1'b0}};
+    avail    = fill - {{BD_MRX_FIFO_AW{1'b0}}, tail_open};
+    n        = 4'd0;
+    upto_eop = 4'd0;
+    sops     = 2'd0;
+    eops     = 2'd0;
+    stop     = 1'b0;
+    entry    = {SW{1'b0}};
+    for (i = 0; i < BD_MRX_SEGS; i = i + 1) begin
+      entry = mem[rd_ptr+i[BD_MRX_FIFO_AW-1:0]];
+      if ((i >= avail) || (entry[BD_MRX_SE_SOP] && (sops == 2'd2))) stop = 1'b1;
+      if (!stop) begin
+        take_c[SW*i+:SW] = entry;
+        n = n + 4'd1;
+        if (entry[BD_MRX_SE_SOP]) sops = sops + 2'd1;
+        if (entry[BD_MRX_SE_EOP]) begin
+          eops = eops + 2'd1;
+          upto_eop = n;
+          if (eops == 2'd2) stop = 1'b1;
+        end
+      end
+    end
+    // A beat that ends inside a frame must be full
+    if (n != 4'd8) begin
+      n = upto_eop;
+      for (i = 0; i < BD_MRX_SEGS; i = i + 1) begin
+        if (i >= upto_eop) take_c[SW*i+:SW] = {SW{1'b0}};
+      end
+    end
+  end
+
+  wire [BD_MRX_FIFO_AW:0] pushed = {3'd0, bd_mrx_delin_count};
+  wire [BD_MRX_FIFO_AW:0] popped = {3'd0, n};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr               <= {BD_MRX_FIFO_AW{1'b0}};
+      rd_ptr               <= {BD_MRX_FIFO_AW{1'b0}};
+      fill                 <= {(BD_MRX_FIFO_AW + 1) {1'b0}};
+      tail_open            <= 1'b0;
+      bd_mrx_fifo_valid_s2 <= 1'b0;
+      bd_mrx_ev_overflow   <= 1'b0;
+    end else begin
+      wr_ptr               <= wr_ptr + pushed[BD_MRX_FIFO_AW-1:0];
+      rd_ptr               <= rd_ptr + popped[BD_MRX_FIFO_AW-1:0];
+      fill                 <= fill + pushed - popped;
+      tail_open            <= bd_mrx_delin_tail_open;
+      bd_mrx_fifo_valid_s2 <= (n != 4'd0);
+      bd_mrx_ev_overflow   <= ({25'd0, fill} + {25'd0, pushed} > BD_MRX_FIFO_DEPTH);
+    end
+  end
+
+  // Segment storage and beat data need no reset
+  wire [BD_MRX_FIFO_AW-1:0] tail = wr_ptr - 1'b1;
+  always @(posedge clk) begin
+    if (bd_mrx_delin_patch) begin
+      mem[tail][BD_MRX_SE_EOP] <= 1'b1;
+      mem[tail][BD_MRX_SE_STATUS+:3] <= bd_mrx_delin_patch_status;
+    end
+    for (i = 0; i < BD_MRX_BEAT_SEGS; i = i + 1) begin
+      if (i < bd_mrx_delin_count) mem[wr_ptr+i[BD_MRX_FIFO_AW-1:0]] <= bd_mrx_delin_seg[SW*i+:SW];
+    end
+    bd_mrx_fifo_seg_s2 <= take_c;
+  end
+
+endmodule

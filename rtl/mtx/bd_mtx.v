@@ -1,0 +1,273 @@
+// MAC transmit
+
+module bd_mtx (
+    input  wire          clk,
+    input  wire          rst_n,
+    // client TX bus
+    input  wire          tx_valid,
+    output wire          tx_ready,
+    input  wire [1023:0] tx_data,
+    input  wire [   7:0] tx_sop,
+    input  wire [   7:0] tx_eop,
+    input  wire [   7:0] tx_err,
+    input  wire [  31:0] tx_empty,
+    input  wire [  23:0] tx_class,
+    input  wire [   7:0] tx_ts_req,
+    input  wire [ 127:0] tx_ts_tag,
+    // pacing, slots and markers
+    input  wire          bd_pcs_req,
+    input  wire          bd_pcs_slot_req,
+    input  wire          bd_lane_mk_debt,
+    // link state
+    input  wire          link_up,
+    input  wire          bd_cdc_remote_fault,
+    // retry unit
+    input  wire [  11:0] bd_llr_seq,
+    input  wire          bd_llr_abort,
+    // time
+    input  wire [  79:0] time_now,
+    input  wire [  31:0] time_incr,
+    input  wire [   1:0] bd_fenc_ts_fire,
+    // beat out
+    output wire          bd_mtx_beat_valid,
+    output wire [1023:0] bd_mtx_beat,
+    output wire [  15:0] bd_mtx_beat_ctrl,
+    output wire [   3:0] bd_mtx_beat_mark,
+    // TX time stamps
+    output wire          txts_valid,
+    output wire [  15:0] txts_tag,
+    output wire [  79:0] txts_time,
+    output wire [   1:0] txts_replay,
+    // statistics events
+    output wire [   1:0] bd_mtx_ev_frames,
+    output wire [  14:0] bd_mtx_ev_bytes,
+    output wire [  13:0] bd_mtx_ev_bins,
+    output wire [   1:0] bd_mtx_ev_err,
+    output wire [   1:0] bd_mtx_ev_oversize,
+    output wire [   1:0] bd_mtx_ev_drop,
+    output wire [   1:0] bd_mtx_ev_abort,
+    output wire [   4:0] bd_mtx_ev_debt_paid,
+    output wire [   4:0] bd_mtx_ev_filler,
+    output wire          bd_mtx_ev_ts_lost
+);
+
+  // Shared constants: each unit uses only some of them
+  // verilator lint_off UNUSEDPARAM
+  `include "bd_defs.vh"
+  `include "bd_mtx.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  // Input stage
+  wire          bd_mtx_space_ok;
+  wire          bd_mtx_in_take;
+  wire [1023:0] bd_mtx_in_crc_data;
+  wire [   7:0] bd_mtx_in_crc_sop;
+  wire          bd_mtx_in_valid_s1;
+  wire [1023:0] bd_mtx_in_data_s1;
+  wire [   7:0] bd_mtx_in_use_s1;
+  wire [   7:0] bd_mtx_in_sop_s1;
+  wire [   7:0] bd_mtx_in_end_s1;
+  wire [  15:0] bd_mtx_in_kind_s1;
+  wire [  39:0] bd_mtx_in_bytes_s1;
+  wire [   7:0] bd_mtx_in_short_s1;
+  wire [  15:0] bd_mtx_in_k_s1;
+  wire [ 111:0] bd_mtx_in_len_s1;
+  wire [  23:0] bd_mtx_in_class_s1;
+  wire [   7:0] bd_mtx_in_ts_s1;
+  wire [ 127:0] bd_mtx_in_tag_s1;
+  wire [   7:0] bd_mtx_in_ev_err_s1;
+  wire [   7:0] bd_mtx_in_ev_over_s1;
+  wire [   7:0] bd_mtx_in_ev_drop_s1;
+  wire [   7:0] bd_mtx_in_ev_abort_s1;
+
+  bd_mtx_in u_in (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .tx_valid             (tx_valid),
+      .tx_ready             (tx_ready),
+      .tx_data              (tx_data),
+      .tx_sop               (tx_sop),
+      .tx_eop               (tx_eop),
+      .tx_err               (tx_err),
+      .tx_empty             (tx_empty),
+      .tx_class             (tx_class),
+      .tx_ts_req            (tx_ts_req),
+      .tx_ts_tag            (tx_ts_tag),
+      .link_up              (link_up),
+      .bd_cdc_remote_fault  (bd_cdc_remote_fault),
+      .bd_llr_abort         (bd_llr_abort),
+      .bd_mtx_space_ok      (bd_mtx_space_ok),
+      .bd_mtx_in_take       (bd_mtx_in_take),
+      .bd_mtx_in_crc_data   (bd_mtx_in_crc_data),
+      .bd_mtx_in_crc_sop    (bd_mtx_in_crc_sop),
+      .bd_mtx_in_valid_s1   (bd_mtx_in_valid_s1),
+      .bd_mtx_in_data_s1    (bd_mtx_in_data_s1),
+      .bd_mtx_in_use_s1     (bd_mtx_in_use_s1),
+      .bd_mtx_in_sop_s1     (bd_mtx_in_sop_s1),
+      .bd_mtx_in_end_s1     (bd_mtx_in_end_s1),
+      .bd_mtx_in_kind_s1    (bd_mtx_in_kind_s1),
+      .bd_mtx_in_bytes_s1   (bd_mtx_in_bytes_s1),
+      .bd_mtx_in_short_s1   (bd_mtx_in_short_s1),
+      .bd_mtx_in_k_s1       (bd_mtx_in_k_s1),
+      .bd_mtx_in_len_s1     (bd_mtx_in_len_s1),
+      .bd_mtx_in_class_s1   (bd_mtx_in_class_s1),
+      .bd_mtx_in_ts_s1      (bd_mtx_in_ts_s1),
+      .bd_mtx_in_tag_s1     (bd_mtx_in_tag_s1),
+      .bd_mtx_in_ev_err_s1  (bd_mtx_in_ev_err_s1),
+      .bd_mtx_in_ev_over_s1 (bd_mtx_in_ev_over_s1),
+      .bd_mtx_in_ev_drop_s1 (bd_mtx_in_ev_drop_s1),
+      .bd_mtx_in_ev_abort_s1(bd_mtx_in_ev_abort_s1)
+  );
+
+  // CRC state at segment ends
+  wire [255:0] bd_mtx_crc_state;
+
+  bd_crc32_beat #(
+      .SEGS     (BD_MTX_SEGS),
+      .SEG_BYTES(BD_MTX_SEG_BYTES)
+  ) u_crc (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (bd_mtx_in_take),
+      .in_data  (bd_mtx_in_crc_data),
+      .in_sop   (bd_mtx_in_crc_sop),
+      .out_state(bd_mtx_crc_state)
+  );
+
+  // Word groups
+  wire [                             5:0] bd_mtx_group_count;
+  wire                                    bd_mtx_group_valid_s2;
+  wire [BD_MTX_IW*BD_MTX_GROUP_MAX*8-1:0] bd_mtx_group_word_s2;
+  wire [                            31:0] bd_mtx_group_cnt_s2;
+  wire [                            47:0] bd_mtx_group_off_s2;
+  wire [                             5:0] bd_mtx_group_total_s2;
+  wire [                             1:0] bd_mtx_group_fix_valid_s2;
+  wire [                             5:0] bd_mtx_group_fix_seg_s2;
+  wire [                             9:0] bd_mtx_group_fix_sel_s2;
+  wire [                            11:0] bd_mtx_group_fix_word_s2;
+  wire [                             5:0] bd_mtx_group_fix_byte_s2;
+  wire [                             1:0] bd_mtx_group_tag_push;
+  wire [                            35:0] bd_mtx_group_tag;
+
+  bd_mtx_group u_group (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .bd_mtx_in_valid_s1       (bd_mtx_in_valid_s1),
+      .bd_mtx_in_data_s1        (bd_mtx_in_data_s1),
+      .bd_mtx_in_use_s1         (bd_mtx_in_use_s1),
+      .bd_mtx_in_sop_s1         (bd_mtx_in_sop_s1),
+      .bd_mtx_in_end_s1         (bd_mtx_in_end_s1),
+      .bd_mtx_in_kind_s1        (bd_mtx_in_kind_s1),
+      .bd_mtx_in_bytes_s1       (bd_mtx_in_bytes_s1),
+      .bd_mtx_in_short_s1       (bd_mtx_in_short_s1),
+      .bd_mtx_in_k_s1           (bd_mtx_in_k_s1),
+      .bd_mtx_in_len_s1         (bd_mtx_in_len_s1),
+      .bd_mtx_in_class_s1       (bd_mtx_in_class_s1),
+      .bd_mtx_in_ts_s1          (bd_mtx_in_ts_s1),
+      .bd_mtx_in_tag_s1         (bd_mtx_in_tag_s1),
+      .bd_mtx_in_ev_err_s1      (bd_mtx_in_ev_err_s1),
+      .bd_mtx_in_ev_over_s1     (bd_mtx_in_ev_over_s1),
+      .bd_mtx_in_ev_drop_s1     (bd_mtx_in_ev_drop_s1),
+      .bd_mtx_in_ev_abort_s1    (bd_mtx_in_ev_abort_s1),
+      .bd_llr_seq               (bd_llr_seq),
+      .bd_lane_mk_debt          (bd_lane_mk_debt),
+      .bd_mtx_group_count       (bd_mtx_group_count),
+      .bd_mtx_group_valid_s2    (bd_mtx_group_valid_s2),
+      .bd_mtx_group_word_s2     (bd_mtx_group_word_s2),
+      .bd_mtx_group_cnt_s2      (bd_mtx_group_cnt_s2),
+      .bd_mtx_group_off_s2      (bd_mtx_group_off_s2),
+      .bd_mtx_group_total_s2    (bd_mtx_group_total_s2),
+      .bd_mtx_group_fix_valid_s2(bd_mtx_group_fix_valid_s2),
+      .bd_mtx_group_fix_seg_s2  (bd_mtx_group_fix_seg_s2),
+      .bd_mtx_group_fix_sel_s2  (bd_mtx_group_fix_sel_s2),
+      .bd_mtx_group_fix_word_s2 (bd_mtx_group_fix_word_s2),
+      .bd_mtx_group_fix_byte_s2 (bd_mtx_group_fix_byte_s2),
+      .bd_mtx_group_tag_push    (bd_mtx_group_tag_push),
+      .bd_mtx_group_tag         (bd_mtx_group_tag),
+      .bd_mtx_ev_frames         (bd_mtx_ev_frames),
+      .bd_mtx_ev_bytes          (bd_mtx_ev_bytes),
+      .bd_mtx_ev_err            (bd_mtx_ev_err),
+      .bd_mtx_ev_oversize       (bd_mtx_ev_oversize),
+      .bd_mtx_ev_drop           (bd_mtx_ev_drop),
+      .bd_mtx_ev_abort          (bd_mtx_ev_abort),
+      .bd_mtx_ev_bins           (bd_mtx_ev_bins),
+      .bd_mtx_ev_debt_paid      (bd_mtx_ev_debt_paid)
+  );
+
+  // Merge and FCS
+  wire                                 bd_mtx_merge_valid_s3;
+  wire [BD_MTX_IW*BD_MTX_LIST_MAX-1:0] bd_mtx_merge_word_s3;
+  wire [                          5:0] bd_mtx_merge_count_s3;
+  wire [                          1:0] bd_mtx_merge_fix_valid_s3;
+  wire [                         11:0] bd_mtx_merge_fix_word_s3;
+  wire [                          5:0] bd_mtx_merge_fix_byte_s3;
+  wire [                         63:0] bd_mtx_merge_fcs_s3;
+
+  bd_mtx_merge u_merge (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .bd_mtx_group_valid_s2    (bd_mtx_group_valid_s2),
+      .bd_mtx_group_word_s2     (bd_mtx_group_word_s2),
+      .bd_mtx_group_cnt_s2      (bd_mtx_group_cnt_s2),
+      .bd_mtx_group_off_s2      (bd_mtx_group_off_s2),
+      .bd_mtx_group_total_s2    (bd_mtx_group_total_s2),
+      .bd_mtx_group_fix_valid_s2(bd_mtx_group_fix_valid_s2),
+      .bd_mtx_group_fix_seg_s2  (bd_mtx_group_fix_seg_s2),
+      .bd_mtx_group_fix_sel_s2  (bd_mtx_group_fix_sel_s2),
+      .bd_mtx_group_fix_word_s2 (bd_mtx_group_fix_word_s2),
+      .bd_mtx_group_fix_byte_s2 (bd_mtx_group_fix_byte_s2),
+      .bd_mtx_crc_state         (bd_mtx_crc_state),
+      .bd_mtx_merge_valid_s3    (bd_mtx_merge_valid_s3),
+      .bd_mtx_merge_word_s3     (bd_mtx_merge_word_s3),
+      .bd_mtx_merge_count_s3    (bd_mtx_merge_count_s3),
+      .bd_mtx_merge_fix_valid_s3(bd_mtx_merge_fix_valid_s3),
+      .bd_mtx_merge_fix_word_s3 (bd_mtx_merge_fix_word_s3),
+      .bd_mtx_merge_fix_byte_s3 (bd_mtx_merge_fix_byte_s3),
+      .bd_mtx_merge_fcs_s3      (bd_mtx_merge_fcs_s3)
+  );
+
+  // Word buffer and beats
+  wire [7:0] bd_mtx_fifo_fill;
+
+  bd_mtx_fifo u_fifo (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .bd_mtx_merge_valid_s3    (bd_mtx_merge_valid_s3),
+      .bd_mtx_merge_word_s3     (bd_mtx_merge_word_s3),
+      .bd_mtx_merge_count_s3    (bd_mtx_merge_count_s3),
+      .bd_mtx_merge_fix_valid_s3(bd_mtx_merge_fix_valid_s3),
+      .bd_mtx_merge_fix_word_s3 (bd_mtx_merge_fix_word_s3),
+      .bd_mtx_merge_fix_byte_s3 (bd_mtx_merge_fix_byte_s3),
+      .bd_mtx_merge_fcs_s3      (bd_mtx_merge_fcs_s3),
+      .bd_pcs_req               (bd_pcs_req),
+      .bd_pcs_slot_req          (bd_pcs_slot_req),
+      .bd_mtx_fifo_fill         (bd_mtx_fifo_fill),
+      .bd_mtx_beat_valid        (bd_mtx_beat_valid),
+      .bd_mtx_beat              (bd_mtx_beat),
+      .bd_mtx_beat_ctrl         (bd_mtx_beat_ctrl),
+      .bd_mtx_beat_mark         (bd_mtx_beat_mark),
+      .bd_mtx_ev_filler         (bd_mtx_ev_filler)
+  );
+
+  // Admit a beat only when its worst case fits behind the words in flight
+  wire [8:0] in_flight = {1'b0, bd_mtx_fifo_fill} + {3'd0, bd_mtx_group_count} +
+                         {3'd0, bd_mtx_group_total_s2} + {3'd0, bd_mtx_merge_count_s3};
+  assign bd_mtx_space_ok = ({23'd0, in_flight} <= BD_MTX_FIFO_DEPTH - BD_MTX_LIST_MAX);
+
+  // Time stamps
+  bd_mtx_ts u_ts (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .bd_mtx_group_tag_push(bd_mtx_group_tag_push),
+      .bd_mtx_group_tag     (bd_mtx_group_tag),
+      .bd_fenc_ts_fire      (bd_fenc_ts_fire),
+      .time_now             (time_now),
+      .time_incr            (time_incr),
+      .txts_valid           (txts_valid),
+      .txts_tag             (txts_tag),
+      .txts_time            (txts_time),
+      .txts_replay          (txts_replay),
+      .bd_mtx_ev_ts_lost    (bd_mtx_ev_ts_lost)
+  );
+
+endmodule

@@ -1,0 +1,143 @@
+// MAC transmit time stamps
+
+module bd_mtx_ts (
+    input  wire        clk,
+    input  wire        rst_n,
+    // tags in start order
+    input  wire [ 1:0] bd_mtx_group_tag_push,
+    input  wire [35:0] bd_mtx_group_tag,
+    // fires from the encoder
+    input  wire [ 1:0] bd_fenc_ts_fire,
+    input  wire [79:0] time_now,
+    input  wire [31:0] time_incr,
+    // report
+    output reg         txts_valid,
+    output reg  [15:0] txts_tag,
+    output reg  [79:0] txts_time,
+    output reg  [ 1:0] txts_replay,
+    output reg         bd_mtx_ev_ts_lost
+);
+
+  // Shared constants: each unit uses only some of them
+  // verilator lint_off UNUSEDPARAM
+  `include "bd_defs.vh"
+  `include "bd_mtx.vh"
+  `include "bd_lane.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  // Tag queue
+  reg [17:0] tag_mem[0:BD_MTX_TAG_DEPTH-1];
+  reg [BD_MTX_TAG_AW-1:0] tag_wr;
+  reg [BD_MTX_TAG_AW-1:0] tag_rd;
+  reg [BD_MTX_TAG_AW:0] tag_fill;
+
+  wire [1:0] tag_in = bd_mtx_group_tag_push[0] + bd_mtx_group_tag_push[1];
+  wire [1:0] fire_ok = ({1'b0, tag_fill} >= {6'd0, bd_fenc_ts_fire}) ? bd_fenc_ts_fire
+                                                                     : tag_fill[1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_wr   <= {BD_MTX_TAG_AW{1'b0}};
+      tag_rd   <= {BD_MTX_TAG_AW{1'b0}};
+      tag_fill <= {(BD_MTX_TAG_AW + 1) {1'b0}};
+    end else begin
+      tag_wr <= tag_wr + {{(BD_MTX_TAG_AW - 2) {1'b0}}, tag_in};
+      tag_rd <= tag_rd + {{(BD_MTX_TAG_AW - 2) {1'b0}}, fire_ok};
+      tag_fill <= tag_fill + {{(BD_MTX_TAG_AW - 1) {1'b0}}, tag_in}
+                  - {{(BD_MTX_TAG_AW - 1) {1'b0}}, fire_ok};
+    end
+  end
+
+  // Tag storage needs no reset
+  always @(posedge clk) begin
+    if (bd_mtx_group_tag_push[0]) tag_mem[tag_wr] <= bd_mtx_group_tag[17:0];
+    if (bd_mtx_group_tag_push[1]) tag_mem[tag_wr+1'b1] <= bd_mtx_group_tag[35:18];
+  end
+
+  // Offset to the lane pins
+  reg [33:0] offset;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) offset <= 34'd0;
+    else offset <= BD_LANE_TX_LAT[1:0] * {2'd0, time_incr};
+  end
+
+  // Capture the fire time, then add in two halves
+  reg [ 1:0] fire_s1;
+  reg [35:0] tags_s1;
+  reg [79:0] time_s1;
+  reg [ 1:0] fire_s2;
+  reg [35:0] tags_s2;
+  reg [40:0] low_s2;
+  reg [39:0] high_s2;
+  reg [ 1:0] fire_s3;
+  reg [35:0] tags_s3;
+  reg [79:0] time_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fire_s1 <= 2'd0;
+      tags_s1 <= 36'd0;
+      time_s1 <= 80'd0;
+      fire_s2 <= 2'd0;
+      tags_s2 <= 36'd0;
+      low_s2  <= 41'd0;
+      high_s2 <= 40'd0;
+      fire_s3 <= 2'd0;
+      tags_s3 <= 36'd0;
+      time_s3 <= 80'd0;
+    end else begin
+      fire_s1 <= fire_ok;
+      tags_s1 <= {tag_mem[tag_rd+1'b1], tag_mem[tag_rd]};
+      time_s1 <= time_now;
+      fire_s2 <= fire_s1;
+      tags_s2 <= tags_s1;
+      low_s2  <= {1'b0, time_s1[39:0]} + {7'd0, offset};
+      high_s2 <= time_s1[79:40];
+      fire_s3 <= fire_s2;
+      tags_s3 <= tags_s2;
+      time_s3 <= {high_s2 + {39'd0, low_s2[40]}, low_s2[39:0]};
+    end
+  end
+
+  // Report queue, one stamp a cycle
+  reg [97:0] rep_mem[0:BD_MTX_TXTS_DEPTH-1];
+  reg [BD_MTX_TXTS_AW-1:0] rep_wr;
+  reg [BD_MTX_TXTS_AW-1:0] rep_rd;
+  reg [BD_MTX_TXTS_AW:0] rep_fill;
+  wire [1:0] rep_in = (fire_s3 > 2'd2) ? 2'd2 : fire_s3;
+  wire room = ({27'd0, rep_fill} <= BD_MTX_TXTS_DEPTH - 2);
+  wire [1:0] rep_push = room ? rep_in : 2'd0;
+  wire rep_pop = (rep_fill != 0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rep_wr            <= {BD_MTX_TXTS_AW{1'b0}};
+      rep_rd            <= {BD_MTX_TXTS_AW{1'b0}};
+      rep_fill          <= {(BD_MTX_TXTS_AW + 1) {1'b0}};
+      txts_valid        <= 1'b0;
+      txts_tag          <= 16'd0;
+      txts_time         <= 80'd0;
+      txts_replay       <= 2'd0;
+      bd_mtx_ev_ts_lost <= 1'b0;
+    end else begin
+      rep_wr <= rep_wr + {{(BD_MTX_TXTS_AW - 2) {1'b0}}, rep_push};
+      rep_rd <= rep_rd + {{(BD_MTX_TXTS_AW - 1) {1'b0}}, rep_pop};
+      rep_fill          <= rep_fill + {{(BD_MTX_TXTS_AW - 1) {1'b0}}, rep_push}
+                           - {{BD_MTX_TXTS_AW{1'b0}}, rep_pop};
+      txts_valid <= rep_pop;
+      bd_mtx_ev_ts_lost <= ~room & (rep_in != 2'd0);
+      if (rep_pop) begin
+        txts_tag    <= rep_mem[rep_rd][15:0];
+        txts_replay <= rep_mem[rep_rd][17:16];
+        txts_time   <= rep_mem[rep_rd][97:18];
+      end
+    end
+  end
+
+  // Report storage needs no reset
+  always @(posedge clk) begin
+    if (rep_push != 2'd0) rep_mem[rep_wr] <= {time_s3, tags_s3[17:0]};
+    if (rep_push == 2'd2) rep_mem[rep_wr+1'b1] <= {time_s3, tags_s3[35:18]};
+  end
+
+endmodule
