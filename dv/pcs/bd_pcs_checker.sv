@@ -1,0 +1,90 @@
+// PCS assertions
+
+module bd_pcs_tx_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       bd_lane_req,
+    input logic       bd_pcs_req,
+    input logic       bd_pcs_msg_ready,
+    input logic       msg_valid,
+    input logic       msg_nack,
+    input logic [2:0] queue_count,
+    input logic [5:0] nack_left,
+    input logic       msg_placed,
+    input logic       nack_pend_valid,
+    input logic       valid_s1,
+    input logic       req_d2
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Request passes through in one cycle
+  a_req_pass : assert property (bd_pcs_req == $past(bd_lane_req));
+
+  // Beat timing through the MAC and stage 1
+  a_beat_lat : assert property (bd_pcs_req |-> ##3 valid_s1);
+  a_s1_only : assert property (valid_s1 |-> $past(req_d2));
+
+  // Queue stays in range and never pops empty
+  a_queue_range : assert property (queue_count <= 3'd4);
+  a_pop_nonempty : assert property (msg_placed |-> queue_count != 3'd0);
+  a_ready_full : assert property (queue_count == 3'd4 |-> !bd_pcs_msg_ready);
+  a_nack_range : assert property (nack_left <= 6'd32);
+  a_nack_hold : assert property (nack_pend_valid && nack_left != 6'd0 |=> nack_pend_valid);
+  a_accept_nack : assert property (msg_valid && bd_pcs_msg_ready && msg_nack |=> nack_pend_valid);
+
+endmodule
+
+module bd_pcs_rx_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       bd_fcor_beat_valid,
+    input logic       bd_lane_rx_align,
+    input logic       bd_pcs_rx_valid,
+    input logic [3:0] bd_pcs_rx_poison,
+    input logic       bd_pcs_rx_local_fault,
+    input logic       known_s1,
+    input logic       valid_s1
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Fixed receive latency
+  a_rx_lat : assert property (bd_fcor_beat_valid |-> ##2 bd_pcs_rx_valid);
+  a_rx_only : assert property (bd_pcs_rx_valid |-> $past(bd_fcor_beat_valid, 2));
+
+  // Beats without scrambler state leave poisoned
+  a_unknown_poison : assert property (valid_s1 && !known_s1 |=> bd_pcs_rx_poison == 4'hF);
+
+  // Local fault follows alignment
+  a_local_fault : assert property (!bd_lane_rx_align |=> bd_pcs_rx_local_fault);
+
+endmodule
+
+module bd_pcs_snoop_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       bd_lane_rx_align,
+    input logic       bd_pcs_snoop_valid,
+    input logic [3:0] pass_c
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Reports come only from a passing slot
+  a_report_pass : assert property (bd_pcs_snoop_valid |-> $past(pass_c) != 4'd0);
+
+  // Nothing is found on an unaligned line
+  a_no_align : assert property (!bd_lane_rx_align |-> ##3 pass_c == 4'd0);
+
+endmodule
+
+bind bd_pcs_tx bd_pcs_tx_checker u_tx_checker (.*);
+bind bd_pcs_rx bd_pcs_rx_checker u_rx_checker (.*);
+bind bd_pcs_snoop bd_pcs_snoop_checker u_snoop_checker (.*);

@@ -1,0 +1,702 @@
+// PCS loopback testbench
+
+`timescale 1ps / 1ps
+
+module tb_pcs;
+
+  `include "bd_pcs_model.svh"
+
+  localparam int PERIOD = 2353;
+  localparam int RUN_CYCLES = 12000;
+  localparam int DRAIN_CYCLES = 3000;
+  localparam int WATCHDOG = 40000;
+  localparam int PIPE = 3;
+  localparam int TX_LAT = 2;
+  localparam int RX_LAT = 2;
+  localparam int SNOOP_LAT = 4;
+
+  bit clk = 0;
+  bit rst_n = 0;
+  always #(PERIOD / 2) clk = ~clk;
+
+  // DUT signals
+  logic          bd_lane_req;
+  logic          bd_lane_req_reseed;
+  logic [1023:0] bd_mtx_beat;
+  logic [  15:0] bd_mtx_beat_ctrl;
+  logic [   3:0] bd_mtx_beat_mark;
+  logic          msg_valid;
+  logic [  47:0] msg_data;
+  logic          msg_urgent;
+  logic          msg_nack;
+  logic          local_fault_in;
+  logic          remote_fault_in;
+  wire           bd_pcs_req;
+  wire           bd_pcs_slot_req;
+  wire           bd_pcs_msg_ready;
+  wire  [1027:0] bd_pcs_tx_beat;
+  wire  [   3:0] bd_pcs_tx_beat_mark;
+  wire  [   1:0] bd_pcs_ev_msg_sent;
+  logic [1027:0] fcor_beat;
+  logic          fcor_valid;
+  logic          fcor_poison;
+  logic          fcor_first;
+  logic          fcor_reseed;
+  logic          fcor_byp;
+  logic [  11:0] fcor_age;
+  logic [ 999:0] raw_sym;
+  logic          raw_valid;
+  logic          raw_cw_start;
+  logic [   6:0] raw_cw_off;
+  logic          lane_cw_marker;
+  logic          align;
+  int            raw_line_idx;
+  logic          raw_line_marker;
+  wire  [1023:0] rx_words;
+  wire  [  15:0] rx_ctrl;
+  wire  [   3:0] rx_poison;
+  wire           rx_valid;
+  wire           rx_first;
+  wire           rx_byp;
+  wire  [  11:0] rx_age;
+  wire           rx_local_fault;
+  wire           rx_remote_fault;
+  wire           snoop_valid;
+  wire  [  47:0] snoop_msg;
+  wire  [   2:0] ev_bad_block;
+  wire  [   4:0] ev_msg_drop;
+
+  bd_pcs dut (
+      .clk_core              (clk),
+      .rst_core_n            (rst_n),
+      .clk_rx                (clk),
+      .rst_rx_n              (rst_n),
+      .bd_lane_req           (bd_lane_req),
+      .bd_lane_req_reseed    (bd_lane_req_reseed),
+      .bd_mtx_beat           (bd_mtx_beat),
+      .bd_mtx_beat_ctrl      (bd_mtx_beat_ctrl),
+      .bd_mtx_beat_mark      (bd_mtx_beat_mark),
+      .msg_valid             (msg_valid),
+      .msg_data              (msg_data),
+      .msg_urgent            (msg_urgent),
+      .msg_nack              (msg_nack),
+      .bd_cdc_local_fault    (local_fault_in),
+      .bd_cdc_remote_fault   (remote_fault_in),
+      .cfg_fault_en          (1'b1),
+      .bd_pcs_req            (bd_pcs_req),
+      .bd_pcs_slot_req       (bd_pcs_slot_req),
+      .bd_pcs_msg_ready      (bd_pcs_msg_ready),
+      .bd_pcs_tx_beat        (bd_pcs_tx_beat),
+      .bd_pcs_tx_beat_mark   (bd_pcs_tx_beat_mark),
+      .bd_pcs_ev_msg_sent    (bd_pcs_ev_msg_sent),
+      .bd_fcor_beat          (fcor_beat),
+      .bd_fcor_beat_valid    (fcor_valid),
+      .bd_fcor_beat_poison   (fcor_poison),
+      .bd_fcor_beat_first    (fcor_first),
+      .bd_fcor_beat_reseed   (fcor_reseed),
+      .bd_fcor_beat_byp      (fcor_byp),
+      .bd_fcor_beat_age      (fcor_age),
+      .bd_fsyn_raw_sym       (raw_sym),
+      .bd_fsyn_raw_valid     (raw_valid),
+      .bd_fsyn_raw_cw_start  (raw_cw_start),
+      .bd_fsyn_raw_cw_off    (raw_cw_off),
+      .bd_lane_rx_cw_marker  (lane_cw_marker),
+      .bd_lane_rx_align      (align),
+      .bd_pcs_rx_words       (rx_words),
+      .bd_pcs_rx_ctrl        (rx_ctrl),
+      .bd_pcs_rx_poison      (rx_poison),
+      .bd_pcs_rx_valid       (rx_valid),
+      .bd_pcs_rx_first       (rx_first),
+      .bd_pcs_rx_byp         (rx_byp),
+      .bd_pcs_rx_age         (rx_age),
+      .bd_pcs_rx_local_fault (rx_local_fault),
+      .bd_pcs_rx_remote_fault(rx_remote_fault),
+      .bd_pcs_snoop_valid    (snoop_valid),
+      .bd_pcs_snoop_msg      (snoop_msg),
+      .bd_pcs_ev_bad_block   (ev_bad_block),
+      .bd_pcs_ev_msg_drop    (ev_msg_drop)
+  );
+
+  // Results
+  int passed = 0;
+  int failed = 0;
+  int cyc = 0;
+  bit traffic_on = 0;
+
+  task automatic check(bit ok, string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      if (failed < 20) $display("FAIL cycle %0d: %s", cyc, what);
+    end
+  endtask
+
+  // Beat roles in line order
+  typedef struct {
+    bit reseed;
+    bit first;
+    int cw;
+  } role_t;
+
+  function automatic role_t role_of(int k);
+    role_t r;
+    int per = 5 * MDL_MK_PERIOD - 1;
+    int group = k / per;
+    int rest = k % per;
+    if (rest < 4) begin
+      r.cw = group * MDL_MK_PERIOD;
+      r.reseed = (rest == 0);
+      r.first = (rest == 0);
+    end else begin
+      r.cw = group * MDL_MK_PERIOD + 1 + (rest - 4) / 5;
+      r.reseed = 0;
+      r.first = ((rest - 4) % 5 == 0);
+    end
+    return r;
+  endfunction
+
+  // Word stream from the MAC side
+  typedef struct {
+    bit [63:0] w;
+    bit c;
+  } word_t;
+  word_t stream[$];
+  int frames_made = 0;
+
+  function automatic word_t mk_ctrl(bit [63:0] w);
+    word_t x;
+    x.w = w;
+    x.c = 1;
+    return x;
+  endfunction
+
+  task automatic make_frame();
+    int len = $urandom_range(64, 400);
+    bit [47:0] st;
+    int idles;
+    st = {23'd0, 8'($urandom_range(0, 255)), 2'($urandom), 3'($urandom), 12'($urandom)};
+    st[47:17] = 0;
+    stream.push_back(mk_ctrl({mdl_check(st), st, 8'h02}));
+    for (int i = 0; i < len / 8; i++) begin
+      word_t d;
+      d.w = {$urandom, $urandom};
+      d.c = 0;
+      stream.push_back(d);
+    end
+    case ($urandom_range(0, 19))
+      0: stream.push_back(mk_ctrl(64'h3));
+      1: stream.push_back(mk_ctrl(64'h4));
+      default: begin
+        bit [55:0] tail = {$urandom, $urandom};
+        int n = len % 8;
+        for (int k = n; k < 7; k++) tail[8*k+:8] = 0;
+        stream.push_back(mk_ctrl({tail, 4'h0, 4'(8 + n)}));
+      end
+    endcase
+    idles = $urandom_range(0, 9) < 7 ? $urandom_range(0, 2) : $urandom_range(3, 30);
+    for (int i = 0; i < idles; i++) stream.push_back(mk_ctrl(64'h1));
+    frames_made++;
+  endtask
+
+  // Requests and the MAC model
+  int req_issued = 0;
+  int beats_out = 0;
+  int line_beats_used = 0;
+  bit [1023:0] pipe_words;
+  bit [15:0] pipe_ctrl;
+  bit [3:0] pipe_mark;
+  bit pipe_valid = 0;
+  bit mtx_valid = 0;
+
+  typedef struct {
+    int due;
+    bit [63:0] w[16];
+    bit c[16];
+    bit lf;
+    bit rf;
+    bit [3:0] mark;
+    role_t role;
+  } tx_exp_t;
+  tx_exp_t tx_exp[$];
+  int mtx_beats = 0;
+
+  // Message bookkeeping
+  bit [63:0] exp_msgs[$];
+  bit [63:0] exp_nacks[$];
+  bit nack_corrupt[$];
+  int nack_copies = 0;
+  int msgs_sent = 0;
+  int nacks_sent = 0;
+  int slot_beats = 0;
+
+  // Transmitted beats kept for the line and the receiver
+  typedef struct {
+    bit [1027:0] beat;
+    role_t role;
+    bit [3:0] nack_blocks;
+    int nack_index;
+  } tx_beat_t;
+  tx_beat_t line_q[$];
+  tx_beat_t rx_pipe[$];
+
+  // Scrambler model of the transmit check
+  bit [57:0] tx_scr;
+  localparam bit [57:0] SEED = 58'h2AA_5555_0F0F_33CC;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bd_lane_req <= 0;
+      bd_lane_req_reseed <= 0;
+      msg_valid <= 0;
+      pipe_valid <= 0;
+      mtx_valid <= 0;
+      bd_mtx_beat_ctrl <= 0;
+      bd_mtx_beat <= 0;
+      bd_mtx_beat_mark <= 0;
+    end else begin
+      role_t r;
+      bit go;
+
+      // Issue requests ahead of the line
+      go = traffic_on && (req_issued - line_beats_used < 14) && ($urandom_range(0, 9) != 0);
+      r = role_of(req_issued);
+      bd_lane_req <= go;
+      bd_lane_req_reseed <= go && r.reseed;
+      if (go) req_issued++;
+
+      // Form a beat for each request
+      if (bd_pcs_req) begin
+        if (bd_pcs_slot_req) slot_beats++;
+        for (int w = 0; w < 16; w++) begin
+          word_t x;
+          if (bd_pcs_slot_req && w % 4 == 1) x = mk_ctrl(64'h7);
+          else begin
+            while (stream.size() < 2) make_frame();
+            x = stream.pop_front();
+          end
+          pipe_words[64*w+:64] = x.w;
+          pipe_ctrl[w] = x.c;
+        end
+        pipe_mark = 4'($urandom);
+      end
+      pipe_valid <= bd_pcs_req;
+      mtx_valid <= pipe_valid;
+      if (pipe_valid) begin
+        bd_mtx_beat <= pipe_words;
+        bd_mtx_beat_ctrl <= pipe_ctrl;
+        bd_mtx_beat_mark <= pipe_mark;
+      end else begin
+        bd_mtx_beat <= {16{64'h7}};
+        bd_mtx_beat_ctrl <= 16'hFFFF;
+        bd_mtx_beat_mark <= 0;
+      end
+
+      // Offer messages
+      if (msg_valid && bd_pcs_msg_ready) begin
+        if (msg_nack) begin
+          exp_nacks.push_back(mdl_msg(msg_data));
+          nack_corrupt.push_back($urandom_range(0, 3) == 0);
+        end else exp_msgs.push_back(mdl_msg(msg_data));
+      end
+      if (!msg_valid || bd_pcs_msg_ready) begin
+        automatic bit nack = $urandom_range(0, 5) == 0;
+        msg_valid <= traffic_on && $urandom_range(0, 39) == 0;
+        msg_nack <= nack;
+        msg_urgent <= $urandom_range(0, 3) == 0;
+        msg_data <= {$urandom, 12'($urandom), nack ? 4'h2 : ($urandom_range(0, 1) ? 4'h1 : 4'h3 + 4'($urandom_range(0, 1)))};
+      end
+    end
+  end
+
+  // Fault inputs
+  int fault_timer = 0;
+  always @(posedge clk) begin
+    if (!rst_n || !traffic_on) begin
+      local_fault_in  <= 0;
+      remote_fault_in <= 0;
+    end else begin
+      fault_timer++;
+      if (fault_timer == 3000) local_fault_in <= 1;
+      if (fault_timer == 3060) local_fault_in <= 0;
+      if (fault_timer == 6000) remote_fault_in <= 1;
+      if (fault_timer == 6050) remote_fault_in <= 0;
+    end
+  end
+
+  // Record what the transmitter must send
+  always @(posedge clk) begin
+    if (rst_n && mtx_valid) begin
+      tx_exp_t e;
+      e.due = cyc + TX_LAT;
+      for (int w = 0; w < 16; w++) begin
+        e.w[w] = bd_mtx_beat[64*w+:64];
+        e.c[w] = bd_mtx_beat_ctrl[w];
+      end
+      e.lf = local_fault_in;
+      e.rf = remote_fault_in;
+      e.mark = bd_mtx_beat_mark;
+      e.role = role_of(mtx_beats);
+      mtx_beats++;
+      tx_exp.push_back(e);
+    end
+  end
+
+  // Check each transmitted beat against the model
+  always @(posedge clk) begin
+    if (rst_n && tx_exp.size() > 0 && tx_exp[0].due == cyc) begin
+      automatic tx_exp_t e = tx_exp.pop_front();
+      tx_beat_t tb;
+      automatic bit ok = 1;
+      tb.beat = bd_pcs_tx_beat;
+      tb.role = e.role;
+      tb.nack_blocks = 0;
+      tb.nack_index = nacks_sent;
+      if (e.role.reseed) tx_scr = SEED;
+      check(bd_pcs_tx_beat_mark == e.mark, "time stamp marks follow the beat");
+      for (int q = 0; q < 4; q++) begin
+        automatic bit [256:0] blk = bd_pcs_tx_beat[257*q+:257];
+        automatic bit [255:0] ks = mdl_keystream(tx_scr);
+        mdl_dec_t d;
+        blk[256:1] = blk[256:1] ^ ks;
+        d = mdl_decode(blk);
+        check(!d.bad && d.drop == 0, "transmitted block decodes cleanly");
+        for (int k = 0; k < 4; k++) begin
+          automatic int w = 4 * q + k;
+          automatic bit free = e.c[w] && (e.w[w][3:0] == 1 || e.w[w][3:0] == 7);
+          if (e.lf) begin
+            ok &= d.c[k] && d.w[k] == 64'h206;
+          end else if (e.rf) begin
+            ok &= d.c[k] && d.w[k] == 64'h1;
+          end else if (!free) begin
+            ok &= (d.c[k] == e.c[w]) && (d.w[k] == e.w[w]);
+          end else if (d.c[k] && d.w[k] == 64'h1) begin
+          end else if (d.c[k] && d.w[k][3:0] == 5 && d.w[k][11:8] == 2) begin
+            automatic bit is_front = exp_nacks.size() > 0 && d.w[k] == exp_nacks[0];
+            check(is_front && k == 1, "NACK copy in word 1 and in order");
+            if (is_front) begin
+              nack_copies++;
+              tb.nack_blocks[q] = 1;
+              tb.nack_index = nacks_sent;
+              if (nack_copies == 32) begin
+                void'(exp_nacks.pop_front());
+                nack_copies = 0;
+                nacks_sent++;
+              end
+            end
+          end else if (d.c[k] && d.w[k][3:0] == 5) begin
+            check(exp_msgs.size() > 0 && d.w[k] == exp_msgs[0], "message in order with its check");
+            if (exp_msgs.size() > 0) void'(exp_msgs.pop_front());
+            msgs_sent++;
+          end else ok = 0;
+        end
+      end
+      check(ok, $sformatf("transmitted words match the MAC beat (lf %0d rf %0d)", e.lf, e.rf));
+      beats_out++;
+      line_q.push_back(tb);
+      rx_pipe.push_back(tb);
+    end else if (rst_n && tx_exp.size() > 0) begin
+      check(tx_exp[0].due > cyc, "transmit latency");
+    end
+  end
+
+  // Receive path fed from the transmitter
+  bit [57:0] rx_scr;
+  bit rx_ok = 0;
+  typedef struct {
+    int due;
+    bit [63:0] w[16];
+    bit c[16];
+    bit [3:0] poison;
+    bit first;
+    bit byp;
+    bit [11:0] age;
+    int bad;
+    int drop;
+    bit fault;
+  } rx_exp_t;
+  rx_exp_t rx_exp[$];
+  int align_timer = 0;
+  int corrupted = 0;
+  int rx_beats = 0;
+  int fault_beats = 0;
+  int remote_seen = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fcor_valid <= 0;
+      fcor_reseed <= 0;
+      fcor_first <= 0;
+      fcor_poison <= 0;
+      fcor_byp <= 0;
+      fcor_age <= 0;
+      fcor_beat <= 0;
+      align <= 0;
+    end else begin
+      align_timer++;
+      align <= traffic_on && !(align_timer > 4000 && align_timer < 4100);
+
+      // Model the beat that is presented now
+      if (fcor_valid) begin
+        rx_exp_t e;
+        automatic bit known = align && (rx_ok || fcor_reseed);
+        e.due = cyc + RX_LAT;
+        e.first = fcor_first;
+        e.byp = fcor_byp;
+        e.age = fcor_age;
+        e.bad = 0;
+        e.drop = 0;
+        e.fault = 0;
+        if (fcor_reseed) rx_scr = SEED;
+        for (int q = 0; q < 4; q++) begin
+          automatic bit [256:0] blk = fcor_beat[257*q+:257];
+          automatic bit [255:0] ks = mdl_keystream(rx_scr);
+          mdl_dec_t d;
+          blk[256:1] = blk[256:1] ^ ks;
+          d = mdl_decode(blk);
+          for (int k = 0; k < 4; k++) begin
+            e.w[4*q+k] = known ? d.w[k] : 64'h3;
+            e.c[4*q+k] = known ? d.c[k] : 1;
+          end
+          e.poison[q] = !known || d.bad || fcor_poison;
+          if (known && !fcor_poison) begin
+            e.bad += d.bad;
+            e.drop += d.drop;
+            e.fault |= d.fault;
+          end
+        end
+        if (!align) rx_ok = 0;
+        else if (fcor_reseed) rx_ok = 1;
+        rx_exp.push_back(e);
+      end else if (!align) rx_ok = 0;
+
+      // Present the next transmitted beat after the pipe
+      if (rx_pipe.size() > PIPE) begin
+        automatic tx_beat_t b = rx_pipe.pop_front();
+        automatic bit [1027:0] beat = b.beat;
+        if ($urandom_range(0, 14) == 0) begin
+          automatic int n = $urandom_range(1, 3);
+          for (int i = 0; i < n; i++) beat[$urandom_range(0, 1027)] ^= 1;
+          corrupted++;
+        end
+        fcor_valid <= 1;
+        fcor_beat <= beat;
+        fcor_reseed <= b.role.reseed;
+        fcor_first <= b.role.first;
+        fcor_poison <= $urandom_range(0, 19) == 0;
+        fcor_byp <= 1'($urandom);
+        fcor_age <= 12'($urandom);
+      end else begin
+        fcor_valid <= 0;
+        fcor_reseed <= 0;
+      end
+    end
+  end
+
+  // Compare receiver output
+  always @(posedge clk) begin
+    if (rst_n && rx_exp.size() > 0 && rx_exp[0].due == cyc) begin
+      automatic rx_exp_t e = rx_exp.pop_front();
+      automatic bit ok = rx_valid;
+      for (int w = 0; w < 16; w++) begin
+        ok &= rx_words[64*w+:64] == e.w[w];
+        ok &= rx_ctrl[w] == e.c[w];
+      end
+      check(ok, "received words match the model");
+      check(rx_poison == e.poison, $sformatf("poison %h expected %h", rx_poison, e.poison));
+      check(rx_first == e.first && rx_byp == e.byp && rx_age == e.age, "side band follows the beat");
+      check(ev_bad_block == 3'(e.bad) && ev_msg_drop == 5'(e.drop), "bad block and drop counts");
+      if (e.fault) fault_beats++;
+      rx_beats++;
+    end else if (rst_n && rx_exp.size() > 0) begin
+      check(rx_exp[0].due > cyc && !rx_valid, "receive latency");
+    end
+    if (rst_n && rx_remote_fault) remote_seen++;
+    if (rst_n && cyc > 10) check(rx_local_fault == !$past(align), "local fault follows alignment");
+  end
+
+  // Build the raw line from transmitted beats
+  bit [9:0] sym_q[$];
+  int cw_starts[$];
+  bit cw_marks[$];
+  int stream_pos = 0;
+  int cw_made = 0;
+  bit line_on = 0;
+  int nack_first_line[int];
+  int copy_line[$];
+  int copy_nack[$];
+  bit line_seen[int];
+  bit armed = 0;
+  int armed_from = 0;
+  bit nack_reported[int];
+  int nack_bad_total = 0;
+  int snoop_reports = 0;
+
+  task automatic build_codeword();
+    bit [5139:0] bits;
+    int base = stream_pos + sym_q.size();
+    bit marker = (cw_made % MDL_MK_PERIOD) == 0;
+    int nb = marker ? 4 : 5;
+    for (int b = 0; b < 5; b++) begin
+      bit [1027:0] beat;
+      if (marker && b == 0) begin
+        for (int i = 0; i < 1028; i++) beat[i] = 1'($urandom);
+      end else begin
+        tx_beat_t t = line_q.pop_front();
+        beat = t.beat;
+        for (int q = 0; q < 4; q++) begin
+          if (t.nack_blocks[q]) begin
+            int r = 4 * b + q;
+            int last = base + (257 * r + 128) / 10;
+            if (nack_corrupt[t.nack_index]) beat[257*q+121+$urandom_range(0, 7)] ^= 1;
+            else begin
+              copy_line.push_back(last / 100);
+              copy_nack.push_back(t.nack_index);
+            end
+          end
+        end
+      end
+      bits[1028*b+:1028] = beat;
+    end
+    for (int s = 0; s < 544; s++) sym_q.push_back(s < 514 ? bits[10*s+:10] : 10'($urandom));
+    cw_starts.push_back(base);
+    cw_marks.push_back(marker);
+    cw_made++;
+    line_beats_used += nb;
+  endtask
+
+  function automatic bit cw_in_line(int line, output int off, output bit mk);
+    for (int i = 0; i < cw_starts.size(); i++) begin
+      if (cw_starts[i] >= 100 * line && cw_starts[i] < 100 * line + 100) begin
+        off = cw_starts[i] - 100 * line;
+        mk  = cw_marks[i];
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      raw_valid <= 0;
+      raw_cw_start <= 0;
+      raw_cw_off <= 0;
+      lane_cw_marker <= 0;
+    end else begin
+      int off;
+      bit mk;
+      int line;
+      while (line_q.size() >= 5 && sym_q.size() < 1400) build_codeword();
+      if (!line_on && sym_q.size() >= 1200) line_on = 1;
+      if (line_on && sym_q.size() >= 200) begin
+        line = stream_pos / 100;
+        for (int k = 0; k < 100; k++) raw_sym[10*k+:10] <= sym_q.pop_front();
+        stream_pos += 100;
+        raw_valid <= 1;
+        raw_line_idx <= line;
+        raw_line_marker <= cw_in_line(line, off, mk) && mk;
+        raw_cw_start <= cw_in_line(line, off, mk);
+        raw_cw_off <= 7'(off);
+        lane_cw_marker <= cw_in_line(line, off, mk) && mk;
+        while (cw_starts.size() > 0 && cw_starts[0] + 544 <= stream_pos) begin
+          void'(cw_starts.pop_front());
+          void'(cw_marks.pop_front());
+        end
+      end else begin
+        raw_valid <= 0;
+        raw_cw_start <= 0;
+        check(!line_on || !traffic_on, "raw line kept full");
+      end
+    end
+  end
+
+  // Check snoop reports
+  int raw_line_at[int];
+  always @(posedge clk) begin
+    if (rst_n && raw_valid) begin
+      raw_line_at[raw_line_idx] = cyc;
+      if (!align) armed = 0;
+      else if (!armed && raw_line_marker) begin
+        armed = 1;
+        armed_from = raw_line_idx + 1;
+      end
+      line_seen[raw_line_idx] = armed && align && raw_line_idx >= armed_from;
+
+      // Note the first clean copy the snoop can see
+      for (int i = 0; i < copy_line.size(); i++) begin
+        if (copy_line[i] == raw_line_idx && line_seen[raw_line_idx] &&
+            !nack_first_line.exists(copy_nack[i]))
+          nack_first_line[copy_nack[i]] = raw_line_idx;
+      end
+    end
+    if (rst_n && snoop_valid) begin
+      automatic bit known = 0;
+      snoop_reports++;
+      for (int i = 0; i < nack_log.size(); i++) begin
+        if (mdl_msg(snoop_msg) == nack_msg_of(i) && !nack_corrupt[i]) begin
+          known = 1;
+          if (!nack_reported.exists(i) && nack_first_line.exists(i)) begin
+            check(raw_line_at.exists(nack_first_line[i]) &&
+                  cyc - raw_line_at[nack_first_line[i]] == SNOOP_LAT,
+                  $sformatf("snoop latency for NACK %0d", i));
+          end
+          nack_reported[i] = 1;
+        end
+      end
+      check(known, "snoop reports only sent NACKs with a clean copy");
+    end
+  end
+
+  bit [63:0] nack_log[$];
+  always @(posedge clk) begin
+    if (rst_n && msg_valid && bd_pcs_msg_ready && msg_nack) nack_log.push_back(mdl_msg(msg_data));
+  end
+
+  function automatic bit [63:0] nack_msg_of(int i);
+    return nack_log[i];
+  endfunction
+
+  // Watchdog
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+    if (cyc > WATCHDOG) begin
+      $display("FAIL watchdog at cycle %0d", cyc);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1);
+    end
+  end
+
+  initial begin
+    if ($test$plusargs("trace")) $dumpfile("tb_pcs.vcd");
+    rst_n = 0;
+    repeat (5) @(posedge clk);
+    #1 rst_n = 1;
+    $display("reset released, traffic starts");
+    traffic_on = 1;
+    for (int i = 1; i <= 4; i++) begin
+      repeat (RUN_CYCLES / 4) @(posedge clk);
+      $display("cycle %0d: %0d beats sent, %0d received, %0d messages, %0d NACKs, %0d frames",
+               cyc, beats_out, rx_beats, msgs_sent, nacks_sent, frames_made);
+    end
+    traffic_on = 0;
+    repeat (DRAIN_CYCLES) @(posedge clk);
+
+    // Final tallies
+    check(exp_msgs.size() == 0, $sformatf("all messages sent (%0d left)", exp_msgs.size()));
+    check(exp_nacks.size() == 0 && nack_copies == 0, "every NACK sent in 32 copies");
+    check(slot_beats >= 8 * nacks_sent, "slot requested for every NACK");
+    check(msgs_sent > 20 && nacks_sent > 5, "enough messages exercised");
+    check(corrupted > 20, "corrupted beats exercised");
+    check(fault_beats > 0 && remote_seen > 0, "remote fault received and flagged");
+    foreach (nack_first_line[i]) begin
+      check(nack_reported.exists(i), $sformatf("clean NACK %0d snooped", i));
+    end
+    for (int i = 0; i < nacks_sent; i++) if (nack_corrupt[i]) nack_bad_total++;
+    check(nack_bad_total > 0, "corrupted NACKs exercised");
+    $display("snoop: %0d reports, %0d clean NACKs, %0d fully corrupted NACKs ignored",
+             snoop_reports, nack_first_line.size(), nack_bad_total);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1);
+    $finish;
+  end
+
+endmodule

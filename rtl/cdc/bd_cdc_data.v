@@ -1,0 +1,241 @@
+// Beat crossing FIFO
+
+module bd_cdc_data (
+    input  wire          clk_rx,
+    input  wire          rst_rx_n,
+    input  wire          wr_run,
+    input  wire [1023:0] bd_pcs_rx_words,
+    input  wire [  15:0] bd_pcs_rx_ctrl,
+    input  wire [   3:0] bd_pcs_rx_poison,
+    input  wire          bd_pcs_rx_valid,
+    input  wire          bd_pcs_rx_first,
+    input  wire          bd_pcs_rx_byp,
+    input  wire [  11:0] bd_pcs_rx_age,
+    output reg           ovf_rx,
+    output reg           bd_cdc_ev_delete,
+    input  wire          clk_core,
+    input  wire          rst_core_n,
+    input  wire          rd_run,
+    output reg  [1023:0] bd_cdc_words,
+    output reg  [  15:0] bd_cdc_ctrl,
+    output reg  [   3:0] bd_cdc_poison,
+    output reg           bd_cdc_valid,
+    output reg           bd_cdc_first,
+    output reg           bd_cdc_byp,
+    output reg  [  11:0] bd_cdc_age,
+    output reg           bd_cdc_unf
+);
+
+  // Shared tables carry more constants than one unit uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bd_defs.vh"
+  `include "bd_cdc.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer AW = BD_CDC_AW;
+  localparam integer BLOCKS = BD_BLOCKS_PER_BEAT;
+  localparam integer WORDS = BD_WORDS_PER_BEAT;
+  localparam integer BLK_W = 256 + 4 + 1 + 3;
+  localparam integer SIDE_W = 3;
+  localparam integer STALL_W = 3;
+  localparam [63:0] IDLE_WORD = {60'd0, BD_T_IDLE};
+  localparam [63:0] ERROR_WORD = {60'd0, BD_T_ERROR};
+
+  // Find the last frame delimiter of a beat
+  function automatic [1:0] delimit;
+    input [1023:0] words;
+    input [15:0] ctrl;
+    integer w;
+    begin
+      delimit = 2'b00;
+      for (w = 0; w < WORDS; w = w + 1) begin
+        if (ctrl[w]) begin
+          if (words[64*w+:4] == BD_T_START) delimit = 2'b01;
+          else if (words[64*w+:4] == BD_T_ERROR || words[64*w+:4] == BD_T_ABORT || words[64*w+3])
+            delimit = 2'b10;
+        end
+      end
+    end
+  endfunction
+
+  // Pointer pair
+  wire [AW-1:0] wr_addr;
+  wire wr_full;
+  wire [AW:0] wr_level;
+  wire [AW-1:0] rd_addr;
+  wire [AW:0] rd_fill;
+  wire wr_en;
+  wire rd_pop;
+
+  bd_cdc_ptr #(
+      .AW(AW)
+  ) u_ptr (
+      .wr_clk  (clk_rx),
+      .wr_rst_n(rst_rx_n),
+      .wr_clear(!wr_run),
+      .wr_inc  (wr_en),
+      .wr_addr (wr_addr),
+      .wr_full (wr_full),
+      .wr_level(wr_level),
+      .rd_clk  (clk_core),
+      .rd_rst_n(rst_core_n),
+      .rd_clear(!rd_run),
+      .rd_inc  (rd_pop),
+      .rd_addr (rd_addr),
+      .rd_fill (rd_fill)
+  );
+
+  // Classify the incoming beat
+  reg in_idle;
+  integer w;
+
+  always @(*) begin
+    in_idle = (bd_pcs_rx_ctrl == 16'hFFFF) && (bd_pcs_rx_poison == 4'd0) && !bd_pcs_rx_first
+        && !bd_pcs_rx_byp;
+    for (w = 0; w < WORDS; w = w + 1) begin
+      if (bd_pcs_rx_words[64*w+:64] != IDLE_WORD) in_idle = 1'b0;
+    end
+  end
+
+  // Delete idle beats between frames while the fill is above its window
+  reg wr_frame;
+  reg drop_mark;
+  wire [1:0] in_delim = delimit(bd_pcs_rx_words, bd_pcs_rx_ctrl);
+  wire wr_beat = wr_run && bd_pcs_rx_valid;
+  wire wr_delete = wr_beat && in_idle && !wr_frame && (wr_level >= BD_CDC_HIGH[AW:0]);
+
+  assign wr_en = wr_beat && !wr_delete && !wr_full;
+
+  always @(posedge clk_rx or negedge rst_rx_n) begin
+    if (!rst_rx_n) begin
+      wr_frame <= 1'b0;
+      drop_mark <= 1'b0;
+      ovf_rx <= 1'b0;
+      bd_cdc_ev_delete <= 1'b0;
+    end else begin
+      bd_cdc_ev_delete <= wr_delete;
+      if (!wr_run) wr_frame <= 1'b0;
+      else if (bd_pcs_rx_valid && in_delim[0]) wr_frame <= 1'b1;
+      else if (bd_pcs_rx_valid && in_delim[1]) wr_frame <= 1'b0;
+
+      // Mark the beat after a drop
+      if (!wr_run) begin
+        drop_mark <= 1'b0;
+      end else if (wr_beat && !wr_delete && wr_full) begin
+        drop_mark <= 1'b1;
+        ovf_rx <= 1'b1;
+      end else if (wr_en) begin
+        drop_mark <= 1'b0;
+      end
+    end
+  end
+
+  // Block arrays, one per block position
+  reg [ BLK_W-1:0] mem0[0:BD_CDC_DEPTH-1];
+  reg [ BLK_W-1:0] mem1[0:BD_CDC_DEPTH-1];
+  reg [ BLK_W-1:0] mem2[0:BD_CDC_DEPTH-1];
+  reg [ BLK_W-1:0] mem3[0:BD_CDC_DEPTH-1];
+  reg [SIDE_W-1:0] side[0:BD_CDC_DEPTH-1];
+
+  function automatic [BLK_W-1:0] pack_block;
+    input integer q;
+    begin
+      pack_block = {
+        bd_pcs_rx_age[3*q+:3],
+        bd_pcs_rx_poison[q],
+        bd_pcs_rx_ctrl[4*q+:4],
+        bd_pcs_rx_words[256*q+:256]
+      };
+    end
+  endfunction
+
+  always @(posedge clk_rx) begin
+    if (wr_en) begin
+      mem0[wr_addr] <= pack_block(0);
+      mem1[wr_addr] <= pack_block(1);
+      mem2[wr_addr] <= pack_block(2);
+      mem3[wr_addr] <= pack_block(3);
+      side[wr_addr] <= {drop_mark, bd_pcs_rx_byp, bd_pcs_rx_first};
+    end
+  end
+
+  // Unpack the head beat
+  wire [BLK_W*BLOCKS-1:0] head = {mem3[rd_addr], mem2[rd_addr], mem1[rd_addr], mem0[rd_addr]};
+  wire [SIDE_W-1:0] head_side = side[rd_addr];
+  reg [1023:0] head_words;
+  reg [15:0] head_ctrl;
+  reg [3:0] head_poison;
+  reg [11:0] head_age;
+  integer q;
+
+  always @(*) begin
+    for (q = 0; q < BLOCKS; q = q + 1) begin
+      head_words[256*q+:256] = head[BLK_W*q+:256];
+      head_ctrl[4*q+:4] = head[BLK_W*q+256+:4];
+      head_poison[q] = head[BLK_W*q+260];
+      head_age[3*q+:3] = head[BLK_W*q+261+:3];
+    end
+  end
+
+  wire [1:0] head_delim = delimit(head_words, head_ctrl);
+
+  // Read control
+  reg in_frame;
+  reg mark_done;
+  reg [STALL_W-1:0] stall;
+  wire take = rd_run && (rd_fill >= BD_CDC_TARGET[AW:0]);
+  wire do_mark = take && head_side[2] && !mark_done;
+  wire do_stall = rd_run && in_frame && !take && (stall == BD_CDC_STALL_LIMIT[STALL_W-1:0] - 1'b1);
+  wire do_drop = !rd_run && in_frame;
+  wire do_error = do_mark || do_stall || do_drop;
+  wire do_pass = take && !do_mark;
+
+  assign rd_pop = do_pass;
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      in_frame <= 1'b0;
+      mark_done <= 1'b0;
+      stall <= {STALL_W{1'b0}};
+      bd_cdc_valid <= 1'b0;
+      bd_cdc_ctrl <= 16'd0;
+      bd_cdc_poison <= 4'd0;
+      bd_cdc_first <= 1'b0;
+      bd_cdc_byp <= 1'b0;
+      bd_cdc_age <= 12'd0;
+      bd_cdc_unf <= 1'b0;
+    end else begin
+      mark_done <= do_mark;
+
+      // Count stalled cycles inside a frame
+      if (!rd_run || !in_frame || take) stall <= {STALL_W{1'b0}};
+      else if (!do_stall) stall <= stall + 1'b1;
+
+      // Close a frame with an error beat, or pass the head on
+      bd_cdc_valid <= do_error || do_pass;
+      if (do_stall) bd_cdc_unf <= 1'b1;
+      if (do_error) begin
+        in_frame <= 1'b0;
+        bd_cdc_ctrl <= 16'hFFFF;
+        bd_cdc_poison <= 4'hF;
+        bd_cdc_first <= 1'b0;
+        bd_cdc_byp <= 1'b0;
+        bd_cdc_age <= 12'd0;
+      end else if (do_pass) begin
+        if (head_delim[0]) in_frame <= 1'b1;
+        else if (head_delim[1]) in_frame <= 1'b0;
+        bd_cdc_ctrl <= head_ctrl;
+        bd_cdc_poison <= head_poison;
+        bd_cdc_first <= head_side[0];
+        bd_cdc_byp <= head_side[1];
+        bd_cdc_age <= head_age;
+      end
+    end
+  end
+
+  always @(posedge clk_core) begin
+    if (do_error) bd_cdc_words <= {WORDS{ERROR_WORD}};
+    else if (do_pass) bd_cdc_words <= head_words;
+  end
+
+endmodule

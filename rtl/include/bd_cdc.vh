@@ -1,0 +1,14 @@
+// Clock crossing constants
+
+// FIFO geometry and fill window
+localparam integer BD_CDC_AW = 3;
+localparam integer BD_CDC_DEPTH = 8;
+localparam integer BD_CDC_TARGET = 1;
+localparam integer BD_CDC_HIGH = 6;
+localparam integer BD_CDC_STALL_LIMIT = 4;
+
+// Run handshake and snapshot settle time in cycles
+localparam integer BD_CDC_SETTLE = 8;
+
+// Published latency, pcs receive beat to core beat, nominal and within one cycle
+localparam integer BD_CDC_LAT = 4;

@@ -1,0 +1,269 @@
+// Early NACK snoop
+
+module bd_pcs_snoop (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire [999:0] bd_fsyn_raw_sym,
+    input  wire         bd_fsyn_raw_valid,
+    input  wire         bd_fsyn_raw_cw_start,
+    input  wire [  6:0] bd_fsyn_raw_cw_off,
+    input  wire         bd_lane_rx_cw_marker,
+    input  wire         bd_lane_rx_align,
+    output reg          bd_pcs_snoop_valid,
+    output reg  [ 47:0] bd_pcs_snoop_msg
+);
+
+  // Shared tables carry more constants than one unit uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bd_defs.vh"
+  `include "bd_pcs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer SLOTS = BD_PCS_SNOOP_SLOTS;
+  localparam integer SLOT_W = BD_PCS_SNOOP_SLOT_W;
+  localparam integer HEAD = BD_PCS_SNOOP_HEAD;
+  localparam integer CARRY_W = 10 * BD_PCS_SNOOP_CARRY;
+  localparam integer WIN_W = BD_LINE_W + CARRY_W;
+  localparam integer PICK_W = 10 * (BD_PCS_SNOOP_CARRY + 1);
+  localparam integer MK_DATA_FIRST = 4;
+  localparam integer MK_DATA_BLOCKS = 16;
+  localparam integer AGE_W = 7;
+  localparam [9:0] CW_SYMS = 10'd544;
+  localparam [9:0] LINE_SYMS = 10'd100;
+  localparam [BD_PCS_SNOOP_PHASES*BD_PCS_SNOOP_ENTRY_W-1:0] TABLE = bd_pcs_snoop_table(0);
+  localparam [58*58-1:0] BLOCK_ADVANCE = bd_scr_state_masks(256);
+  localparam [256*58-1:0] KEY_MASKS = bd_scr_key_masks(0);
+
+  // Scrambler states of the marker codeword data blocks
+  function automatic [MK_DATA_BLOCKS*58-1:0] mk_states;
+    input integer unused;
+    integer m;
+    begin
+      for (m = 0; m < MK_DATA_BLOCKS; m = m + 1)
+      mk_states[58*m+:58] = bd_scr_run(BD_SCR_SEED, 256 * m);
+    end
+  endfunction
+
+  localparam [MK_DATA_BLOCKS*58-1:0] MK_STATES = mk_states(0);
+
+  // Track the codeword phase of the line
+  reg marker_cur;
+  reg base_ok;
+  reg [9:0] base;
+  wire [9:0] off = {3'd0, bd_fsyn_raw_cw_off};
+  // Codeword starts fall on multiples of four symbols, so bits 1:0 stay zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [9:0] base_now = !bd_fsyn_raw_cw_start ? base : (off == 10'd0) ? 10'd0 : CW_SYMS - off;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [9:0] base_step = base + LINE_SYMS;
+  wire [7:0] phase = base_now[9:2];
+  wire [BD_PCS_SNOOP_ENTRY_W-1:0] entry = TABLE[phase*BD_PCS_SNOOP_ENTRY_W+:BD_PCS_SNOOP_ENTRY_W];
+  wire line_ok = bd_fsyn_raw_valid && bd_lane_rx_align && (base_ok || bd_fsyn_raw_cw_start);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marker_cur <= 1'b0;
+      base_ok <= 1'b0;
+      base <= 10'd0;
+    end else begin
+      if (!bd_lane_rx_align) base_ok <= 1'b0;
+      else if (bd_fsyn_raw_valid && bd_fsyn_raw_cw_start) base_ok <= 1'b1;
+      if (bd_fsyn_raw_valid) begin
+        if (bd_fsyn_raw_cw_start) begin
+          base <= LINE_SYMS - off;
+          marker_cur <= bd_lane_rx_cw_marker;
+        end else begin
+          base <= (base_step >= CW_SYMS) ? base_step - CW_SYMS : base_step;
+        end
+      end
+    end
+  end
+
+  // Register the line window and its slots
+  reg [CARRY_W-1:0] carry;
+  reg [WIN_W-1:0] window_a;
+  reg [SLOTS*SLOT_W-1:0] slots_a;
+  reg [SLOTS-1:0] marker_a;
+  reg line_a;
+  integer i;
+  integer s;
+  integer c;
+  integer p;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slots_a  <= {SLOTS * SLOT_W{1'b0}};
+      marker_a <= {SLOTS{1'b0}};
+      line_a   <= 1'b0;
+    end else begin
+      line_a  <= line_ok;
+      slots_a <= entry;
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        marker_a[s] <= entry[SLOT_W*s+16] ? bd_lane_rx_cw_marker : marker_cur;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (bd_fsyn_raw_valid) begin
+      carry <= bd_fsyn_raw_sym[BD_LINE_W-1-:CARRY_W];
+      window_a <= {bd_fsyn_raw_sym, carry};
+    end
+  end
+
+  // Cut out the head of every completed block
+  wire [WIN_W+PICK_W-1:0] window_ext = {{PICK_W{1'b0}}, window_a};
+  reg [SLOTS*HEAD-1:0] head;
+  reg [PICK_W-1:0] pick;
+  reg [SLOTS*58-1:0] state;
+  reg [SLOTS-1:0] slot_ok;
+  reg [57:0] chain;
+  reg chain_ok;
+  reg [4:0] block;
+  reg [3:0] mk_index;
+  reg [6:0] symbol;
+  reg [3:0] shift;
+  reg slot_valid;
+  reg [57:0] scr_next;
+  reg scr_ok;
+
+  always @(*) begin
+    chain = scr_next;
+    chain_ok = scr_ok;
+    head = {SLOTS * HEAD{1'b0}};
+    state = {SLOTS * 58{1'b0}};
+    slot_ok = {SLOTS{1'b0}};
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      slot_valid = slots_a[SLOT_W*i+17];
+      block = slots_a[SLOT_W*i+11+:5];
+      symbol = slots_a[SLOT_W*i+4+:7];
+      shift = slots_a[SLOT_W*i+:4];
+      mk_index = block[3:0] - MK_DATA_FIRST[3:0];
+      pick = window_ext[symbol*10+:PICK_W];
+      head[HEAD*i+:HEAD] = pick[{4'd0, shift}+:HEAD];
+
+      // Skip the marker group and step the state per data block
+      if (line_a && slot_valid && !(marker_a[i] && block < MK_DATA_FIRST[4:0])) begin
+        if (marker_a[i]) begin
+          chain = MK_STATES[58*mk_index+:58];
+          chain_ok = 1'b1;
+        end
+        state[58*i+:58] = chain;
+        slot_ok[i] = chain_ok;
+        chain = bd_scr_apply(BLOCK_ADVANCE, chain);
+      end
+    end
+  end
+
+  reg [SLOTS*HEAD-1:0] head_b;
+  reg [SLOTS*58-1:0] state_b;
+  reg [SLOTS-1:0] ok_b;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scr_ok <= 1'b0;
+      scr_next <= BD_SCR_SEED;
+      ok_b <= {SLOTS{1'b0}};
+    end else begin
+      if (!bd_lane_rx_align) scr_ok <= 1'b0;
+      else scr_ok <= chain_ok;
+      scr_next <= chain;
+      ok_b <= slot_ok;
+    end
+  end
+
+  always @(posedge clk) begin
+    head_b  <= head;
+    state_b <= state;
+  end
+
+  // Descramble and check word 1
+  reg [SLOTS-1:0] pass;
+  reg [SLOTS*48-1:0] found;
+  reg [2:0] plain_head;
+  reg [63:0] plain_word;
+  reg [47:0] data;
+  reg [3:0] kind;
+  reg type_ok;
+  integer j;
+
+  always @(*) begin
+    pass  = {SLOTS{1'b0}};
+    found = {SLOTS * 48{1'b0}};
+    for (c = 0; c < SLOTS; c = c + 1) begin
+      plain_head[0] = head_b[HEAD*c];
+      for (j = 1; j < 3; j = j + 1) begin
+        plain_head[j] = head_b[HEAD*c+j] ^ (^(KEY_MASKS[58*(j-1)+:58] & state_b[58*c+:58]));
+      end
+      for (j = 0; j < 64; j = j + 1) begin
+        plain_word[j] = head_b[HEAD*c+65+j] ^ (^(KEY_MASKS[58*(64+j)+:58] & state_b[58*c+:58]));
+      end
+
+      // Accept a checked NACK in either word-1 layout
+      if (plain_head[1]) type_ok = (plain_word[3:0] == BD_T_MSG) && (plain_word[7:4] == 4'h0);
+      else type_ok = (plain_word[7:4] == BD_T_MSG);
+      data = plain_word[55:8];
+      kind = plain_word[11:8];
+      found[48*c+:48] = data;
+      pass[c] = ok_b[c] && !plain_head[0] && plain_head[2] && type_ok && (kind == BD_MSG_NACK)
+          && (bd_pcs_check(data) == plain_word[63:56]);
+    end
+  end
+
+  reg [SLOTS-1:0] pass_c;
+  reg [SLOTS*48-1:0] found_c;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_c <= {SLOTS{1'b0}};
+    end else begin
+      pass_c <= pass;
+    end
+  end
+
+  always @(posedge clk) begin
+    found_c <= found;
+  end
+
+  // Pick the first NACK and drop repeats of the last one
+  reg [47:0] pick_msg;
+  reg pick_valid;
+  reg [47:0] last_msg;
+  reg last_valid;
+  reg [AGE_W-1:0] last_age;
+
+  always @(*) begin
+    pick_valid = 1'b0;
+    pick_msg   = found_c[47:0];
+    for (p = SLOTS - 1; p >= 0; p = p - 1) begin
+      if (pass_c[p]) begin
+        pick_valid = 1'b1;
+        pick_msg   = found_c[48*p+:48];
+      end
+    end
+    if (last_valid && pick_msg == last_msg) pick_valid = 1'b0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_valid <= 1'b0;
+      last_msg <= 48'd0;
+      last_age <= {AGE_W{1'b0}};
+      bd_pcs_snoop_valid <= 1'b0;
+      bd_pcs_snoop_msg <= 48'd0;
+    end else begin
+      bd_pcs_snoop_valid <= pick_valid;
+      if (pick_valid) bd_pcs_snoop_msg <= pick_msg;
+      if (pick_valid) begin
+        last_valid <= 1'b1;
+        last_msg   <= pick_msg;
+        last_age   <= {AGE_W{1'b0}};
+      end else if (last_age == {AGE_W{1'b1}}) begin
+        last_valid <= 1'b0;
+      end else begin
+        last_age <= last_age + 1'b1;
+      end
+    end
+  end
+
+endmodule
