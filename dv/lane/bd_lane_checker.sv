@@ -1,0 +1,130 @@
+// Lane unit assertions
+
+module bd_lane_checker (
+    input logic       clk_core,
+    input logic       rst_core_n,
+    input logic       clk_rx,
+    input logic       rst_rx_n,
+    input logic       bd_lane_req,
+    input logic       bd_lane_req_reseed,
+    input logic       bd_lane_mk_debt,
+    input logic       bd_lane_tx_beat_valid,
+    input logic       bd_lane_tx_beat_marker,
+    input logic [4:0] bd_lane_ev_inj_sym,
+    input logic       bd_lane_rx_valid,
+    input logic       bd_lane_rx_cw_start,
+    input logic [6:0] bd_lane_rx_cw_off,
+    input logic       bd_lane_rx_cw_marker,
+    input logic [7:0] bd_lane_rx_lock,
+    input logic       bd_lane_rx_align,
+    input logic [5:0] bd_lane_rx_skew
+);
+
+  // Every request or marker beat returns as a beat six cycles later
+  a_req_one :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n) !(bd_lane_req && bd_lane_mk_debt));
+  a_beat_return :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+      (bd_lane_req || bd_lane_mk_debt) |-> ##6 bd_lane_tx_beat_valid);
+  a_beat_marker :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+      bd_lane_mk_debt |-> ##6 bd_lane_tx_beat_marker);
+  a_beat_only :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n) bd_lane_tx_beat_valid |-> $past(
+      bd_lane_req || bd_lane_mk_debt, 6
+  ));
+  a_reseed :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+      bd_lane_req_reseed |-> bd_lane_req);
+
+  // RX output framing
+  a_valid_aligned :
+  assert property (@(posedge clk_rx) disable iff (!rst_rx_n) bd_lane_rx_valid |-> $past(
+      bd_lane_rx_align
+  ));
+  a_off_grid :
+  assert property (@(posedge clk_rx) disable iff (!rst_rx_n)
+      bd_lane_rx_cw_start |-> (bd_lane_rx_cw_off[1:0] == 2'd0) && (bd_lane_rx_cw_off <= 7'd96));
+  a_start_valid :
+  assert property (@(posedge clk_rx) disable iff (!rst_rx_n)
+      bd_lane_rx_cw_start |-> bd_lane_rx_valid);
+  a_marker_start :
+  assert property (@(posedge clk_rx) disable iff (!rst_rx_n)
+      bd_lane_rx_cw_marker |-> bd_lane_rx_cw_start);
+  a_codeword_gap :
+  assert property (@(posedge clk_rx) disable iff (!rst_rx_n)
+      bd_lane_rx_cw_start && bd_lane_rx_valid ##1 bd_lane_rx_valid |-> !bd_lane_rx_cw_start);
+  a_align_locked :
+  assert property (@(posedge clk_rx) disable iff (!rst_rx_n)
+      bd_lane_rx_align && (bd_lane_rx_lock != 8'hFF) |=> !bd_lane_rx_align);
+  a_skew_range :
+  assert property (@(posedge clk_rx) disable iff (!rst_rx_n)
+      bd_lane_rx_align |-> (bd_lane_rx_skew <= 6'd32));
+
+endmodule
+
+bind bd_lane bd_lane_checker u_lane_checker (
+    .clk_core              (clk_core),
+    .rst_core_n            (rst_core_n),
+    .clk_rx                (clk_rx),
+    .rst_rx_n              (rst_rx_n),
+    .bd_lane_req           (bd_lane_req),
+    .bd_lane_req_reseed    (bd_lane_req_reseed),
+    .bd_lane_mk_debt       (bd_lane_mk_debt),
+    .bd_lane_tx_beat_valid (bd_lane_tx_beat_valid),
+    .bd_lane_tx_beat_marker(bd_lane_tx_beat_marker),
+    .bd_lane_ev_inj_sym    (bd_lane_ev_inj_sym),
+    .bd_lane_rx_valid      (bd_lane_rx_valid),
+    .bd_lane_rx_cw_start   (bd_lane_rx_cw_start),
+    .bd_lane_rx_cw_off     (bd_lane_rx_cw_off),
+    .bd_lane_rx_cw_marker  (bd_lane_rx_cw_marker),
+    .bd_lane_rx_lock       (bd_lane_rx_lock),
+    .bd_lane_rx_align      (bd_lane_rx_align),
+    .bd_lane_rx_skew       (bd_lane_rx_skew)
+);
+
+// Lock state machine assertions, the same properties as the formal proof
+module bd_lane_lock_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       lock,
+    input logic       ev_bad_mk,
+    input logic       group_aligned,
+    input logic       aligned_d,
+    input logic       verdict_valid,
+    input logic       verdict_good,
+    input logic       force_relock,
+    input logic [3:0] bad_count,
+    input logic [3:0] need_bad
+);
+
+  a_bad_only_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ev_bad_mk && group_aligned |-> verdict_valid && !verdict_good);
+  a_loss_needs_bad :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lock && !force_relock && !ev_bad_mk |=> lock);
+  a_loss_after_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lock && group_aligned && aligned_d && !force_relock ##1 !lock
+      |-> $past(
+      verdict_valid && !verdict_good && (bad_count + 4'd1 >= need_bad)
+  ));
+  a_count_below :
+  assert property (@(posedge clk) disable iff (!rst_n) lock |-> bad_count < need_bad);
+
+endmodule
+
+bind bd_lane_rx_lock bd_lane_lock_checker u_lock_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .lock         (lock),
+    .ev_bad_mk    (ev_bad_mk),
+    .group_aligned(group_aligned),
+    .aligned_d    (aligned_d),
+    .verdict_valid(verdict_valid),
+    .verdict_good (verdict_good),
+    .force_relock (force_relock),
+    .bad_count    (bad_count),
+    .need_bad     (need_bad)
+);

@@ -1,0 +1,25 @@
+# Lane unit tests: make -f dv/lane/test.mk test-lane
+
+BUILD ?= build
+LANE_BUILD := $(BUILD)/lane
+LANE_SEED ?= 1
+LANE_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
+	-Wno-fatal -Wno-lint -Wno-style -O2 --top-module tb_lane \
+	-Irtl/include -CFLAGS -O1 -j 8
+
+.PHONY: test-lane test-lane-known lint-lane
+
+$(LANE_BUILD)/Vtb_lane: rtl/lane/*.v rtl/include/bd_lane.vh rtl/include/bd_defs.vh dv/lane/*.sv rtl/lane/lane.f
+	@mkdir -p $(LANE_BUILD)
+	verilator $(LANE_VFLAGS) --Mdir $(LANE_BUILD) -f rtl/lane/lane.f \
+		dv/lane/bd_lane_checker.sv dv/lane/tb_lane.sv -o Vtb_lane > $(LANE_BUILD)/build.log 2>&1 \
+		|| (tail -40 $(LANE_BUILD)/build.log; exit 1)
+
+test-lane: $(LANE_BUILD)/Vtb_lane
+	$(LANE_BUILD)/Vtb_lane +verilator+rand+reset+2 +verilator+seed+$(LANE_SEED) +seed=$(LANE_SEED)
+
+test-lane-known: $(LANE_BUILD)/Vtb_lane
+	$(LANE_BUILD)/Vtb_lane +verilator+rand+reset+2 +verilator+seed+$(LANE_SEED) +seed=$(LANE_SEED) +known
+
+lint-lane:
+	verilator --lint-only -Wall -Irtl/include -f rtl/lane/lane.f --top-module bd_lane

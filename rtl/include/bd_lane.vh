@@ -1,0 +1,54 @@
+// Lane unit constants
+
+// Fixed latencies
+localparam integer BD_LANE_TX_LAT = 3;
+localparam integer BD_LANE_RX_LAT = 4;
+
+// Request to pcs beat return, counted from bd_lane_req
+localparam integer BD_LANE_BEAT_DLY = 5;
+
+// Lane bit stream
+localparam integer BD_LANE_CW_BITS = 680;
+localparam integer BD_LANE_HALF_W = 5;
+localparam integer BD_LANE_SLOTS = 12;
+localparam integer BD_LANE_DIST_W = 23;
+
+// Marker fields by marker bit
+localparam integer BD_MK_LANE_LSB = 64;
+localparam integer BD_MK_NLANE_LSB = 68;
+localparam integer BD_MK_BIP_LSB = 72;
+localparam integer BD_MK_NBIP_LSB = 80;
+localparam integer BD_MK_FIXED2_LSB = 88;
+
+// Marker search
+localparam integer BD_LANE_POP_GROUPS = 4;
+localparam integer BD_LANE_POP_W = 3;
+
+// Deskew
+localparam integer BD_LANE_FIFO_DEPTH = 32;
+localparam integer BD_LANE_AGE_W = 6;
+localparam [5:0] BD_LANE_SKEW_WIN_P4 = 6'd9;
+localparam [5:0] BD_LANE_SKEW_WIN_P8 = 6'd20;
+localparam [5:0] BD_LANE_SKEW_WIN_MAX = 6'd32;
+localparam [1:0] BD_LANE_GATHER_TRIES = 2'd3;
+
+// Lock states
+localparam [1:0] BD_LOCK_SEARCH = 2'd0;
+localparam [1:0] BD_LOCK_CONFIRM = 2'd1;
+localparam [1:0] BD_LOCK_LOCKED = 2'd2;
+
+// Deskew states
+localparam [1:0] BD_DSK_WAIT = 2'd0;
+localparam [1:0] BD_DSK_GATHER = 2'd1;
+localparam [1:0] BD_DSK_ALIGNED = 2'd2;
+
+// PRBS31 checker
+localparam [2:0] BD_PRBS_LOCK_WORDS = 3'd4;
+localparam [2:0] BD_PRBS_LOSS_WORDS = 3'd4;
+localparam [7:0] BD_PRBS_BAD_BITS = 8'd32;
+
+// Error injection modes
+localparam [1:0] BD_INJ_RANDOM = 2'd0;
+localparam [1:0] BD_INJ_LANE = 2'd1;
+localparam [1:0] BD_INJ_PARITY = 2'd2;
+localparam [1:0] BD_INJ_BURST = 2'd3;

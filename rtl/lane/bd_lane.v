@@ -1,0 +1,229 @@
+// Lane unit
+
+module bd_lane (
+    input  wire          clk_core,
+    input  wire          rst_core_n,
+    input  wire          clk_rx,
+    input  wire          rst_rx_n,
+    // TX schedule
+    input  wire          bd_fenc_req,
+    input  wire          bd_fenc_req_first,
+    input  wire [1027:0] bd_pcs_tx_beat,
+    input  wire [   3:0] bd_pcs_tx_beat_mark,
+    output wire          bd_lane_req,
+    output wire          bd_lane_req_reseed,
+    output wire          bd_lane_mk_debt,
+    output wire [1027:0] bd_lane_tx_beat,
+    output wire          bd_lane_tx_beat_valid,
+    output wire          bd_lane_tx_beat_marker,
+    output wire [   3:0] bd_lane_tx_beat_mark,
+    // TX line
+    input  wire [ 999:0] bd_fenc_sym,
+    input  wire          bd_fenc_cw_start,
+    input  wire [   6:0] bd_fenc_cw_off,
+    input  wire          bd_fenc_cw_marker,
+    output wire [ 999:0] lane_tx,
+    output wire [   4:0] bd_lane_ev_inj_sym,
+    // TX configuration
+    input  wire [   3:0] cfg_mk_period_log2,
+    input  wire          cfg_prbs_tx_en,
+    input  wire          cfg_inj_en,
+    input  wire [   4:0] cfg_inj_count,
+    input  wire [   1:0] cfg_inj_mode,
+    input  wire [   2:0] cfg_inj_lane,
+    input  wire [  15:0] cfg_inj_period,
+    input  wire [  15:0] cfg_inj_seed,
+    // RX line
+    input  wire [ 999:0] lane_rx,
+    input  wire          bd_fcor_mk_valid,
+    input  wire [   7:0] bd_fcor_mk_good,
+    output wire [ 999:0] bd_lane_rx_sym,
+    output wire          bd_lane_rx_valid,
+    output wire          bd_lane_rx_cw_start,
+    output wire [   6:0] bd_lane_rx_cw_off,
+    output wire          bd_lane_rx_cw_marker,
+    // RX status and events
+    output wire [   7:0] bd_lane_rx_lock,
+    output wire          bd_lane_rx_align,
+    output wire [  23:0] bd_lane_rx_map,
+    output wire [   5:0] bd_lane_rx_skew,
+    output wire          bd_lane_rx_skew_err,
+    output wire [   7:0] bd_lane_ev_bad_mk,
+    output wire [   7:0] bd_lane_ev_bip_err,
+    output wire [  63:0] bd_lane_ev_prbs_err,
+    output wire [   7:0] bd_lane_prbs_lock,
+    // RX configuration
+    input  wire [   3:0] cfg_rx_mk_period_log2,
+    input  wire [   3:0] cfg_lock_good,
+    input  wire [   3:0] cfg_lock_bad,
+    input  wire          cfg_prbs_rx_en
+);
+
+  // Each module uses a few of the shared constants
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bd_defs.vh"
+  `include "bd_lane.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // TX schedule and marker beats
+  wire [63:0] tx_bip;
+  bd_lane_tx_sched u_tx_sched (
+      .clk                   (clk_core),
+      .rst_n                 (rst_core_n),
+      .bd_fenc_req           (bd_fenc_req),
+      .bd_fenc_req_first     (bd_fenc_req_first),
+      .bd_pcs_tx_beat        (bd_pcs_tx_beat),
+      .bd_pcs_tx_beat_mark   (bd_pcs_tx_beat_mark),
+      .cfg_mk_period_log2    (cfg_mk_period_log2),
+      .bip                   (tx_bip),
+      .bd_lane_req           (bd_lane_req),
+      .bd_lane_req_reseed    (bd_lane_req_reseed),
+      .bd_lane_mk_debt       (bd_lane_mk_debt),
+      .bd_lane_tx_beat       (bd_lane_tx_beat),
+      .bd_lane_tx_beat_valid (bd_lane_tx_beat_valid),
+      .bd_lane_tx_beat_marker(bd_lane_tx_beat_marker),
+      .bd_lane_tx_beat_mark  (bd_lane_tx_beat_mark)
+  );
+
+  // TX error pattern
+  wire [999:0] inj_s2;
+  bd_lane_inject u_inject (
+      .clk               (clk_core),
+      .rst_n             (rst_core_n),
+      .bd_fenc_cw_start  (bd_fenc_cw_start),
+      .bd_fenc_cw_off    (bd_fenc_cw_off),
+      .cfg_inj_en        (cfg_inj_en),
+      .cfg_inj_count     (cfg_inj_count),
+      .cfg_inj_mode      (cfg_inj_mode),
+      .cfg_inj_lane      (cfg_inj_lane),
+      .cfg_inj_seed      (cfg_inj_seed),
+      .cfg_inj_period    (cfg_inj_period),
+      .inj_s2            (inj_s2),
+      .bd_lane_ev_inj_sym(bd_lane_ev_inj_sym)
+  );
+
+  // TX striping
+  bd_lane_tx_stripe u_tx_stripe (
+      .clk              (clk_core),
+      .rst_n            (rst_core_n),
+      .bd_fenc_sym      (bd_fenc_sym),
+      .bd_fenc_cw_start (bd_fenc_cw_start),
+      .bd_fenc_cw_off   (bd_fenc_cw_off),
+      .bd_fenc_cw_marker(bd_fenc_cw_marker),
+      .inj_s2           (inj_s2),
+      .cfg_prbs_tx_en   (cfg_prbs_tx_en),
+      .bip              (tx_bip),
+      .lane_tx          (lane_tx)
+  );
+
+  // RX per lane search, lock, delay and PRBS check
+  wire [  7:0] mk_evt;
+  wire [ 55:0] mk_off;
+  wire [ 47:0] delay;
+  wire [ 55:0] shift;
+  wire [999:0] aligned_s3;
+  wire         force_relock;
+  wire [ 23:0] inverse_map;
+  wire         frame_init;
+  wire         frame_age;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < BD_LANES; lane = lane + 1) begin : g_rx
+      wire [124:0] word_s1;
+      wire [249:0] window_s4;
+      wire [124:0] hit_s4;
+      wire         any_hit_s4;
+      wire [  6:0] first_off_s4;
+
+      bd_lane_rx_align u_align (
+          .clk         (clk_rx),
+          .rst_n       (rst_rx_n),
+          .lane_word   (lane_rx[BD_LANE_W*lane+:BD_LANE_W]),
+          .word_s1     (word_s1),
+          .window_s4   (window_s4),
+          .hit_s4      (hit_s4),
+          .any_hit_s4  (any_hit_s4),
+          .first_off_s4(first_off_s4)
+      );
+
+      bd_lane_rx_lock u_lock (
+          .clk                  (clk_rx),
+          .rst_n                (rst_rx_n),
+          .window_s4            (window_s4),
+          .hit_s4               (hit_s4),
+          .any_hit_s4           (any_hit_s4),
+          .first_off_s4         (first_off_s4),
+          .cfg_rx_mk_period_log2(cfg_rx_mk_period_log2),
+          .cfg_lock_good        (cfg_lock_good),
+          .cfg_lock_bad         (cfg_lock_bad),
+          .group_aligned        (bd_lane_rx_align),
+          .verdict_valid        (bd_fcor_mk_valid),
+          .verdict_good         (bd_fcor_mk_good[bd_lane_rx_map[3*lane+:3]]),
+          .force_relock         (force_relock),
+          .lock                 (bd_lane_rx_lock[lane]),
+          .lane_id              (bd_lane_rx_map[3*lane+:3]),
+          .mk_evt               (mk_evt[lane]),
+          .mk_off               (mk_off[7*lane+:7]),
+          .ev_bad_mk            (bd_lane_ev_bad_mk[lane]),
+          .ev_bip_err           (bd_lane_ev_bip_err[lane])
+      );
+
+      bd_lane_rx_fifo u_fifo (
+          .clk       (clk_rx),
+          .rst_n     (rst_rx_n),
+          .word_s1   (word_s1),
+          .delay     (delay[6*lane+:6]),
+          .shift     (shift[7*lane+:7]),
+          .aligned_s3(aligned_s3[BD_LANE_W*lane+:BD_LANE_W])
+      );
+
+      bd_lane_prbs_check u_prbs_check (
+          .clk        (clk_rx),
+          .rst_n      (rst_rx_n),
+          .enable     (cfg_prbs_rx_en),
+          .word_s1    (word_s1),
+          .error_count(bd_lane_ev_prbs_err[8*lane+:8]),
+          .prbs_lock  (bd_lane_prbs_lock[lane])
+      );
+    end
+  endgenerate
+
+  // RX deskew control
+  bd_lane_rx_deskew u_deskew (
+      .clk                  (clk_rx),
+      .rst_n                (rst_rx_n),
+      .lock                 (bd_lane_rx_lock),
+      .lane_id              (bd_lane_rx_map),
+      .mk_evt               (mk_evt),
+      .mk_off               (mk_off),
+      .cfg_rx_mk_period_log2(cfg_rx_mk_period_log2),
+      .aligned              (bd_lane_rx_align),
+      .delay                (delay),
+      .shift                (shift),
+      .inverse_map          (inverse_map),
+      .skew                 (bd_lane_rx_skew),
+      .skew_err             (bd_lane_rx_skew_err),
+      .force_relock         (force_relock),
+      .frame_init           (frame_init),
+      .frame_age            (frame_age)
+  );
+
+  // RX destripe
+  bd_lane_rx_destripe u_destripe (
+      .clk                  (clk_rx),
+      .rst_n                (rst_rx_n),
+      .aligned_s3           (aligned_s3),
+      .inverse_map          (inverse_map),
+      .aligned              (bd_lane_rx_align),
+      .frame_init           (frame_init),
+      .frame_age            (frame_age),
+      .cfg_rx_mk_period_log2(cfg_rx_mk_period_log2),
+      .bd_lane_rx_sym       (bd_lane_rx_sym),
+      .bd_lane_rx_valid     (bd_lane_rx_valid),
+      .bd_lane_rx_cw_start  (bd_lane_rx_cw_start),
+      .bd_lane_rx_cw_off    (bd_lane_rx_cw_off),
+      .bd_lane_rx_cw_marker (bd_lane_rx_cw_marker)
+  );
+
+endmodule

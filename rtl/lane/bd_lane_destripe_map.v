@@ -1,0 +1,45 @@
+// Lane word to line mapping
+
+module bd_lane_destripe_map (
+    input  wire [999:0] word,
+    input  wire         even,
+    input  wire [ 39:0] residue_in,
+    output reg  [999:0] sym,
+    output reg  [ 39:0] residue_out
+);
+
+  // Each module uses a few of the shared constants
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bd_defs.vh"
+  `include "bd_lane.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Line positions 0..3 finish the last four symbols of the previous line,
+  // so the line starts four symbols early and every symbol is complete.
+  integer lane;
+  integer slot;
+  integer offset;
+  integer pos;
+  always @(*) begin
+    sym = 1000'd0;
+    residue_out = 40'd0;
+    for (lane = 0; lane < BD_LANES; lane = lane + 1) begin
+      offset = even ? lane : ((lane + 4) % 8);
+      if (offset < 4) begin
+        for (slot = 0; slot < BD_LANE_SLOTS; slot = slot + 1) begin
+          pos = 4 + offset + 8 * slot;
+          sym[10*pos+:10] = word[BD_LANE_W*lane+10*slot+:10];
+        end
+        residue_out[5*lane+:5] = word[BD_LANE_W*lane+120+:5];
+      end else begin
+        pos = offset - 4;
+        sym[10*pos+:10] = {word[BD_LANE_W*lane+:5], residue_in[5*lane+:5]};
+        for (slot = 0; slot < BD_LANE_SLOTS; slot = slot + 1) begin
+          pos = 4 + offset + 8 * slot;
+          sym[10*pos+:10] = word[BD_LANE_W*lane+5+10*slot+:10];
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,164 @@
+// Lane TX symbol error injection
+
+module bd_lane_inject (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         bd_fenc_cw_start,
+    input  wire [  6:0] bd_fenc_cw_off,
+    input  wire         cfg_inj_en,
+    input  wire [  4:0] cfg_inj_count,
+    input  wire [  1:0] cfg_inj_mode,
+    input  wire [  2:0] cfg_inj_lane,
+    input  wire [ 15:0] cfg_inj_seed,
+    input  wire [ 15:0] cfg_inj_period,
+    output reg  [999:0] inj_s2,
+    output reg  [  4:0] bd_lane_ev_inj_sym
+);
+
+  // Each module uses a few of the shared constants
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bd_defs.vh"
+  `include "bd_lane.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam [31:0] LFSR_TAPS = 32'h8020_0003;
+  localparam [9:0] CW_LAST = 10'd543;
+  localparam [9:0] PARITY_FIRST = 10'd514;
+  localparam integer PARAM_W = 1 + 5 + 4 + 1 + 9 + 5;
+
+  // Register codeword framing from fenc
+  reg       cw_start_s1;
+  reg [6:0] cw_off_s1;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cw_start_s1 <= 1'b0;
+      cw_off_s1   <= 7'd0;
+    end else begin
+      cw_start_s1 <= bd_fenc_cw_start;
+      cw_off_s1   <= bd_fenc_cw_off;
+    end
+  end
+
+  // Step the random source, held at the seed while disabled
+  reg [31:0] lfsr;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lfsr <= 32'hFFFF_0000;
+    else if (!cfg_inj_en) lfsr <= {cfg_inj_seed, ~cfg_inj_seed};
+    else lfsr <= {1'b0, lfsr[31:1]} ^ (lfsr[0] ? LFSR_TAPS : 32'd0);
+  end
+
+  // Track the symbol index of line position 0
+  reg [9:0] line_pos;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) line_pos <= CW_LAST;
+    else if (cw_start_s1) line_pos <= 10'd100 - {3'd0, cw_off_s1};
+    else if (line_pos <= CW_LAST) line_pos <= line_pos + 10'd100;
+  end
+
+  // Pick the injected codewords
+  reg  [15:0] period_count;
+  wire        pick_new = cfg_inj_en && (period_count >= cfg_inj_period);
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) period_count <= 16'd0;
+    else if (!cfg_inj_en) period_count <= 16'd0;
+    else if (cw_start_s1) period_count <= pick_new ? 16'd0 : period_count + 1'b1;
+  end
+
+  // Draw the parameters of a new codeword
+  wire [4:0] rand_parity = lfsr[23:19];
+  wire [4:0] parity_rot = (rand_parity >= 5'd30) ? (rand_parity - 5'd30) : rand_parity;
+  wire [PARAM_W-1:0] param_new = {pick_new, lfsr[4:0], lfsr[8:5], lfsr[9], lfsr[18:10], parity_rot};
+  reg [PARAM_W-1:0] param_cur;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) param_cur <= {PARAM_W{1'b0}};
+    else if (cw_start_s1) param_cur <= param_new;
+  end
+
+  // Decide whether codeword symbol s is hit
+  function automatic hit_symbol;
+    input [9:0] s;
+    input [PARAM_W-1:0] param;
+    input [1:0] mode;
+    input [4:0] count;
+    input [2:0] lane;
+    reg enable;
+    reg [4:0] xor_key;
+    reg [3:0] seg_key;
+    reg odd_pick;
+    reg [8:0] burst_start;
+    reg [4:0] rot;
+    reg [5:0] seg;
+    reg [6:0] lane_sym;
+    reg [9:0] par_index;
+    reg [9:0] par_rot;
+    begin
+      {enable, xor_key, seg_key, odd_pick, burst_start, rot} = param;
+      seg = s[9:4];
+      lane_sym = s[9:3];
+      par_index = s - PARITY_FIRST;
+      par_rot = (par_index >= {5'd0, rot}) ? (par_index - {5'd0, rot}) : (par_index + 10'd30 - {5'd0, rot});
+      hit_symbol = 1'b0;
+      if (enable && (s <= CW_LAST)) begin
+        case (mode)
+          BD_INJ_RANDOM:
+          hit_symbol = (s[3:0] == (seg_key ^ seg[3:0])) && ((seg ^ {1'b0, xor_key}) < {1'b0, count});
+          BD_INJ_LANE:
+          hit_symbol = (s[2:0] == lane) && (lane_sym[0] == odd_pick) &&
+              ((lane_sym[6:1] ^ {1'b0, xor_key}) < {1'b0, count});
+          BD_INJ_PARITY: hit_symbol = (s >= PARITY_FIRST) && (par_rot < {5'd0, count});
+          default:
+          hit_symbol = (s >= {1'b0, burst_start}) && (s < ({1'b0, burst_start} + {5'd0, count}));
+        endcase
+      end
+    end
+  endfunction
+
+  // Build the error pattern of the line
+  reg     [ 99:0] hit_s1;
+  reg     [999:0] pattern_s1;
+  reg     [ 19:0] value_dbl;
+  integer         k;
+  integer         n;
+  always @(*) begin
+    value_dbl = {2{(lfsr[31:22] == 10'd0) ? 10'h001 : lfsr[31:22]}};
+    for (k = 0; k < BD_LINE_SYMS; k = k + 1) begin
+      if (cw_start_s1 && (k >= cw_off_s1))
+        hit_s1[k] = hit_symbol(
+          k[9:0] - {3'd0, cw_off_s1}, param_new, cfg_inj_mode, cfg_inj_count, cfg_inj_lane
+        );
+      else
+        hit_s1[k] = hit_symbol(
+          line_pos + k[9:0], param_cur, cfg_inj_mode, cfg_inj_count, cfg_inj_lane
+        );
+      pattern_s1[10*k+:10] = hit_s1[k] ? value_dbl[(k%10)+:10] : 10'd0;
+    end
+  end
+
+  // Count injected symbols, spreading a busy cycle over the next ones
+  reg [99:0] hit_s2;
+  reg [ 7:0] pending;
+  reg [ 6:0] hit_count;
+  always @(*) begin
+    hit_count = 7'd0;
+    for (n = 0; n < BD_LINE_SYMS; n = n + 1) hit_count = hit_count + {6'd0, hit_s2[n]};
+  end
+  wire [7:0] pending_sum = pending + {1'b0, hit_count};
+  wire [4:0] ev_next = (pending_sum > 8'd31) ? 5'd31 : pending_sum[4:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hit_s2 <= 100'd0;
+      pending <= 8'd0;
+      bd_lane_ev_inj_sym <= 5'd0;
+    end else begin
+      hit_s2 <= hit_s1;
+      pending <= pending_sum - {3'd0, ev_next};
+      bd_lane_ev_inj_sym <= ev_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    inj_s2 <= pattern_s1;
+  end
+
+endmodule

@@ -1,0 +1,47 @@
+// Lane RX deskew delay and bit shift
+
+module bd_lane_rx_fifo (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire [124:0] word_s1,
+    input  wire [  5:0] delay,
+    input  wire [  6:0] shift,
+    output reg  [124:0] aligned_s3
+);
+
+  // Each module uses a few of the shared constants
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bd_defs.vh"
+  `include "bd_lane.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Keep the last 32 words in a circular flop array
+  reg [124:0] history[0:BD_LANE_FIFO_DEPTH-1];
+  reg [  4:0] wr_ptr;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wr_ptr <= 5'd0;
+    else wr_ptr <= wr_ptr + 5'd1;
+  end
+
+  always @(posedge clk) begin
+    history[wr_ptr] <= word_s1;
+  end
+
+  // Read the delayed word, a delay of 32 reads the slot being overwritten
+  wire [  4:0] rd_ptr = wr_ptr - delay[4:0];
+  wire [124:0] delayed = (delay == 6'd0) ? word_s1 : history[rd_ptr];
+
+  reg  [124:0] delayed_s2;
+  reg  [124:0] delayed_s3;
+  always @(posedge clk) begin
+    delayed_s2 <= delayed;
+    delayed_s3 <= delayed_s2;
+  end
+
+  // Shift by 1..125 bits across the last two words
+  wire [249:0] pair = {delayed_s2, delayed_s3};
+  always @(posedge clk) begin
+    aligned_s3 <= pair[{1'b0, shift}+:125];
+  end
+
+endmodule

@@ -1,0 +1,145 @@
+// Lane RX marker lock and BIP check
+
+module bd_lane_rx_lock (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire [249:0] window_s4,
+    input  wire [124:0] hit_s4,
+    input  wire         any_hit_s4,
+    input  wire [  6:0] first_off_s4,
+    input  wire [  3:0] cfg_rx_mk_period_log2,
+    input  wire [  3:0] cfg_lock_good,
+    input  wire [  3:0] cfg_lock_bad,
+    input  wire         group_aligned,
+    input  wire         verdict_valid,
+    input  wire         verdict_good,
+    input  wire         force_relock,
+    output wire         lock,
+    output reg  [  2:0] lane_id,
+    output wire         mk_evt,
+    output wire [  6:0] mk_off,
+    output wire         ev_bad_mk,
+    output wire         ev_bip_err
+);
+
+  // Each module uses a few of the shared constants
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bd_defs.vh"
+  `include "bd_lane.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam [BD_LANE_DIST_W-1:0] WORD_BITS = 23'd125;
+
+  // Marker distance in lane bits, less one word
+  wire [3:0] period_log2 = (cfg_rx_mk_period_log2 < BD_MK_PERIOD_LOG2_MIN) ? BD_MK_PERIOD_LOG2_MIN :
+      (cfg_rx_mk_period_log2 > 4'd13) ? 4'd13 : cfg_rx_mk_period_log2;
+  wire [BD_LANE_DIST_W-1:0] step = (BD_LANE_CW_BITS[BD_LANE_DIST_W-1:0] << period_log2) - WORD_BITS;
+  wire [3:0] need_good = (cfg_lock_good == 4'd0) ? 4'd1 : cfg_lock_good;
+  wire [3:0] need_bad = (cfg_lock_bad == 4'd0) ? 4'd1 : cfg_lock_bad;
+
+  reg [1:0] state;
+  reg [BD_LANE_DIST_W-1:0] remain;
+  reg [3:0] good_count;
+  reg [3:0] bad_count;
+  reg aligned_d;
+
+  // Look at the expected marker position
+  wire expect_here = (state != BD_LOCK_SEARCH) && (remain < WORD_BITS);
+  wire [6:0] expect_off = remain[6:0];
+  wire [7:0] expect_base = {1'b0, expect_off};
+  wire [7:0] first_base = {1'b0, first_off_s4};
+  wire [2:0] expect_lane = window_s4[expect_base+8'd64+:3];
+  wire [7:0] expect_bip_field = window_s4[expect_base+8'd72+:8];
+  wire raw_good = hit_s4[expect_off] && (expect_lane == lane_id);
+  wire [2:0] first_lane = window_s4[first_base+8'd64+:3];
+
+  wire start_search = (state == BD_LOCK_SEARCH) && any_hit_s4;
+  wire locked = (state == BD_LOCK_LOCKED);
+
+  // Judge markers by the raw match until the lanes are aligned, then by the
+  // post-FEC verdict only, because correctable errors often hit the marker.
+  wire judge_raw = locked && expect_here && !group_aligned;
+  wire judge_verdict = locked && group_aligned && aligned_d && verdict_valid;
+  wire judged_bad = (judge_raw && !raw_good) || (judge_verdict && !verdict_good);
+  wire judged_good = (judge_raw && raw_good) || (judge_verdict && verdict_good);
+  wire lose_lock = judged_bad && (bad_count + 4'd1 >= need_bad);
+
+  // Start the verdict count afresh once the lanes are aligned
+  wire verdict_start = group_aligned && !aligned_d;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) aligned_d <= 1'b0;
+    else aligned_d <= group_aligned;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= BD_LOCK_SEARCH;
+      remain <= {BD_LANE_DIST_W{1'b0}};
+      good_count <= 4'd0;
+      bad_count <= 4'd0;
+      lane_id <= 3'd0;
+    end else if (force_relock) begin
+      state <= BD_LOCK_SEARCH;
+      good_count <= 4'd0;
+      bad_count <= 4'd0;
+    end else begin
+      case (state)
+        BD_LOCK_SEARCH: begin
+          if (any_hit_s4) begin
+            lane_id <= first_lane;
+            remain <= {{(BD_LANE_DIST_W - 7) {1'b0}}, first_off_s4} + step;
+            good_count <= 4'd1;
+            bad_count <= 4'd0;
+            state <= (need_good <= 4'd1) ? BD_LOCK_LOCKED : BD_LOCK_CONFIRM;
+          end
+        end
+        BD_LOCK_CONFIRM: begin
+          if (expect_here) begin
+            remain <= remain + step;
+            if (!raw_good) state <= BD_LOCK_SEARCH;
+            else if (good_count + 4'd1 >= need_good) state <= BD_LOCK_LOCKED;
+            good_count <= good_count + 4'd1;
+          end else begin
+            remain <= remain - WORD_BITS;
+          end
+        end
+        default: begin
+          remain <= expect_here ? (remain + step) : (remain - WORD_BITS);
+          if (lose_lock) begin
+            state <= BD_LOCK_SEARCH;
+            bad_count <= 4'd0;
+          end else if (verdict_start) begin
+            bad_count <= 4'd0;
+          end else if (judged_bad) begin
+            bad_count <= bad_count + 4'd1;
+          end else if (judged_good) begin
+            bad_count <= 4'd0;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Check BIP at every expected marker
+  wire bip_mark = start_search || (expect_here && (state != BD_LOCK_SEARCH));
+  wire [6:0] bip_pos = start_search ? first_off_s4 : expect_off;
+  wire [7:0] bip_done;
+  wire bip_done_valid;
+  bd_lane_bip u_bip (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         ((state == BD_LOCK_SEARCH) && !any_hit_s4),
+      .word          (window_s4[124:0]),
+      .mark          (bip_mark),
+      .mark_pos      (bip_pos),
+      .bip_done      (bip_done),
+      .bip_done_valid(bip_done_valid)
+  );
+
+  assign lock = locked;
+  assign mk_evt = locked && expect_here;
+  assign mk_off = expect_off;
+  assign ev_bad_mk = locked && judged_bad;
+  assign ev_bip_err = locked && expect_here && bip_done_valid && (expect_bip_field != bip_done);
+
+endmodule

@@ -1,0 +1,46 @@
+// Line to lane word mapping
+
+module bd_lane_stripe_map (
+    input  wire [999:0] sym,
+    input  wire         even,
+    input  wire [ 39:0] residue_in,
+    output reg  [999:0] word,
+    output reg  [ 39:0] residue_out
+);
+
+  // Each module uses a few of the shared constants
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bd_defs.vh"
+  `include "bd_lane.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Lanes whose line offset is 0..3 take 12.5 symbols from the head of a
+  // symbol, the others finish the symbol left over from the last cycle.
+  integer lane;
+  integer slot;
+  integer offset;
+  integer pos;
+  always @(*) begin
+    word = 1000'd0;
+    residue_out = 40'd0;
+    for (lane = 0; lane < BD_LANES; lane = lane + 1) begin
+      offset = even ? lane : ((lane + 4) % 8);
+      if (offset < 4) begin
+        for (slot = 0; slot < BD_LANE_SLOTS; slot = slot + 1) begin
+          pos = offset + 8 * slot;
+          word[BD_LANE_W*lane+10*slot+:10] = sym[10*pos+:10];
+        end
+        pos = offset + 8 * BD_LANE_SLOTS;
+        word[BD_LANE_W*lane+120+:5] = sym[10*pos+:5];
+        residue_out[5*lane+:5] = sym[10*pos+5+:5];
+      end else begin
+        word[BD_LANE_W*lane+:5] = residue_in[5*lane+:5];
+        for (slot = 0; slot < BD_LANE_SLOTS; slot = slot + 1) begin
+          pos = offset + 8 * slot;
+          word[BD_LANE_W*lane+5+10*slot+:10] = sym[10*pos+:10];
+        end
+      end
+    end
+  end
+
+endmodule
