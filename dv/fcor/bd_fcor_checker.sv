@@ -1,0 +1,144 @@
+// fcor bound checker
+
+module bd_fcor_checker #(
+    parameter integer SYMS = 100
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       bd_fkes_valid,
+    input logic       bd_fsyn_dly_valid,
+    input logic       bd_fsyn_dly_cw_start,
+    input logic       bd_fcor_beat_valid,
+    input logic       bd_fcor_beat_poison,
+    input logic       bd_fcor_beat_first,
+    input logic       bd_fcor_beat_reseed,
+    input logic       bd_fcor_beat_byp,
+    input logic       bd_fcor_byp_valid,
+    input logic       bd_fcor_byp_bad,
+    input logic       bd_fcor_uncorr,
+    input logic       bd_fcor_ev_corr_cw,
+    input logic       bd_fcor_ev_uncorr_cw,
+    input logic       chien_run,
+    input logic [1:0] chien_chunk,
+    input logic [1:0] bank_valid,
+    input logic       read_bank,
+    input logic       wr_en,
+    input logic       wr_bank,
+    input logic [1:0] wr_chunk,
+    input logic [1:0] eng_act,
+    input logic [4:0] eng_line0,
+    input logic [4:0] eng_line1,
+    input logic [6:0] eng_off0,
+    input logic [6:0] eng_off1,
+    input logic       raw_q_full,
+    input logic       raw_q_push,
+    input logic       raw_q_pop,
+    input logic       raw_q_empty,
+    input logic       kes_q_full,
+    input logic       kes_q_push,
+    input logic       kes_q_pop,
+    input logic       kes_q_empty,
+    input logic       standin_pend
+);
+
+  int line_idx;
+  int off;
+  int first_sym;
+
+  // Oldest symbol the engine on the written bank will still read
+  always_comb begin
+    line_idx = wr_bank ? int'(eng_line1) : int'(eng_line0);
+    off = wr_bank ? int'(eng_off1) : int'(eng_off0);
+    first_sym = (line_idx + 1) * SYMS - off;
+  end
+
+  // A new key equation result must not cut a running search short
+  a_chien_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bd_fkes_valid |-> !chien_run || chien_chunk == 2'd3);
+
+  // Every codeword leaving the buffer has its verdict
+  a_verdict_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bd_fsyn_dly_valid && bd_fsyn_dly_cw_start |-> bank_valid[read_bank]);
+
+  // A chunk is rewritten only after its last read
+  a_bank_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_en && eng_act[wr_bank] |-> 136 * int'(wr_chunk) + 135 < first_sym);
+
+  // Flag queues neither overflow nor underflow
+  a_raw_q_over :
+  assert property (@(posedge clk) disable iff (!rst_n) raw_q_push && raw_q_full |-> raw_q_pop);
+  a_raw_q_under :
+  assert property (@(posedge clk) disable iff (!rst_n) raw_q_pop |-> !raw_q_empty);
+  a_kes_q_over :
+  assert property (@(posedge clk) disable iff (!rst_n) kes_q_push && kes_q_full |-> kes_q_pop);
+  a_kes_q_under :
+  assert property (@(posedge clk) disable iff (!rst_n) kes_q_pop |-> !kes_q_empty);
+
+  // Beat flags are consistent
+  a_first_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bd_fcor_beat_first || bd_fcor_beat_reseed |-> bd_fcor_beat_valid);
+  a_reseed_first :
+  assert property (@(posedge clk) disable iff (!rst_n) bd_fcor_beat_reseed |-> bd_fcor_beat_first);
+  a_byp_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bd_fcor_beat_byp |-> bd_fcor_beat_valid && !bd_fcor_beat_poison);
+  a_byp_bad :
+  assert property (@(posedge clk) disable iff (!rst_n) bd_fcor_byp_bad |-> bd_fcor_byp_valid);
+
+  // Verdict events agree with each other
+  a_uncorr_event :
+  assert property (@(posedge clk) disable iff (!rst_n) bd_fcor_uncorr == bd_fcor_ev_uncorr_cw);
+  a_corr_xor_uncorr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(bd_fcor_ev_corr_cw && bd_fcor_ev_uncorr_cw));
+
+  // The stand-in beat is placed within two cycles
+  a_standin_soon :
+  assert property (@(posedge clk) disable iff (!rst_n) standin_pend |=> !standin_pend);
+
+endmodule
+
+bind bd_fcor bd_fcor_checker #(
+    .SYMS(SYMS)
+) u_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .bd_fkes_valid       (bd_fkes_valid),
+    .bd_fsyn_dly_valid   (bd_fsyn_dly_valid),
+    .bd_fsyn_dly_cw_start(bd_fsyn_dly_cw_start),
+    .bd_fcor_beat_valid  (bd_fcor_beat_valid),
+    .bd_fcor_beat_poison (bd_fcor_beat_poison),
+    .bd_fcor_beat_first  (bd_fcor_beat_first),
+    .bd_fcor_beat_reseed (bd_fcor_beat_reseed),
+    .bd_fcor_beat_byp    (bd_fcor_beat_byp),
+    .bd_fcor_byp_valid   (bd_fcor_byp_valid),
+    .bd_fcor_byp_bad     (bd_fcor_byp_bad),
+    .bd_fcor_uncorr      (bd_fcor_uncorr),
+    .bd_fcor_ev_corr_cw  (bd_fcor_ev_corr_cw),
+    .bd_fcor_ev_uncorr_cw(bd_fcor_ev_uncorr_cw),
+    .chien_run           (u_chien.run),
+    .chien_chunk         (u_chien.chunk),
+    .bank_valid          (u_store.bank_valid),
+    .read_bank           (u_store.read_bank),
+    .wr_en               (u_store.bd_fcor_fy_wr_en),
+    .wr_bank             (u_store.bd_fcor_fy_wr_bank),
+    .wr_chunk            (u_store.bd_fcor_fy_wr_chunk),
+    .eng_act             (u_store.eng_act),
+    .eng_line0           (u_store.eng_line[4:0]),
+    .eng_line1           (u_store.eng_line[9:5]),
+    .eng_off0            (u_store.eng_off[6:0]),
+    .eng_off1            (u_store.eng_off[13:7]),
+    .raw_q_full          (u_mode.u_raw_q.bd_fcor_fq_full),
+    .raw_q_push          (u_mode.u_raw_q.bd_fcor_fq_push),
+    .raw_q_pop           (u_mode.u_raw_q.bd_fcor_fq_pop),
+    .raw_q_empty         (u_mode.u_raw_q.bd_fcor_fq_empty),
+    .kes_q_full          (u_mode.u_kes_q.bd_fcor_fq_full),
+    .kes_q_push          (u_mode.u_kes_q.bd_fcor_fq_push),
+    .kes_q_pop           (u_mode.u_kes_q.bd_fcor_fq_pop),
+    .kes_q_empty         (u_mode.u_kes_q.bd_fcor_fq_empty),
+    .standin_pend        (u_asm.standin_pend)
+);

@@ -1,0 +1,48 @@
+#!/usr/bin/env python3
+"""Run the fcor testbench cases and sum their results."""
+import re
+import subprocess
+import sys
+
+CASES = [
+    ("mix", "s100", ["+stim={b}/mix.txt"]),
+    ("alarm", "s100", ["+stim={b}/alarm.txt", "+deg_window=100", "+deg_set=100", "+deg_clr=20",
+                       "+alarm_sets=1", "+alarm_clears=1"]),
+    ("switch", "s100", ["+stim={b}/switch.txt", "+byp_on=300", "+byp_off=700"]),
+    ("chain-mix", "s100", ["+stim={b}/mix.txt", "+chain"]),
+    ("chain-switch", "s100", ["+stim={b}/switch.txt", "+byp_on=300", "+byp_off=700", "+chain"]),
+    ("syms20-mix", "s20", ["+stim={b}/mix.txt", "+max_cw=120"]),
+    ("syms20-switch", "s20", ["+stim={b}/switch.txt", "+max_cw=100", "+byp_on=900", "+byp_off=2200"]),
+    ("syms20-chain", "s20", ["+stim={b}/mix.txt", "+max_cw=120", "+chain"]),
+]
+
+
+def main():
+    build = sys.argv[1]
+    extra = sys.argv[2:]
+    passed = failed = 0
+    for name, model, args in CASES:
+        cmd = [f"{build}/{model}/Vtb_fcor"] + [a.format(b=build) for a in args] + extra
+        print(f"run_fcor: case {name}", flush=True)
+        proc = subprocess.run(cmd, capture_output=True, text=True, timeout=600)
+        out = proc.stdout + proc.stderr
+        for line in out.splitlines():
+            if line.startswith(("FAIL", "tb_fcor: mode", "tb_fcor: alarm", "%Error", "%Warning")) or "Assertion" in line:
+                print("  " + line)
+        m = re.findall(r"^(\d+) passed, (\d+) failed", out, re.M)
+        if not m:
+            print(f"run_fcor: case {name} gave no result (exit {proc.returncode})")
+            failed += 1
+            continue
+        p, f = int(m[-1][0]), int(m[-1][1])
+        if proc.returncode != 0 and f == 0:
+            f = 1
+        print(f"run_fcor: case {name}: {p} passed, {f} failed", flush=True)
+        passed += p
+        failed += f
+    print(f"{passed} passed, {failed} failed")
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,699 @@
+// fcor unit testbench
+
+module tb_fcor;
+
+  parameter integer SYMS = 100;
+  parameter integer D = 32;
+  parameter integer LSYN = 2;
+
+  localparam integer FKES = 16;
+  localparam integer VERDICT = 7;
+  localparam integer LW = SYMS * 10;
+  localparam integer CW = 544;
+  localparam integer MAXCW = 1000;
+  localparam integer T0 = 20;
+  localparam integer PRINT_MAX = 20;
+
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // DUT ports
+  reg           fkes_valid;
+  reg  [ 159:0] fkes_lambda;
+  reg  [ 149:0] fkes_omega;
+  reg  [   4:0] fkes_deg;
+  reg           fkes_fail;
+  reg           syn_valid;
+  reg           syn_nz;
+  reg  [LW-1:0] dly_sym;
+  reg           dly_valid;
+  reg           dly_start;
+  reg  [   6:0] dly_off;
+  reg           dly_marker;
+  reg  [LW-1:0] raw_sym;
+  reg           raw_valid;
+  reg           raw_start;
+  reg  [   6:0] raw_off;
+  reg           raw_marker;
+  reg           cfg_bypass;
+  reg  [  31:0] cfg_deg_window;
+  reg  [  15:0] cfg_deg_set;
+  reg  [  15:0] cfg_deg_clr;
+  wire [1027:0] beat;
+  wire          beat_valid;
+  wire          beat_poison;
+  wire          beat_first;
+  wire          beat_reseed;
+  wire          beat_byp;
+  wire [  11:0] beat_age;
+  wire          mk_valid;
+  wire [   7:0] mk_good;
+  wire          uncorr;
+  wire          byp_valid;
+  wire          byp_bad;
+  wire          ev_corr_cw;
+  wire          ev_uncorr_cw;
+  wire [   4:0] ev_corr_sym;
+  wire [  39:0] ev_lane_sym;
+  wire          deg_alarm;
+
+  // Syndrome unit outputs, from the testbench or from the real unit
+  reg  [LW-1:0] lane_sym;
+  reg           lane_valid;
+  reg           lane_start;
+  reg  [   6:0] lane_off;
+  reg           lane_marker;
+  wire          f_syn_valid;
+  wire          f_syn_nz;
+  wire [ 299:0] f_syn;
+  wire [LW-1:0] f_dly_sym;
+  wire          f_dly_valid;
+  wire          f_dly_start;
+  wire [   6:0] f_dly_off;
+  wire          f_dly_marker;
+  wire [LW-1:0] f_raw_sym;
+  wire          f_raw_valid;
+  wire          f_raw_start;
+  wire [   6:0] f_raw_off;
+  wire          kes_valid;
+  wire [ 159:0] kes_lambda;
+  wire [ 149:0] kes_omega;
+  wire [   4:0] kes_deg;
+  wire          kes_fail;
+
+  // Real syndrome unit and solver, used when the run asks for the chained test
+  wire          c_syn_valid;
+  wire          c_syn_nz;
+  wire [ 299:0] c_syn;
+  wire          c_syn_marker;
+  wire [LW-1:0] c_dly_sym;
+  wire          c_dly_valid;
+  wire          c_dly_start;
+  wire [   6:0] c_dly_off;
+  wire          c_dly_marker;
+  wire [LW-1:0] c_raw_sym;
+  wire          c_raw_valid;
+  wire          c_raw_start;
+  wire [   6:0] c_raw_off;
+  wire          c_kes_valid;
+  wire [ 159:0] c_kes_lambda;
+  wire [ 149:0] c_kes_omega;
+  wire [   4:0] c_kes_deg;
+  wire          c_kes_fail;
+  reg           chain;
+
+  bd_fsyn #(
+      .SYMS(SYMS)
+  ) u_fsyn (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .bd_lane_rx_sym       (lane_sym),
+      .bd_lane_rx_valid     (lane_valid),
+      .bd_lane_rx_cw_start  (lane_start),
+      .bd_lane_rx_cw_off    (lane_off),
+      .bd_lane_rx_cw_marker (lane_marker),
+      .bd_fsyn_syn_valid    (c_syn_valid),
+      .bd_fsyn_syn          (c_syn),
+      .bd_fsyn_syn_nz       (c_syn_nz),
+      .bd_fsyn_syn_marker   (c_syn_marker),
+      .bd_fsyn_raw_sym      (c_raw_sym),
+      .bd_fsyn_raw_valid    (c_raw_valid),
+      .bd_fsyn_raw_cw_start (c_raw_start),
+      .bd_fsyn_raw_cw_off   (c_raw_off),
+      .bd_fsyn_dly_sym      (c_dly_sym),
+      .bd_fsyn_dly_valid    (c_dly_valid),
+      .bd_fsyn_dly_cw_start (c_dly_start),
+      .bd_fsyn_dly_cw_off   (c_dly_off),
+      .bd_fsyn_dly_cw_marker(c_dly_marker)
+  );
+
+  bd_fkes u_fkes (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .bd_fsyn_syn_valid(c_syn_valid),
+      .bd_fsyn_syn      (c_syn),
+      .bd_fkes_valid    (c_kes_valid),
+      .bd_fkes_lambda   (c_kes_lambda),
+      .bd_fkes_omega    (c_kes_omega),
+      .bd_fkes_deg      (c_kes_deg),
+      .bd_fkes_fail     (c_kes_fail)
+  );
+
+  // Select the fcor inputs
+  reg [299:0] syn;
+  assign f_syn_valid  = chain ? c_syn_valid : syn_valid;
+  assign f_syn_nz     = chain ? c_syn_nz : syn_nz;
+  assign f_syn        = chain ? c_syn : syn;
+  assign f_dly_sym    = chain ? c_dly_sym : dly_sym;
+  assign f_dly_valid  = chain ? c_dly_valid : dly_valid;
+  assign f_dly_start  = chain ? c_dly_start : dly_start;
+  assign f_dly_off    = chain ? c_dly_off : dly_off;
+  assign f_dly_marker = chain ? c_dly_marker : dly_marker;
+  assign f_raw_sym    = chain ? c_raw_sym : raw_sym;
+  assign f_raw_valid  = chain ? c_raw_valid : raw_valid;
+  assign f_raw_start  = chain ? c_raw_start : raw_start;
+  assign f_raw_off    = chain ? c_raw_off : raw_off;
+  assign kes_valid    = chain ? c_kes_valid : fkes_valid;
+  assign kes_lambda   = chain ? c_kes_lambda : fkes_lambda;
+  assign kes_omega    = chain ? c_kes_omega : fkes_omega;
+  assign kes_deg      = chain ? c_kes_deg : fkes_deg;
+  assign kes_fail     = chain ? c_kes_fail : fkes_fail;
+
+  bd_fcor #(
+      .SYMS(SYMS)
+  ) dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .bd_fkes_valid        (kes_valid),
+      .bd_fkes_lambda       (kes_lambda),
+      .bd_fkes_omega        (kes_omega),
+      .bd_fkes_deg          (kes_deg),
+      .bd_fkes_fail         (kes_fail),
+      .bd_fsyn_syn_valid    (f_syn_valid),
+      .bd_fsyn_syn_nz       (f_syn_nz),
+      .bd_fsyn_dly_sym      (f_dly_sym),
+      .bd_fsyn_dly_valid    (f_dly_valid),
+      .bd_fsyn_dly_cw_start (f_dly_start),
+      .bd_fsyn_dly_cw_off   (f_dly_off),
+      .bd_fsyn_dly_cw_marker(f_dly_marker),
+      .bd_fsyn_raw_sym      (f_raw_sym),
+      .bd_fsyn_raw_valid    (f_raw_valid),
+      .bd_fsyn_raw_cw_start (f_raw_start),
+      .bd_fsyn_raw_cw_off   (f_raw_off),
+      .bd_fsyn_raw_cw_marker(raw_marker),
+      .cfg_bypass           (cfg_bypass),
+      .cfg_deg_window       (cfg_deg_window),
+      .cfg_deg_set          (cfg_deg_set),
+      .cfg_deg_clr          (cfg_deg_clr),
+      .bd_fcor_beat         (beat),
+      .bd_fcor_beat_valid   (beat_valid),
+      .bd_fcor_beat_poison  (beat_poison),
+      .bd_fcor_beat_first   (beat_first),
+      .bd_fcor_beat_reseed  (beat_reseed),
+      .bd_fcor_beat_byp     (beat_byp),
+      .bd_fcor_beat_age     (beat_age),
+      .bd_fcor_mk_valid     (mk_valid),
+      .bd_fcor_mk_good      (mk_good),
+      .bd_fcor_uncorr       (uncorr),
+      .bd_fcor_byp_valid    (byp_valid),
+      .bd_fcor_byp_bad      (byp_bad),
+      .bd_fcor_ev_corr_cw   (ev_corr_cw),
+      .bd_fcor_ev_uncorr_cw (ev_uncorr_cw),
+      .bd_fcor_ev_corr_sym  (ev_corr_sym),
+      .bd_fcor_ev_lane_sym  (ev_lane_sym),
+      .bd_fcor_deg_alarm    (deg_alarm)
+  );
+
+  // Stimulus from the generator
+  int             ncw;
+  bit    [5439:0] cw_rx        [MAXCW];
+  bit    [1027:0] cw_fix       [MAXCW] [5];
+  bit    [1027:0] cw_raw       [MAXCW] [5];
+  bit    [ 159:0] cw_lam       [MAXCW];
+  bit    [ 149:0] cw_om        [MAXCW];
+  bit    [ 299:0] cw_syn       [MAXCW];
+  int             cw_marker    [MAXCW];
+  int             cw_nz        [MAXCW];
+  int             cw_fail      [MAXCW];
+  int             cw_deg       [MAXCW];
+  int             cw_uncorr    [MAXCW];
+  int             cw_ncorr     [MAXCW];
+  bit    [  39:0] cw_lanes     [MAXCW];
+  bit    [   7:0] cw_mk_cor    [MAXCW];
+  bit    [   7:0] cw_mk_raw    [MAXCW];
+  int             cw_src_raw   [MAXCW];
+
+  // Line stream and event times
+  int             nlines;
+  int             ncyc;
+  bit    [LW-1:0] line_sym     [   ];
+  bit    [LW-1:0] line_tx      [   ];
+  bit             line_start   [   ];
+  int             line_off     [   ];
+  bit             line_marker  [   ];
+  int             syn_cw       [   ];
+  int             kes_cw       [   ];
+
+  // Expected outputs by cycle
+  bit             x_beat       [   ];
+  bit    [1027:0] x_data       [   ];
+  bit             x_poison     [   ];
+  bit             x_first      [   ];
+  bit             x_reseed     [   ];
+  bit             x_byp        [   ];
+  bit    [  11:0] x_age        [   ];
+  int             x_who        [   ];
+  bit             x_ev         [   ];
+  int             x_ev_cw      [   ];
+  bit             x_bypv       [   ];
+  bit             x_bypb       [   ];
+  bit             x_mk         [   ];
+  bit    [   7:0] x_mkg        [   ];
+
+  int             byp_on;
+  int             byp_off;
+  int             passed;
+  int             failed;
+  int             printed;
+  int             alarm_sets;
+  int             alarm_clears;
+  string          stim;
+
+  function automatic bit cfg_at(int t);
+    return t >= byp_on && t < byp_off;
+  endfunction
+
+  function automatic int line_of(int j, int s);
+    return (CW * j + s) / SYMS;
+  endfunction
+
+  task automatic fail_msg(string what);
+    failed++;
+    if (printed < PRINT_MAX) begin
+      $display("FAIL %s", what);
+      printed++;
+    end
+  endtask
+
+  // Read the generator file
+  task automatic load();
+    int fd;
+    int n;
+    int j;
+    int limit;
+    if (!$value$plusargs("max_cw=%d", limit)) limit = MAXCW;
+    fd = $fopen(stim, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", stim);
+    ncw = 0;
+    while (!$feof(
+        fd
+    ) && ncw < limit) begin
+      n = $fscanf(
+          fd,
+          "%d %d %d %d %d %h %h %d %d %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+          j,
+          cw_marker[ncw],
+          cw_nz[ncw],
+          cw_fail[ncw],
+          cw_deg[ncw],
+          cw_lam[ncw],
+          cw_om[ncw],
+          cw_uncorr[ncw],
+          cw_ncorr[ncw],
+          cw_lanes[ncw],
+          cw_mk_cor[ncw],
+          cw_mk_raw[ncw],
+          cw_rx[ncw],
+          cw_fix[ncw][0],
+          cw_fix[ncw][1],
+          cw_fix[ncw][2],
+          cw_fix[ncw][3],
+          cw_fix[ncw][4],
+          cw_raw[ncw][0],
+          cw_raw[ncw][1],
+          cw_raw[ncw][2],
+          cw_raw[ncw][3],
+          cw_raw[ncw][4],
+          cw_syn[ncw]
+      );
+      if (n != 24) break;
+      ncw++;
+    end
+    $fclose(fd);
+    $display("tb_fcor: loaded %0d codewords from %s", ncw, stim);
+  endtask
+
+  // Build the line stream and the input event times
+  task automatic build_stream();
+    int i;
+    int j;
+    int s;
+    int c;
+    nlines = (CW * ncw + SYMS - 1) / SYMS;
+    ncyc = T0 + nlines + D + FKES + 64;
+    line_sym = new[nlines];
+    line_tx = new[nlines];
+    line_start = new[nlines];
+    line_off = new[nlines];
+    line_marker = new[nlines];
+    syn_cw = new[ncyc];
+    kes_cw = new[ncyc];
+    for (c = 0; c < ncyc; c++) begin
+      syn_cw[c] = -1;
+      kes_cw[c] = -1;
+    end
+    for (j = 0; j < ncw; j++) begin
+      for (s = 0; s < CW; s++) begin
+        i = CW * j + s;
+        line_sym[i/SYMS][10*(i%SYMS)+:10] = cw_rx[j][10*s+:10];
+        line_tx[i/SYMS][10*(i%SYMS)+:10] = cw_rx[j][10*s+:10] ^ (s >= 96 ? 10'h2D5 : 10'h000);
+      end
+      c = line_of(j, 0);
+      line_start[c] = 1'b1;
+      line_off[c] = (CW * j) % SYMS;
+      line_marker[c] = cw_marker[j] != 0;
+      syn_cw[T0+line_of(j, CW-1)+LSYN] = j;
+      kes_cw[T0+line_of(j, CW-1)+LSYN+FKES] = j;
+    end
+  endtask
+
+  // Place a beat in the expected schedule
+  task automatic expect_beat(int t, bit [1027:0] data, bit poison, bit first, bit reseed, bit byp,
+                             bit [11:0] age, int who);
+    if (x_beat[t]) $fatal(1, "model places two beats in cycle %0d", t);
+    x_beat[t] = 1'b1;
+    x_data[t] = data;
+    x_poison[t] = poison;
+    x_first[t] = first;
+    x_reseed[t] = reseed;
+    x_byp[t] = byp;
+    x_age[t] = age;
+    x_who[t] = who;
+  endtask
+
+  // Work out every expected output from the codewords and the mode schedule
+  task automatic build_expect();
+    int j;
+    int b;
+    int q;
+    int t;
+    int r;
+    int mode;
+    int last_line;
+    int tin;
+    int sw_count;
+    int sw_dir[$];
+    int sw_cycle[$];
+    int sw_cw[$];
+    int next_sw;
+    bit keep;
+    bit [11:0] age;
+    x_beat = new[ncyc];
+    x_data = new[ncyc];
+    x_poison = new[ncyc];
+    x_first = new[ncyc];
+    x_reseed = new[ncyc];
+    x_byp = new[ncyc];
+    x_age = new[ncyc];
+    x_who = new[ncyc];
+    x_ev = new[ncyc];
+    x_ev_cw = new[ncyc];
+    x_bypv = new[ncyc];
+    x_bypb = new[ncyc];
+    x_mk = new[ncyc];
+    x_mkg = new[ncyc];
+
+    // Mode of each codeword, switching only on markers
+    mode = 0;
+    for (j = 0; j < ncw; j++) begin
+      r = T0 + line_of(j, 0) + 1;
+      if (cw_marker[j] != 0 && int'(cfg_at(r)) != mode) begin
+        mode = int'(cfg_at(r));
+        sw_dir.push_back(mode);
+        sw_cycle.push_back(r);
+        sw_cw.push_back(j);
+        $display("tb_fcor: mode %0d from codeword %0d (raw start cycle %0d)", mode, j, r);
+      end
+      cw_src_raw[j] = mode;
+    end
+    sw_count = sw_dir.size();
+
+    // Beats, dropped where the normal path overlaps a later switch
+    next_sw  = 0;
+    for (j = 0; j < ncw; j++) begin
+      while (next_sw < sw_count && sw_cw[next_sw] <= j) next_sw++;
+      for (b = 0; b < 5; b++) begin
+        last_line = line_of(j, (1028 * b + 1027) / 10);
+        tin = cw_src_raw[j] != 0 ? T0 + last_line + 1 : T0 + last_line + D;
+        keep = 1'b1;
+        if (next_sw < sw_count) begin
+          if (cw_src_raw[j] != 0) keep = tin <= sw_cycle[next_sw];
+          else keep = tin < sw_cycle[next_sw];
+        end
+        if (!keep) continue;
+        for (q = 0; q < 4; q++) begin
+          age[3*q+:3] = 3'(last_line - line_of(j, (1028 * b + 257 * q) / 10));
+        end
+        t = tin + 2;
+        if (cw_marker[j] != 0 && b == 0) begin
+          x_mk[t+1] = 1'b1;
+          if (cw_src_raw[j] != 0) x_mkg[t+1] = cw_mk_raw[j];
+          else x_mkg[t+1] = cw_uncorr[j] != 0 ? 8'd0 : cw_mk_cor[j];
+          continue;
+        end
+        if (cw_src_raw[j] != 0) begin
+          expect_beat(t, cw_raw[j][b], 1'b0, b == (cw_marker[j] != 0 ? 1 : 0),
+                      cw_marker[j] != 0 && b == 1, 1'b1, age, j * 8 + b);
+        end else begin
+          expect_beat(t, cw_fix[j][b], cw_uncorr[j] != 0, b == (cw_marker[j] != 0 ? 1 : 0),
+                      cw_marker[j] != 0 && b == 1, 1'b0, age, j * 8 + b);
+        end
+      end
+
+      // Verdict paths
+      if (cw_src_raw[j] != 0) begin
+        t = T0 + line_of(j, CW - 1) + LSYN + 1;
+        x_bypv[t] = 1'b1;
+        x_bypb[t] = cw_nz[j] != 0;
+      end else begin
+        t = T0 + line_of(j, CW - 1) + LSYN + FKES + VERDICT;
+        x_ev[t] = 1'b1;
+        x_ev_cw[t] = j;
+      end
+    end
+
+    // One poisoned beat in place of the dropped ones at each switch
+    for (int k = 0; k < sw_count; k++) begin
+      t = sw_cycle[k] + 2;
+      if (x_beat[t]) t++;
+      expect_beat(t, '0, 1'b1, 1'b0, 1'b0, 1'b0, 12'd0, -1);
+    end
+  endtask
+
+  // Drive the inputs of cycle t
+  task automatic drive(int t);
+    int c;
+    int j;
+    c = t - T0;
+    lane_valid = c >= 0 && c < nlines;
+    lane_sym = lane_valid ? line_tx[c] : '0;
+    lane_start = lane_valid && line_start[c];
+    lane_off = lane_valid ? 7'(line_off[c]) : 7'd0;
+    lane_marker = lane_valid && line_marker[c];
+    c = t - T0 - 1;
+    raw_valid = c >= 0 && c < nlines;
+    raw_sym = raw_valid ? line_sym[c] : '0;
+    raw_start = raw_valid && line_start[c];
+    raw_off = raw_valid ? 7'(line_off[c]) : 7'd0;
+    raw_marker = raw_valid && line_marker[c];
+    c = t - T0 - D;
+    dly_valid = c >= 0 && c < nlines;
+    dly_sym = dly_valid ? line_sym[c] : '0;
+    dly_start = dly_valid && line_start[c];
+    dly_off = dly_valid ? 7'(line_off[c]) : 7'd0;
+    dly_marker = dly_valid && line_marker[c];
+    j = syn_cw[t];
+    syn_valid = j >= 0;
+    syn_nz = j >= 0 && cw_nz[j] != 0;
+    syn = j >= 0 ? cw_syn[j] : '0;
+    j = kes_cw[t];
+    fkes_valid = j >= 0;
+    fkes_lambda = j >= 0 ? cw_lam[j] : '0;
+    fkes_omega = j >= 0 ? cw_om[j] : '0;
+    fkes_deg = j >= 0 ? 5'(cw_deg[j]) : 5'd0;
+    fkes_fail = j >= 0 && cw_fail[j] != 0;
+    cfg_bypass = cfg_at(t);
+  endtask
+
+  // Degraded alarm reference
+  bit [31:0] m_count;
+  bit [31:0] m_last;
+  bit        m_on;
+  int        m_sum;
+  bit        m_alarm;
+
+  task automatic alarm_step(int ev);
+    int total;
+    bit was;
+    was = m_alarm;
+    if (!m_on) begin
+      m_count = 0;
+      m_sum   = 0;
+      m_alarm = 0;
+    end else begin
+      total = m_sum + ev;
+      if (total > 65536) total = 65536;
+      if (total > int'(cfg_deg_set)) m_alarm = 1;
+      else if (m_count == m_last && total < int'(cfg_deg_clr)) m_alarm = 0;
+      if (m_count == m_last) begin
+        m_count = 0;
+        m_sum   = 0;
+      end else begin
+        m_count++;
+        m_sum = total;
+      end
+    end
+    m_last = cfg_deg_window - 1;
+    m_on   = cfg_deg_window != 0;
+    if (!was && m_alarm) alarm_sets++;
+    if (was && !m_alarm) alarm_clears++;
+  endtask
+
+  // Compare the outputs of cycle t
+  task automatic check(int t);
+    int j;
+    bit [4:0] sym;
+    bit [39:0] lanes;
+    if (beat_valid !== x_beat[t]) begin
+      fail_msg($sformatf(
+               "cycle %0d beat_valid %b expected %b (cw %0d beat %0d)",
+               t,
+               beat_valid,
+               x_beat[t],
+               x_who[t] / 8,
+               x_who[t] % 8
+               ));
+    end else if (x_beat[t]) begin
+      if (beat_poison !== x_poison[t] || beat_first !== x_first[t] || beat_reseed !== x_reseed[t] ||
+          beat_byp !== x_byp[t] || beat_age !== x_age[t]) begin
+        fail_msg($sformatf(
+                 "cycle %0d cw %0d beat %0d flags p%b f%b r%b b%b a%h expected p%b f%b r%b b%b a%h",
+                 t,
+                 x_who[t] / 8,
+                 x_who[t] % 8,
+                 beat_poison,
+                 beat_first,
+                 beat_reseed,
+                 beat_byp,
+                 beat_age,
+                 x_poison[t],
+                 x_first[t],
+                 x_reseed[t],
+                 x_byp[t],
+                 x_age[t]
+                 ));
+      end else if (beat !== x_data[t]) begin
+        fail_msg($sformatf("cycle %0d cw %0d beat %0d data mismatch", t, x_who[t] / 8, x_who[t] % 8
+                 ));
+      end else begin
+        passed++;
+      end
+    end
+
+    // Verdict events
+    j = x_ev[t] ? x_ev_cw[t] : -1;
+    sym = (j >= 0 && cw_uncorr[j] == 0) ? 5'(cw_ncorr[j]) : 5'd0;
+    lanes = (j >= 0 && cw_uncorr[j] == 0) ? cw_lanes[j] : 40'd0;
+    if (uncorr !== (j >= 0 && cw_uncorr[j] != 0) ||
+        ev_uncorr_cw !== (j >= 0 && cw_uncorr[j] != 0) ||
+        ev_corr_cw !== (j >= 0 && cw_uncorr[j] == 0 && cw_ncorr[j] != 0) ||
+        ev_corr_sym !== sym || ev_lane_sym !== lanes) begin
+      fail_msg($sformatf(
+               "cycle %0d verdict of cw %0d: uncorr %b corr_cw %b sym %0d lanes %h, expected sym %0d lanes %h",
+               t,
+               j,
+               uncorr,
+               ev_corr_cw,
+               ev_corr_sym,
+               ev_lane_sym,
+               sym,
+               lanes
+               ));
+    end else if (j >= 0) begin
+      passed++;
+    end
+
+    // Bypass verdicts
+    if (byp_valid !== x_bypv[t] || byp_bad !== x_bypb[t]) begin
+      fail_msg($sformatf(
+               "cycle %0d byp_valid %b bad %b expected %b %b",
+               t,
+               byp_valid,
+               byp_bad,
+               x_bypv[t],
+               x_bypb[t]
+               ));
+    end else if (x_bypv[t]) begin
+      passed++;
+    end
+
+    // Marker verdicts
+    if (mk_valid !== x_mk[t] || (x_mk[t] && mk_good !== x_mkg[t])) begin
+      fail_msg(
+          $sformatf(
+          "cycle %0d mk_valid %b good %h expected %b %h", t, mk_valid, mk_good, x_mk[t], x_mkg[t]));
+    end else if (x_mk[t]) begin
+      passed++;
+    end
+
+    // Degraded alarm
+    if (deg_alarm !== m_alarm) begin
+      fail_msg($sformatf("cycle %0d deg_alarm %b expected %b", t, deg_alarm, m_alarm));
+    end
+    alarm_step(int'(sym));
+  endtask
+
+  // Hold the real syndrome unit to the contract timing the model uses
+  task automatic check_chain(int t);
+    if (c_syn_valid !== syn_valid || (syn_valid && c_syn_nz !== syn_nz) ||
+        c_raw_start !== raw_start || c_dly_start !== dly_start ||
+        (dly_valid && c_dly_sym !== dly_sym) || (raw_valid && c_raw_sym !== raw_sym)) begin
+      fail_msg($sformatf("cycle %0d bd_fsyn outputs differ from the contract timing", t));
+    end else if (syn_valid) begin
+      passed++;
+    end
+  endtask
+
+  initial begin : l_main
+    int t;
+    int want_sets;
+    int want_clears;
+    if (!$value$plusargs("stim=%s", stim)) $fatal(1, "missing +stim=");
+    chain = $test$plusargs("chain");
+    if (!$value$plusargs("byp_on=%d", byp_on)) byp_on = 1 << 30;
+    if (!$value$plusargs("byp_off=%d", byp_off)) byp_off = 1 << 30;
+    if (!$value$plusargs("deg_window=%d", cfg_deg_window)) cfg_deg_window = 0;
+    if (!$value$plusargs("deg_set=%d", cfg_deg_set)) cfg_deg_set = 16'hFFFF;
+    if (!$value$plusargs("deg_clr=%d", cfg_deg_clr)) cfg_deg_clr = 16'd0;
+    if (!$value$plusargs("alarm_sets=%d", want_sets)) want_sets = -1;
+    if (!$value$plusargs("alarm_clears=%d", want_clears)) want_clears = -1;
+    load();
+    build_stream();
+    build_expect();
+    passed = 0;
+    failed = 0;
+    printed = 0;
+    m_count = 0;
+    m_sum = 0;
+    m_alarm = 0;
+    m_on = cfg_deg_window != 0;
+    m_last = cfg_deg_window - 1;
+    drive(0);
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    for (t = 0; t < ncyc; t++) begin
+      @(negedge clk);
+      check(t);
+      drive(t);
+      if (chain) check_chain(t);
+      if (t % 1000 == 0)
+        $display("tb_fcor: cycle %0d of %0d, %0d passed, %0d failed", t, ncyc, passed, failed);
+    end
+    $display("tb_fcor: alarm set %0d times, cleared %0d times", alarm_sets, alarm_clears);
+    if (want_sets >= 0 && alarm_sets != want_sets) fail_msg("alarm set count");
+    else if (want_sets >= 0) passed++;
+    if (want_clears >= 0 && alarm_clears != want_clears) fail_msg("alarm clear count");
+    else if (want_clears >= 0) passed++;
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_fcor failed");
+    $finish;
+  end
+
+  // Cycle watchdog
+  initial begin
+    #(2 * 200000);
+    $fatal(1, "tb_fcor watchdog expired");
+  end
+
+endmodule

@@ -1,0 +1,219 @@
+// FEC correction unit
+
+module bd_fcor #(
+    parameter integer SYMS = 100
+) (
+    input  wire               clk,
+    input  wire               rst_n,
+    input  wire               bd_fkes_valid,
+    input  wire [      159:0] bd_fkes_lambda,
+    input  wire [      149:0] bd_fkes_omega,
+    input  wire [        4:0] bd_fkes_deg,
+    input  wire               bd_fkes_fail,
+    input  wire               bd_fsyn_syn_valid,
+    input  wire               bd_fsyn_syn_nz,
+    input  wire [SYMS*10-1:0] bd_fsyn_dly_sym,
+    input  wire               bd_fsyn_dly_valid,
+    input  wire               bd_fsyn_dly_cw_start,
+    input  wire [        6:0] bd_fsyn_dly_cw_off,
+    input  wire               bd_fsyn_dly_cw_marker,
+    input  wire [SYMS*10-1:0] bd_fsyn_raw_sym,
+    input  wire               bd_fsyn_raw_valid,
+    input  wire               bd_fsyn_raw_cw_start,
+    input  wire [        6:0] bd_fsyn_raw_cw_off,
+    input  wire               bd_fsyn_raw_cw_marker,
+    input  wire               cfg_bypass,
+    input  wire [       31:0] cfg_deg_window,
+    input  wire [       15:0] cfg_deg_set,
+    input  wire [       15:0] cfg_deg_clr,
+    output wire [     1027:0] bd_fcor_beat,
+    output wire               bd_fcor_beat_valid,
+    output wire               bd_fcor_beat_poison,
+    output wire               bd_fcor_beat_first,
+    output wire               bd_fcor_beat_reseed,
+    output wire               bd_fcor_beat_byp,
+    output wire [       11:0] bd_fcor_beat_age,
+    output wire               bd_fcor_mk_valid,
+    output wire [        7:0] bd_fcor_mk_good,
+    output wire               bd_fcor_uncorr,
+    output wire               bd_fcor_byp_valid,
+    output wire               bd_fcor_byp_bad,
+    output wire               bd_fcor_ev_corr_cw,
+    output wire               bd_fcor_ev_uncorr_cw,
+    output wire [        4:0] bd_fcor_ev_corr_sym,
+    output wire [       39:0] bd_fcor_ev_lane_sym,
+    output wire               bd_fcor_deg_alarm
+);
+
+  // Chien search results
+  wire               ch_valid_s1;
+  wire [        1:0] ch_chunk_s1;
+  wire [        4:0] ch_deg_s1;
+  wire               ch_fail_s1;
+  wire               ch_skip_s1;
+  wire [      135:0] ch_root_s1;
+  wire [     1359:0] ch_lo_s1;
+  wire [     1359:0] ch_wv_s1;
+
+  // Error values and verdicts
+  wire               fy_wr_en;
+  wire               fy_wr_bank;
+  wire [        1:0] fy_wr_chunk;
+  wire [     1359:0] fy_wr_data;
+  wire               fy_done;
+  wire               fy_done_bank;
+  wire               fy_done_bad;
+  wire [SYMS*10-1:0] st_err;
+  wire               st_bad;
+
+  // Mode control
+  wire               md_src_raw;
+  wire               md_kill;
+  wire               md_nostart;
+  wire               md_hold;
+  wire               md_switch;
+  wire               md_skip;
+
+  // Marker beat
+  wire               bt_mk_fire;
+  wire               bt_mk_bad;
+
+  bd_fcor_mode u_mode (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cfg_bypass           (cfg_bypass),
+      .bd_fsyn_raw_valid    (bd_fsyn_raw_valid),
+      .bd_fsyn_raw_cw_start (bd_fsyn_raw_cw_start),
+      .bd_fsyn_raw_cw_marker(bd_fsyn_raw_cw_marker),
+      .bd_fsyn_dly_valid    (bd_fsyn_dly_valid),
+      .bd_fsyn_dly_cw_start (bd_fsyn_dly_cw_start),
+      .bd_fsyn_syn_valid    (bd_fsyn_syn_valid),
+      .bd_fsyn_syn_nz       (bd_fsyn_syn_nz),
+      .bd_fkes_valid        (bd_fkes_valid),
+      .bd_fcor_md_src_raw   (md_src_raw),
+      .bd_fcor_md_kill      (md_kill),
+      .bd_fcor_md_nostart   (md_nostart),
+      .bd_fcor_md_hold      (md_hold),
+      .bd_fcor_md_switch    (md_switch),
+      .bd_fcor_md_skip      (md_skip),
+      .bd_fcor_byp_valid    (bd_fcor_byp_valid),
+      .bd_fcor_byp_bad      (bd_fcor_byp_bad)
+  );
+
+  bd_fcor_chien u_chien (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .bd_fkes_valid      (bd_fkes_valid),
+      .bd_fkes_lambda     (bd_fkes_lambda),
+      .bd_fkes_omega      (bd_fkes_omega),
+      .bd_fkes_deg        (bd_fkes_deg),
+      .bd_fkes_fail       (bd_fkes_fail),
+      .bd_fcor_ch_skip    (md_skip),
+      .bd_fcor_ch_valid_s1(ch_valid_s1),
+      .bd_fcor_ch_chunk_s1(ch_chunk_s1),
+      .bd_fcor_ch_deg_s1  (ch_deg_s1),
+      .bd_fcor_ch_fail_s1 (ch_fail_s1),
+      .bd_fcor_ch_skip_s1 (ch_skip_s1),
+      .bd_fcor_ch_root_s1 (ch_root_s1),
+      .bd_fcor_ch_lo_s1   (ch_lo_s1),
+      .bd_fcor_ch_wv_s1   (ch_wv_s1)
+  );
+
+  bd_fcor_forney u_forney (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .bd_fcor_ch_valid_s1 (ch_valid_s1),
+      .bd_fcor_ch_chunk_s1 (ch_chunk_s1),
+      .bd_fcor_ch_deg_s1   (ch_deg_s1),
+      .bd_fcor_ch_fail_s1  (ch_fail_s1),
+      .bd_fcor_ch_skip_s1  (ch_skip_s1),
+      .bd_fcor_ch_root_s1  (ch_root_s1),
+      .bd_fcor_ch_lo_s1    (ch_lo_s1),
+      .bd_fcor_ch_wv_s1    (ch_wv_s1),
+      .bd_fcor_fy_wr_en    (fy_wr_en),
+      .bd_fcor_fy_wr_bank  (fy_wr_bank),
+      .bd_fcor_fy_wr_chunk (fy_wr_chunk),
+      .bd_fcor_fy_wr_data  (fy_wr_data),
+      .bd_fcor_fy_done     (fy_done),
+      .bd_fcor_fy_done_bank(fy_done_bank),
+      .bd_fcor_fy_done_bad (fy_done_bad),
+      .bd_fcor_uncorr      (bd_fcor_uncorr),
+      .bd_fcor_ev_corr_cw  (bd_fcor_ev_corr_cw),
+      .bd_fcor_ev_uncorr_cw(bd_fcor_ev_uncorr_cw),
+      .bd_fcor_ev_corr_sym (bd_fcor_ev_corr_sym),
+      .bd_fcor_ev_lane_sym (bd_fcor_ev_lane_sym)
+  );
+
+  bd_fcor_store #(
+      .SYMS(SYMS)
+  ) u_store (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .bd_fcor_fy_wr_en    (fy_wr_en),
+      .bd_fcor_fy_wr_bank  (fy_wr_bank),
+      .bd_fcor_fy_wr_chunk (fy_wr_chunk),
+      .bd_fcor_fy_wr_data  (fy_wr_data),
+      .bd_fcor_fy_done     (fy_done),
+      .bd_fcor_fy_done_bank(fy_done_bank),
+      .bd_fcor_fy_done_bad (fy_done_bad),
+      .bd_fsyn_dly_valid   (bd_fsyn_dly_valid),
+      .bd_fsyn_dly_cw_start(bd_fsyn_dly_cw_start),
+      .bd_fsyn_dly_cw_off  (bd_fsyn_dly_cw_off),
+      .bd_fcor_st_err      (st_err),
+      .bd_fcor_st_bad      (st_bad)
+  );
+
+  bd_fcor_asm #(
+      .SYMS(SYMS)
+  ) u_asm (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .bd_fsyn_dly_sym      (bd_fsyn_dly_sym),
+      .bd_fsyn_dly_valid    (bd_fsyn_dly_valid),
+      .bd_fsyn_dly_cw_start (bd_fsyn_dly_cw_start),
+      .bd_fsyn_dly_cw_off   (bd_fsyn_dly_cw_off),
+      .bd_fsyn_dly_cw_marker(bd_fsyn_dly_cw_marker),
+      .bd_fsyn_raw_sym      (bd_fsyn_raw_sym),
+      .bd_fsyn_raw_valid    (bd_fsyn_raw_valid),
+      .bd_fsyn_raw_cw_start (bd_fsyn_raw_cw_start),
+      .bd_fsyn_raw_cw_off   (bd_fsyn_raw_cw_off),
+      .bd_fsyn_raw_cw_marker(bd_fsyn_raw_cw_marker),
+      .bd_fcor_st_err       (st_err),
+      .bd_fcor_st_bad       (st_bad),
+      .bd_fcor_md_src_raw   (md_src_raw),
+      .bd_fcor_md_kill      (md_kill),
+      .bd_fcor_md_nostart   (md_nostart),
+      .bd_fcor_md_hold      (md_hold),
+      .bd_fcor_md_switch    (md_switch),
+      .bd_fcor_beat         (bd_fcor_beat),
+      .bd_fcor_beat_valid   (bd_fcor_beat_valid),
+      .bd_fcor_beat_poison  (bd_fcor_beat_poison),
+      .bd_fcor_beat_first   (bd_fcor_beat_first),
+      .bd_fcor_beat_reseed  (bd_fcor_beat_reseed),
+      .bd_fcor_beat_byp     (bd_fcor_beat_byp),
+      .bd_fcor_beat_age     (bd_fcor_beat_age),
+      .bd_fcor_bt_mk_fire   (bt_mk_fire),
+      .bd_fcor_bt_mk_bad    (bt_mk_bad)
+  );
+
+  bd_fcor_mk u_mk (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .bd_fcor_bt_mk_fire(bt_mk_fire),
+      .bd_fcor_bt_mk_bad (bt_mk_bad),
+      .bd_fcor_bt_beat   (bd_fcor_beat),
+      .bd_fcor_mk_valid  (bd_fcor_mk_valid),
+      .bd_fcor_mk_good   (bd_fcor_mk_good)
+  );
+
+  bd_fcor_deg u_deg (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .bd_fcor_ev_corr_sym(bd_fcor_ev_corr_sym),
+      .cfg_deg_window     (cfg_deg_window),
+      .cfg_deg_set        (cfg_deg_set),
+      .cfg_deg_clr        (cfg_deg_clr),
+      .bd_fcor_deg_alarm  (bd_fcor_deg_alarm)
+  );
+
+endmodule

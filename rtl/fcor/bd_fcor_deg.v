@@ -1,0 +1,62 @@
+// fcor degraded error rate alarm
+
+module bd_fcor_deg (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire [ 4:0] bd_fcor_ev_corr_sym,
+    input  wire [31:0] cfg_deg_window,
+    input  wire [15:0] cfg_deg_set,
+    input  wire [15:0] cfg_deg_clr,
+    output reg         bd_fcor_deg_alarm
+);
+
+  localparam integer SUM_W = 17;
+  localparam [SUM_W-1:0] SUM_MAX = {1'b1, {(SUM_W - 1) {1'b0}}};
+
+  reg  [     31:0] window_count;
+  reg  [     31:0] window_last;
+  reg              window_on;
+  reg  [SUM_W-1:0] sum;
+  wire [  SUM_W:0] total_raw;
+  wire [SUM_W-1:0] total;
+  wire             window_end;
+
+  assign total_raw = {1'b0, sum} + {{(SUM_W - 4) {1'b0}}, bd_fcor_ev_corr_sym};
+  assign total = total_raw > {1'b0, SUM_MAX} ? SUM_MAX : total_raw[SUM_W-1:0];
+  assign window_end = window_count == window_last;
+
+  // Hold the window bound a cycle ahead to keep the compare short
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_last <= 32'd0;
+      window_on   <= 1'b0;
+    end else begin
+      window_last <= cfg_deg_window - 32'd1;
+      window_on   <= cfg_deg_window != 32'd0;
+    end
+  end
+
+  // Count symbols over the window and judge at its end
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_count      <= 32'd0;
+      sum               <= {SUM_W{1'b0}};
+      bd_fcor_deg_alarm <= 1'b0;
+    end else if (!window_on) begin
+      window_count      <= 32'd0;
+      sum               <= {SUM_W{1'b0}};
+      bd_fcor_deg_alarm <= 1'b0;
+    end else begin
+      if (total > {1'b0, cfg_deg_set}) bd_fcor_deg_alarm <= 1'b1;
+      else if (window_end && total < {1'b0, cfg_deg_clr}) bd_fcor_deg_alarm <= 1'b0;
+      if (window_end) begin
+        window_count <= 32'd0;
+        sum          <= {SUM_W{1'b0}};
+      end else begin
+        window_count <= window_count + 32'd1;
+        sum          <= total;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,263 @@
+// fcor root ranking, Forney values and verdict
+
+module bd_fcor_forney (
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire          bd_fcor_ch_valid_s1,
+    input  wire [   1:0] bd_fcor_ch_chunk_s1,
+    input  wire [   4:0] bd_fcor_ch_deg_s1,
+    input  wire          bd_fcor_ch_fail_s1,
+    input  wire          bd_fcor_ch_skip_s1,
+    input  wire [ 135:0] bd_fcor_ch_root_s1,
+    input  wire [1359:0] bd_fcor_ch_lo_s1,
+    input  wire [1359:0] bd_fcor_ch_wv_s1,
+    output wire          bd_fcor_fy_wr_en,
+    output wire          bd_fcor_fy_wr_bank,
+    output wire [   1:0] bd_fcor_fy_wr_chunk,
+    output reg  [1359:0] bd_fcor_fy_wr_data,
+    output reg           bd_fcor_fy_done,
+    output reg           bd_fcor_fy_done_bank,
+    output reg           bd_fcor_fy_done_bad,
+    output reg           bd_fcor_uncorr,
+    output reg           bd_fcor_ev_corr_cw,
+    output reg           bd_fcor_ev_uncorr_cw,
+    output reg  [   4:0] bd_fcor_ev_corr_sym,
+    output reg  [  39:0] bd_fcor_ev_lane_sym
+);
+
+  // Shared constants, of which each module uses a few
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bd_defs.vh"
+  `include "bd_gf.vh"
+  `include "bd_gf_inv.vh"
+  `include "bd_fcor.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer POS = BD_FCOR_CHUNK;
+  localparam integer CNT_W = 8;
+  localparam integer LANE_CNT_W = 5;
+  localparam integer LANE_ROWS = BD_FCOR_CHUNK / BD_LANES;
+  localparam integer SLOT_W = BD_FCOR_SLOTS * BD_SYM_W;
+  localparam integer GROUP = 8;
+  localparam integer GROUPS = POS / GROUP;
+  localparam integer LAST_CHUNK_I = BD_FCOR_CHUNKS - 1;
+  localparam [1:0] LAST_CHUNK = LAST_CHUNK_I[1:0];
+  localparam [CNT_W-1:0] SLOT_LIMIT = BD_FCOR_SLOTS[CNT_W-1:0];
+
+  // Rank stage
+  reg                  valid_s2;
+  reg  [          1:0] chunk_s2;
+  reg  [          4:0] deg_s2;
+  reg                  fail_s2;
+  reg                  skip_s2;
+  reg  [    POS*4-1:0] rank_s2;
+  reg  [        135:0] fits_s2;
+  reg  [       1359:0] lo_s2;
+  reg  [       1359:0] wv_s2;
+  reg  [    CNT_W-1:0] count_s2;
+  reg  [         39:0] lane_s2;
+  reg  [POS*CNT_W-1:0] prefix;
+  reg  [    POS*4-1:0] rank_c;
+  reg  [        135:0] fits_c;
+  reg  [         39:0] lane_c;
+
+  // Select stage
+  reg                  valid_s3;
+  reg  [          1:0] chunk_s3;
+  reg  [    POS*4-1:0] rank_s3;
+  reg  [        135:0] fits_s3;
+  reg  [   SLOT_W-1:0] slot_wv_s3;
+  reg  [   SLOT_W-1:0] slot_lo_s3;
+  reg  [   SLOT_W-1:0] slot_wv_c;
+  wire [   SLOT_W-1:0] value;
+  reg  [   SLOT_W-1:0] slot_lo_c;
+
+  // Verdict accumulation
+  reg  [    CNT_W-1:0] count_acc;
+  reg  [         39:0] lane_acc;
+  reg                  bank;
+  wire [    CNT_W-1:0] count_total;
+  wire [         39:0] lane_total;
+  wire                 verdict;
+  wire                 bad;
+
+  // Count the roots before each position
+  always @(*) begin : l_prefix
+    integer p;
+    integer span;
+    prefix = {POS * CNT_W{1'b0}};
+    for (p = 0; p < POS; p = p + 1) prefix[CNT_W*p] = bd_fcor_ch_root_s1[p];
+    for (span = 1; span < POS; span = span * 2) begin
+      for (p = POS - 1; p >= span; p = p - 1) begin
+        prefix[CNT_W*p+:CNT_W] = prefix[CNT_W*p+:CNT_W] + prefix[CNT_W*(p-span)+:CNT_W];
+      end
+    end
+    for (p = 0; p < POS; p = p + 1) begin
+      rank_c[4*p+:4] = prefix[CNT_W*p+:4] - {3'd0, bd_fcor_ch_root_s1[p]};
+      fits_c[p] = bd_fcor_ch_root_s1[p] && (prefix[CNT_W*p+:CNT_W] <= SLOT_LIMIT);
+    end
+  end
+
+  // Count the roots of each lane
+  always @(*) begin : l_lane
+    integer l;
+    integer r;
+    for (l = 0; l < BD_LANES; l = l + 1) begin
+      lane_c[LANE_CNT_W*l+:LANE_CNT_W] = {LANE_CNT_W{1'b0}};
+      for (r = 0; r < LANE_ROWS; r = r + 1) begin
+        lane_c[LANE_CNT_W*l+:LANE_CNT_W] = lane_c[LANE_CNT_W*l+:LANE_CNT_W] +
+            {{(LANE_CNT_W - 1) {1'b0}}, bd_fcor_ch_root_s1[BD_LANES*r+l]};
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s2 <= 1'b0;
+      chunk_s2 <= 2'd0;
+      deg_s2   <= 5'd0;
+      fail_s2  <= 1'b0;
+      skip_s2  <= 1'b0;
+    end else begin
+      valid_s2 <= bd_fcor_ch_valid_s1;
+      chunk_s2 <= bd_fcor_ch_chunk_s1;
+      deg_s2   <= bd_fcor_ch_deg_s1;
+      fail_s2  <= bd_fcor_ch_fail_s1;
+      skip_s2  <= bd_fcor_ch_skip_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (bd_fcor_ch_valid_s1) begin
+      rank_s2  <= rank_c;
+      fits_s2  <= fits_c;
+      lo_s2    <= bd_fcor_ch_lo_s1;
+      wv_s2    <= bd_fcor_ch_wv_s1;
+      count_s2 <= prefix[CNT_W*(POS-1)+:CNT_W];
+      lane_s2  <= lane_c;
+    end
+  end
+
+  // Gather the roots into slots with one-hot selects and reduction trees
+  genvar j;
+  genvar p;
+  generate
+    for (j = 0; j < BD_FCOR_SLOTS; j = j + 1) begin : g_slot
+      always @(*) begin : l_select
+        integer q;
+        integer i;
+        reg [POS-1:0] pick;
+        reg [POS-1:0] wv_bits;
+        reg [POS-1:0] lo_bits;
+        for (q = 0; q < POS; q = q + 1) pick[q] = fits_s2[q] && rank_s2[4*q+:4] == j;
+        for (i = 0; i < BD_SYM_W; i = i + 1) begin
+          for (q = 0; q < POS; q = q + 1) begin
+            wv_bits[q] = wv_s2[BD_SYM_W*q+i];
+            lo_bits[q] = lo_s2[BD_SYM_W*q+i];
+          end
+          slot_wv_c[BD_SYM_W*j+i] = |(pick & wv_bits);
+          slot_lo_c[BD_SYM_W*j+i] = |(pick & lo_bits);
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s3 <= 1'b0;
+      chunk_s3 <= 2'd0;
+    end else begin
+      valid_s3 <= valid_s2;
+      chunk_s3 <= chunk_s2;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (valid_s2) begin
+      rank_s3    <= rank_s2;
+      fits_s3    <= fits_s2;
+      slot_wv_s3 <= slot_wv_c;
+      slot_lo_s3 <= slot_lo_c;
+    end
+  end
+
+  // Divide by the derivative
+  generate
+    for (j = 0; j < BD_FCOR_SLOTS; j = j + 1) begin : g_value
+      assign value[BD_SYM_W*j+:BD_SYM_W] = bd_gf_mul(
+          slot_wv_s3[BD_SYM_W*j+:BD_SYM_W], bd_gf_inv(slot_lo_s3[BD_SYM_W*j+:BD_SYM_W])
+      );
+    end
+  endgenerate
+
+  // Spread the values back to their positions, a group of positions to a block
+  generate
+    for (p = 0; p < GROUPS; p = p + 1) begin : g_spread
+      always @(*) begin : l_spread
+        integer q;
+        integer k;
+        integer i;
+        reg [BD_FCOR_SLOTS-1:0] pick;
+        reg [BD_FCOR_SLOTS-1:0] bits;
+        for (q = GROUP * p; q < GROUP * p + GROUP; q = q + 1) begin
+          for (k = 0; k < BD_FCOR_SLOTS; k = k + 1)
+          pick[k] = fits_s3[q] && rank_s3[4*q+:4] == k[3:0];
+          for (i = 0; i < BD_SYM_W; i = i + 1) begin
+            for (k = 0; k < BD_FCOR_SLOTS; k = k + 1) bits[k] = value[BD_SYM_W*k+i];
+            bd_fcor_fy_wr_data[BD_SYM_W*q+i] = |(pick & bits);
+          end
+        end
+      end
+    end
+  endgenerate
+
+  assign bd_fcor_fy_wr_en    = valid_s3;
+  assign bd_fcor_fy_wr_bank  = bank;
+  assign bd_fcor_fy_wr_chunk = chunk_s3;
+
+  // Switch banks after the last chunk
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bank <= 1'b0;
+    else if (valid_s3 && chunk_s3 == LAST_CHUNK) bank <= ~bank;
+  end
+
+  // Accumulate the root counts
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_acc <= {CNT_W{1'b0}};
+      lane_acc  <= 40'd0;
+    end else if (valid_s2) begin
+      count_acc <= (chunk_s2 == 2'd0 ? {CNT_W{1'b0}} : count_acc) + count_s2;
+      lane_acc  <= (chunk_s2 == 2'd0 ? 40'd0 : lane_acc) + lane_s2;
+    end
+  end
+
+  // Judge the codeword on its last chunk
+  assign count_total = count_acc + count_s2;
+  assign lane_total = lane_acc + lane_s2;
+  assign verdict = valid_s2 && chunk_s2 == LAST_CHUNK;
+  assign bad = fail_s2 || count_total != {3'd0, deg_s2};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bd_fcor_fy_done      <= 1'b0;
+      bd_fcor_fy_done_bank <= 1'b0;
+      bd_fcor_fy_done_bad  <= 1'b0;
+      bd_fcor_uncorr       <= 1'b0;
+      bd_fcor_ev_corr_cw   <= 1'b0;
+      bd_fcor_ev_uncorr_cw <= 1'b0;
+      bd_fcor_ev_corr_sym  <= 5'd0;
+      bd_fcor_ev_lane_sym  <= 40'd0;
+    end else begin
+      bd_fcor_fy_done      <= verdict;
+      bd_fcor_fy_done_bank <= bank;
+      bd_fcor_fy_done_bad  <= bad;
+      bd_fcor_uncorr       <= verdict && !skip_s2 && bad;
+      bd_fcor_ev_corr_cw   <= verdict && !skip_s2 && !bad && count_total != {CNT_W{1'b0}};
+      bd_fcor_ev_uncorr_cw <= verdict && !skip_s2 && bad;
+      bd_fcor_ev_corr_sym  <= (verdict && !skip_s2 && !bad) ? count_total[4:0] : 5'd0;
+      bd_fcor_ev_lane_sym  <= (verdict && !skip_s2 && !bad) ? lane_total : 40'd0;
+    end
+  end
+
+endmodule
