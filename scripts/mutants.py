@@ -18,7 +18,7 @@ SEED = "baudette-mutant-draw"
 # Fixed operator list, tried in this order on a drawn line
 OPERATORS = [
     ("==", "!="), ("!=", "=="), (" && ", " || "), (" || ", " && "),
-    (" <= ", " < "), (" >= ", " > "), (" < ", " <= "), (" > ", " >= "),
+    (" >= ", " > "), (" < ", " <= "), (" > ", " >= "),
     (" + 1", " + 2"), (" - 1", " - 2"), ("1'b1", "1'b0"), ("1'b0", "1'b1"),
     (" ^ ", " | "), (" & ", " | "), (" | ", " & "), ("~", ""), ("!", ""),
 ]
@@ -92,9 +92,20 @@ def draw(args):
     if want <= 0:
         print(f"mutants: table already has {len(rows)} rows")
         return
-    control = shuf([c for c in pool if c[1] == "control"], (want + 1) // 2)
-    data = shuf([c for c in pool if c[1] == "data"], want // 2)
-    for unit, kind, path, number, code, ops in control + data:
+    # Give every unit an equal share, half of the rows in control logic
+    share = max(1, want // len(UNITS))
+    picked = []
+    for index, unit in enumerate(UNITS):
+        lines = [c for c in pool if c[0] == unit]
+        control = [c for c in lines if c[1] == "control"]
+        data = [c for c in lines if c[1] == "data"]
+        n_control = (share + 1) // 2 if index % 2 == 0 else share // 2
+        chosen = shuf(control, n_control)
+        chosen += shuf(data, share - len(chosen))
+        if len(chosen) < share:
+            chosen += shuf([c for c in control if c not in chosen], share - len(chosen))
+        picked += chosen
+    for unit, kind, path, number, code, ops in picked[:want]:
         old, new = ops[(number * 7) % len(ops)]
         mutated = code.replace(old, new, 1)
         rows.append(dict(id=len(rows) + 1, unit=unit, kind=kind, file=path, line=number,
