@@ -14,7 +14,7 @@ export BUILD
 
 ci: lint elab test mutants
 
--include $(wildcard dv/*/test.mk)
+-include $(wildcard dv/*/test.mk formal/*/formal.mk)
 
 # Lint the product build and the 20-symbol layout builds
 lint:
@@ -56,3 +56,12 @@ pnr:
 
 clean:
 	rm -rf $(BUILD)
+
+# Proofs: lane lock state machine and crossing pointers
+.PHONY: formal formal-lane
+formal: formal-lane formal-cdc
+
+formal-lane:
+	@mkdir -p $(BUILD)/formal/lane
+	@echo "proving the lane lock state machine"
+	cd formal/lane && sby -f --prefix $(abspath $(BUILD))/formal/lane/lock lock.sby
