@@ -1,0 +1,497 @@
+Retry and credit protocol
+=========================
+
+Each direction of the link runs go-back-N retry. The sender numbers every new
+frame with a 12-bit sequence number, keeps it in the replay buffer until the
+receiver acknowledges it, and replays from a given frame when the receiver
+reports a loss. The receiver takes frames only in sequence, so every frame
+reaches its client exactly once and in order while the link stays up. Credit
+flow control runs on top of retry with eight classes of cumulative counts in
+256-byte units. The receiver returns acknowledgments, NACKs and credit counts in
+MSG words in the opposite direction. This document gives the message fields, the
+rules at both ends, what each reset does, and what the Murphi models of the
+protocol checked. The line format (words, START fields, check field, SLOT rule)
+is in the line format specification.
+
+Message fields
+--------------
+
+A MSG word carries its kind in payload bits [11:8], its fields in [55:12] and the
+check in [63:56]. Bits not listed below are sent as zero and ignored on receipt.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Kind
+     - Bits
+     - Field
+   * - ACK_CREDIT (1)
+     - [23:12]
+     - ACK: the receiver's next expected sequence number. Every frame before it
+       has been accepted.
+   * -
+     - [26:24]
+     - Class of the credit count.
+   * -
+     - [42:27]
+     - Cumulative released units of that class, mod 2^16.
+   * - NACK (2)
+     - [23:12]
+     - Sequence number to replay from (the receiver's next expected number).
+   * -
+     - [31:24]
+     - Loss-event number, mod 256.
+   * - INIT (3)
+     - [19:12]
+     - Epoch of the session the sender starts, mod 256.
+   * - INIT_ACK (4)
+     - [19:12]
+     - Epoch of the INIT being answered.
+
+The START word carries the sequence number in [19:8], the class in [22:20] and
+the replay count in [24:23]. The replay count is 0 on the first transmission and
+counts each retransmission of the frame mod 4. It is reported with the TX time
+stamp (``txts_replay``) and with the RX time stamp, so you can pair the stamps of
+the copy that was accepted.
+
+Sequence numbers and window
+---------------------------
+
+The sender holds the oldest unacknowledged number A, the next new number N and
+the replay pointer P (the next number to send). A new frame takes N, and N
+advances. The window N - A (mod 4,096) never exceeds 2,047 frames, and the
+replay buffer is never overwritten before an ACK. Either limit holds
+``tx_ready`` low.
+
+The receiver holds its next expected number E and compares each START with it as
+d = (seq - E) mod 4,096.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - d
+     - Action
+   * - 0
+     - Accept. The frame is delivered as it arrives.
+   * - 1 to 2,047
+     - Future frame. It is dropped before its first segment and counts as a loss
+       event (see NACK).
+   * - 2,048 to 4,095
+     - Duplicate. It is dropped before its first segment and an ACK is made due.
+
+E advances when an accepted frame ends with TERM or ERROR. A frame ended by
+ERROR is in sequence, so it is acknowledged and delivered with error status,
+never retried. A frame that ends poisoned, with an FCS or length error, or with
+ABORT is delivered with RETRY status and E does not advance.
+
+ACK coalescing and refresh
+--------------------------
+
+An ACK becomes due after LLR_ACK.FRAMES accepted frames, after LLR_ACK.TIME
+cycles with unacknowledged accepted frames, and whenever a duplicate arrives, so
+a replay caused by a lost last ACK is acknowledged again. A credit count becomes
+due when the client releases space in its class. A due message waits up to
+CBF_DEADLINE cycles for an IDLE word and then asks for a slot. Every message of
+kind ACK_CREDIT carries both the ACK and one class's count, and classes that
+changed are sent round robin.
+
+While nothing is due, the receiver repeats the ACK and every class's count in
+IDLE words every LLR_REFRESH cycles. This repairs the loss of the last update of
+a quiet link and costs no throughput.
+
+The sender takes an ACK a only if it lies between A and N. It frees every frame
+before a and sets A to a. If P was behind a, P moves to a.
+
+NACK and loss events
+--------------------
+
+The receiver sends NACK(E, n) with a new loss-event number n for each of these
+events:
+
+* an uncorrectable codeword (``bd_cdc_uncorr``), at once and even while an
+  earlier NACK is outstanding,
+* a frame ending with a corrupted end (poisoned, FCS or length error) or a
+  future frame, if no NACK is outstanding,
+* expiry of the resend timer (LLR_NACK.RESEND) while a NACK is outstanding.
+
+A NACK is outstanding from when it is sent until E advances. An ABORT never
+starts a NACK. Every NACK is placed in word 1 of 32 successive blocks (slot
+request held for 8 beats), so 15 symbol errors in a codeword cannot hit every
+copy. Each copy is also seen twice by the partner, on the early path before
+correction and on the corrected path after it.
+
+The sender acts on a NACK(e, n) only if n differs from the last loss-event number
+it acted on and A <= e < N. It then records n, ends the frame in progress on the
+line with ABORT and replays from e. Repeated copies and the second path's copy
+carry the same n and are ignored. A copy of an older NACK that arrives after a
+newer one was acted on can start a needless replay, which the receiver absorbs as
+duplicates. A NACK with e = N has nothing to replay and is ignored.
+
+Replay and ABORT
+----------------
+
+On a NACK or a timeout the sender ends the frame in progress with an ABORT word
+and sends from frame e (from A after a timeout) in order. New client beats are
+held until the replay has sent the newest stored beat, and then the client
+continues, including the rest of a frame whose head was replayed. The receiver
+delivers a frame ended by ABORT with RETRY status, does not advance E, sends no
+NACK and counts no credit.
+
+When A has not changed for LLR_REPLAY.TIMEOUT cycles with frames outstanding, the
+sender replays from A. The resend timer and the timeout must both exceed the
+round trip including ACK coalescing.
+
+INIT and INIT_ACK
+-----------------
+
+A session is started per direction by its sender. When the link comes up, the
+sender increments its epoch and sends INIT(epoch) every LLR_NACK.RESEND cycles
+until it receives INIT_ACK with the same epoch. It then sets A, N and P to 0,
+empties the replay buffer, sets its last loss-event number to 0 and its charged
+counts to 0, and gates every class until the first ACK_CREDIT of that class
+arrives. While it waits for INIT_ACK it ignores NACKs, because the early copy of a
+NACK from the new session can overtake the INIT_ACK, and it ignores ACK_CREDIT,
+which follows an INIT_ACK that was lost.
+
+A receiver that gets INIT with a new epoch sets E to 0, clears its NACK state and
+loss-event number, rebases its credit counts (see below), and answers INIT_ACK
+unless it is holding after a core reset. An INIT with the epoch it already
+answered is answered again without any other change.
+
+A link drop is any of: local fault, remote fault, or an INIT with a new epoch
+while the session is up. On a drop both directions stop. Frames not yet
+acknowledged are discarded and never sent after the new INIT, so retry delivers
+at most once across a drop. A frame open on the RX client bus ends with error
+status and counts as delivered for credit.
+
+Credit flow control
+-------------------
+
+A frame of L line bytes (destination address through FCS) costs ceil(L/256)
+units, so a maximum frame of 9,216 bytes costs 36 units. For each class the
+sender keeps the cumulative charged count C and the last released count R it
+has received, both mod 2^16. The credit it holds is B - (C - R), where B is
+CBF_TX_BUF for the class (below 2^15).
+
+A frame of class c may start only while c holds at least 36 units. The sender
+charges 36 units at the start and refunds 36 - ceil(L/256) at the end, so the
+balance never goes negative. ``tx_credit_ok[c]`` is registered and is computed
+after every start that can still happen before it updates, so a client that obeys
+it is never refused. A frame started against a low gate is dropped whole and
+counted. Only first transmissions are charged, because the credit unit sits at
+the client bus and never sees a replay.
+
+For each class the receiver keeps the cumulative delivered count D and the
+released count Rel, mod 2^16. D grows by ceil(L/256) for every frame delivered
+with a status other than RETRY, with L the length as delivered. Rel grows by the
+units of each release, and it is the count sent in ACK_CREDIT. Your client must
+release, for every frame delivered with a status other than RETRY, the units
+computed from its delivered length. Overflow is flagged when D - Rel exceeds
+CBF_RX_BUF.
+
+On accepting an INIT the receiver rebases each class: Rel becomes Rel - D and D
+becomes 0. The first count after INIT_ACK is then minus the space the client
+still holds, and the sender, whose C restarted at 0, sees exactly that space in
+flight. Frames lost on the link in a drop were never counted by the receiver and
+drop out of both sides.
+
+Resets
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Reset
+     - Effect on retry and credit
+   * - RX domain alone
+     - The lanes lose lock, so the link drops. The RX client bus ends a frame in
+       progress with error status. Core state survives, and the next INIT rebases
+       the counts.
+   * - Core domain, sending end
+     - Replay buffer and counts are lost. The partner loses lock, so both ends
+       see a drop, and the session restarts with INIT.
+   * - Core domain, receiving end
+     - Counts are lost. The RX client bus first sends an end mark with error
+       status, so your client discards any frame it holds open. Only after that
+       are ``cr_drained`` inputs sampled. Releases of class c are ignored until
+       ``cr_drained[c]`` has been seen high, and INIT_ACK is withheld until every
+       class has been seen drained. Counts then start at 0 and the full buffer is
+       reported. Your client must raise ``cr_drained[c]`` only after presenting
+       its last release of a class c frame received before the reset.
+
+Credit flow control assumes retry is on. With retry off a frame lost on the link
+leaks its credit until software reinitializes the class.
+
+Retry TX pipeline
+-----------------
+
+The retry unit's TX side takes one client beat a cycle and writes it, with the
+sequence numbers of its starts as side band, into the one-port replay buffer at
+the write pointer. Beats that carry no frame segment are neither written nor
+replayed. The sequence table, banked on the low sequence bit, records the beat
+and segment of each start, so two starts in one beat are both recorded. The
+rules below are the ones the pipeline model checked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Cycle
+     - Action on a NACK or timeout that passes its checks in cycle t
+   * - t
+     - The beat produced for the output stage in cycle t is dropped, and the
+       sequence table read of the replay start is issued. ``tx_ready`` is low
+       from t + 1.
+   * - t + 1
+     - If a frame is open on the line it is ended with ABORT. The read pointer
+       and start segment are loaded from the table and the first replay beat is
+       read. A NACK in this cycle restarts the sequence.
+   * - t + 2
+     - The first replay beat is sent from the start segment of the frame.
+
+The replay reads one beat a cycle. After the read of the newest stored beat
+``tx_ready`` returns high, so the next client beat is accepted in the following
+cycle and leaves directly behind the last replayed beat. The buffer port is never
+read and written in one cycle.
+
+An ACK updates A at once and reads the sequence table for the start beat of frame
+A, which becomes the buffer tail one cycle later. When a NACK or timeout reads the
+same table bank in the same cycle, the ACK's read waits one cycle. The table read
+of a replay start always completes, even if an ACK covers that frame meanwhile,
+and the table entry under read is not reused until it does. ``tx_ready`` is
+computed for the next cycle: it is high only if two more starts fit the window
+and one more beat fits the buffer. The window limit must therefore be at least
+three frames, or a frame open at the edge of the window blocks its own end.
+
+Protocol models
+---------------
+
+Two Murphi models are checked with rumur by ``make model``. Each model runs on
+rumur's threads, must finish within five minutes, and fails on any assertion,
+invariant, deadlock or liveness error.
+
+``model/retry_messages.m`` models one direction of the link as messages: the
+sender, a lossy channel of sender words (START, TERM, ABORT, INIT), the corrected
+return channel (ACK_CREDIT, NACK, INIT_ACK), the early NACK path, the receiver
+and the receiving client buffer. A word that a state does not expect stops the
+run with an assertion. It checks that:
+
+* every frame is delivered to the client exactly once and in order while the link
+  stays up, and no frame is delivered after a drop that was not sent after it,
+* no replay buffer entry is freed before the frame was delivered,
+* no ACK or NACK from the corrected path lies outside the sender's window,
+* the client buffer never holds more than its size,
+* while the session is up, the credit in flight seen by the sender (C - R) equals
+  the undelivered frames of the window plus the space the client holds plus the
+  released units not yet reported, so held plus in flight equals the buffer,
+* from every reachable state the link can reach a state with every frame
+  delivered and acknowledged and every credit back (rumur liveness).
+
+Channel faults are: loss of any word (on the sender channel this is an
+uncorrectable codeword, which poisons an open frame and raises a NACK at once),
+damage of a frame end (a miscorrected codeword that fails the FCS), loss of a
+corrected or early message, and an early NACK copy whose fields were damaged but
+whose check passed. The link can also drop, and either end's core can reset.
+
+``model/retry_pipeline.m`` models the retry unit's TX side cycle by cycle with
+the replay buffer, the banked sequence table, the write and read pointers, the
+table read latency, ABORT insertion, the registered ``tx_ready`` and the tail
+update from ACKs, with NACKs, timeouts, ACKs and client beats arriving in any
+combination in one cycle. The client beat has two segments and frames span beats.
+An observer numbers every client segment and records each frame's start
+independently of the design. It checks that no unacknowledged beat is freed or
+overwritten, that every START leaves with the next sequence number in order or
+the NACKed one after a rewind, that the replay starts exactly at the NACKed frame's
+first segment, and that after the replay the client's segments continue with no
+loss, repeat or reordering. A progress check fails if ``tx_ready`` stays low for
+two cycles while no replay runs and every frame the receiver could accept has
+been acknowledged.
+
+Sizes and results
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Model
+     - Size
+     - Result
+   * - retry_messages
+     - 2-bit sequence numbers, window 2 (half the space, the largest the
+       comparison allows), one class of 2 units, counts mod 4, loss-event
+       numbers mod 4, one sender word and two return words in flight, one
+       early copy, at most two faults (losses, damage, drops, resets) a run
+     - No error. 911,936 states, 3,544,255 rules fired, 19 s.
+   * - retry_pipeline
+     - Sequence numbers mod 6 with wrap, window 3, replay buffer of 3 beats,
+       2 segments a beat, frames of 1 or 2 segments
+     - No error. 484,287 states, 7,875,075 rules fired, 83 s.
+
+The times are rumur's own, from one ``make model`` run on a shared machine, and
+were up to three times longer under heavier load. The state counts do not
+depend on the machine.
+
+What the models leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The message model was cut down to finish within five minutes. It leaves out:
+
+* more than two faults in one run (every single and double fault is covered,
+  and each drop or reset is one fault),
+* a second credit class (classes share no state, so one class covers the rules,
+  but round robin over classes is not checked),
+* more than one sender word in flight (the receiver takes each word before the
+  next is sent),
+* timer values: the ACK, deadline and refresh timers are modelled as "may send
+  at any time" and the NACK resend and no-progress timers fire only when nothing
+  is in flight, because both are longer than the round trip,
+* frames longer than one credit unit, so charging 36 units and refunding at the
+  end is not exercised (the credit unit's testbench must cover it),
+* the 32 repeated NACK copies, which reduce to one copy on each path because the
+  loss-event number removes the others,
+* the other direction of traffic, which shares only the word stream,
+* an INIT with a new epoch while the session is up, because the model's drop is
+  seen by both ends at once.
+
+Counts and loss-event numbers are stored relative to the sender's last seen
+value. This is a symmetry reduction and loses nothing, because the protocol
+compares them only by difference. Sequence numbers stay absolute, so wrap is
+checked.
+
+The pipeline model was cut down in the same way. It leaves out:
+
+* beats of eight segments, frames longer than two segments, and beats that mix
+  idle and frame segments (a beat is all idle or all frame),
+* ACKs of part of what the receiver has taken (an ACK covers all of it or
+  nothing), which only delays the tail,
+* the loss-event check, because every NACK reaching the pipeline is taken as a
+  new event (repeats are the message model's concern),
+* the receive side, credit gating and time stamps.
+
+Decisions
+~~~~~~~~~
+
+Writing the models required these decisions, which the rules above state:
+
+* The duplicate range is d >= 2,048. The models show that go-back-N works up to
+  a window of exactly half the sequence space, so the 2,047-frame limit has one
+  frame of margin.
+* The sender acts on a loss-event number that differs from the last one acted on,
+  rather than one that is newer. A damaged early copy can then block at most one
+  later NACK, and an old copy can only cause a needless replay.
+* The receiver's uncorrectable pulse, not the poisoned frame end, is the loss
+  event that always sends a new NACK. A poisoned end of a frame sends one only
+  when none is outstanding, so a burst of poisoned frames costs one NACK.
+* A NACK whose sequence number equals N is ignored. It is sent when a codeword
+  without a frame start is lost.
+* While waiting for INIT_ACK the sender ignores NACK and ACK_CREDIT rather than
+  treating them as errors, because the early path and a lost INIT_ACK produce
+  both.
+* Credit is rebased at INIT by subtracting D from Rel, so INIT_ACK carries no
+  counts and the eight classes need no wider message.
+* A class stays gated after INIT until its first ACK_CREDIT, because only that
+  message tells the sender how much space the client still holds.
+* A frame that the link drop cuts short is counted by the receiver, and the
+  client must release it, so both sides agree without a special case.
+* In the pipeline, NACK reads of the sequence table win over ACK reads, the
+  dropped output beat is always replayed, and idle beats are not stored.
+
+Counterexamples
+~~~~~~~~~~~~~~~
+
+Each case below was found by a model, either while it was written or by removing
+one rule to confirm that the rule is needed. Each becomes a directed test of the
+retry unit's testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 30 32
+
+   * - Case
+     - Counterexample
+     - Rule
+     - Directed test (stimulus and expected outcome)
+   * - M1
+     - With the window at half the sequence space, a replayed frame arrives
+       exactly 2,048 numbers behind E and fits neither half.
+     - d = 2,048 is a duplicate.
+     - Fill the window to 2,047 frames at sequence wrap, force a timeout replay
+       after all are accepted. Every replayed frame is dropped as a duplicate,
+       and ACK(E) is sent again.
+   * - M2
+     - The receiver's core is reset while its client has a frame open. The
+       client never drains, INIT_ACK is withheld and the link never settles
+       (13 steps).
+     - End mark with error status after a core reset, before drained is sampled.
+     - Reset the receiving core in the middle of a 9,216-byte frame. The RX
+       client bus gives an end mark with error status first, ``cr_drained``
+       rises, INIT_ACK follows, and traffic resumes.
+   * - M3
+     - The receiver's core is reset while its client holds frames, and the full
+       buffer is reported at once. The sender fills it and the client buffer
+       overflows (21 steps).
+     - Releases ignored and INIT_ACK withheld until every class is drained.
+     - Reset the receiving core with the client holding a full class. No
+       INIT_ACK until ``cr_drained`` for every class, releases before that
+       have no effect, and the class never overflows.
+   * - M4
+     - An ABORT taken as an in-sequence end (as an ERROR word is) advances E and
+       counts the frame, so its replayed copy is dropped as a duplicate and the
+       credit count disagrees (15 steps).
+     - ABORT gives RETRY, no advance, no NACK, no credit.
+     - Uncorrectable codeword inside a 9,216-byte frame, with the early and
+       corrected copies of the NACK and a resend arriving during the replay.
+       Every frame is delivered once in order, the aborted copies with RETRY.
+   * - M5
+     - The first credit update after INIT is lost and nothing else changes. The
+       class stays gated for ever (5 steps).
+     - Refresh of ACK and every class's count while nothing is due.
+     - Bring the link up and poison the codeword with the first ACK_CREDIT. The
+       class opens within one refresh period.
+   * - M6
+     - A NACK or timeout and an ACK that covers its frame meet in one cycle. The
+       replay was cancelled, but the output beat had already been dropped, so a
+       client beat was lost.
+     - The table read always completes and the replay runs.
+     - Present a NACK and an ACK that covers the NACKed frame in the same cycle
+       as a client beat. The beat leaves after the replay and no segment is lost.
+   * - M7
+     - Beats without frame segments filled the replay buffer, and no ACK could
+       ever free them, so ``tx_ready`` stayed low (pipeline deadlock).
+     - Beats without frame segments are not stored.
+     - Send idle beats for longer than the buffer with no frames outstanding.
+       ``tx_ready`` stays high.
+   * - M8
+     - With a window of two frames, the client's frame is open and is the only
+       one outstanding. ``tx_ready`` waits for room for two starts, the frame
+       cannot end, and it is never acknowledged (4 cycles).
+     - The window limit is at least three frames (2,047 in the product).
+     - Fill the window to 2,046 frames, start one more and hold its end while
+       ACKs are withheld. Once the ACKs arrive ``tx_ready`` returns and the frame
+       completes.
+
+Review cases R3, R5 and R6 are adopted in the rules above. The message model
+checks them for safety and progress, but without them it still finds no error,
+because the no-progress timeout recovers a NACK that the sender ignored. Their
+effect is on the replay latency, which the retry unit's testbench must measure:
+
+* R3: lose the replayed copy of a lost frame again. A second NACK with a new
+  loss-event number must start the next replay within the 48-cycle replay
+  budget, with no wait for the timeout.
+* R5: replay a time-stamped frame twice. The TX and RX stamps of the accepted
+  copy carry the same replay count.
+* R6: put one symbol error in each of the first 31 NACK copies. The replay starts
+  from the 32nd copy, and no second replay follows.
+
+Running the models
+------------------
+
+``make model`` generates each model with rumur, compiles it with
+``cc -O2 -mcx16`` and runs it with a five-minute limit. Output goes to
+``$(BUILD)/model`` (``build/model`` by default), with one log per model. The
+target fails on any error and on a run past the limit. It needs the rumur
+package and is not part of CI.
