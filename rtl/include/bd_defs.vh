@@ -109,3 +109,15 @@ localparam integer BD_CWBUF_D = 32;
 
 // Time
 localparam integer BD_TIME_W = 80;
+
+// Message fields
+localparam integer BD_MSG_KIND_LSB = 8;
+localparam integer BD_MSG_ACK_LSB = 12;
+localparam integer BD_MSG_CLASS_LSB = 24;
+localparam integer BD_MSG_COUNT_LSB = 27;
+localparam integer BD_MSG_COUNT_W = 16;
+localparam integer BD_MSG_NACK_SEQ_LSB = 12;
+localparam integer BD_MSG_EVENT_LSB = 24;
+localparam integer BD_MSG_EVENT_W = 8;
+localparam integer BD_MSG_EPOCH_LSB = 12;
+localparam integer BD_MSG_EPOCH_W = 8;
