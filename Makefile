@@ -12,7 +12,11 @@ export BUILD
 
 .PHONY: ci lint elab test mutants mutants-draw model synth pnr clean
 
-ci: lint elab test mutants
+# Elaboration and the proofs are single-threaded, so they run beside the tests
+ci:
+	$(MAKE) lint
+	$(MAKE) -O -j3 elab formal test
+	$(MAKE) mutants
 
 -include $(wildcard dv/*/test.mk formal/*/formal.mk)
 
