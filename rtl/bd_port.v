@@ -1,0 +1,854 @@
+// Baudette-PCS port
+
+module bd_port (
+    input wire clk_core,
+    input wire rst_core_n,
+    input wire clk_rx,
+    input wire rst_rx_n,
+
+    output wire [999:0] lane_tx,
+    input  wire [999:0] lane_rx,
+
+    input  wire          tx_valid,
+    output wire          tx_ready,
+    input  wire [1023:0] tx_data,
+    input  wire [   7:0] tx_sop,
+    input  wire [   7:0] tx_eop,
+    input  wire [   7:0] tx_err,
+    input  wire [  31:0] tx_empty,
+    input  wire [  23:0] tx_class,
+    input  wire [   7:0] tx_ts_req,
+    input  wire [ 127:0] tx_ts_tag,
+    output wire [   7:0] tx_credit_ok,
+
+    output wire          rx_valid,
+    output wire [1023:0] rx_data,
+    output wire [   7:0] rx_sop,
+    output wire [   7:0] rx_eop,
+    output wire [  31:0] rx_empty,
+    output wire [  23:0] rx_class,
+    output wire [  23:0] rx_status,
+    output wire [   1:0] rx_ts_valid,
+    output wire [   5:0] rx_ts_seg,
+    output wire [ 159:0] rx_ts_time,
+
+    output wire        txts_valid,
+    output wire [15:0] txts_tag,
+    output wire [79:0] txts_time,
+    output wire [ 1:0] txts_replay,
+
+    // The credit unit that takes these is not built yet
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire       cr_release_valid,
+    input wire [2:0] cr_release_class,
+    input wire [7:0] cr_release_units,
+    input wire [7:0] cr_drained,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input  wire        psel,
+    input  wire        penable,
+    input  wire        pwrite,
+    input  wire [11:0] paddr,
+    input  wire [31:0] pwdata,
+    input  wire [ 3:0] pstrb,
+    input  wire [ 2:0] pprot,
+    output wire [31:0] prdata,
+    output wire        pready,
+    output wire        pslverr,
+    output wire        irq
+);
+
+  // Shared constants; not every one is used here
+  /* verilator lint_off UNUSEDPARAM */
+`include "bd_defs.vh"
+`include "bd_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Reset synchronizers
+  wire rst_core_sync_n;
+  wire rst_rx_sync_n;
+
+  bd_sync_reset u_rst_core (
+      .clk      (clk_core),
+      .rst_in_n (rst_core_n),
+      .rst_out_n(rst_core_sync_n)
+  );
+
+  bd_sync_reset u_rst_rx (
+      .clk      (clk_rx),
+      .rst_in_n (rst_rx_n),
+      .rst_out_n(rst_rx_sync_n)
+  );
+
+  // Core-domain configuration from the register block
+  wire           cfg_bypass;
+  wire           cfg_fault_en;
+  wire           cfg_prbs_tx_en;
+  wire           cfg_prbs_rx_en;
+  /* verilator lint_off UNUSEDSIGNAL */  // retry and credit units not built yet
+  wire           cfg_retry_en;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // retry and credit units not built yet
+  wire           cfg_credit_en;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [    3:0] cfg_mk_period_log2;
+  wire [    3:0] cfg_lock_good;
+  wire [    3:0] cfg_lock_bad;
+  wire           cfg_inj_en;
+  wire [    4:0] cfg_inj_count;
+  wire [    1:0] cfg_inj_mode;
+  wire [    2:0] cfg_inj_lane;
+  wire [   15:0] cfg_inj_period;
+  wire [   15:0] cfg_inj_seed;
+  wire [   31:0] cfg_deg_window;
+  wire [   15:0] cfg_deg_set;
+  wire [   15:0] cfg_deg_clr;
+  /* verilator lint_off UNUSEDSIGNAL */  // retry and credit units not built yet
+  wire [    7:0] cfg_llr_ack_frames;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // retry and credit units not built yet
+  wire [   15:0] cfg_llr_ack_time;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // retry and credit units not built yet
+  wire [   19:0] cfg_llr_replay_timeout;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // retry and credit units not built yet
+  wire [   15:0] cfg_llr_nack_resend;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // retry and credit units not built yet
+  wire [   15:0] cfg_llr_refresh;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // retry and credit units not built yet
+  wire [   15:0] cfg_cbf_deadline;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // retry and credit units not built yet
+  wire [8*15-1:0] cfg_cbf_tx_buf;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // retry and credit units not built yet
+  wire [8*15-1:0] cfg_cbf_rx_buf;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [   79:0] time_now;
+  wire [   31:0] time_incr;
+
+  // RX-domain copies of the configuration
+  localparam integer RX_CFG_W = 78;
+  localparam [RX_CFG_W-1:0] RX_CFG_RESET = {
+    BD_CTRL_PRBS_RX_EN_RESET,
+    BD_LANE_CFG_LOCK_BAD_RESET,
+    BD_LANE_CFG_LOCK_GOOD_RESET,
+    BD_LANE_CFG_MK_PERIOD_LOG2_RESET,
+    BD_DEG_THRESH_CLR_RESET,
+    BD_DEG_THRESH_SET_RESET,
+    BD_DEG_WINDOW_VALUE_RESET,
+    BD_CTRL_BYPASS_RESET
+  };
+  wire [RX_CFG_W-1:0] cfg_rx_core;
+  wire [RX_CFG_W-1:0] bd_cdc_cfg_rx;
+  wire                cfg_rx_bypass;
+  wire [        31:0] cfg_rx_deg_window;
+  wire [        15:0] cfg_rx_deg_set;
+  wire [        15:0] cfg_rx_deg_clr;
+  wire [         3:0] cfg_rx_mk_period_log2;
+  wire [         3:0] cfg_rx_lock_good;
+  wire [         3:0] cfg_rx_lock_bad;
+  wire                cfg_rx_prbs_rx_en;
+
+  assign cfg_rx_core = {
+    cfg_prbs_rx_en,
+    cfg_lock_bad,
+    cfg_lock_good,
+    cfg_mk_period_log2,
+    cfg_deg_clr,
+    cfg_deg_set,
+    cfg_deg_window,
+    cfg_bypass
+  };
+
+  assign {
+    cfg_rx_prbs_rx_en,
+    cfg_rx_lock_bad,
+    cfg_rx_lock_good,
+    cfg_rx_mk_period_log2,
+    cfg_rx_deg_clr,
+    cfg_rx_deg_set,
+    cfg_rx_deg_window,
+    cfg_rx_bypass
+  } = bd_cdc_cfg_rx;
+
+  // TX request loop and beats
+  wire           bd_fenc_req;
+  wire           bd_fenc_req_first;
+  wire [  999:0] bd_fenc_sym;
+  wire           bd_fenc_cw_start;
+  wire [    6:0] bd_fenc_cw_off;
+  wire           bd_fenc_cw_marker;
+  wire [    1:0] bd_fenc_ts_fire;
+  wire           bd_lane_req;
+  wire           bd_lane_req_reseed;
+  wire           bd_lane_mk_debt;
+  wire [ 1027:0] bd_lane_tx_beat;
+  wire           bd_lane_tx_beat_valid;
+  wire           bd_lane_tx_beat_marker;
+  wire [    3:0] bd_lane_tx_beat_mark;
+  /* verilator lint_off UNUSEDSIGNAL */  // unit event without a register yet
+  wire [    4:0] bd_lane_ev_inj_sym;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire           bd_pcs_req;
+  wire           bd_pcs_slot_req;
+  /* verilator lint_off UNUSEDSIGNAL */  // retry and credit units not built yet
+  wire           bd_pcs_msg_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ 1027:0] bd_pcs_tx_beat;
+  wire [    3:0] bd_pcs_tx_beat_mark;
+  /* verilator lint_off UNUSEDSIGNAL */  // unit event without a register yet
+  wire [    1:0] bd_pcs_ev_msg_sent;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // unit event without a register yet
+  wire           bd_mtx_beat_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ 1023:0] bd_mtx_beat;
+  wire [   15:0] bd_mtx_beat_ctrl;
+  wire [    3:0] bd_mtx_beat_mark;
+
+  // RX line and decoder
+  wire [  999:0] bd_lane_rx_sym;
+  wire           bd_lane_rx_valid;
+  wire           bd_lane_rx_cw_start;
+  wire [    6:0] bd_lane_rx_cw_off;
+  wire           bd_lane_rx_cw_marker;
+  wire [    7:0] bd_lane_rx_lock;
+  wire           bd_lane_rx_align;
+  wire [   23:0] bd_lane_rx_map;
+  wire [    5:0] bd_lane_rx_skew;
+  wire           bd_lane_rx_skew_err;
+  wire [    7:0] bd_lane_ev_bad_mk;
+  wire [    7:0] bd_lane_ev_bip_err;
+  wire [   63:0] bd_lane_ev_prbs_err;
+  wire [    7:0] bd_lane_prbs_lock;
+  wire           bd_fsyn_syn_valid;
+  wire [  299:0] bd_fsyn_syn;
+  wire           bd_fsyn_syn_nz;
+  /* verilator lint_off UNUSEDSIGNAL */  // unit event without a register yet
+  wire           bd_fsyn_syn_marker;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [  999:0] bd_fsyn_raw_sym;
+  wire           bd_fsyn_raw_valid;
+  wire           bd_fsyn_raw_cw_start;
+  wire [    6:0] bd_fsyn_raw_cw_off;
+  wire           bd_fsyn_raw_cw_marker;
+  wire [  999:0] bd_fsyn_dly_sym;
+  wire           bd_fsyn_dly_valid;
+  wire           bd_fsyn_dly_cw_start;
+  wire [    6:0] bd_fsyn_dly_cw_off;
+  wire           bd_fsyn_dly_cw_marker;
+  wire           bd_fkes_valid;
+  wire [  159:0] bd_fkes_lambda;
+  wire [  149:0] bd_fkes_omega;
+  wire [    4:0] bd_fkes_deg;
+  wire           bd_fkes_fail;
+  wire [ 1027:0] bd_fcor_beat;
+  wire           bd_fcor_beat_valid;
+  wire           bd_fcor_beat_poison;
+  wire           bd_fcor_beat_first;
+  wire           bd_fcor_beat_reseed;
+  wire           bd_fcor_beat_byp;
+  wire [   11:0] bd_fcor_beat_age;
+  wire           bd_fcor_mk_valid;
+  wire [    7:0] bd_fcor_mk_good;
+  wire           bd_fcor_uncorr;
+  wire           bd_fcor_byp_valid;
+  wire           bd_fcor_byp_bad;
+  wire           bd_fcor_ev_corr_cw;
+  wire           bd_fcor_ev_uncorr_cw;
+  wire [    4:0] bd_fcor_ev_corr_sym;
+  wire [   39:0] bd_fcor_ev_lane_sym;
+  wire           bd_fcor_deg_alarm;
+
+  // RX PCS and crossing
+  wire [ 1023:0] bd_pcs_rx_words;
+  wire [   15:0] bd_pcs_rx_ctrl;
+  wire [    3:0] bd_pcs_rx_poison;
+  wire           bd_pcs_rx_valid;
+  wire           bd_pcs_rx_first;
+  wire           bd_pcs_rx_byp;
+  wire [   11:0] bd_pcs_rx_age;
+  wire           bd_pcs_rx_local_fault;
+  wire           bd_pcs_rx_remote_fault;
+  wire           bd_pcs_snoop_valid;
+  wire [   47:0] bd_pcs_snoop_msg;
+  wire [    2:0] bd_pcs_ev_bad_block;
+  wire [    4:0] bd_pcs_ev_msg_drop;
+  wire [ 1023:0] bd_cdc_words;
+  wire [   15:0] bd_cdc_ctrl;
+  wire [    3:0] bd_cdc_poison;
+  wire           bd_cdc_valid;
+  wire           bd_cdc_first;
+  wire           bd_cdc_byp;
+  wire [   11:0] bd_cdc_age;
+  wire           bd_cdc_verdict_valid;
+  wire           bd_cdc_verdict_bad;
+  /* verilator lint_off UNUSEDSIGNAL */  // retry and credit units not built yet
+  wire           bd_cdc_nack_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // retry and credit units not built yet
+  wire [   47:0] bd_cdc_nack_msg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire           bd_cdc_uncorr;
+  wire           bd_cdc_local_fault;
+  wire           bd_cdc_remote_fault;
+  wire           bd_cdc_link_up;
+  /* verilator lint_off UNUSEDSIGNAL */  // unit event without a register yet
+  wire           bd_cdc_rxcnt_fresh;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire           bd_cdc_ovf;
+  wire           bd_cdc_unf;
+  wire           bd_cdc_msg_ovf;
+  /* verilator lint_off UNUSEDSIGNAL */  // unit event without a register yet
+  wire           bd_cdc_ev_delete;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // RX status carried to the core domain
+  localparam integer RX_STAT_W = 49;
+  wire [RX_STAT_W-1:0] rx_status_rx;
+  wire [RX_STAT_W-1:0] bd_cdc_status;
+  wire [          7:0] bd_cdc_rx_lock;
+  wire                 bd_cdc_rx_align;
+  wire [         23:0] bd_cdc_rx_map;
+  wire [          5:0] bd_cdc_rx_skew;
+  wire                 bd_cdc_rx_skew_err;
+  wire [          7:0] bd_cdc_prbs_lock;
+  wire                 bd_cdc_deg_alarm;
+
+  assign rx_status_rx = {
+    bd_fcor_deg_alarm,
+    bd_lane_prbs_lock,
+    bd_lane_rx_skew_err,
+    bd_lane_rx_skew,
+    bd_lane_rx_map,
+    bd_lane_rx_align,
+    bd_lane_rx_lock
+  };
+
+  assign {
+    bd_cdc_deg_alarm,
+    bd_cdc_prbs_lock,
+    bd_cdc_rx_skew_err,
+    bd_cdc_rx_skew,
+    bd_cdc_rx_map,
+    bd_cdc_rx_align,
+    bd_cdc_rx_lock
+  } = bd_cdc_status;
+
+  // RX event counts in the order of the RX counter registers
+  localparam integer RX_EV_W = 8;
+  wire [BD_RXCNT_NUM*RX_EV_W-1:0] rx_events;
+  wire [   BD_RXCNT_NUM*32-1:0] bd_cdc_rxcnt;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < BD_LANES; lane = lane + 1) begin : g_rx_events
+      assign rx_events[(BD_RXCNT_BAD_MK+lane)*RX_EV_W+:RX_EV_W] = {7'd0, bd_lane_ev_bad_mk[lane]};
+      assign rx_events[(BD_RXCNT_BIP_ERR+lane)*RX_EV_W+:RX_EV_W] = {7'd0, bd_lane_ev_bip_err[lane]};
+      assign rx_events[(BD_RXCNT_PRBS_ERR+lane)*RX_EV_W+:RX_EV_W] = bd_lane_ev_prbs_err[lane*8+:8];
+      assign rx_events[(BD_RXCNT_LANE_SYM+lane)*RX_EV_W+:RX_EV_W] = {3'd0, bd_fcor_ev_lane_sym[lane*5+:5]};
+    end
+  endgenerate
+
+  assign rx_events[BD_RXCNT_CORR_CW*RX_EV_W+:RX_EV_W] = {7'd0, bd_fcor_ev_corr_cw};
+  assign rx_events[BD_RXCNT_UNCORR_CW*RX_EV_W+:RX_EV_W] = {7'd0, bd_fcor_ev_uncorr_cw};
+  assign rx_events[BD_RXCNT_CORR_SYM*RX_EV_W+:RX_EV_W] = {3'd0, bd_fcor_ev_corr_sym};
+  assign rx_events[BD_RXCNT_INVALID_BLOCK*RX_EV_W+:RX_EV_W] = {5'd0, bd_pcs_ev_bad_block};
+  assign rx_events[BD_RXCNT_MSG_DROP*RX_EV_W+:RX_EV_W] = {3'd0, bd_pcs_ev_msg_drop};
+
+  // MAC statistics events
+  wire [ 1:0] bd_mtx_ev_frames;
+  wire [14:0] bd_mtx_ev_bytes;
+  wire [13:0] bd_mtx_ev_bins;
+  wire [ 1:0] bd_mtx_ev_err;
+  wire [ 1:0] bd_mtx_ev_oversize;
+  wire [ 1:0] bd_mtx_ev_drop;
+  /* verilator lint_off UNUSEDSIGNAL */  // unit event without a register yet
+  wire [ 1:0] bd_mtx_ev_abort;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // unit event without a register yet
+  wire [ 4:0] bd_mtx_ev_debt_paid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // unit event without a register yet
+  wire [ 4:0] bd_mtx_ev_filler;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // unit event without a register yet
+  wire        bd_mtx_ev_ts_lost;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ 1:0] bd_mrx_ev_frames;
+  wire [14:0] bd_mrx_ev_bytes;
+  wire [13:0] bd_mrx_ev_bins;
+  wire [ 1:0] bd_mrx_ev_fcs;
+  wire [ 1:0] bd_mrx_ev_length;
+  wire [ 1:0] bd_mrx_ev_poison;
+  /* verilator lint_off UNUSEDSIGNAL */  // unit event without a register yet
+  wire [ 1:0] bd_mrx_ev_retry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ 1:0] bd_mrx_ev_error;
+  /* verilator lint_off UNUSEDSIGNAL */  // unit event without a register yet
+  wire [ 2:0] bd_mrx_ev_msg_drop;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // unit event without a register yet
+  wire [ 2:0] bd_mrx_ev_empty_frame;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // unit event without a register yet
+  wire        bd_mrx_ev_verdict_bad;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // unit event without a register yet
+  wire        bd_mrx_ev_overflow;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [25:0] mtx_stat_frame;
+  wire [25:0] mrx_stat_frame;
+
+  assign mtx_stat_frame = {
+    bd_mtx_ev_drop,
+    bd_mtx_ev_err,
+    bd_mtx_ev_bins,
+    2'd0,
+    bd_mtx_ev_oversize,
+    2'd0,
+    bd_mtx_ev_frames
+  };
+
+  assign mrx_stat_frame = {
+    2'd0,
+    bd_mrx_ev_error,
+    bd_mrx_ev_bins,
+    bd_mrx_ev_poison,
+    bd_mrx_ev_length,
+    bd_mrx_ev_fcs,
+    bd_mrx_ev_frames
+  };
+
+  // Retry sideband and messages of the retry and credit units, which are not built
+  /* verilator lint_off UNUSEDSIGNAL */  // retry and credit units not built yet
+  wire [ 95:0] bd_mrx_rx_seq;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // retry and credit units not built yet
+  wire [  3:0] bd_mrx_msg_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // retry and credit units not built yet
+  wire [191:0] bd_mrx_msg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign tx_credit_ok = {BD_LANES{1'b1}};
+
+  // Register block
+  bd_csr #(
+      .RXCNT_NUM(BD_RXCNT_NUM)
+  ) u_csr (
+      .clk                   (clk_core),
+      .rst_n                 (rst_core_sync_n),
+      .psel                  (psel),
+      .penable               (penable),
+      .pwrite                (pwrite),
+      .paddr                 (paddr),
+      .pwdata                (pwdata),
+      .pstrb                 (pstrb),
+      .pprot                 (pprot),
+      .prdata                (prdata),
+      .pready                (pready),
+      .pslverr               (pslverr),
+      .irq                   (irq),
+      .bd_cdc_rx_lock        (bd_cdc_rx_lock),
+      .bd_cdc_rx_align       (bd_cdc_rx_align),
+      .bd_cdc_rx_skew        (bd_cdc_rx_skew),
+      .bd_cdc_rx_skew_err    (bd_cdc_rx_skew_err),
+      .bd_cdc_rx_map         (bd_cdc_rx_map),
+      .bd_cdc_prbs_lock      (bd_cdc_prbs_lock),
+      .bd_cdc_local_fault    (bd_cdc_local_fault),
+      .bd_cdc_remote_fault   (bd_cdc_remote_fault),
+      .bd_cdc_deg_alarm      (bd_cdc_deg_alarm),
+      .bd_cdc_uncorr         (bd_cdc_uncorr),
+      .bd_cdc_err            (bd_cdc_ovf | bd_cdc_unf | bd_cdc_msg_ovf),
+      .bd_cdc_rx_counters    (bd_cdc_rxcnt),
+      .bd_mtx_ev_frame       (mtx_stat_frame),
+      .bd_mtx_ev_bytes       ({1'b0, bd_mtx_ev_bytes}),
+      .bd_mrx_ev_frame       (mrx_stat_frame),
+      .bd_mrx_ev_bytes       ({1'b0, bd_mrx_ev_bytes}),
+      .cfg_bypass            (cfg_bypass),
+      .cfg_fault_en          (cfg_fault_en),
+      .cfg_prbs_tx_en        (cfg_prbs_tx_en),
+      .cfg_prbs_rx_en        (cfg_prbs_rx_en),
+      .cfg_retry_en          (cfg_retry_en),
+      .cfg_credit_en         (cfg_credit_en),
+      .cfg_mk_period_log2    (cfg_mk_period_log2),
+      .cfg_lock_good         (cfg_lock_good),
+      .cfg_lock_bad          (cfg_lock_bad),
+      .cfg_inj_en            (cfg_inj_en),
+      .cfg_inj_count         (cfg_inj_count),
+      .cfg_inj_mode          (cfg_inj_mode),
+      .cfg_inj_lane          (cfg_inj_lane),
+      .cfg_inj_period        (cfg_inj_period),
+      .cfg_inj_seed          (cfg_inj_seed),
+      .cfg_deg_window        (cfg_deg_window),
+      .cfg_deg_set           (cfg_deg_set),
+      .cfg_deg_clr           (cfg_deg_clr),
+      .cfg_llr_ack_frames    (cfg_llr_ack_frames),
+      .cfg_llr_ack_time      (cfg_llr_ack_time),
+      .cfg_llr_replay_timeout(cfg_llr_replay_timeout),
+      .cfg_llr_nack_resend   (cfg_llr_nack_resend),
+      .cfg_llr_refresh       (cfg_llr_refresh),
+      .cfg_cbf_deadline      (cfg_cbf_deadline),
+      .cfg_cbf_tx_buf        (cfg_cbf_tx_buf),
+      .cfg_cbf_rx_buf        (cfg_cbf_rx_buf),
+      .time_now              (time_now),
+      .time_incr             (time_incr)
+  );
+
+  // MAC transmit
+  bd_mtx u_mtx (
+      .clk                (clk_core),
+      .rst_n              (rst_core_sync_n),
+      .tx_valid           (tx_valid),
+      .tx_ready           (tx_ready),
+      .tx_data            (tx_data),
+      .tx_sop             (tx_sop),
+      .tx_eop             (tx_eop),
+      .tx_err             (tx_err),
+      .tx_empty           (tx_empty),
+      .tx_class           (tx_class),
+      .tx_ts_req          (tx_ts_req),
+      .tx_ts_tag          (tx_ts_tag),
+      .bd_pcs_req         (bd_pcs_req),
+      .bd_pcs_slot_req    (bd_pcs_slot_req),
+      .bd_lane_mk_debt    (bd_lane_mk_debt),
+      .link_up            (bd_cdc_link_up),
+      .bd_cdc_remote_fault(bd_cdc_remote_fault),
+      .bd_llr_seq         ({BD_SEQ_W{1'b0}}),
+      .bd_llr_abort       (1'b0),
+      .time_now           (time_now),
+      .time_incr          (time_incr),
+      .bd_fenc_ts_fire    (bd_fenc_ts_fire),
+      .bd_mtx_beat_valid  (bd_mtx_beat_valid),
+      .bd_mtx_beat        (bd_mtx_beat),
+      .bd_mtx_beat_ctrl   (bd_mtx_beat_ctrl),
+      .bd_mtx_beat_mark   (bd_mtx_beat_mark),
+      .txts_valid         (txts_valid),
+      .txts_tag           (txts_tag),
+      .txts_time          (txts_time),
+      .txts_replay        (txts_replay),
+      .bd_mtx_ev_frames   (bd_mtx_ev_frames),
+      .bd_mtx_ev_bytes    (bd_mtx_ev_bytes),
+      .bd_mtx_ev_bins     (bd_mtx_ev_bins),
+      .bd_mtx_ev_err      (bd_mtx_ev_err),
+      .bd_mtx_ev_oversize (bd_mtx_ev_oversize),
+      .bd_mtx_ev_drop     (bd_mtx_ev_drop),
+      .bd_mtx_ev_abort    (bd_mtx_ev_abort),
+      .bd_mtx_ev_debt_paid(bd_mtx_ev_debt_paid),
+      .bd_mtx_ev_filler   (bd_mtx_ev_filler),
+      .bd_mtx_ev_ts_lost  (bd_mtx_ev_ts_lost)
+  );
+
+  // PCS, both directions
+  bd_pcs u_pcs (
+      .clk_core              (clk_core),
+      .rst_core_n            (rst_core_sync_n),
+      .clk_rx                (clk_rx),
+      .rst_rx_n              (rst_rx_sync_n),
+      .bd_lane_req           (bd_lane_req),
+      .bd_lane_req_reseed    (bd_lane_req_reseed),
+      .bd_mtx_beat           (bd_mtx_beat),
+      .bd_mtx_beat_ctrl      (bd_mtx_beat_ctrl),
+      .bd_mtx_beat_mark      (bd_mtx_beat_mark),
+      .msg_valid             (1'b0),
+      .msg_data              ({BD_MSG_W{1'b0}}),
+      .msg_urgent            (1'b0),
+      .msg_nack              (1'b0),
+      .bd_cdc_local_fault    (bd_cdc_local_fault),
+      .bd_cdc_remote_fault   (bd_cdc_remote_fault),
+      .cfg_fault_en          (cfg_fault_en),
+      .bd_pcs_req            (bd_pcs_req),
+      .bd_pcs_slot_req       (bd_pcs_slot_req),
+      .bd_pcs_msg_ready      (bd_pcs_msg_ready),
+      .bd_pcs_tx_beat        (bd_pcs_tx_beat),
+      .bd_pcs_tx_beat_mark   (bd_pcs_tx_beat_mark),
+      .bd_pcs_ev_msg_sent    (bd_pcs_ev_msg_sent),
+      .bd_fcor_beat          (bd_fcor_beat),
+      .bd_fcor_beat_valid    (bd_fcor_beat_valid),
+      .bd_fcor_beat_poison   (bd_fcor_beat_poison),
+      .bd_fcor_beat_first    (bd_fcor_beat_first),
+      .bd_fcor_beat_reseed   (bd_fcor_beat_reseed),
+      .bd_fcor_beat_byp      (bd_fcor_beat_byp),
+      .bd_fcor_beat_age      (bd_fcor_beat_age),
+      .bd_fsyn_raw_sym       (bd_fsyn_raw_sym),
+      .bd_fsyn_raw_valid     (bd_fsyn_raw_valid),
+      .bd_fsyn_raw_cw_start  (bd_fsyn_raw_cw_start),
+      .bd_fsyn_raw_cw_off    (bd_fsyn_raw_cw_off),
+      .bd_lane_rx_cw_marker  (bd_fsyn_raw_cw_marker),
+      .bd_lane_rx_align      (bd_lane_rx_align),
+      .bd_pcs_rx_words       (bd_pcs_rx_words),
+      .bd_pcs_rx_ctrl        (bd_pcs_rx_ctrl),
+      .bd_pcs_rx_poison      (bd_pcs_rx_poison),
+      .bd_pcs_rx_valid       (bd_pcs_rx_valid),
+      .bd_pcs_rx_first       (bd_pcs_rx_first),
+      .bd_pcs_rx_byp         (bd_pcs_rx_byp),
+      .bd_pcs_rx_age         (bd_pcs_rx_age),
+      .bd_pcs_rx_local_fault (bd_pcs_rx_local_fault),
+      .bd_pcs_rx_remote_fault(bd_pcs_rx_remote_fault),
+      .bd_pcs_snoop_valid    (bd_pcs_snoop_valid),
+      .bd_pcs_snoop_msg      (bd_pcs_snoop_msg),
+      .bd_pcs_ev_bad_block   (bd_pcs_ev_bad_block),
+      .bd_pcs_ev_msg_drop    (bd_pcs_ev_msg_drop)
+  );
+
+  // Lanes, both directions
+  bd_lane u_lane (
+      .clk_core              (clk_core),
+      .rst_core_n            (rst_core_sync_n),
+      .clk_rx                (clk_rx),
+      .rst_rx_n              (rst_rx_sync_n),
+      .bd_fenc_req           (bd_fenc_req),
+      .bd_fenc_req_first     (bd_fenc_req_first),
+      .bd_pcs_tx_beat        (bd_pcs_tx_beat),
+      .bd_pcs_tx_beat_mark   (bd_pcs_tx_beat_mark),
+      .bd_lane_req           (bd_lane_req),
+      .bd_lane_req_reseed    (bd_lane_req_reseed),
+      .bd_lane_mk_debt       (bd_lane_mk_debt),
+      .bd_lane_tx_beat       (bd_lane_tx_beat),
+      .bd_lane_tx_beat_valid (bd_lane_tx_beat_valid),
+      .bd_lane_tx_beat_marker(bd_lane_tx_beat_marker),
+      .bd_lane_tx_beat_mark  (bd_lane_tx_beat_mark),
+      .bd_fenc_sym           (bd_fenc_sym),
+      .bd_fenc_cw_start      (bd_fenc_cw_start),
+      .bd_fenc_cw_off        (bd_fenc_cw_off),
+      .bd_fenc_cw_marker     (bd_fenc_cw_marker),
+      .lane_tx               (lane_tx),
+      .bd_lane_ev_inj_sym    (bd_lane_ev_inj_sym),
+      .cfg_mk_period_log2    (cfg_mk_period_log2),
+      .cfg_prbs_tx_en        (cfg_prbs_tx_en),
+      .cfg_inj_en            (cfg_inj_en),
+      .cfg_inj_count         (cfg_inj_count),
+      .cfg_inj_mode          (cfg_inj_mode),
+      .cfg_inj_lane          (cfg_inj_lane),
+      .cfg_inj_period        (cfg_inj_period),
+      .cfg_inj_seed          (cfg_inj_seed),
+      .lane_rx               (lane_rx),
+      .bd_fcor_mk_valid      (bd_fcor_mk_valid),
+      .bd_fcor_mk_good       (bd_fcor_mk_good),
+      .bd_lane_rx_sym        (bd_lane_rx_sym),
+      .bd_lane_rx_valid      (bd_lane_rx_valid),
+      .bd_lane_rx_cw_start   (bd_lane_rx_cw_start),
+      .bd_lane_rx_cw_off     (bd_lane_rx_cw_off),
+      .bd_lane_rx_cw_marker  (bd_lane_rx_cw_marker),
+      .bd_lane_rx_lock       (bd_lane_rx_lock),
+      .bd_lane_rx_align      (bd_lane_rx_align),
+      .bd_lane_rx_map        (bd_lane_rx_map),
+      .bd_lane_rx_skew       (bd_lane_rx_skew),
+      .bd_lane_rx_skew_err   (bd_lane_rx_skew_err),
+      .bd_lane_ev_bad_mk     (bd_lane_ev_bad_mk),
+      .bd_lane_ev_bip_err    (bd_lane_ev_bip_err),
+      .bd_lane_ev_prbs_err   (bd_lane_ev_prbs_err),
+      .bd_lane_prbs_lock     (bd_lane_prbs_lock),
+      .cfg_rx_mk_period_log2 (cfg_rx_mk_period_log2),
+      .cfg_lock_good         (cfg_rx_lock_good),
+      .cfg_lock_bad          (cfg_rx_lock_bad),
+      .cfg_prbs_rx_en        (cfg_rx_prbs_rx_en)
+  );
+
+  // RS encoder
+  bd_fenc #(
+      .SYMS(BD_LINE_SYMS)
+  ) u_fenc (
+      .clk                   (clk_core),
+      .rst_n                 (rst_core_sync_n),
+      .bd_lane_tx_beat       (bd_lane_tx_beat),
+      .bd_lane_tx_beat_valid (bd_lane_tx_beat_valid),
+      .bd_lane_tx_beat_marker(bd_lane_tx_beat_marker),
+      .bd_lane_tx_beat_mark  (bd_lane_tx_beat_mark),
+      .bd_fenc_req           (bd_fenc_req),
+      .bd_fenc_req_first     (bd_fenc_req_first),
+      .bd_fenc_sym           (bd_fenc_sym),
+      .bd_fenc_cw_start      (bd_fenc_cw_start),
+      .bd_fenc_cw_off        (bd_fenc_cw_off),
+      .bd_fenc_cw_marker     (bd_fenc_cw_marker),
+      .bd_fenc_ts_fire       (bd_fenc_ts_fire)
+  );
+
+  // Syndromes and codeword buffer
+  bd_fsyn #(
+      .SYMS(BD_LINE_SYMS)
+  ) u_fsyn (
+      .clk                  (clk_rx),
+      .rst_n                (rst_rx_sync_n),
+      .bd_lane_rx_sym       (bd_lane_rx_sym),
+      .bd_lane_rx_valid     (bd_lane_rx_valid),
+      .bd_lane_rx_cw_start  (bd_lane_rx_cw_start),
+      .bd_lane_rx_cw_off    (bd_lane_rx_cw_off),
+      .bd_lane_rx_cw_marker (bd_lane_rx_cw_marker),
+      .bd_fsyn_syn_valid    (bd_fsyn_syn_valid),
+      .bd_fsyn_syn          (bd_fsyn_syn),
+      .bd_fsyn_syn_nz       (bd_fsyn_syn_nz),
+      .bd_fsyn_syn_marker   (bd_fsyn_syn_marker),
+      .bd_fsyn_raw_sym      (bd_fsyn_raw_sym),
+      .bd_fsyn_raw_valid    (bd_fsyn_raw_valid),
+      .bd_fsyn_raw_cw_start (bd_fsyn_raw_cw_start),
+      .bd_fsyn_raw_cw_off   (bd_fsyn_raw_cw_off),
+      .bd_fsyn_raw_cw_marker(bd_fsyn_raw_cw_marker),
+      .bd_fsyn_dly_sym      (bd_fsyn_dly_sym),
+      .bd_fsyn_dly_valid    (bd_fsyn_dly_valid),
+      .bd_fsyn_dly_cw_start (bd_fsyn_dly_cw_start),
+      .bd_fsyn_dly_cw_off   (bd_fsyn_dly_cw_off),
+      .bd_fsyn_dly_cw_marker(bd_fsyn_dly_cw_marker)
+  );
+
+  // Key-equation solver
+  bd_fkes u_fkes (
+      .clk              (clk_rx),
+      .rst_n            (rst_rx_sync_n),
+      .bd_fsyn_syn_valid(bd_fsyn_syn_valid),
+      .bd_fsyn_syn      (bd_fsyn_syn),
+      .bd_fkes_valid    (bd_fkes_valid),
+      .bd_fkes_lambda   (bd_fkes_lambda),
+      .bd_fkes_omega    (bd_fkes_omega),
+      .bd_fkes_deg      (bd_fkes_deg),
+      .bd_fkes_fail     (bd_fkes_fail)
+  );
+
+  // Chien search, correction and poison
+  bd_fcor #(
+      .SYMS(BD_LINE_SYMS)
+  ) u_fcor (
+      .clk                  (clk_rx),
+      .rst_n                (rst_rx_sync_n),
+      .bd_fkes_valid        (bd_fkes_valid),
+      .bd_fkes_lambda       (bd_fkes_lambda),
+      .bd_fkes_omega        (bd_fkes_omega),
+      .bd_fkes_deg          (bd_fkes_deg),
+      .bd_fkes_fail         (bd_fkes_fail),
+      .bd_fsyn_syn_valid    (bd_fsyn_syn_valid),
+      .bd_fsyn_syn_nz       (bd_fsyn_syn_nz),
+      .bd_fsyn_dly_sym      (bd_fsyn_dly_sym),
+      .bd_fsyn_dly_valid    (bd_fsyn_dly_valid),
+      .bd_fsyn_dly_cw_start (bd_fsyn_dly_cw_start),
+      .bd_fsyn_dly_cw_off   (bd_fsyn_dly_cw_off),
+      .bd_fsyn_dly_cw_marker(bd_fsyn_dly_cw_marker),
+      .bd_fsyn_raw_sym      (bd_fsyn_raw_sym),
+      .bd_fsyn_raw_valid    (bd_fsyn_raw_valid),
+      .bd_fsyn_raw_cw_start (bd_fsyn_raw_cw_start),
+      .bd_fsyn_raw_cw_off   (bd_fsyn_raw_cw_off),
+      .bd_fsyn_raw_cw_marker(bd_fsyn_raw_cw_marker),
+      .cfg_bypass           (cfg_rx_bypass),
+      .cfg_deg_window       (cfg_rx_deg_window),
+      .cfg_deg_set          (cfg_rx_deg_set),
+      .cfg_deg_clr          (cfg_rx_deg_clr),
+      .bd_fcor_beat         (bd_fcor_beat),
+      .bd_fcor_beat_valid   (bd_fcor_beat_valid),
+      .bd_fcor_beat_poison  (bd_fcor_beat_poison),
+      .bd_fcor_beat_first   (bd_fcor_beat_first),
+      .bd_fcor_beat_reseed  (bd_fcor_beat_reseed),
+      .bd_fcor_beat_byp     (bd_fcor_beat_byp),
+      .bd_fcor_beat_age     (bd_fcor_beat_age),
+      .bd_fcor_mk_valid     (bd_fcor_mk_valid),
+      .bd_fcor_mk_good      (bd_fcor_mk_good),
+      .bd_fcor_uncorr       (bd_fcor_uncorr),
+      .bd_fcor_byp_valid    (bd_fcor_byp_valid),
+      .bd_fcor_byp_bad      (bd_fcor_byp_bad),
+      .bd_fcor_ev_corr_cw   (bd_fcor_ev_corr_cw),
+      .bd_fcor_ev_uncorr_cw (bd_fcor_ev_uncorr_cw),
+      .bd_fcor_ev_corr_sym  (bd_fcor_ev_corr_sym),
+      .bd_fcor_ev_lane_sym  (bd_fcor_ev_lane_sym),
+      .bd_fcor_deg_alarm    (bd_fcor_deg_alarm)
+  );
+
+  // Clock crossing
+  bd_cdc #(
+      .STAT_W   (RX_STAT_W),
+      .CNT_N    (BD_RXCNT_NUM),
+      .CNT_EV_W (RX_EV_W),
+      .CFG_W    (RX_CFG_W),
+      .CFG_RESET(RX_CFG_RESET)
+  ) u_cdc (
+      .clk_rx                (clk_rx),
+      .rst_rx_n              (rst_rx_sync_n),
+      .bd_pcs_rx_words       (bd_pcs_rx_words),
+      .bd_pcs_rx_ctrl        (bd_pcs_rx_ctrl),
+      .bd_pcs_rx_poison      (bd_pcs_rx_poison),
+      .bd_pcs_rx_valid       (bd_pcs_rx_valid),
+      .bd_pcs_rx_first       (bd_pcs_rx_first),
+      .bd_pcs_rx_byp         (bd_pcs_rx_byp),
+      .bd_pcs_rx_age         (bd_pcs_rx_age),
+      .bd_pcs_rx_local_fault (bd_pcs_rx_local_fault),
+      .bd_pcs_rx_remote_fault(bd_pcs_rx_remote_fault),
+      .bd_pcs_snoop_valid    (bd_pcs_snoop_valid),
+      .bd_pcs_snoop_msg      (bd_pcs_snoop_msg),
+      .bd_fcor_uncorr        (bd_fcor_uncorr),
+      .bd_fcor_byp_valid     (bd_fcor_byp_valid),
+      .bd_fcor_byp_bad       (bd_fcor_byp_bad),
+      .rx_status             (rx_status_rx),
+      .rx_events             (rx_events),
+      .bd_cdc_cfg_rx         (bd_cdc_cfg_rx),
+      .clk_core              (clk_core),
+      .rst_core_n            (rst_core_sync_n),
+      .cfg_rx_core           (cfg_rx_core),
+      .bd_cdc_words          (bd_cdc_words),
+      .bd_cdc_ctrl           (bd_cdc_ctrl),
+      .bd_cdc_poison         (bd_cdc_poison),
+      .bd_cdc_valid          (bd_cdc_valid),
+      .bd_cdc_first          (bd_cdc_first),
+      .bd_cdc_byp            (bd_cdc_byp),
+      .bd_cdc_age            (bd_cdc_age),
+      .bd_cdc_verdict_valid  (bd_cdc_verdict_valid),
+      .bd_cdc_verdict_bad    (bd_cdc_verdict_bad),
+      .bd_cdc_nack_valid     (bd_cdc_nack_valid),
+      .bd_cdc_nack_msg       (bd_cdc_nack_msg),
+      .bd_cdc_uncorr         (bd_cdc_uncorr),
+      .bd_cdc_status         (bd_cdc_status),
+      .bd_cdc_local_fault    (bd_cdc_local_fault),
+      .bd_cdc_remote_fault   (bd_cdc_remote_fault),
+      .bd_cdc_link_up        (bd_cdc_link_up),
+      .bd_cdc_rxcnt          (bd_cdc_rxcnt),
+      .bd_cdc_rxcnt_fresh    (bd_cdc_rxcnt_fresh),
+      .bd_cdc_ovf            (bd_cdc_ovf),
+      .bd_cdc_unf            (bd_cdc_unf),
+      .bd_cdc_msg_ovf        (bd_cdc_msg_ovf),
+      .bd_cdc_ev_delete      (bd_cdc_ev_delete)
+  );
+
+  // MAC receive
+  bd_mrx u_mrx (
+      .clk                  (clk_core),
+      .rst_n                (rst_core_sync_n),
+      .bd_cdc_valid         (bd_cdc_valid),
+      .bd_cdc_words         (bd_cdc_words),
+      .bd_cdc_ctrl          (bd_cdc_ctrl),
+      .bd_cdc_poison        (bd_cdc_poison),
+      .bd_cdc_first         (bd_cdc_first),
+      .bd_cdc_byp           (bd_cdc_byp),
+      .bd_cdc_age           (bd_cdc_age),
+      .bd_cdc_verdict_valid (bd_cdc_verdict_valid),
+      .bd_cdc_verdict_bad   (bd_cdc_verdict_bad),
+      .time_now             (time_now),
+      .time_incr            (time_incr),
+      .rx_valid             (rx_valid),
+      .rx_data              (rx_data),
+      .rx_sop               (rx_sop),
+      .rx_eop               (rx_eop),
+      .rx_empty             (rx_empty),
+      .rx_class             (rx_class),
+      .rx_status            (rx_status),
+      .bd_mrx_rx_seq        (bd_mrx_rx_seq),
+      .rx_ts_valid          (rx_ts_valid),
+      .rx_ts_seg            (rx_ts_seg),
+      .rx_ts_time           (rx_ts_time),
+      .bd_mrx_msg_valid     (bd_mrx_msg_valid),
+      .bd_mrx_msg           (bd_mrx_msg),
+      .bd_mrx_ev_frames     (bd_mrx_ev_frames),
+      .bd_mrx_ev_bytes      (bd_mrx_ev_bytes),
+      .bd_mrx_ev_bins       (bd_mrx_ev_bins),
+      .bd_mrx_ev_fcs        (bd_mrx_ev_fcs),
+      .bd_mrx_ev_length     (bd_mrx_ev_length),
+      .bd_mrx_ev_poison     (bd_mrx_ev_poison),
+      .bd_mrx_ev_retry      (bd_mrx_ev_retry),
+      .bd_mrx_ev_error      (bd_mrx_ev_error),
+      .bd_mrx_ev_msg_drop   (bd_mrx_ev_msg_drop),
+      .bd_mrx_ev_empty_frame(bd_mrx_ev_empty_frame),
+      .bd_mrx_ev_verdict_bad(bd_mrx_ev_verdict_bad),
+      .bd_mrx_ev_overflow   (bd_mrx_ev_overflow)
+  );
+
+endmodule
