@@ -1,24 +1,30 @@
-# Synthesis of the full port and unit-by-unit layout in the OpenROAD flow
+# Port synthesis and unit layout in the OpenROAD flow scripts
 REPO := $(abspath ..)
 BUILD ?= $(REPO)/build/syn
-UNITS ?= fkes fsyn fcor fenc pcs cdc lane mtx mrx csr
+FLOW_HOME ?= /opt/orfs/flow
+UNITS ?= csr cdc mtx mrx pcs lane fenc fsyn fcor fkes
+STAGE ?= finish
 
-.PHONY: synth pnr
+# Sources of a file list, with the shared library added once
+sources = $(sort $(addprefix $(REPO)/,$(filter %.v,$(shell cat $(REPO)/rtl/$(1)))) \
+  $(wildcard $(REPO)/rtl/common/*.v))
 
-# Synthesize and time the whole port at 100 symbols a cycle
+flow = $(MAKE) -C $(BUILD)/$(1) -f $(FLOW_HOME)/Makefile FLOW_HOME=$(FLOW_HOME) \
+  DESIGN_CONFIG=$(REPO)/syn/config.mk REPO=$(REPO) WORK_HOME=$(BUILD)/$(1) UNIT=$(1)
+
+.PHONY: synth pnr time
+
+# Synthesize the port at full width and time it after floorplan
 synth:
 	mkdir -p $(BUILD)/port
-	cd $(BUILD)/port && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(REPO)/syn/config.mk \
-	  UNIT=port DESIGN_NAME=bd_port SYNTH_PARAMETERS= REPO=$(REPO) \
-	  VERILOG_LIST="$$(sed 's|^|$(REPO)/|' $(REPO)/rtl/bd_port.f | grep '\.v$$' | tr '\n' ' ')" \
-	  WORK_HOME=$(BUILD)/port synth
+	$(call flow,port) DESIGN_NAME=bd_port VERILOG_LIST="$(call sources,bd_port.f)" floorplan
 
-# Lay out each unit from one config and SDC
+# Lay out each unit to route, or stop early with STAGE=floorplan
 pnr:
-	@for unit in $(UNITS); do \
-	  mkdir -p $(BUILD)/$$unit; \
-	  echo "pnr: $$unit"; \
-	  ( cd $(BUILD)/$$unit && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(REPO)/syn/config.mk \
-	    UNIT=$$unit REPO=$(REPO) WORK_HOME=$(BUILD)/$$unit \
-	    VERILOG_LIST="$$(sed 's|^|$(REPO)/|' $(REPO)/rtl/$$unit/$$unit.f | grep '\.v$$' | tr '\n' ' ') $(REPO)/rtl/common/bd_ram_1r1w.v $(REPO)/rtl/common/bd_ram_1p.v" ) || exit 1; \
-	done
+	@$(foreach unit,$(UNITS),mkdir -p $(BUILD)/$(unit) && \
+	  echo "pnr $(unit) $(STAGE)" && \
+	  $(call flow,$(unit)) VERILOG_LIST="$(call sources,$(unit)/$(unit).f)" $(STAGE) &&) true
+
+# Time each unit after synthesis
+time:
+	$(MAKE) pnr STAGE=floorplan

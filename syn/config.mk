@@ -1,4 +1,4 @@
-# OpenROAD flow configuration for ASAP7, one unit at a time (UNIT=fkes etc.)
+# OpenROAD flow configuration for ASAP7
 export PLATFORM = asap7
 export DESIGN_NAME ?= bd_$(UNIT)
 export DESIGN_NICKNAME = bd_$(UNIT)
@@ -6,16 +6,29 @@ export VERILOG_FILES = $(VERILOG_LIST)
 export VERILOG_INCLUDE_DIRS = $(REPO)/rtl/include
 export VERILOG_DEFINES = -DBD_ASAP7_MACROS
 export SDC_FILE = $(REPO)/syn/constraints.sdc
+
+# Synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
+
+# Slow corner for setup, fast corner for hold
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Macros the RAM wrappers can instantiate
+MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
+  fakeram7_64x256 fakeram7_128x64 fakeram7_256x256
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
+
 # Decoder units are laid out at 20 symbols a cycle
-export SYNTH_PARAMETERS ?= $(if $(filter fenc fsyn fcor,$(UNIT)),SYMS=20,)
+export VERILOG_TOP_PARAMS ?= $(if $(filter fenc fsyn fcor,$(UNIT)),SYMS 20,)

@@ -1,4 +1,4 @@
-# 425 MHz core and recovered clocks, ASAP7 units are picoseconds
+# Core and recovered clocks at 425 MHz
 set period 2353
 set io_max 0.6
 set io_min 0.05
@@ -11,15 +11,20 @@ foreach name {clk clk_core clk_rx} {
 set clocks [all_clocks]
 set_clock_uncertainty 50 $clocks
 
-# Every port gets a maximum and a minimum delay against the first clock
-set ref [lindex $clocks 0]
+# Constrain every port against every clock
+# A unit with two clocks does not say which domain a port belongs to, so each
+# port gets its delays against both, and the clock groups below leave only the
+# pair in the register's own domain timed.
 set inputs [delete_from_list [all_inputs] [get_ports -quiet {clk clk_core clk_rx}]]
-set_input_delay -max [expr {$io_max * $period}] -clock $ref $inputs
-set_input_delay -min [expr {$io_min * $period}] -clock $ref $inputs
-set_output_delay -max [expr {$io_max * $period}] -clock $ref [all_outputs]
-set_output_delay -min [expr {$io_min * $period}] -clock $ref [all_outputs]
+foreach clock $clocks {
+  set_input_delay -add_delay -max [expr {$io_max * $period}] -clock $clock $inputs
+  set_input_delay -add_delay -min [expr {$io_min * $period}] -clock $clock $inputs
+  set_output_delay -add_delay -max [expr {$io_max * $period}] -clock $clock [all_outputs]
+  set_output_delay -add_delay -min [expr {$io_min * $period}] -clock $clock [all_outputs]
+}
 
-# The two clock domains meet only through synchronizers and Gray-coded pointers
+# Cut paths between the domains
+# Data crosses only through synchronizers and Gray-coded pointers.
 if {[llength $clocks] > 1} {
-  set_clock_groups -asynchronous -group [get_clocks -quiet clk_core] -group [get_clocks -quiet clk_rx]
+  set_clock_groups -asynchronous -group [get_clocks clk_core] -group [get_clocks clk_rx]
 }
