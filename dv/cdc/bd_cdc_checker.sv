@@ -31,10 +31,18 @@ module bd_cdc_ptr_checker #(
   a_wr_ahead : assert property (@(posedge wr_clk)
       disable iff (!wr_rst_n || !rd_rst_n || wr_clear || rd_clear) wr_level >= used);
 
+  // Write side: empty out of reset
+  // Checked on the first edge after reset, which the clear-qualified level checks above skip.
+  a_wr_empty_out_of_reset : assert property (@(posedge wr_clk)
+      $rose(wr_rst_n) |-> wr_level == '0 && !wr_full);
+
   // Write side: one Gray bit a step, never past full
   a_wr_gray_step : assert property (@(posedge wr_clk) disable iff (!wr_rst_n)
       !$past(wr_clear) && !wr_clear |-> $countones(wr_gray ^ $past(wr_gray)) <= 1);
   a_wr_no_overrun : assert property (@(posedge wr_clk) disable iff (!wr_rst_n) wr_inc |-> !wr_full);
+
+  // Read side: empty out of reset
+  a_rd_empty_out_of_reset : assert property (@(posedge rd_clk) $rose(rd_rst_n) |-> rd_fill == '0);
 
   // Read side: one Gray bit a step, never past empty, fill within depth
   a_rd_gray_step : assert property (@(posedge rd_clk) disable iff (!rd_rst_n)

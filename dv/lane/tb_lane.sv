@@ -440,7 +440,7 @@ module tb_lane;
     if (test_limit != 0 && test_cycles > test_limit) begin
       $display("  FAIL [%s] watchdog after %0d cycles", test_name, test_cycles);
       $display("%0d passed, %0d failed", passed, failed + 1);
-      $finish;
+      $fatal(1, "lane watchdog");
     end
 
     // Sample TX instance outputs of the last cycle

@@ -16,7 +16,14 @@ $(LANE_BUILD)/Vtb_lane: rtl/lane/*.v rtl/include/bd_lane.vh rtl/include/bd_defs.
 		|| (tail -40 $(LANE_BUILD)/build.log; exit 1)
 
 test-lane: $(LANE_BUILD)/Vtb_lane
-	$(LANE_BUILD)/Vtb_lane +verilator+rand+reset+2 +verilator+seed+$(LANE_SEED) +seed=$(LANE_SEED)
+	@echo '$(LANE_BUILD)/Vtb_lane +verilator+rand+reset+2 +verilator+seed+$(LANE_SEED) +seed=$(LANE_SEED)'
+	@{ $(LANE_BUILD)/Vtb_lane +verilator+rand+reset+2 +verilator+seed+$(LANE_SEED) +seed=$(LANE_SEED); echo $$? > $(LANE_BUILD)/run.status; } 2>&1 | tee $(LANE_BUILD)/run.log; \
+	status=$$(cat $(LANE_BUILD)/run.status); \
+	if [ $$status -ne 0 ] && ! grep -qE '^[0-9]+ passed, [0-9]+ failed' $(LANE_BUILD)/run.log; then \
+	  echo "FAIL test-lane: simulation stopped with status $$status before its summary"; \
+	  echo '0 passed, 1 failed'; \
+	fi; \
+	exit $$status
 
 test-lane-known: $(LANE_BUILD)/Vtb_lane
 	$(LANE_BUILD)/Vtb_lane +verilator+rand+reset+2 +verilator+seed+$(LANE_SEED) +seed=$(LANE_SEED) +known

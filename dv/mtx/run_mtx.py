@@ -79,7 +79,12 @@ def run_case(name, cfg, simv, workdir, seed):
         args += ['+down_from=4000', '+down_to=6000']
     if cfg.get('abort'):
         args += ['+abort_at=3000']
-    subprocess.run(args, check=True, stdout=subprocess.DEVNULL)
+    # Count a simulator that stops early, on an assertion or $fatal, as a failed case
+    proc = subprocess.run(args, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    if proc.returncode != 0:
+        tail = [ln for ln in proc.stdout.splitlines() if ln.strip()][-4:]
+        return ['simulator stopped with status %d' % proc.returncode] + tail, \
+            'stopped early'
     rec = ref.parse_log(log)
     errors = []
     if rec['W']:
@@ -315,7 +320,11 @@ def main():
             jobs[pool.submit(run_named, name, simv, workdir, 1000 + i)] = name
         for job in concurrent.futures.as_completed(jobs):
             name = jobs[job]
-            errors, info = job.result()
+            # A checker that trips over malformed output counts as a failed case
+            try:
+                errors, info = job.result()
+            except Exception as exc:
+                errors, info = ['checker raised %r' % exc], 'output could not be checked'
             if errors:
                 failed += 1
                 print('  FAIL %s: %s' % (name, info))

@@ -531,6 +531,22 @@ module tb_pcs;
   int nack_bad_total = 0;
   int snoop_reports = 0;
 
+  int marker_nacks = 0;
+
+  // Build an unscrambled block with a checked NACK in word 1
+  function automatic bit [256:0] plain_nack_block();
+    bit [63:0] w[4];
+    bit c[4];
+    bit [47:0] data = {$urandom, 16'($urandom)};
+    data[3:0] = 4'h2;
+    w[0] = {$urandom, $urandom};
+    w[1] = mdl_msg(data);
+    w[2] = {$urandom, $urandom};
+    w[3] = {$urandom, $urandom};
+    c = '{0, 1, 0, 0};
+    return mdl_encode(w, c);
+  endfunction
+
   task automatic build_codeword();
     bit [5139:0] bits;
     int base = stream_pos + sym_q.size();
@@ -539,7 +555,13 @@ module tb_pcs;
     for (int b = 0; b < 5; b++) begin
       bit [1027:0] beat;
       if (marker && b == 0) begin
-        for (int i = 0; i < 1028; i++) beat[i] = 1'($urandom);
+        // Fill the marker area with plain NACK blocks half the time, which the snoop must skip
+        if ($urandom_range(0, 1) == 0) begin
+          for (int q = 0; q < 4; q++) beat[257*q+:257] = plain_nack_block();
+          marker_nacks++;
+        end else begin
+          for (int i = 0; i < 1028; i++) beat[i] = 1'($urandom);
+        end
       end else begin
         tx_beat_t t = line_q.pop_front();
         beat = t.beat;
@@ -692,6 +714,7 @@ module tb_pcs;
     end
     for (int i = 0; i < nacks_sent; i++) if (nack_corrupt[i]) nack_bad_total++;
     check(nack_bad_total > 0, "corrupted NACKs exercised");
+    check(marker_nacks > 10, "plain NACK blocks in the marker area exercised");
     $display("snoop: %0d reports, %0d clean NACKs, %0d fully corrupted NACKs ignored",
              snoop_reports, nack_first_line.size(), nack_bad_total);
     $display("%0d passed, %0d failed", passed, failed);
