@@ -939,7 +939,7 @@ Register fields
    * - 0
      - LOCAL_FAULT
      - 0
-     - The own RX is not aligned.
+     - The own RX is not aligned, or not yet seeded by a marker codeword.
    * - 1
      - REMOTE_FAULT
      - 0

@@ -267,7 +267,9 @@ Faults
 While its receiver is not aligned a port sends FAULT words with the remote fault
 code in place of the whole stream. While it receives remote fault, it sends IDLE
 words only and holds the client TX bus. A port raises local fault while its lanes
-are not locked, reordered and deskewed.
+are not locked, reordered and deskewed, and after that until its descrambler has
+been seeded by a marker codeword. Without the second condition the partner could
+send for up to one marker period before the receiver can decode anything.
 
 Fixed latencies
 ---------------

@@ -50,6 +50,7 @@ module tb_pcs;
   logic [   6:0] raw_cw_off;
   logic          lane_cw_marker;
   logic          align;
+  bit            lf_expect = 1;
   int            raw_line_idx;
   logic          raw_line_marker;
   wire  [1023:0] rx_words;
@@ -468,6 +469,7 @@ module tb_pcs;
         else if (fcor_reseed) rx_ok = 1;
         rx_exp.push_back(e);
       end else if (!align) rx_ok = 0;
+      lf_expect <= !(align && rx_ok);
 
       // Present the next transmitted beat after the pipe
       if (rx_pipe.size() > PIPE) begin
@@ -511,7 +513,7 @@ module tb_pcs;
       check(rx_exp[0].due > cyc && !rx_valid, "receive latency");
     end
     if (rst_n && rx_remote_fault) remote_seen++;
-    if (rst_n && cyc > 10) check(rx_local_fault == !$past(align), "local fault follows alignment");
+    if (rst_n && cyc > 10) check(rx_local_fault == lf_expect, "local fault until aligned and seeded");
   end
 
   // Build the raw line from transmitted beats

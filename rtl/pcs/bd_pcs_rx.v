@@ -169,7 +169,8 @@ module bd_pcs_rx (
       bd_pcs_rx_remote_fault <= 1'b0;
       bd_pcs_rx_local_fault <= 1'b1;
     end else begin
-      bd_pcs_rx_local_fault <= !bd_lane_rx_align;
+      // Keep local fault until the descrambler has its seed, so the partner sends nothing that would be lost
+      bd_pcs_rx_local_fault <= !(bd_lane_rx_align && (scr_ok || (bd_fcor_beat_valid && bd_fcor_beat_reseed)));
       if (!bd_lane_rx_align) begin
         fault_hold <= {HOLD_W{1'b0}};
         bd_pcs_rx_remote_fault <= 1'b0;
