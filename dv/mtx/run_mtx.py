@@ -27,11 +27,22 @@ def sizes_mixed(rng):
     return rng.randint(1600, ref.CLIENT_MAX)
 
 
+def sizes_short_pad(rng):
+    r = rng.randrange(10)
+    if r < 4:
+        return ref.PAD_LEN
+    if r < 8:
+        return rng.randint(1, ref.PAD_LEN - 1)
+    return rng.randint(ref.PAD_LEN + 1, 200)
+
+
 CASES = {
     'random': dict(count=900, sizes=sizes_mixed, err=5, ts=20, over=2, valid=70, slot=3,
                    gap=20, mk=4, cycles=400000),
     'small': dict(count=2500, sizes=sizes_uniform(1, 130), err=5, ts=30, over=0, valid=90,
                   slot=0, gap=10, mk=6, cycles=200000),
+    'shortpad': dict(count=3000, sizes=sizes_short_pad, err=0, ts=10, over=0, valid=100,
+                     slot=0, gap=0, mk=6, cycles=200000),
     'slots': dict(count=600, sizes=sizes_mixed, err=0, ts=10, over=0, valid=100, slot=20,
                   gap=0, mk=5, cycles=400000),
     'reset': dict(count=800, sizes=sizes_mixed, err=2, ts=0, over=1, valid=80, slot=2, gap=5,
