@@ -1,0 +1,1369 @@
+// Port transaction-level model
+
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+#include <zlib.h>
+
+#include "bd_rs.h"
+#include "svdpi.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define LANES 8
+#define LANE_W 125
+#define CW_LANE_BITS 680
+#define HIST 4096
+#define CW_RING 256
+#define MASK_FIRST 96
+#define LINE_MASK 0x2D5
+#define MK_FIXED 0xA5F03C96E14B7D28ull
+#define MK_FIXED2 0x5A0FC369u
+#define SCR_SEED 0x2AA55550F0F33CCull
+#define SCR_MASK ((1ull << 58) - 1)
+#define FRAME_MAX 9216
+#define MAX_FRAMES 65536
+#define MAX_REPORTS 20
+
+enum { T_INVALID, T_IDLE, T_START, T_ERROR, T_ABORT, T_MSG, T_FAULT, T_SLOT, T_TERM0 };
+enum { END_TERM, END_ERROR, END_ABORT, END_CUT };
+enum { ST_OK, ST_FCS, ST_LENGTH, ST_POISON, ST_RETRY, ST_ERROR };
+enum { DMG_RANDOM, DMG_BURST, DMG_PARITY, DMG_LANE, DMG_VALID, DMG_FIRST_BEAT };
+
+#define TIME_INCR 0x25A5Aull
+
+struct codeword {
+    int64_t index;
+    uint16_t err[BD_RS_N];
+    int errors;
+    int uncorrectable;
+    int64_t lane_time;
+    int last_frame;
+    int last_byte;
+    int last_symbol;
+    int crafted[4];
+    int ncrafted;
+    int consumed;
+};
+
+struct line_frame {
+    unsigned char *bytes;
+    int len;
+    int cls;
+    int end;
+    int damaged;
+    unsigned char *rx_bytes;
+    int first_cw;
+    int64_t first_call;
+    int64_t header_call;
+    int garbled;
+    int delivered;
+};
+
+struct client_frame {
+    unsigned char *bytes;
+    int len;
+    int cls;
+    int err;
+    int64_t time;
+    int64_t header_call;
+};
+
+struct latency_group {
+    int count;
+    int min;
+    int max;
+    int min_errors;
+    int max_errors;
+};
+
+struct link {
+    // TX lane history
+    int64_t calls;
+    uint32_t hist[HIST][LANES][4];
+    int64_t call_time[HIST];
+    int64_t tx_period;
+    int64_t rx_period;
+    int delay_bits[LANES];
+
+    // Codeword tracking
+    int synced;
+    uint64_t search[LANES];
+    int64_t base;
+    int64_t lane_base[LANES];
+    int64_t found[LANES];
+    int64_t next_cw;
+    struct codeword cws[CW_RING];
+    int64_t made_cw;
+
+    // Damage settings
+    int dmg_mode;
+    int dmg_min;
+    int dmg_max;
+    int dmg_every;
+    int dmg_lane;
+    int bypass;
+    int garble;
+    int garble_next;
+    int stuck_left;
+    int64_t dmg_count;
+
+    // Line parse
+    int scr_valid;
+    uint64_t scr;
+    int in_frame;
+    unsigned char frame_buf[FRAME_MAX + 64];
+    unsigned char frame_rx_buf[FRAME_MAX + 64];
+    int frame_flipped;
+    int frame_garbled;
+    int64_t frame_header_call;
+    int frame_len;
+    int frame_cls;
+    int frame_damaged;
+    int rx_early;
+    int frame_first_cw;
+    int64_t frame_first_call;
+    struct line_frame *frames;
+    int nframes;
+
+    // Client TX side
+    struct client_frame *client;
+    int nclient;
+    int client_checked;
+    unsigned char tx_buf[FRAME_MAX + 64];
+    int tx_len;
+    int tx_cls;
+    int tx_err;
+    int tx_discard;
+    int64_t tx_time;
+
+    // Client RX side
+    unsigned char rx_buf[FRAME_MAX + 64];
+    int64_t rx_seg_time[FRAME_MAX / 16 + 8];
+    int rx_len;
+    int rx_cls;
+    int rx_active;
+    int rx_ptr;
+    int64_t rx_stamp;
+    int rx_stamp_valid;
+    FILE *pcap;
+
+    // Results
+    int tx_errors;
+    int rx_errors;
+    int rx_ok;
+    int rx_bad_status;
+    int rx_lost;
+    int64_t cw_total;
+    int64_t cw_corrected;
+    int64_t cw_uncorr;
+    int64_t sym_corrected;
+    int64_t lane_sym[LANES];
+    int64_t cw_miscorrect;
+    struct latency_group lat_bucket[3];
+    struct latency_group lat_group[25][BD_RS_K];
+    int lat_max;
+    int lat_spread;
+    int tx_lat_min;
+    int tx_lat_max;
+    int tx_lat_count;
+    int reports;
+    int64_t tx_inj_cw;
+    int64_t tx_inj_sym;
+    int tx_inj_max;
+    int64_t tx_inj_at_max;
+    int64_t fcs_frames;
+    int64_t garbled_events;
+    int64_t stamp_rx_count;
+    int64_t stamp_rx_min[2];
+    int64_t stamp_rx_max[2];
+    int64_t *tx_stamps;
+    char *tx_stamp_valid;
+};
+
+static struct link links[2];
+static uint64_t rng_state = 0x9E3779B97F4A7C15ull;
+
+static uint32_t rng(void)
+{
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return (uint32_t)(rng_state >> 11);
+}
+
+static void report(struct link *lk, int dir, const char *what)
+{
+    if (lk->reports++ < MAX_REPORTS)
+        printf("model dir %d: %s\n", dir, what);
+}
+
+static void reset_link(struct link *lk)
+{
+    for (int i = 0; lk->frames && i < MAX_FRAMES; i++)
+        free(lk->frames[i].bytes);
+    for (int i = 0; lk->client && i < MAX_FRAMES; i++)
+        free(lk->client[i].bytes);
+    for (int i = 0; lk->frames && i < MAX_FRAMES; i++)
+        free(lk->frames[i].rx_bytes);
+    free(lk->frames);
+    free(lk->client);
+    free(lk->tx_stamps);
+    free(lk->tx_stamp_valid);
+    if (lk->pcap)
+        fclose(lk->pcap);
+    memset(lk, 0, sizeof(*lk));
+    lk->frames = (struct line_frame *)calloc(MAX_FRAMES, sizeof(struct line_frame));
+    lk->client = (struct client_frame *)calloc(MAX_FRAMES, sizeof(struct client_frame));
+    lk->tx_stamps = (int64_t *)calloc(MAX_FRAMES, sizeof(int64_t));
+    lk->tx_stamp_valid = (char *)calloc(MAX_FRAMES, 1);
+    lk->dmg_every = 1;
+    lk->tx_lat_min = 1 << 30;
+    for (int l = 0; l < LANES; l++)
+        lk->found[l] = -1;
+    for (int b = 0; b < 3; b++)
+        lk->lat_bucket[b].min = 1 << 30;
+}
+
+void bd_model_init(int seed)
+{
+    bd_rs_init();
+    rng_state ^= (uint64_t)(unsigned)seed * 0x2545F4914F6CDD1Dull;
+    for (int d = 0; d < 2; d++)
+        reset_link(&links[d]);
+}
+
+void bd_model_clocks(int dir, long long tx_period, long long rx_period)
+{
+    links[dir].tx_period = tx_period;
+    links[dir].rx_period = rx_period;
+}
+
+void bd_model_lane_delay(int dir, int lane, int bits)
+{
+    links[dir].delay_bits[lane] = bits;
+}
+
+void bd_model_damage(int dir, int mode, int min, int max, int every, int lane)
+{
+    struct link *lk = &links[dir];
+    lk->dmg_mode = mode;
+    lk->dmg_min = min;
+    lk->dmg_max = max;
+    lk->dmg_every = every > 0 ? every : 1;
+    lk->dmg_lane = lane;
+}
+
+void bd_model_stuck(int dir, int codewords)
+{
+    links[dir].stuck_left = codewords;
+}
+
+void bd_model_bypass(int dir, int on)
+{
+    links[dir].bypass = on;
+}
+
+// Frames on the line or in flight while garbling is on may be lost or end with any bad status
+void bd_model_garble(int dir, int on)
+{
+    struct link *lk = &links[dir];
+    lk->garble = on;
+    if (!on)
+        return;
+    for (int i = lk->rx_ptr; i < lk->nframes; i++)
+        lk->frames[i % MAX_FRAMES].garbled = 1;
+    lk->frame_garbled = 1;
+}
+
+static void finish_frame(struct link *lk, int dir, int end);
+
+// The transmitter restarts: find the codeword boundary again and drop frames in its pipeline
+void bd_model_tx_restart(int dir)
+{
+    struct link *lk = &links[dir];
+    if (lk->in_frame)
+        finish_frame(lk, dir, END_CUT);
+    lk->synced = 0;
+    for (int l = 0; l < LANES; l++) {
+        lk->search[l] = 0;
+        lk->found[l] = -1;
+    }
+    lk->scr_valid = 0;
+    lk->client_checked = lk->nclient;
+    lk->tx_discard = 1;
+}
+
+// Lane bit history
+static int lane_bit(struct link *lk, int lane, int64_t pos)
+{
+    const uint32_t *w = lk->hist[(pos / LANE_W) % HIST][lane];
+    int b = (int)(pos % LANE_W);
+    return (w[b >> 5] >> (b & 31)) & 1;
+}
+
+static struct codeword *cw_slot(struct link *lk, int64_t k)
+{
+    return &lk->cws[k % CW_RING];
+}
+
+// Choose the symbol errors of one codeword
+static void make_damage(struct link *lk, int64_t k)
+{
+    struct codeword *cw = cw_slot(lk, k);
+    memset(cw, 0, sizeof(*cw));
+    cw->index = k;
+    cw->last_frame = -1;
+    if (lk->stuck_left > 0) {
+        lk->stuck_left--;
+        cw->errors = -1;
+        return;
+    }
+    if (lk->dmg_max <= 0 || (lk->dmg_count++ % lk->dmg_every) != 0)
+        return;
+    int count = lk->dmg_min + (int)(rng() % (unsigned)(lk->dmg_max - lk->dmg_min + 1));
+    int placed = 0;
+    if (lk->dmg_mode == DMG_VALID) {
+        // Add a codeword that flips message bits 84 bytes apart, so no syndrome shows it
+        uint16_t delta[BD_RS_K];
+        memset(delta, 0, sizeof(delta));
+        int first = 1028 + (int)(rng() % (unsigned)(BD_RS_K * 10 - 1028 - 672 * 4));
+        if (count > 4)
+            count = 4;
+        for (int i = 0; i < count; i++) {
+            int bit = first + 672 * i;
+            delta[bit / 10] ^= (uint16_t)(1 << (bit % 10));
+            cw->crafted[i] = bit;
+        }
+        cw->ncrafted = count;
+        bd_rs_encode(delta, cw->err);
+        cw->errors = count;
+        return;
+    }
+    int start = (int)(rng() % BD_RS_N);
+    while (placed < count) {
+        int s;
+        switch (lk->dmg_mode) {
+        case DMG_BURST:
+            s = (start + placed) % BD_RS_N;
+            break;
+        case DMG_PARITY:
+            if (count > BD_RS_NSYM)
+                count = BD_RS_NSYM;
+            s = BD_RS_K + (int)(rng() % BD_RS_NSYM);
+            break;
+        case DMG_FIRST_BEAT:
+            s = (int)(rng() % 103);
+            break;
+        case DMG_LANE:
+            if (count > BD_RS_N / LANES)
+                count = BD_RS_N / LANES;
+            s = 8 * (int)(rng() % (BD_RS_N / LANES)) + lk->dmg_lane;
+            break;
+        default:
+            s = (int)(rng() % BD_RS_N);
+        }
+        if (cw->err[s])
+            continue;
+        cw->err[s] = (uint16_t)(1 + rng() % 1023);
+        placed++;
+    }
+    cw->errors = count;
+}
+
+// Codeword symbols from the lane history
+static void read_codeword(struct link *lk, int64_t k, uint16_t *sym)
+{
+    for (int s = 0; s < BD_RS_N; s++) {
+        int lane = s % LANES;
+        int64_t pos = lk->lane_base[lane] + CW_LANE_BITS * k + 10 * (s / LANES);
+        uint16_t v = 0;
+        for (int b = 0; b < 10; b++)
+            v |= (uint16_t)(lane_bit(lk, lane, pos + b) << b);
+        sym[s] = v;
+    }
+}
+
+static int msg_bit(const uint16_t *sym, int i)
+{
+    return (sym[i / 10] >> (i % 10)) & 1;
+}
+
+static uint64_t msg_field(const uint16_t *sym, int first, int width)
+{
+    uint64_t v = 0;
+    for (int b = 0; b < width; b++)
+        v |= (uint64_t)msg_bit(sym, first + b) << b;
+    return v;
+}
+
+static int is_marker(const uint16_t *sym)
+{
+    uint64_t v = 0;
+    for (int t = 0; t < 64; t++)
+        v |= (uint64_t)((sym[8 * (t / 10)] >> (t % 10)) & 1) << t;
+    return v == MK_FIXED;
+}
+
+static uint64_t marker_field(const uint16_t *sym, int lane, int first, int width)
+{
+    uint64_t v = 0;
+    for (int t = first; t < first + width; t++)
+        v |= (uint64_t)((sym[8 * (t / 10) + lane] >> (t % 10)) & 1) << (t - first);
+    return v;
+}
+
+static uint8_t check8(uint64_t word)
+{
+    uint8_t crc = 0xFF;
+    for (int b = 8; b < 56; b++) {
+        int fb = ((crc >> 7) & 1) ^ (int)((word >> b) & 1);
+        crc = (uint8_t)((crc << 1) ^ (fb ? 0x07 : 0));
+    }
+    return crc;
+}
+
+static int expected_status(const unsigned char *bytes, int len, int end)
+{
+    if (end == END_ERROR)
+        return ST_ERROR;
+    if (end == END_ABORT)
+        return ST_RETRY;
+    if (len < 64 || len > FRAME_MAX)
+        return ST_LENGTH;
+    uint32_t crc = (uint32_t)crc32(0, bytes, (uInt)(len - 4));
+    uint32_t fcs = bytes[len - 4] | bytes[len - 3] << 8 | bytes[len - 2] << 16 | (uint32_t)bytes[len - 1] << 24;
+    return crc == fcs ? ST_OK : ST_FCS;
+}
+
+// Compare a finished line frame with the client frame sent in its place
+static void check_tx_frame(struct link *lk, int dir, struct line_frame *lf)
+{
+    char msg[256];
+    if (lf->end == END_CUT) {
+        if (lk->client_checked < lk->nclient)
+            lk->client_checked++;
+        return;
+    }
+    if (lk->client_checked >= lk->nclient) {
+        snprintf(msg, sizeof(msg), "line frame %d (%d bytes) without a client frame", lk->nframes, lf->len);
+        if (lk->garble || lf->garbled) {
+            lk->garbled_events++;
+            return;
+        }
+        report(lk, dir, msg);
+        lk->tx_errors++;
+        return;
+    }
+    int index = lk->client_checked++;
+    struct client_frame *cf = &lk->client[index % MAX_FRAMES];
+    cf->header_call = lf->header_call;
+
+    // TX latency to the first frame byte on the lanes
+    if (lk->tx_period > 0 && lf->first_call >= 0 && lk->calls - lf->first_call < HIST) {
+        int64_t t = lk->call_time[lf->first_call % HIST];
+        int lat = (int)((t - cf->time + lk->tx_period / 2) / lk->tx_period);
+        lk->tx_lat_count++;
+        if (lat < lk->tx_lat_min)
+            lk->tx_lat_min = lat;
+        if (lat > lk->tx_lat_max)
+            lk->tx_lat_max = lat;
+    }
+    unsigned char want[FRAME_MAX + 64];
+    int len = cf->len < 60 ? 60 : cf->len;
+    memset(want, 0, sizeof(want));
+    memcpy(want, cf->bytes, (size_t)(cf->len > FRAME_MAX ? FRAME_MAX : cf->len));
+    uint32_t crc = (uint32_t)crc32(0, want, (uInt)len);
+    for (int b = 0; b < 4; b++)
+        want[len + b] = (unsigned char)(crc >> (8 * b));
+    len += 4;
+    int bad_client = cf->err || cf->len > FRAME_MAX - 4;
+    int wrong;
+    if (bad_client)
+        wrong = lf->end != END_ERROR;
+    else
+        wrong = lf->end != END_TERM || lf->len != len || memcmp(lf->bytes, want, (size_t)len) || lf->cls != cf->cls;
+    if (!wrong)
+        return;
+    if (lk->garble || lf->garbled) {
+        lk->garbled_events++;
+
+        // Skip client frames that a link fault replaced on the line
+        for (int j = lk->client_checked; j < lk->nclient && j < lk->client_checked + 64; j++) {
+            struct client_frame *later = &lk->client[j % MAX_FRAMES];
+            int later_len = later->len < 60 ? 60 : later->len;
+            if (later->err || later_len + 4 != lf->len || lf->cls != later->cls || lf->end != END_TERM)
+                continue;
+            if (memcmp(lf->bytes, later->bytes, (size_t)(later->len < later_len ? later->len : later_len)))
+                continue;
+            later->header_call = lf->header_call;
+            lk->client_checked = j + 1;
+            break;
+        }
+        return;
+    }
+    int first = -1;
+    for (int i = 0; i < len && i < lf->len; i++)
+        if (lf->bytes[i] != want[i]) {
+            first = i;
+            break;
+        }
+    snprintf(msg, sizeof(msg),
+             "client frame %d: line has %d bytes end %d class %d, expected %d bytes end %d class %d, first byte difference %d",
+             index, lf->len, lf->end, lf->cls, len, bad_client ? END_ERROR : END_TERM, cf->cls, first);
+    report(lk, dir, msg);
+    lk->tx_errors++;
+}
+
+static void finish_frame(struct link *lk, int dir, int end)
+{
+    struct line_frame *lf = &lk->frames[lk->nframes % MAX_FRAMES];
+    free(lf->bytes);
+    free(lf->rx_bytes);
+    lf->bytes = (unsigned char *)malloc((size_t)lk->frame_len + 1);
+    memcpy(lf->bytes, lk->frame_buf, (size_t)lk->frame_len);
+    lf->rx_bytes = NULL;
+    if (lk->frame_flipped) {
+        lf->rx_bytes = (unsigned char *)malloc((size_t)lk->frame_len + 1);
+        memcpy(lf->rx_bytes, lk->frame_rx_buf, (size_t)lk->frame_len);
+        lk->fcs_frames++;
+    }
+    lf->len = lk->frame_len;
+    lf->cls = lk->frame_cls;
+    lf->end = end;
+    lf->damaged = lk->frame_damaged;
+    lf->garbled = lk->frame_garbled || lk->garble || end == END_CUT;
+    lf->first_cw = lk->frame_first_cw;
+    lf->first_call = lk->frame_first_call;
+    lf->header_call = lk->frame_header_call;
+    lf->delivered = 0;
+    check_tx_frame(lk, dir, lf);
+    lk->nframes++;
+    lk->in_frame = 0;
+
+    // Count the frame as delivered if a poisoned part of it reached the client already
+    if (lk->rx_early && lk->rx_ptr == lk->nframes - 1) {
+        lf->delivered = 1;
+        lk->rx_ptr++;
+    }
+    lk->rx_early = 0;
+}
+
+// Position of a message bit on the TX lanes, as a call index
+static int64_t bit_position(struct link *lk, int64_t k, int i)
+{
+    int s = i / 10;
+    return lk->lane_base[s % LANES] + CW_LANE_BITS * k + 10 * (s / LANES) + i % 10;
+}
+
+static int64_t bit_call(struct link *lk, int64_t k, int i)
+{
+    return bit_position(lk, k, i) / LANE_W;
+}
+
+// Cycle in which a TX lane bit reaches the partner on its latest lane
+static int64_t arrival_call(struct link *lk, int64_t pos)
+{
+    int late = 0;
+    for (int l = 0; l < LANES; l++)
+        if (lk->delay_bits[l] > late)
+            late = lk->delay_bits[l];
+    return (pos + late) / LANE_W + 1;
+}
+
+static void frame_byte(struct link *lk, struct codeword *cw, unsigned char v, int bit)
+{
+    unsigned char rx = v;
+    for (int i = 0; i < cw->ncrafted; i++)
+        if (cw->crafted[i] >= bit && cw->crafted[i] < bit + 8) {
+            rx ^= (unsigned char)(1 << (cw->crafted[i] - bit));
+            cw->consumed++;
+            lk->frame_flipped = 1;
+        }
+    if (lk->frame_len == 0)
+        lk->frame_first_call = bit_call(lk, cw->index, bit);
+    if (lk->frame_len < FRAME_MAX + 32) {
+        lk->frame_buf[lk->frame_len] = v;
+        lk->frame_rx_buf[lk->frame_len] = rx;
+    }
+    lk->frame_len++;
+    cw->last_frame = lk->nframes;
+    cw->last_byte = lk->frame_len - 1;
+    cw->last_symbol = bit / 10;
+}
+
+static void parse_error(struct link *lk, int dir, const char *what)
+{
+    if (lk->garble) {
+        lk->garbled_events++;
+        return;
+    }
+    report(lk, dir, what);
+    lk->tx_errors++;
+}
+
+// Walk one word of the line stream
+static void parse_word(struct link *lk, int dir, struct codeword *cw, const uint16_t *msg, int ctrl, int first_ctrl,
+                       int bit, int block_bit)
+{
+    char text[160];
+    uint64_t word;
+    if (lk->in_frame && cw->uncorrectable)
+        lk->frame_damaged = 1;
+    if (!ctrl) {
+        word = msg_field(msg, bit, 64);
+        if (!lk->in_frame) {
+            parse_error(lk, dir, "data word outside a frame");
+            return;
+        }
+        for (int j = 0; j < 8; j++)
+            frame_byte(lk, cw, (unsigned char)(word >> (8 * j)), bit + 8 * j);
+        return;
+    }
+
+    // Control words carry the payload from word bit 8
+    int payload_bit = first_ctrl ? bit + 4 : bit + 8;
+    int type = (int)msg_field(msg, bit, 4);
+    uint64_t payload = msg_field(msg, payload_bit, 56);
+    word = (payload << 8) | (uint64_t)type;
+    if (!first_ctrl && msg_field(msg, bit + 4, 4))
+        parse_error(lk, dir, "control word with nonzero reserved bits");
+
+    switch (type) {
+    case T_IDLE:
+    case T_ERROR:
+    case T_ABORT:
+        if (payload) {
+            snprintf(text, sizeof(text), "type %d word with payload %014llx", type, (unsigned long long)payload);
+            parse_error(lk, dir, text);
+        }
+        if (type == T_IDLE)
+            break;
+        if (!lk->in_frame) {
+            parse_error(lk, dir, "ERROR or ABORT outside a frame");
+            break;
+        }
+        finish_frame(lk, dir, type == T_ERROR ? END_ERROR : END_ABORT);
+        break;
+    case T_START:
+        if (check8(word) != (uint8_t)(word >> 56))
+            parse_error(lk, dir, "START word with a bad check field");
+        if (lk->in_frame) {
+            parse_error(lk, dir, "START inside a frame");
+            finish_frame(lk, dir, END_CUT);
+        }
+        lk->in_frame = 1;
+        lk->frame_len = 0;
+        lk->frame_cls = (int)((word >> 20) & 7);
+        lk->frame_damaged = cw->uncorrectable;
+        lk->frame_flipped = 0;
+        lk->frame_garbled = lk->garble_next;
+        lk->garble_next = 0;
+        lk->frame_first_cw = (int)cw->index;
+        lk->frame_first_call = -1;
+        lk->frame_header_call = bit_position(lk, cw->index, block_bit - block_bit % 10);
+        break;
+    case T_MSG:
+        if (check8(word) != (uint8_t)(word >> 56))
+            parse_error(lk, dir, "MSG word with a bad check field");
+        break;
+    case T_FAULT:
+        // A fault replaces the stream at once, so it can cut a frame
+        if (lk->in_frame)
+            finish_frame(lk, dir, END_CUT);
+        break;
+    default:
+        if (type >= T_TERM0) {
+            int n = type - T_TERM0;
+            if (!lk->in_frame) {
+                parse_error(lk, dir, "TERM outside a frame");
+                break;
+            }
+            for (int j = 0; j < n; j++)
+                frame_byte(lk, cw, (unsigned char)(word >> (8 * j + 8)), payload_bit + 8 * j);
+            if (payload >> (8 * n))
+                parse_error(lk, dir, "TERM with nonzero bytes beyond its count");
+            finish_frame(lk, dir, END_TERM);
+        } else {
+            snprintf(text, sizeof(text), "invalid word type %d on the line", type);
+            parse_error(lk, dir, text);
+        }
+    }
+}
+
+static void scramble_block(struct link *lk, uint16_t *msg, int first)
+{
+    for (int j = 0; j < 256; j++) {
+        int o = (int)(((lk->scr >> 57) ^ (lk->scr >> 18)) & 1);
+        lk->scr = ((lk->scr << 1) | (uint64_t)o) & SCR_MASK;
+        int i = first + 1 + j;
+        if (o)
+            msg[i / 10] ^= (uint16_t)(1 << (i % 10));
+    }
+}
+
+static void parse_codeword(struct link *lk, int dir, struct codeword *cw, uint16_t *msg)
+{
+    int marker = is_marker(msg);
+    char text[160];
+    if (marker) {
+        for (int lane = 0; lane < LANES; lane++) {
+            int num = (int)marker_field(msg, lane, 64, 4);
+            int inv = (int)marker_field(msg, lane, 68, 4);
+            int bip = (int)marker_field(msg, lane, 72, 8);
+            int bipn = (int)marker_field(msg, lane, 80, 8);
+            uint64_t fixed = marker_field(msg, lane, 0, 64);
+            uint32_t fixed2 = (uint32_t)marker_field(msg, lane, 88, 32);
+            if (num != lane || inv != (~lane & 15) || bipn != (~bip & 255) || fixed != MK_FIXED || fixed2 != MK_FIXED2) {
+                snprintf(text, sizeof(text), "marker fields wrong on lane %d of codeword %lld", lane, (long long)cw->index);
+                parse_error(lk, dir, text);
+            }
+        }
+        if (msg_field(msg, 960, 64) || msg_field(msg, 1024, 4))
+            parse_error(lk, dir, "marker beat bits 960..1027 not zero");
+        lk->scr = SCR_SEED;
+        lk->scr_valid = 1;
+    }
+    if (!lk->scr_valid)
+        return;
+    int frames_before = lk->nframes - (lk->in_frame ? 0 : 1);
+
+    for (int beat = marker ? 1 : 0; beat < 5; beat++) {
+        for (int q = 0; q < 4; q++) {
+            int first = 1028 * beat + 257 * q;
+            scramble_block(lk, msg, first);
+            int header = msg_bit(msg, first);
+            if (header) {
+                for (int w = 0; w < 4; w++)
+                    parse_word(lk, dir, cw, msg, 0, 0, first + 1 + 64 * w, first);
+                continue;
+            }
+            int mask = (int)msg_field(msg, first + 1, 4);
+            if (!mask) {
+                parse_error(lk, dir, "control block with mask 0");
+                continue;
+            }
+            int bit = first + 5;
+            int seen_ctrl = 0;
+            for (int w = 0; w < 4; w++) {
+                int ctrl = (mask >> w) & 1;
+                int first_ctrl = ctrl && !seen_ctrl;
+                parse_word(lk, dir, cw, msg, ctrl, first_ctrl, bit, first);
+                bit += first_ctrl ? 60 : 64;
+                seen_ctrl |= ctrl;
+            }
+        }
+    }
+
+    // Mark every frame with a word in this codeword, because a crafted flip outside frame bytes can hit any of
+    // their control words and has no predictable outcome
+    if (cw->consumed < cw->ncrafted) {
+        if (lk->in_frame)
+            lk->frame_garbled = 1;
+        else
+            lk->garble_next = 1;
+        for (int64_t f = frames_before < 0 ? 0 : frames_before; f < lk->nframes; f++)
+            lk->frames[f % MAX_FRAMES].garbled = 1;
+    }
+}
+
+// Judge a complete codeword and walk its words
+static void complete_codeword(struct link *lk, int dir, int64_t k)
+{
+    struct codeword *cw = cw_slot(lk, k);
+    uint16_t line[BD_RS_N], truth[BD_RS_N], rx[BD_RS_N], syn[BD_RS_NSYM];
+    char text[160];
+    read_codeword(lk, k, line);
+    if (cw->index != k || k == 0) {
+        memset(cw, 0, sizeof(*cw));
+        cw->index = k;
+        cw->last_frame = -1;
+    }
+    for (int s = MASK_FIRST; s < BD_RS_N; s++)
+        line[s] ^= LINE_MASK;
+    if (cw->errors < 0) {
+        for (int s = 0; s < BD_RS_N; s++)
+            cw->err[s] = line[s] ^ (s >= MASK_FIRST ? LINE_MASK : 0);
+    }
+
+    // Symbol errors injected by the transmitter itself
+    memcpy(truth, line, sizeof(line));
+    if (bd_rs_syndromes(truth, syn)) {
+        int injected = bd_rs_decode(truth, NULL, 0);
+        if (injected < 0) {
+            snprintf(text, sizeof(text), "TX codeword %lld is not a codeword", (long long)k);
+            parse_error(lk, dir, text);
+            memcpy(truth, line, sizeof(line));
+        } else {
+            lk->tx_inj_cw++;
+            lk->tx_inj_sym += injected;
+            if (injected > lk->tx_inj_max) {
+                lk->tx_inj_max = injected;
+                lk->tx_inj_at_max = 0;
+            }
+            lk->tx_inj_at_max += injected == lk->tx_inj_max;
+        }
+    }
+
+    // Decode what the partner receives
+    int corrupt = 0;
+    for (int s = 0; s < BD_RS_N; s++) {
+        rx[s] = line[s] ^ cw->err[s];
+        corrupt += rx[s] != truth[s];
+    }
+    uint16_t received[BD_RS_N];
+    memcpy(received, rx, sizeof(rx));
+    int fixed = bd_rs_decode(rx, NULL, 0);
+    lk->cw_total++;
+    if (cw->ncrafted) {
+        // A crafted codeword decodes clean and carries flipped bits
+    } else if (lk->bypass) {
+        cw->uncorrectable = corrupt > 0;
+    } else if (fixed < 0) {
+        cw->uncorrectable = 1;
+        lk->cw_uncorr++;
+    } else if (memcmp(rx, truth, sizeof(rx))) {
+        cw->uncorrectable = 1;
+        lk->cw_miscorrect++;
+    } else if (fixed > 0) {
+        lk->cw_corrected++;
+        lk->sym_corrected += fixed;
+        for (int s = 0; s < BD_RS_N; s++)
+            if (received[s] != truth[s])
+                lk->lane_sym[s % LANES]++;
+    }
+    cw->errors = cw->uncorrectable ? 16 : corrupt;
+
+    // Last bit at the partner lanes, after the channel delay
+    int64_t call = (lk->base + CW_LANE_BITS * k + CW_LANE_BITS - 1) / LANE_W;
+    int64_t latest = call;
+    for (int l = 0; l < LANES; l++) {
+        int64_t c = (lk->lane_base[l] + CW_LANE_BITS * k + CW_LANE_BITS - 1 + lk->delay_bits[l]) / LANE_W;
+        if (c > latest)
+            latest = c;
+    }
+    cw->lane_time = lk->call_time[call % HIST] + (latest - call + 1) * lk->tx_period;
+
+    parse_codeword(lk, dir, cw, truth);
+}
+
+void bd_model_step(int dir, long long now, const svBitVecVal *tx, svBitVecVal *rx)
+{
+    struct link *lk = &links[dir];
+    int64_t n = lk->calls;
+    uint32_t(*words)[4] = lk->hist[n % HIST];
+    lk->call_time[n % HIST] = now;
+    for (int l = 0; l < LANES; l++) {
+        memset(words[l], 0, sizeof(words[l]));
+        for (int b = 0; b < LANE_W; b++) {
+            int bit = LANE_W * l + b;
+            words[l][b >> 5] |= ((tx[bit >> 5] >> (bit & 31)) & 1u) << (b & 31);
+        }
+    }
+    for (int i = 0; i < 32; i++)
+        rx[i] = tx[i];
+    lk->calls++;
+    if (getenv("BD_MODEL_DUMP") && n < atoi(getenv("BD_MODEL_DUMP"))) {
+        printf("lanes dir %d call %lld:", dir, (long long)n);
+        for (int l = 0; l < LANES; l++)
+            printf(" %08x%08x%08x%08x", words[l][3], words[l][2], words[l][1], words[l][0]);
+        printf("\n");
+    }
+
+    // Find the first marker on every lane; lanes may start their codeword share a few bits apart
+    if (!lk->synced) {
+        int all = 1;
+        for (int l = 0; l < LANES; l++) {
+            for (int b = 0; b < LANE_W && lk->found[l] < 0; b++) {
+                lk->search[l] = (lk->search[l] >> 1) | ((uint64_t)((words[l][b >> 5] >> (b & 31)) & 1) << 63);
+                if (lk->search[l] == MK_FIXED)
+                    lk->found[l] = LANE_W * n + b - 63;
+            }
+            all &= lk->found[l] >= 0;
+        }
+        if (!all)
+            return;
+        lk->base = lk->found[0];
+        for (int l = 0; l < LANES; l++) {
+            lk->lane_base[l] = lk->found[l];
+            if (lk->found[l] > lk->base)
+                lk->base = lk->found[l];
+        }
+        if (lk->base - lk->found[0] > 100 || lk->found[0] - lk->base > 100) {
+            for (int l = 0; l < LANES; l++)
+                lk->found[l] = -1;
+            return;
+        }
+        lk->synced = 1;
+        lk->next_cw = 0;
+        lk->made_cw = 0;
+        printf("model dir %d: codeword boundary found at lane bits", dir);
+        for (int l = 0; l < LANES; l++)
+            printf(" %lld", (long long)lk->lane_base[l]);
+        printf("\n");
+        return;
+    }
+
+    // Apply symbol errors to the bits of this call
+    int64_t first = LANE_W * n;
+    for (int b = 0; b < LANE_W; b++)
+      for (int l = 0; l < LANES; l++) {
+        int64_t pos = first + b;
+        int64_t rel = pos - lk->lane_base[l];
+        if (rel < 0)
+            continue;
+        int64_t k = rel / CW_LANE_BITS;
+        int in_cw = (int)(rel % CW_LANE_BITS);
+        while (lk->made_cw <= k) {
+            if (lk->made_cw == 0) {
+                struct codeword *cw0 = cw_slot(lk, 0);
+                memset(cw0, 0, sizeof(*cw0));
+                cw0->last_frame = -1;
+            } else {
+                make_damage(lk, lk->made_cw);
+            }
+            lk->made_cw++;
+        }
+        if (k == 0)
+            continue;
+        struct codeword *cw = cw_slot(lk, k);
+        {
+            int s = LANES * (in_cw / 10) + l;
+            int flip;
+            if (cw->errors < 0)
+                flip = (int)((words[l][b >> 5] >> (b & 31)) & 1);
+            else
+                flip = (cw->err[s] >> (in_cw % 10)) & 1;
+            if (flip) {
+                int bit = LANE_W * l + b;
+                rx[bit >> 5] ^= 1u << (bit & 31);
+            }
+        }
+    }
+
+    // Judge every codeword whose last bit has passed
+    while (lk->base + CW_LANE_BITS * (lk->next_cw + 1) <= first + LANE_W) {
+        complete_codeword(lk, dir, lk->next_cw);
+        lk->next_cw++;
+    }
+}
+
+// Client TX segments in bus order
+void bd_model_tx_seg(int dir, int sop, int eop, int err, int cls, int nbytes, const svBitVecVal *data, long long now)
+{
+    struct link *lk = &links[dir];
+    if (sop) {
+        lk->tx_len = 0;
+        lk->tx_cls = cls;
+        lk->tx_err = 0;
+        lk->tx_time = now;
+        lk->tx_discard = 0;
+    }
+    if (lk->tx_discard)
+        return;
+    for (int i = 0; i < nbytes && lk->tx_len < FRAME_MAX + 32; i++)
+        lk->tx_buf[lk->tx_len++] = (unsigned char)(data[i >> 2] >> (8 * (i & 3)));
+    lk->tx_err |= err;
+    if (eop) {
+        struct client_frame *cf = &lk->client[lk->nclient % MAX_FRAMES];
+        free(cf->bytes);
+        cf->bytes = (unsigned char *)malloc((size_t)lk->tx_len + 1);
+        memcpy(cf->bytes, lk->tx_buf, (size_t)lk->tx_len);
+        cf->len = lk->tx_len;
+        cf->cls = lk->tx_cls;
+        cf->err = lk->tx_err;
+        cf->time = lk->tx_time;
+        cf->header_call = -1;
+        lk->nclient++;
+    }
+}
+
+static void write_pcap(struct link *lk, const unsigned char *bytes, int len, long long now)
+{
+    if (!lk->pcap)
+        return;
+    uint32_t rec[4];
+    int64_t ns = now / 1000000;
+    rec[0] = (uint32_t)(ns / 1000000000);
+    rec[1] = (uint32_t)(ns % 1000000000);
+    rec[2] = (uint32_t)len;
+    rec[3] = (uint32_t)len;
+    fwrite(rec, sizeof(rec), 1, lk->pcap);
+    fwrite(bytes, 1, (size_t)len, lk->pcap);
+}
+
+int bd_model_pcap_write(int dir, const char *path)
+{
+    struct link *lk = &links[dir];
+    if (lk->pcap)
+        fclose(lk->pcap);
+    lk->pcap = fopen(path, "wb");
+    if (!lk->pcap)
+        return -1;
+    uint32_t head[6] = {0xA1B23C4D, 0x00040002, 0, 0, 65535, 1};
+    fwrite(head, sizeof(head), 1, lk->pcap);
+    return 0;
+}
+
+void bd_model_pcap_close(void)
+{
+    for (int d = 0; d < 2; d++)
+        if (links[d].pcap) {
+            fclose(links[d].pcap);
+            links[d].pcap = NULL;
+        }
+}
+
+static void add_latency(struct latency_group *g, int lat, int errors)
+{
+    if (!g->count || lat < g->min) {
+        g->min = lat;
+        g->min_errors = errors;
+    }
+    if (!g->count || lat > g->max) {
+        g->max = lat;
+        g->max_errors = errors;
+    }
+    g->count++;
+}
+
+// Latency of every codeword whose last frame byte this delivery carries
+static void measure_latency(struct link *lk, int uid, int len)
+{
+    if (lk->rx_period <= 0)
+        return;
+    int64_t lo = lk->next_cw - CW_RING + 1;
+    for (int64_t k = lo < 1 ? 1 : lo; k < lk->next_cw; k++) {
+        struct codeword *cw = cw_slot(lk, k);
+        if (cw->index != k || cw->last_frame != uid || cw->last_byte >= len)
+            continue;
+        int64_t t = lk->rx_seg_time[cw->last_byte / 16];
+        int lat = (int)((t - cw->lane_time + lk->rx_period - 1) / lk->rx_period);
+        int bucket = cw->uncorrectable ? 2 : cw->errors ? 1 : 0;
+        add_latency(&lk->lat_bucket[bucket], lat, cw->errors);
+        struct latency_group *g = &lk->lat_group[k % 25][cw->last_symbol];
+        add_latency(g, lat, cw->errors);
+        if (g->max - g->min > lk->lat_spread) {
+            char text[200];
+            lk->lat_spread = g->max - g->min;
+            snprintf(text, sizeof(text),
+                     "latency spread %d cycles at phase %d symbol %d: %d cycles with %d errors, %d cycles with %d errors",
+                     lk->lat_spread, (int)(k % 25), cw->last_symbol, g->min, g->min_errors, g->max, g->max_errors);
+            printf("model: %s\n", text);
+        }
+        if (lat > lk->lat_max)
+            lk->lat_max = lat;
+    }
+}
+
+// RX stamp less the arrival cycle, in stamp units
+static void record_rx_stamp(struct link *lk, struct line_frame *lf)
+{
+    if (!lk->rx_stamp_valid || lf->header_call < 0)
+        return;
+    for (int last = 0; last < 2; last++) {
+        int64_t value = lk->rx_stamp - (int64_t)TIME_INCR * arrival_call(lk, lf->header_call + 9 * last);
+        if (!lk->stamp_rx_count || value < lk->stamp_rx_min[last])
+            lk->stamp_rx_min[last] = value;
+        if (!lk->stamp_rx_count || value > lk->stamp_rx_max[last])
+            lk->stamp_rx_max[last] = value;
+    }
+    lk->stamp_rx_count++;
+}
+
+static void delivered(struct link *lk, struct line_frame *lf, int len)
+{
+    lf->delivered = 1;
+    measure_latency(lk, lk->rx_ptr, len);
+    record_rx_stamp(lk, lf);
+    lk->rx_ptr++;
+}
+
+// Match one delivered frame against the line frames
+static void check_rx_frame(struct link *lk, int dir, int status, int retry)
+{
+    char text[200];
+    int len = lk->rx_len;
+    while (lk->rx_ptr < lk->nframes) {
+        struct line_frame *lf = &lk->frames[lk->rx_ptr % MAX_FRAMES];
+        const unsigned char *bytes = lf->rx_bytes ? lf->rx_bytes : lf->bytes;
+        int want = expected_status(bytes, lf->len, lf->end);
+        int same = lf->len == len && !memcmp(bytes, lk->rx_buf, (size_t)len) && lf->cls == lk->rx_cls;
+        if (lf->damaged || lf->garbled) {
+            if (status == ST_OK && same && want == ST_OK && !lf->damaged) {
+                lk->rx_ok++;
+                delivered(lk, lf, len);
+                return;
+            }
+            if (status == ST_OK && same) {
+                snprintf(text, sizeof(text), "line frame %d hit by an uncorrectable codeword delivered as OK", lk->rx_ptr);
+                report(lk, dir, text);
+                lk->rx_errors++;
+                delivered(lk, lf, len);
+                return;
+            }
+            if (status != ST_OK) {
+                int allowed = lf->garbled || status == ST_POISON || (retry && status == ST_RETRY);
+                if (!allowed) {
+                    snprintf(text, sizeof(text), "damaged line frame %d delivered with status %d, expected poisoned",
+                             lk->rx_ptr, status);
+                    report(lk, dir, text);
+                    lk->rx_errors++;
+                } else {
+                    lk->rx_bad_status++;
+                }
+                delivered(lk, lf, len);
+                return;
+            }
+
+            // A damaged frame may be lost whole
+            lk->rx_ptr++;
+            lk->rx_lost++;
+            continue;
+        }
+        if (!same || status != want) {
+            if (status != ST_OK && lk->garble) {
+                lk->garbled_events++;
+                return;
+            }
+            snprintf(text, sizeof(text), "line frame %d (%d bytes, status %d, class %d) delivered as %d bytes status %d class %d",
+                     lk->rx_ptr, lf->len, want, lf->cls, len, status, lk->rx_cls);
+            report(lk, dir, text);
+            lk->rx_errors++;
+        } else if (status == ST_OK) {
+            lk->rx_ok++;
+        } else {
+            lk->rx_bad_status++;
+        }
+        delivered(lk, lf, len);
+        return;
+    }
+    if (status != ST_OK && lk->garble) {
+        lk->garbled_events++;
+        return;
+    }
+
+    // A damaged frame can end poisoned before the transmitter has sent its last word
+    if (status != ST_OK && lk->in_frame && (lk->frame_damaged || lk->frame_garbled)) {
+        if (lk->rx_early++ == 0) {
+            lk->rx_bad_status++;
+            return;
+        }
+        snprintf(text, sizeof(text), "damaged line frame %d delivered in %d parts, the last of %d bytes status %d",
+                 lk->nframes, lk->rx_early, len, status);
+        report(lk, dir, text);
+        lk->rx_errors++;
+        return;
+    }
+    snprintf(text, sizeof(text), "delivered frame of %d bytes status %d that was never on the line", len, status);
+    report(lk, dir, text);
+    lk->rx_errors++;
+}
+
+// The receiving port was reset in a frame
+void bd_model_rx_abort(int dir)
+{
+    links[dir].rx_active = 0;
+}
+
+void bd_model_rx_stamp(int dir, long long stamp)
+{
+    links[dir].rx_stamp = stamp;
+    links[dir].rx_stamp_valid = 2;
+}
+
+void bd_model_tx_stamp(int dir, int tag, long long stamp)
+{
+    struct link *lk = &links[dir];
+    if (tag < 0 || tag >= MAX_FRAMES)
+        return;
+    lk->tx_stamps[tag] = stamp;
+    lk->tx_stamp_valid[tag] = 1;
+}
+
+void bd_model_rx_seg(int dir, int sop, int eop, int status, int cls, int nbytes, const svBitVecVal *data, long long now,
+                     int retry)
+{
+    struct link *lk = &links[dir];
+    if (sop) {
+        if (lk->rx_active) {
+            report(lk, dir, "RX start of frame inside a frame");
+            lk->rx_errors++;
+        }
+        lk->rx_active = 1;
+        lk->rx_len = 0;
+        lk->rx_cls = cls;
+        lk->rx_stamp_valid = lk->rx_stamp_valid == 2;
+    }
+    if (!lk->rx_active) {
+        report(lk, dir, "RX segment outside a frame");
+        lk->rx_errors++;
+        return;
+    }
+    if (lk->rx_len / 16 < FRAME_MAX / 16 + 8)
+        lk->rx_seg_time[lk->rx_len / 16] = now;
+    for (int i = 0; i < nbytes && lk->rx_len < FRAME_MAX + 32; i++)
+        lk->rx_buf[lk->rx_len++] = (unsigned char)(data[i >> 2] >> (8 * (i & 3)));
+    if (eop) {
+        lk->rx_active = 0;
+        if (status == ST_OK)
+            write_pcap(lk, lk->rx_buf, lk->rx_len, now);
+        check_rx_frame(lk, dir, status, retry);
+        lk->rx_stamp_valid = 0;
+    }
+}
+
+// Spread of stamps less the departure or arrival cycle, in cycles. The symbol that holds a header bit can
+// straddle two cycles, so the smaller spread of its first-bit and last-bit cycles is taken.
+static long long rx_stamp_spread(struct link *lk)
+{
+    long long best = -1;
+    for (int last = 0; last < 2; last++) {
+        long long spread = (long long)((lk->stamp_rx_max[last] - lk->stamp_rx_min[last] + (int64_t)TIME_INCR - 1) /
+                                       (int64_t)TIME_INCR);
+        if (best < 0 || spread < best)
+            best = spread;
+    }
+    return best;
+}
+
+static long long tx_stamp_spread(struct link *lk, int want_count)
+{
+    long long best = -1;
+    long long count = 0;
+    for (int last = 0; last < 2; last++) {
+        int64_t lo = 0, hi = 0;
+        count = 0;
+        for (int i = 0; i < lk->nclient && i < MAX_FRAMES; i++) {
+            if (!lk->tx_stamp_valid[i] || lk->client[i].header_call < 0)
+                continue;
+            int64_t value = lk->tx_stamps[i] - (int64_t)TIME_INCR * ((lk->client[i].header_call + 9 * last) / LANE_W);
+            if (!count || value < lo)
+                lo = value;
+            if (!count || value > hi)
+                hi = value;
+            count++;
+        }
+        long long spread = (long long)((hi - lo + (int64_t)TIME_INCR - 1) / (int64_t)TIME_INCR);
+        if (best < 0 || spread < best)
+            best = spread;
+    }
+    return want_count ? count : best;
+}
+
+// Results by index
+long long bd_model_stat(int dir, int which)
+{
+    struct link *lk = &links[dir];
+    switch (which) {
+    case 0: return lk->nclient;
+    case 1: return lk->nframes;
+    case 2: return lk->tx_errors + (lk->nclient - lk->client_checked);
+    case 3: return lk->rx_errors;
+    case 4: return lk->rx_ok;
+    case 5: return lk->rx_bad_status;
+    case 6: return lk->rx_lost;
+    case 7: return lk->nframes - lk->rx_ptr;
+    case 8: return lk->cw_total;
+    case 9: return lk->cw_corrected;
+    case 10: return lk->cw_uncorr + lk->cw_miscorrect;
+    case 11: return lk->sym_corrected;
+    case 12: return lk->lat_max;
+    case 13: return lk->lat_spread;
+    case 14: return lk->tx_lat_max;
+    case 15: return lk->tx_lat_count ? lk->tx_lat_min : -1;
+    case 16: return lk->tx_lat_count;
+    case 17: return lk->lat_bucket[0].count + lk->lat_bucket[1].count + lk->lat_bucket[2].count;
+    case 18: return lk->synced;
+    case 19: return lk->cw_miscorrect;
+    case 40: return lk->tx_inj_cw;
+    case 41: return lk->tx_inj_sym;
+    case 42: return lk->fcs_frames;
+    case 43: return lk->stamp_rx_count;
+    case 44:
+        return lk->stamp_rx_count ? rx_stamp_spread(lk) : -1;
+    case 45: return tx_stamp_spread(lk, 1);
+    case 46: return tx_stamp_spread(lk, 0);
+    case 47: return lk->garbled_events;
+    case 48: return lk->tx_inj_max;
+    case 49: return lk->tx_inj_at_max;
+    default:
+        if (which >= 20 && which < 28)
+            return lk->lane_sym[which - 20];
+        if (which >= 30 && which < 39) {
+            struct latency_group *g = &lk->lat_bucket[(which - 30) / 3];
+            int field = (which - 30) % 3;
+            return field == 0 ? g->count : field == 1 ? (g->count ? g->min : -1) : (g->count ? g->max : -1);
+        }
+        return 0;
+    }
+}
+
+// Frames still undelivered that carried no damage
+long long bd_model_missing(int dir)
+{
+    struct link *lk = &links[dir];
+    long long missing = 0;
+    for (int i = lk->rx_ptr; i < lk->nframes; i++) {
+        struct line_frame *lf = &lk->frames[i % MAX_FRAMES];
+        if (!lf->damaged && !lf->garbled)
+            missing++;
+    }
+    return missing;
+}
+
+// Traffic from pcap files
+static unsigned char **pcap_frames;
+static int *pcap_lens;
+static int pcap_count;
+
+int bd_pcap_load(const char *path)
+{
+    FILE *f = fopen(path, "rb");
+    if (!f)
+        return -1;
+    uint32_t head[6];
+    if (fread(head, sizeof(head), 1, f) != 1 || (head[0] != 0xA1B2C3D4 && head[0] != 0xA1B23C4D)) {
+        fclose(f);
+        return -1;
+    }
+    for (int i = 0; i < pcap_count; i++)
+        free(pcap_frames[i]);
+    free(pcap_frames);
+    free(pcap_lens);
+    pcap_frames = NULL;
+    pcap_lens = NULL;
+    pcap_count = 0;
+    uint32_t rec[4];
+    int cap = 0;
+    while (fread(rec, sizeof(rec), 1, f) == 1) {
+        if (pcap_count == cap) {
+            cap = cap ? 2 * cap : 256;
+            pcap_frames = (unsigned char **)realloc(pcap_frames, (size_t)cap * sizeof(*pcap_frames));
+            pcap_lens = (int *)realloc(pcap_lens, (size_t)cap * sizeof(*pcap_lens));
+        }
+        pcap_frames[pcap_count] = (unsigned char *)malloc(rec[2] + 1);
+        if (fread(pcap_frames[pcap_count], 1, rec[2], f) != rec[2])
+            break;
+        pcap_lens[pcap_count++] = (int)rec[2];
+    }
+    fclose(f);
+    return pcap_count;
+}
+
+int bd_pcap_len(int index)
+{
+    return index < pcap_count ? pcap_lens[index] : 0;
+}
+
+int bd_pcap_byte(int index, int offset)
+{
+    return pcap_frames[index][offset];
+}
+
+#ifdef __cplusplus
+}
+#endif

@@ -1,0 +1,174 @@
+#!/usr/bin/env python3
+"""Reed-Solomon reference server for the codeword observers."""
+
+import argparse
+import concurrent.futures
+import os
+import socket
+import struct
+import sys
+import threading
+
+import numpy as np
+from reedsolo import RSCodec, ReedSolomonError
+
+N = 544
+K = 514
+NSYM = 30
+HEADER = struct.Struct("<4sIIII")
+RECORD_BYTES = HEADER.size + 2 * N + 2 * K
+
+codec = None
+gf_exp = None
+gf_log = None
+syn_exponents = None
+
+
+def setup_worker():
+    global codec, gf_exp, gf_log, syn_exponents
+    codec = RSCodec(nsym=NSYM, nsize=N, c_exp=10, prim=0x46F, generator=2, fcr=1)
+
+    # Build log tables for the syndrome screen
+    gf_exp = np.zeros(2046, dtype=np.int64)
+    gf_log = np.zeros(1024, dtype=np.int64)
+    x = 1
+    for i in range(1023):
+        gf_exp[i] = gf_exp[i + 1023] = x
+        gf_log[x] = i
+        x <<= 1
+        if x & 0x400:
+            x ^= 0x46F
+    powers = np.arange(N - 1, -1, -1, dtype=np.int64)
+    syn_exponents = np.outer(np.arange(1, NSYM + 1, dtype=np.int64), powers) % 1023
+
+
+def syndromes_zero(received):
+    r = np.asarray(received, dtype=np.int64)
+    nonzero = r != 0
+    if not nonzero.any():
+        return True
+    terms = gf_exp[(syn_exponents[:, nonzero] + gf_log[r[nonzero]]) % 1023]
+    return not np.bitwise_xor.reduce(terms, axis=1).any()
+
+
+def as_bits(symbols):
+    value = 0
+    for s in reversed(symbols):
+        value = (value << 10) | s
+    return value
+
+
+def check(record):
+    tag, observer, seq, flags, first_bit = HEADER.unpack_from(record, 0)
+    received = list(struct.unpack_from("<%dH" % N, record, HEADER.size))
+    decoded = list(struct.unpack_from("<%dH" % K, record, HEADER.size + 2 * N))
+    poisoned = bool(flags & 1)
+    bypass = bool(flags & 2)
+    mask = ((1 << (10 * K)) - 1) ^ ((1 << first_bit) - 1)
+    dut_bits = as_bits(decoded) & mask
+    label = "observer %d codeword %d" % (observer, seq)
+
+    # Bypass passes data through and flags any nonzero syndrome
+    if bypass:
+        bad = not syndromes_zero(received)
+        if bad != poisoned:
+            return "%s bypass verdict %d, expected %d" % (label, poisoned, bad)
+        if dut_bits != as_bits(received[:K]) & mask:
+            return "%s bypass data differs from received" % label
+        return None
+
+    # A correction is right when re-encoding it lands within 15 symbols of what was received,
+    # because no other codeword lies that close; this costs one reedsolo encode instead of a decode.
+    if not poisoned and first_bit == 0:
+        candidate = list(codec.encode(decoded))
+        if sum(1 for a, b in zip(candidate, received) if a != b) <= NSYM // 2:
+            return None
+
+    # Decode with reedsolo unless the syndromes are all zero
+    if syndromes_zero(received):
+        expected, count = received[:K], 0
+    else:
+        try:
+            result = codec.decode(received)
+            expected, count = list(result[0]), len(result[2])
+        except ReedSolomonError:
+            expected, count = None, -1
+
+    if expected is None:
+        if not poisoned:
+            return "%s uncorrectable but not poisoned" % label
+        return None
+    if poisoned:
+        return "%s poisoned but correctable with %d errors" % (label, count)
+    if dut_bits != as_bits(expected) & mask:
+        wrong = sum(1 for a, b in zip(decoded, expected) if a != b)
+        return "%s corrected data wrong in %d symbols (%d errors)" % (label, wrong, count)
+    return None
+
+
+class Session(threading.Thread):
+    def __init__(self, conn, pool):
+        super().__init__(daemon=True)
+        self.conn = conn
+        self.pool = pool
+        self.lock = threading.Lock()
+        self.checked = 0
+        self.mismatches = 0
+
+    def report(self, future):
+        reason = future.result()
+        with self.lock:
+            self.checked += 1
+            if reason:
+                self.mismatches += 1
+                if self.mismatches <= 50:
+                    self.conn.sendall(("MISMATCH %s\n" % reason).encode())
+
+    def run(self):
+        stream = self.conn.makefile("rb")
+        pending = []
+        while True:
+            record = stream.read(RECORD_BYTES)
+            if len(record) < RECORD_BYTES:
+                break
+            if record[:4] == b"DONE":
+                break
+            future = self.pool.submit(check, record)
+            future.add_done_callback(self.report)
+            pending.append(future)
+        concurrent.futures.wait(pending)
+        with self.lock:
+            try:
+                self.conn.sendall(("DONE %d %d\n" % (self.checked, self.mismatches)).encode())
+            except OSError:
+                pass
+        print("rs server: session closed, %d checked, %d mismatches" % (self.checked, self.mismatches), flush=True)
+        self.conn.close()
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--port-file", required=True)
+    parser.add_argument("--workers", type=int, default=max(2, (os.cpu_count() or 4) - 2))
+    args = parser.parse_args()
+
+    pool = concurrent.futures.ProcessPoolExecutor(max_workers=args.workers, initializer=setup_worker)
+    server = socket.socket(socket.AF_INET, socket.SOCK_STREAM)
+    server.setsockopt(socket.SOL_SOCKET, socket.SO_REUSEADDR, 1)
+    server.bind(("127.0.0.1", 0))
+    server.listen(16)
+
+    # Publish the port once listening
+    port = server.getsockname()[1]
+    with open(args.port_file + ".tmp", "w") as f:
+        f.write("%d\n" % port)
+    os.replace(args.port_file + ".tmp", args.port_file)
+    print("rs server: listening on 127.0.0.1:%d with %d workers" % (port, args.workers), flush=True)
+
+    while True:
+        conn, _ = server.accept()
+        Session(conn, pool).start()
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,74 @@
+// Lane channel between two ports
+`timescale 1ps / 1fs
+
+module bd_top_channel #(
+    parameter int DIR = 0
+) (
+    input  logic         clk,
+    input  logic [999:0] lane_in,
+    output logic [999:0] lane_out
+);
+  import bd_top_pkg::*;
+
+  localparam int DEPTH = 40;
+  localparam int W = 125;
+
+  int skew[8] = '{default: 0};
+  int offset[8] = '{default: 0};
+  int perm[8] = '{0, 1, 2, 3, 4, 5, 6, 7};
+  bit cut = 0;
+  int flip_period = 0;
+  int flip_timer = 0;
+  longint flips[8] = '{default: 0};
+  bit [W-1:0] hist[8][DEPTH];
+  int wr = 0;
+
+  // Set skew in cycles, bit offset and the physical-to-logical lane map
+  function automatic void configure(input int skew_in[8], input int offset_in[8], input int perm_in[8]);
+    for (int l = 0; l < 8; l++) begin
+      skew[l] = skew_in[l];
+      offset[l] = offset_in[l];
+      perm[l] = perm_in[l];
+      bd_model_lane_delay(DIR, l, skew[l] * W + offset[l]);
+    end
+  endfunction
+
+  function automatic void straight();
+    for (int l = 0; l < 8; l++) begin
+      skew[l] = 0;
+      offset[l] = 0;
+      perm[l] = l;
+      bd_model_lane_delay(DIR, l, 0);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    bit [999:0] damaged;
+    bit [999:0] shaped;
+    bd_model_step(DIR, now_fs(), lane_in, damaged);
+
+    // Flip raw bits for the PRBS checker
+    if (flip_period > 0) begin
+      flip_timer++;
+      if (flip_timer >= flip_period) begin
+        automatic int lane = $urandom_range(7);
+        flip_timer = 0;
+        damaged[W*lane+$urandom_range(W-1)] ^= 1'b1;
+        flips[lane]++;
+      end
+    end
+
+    // Delay each logical lane, then permute
+    wr = (wr + 1) % DEPTH;
+    for (int l = 0; l < 8; l++) hist[l][wr] = damaged[W*l+:W];
+    for (int p = 0; p < 8; p++) begin
+      automatic int l = perm[p];
+      automatic int bits = skew[l] * W + offset[l];
+      automatic int j = bits / W;
+      automatic int o = bits % W;
+      automatic bit [2*W-1:0] pair = {hist[l][(wr-j+DEPTH)%DEPTH], hist[l][(wr-j-1+DEPTH)%DEPTH]};
+      shaped[W*p+:W] = pair[W-o+:W];
+    end
+    lane_out <= cut ? '0 : shaped;
+  end
+endmodule
