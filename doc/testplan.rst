@@ -269,9 +269,10 @@ Where the tests run
 
 The build compiles the generated C++ at ``-O1`` (``TOP_OPT_FAST``), with
 ``OPT_SLOW=-O0`` and the verilation and C++ compile spread over all cores. It
-takes 7 to 9 minutes on a loaded eight-core machine, against 20 minutes at
-``-O2``. Assertions stay on and no trace is built. The targets share one build,
-and the first target to start builds it while the others wait on a lock.
+takes 5 to 12 minutes on an eight-core machine, depending on its load, against
+20 minutes at ``-O2``. Assertions stay on and no trace is built. The targets
+share one build, and the first target to start builds it while the others wait
+on a lock.
 
 .. list-table::
    :header-rows: 1
@@ -284,12 +285,14 @@ and the first target to start builds it while the others wait on a lock.
        ``ppm@ppm=-200``, the four reset tests, ``fault``, ``uncorrectable``,
        ``prbs``, ``marker_max_skew``, ``inject``, ``tx_latency``, ``skew_over``,
        ``markers_15``, ``fcs_pair``, ``stuck_zero``
-     - Run in CI. They cover use cases 1 to 4 at N = 4 or 16 and finish in
-       80 seconds with six in parallel.
+     - Run in CI. They cover use cases 1 to 4 at N = 4 or 16 and finish in 80
+       to 110 seconds with five or six in parallel. Retry is not built yet, so
+       use case 2 is covered as far as poisoning and the decoder counters.
    * - ``make test-top-long``
      - ``throughput_64``, ``throughput_jumbo``, ``throughput_mixed``
-     - Not in CI. At N = 8,192 lock alone takes 89,000 cycles and a test runs
-       181,000 cycles, about 12 minutes, which does not fit beside the rest of CI.
+     - Not in CI. At N = 8,192 lock alone takes 89,000 to 134,000 cycles and a
+       test runs up to 250,000 cycles, 10 to 15 minutes, which does not fit
+       beside the rest of CI.
    * - ``make test-top-rx_latency``, ``make test-top-bypass_latency``,
        ``make test-top-bypass_switch``, ``make test-top-timestamps``
      - One test each
@@ -302,10 +305,12 @@ counts as failed. ``TOP_CI_TARGETS`` lists the targets that CI runs.
 Results
 -------
 
-The latest run used the port as integrated at the time, six tests in parallel on
-a loaded eight-core machine. The build took 7 to 12 minutes, depending on the
-load, and ``make test-top`` 80 seconds. The simulation runs at 130 to 250 cycles
-a second, at ``-O1`` as fast as the earlier ``-O2`` build.
+The latest run used the port as integrated at the time, five or six tests in
+parallel on a shared eight-core machine. The build took 5 to 12 minutes,
+depending on the load, ``make test-top`` 80 to 110 seconds, each known-issue
+target 8 to 30 seconds and ``make test-top-long`` 12 minutes. The simulation
+runs at 130 to 380 cycles a second, at ``-O1`` as fast as the earlier ``-O2``
+build.
 
 .. list-table::
    :header-rows: 1
@@ -315,13 +320,14 @@ a second, at ``-O1`` as fast as the earlier ``-O2`` build.
      - Measured
    * - ``throughput_64@period=4,window=8000``
      - pass
-     - MAC rate at N = 16 over 8,000 cycles: A TX 399.973, B RX 399.987, B TX
-       399.973 and A RX 399.951 Gb/s, resolution 0.109 Gb/s, limit 400 Gb/s;
-       14,019 frames each way delivered OK
+     - MAC rate at N = 16 over 8,000 cycles: A TX 400.044, B RX 399.973, B TX
+       400.044 and A RX 399.973 Gb/s, resolution 0.109 Gb/s, limit 400 Gb/s.
+       Every frame delivered OK
    * - ``bringup@ppm=200``
      - pass
-     - Link up 240 cycles after reset, lane map and skew register (32 cycles)
-       match the channel, 128 frames each way at 0 to 15 errors a codeword
+     - Link up 240 cycles after reset. Lane map and skew register (32 cycles)
+       match the channel, and 128 frames each way arrive through 0 to 15
+       errors a codeword
    * - ``ppm@ppm=-200``
      - pass
      - 4,096 minimum-size frames each way at minimum gap, none lost, crossing
@@ -351,7 +357,7 @@ a second, at ``-O1`` as fast as the earlier ``-O2`` build.
        symbols counted by B
    * - ``tx_latency``
      - pass
-     - TX latency 20 cycles (A) and 17 cycles (B), limit 24
+     - TX latency 19 cycles (A) and 17 cycles (B), limit 24
    * - ``skew_over``
      - pass
      - Skew error and no alignment at 34 cycles, link up 420 cycles after the
@@ -368,13 +374,14 @@ a second, at ``-O1`` as fast as the earlier ``-O2`` build.
      - Zeroed codewords found uncorrectable, the jumbo frame not delivered as OK
    * - ``rx_latency``
      - fail (known issue)
-     - RX latency 46 to 52 cycles (limit 56) for 0 to 15 errors, spread
-       2 cycles within one phase and byte position (limit 0), no sample for
+     - RX latency 46 to 52 cycles (limit 56) for 0 to 15 errors. Spread
+       2 cycles within one phase and byte position (limit 0), and no sample for
        uncorrectable codewords
    * - ``bypass_latency``
      - fail (known issue)
-     - Bypass latency from 19 cycles (limit 24), 18 frames lost and 48 frame
-       mismatches, decoder verdicts agree with reedsolo
+     - Bypass latency 19 to 221 cycles (limit 24). Of 128 frames 27 arrive OK,
+       32 with a bad status and 18 are lost, with 51 mismatches. The decoder
+       verdicts agree with reedsolo
    * - ``bypass_switch``
      - fail (known issue)
      - One frame poisoned and two lost over two switches (limit none lost)
@@ -382,12 +389,12 @@ a second, at ``-O1`` as fast as the earlier ``-O2`` build.
      - fail (known issue)
      - TX stamps exact, RX stamp error spread 1 cycle over 128 frames (limit 0)
    * - ``throughput_64``, ``throughput_jumbo``, ``throughput_mixed``
-     - RESULT_LONG
-     - Link up after 89,160 cycles. MAC rate over 45,000 cycles (A TX, B RX,
-       B TX, A RX): 400.000, 399.982, 399.995, 399.989 Gb/s with 64-byte
-       frames, 400.016, 400.016, 400.025, 400.016 Gb/s with jumbo frames,
-       399.981, 399.997, 399.981, 399.988 Gb/s with mixed sizes, resolution
-       0.019 Gb/s; every frame delivered OK
+     - pass (``make test-top-long``)
+     - Link up after 133,860 cycles, 700 seconds a test. MAC rate over 45,000
+       cycles (A TX, B RX, B TX, A RX): 399.982, 399.986, 399.982, 399.986 Gb/s
+       with 64-byte frames, 400.025, 400.007, 400.025, 400.007 Gb/s with jumbo
+       frames, 399.990, 399.988, 399.990, 399.992 Gb/s with mixed sizes,
+       resolution 0.019 Gb/s. Every frame delivered OK
 
 In every passing test the reedsolo check agreed with the decoder on every
 codeword, with at most one codeword realigned.
@@ -402,10 +409,12 @@ Known issues
      - Issue
    * - ``rx_latency``
      - The latency varies by 2 cycles within one group of codeword phase
-       (index mod 25) and byte position. It is not yet known whether the port
-       or the grouping causes this, because the RX bus realigns frames to
-       segment boundaries. The model measures latency at the last byte of a
-       codeword that reaches the client, and the port ends a poisoned frame
+       (index mod 25) and byte position. In the widest group a clean codeword
+       took 52 cycles and one with 14 errors took 50, so the spread does not
+       grow with the error count. It more likely comes from the RX bus, which
+       realigns every frame to a segment boundary, and the grouping does not
+       yet include the frame start. The model measures latency at the last byte
+       of a codeword that reaches the client, and the port ends a poisoned frame
        early, so uncorrectable codewords get no sample.
    * - ``bypass_latency``
      - In bypass the port loses frames, delivers frames from codewords with a

@@ -184,6 +184,7 @@ module bd_top_observer #(
           end
           continue;
         end
+
         // Realign when the pair differs in far more symbols than a decoder can change, by finding the partner of
         // either front entry further down the other queue
         if (symbol_diff(rx_queue[0], dec_queue[0], dec_marker_queue[0]) > 100) begin

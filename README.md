@@ -72,11 +72,13 @@ it.
 
 | Figure | Specification | Measured | Target |
 |---|---|---|---|
-| RX latency with FEC, last codeword bit at the lanes to its last byte on the client bus | at most 56 cycles, identical for 0 to 15 errors | 50 to 53 cycles; the spread of up to 3 cycles also occurs between clean codewords (known issue) | `make test-top-rx_latency` |
+| RX latency with FEC, last codeword bit at the lanes to its last byte on the client bus | at most 56 cycles, identical for 0 to 15 errors | 50 to 53 cycles; the spread does not follow the error count (known issue) | `make test-top-rx_latency` |
 | RX latency in bypass | at most 24 cycles | not met, see known issues | `make test-top-bypass_latency` |
 | TX latency, client to lanes | at most 24 cycles | 14 to 20 cycles | `make test-top` (tx_latency) |
-| MAC rate at minimum gap, marker period 4, 64-byte frames | 400 Gb/s each way | 399.95 to 399.99 Gb/s over 8,000 cycles (resolution 0.054 Gb/s) | `make test-top` (throughput_64) |
-| MAC rate at minimum gap, marker period 8,192 | 400 Gb/s each way | 9,216 bytes: met; 64 bytes: 399.992 to 400.000; mixed: 399.981 to 400.006 (with resolution added) | `make test-top-long` |
+| Lock under 32 cycles of skew, lane reorder and +-200 ppm | lock | locked, skew register 32, lane map correct, no frame lost in 4,096 each way | `make test-top` (bringup, ppm) |
+| 15 errors in every codeword, markers included | lock kept, frames exact | 551 codewords, lock kept, every frame exact | `make test-top` (markers_15) |
+| MAC rate at minimum gap, marker period 16, 64-byte frames | 400 Gb/s each way | 399.973 to 400.044 Gb/s over 8,000 cycles (resolution 0.109 Gb/s) | `make test-top` (throughput_64) |
+| MAC rate at minimum gap, marker period 8,192 | 400 Gb/s each way | 9,216 bytes 400.007 to 400.025; 64 bytes 399.982 to 399.986; mixed 399.988 to 399.992 (resolution 0.019 Gb/s) | `make test-top-long` |
 | MAC rate of the transmitter alone, marker period 8,192 | 400 Gb/s | 400.0000 (64 bytes), 399.9953 (9,216 bytes, one frame is 0.37) | `make test-mtx` |
 | Key-equation solver latency | fixed | 16 cycles for every codeword | `make test-fkes` |
 | Syndromes, Chien search and Forney | verdict by E + 26 | verdict at E + 25, every codeword | `make test-fcor` |
@@ -110,13 +112,12 @@ which run in CI and are reported without failing it.
 | `make test-top-timestamps` fails | RX stamps differ by one cycle from the lane arrival cycle at equal clocks in fixed phase, where they must be exact. TX stamps are exact. |
 | `make test-top-rx_latency` fails | RX latency spreads by up to 3 cycles for one codeword phase, also between clean codewords, so the grouping in the test is suspected. No uncorrectable codeword gets a latency sample, because a poisoned frame ends before its last byte. |
 | `make test-lane-known` fails | 32 cycles of skew cannot be resolved at marker periods 4 and 8, because markers closer than twice the skew make the lane pairing ambiguous. The specification limits the range there. |
-| MAC rate at marker period 8,192 | `make test-top-long` (not in CI, about 13 minutes) measures 64-byte and mixed traffic slightly under 400 Gb/s in its window (399.981 to 400.006 with resolution). |
+| MAC rate at marker period 8,192 | `make test-top-long` (not in CI, about 12 minutes) measures 64-byte and mixed traffic at 399.982 to 399.992 Gb/s, under 400 by less than its 0.019 Gb/s resolution, so the figure is not settled. |
 | RX time stamps carry no replay count | The START word carries the replay count and `txts_replay` reports it, but the RX stamp port has no such field yet. |
 | Layout | `fcor`'s GF inverse table and `pcs`'s snoop table become ROMs over 4,096 bits, which the flow refuses. `mtx` synthesis did not finish in 11 minutes. `lane`, `mrx`, `fkes` and the full port were not synthesized, no unit has been routed clean (csr stopped in detailed route), and `make synth` has not been run. |
 | Synthesis size | `fkes` is about 163,000 generic gates and the `fenc` parity matrix about 150,000 XOR2 at 100 symbols a cycle. |
 | Timing risk | `mtx` input and merge stages and `mrx` delineation are single-cycle stages over 16 words that have not been timed. |
 | Unit events without registers | Several unit events (transmit aborts, marker debt paid, filler idles, lost TX stamps, RX retry frames, dropped messages, empty frames, bypass verdicts, crossing deletions, injected symbols) are produced but not counted in a register. |
-| `tx_ready` before the first clock edge | From random initial state with reset held from time zero, port A drove `tx_ready` high until the first clock edge, before the reset synchronizer had run. |
 | Crossing reset hazard | If the run-flag and pointer synchronizers resolve a cycle apart after an RX reset, one garbage read is possible in silicon. Simulation cannot show it. |
 | Crossing proof depth | The pointer proof is bounded at 72 steps. An unbounded proof (abc pdr) did not finish in 15 minutes. |
 | CI time | CI takes about an hour, against an aim of ten minutes. Yosys elaboration of the whole port alone takes about 12 minutes, and the two-port testbench takes 10 to 25 minutes to build. |
