@@ -32,26 +32,7 @@ module bd_fenc_par_step #(
   localparam integer STEP_CNT_W = $clog2(STEPS + 1);
 
   // Build g(x) as g_0..g_29, monic
-  function automatic [PAR_W-1:0] gen_poly;
-    input integer roots;
-    reg [PAR_W+BD_SYM_W-1:0] g;
-    reg [BD_SYM_W-1:0] root;
-    integer i;
-    integer k;
-    begin
-      g = {{PAR_W{1'b0}}, 10'd1};
-      for (i = BD_RS_FCR; i < BD_RS_FCR + roots; i = i + 1) begin
-        root = bd_gf_alpha_pow(i);
-        for (k = roots; k >= 1; k = k - 1) begin
-          g[10*k+:10] = g[10*(k-1)+:10] ^ bd_gf_mul(g[10*k+:10], root);
-        end
-        g[9:0] = bd_gf_mul(g[9:0], root);
-      end
-      gen_poly = g[PAR_W-1:0];
-    end
-  endfunction
-
-  localparam [PAR_W-1:0] GEN = gen_poly(BD_PAR_SYMS);
+  localparam [PAR_W-1:0] GEN = bd_gf_gen_poly(BD_PAR_SYMS, BD_RS_FCR);
 
   // Tabulate x^e mod g(x) for e = 30 .. TOP_POWER, lowest power first
   function automatic [WIDE*PAR_W-1:0] rem_table;

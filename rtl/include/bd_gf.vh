@@ -43,3 +43,24 @@ function automatic [9:0] bd_gf_alpha_pow;
     bd_gf_alpha_pow = x;
   end
 endfunction
+
+// Generator polynomial of the RS code, g_0 to g_29 without the monic top term, for constants only
+function automatic [299:0] bd_gf_gen_poly;
+  input integer roots;
+  input integer first_root;
+  reg [309:0] g;
+  reg [9:0] root;
+  integer i;
+  integer k;
+  begin
+    g = {300'd0, 10'd1};
+    for (i = first_root; i < first_root + roots; i = i + 1) begin
+      root = bd_gf_alpha_pow(i);
+      for (k = roots; k >= 1; k = k - 1) begin
+        g[10*k+:10] = g[10*(k-1)+:10] ^ bd_gf_mul(g[10*k+:10], root);
+      end
+      g[9:0] = bd_gf_mul(g[9:0], root);
+    end
+    bd_gf_gen_poly = g[299:0];
+  end
+endfunction
