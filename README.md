@@ -120,4 +120,4 @@ which run in CI and are reported without failing it.
 | Unit events without registers | Several unit events (transmit aborts, marker debt paid, filler idles, lost TX stamps, RX retry frames, dropped messages, empty frames, bypass verdicts, crossing deletions, injected symbols) are produced but not counted in a register. |
 | Crossing reset hazard | If the run-flag and pointer synchronizers resolve a cycle apart after an RX reset, one garbage read is possible in silicon. Simulation cannot show it. |
 | Crossing proof depth | The pointer proof is bounded at 72 steps. An unbounded proof (abc pdr) did not finish in 15 minutes. |
-| CI time | CI takes about an hour, against an aim of ten minutes. Yosys elaboration of the whole port alone takes about 12 minutes, and the two-port testbench takes 10 to 25 minutes to build. |
+| CI time | `.ci/run` took 25 minutes on this 8-core machine, against an aim of ten minutes. Yosys elaboration of the whole port alone takes about 12 minutes, and the two-port testbench takes 5 to 12 minutes to build. |
