@@ -634,12 +634,12 @@ module tb_fcor;
     alarm_step(int'(sym));
   endtask
 
-  // Hold the real syndrome unit to the contract timing the model uses
+  // Hold the real syndrome unit to the specified timing the model uses
   task automatic check_chain(int t);
     if (c_syn_valid !== syn_valid || (syn_valid && c_syn_nz !== syn_nz) ||
         c_raw_start !== raw_start || c_dly_start !== dly_start ||
         (dly_valid && c_dly_sym !== dly_sym) || (raw_valid && c_raw_sym !== raw_sym)) begin
-      fail_msg($sformatf("cycle %0d bd_fsyn outputs differ from the contract timing", t));
+      fail_msg($sformatf("cycle %0d bd_fsyn outputs differ from the specified timing", t));
     end else if (syn_valid) begin
       passed++;
     end
