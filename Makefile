@@ -46,8 +46,10 @@ test:
 mutants:
 	python3 scripts/mutants.py run --jobs $(JOBS)
 
+# Draw the first 30 rows, or a share for units that join later (MUTANT_UNITS="llr cbf")
+MUTANT_SHARE ?= 4
 mutants-draw:
-	python3 scripts/mutants.py draw
+	python3 scripts/mutants.py draw $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS) --per-unit $(MUTANT_SHARE))
 
 model:
 	$(MAKE) -C model

@@ -12,7 +12,7 @@ TABLE = "dv/mutants/mutants.tsv"
 HEADER = ("# Deliberate test bugs: each row is a one-line fault applied to a copy of the RTL\n"
           "# and run against the named test, which must fail. Never applied to the product.\n")
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "joined", "result"]
-UNITS = ["fenc", "fsyn", "fkes", "fcor", "lane", "pcs", "cdc", "mtx", "mrx", "csr"]
+UNITS = ["fenc", "fsyn", "fkes", "fcor", "lane", "pcs", "cdc", "mtx", "mrx", "csr", "llr", "cbf"]
 SEED = "baudette-mutant-draw"
 
 # Fixed operator list, tried in this order on a drawn line
@@ -49,9 +49,9 @@ def write_table(rows):
             out.write("\t".join(str(row[c]) for c in COLUMNS) + "\n")
 
 
-def candidates():
+def candidates(units):
     found = []
-    for unit in UNITS:
+    for unit in units:
         folder = os.path.join("rtl", unit)
         if not os.path.isdir(folder):
             continue
@@ -87,15 +87,21 @@ def shuf(items, count):
 def draw(args):
     rows = read_table()
     taken = {(r["file"], r["old"]) for r in rows}
-    pool = [c for c in candidates() if (c[2], c[4]) not in taken]
-    want = args.count - len(rows)
+    units = args.units or UNITS
+    pool = [c for c in candidates(units) if (c[2], c[4]) not in taken]
+    # Add a fixed share for units that join later, or fill the table up to its count
+    if args.per_unit:
+        share = args.per_unit
+        want = share * len(units)
+    else:
+        want = args.count - len(rows)
+        share = max(1, want // len(units))
     if want <= 0:
         print(f"mutants: table already has {len(rows)} rows")
         return
     # Give every unit an equal share, half of the rows in control logic
-    share = max(1, want // len(UNITS))
     picked = []
-    for index, unit in enumerate(UNITS):
+    for index, unit in enumerate(units):
         lines = [c for c in pool if c[0] == unit]
         control = [c for c in lines if c[1] == "control"]
         data = [c for c in lines if c[1] == "data"]
@@ -174,6 +180,8 @@ def main():
     sub = parser.add_subparsers(dest="cmd", required=True)
     d = sub.add_parser("draw")
     d.add_argument("--count", type=int, default=30)
+    d.add_argument("--units", nargs="+", choices=UNITS)
+    d.add_argument("--per-unit", type=int)
     r = sub.add_parser("run")
     r.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
