@@ -429,6 +429,9 @@ module bd_port (
   wire [ 95:0] bd_mrx_rx_seq;
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */  // retry and credit units not built yet
+  wire [ 15:0] bd_mrx_rx_replay;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // retry and credit units not built yet
   wire [  3:0] bd_mrx_msg_valid;
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */  // retry and credit units not built yet
@@ -832,6 +835,7 @@ module bd_port (
       .rx_class             (rx_class),
       .rx_status            (rx_status),
       .bd_mrx_rx_seq        (bd_mrx_rx_seq),
+      .bd_mrx_rx_replay     (bd_mrx_rx_replay),
       .rx_ts_valid          (rx_ts_valid),
       .rx_ts_seg            (rx_ts_seg),
       .rx_ts_time           (rx_ts_time),

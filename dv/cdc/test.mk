@@ -3,7 +3,7 @@
 BUILD ?= build
 CDC_BUILD := $(abspath $(BUILD))/cdc
 CDC_FLAGS := --binary --timing --assert --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-	-Irtl/include -Idv/cdc --top-module tb_cdc -j 0 --timescale 1ps/1fs --Mdir $(CDC_BUILD)
+	-Irtl/include -Idv/cdc --top-module tb_cdc -j $(JOBS) --timescale 1ps/1fs --Mdir $(CDC_BUILD)
 
 .PHONY: test-cdc
 test-cdc:

@@ -92,6 +92,7 @@ class Model:
                         self.end(ST_ERROR, cyc)
                     age = (b['age'] >> (3 * q)) & 7
                     self.cur = {'bytes': b'', 'cls': (w >> 20) & 7, 'seq': (w >> 8) & 0xFFF,
+                                'replay': (w >> 23) & 3,
                                 'time': b['time'] - ((PATH_LAT_BYP if b['byp'] else PATH_LAT) +
                                                      age) * self.incr,
                                 'start_cycle': cyc}
@@ -136,6 +137,7 @@ def parse_output(rec, reset_cycle=None):
             cur = None
         sop, eop, empty = int(o[1], 16), int(o[2], 16), int(o[3], 16)
         cls, status, seq, data = int(o[4], 16), int(o[5], 16), int(o[6], 16), int(o[7], 16)
+        replay = int(o[8], 16)
         if bin(sop).count('1') > 2 or bin(eop).count('1') > 2:
             errors.append('more than two sop or eop at cycle %d' % cyc)
         for s in range(8):
@@ -144,6 +146,7 @@ def parse_output(rec, reset_cycle=None):
                 if cur is not None:
                     errors.append('sop inside a frame at cycle %d' % cyc)
                 cur = {'bytes': b'', 'cls': (cls >> (3 * s)) & 7, 'seq': (seq >> (12 * s)) & 0xFFF,
+                       'replay': (replay >> (2 * s)) & 3,
                        'cycle': cyc, 'stamp': stamps.pop((cyc, s), None)}
             if cur is None:
                 continue

@@ -120,6 +120,7 @@ module tb_mrx;
   wire [23:0] rx_class;
   wire [23:0] rx_status;
   wire [95:0] rx_seq;
+  wire [15:0] rx_replay;
   wire [1:0] rx_ts_valid;
   wire [5:0] rx_ts_seg;
   wire [159:0] rx_ts_time;
@@ -160,6 +161,7 @@ module tb_mrx;
       .rx_class             (rx_class),
       .rx_status            (rx_status),
       .bd_mrx_rx_seq        (rx_seq),
+      .bd_mrx_rx_replay     (rx_replay),
       .rx_ts_valid          (rx_ts_valid),
       .rx_ts_seg            (rx_ts_seg),
       .rx_ts_time           (rx_ts_time),
@@ -313,7 +315,7 @@ module tb_mrx;
     if (rst_n && rx_valid)
       $fwrite(
           fd,
-          "O %0d %02h %02h %08h %06h %06h %024h %0256h\n",
+          "O %0d %02h %02h %08h %06h %06h %024h %0256h %04h\n",
           cycle,
           rx_sop,
           rx_eop,
@@ -321,7 +323,8 @@ module tb_mrx;
           rx_class,
           rx_status,
           rx_seq,
-          rx_data
+          rx_data,
+          rx_replay
       );
     if (rst_n && rx_ts_valid != 0)
       $fwrite(

@@ -3,7 +3,7 @@
 BUILD ?= build
 VERILATOR ?= verilator
 MRX_SIM_FLAGS := --binary --timing --assert --x-initial unique --timescale 1ns/1ps \
-	-Irtl/include -O2 -j 8
+	-Irtl/include -O2 -j $(JOBS)
 MRX_RTL := $(shell cat rtl/mtx/mtx.f) $(filter-out $(shell cat rtl/mtx/mtx.f),$(shell cat rtl/mrx/mrx.f))
 
 .PHONY: test-mrx

@@ -9,8 +9,9 @@ localparam integer BD_MRX_SE_EMPTY = 130;
 localparam integer BD_MRX_SE_STATUS = 134;
 localparam integer BD_MRX_SE_CLASS = 137;
 localparam integer BD_MRX_SE_SEQ = 140;
-localparam integer BD_MRX_SE_TS = 152;
-localparam integer BD_MRX_SE_W = 153;
+localparam integer BD_MRX_SE_REPLAY = 152;
+localparam integer BD_MRX_SE_TS = 154;
+localparam integer BD_MRX_SE_W = 155;
 
 // Segments one beat can complete, and the segment buffer
 localparam integer BD_MRX_BEAT_SEGS = 9;

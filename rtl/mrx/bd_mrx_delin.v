@@ -14,7 +14,7 @@ module bd_mrx_delin (
     input  wire          bd_cdc_verdict_valid,
     input  wire          bd_cdc_verdict_bad,
     // segments completed this beat, written at the end of the cycle
-    output reg  [1376:0] bd_mrx_delin_seg,
+    output reg  [1394:0] bd_mrx_delin_seg,
     output reg  [   3:0] bd_mrx_delin_count,
     // end of a frame whose last segment is already buffered
     output reg           bd_mrx_delin_patch,
@@ -84,6 +84,7 @@ module bd_mrx_delin (
   reg     [  BD_MRX_HALF_CNT_W-1:0] f_halves;
   reg     [                    2:0] f_class;
   reg     [                   11:0] f_seq;
+  reg     [                    1:0] f_replay;
   reg     [                   79:0] f_time;
   reg     [                    2:0] f_age;
   reg                               f_byp;
@@ -96,6 +97,7 @@ module bd_mrx_delin (
   reg     [  BD_MRX_HALF_CNT_W-1:0] halves_n;
   reg     [                    2:0] class_n;
   reg     [                   11:0] seq_n;
+  reg     [                    1:0] replay_n;
   reg     [                   79:0] time_n;
   reg     [                    2:0] age_n;
   reg                               byp_n;
@@ -134,6 +136,7 @@ module bd_mrx_delin (
     halves_n       = f_halves;
     class_n        = f_class;
     seq_n          = f_seq;
+    replay_n       = f_replay;
     time_n         = f_time;
     age_n          = f_age;
     byp_n          = f_byp;
@@ -221,6 +224,7 @@ module bd_mrx_delin (
             seg_c[SW*seg+BD_MRX_SE_SOP] = 1'b1;
             seg_c[SW*seg+BD_MRX_SE_CLASS+:3] = class_n;
             seg_c[SW*seg+BD_MRX_SE_SEQ+:12] = seq_n;
+            seg_c[SW*seg+BD_MRX_SE_REPLAY+:2] = replay_n;
             if (nsof != 2'd2) begin
               seg_c[SW*seg+BD_MRX_SE_TS] = 1'b1;
               sof_c[nsof[0]] = 1'b1;
@@ -267,6 +271,7 @@ module bd_mrx_delin (
           halves_n = {BD_MRX_HALF_CNT_W{1'b0}};
           class_n  = word[22:20];
           seq_n    = word[19:8];
+          replay_n = word[24:23];
           here     = 1'b0;
           time_n   = time_now;
           age_n    = bd_cdc_age[3*(w/4)+:3];
@@ -292,6 +297,7 @@ module bd_mrx_delin (
       f_halves                 <= {BD_MRX_HALF_CNT_W{1'b0}};
       f_class                  <= 3'd0;
       f_seq                    <= 12'd0;
+      f_replay                 <= 2'd0;
       f_time                   <= 80'd0;
       f_age                    <= 3'd0;
       f_byp                    <= 1'b0;
@@ -310,6 +316,7 @@ module bd_mrx_delin (
       f_halves                 <= halves_n;
       f_class                  <= class_n;
       f_seq                    <= seq_n;
+      f_replay                 <= replay_n;
       f_time                   <= time_n;
       f_age                    <= age_n;
       f_byp                    <= byp_n;

@@ -4,14 +4,14 @@ module bd_mrx_fifo (
     input  wire          clk,
     input  wire          rst_n,
     // segments from delineation
-    input  wire [1376:0] bd_mrx_delin_seg,
+    input  wire [1394:0] bd_mrx_delin_seg,
     input  wire [   3:0] bd_mrx_delin_count,
     input  wire          bd_mrx_delin_patch,
     input  wire [   2:0] bd_mrx_delin_patch_status,
     input  wire          bd_mrx_delin_tail_open,
     // beat of segments
     output reg           bd_mrx_fifo_valid_s2,
-    output reg  [1223:0] bd_mrx_fifo_seg_s2,
+    output reg  [1239:0] bd_mrx_fifo_seg_s2,
     output reg           bd_mrx_ev_overflow
 );
 

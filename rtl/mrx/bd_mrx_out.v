@@ -5,7 +5,7 @@ module bd_mrx_out (
     input  wire          rst_n,
     // beat of segments
     input  wire          bd_mrx_fifo_valid_s2,
-    input  wire [1223:0] bd_mrx_fifo_seg_s2,
+    input  wire [1239:0] bd_mrx_fifo_seg_s2,
     // time stamps in frame order
     input  wire [ 159:0] bd_mrx_ts_head,
     output reg  [   1:0] bd_mrx_ts_pop,
@@ -18,6 +18,7 @@ module bd_mrx_out (
     output reg  [  23:0] rx_class,
     output reg  [  23:0] rx_status,
     output reg  [  95:0] bd_mrx_rx_seq,
+    output reg  [  15:0] bd_mrx_rx_replay,
     output reg  [   1:0] rx_ts_valid,
     output reg  [   5:0] rx_ts_seg,
     output reg  [ 159:0] rx_ts_time,
@@ -110,6 +111,7 @@ module bd_mrx_out (
   reg [  23:0] class_c;
   reg [  23:0] status_c;
   reg [  95:0] seq_c;
+  reg [  15:0] replay_c;
   reg [   2:0] status;
   reg [   1:0] ts_c;
   reg [   5:0] ts_seg_c;
@@ -135,6 +137,7 @@ module bd_mrx_out (
     class_c   = 24'd0;
     status_c  = 24'd0;
     seq_c     = 96'd0;
+    replay_c  = 16'd0;
     ts_c      = 2'd0;
     ts_seg_c  = 6'd0;
     ts_time_c = 160'd0;
@@ -159,6 +162,7 @@ module bd_mrx_out (
           sop_c[s] = 1'b1;
           class_c[3*s+:3] = entry[BD_MRX_SE_CLASS+:3];
           seq_c[12*s+:12] = entry[BD_MRX_SE_SEQ+:12];
+          replay_c[2*s+:2] = entry[BD_MRX_SE_REPLAY+:2];
           run_len = {BD_MRX_LEN_W{1'b0}};
           if (entry[BD_MRX_SE_TS]) begin
             ts_c[nts[0]] = 1'b1;
@@ -213,6 +217,7 @@ module bd_mrx_out (
       rx_class         <= 24'd0;
       rx_status        <= 24'd0;
       bd_mrx_rx_seq    <= 96'd0;
+      bd_mrx_rx_replay <= 16'd0;
       rx_ts_valid      <= 2'd0;
       rx_ts_seg        <= 6'd0;
       rx_ts_time       <= 160'd0;
@@ -233,6 +238,7 @@ module bd_mrx_out (
       rx_class         <= class_c;
       rx_status        <= status_c;
       bd_mrx_rx_seq    <= seq_c;
+      bd_mrx_rx_replay <= replay_c;
       rx_ts_valid      <= ts_c;
       rx_ts_seg        <= ts_seg_c;
       rx_ts_time       <= ts_time_c;
