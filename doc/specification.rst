@@ -296,6 +296,34 @@ is the cycle in which a codeword's last symbol enters the syndrome unit.
 The codeword buffer is a constant delay, so a codeword with 15 errors and an
 uncorrectable codeword leave exactly when a clean one does.
 
+The RX latency of a codeword is counted in core cycles from the cycle in which
+its last bit is on the latest RX lane to the cycle in which its last frame byte
+is on the client RX bus. It is at most 56 cycles with the FEC and at most 24
+cycles in bypass. With the FEC it is the same for 0 to 15 errors and for an
+uncorrectable codeword at each codeword phase and byte position, when both
+clocks are equal and in fixed phase. With a clock offset the crossing can add
+one core cycle, and no other variation is allowed.
+
+A byte that is not the last of its frame leaves the bus only with the next word
+of its frame, so its latency also depends on what follows it. Latencies are
+therefore compared only between codewords that agree in phase, in the position
+of the last byte, in whether a marker codeword follows and in whether the frame
+ends in the codeword. A bus cycle carries at most two frame starts, two frame
+ends and eight segments, and a segment that waits behind other frames for that
+reason is not compared.
+
+An uncorrectable codeword delivers no byte. Its latency sample is taken in the
+cycle in which the frame that it cuts ends with poisoned status on the client
+bus. That end appears when the codeword's first data beat reaches the client
+bus, so the sample is compared with clean codewords whose first data beat holds
+the end word of a frame, at the same phase.
+
+In bypass the syndrome verdict of a codeword reaches the core side up to three
+cycles after the codeword's first beat. The MAC holds every bypass beat for
+exactly three cycles, so the verdict is known before any word of the codeword is
+delineated and every block of a codeword with a nonzero syndrome is poisoned.
+The hold is included in the bypass latency above.
+
 Time stamps
 -----------
 

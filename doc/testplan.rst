@@ -90,7 +90,9 @@ and rebuilds the frames on the line. It then:
   codeword, error for an ERROR ending,
 * measures the RX latency of every codeword whose last frame byte is delivered,
   from the cycle in which the codeword's last bit is on the partner's latest
-  lane to the cycle in which that byte is on the client bus,
+  lane to the cycle in which that byte is on the client bus, and of every
+  uncorrectable codeword at the poisoned end of the frame that it cuts, as the
+  line format specification (Fixed latencies) defines the sample,
 * measures the TX latency of every frame, from the cycle its first segment is
   accepted to the cycle its first byte leaves on the lanes,
 * checks time stamps against the cycle in which the symbol holding the START
@@ -185,13 +187,17 @@ until then.
      - Stimulus
      - Checks and limits
    * - ``rx_latency``
-     - Mixed sizes both ways; A to B every codeword 0 to 16 random symbol errors
-     - RX latency at most 56 cycles and the same for every error count at one
-       codeword phase; decoder counters of B equal the model
+     - Mixed sizes both ways; A to B every codeword 0 to 16 random symbol errors;
+       then A to B again with B's clock 200 ppm slow
+     - RX latency at most 56 cycles; at equal clocks the same for 0 to 15 errors
+       and uncorrectable in every latency group, with the offset within one
+       cycle; decoder counters of B equal the model
    * - ``bypass_latency``
      - FEC bypass in both ports; 1 or 2 errors in the first beat of every 7th
-       codeword
-     - Latency at most 24 cycles; frames with a detected error poisoned (DR-08)
+       codeword, then one error in the first beat of one or two codewords inside
+       jumbo frames
+     - Latency at most 24 cycles; every frame that touches a codeword with a
+       detected error poisoned, no other frame lost or damaged (DR-08)
    * - ``throughput_64``, ``throughput_jumbo``, ``throughput_mixed``
      - Product marker period, minimum gap both ways
      - MAC rate (length plus 20 bytes a frame) at least 400 Gb/s at both TX and
@@ -240,8 +246,10 @@ until then.
      - One domain reset alone in mid-traffic, APB read in the first cycle after
      - ``tx_ready`` low in reset, ID register read, recovery, traffic after it
    * - ``bypass_switch``
-     - Bypass switched on and off in jumbo traffic (DR-04)
-     - One or two frames poisoned in all, none lost or corrupted
+     - B's receiver switched into bypass and back in jumbo traffic at N = 4 to
+       256; from N = 8 on the period changes through a reset of both ports and
+       B's first register access after it writes the bypass on (DR-04)
+     - At most one frame poisoned at each switch, none lost or corrupted
    * - ``markers_15``
      - 15 errors in every codeword including markers (DR-11)
      - Lock kept, every frame delivered, counters
@@ -258,6 +266,19 @@ Over 45,000 cycles the resolution is 0.019 Gb/s, more than the 0.010 Gb/s that
 unpaid markers cost at N = 8,192 (DR-09). The marker payment is therefore checked
 at N = 16, where unpaid markers would cost 5 Gb/s against a resolution of
 0.11 Gb/s.
+
+Latency samples are grouped before their spread is checked, because a byte can
+wait on the client bus for reasons that have nothing to do with the decoder. A
+byte that does not end its frame leaves with the next word of its frame, which
+comes a beat slot later when a marker codeword follows, and a segment waits a
+cycle when the bus already carries two frame starts, two ends or eight
+segments. The model therefore groups samples by codeword phase (index mod 25),
+byte position, marker codeword next and frame end in the codeword, and leaves
+out of the groups a sample taken right after a full bus cycle. Grouping by phase
+and byte position alone showed a spread of two cycles between clean codewords.
+The error count is never part of a group, so the check still finds a latency
+that depends on it. An uncorrectable codeword's sample is the poisoned end of the
+frame that it cuts, grouped with clean frame ends in a first data beat.
 
 The symbol that holds a block header bit can straddle two lane words. The model
 therefore computes the stamp error against both the cycle of the first and of

@@ -453,7 +453,7 @@ module tb_fcor;
 
       // Verdict paths
       if (cw_src_raw[j] != 0) begin
-        t = T0 + line_of(j, CW - 1) + LSYN + 1;
+        t = T0 + line_of(j, CW - 1) + LSYN;
         x_bypv[t] = 1'b1;
         x_bypb[t] = cw_nz[j] != 0;
       end else begin
@@ -604,19 +604,8 @@ module tb_fcor;
       passed++;
     end
 
-    // Bypass verdicts
-    if (byp_valid !== x_bypv[t] || byp_bad !== x_bypb[t]) begin
-      fail_msg($sformatf(
-               "cycle %0d byp_valid %b bad %b expected %b %b",
-               t,
-               byp_valid,
-               byp_bad,
-               x_bypv[t],
-               x_bypb[t]
-               ));
-    end else if (x_bypv[t]) begin
-      passed++;
-    end
+    // Bypass verdicts of the real syndrome unit, which change on the clock like the other outputs
+    if (chain) check_byp(t);
 
     // Marker verdicts
     if (mk_valid !== x_mk[t] || (x_mk[t] && mk_good !== x_mkg[t])) begin
@@ -632,6 +621,22 @@ module tb_fcor;
       fail_msg($sformatf("cycle %0d deg_alarm %b expected %b", t, deg_alarm, m_alarm));
     end
     alarm_step(int'(sym));
+  endtask
+
+  // The bypass verdict is unregistered, so it is checked against the inputs of its own cycle
+  task automatic check_byp(int t);
+    if (byp_valid !== x_bypv[t] || byp_bad !== x_bypb[t]) begin
+      fail_msg($sformatf(
+               "cycle %0d byp_valid %b bad %b expected %b %b",
+               t,
+               byp_valid,
+               byp_bad,
+               x_bypv[t],
+               x_bypb[t]
+               ));
+    end else if (x_bypv[t]) begin
+      passed++;
+    end
   endtask
 
   // Hold the real syndrome unit to the specified timing the model uses
@@ -676,7 +681,12 @@ module tb_fcor;
       @(negedge clk);
       check(t);
       drive(t);
-      if (chain) check_chain(t);
+      if (chain) begin
+        check_chain(t);
+      end else begin
+        #0.1;
+        check_byp(t);
+      end
       if (t % 1000 == 0)
         $display("tb_fcor: cycle %0d of %0d, %0d passed, %0d failed", t, ncyc, passed, failed);
     end

@@ -47,6 +47,9 @@ struct codeword {
     int crafted[4];
     int ncrafted;
     int consumed;
+    int marker;
+    int term_frame;
+    int head_frame;
 };
 
 struct line_frame {
@@ -61,6 +64,7 @@ struct line_frame {
     int64_t header_call;
     int garbled;
     int delivered;
+    int64_t cut_cw;
 };
 
 struct client_frame {
@@ -125,6 +129,7 @@ struct link {
     int frame_damaged;
     int rx_early;
     int frame_first_cw;
+    int64_t frame_cut_cw;
     int64_t frame_first_call;
     struct line_frame *frames;
     int nframes;
@@ -143,6 +148,12 @@ struct link {
     // Client RX side
     unsigned char rx_buf[FRAME_MAX + 64];
     int64_t rx_seg_time[FRAME_MAX / 16 + 8];
+    char rx_seg_busy[FRAME_MAX / 16 + 8];
+    int64_t bus_now;
+    int bus_sops;
+    int bus_eops;
+    int bus_segs;
+    int bus_busy;
     int rx_len;
     int rx_cls;
     int rx_active;
@@ -164,7 +175,7 @@ struct link {
     int64_t lane_sym[LANES];
     int64_t cw_miscorrect;
     struct latency_group lat_bucket[3];
-    struct latency_group lat_group[25][BD_RS_K];
+    struct latency_group lat_group[25][BD_RS_K + 1][2][2];
     int lat_max;
     int lat_spread;
     int tx_lat_min;
@@ -317,6 +328,8 @@ static void make_damage(struct link *lk, int64_t k)
     memset(cw, 0, sizeof(*cw));
     cw->index = k;
     cw->last_frame = -1;
+    cw->term_frame = -1;
+    cw->head_frame = -1;
     if (lk->stuck_left > 0) {
         lk->stuck_left--;
         cw->errors = -1;
@@ -537,6 +550,7 @@ static void finish_frame(struct link *lk, int dir, int end)
     lf->damaged = lk->frame_damaged;
     lf->garbled = lk->frame_garbled || lk->garble || end == END_CUT;
     lf->first_cw = lk->frame_first_cw;
+    lf->cut_cw = lk->frame_cut_cw;
     lf->first_call = lk->frame_first_call;
     lf->header_call = lk->frame_header_call;
     lf->delivered = 0;
@@ -611,8 +625,11 @@ static void parse_word(struct link *lk, int dir, struct codeword *cw, const uint
 {
     char text[160];
     uint64_t word;
-    if (lk->in_frame && cw->uncorrectable)
+    if (lk->in_frame && cw->uncorrectable) {
+        if (!lk->frame_damaged)
+            lk->frame_cut_cw = cw->index;
         lk->frame_damaged = 1;
+    }
     if (!ctrl) {
         word = msg_field(msg, bit, 64);
         if (!lk->in_frame) {
@@ -659,6 +676,7 @@ static void parse_word(struct link *lk, int dir, struct codeword *cw, const uint
         lk->frame_len = 0;
         lk->frame_cls = (int)((word >> 20) & 7);
         lk->frame_damaged = cw->uncorrectable;
+        lk->frame_cut_cw = -1;
         lk->frame_flipped = 0;
         lk->frame_garbled = lk->garble_next;
         lk->garble_next = 0;
@@ -686,6 +704,9 @@ static void parse_word(struct link *lk, int dir, struct codeword *cw, const uint
                 frame_byte(lk, cw, (unsigned char)(word >> (8 * j + 8)), payload_bit + 8 * j);
             if (payload >> (8 * n))
                 parse_error(lk, dir, "TERM with nonzero bytes beyond its count");
+            cw->term_frame = lk->nframes;
+            if (bit / 1028 == (cw->marker ? 1 : 0))
+                cw->head_frame = lk->nframes;
             finish_frame(lk, dir, END_TERM);
         } else {
             snprintf(text, sizeof(text), "invalid word type %d on the line", type);
@@ -709,6 +730,7 @@ static void parse_codeword(struct link *lk, int dir, struct codeword *cw, uint16
 {
     int marker = is_marker(msg);
     char text[160];
+    cw->marker = marker;
     if (marker) {
         for (int lane = 0; lane < LANES; lane++) {
             int num = (int)marker_field(msg, lane, 64, 4);
@@ -781,6 +803,8 @@ static void complete_codeword(struct link *lk, int dir, int64_t k)
         memset(cw, 0, sizeof(*cw));
         cw->index = k;
         cw->last_frame = -1;
+        cw->term_frame = -1;
+        cw->head_frame = -1;
     }
     for (int s = MASK_FIRST; s < BD_RS_N; s++)
         line[s] ^= LINE_MASK;
@@ -922,6 +946,8 @@ void bd_model_step(int dir, long long now, const svBitVecVal *tx, svBitVecVal *r
                 struct codeword *cw0 = cw_slot(lk, 0);
                 memset(cw0, 0, sizeof(*cw0));
                 cw0->last_frame = -1;
+                cw0->term_frame = -1;
+                cw0->head_frame = -1;
             } else {
                 make_damage(lk, lk->made_cw);
             }
@@ -1030,33 +1056,73 @@ static void add_latency(struct latency_group *g, int lat, int errors)
     g->count++;
 }
 
-// Latency of every codeword whose last frame byte this delivery carries
-static void measure_latency(struct link *lk, int uid, int len)
+// Take one latency sample into its error class and its group. A codeword's last byte can wait on the
+// client bus for the next word of its frame, which comes one beat slot later when a marker beat
+// follows, so the group key holds the codeword phase, the byte position, whether a marker codeword
+// follows and whether the frame ends in the codeword. The error count is not in the key, so a latency
+// that depends on it shows as a spread. A sample taken right after a bus cycle with two frame starts,
+// two ends or eight segments is left out of the groups, because its segment may have waited behind
+// other frames, which the bus rules require.
+static void add_sample(struct link *lk, int64_t k, int position, int flag_a, int flag_b, int busy, int64_t t)
 {
-    if (lk->rx_period <= 0)
+    struct codeword *cw = cw_slot(lk, k);
+    int lat = (int)((t - cw->lane_time + lk->rx_period - 1) / lk->rx_period);
+    int bucket = cw->uncorrectable ? 2 : cw->errors ? 1 : 0;
+    add_latency(&lk->lat_bucket[bucket], lat, cw->errors);
+    if (lat > lk->lat_max)
+        lk->lat_max = lat;
+    if (busy)
         return;
+    struct latency_group *g = &lk->lat_group[k % 25][position][flag_a][flag_b];
+    add_latency(g, lat, cw->errors);
+    if (g->max - g->min > lk->lat_spread) {
+        lk->lat_spread = g->max - g->min;
+        printf("model: latency spread %d cycles at phase %d position %d (%d %d): %d cycles with %d errors, "
+               "%d cycles with %d errors\n",
+               lk->lat_spread, (int)(k % 25), position, flag_a, flag_b, g->min, g->min_errors, g->max,
+               g->max_errors);
+    }
+}
+
+// Latency of every codeword whose last frame byte this delivery carries, and of every codeword whose
+// first data beat holds the end of this frame. An uncorrectable codeword delivers no byte, so its
+// sample is the poisoned end of the frame that it cuts, taken beside clean ends in a first data beat.
+static void measure_latency(struct link *lk, int uid, int len, int status, int64_t cut_cw)
+{
+    if (lk->rx_period <= 0 || len <= 0)
+        return;
+    int last_seg = (len - 1) / 16;
     int64_t lo = lk->next_cw - CW_RING + 1;
     for (int64_t k = lo < 1 ? 1 : lo; k < lk->next_cw; k++) {
         struct codeword *cw = cw_slot(lk, k);
-        if (cw->index != k || cw->last_frame != uid || cw->last_byte >= len)
+        if (cw->index != k)
             continue;
-        int64_t t = lk->rx_seg_time[cw->last_byte / 16];
-        int lat = (int)((t - cw->lane_time + lk->rx_period - 1) / lk->rx_period);
-        int bucket = cw->uncorrectable ? 2 : cw->errors ? 1 : 0;
-        add_latency(&lk->lat_bucket[bucket], lat, cw->errors);
-        struct latency_group *g = &lk->lat_group[k % 25][cw->last_symbol];
-        add_latency(g, lat, cw->errors);
-        if (g->max - g->min > lk->lat_spread) {
-            char text[200];
-            lk->lat_spread = g->max - g->min;
-            snprintf(text, sizeof(text),
-                     "latency spread %d cycles at phase %d symbol %d: %d cycles with %d errors, %d cycles with %d errors",
-                     lk->lat_spread, (int)(k % 25), cw->last_symbol, g->min, g->min_errors, g->max, g->max_errors);
-            printf("model: %s\n", text);
-        }
-        if (lat > lk->lat_max)
-            lk->lat_max = lat;
+        if (status == ST_OK && cw->head_frame == uid)
+            add_sample(lk, k, BD_RS_K, cw->marker, 0, lk->rx_seg_busy[last_seg], lk->rx_seg_time[last_seg]);
+        if (cw->last_frame != uid || cw->last_byte >= len || cw->uncorrectable)
+            continue;
+        struct codeword *next = cw_slot(lk, k + 1);
+        int marker_next = next->index == k + 1 && next->marker;
+        int ends = cw->term_frame == uid;
+        int seg = cw->last_byte / 16;
+        add_sample(lk, k, cw->last_symbol, marker_next, ends, lk->rx_seg_busy[seg], lk->rx_seg_time[seg]);
     }
+    if (status == ST_POISON && cut_cw > 0 && cut_cw >= lo && cut_cw < lk->next_cw &&
+        cw_slot(lk, cut_cw)->index == cut_cw)
+        add_sample(lk, cut_cw, BD_RS_K, cw_slot(lk, cut_cw)->marker, 0, lk->rx_seg_busy[last_seg],
+                   lk->rx_seg_time[last_seg]);
+}
+
+// Start the latency figures again, for a new part of a test
+void bd_model_latency_reset(int dir)
+{
+    struct link *lk = &links[dir];
+    memset(lk->lat_bucket, 0, sizeof(lk->lat_bucket));
+    memset(lk->lat_group, 0, sizeof(lk->lat_group));
+    for (int b = 0; b < 3; b++)
+        lk->lat_bucket[b].min = 1 << 30;
+    lk->lat_max = 0;
+    lk->lat_spread = 0;
 }
 
 // RX stamp less the arrival cycle, in stamp units
@@ -1074,10 +1140,10 @@ static void record_rx_stamp(struct link *lk, struct line_frame *lf)
     lk->stamp_rx_count++;
 }
 
-static void delivered(struct link *lk, struct line_frame *lf, int len)
+static void delivered(struct link *lk, struct line_frame *lf, int len, int status)
 {
     lf->delivered = 1;
-    measure_latency(lk, lk->rx_ptr, len);
+    measure_latency(lk, lk->rx_ptr, len, status, lf->cut_cw);
     record_rx_stamp(lk, lf);
     lk->rx_ptr++;
 }
@@ -1095,14 +1161,14 @@ static void check_rx_frame(struct link *lk, int dir, int status, int retry)
         if (lf->damaged || lf->garbled) {
             if (status == ST_OK && same && want == ST_OK && !lf->damaged) {
                 lk->rx_ok++;
-                delivered(lk, lf, len);
+                delivered(lk, lf, len, status);
                 return;
             }
             if (status == ST_OK && same) {
                 snprintf(text, sizeof(text), "line frame %d hit by an uncorrectable codeword delivered as OK", lk->rx_ptr);
                 report(lk, dir, text);
                 lk->rx_errors++;
-                delivered(lk, lf, len);
+                delivered(lk, lf, len, status);
                 return;
             }
             if (status != ST_OK) {
@@ -1115,7 +1181,7 @@ static void check_rx_frame(struct link *lk, int dir, int status, int retry)
                 } else {
                     lk->rx_bad_status++;
                 }
-                delivered(lk, lf, len);
+                delivered(lk, lf, len, status);
                 return;
             }
 
@@ -1138,7 +1204,7 @@ static void check_rx_frame(struct link *lk, int dir, int status, int retry)
         } else {
             lk->rx_bad_status++;
         }
-        delivered(lk, lf, len);
+        delivered(lk, lf, len, status);
         return;
     }
     if (status != ST_OK && lk->garble) {
@@ -1150,6 +1216,7 @@ static void check_rx_frame(struct link *lk, int dir, int status, int retry)
     if (status != ST_OK && lk->in_frame && (lk->frame_damaged || lk->frame_garbled)) {
         if (lk->rx_early++ == 0) {
             lk->rx_bad_status++;
+            measure_latency(lk, -2, len, status, lk->frame_cut_cw);
             return;
         }
         snprintf(text, sizeof(text), "damaged line frame %d delivered in %d parts, the last of %d bytes status %d",
@@ -1203,8 +1270,21 @@ void bd_model_rx_seg(int dir, int sop, int eop, int status, int cls, int nbytes,
         lk->rx_errors++;
         return;
     }
-    if (lk->rx_len / 16 < FRAME_MAX / 16 + 8)
+    if (now != lk->bus_now) {
+        lk->bus_busy = now - lk->bus_now < lk->rx_period + lk->rx_period / 2 &&
+                       (lk->bus_sops >= 2 || lk->bus_eops >= 2 || lk->bus_segs >= 8);
+        lk->bus_now = now;
+        lk->bus_sops = 0;
+        lk->bus_eops = 0;
+        lk->bus_segs = 0;
+    }
+    lk->bus_sops += sop;
+    lk->bus_eops += eop;
+    lk->bus_segs++;
+    if (lk->rx_len / 16 < FRAME_MAX / 16 + 8) {
         lk->rx_seg_time[lk->rx_len / 16] = now;
+        lk->rx_seg_busy[lk->rx_len / 16] = (char)lk->bus_busy;
+    }
     for (int i = 0; i < nbytes && lk->rx_len < FRAME_MAX + 32; i++)
         lk->rx_buf[lk->rx_len++] = (unsigned char)(data[i >> 2] >> (8 * (i & 3)));
     if (eop) {

@@ -10,7 +10,8 @@ import mtx_ref as ref  # noqa: E402
 ST_OK, ST_FCS, ST_LENGTH, ST_POISON, ST_RETRY, ST_ERROR = range(6)
 FRAME_MIN = 64
 FRAME_MAX = 9216
-_C = ref.include_constants('bd_defs.vh', 'bd_lane.vh', 'bd_fcor.vh', 'bd_pcs.vh', 'bd_cdc.vh')
+_C = ref.include_constants('bd_defs.vh', 'bd_lane.vh', 'bd_fcor.vh', 'bd_pcs.vh', 'bd_cdc.vh',
+                           'bd_mrx.vh')
 PATH_LAT = _C['BD_LANE_RX_LAT'] + _C['BD_FCOR_AGE_BASE'] + _C['BD_PCS_RX_LAT'] + _C['BD_CDC_LAT']
 PATH_LAT_BYP = (_C['BD_LANE_RX_LAT'] + _C['BD_FCOR_AGE_BASE_BYP'] + _C['BD_PCS_RX_LAT'] +
                 _C['BD_CDC_LAT'])
@@ -20,9 +21,20 @@ GOOD_RESIDUE = 0x2144DF1C
 def parse_input(rec):
     beats = []
     for r in rec:
-        beats.append(dict(cycle=int(r[0]), valid=int(r[1]), vvalid=int(r[2]), vbad=int(r[3]),
-                          first=int(r[4]), byp=int(r[5]), poison=int(r[6]), age=int(r[7], 16),
-                          time=int(r[8], 16), words=ref.beat_words(r[10], r[9])))
+        beats.append(dict(cycle=int(r[0]), valid=int(r[1]), first=int(r[4]), byp=int(r[5]),
+                          poison=int(r[6]), age=int(r[7], 16), time=int(r[8], 16),
+                          words=ref.beat_words(r[10], r[9]), verdicts=[]))
+
+    # A bypass beat is held for a fixed delay, so a verdict counts for a first beat that came
+    # up to that delay before it
+    hold = _C['BD_MRX_BYP_DELAY']
+    j = 0
+    for r in rec:
+        if int(r[2]):
+            cyc = int(r[0])
+            while beats[j]['cycle'] < cyc - hold:
+                j += 1
+            beats[j]['verdicts'].append(int(r[3]))
     return beats
 
 
@@ -67,8 +79,7 @@ class Model:
         f['bytes'] += data
 
     def beat(self, b):
-        if b['vvalid']:
-            self.verdicts.append(b['vbad'])
+        self.verdicts.extend(b['verdicts'])
         if not b['valid']:
             return
         if b['byp'] and b['first']:

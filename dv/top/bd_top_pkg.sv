@@ -34,6 +34,7 @@ package bd_top_pkg;
     input int dir,
     input int on
   );
+  import "DPI-C" function void bd_model_latency_reset(input int dir);
   import "DPI-C" function void bd_model_garble(
     input int dir,
     input int on

@@ -319,7 +319,7 @@ module bd_top_tb;
   endtask
 
   // RX latency by error class
-  task automatic report_latency(input int dir, input int limit, input string what);
+  task automatic report_latency(input int dir, input int limit, input string what, input int spread_limit = 0);
     string names[3] = '{"0 errors", "1 to 15 errors", "uncorrectable"};
     for (int b = 0; b < 3; b++)
       $display("[%0d] %s latency, %s: %0d codewords, min %0d, max %0d cycles", cycle, what, names[b],
@@ -329,7 +329,7 @@ module bd_top_tb;
     measured({what, " latency, last codeword bit at lanes to last data byte"}, real'(bd_model_stat(dir, STAT_LAT_MAX)),
              real'(limit), 1, "cycles");
     measured({what, " latency spread for one codeword phase and byte position"},
-             real'(bd_model_stat(dir, STAT_LAT_SPREAD)), 0.0, 1, "cycles");
+             real'(bd_model_stat(dir, STAT_LAT_SPREAD)), real'(spread_limit), 1, "cycles");
   endtask
 
   task automatic report_tx_latency(input int dir);

@@ -29,7 +29,8 @@
     report_tx_latency(1);
   endtask
 
-  // Use case 1: every codeword with 0 to 16 errors, latency by error count
+  // Use case 1: every codeword with 0 to 16 errors, latency by error count at equal clocks, then again
+  // with B's clock 200 ppm slow, where the crossing may add its one cycle
   task automatic test_rx_latency();
     bit up;
     start_short(up);
@@ -48,11 +49,32 @@
       check(bd_model_stat(0, STAT_LAT_BUCKET + 3 * b) > 0, $sformatf("latency measured in error class %0d", b));
     check_counters(0);
     check_counters(1);
+
+    // Offset B's clock, so that the crossing drifts through every phase during the traffic
+    period_b = CORE_PERIOD * (1.0 + 200.0e-6);
+    bd_model_clocks(0, longint'(period_a * 1000.0), longint'(period_b * 1000.0));
+    bd_model_clocks(1, longint'(period_b * 1000.0), longint'(period_a * 1000.0));
+    $display("[%0d] B clock now %0.4f ps against A %0.4f ps", cycle, period_b, period_a);
+    cycles_a(1000);
+    bd_model_latency_reset(0);
+    bd_model_damage(0, DMG_RANDOM, 0, 16, 1, 0);
+    load(driver_a, "mixed.pcap", 3);
+    run_traffic(60000);
+    bd_model_damage(0, DMG_RANDOM, 0, 0, 1, 0);
+    cycles_a(600);
+    finish_both(1, 0);
+    report_latency(0, 56, "RX with a clock offset", 1);
+    for (int b = 0; b < 3; b++)
+      check(bd_model_stat(0, STAT_LAT_BUCKET + 3 * b) > 0,
+            $sformatf("latency with a clock offset measured in error class %0d", b));
+    check_counters(0);
   endtask
 
-  // DR-08: bypass latency and a detected error in the first beat
+  // DR-08: bypass latency and detected errors in the first beat of every 7th codeword, then one such
+  // codeword alone inside jumbo frames
   task automatic test_bypass_latency();
     bit up;
+    longint bad0;
     start_short(up);
     if (!up) return;
     regs_a.ctrl_bit(BD_CTRL_BYPASS_LSB, 1'b1);
@@ -68,6 +90,20 @@
     cycles_a(400);
     finish_both(1, 1);
     check(bd_model_stat(0, STAT_RX_BAD_STATUS) > 0, "frames with a detected error delivered poisoned in bypass");
+    report_latency(0, 24, "RX bypass");
+
+    // Damage the codewords that start in a window of six cycles, which is one or two of them
+    bad0 = bd_model_stat(0, STAT_RX_BAD_STATUS);
+    load(driver_a, "jumbo.pcap", 2);
+    cycles_a(300);
+    bd_model_damage(0, DMG_FIRST_BEAT, 1, 1, 1, 0);
+    cycles_a(6);
+    bd_model_damage(0, DMG_RANDOM, 0, 0, 1, 0);
+    run_traffic(60000);
+    finish_both(1, 1);
+    $display("[%0d] one detected error in a first beat: %0d frames poisoned", cycle,
+             bd_model_stat(0, STAT_RX_BAD_STATUS) - bad0);
+    check(bd_model_stat(0, STAT_RX_BAD_STATUS) > bad0, "the jumbo frame over a first-beat error is poisoned");
     report_latency(0, 24, "RX bypass");
   endtask
 
@@ -458,28 +494,72 @@
     finish_both(1, 1);
   endtask
 
-  // DR-04: bypass switched both ways under jumbo traffic
+  // DR-04: B's receiver switched into bypass and back in jumbo traffic at every marker period from
+  // N = 4 to 2^max_period (8 unless given; periods 9 to 13 take 17,000 to 270,000 cycles each). From
+  // the second period on, the period changes through a reset of both ports, and B's first register
+  // access after that reset writes the bypass on.
   task automatic test_bypass_switch();
     bit up;
-    longint bad0;
+    int took;
+    int max_log2;
+    int switches = 0;
+    longint bad0, lost0;
+    if (!$value$plusargs("max_period=%d", max_log2)) max_log2 = 8;
     start_short(up);
     if (!up) return;
-    load(driver_a, "jumbo.pcap", 4);
-    load(driver_b, "jumbo.pcap", 1);
-    cycles_a(600);
-    for (int step = 0; step < 2; step++) begin
-      garble(0, 1);
-      regs_b.ctrl_bit(BD_CTRL_BYPASS_LSB, step == 0);
-      cycles_a(150);
-      garble(0, 0);
-      cycles_a(600);
+    watchdog_limit = 4000000;
+    for (int p = 2; p <= max_log2; p++) begin
+      int period_cycles = int'(real'(1 << p) * 5.44);
+      if (p > 2) begin
+        garble(0, 1);
+        garble(1, 1);
+        #(period_a / 4.0);
+        a_core_n = 1'b0;
+        a_rx_n = 1'b0;
+        b_core_n = 1'b0;
+        b_rx_n = 1'b0;
+        bd_model_tx_restart(0);
+        bd_model_tx_restart(1);
+        cycles_a(20);
+        #(period_a / 4.0);
+        a_core_n = 1'b1;
+        a_rx_n = 1'b1;
+        b_core_n = 1'b1;
+        b_rx_n = 1'b1;
+        repeat (2) @(posedge regs_b.apb.vif.clk);
+        regs_b.apb.write(BD_REG_CTRL, BD_REG_CTRL_RESET | (32'd1 << BD_CTRL_BYPASS_LSB));
+        regs_b.lane_cfg(p, 2);
+        regs_a.lane_cfg(p, 2);
+        wait_link(20 * period_cycles + 20000, up, took);
+        check(up, $sformatf("link up at marker period %0d with B in bypass from reset", 1 << p));
+        if (!up) return;
+        cycles_a(period_cycles + 100);
+        garble(0, 0);
+        garble(1, 0);
+      end
+
+      // Switch both ways, each with a jumbo frame in flight when the next marker codeword starts
+      for (int step = 0; step < 2; step++) begin
+        bit on = p == 2 ? step == 0 : step == 1;
+        bad0 = bd_model_stat(0, STAT_RX_BAD_STATUS);
+        lost0 = bd_model_stat(0, STAT_RX_LOST);
+        load(driver_a, "jumbo.pcap", (period_cycles + 700) / 600 + 1);
+        cycles_a(300);
+        garble(0, 1);
+        regs_b.ctrl_bit(BD_CTRL_BYPASS_LSB, on);
+        cycles_a(period_cycles + 150);
+        garble(0, 0);
+        run_traffic(200000);
+        switches++;
+        $display("[%0d] N = %0d, bypass %s: %0d frames poisoned, %0d lost", cycle, 1 << p, on ? "on" : "off",
+                 bd_model_stat(0, STAT_RX_BAD_STATUS) - bad0, bd_model_stat(0, STAT_RX_LOST) - lost0);
+      end
     end
-    run_traffic(60000);
-    finish_both(1, 1);
+    finish_both(1, 0);
     bad0 = bd_model_stat(0, STAT_RX_BAD_STATUS);
-    $display("[%0d] bypass switched twice: %0d frames with poisoned status, %0d lost", cycle, bad0,
+    $display("[%0d] bypass switched %0d times: %0d frames with poisoned status, %0d lost", cycle, switches, bad0,
              bd_model_stat(0, STAT_RX_LOST));
-    check(bad0 >= 1 && bad0 <= 2, "a frame in progress ends poisoned at each switch, and no other");
+    check(bad0 >= 1 && bad0 <= switches, "at most the frame in progress ends poisoned at each switch");
     check(bd_model_stat(0, STAT_RX_LOST) == 0, "no frame lost over the switches");
   endtask
 

@@ -18,8 +18,8 @@ module bd_fcor_mode (
     output reg  bd_fcor_md_hold,
     output wire bd_fcor_md_switch,
     output wire bd_fcor_md_skip,
-    output reg  bd_fcor_byp_valid,
-    output reg  bd_fcor_byp_bad
+    output wire bd_fcor_byp_valid,
+    output wire bd_fcor_byp_bad
 );
 
   localparam [1:0] ST_NORMAL = 2'd0;
@@ -139,14 +139,9 @@ module bd_fcor_mode (
   );
 
   // Report the syndrome verdict of bypassed codewords
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bd_fcor_byp_valid <= 1'b0;
-      bd_fcor_byp_bad   <= 1'b0;
-    end else begin
-      bd_fcor_byp_valid <= bd_fsyn_syn_valid && syn_flag;
-      bd_fcor_byp_bad   <= bd_fsyn_syn_valid && syn_flag && bd_fsyn_syn_nz;
-    end
-  end
+  // The verdict leaves unregistered, because it must cross ahead of its codeword's first beat
+  // and every cycle here costs bypass latency on the core side.
+  assign bd_fcor_byp_valid = bd_fsyn_syn_valid && syn_flag;
+  assign bd_fcor_byp_bad   = bd_fsyn_syn_valid && syn_flag && bd_fsyn_syn_nz;
 
 endmodule

@@ -24,8 +24,10 @@ localparam [10:0] BD_MRX_MIN_HALVES = 11'd8;
 localparam integer BD_MRX_HALF_CNT_W = 11;
 localparam integer BD_MRX_LEN_W = 14;
 
-// Verdicts waiting for their codeword
+// Verdicts waiting for their codeword, and the bypass beat delay that lets them arrive first
 localparam integer BD_MRX_VERDICT_DEPTH = 4;
+localparam integer BD_MRX_BYP_DELAY = 3;
+localparam integer BD_MRX_HOLD_W = 1058;
 
 // Time stamp queue
 localparam integer BD_MRX_TS_DEPTH = 16;

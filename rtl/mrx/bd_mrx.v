@@ -53,6 +53,37 @@ module bd_mrx (
   `include "bd_mrx.vh"
   // verilator lint_on UNUSEDPARAM
 
+  // Hold bypass beats until their codeword's verdict has crossed. A beat that follows a held
+  // beat is held as well, so a mode switch never reorders the stream.
+  localparam integer HOLD_DEPTH = BD_MRX_BYP_DELAY;
+  reg  [   HOLD_DEPTH-1:0] hold_valid;
+  reg  [BD_MRX_HOLD_W-1:0] hold_beat   [0:HOLD_DEPTH-1];
+  reg  [             79:0] hold_time   [0:HOLD_DEPTH-1];
+  wire [BD_MRX_HOLD_W-1:0] in_beat = {
+    bd_cdc_age, bd_cdc_byp, bd_cdc_first, bd_cdc_poison, bd_cdc_ctrl, bd_cdc_words
+  };
+  wire                     hold_in = bd_cdc_valid & (bd_cdc_byp | (|hold_valid));
+  wire                     hold_out = hold_valid[HOLD_DEPTH-1];
+  wire [BD_MRX_HOLD_W-1:0] beat_s0 = hold_out ? hold_beat[HOLD_DEPTH-1] : in_beat;
+  wire                     valid_s0 = hold_out | (bd_cdc_valid & ~hold_in);
+  wire [             79:0] time_s0 = hold_out ? hold_time[HOLD_DEPTH-1] : time_now;
+  integer h;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) hold_valid <= {HOLD_DEPTH{1'b0}};
+    else hold_valid <= {hold_valid[HOLD_DEPTH-2:0], hold_in};
+  end
+
+  // Held beats keep their arrival time for the stamp, and need no reset
+  always @(posedge clk) begin
+    hold_beat[0] <= in_beat;
+    hold_time[0] <= time_now;
+    for (h = 1; h < HOLD_DEPTH; h = h + 1) begin
+      hold_beat[h] <= hold_beat[h-1];
+      hold_time[h] <= hold_time[h-1];
+    end
+  end
+
   // Delineation
   wire [BD_MRX_SE_W*BD_MRX_BEAT_SEGS-1:0] bd_mrx_delin_seg;
   wire [                             3:0] bd_mrx_delin_count;
@@ -67,13 +98,13 @@ module bd_mrx (
   bd_mrx_delin u_delin (
       .clk                      (clk),
       .rst_n                    (rst_n),
-      .bd_cdc_valid             (bd_cdc_valid),
-      .bd_cdc_words             (bd_cdc_words),
-      .bd_cdc_ctrl              (bd_cdc_ctrl),
-      .bd_cdc_poison            (bd_cdc_poison),
-      .bd_cdc_first             (bd_cdc_first),
-      .bd_cdc_byp               (bd_cdc_byp),
-      .bd_cdc_age               (bd_cdc_age),
+      .bd_cdc_valid             (valid_s0),
+      .bd_cdc_words             (beat_s0[1023:0]),
+      .bd_cdc_ctrl              (beat_s0[1039:1024]),
+      .bd_cdc_poison            (beat_s0[1043:1040]),
+      .bd_cdc_first             (beat_s0[1044]),
+      .bd_cdc_byp               (beat_s0[1045]),
+      .bd_cdc_age               (beat_s0[1057:1046]),
       .bd_cdc_verdict_valid     (bd_cdc_verdict_valid),
       .bd_cdc_verdict_bad       (bd_cdc_verdict_bad),
       .bd_mrx_delin_seg         (bd_mrx_delin_seg),
@@ -81,7 +112,7 @@ module bd_mrx (
       .bd_mrx_delin_patch       (bd_mrx_delin_patch),
       .bd_mrx_delin_patch_status(bd_mrx_delin_patch_status),
       .bd_mrx_delin_tail_open   (bd_mrx_delin_tail_open),
-      .time_now                 (time_now),
+      .time_now                 (time_s0),
       .bd_mrx_delin_sof_s1      (bd_mrx_delin_sof_s1),
       .bd_mrx_delin_sof_time_s1 (bd_mrx_delin_sof_time_s1),
       .bd_mrx_delin_sof_age_s1  (bd_mrx_delin_sof_age_s1),
