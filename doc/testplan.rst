@@ -394,21 +394,24 @@ build.
      - pass
      - Zeroed codewords found uncorrectable, the jumbo frame not delivered as OK
    * - ``rx_latency``
-     - fail (known issue)
-     - RX latency 46 to 52 cycles (limit 56) for 0 to 15 errors. Spread
-       2 cycles within one phase and byte position (limit 0), and no sample for
-       uncorrectable codewords
+     - pass
+     - RX latency 45 to 52 cycles (limit 56) for 0 to 15 errors and
+       uncorrectable (17 samples), spread 0 in every group at equal clocks; with
+       B 200 ppm slow 45 to 52 cycles, spread 1 (limit 1)
    * - ``bypass_latency``
      - fail (known issue)
-     - Bypass latency 19 to 221 cycles (limit 24). Of 128 frames 27 arrive OK,
-       32 with a bad status and 18 are lost, with 51 mismatches. The decoder
-       verdicts agree with reedsolo
+     - Every frame matches the model and every frame over a detected error is
+       poisoned. Bypass latency 17 to 24 cycles except a few samples of 105 to
+       285 cycles (limit 24), one reedsolo mismatch
    * - ``bypass_switch``
      - fail (known issue)
-     - One frame poisoned and two lost over two switches (limit none lost)
+     - 14 switches at N = 4 to 256: 6 frames poisoned, 9 lost (limit none
+       lost), 11 reedsolo mismatches
    * - ``timestamps``
      - fail (known issue)
-     - TX stamps exact, RX stamp error spread 1 cycle over 128 frames (limit 0)
+     - TX stamps exact, RX stamp error spread 1 cycle over 128 frames (limit 0);
+       the error is one value for START headers at lane bits 60 to 124 and one
+       less for bits 0 to 59
    * - ``throughput_64``, ``throughput_jumbo``, ``throughput_mixed``
      - pass (``make test-top-long``)
      - Link up after 133,860 cycles, 700 seconds a test. MAC rate over 45,000
@@ -428,26 +431,20 @@ Known issues
 
    * - Test
      - Issue
-   * - ``rx_latency``
-     - The latency varies by 2 cycles within one group of codeword phase
-       (index mod 25) and byte position. In the widest group a clean codeword
-       took 52 cycles and one with 14 errors took 50, so the spread does not
-       grow with the error count. It more likely comes from the RX bus, which
-       realigns every frame to a segment boundary, and the grouping does not
-       yet include the frame start. The model measures latency at the last byte
-       of a codeword that reaches the client, and the port ends a poisoned frame
-       early, so uncorrectable codewords get no sample.
    * - ``bypass_latency``
-     - In bypass the port loses frames, delivers frames from codewords with a
-       detected error as OK or with an FCS error instead of poisoned. The
-       decoder verdicts themselves agree with reedsolo, so the fault lies after
-       the decoder.
+     - Frames over detected errors are poisoned, because the MAC holds bypass
+       beats until their verdict has crossed. A few latency samples still read
+       105 to 285 cycles, whose cause was not found.
    * - ``bypass_switch``
-     - Two frames are lost over the two switches, where the fix of DR-04 allows
-       one poisoned frame at each switch and no loss.
+     - A switch into bypass drops the codewords still in the codeword buffer,
+       so a frame that starts in them is lost. A switch back to normal also
+       loses a frame in about half the cases. Periods from N = 512 up are not
+       run (``bypass_switch@max_period=13`` runs them).
    * - ``timestamps``
-     - The RX stamp differs from the lane arrival cycle by one of two values at
-       equal clocks in fixed phase, where the interface requires it exact.
+     - The stamp delay is counted in realigned lane words, but the lane aligner
+       shifts each lane by its bit offset, so a header in the part of a word that
+       arrived a cycle later is stamped a cycle early. The fix needs the aligner's
+       bit offset of the latest lane.
    * - all tests at N = 16 and above
      - A receiver has no descrambler state until its first marker after lock,
        but local fault clears at alignment, so frames that arrive in between are

@@ -1142,8 +1142,12 @@ static void record_rx_stamp(struct link *lk, struct line_frame *lf)
 
 static void delivered(struct link *lk, struct line_frame *lf, int len, int status)
 {
+    // Take latency only from a delivery that holds the frame's own bytes, because a frame with a bad
+    // status is matched to the next damaged line frame, which need not be the one it came from
+    const unsigned char *bytes = lf->rx_bytes ? lf->rx_bytes : lf->bytes;
     lf->delivered = 1;
-    measure_latency(lk, lk->rx_ptr, len, status, lf->cut_cw);
+    if (len <= lf->len && !memcmp(bytes, lk->rx_buf, (size_t)len))
+        measure_latency(lk, lk->rx_ptr, len, status, lf->cut_cw);
     record_rx_stamp(lk, lf);
     lk->rx_ptr++;
 }
@@ -1216,7 +1220,9 @@ static void check_rx_frame(struct link *lk, int dir, int status, int retry)
     if (status != ST_OK && lk->in_frame && (lk->frame_damaged || lk->frame_garbled)) {
         if (lk->rx_early++ == 0) {
             lk->rx_bad_status++;
-            measure_latency(lk, -2, len, status, lk->frame_cut_cw);
+            if (len <= lk->frame_len &&
+                !memcmp(lk->frame_flipped ? lk->frame_rx_buf : lk->frame_buf, lk->rx_buf, (size_t)len))
+                measure_latency(lk, -2, len, status, lk->frame_cut_cw);
             return;
         }
         snprintf(text, sizeof(text), "damaged line frame %d delivered in %d parts, the last of %d bytes status %d",
