@@ -401,8 +401,8 @@ build.
    * - ``bypass_latency``
      - fail (known issue)
      - Every frame matches the model and every frame over a detected error is
-       poisoned. Bypass latency 17 to 24 cycles except a few samples of 105 to
-       285 cycles (limit 24), one reedsolo mismatch
+       poisoned. Bypass latency 17 to 24 cycles (limit 24), spread 0. One
+       reedsolo mismatch (bypass data differs from the received data)
    * - ``bypass_switch``
      - fail (known issue)
      - 14 switches at N = 4 to 256: 6 frames poisoned, 9 lost (limit none
@@ -433,8 +433,9 @@ Known issues
      - Issue
    * - ``bypass_latency``
      - Frames over detected errors are poisoned, because the MAC holds bypass
-       beats until their verdict has crossed. A few latency samples still read
-       105 to 285 cycles, whose cause was not found.
+       beats until their verdict has crossed, and the latency is met. The
+       reedsolo check still reports one bypass codeword whose delivered data
+       differs from the received data, whose cause was not found.
    * - ``bypass_switch``
      - A switch into bypass drops the codewords still in the codeword buffer,
        so a frame that starts in them is lost. A switch back to normal also

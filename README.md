@@ -73,7 +73,7 @@ it.
 | Figure | Specification | Measured | Target |
 |---|---|---|---|
 | RX latency with FEC, last codeword bit at the lanes to its last byte on the client bus | at most 56 cycles, identical for 0 to 15 errors and uncorrectable | 45 to 52 cycles; spread 0 for 0 to 15 errors and uncorrectable at equal clocks, 1 cycle with a 200 ppm offset | `make test-top-rx_latency` |
-| RX latency in bypass | at most 24 cycles | 17 to 24 cycles for all but a few samples (known issue) | `make test-top-bypass_latency` |
+| RX latency in bypass | at most 24 cycles | 17 to 24 cycles, spread 0 at equal clocks | `make test-top-bypass_latency` |
 | TX latency, client to lanes | at most 24 cycles | 14 to 20 cycles | `make test-top` (tx_latency) |
 | Lock under 32 cycles of skew, lane reorder and +-200 ppm | lock | locked, skew register 32, lane map correct, no frame lost in 4,096 each way | `make test-top` (bringup, ppm) |
 | 15 errors in every codeword, markers included | lock kept, frames exact | 551 codewords, lock kept, every frame exact | `make test-top` (markers_15) |
@@ -107,7 +107,7 @@ which run in CI and are reported without failing it.
 | Issue | Reason or state |
 |---|---|
 | Retry (`llr`) and credit flow control (`cbf`) are not built | `tx_credit_ok` is driven all ones, the credit release and drained inputs are ignored, and the retry and credit registers have no effect. The protocol is specified in `doc/retry.rst` and model-checked. |
-| `make test-top-bypass_latency` fails | In bypass every frame over a detected error arrives poisoned and no undamaged frame is lost, but a few latency samples read 105 to 285 cycles (cause not found), and the reedsolo check reports one mismatch on the first bypass codeword. |
+| `make test-top-bypass_latency` fails | Latency and every frame meet the limits and the model, and every frame over a detected error arrives poisoned, but the reedsolo check reports one bypass codeword whose delivered data differs from the received data (cause not found). |
 | `make test-top-bypass_switch` fails | Each of 14 switches at N = 4 to 256 hits one frame, but 9 of those frames are lost instead of poisoned, and the reedsolo check reports bypass codewords that differ from the received ones. N = 512 to 8,192 are not run. |
 | `make test-top-timestamps` fails | RX stamps are taken on the realigned lane words and miss the lane alignment bit offset, so they are one cycle early for headers in the part of a lane word that arrived a cycle later. TX stamps are exact. |
 | `make test-lane-known` fails | 32 cycles of skew cannot be resolved at marker periods 4 and 8, because markers closer than twice the skew make the lane pairing ambiguous. The specification limits the range there. |
