@@ -319,10 +319,11 @@ bus, so the sample is compared with clean codewords whose first data beat holds
 the end word of a frame, at the same phase.
 
 In bypass the syndrome verdict of a codeword reaches the core side up to three
-cycles after the codeword's first beat. The MAC holds every bypass beat for
-exactly three cycles, so the verdict is known before any word of the codeword is
-delineated and every block of a codeword with a nonzero syndrome is poisoned.
-The hold is included in the bypass latency above.
+cycles after the codeword's first beat. The MAC holds every bypass beat for two
+cycles and classifies its words in a third before it applies the verdict, so the
+verdict is known before any word of the codeword is delineated and every block
+of a codeword with a nonzero syndrome is poisoned. The hold is included in the
+bypass latency above.
 
 Time stamps
 -----------

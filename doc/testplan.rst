@@ -395,9 +395,9 @@ build.
      - Zeroed codewords found uncorrectable, the jumbo frame not delivered as OK
    * - ``rx_latency``
      - pass
-     - RX latency 45 to 52 cycles (limit 56) for 0 to 15 errors and
+     - RX latency 46 to 53 cycles (limit 56) for 0 to 15 errors and
        uncorrectable (17 samples), spread 0 in every group at equal clocks; with
-       B 200 ppm slow 45 to 52 cycles, spread 1 (limit 1)
+       B 200 ppm slow spread 1 (limit 1)
    * - ``bypass_latency``
      - fail (known issue)
      - Every frame matches the model and every frame over a detected error is

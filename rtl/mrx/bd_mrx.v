@@ -53,9 +53,10 @@ module bd_mrx (
   `include "bd_mrx.vh"
   // verilator lint_on UNUSEDPARAM
 
-  // Hold bypass beats until their codeword's verdict has crossed. A beat that follows a held
-  // beat is held as well, so a mode switch never reorders the stream.
-  localparam integer HOLD_DEPTH = BD_MRX_BYP_DELAY;
+  // Hold bypass beats until their codeword's verdict has crossed, less the cycle that
+  // delineation takes before it applies the verdict. A beat that follows a held beat is held as
+  // well, so a mode switch never reorders the stream.
+  localparam integer HOLD_DEPTH = BD_MRX_BYP_DELAY - 1;
   reg  [   HOLD_DEPTH-1:0] hold_valid;
   reg  [BD_MRX_HOLD_W-1:0] hold_beat   [0:HOLD_DEPTH-1];
   reg  [             79:0] hold_time   [0:HOLD_DEPTH-1];

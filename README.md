@@ -72,7 +72,7 @@ it.
 
 | Figure | Specification | Measured | Target |
 |---|---|---|---|
-| RX latency with FEC, last codeword bit at the lanes to its last byte on the client bus | at most 56 cycles, identical for 0 to 15 errors and uncorrectable | 45 to 52 cycles; spread 0 for 0 to 15 errors and uncorrectable at equal clocks, 1 cycle with a 200 ppm offset | `make test-top-rx_latency` |
+| RX latency with FEC, last codeword bit at the lanes to its last byte on the client bus | at most 56 cycles, identical for 0 to 15 errors and uncorrectable | 46 to 53 cycles; spread 0 for 0 to 15 errors and uncorrectable at equal clocks, 1 cycle with a 200 ppm offset | `make test-top-rx_latency` |
 | RX latency in bypass | at most 24 cycles | 17 to 24 cycles, spread 0 at equal clocks | `make test-top-bypass_latency` |
 | TX latency, client to lanes | at most 24 cycles | 14 to 20 cycles | `make test-top` (tx_latency) |
 | Lock under 32 cycles of skew, lane reorder and +-200 ppm | lock | locked, skew register 32, lane map correct, no frame lost in 4,096 each way | `make test-top` (bringup, ppm) |
