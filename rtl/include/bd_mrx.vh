@@ -9,8 +9,9 @@ localparam integer BD_MRX_SE_EMPTY = 130;
 localparam integer BD_MRX_SE_STATUS = 134;
 localparam integer BD_MRX_SE_CLASS = 137;
 localparam integer BD_MRX_SE_SEQ = 140;
-localparam integer BD_MRX_SE_TS = 152;
-localparam integer BD_MRX_SE_W = 153;
+localparam integer BD_MRX_SE_REPLAY = 152;
+localparam integer BD_MRX_SE_TS = 154;
+localparam integer BD_MRX_SE_W = 155;
 
 // Segments one beat can complete, and the segment buffer
 localparam integer BD_MRX_BEAT_SEGS = 9;
@@ -23,8 +24,10 @@ localparam [10:0] BD_MRX_MIN_HALVES = 11'd8;
 localparam integer BD_MRX_HALF_CNT_W = 11;
 localparam integer BD_MRX_LEN_W = 14;
 
-// Verdicts waiting for their codeword
+// Verdicts waiting for their codeword, and the bypass beat delay that lets them arrive first
 localparam integer BD_MRX_VERDICT_DEPTH = 4;
+localparam integer BD_MRX_BYP_DELAY = 3;
+localparam integer BD_MRX_HOLD_W = 1058;
 
 // Time stamp queue
 localparam integer BD_MRX_TS_DEPTH = 16;
