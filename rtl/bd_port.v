@@ -190,9 +190,7 @@ module bd_port (
   wire           bd_lane_tx_beat_valid;
   wire           bd_lane_tx_beat_marker;
   wire [    3:0] bd_lane_tx_beat_mark;
-  /* verilator lint_off UNUSEDSIGNAL */  // unit event without a register yet
   wire [    4:0] bd_lane_ev_inj_sym;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire           bd_pcs_req;
   wire           bd_pcs_slot_req;
   /* verilator lint_off UNUSEDSIGNAL */  // retry and credit units not built yet
@@ -200,10 +198,8 @@ module bd_port (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [ 1027:0] bd_pcs_tx_beat;
   wire [    3:0] bd_pcs_tx_beat_mark;
-  /* verilator lint_off UNUSEDSIGNAL */  // unit event without a register yet
   wire [    1:0] bd_pcs_ev_msg_sent;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */  // unit event without a register yet
+  /* verilator lint_off UNUSEDSIGNAL */  // pcs times each beat from its own request
   wire           bd_mtx_beat_valid;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [ 1023:0] bd_mtx_beat;
@@ -228,9 +224,7 @@ module bd_port (
   wire           bd_fsyn_syn_valid;
   wire [  299:0] bd_fsyn_syn;
   wire           bd_fsyn_syn_nz;
-  /* verilator lint_off UNUSEDSIGNAL */  // unit event without a register yet
   wire           bd_fsyn_syn_marker;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [  999:0] bd_fsyn_raw_sym;
   wire           bd_fsyn_raw_valid;
   wire           bd_fsyn_raw_cw_start;
@@ -297,15 +291,13 @@ module bd_port (
   wire           bd_cdc_local_fault;
   wire           bd_cdc_remote_fault;
   wire           bd_cdc_link_up;
-  /* verilator lint_off UNUSEDSIGNAL */  // unit event without a register yet
+  /* verilator lint_off UNUSEDSIGNAL */  // the register block reads the copy itself
   wire           bd_cdc_rxcnt_fresh;
   /* verilator lint_on UNUSEDSIGNAL */
   wire           bd_cdc_ovf;
   wire           bd_cdc_unf;
   wire           bd_cdc_msg_ovf;
-  /* verilator lint_off UNUSEDSIGNAL */  // unit event without a register yet
   wire           bd_cdc_ev_delete;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // RX status carried to the core domain
   localparam integer RX_STAT_W = 49;
@@ -359,6 +351,10 @@ module bd_port (
   assign rx_events[BD_RXCNT_CORR_SYM*RX_EV_W+:RX_EV_W] = {3'd0, bd_fcor_ev_corr_sym};
   assign rx_events[BD_RXCNT_INVALID_BLOCK*RX_EV_W+:RX_EV_W] = {5'd0, bd_pcs_ev_bad_block};
   assign rx_events[BD_RXCNT_MSG_DROP*RX_EV_W+:RX_EV_W] = {3'd0, bd_pcs_ev_msg_drop};
+  assign rx_events[BD_RXCNT_MK_CW*RX_EV_W+:RX_EV_W] = {
+    7'd0, bd_fsyn_syn_valid & bd_fsyn_syn_marker
+  };
+  assign rx_events[BD_RXCNT_CDC_DELETE*RX_EV_W+:RX_EV_W] = {7'd0, bd_cdc_ev_delete};
 
   // MAC statistics events
   wire [ 1:0] bd_mtx_ev_frames;
@@ -367,40 +363,22 @@ module bd_port (
   wire [ 1:0] bd_mtx_ev_err;
   wire [ 1:0] bd_mtx_ev_oversize;
   wire [ 1:0] bd_mtx_ev_drop;
-  /* verilator lint_off UNUSEDSIGNAL */  // unit event without a register yet
   wire [ 1:0] bd_mtx_ev_abort;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */  // unit event without a register yet
   wire [ 4:0] bd_mtx_ev_debt_paid;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */  // unit event without a register yet
   wire [ 4:0] bd_mtx_ev_filler;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */  // unit event without a register yet
   wire        bd_mtx_ev_ts_lost;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [ 1:0] bd_mrx_ev_frames;
   wire [14:0] bd_mrx_ev_bytes;
   wire [13:0] bd_mrx_ev_bins;
   wire [ 1:0] bd_mrx_ev_fcs;
   wire [ 1:0] bd_mrx_ev_length;
   wire [ 1:0] bd_mrx_ev_poison;
-  /* verilator lint_off UNUSEDSIGNAL */  // unit event without a register yet
   wire [ 1:0] bd_mrx_ev_retry;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [ 1:0] bd_mrx_ev_error;
-  /* verilator lint_off UNUSEDSIGNAL */  // unit event without a register yet
   wire [ 2:0] bd_mrx_ev_msg_drop;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */  // unit event without a register yet
   wire [ 2:0] bd_mrx_ev_empty_frame;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */  // unit event without a register yet
   wire        bd_mrx_ev_verdict_bad;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */  // unit event without a register yet
   wire        bd_mrx_ev_overflow;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [25:0] mtx_stat_frame;
   wire [25:0] mrx_stat_frame;
 
@@ -437,10 +415,33 @@ module bd_port (
 
   assign tx_credit_ok = {BD_LANES{1'b1}};
 
+  // Events and alarms driven by the retry and credit units
+  wire        bd_llr_ev_nack_sent;
+  wire        bd_llr_ev_nack_taken;
+  wire        bd_llr_ev_replay;
+  wire        bd_llr_ev_timeout;
+  wire [ 1:0] bd_llr_ev_dup;
+  wire        bd_llr_ev_future;
+  wire        bd_llr_ev_init;
+  wire        bd_llr_alarm_timeout;
+  wire [ 1:0] bd_cbf_ev_drop;
+  wire        bd_cbf_ev_overflow;
+  wire        bd_cbf_alarm_overflow;
+
+  assign bd_llr_ev_nack_sent   = 1'b0;
+  assign bd_llr_ev_nack_taken  = 1'b0;
+  assign bd_llr_ev_replay      = 1'b0;
+  assign bd_llr_ev_timeout     = 1'b0;
+  assign bd_llr_ev_dup         = 2'd0;
+  assign bd_llr_ev_future      = 1'b0;
+  assign bd_llr_ev_init        = 1'b0;
+  assign bd_llr_alarm_timeout  = 1'b0;
+  assign bd_cbf_ev_drop        = 2'd0;
+  assign bd_cbf_ev_overflow    = 1'b0;
+  assign bd_cbf_alarm_overflow = 1'b0;
+
   // Register block
-  bd_csr #(
-      .RXCNT_NUM(BD_RXCNT_NUM)
-  ) u_csr (
+  bd_csr u_csr (
       .clk                   (clk_core),
       .rst_n                 (rst_core_sync_n),
       .psel                  (psel),
@@ -470,6 +471,28 @@ module bd_port (
       .bd_mtx_ev_bytes       ({1'b0, bd_mtx_ev_bytes}),
       .bd_mrx_ev_frame       (mrx_stat_frame),
       .bd_mrx_ev_bytes       ({1'b0, bd_mrx_ev_bytes}),
+      .bd_mtx_ev_abort       (bd_mtx_ev_abort),
+      .bd_mtx_ev_debt_paid   (bd_mtx_ev_debt_paid),
+      .bd_mtx_ev_filler      (bd_mtx_ev_filler),
+      .bd_mtx_ev_ts_lost     (bd_mtx_ev_ts_lost),
+      .bd_pcs_ev_msg_sent    (bd_pcs_ev_msg_sent),
+      .bd_lane_ev_inj_sym    (bd_lane_ev_inj_sym),
+      .bd_mrx_ev_retry       (bd_mrx_ev_retry),
+      .bd_mrx_ev_msg_drop    (bd_mrx_ev_msg_drop),
+      .bd_mrx_ev_empty_frame (bd_mrx_ev_empty_frame),
+      .bd_mrx_ev_verdict_bad (bd_mrx_ev_verdict_bad),
+      .bd_mrx_ev_overflow    (bd_mrx_ev_overflow),
+      .bd_llr_ev_nack_sent   (bd_llr_ev_nack_sent),
+      .bd_llr_ev_nack_taken  (bd_llr_ev_nack_taken),
+      .bd_llr_ev_replay      (bd_llr_ev_replay),
+      .bd_llr_ev_timeout     (bd_llr_ev_timeout),
+      .bd_llr_ev_dup         (bd_llr_ev_dup),
+      .bd_llr_ev_future      (bd_llr_ev_future),
+      .bd_llr_ev_init        (bd_llr_ev_init),
+      .bd_cbf_ev_drop        (bd_cbf_ev_drop),
+      .bd_cbf_ev_overflow    (bd_cbf_ev_overflow),
+      .bd_llr_alarm_timeout  (bd_llr_alarm_timeout),
+      .bd_cbf_alarm_overflow (bd_cbf_alarm_overflow),
       .cfg_bypass            (cfg_bypass),
       .cfg_fault_en          (cfg_fault_en),
       .cfg_prbs_tx_en        (cfg_prbs_tx_en),

@@ -49,11 +49,12 @@ REGS = [
     ("IRQ_PENDING", 0x148, "RO", []),
     ("TX_STAT", 0x200, "RO", [], 14, 8),
     ("RX_STAT", 0x300, "RO", [], 14, 8),
-    ("RX_CNT", 0x400, "RO", [], 37, 4),
+    ("RX_CNT", 0x400, "RO", [], 39, 4),
+    ("EV_STAT", 0x500, "RO", [], 20, 8),
 ]
 
 IRQ_BITS = ["LOCK_LOST", "ALIGN_CHANGE", "LOCAL_FAULT", "REMOTE_FAULT", "DEG_ALARM",
-            "UNCORR", "CDC_ERR", "SKEW_ERR"]
+            "UNCORR", "CDC_ERR", "SKEW_ERR", "CREDIT_OVERFLOW", "RETRY_TIMEOUT"]
 
 # Statistics order; the frame events use the first thirteen indexes
 STATS = ["FRAMES_OK", "FCS_ERR", "LEN_ERR", "POISONED", "BIN_64", "BIN_65_127",
@@ -62,7 +63,19 @@ STATS = ["FRAMES_OK", "FCS_ERR", "LEN_ERR", "POISONED", "BIN_64", "BIN_65_127",
 
 RX_CNT = ([("BAD_MK", 8), ("BIP_ERR", 8), ("PRBS_ERR", 8), ("CORR_CW", 1),
            ("UNCORR_CW", 1), ("CORR_SYM", 1), ("LANE_SYM", 8), ("INVALID_BLOCK", 1),
-           ("MSG_DROP", 1)])
+           ("MSG_DROP", 1), ("MK_CW", 1), ("CDC_DELETE", 1)])
+
+# Unit event counters: name and width of the per-cycle count input
+EVENTS = [("TX_ABORT", 2), ("TX_DEBT_PAID", 5), ("TX_FILLER", 5), ("TX_TS_LOST", 1),
+          ("TX_MSG_SENT", 2), ("TX_INJ_SYM", 5), ("RX_RETRY", 2), ("RX_MSG_DROP", 3),
+          ("RX_EMPTY_FRAME", 3), ("RX_VERDICT_BAD", 1), ("RX_OVERFLOW", 1),
+          ("LLR_NACK_SENT", 1), ("LLR_NACK_TAKEN", 1), ("LLR_REPLAY", 1), ("LLR_TIMEOUT", 1),
+          ("LLR_DUP", 2), ("LLR_FUTURE", 1), ("LLR_INIT", 1), ("CBF_DROP", 2),
+          ("CBF_OVERFLOW", 1)]
+
+# Port widths of the register block
+PORTS = [("APB_ADDR", 12), ("APB_DATA", 32), ("APB_STRB", 4), ("APB_PROT", 3),
+         ("RXCNT", 32), ("IRQ", len(IRQ_BITS))]
 
 
 def irq_fields():
@@ -115,6 +128,17 @@ def write_vh(regs):
         add(f"localparam integer BD_RXCNT_{cnt} = {index};")
         index += num
     add(f"localparam integer BD_RXCNT_NUM = {index};")
+    add("")
+    add("// Unit event counter indexes and per-cycle count widths")
+    for i, (event, width) in enumerate(EVENTS):
+        add(f"localparam integer BD_EVS_{event} = {i};")
+        add(f"localparam integer BD_EVS_{event}_W = {width};")
+    add(f"localparam integer BD_EVS_NUM = {len(EVENTS)};")
+    add(f"localparam integer BD_EVS_INC_W = {max(w for _, w in EVENTS)};")
+    add("")
+    add("// Register block port widths")
+    for port, width in PORTS:
+        add(f"localparam integer BD_{port}_W = {width};")
     return "\n".join(lines) + "\n"
 
 
@@ -125,7 +149,7 @@ def write_h(regs):
     add = lines.append
     for name, offset, access, fields, count, stride, reset in regs:
         add(f"/* {name} ({access}) */")
-        if name in ("TX_STAT", "RX_STAT"):
+        if name in ("TX_STAT", "RX_STAT", "EV_STAT"):
             add(f"#define BD_REG_{name}_LO(i) (0x{offset:03X}u + {stride}u * (unsigned)(i))")
             add(f"#define BD_REG_{name}_HI(i) (0x{offset + 4:03X}u + {stride}u * (unsigned)(i))")
             add(f"#define BD_REG_{name}_NUM {count}u")
@@ -153,6 +177,10 @@ def write_h(regs):
         else:
             add(f"#define BD_RXCNT_{cnt} {index}u")
         index += num
+    add("")
+    add("/* Unit event counter indexes */")
+    for i, (event, _) in enumerate(EVENTS):
+        add(f"#define BD_EVS_{event} {i}u")
     add("")
     add("#endif")
     return "\n".join(lines) + "\n"

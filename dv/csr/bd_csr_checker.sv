@@ -9,8 +9,8 @@ module bd_csr_checker (
     input wire        pslverr,
     input wire [31:0] prdata,
     input wire        irq,
-    input wire [ 7:0] irq_status,
-    input wire [ 7:0] irq_enable_q,
+    input wire [ 9:0] irq_status,
+    input wire [ 9:0] irq_enable_q,
     input wire [79:0] time_now,
     input wire [31:0] time_incr,
     input wire        time_load

@@ -47,12 +47,13 @@ static const struct entry table[] = {
     REG(LANE_MAP, BD_LANE_MAP_MAP_MASK),
     REG(LINK_STATUS, BD_LINK_STATUS_LOCAL_FAULT_MASK | BD_LINK_STATUS_REMOTE_FAULT_MASK |
                          BD_LINK_STATUS_DEG_ALARM_MASK | BD_LINK_STATUS_CDC_ERR_MASK),
-    REG(IRQ_STATUS, 0xFFu),
+    REG(IRQ_STATUS, 0x3FFu),
     REG(IRQ_ENABLE, BD_IRQ_ENABLE_LOCK_LOST_MASK | BD_IRQ_ENABLE_ALIGN_CHANGE_MASK |
                         BD_IRQ_ENABLE_LOCAL_FAULT_MASK | BD_IRQ_ENABLE_REMOTE_FAULT_MASK |
                         BD_IRQ_ENABLE_DEG_ALARM_MASK | BD_IRQ_ENABLE_UNCORR_MASK |
-                        BD_IRQ_ENABLE_CDC_ERR_MASK | BD_IRQ_ENABLE_SKEW_ERR_MASK),
-    REG(IRQ_PENDING, 0xFFu),
+                        BD_IRQ_ENABLE_CDC_ERR_MASK | BD_IRQ_ENABLE_SKEW_ERR_MASK |
+                        BD_IRQ_ENABLE_CREDIT_OVERFLOW_MASK | BD_IRQ_ENABLE_RETRY_TIMEOUT_MASK),
+    REG(IRQ_PENDING, 0x3FFu),
 };
 
 /* Look a register up by name; arrays are NAME<index> */
@@ -93,9 +94,49 @@ int csr_header_lookup(const char *name, int *offset, int *reset, int *fields) {
     *offset = (int)(strcmp(base, "LO") == 0 ? BD_REG_RX_STAT_LO(index) : BD_REG_RX_STAT_HI(index));
     return 1;
   }
+  if (sscanf(name, "EV_STAT%d_%3s", &index, base) == 2 && index < (int)BD_REG_EV_STAT_NUM) {
+    *offset = (int)(strcmp(base, "LO") == 0 ? BD_REG_EV_STAT_LO(index) : BD_REG_EV_STAT_HI(index));
+    return 1;
+  }
   if (sscanf(name, "RX_CNT%d", &index) == 1 && index < (int)BD_REG_RX_CNT_NUM) {
     *offset = (int)BD_REG_RX_CNT(index);
     return 1;
   }
   return 0;
+}
+
+/* Counter indexes and interrupt bits by name, -1 when the header lacks one */
+struct index_entry {
+  const char *name;
+  int value;
+};
+
+#define IDX(n) {#n, (int)(n)}
+
+static const struct index_entry indexes[] = {
+    IDX(BD_EVS_TX_ABORT),       IDX(BD_EVS_TX_DEBT_PAID),     IDX(BD_EVS_TX_FILLER),
+    IDX(BD_EVS_TX_TS_LOST),     IDX(BD_EVS_TX_MSG_SENT),      IDX(BD_EVS_TX_INJ_SYM),
+    IDX(BD_EVS_RX_RETRY),       IDX(BD_EVS_RX_MSG_DROP),      IDX(BD_EVS_RX_EMPTY_FRAME),
+    IDX(BD_EVS_RX_VERDICT_BAD), IDX(BD_EVS_RX_OVERFLOW),      IDX(BD_EVS_LLR_NACK_SENT),
+    IDX(BD_EVS_LLR_NACK_TAKEN), IDX(BD_EVS_LLR_REPLAY),       IDX(BD_EVS_LLR_TIMEOUT),
+    IDX(BD_EVS_LLR_DUP),        IDX(BD_EVS_LLR_FUTURE),       IDX(BD_EVS_LLR_INIT),
+    IDX(BD_EVS_CBF_DROP),       IDX(BD_EVS_CBF_OVERFLOW),     IDX(BD_RXCNT_MSG_DROP),
+    IDX(BD_RXCNT_MK_CW),        IDX(BD_RXCNT_CDC_DELETE),     IDX(BD_STAT_BIN_64),
+    IDX(BD_STAT_BIN_1519_MAX),  IDX(BD_STAT_LEN_ERR),
+    IDX(BD_IRQ_STATUS_LOCK_LOST_SHIFT),       IDX(BD_IRQ_STATUS_ALIGN_CHANGE_SHIFT),
+    IDX(BD_IRQ_STATUS_LOCAL_FAULT_SHIFT),     IDX(BD_IRQ_STATUS_REMOTE_FAULT_SHIFT),
+    IDX(BD_IRQ_STATUS_DEG_ALARM_SHIFT),       IDX(BD_IRQ_STATUS_UNCORR_SHIFT),
+    IDX(BD_IRQ_STATUS_CDC_ERR_SHIFT),         IDX(BD_IRQ_STATUS_SKEW_ERR_SHIFT),
+    IDX(BD_IRQ_STATUS_CREDIT_OVERFLOW_SHIFT), IDX(BD_IRQ_STATUS_RETRY_TIMEOUT_SHIFT),
+};
+
+#ifdef __cplusplus
+extern "C"
+#endif
+int csr_header_index(const char *name) {
+  unsigned i;
+  for (i = 0; i < sizeof(indexes) / sizeof(indexes[0]); i++) {
+    if (strcmp(name, indexes[i].name) == 0) return indexes[i].value;
+  }
+  return -1;
 }

@@ -3,8 +3,10 @@
 
 module tb_csr;
 
-  localparam int RXCNT = 37;
+  localparam int RXCNT = 39;
   localparam int STATS = 14;
+  localparam int EVS = 20;
+  localparam int IRQS = 10;
   localparam int EVENTS = 13;
   localparam int BYTES_OK = 13;
   localparam int MAX_CYCLES = 1_500_000;
@@ -50,6 +52,13 @@ module tb_csr;
   logic [25:0] mrx_ev = '0;
   logic [15:0] mtx_bytes = '0;
   logic [15:0] mrx_bytes = '0;
+  logic st_llr_to = 1'b0;
+  logic st_cbf_ovf = 1'b0;
+
+  // Unit event inputs, in the order of the event counters, with their widths
+  localparam int EV_WIDTH[EVS] = '{2, 5, 5, 1, 2, 5, 2, 3, 3, 1, 1, 1, 1, 1, 1, 2, 1, 1, 2, 1};
+  logic [4:0] unit_ev[EVS];
+  initial for (int i = 0; i < EVS; i++) unit_ev[i] = '0;
 
   wire [31:0] prdata;
   wire pready;
@@ -72,9 +81,7 @@ module tb_csr;
   wire [15:0] cfg_llr_nack_resend, cfg_llr_refresh, cfg_cbf_deadline;
   wire [119:0] cfg_cbf_tx_buf, cfg_cbf_rx_buf;
 
-  bd_csr #(
-      .RXCNT_NUM(RXCNT)
-  ) dut (
+  bd_csr dut (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .psel                  (psel),
@@ -104,6 +111,28 @@ module tb_csr;
       .bd_mtx_ev_bytes       (mtx_bytes),
       .bd_mrx_ev_frame       (mrx_ev),
       .bd_mrx_ev_bytes       (mrx_bytes),
+      .bd_mtx_ev_abort       (unit_ev[0][1:0]),
+      .bd_mtx_ev_debt_paid   (unit_ev[1][4:0]),
+      .bd_mtx_ev_filler      (unit_ev[2][4:0]),
+      .bd_mtx_ev_ts_lost     (unit_ev[3][0:0]),
+      .bd_pcs_ev_msg_sent    (unit_ev[4][1:0]),
+      .bd_lane_ev_inj_sym    (unit_ev[5][4:0]),
+      .bd_mrx_ev_retry       (unit_ev[6][1:0]),
+      .bd_mrx_ev_msg_drop    (unit_ev[7][2:0]),
+      .bd_mrx_ev_empty_frame (unit_ev[8][2:0]),
+      .bd_mrx_ev_verdict_bad (unit_ev[9][0:0]),
+      .bd_mrx_ev_overflow    (unit_ev[10][0:0]),
+      .bd_llr_ev_nack_sent   (unit_ev[11][0:0]),
+      .bd_llr_ev_nack_taken  (unit_ev[12][0:0]),
+      .bd_llr_ev_replay      (unit_ev[13][0:0]),
+      .bd_llr_ev_timeout     (unit_ev[14][0:0]),
+      .bd_llr_ev_dup         (unit_ev[15][1:0]),
+      .bd_llr_ev_future      (unit_ev[16][0:0]),
+      .bd_llr_ev_init        (unit_ev[17][0:0]),
+      .bd_cbf_ev_drop        (unit_ev[18][1:0]),
+      .bd_cbf_ev_overflow    (unit_ev[19][0:0]),
+      .bd_llr_alarm_timeout  (st_llr_to),
+      .bd_cbf_alarm_overflow (st_cbf_ovf),
       .cfg_bypass            (cfg_bypass),
       .cfg_fault_en          (cfg_fault_en),
       .cfg_prbs_tx_en        (cfg_prbs_tx_en),
@@ -140,6 +169,8 @@ module tb_csr;
     output int reset,
     output int fields
   );
+
+  import "DPI-C" function int csr_header_index(input string name);
 
   // Reference register map, typed from the interface description
   access_t acc[1024];
@@ -194,7 +225,7 @@ module tb_csr;
     def("LANE_MAP", 'h104, RO, 0, 0);
     def("LINK_STATUS", 'h108, RO, 0, 0);
     def("IRQ_STATUS", 'h140, W1C, 0, 0);
-    def("IRQ_ENABLE", 'h144, RW, 32'h0000_00FF, 0);
+    def("IRQ_ENABLE", 'h144, RW, 32'h0000_03FF, 0);
     def("IRQ_PENDING", 'h148, RO, 0, 0);
     for (int i = 0; i < STATS; i++) begin
       def($sformatf("TX_STAT%0d_LO", i), 'h200 + 8 * i, RO, 0, 0);
@@ -203,6 +234,10 @@ module tb_csr;
       def($sformatf("RX_STAT%0d_HI", i), 'h304 + 8 * i, RO, 0, 0);
     end
     for (int i = 0; i < RXCNT; i++) def($sformatf("RX_CNT%0d", i), 'h400 + 4 * i, RO, 0, 0);
+    for (int i = 0; i < EVS; i++) begin
+      def($sformatf("EV_STAT%0d_LO", i), 'h500 + 8 * i, RO, 0, 0);
+      def($sformatf("EV_STAT%0d_HI", i), 'h504 + 8 * i, RO, 0, 0);
+    end
   endfunction
 
   // Model state
@@ -213,9 +248,11 @@ module tb_csr;
   logic [63:0] cum_rx[STATS][HIST];
   logic [31:0] snap_tx[STATS];
   logic [31:0] snap_rx[STATS];
-  logic [7:0] mstatus;
-  logic [7:0] mstatus_next;
-  logic [7:0] mev;
+  logic [63:0] cum_ev[EVS][HIST];
+  logic [31:0] snap_ev[EVS];
+  logic [IRQS-1:0] mstatus;
+  logic [IRQS-1:0] mstatus_next;
+  logic [IRQS-1:0] mev;
   bit ev_on = 0;
   bit ev_const = 0;
   int ev_max_bytes = 16'hFFFF;
@@ -230,6 +267,8 @@ module tb_csr;
     logic uncorr;
     logic cdc_err;
     logic skew_err;
+    logic cbf_ovf;
+    logic llr_to;
   } st_t;
   st_t st_s1;
   st_t st_s2;
@@ -258,6 +297,10 @@ module tb_csr;
       snap_tx[i] = '0;
       snap_rx[i] = '0;
     end
+    for (int i = 0; i < EVS; i++) begin
+      for (int h = 0; h < HIST; h++) cum_ev[i][h] = '0;
+      snap_ev[i] = '0;
+    end
     mstatus = '0;
     mstatus_next = '0;
     mev = '0;
@@ -275,6 +318,8 @@ module tb_csr;
     s.uncorr = st_uncorr;
     s.cdc_err = st_cdc_err;
     s.skew_err = st_skew_err;
+    s.cbf_ovf = st_cbf_ovf;
+    s.llr_to = st_llr_to;
     return s;
   endfunction
 
@@ -288,11 +333,12 @@ module tb_csr;
       mrx_ev <= '0;
       mtx_bytes <= '0;
       mrx_bytes <= '0;
+      for (int i = 0; i < EVS; i++) unit_ev[i] <= '0;
     end else begin
       logic [25:0] tev, rev;
       logic [15:0] tby, rby;
       if (time_now !== mtime) fail($sformatf("time_now %h, model %h", time_now, mtime));
-      if (irq !== |(mstatus & mval['h144/4][7:0]))
+      if (irq !== |(mstatus & mval['h144/4][IRQS-1:0]))
         fail($sformatf("irq %b, status %h enable %h", irq, mstatus, mval['h144/4]));
       if (time_incr !== mval['h0C0/4]) fail("time_incr differs from TIME_INCR");
       tev = '0;
@@ -308,6 +354,14 @@ module tb_csr;
         rby = 16'($urandom_range(ev_max_bytes));
       end
       mtx_ev <= tev;
+      for (int i = 0; i < EVS; i++) begin
+        logic [4:0] v;
+        v = '0;
+        if (ev_on) v = 5'($urandom_range((1 << EV_WIDTH[i]) - 1));
+        else if (ev_const) v = 5'((1 << EV_WIDTH[i]) - 1);
+        unit_ev[i] <= v;
+        cum_ev[i][k] = cum_ev[i][(k+HIST-1)%HIST] + 64'(v);
+      end
       mrx_ev <= rev;
       mtx_bytes <= tby;
       mrx_bytes <= rby;
@@ -327,6 +381,8 @@ module tb_csr;
       mev[5] = st_s1.uncorr;
       mev[6] = st_s1.cdc_err & ~st_s2.cdc_err;
       mev[7] = st_s1.skew_err & ~st_s2.skew_err;
+      mev[8] = st_s1.cbf_ovf;
+      mev[9] = st_s1.llr_to;
       mstatus_next = mstatus | mev;
     end
   end
@@ -358,8 +414,8 @@ module tb_csr;
       'h100:   return {2'd0, st_skew, 6'd0, st_skew_err, st_align, st_prbs, st_lock};
       'h104:   return {8'd0, st_map};
       'h108:   return {28'd0, st_cdc_err, st_deg, st_rf, st_lf};
-      'h140:   return {24'd0, mstatus};
-      'h148:   return {24'd0, mstatus & mval['h144/4][7:0]};
+      'h140:   return 32'(mstatus);
+      'h148:   return 32'(mstatus & mval['h144/4][IRQS-1:0]);
       default: ;
     endcase
     if (w * 4 >= 'h200 && w * 4 < 'h200 + 8 * STATS) begin
@@ -373,6 +429,12 @@ module tb_csr;
       if (w % 2 == 1) return snap_rx[i];
       snap_rx[i] = cum_rx[i][lo_k][63:32];
       return cum_rx[i][lo_k][31:0];
+    end
+    if (w * 4 >= 'h500 && w * 4 < 'h500 + 8 * EVS) begin
+      i = (w * 4 - 'h500) / 8;
+      if (w % 2 == 1) return snap_ev[i];
+      snap_ev[i] = cum_ev[i][lo_k][63:32];
+      return cum_ev[i][lo_k][31:0];
     end
     if (w * 4 >= 'h400 && w * 4 < 'h400 + 4 * RXCNT) return rx_counters[(w-'h100)*32+:32];
     return mval[w];
@@ -393,7 +455,7 @@ module tb_csr;
       end
       mval[w] = v;
     end else if (acc[w] == W1C) begin
-      mstatus_next = (mstatus & ~(data[7:0] & m[7:0])) | mev;
+      mstatus_next = (mstatus & ~(data[IRQS-1:0] & m[IRQS-1:0])) | mev;
     end else if (acc[w] == WO) begin
       if (strb[0] && data[0]) mtime_next = {mval['h0CC/4][15:0], mval['h0C8/4], mval['h0C4/4]};
     end
@@ -562,6 +624,48 @@ module tb_csr;
     end
   endtask
 
+  // Idle level of each interrupt source, and a task that makes its event
+  task automatic source_idle(input int b);
+    case (b)
+      0: st_lock = 8'hFF;
+      1: ;
+      2: st_lf = 1'b0;
+      3: st_rf = 1'b0;
+      4: st_deg = 1'b0;
+      5: st_uncorr = 1'b0;
+      6: st_cdc_err = 1'b0;
+      7: st_skew_err = 1'b0;
+      8: st_cbf_ovf = 1'b0;
+      default: st_llr_to = 1'b0;
+    endcase
+  endtask
+
+  // Pulse sources stay high up to the next rising edge, so the event is
+  // present in exactly the cycle in which it is raised
+  task automatic source_event(input int b);
+    case (b)
+      0: st_lock = 8'h00;
+      1: st_align = ~st_align;
+      2: st_lf = 1'b1;
+      3: st_rf = 1'b1;
+      4: st_deg = 1'b1;
+      5: st_uncorr = 1'b1;
+      6: st_cdc_err = 1'b1;
+      7: st_skew_err = 1'b1;
+      8: st_cbf_ovf = 1'b1;
+      default: st_llr_to = 1'b1;
+    endcase
+    if (b == 5 || b == 8 || b == 9) begin
+      fork
+        begin
+          @(posedge clk);
+          #0.3;
+          source_idle(b);
+        end
+      join_none
+    end
+  endtask
+
   // Watchdog
   initial begin
     repeat (MAX_CYCLES) @(posedge clk);
@@ -614,6 +718,56 @@ module tb_csr;
       if (acc[w] == RW && fields != wmask[w])
         fail($sformatf("%s fields %h in the header, expected %h", rname[w], fields, wmask[w]));
     end
+    begin
+      string ev_names[EVS] = '{
+          "TX_ABORT",
+          "TX_DEBT_PAID",
+          "TX_FILLER",
+          "TX_TS_LOST",
+          "TX_MSG_SENT",
+          "TX_INJ_SYM",
+          "RX_RETRY",
+          "RX_MSG_DROP",
+          "RX_EMPTY_FRAME",
+          "RX_VERDICT_BAD",
+          "RX_OVERFLOW",
+          "LLR_NACK_SENT",
+          "LLR_NACK_TAKEN",
+          "LLR_REPLAY",
+          "LLR_TIMEOUT",
+          "LLR_DUP",
+          "LLR_FUTURE",
+          "LLR_INIT",
+          "CBF_DROP",
+          "CBF_OVERFLOW"
+      };
+      string irq_names[IRQS] = '{
+          "LOCK_LOST",
+          "ALIGN_CHANGE",
+          "LOCAL_FAULT",
+          "REMOTE_FAULT",
+          "DEG_ALARM",
+          "UNCORR",
+          "CDC_ERR",
+          "SKEW_ERR",
+          "CREDIT_OVERFLOW",
+          "RETRY_TIMEOUT"
+      };
+      for (int i = 0; i < EVS; i++) begin
+        if (csr_header_index({"BD_EVS_", ev_names[i]}) != i)
+          fail($sformatf("BD_EVS_%s is not %0d in the header", ev_names[i], i));
+      end
+      for (int i = 0; i < IRQS; i++) begin
+        if (csr_header_index({"BD_IRQ_STATUS_", irq_names[i], "_SHIFT"}) != i)
+          fail($sformatf("IRQ bit %s is not %0d in the header", irq_names[i], i));
+      end
+      if (csr_header_index("BD_RXCNT_MSG_DROP") != 36 || csr_header_index("BD_RXCNT_MK_CW") != 37 ||
+          csr_header_index("BD_RXCNT_CDC_DELETE") != 38)
+        fail("RX counter indexes differ in the header");
+      if (csr_header_index("BD_STAT_LEN_ERR") != 2 || csr_header_index("BD_STAT_BIN_64") != 4 ||
+          csr_header_index("BD_STAT_BIN_1519_MAX") != 10)
+        fail("statistics indexes differ in the header");
+    end
     end_section("C register header");
 
     section("write and read back");
@@ -656,7 +810,7 @@ module tb_csr;
     end_section("unmapped addresses");
 
     section("interrupts, write-one-to-clear and raise wins");
-    wr('h144, 32'hFF);
+    wr('h144, 32'h3FF);
     // Raise every source by an edge
     st_lock  = 8'hFF;
     st_align = 1'b1;
@@ -670,16 +824,20 @@ module tb_csr;
     st_skew_err = 1'b1;
     @(negedge clk);
     st_uncorr = 1'b1;
+    st_llr_to = 1'b1;
+    st_cbf_ovf = 1'b1;
     @(negedge clk);
     st_uncorr = 1'b0;
+    st_llr_to = 1'b0;
+    st_cbf_ovf = 1'b0;
     idle(4);
     rd('h140, d);
-    if (d !== 32'hFF) fail($sformatf("IRQ_STATUS %h after all sources", d));
+    if (d !== 32'h3FF) fail($sformatf("IRQ_STATUS %h after all sources", d));
     rd('h148, d);
     rd('h108, d);
     rd('h100, d);
     // Clear some bits, keep others
-    wr('h140, 32'h0000_00A5);
+    wr('h140, 32'h0000_02A5);
     rd('h140, d);
     wr('h144, 32'h0000_0000);
     rd('h148, d);
@@ -713,15 +871,15 @@ module tb_csr;
     if (d[5] !== 1'b0) fail("clear after raise failed");
     if (irq !== 1'b0) fail("irq still asserted");
     // Falling edges: lock lost and align change
-    wr('h144, 32'hFF);
-    wr('h140, 32'hFF);
+    wr('h144, 32'h3FF);
+    wr('h140, 32'h3FF);
     st_align = 1'b0;
     st_lock = 8'h00;
     st_lf = 1'b0;
     idle(3);
     rd('h140, d);
     if (d !== 32'h03) fail($sformatf("IRQ_STATUS %h after falling edges", d));
-    wr('h140, 32'hFF);
+    wr('h140, 32'h3FF);
     // Random source activity with random clears
     for (int n = 0; n < 200; n++) begin
       st_lock = 8'($urandom());
@@ -732,6 +890,8 @@ module tb_csr;
       st_uncorr = 1'($urandom());
       st_cdc_err = 1'($urandom());
       st_skew_err = 1'($urandom());
+      st_llr_to = ($urandom_range(3) == 0);
+      st_cbf_ovf = 1'($urandom());
       case ($urandom_range(
           3
       ))
@@ -742,9 +902,52 @@ module tb_csr;
       endcase
     end
     st_uncorr = 1'b0;
+    st_llr_to = 1'b0;
+    st_cbf_ovf = 1'b0;
     idle(3);
     rd('h140, d);
     end_section("interrupts, write-one-to-clear and raise wins");
+
+    section("write-one-to-clear meeting an event in one cycle");
+    wr('h144, 32'h3FF);
+    for (int b = 0; b < IRQS; b++) begin
+      for (int offset = -1; offset <= 1; offset++) begin
+        // Quiet the source and clear every bit
+        source_idle(b);
+        idle(4);
+        wr('h140, 32'h3FF);
+        rd('h140, d);
+        if (d[b] !== 1'b0) fail($sformatf("bit %0d not clear before the meeting", b));
+        // An event present in the setup cycle meets the clear of the sample cycle
+        if (offset < 0) begin
+          @(negedge clk);
+          #0.3;
+          source_event(b);
+        end
+        fork
+          wr('h140, 32'(1 << b));
+          begin
+            repeat (offset + 1) @(negedge clk);
+            #0.3;
+            if (offset >= 0) source_event(b);
+          end
+        join
+        idle(3);
+        rd('h140, d);
+        if (d[b] !== (offset >= 0))
+          fail($sformatf("bit %0d is %b with the event %0d cycles from the clear", b, d[b], offset));
+        if (irq !== (offset >= 0) && d[IRQS-1:0] == 32'(1 << b))
+          fail($sformatf("irq %b with bit %0d at %b", irq, b, d[b]));
+      end
+      source_idle(b);
+    end
+    st_align = 1'b0;
+    st_lock = 8'h00;
+    idle(4);
+    wr('h140, 32'h3FF);
+    wr('h144, 32'h0);
+    rd('h140, d);
+    end_section("write-one-to-clear meeting an event in one cycle");
 
     section("64-bit counters with snapshot");
     ev_on = 1;
@@ -805,6 +1008,25 @@ module tb_csr;
     end
     end_section("64-bit counters with snapshot");
 
+    section("unit event counters");
+    ev_on = 1;
+    for (int n = 0; n < 600; n++) begin
+      int i;
+      i = $urandom_range(EVS - 1);
+      rd(12'('h500 + 8 * i), lo);
+      if ($urandom_range(3) == 0) rd(12'('h500 + 8 * $urandom_range(EVS - 1)), lo);
+      rd(12'('h504 + 8 * i), hi);
+      if (n % 200 == 0) $display("test: unit events, %0d reads at cycle %0d", 2 * n, cyc);
+    end
+    ev_on = 0;
+    idle(4);
+    for (int i = 0; i < EVS; i++) begin
+      rd(12'('h500 + 8 * i), lo);
+      rd(12'('h504 + 8 * i), hi);
+      if (lo == 0) fail($sformatf("event counter %0d stayed at zero under traffic", i));
+    end
+    end_section("unit event counters");
+
     section("RX counter snapshot vector");
     for (int n = 0; n < 4; n++) begin
       for (int i = 0; i < RXCNT; i++) rx_counters[i*32+:32] = $urandom();
@@ -845,6 +1067,44 @@ module tb_csr;
     wr('h0D0, 32'h0, 4'h0);
     rd('h0D0, d);
     end_section("time counter increment and load");
+
+    section("core reset in mid-traffic");
+    wr('h144, 32'h3FF);
+    ev_on = 1;
+    for (int n = 0; n < 12; n++) begin
+      int i;
+      repeat ($urandom_range(4, 40)) begin
+        i = $urandom_range(EVS - 1);
+        st_cbf_ovf = 1'($urandom());
+        st_llr_to = ($urandom_range(3) == 0);
+        st_lf = 1'($urandom());
+        rd(12'('h500 + 8 * i), lo);
+        rd(12'('h504 + 8 * i), hi);
+        if ($urandom_range(1)) rd(12'('h200 + 8 * $urandom_range(STATS - 1)), lo);
+        else rd('h140, d);
+      end
+      do_reset($urandom_range(1, 4));
+      // Access in the first cycle after reset, then read every counter
+      i = $urandom_range(EVS - 1);
+      case (n % 3)
+        0: rd(12'('h500 + 8 * i), lo);
+        1: rd('h140, d);
+        default: wr('h144, 32'h3FF);
+      endcase
+      rd(12'('h504 + 8 * i), hi);
+      if (n % 4 == 0) $display("test: reset %0d in traffic at cycle %0d", n, cyc);
+    end
+    st_llr_to = 1'b0;
+    st_cbf_ovf = 1'b0;
+    st_lf = 1'b0;
+    for (int i = 0; i < EVS; i++) begin
+      rd(12'('h500 + 8 * i), lo);
+      rd(12'('h504 + 8 * i), hi);
+    end
+    ev_on = 0;
+    idle(4);
+    read_all();
+    end_section("core reset in mid-traffic");
 
     section("access in the first cycle after reset");
     ev_on = 1;

@@ -10,7 +10,7 @@ test-csr:
 	@echo "test-csr: building"
 	verilator --binary --timing --assert --x-initial unique --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
 	  -Irtl/include -f rtl/csr/csr.f dv/csr/bd_csr_checker.sv dv/csr/bind_csr.sv dv/csr/tb_csr.sv dv/csr/csr_header.c -CFLAGS -I$(abspath sw) \
-	  --top-module tb_csr --Mdir $(CSR_BUILD)/obj -o tb_csr -j 4 \
+	  --top-module tb_csr --Mdir $(CSR_BUILD)/obj -o tb_csr -j 2 \
 	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" > $(CSR_BUILD)/build.log 2>&1 \
 	  || { cat $(CSR_BUILD)/build.log; exit 1; }
 	@pass=0; fail=0; \

@@ -1,75 +1,85 @@
 // Register block
 
-module bd_csr #(
-    parameter integer RXCNT_NUM = 37
-) (
-    input wire clk,
-    input wire rst_n,
-
-    // APB4 slave
-    input  wire        psel,
-    input  wire        penable,
-    input  wire        pwrite,
-    input  wire [11:0] paddr,
-    input  wire [31:0] pwdata,
-    input  wire [ 3:0] pstrb,
-    input  wire [ 2:0] pprot,
-    output wire [31:0] prdata,
-    output wire        pready,
-    output wire        pslverr,
-    output wire        irq,
-
-    // Status from the RX domain, already synchronized
-    input wire [             7:0] bd_cdc_rx_lock,
-    input wire                    bd_cdc_rx_align,
-    input wire [             5:0] bd_cdc_rx_skew,
-    input wire                    bd_cdc_rx_skew_err,
-    input wire [            23:0] bd_cdc_rx_map,
-    input wire [             7:0] bd_cdc_prbs_lock,
-    input wire                    bd_cdc_local_fault,
-    input wire                    bd_cdc_remote_fault,
-    input wire                    bd_cdc_deg_alarm,
-    input wire                    bd_cdc_uncorr,
-    input wire                    bd_cdc_err,
-    input wire [RXCNT_NUM*32-1:0] bd_cdc_rx_counters,
-
-    // Frame events from the MAC
-    input wire [25:0] bd_mtx_ev_frame,
-    input wire [15:0] bd_mtx_ev_bytes,
-    input wire [25:0] bd_mrx_ev_frame,
-    input wire [15:0] bd_mrx_ev_bytes,
-
-    // Configuration
-    output wire            cfg_bypass,
-    output wire            cfg_fault_en,
-    output wire            cfg_prbs_tx_en,
-    output wire            cfg_prbs_rx_en,
-    output wire            cfg_retry_en,
-    output wire            cfg_credit_en,
-    output wire [     3:0] cfg_mk_period_log2,
-    output wire [     3:0] cfg_lock_good,
-    output wire [     3:0] cfg_lock_bad,
-    output wire            cfg_inj_en,
-    output wire [     4:0] cfg_inj_count,
-    output wire [     1:0] cfg_inj_mode,
-    output wire [     2:0] cfg_inj_lane,
-    output wire [    15:0] cfg_inj_period,
-    output wire [    15:0] cfg_inj_seed,
-    output wire [    31:0] cfg_deg_window,
-    output wire [    15:0] cfg_deg_set,
-    output wire [    15:0] cfg_deg_clr,
-    output wire [     7:0] cfg_llr_ack_frames,
-    output wire [    15:0] cfg_llr_ack_time,
-    output wire [    19:0] cfg_llr_replay_timeout,
-    output wire [    15:0] cfg_llr_nack_resend,
-    output wire [    15:0] cfg_llr_refresh,
-    output wire [    15:0] cfg_cbf_deadline,
-    output wire [8*15-1:0] cfg_cbf_tx_buf,
-    output wire [8*15-1:0] cfg_cbf_rx_buf,
-
-    // Time
-    output wire [79:0] time_now,
-    output wire [31:0] time_incr
+module bd_csr (
+    clk,
+    rst_n,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    pstrb,
+    pprot,
+    prdata,
+    pready,
+    pslverr,
+    irq,
+    bd_cdc_rx_lock,
+    bd_cdc_rx_align,
+    bd_cdc_rx_skew,
+    bd_cdc_rx_skew_err,
+    bd_cdc_rx_map,
+    bd_cdc_prbs_lock,
+    bd_cdc_local_fault,
+    bd_cdc_remote_fault,
+    bd_cdc_deg_alarm,
+    bd_cdc_uncorr,
+    bd_cdc_err,
+    bd_cdc_rx_counters,
+    bd_mtx_ev_frame,
+    bd_mtx_ev_bytes,
+    bd_mrx_ev_frame,
+    bd_mrx_ev_bytes,
+    bd_mtx_ev_abort,
+    bd_mtx_ev_debt_paid,
+    bd_mtx_ev_filler,
+    bd_mtx_ev_ts_lost,
+    bd_pcs_ev_msg_sent,
+    bd_lane_ev_inj_sym,
+    bd_mrx_ev_retry,
+    bd_mrx_ev_msg_drop,
+    bd_mrx_ev_empty_frame,
+    bd_mrx_ev_verdict_bad,
+    bd_mrx_ev_overflow,
+    bd_llr_ev_nack_sent,
+    bd_llr_ev_nack_taken,
+    bd_llr_ev_replay,
+    bd_llr_ev_timeout,
+    bd_llr_ev_dup,
+    bd_llr_ev_future,
+    bd_llr_ev_init,
+    bd_cbf_ev_drop,
+    bd_cbf_ev_overflow,
+    bd_llr_alarm_timeout,
+    bd_cbf_alarm_overflow,
+    cfg_bypass,
+    cfg_fault_en,
+    cfg_prbs_tx_en,
+    cfg_prbs_rx_en,
+    cfg_retry_en,
+    cfg_credit_en,
+    cfg_mk_period_log2,
+    cfg_lock_good,
+    cfg_lock_bad,
+    cfg_inj_en,
+    cfg_inj_count,
+    cfg_inj_mode,
+    cfg_inj_lane,
+    cfg_inj_period,
+    cfg_inj_seed,
+    cfg_deg_window,
+    cfg_deg_set,
+    cfg_deg_clr,
+    cfg_llr_ack_frames,
+    cfg_llr_ack_time,
+    cfg_llr_replay_timeout,
+    cfg_llr_nack_resend,
+    cfg_llr_refresh,
+    cfg_cbf_deadline,
+    cfg_cbf_tx_buf,
+    cfg_cbf_rx_buf,
+    time_now,
+    time_incr
 );
 
   // Include the map constants, most of them unused here
@@ -78,12 +88,107 @@ module bd_csr #(
   `include "bd_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer WORD_W = 32;
-  localparam integer ADDR_W = 12;
-  localparam integer WADDR_W = 10;
-  localparam integer CLASSES = 8;
-  localparam integer BUF_W = 15;
-  localparam integer IRQ_W = 8;
+  localparam integer CLASSES = BD_REG_CBF_TX_BUF_NUM;
+  localparam integer BUF_W = BD_CBF_TX_BUF_UNITS_W;
+
+  input wire clk;
+  input wire rst_n;
+
+  // APB4 slave
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [BD_APB_ADDR_W-1:0] paddr;
+  input wire [BD_APB_DATA_W-1:0] pwdata;
+  input wire [BD_APB_STRB_W-1:0] pstrb;
+  input wire [BD_APB_PROT_W-1:0] pprot;
+  output wire [BD_APB_DATA_W-1:0] prdata;
+  output wire pready;
+  output wire pslverr;
+  output wire irq;
+
+  // Status from the RX domain, already synchronized
+  input wire [BD_LANE_STATUS_LOCK_W-1:0] bd_cdc_rx_lock;
+  input wire bd_cdc_rx_align;
+  input wire [BD_LANE_STATUS_SKEW_W-1:0] bd_cdc_rx_skew;
+  input wire bd_cdc_rx_skew_err;
+  input wire [BD_LANE_MAP_MAP_W-1:0] bd_cdc_rx_map;
+  input wire [BD_LANE_STATUS_PRBS_LOCK_W-1:0] bd_cdc_prbs_lock;
+  input wire bd_cdc_local_fault;
+  input wire bd_cdc_remote_fault;
+  input wire bd_cdc_deg_alarm;
+  input wire bd_cdc_uncorr;
+  input wire bd_cdc_err;
+  input wire [BD_RXCNT_NUM*BD_RXCNT_W-1:0] bd_cdc_rx_counters;
+
+  // Frame events from the MAC
+  input wire [BD_EV_NUM*BD_EV_CNT_W-1:0] bd_mtx_ev_frame;
+  input wire [BD_EV_BYTES_W-1:0] bd_mtx_ev_bytes;
+  input wire [BD_EV_NUM*BD_EV_CNT_W-1:0] bd_mrx_ev_frame;
+  input wire [BD_EV_BYTES_W-1:0] bd_mrx_ev_bytes;
+
+  // Unit events, counts per cycle
+  input wire [BD_EVS_TX_ABORT_W-1:0] bd_mtx_ev_abort;
+  input wire [BD_EVS_TX_DEBT_PAID_W-1:0] bd_mtx_ev_debt_paid;
+  input wire [BD_EVS_TX_FILLER_W-1:0] bd_mtx_ev_filler;
+  input wire [BD_EVS_TX_TS_LOST_W-1:0] bd_mtx_ev_ts_lost;
+  input wire [BD_EVS_TX_MSG_SENT_W-1:0] bd_pcs_ev_msg_sent;
+  input wire [BD_EVS_TX_INJ_SYM_W-1:0] bd_lane_ev_inj_sym;
+  input wire [BD_EVS_RX_RETRY_W-1:0] bd_mrx_ev_retry;
+  input wire [BD_EVS_RX_MSG_DROP_W-1:0] bd_mrx_ev_msg_drop;
+  input wire [BD_EVS_RX_EMPTY_FRAME_W-1:0] bd_mrx_ev_empty_frame;
+  input wire [BD_EVS_RX_VERDICT_BAD_W-1:0] bd_mrx_ev_verdict_bad;
+  input wire [BD_EVS_RX_OVERFLOW_W-1:0] bd_mrx_ev_overflow;
+  input wire [BD_EVS_LLR_NACK_SENT_W-1:0] bd_llr_ev_nack_sent;
+  input wire [BD_EVS_LLR_NACK_TAKEN_W-1:0] bd_llr_ev_nack_taken;
+  input wire [BD_EVS_LLR_REPLAY_W-1:0] bd_llr_ev_replay;
+  input wire [BD_EVS_LLR_TIMEOUT_W-1:0] bd_llr_ev_timeout;
+  input wire [BD_EVS_LLR_DUP_W-1:0] bd_llr_ev_dup;
+  input wire [BD_EVS_LLR_FUTURE_W-1:0] bd_llr_ev_future;
+  input wire [BD_EVS_LLR_INIT_W-1:0] bd_llr_ev_init;
+  input wire [BD_EVS_CBF_DROP_W-1:0] bd_cbf_ev_drop;
+  input wire [BD_EVS_CBF_OVERFLOW_W-1:0] bd_cbf_ev_overflow;
+
+  // Alarms of the retry and credit units
+  input wire bd_llr_alarm_timeout;
+  input wire bd_cbf_alarm_overflow;
+
+  // Configuration
+  output wire cfg_bypass;
+  output wire cfg_fault_en;
+  output wire cfg_prbs_tx_en;
+  output wire cfg_prbs_rx_en;
+  output wire cfg_retry_en;
+  output wire cfg_credit_en;
+  output wire [BD_LANE_CFG_MK_PERIOD_LOG2_W-1:0] cfg_mk_period_log2;
+  output wire [BD_LANE_CFG_LOCK_GOOD_W-1:0] cfg_lock_good;
+  output wire [BD_LANE_CFG_LOCK_BAD_W-1:0] cfg_lock_bad;
+  output wire cfg_inj_en;
+  output wire [BD_INJ_CTRL_COUNT_W-1:0] cfg_inj_count;
+  output wire [BD_INJ_CTRL_MODE_W-1:0] cfg_inj_mode;
+  output wire [BD_INJ_CTRL_LANE_W-1:0] cfg_inj_lane;
+  output wire [BD_INJ_PERIOD_VALUE_W-1:0] cfg_inj_period;
+  output wire [BD_INJ_SEED_VALUE_W-1:0] cfg_inj_seed;
+  output wire [BD_DEG_WINDOW_VALUE_W-1:0] cfg_deg_window;
+  output wire [BD_DEG_THRESH_SET_W-1:0] cfg_deg_set;
+  output wire [BD_DEG_THRESH_CLR_W-1:0] cfg_deg_clr;
+  output wire [BD_LLR_ACK_FRAMES_W-1:0] cfg_llr_ack_frames;
+  output wire [BD_LLR_ACK_TIME_W-1:0] cfg_llr_ack_time;
+  output wire [BD_LLR_REPLAY_TIMEOUT_W-1:0] cfg_llr_replay_timeout;
+  output wire [BD_LLR_NACK_RESEND_W-1:0] cfg_llr_nack_resend;
+  output wire [BD_LLR_REFRESH_TIME_W-1:0] cfg_llr_refresh;
+  output wire [BD_CBF_DEADLINE_TIME_W-1:0] cfg_cbf_deadline;
+  output wire [CLASSES*BUF_W-1:0] cfg_cbf_tx_buf;
+  output wire [CLASSES*BUF_W-1:0] cfg_cbf_rx_buf;
+
+  // Time
+  output wire [BD_TIME_W-1:0] time_now;
+  output wire [BD_TIME_INCR_VALUE_W-1:0] time_incr;
+
+  localparam integer WORD_W = BD_APB_DATA_W;
+  localparam integer ADDR_W = BD_APB_ADDR_W;
+  localparam integer WADDR_W = ADDR_W - 2;
+  localparam integer IRQ_W = BD_IRQ_W;
   localparam [3:0] MK_LOG2_MAX = 4'd13;
   localparam [3:0] LOCK_MIN = 4'd1;
 
@@ -144,11 +249,14 @@ module bd_csr #(
   localparam integer RXCNT_IDX_W = 7;
   localparam integer STAT_LAST_I = BD_STAT_NUM - 1;
   localparam [STAT_IDX_W-1:0] STAT_LAST = STAT_LAST_I[STAT_IDX_W-1:0];
-  localparam [RXCNT_IDX_W:0] RXCNT_END = RXCNT_NUM[RXCNT_IDX_W:0];
+  localparam [RXCNT_IDX_W:0] RXCNT_END = BD_RXCNT_NUM[RXCNT_IDX_W:0];
+  localparam integer EVS_LAST_I = BD_EVS_NUM - 1;
+  localparam [STAT_IDX_W-1:0] EVS_LAST = EVS_LAST_I[STAT_IDX_W-1:0];
 
   wire                   bd_csr_tx_stat_hit;
   wire                   bd_csr_rx_stat_hit;
   wire                   bd_csr_rxcnt_hit;
+  wire                   bd_csr_evs_hit;
   wire [ STAT_IDX_W-1:0] bd_csr_stat_idx;
   wire [RXCNT_IDX_W-1:0] bd_csr_rxcnt_idx;
   wire                   bd_csr_stat_hi;
@@ -162,6 +270,8 @@ module bd_csr #(
                               (bd_csr_stat_idx <= STAT_LAST);
   assign bd_csr_rxcnt_hit = (bd_csr_addr[11:9] == BD_REG_RX_CNT[11:9]) &&
                             ({1'b0, bd_csr_rxcnt_idx} < RXCNT_END);
+  assign bd_csr_evs_hit = (bd_csr_addr[11:8] == BD_REG_EV_STAT[11:8]) &&
+                          (bd_csr_stat_idx <= EVS_LAST);
 
   // Hold the control registers
   reg [WORD_W-1:0] scratch_q;
@@ -189,8 +299,8 @@ module bd_csr #(
   reg [      15:0] llr_nack_q;
   reg [      15:0] llr_refresh_q;
   reg [      15:0] cbf_deadline_q;
-  reg [ BUF_W-1:0] cbf_tx_buf_q     [0:CLASSES-1];
-  reg [ BUF_W-1:0] cbf_rx_buf_q     [0:CLASSES-1];
+  reg [ BUF_W-1:0] cbf_tx_buf_q       [0:CLASSES-1];
+  reg [ BUF_W-1:0] cbf_rx_buf_q       [0:CLASSES-1];
   reg [      31:0] time_incr_q;
   reg [      31:0] time_load0_q;
   reg [      31:0] time_load1_q;
@@ -210,32 +320,38 @@ module bd_csr #(
   reg              deg_alarm_s1;
   reg              uncorr_s1;
   reg              cdc_err_s1;
+  reg              retry_timeout_s1;
+  reg              credit_overflow_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lock_s1         <= 8'd0;
-      align_s1        <= 1'b0;
-      skew_s1         <= 6'd0;
-      skew_err_s1     <= 1'b0;
-      map_s1          <= 24'd0;
-      prbs_lock_s1    <= 8'd0;
-      local_fault_s1  <= 1'b0;
-      remote_fault_s1 <= 1'b0;
-      deg_alarm_s1    <= 1'b0;
-      uncorr_s1       <= 1'b0;
-      cdc_err_s1      <= 1'b0;
+      lock_s1            <= 8'd0;
+      align_s1           <= 1'b0;
+      skew_s1            <= 6'd0;
+      skew_err_s1        <= 1'b0;
+      map_s1             <= 24'd0;
+      prbs_lock_s1       <= 8'd0;
+      local_fault_s1     <= 1'b0;
+      remote_fault_s1    <= 1'b0;
+      deg_alarm_s1       <= 1'b0;
+      uncorr_s1          <= 1'b0;
+      cdc_err_s1         <= 1'b0;
+      retry_timeout_s1   <= 1'b0;
+      credit_overflow_s1 <= 1'b0;
     end else begin
-      lock_s1         <= bd_cdc_rx_lock;
-      align_s1        <= bd_cdc_rx_align;
-      skew_s1         <= bd_cdc_rx_skew;
-      skew_err_s1     <= bd_cdc_rx_skew_err;
-      map_s1          <= bd_cdc_rx_map;
-      prbs_lock_s1    <= bd_cdc_prbs_lock;
-      local_fault_s1  <= bd_cdc_local_fault;
-      remote_fault_s1 <= bd_cdc_remote_fault;
-      deg_alarm_s1    <= bd_cdc_deg_alarm;
-      uncorr_s1       <= bd_cdc_uncorr;
-      cdc_err_s1      <= bd_cdc_err;
+      lock_s1            <= bd_cdc_rx_lock;
+      align_s1           <= bd_cdc_rx_align;
+      skew_s1            <= bd_cdc_rx_skew;
+      skew_err_s1        <= bd_cdc_rx_skew_err;
+      map_s1             <= bd_cdc_rx_map;
+      prbs_lock_s1       <= bd_cdc_prbs_lock;
+      local_fault_s1     <= bd_cdc_local_fault;
+      remote_fault_s1    <= bd_cdc_remote_fault;
+      deg_alarm_s1       <= bd_cdc_deg_alarm;
+      uncorr_s1          <= bd_cdc_uncorr;
+      cdc_err_s1         <= bd_cdc_err;
+      retry_timeout_s1   <= bd_llr_alarm_timeout;
+      credit_overflow_s1 <= bd_cbf_alarm_overflow;
     end
   end
 
@@ -267,6 +383,9 @@ module bd_csr #(
   wire [BD_STAT_NUM*32-1:0] rx_stat_high;
   wire [   BD_STAT_NUM-1:0] tx_snap_req;
   wire [   BD_STAT_NUM-1:0] rx_snap_req;
+  wire [ BD_EVS_NUM*32-1:0] evs_low;
+  wire [ BD_EVS_NUM*32-1:0] evs_high;
+  wire [    BD_EVS_NUM-1:0] evs_snap_req;
 
   // Select the read data
   reg  [        WORD_W-1:0] rd_data;
@@ -285,9 +404,12 @@ module bd_csr #(
       rd_only = 1'b1;
       rd_data = bd_csr_stat_hi ? rx_stat_high[bd_csr_stat_idx*32+:32] :
           rx_stat_low[bd_csr_stat_idx*32+:32];
+    end else if (bd_csr_evs_hit) begin
+      rd_only = 1'b1;
+      rd_data = bd_csr_stat_hi ? evs_high[bd_csr_stat_idx*32+:32] : evs_low[bd_csr_stat_idx*32+:32];
     end else if (bd_csr_rxcnt_hit) begin
       rd_only = 1'b1;
-      rd_data = bd_cdc_rx_counters[bd_csr_rxcnt_idx*32+:32];
+      rd_data = bd_cdc_rx_counters[bd_csr_rxcnt_idx*BD_RXCNT_W+:BD_RXCNT_W];
     end else if ((bd_csr_addr[11:5] == BD_REG_CBF_TX_BUF[11:5]) ||
                  (bd_csr_addr[11:5] == BD_REG_CBF_RX_BUF[11:5])) begin
       rd_data = {
@@ -345,10 +467,10 @@ module bd_csr #(
           rd_data = link_status_word;
           rd_only = 1'b1;
         end
-        BD_REG_IRQ_STATUS: rd_data = {24'd0, irq_status};
-        BD_REG_IRQ_ENABLE: rd_data = {24'd0, irq_enable_q};
+        BD_REG_IRQ_STATUS: rd_data = {{(WORD_W - IRQ_W) {1'b0}}, irq_status};
+        BD_REG_IRQ_ENABLE: rd_data = {{(WORD_W - IRQ_W) {1'b0}}, irq_enable_q};
         BD_REG_IRQ_PENDING: begin
-          rd_data = {24'd0, irq_status & irq_enable_q};
+          rd_data = {{(WORD_W - IRQ_W) {1'b0}}, irq_status & irq_enable_q};
           rd_only = 1'b1;
         end
         default: rd_mapped = 1'b0;
@@ -576,6 +698,52 @@ module bd_csr #(
       .bd_csr_stat_high(rx_stat_high)
   );
 
+  // Count the unit events, each widened to the bank increment
+  reg [BD_EVS_NUM*BD_EVS_INC_W-1:0] evs_inc;
+
+  always @(*) begin
+    evs_inc = {(BD_EVS_NUM * BD_EVS_INC_W) {1'b0}};
+    evs_inc[BD_EVS_TX_ABORT*BD_EVS_INC_W+:BD_EVS_TX_ABORT_W] = bd_mtx_ev_abort;
+    evs_inc[BD_EVS_TX_DEBT_PAID*BD_EVS_INC_W+:BD_EVS_TX_DEBT_PAID_W] = bd_mtx_ev_debt_paid;
+    evs_inc[BD_EVS_TX_FILLER*BD_EVS_INC_W+:BD_EVS_TX_FILLER_W] = bd_mtx_ev_filler;
+    evs_inc[BD_EVS_TX_TS_LOST*BD_EVS_INC_W+:BD_EVS_TX_TS_LOST_W] = bd_mtx_ev_ts_lost;
+    evs_inc[BD_EVS_TX_MSG_SENT*BD_EVS_INC_W+:BD_EVS_TX_MSG_SENT_W] = bd_pcs_ev_msg_sent;
+    evs_inc[BD_EVS_TX_INJ_SYM*BD_EVS_INC_W+:BD_EVS_TX_INJ_SYM_W] = bd_lane_ev_inj_sym;
+    evs_inc[BD_EVS_RX_RETRY*BD_EVS_INC_W+:BD_EVS_RX_RETRY_W] = bd_mrx_ev_retry;
+    evs_inc[BD_EVS_RX_MSG_DROP*BD_EVS_INC_W+:BD_EVS_RX_MSG_DROP_W] = bd_mrx_ev_msg_drop;
+    evs_inc[BD_EVS_RX_EMPTY_FRAME*BD_EVS_INC_W+:BD_EVS_RX_EMPTY_FRAME_W] = bd_mrx_ev_empty_frame;
+    evs_inc[BD_EVS_RX_VERDICT_BAD*BD_EVS_INC_W+:BD_EVS_RX_VERDICT_BAD_W] = bd_mrx_ev_verdict_bad;
+    evs_inc[BD_EVS_RX_OVERFLOW*BD_EVS_INC_W+:BD_EVS_RX_OVERFLOW_W] = bd_mrx_ev_overflow;
+    evs_inc[BD_EVS_LLR_NACK_SENT*BD_EVS_INC_W+:BD_EVS_LLR_NACK_SENT_W] = bd_llr_ev_nack_sent;
+    evs_inc[BD_EVS_LLR_NACK_TAKEN*BD_EVS_INC_W+:BD_EVS_LLR_NACK_TAKEN_W] = bd_llr_ev_nack_taken;
+    evs_inc[BD_EVS_LLR_REPLAY*BD_EVS_INC_W+:BD_EVS_LLR_REPLAY_W] = bd_llr_ev_replay;
+    evs_inc[BD_EVS_LLR_TIMEOUT*BD_EVS_INC_W+:BD_EVS_LLR_TIMEOUT_W] = bd_llr_ev_timeout;
+    evs_inc[BD_EVS_LLR_DUP*BD_EVS_INC_W+:BD_EVS_LLR_DUP_W] = bd_llr_ev_dup;
+    evs_inc[BD_EVS_LLR_FUTURE*BD_EVS_INC_W+:BD_EVS_LLR_FUTURE_W] = bd_llr_ev_future;
+    evs_inc[BD_EVS_LLR_INIT*BD_EVS_INC_W+:BD_EVS_LLR_INIT_W] = bd_llr_ev_init;
+    evs_inc[BD_EVS_CBF_DROP*BD_EVS_INC_W+:BD_EVS_CBF_DROP_W] = bd_cbf_ev_drop;
+    evs_inc[BD_EVS_CBF_OVERFLOW*BD_EVS_INC_W+:BD_EVS_CBF_OVERFLOW_W] = bd_cbf_ev_overflow;
+  end
+
+  generate
+    for (s = 0; s < BD_EVS_NUM; s = s + 1) begin : g_evs_snap
+      assign evs_snap_req[s] = bd_csr_rd_en && bd_csr_evs_hit && !bd_csr_stat_hi &&
+                               (bd_csr_stat_idx == s);
+    end
+  endgenerate
+
+  bd_csr_stat #(
+      .NUM  (BD_EVS_NUM),
+      .INC_W(BD_EVS_INC_W)
+  ) u_evs (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .inc             (evs_inc),
+      .snap_req        (evs_snap_req),
+      .bd_csr_stat_low (evs_low),
+      .bd_csr_stat_high(evs_high)
+  );
+
   // Collect the interrupts
   bd_csr_irq u_irq (
       .clk              (clk),
@@ -588,6 +756,8 @@ module bd_csr #(
       .uncorr           (uncorr_s1),
       .cdc_err          (cdc_err_s1),
       .skew_err         (skew_err_s1),
+      .credit_overflow  (credit_overflow_s1),
+      .retry_timeout    (retry_timeout_s1),
       .clear            (irq_clear),
       .enable           (irq_enable_q),
       .bd_csr_irq_status(irq_status),

@@ -288,6 +288,12 @@ localparam [0:0] BD_IRQ_STATUS_CDC_ERR_RESET = 1'h0;
 localparam integer BD_IRQ_STATUS_SKEW_ERR_LSB = 7;
 localparam integer BD_IRQ_STATUS_SKEW_ERR_W = 1;
 localparam [0:0] BD_IRQ_STATUS_SKEW_ERR_RESET = 1'h0;
+localparam integer BD_IRQ_STATUS_CREDIT_OVERFLOW_LSB = 8;
+localparam integer BD_IRQ_STATUS_CREDIT_OVERFLOW_W = 1;
+localparam [0:0] BD_IRQ_STATUS_CREDIT_OVERFLOW_RESET = 1'h0;
+localparam integer BD_IRQ_STATUS_RETRY_TIMEOUT_LSB = 9;
+localparam integer BD_IRQ_STATUS_RETRY_TIMEOUT_W = 1;
+localparam [0:0] BD_IRQ_STATUS_RETRY_TIMEOUT_RESET = 1'h0;
 
 // IRQ_ENABLE (RW)
 localparam [11:0] BD_REG_IRQ_ENABLE = 12'h144;
@@ -316,6 +322,12 @@ localparam [0:0] BD_IRQ_ENABLE_CDC_ERR_RESET = 1'h0;
 localparam integer BD_IRQ_ENABLE_SKEW_ERR_LSB = 7;
 localparam integer BD_IRQ_ENABLE_SKEW_ERR_W = 1;
 localparam [0:0] BD_IRQ_ENABLE_SKEW_ERR_RESET = 1'h0;
+localparam integer BD_IRQ_ENABLE_CREDIT_OVERFLOW_LSB = 8;
+localparam integer BD_IRQ_ENABLE_CREDIT_OVERFLOW_W = 1;
+localparam [0:0] BD_IRQ_ENABLE_CREDIT_OVERFLOW_RESET = 1'h0;
+localparam integer BD_IRQ_ENABLE_RETRY_TIMEOUT_LSB = 9;
+localparam integer BD_IRQ_ENABLE_RETRY_TIMEOUT_W = 1;
+localparam [0:0] BD_IRQ_ENABLE_RETRY_TIMEOUT_RESET = 1'h0;
 
 // IRQ_PENDING (RO)
 localparam [11:0] BD_REG_IRQ_PENDING = 12'h148;
@@ -344,6 +356,12 @@ localparam [0:0] BD_IRQ_PENDING_CDC_ERR_RESET = 1'h0;
 localparam integer BD_IRQ_PENDING_SKEW_ERR_LSB = 7;
 localparam integer BD_IRQ_PENDING_SKEW_ERR_W = 1;
 localparam [0:0] BD_IRQ_PENDING_SKEW_ERR_RESET = 1'h0;
+localparam integer BD_IRQ_PENDING_CREDIT_OVERFLOW_LSB = 8;
+localparam integer BD_IRQ_PENDING_CREDIT_OVERFLOW_W = 1;
+localparam [0:0] BD_IRQ_PENDING_CREDIT_OVERFLOW_RESET = 1'h0;
+localparam integer BD_IRQ_PENDING_RETRY_TIMEOUT_LSB = 9;
+localparam integer BD_IRQ_PENDING_RETRY_TIMEOUT_W = 1;
+localparam [0:0] BD_IRQ_PENDING_RETRY_TIMEOUT_RESET = 1'h0;
 
 // TX_STAT (RO)
 localparam [11:0] BD_REG_TX_STAT = 12'h200;
@@ -357,8 +375,13 @@ localparam integer BD_REG_RX_STAT_STRIDE = 8;
 
 // RX_CNT (RO)
 localparam [11:0] BD_REG_RX_CNT = 12'h400;
-localparam integer BD_REG_RX_CNT_NUM = 37;
+localparam integer BD_REG_RX_CNT_NUM = 39;
 localparam integer BD_REG_RX_CNT_STRIDE = 4;
+
+// EV_STAT (RO)
+localparam [11:0] BD_REG_EV_STAT = 12'h500;
+localparam integer BD_REG_EV_STAT_NUM = 20;
+localparam integer BD_REG_EV_STAT_STRIDE = 8;
 
 // Statistics counter indexes
 localparam integer BD_STAT_FRAMES_OK = 0;
@@ -392,4 +415,58 @@ localparam integer BD_RXCNT_CORR_SYM = 26;
 localparam integer BD_RXCNT_LANE_SYM = 27;
 localparam integer BD_RXCNT_INVALID_BLOCK = 35;
 localparam integer BD_RXCNT_MSG_DROP = 36;
-localparam integer BD_RXCNT_NUM = 37;
+localparam integer BD_RXCNT_MK_CW = 37;
+localparam integer BD_RXCNT_CDC_DELETE = 38;
+localparam integer BD_RXCNT_NUM = 39;
+
+// Unit event counter indexes and per-cycle count widths
+localparam integer BD_EVS_TX_ABORT = 0;
+localparam integer BD_EVS_TX_ABORT_W = 2;
+localparam integer BD_EVS_TX_DEBT_PAID = 1;
+localparam integer BD_EVS_TX_DEBT_PAID_W = 5;
+localparam integer BD_EVS_TX_FILLER = 2;
+localparam integer BD_EVS_TX_FILLER_W = 5;
+localparam integer BD_EVS_TX_TS_LOST = 3;
+localparam integer BD_EVS_TX_TS_LOST_W = 1;
+localparam integer BD_EVS_TX_MSG_SENT = 4;
+localparam integer BD_EVS_TX_MSG_SENT_W = 2;
+localparam integer BD_EVS_TX_INJ_SYM = 5;
+localparam integer BD_EVS_TX_INJ_SYM_W = 5;
+localparam integer BD_EVS_RX_RETRY = 6;
+localparam integer BD_EVS_RX_RETRY_W = 2;
+localparam integer BD_EVS_RX_MSG_DROP = 7;
+localparam integer BD_EVS_RX_MSG_DROP_W = 3;
+localparam integer BD_EVS_RX_EMPTY_FRAME = 8;
+localparam integer BD_EVS_RX_EMPTY_FRAME_W = 3;
+localparam integer BD_EVS_RX_VERDICT_BAD = 9;
+localparam integer BD_EVS_RX_VERDICT_BAD_W = 1;
+localparam integer BD_EVS_RX_OVERFLOW = 10;
+localparam integer BD_EVS_RX_OVERFLOW_W = 1;
+localparam integer BD_EVS_LLR_NACK_SENT = 11;
+localparam integer BD_EVS_LLR_NACK_SENT_W = 1;
+localparam integer BD_EVS_LLR_NACK_TAKEN = 12;
+localparam integer BD_EVS_LLR_NACK_TAKEN_W = 1;
+localparam integer BD_EVS_LLR_REPLAY = 13;
+localparam integer BD_EVS_LLR_REPLAY_W = 1;
+localparam integer BD_EVS_LLR_TIMEOUT = 14;
+localparam integer BD_EVS_LLR_TIMEOUT_W = 1;
+localparam integer BD_EVS_LLR_DUP = 15;
+localparam integer BD_EVS_LLR_DUP_W = 2;
+localparam integer BD_EVS_LLR_FUTURE = 16;
+localparam integer BD_EVS_LLR_FUTURE_W = 1;
+localparam integer BD_EVS_LLR_INIT = 17;
+localparam integer BD_EVS_LLR_INIT_W = 1;
+localparam integer BD_EVS_CBF_DROP = 18;
+localparam integer BD_EVS_CBF_DROP_W = 2;
+localparam integer BD_EVS_CBF_OVERFLOW = 19;
+localparam integer BD_EVS_CBF_OVERFLOW_W = 1;
+localparam integer BD_EVS_NUM = 20;
+localparam integer BD_EVS_INC_W = 5;
+
+// Register block port widths
+localparam integer BD_APB_ADDR_W = 12;
+localparam integer BD_APB_DATA_W = 32;
+localparam integer BD_APB_STRB_W = 4;
+localparam integer BD_APB_PROT_W = 3;
+localparam integer BD_RXCNT_W = 32;
+localparam integer BD_IRQ_W = 10;
