@@ -426,17 +426,40 @@ Interrupt
 ---------
 
 ``irq`` is high in every cycle in which ``IRQ_STATUS & IRQ_ENABLE`` is not zero. It
-is a level, so it stays high until you clear the status bits or disable them. A
-status bit is set by an event and cleared by writing one to it. When a clear and
-a new event of the same bit meet in one sample cycle, the event wins and the bit
-stays set.
+is a level, so it stays high until you clear the status bits or disable them. Each
+status bit is set by its event (see the ``IRQ_STATUS`` table in `Register fields`_)
+and cleared by writing one to it. A written zero leaves a bit unchanged.
+``IRQ_ENABLE`` masks only ``irq`` and ``IRQ_PENDING``, so a disabled bit is still set
+by its event and can be read.
 
-The status inputs from the RX domain are registered once in the register block.
-A change of a status input that is first present in cycle t shows in the status
-registers from sample cycle t+1, and the interrupt bit it sets is set at the end
-of cycle t+1. After a core reset a fault input that is already high sets its
-interrupt bit at the end of the second cycle after reset, because the block
-compares every input with zero in the first cycle.
+Every status and alarm input is registered once in the register block. A change
+of a status input that is first present in cycle t shows in ``LANE_STATUS``,
+``LANE_MAP`` and ``LINK_STATUS`` from sample cycle t+1. An event whose input is
+first present in cycle t sets its interrupt bit at the end of cycle t+1, so a read
+whose sample cycle is t+2 or later returns it, and ``irq`` rises in cycle t+2 when
+the bit is enabled. A write to ``IRQ_STATUS`` clears at the end of its sample
+cycle. When a set and a clear of the same bit fall at the end of the same cycle, the
+set wins and the bit stays set. For a write whose sample cycle is s, the bit reads
+as follows afterwards:
+
+.. list-table:: Write-one-to-clear meeting an event
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Event input first present in
+     - Bit after the write
+   * - Cycle s-2 or earlier
+     - Cleared
+   * - Cycle s-1 (the setup cycle)
+     - Set, because the event and the clear meet and the event wins
+   * - Cycle s or later
+     - Set, because the event follows the clear
+
+Most bits are set by an edge of their input, so a level that stays high sets its
+bit once. ``CREDIT_OVERFLOW`` and ``RETRY_TIMEOUT`` are set in every cycle in which
+their input is high, so a clear has no effect while the input stays high. After a
+core reset the block compares every input with zero in the first cycle, so a fault
+input that is already high sets its bit at the end of the second cycle after reset.
 
 Statistics
 ----------
@@ -502,7 +525,7 @@ in the value read, and shows in the next read.
      - Same.
    * - 10
      - BIN_1519_MAX
-     - Frames of 1,519 bytes or more.
+     - Frames of 1,519 to 9,216 bytes.
      - Same.
    * - 11
      - CLIENT_ERR
@@ -519,8 +542,14 @@ in the value read, and shows in the next read.
 
 Frame lengths in the size bins include the FCS. Every frame that ends is counted
 in one size bin, whatever its status, except a received frame shorter than 64
-bytes, which is counted only as a length error. Frames delivered with RETRY status
-are not counted, because they are delivered again.
+bytes or longer than 9,216 bytes, which is counted only as a length error. Frames
+delivered with RETRY status and frames cut short by a replay are not counted in
+these banks, because they are sent and delivered again. They are counted in the
+unit event counters below.
+
+The TX bank has no undersize count, because the port pads short frames, and its
+LEN_ERR is the oversize count. The RX LEN_ERR counts undersize and oversize
+frames together.
 
 The RX counters below are counted in the RX domain, 32 bits wide and wrapping, and
 copied to the core domain by a repeating snapshot. A read returns the latest copy,
@@ -560,6 +589,111 @@ which lags the RX domain by a few cycles.
    * - 36
      - MSG_DROP
      - Message words dropped for a failed check.
+   * - 37
+     - MK_CW
+     - Marker codewords received, counted as their syndromes are computed.
+   * - 38
+     - CDC_DELETE
+     - Idle beats deleted between frames by the RX clock crossing to keep its fill.
+
+The unit event counters form a third bank of 64-bit counters at base 0x500, with
+the low word of counter i at 0x500 + 8i and the high word at 0x500 + 8i + 4. They
+are read like the TX and RX banks, with the same snapshot of the high word, and an
+event in cycle t counts in reads whose sample cycle is t+2 or later. Each counter
+adds the per-cycle count of one input of the register block (see `Register block
+connections`_).
+
+.. list-table:: Unit event counters (low word at 0x500 + 8i, high word at 0x500 + 8i + 4)
+   :header-rows: 1
+   :widths: 6 20 26 48
+
+   * - i
+     - Name
+     - Input
+     - Counts
+   * - 0
+     - TX_ABORT
+     - ``bd_mtx_ev_abort``
+     - Frames ended on the line with an ABORT word because a replay cut them short.
+   * - 1
+     - TX_DEBT_PAID
+     - ``bd_mtx_ev_debt_paid``
+     - Idle words left out of inter-frame gaps to pay for marker beats.
+   * - 2
+     - TX_FILLER
+     - ``bd_mtx_ev_filler``
+     - Idle words placed in TX beats because the TX buffer ran empty.
+   * - 3
+     - TX_TS_LOST
+     - ``bd_mtx_ev_ts_lost``
+     - Cycles in which TX time stamps were dropped because the stamp report queue
+       was full.
+   * - 4
+     - TX_MSG_SENT
+     - ``bd_pcs_ev_msg_sent``
+     - Retry and credit messages sent. A NACK, which goes out in several copies,
+       counts once.
+   * - 5
+     - TX_INJ_SYM
+     - ``bd_lane_ev_inj_sym``
+     - Symbols made wrong by the error injection.
+   * - 6
+     - RX_RETRY
+     - ``bd_mrx_ev_retry``
+     - Frames delivered with RETRY status.
+   * - 7
+     - RX_MSG_DROP
+     - ``bd_mrx_ev_msg_drop``
+     - Message words dropped by the MAC receiver because another message word of
+       the same block position arrived in the same cycle.
+   * - 8
+     - RX_EMPTY_FRAME
+     - ``bd_mrx_ev_empty_frame``
+     - Frames that ended without a data byte. They are not delivered.
+   * - 9
+     - RX_VERDICT_BAD
+     - ``bd_mrx_ev_verdict_bad``
+     - Codewords with a detected error in FEC bypass, whose blocks were poisoned.
+   * - 10
+     - RX_OVERFLOW
+     - ``bd_mrx_ev_overflow``
+     - Cycles in which the MAC receiver output buffer overflowed.
+   * - 11
+     - LLR_NACK_SENT
+     - ``bd_llr_ev_nack_sent``
+     - NACK messages sent.
+   * - 12
+     - LLR_NACK_TAKEN
+     - ``bd_llr_ev_nack_taken``
+     - NACK messages received and acted on.
+   * - 13
+     - LLR_REPLAY
+     - ``bd_llr_ev_replay``
+     - Replays started.
+   * - 14
+     - LLR_TIMEOUT
+     - ``bd_llr_ev_timeout``
+     - Replay timeouts.
+   * - 15
+     - LLR_DUP
+     - ``bd_llr_ev_dup``
+     - Duplicate frames dropped by the receiver.
+   * - 16
+     - LLR_FUTURE
+     - ``bd_llr_ev_future``
+     - Frames received ahead of the expected sequence number and dropped.
+   * - 17
+     - LLR_INIT
+     - ``bd_llr_ev_init``
+     - INIT messages accepted.
+   * - 18
+     - CBF_DROP
+     - ``bd_cbf_ev_drop``
+     - TX frames dropped whole because they started against a low credit gate.
+   * - 19
+     - CBF_OVERFLOW
+     - ``bd_cbf_ev_overflow``
+     - Times a class's receive buffer occupancy first exceeded its size.
 
 Time counter
 ------------
@@ -603,7 +737,7 @@ zero).
    * - 0x004
      - VERSION
      - RO
-     - 0x0001_0000
+     - 0x0001_0001
      - Register map version: MAJOR [31:16], MINOR [15:0].
    * - 0x008
      - SCRATCH
@@ -764,11 +898,16 @@ zero).
      - RO
      - 0
      - RX statistics.
-   * - 0x400 to 0x490
+   * - 0x400 to 0x498
      - RX_CNT
      - RO
      - 0
      - RX counters, see `Statistics`_.
+   * - 0x500 to 0x59C
+     - EV_STAT
+     - RO
+     - 0
+     - Unit event counters, see `Statistics`_.
 
 Every other address is unmapped. The status registers show the inputs of the
 cycle before the sample cycle (see `Interrupt`_), and their reset value is what
@@ -776,7 +915,9 @@ they show while the RX domain reports nothing.
 
 The retry and credit registers (``CTRL.RETRY_EN``, ``CTRL.CREDIT_EN``, ``LLR_*``,
 ``CBF_*``) can be written and read back, but the retry and credit units are not
-built yet, so they have no effect in this release.
+built yet, so they have no effect in this release. For the same reason the
+counters ``EV_STAT`` 11 to 19 and the interrupt bits ``CREDIT_OVERFLOW`` and
+``RETRY_TIMEOUT`` stay zero in this release.
 
 Register fields
 ~~~~~~~~~~~~~~~
@@ -985,6 +1126,16 @@ Register fields
    * - 7
      - SKEW_ERR
      - LANE_STATUS.SKEW_ERR rising.
+   * - 8
+     - CREDIT_OVERFLOW
+     - Every cycle in which the credit overflow alarm is high (a class's receive
+       buffer overflowed).
+   * - 9
+     - RETRY_TIMEOUT
+     - Every cycle in which the retry timeout alarm is high (one cycle for each
+       replay timeout).
+
+Bits [31:10] of the three registers are reserved.
 
 The software register header ``sw/bd_regs.h`` and the RTL include
 ``rtl/include/bd_regs.vh`` carry these offsets, field positions and reset values.
@@ -1039,9 +1190,9 @@ Outputs for RX-domain units go through the configuration crossing.
      - 1
      - Crossing error, a level.
    * - ``bd_cdc_rx_counters``
-     - 37 x 32
-     - RX counter snapshot, counter i at [32i+31:32i]. The count is the
-       parameter ``RXCNT_NUM`` (37).
+     - 39 x 32
+     - RX counter snapshot, counter i at [32i+31:32i], in the order of the RX
+       counter registers.
    * - ``bd_mtx_ev_frame``
      - 26
      - TX frame events: bits [2i+1:2i] count the frames (0 to 2) that end in
@@ -1055,9 +1206,42 @@ Outputs for RX-domain units go through the configuration crossing.
    * - ``bd_mrx_ev_bytes``
      - 16
      - RX bytes of the frames counted in FRAMES_OK in this cycle.
+   * - ``bd_mtx_ev_abort``, ``bd_mtx_ev_debt_paid``, ``bd_mtx_ev_filler``,
+       ``bd_mtx_ev_ts_lost``
+     - 2, 5, 5, 1
+     - Unit event counts of this cycle for EV_STAT 0 to 3.
+   * - ``bd_pcs_ev_msg_sent``, ``bd_lane_ev_inj_sym``
+     - 2, 5
+     - Counts for EV_STAT 4 and 5.
+   * - ``bd_mrx_ev_retry``, ``bd_mrx_ev_msg_drop``, ``bd_mrx_ev_empty_frame``,
+       ``bd_mrx_ev_verdict_bad``, ``bd_mrx_ev_overflow``
+     - 2, 3, 3, 1, 1
+     - Counts for EV_STAT 6 to 10.
+   * - ``bd_llr_ev_nack_sent``, ``bd_llr_ev_nack_taken``, ``bd_llr_ev_replay``,
+       ``bd_llr_ev_timeout``, ``bd_llr_ev_dup``, ``bd_llr_ev_future``,
+       ``bd_llr_ev_init``
+     - 1, 1, 1, 1, 2, 1, 1
+     - Counts for EV_STAT 11 to 17.
+   * - ``bd_cbf_ev_drop``, ``bd_cbf_ev_overflow``
+     - 2, 1
+     - Counts for EV_STAT 18 and 19.
+   * - ``bd_llr_alarm_timeout``
+     - 1
+     - Retry timeout alarm, a one-cycle pulse for each replay timeout. Sets
+       IRQ_STATUS.RETRY_TIMEOUT.
+   * - ``bd_cbf_alarm_overflow``
+     - 1
+     - Credit overflow alarm. Sets IRQ_STATUS.CREDIT_OVERFLOW in every cycle in
+       which it is high.
 
 All status inputs must already be synchronous to ``clk_core``. The frame events
 of one frame are given once, in one cycle, normally the cycle of its last segment.
+An event input gives the number of events of its cycle, and it must be zero in
+cycles without events. The widths in this section are named in
+``rtl/include/bd_regs.vh`` (the APB4 widths as ``BD_APB_*_W``, the event inputs as
+``BD_EVS_*_W``, the configuration outputs by their register fields), and the RTL
+ports use these names. The RX-domain events MK_CW and CDC_DELETE reach the block
+through the RX counter snapshot, like the other RX counters.
 
 .. list-table:: bd_csr outputs besides APB4 and irq
    :header-rows: 1

@@ -11,7 +11,7 @@ H = "sw/bd_regs.h"
 # Registers: name, offset, access, fields (name, lsb, width, reset), count, stride
 REGS = [
     ("ID", 0x000, "RO", [("VALUE", 0, 32, 0x42445043)]),
-    ("VERSION", 0x004, "RO", [("MINOR", 0, 16, 0x0000), ("MAJOR", 16, 16, 0x0001)]),
+    ("VERSION", 0x004, "RO", [("MINOR", 0, 16, 0x0001), ("MAJOR", 16, 16, 0x0001)]),
     ("SCRATCH", 0x008, "RW", [("VALUE", 0, 32, 0)]),
     ("CTRL", 0x040, "RW", [("BYPASS", 0, 1, 0), ("FAULT_EN", 1, 1, 1),
                            ("PRBS_TX_EN", 2, 1, 0), ("PRBS_RX_EN", 3, 1, 0),

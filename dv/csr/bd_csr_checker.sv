@@ -11,6 +11,7 @@ module bd_csr_checker (
     input wire        irq,
     input wire [ 9:0] irq_status,
     input wire [ 9:0] irq_enable_q,
+    input wire [ 9:0] irq_clear,
     input wire [79:0] time_now,
     input wire [31:0] time_incr,
     input wire        time_load
@@ -38,6 +39,16 @@ module bd_csr_checker (
   // The interrupt line follows the enabled status bits
   a_irq_level :
   assert property (disable iff (!rst_n) irq == |(irq_status & irq_enable_q));
+
+  // A status bit stays set until a written one clears it
+  a_irq_sticky :
+  assert property (disable iff (!rst_n) $past(
+      rst_n
+  ) |-> (($past(
+      irq_status
+  ) & ~$past(
+      irq_clear
+  )) & ~irq_status) == 10'd0);
 
   // The time advances by the increment unless loaded
   a_time_step :

@@ -11,6 +11,7 @@ bind bd_csr bd_csr_checker u_checker (
     .irq         (irq),
     .irq_status  (irq_status),
     .irq_enable_q(irq_enable_q),
+    .irq_clear   (irq_clear),
     .time_now    (time_now),
     .time_incr   (time_incr),
     .time_load   (time_load)

@@ -195,7 +195,7 @@ module tb_csr;
       rname[i] = "";
     end
     def("ID", 'h000, RO, 0, 32'h4244_5043);
-    def("VERSION", 'h004, RO, 0, 32'h0001_0000);
+    def("VERSION", 'h004, RO, 0, 32'h0001_0001);
     def("SCRATCH", 'h008, RW, 32'hFFFF_FFFF, 0);
     def("CTRL", 'h040, RW, 32'h0000_003F, 32'h0000_0002);
     def("LANE_CFG", 'h044, RW, 32'h0000_FF0F, 32'h0000_420D);

@@ -10,10 +10,10 @@ localparam [31:0] BD_ID_VALUE_RESET = 32'h42445043;
 
 // VERSION (RO)
 localparam [11:0] BD_REG_VERSION = 12'h004;
-localparam [31:0] BD_REG_VERSION_RESET = 32'h0001_0000;
+localparam [31:0] BD_REG_VERSION_RESET = 32'h0001_0001;
 localparam integer BD_VERSION_MINOR_LSB = 0;
 localparam integer BD_VERSION_MINOR_W = 16;
-localparam [15:0] BD_VERSION_MINOR_RESET = 16'h0;
+localparam [15:0] BD_VERSION_MINOR_RESET = 16'h1;
 localparam integer BD_VERSION_MAJOR_LSB = 16;
 localparam integer BD_VERSION_MAJOR_W = 16;
 localparam [15:0] BD_VERSION_MAJOR_RESET = 16'h1;
