@@ -209,12 +209,12 @@ module bd_csr (
   endfunction
 
   // Capture the setup phase
-  reg                bd_csr_req_s1;
-  reg                bd_csr_write_s1;
-  reg  [WADDR_W-1:0] bd_csr_waddr_s1;
-  reg  [ WORD_W-1:0] bd_csr_wdata_s1;
-  reg  [        3:0] bd_csr_strb_s1;
-  wire               bd_csr_setup;
+  reg                      bd_csr_req_s1;
+  reg                      bd_csr_write_s1;
+  reg  [      WADDR_W-1:0] bd_csr_waddr_s1;
+  reg  [       WORD_W-1:0] bd_csr_wdata_s1;
+  reg  [BD_APB_STRB_W-1:0] bd_csr_strb_s1;
+  wire                     bd_csr_setup;
 
   assign bd_csr_setup = psel & ~penable;
 
@@ -274,54 +274,54 @@ module bd_csr (
                           (bd_csr_stat_idx <= EVS_LAST);
 
   // Hold the control registers
-  reg [WORD_W-1:0] scratch_q;
-  reg              bypass_q;
-  reg              fault_en_q;
-  reg              prbs_tx_en_q;
-  reg              prbs_rx_en_q;
-  reg              retry_en_q;
-  reg              credit_en_q;
-  reg [       3:0] mk_period_log2_q;
-  reg [       3:0] lock_good_q;
-  reg [       3:0] lock_bad_q;
-  reg              inj_en_q;
-  reg [       4:0] inj_count_q;
-  reg [       1:0] inj_mode_q;
-  reg [       2:0] inj_lane_q;
-  reg [      15:0] inj_period_q;
-  reg [      15:0] inj_seed_q;
-  reg [      31:0] deg_window_q;
-  reg [      15:0] deg_set_q;
-  reg [      15:0] deg_clr_q;
-  reg [       7:0] llr_ack_frames_q;
-  reg [      15:0] llr_ack_time_q;
-  reg [      19:0] llr_replay_q;
-  reg [      15:0] llr_nack_q;
-  reg [      15:0] llr_refresh_q;
-  reg [      15:0] cbf_deadline_q;
-  reg [ BUF_W-1:0] cbf_tx_buf_q       [0:CLASSES-1];
-  reg [ BUF_W-1:0] cbf_rx_buf_q       [0:CLASSES-1];
-  reg [      31:0] time_incr_q;
-  reg [      31:0] time_load0_q;
-  reg [      31:0] time_load1_q;
-  reg [      15:0] time_load2_q;
-  reg [      47:0] time_snap_q;
-  reg [ IRQ_W-1:0] irq_enable_q;
+  reg [                      WORD_W-1:0] scratch_q;
+  reg                                    bypass_q;
+  reg                                    fault_en_q;
+  reg                                    prbs_tx_en_q;
+  reg                                    prbs_rx_en_q;
+  reg                                    retry_en_q;
+  reg                                    credit_en_q;
+  reg [BD_LANE_CFG_MK_PERIOD_LOG2_W-1:0] mk_period_log2_q;
+  reg [     BD_LANE_CFG_LOCK_GOOD_W-1:0] lock_good_q;
+  reg [      BD_LANE_CFG_LOCK_BAD_W-1:0] lock_bad_q;
+  reg                                    inj_en_q;
+  reg [         BD_INJ_CTRL_COUNT_W-1:0] inj_count_q;
+  reg [          BD_INJ_CTRL_MODE_W-1:0] inj_mode_q;
+  reg [          BD_INJ_CTRL_LANE_W-1:0] inj_lane_q;
+  reg [       BD_INJ_PERIOD_VALUE_W-1:0] inj_period_q;
+  reg [         BD_INJ_SEED_VALUE_W-1:0] inj_seed_q;
+  reg [       BD_DEG_WINDOW_VALUE_W-1:0] deg_window_q;
+  reg [         BD_DEG_THRESH_SET_W-1:0] deg_set_q;
+  reg [         BD_DEG_THRESH_CLR_W-1:0] deg_clr_q;
+  reg [         BD_LLR_ACK_FRAMES_W-1:0] llr_ack_frames_q;
+  reg [           BD_LLR_ACK_TIME_W-1:0] llr_ack_time_q;
+  reg [     BD_LLR_REPLAY_TIMEOUT_W-1:0] llr_replay_q;
+  reg [        BD_LLR_NACK_RESEND_W-1:0] llr_nack_q;
+  reg [       BD_LLR_REFRESH_TIME_W-1:0] llr_refresh_q;
+  reg [      BD_CBF_DEADLINE_TIME_W-1:0] cbf_deadline_q;
+  reg [                       BUF_W-1:0] cbf_tx_buf_q       [0:CLASSES-1];
+  reg [                       BUF_W-1:0] cbf_rx_buf_q       [0:CLASSES-1];
+  reg [        BD_TIME_INCR_VALUE_W-1:0] time_incr_q;
+  reg [       BD_TIME_LOAD0_VALUE_W-1:0] time_load0_q;
+  reg [       BD_TIME_LOAD1_VALUE_W-1:0] time_load1_q;
+  reg [       BD_TIME_LOAD2_VALUE_W-1:0] time_load2_q;
+  reg [            BD_TIME_W-WORD_W-1:0] time_snap_q;
+  reg [                       IRQ_W-1:0] irq_enable_q;
 
   // Register the status inputs
-  reg [       7:0] lock_s1;
-  reg              align_s1;
-  reg [       5:0] skew_s1;
-  reg              skew_err_s1;
-  reg [      23:0] map_s1;
-  reg [       7:0] prbs_lock_s1;
-  reg              local_fault_s1;
-  reg              remote_fault_s1;
-  reg              deg_alarm_s1;
-  reg              uncorr_s1;
-  reg              cdc_err_s1;
-  reg              retry_timeout_s1;
-  reg              credit_overflow_s1;
+  reg [       BD_LANE_STATUS_LOCK_W-1:0] lock_s1;
+  reg                                    align_s1;
+  reg [       BD_LANE_STATUS_SKEW_W-1:0] skew_s1;
+  reg                                    skew_err_s1;
+  reg [           BD_LANE_MAP_MAP_W-1:0] map_s1;
+  reg [  BD_LANE_STATUS_PRBS_LOCK_W-1:0] prbs_lock_s1;
+  reg                                    local_fault_s1;
+  reg                                    remote_fault_s1;
+  reg                                    deg_alarm_s1;
+  reg                                    uncorr_s1;
+  reg                                    cdc_err_s1;
+  reg                                    retry_timeout_s1;
+  reg                                    credit_overflow_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -363,8 +363,8 @@ module bd_csr (
   wire [WORD_W-1:0] llr_ack_word;
   wire [WORD_W-1:0] lane_status_word;
   wire [WORD_W-1:0] link_status_word;
-  wire [ IRQ_W-1:0] irq_status;
-  wire [      79:0] time_value;
+  wire [IRQ_W-1:0] irq_status;
+  wire [BD_TIME_W-1:0] time_value;
 
   assign ctrl_word = {
     26'd0, credit_en_q, retry_en_q, prbs_rx_en_q, prbs_tx_en_q, fault_en_q, bypass_q
@@ -512,12 +512,12 @@ module bd_csr (
   assign prdata  = bd_csr_rdata_q;
 
   // Form the write data
-  wire [WORD_W-1:0] wr_buf;
-  wire [ IRQ_W-1:0] irq_clear;
-  wire              time_load;
-  wire [       3:0] wr_mk_period_log2;
-  wire [       3:0] wr_lock_good;
-  wire [       3:0] wr_lock_bad;
+  wire [                      WORD_W-1:0] wr_buf;
+  wire [                       IRQ_W-1:0] irq_clear;
+  wire                                    time_load;
+  wire [BD_LANE_CFG_MK_PERIOD_LOG2_W-1:0] wr_mk_period_log2;
+  wire [     BD_LANE_CFG_LOCK_GOOD_W-1:0] wr_lock_good;
+  wire [      BD_LANE_CFG_LOCK_BAD_W-1:0] wr_lock_bad;
 
   // Merge into the read view of the addressed register
   assign wr_buf = bd_csr_merge(rd_data, bd_csr_wdata_s1, bd_csr_wmask);
