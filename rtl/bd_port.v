@@ -415,7 +415,7 @@ module bd_port (
 
   assign tx_credit_ok = {BD_LANES{1'b1}};
 
-  // Events and alarms driven by the retry and credit units
+  // Events and alarms driven by the retry and credit units, tied low until they are built
   wire        bd_llr_ev_nack_sent;
   wire        bd_llr_ev_nack_taken;
   wire        bd_llr_ev_replay;
