@@ -915,9 +915,7 @@ they show while the RX domain reports nothing.
 
 The retry and credit registers (``CTRL.RETRY_EN``, ``CTRL.CREDIT_EN``, ``LLR_*``,
 ``CBF_*``) can be written and read back, but the retry and credit units are not
-built yet, so they have no effect in this release. For the same reason the
-counters ``EV_STAT`` 11 to 19 and the interrupt bits ``CREDIT_OVERFLOW`` and
-``RETRY_TIMEOUT`` stay zero in this release.
+built yet, so they have no effect in this release.
 
 Register fields
 ~~~~~~~~~~~~~~~
