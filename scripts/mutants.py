@@ -111,11 +111,13 @@ def draw(args):
         if len(chosen) < share:
             chosen += shuf([c for c in control if c not in chosen], share - len(chosen))
         picked += chosen
+    next_id = max([int(r["id"]) for r in rows] + [0]) + 1
     for unit, kind, path, number, code, ops in picked[:want]:
         old, new = ops[(number * 7) % len(ops)]
         mutated = code.replace(old, new, 1)
-        rows.append(dict(id=len(rows) + 1, unit=unit, kind=kind, file=path, line=number,
+        rows.append(dict(id=next_id, unit=unit, kind=kind, file=path, line=number,
                          old=code, new=mutated, test=f"test-{unit}", joined="no", result="-"))
+        next_id += 1
     write_table(rows)
     print(f"mutants: table has {len(rows)} rows")
 
