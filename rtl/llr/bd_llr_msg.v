@@ -1,0 +1,198 @@
+// Retry message composer
+
+module bd_llr_msg (
+    clk,
+    rst_n,
+    retry_on,
+    rx_up,
+    rx_start,
+    cfg_llr_ack_frames,
+    cfg_llr_ack_time,
+    cfg_llr_nack_resend,
+    cfg_llr_refresh,
+    cfg_cbf_deadline,
+    expected,
+    advance,
+    ev_dup,
+    ev_future,
+    ev_corrupt,
+    uncorr,
+    init_due,
+    tx_epoch,
+    init_ack_due,
+    rx_epoch,
+    bd_cbf_hold_init_ack,
+    bd_cbf_cr_due,
+    bd_cbf_cr_urgent,
+    bd_cbf_cr_class,
+    bd_cbf_cr_count,
+    bd_llr_msg_valid,
+    bd_llr_msg_data,
+    bd_llr_msg_urgent,
+    bd_llr_msg_nack,
+    bd_pcs_msg_ready,
+    bd_llr_cr_sent,
+    init_sent,
+    init_ack_sent,
+    ev_nack_sent
+);
+
+  // Shared constants: each unit uses only some of them
+  // verilator lint_off UNUSEDPARAM
+  `include "bd_defs.vh"
+  `include "bd_llr.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  input wire clk;
+  input wire rst_n;
+  input wire retry_on;
+  input wire rx_up;
+  input wire rx_start;
+  input wire [BD_LLR_ACK_FRAMES_W-1:0] cfg_llr_ack_frames;
+  input wire [BD_LLR_TIMER_W-1:0] cfg_llr_ack_time;
+  input wire [BD_LLR_TIMER_W-1:0] cfg_llr_nack_resend;
+  input wire [BD_LLR_TIMER_W-1:0] cfg_llr_refresh;
+  input wire [BD_LLR_TIMER_W-1:0] cfg_cbf_deadline;
+  input wire [BD_SEQ_W-1:0] expected;
+  input wire [1:0] advance;
+  input wire [1:0] ev_dup;
+  input wire ev_future;
+  input wire ev_corrupt;
+  input wire uncorr;
+  input wire init_due;
+  input wire [BD_MSG_EPOCH_W-1:0] tx_epoch;
+  input wire init_ack_due;
+  input wire [BD_MSG_EPOCH_W-1:0] rx_epoch;
+  input wire bd_cbf_hold_init_ack;
+  input wire bd_cbf_cr_due;
+  input wire bd_cbf_cr_urgent;
+  input wire [BD_CLASS_W-1:0] bd_cbf_cr_class;
+  input wire [BD_MSG_COUNT_W-1:0] bd_cbf_cr_count;
+  output wire bd_llr_msg_valid;
+  output reg [BD_MSG_W-1:0] bd_llr_msg_data;
+  output reg bd_llr_msg_urgent;
+  output wire bd_llr_msg_nack;
+  input wire bd_pcs_msg_ready;
+  output wire bd_llr_cr_sent;
+  output wire init_sent;
+  output wire init_ack_sent;
+  output reg ev_nack_sent;
+
+  wire active = retry_on && rx_up;
+
+  // Loss events: every uncorrectable pulse, a bad end or a future frame when no
+  // NACK is outstanding, and every expiry of the resend timer
+  reg [BD_MSG_EVENT_W-1:0] event_number;
+  reg nack_due;
+  reg nack_out;
+  reg [BD_LLR_TIMER_W-1:0] resend_timer;
+  wire resend_fire = nack_out && (resend_timer >= cfg_llr_nack_resend);
+  wire loss = active && (uncorr || ((ev_future || ev_corrupt) && !nack_out) || resend_fire);
+
+  // ACK coalescing
+  reg [BD_SEQ_W-1:0] acked;
+  reg ack_due;
+  reg [BD_LLR_TIMER_W-1:0] ack_timer;
+  reg [BD_LLR_TIMER_W-1:0] refresh_timer;
+  reg [BD_LLR_TIMER_W-1:0] due_age;
+  wire [BD_SEQ_W-1:0] unacked = expected - acked;
+  wire unacked_any = (unacked != {BD_SEQ_W{1'b0}});
+  wire ack_frames_hit = unacked_any && (unacked >= {4'd0, cfg_llr_ack_frames});
+  wire ack_time_hit = unacked_any && (ack_timer >= cfg_llr_ack_time);
+  wire refresh_due = active && (refresh_timer >= cfg_llr_refresh);
+  wire credit_want = (active && (ack_due || refresh_due)) || bd_cbf_cr_due;
+
+  // Pick one message: NACK, INIT_ACK, INIT, then ACK_CREDIT
+  wire pick_nack = nack_due;
+  wire pick_init_ack = !pick_nack && init_ack_due && !bd_cbf_hold_init_ack;
+  wire pick_init = !pick_nack && !pick_init_ack && init_due;
+  wire pick_credit = !pick_nack && !pick_init_ack && !pick_init && credit_want;
+  wire accept = bd_llr_msg_valid && bd_pcs_msg_ready;
+  wire credit_sent = accept && pick_credit;
+  wire nack_sent = accept && pick_nack;
+
+  assign bd_llr_msg_valid = pick_nack || pick_init_ack || pick_init || pick_credit;
+  assign bd_llr_msg_nack = pick_nack;
+  assign bd_llr_cr_sent = credit_sent;
+  assign init_sent = accept && pick_init;
+  assign init_ack_sent = accept && pick_init_ack;
+
+  always @(*) begin
+    bd_llr_msg_data   = {BD_MSG_W{1'b0}};
+    bd_llr_msg_urgent = 1'b1;
+    if (pick_nack) begin
+      bd_llr_msg_data[BD_LLR_PL_KIND+:4] = BD_MSG_NACK;
+      bd_llr_msg_data[BD_LLR_PL_SEQ+:BD_SEQ_W] = expected;
+      bd_llr_msg_data[BD_LLR_PL_EVENT+:BD_MSG_EVENT_W] = event_number;
+    end else if (pick_init_ack) begin
+      bd_llr_msg_data[BD_LLR_PL_KIND+:4] = BD_MSG_INIT_ACK;
+      bd_llr_msg_data[BD_LLR_PL_EPOCH+:BD_MSG_EPOCH_W] = rx_epoch;
+    end else if (pick_init) begin
+      bd_llr_msg_data[BD_LLR_PL_KIND+:4] = BD_MSG_INIT;
+      bd_llr_msg_data[BD_LLR_PL_EPOCH+:BD_MSG_EPOCH_W] = tx_epoch;
+    end else begin
+      bd_llr_msg_data[BD_LLR_PL_KIND+:4] = BD_MSG_ACK_CREDIT;
+      bd_llr_msg_data[BD_LLR_PL_SEQ+:BD_SEQ_W] = expected;
+      bd_llr_msg_data[BD_LLR_PL_CLASS+:BD_CLASS_W] = bd_cbf_cr_class;
+      bd_llr_msg_data[BD_LLR_PL_COUNT+:BD_MSG_COUNT_W] = bd_cbf_cr_count;
+      bd_llr_msg_urgent = bd_cbf_cr_urgent || (due_age >= cfg_cbf_deadline);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_number <= {BD_MSG_EVENT_W{1'b0}};
+      nack_due <= 1'b0;
+      nack_out <= 1'b0;
+      resend_timer <= {BD_LLR_TIMER_W{1'b0}};
+      acked <= {BD_SEQ_W{1'b0}};
+      ack_due <= 1'b0;
+      ack_timer <= {BD_LLR_TIMER_W{1'b0}};
+      refresh_timer <= {BD_LLR_TIMER_W{1'b0}};
+      due_age <= {BD_LLR_TIMER_W{1'b0}};
+      ev_nack_sent <= 1'b0;
+    end else begin
+      ev_nack_sent <= nack_sent;
+
+      // NACK state
+      if (!active || rx_start) begin
+        event_number <= {BD_MSG_EVENT_W{1'b0}};
+        nack_due <= 1'b0;
+        nack_out <= 1'b0;
+        resend_timer <= {BD_LLR_TIMER_W{1'b0}};
+      end else if (loss) begin
+        event_number <= event_number + 1'b1;
+        nack_due <= 1'b1;
+        nack_out <= 1'b1;
+        resend_timer <= {BD_LLR_TIMER_W{1'b0}};
+      end else begin
+        if (nack_sent) nack_due <= 1'b0;
+        if (advance != 2'd0) nack_out <= 1'b0;
+        if (nack_out && advance == 2'd0) resend_timer <= resend_timer + 1'b1;
+        else resend_timer <= {BD_LLR_TIMER_W{1'b0}};
+      end
+
+      // ACK state
+      if (!active || rx_start) begin
+        acked <= {BD_SEQ_W{1'b0}};
+        ack_due <= 1'b0;
+        ack_timer <= {BD_LLR_TIMER_W{1'b0}};
+      end else if (credit_sent) begin
+        acked <= expected;
+        ack_due <= (ev_dup != 2'd0);
+        ack_timer <= {BD_LLR_TIMER_W{1'b0}};
+      end else begin
+        ack_due <= ack_due || ack_frames_hit || ack_time_hit || (ev_dup != 2'd0);
+        if (unacked_any) ack_timer <= ack_timer + 1'b1;
+        else ack_timer <= {BD_LLR_TIMER_W{1'b0}};
+      end
+
+      // Refresh and deadline timers
+      if (credit_sent || !active) refresh_timer <= {BD_LLR_TIMER_W{1'b0}};
+      else if (!refresh_due) refresh_timer <= refresh_timer + 1'b1;
+      if (credit_sent || !credit_want) due_age <= {BD_LLR_TIMER_W{1'b0}};
+      else if (due_age != {BD_LLR_TIMER_W{1'b1}}) due_age <= due_age + 1'b1;
+    end
+  end
+
+endmodule

@@ -1,0 +1,283 @@
+// Retry receive path
+
+module bd_llr_rx (
+    clk,
+    rst_n,
+    retry_on,
+    session_up,
+    session_start,
+    session_drop,
+    bd_mrx_rx_valid,
+    bd_mrx_rx_data,
+    bd_mrx_rx_sop,
+    bd_mrx_rx_eop,
+    bd_mrx_rx_empty,
+    bd_mrx_rx_class,
+    bd_mrx_rx_status,
+    bd_mrx_rx_seq,
+    bd_mrx_rx_replay,
+    bd_mrx_ts_valid,
+    bd_mrx_ts_seg,
+    bd_mrx_ts_time,
+    rx_valid,
+    rx_data,
+    rx_sop,
+    rx_eop,
+    rx_empty,
+    rx_class,
+    rx_status,
+    rx_ts_valid,
+    rx_ts_seg,
+    rx_ts_time,
+    rx_ts_replay,
+    reset_mark,
+    expected,
+    advance,
+    ev_dup,
+    ev_future,
+    ev_corrupt
+);
+
+  // Shared constants: each unit uses only some of them
+  // verilator lint_off UNUSEDPARAM
+  `include "bd_defs.vh"
+  `include "bd_llr.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer SEG_W = BD_WORDS_W / BD_LLR_SEGS;
+
+  input wire clk;
+  input wire rst_n;
+  input wire retry_on;
+  input wire session_up;
+  input wire session_start;
+  input wire session_drop;
+  input wire bd_mrx_rx_valid;
+  input wire [BD_WORDS_W-1:0] bd_mrx_rx_data;
+  input wire [BD_LLR_SEGS-1:0] bd_mrx_rx_sop;
+  input wire [BD_LLR_SEGS-1:0] bd_mrx_rx_eop;
+  input wire [BD_LLR_EMPTY_BUS_W-1:0] bd_mrx_rx_empty;
+  input wire [BD_LLR_CLASS_BUS_W-1:0] bd_mrx_rx_class;
+  input wire [BD_LLR_STATUS_BUS_W-1:0] bd_mrx_rx_status;
+  input wire [BD_LLR_SEQ_BUS_W-1:0] bd_mrx_rx_seq;
+  input wire [BD_LLR_REPLAY_BUS_W-1:0] bd_mrx_rx_replay;
+  input wire [BD_LLR_STAMPS-1:0] bd_mrx_ts_valid;
+  input wire [BD_LLR_TS_SEG_BUS_W-1:0] bd_mrx_ts_seg;
+  input wire [BD_LLR_TS_TIME_BUS_W-1:0] bd_mrx_ts_time;
+  output reg rx_valid;
+  output reg [BD_WORDS_W-1:0] rx_data;
+  output reg [BD_LLR_SEGS-1:0] rx_sop;
+  output reg [BD_LLR_SEGS-1:0] rx_eop;
+  output reg [BD_LLR_EMPTY_BUS_W-1:0] rx_empty;
+  output reg [BD_LLR_CLASS_BUS_W-1:0] rx_class;
+  output reg [BD_LLR_STATUS_BUS_W-1:0] rx_status;
+  output reg [BD_LLR_STAMPS-1:0] rx_ts_valid;
+  output reg [BD_LLR_TS_SEG_BUS_W-1:0] rx_ts_seg;
+  output reg [BD_LLR_TS_TIME_BUS_W-1:0] rx_ts_time;
+  output reg [BD_LLR_TS_REPLAY_BUS_W-1:0] rx_ts_replay;
+  output reg reset_mark;
+  output reg [BD_SEQ_W-1:0] expected;
+  output reg [1:0] advance;
+  output reg [1:0] ev_dup;
+  output reg ev_future;
+  output reg ev_corrupt;
+
+  // Frame state of the input stream
+  reg open;
+  reg keep;
+  reg cut;
+  reg mark_pending;
+
+  // Compare every segment's number with E, E + 1 and E + 2 ahead of the walk
+  wire [BD_SEQ_W-1:0] expected_1 = expected + 12'd1;
+  wire [BD_SEQ_W-1:0] expected_2 = expected + 12'd2;
+  reg [BD_LLR_SEGS-1:0] match[0:2];
+  reg [BD_LLR_SEGS-1:0] future[0:2];
+  reg [BD_SEQ_W-1:0] distance;
+  integer s;
+  integer k;
+
+  always @(*) begin
+    for (s = 0; s < BD_LLR_SEGS; s = s + 1) begin
+      for (k = 0; k < 3; k = k + 1) begin
+        distance = bd_mrx_rx_seq[BD_SEQ_W*s+:BD_SEQ_W] - ((k == 0) ? expected :
+                                                          (k == 1) ? expected_1 : expected_2);
+        match[k][s] = (distance == {BD_SEQ_W{1'b0}});
+        future[k][s] = (distance != {BD_SEQ_W{1'b0}}) && (distance < BD_LLR_DUP_FIRST);
+      end
+    end
+  end
+
+  // Walk the segments in order
+  reg open_n;
+  reg keep_n;
+  reg cut_n;
+  reg [1:0] adv_n;
+  reg [1:0] dup_n;
+  reg future_n;
+  reg corrupt_n;
+  reg [BD_LLR_SEGS-1:0] deliver;
+  reg [BD_LLR_STATUS_BUS_W-1:0] status_n;
+  reg [2:0] status_in;
+  reg [2:0] status_out;
+
+  always @(*) begin
+    open_n = open;
+    keep_n = keep;
+    cut_n = cut;
+    adv_n = 2'd0;
+    dup_n = 2'd0;
+    future_n = 1'b0;
+    corrupt_n = 1'b0;
+    deliver = {BD_LLR_SEGS{1'b0}};
+    status_n = bd_mrx_rx_status;
+    status_in = 3'd0;
+    status_out = 3'd0;
+    for (s = 0; s < BD_LLR_SEGS; s = s + 1) begin
+      if (bd_mrx_rx_valid) begin
+        // Accept, drop as future or drop as duplicate at the start
+        if (bd_mrx_rx_sop[s]) begin
+          open_n = 1'b1;
+          cut_n  = 1'b0;
+          if (!retry_on) begin
+            keep_n = 1'b1;
+          end else if (!session_up) begin
+            keep_n = 1'b0;
+          end else if (match[adv_n][s]) begin
+            keep_n = 1'b1;
+          end else if (future[adv_n][s]) begin
+            keep_n   = 1'b0;
+            future_n = 1'b1;
+          end else begin
+            keep_n = 1'b0;
+            dup_n  = dup_n + 2'd1;
+          end
+        end
+        deliver[s] = open_n && keep_n;
+
+        // An accepted end advances E unless it asks for a retry
+        if (bd_mrx_rx_eop[s] && open_n) begin
+          status_in  = bd_mrx_rx_status[3*s+:3];
+          status_out = status_in;
+          if (keep_n && retry_on) begin
+            if (cut_n) begin
+              status_out = BD_ST_ERROR;
+            end else if (status_in == BD_ST_OK || status_in == BD_ST_ERROR) begin
+              adv_n = adv_n + 2'd1;
+            end else begin
+              status_out = BD_ST_RETRY;
+              corrupt_n  = corrupt_n || (status_in != BD_ST_RETRY);
+            end
+          end
+          status_n[3*s+:3] = status_out;
+          open_n = 1'b0;
+        end
+      end
+    end
+    if (!retry_on) deliver = bd_mrx_rx_valid ? {BD_LLR_SEGS{1'b1}} : {BD_LLR_SEGS{1'b0}};
+  end
+
+  // Keep the stamps of delivered starts, moved to the front
+  reg [BD_LLR_STAMPS-1:0] ts_valid_n;
+  reg [BD_LLR_TS_SEG_BUS_W-1:0] ts_seg_n;
+  reg [BD_LLR_TS_TIME_BUS_W-1:0] ts_time_n;
+  reg [BD_LLR_TS_REPLAY_BUS_W-1:0] ts_replay_n;
+  reg [BD_LLR_SEG_W-1:0] ts_at;
+  reg ts_slot;
+  integer i;
+
+  always @(*) begin
+    ts_valid_n = {BD_LLR_STAMPS{1'b0}};
+    ts_seg_n = {BD_LLR_TS_SEG_BUS_W{1'b0}};
+    ts_time_n = {BD_LLR_TS_TIME_BUS_W{1'b0}};
+    ts_replay_n = {BD_LLR_TS_REPLAY_BUS_W{1'b0}};
+    ts_slot = 1'b0;
+    ts_at = {BD_LLR_SEG_W{1'b0}};
+    for (i = 0; i < BD_LLR_STAMPS; i = i + 1) begin
+      ts_at = bd_mrx_ts_seg[BD_LLR_SEG_W*i+:BD_LLR_SEG_W];
+      if (bd_mrx_rx_valid && bd_mrx_ts_valid[i] && deliver[ts_at]) begin
+        ts_valid_n[ts_slot] = 1'b1;
+        ts_seg_n[BD_LLR_SEG_W*ts_slot+:BD_LLR_SEG_W] = ts_at;
+        ts_time_n[BD_TIME_W*ts_slot+:BD_TIME_W] = bd_mrx_ts_time[BD_TIME_W*i+:BD_TIME_W];
+        ts_replay_n[BD_REPLAY_W*ts_slot+:BD_REPLAY_W] = bd_mrx_rx_replay[BD_REPLAY_W*ts_at+:BD_REPLAY_W];
+        ts_slot = 1'b1;
+      end
+    end
+  end
+
+  // Zero what is not delivered
+  reg [BD_WORDS_W-1:0] data_n;
+  reg [BD_LLR_EMPTY_BUS_W-1:0] empty_n;
+  reg [BD_LLR_CLASS_BUS_W-1:0] class_n;
+  reg [BD_LLR_STATUS_BUS_W-1:0] status_kept;
+
+  always @(*) begin
+    for (s = 0; s < BD_LLR_SEGS; s = s + 1) begin
+      data_n[SEG_W*s+:SEG_W] = deliver[s] ? bd_mrx_rx_data[SEG_W*s+:SEG_W] : {SEG_W{1'b0}};
+      empty_n[4*s+:4] = deliver[s] ? bd_mrx_rx_empty[4*s+:4] : 4'd0;
+      class_n[3*s+:3] = deliver[s] ? bd_mrx_rx_class[3*s+:3] : 3'd0;
+      status_kept[3*s+:3] = deliver[s] ? status_n[3*s+:3] : 3'd0;
+    end
+  end
+
+  wire show_mark = mark_pending && !bd_mrx_rx_valid;
+  wire any_deliver = (deliver != {BD_LLR_SEGS{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open <= 1'b0;
+      keep <= 1'b0;
+      cut <= 1'b0;
+      mark_pending <= 1'b1;
+      expected <= {BD_SEQ_W{1'b0}};
+      advance <= 2'd0;
+      ev_dup <= 2'd0;
+      ev_future <= 1'b0;
+      ev_corrupt <= 1'b0;
+      reset_mark <= 1'b0;
+      rx_valid <= 1'b0;
+      rx_sop <= {BD_LLR_SEGS{1'b0}};
+      rx_eop <= {BD_LLR_SEGS{1'b0}};
+      rx_status <= {BD_LLR_STATUS_BUS_W{1'b0}};
+      rx_ts_valid <= {BD_LLR_STAMPS{1'b0}};
+    end else begin
+      open <= open_n;
+      keep <= keep_n;
+      // A frame being delivered when the session drops ends with error status
+      cut <= cut_n || (session_drop && open_n && keep_n);
+      expected <= session_start ? {BD_SEQ_W{1'b0}} : expected + {10'd0, adv_n};
+      advance <= session_start ? 2'd0 : adv_n;
+      ev_dup <= dup_n;
+      ev_future <= future_n;
+      ev_corrupt <= corrupt_n;
+
+      // Present the post-reset end mark once, ahead of any beat
+      reset_mark <= show_mark;
+      if (show_mark) mark_pending <= 1'b0;
+      if (show_mark) begin
+        rx_valid <= 1'b1;
+        rx_sop <= {BD_LLR_SEGS{1'b0}};
+        rx_eop <= {{(BD_LLR_SEGS - 1) {1'b0}}, 1'b1};
+        rx_status <= {{(BD_LLR_STATUS_BUS_W - 3) {1'b0}}, BD_ST_ERROR};
+        rx_ts_valid <= {BD_LLR_STAMPS{1'b0}};
+      end else begin
+        rx_valid <= bd_mrx_rx_valid && any_deliver;
+        rx_sop <= bd_mrx_rx_sop & deliver;
+        rx_eop <= bd_mrx_rx_eop & deliver;
+        rx_status <= status_kept;
+        rx_ts_valid <= ts_valid_n;
+      end
+    end
+  end
+
+  // Bus data needs no reset
+  always @(posedge clk) begin
+    rx_data <= show_mark ? {BD_WORDS_W{1'b0}} : data_n;
+    rx_empty <= show_mark ? {BD_LLR_EMPTY_BUS_W{1'b0}} : empty_n;
+    rx_class <= show_mark ? {BD_LLR_CLASS_BUS_W{1'b0}} : class_n;
+    rx_ts_seg <= ts_seg_n;
+    rx_ts_time <= ts_time_n;
+    rx_ts_replay <= ts_replay_n;
+  end
+
+endmodule
