@@ -48,6 +48,9 @@ localparam [11:0] BD_LLR_WINDOW_MAX = 12'd2047;
 localparam [11:0] BD_LLR_WINDOW_READY = 12'd2045;
 localparam [11:0] BD_LLR_DUP_FIRST = 12'd2048;
 
+// ACK_CREDIT messages of one refresh, one per class
+localparam [3:0] BD_LLR_REFRESH_MSGS = 4'd8;
+
 // Output queue toward the MAC
 localparam integer BD_LLR_QUEUE_DEPTH = 3;
 localparam integer BD_LLR_QCNT_W = 2;

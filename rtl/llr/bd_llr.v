@@ -405,6 +405,7 @@ module bd_llr (
       .retry_on            (retry_on),
       .rx_up               (rx_up),
       .rx_start            (rx_start),
+      .link_session        (bd_llr_tx_session_up),
       .cfg_llr_ack_frames  (cfg_llr_ack_frames),
       .cfg_llr_ack_time    (cfg_llr_ack_time),
       .cfg_llr_nack_resend (cfg_llr_nack_resend),

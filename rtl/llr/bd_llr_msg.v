@@ -6,6 +6,7 @@ module bd_llr_msg (
     retry_on,
     rx_up,
     rx_start,
+    link_session,
     cfg_llr_ack_frames,
     cfg_llr_ack_time,
     cfg_llr_nack_resend,
@@ -48,6 +49,7 @@ module bd_llr_msg (
   input wire retry_on;
   input wire rx_up;
   input wire rx_start;
+  input wire link_session;
   input wire [BD_LLR_ACK_FRAMES_W-1:0] cfg_llr_ack_frames;
   input wire [BD_LLR_TIMER_W-1:0] cfg_llr_ack_time;
   input wire [BD_LLR_TIMER_W-1:0] cfg_llr_nack_resend;
@@ -94,13 +96,17 @@ module bd_llr_msg (
   reg ack_due;
   reg [BD_LLR_TIMER_W-1:0] ack_timer;
   reg [BD_LLR_TIMER_W-1:0] refresh_timer;
+  reg [3:0] refresh_left;
   reg [BD_LLR_TIMER_W-1:0] due_age;
   wire [BD_SEQ_W-1:0] unacked = expected - acked;
   wire unacked_any = (unacked != {BD_SEQ_W{1'b0}});
   wire ack_frames_hit = unacked_any && (unacked >= {4'd0, cfg_llr_ack_frames});
   wire ack_time_hit = unacked_any && (ack_timer >= cfg_llr_ack_time);
-  wire refresh_due = active && (refresh_timer >= cfg_llr_refresh);
-  wire credit_want = (active && (ack_due || refresh_due)) || bd_cbf_cr_due;
+  // The refresh sends one ACK_CREDIT for each class, because the credit unit moves
+  // its candidate on to the next class with every one sent
+  wire refresh_on = retry_on ? rx_up : link_session;
+  wire refresh_due = refresh_on && (refresh_left != 4'd0);
+  wire credit_want = (active && ack_due) || refresh_due || bd_cbf_cr_due;
 
   // Pick one message: NACK, INIT_ACK, INIT, then ACK_CREDIT
   wire pick_nack = nack_due;
@@ -149,6 +155,7 @@ module bd_llr_msg (
       ack_due <= 1'b0;
       ack_timer <= {BD_LLR_TIMER_W{1'b0}};
       refresh_timer <= {BD_LLR_TIMER_W{1'b0}};
+      refresh_left <= 4'd0;
       due_age <= {BD_LLR_TIMER_W{1'b0}};
       ev_nack_sent <= 1'b0;
     end else begin
@@ -188,8 +195,12 @@ module bd_llr_msg (
       end
 
       // Refresh and deadline timers
-      if (credit_sent || !active) refresh_timer <= {BD_LLR_TIMER_W{1'b0}};
+      if (credit_sent || !refresh_on) refresh_timer <= {BD_LLR_TIMER_W{1'b0}};
       else if (!refresh_due) refresh_timer <= refresh_timer + 1'b1;
+      if (!refresh_on) refresh_left <= 4'd0;
+      else if (!refresh_due && (refresh_timer >= cfg_llr_refresh))
+        refresh_left <= BD_LLR_REFRESH_MSGS;
+      else if (credit_sent && refresh_due) refresh_left <= refresh_left - 1'b1;
       if (credit_sent || !credit_want) due_age <= {BD_LLR_TIMER_W{1'b0}};
       else if (due_age != {BD_LLR_TIMER_W{1'b1}}) due_age <= due_age + 1'b1;
     end
