@@ -69,12 +69,14 @@ def frame_words(fbytes, seq=0, cls=0):
 
 
 class Frame:
-    def __init__(self, data, cls=0, err=False, ts=False, tag=0):
+    def __init__(self, data, cls=0, err=False, ts=False, tag=0, seq=0, replay=0):
         self.data = data
         self.cls = cls
         self.err = err
         self.ts = ts
         self.tag = tag
+        self.seq = seq
+        self.replay = replay
 
     @property
     def oversize(self):
@@ -112,7 +114,7 @@ def pack_beats(frames, rng, gap_pct=0):
 
     def new_beat():
         return {'data': bytearray(128), 'sop': 0, 'eop': 0, 'err': 0, 'empty': 0, 'cls': 0,
-                'ts': 0, 'tag': 0}
+                'ts': 0, 'tag': 0, 'seq': 0, 'replay': 0}
 
     seg = SEGS
     sops = eops = 0
@@ -135,6 +137,8 @@ def pack_beats(frames, rng, gap_pct=0):
                 cur['cls'] |= f.cls << (3 * seg)
                 cur['ts'] |= int(f.ts) << seg
                 cur['tag'] |= f.tag << (16 * seg)
+                cur['seq'] |= f.seq << (12 * seg)
+                cur['replay'] |= f.replay << (2 * seg)
                 sops += 1
             if k == nseg - 1:
                 cur['eop'] |= 1 << seg
@@ -145,11 +149,24 @@ def pack_beats(frames, rng, gap_pct=0):
     return beats
 
 
-def beat_hex(b):
+def beat_hex(b, retry=False):
+    """Client beat as hex, with the per-segment sequence and replay fields when asked."""
     v = int.from_bytes(bytes(b['data']), 'little')
     v |= b['sop'] << 1024 | b['eop'] << 1032 | b['err'] << 1040 | b['empty'] << 1048
     v |= b['cls'] << 1080 | b['ts'] << 1104 | b['tag'] << 1112
-    return '%0310x' % v
+    if not retry:
+        return '%0310x' % v
+    v |= b['seq'] << 1240 | b['replay'] << 1336
+    return '%0338x' % v
+
+
+def fill_unused_retry(beats, rng):
+    """Put noise in the sequence and replay fields of segments without a start."""
+    for b in beats:
+        for seg in range(SEGS):
+            if not (b['sop'] >> seg) & 1:
+                b['seq'] |= rng.getrandbits(12) << (12 * seg)
+                b['replay'] |= rng.getrandbits(2) << (2 * seg)
 
 
 def parse_log(path):

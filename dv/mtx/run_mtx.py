@@ -66,12 +66,18 @@ def run_case(name, cfg, simv, workdir, seed):
     rng = random.Random(seed)
     frames = ref.random_frames(rng, cfg['count'], cfg['sizes'], cfg.get('err', 0),
                                cfg.get('ts', 0), cfg.get('over', 0))
+    # Give each frame its own sequence number and replay count from a separate stream
+    retry_rng = random.Random(seed * 7 + 3)
+    for f in frames:
+        f.seq = retry_rng.getrandbits(12)
+        f.replay = retry_rng.randrange(4)
     beats = ref.pack_beats(frames, rng, cfg.get('gap', 0))
+    ref.fill_unused_retry(beats, retry_rng)
     stim = os.path.join(workdir, name + '.hex')
     log = os.path.join(workdir, name + '.log')
     with open(stim, 'w') as fh:
         for b in beats:
-            fh.write(ref.beat_hex(b) + '\n')
+            fh.write(ref.beat_hex(b, retry=True) + '\n')
     args = [simv, '+stim=' + stim, '+out=' + log, '+beats=%d' % len(beats),
             '+valid_pct=%d' % cfg['valid'], '+slot_pct=%d' % cfg.get('slot', 0),
             '+mk_log2=%d' % cfg['mk'], '+max_cycles=%d' % cfg['cycles'],
@@ -189,9 +195,10 @@ def run_case(name, cfg, simv, workdir, seed):
         if not cfg.get('repeat') and len(got) != len(frames):
             errors.append('%d frames on the line, expected %d' % (len(got), len(frames)))
     for g, f in pairs:
-        if (g['start'] >> 8) & 0xFFF != 0 or (g['start'] >> 20) & 7 != f.cls or \
-                (g['start'] >> 23) & 3 != 0 or (g['start'] >> 25) & ((1 << 31) - 1):
-            errors.append('START fields wrong at cycle %d' % g['cycle'])
+        if (g['start'] >> 8) & 0xFFF != f.seq or (g['start'] >> 20) & 7 != f.cls or \
+                (g['start'] >> 23) & 3 != f.replay or (g['start'] >> 25) & ((1 << 31) - 1):
+            errors.append('START fields %x, expected sequence %d class %d replay %d at cycle %d'
+                          % (g['start'], f.seq, f.cls, f.replay, g['cycle']))
         if g['end'] == ref.T_ERROR:
             if f.end_kind() != ref.T_ERROR:
                 errors.append('unexpected ERROR end at cycle %d' % g['end_cycle'])
@@ -220,9 +227,10 @@ def run_case(name, cfg, simv, workdir, seed):
             cycle, count, tnow = int(fire[0]), int(fire[1]), int(fire[2], 16)
             for _ in range(count):
                 if fi < len(ts_frames):
-                    exp_ts.append((ts_frames[fi].tag, tnow + LANE_TX_LAT * INCR))
+                    exp_ts.append((ts_frames[fi].tag, tnow + LANE_TX_LAT * INCR,
+                                   ts_frames[fi].replay))
                 fi += 1
-        got_ts = [(int(t[1], 16), int(t[2], 16)) for t in rec['T']]
+        got_ts = [(int(t[1], 16), int(t[2], 16), int(t[3])) for t in rec['T']]
         if fi != len(ts_frames):
             errors.append('%d fires for %d stamped frames' % (fi, len(ts_frames)))
         if got_ts != exp_ts:

@@ -11,7 +11,7 @@ module tb_mtx;
   always #1 clk = ~clk;
 
   // Stimulus from the generator
-  reg [1239:0] beats[0:MAX_BEATS-1];
+  reg [1351:0] beats[0:MAX_BEATS-1];
   integer n_beats;
   integer valid_pct;
   integer slot_pct;
@@ -28,7 +28,7 @@ module tb_mtx;
 
   reg tx_valid;
   wire tx_ready;
-  wire [1239:0] cur = beats[bi];
+  wire [1351:0] cur = beats[bi];
   reg bd_pcs_req;
   reg bd_pcs_slot_req;
   reg bd_lane_mk_debt;
@@ -76,7 +76,8 @@ module tb_mtx;
       .bd_lane_mk_debt    (bd_lane_mk_debt),
       .link_up            (link_up),
       .bd_cdc_remote_fault(1'b0),
-      .bd_llr_seq         (12'd0),
+      .bd_llr_seq         (cur[1335:1240]),
+      .bd_llr_replay      (cur[1351:1336]),
       .bd_llr_abort       (llr_abort),
       .time_now           (time_now),
       .time_incr          (time_incr),

@@ -4,7 +4,7 @@
 localparam integer BD_MTX_SEGS = 8;
 localparam integer BD_MTX_SEG_BYTES = 16;
 localparam integer BD_MTX_SEG_W = 128;
-localparam integer BD_MTX_BEAT_W = 1240;
+localparam integer BD_MTX_BEAT_W = 1352;
 localparam integer BD_MTX_PAD_LEN = 60;
 localparam integer BD_MTX_FCS_BYTES = 4;
 localparam integer BD_MTX_SEG_CNT_W = 10;

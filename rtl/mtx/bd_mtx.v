@@ -22,7 +22,8 @@ module bd_mtx (
     input  wire          link_up,
     input  wire          bd_cdc_remote_fault,
     // retry unit
-    input  wire [  11:0] bd_llr_seq,
+    input  wire [  95:0] bd_llr_seq,
+    input  wire [  15:0] bd_llr_replay,
     input  wire          bd_llr_abort,
     // time
     input  wire [  79:0] time_now,
@@ -73,6 +74,8 @@ module bd_mtx (
   wire [  15:0] bd_mtx_in_k_s1;
   wire [ 111:0] bd_mtx_in_len_s1;
   wire [  23:0] bd_mtx_in_class_s1;
+  wire [  95:0] bd_mtx_in_seq_s1;
+  wire [  15:0] bd_mtx_in_replay_s1;
   wire [   7:0] bd_mtx_in_ts_s1;
   wire [ 127:0] bd_mtx_in_tag_s1;
   wire [   7:0] bd_mtx_in_ev_err_s1;
@@ -93,6 +96,8 @@ module bd_mtx (
       .tx_class             (tx_class),
       .tx_ts_req            (tx_ts_req),
       .tx_ts_tag            (tx_ts_tag),
+      .bd_llr_seq           (bd_llr_seq),
+      .bd_llr_replay        (bd_llr_replay),
       .link_up              (link_up),
       .bd_cdc_remote_fault  (bd_cdc_remote_fault),
       .bd_llr_abort         (bd_llr_abort),
@@ -111,6 +116,8 @@ module bd_mtx (
       .bd_mtx_in_k_s1       (bd_mtx_in_k_s1),
       .bd_mtx_in_len_s1     (bd_mtx_in_len_s1),
       .bd_mtx_in_class_s1   (bd_mtx_in_class_s1),
+      .bd_mtx_in_seq_s1     (bd_mtx_in_seq_s1),
+      .bd_mtx_in_replay_s1  (bd_mtx_in_replay_s1),
       .bd_mtx_in_ts_s1      (bd_mtx_in_ts_s1),
       .bd_mtx_in_tag_s1     (bd_mtx_in_tag_s1),
       .bd_mtx_in_ev_err_s1  (bd_mtx_in_ev_err_s1),
@@ -163,13 +170,14 @@ module bd_mtx (
       .bd_mtx_in_k_s1           (bd_mtx_in_k_s1),
       .bd_mtx_in_len_s1         (bd_mtx_in_len_s1),
       .bd_mtx_in_class_s1       (bd_mtx_in_class_s1),
+      .bd_mtx_in_seq_s1         (bd_mtx_in_seq_s1),
+      .bd_mtx_in_replay_s1      (bd_mtx_in_replay_s1),
       .bd_mtx_in_ts_s1          (bd_mtx_in_ts_s1),
       .bd_mtx_in_tag_s1         (bd_mtx_in_tag_s1),
       .bd_mtx_in_ev_err_s1      (bd_mtx_in_ev_err_s1),
       .bd_mtx_in_ev_over_s1     (bd_mtx_in_ev_over_s1),
       .bd_mtx_in_ev_drop_s1     (bd_mtx_in_ev_drop_s1),
       .bd_mtx_in_ev_abort_s1    (bd_mtx_in_ev_abort_s1),
-      .bd_llr_seq               (bd_llr_seq),
       .bd_lane_mk_debt          (bd_lane_mk_debt),
       .bd_mtx_group_count       (bd_mtx_group_count),
       .bd_mtx_group_valid_s2    (bd_mtx_group_valid_s2),

@@ -15,14 +15,15 @@ module bd_mtx_group (
     input  wire [  15:0] bd_mtx_in_k_s1,
     input  wire [ 111:0] bd_mtx_in_len_s1,
     input  wire [  23:0] bd_mtx_in_class_s1,
+    input  wire [  95:0] bd_mtx_in_seq_s1,
+    input  wire [  15:0] bd_mtx_in_replay_s1,
     input  wire [   7:0] bd_mtx_in_ts_s1,
     input  wire [ 127:0] bd_mtx_in_tag_s1,
     input  wire [   7:0] bd_mtx_in_ev_err_s1,
     input  wire [   7:0] bd_mtx_in_ev_over_s1,
     input  wire [   7:0] bd_mtx_in_ev_drop_s1,
     input  wire [   7:0] bd_mtx_in_ev_abort_s1,
-    // start word fields and marker debt
-    input  wire [  11:0] bd_llr_seq,
+    // marker debt
     input  wire          bd_lane_mk_debt,
     // words in this stage, for admission
     output reg  [   5:0] bd_mtx_group_count,
@@ -171,13 +172,13 @@ module bd_mtx_group (
         // Start word
         if (bd_mtx_in_sop_s1[s]) begin
           cls = bd_mtx_in_class_s1[3*s+:3];
-          start_bits = {31'd0, 2'd0, cls, bd_llr_seq};
+          start_bits = {31'd0, bd_mtx_in_replay_s1[2*s+:2], cls, bd_mtx_in_seq_s1[12*s+:12]};
           put_word(s, pos, {8'd0, bd_mtx_check(start_bits), start_bits}, 1'b1, BD_T_START,
                    bd_mtx_in_ts_s1[s]);
           pos = pos + 4'd1;
           if (bd_mtx_in_ts_s1[s]) begin
             tag_push_c[tslot[0]] = 1'b1;
-            tag_c[18*tslot[0]+:18] = {2'd0, bd_mtx_in_tag_s1[16*s+:16]};
+            tag_c[18*tslot[0]+:18] = {bd_mtx_in_replay_s1[2*s+:2], bd_mtx_in_tag_s1[16*s+:16]};
             tslot = tslot + 2'd1;
           end
         end

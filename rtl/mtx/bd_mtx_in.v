@@ -14,6 +14,8 @@ module bd_mtx_in (
     input  wire [  23:0] tx_class,
     input  wire [   7:0] tx_ts_req,
     input  wire [ 127:0] tx_ts_tag,
+    input  wire [  95:0] bd_llr_seq,
+    input  wire [  15:0] bd_llr_replay,
     // link state and requests
     input  wire          link_up,
     input  wire          bd_cdc_remote_fault,
@@ -35,6 +37,8 @@ module bd_mtx_in (
     output reg  [  15:0] bd_mtx_in_k_s1,
     output reg  [ 111:0] bd_mtx_in_len_s1,
     output reg  [  23:0] bd_mtx_in_class_s1,
+    output reg  [  95:0] bd_mtx_in_seq_s1,
+    output reg  [  15:0] bd_mtx_in_replay_s1,
     output reg  [   7:0] bd_mtx_in_ts_s1,
     output reg  [ 127:0] bd_mtx_in_tag_s1,
     output reg  [   7:0] bd_mtx_in_ev_err_s1,
@@ -62,7 +66,18 @@ module bd_mtx_in (
   wire                     pop;
   wire [              1:0] buf_count_next;
 
-  assign live_beat = {tx_ts_tag, tx_ts_req, tx_class, tx_empty, tx_err, tx_eop, tx_sop, tx_data};
+  assign live_beat = {
+    bd_llr_replay,
+    bd_llr_seq,
+    tx_ts_tag,
+    tx_ts_req,
+    tx_class,
+    tx_empty,
+    tx_err,
+    tx_eop,
+    tx_sop,
+    tx_data
+  };
   assign accept = tx_valid & tx_ready;
   assign from_buf = (buf_count != 2'd0);
   assign sel_beat = from_buf ? buf_mem[buf_head] : live_beat;
@@ -79,6 +94,8 @@ module bd_mtx_in (
   wire    [  23:0] sel_class = sel_beat[1103:1080];
   wire    [   7:0] sel_ts = sel_beat[1111:1104];
   wire    [ 127:0] sel_tag = sel_beat[1239:1112];
+  wire    [  95:0] sel_seq = sel_beat[1335:1240];
+  wire    [  15:0] sel_replay = sel_beat[1351:1336];
   wire             sel_valid = (from_buf | accept) & bd_mtx_space_ok;
 
   // Track link state and client frame position
@@ -279,6 +296,8 @@ module bd_mtx_in (
       bd_mtx_in_k_s1        <= 16'd0;
       bd_mtx_in_len_s1      <= 112'd0;
       bd_mtx_in_class_s1    <= 24'd0;
+      bd_mtx_in_seq_s1      <= 96'd0;
+      bd_mtx_in_replay_s1   <= 16'd0;
       bd_mtx_in_ts_s1       <= 8'd0;
       bd_mtx_in_tag_s1      <= 128'd0;
       bd_mtx_in_ev_err_s1   <= 8'd0;
@@ -301,6 +320,8 @@ module bd_mtx_in (
       bd_mtx_in_k_s1        <= k_c;
       bd_mtx_in_len_s1      <= len_c;
       bd_mtx_in_class_s1    <= sel_class;
+      bd_mtx_in_seq_s1      <= sel_seq;
+      bd_mtx_in_replay_s1   <= sel_replay;
       bd_mtx_in_ts_s1       <= sel_ts & sop_c;
       bd_mtx_in_tag_s1      <= sel_tag;
       bd_mtx_in_ev_err_s1   <= ev_err_c;
