@@ -66,4 +66,12 @@ rtl/mrx/bd_mrx_fifo.v
 rtl/mrx/bd_mrx_ts.v
 rtl/mrx/bd_mrx_out.v
 rtl/mrx/bd_mrx.v
+rtl/common/bd_ram_1p.v
+rtl/llr/bd_llr_cnt.v
+rtl/llr/bd_llr_txq.v
+rtl/llr/bd_llr_tx.v
+rtl/llr/bd_llr_rx.v
+rtl/llr/bd_llr_sess.v
+rtl/llr/bd_llr_msg.v
+rtl/llr/bd_llr.v
 rtl/bd_port.v

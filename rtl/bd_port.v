@@ -31,6 +31,7 @@ module bd_port (
     output wire [   1:0] rx_ts_valid,
     output wire [   5:0] rx_ts_seg,
     output wire [ 159:0] rx_ts_time,
+    output wire [   3:0] rx_ts_replay,
 
     output wire        txts_valid,
     output wire [15:0] txts_tag,
@@ -85,9 +86,7 @@ module bd_port (
   wire           cfg_fault_en;
   wire           cfg_prbs_tx_en;
   wire           cfg_prbs_rx_en;
-  /* verilator lint_off UNUSEDSIGNAL */  // retry and credit units not built yet
   wire           cfg_retry_en;
-  /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */  // retry and credit units not built yet
   wire           cfg_credit_en;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -103,24 +102,12 @@ module bd_port (
   wire [   31:0] cfg_deg_window;
   wire [   15:0] cfg_deg_set;
   wire [   15:0] cfg_deg_clr;
-  /* verilator lint_off UNUSEDSIGNAL */  // retry and credit units not built yet
   wire [    7:0] cfg_llr_ack_frames;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */  // retry and credit units not built yet
   wire [   15:0] cfg_llr_ack_time;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */  // retry and credit units not built yet
   wire [   19:0] cfg_llr_replay_timeout;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */  // retry and credit units not built yet
   wire [   15:0] cfg_llr_nack_resend;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */  // retry and credit units not built yet
   wire [   15:0] cfg_llr_refresh;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */  // retry and credit units not built yet
   wire [   15:0] cfg_cbf_deadline;
-  /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */  // retry and credit units not built yet
   wire [8*15-1:0] cfg_cbf_tx_buf;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -195,9 +182,7 @@ module bd_port (
   /* verilator lint_on UNUSEDSIGNAL */
   wire           bd_pcs_req;
   wire           bd_pcs_slot_req;
-  /* verilator lint_off UNUSEDSIGNAL */  // retry and credit units not built yet
   wire           bd_pcs_msg_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [ 1027:0] bd_pcs_tx_beat;
   wire [    3:0] bd_pcs_tx_beat_mark;
   /* verilator lint_off UNUSEDSIGNAL */  // unit event without a register yet
@@ -287,12 +272,8 @@ module bd_port (
   wire [   11:0] bd_cdc_age;
   wire           bd_cdc_verdict_valid;
   wire           bd_cdc_verdict_bad;
-  /* verilator lint_off UNUSEDSIGNAL */  // retry and credit units not built yet
   wire           bd_cdc_nack_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */  // retry and credit units not built yet
   wire [   47:0] bd_cdc_nack_msg;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire           bd_cdc_uncorr;
   wire           bd_cdc_local_fault;
   wire           bd_cdc_remote_fault;
@@ -424,18 +405,55 @@ module bd_port (
     bd_mrx_ev_frames
   };
 
-  // Retry sideband and messages of the retry and credit units, which are not built
-  /* verilator lint_off UNUSEDSIGNAL */  // retry and credit units not built yet
-  wire [ 95:0] bd_mrx_rx_seq;
+  // MAC receive output into retry, and retry's own signals
+  wire          bd_mrx_rx_valid;
+  wire [1023:0] bd_mrx_rx_data;
+  wire [   7:0] bd_mrx_rx_sop;
+  wire [   7:0] bd_mrx_rx_eop;
+  wire [  31:0] bd_mrx_rx_empty;
+  wire [  23:0] bd_mrx_rx_class;
+  wire [  23:0] bd_mrx_rx_status;
+  wire [  95:0] bd_mrx_rx_seq;
+  wire [  15:0] bd_mrx_rx_replay;
+  wire [   1:0] bd_mrx_ts_valid;
+  wire [   5:0] bd_mrx_ts_seg;
+  wire [ 159:0] bd_mrx_ts_time;
+  wire [   3:0] bd_mrx_msg_valid;
+  wire [ 191:0] bd_mrx_msg;
+  wire          bd_mtx_tx_ready;
+  wire          bd_llr_tx_valid;
+  wire [1023:0] bd_llr_tx_data;
+  wire [   7:0] bd_llr_tx_sop;
+  wire [   7:0] bd_llr_tx_eop;
+  wire [   7:0] bd_llr_tx_err;
+  wire [  31:0] bd_llr_tx_empty;
+  wire [  23:0] bd_llr_tx_class;
+  wire [   7:0] bd_llr_tx_ts_req;
+  wire [ 127:0] bd_llr_tx_ts_tag;
+  wire [  95:0] bd_llr_seq;
+  wire [  15:0] bd_llr_replay;
+  wire          bd_llr_abort;
+  wire          bd_llr_msg_valid;
+  wire [  47:0] bd_llr_msg_data;
+  wire          bd_llr_msg_urgent;
+  wire          bd_llr_msg_nack;
+  /* verilator lint_off UNUSEDSIGNAL */  // credit unit not built yet
+  wire          bd_llr_cr_sent;
+  wire          bd_llr_tx_session_up;
+  wire          bd_llr_tx_init_done;
+  wire          bd_llr_rx_init;
+  wire          bd_llr_rx_reset_mark;
+  wire          bd_llr_link_drop;
   /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */  // retry and credit units not built yet
-  wire [ 15:0] bd_mrx_rx_replay;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */  // retry and credit units not built yet
-  wire [  3:0] bd_mrx_msg_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */  // retry and credit units not built yet
-  wire [191:0] bd_mrx_msg;
+  /* verilator lint_off UNUSEDSIGNAL */  // unit event without a register yet
+  wire          bd_llr_ev_nack_sent;
+  wire          bd_llr_ev_nack_taken;
+  wire          bd_llr_ev_replay;
+  wire          bd_llr_ev_timeout;
+  wire [   1:0] bd_llr_ev_dup;
+  wire          bd_llr_ev_future;
+  wire          bd_llr_ev_init;
+  wire          bd_llr_alarm_timeout;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign tx_credit_ok = {BD_LANES{1'b1}};
@@ -507,24 +525,24 @@ module bd_port (
   bd_mtx u_mtx (
       .clk                (clk_core),
       .rst_n              (rst_core_sync_n),
-      .tx_valid           (tx_valid),
-      .tx_ready           (tx_ready),
-      .tx_data            (tx_data),
-      .tx_sop             (tx_sop),
-      .tx_eop             (tx_eop),
-      .tx_err             (tx_err),
-      .tx_empty           (tx_empty),
-      .tx_class           (tx_class),
-      .tx_ts_req          (tx_ts_req),
-      .tx_ts_tag          (tx_ts_tag),
+      .tx_valid           (bd_llr_tx_valid),
+      .tx_ready           (bd_mtx_tx_ready),
+      .tx_data            (bd_llr_tx_data),
+      .tx_sop             (bd_llr_tx_sop),
+      .tx_eop             (bd_llr_tx_eop),
+      .tx_err             (bd_llr_tx_err),
+      .tx_empty           (bd_llr_tx_empty),
+      .tx_class           (bd_llr_tx_class),
+      .tx_ts_req          (bd_llr_tx_ts_req),
+      .tx_ts_tag          (bd_llr_tx_ts_tag),
       .bd_pcs_req         (bd_pcs_req),
       .bd_pcs_slot_req    (bd_pcs_slot_req),
       .bd_lane_mk_debt    (bd_lane_mk_debt),
       .link_up            (bd_cdc_link_up),
       .bd_cdc_remote_fault(bd_cdc_remote_fault),
-      .bd_llr_seq         ({(8 * BD_SEQ_W) {1'b0}}),
-      .bd_llr_replay      ({(8 * BD_REPLAY_W) {1'b0}}),
-      .bd_llr_abort       (1'b0),
+      .bd_llr_seq         (bd_llr_seq),
+      .bd_llr_replay      (bd_llr_replay),
+      .bd_llr_abort       (bd_llr_abort),
       .time_now           (time_now),
       .time_incr          (time_incr),
       .bd_fenc_ts_fire    (bd_fenc_ts_fire),
@@ -559,10 +577,10 @@ module bd_port (
       .bd_mtx_beat           (bd_mtx_beat),
       .bd_mtx_beat_ctrl      (bd_mtx_beat_ctrl),
       .bd_mtx_beat_mark      (bd_mtx_beat_mark),
-      .msg_valid             (1'b0),
-      .msg_data              ({BD_MSG_W{1'b0}}),
-      .msg_urgent            (1'b0),
-      .msg_nack              (1'b0),
+      .msg_valid             (bd_llr_msg_valid),
+      .msg_data              (bd_llr_msg_data),
+      .msg_urgent            (bd_llr_msg_urgent),
+      .msg_nack              (bd_llr_msg_nack),
       .bd_cdc_local_fault    (bd_cdc_local_fault),
       .bd_cdc_remote_fault   (bd_cdc_remote_fault),
       .cfg_fault_en          (cfg_fault_en),
@@ -828,18 +846,18 @@ module bd_port (
       .bd_cdc_verdict_bad   (bd_cdc_verdict_bad),
       .time_now             (time_now),
       .time_incr            (time_incr),
-      .rx_valid             (rx_valid),
-      .rx_data              (rx_data),
-      .rx_sop               (rx_sop),
-      .rx_eop               (rx_eop),
-      .rx_empty             (rx_empty),
-      .rx_class             (rx_class),
-      .rx_status            (rx_status),
+      .rx_valid             (bd_mrx_rx_valid),
+      .rx_data              (bd_mrx_rx_data),
+      .rx_sop               (bd_mrx_rx_sop),
+      .rx_eop               (bd_mrx_rx_eop),
+      .rx_empty             (bd_mrx_rx_empty),
+      .rx_class             (bd_mrx_rx_class),
+      .rx_status            (bd_mrx_rx_status),
       .bd_mrx_rx_seq        (bd_mrx_rx_seq),
       .bd_mrx_rx_replay     (bd_mrx_rx_replay),
-      .rx_ts_valid          (rx_ts_valid),
-      .rx_ts_seg            (rx_ts_seg),
-      .rx_ts_time           (rx_ts_time),
+      .rx_ts_valid          (bd_mrx_ts_valid),
+      .rx_ts_seg            (bd_mrx_ts_seg),
+      .rx_ts_time           (bd_mrx_ts_time),
       .bd_mrx_msg_valid     (bd_mrx_msg_valid),
       .bd_mrx_msg           (bd_mrx_msg),
       .bd_mrx_ev_frames     (bd_mrx_ev_frames),
@@ -854,6 +872,99 @@ module bd_port (
       .bd_mrx_ev_empty_frame(bd_mrx_ev_empty_frame),
       .bd_mrx_ev_verdict_bad(bd_mrx_ev_verdict_bad),
       .bd_mrx_ev_overflow   (bd_mrx_ev_overflow)
+  );
+
+
+  // Link-level retry. Credit flow control is wired separately: until then the
+  // client TX bus feeds retry directly and the credit inputs say nothing is due
+  // and INIT_ACK is not held.
+  bd_llr u_llr (
+      .clk                   (clk_core),
+      .rst_n                 (rst_core_sync_n),
+      .cfg_retry_en          (cfg_retry_en),
+      .cfg_llr_ack_frames    (cfg_llr_ack_frames),
+      .cfg_llr_ack_time      (cfg_llr_ack_time),
+      .cfg_llr_replay_timeout(cfg_llr_replay_timeout),
+      .cfg_llr_nack_resend   (cfg_llr_nack_resend),
+      .cfg_llr_refresh       (cfg_llr_refresh),
+      .cfg_cbf_deadline      (cfg_cbf_deadline),
+      .link_up               (bd_cdc_link_up),
+      .bd_cdc_remote_fault   (bd_cdc_remote_fault),
+      .bd_cbf_tx_valid       (tx_valid),
+      .bd_cbf_tx_data        (tx_data),
+      .bd_cbf_tx_sop         (tx_sop),
+      .bd_cbf_tx_eop         (tx_eop),
+      .bd_cbf_tx_err         (tx_err),
+      .bd_cbf_tx_empty       (tx_empty),
+      .bd_cbf_tx_class       (tx_class),
+      .bd_cbf_tx_ts_req      (tx_ts_req),
+      .bd_cbf_tx_ts_tag      (tx_ts_tag),
+      .bd_llr_tx_ready       (tx_ready),
+      .bd_llr_tx_valid       (bd_llr_tx_valid),
+      .bd_llr_tx_data        (bd_llr_tx_data),
+      .bd_llr_tx_sop         (bd_llr_tx_sop),
+      .bd_llr_tx_eop         (bd_llr_tx_eop),
+      .bd_llr_tx_err         (bd_llr_tx_err),
+      .bd_llr_tx_empty       (bd_llr_tx_empty),
+      .bd_llr_tx_class       (bd_llr_tx_class),
+      .bd_llr_tx_ts_req      (bd_llr_tx_ts_req),
+      .bd_llr_tx_ts_tag      (bd_llr_tx_ts_tag),
+      .bd_llr_seq            (bd_llr_seq),
+      .bd_llr_replay         (bd_llr_replay),
+      .bd_llr_abort          (bd_llr_abort),
+      .bd_mtx_tx_ready       (bd_mtx_tx_ready),
+      .bd_mrx_rx_valid       (bd_mrx_rx_valid),
+      .bd_mrx_rx_data        (bd_mrx_rx_data),
+      .bd_mrx_rx_sop         (bd_mrx_rx_sop),
+      .bd_mrx_rx_eop         (bd_mrx_rx_eop),
+      .bd_mrx_rx_empty       (bd_mrx_rx_empty),
+      .bd_mrx_rx_class       (bd_mrx_rx_class),
+      .bd_mrx_rx_status      (bd_mrx_rx_status),
+      .bd_mrx_rx_seq         (bd_mrx_rx_seq),
+      .bd_mrx_rx_replay      (bd_mrx_rx_replay),
+      .bd_mrx_ts_valid       (bd_mrx_ts_valid),
+      .bd_mrx_ts_seg         (bd_mrx_ts_seg),
+      .bd_mrx_ts_time        (bd_mrx_ts_time),
+      .rx_valid              (rx_valid),
+      .rx_data               (rx_data),
+      .rx_sop                (rx_sop),
+      .rx_eop                (rx_eop),
+      .rx_empty              (rx_empty),
+      .rx_class              (rx_class),
+      .rx_status             (rx_status),
+      .rx_ts_valid           (rx_ts_valid),
+      .rx_ts_seg             (rx_ts_seg),
+      .rx_ts_time            (rx_ts_time),
+      .rx_ts_replay          (rx_ts_replay),
+      .bd_mrx_msg_valid      (bd_mrx_msg_valid),
+      .bd_mrx_msg            (bd_mrx_msg),
+      .bd_cdc_nack_valid     (bd_cdc_nack_valid),
+      .bd_cdc_nack_msg       (bd_cdc_nack_msg),
+      .bd_cdc_uncorr         (bd_cdc_uncorr),
+      .bd_llr_msg_valid      (bd_llr_msg_valid),
+      .bd_llr_msg_data       (bd_llr_msg_data),
+      .bd_llr_msg_urgent     (bd_llr_msg_urgent),
+      .bd_llr_msg_nack       (bd_llr_msg_nack),
+      .bd_pcs_msg_ready      (bd_pcs_msg_ready),
+      .bd_cbf_cr_due         (1'b0),
+      .bd_cbf_cr_urgent      (1'b0),
+      .bd_cbf_cr_class       ({BD_CLASS_W{1'b0}}),
+      .bd_cbf_cr_count       ({BD_MSG_COUNT_W{1'b0}}),
+      .bd_llr_cr_sent        (bd_llr_cr_sent),
+      .bd_cbf_hold_init_ack  (1'b0),
+      .bd_llr_tx_session_up  (bd_llr_tx_session_up),
+      .bd_llr_tx_init_done   (bd_llr_tx_init_done),
+      .bd_llr_rx_init        (bd_llr_rx_init),
+      .bd_llr_rx_reset_mark  (bd_llr_rx_reset_mark),
+      .bd_llr_link_drop      (bd_llr_link_drop),
+      .bd_llr_ev_nack_sent   (bd_llr_ev_nack_sent),
+      .bd_llr_ev_nack_taken  (bd_llr_ev_nack_taken),
+      .bd_llr_ev_replay      (bd_llr_ev_replay),
+      .bd_llr_ev_timeout     (bd_llr_ev_timeout),
+      .bd_llr_ev_dup         (bd_llr_ev_dup),
+      .bd_llr_ev_future      (bd_llr_ev_future),
+      .bd_llr_ev_init        (bd_llr_ev_init),
+      .bd_llr_alarm_timeout  (bd_llr_alarm_timeout)
   );
 
 endmodule
