@@ -244,8 +244,8 @@ status is known only with its last segment.
      - Part of the frame came from an uncorrectable codeword.
    * - 4
      - RETRY
-     - The frame will be delivered again by link-level retry. Retry is not built
-       yet, so this code is not given in this release.
+     - The frame will be delivered again by link-level retry. This code is
+       given only while ``CTRL.RETRY_EN`` is set.
    * - 5
      - Error
      - The frame was ended by an ERROR word, or the link went down during it.
@@ -295,6 +295,12 @@ nanosecond.
      - out
      - 160
      - Bits [80i+79:80i] are stamp i.
+   * - ``rx_ts_replay``
+     - out
+     - 4
+     - Bits [2i+1:2i] are the replay count (mod 4) from the START word of the
+       frame that stamp i belongs to, so you can pair it with the sender's
+       ``txts_replay``.
 
 The TX stamp is the time counter value of the core cycle in which the symbol
 holding the header bit of the block that contains the frame's START word leaves on
@@ -774,9 +780,10 @@ Every other address is unmapped. The status registers show the inputs of the
 cycle before the sample cycle (see `Interrupt`_), and their reset value is what
 they show while the RX domain reports nothing.
 
-The retry and credit registers (``CTRL.RETRY_EN``, ``CTRL.CREDIT_EN``, ``LLR_*``,
-``CBF_*``) can be written and read back, but the retry and credit units are not
-built yet, so they have no effect in this release.
+The credit registers (``CTRL.CREDIT_EN``, ``CBF_TX_BUF``, ``CBF_RX_BUF``) can be
+written and read back, but the credit unit is not built yet, so they have no
+effect in this release. ``CBF_DEADLINE`` applies to the messages of the retry
+unit.
 
 Register fields
 ~~~~~~~~~~~~~~~
@@ -809,7 +816,7 @@ Register fields
    * - 4
      - RETRY_EN
      - 0
-     - Link-level retry (no effect yet).
+     - Link-level retry.
    * - 5
      - CREDIT_EN
      - 0

@@ -92,17 +92,26 @@ ACK coalescing and refresh
 An ACK becomes due after LLR_ACK.FRAMES accepted frames, after LLR_ACK.TIME
 cycles with unacknowledged accepted frames, and whenever a duplicate arrives, so
 a replay caused by a lost last ACK is acknowledged again. A credit count becomes
-due when the client releases space in its class. A due message waits up to
-CBF_DEADLINE cycles for an IDLE word and then asks for a slot. Every message of
-kind ACK_CREDIT carries both the ACK and one class's count, and classes that
-changed are sent round robin.
+due when the client releases space in its class. Every message of kind
+ACK_CREDIT carries both the ACK and one class's count, and classes that changed
+are sent round robin.
 
-While nothing is due, the receiver repeats the ACK and every class's count in
-IDLE words every LLR_REFRESH cycles. This repairs the loss of the last update of
-a quiet link and costs no throughput.
+The retry unit hands a due message to the PCS at once, and the PCS places it in
+the next IDLE word. A message that the PCS cannot take yet waits in the retry
+unit, and once it has waited CBF_DEADLINE cycles it asks for a slot. Only one
+message is handed over a cycle, in this order: NACK, INIT_ACK, INIT, ACK_CREDIT.
+A NACK, INIT or INIT_ACK always asks for a slot.
+
+When LLR_REFRESH cycles pass without an ACK_CREDIT, the receiver sends eight
+ACK_CREDIT messages in IDLE words, one for each class, each with the current
+ACK. This repairs the loss of the last update of a quiet link and costs no
+throughput. The refresh runs while the receiver's session is up, and with retry
+off while the link is up, so credit counts are repaired in both modes.
 
 The sender takes an ACK a only if it lies between A and N. It frees every frame
-before a and sets A to a. If P was behind a, P moves to a.
+before a and sets A to a. A replay that is running when the ACK arrives is not
+shortened, so it can still send frames before a, which the receiver drops as
+duplicates.
 
 NACK and loss events
 --------------------
@@ -116,8 +125,12 @@ events:
   future frame, if no NACK is outstanding,
 * expiry of the resend timer (LLR_NACK.RESEND) while a NACK is outstanding.
 
-A NACK is outstanding from when it is sent until E advances. An ABORT never
-starts a NACK. Every NACK is placed in word 1 of 32 successive blocks (slot
+A NACK is outstanding from when its loss event occurs until E advances. An ABORT
+never starts a NACK. Loss-event numbers restart at 1 after each INIT. A NACK
+carries the E and the loss-event number of the moment it is handed to the PCS, so
+a loss event that occurs while an earlier NACK still waits for the PCS replaces
+it, and only the newer number is sent. The sender acts on any number it has not
+just acted on, so nothing is lost by skipping one. Every NACK is placed in word 1 of 32 successive blocks (slot
 request held for 8 beats), so 15 symbol errors in a codeword cannot hit every
 copy. Each copy is also seen twice by the partner, on the early path before
 correction and on the corrected path after it.
@@ -158,13 +171,22 @@ which follows an INIT_ACK that was lost.
 A receiver that gets INIT with a new epoch sets E to 0, clears its NACK state and
 loss-event number, rebases its credit counts (see below), and answers INIT_ACK
 unless it is holding after a core reset. An INIT with the epoch it already
-answered is answered again without any other change.
+answered is answered again without any other change. While the credit unit holds
+INIT_ACK (``bd_cbf_hold_init_ack``) the answer waits, and it is sent as soon as
+the hold ends, without waiting for the next INIT copy.
+
+While the sender waits for INIT_ACK, and after a drop, ``tx_ready`` is low except
+to let the client finish a frame it has started. The rest of such a frame is
+taken and discarded, so a frame is never sent in part. Frames that the receiver
+sees while its own session is down are dropped.
 
 A link drop is any of: local fault, remote fault, or an INIT with a new epoch
 while the session is up. On a drop both directions stop. Frames not yet
 acknowledged are discarded and never sent after the new INIT, so retry delivers
-at most once across a drop. A frame open on the RX client bus ends with error
-status and counts as delivered for credit.
+at most once across a drop. A frame that the sender has open toward the MAC is
+ended with ABORT. A frame open on the RX client bus is delivered to its end and
+ends with status 5 (error), whatever ended it on the line, and counts as
+delivered for credit.
 
 Credit flow control
 -------------------
@@ -229,11 +251,13 @@ Retry TX pipeline
 -----------------
 
 The retry unit's TX side takes one client beat a cycle and writes it, with the
-sequence numbers of its starts as side band, into the one-port replay buffer at
-the write pointer. Beats that carry no frame segment are neither written nor
-replayed. The sequence table, banked on the low sequence bit, records the beat
-and segment of each start, so two starts in one beat are both recorded. The
-rules below are the ones the pipeline model checked.
+sequence number of its first start as side band, into the one-port replay buffer
+at the write pointer. In the same cycle the beat enters a three-beat output
+queue whose head is presented to the MAC, so a client beat reaches the MAC one
+cycle after it is taken. Beats that carry no frame segment are neither written,
+queued nor replayed. The sequence table, banked on the low sequence bit, records
+the beat and segment of each start, so two starts in one beat are both recorded.
+The rules below are the ones the pipeline model checked.
 
 .. list-table::
    :header-rows: 1
@@ -242,29 +266,86 @@ rules below are the ones the pipeline model checked.
    * - Cycle
      - Action on a NACK or timeout that passes its checks in cycle t
    * - t
-     - The beat produced for the output stage in cycle t is dropped, and the
-       sequence table read of the replay start is issued. ``tx_ready`` is low
-       from t + 1.
+     - The client beat taken in cycle t is written to the buffer but not queued,
+       the output queue is emptied except for a beat the MAC takes in cycle t,
+       and the sequence table read of the replay start is issued. ``tx_ready``
+       is low from t + 1.
    * - t + 1
-     - If a frame is open on the line it is ended with ABORT. The read pointer
-       and start segment are loaded from the table and the first replay beat is
-       read. A NACK in this cycle restarts the sequence.
+     - If a frame is open toward the MAC it is ended with ABORT
+       (``bd_llr_abort``). The read pointer and start segment are loaded from
+       the table and the first replay beat is read. A NACK in this cycle
+       restarts the sequence.
    * - t + 2
-     - The first replay beat is sent from the start segment of the frame.
+     - The first replay beat enters the output queue, with the segments ahead
+       of the start segment cleared. It is presented to the MAC in t + 3.
 
-The replay reads one beat a cycle. After the read of the newest stored beat
-``tx_ready`` returns high, so the next client beat is accepted in the following
-cycle and leaves directly behind the last replayed beat. The buffer port is never
-read and written in one cycle.
+The replay reads one beat a cycle while the output queue has room. After the read
+of the newest stored beat ``tx_ready`` returns high, so the next client beat is
+taken in the following cycle and is queued directly behind the last replayed
+beat. The buffer port is never read and written in one cycle.
 
 An ACK updates A at once and reads the sequence table for the start beat of frame
 A, which becomes the buffer tail one cycle later. When a NACK or timeout reads the
 same table bank in the same cycle, the ACK's read waits one cycle. The table read
 of a replay start always completes, even if an ACK covers that frame meanwhile,
 and the table entry under read is not reused until it does. ``tx_ready`` is
-computed for the next cycle: it is high only if two more starts fit the window
-and one more beat fits the buffer. The window limit must therefore be at least
-three frames, or a frame open at the edge of the window blocks its own end.
+computed for the next cycle: it is high only if two more starts fit the window,
+one more beat fits the buffer and the output queue, and no replay is running.
+The window limit must therefore be at least three frames, or a frame open at the
+edge of the window blocks its own end.
+
+The replay count of a frame is 0 when the client hands it over, and it grows by
+one each time the frame's start is passed to the MAC. A frame whose first beat
+was still in the output queue when a replay started therefore leaves with count
+0 from the replay. ``bd_llr_seq`` and ``bd_llr_replay`` are valid with the start
+bit of their segment and zero elsewhere.
+
+Retry receive path
+------------------
+
+The receive side adds exactly one cycle to the client RX bus and its time stamps,
+whatever the mode. It checks each start against E (the table in `Sequence
+numbers and window`_), and a dropped frame is removed whole: its segments, its
+end and its time stamp. Delivered segments keep their data, and other segments
+are zero. When the first of two stamps in a beat is dropped, the second moves to
+stamp position 0. ``rx_ts_replay`` is the replay count of the START word of the
+stamped frame.
+
+The status that the MAC gives a delivered frame's end is mapped as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - MAC status
+     - Delivered
+     - Effect
+   * - 0 (OK), 5 (error)
+     - unchanged
+     - E advances.
+   * - 1 (FCS), 2 (length), 3 (poisoned)
+     - 4 (RETRY)
+     - Loss event if no NACK is outstanding.
+   * - 4 (ended by ABORT)
+     - 4 (RETRY)
+     - None.
+
+After a core reset the first beat on the RX client bus is an end mark:
+``rx_eop[0]`` with status 5, no ``rx_sop`` and zero data. It ends a frame that
+your client may still hold open from before the reset, and a client with no open
+frame ignores it.
+
+Retry off
+---------
+
+With ``CTRL.RETRY_EN`` clear, which is the reset value, the TX side still numbers
+every frame but keeps nothing for replay, so only the output queue limits
+``tx_ready``. The RX side delivers every frame with the MAC's status, and no
+NACK, ACK or INIT is sent. The session signals toward the credit unit follow the
+link: the session is up while the link is up, and it starts when the link comes
+up. ACK_CREDIT messages still carry the credit counts, when the credit unit asks
+and on the refresh timer. Changing ``CTRL.RETRY_EN`` in traffic drops the session
+and can lose frames, so you should change it only while the link is down.
 
 Protocol models
 ---------------

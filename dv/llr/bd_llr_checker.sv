@@ -1,0 +1,269 @@
+// Retry unit checker
+
+module bd_llr_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic retry_on,
+    // client TX handshake
+    input logic bd_cbf_tx_valid,
+    input logic bd_llr_tx_ready,
+    // MAC TX handshake
+    input logic bd_llr_tx_valid,
+    input logic bd_mtx_tx_ready,
+    input logic [7:0] bd_llr_tx_sop,
+    input logic [7:0] bd_llr_tx_eop,
+    input logic [1023:0] bd_llr_tx_data,
+    input logic [95:0] bd_llr_seq,
+    input logic [15:0] bd_llr_replay,
+    input logic bd_llr_abort,
+    // TX state
+    input logic tx_live,
+    input logic tx_flush,
+    input logic tx_trigger,
+    input logic tx_session_start,
+    input logic [11:0] tx_seq_next,
+    input logic [11:0] tx_seq_acked,
+    input logic [10:0] tx_write_ptr,
+    input logic [10:0] tx_tail_ptr,
+    input logic tx_store,
+    input logic tx_read,
+    input logic [7:0] tx_store_sop,
+    input logic tx_line_open,
+    input logic [10:0] tx_replay_seq,
+    input logic tx_nack_ok,
+    input logic [7:0] tx_nack_event,
+    input logic [1:0] tx_queue_count,
+    // RX
+    input logic bd_mrx_rx_valid,
+    input logic [7:0] bd_mrx_rx_sop,
+    input logic [23:0] bd_mrx_rx_status,
+    input logic [95:0] bd_mrx_rx_seq,
+    input logic rx_valid,
+    input logic [7:0] rx_sop,
+    input logic [7:0] rx_eop,
+    input logic [23:0] rx_status,
+    input logic [1:0] rx_ts_valid,
+    input logic [5:0] rx_ts_seg,
+    input logic bd_llr_rx_reset_mark,
+    input logic rx_up,
+    input logic rx_start,
+    // messages
+    input logic bd_llr_msg_valid,
+    input logic bd_llr_msg_nack,
+    input logic [47:0] bd_llr_msg_data,
+    input logic bd_pcs_msg_ready
+);
+
+  localparam logic [11:0] WINDOW_MAX = 12'd2047;
+  localparam logic [10:0] BUFFER_BEATS = 11'd1024;
+
+  // Start beat of every stored frame, kept apart from the design's own table
+  logic [10:0] start_beat[2048];
+  logic [11:0] next_first;
+  logic first_seen;
+
+  always_ff @(posedge clk) begin
+    if (tx_store && tx_store_sop != 8'd0) begin
+      start_beat[tx_seq_next[10:0]] <= tx_write_ptr;
+      if ($countones(tx_store_sop) == 2) start_beat[tx_seq_next[10:0]+11'd1] <= tx_write_ptr;
+    end
+  end
+
+  // Window and buffer
+  a_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retry_on |-> (tx_seq_next - tx_seq_acked) <= WINDOW_MAX);
+
+  a_buffer_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retry_on |-> (tx_write_ptr - tx_tail_ptr) <= BUFFER_BEATS);
+
+  a_no_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_store |-> (tx_write_ptr - tx_tail_ptr) < BUFFER_BEATS);
+
+  a_tail_behind_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_live && (tx_seq_next != tx_seq_acked) |->
+      (start_beat[tx_seq_acked[10:0]] - tx_tail_ptr) < BUFFER_BEATS);
+
+  a_one_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(tx_store && tx_read));
+
+  a_no_client_in_replay :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_read |-> !bd_llr_tx_ready);
+
+  a_queue_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_queue_count <= 2'd3);
+
+  // MAC handshake: a beat waits unchanged unless a replay or drop empties the queue
+  a_mtx_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bd_llr_tx_valid && !bd_mtx_tx_ready && !tx_flush |=>
+      bd_llr_tx_valid && $stable(
+      bd_llr_tx_sop
+  ) && $stable(
+      bd_llr_tx_eop
+  ) && $stable(
+      bd_llr_seq
+  ) && $stable(
+      bd_llr_replay
+  ) && $stable(
+      bd_llr_tx_data
+  ));
+
+  a_abort_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) bd_llr_abort |-> !bd_llr_tx_valid);
+
+  a_abort_open :
+  assert property (@(posedge clk) disable iff (!rst_n) bd_llr_abort |-> $past(tx_line_open));
+
+  // Starts leave in sequence, or from the replay start after a rewind
+  logic [7:0] take_sop;
+  logic seq_ok;
+  logic [11:0] walk;
+  logic walk_any;
+
+  assign take_sop = (bd_llr_tx_valid && bd_mtx_tx_ready) ? bd_llr_tx_sop : 8'd0;
+
+  always_comb begin
+    seq_ok = 1'b1;
+    walk = next_first;
+    walk_any = first_seen;
+    for (int s = 0; s < 8; s++) begin
+      if (take_sop[s]) begin
+        if (walk_any && bd_llr_seq[12*s+:12] != walk) seq_ok = 1'b0;
+        walk = bd_llr_seq[12*s+:12] + 12'd1;
+        walk_any = 1'b1;
+      end
+    end
+  end
+
+  logic rewind;
+  logic [10:0] rewind_seq;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_first <= 12'd0;
+      first_seen <= 1'b0;
+      rewind <= 1'b0;
+      rewind_seq <= 11'd0;
+    end else if (tx_session_start) begin
+      next_first <= 12'd0;
+      first_seen <= 1'b1;
+      rewind <= 1'b0;
+    end else if (tx_trigger) begin
+      first_seen <= 1'b0;
+      rewind <= 1'b1;
+      rewind_seq <= tx_replay_seq;
+    end else if (take_sop != 8'd0) begin
+      next_first <= walk;
+      first_seen <= 1'b1;
+      rewind <= 1'b0;
+    end
+  end
+
+  logic [10:0] first_taken_seq;
+  always_comb begin
+    first_taken_seq = 11'd0;
+    for (int s = 7; s >= 0; s--) if (take_sop[s]) first_taken_seq = bd_llr_seq[12*s+:11];
+  end
+
+  a_seq_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !tx_trigger |-> seq_ok);
+
+  a_replay_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rewind && !tx_trigger && take_sop != 8'd0 |-> first_taken_seq == rewind_seq);
+
+  // One action per loss event at the sender
+  logic [7:0] last_taken;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) last_taken <= 8'd0;
+    else if (tx_session_start) last_taken <= 8'd0;
+    else if (tx_nack_ok) last_taken <= tx_nack_event;
+  end
+
+  a_event_once :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_nack_ok |-> tx_nack_event != last_taken);
+
+  // One NACK per loss event at the receiver
+  logic [7:0] last_sent;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) last_sent <= 8'd0;
+    else if (rx_start) last_sent <= 8'd0;
+    else if (bd_llr_msg_valid && bd_pcs_msg_ready && bd_llr_msg_nack)
+      last_sent <= bd_llr_msg_data[23:16];
+  end
+
+  a_nack_new :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bd_llr_msg_valid && bd_pcs_msg_ready && bd_llr_msg_nack |-> bd_llr_msg_data[23:16] != last_sent);
+
+  a_nack_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bd_llr_msg_valid && bd_llr_msg_nack && !bd_pcs_msg_ready && rx_up && !rx_start |=>
+      bd_llr_msg_valid && bd_llr_msg_nack);
+
+  // RX: one cycle from the MAC, starts delivered in sequence while retry is on
+  a_rx_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_valid && !bd_llr_rx_reset_mark |-> $past(
+      bd_mrx_rx_valid
+  ));
+
+  a_rx_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) !retry_on && $past(
+      !retry_on
+  ) && !bd_llr_rx_reset_mark |-> rx_valid == $past(
+      bd_mrx_rx_valid
+  ) && rx_sop == $past(
+      bd_mrx_rx_sop
+  ) && rx_status == $past(
+      bd_mrx_rx_status
+  ));
+
+  logic [11:0] expect_seq;
+  logic [11:0] expect_walk;
+  logic order_ok;
+  logic [95:0] seq_seen;
+
+  always_ff @(posedge clk) seq_seen <= bd_mrx_rx_seq;
+
+  always_comb begin
+    order_ok = 1'b1;
+    expect_walk = expect_seq;
+    for (int s = 0; s < 8; s++) begin
+      if (rx_valid && rx_sop[s] && seq_seen[12*s+:12] != expect_walk) order_ok = 1'b0;
+      if (rx_valid && rx_eop[s] && (rx_status[3*s+:3] == 3'd0 || rx_status[3*s+:3] == 3'd5))
+        expect_walk = expect_walk + 12'd1;
+    end
+  end
+
+  logic rx_on_seen;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_seq <= 12'd0;
+      rx_on_seen <= 1'b0;
+    end else begin
+      rx_on_seen <= retry_on && rx_up;
+      if (rx_start) expect_seq <= 12'd0;
+      else expect_seq <= expect_walk;
+    end
+  end
+
+  a_rx_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retry_on && rx_on_seen && !bd_llr_rx_reset_mark |-> order_ok);
+
+  // Stamps belong to a delivered start of the same beat
+  for (genvar i = 0; i < 2; i++) begin : g_stamp
+    a_stamp_start :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rx_ts_valid[i] |-> rx_valid && rx_sop[rx_ts_seg[3*i+:3]]);
+  end
+
+  // No transfer is offered to the client before the first cycle out of reset
+  a_ready_reset :
+  assert property (@(posedge clk) $rose(rst_n) |-> !bd_llr_tx_ready);
+
+endmodule
