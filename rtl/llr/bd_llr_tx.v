@@ -105,7 +105,25 @@ module bd_llr_tx (
 
   // Client beat
   wire accept = bd_cbf_tx_valid && bd_llr_tx_ready;
-  wire [BD_LLR_SEGS-1:0] in_frame = bd_llr_frame_segs(client_open, bd_cbf_tx_sop, bd_cbf_tx_eop);
+  // Segments of a client frame whose head was discarded at a drop stay discarded
+  // up to its end, even when the session is back up by then
+  reg client_drop;
+  reg [BD_LLR_SEGS-1:0] drop_mask;
+  reg drop_seen;
+  integer d;
+
+  always @(*) begin
+    drop_seen = !client_drop;
+    for (d = 0; d < BD_LLR_SEGS; d = d + 1) begin
+      drop_mask[d] = !drop_seen;
+      if (bd_cbf_tx_eop[d]) drop_seen = 1'b1;
+    end
+  end
+
+  wire [BD_LLR_SEGS-1:0] in_eop = bd_cbf_tx_eop & ~drop_mask;
+  wire [BD_LLR_SEGS-1:0] in_frame = bd_llr_frame_segs(
+      client_open, bd_cbf_tx_sop, bd_cbf_tx_eop
+  ) & ~drop_mask;
   wire in_has_frame = (in_frame != {BD_LLR_SEGS{1'b0}});
   wire client_open_next = accept ? bd_llr_open_after(
       client_open, bd_cbf_tx_sop, bd_cbf_tx_eop
@@ -132,6 +150,8 @@ module bd_llr_tx (
   end
 
   wire take_live = accept && in_has_frame && !hold;
+  wire client_drop_next = (hold || session_drop) ? client_open_next
+                        : accept ? (client_drop && !drop_seen) : client_drop;
   wire store_live = take_live && retry_on;
   wire [BD_LLR_CNT_AW-1:0] seq_next_1 = seq_next[BD_LLR_CNT_AW-1:0] + 1'b1;
   wire [BD_SEQ_W-1:0] seq_after = take_live ? seq_next + {10'd0, start_count} : seq_next;
@@ -263,7 +283,7 @@ module bd_llr_tx (
     bd_cbf_tx_class,
     bd_cbf_tx_empty,
     bd_cbf_tx_err,
-    bd_cbf_tx_eop,
+    in_eop,
     bd_cbf_tx_sop,
     bd_cbf_tx_data
   };
@@ -381,7 +401,7 @@ module bd_llr_tx (
     bd_cbf_tx_class,
     bd_cbf_tx_empty,
     bd_cbf_tx_err,
-    bd_cbf_tx_eop,
+    in_eop,
     bd_cbf_tx_sop,
     bd_cbf_tx_data
   };
@@ -463,6 +483,7 @@ module bd_llr_tx (
       last_event <= {BD_MSG_EVENT_W{1'b0}};
       timeout_count <= {BD_LLR_TIMEOUT_W{1'b0}};
       client_open <= 1'b0;
+      client_drop <= 1'b0;
       line_open <= 1'b0;
       replay_table <= 1'b0;
       replay_table_bank <= 1'b0;
@@ -477,6 +498,7 @@ module bd_llr_tx (
     end else begin
       bd_llr_tx_ready <= ready_next;
       client_open <= client_open_next;
+      client_drop <= client_drop_next;
       seq_next <= seq_after;
       write_ptr <= write_ptr_after;
 
