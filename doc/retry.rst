@@ -175,10 +175,13 @@ answered is answered again without any other change. While the credit unit holds
 INIT_ACK (``bd_cbf_hold_init_ack``) the answer waits, and it is sent as soon as
 the hold ends, without waiting for the next INIT copy.
 
-While the sender waits for INIT_ACK, and after a drop, ``tx_ready`` is low except
-to let the client finish a frame it has started. The rest of such a frame is
-taken and discarded, so a frame is never sent in part. Frames that the receiver
-sees while its own session is down are dropped.
+While the sender waits for INIT_ACK, and after a drop, ``tx_ready`` is low. The
+rest of a client frame that was open at the drop, or at a core reset, is taken
+and discarded once ``tx_ready`` returns, so a frame is never sent in part.
+Frames that the receiver sees while its own session is down are dropped. A
+receiver forgets the epoch it answered when the link drops, so the first INIT
+after a drop always starts a new session, even when a reset sender repeats an
+old epoch.
 
 A link drop is any of: local fault, remote fault, or an INIT with a new epoch
 while the session is up. On a drop both directions stop. Frames not yet
@@ -330,10 +333,12 @@ The status that the MAC gives a delivered frame's end is mapped as follows.
      - 4 (RETRY)
      - None.
 
-After a core reset the first beat on the RX client bus is an end mark:
+In the first cycle after a core reset the RX client bus carries an end mark:
 ``rx_eop[0]`` with status 5, no ``rx_sop`` and zero data. It ends a frame that
 your client may still hold open from before the reset, and a client with no open
-frame ignores it.
+frame ignores it. Segments that belong to no frame started since the reset (the
+tail of a frame in flight across the reset) are not delivered, with retry on or
+off.
 
 Retry off
 ---------

@@ -211,16 +211,24 @@ module bd_llr_checker (
       bd_mrx_rx_valid
   ));
 
-  a_rx_pass :
+  // With retry off every frame passes with the MAC's status
+  a_rx_pass_start :
   assert property (@(posedge clk) disable iff (!rst_n) !retry_on && $past(
       !retry_on
-  ) && !bd_llr_rx_reset_mark |-> rx_valid == $past(
+  ) && !bd_llr_rx_reset_mark |-> rx_sop == ($past(
       bd_mrx_rx_valid
-  ) && rx_sop == $past(
+  ) ? $past(
       bd_mrx_rx_sop
-  ) && rx_status == $past(
-      bd_mrx_rx_status
-  ));
+  ) : 8'd0));
+
+  for (genvar s = 0; s < 8; s++) begin : g_pass
+    a_rx_pass_status :
+    assert property (@(posedge clk) disable iff (!rst_n) !retry_on && $past(
+        !retry_on
+    ) && rx_valid && rx_eop[s] && !bd_llr_rx_reset_mark |-> rx_status[3*s+:3] == $past(
+        bd_mrx_rx_status[3*s+:3]
+    ));
+  end
 
   logic [11:0] expect_seq;
   logic [11:0] expect_walk;

@@ -174,7 +174,6 @@ module bd_llr_rx (
         end
       end
     end
-    if (!retry_on) deliver = bd_mrx_rx_valid ? {BD_LLR_SEGS{1'b1}} : {BD_LLR_SEGS{1'b0}};
   end
 
   // Keep the stamps of delivered starts, moved to the front
@@ -220,7 +219,8 @@ module bd_llr_rx (
     end
   end
 
-  wire show_mark = mark_pending && !bd_mrx_rx_valid;
+  // The MAC leaves reset with nothing to deliver, so the mark takes the first cycle
+  wire show_mark = mark_pending;
   wire any_deliver = (deliver != {BD_LLR_SEGS{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin

@@ -120,10 +120,10 @@ module bd_llr_tx (
     end
   end
 
-  wire [BD_LLR_SEGS-1:0] in_eop = bd_cbf_tx_eop & ~drop_mask;
   wire [BD_LLR_SEGS-1:0] in_frame = bd_llr_frame_segs(
       client_open, bd_cbf_tx_sop, bd_cbf_tx_eop
   ) & ~drop_mask;
+  wire [BD_LLR_SEGS-1:0] in_eop = bd_cbf_tx_eop & in_frame;
   wire in_has_frame = (in_frame != {BD_LLR_SEGS{1'b0}});
   wire client_open_next = accept ? bd_llr_open_after(
       client_open, bd_cbf_tx_sop, bd_cbf_tx_eop
@@ -462,7 +462,7 @@ module bd_llr_tx (
 
   always @(*) begin
     if (!retry_on) ready_next = (queue_after <= 3'd2);
-    else if (!session_up || session_drop) ready_next = client_open_next;
+    else if (!session_up || session_drop) ready_next = 1'b0;
     else
       ready_next = !trigger && !replay_table && !run_next && window_room && buffer_room && queue_room;
   end
