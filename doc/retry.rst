@@ -344,8 +344,9 @@ Retry off
 ---------
 
 With ``CTRL.RETRY_EN`` clear, which is the reset value, the TX side still numbers
-every frame but keeps nothing for replay, so only the output queue limits
-``tx_ready``. The RX side delivers every frame with the MAC's status, and no
+every frame but keeps nothing for replay. ``tx_ready`` then follows the MAC: it is
+low while the output queue is full, and while the link is down or remote fault is
+received, except to let the client finish a frame it has started. The RX side delivers every frame with the MAC's status, and no
 NACK, ACK or INIT is sent. The session signals toward the credit unit follow the
 link: the session is up while the link is up, and it starts when the link comes
 up. ACK_CREDIT messages still carry the credit counts, when the credit unit asks

@@ -315,6 +315,7 @@ module bd_llr (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .retry_on              (retry_on),
+      .link_ok               (link_ok),
       .session_up            (tx_up),
       .session_start         (tx_start),
       .session_drop          (drop && retry_on),

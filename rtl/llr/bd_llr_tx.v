@@ -4,6 +4,7 @@ module bd_llr_tx (
     clk,
     rst_n,
     retry_on,
+    link_ok,
     session_up,
     session_start,
     session_drop,
@@ -54,6 +55,7 @@ module bd_llr_tx (
   input wire clk;
   input wire rst_n;
   input wire retry_on;
+  input wire link_ok;
   input wire session_up;
   input wire session_start;
   input wire session_drop;
@@ -461,7 +463,7 @@ module bd_llr_tx (
   reg ready_next;
 
   always @(*) begin
-    if (!retry_on) ready_next = (queue_after <= 3'd2);
+    if (!retry_on) ready_next = (queue_after <= 3'd2) && (link_ok || client_open_next);
     else if (!session_up || session_drop) ready_next = 1'b0;
     else
       ready_next = !trigger && !replay_table && !run_next && window_room && buffer_room && queue_room;
