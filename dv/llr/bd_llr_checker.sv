@@ -272,6 +272,6 @@ module bd_llr_checker (
 
   // No transfer is offered to the client before the first cycle out of reset
   a_ready_reset :
-  assert property (@(posedge clk) $rose(rst_n) |-> !bd_llr_tx_ready);
+  assert property (@(posedge clk) !rst_n |=> !bd_llr_tx_ready);
 
 endmodule
