@@ -340,6 +340,34 @@ frame ignores it. Segments that belong to no frame started since the reset (the
 tail of a frame in flight across the reset) are not delivered, with retry on or
 off.
 
+Event counts
+------------
+
+The retry unit reports these events to the statistics block, each as a count for
+the cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - Counted when
+   * - NACK sent
+     - A NACK is handed to the PCS (its 32 copies count once).
+   * - NACK taken
+     - The sender acts on a NACK (new loss-event number, inside the window).
+   * - Replay
+     - A replay starts, after a NACK or a timeout.
+   * - Timeout
+     - A replay starts after LLR_REPLAY.TIMEOUT without a NACK in the same cycle.
+       The retry timeout alarm is raised with it.
+   * - Duplicate
+     - A start is dropped as a duplicate (up to two a cycle).
+   * - Future
+     - At least one start in the beat is dropped as a future frame.
+   * - INIT
+     - An INIT is handed to the PCS, including each resend.
+
 Retry off
 ---------
 
