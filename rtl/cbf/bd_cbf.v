@@ -1,0 +1,110 @@
+// Credit flow control
+
+module bd_cbf #(
+    parameter integer CLASSES   = 8,
+    parameter integer CLASS_W   = 3,
+    parameter integer SEGS      = 8,
+    parameter integer SEG_W     = 128,
+    parameter integer EMPTY_W   = 4,
+    parameter integer TAG_W     = 16,
+    parameter integer STATUS_W  = 3,
+    parameter integer CNT_W     = 16,
+    parameter integer BUF_W     = 15,
+    parameter integer REL_W     = 8,
+    parameter integer TIME_W    = 16,
+    parameter integer MSG_WORDS = 4,
+    parameter integer MSG_W     = 48,
+    parameter integer EV_W      = 2
+) (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    // configuration
+    input  wire                       cfg_credit_en,
+    input  wire [  CLASSES*BUF_W-1:0] cfg_cbf_tx_buf,
+    input  wire [  CLASSES*BUF_W-1:0] cfg_cbf_rx_buf,
+    input  wire [         TIME_W-1:0] cfg_cbf_deadline,
+    input  wire [         TIME_W-1:0] cfg_llr_refresh,
+    // client TX bus
+    input  wire                       tx_valid,
+    output wire                       tx_ready,
+    input  wire [     SEGS*SEG_W-1:0] tx_data,
+    input  wire [           SEGS-1:0] tx_sop,
+    input  wire [           SEGS-1:0] tx_eop,
+    input  wire [           SEGS-1:0] tx_err,
+    input  wire [   SEGS*EMPTY_W-1:0] tx_empty,
+    input  wire [   SEGS*CLASS_W-1:0] tx_class,
+    input  wire [           SEGS-1:0] tx_ts_req,
+    input  wire [     SEGS*TAG_W-1:0] tx_ts_tag,
+    output wire [        CLASSES-1:0] tx_credit_ok,
+    // TX bus to retry
+    output wire                       bd_cbf_tx_valid,
+    input  wire                       bd_llr_tx_ready,
+    output wire [     SEGS*SEG_W-1:0] bd_cbf_tx_data,
+    output wire [           SEGS-1:0] bd_cbf_tx_sop,
+    output wire [           SEGS-1:0] bd_cbf_tx_eop,
+    output wire [           SEGS-1:0] bd_cbf_tx_err,
+    output wire [   SEGS*EMPTY_W-1:0] bd_cbf_tx_empty,
+    output wire [   SEGS*CLASS_W-1:0] bd_cbf_tx_class,
+    output wire [           SEGS-1:0] bd_cbf_tx_ts_req,
+    output wire [     SEGS*TAG_W-1:0] bd_cbf_tx_ts_tag,
+    // client RX bus, watched
+    input  wire                       rx_valid,
+    input  wire [           SEGS-1:0] rx_sop,
+    input  wire [           SEGS-1:0] rx_eop,
+    input  wire [   SEGS*EMPTY_W-1:0] rx_empty,
+    input  wire [   SEGS*CLASS_W-1:0] rx_class,
+    input  wire [  SEGS*STATUS_W-1:0] rx_status,
+    // credit release from the client
+    input  wire                       cr_release_valid,
+    input  wire [        CLASS_W-1:0] cr_release_class,
+    input  wire [          REL_W-1:0] cr_release_units,
+    input  wire [        CLASSES-1:0] cr_drained,
+    // corrected messages
+    input  wire [      MSG_WORDS-1:0] bd_mrx_msg_valid,
+    input  wire [MSG_WORDS*MSG_W-1:0] bd_mrx_msg,
+    // session events from retry
+    input  wire                       bd_llr_cr_sent,
+    input  wire                       bd_llr_tx_session_up,
+    input  wire                       bd_llr_tx_init_done,
+    input  wire                       bd_llr_rx_init,
+    input  wire                       bd_llr_rx_reset_mark,
+    input  wire                       bd_llr_link_drop,
+    // credit candidate for retry
+    output wire                       bd_cbf_cr_due,
+    output wire                       bd_cbf_cr_urgent,
+    output wire [        CLASS_W-1:0] bd_cbf_cr_class,
+    output wire [          CNT_W-1:0] bd_cbf_cr_count,
+    output wire                       bd_cbf_hold_init_ack,
+    // events
+    output wire [           EV_W-1:0] bd_cbf_ev_drop,
+    output wire                       bd_cbf_ev_overflow,
+    output wire                       bd_cbf_alarm_overflow
+);
+
+  // Shared constants: each unit uses only some of them
+  // verilator lint_off UNUSEDPARAM
+  `include "bd_defs.vh"
+  `include "bd_cbf.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  assign tx_ready = bd_llr_tx_ready;
+  assign tx_credit_ok = {CLASSES{1'b1}};
+  assign bd_cbf_tx_valid = tx_valid;
+  assign bd_cbf_tx_data = tx_data;
+  assign bd_cbf_tx_sop = tx_sop;
+  assign bd_cbf_tx_eop = tx_eop;
+  assign bd_cbf_tx_err = tx_err;
+  assign bd_cbf_tx_empty = tx_empty;
+  assign bd_cbf_tx_class = tx_class;
+  assign bd_cbf_tx_ts_req = tx_ts_req;
+  assign bd_cbf_tx_ts_tag = tx_ts_tag;
+  assign bd_cbf_cr_due = 1'b0;
+  assign bd_cbf_cr_urgent = 1'b0;
+  assign bd_cbf_cr_class = {CLASS_W{1'b0}};
+  assign bd_cbf_cr_count = {CNT_W{1'b0}};
+  assign bd_cbf_hold_init_ack = 1'b0;
+  assign bd_cbf_ev_drop = {EV_W{1'b0}};
+  assign bd_cbf_ev_overflow = 1'b0;
+  assign bd_cbf_alarm_overflow = 1'b0;
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/cbf/bd_cbf.v
