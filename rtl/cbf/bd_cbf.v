@@ -81,30 +81,94 @@ module bd_cbf #(
     output wire                       bd_cbf_alarm_overflow
 );
 
-  // Shared constants: each unit uses only some of them
-  // verilator lint_off UNUSEDPARAM
-  `include "bd_defs.vh"
-  `include "bd_cbf.vh"
-  // verilator lint_on UNUSEDPARAM
+  // A link drop needs no action here: retry ends the open RX frame on the
+  // client bus, and the next INIT restarts the TX counts
+  wire unused_link_drop = bd_llr_link_drop;
 
-  assign tx_ready = bd_llr_tx_ready;
-  assign tx_credit_ok = {CLASSES{1'b1}};
-  assign bd_cbf_tx_valid = tx_valid;
-  assign bd_cbf_tx_data = tx_data;
-  assign bd_cbf_tx_sop = tx_sop;
-  assign bd_cbf_tx_eop = tx_eop;
-  assign bd_cbf_tx_err = tx_err;
-  assign bd_cbf_tx_empty = tx_empty;
-  assign bd_cbf_tx_class = tx_class;
-  assign bd_cbf_tx_ts_req = tx_ts_req;
-  assign bd_cbf_tx_ts_tag = tx_ts_tag;
-  assign bd_cbf_cr_due = 1'b0;
-  assign bd_cbf_cr_urgent = 1'b0;
-  assign bd_cbf_cr_class = {CLASS_W{1'b0}};
-  assign bd_cbf_cr_count = {CNT_W{1'b0}};
-  assign bd_cbf_hold_init_ack = 1'b0;
-  assign bd_cbf_ev_drop = {EV_W{1'b0}};
-  assign bd_cbf_ev_overflow = 1'b0;
-  assign bd_cbf_alarm_overflow = 1'b0;
+  // Every segment but the last of a frame is full, so units follow from the
+  // segment count alone
+  wire [SEGS*EMPTY_W-1:0] unused_rx_empty = rx_empty;
+
+  bd_cbf_tx #(
+      .CLASSES  (CLASSES),
+      .CLASS_W  (CLASS_W),
+      .SEGS     (SEGS),
+      .SEG_W    (SEG_W),
+      .EMPTY_W  (EMPTY_W),
+      .TAG_W    (TAG_W),
+      .CNT_W    (CNT_W),
+      .BUF_W    (BUF_W),
+      .MSG_WORDS(MSG_WORDS),
+      .MSG_W    (MSG_W),
+      .EV_W     (EV_W)
+  ) u_tx (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cfg_credit_en       (cfg_credit_en),
+      .cfg_cbf_tx_buf      (cfg_cbf_tx_buf),
+      .tx_valid            (tx_valid),
+      .tx_ready            (tx_ready),
+      .tx_data             (tx_data),
+      .tx_sop              (tx_sop),
+      .tx_eop              (tx_eop),
+      .tx_err              (tx_err),
+      .tx_empty            (tx_empty),
+      .tx_class            (tx_class),
+      .tx_ts_req           (tx_ts_req),
+      .tx_ts_tag           (tx_ts_tag),
+      .tx_credit_ok        (tx_credit_ok),
+      .bd_cbf_tx_valid     (bd_cbf_tx_valid),
+      .bd_llr_tx_ready     (bd_llr_tx_ready),
+      .bd_cbf_tx_data      (bd_cbf_tx_data),
+      .bd_cbf_tx_sop       (bd_cbf_tx_sop),
+      .bd_cbf_tx_eop       (bd_cbf_tx_eop),
+      .bd_cbf_tx_err       (bd_cbf_tx_err),
+      .bd_cbf_tx_empty     (bd_cbf_tx_empty),
+      .bd_cbf_tx_class     (bd_cbf_tx_class),
+      .bd_cbf_tx_ts_req    (bd_cbf_tx_ts_req),
+      .bd_cbf_tx_ts_tag    (bd_cbf_tx_ts_tag),
+      .bd_mrx_msg_valid    (bd_mrx_msg_valid),
+      .bd_mrx_msg          (bd_mrx_msg),
+      .bd_llr_tx_session_up(bd_llr_tx_session_up),
+      .bd_llr_tx_init_done (bd_llr_tx_init_done),
+      .bd_cbf_ev_drop      (bd_cbf_ev_drop)
+  );
+
+  bd_cbf_rx #(
+      .CLASSES (CLASSES),
+      .CLASS_W (CLASS_W),
+      .SEGS    (SEGS),
+      .STATUS_W(STATUS_W),
+      .CNT_W   (CNT_W),
+      .BUF_W   (BUF_W),
+      .REL_W   (REL_W),
+      .TIME_W  (TIME_W)
+  ) u_rx (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cfg_credit_en        (cfg_credit_en),
+      .cfg_cbf_rx_buf       (cfg_cbf_rx_buf),
+      .cfg_cbf_deadline     (cfg_cbf_deadline),
+      .cfg_llr_refresh      (cfg_llr_refresh),
+      .rx_valid             (rx_valid),
+      .rx_sop               (rx_sop),
+      .rx_eop               (rx_eop),
+      .rx_class             (rx_class),
+      .rx_status            (rx_status),
+      .cr_release_valid     (cr_release_valid),
+      .cr_release_class     (cr_release_class),
+      .cr_release_units     (cr_release_units),
+      .cr_drained           (cr_drained),
+      .bd_llr_cr_sent       (bd_llr_cr_sent),
+      .bd_llr_rx_init       (bd_llr_rx_init),
+      .bd_llr_rx_reset_mark (bd_llr_rx_reset_mark),
+      .bd_cbf_cr_due        (bd_cbf_cr_due),
+      .bd_cbf_cr_urgent     (bd_cbf_cr_urgent),
+      .bd_cbf_cr_class      (bd_cbf_cr_class),
+      .bd_cbf_cr_count      (bd_cbf_cr_count),
+      .bd_cbf_hold_init_ack (bd_cbf_hold_init_ack),
+      .bd_cbf_ev_overflow   (bd_cbf_ev_overflow),
+      .bd_cbf_alarm_overflow(bd_cbf_alarm_overflow)
+  );
 
 endmodule

@@ -1,15 +1,19 @@
 // Credit flow control constants
 
-// Units of a maximum frame and of the line overhead
-localparam integer BD_CBF_FRAME_UNITS = 36;
-localparam integer BD_CBF_UNIT_SHIFT = 8;
-localparam integer BD_CBF_PAD_BYTES = 60;
-localparam integer BD_CBF_FCS_BYTES = 4;
+// Units of a maximum frame; a unit is 16 segments of 16 bytes
+localparam [6:0] BD_CBF_FRAME_UNITS = 7'd36;
+localparam integer BD_CBF_UNIT_SEGS_LOG2 = 4;
+localparam [3:0] BD_CBF_FCS_BYTES = 4'd4;
 
-// Frame length counters
-localparam integer BD_CBF_LEN_W = 14;
-localparam integer BD_CBF_UNITS_W = 7;
+// Counter widths
 localparam integer BD_CBF_SEGCNT_W = 10;
-
-// Held credit is kept one bit wider than the counts, signed
+localparam integer BD_CBF_UNITS_W = 7;
 localparam integer BD_CBF_HELD_W = 17;
+localparam integer BD_CBF_SEG_INDEX_W = 4;
+
+// The client may build a beat from the previous cycle's credit flag, so two
+// beats of two starts each can pass before the flag shows them
+localparam [16:0] BD_CBF_OK_UNITS = 17'd144;
+
+// Cycles after INIT whose frame ends still count in the old session
+localparam integer BD_CBF_REBASE_LAG = 3;

@@ -1,0 +1,346 @@
+// Credit flow control receive side
+
+module bd_cbf_rx #(
+    parameter integer CLASSES  = 8,
+    parameter integer CLASS_W  = 3,
+    parameter integer SEGS     = 8,
+    parameter integer STATUS_W = 3,
+    parameter integer CNT_W    = 16,
+    parameter integer BUF_W    = 15,
+    parameter integer REL_W    = 8,
+    parameter integer TIME_W   = 16
+) (
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     cfg_credit_en,
+    input  wire [CLASSES*BUF_W-1:0] cfg_cbf_rx_buf,
+    input  wire [       TIME_W-1:0] cfg_cbf_deadline,
+    input  wire [       TIME_W-1:0] cfg_llr_refresh,
+    // client RX bus, watched
+    input  wire                     rx_valid,
+    input  wire [         SEGS-1:0] rx_sop,
+    input  wire [         SEGS-1:0] rx_eop,
+    input  wire [ SEGS*CLASS_W-1:0] rx_class,
+    input  wire [SEGS*STATUS_W-1:0] rx_status,
+    // credit release from the client
+    input  wire                     cr_release_valid,
+    input  wire [      CLASS_W-1:0] cr_release_class,
+    input  wire [        REL_W-1:0] cr_release_units,
+    input  wire [      CLASSES-1:0] cr_drained,
+    // session events from retry
+    input  wire                     bd_llr_cr_sent,
+    input  wire                     bd_llr_rx_init,
+    input  wire                     bd_llr_rx_reset_mark,
+    // credit candidate for retry
+    output reg                      bd_cbf_cr_due,
+    output reg                      bd_cbf_cr_urgent,
+    output reg  [      CLASS_W-1:0] bd_cbf_cr_class,
+    output reg  [        CNT_W-1:0] bd_cbf_cr_count,
+    output reg                      bd_cbf_hold_init_ack,
+    output reg                      bd_cbf_ev_overflow,
+    output reg                      bd_cbf_alarm_overflow
+);
+
+  // Shared constants: each unit uses only some of them
+  // verilator lint_off UNUSEDPARAM
+  `include "bd_defs.vh"
+  `include "bd_cbf.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer SEGCNT_W = BD_CBF_SEGCNT_W;
+  localparam integer UNITS_W = BD_CBF_UNITS_W;
+  localparam integer INDEX_W = BD_CBF_SEG_INDEX_W;
+  localparam integer LAG = BD_CBF_REBASE_LAG;
+  localparam integer ENDS = 2;
+  localparam [SEGCNT_W-1:0] SEGCNT_MAX = {SEGCNT_W{1'b1}};
+  localparam [SEGCNT_W:0] UNIT_ROUND = {
+    {(SEGCNT_W + 1 - BD_CBF_UNIT_SEGS_LOG2) {1'b0}}, {BD_CBF_UNIT_SEGS_LOG2{1'b1}}
+  };
+  localparam [TIME_W-1:0] TIME_MAX = {TIME_W{1'b1}};
+
+  integer                    s;
+  integer                    c;
+  integer                    e;
+  integer                    k;
+
+  // Per-class counts
+  reg     [       CNT_W-1:0] delivered_q      [0:CLASSES-1];
+  reg     [       CNT_W-1:0] released_q       [0:CLASSES-1];
+  reg     [       CNT_W-1:0] sent_q           [0:CLASSES-1];
+  reg     [      TIME_W-1:0] age_q            [0:CLASSES-1];
+  reg     [     CLASSES-1:0] changed_q;
+  reg     [     CLASSES-1:0] force_q;
+  reg     [     CLASSES-1:0] refresh_q;
+  reg     [     CLASSES-1:0] urgent_q;
+  reg     [     CLASSES-1:0] over_q;
+  reg     [     CLASS_W-1:0] pointer_q;
+  reg     [      TIME_W-1:0] refresh_timer_q;
+
+  // Frame end and release pipeline
+  reg     [        ENDS-1:0] end_valid_s1;
+  reg     [ENDS*CLASS_W-1:0] end_class_s1;
+  reg     [ENDS*UNITS_W-1:0] end_units_s1;
+  reg                        release_valid_s1;
+  reg     [     CLASS_W-1:0] release_class_s1;
+  reg     [       REL_W-1:0] release_units_s1;
+  reg     [         LAG-1:0] init_delay_q;
+
+  // Core reset drain
+  reg                        mark_seen_q;
+  reg     [     CLASSES-1:0] drained_seen_q;
+
+  // Frame in progress on the client bus
+  reg                        frame_open_q;
+  reg     [     CLASS_W-1:0] frame_class_q;
+  reg     [    SEGCNT_W-1:0] frame_segs_q;
+
+  // Walk the beat and collect up to two counted frame ends. An end without a
+  // frame open, such as the end mark after a core reset, is not counted.
+  reg                        walk_open;
+  reg                        walk_from_base;
+  reg     [     CLASS_W-1:0] walk_class;
+  reg     [     INDEX_W-1:0] walk_first;
+  reg     [     INDEX_W-1:0] walk_index;
+  reg     [      SEGCNT_W:0] walk_segs;
+  // A frame is counted to at most 1,023 segments, so its units fit the low bits
+  // verilator lint_off UNUSEDSIGNAL
+  reg     [      SEGCNT_W:0] walk_units_wide;
+  // verilator lint_on UNUSEDSIGNAL
+  reg     [    SEGCNT_W-1:0] walk_segs_next;
+  reg     [        ENDS-1:0] beat_end_valid;
+  reg     [ENDS*CLASS_W-1:0] beat_end_class;
+  reg     [ENDS*UNITS_W-1:0] beat_end_units;
+  reg     [             1:0] beat_ends;
+  always @(*) begin
+    walk_open       = frame_open_q;
+    walk_from_base  = frame_open_q;
+    walk_class      = frame_class_q;
+    walk_first      = {INDEX_W{1'b0}};
+    walk_index      = {INDEX_W{1'b0}};
+    walk_segs       = {(SEGCNT_W + 1) {1'b0}};
+    walk_units_wide = {(SEGCNT_W + 1) {1'b0}};
+    beat_end_valid  = {ENDS{1'b0}};
+    beat_end_class  = {(ENDS * CLASS_W) {1'b0}};
+    beat_end_units  = {(ENDS * UNITS_W) {1'b0}};
+    beat_ends       = 2'd0;
+    for (s = 0; s < SEGS; s = s + 1) begin
+      walk_index = s[INDEX_W-1:0];
+      if (rx_sop[s] & ~walk_open) begin
+        walk_open = 1'b1;
+        walk_from_base = 1'b0;
+        walk_first = walk_index;
+        walk_class = rx_class[CLASS_W*s+:CLASS_W];
+      end
+      if (walk_open & rx_eop[s]) begin
+        // Every segment but the last is full, so the units are the segments
+        // rounded up to whole units
+        if (walk_from_base) begin
+          walk_segs = {1'b0, frame_segs_q} + {{(SEGCNT_W + 1 - INDEX_W) {1'b0}}, walk_index} +
+              {{SEGCNT_W{1'b0}}, 1'b1};
+        end else begin
+          walk_segs = {{(SEGCNT_W + 1 - INDEX_W) {1'b0}}, walk_index - walk_first} +
+              {{SEGCNT_W{1'b0}}, 1'b1};
+        end
+        walk_units_wide = (walk_segs + UNIT_ROUND) >> BD_CBF_UNIT_SEGS_LOG2;
+        if ((rx_status[STATUS_W*s+:STATUS_W] != BD_ST_RETRY) & ~beat_ends[1]) begin
+          beat_end_valid[beat_ends[0]] = 1'b1;
+          beat_end_class[CLASS_W*beat_ends[0]+:CLASS_W] = walk_class;
+          beat_end_units[UNITS_W*beat_ends[0]+:UNITS_W] = walk_units_wide[UNITS_W-1:0];
+          beat_ends = beat_ends + 2'd1;
+        end
+        walk_open = 1'b0;
+      end
+    end
+
+    // Segments of the frame still open after the beat
+    if (walk_from_base) begin
+      walk_segs = {1'b0, frame_segs_q} + SEGS[SEGCNT_W:0];
+      walk_segs_next = walk_segs[SEGCNT_W] ? SEGCNT_MAX : walk_segs[SEGCNT_W-1:0];
+    end else begin
+      walk_segs_next = SEGS[SEGCNT_W-1:0] - {{(SEGCNT_W - INDEX_W) {1'b0}}, walk_first};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_open_q     <= 1'b0;
+      frame_class_q    <= {CLASS_W{1'b0}};
+      frame_segs_q     <= {SEGCNT_W{1'b0}};
+      end_valid_s1     <= {ENDS{1'b0}};
+      end_class_s1     <= {(ENDS * CLASS_W) {1'b0}};
+      end_units_s1     <= {(ENDS * UNITS_W) {1'b0}};
+      release_valid_s1 <= 1'b0;
+      release_class_s1 <= {CLASS_W{1'b0}};
+      release_units_s1 <= {REL_W{1'b0}};
+    end else begin
+      if (rx_valid) begin
+        frame_open_q  <= walk_open;
+        frame_class_q <= walk_class;
+        frame_segs_q  <= walk_segs_next;
+      end
+      end_valid_s1     <= rx_valid ? beat_end_valid : {ENDS{1'b0}};
+      end_class_s1     <= beat_end_class;
+      end_units_s1     <= beat_end_units;
+      release_valid_s1 <= cr_release_valid & drained_seen_q[cr_release_class];
+      release_class_s1 <= cr_release_class;
+      release_units_s1 <= cr_release_units;
+    end
+  end
+
+  // Sample the drained inputs after the end mark that follows a core reset
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_seen_q    <= 1'b0;
+      drained_seen_q <= {CLASSES{1'b0}};
+    end else begin
+      if (bd_llr_rx_reset_mark) mark_seen_q <= 1'b1;
+      if (mark_seen_q) drained_seen_q <= drained_seen_q | cr_drained;
+    end
+  end
+
+  // Count delivered and released units. The rebase waits until the frame ends
+  // that retry can still present after INIT have been counted.
+  wire rebase = init_delay_q[LAG-1];
+  reg [UNITS_W-1:0] added;
+  reg [CNT_W-1:0] delivered_sum[0:CLASSES-1];
+  reg [CNT_W-1:0] released_sum[0:CLASSES-1];
+  reg [CNT_W-1:0] delivered_next[0:CLASSES-1];
+  reg [CNT_W-1:0] released_next[0:CLASSES-1];
+  always @(*) begin
+    for (c = 0; c < CLASSES; c = c + 1) begin
+      added = {UNITS_W{1'b0}};
+      for (e = 0; e < ENDS; e = e + 1) begin
+        if (end_valid_s1[e] & (end_class_s1[CLASS_W*e+:CLASS_W] == c[CLASS_W-1:0])) begin
+          added = added + end_units_s1[UNITS_W*e+:UNITS_W];
+        end
+      end
+      delivered_sum[c] = delivered_q[c] + {{(CNT_W - UNITS_W) {1'b0}}, added};
+      released_sum[c]  = released_q[c];
+      if (release_valid_s1 & (release_class_s1 == c[CLASS_W-1:0])) begin
+        released_sum[c] = released_q[c] + {{(CNT_W - REL_W) {1'b0}}, release_units_s1};
+      end
+      if (rebase) begin
+        delivered_next[c] = {CNT_W{1'b0}};
+        released_next[c]  = released_sum[c] - delivered_sum[c];
+      end else begin
+        delivered_next[c] = delivered_sum[c];
+        released_next[c]  = released_sum[c];
+      end
+    end
+  end
+
+  // Pick the candidate: changed classes first, then classes due for refresh,
+  // then the next class in turn
+  reg [CLASS_W-1:0] pick_index;
+  reg [CLASS_W-1:0] pick_changed;
+  reg [CLASS_W-1:0] pick_refresh;
+  reg               any_changed;
+  reg               any_refresh;
+  always @(*) begin
+    pick_changed = pointer_q;
+    pick_refresh = pointer_q;
+    any_changed  = 1'b0;
+    any_refresh  = 1'b0;
+    for (k = 0; k < CLASSES; k = k + 1) begin
+      pick_index = pointer_q + k[CLASS_W-1:0];
+      if (changed_q[pick_index] & ~any_changed) begin
+        pick_changed = pick_index;
+        any_changed  = 1'b1;
+      end
+      if (refresh_q[pick_index] & ~any_refresh) begin
+        pick_refresh = pick_index;
+        any_refresh  = 1'b1;
+      end
+    end
+    bd_cbf_cr_class = any_changed ? pick_changed : pick_refresh;
+    bd_cbf_cr_due = any_changed | any_refresh;
+    bd_cbf_cr_urgent = any_changed & urgent_q[pick_changed];
+    bd_cbf_cr_count = released_q[bd_cbf_cr_class];
+  end
+
+  // Next state of the candidate flags. A count forced by a rebase stays due
+  // while INIT_ACK is held, because the partner ignores counts until then.
+  wire drain_hold = cfg_credit_en & ~(&drained_seen_q);
+  wire hold_next = drain_hold | bd_llr_rx_init | (|init_delay_q);
+  wire               refresh_fire = (cfg_llr_refresh != {TIME_W{1'b0}}) &
+      (refresh_timer_q >= cfg_llr_refresh - 1'b1);
+  reg [CLASSES-1:0] sent_now;
+  reg [CNT_W-1:0] sent_next[0:CLASSES-1];
+  reg [CLASSES-1:0] force_next;
+  reg [CLASSES-1:0] changed_next;
+  reg [TIME_W-1:0] age_next[0:CLASSES-1];
+  always @(*) begin
+    for (c = 0; c < CLASSES; c = c + 1) begin
+      sent_now[c] = bd_llr_cr_sent & (bd_cbf_cr_class == c[CLASS_W-1:0]);
+      sent_next[c] = sent_now[c] ? released_q[c] : sent_q[c];
+      force_next[c] = rebase | (force_q[c] & ~(sent_now[c] & ~bd_cbf_hold_init_ack));
+      changed_next[c] = force_next[c] | (released_next[c] != sent_next[c]);
+      if (changed_next[c] & changed_q[c] & ~sent_now[c]) begin
+        age_next[c] = (age_q[c] == TIME_MAX) ? TIME_MAX : age_q[c] + 1'b1;
+      end else begin
+        age_next[c] = {TIME_W{1'b0}};
+      end
+    end
+  end
+
+  // Occupancy against the buffer
+  reg [  CNT_W-1:0] occupancy;
+  reg [CLASSES-1:0] over_now;
+  always @(*) begin
+    for (c = 0; c < CLASSES; c = c + 1) begin
+      occupancy   = delivered_q[c] - released_q[c];
+      over_now[c] = ~occupancy[CNT_W-1] & (occupancy[CNT_W-2:0] > cfg_cbf_rx_buf[BUF_W*c+:BUF_W]);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (c = 0; c < CLASSES; c = c + 1) begin
+        delivered_q[c] <= {CNT_W{1'b0}};
+        released_q[c]  <= {CNT_W{1'b0}};
+        sent_q[c]      <= {CNT_W{1'b0}};
+        age_q[c]       <= {TIME_W{1'b0}};
+      end
+      changed_q             <= {CLASSES{1'b0}};
+      force_q               <= {CLASSES{1'b0}};
+      refresh_q             <= {CLASSES{1'b0}};
+      urgent_q              <= {CLASSES{1'b0}};
+      over_q                <= {CLASSES{1'b0}};
+      pointer_q             <= {CLASS_W{1'b0}};
+      refresh_timer_q       <= {TIME_W{1'b0}};
+      init_delay_q          <= {LAG{1'b0}};
+      bd_cbf_hold_init_ack  <= 1'b1;
+      bd_cbf_ev_overflow    <= 1'b0;
+      bd_cbf_alarm_overflow <= 1'b0;
+    end else begin
+      for (c = 0; c < CLASSES; c = c + 1) begin
+        delivered_q[c] <= delivered_next[c];
+        released_q[c]  <= released_next[c];
+        sent_q[c]      <= sent_next[c];
+        age_q[c]       <= age_next[c];
+        urgent_q[c]    <= changed_next[c] & (age_next[c] >= cfg_cbf_deadline);
+      end
+      changed_q <= changed_next;
+      force_q   <= force_next;
+
+      // Advance the turn past every class sent
+      if (bd_llr_cr_sent) pointer_q <= bd_cbf_cr_class + 1'b1;
+
+      // Mark every class for refresh when the timer expires
+      if (refresh_fire) begin
+        refresh_timer_q <= {TIME_W{1'b0}};
+        refresh_q       <= {CLASSES{1'b1}};
+      end else begin
+        refresh_timer_q <= refresh_timer_q + 1'b1;
+        refresh_q       <= refresh_q & ~sent_now;
+      end
+
+      init_delay_q          <= {init_delay_q[LAG-2:0], bd_llr_rx_init};
+      bd_cbf_hold_init_ack  <= hold_next;
+      over_q                <= over_now;
+      bd_cbf_ev_overflow    <= |(over_now & ~over_q);
+      bd_cbf_alarm_overflow <= |over_now;
+    end
+  end
+
+endmodule
