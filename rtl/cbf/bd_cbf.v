@@ -146,7 +146,6 @@ module bd_cbf #(
   ) u_rx (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .cfg_credit_en        (cfg_credit_en),
       .cfg_cbf_rx_buf       (cfg_cbf_rx_buf),
       .cfg_cbf_deadline     (cfg_cbf_deadline),
       .cfg_llr_refresh      (cfg_llr_refresh),

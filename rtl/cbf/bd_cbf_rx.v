@@ -12,7 +12,6 @@ module bd_cbf_rx #(
 ) (
     input  wire                     clk,
     input  wire                     rst_n,
-    input  wire                     cfg_credit_en,
     input  wire [CLASSES*BUF_W-1:0] cfg_cbf_rx_buf,
     input  wire [       TIME_W-1:0] cfg_cbf_deadline,
     input  wire [       TIME_W-1:0] cfg_llr_refresh,
@@ -260,7 +259,7 @@ module bd_cbf_rx #(
 
   // Next state of the candidate flags. A count forced by a rebase stays due
   // while INIT_ACK is held, because the partner ignores counts until then.
-  wire drain_hold = cfg_credit_en & ~(&drained_seen_q);
+  wire drain_hold = ~(&drained_seen_q);
   wire hold_next = drain_hold | bd_llr_rx_init | (|init_delay_q);
   wire               refresh_fire = (cfg_llr_refresh != {TIME_W{1'b0}}) &
       (refresh_timer_q >= cfg_llr_refresh - 1'b1);

@@ -130,6 +130,7 @@ module bd_cbf_tx #(
   reg                    walk_gate;
   reg [     CLASSES-1:0] beat_started;
   reg [   CLASSES*2-1:0] beat_charges;
+  reg [   CLASSES*2-1:0] beat_starts;
   reg [        SEGS-1:0] beat_keep;
   reg [        SEGS-1:0] beat_dropped;
   reg [        SEGS-1:0] beat_sop;
@@ -155,6 +156,7 @@ module bd_cbf_tx #(
     walk_units      = {UNITS_W{1'b0}};
     beat_started    = {CLASSES{1'b0}};
     beat_charges    = {(CLASSES * 2) {1'b0}};
+    beat_starts     = {(CLASSES * 2) {1'b0}};
     beat_keep       = {SEGS{1'b0}};
     beat_dropped    = {SEGS{1'b0}};
     beat_sop        = {SEGS{1'b0}};
@@ -172,6 +174,9 @@ module bd_cbf_tx #(
         walk_gate = class_open_q[walk_class] &
             (beat_started[walk_class] ? held_two[walk_class] : held_one[walk_class]);
         walk_drop = cfg_credit_en & ~walk_gate;
+        if (~beat_starts[2*walk_class+1]) begin
+          beat_starts[2*walk_class+:2] = beat_starts[2*walk_class+:2] + 2'd1;
+        end
         walk_charged = cfg_credit_en & walk_gate;
         if (walk_charged) begin
           beat_started[walk_class] = 1'b1;
@@ -293,14 +298,28 @@ module bd_cbf_tx #(
     end
   end
 
-  // Credit flag for the next cycle
+  // Credit flag for the next cycle. A client that builds each beat from the
+  // flag of the cycle before can still start frames in the beat of the next
+  // cycle: the held beat with its own starts, or a new beat with two starts of
+  // every class whose flag is high now. The flag is raised only if two more
+  // starts fit after those.
   reg [ HELD_W-1:0] held_ahead;
+  reg [ HELD_W-1:0] pending_units;
   reg [ HELD_W-1:0] ok_level;
   reg [CLASSES-1:0] ok_next;
   always @(*) begin
     for (c = 0; c < CLASSES; c = c + 1) begin
       held_ahead = held_q[c] + adjust_s2[c];
-      ok_level = BD_CBF_OK_UNITS + charge_units[c];
+      if (tx_valid & ~bd_llr_tx_ready) begin
+        case (beat_starts[2*c+:2])
+          2'd0: pending_units = {HELD_W{1'b0}};
+          2'd1: pending_units = ONE_FRAME;
+          default: pending_units = TWO_FRAMES;
+        endcase
+      end else begin
+        pending_units = tx_credit_ok[c] ? TWO_FRAMES : {HELD_W{1'b0}};
+      end
+      ok_level = TWO_FRAMES + charge_units[c] + pending_units;
       ok_next[c] = ~cfg_credit_en |
           (~bd_llr_tx_init_done & (class_open_q[c] | open_s2[c]) &
            ~held_ahead[HELD_W-1] & (held_ahead >= ok_level));

@@ -11,9 +11,5 @@ localparam integer BD_CBF_UNITS_W = 7;
 localparam integer BD_CBF_HELD_W = 17;
 localparam integer BD_CBF_SEG_INDEX_W = 4;
 
-// The client may build a beat from the previous cycle's credit flag, so two
-// beats of two starts each can pass before the flag shows them
-localparam [16:0] BD_CBF_OK_UNITS = 17'd144;
-
 // Cycles after INIT whose frame ends still count in the old session
 localparam integer BD_CBF_REBASE_LAG = 3;

@@ -1,0 +1,215 @@
+// Credit flow control checkers
+
+module bd_cbf_tx_checker #(
+    parameter int CLASSES = 8,
+    parameter int CLASS_W = 3,
+    parameter int SEGS    = 8,
+    parameter int SEG_W   = 128,
+    parameter int CNT_W   = 16,
+    parameter int BUF_W   = 15,
+    parameter int HELD_W  = 17,
+    parameter int UNITS_W = 7
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    cfg_credit_en,
+    input logic                    tx_valid,
+    input logic                    tx_ready,
+    input logic [        SEGS-1:0] tx_sop,
+    input logic [SEGS*CLASS_W-1:0] tx_class,
+    input logic                    bd_llr_tx_ready,
+    input logic                    bd_cbf_tx_valid,
+    input logic [  SEGS*SEG_W-1:0] bd_cbf_tx_data,
+    input logic [        SEGS-1:0] bd_cbf_tx_sop,
+    input logic [        SEGS-1:0] bd_cbf_tx_eop,
+    input logic                    bd_llr_tx_init_done,
+    input logic [       CNT_W-1:0] charged_q          [CLASSES],
+    input logic [       CNT_W-1:0] released_q         [CLASSES],
+    input logic [       BUF_W-1:0] buf_q              [CLASSES],
+    input logic [      HELD_W-1:0] held_q             [CLASSES],
+    input logic [      HELD_W-1:0] adjust_s2          [CLASSES],
+    input logic [     UNITS_W-1:0] refund_s2          [CLASSES],
+    input logic [      HELD_W-1:0] charge_units       [CLASSES],
+    input logic [     CLASSES-1:0] class_open_q
+);
+
+  localparam int FRAME_UNITS = 36;
+
+  // Held credit plus credit in flight equals the buffer. Terms still in the
+  // update pipeline are added on the side that has not yet seen them.
+  for (genvar c = 0; c < CLASSES; c++) begin : g_class
+    logic [CNT_W-1:0] held_side;
+    logic [CNT_W-1:0] buffer_side;
+    logic             lowered;
+    logic [BUF_W-1:0] buf_before;
+    assign held_side   = held_q[c][CNT_W-1:0] + adjust_s2[c][CNT_W-1:0];
+    assign buffer_side = CNT_W'(buf_q[c]) - (charged_q[c] - CNT_W'(refund_s2[c]) - released_q[c]);
+
+    a_held_plus_flight :
+    assert property (@(posedge clk) disable iff (!rst_n) held_side == buffer_side)
+    else
+      $error(
+          "class %0d: held %0d + pending %0d, buffer %0d - in flight",
+          c,
+          held_q[c],
+          $signed(
+              adjust_s2[c]
+          ),
+          buf_q[c]
+      );
+
+    // A charge never takes the balance below zero
+    a_charge_covered :
+    assert property (@(posedge clk) disable iff (!rst_n) (charge_units[c] != '0) |-> ($signed(
+        held_q[c]
+    ) >= $signed(
+        charge_units[c]
+    )));
+
+    // The balance of an open class stays at or above zero unless software
+    // lowered the buffer size since the session started
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lowered    <= 1'b0;
+        buf_before <= '0;
+      end else begin
+        buf_before <= buf_q[c];
+        if (bd_llr_tx_init_done) lowered <= 1'b0;
+        else if (buf_q[c] < buf_before) lowered <= 1'b1;
+      end
+    end
+
+    a_balance_not_negative :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (cfg_credit_en && class_open_q[c] && !lowered) |-> !held_q[c][HELD_W-1]);
+  end
+
+  // No start of a gated or empty class leaves the unit
+  for (genvar s = 0; s < SEGS; s++) begin : g_seg
+    logic [CLASS_W-1:0] seg_class;
+    assign seg_class = tx_class[CLASS_W*s+:CLASS_W];
+
+    a_gated_start_dropped :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (tx_valid && bd_llr_tx_ready && tx_sop[s] && cfg_credit_en && !class_open_q[seg_class])
+        |=> !bd_cbf_tx_sop[s]);
+
+    a_low_start_dropped :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (tx_valid && bd_llr_tx_ready && tx_sop[s] && cfg_credit_en &&
+         ($signed(
+        held_q[seg_class]
+    ) < FRAME_UNITS)) |=> !bd_cbf_tx_sop[s]);
+  end
+
+  // Ready passes through and the output beat holds while retry is not ready
+  a_ready_through :
+  assert property (@(posedge clk) tx_ready == bd_llr_tx_ready);
+
+  a_output_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (bd_cbf_tx_valid && !bd_llr_tx_ready) |=> bd_cbf_tx_valid && $stable(
+      bd_cbf_tx_sop
+  ) && $stable(
+      bd_cbf_tx_eop
+  ) && $stable(
+      bd_cbf_tx_data
+  ));
+
+  // Nothing is started twice per beat beyond the bus limit
+  a_output_starts :
+  assert property (@(posedge clk) disable iff (!rst_n) bd_cbf_tx_valid |-> ($countones(
+      bd_cbf_tx_sop
+  ) <= 2));
+
+endmodule
+
+module bd_cbf_rx_checker #(
+    parameter int CLASSES = 8,
+    parameter int CLASS_W = 3,
+    parameter int CNT_W   = 16,
+    parameter int BUF_W   = 15
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic [CLASSES*BUF_W-1:0] cfg_cbf_rx_buf,
+    input logic                     cr_release_valid,
+    input logic [      CLASS_W-1:0] cr_release_class,
+    input logic [      CLASSES-1:0] cr_drained,
+    input logic                     bd_llr_rx_reset_mark,
+    input logic                     bd_llr_cr_sent,
+    input logic                     bd_cbf_cr_due,
+    input logic                     bd_cbf_cr_urgent,
+    input logic [      CLASS_W-1:0] bd_cbf_cr_class,
+    input logic [        CNT_W-1:0] bd_cbf_cr_count,
+    input logic                     bd_cbf_hold_init_ack,
+    input logic                     bd_cbf_alarm_overflow,
+    input logic                     release_valid_s1,
+    input logic                     rebase,
+    input logic [        CNT_W-1:0] delivered_q          [CLASSES],
+    input logic [        CNT_W-1:0] released_q           [CLASSES],
+    input logic [      CLASSES-1:0] changed_q
+);
+
+  // Track the end mark and the drained inputs independently of the design
+  logic               mark_seen;
+  logic [CLASSES-1:0] drained_seen;
+  logic               started;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_seen    <= 1'b0;
+      drained_seen <= '0;
+      started      <= 1'b0;
+    end else begin
+      started <= 1'b1;
+      if (bd_llr_rx_reset_mark) mark_seen <= 1'b1;
+      if (mark_seen) drained_seen <= drained_seen | cr_drained;
+    end
+  end
+
+  // INIT_ACK is withheld until every class was seen drained
+  a_hold_until_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (started && !(&drained_seen)) |-> bd_cbf_hold_init_ack);
+
+  // Releases of a class not yet seen drained are ignored
+  a_release_ignored :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cr_release_valid && !drained_seen[cr_release_class]) |=> !release_valid_s1);
+
+  // Candidate rules
+  a_urgent_is_due :
+  assert property (@(posedge clk) disable iff (!rst_n) bd_cbf_cr_urgent |-> bd_cbf_cr_due);
+
+  a_count_is_released :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bd_cbf_cr_count == released_q[bd_cbf_cr_class]);
+
+  a_changed_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (changed_q != '0) |-> (bd_cbf_cr_due && changed_q[bd_cbf_cr_class]));
+
+  // A sent class leaves the turn unless it is the only one changed
+  a_turn_moves :
+  assert property (@(posedge clk) disable iff (!rst_n) (bd_llr_cr_sent && ($countones(
+      changed_q
+  ) > 1) && changed_q[bd_cbf_cr_class]) |=> (bd_cbf_cr_class != $past(
+      bd_cbf_cr_class
+  )));
+
+  // Rebase clears every delivered count
+  for (genvar c = 0; c < CLASSES; c++) begin : g_class
+    logic [CNT_W-1:0] occupancy;
+    assign occupancy = delivered_q[c] - released_q[c];
+
+    a_rebase_clears :
+    assert property (@(posedge clk) disable iff (!rst_n) rebase |=> (delivered_q[c] == '0));
+
+    // The alarm follows occupancy over the buffer
+    a_overflow_alarm :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (!occupancy[CNT_W-1] && (occupancy[CNT_W-2:0] > cfg_cbf_rx_buf[BUF_W*c+:BUF_W]))
+        |=> bd_cbf_alarm_overflow);
+  end
+
+endmodule
