@@ -151,8 +151,8 @@ Client TX bus
    * - ``tx_credit_ok``
      - out
      - 8
-     - Bit c allows a frame of class c to start. Credit flow control is not built
-       yet, so this port is driven all ones.
+     - Bit c allows a frame of class c to start in the beat of the next cycle
+       (see `Credit ports`_). It is all ones while ``CTRL.CREDIT_EN`` is clear.
 
 You send a frame of 1 to 9,212 bytes without its FCS. The port pads a frame under
 60 bytes to 60 bytes with zero bytes and appends the FCS, so a frame is 64 to
@@ -309,6 +309,11 @@ frequency and a fixed phase. Otherwise it is within one core cycle.
 Credit ports
 ------------
 
+Credit flow control is enabled by ``CTRL.CREDIT_EN``. The protocol is given in
+the retry and credit protocol specification (section Credit flow control). The
+port counts credit in units of 256 bytes per class, and a frame of L line bytes
+costs ceil(L/256) units, so a maximum frame costs 36 units.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 8 8 66
@@ -320,7 +325,8 @@ Credit ports
    * - ``cr_release_valid``
      - in
      - 1
-     - You release receive buffer space.
+     - You release receive buffer space. One release is taken in every cycle in
+       which this input is high.
    * - ``cr_release_class``
      - in
      - 3
@@ -328,15 +334,102 @@ Credit ports
    * - ``cr_release_units``
      - in
      - 8
-     - Released space in 256-byte units.
+     - Released space in 256-byte units (0 to 255).
    * - ``cr_drained``
      - in
      - 8
      - Bit c is high while your receive buffer holds no frame of class c from
        before a core reset.
 
-Credit flow control is not built yet. These inputs are ignored in this release
-and ``tx_credit_ok`` is all ones.
+Sending
+~~~~~~~
+
+Every class is closed after reset and again whenever the sender's session
+starts (INIT_ACK received). A class opens when its first credit count of the
+session arrives. The credit held by class c is CBF_TX_BUF[c] less the units in
+flight, which are the units charged less the last released count received.
+
+A frame of class c may start only while class c is open and holds at least 36
+units. A second start of the same class in one beat needs 72 units. A frame
+that starts against a closed or low class is dropped whole: none of its
+segments is sent, and one drop is counted for it. A frame that may start is
+charged 36 units when its first segment is taken, and the unused part,
+36 - ceil(L/256), is refunded when its last segment is taken. L is the frame
+as sent on the line: your bytes padded to 60, plus the 4-byte FCS. Only first
+transmissions are charged, because retry replays frames behind this point.
+
+``tx_credit_ok`` is registered. You can build the beat of cycle t+1 from
+``tx_credit_ok`` in cycle t, with up to two starts of every class whose bit is
+high, and no start will be dropped. For this the port raises bit c in cycle t+1
+only when class c is open and its credit, less the starts that the beat of
+cycle t+1 can still hold, covers two more maximum frames. The starts counted
+are those of the beat held on the bus in cycle t (``tx_valid`` high and
+``tx_ready`` low), or two if no beat was held and bit c was high in cycle t.
+
+Changes reach the credit held with these delays:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Event in cycle t
+     - Credit held or gate changes in cycle
+   * - Start taken (charge)
+     - t+1
+   * - Last segment taken (refund)
+     - t+3
+   * - ACK_CREDIT passed on by the receive path (class opens)
+     - t+3
+   * - New CBF_TX_BUF[c] value passed on by the register block
+     - t+2
+   * - Session starts (every class closes)
+     - t+1
+
+The data of a beat passes the credit unit in one cycle, and ``tx_ready`` is the
+retry unit's ready without change.
+
+Receiving
+~~~~~~~~~
+
+Each class keeps two counts: the units delivered and the units released. A
+frame is counted with its last segment, as ceil(L/256) units with L the bytes
+delivered including the FCS, unless its status is RETRY. Because every segment
+but the last is full, this is the number of segments divided by 16 and rounded
+up. A frame ended by a link drop is counted. For every frame counted you must
+release the same number of units once you have freed its space, in one release
+or several.
+
+The released count, mod 2^16, is what the port reports to the partner. A count
+that changes is sent in the next idle word, and after CBF_DEADLINE.TIME cycles
+it asks for a slot of its own. Classes that changed take turns. Every
+LLR_REFRESH.TIME cycles every class is sent again in idle words. When the
+receiver accepts an INIT with a new epoch, the released count of each class
+becomes the released count less the delivered count, and the delivered count
+becomes 0. Every class is then sent again.
+
+When the units delivered less the units released exceed CBF_RX_BUF[c], the
+credit overflow alarm is raised and counted once, and stays raised until the
+class is back within its buffer.
+
+After a core reset
+~~~~~~~~~~~~~~~~~~
+
+A core reset loses the counts of the receiving side. The RX client bus first
+gives an end mark with error status (``rx_eop`` on segment 0, status 5, no data),
+which is never counted. From the cycle after the mark on, ``cr_drained`` is
+sampled. A release of class c is taken only if ``cr_drained[c]`` was sampled high
+in an earlier cycle, and other releases are ignored. The port answers no INIT
+until every bit of ``cr_drained`` has been sampled high, so the partner cannot
+send until your buffer is empty. Counts then start at 0 and the partner is given
+the full buffer. You must raise ``cr_drained[c]`` only after your last release
+of a class c frame received before the reset.
+
+The hold applies whatever the value of ``CTRL.CREDIT_EN``. If you do not use
+credit flow control, tie ``cr_drained`` high.
+
+While ``CTRL.CREDIT_EN`` is clear, ``tx_credit_ok`` is all ones and no frame is
+gated, charged or dropped. The receiving side still counts, takes releases and
+sends its counts.
 
 APB4 port
 ---------
