@@ -85,6 +85,10 @@ module bd_cbf #(
   // client bus, and the next INIT restarts the TX counts
   wire unused_link_drop = bd_llr_link_drop;
 
+  // The refresh timer runs in the retry unit, which takes every class in turn
+  // from the candidate while nothing is due
+  wire [TIME_W-1:0] unused_refresh = cfg_llr_refresh;
+
   // Every segment but the last of a frame is full, so units follow from the
   // segment count alone
   wire [SEGS*EMPTY_W-1:0] unused_rx_empty = rx_empty;
@@ -148,7 +152,6 @@ module bd_cbf #(
       .rst_n                (rst_n),
       .cfg_cbf_rx_buf       (cfg_cbf_rx_buf),
       .cfg_cbf_deadline     (cfg_cbf_deadline),
-      .cfg_llr_refresh      (cfg_llr_refresh),
       .rx_valid             (rx_valid),
       .rx_sop               (rx_sop),
       .rx_eop               (rx_eop),

@@ -14,7 +14,6 @@ module bd_cbf_rx #(
     input  wire                     rst_n,
     input  wire [CLASSES*BUF_W-1:0] cfg_cbf_rx_buf,
     input  wire [       TIME_W-1:0] cfg_cbf_deadline,
-    input  wire [       TIME_W-1:0] cfg_llr_refresh,
     // client RX bus, watched
     input  wire                     rx_valid,
     input  wire [         SEGS-1:0] rx_sop,
@@ -69,11 +68,9 @@ module bd_cbf_rx #(
   reg     [      TIME_W-1:0] age_q            [0:CLASSES-1];
   reg     [     CLASSES-1:0] changed_q;
   reg     [     CLASSES-1:0] force_q;
-  reg     [     CLASSES-1:0] refresh_q;
   reg     [     CLASSES-1:0] urgent_q;
   reg     [     CLASSES-1:0] over_q;
   reg     [     CLASS_W-1:0] pointer_q;
-  reg     [      TIME_W-1:0] refresh_timer_q;
 
   // Frame end and release pipeline
   reg     [        ENDS-1:0] end_valid_s1;
@@ -228,41 +225,31 @@ module bd_cbf_rx #(
     end
   end
 
-  // Pick the candidate: changed classes first, then classes due for refresh,
-  // then the next class in turn
+  // Pick the candidate: the next changed class in turn, or the next class in
+  // turn for the retry unit's refresh when nothing changed
   reg [CLASS_W-1:0] pick_index;
   reg [CLASS_W-1:0] pick_changed;
-  reg [CLASS_W-1:0] pick_refresh;
   reg               any_changed;
-  reg               any_refresh;
   always @(*) begin
     pick_changed = pointer_q;
-    pick_refresh = pointer_q;
     any_changed  = 1'b0;
-    any_refresh  = 1'b0;
     for (k = 0; k < CLASSES; k = k + 1) begin
       pick_index = pointer_q + k[CLASS_W-1:0];
       if (changed_q[pick_index] & ~any_changed) begin
         pick_changed = pick_index;
         any_changed  = 1'b1;
       end
-      if (refresh_q[pick_index] & ~any_refresh) begin
-        pick_refresh = pick_index;
-        any_refresh  = 1'b1;
-      end
     end
-    bd_cbf_cr_class = any_changed ? pick_changed : pick_refresh;
-    bd_cbf_cr_due = any_changed | any_refresh;
+    bd_cbf_cr_class  = pick_changed;
+    bd_cbf_cr_due    = any_changed;
     bd_cbf_cr_urgent = any_changed & urgent_q[pick_changed];
-    bd_cbf_cr_count = released_q[bd_cbf_cr_class];
+    bd_cbf_cr_count  = released_q[pick_changed];
   end
 
   // Next state of the candidate flags. A count forced by a rebase stays due
   // while INIT_ACK is held, because the partner ignores counts until then.
   wire drain_hold = ~(&drained_seen_q);
   wire hold_next = drain_hold | bd_llr_rx_init | (|init_delay_q);
-  wire               refresh_fire = (cfg_llr_refresh != {TIME_W{1'b0}}) &
-      (refresh_timer_q >= cfg_llr_refresh - 1'b1);
   reg [CLASSES-1:0] sent_now;
   reg [CNT_W-1:0] sent_next[0:CLASSES-1];
   reg [CLASSES-1:0] force_next;
@@ -302,11 +289,9 @@ module bd_cbf_rx #(
       end
       changed_q             <= {CLASSES{1'b0}};
       force_q               <= {CLASSES{1'b0}};
-      refresh_q             <= {CLASSES{1'b0}};
       urgent_q              <= {CLASSES{1'b0}};
       over_q                <= {CLASSES{1'b0}};
       pointer_q             <= {CLASS_W{1'b0}};
-      refresh_timer_q       <= {TIME_W{1'b0}};
       init_delay_q          <= {LAG{1'b0}};
       bd_cbf_hold_init_ack  <= 1'b1;
       bd_cbf_ev_overflow    <= 1'b0;
@@ -324,15 +309,6 @@ module bd_cbf_rx #(
 
       // Advance the turn past every class sent
       if (bd_llr_cr_sent) pointer_q <= bd_cbf_cr_class + 1'b1;
-
-      // Mark every class for refresh when the timer expires
-      if (refresh_fire) begin
-        refresh_timer_q <= {TIME_W{1'b0}};
-        refresh_q       <= {CLASSES{1'b1}};
-      end else begin
-        refresh_timer_q <= refresh_timer_q + 1'b1;
-        refresh_q       <= refresh_q & ~sent_now;
-      end
 
       init_delay_q          <= {init_delay_q[LAG-2:0], bd_llr_rx_init};
       bd_cbf_hold_init_ack  <= hold_next;
