@@ -29,42 +29,37 @@ module bd_cbf_tx_checker #(
     input logic [      HELD_W-1:0] held_q             [CLASSES],
     input logic [      HELD_W-1:0] adjust_s2          [CLASSES],
     input logic [     UNITS_W-1:0] refund_s2          [CLASSES],
-    input logic [      HELD_W-1:0] charge_units       [CLASSES],
+    input logic [      HELD_W-1:0] pending_units      [CLASSES],
+    input logic [   CLASSES*2-1:0] beat_charges,
+    input logic                    accept,
     input logic [     CLASSES-1:0] class_open_q
 );
 
   localparam int FRAME_UNITS = 36;
 
-  // Held credit plus credit in flight equals the buffer. Terms still in the
-  // update pipeline are added on the side that has not yet seen them.
   for (genvar c = 0; c < CLASSES; c++) begin : g_class
-    logic [CNT_W-1:0] held_side;
-    logic [CNT_W-1:0] buffer_side;
-    logic             lowered;
-    logic [BUF_W-1:0] buf_before;
+    logic        [ CNT_W-1:0] held_side;
+    logic        [ CNT_W-1:0] buffer_side;
+    logic signed [HELD_W-1:0] balance;
+    logic signed [HELD_W-1:0] charge;
+    logic                     lowered;
+    logic        [ BUF_W-1:0] buf_before;
+
+    // Held credit plus credit in flight equals the buffer. Terms still in the
+    // update pipeline are added on the side that has not yet seen them.
     assign held_side   = held_q[c][CNT_W-1:0] + adjust_s2[c][CNT_W-1:0];
     assign buffer_side = CNT_W'(buf_q[c]) - (charged_q[c] - CNT_W'(refund_s2[c]) - released_q[c]);
 
     a_held_plus_flight :
-    assert property (@(posedge clk) disable iff (!rst_n) held_side == buffer_side)
-    else
-      $error(
-          "class %0d: held %0d + pending %0d, buffer %0d - in flight",
-          c,
-          held_q[c],
-          $signed(
-              adjust_s2[c]
-          ),
-          buf_q[c]
-      );
+    assert property (@(posedge clk) disable iff (!rst_n) held_side == buffer_side);
 
-    // A charge never takes the balance below zero
+    // A charge never takes the balance below zero. Charges of the beat taken
+    // last cycle are still pending.
+    assign balance = held_q[c] - pending_units[c];
+    assign charge  = HELD_W'(FRAME_UNITS) * HELD_W'(beat_charges[2*c+:2]);
+
     a_charge_covered :
-    assert property (@(posedge clk) disable iff (!rst_n) (charge_units[c] != '0) |-> ($signed(
-        held_q[c]
-    ) >= $signed(
-        charge_units[c]
-    )));
+    assert property (@(posedge clk) disable iff (!rst_n) accept |-> (balance >= charge));
 
     // The balance of an open class stays at or above zero unless software
     // lowered the buffer size since the session started
@@ -81,13 +76,15 @@ module bd_cbf_tx_checker #(
 
     a_balance_not_negative :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (cfg_credit_en && class_open_q[c] && !lowered) |-> !held_q[c][HELD_W-1]);
+        (cfg_credit_en && class_open_q[c] && !lowered) |-> (balance >= 0));
   end
 
-  // No start of a gated or empty class leaves the unit
+  // No start of a gated or low class leaves the unit
   for (genvar s = 0; s < SEGS; s++) begin : g_seg
-    logic [CLASS_W-1:0] seg_class;
-    assign seg_class = tx_class[CLASS_W*s+:CLASS_W];
+    logic        [CLASS_W-1:0] seg_class;
+    logic signed [ HELD_W-1:0] seg_balance;
+    assign seg_class   = tx_class[CLASS_W*s+:CLASS_W];
+    assign seg_balance = held_q[seg_class] - pending_units[seg_class];
 
     a_gated_start_dropped :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -97,9 +94,7 @@ module bd_cbf_tx_checker #(
     a_low_start_dropped :
     assert property (@(posedge clk) disable iff (!rst_n)
         (tx_valid && bd_llr_tx_ready && tx_sop[s] && cfg_credit_en &&
-         ($signed(
-        held_q[seg_class]
-    ) < FRAME_UNITS)) |=> !bd_cbf_tx_sop[s]);
+         (seg_balance < FRAME_UNITS)) |=> !bd_cbf_tx_sop[s]);
   end
 
   // Ready passes through and the output beat holds while retry is not ready
@@ -116,7 +111,7 @@ module bd_cbf_tx_checker #(
       bd_cbf_tx_data
   ));
 
-  // Nothing is started twice per beat beyond the bus limit
+  // At most two starts leave in a beat
   a_output_starts :
   assert property (@(posedge clk) disable iff (!rst_n) bd_cbf_tx_valid |-> ($countones(
       bd_cbf_tx_sop

@@ -20,7 +20,9 @@ bind bd_cbf_tx bd_cbf_tx_checker u_checker (
     .held_q             (held_q),
     .adjust_s2          (adjust_s2),
     .refund_s2          (refund_s2),
-    .charge_units       (charge_units),
+    .pending_units      (pending_units),
+    .beat_charges       (beat_charges),
+    .accept             (accept),
     .class_open_q       (class_open_q)
 );
 

@@ -59,6 +59,8 @@ module bd_cbf_tx #(
   localparam integer UNITS_W = BD_CBF_UNITS_W;
   localparam integer INDEX_W = BD_CBF_SEG_INDEX_W;
   localparam integer ENDS = 2;
+  localparam integer FRAMES_MAX = 4;
+  localparam integer OK_LEVELS = 5;
   localparam [HELD_W-1:0] ONE_FRAME = {{(HELD_W - UNITS_W) {1'b0}}, BD_CBF_FRAME_UNITS};
   localparam [HELD_W-1:0] TWO_FRAMES = {ONE_FRAME[HELD_W-2:0], 1'b0};
   localparam [SEGCNT_W-1:0] SEGCNT_MAX = {SEGCNT_W{1'b1}};
@@ -75,6 +77,7 @@ module bd_cbf_tx #(
   integer                    c;
   integer                    e;
   integer                    i;
+  integer                    k;
 
   // Per-class accounts
   reg     [       CNT_W-1:0] charged_q                           [0:CLASSES-1];
@@ -92,6 +95,7 @@ module bd_cbf_tx #(
   reg     [      HELD_W-1:0] adjust_s2                           [0:CLASSES-1];
   reg     [     UNITS_W-1:0] refund_s2                           [0:CLASSES-1];
   reg     [     CLASSES-1:0] open_s2;
+  reg     [   CLASSES*2-1:0] charges_s1;
 
   // Frame in progress on the client bus
   reg                        frame_open_q;
@@ -104,142 +108,185 @@ module bd_cbf_tx #(
   wire                       accept = tx_valid & bd_llr_tx_ready;
   assign tx_ready = bd_llr_tx_ready;
 
-  // Gate levels from the held balance
-  reg [CLASSES-1:0] held_one;
-  reg [CLASSES-1:0] held_two;
+  // Charges of the beat taken last cycle reach the balance one cycle late, so
+  // the gate compares the balance with one to four frames and picks by them
+  reg [  HELD_W-1:0] pending_units[0:CLASSES-1];
+  reg [ CLASSES-1:0] held_one;
+  reg [ CLASSES-1:0] held_two;
+  reg [  HELD_W-1:0] frames_level;
+  reg [FRAMES_MAX:1] held_frames;
   always @(*) begin
     for (c = 0; c < CLASSES; c = c + 1) begin
-      held_one[c] = ~held_q[c][HELD_W-1] & (held_q[c] >= ONE_FRAME);
-      held_two[c] = ~held_q[c][HELD_W-1] & (held_q[c] >= TWO_FRAMES);
+      for (k = 1; k <= FRAMES_MAX; k = k + 1) begin
+        frames_level   = ONE_FRAME * k[HELD_W-1:0];
+        held_frames[k] = ~held_q[c][HELD_W-1] & (held_q[c] >= frames_level);
+      end
+      case (charges_s1[2*c+:2])
+        2'd0: begin
+          pending_units[c] = {HELD_W{1'b0}};
+          held_one[c] = held_frames[1];
+          held_two[c] = held_frames[2];
+        end
+        2'd1: begin
+          pending_units[c] = ONE_FRAME;
+          held_one[c] = held_frames[2];
+          held_two[c] = held_frames[3];
+        end
+        default: begin
+          pending_units[c] = TWO_FRAMES;
+          held_one[c] = held_frames[3];
+          held_two[c] = held_frames[4];
+        end
+      endcase
     end
   end
 
-  // Walk the beat: gate each start, mark the segments of dropped frames and
-  // collect up to two frame ends
-  reg                    walk_open;
-  reg                    walk_drop;
-  reg                    walk_charged;
-  reg                    walk_from_base;
-  reg [     CLASS_W-1:0] walk_class;
-  reg [      SEGCNT_W:0] walk_segs;
-  reg [      SEGCNT_W:0] walk_line_segs;
-  reg [      SEGCNT_W:0] walk_units_wide;
-  reg [     UNITS_W-1:0] walk_units;
-  reg [     INDEX_W-1:0] walk_first;
-  reg [     INDEX_W-1:0] walk_index;
-  reg                    walk_gate;
-  reg [     CLASSES-1:0] beat_started;
-  reg [   CLASSES*2-1:0] beat_charges;
-  reg [   CLASSES*2-1:0] beat_starts;
-  reg [        SEGS-1:0] beat_keep;
-  reg [        SEGS-1:0] beat_dropped;
-  reg [        SEGS-1:0] beat_sop;
-  reg [        EV_W-1:0] beat_drops;
-  reg [        ENDS-1:0] beat_end_valid;
+  // Place every segment: in a frame or not, and a start or an end
+  reg [  SEGS:0] open_before;
+  reg [SEGS-1:0] in_frame;
+  reg [SEGS-1:0] seg_start;
+  reg [SEGS-1:0] seg_end;
+  always @(*) begin
+    open_before[0] = frame_open_q;
+    for (s = 0; s < SEGS; s = s + 1) begin
+      in_frame[s] = open_before[s] | tx_sop[s];
+      seg_start[s] = tx_sop[s] & ~open_before[s];
+      seg_end[s] = in_frame[s] & tx_eop[s];
+      open_before[s+1] = in_frame[s] & ~tx_eop[s];
+    end
+  end
+
+  // Find the first two starts and the first two ends of the beat
+  reg first_valid;
+  reg second_valid;
+  reg [INDEX_W-1:0] first_index;
+  reg [INDEX_W-1:0] second_index;
+  reg [ENDS-1:0] end_found;
+  reg [ENDS*INDEX_W-1:0] end_index;
+  always @(*) begin
+    first_valid  = 1'b0;
+    second_valid = 1'b0;
+    first_index  = {INDEX_W{1'b0}};
+    second_index = {INDEX_W{1'b0}};
+    end_found    = {ENDS{1'b0}};
+    end_index    = {(ENDS * INDEX_W) {1'b0}};
+    for (s = SEGS - 1; s >= 0; s = s - 1) begin
+      if (seg_start[s]) begin
+        second_valid = first_valid;
+        second_index = first_index;
+        first_valid  = 1'b1;
+        first_index  = s[INDEX_W-1:0];
+      end
+      if (seg_end[s]) begin
+        end_found[1] = end_found[0];
+        end_index[INDEX_W+:INDEX_W] = end_index[0+:INDEX_W];
+        end_found[0] = 1'b1;
+        end_index[0+:INDEX_W] = s[INDEX_W-1:0];
+      end
+    end
+  end
+
+  // Gate the two starts. The second start of a class in the beat needs the
+  // balance for two frames.
+  wire [CLASS_W-1:0] first_class = tx_class[CLASS_W*first_index+:CLASS_W];
+  wire [CLASS_W-1:0] second_class = tx_class[CLASS_W*second_index+:CLASS_W];
+  wire first_gate = class_open_q[first_class] & held_one[first_class];
+  wire second_gate = class_open_q[second_class] &
+      (((second_class == first_class) & first_gate) ? held_two[second_class] :
+                                                       held_one[second_class]);
+  wire first_charged = cfg_credit_en & first_valid & first_gate;
+  wire second_charged = cfg_credit_en & second_valid & second_gate;
+  wire first_drop = cfg_credit_en & first_valid & ~first_gate;
+  wire second_drop = cfg_credit_en & second_valid & ~second_gate;
+
+  // Drop the segments of the frames that start against a low gate
+  reg [SEGS-1:0] seg_drop;
+  reg owner_second;
+  reg owner_first;
+  always @(*) begin
+    for (s = 0; s < SEGS; s = s + 1) begin
+      owner_second = second_valid & (s[INDEX_W-1:0] >= second_index);
+      owner_first  = first_valid & (s[INDEX_W-1:0] >= first_index);
+      if (owner_second) seg_drop[s] = in_frame[s] & second_drop;
+      else if (owner_first) seg_drop[s] = in_frame[s] & first_drop;
+      else seg_drop[s] = in_frame[s] & frame_drop_q;
+    end
+  end
+  wire [SEGS-1:0] beat_keep = in_frame & ~seg_drop;
+  wire [SEGS-1:0] beat_sop = seg_start & ~seg_drop;
+  wire [EV_W-1:0] beat_drops = {1'b0, first_drop} + {1'b0, second_drop};
+
+  // Refund of each frame that ends in the beat. The FCS spills into a new
+  // segment when fewer than four bytes are left, and a padded frame stays
+  // within one unit.
+  reg [ENDS-1:0] beat_end_valid;
   reg [ENDS*CLASS_W-1:0] beat_end_class;
   reg [ENDS*UNITS_W-1:0] beat_end_refund;
-  reg [             1:0] beat_ends;
-  reg [    SEGCNT_W-1:0] walk_segs_next;
-
+  reg [INDEX_W-1:0] end_at;
+  reg [SEGCNT_W:0] end_segs;
+  reg [SEGCNT_W:0] end_line_segs;
+  reg [SEGCNT_W:0] end_units_wide;
+  reg [UNITS_W-1:0] end_units;
   always @(*) begin
-    walk_open       = frame_open_q;
-    walk_drop       = frame_drop_q;
-    walk_charged    = frame_charged_q;
-    walk_class      = frame_class_q;
-    walk_from_base  = frame_open_q;
-    walk_first      = {INDEX_W{1'b0}};
-    walk_index      = {INDEX_W{1'b0}};
-    walk_gate       = 1'b1;
-    walk_segs       = {(SEGCNT_W + 1) {1'b0}};
-    walk_line_segs  = {(SEGCNT_W + 1) {1'b0}};
-    walk_units_wide = {(SEGCNT_W + 1) {1'b0}};
-    walk_units      = {UNITS_W{1'b0}};
-    beat_started    = {CLASSES{1'b0}};
-    beat_charges    = {(CLASSES * 2) {1'b0}};
-    beat_starts     = {(CLASSES * 2) {1'b0}};
-    beat_keep       = {SEGS{1'b0}};
-    beat_dropped    = {SEGS{1'b0}};
-    beat_sop        = {SEGS{1'b0}};
-    beat_drops      = {EV_W{1'b0}};
-    beat_end_valid  = {ENDS{1'b0}};
-    beat_end_class  = {(ENDS * CLASS_W) {1'b0}};
-    beat_end_refund = {(ENDS * UNITS_W) {1'b0}};
-    beat_ends       = 2'd0;
-    for (s = 0; s < SEGS; s = s + 1) begin
-      walk_index = s[INDEX_W-1:0];
-
-      // Gate a start against the balance left by earlier starts of the beat
-      if (tx_sop[s] & ~walk_open) begin
-        walk_class = tx_class[CLASS_W*s+:CLASS_W];
-        walk_gate = class_open_q[walk_class] &
-            (beat_started[walk_class] ? held_two[walk_class] : held_one[walk_class]);
-        walk_drop = cfg_credit_en & ~walk_gate;
-        if (~beat_starts[2*walk_class+1]) begin
-          beat_starts[2*walk_class+:2] = beat_starts[2*walk_class+:2] + 2'd1;
-        end
-        walk_charged = cfg_credit_en & walk_gate;
-        if (walk_charged) begin
-          beat_started[walk_class] = 1'b1;
-          beat_charges[2*walk_class+:2] = beat_charges[2*walk_class+:2] + 2'd1;
-        end
-        if (walk_drop) beat_drops = beat_drops + 1'b1;
-        walk_open = 1'b1;
-        walk_from_base = 1'b0;
-        walk_first = walk_index;
-        beat_sop[s] = ~walk_drop;
+    for (e = 0; e < ENDS; e = e + 1) begin
+      end_at = end_index[INDEX_W*e+:INDEX_W];
+      if (second_valid & (end_at >= second_index)) begin
+        beat_end_valid[e] = end_found[e] & second_charged;
+        beat_end_class[CLASS_W*e+:CLASS_W] = second_class;
+        end_segs = {{(SEGCNT_W + 1 - INDEX_W) {1'b0}}, end_at - second_index};
+      end else if (first_valid & (end_at >= first_index)) begin
+        beat_end_valid[e] = end_found[e] & first_charged;
+        beat_end_class[CLASS_W*e+:CLASS_W] = first_class;
+        end_segs = {{(SEGCNT_W + 1 - INDEX_W) {1'b0}}, end_at - first_index};
+      end else begin
+        beat_end_valid[e] = end_found[e] & frame_charged_q;
+        beat_end_class[CLASS_W*e+:CLASS_W] = frame_class_q;
+        end_segs = {1'b0, frame_segs_q} + {{(SEGCNT_W + 1 - INDEX_W) {1'b0}}, end_at};
       end
-
-      // Keep or drop the segments of the frame
-      if (walk_open) begin
-        beat_keep[s]    = ~walk_drop;
-        beat_dropped[s] = walk_drop;
-        if (tx_eop[s]) begin
-          // Line segments: the FCS spills into a new segment when fewer than
-          // four bytes are left, and a padded frame stays within one unit
-          if (walk_from_base) begin
-            walk_segs = {1'b0, frame_segs_q} + {{(SEGCNT_W + 1 - INDEX_W) {1'b0}}, walk_index} +
-                {{SEGCNT_W{1'b0}}, 1'b1};
-          end else begin
-            walk_segs = {{(SEGCNT_W + 1 - INDEX_W) {1'b0}}, walk_index - walk_first} +
-                {{SEGCNT_W{1'b0}}, 1'b1};
-          end
-          walk_line_segs = walk_segs +
-              {{SEGCNT_W{1'b0}}, (tx_empty[EMPTY_W*s+:EMPTY_W] < BD_CBF_FCS_BYTES)};
-          walk_units_wide = (walk_line_segs + UNIT_ROUND) >> BD_CBF_UNIT_SEGS_LOG2;
-          walk_units = (walk_units_wide > {{(SEGCNT_W + 1 - UNITS_W) {1'b0}}, BD_CBF_FRAME_UNITS}) ?
-              BD_CBF_FRAME_UNITS :
-              walk_units_wide[UNITS_W-1:0];
-          if (walk_charged & ~beat_ends[1]) begin
-            beat_end_valid[beat_ends[0]] = 1'b1;
-            beat_end_class[CLASS_W*beat_ends[0]+:CLASS_W] = walk_class;
-            beat_end_refund[UNITS_W*beat_ends[0]+:UNITS_W] = BD_CBF_FRAME_UNITS - walk_units;
-          end
-          if (walk_charged) beat_ends = beat_ends + 2'd1;
-          walk_open    = 1'b0;
-          walk_drop    = 1'b0;
-          walk_charged = 1'b0;
-        end
-      end
-    end
-
-    // Segments of the frame still open after the beat
-    if (walk_from_base) begin
-      walk_segs = {1'b0, frame_segs_q} + SEGS[SEGCNT_W:0];
-      walk_segs_next = walk_segs[SEGCNT_W] ? SEGCNT_MAX : walk_segs[SEGCNT_W-1:0];
-    end else begin
-      walk_segs_next = SEGS[SEGCNT_W-1:0] - {{(SEGCNT_W - INDEX_W) {1'b0}}, walk_first};
+      end_line_segs = end_segs + {{SEGCNT_W{1'b0}}, 1'b1} +
+          {{SEGCNT_W{1'b0}}, (tx_empty[EMPTY_W*end_at+:EMPTY_W] < BD_CBF_FCS_BYTES)};
+      end_units_wide = (end_line_segs + UNIT_ROUND) >> BD_CBF_UNIT_SEGS_LOG2;
+      end_units = (end_units_wide >= {{(SEGCNT_W + 1 - UNITS_W) {1'b0}}, BD_CBF_FRAME_UNITS}) ?
+          BD_CBF_FRAME_UNITS : end_units_wide[UNITS_W-1:0];
+      beat_end_refund[UNITS_W*e+:UNITS_W] = BD_CBF_FRAME_UNITS - end_units;
     end
   end
 
-  // Units charged by the starts of the beat taken
-  reg [HELD_W-1:0] charge_units[0:CLASSES-1];
+  // Frame still open after the beat
+  reg frame_drop_next;
+  reg frame_charged_next;
+  reg [CLASS_W-1:0] frame_class_next;
+  reg [SEGCNT_W:0] frame_segs_sum;
+  reg [SEGCNT_W-1:0] frame_segs_next;
+  always @(*) begin
+    frame_segs_sum = {1'b0, frame_segs_q} + SEGS[SEGCNT_W:0];
+    if (second_valid) begin
+      frame_drop_next = second_drop;
+      frame_charged_next = second_charged;
+      frame_class_next = second_class;
+      frame_segs_next = SEGS[SEGCNT_W-1:0] - {{(SEGCNT_W - INDEX_W) {1'b0}}, second_index};
+    end else if (first_valid) begin
+      frame_drop_next = first_drop;
+      frame_charged_next = first_charged;
+      frame_class_next = first_class;
+      frame_segs_next = SEGS[SEGCNT_W-1:0] - {{(SEGCNT_W - INDEX_W) {1'b0}}, first_index};
+    end else begin
+      frame_drop_next = frame_drop_q;
+      frame_charged_next = frame_charged_q;
+      frame_class_next = frame_class_q;
+      frame_segs_next = frame_segs_sum[SEGCNT_W] ? SEGCNT_MAX : frame_segs_sum[SEGCNT_W-1:0];
+    end
+  end
+
+  // Starts per class: charged ones, and all of them for the credit flag
+  reg [CLASSES*2-1:0] beat_charges;
+  reg [CLASSES*2-1:0] beat_starts;
   always @(*) begin
     for (c = 0; c < CLASSES; c = c + 1) begin
-      case (accept ? beat_charges[2*c+:2] : 2'd0)
-        2'd1: charge_units[c] = ONE_FRAME;
-        2'd2: charge_units[c] = TWO_FRAMES;
-        default: charge_units[c] = {HELD_W{1'b0}};
-      endcase
+      beat_charges[2*c+:2] = {1'b0, first_charged & (first_class == c[CLASS_W-1:0])} +
+          {1'b0, second_charged & (second_class == c[CLASS_W-1:0])};
+      beat_starts[2*c+:2] = {1'b0, first_valid & (first_class == c[CLASS_W-1:0])} +
+          {1'b0, second_valid & (second_class == c[CLASS_W-1:0])};
     end
   end
 
@@ -302,27 +349,28 @@ module bd_cbf_tx #(
   // flag of the cycle before can still start frames in the beat of the next
   // cycle: the held beat with its own starts, or a new beat with two starts of
   // every class whose flag is high now. The flag is raised only if two more
-  // starts fit after those.
-  reg [ HELD_W-1:0] held_ahead;
-  reg [ HELD_W-1:0] pending_units;
-  reg [ HELD_W-1:0] ok_level;
+  // starts fit after those. The balance is compared with every level in
+  // parallel, and the starts of the beat pick the result.
+  reg [HELD_W-1:0] ok_base;
+  reg [HELD_W-1:0] ok_level;
+  reg [OK_LEVELS-1:0] ok_fits;
+  reg [2:0] ok_frames;
   reg [CLASSES-1:0] ok_next;
   always @(*) begin
     for (c = 0; c < CLASSES; c = c + 1) begin
-      held_ahead = held_q[c] + adjust_s2[c];
-      if (tx_valid & ~bd_llr_tx_ready) begin
-        case (beat_starts[2*c+:2])
-          2'd0: pending_units = {HELD_W{1'b0}};
-          2'd1: pending_units = ONE_FRAME;
-          default: pending_units = TWO_FRAMES;
-        endcase
-      end else begin
-        pending_units = tx_credit_ok[c] ? TWO_FRAMES : {HELD_W{1'b0}};
+      ok_base = held_q[c] + adjust_s2[c] - pending_units[c];
+      for (k = 0; k < OK_LEVELS; k = k + 1) begin
+        ok_level   = TWO_FRAMES + ONE_FRAME * k[HELD_W-1:0];
+        ok_fits[k] = ~ok_base[HELD_W-1] & (ok_base >= ok_level);
       end
-      ok_level = TWO_FRAMES + charge_units[c] + pending_units;
+      if (tx_valid & ~bd_llr_tx_ready) begin
+        ok_frames = {1'b0, beat_starts[2*c+:2]};
+      end else begin
+        ok_frames = (accept ? {1'b0, beat_charges[2*c+:2]} : 3'd0) +
+            (tx_credit_ok[c] ? 3'd2 : 3'd0);
+      end
       ok_next[c] = ~cfg_credit_en |
-          (~bd_llr_tx_init_done & (class_open_q[c] | open_s2[c]) &
-           ~held_ahead[HELD_W-1] & (held_ahead >= ok_level));
+          (~bd_llr_tx_init_done & (class_open_q[c] | open_s2[c]) & ok_fits[ok_frames]);
     end
   end
 
@@ -341,6 +389,7 @@ module bd_cbf_tx #(
       class_open_q    <= {CLASSES{1'b0}};
       update_valid_s1 <= {CLASSES{1'b0}};
       open_s2         <= {CLASSES{1'b0}};
+      charges_s1      <= {(CLASSES * 2) {1'b0}};
       tx_credit_ok    <= {CLASSES{1'b0}};
     end else begin
       for (c = 0; c < CLASSES; c = c + 1) begin
@@ -361,17 +410,19 @@ module bd_cbf_tx #(
         class_open_q    <= {CLASSES{1'b0}};
         update_valid_s1 <= {CLASSES{1'b0}};
         open_s2         <= {CLASSES{1'b0}};
+        charges_s1      <= {(CLASSES * 2) {1'b0}};
       end else begin
         for (c = 0; c < CLASSES; c = c + 1) begin
-          charged_q[c] <= charged_q[c] + charge_units[c][CNT_W-1:0] -
+          charged_q[c] <= charged_q[c] + pending_units[c][CNT_W-1:0] -
               {{(CNT_W - UNITS_W) {1'b0}}, refund_s2[c]};
-          held_q[c] <= held_q[c] + adjust_s2[c] - charge_units[c];
+          held_q[c] <= held_q[c] + adjust_s2[c] - pending_units[c];
           adjust_s2[c] <= adjust_next[c];
           refund_s2[c] <= refund_s1[c];
         end
         class_open_q    <= class_open_q | open_s2;
         update_valid_s1 <= msg_update;
         open_s2         <= update_valid_s1;
+        charges_s1      <= accept ? beat_charges : {(CLASSES * 2) {1'b0}};
       end
     end
   end
@@ -390,11 +441,11 @@ module bd_cbf_tx #(
       bd_cbf_ev_drop  <= {EV_W{1'b0}};
     end else begin
       if (accept) begin
-        frame_open_q    <= walk_open;
-        frame_drop_q    <= walk_drop;
-        frame_charged_q <= walk_charged & ~bd_llr_tx_init_done;
-        frame_class_q   <= walk_class;
-        frame_segs_q    <= walk_segs_next;
+        frame_open_q    <= open_before[SEGS];
+        frame_drop_q    <= frame_drop_next;
+        frame_charged_q <= frame_charged_next & ~bd_llr_tx_init_done;
+        frame_class_q   <= frame_class_next;
+        frame_segs_q    <= frame_segs_next;
       end else if (bd_llr_tx_init_done) begin
         frame_charged_q <= 1'b0;
       end
@@ -414,10 +465,10 @@ module bd_cbf_tx #(
       bd_cbf_tx_err    <= {SEGS{1'b0}};
       bd_cbf_tx_ts_req <= {SEGS{1'b0}};
     end else if (bd_llr_tx_ready) begin
-      bd_cbf_tx_valid  <= tx_valid & ((|beat_keep) | ~(|beat_dropped));
+      bd_cbf_tx_valid  <= tx_valid & ((|beat_keep) | ~(|seg_drop));
       bd_cbf_tx_sop    <= tx_valid ? beat_sop : {SEGS{1'b0}};
-      bd_cbf_tx_eop    <= tx_valid ? (tx_eop & beat_keep) : {SEGS{1'b0}};
-      bd_cbf_tx_err    <= tx_valid ? (tx_err & tx_eop & beat_keep) : {SEGS{1'b0}};
+      bd_cbf_tx_eop    <= tx_valid ? (seg_end & beat_keep) : {SEGS{1'b0}};
+      bd_cbf_tx_err    <= tx_valid ? (tx_err & seg_end & beat_keep) : {SEGS{1'b0}};
       bd_cbf_tx_ts_req <= tx_valid ? (tx_ts_req & beat_sop) : {SEGS{1'b0}};
     end
   end
