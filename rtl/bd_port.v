@@ -38,13 +38,10 @@ module bd_port (
     output wire [79:0] txts_time,
     output wire [ 1:0] txts_replay,
 
-    // The credit unit that takes these is not built yet
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire       cr_release_valid,
     input wire [2:0] cr_release_class,
     input wire [7:0] cr_release_units,
     input wire [7:0] cr_drained,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     input  wire        psel,
     input  wire        penable,
@@ -437,13 +434,33 @@ module bd_port (
   wire [  47:0] bd_llr_msg_data;
   wire          bd_llr_msg_urgent;
   wire          bd_llr_msg_nack;
-  /* verilator lint_off UNUSEDSIGNAL */  // credit unit not built yet
   wire          bd_llr_cr_sent;
   wire          bd_llr_tx_session_up;
   wire          bd_llr_tx_init_done;
   wire          bd_llr_rx_init;
   wire          bd_llr_rx_reset_mark;
   wire          bd_llr_link_drop;
+
+  // Credit flow control to retry
+  wire          bd_llr_tx_ready;
+  wire          bd_cbf_tx_valid;
+  wire [1023:0] bd_cbf_tx_data;
+  wire [   7:0] bd_cbf_tx_sop;
+  wire [   7:0] bd_cbf_tx_eop;
+  wire [   7:0] bd_cbf_tx_err;
+  wire [  31:0] bd_cbf_tx_empty;
+  wire [  23:0] bd_cbf_tx_class;
+  wire [   7:0] bd_cbf_tx_ts_req;
+  wire [ 127:0] bd_cbf_tx_ts_tag;
+  wire          bd_cbf_cr_due;
+  wire          bd_cbf_cr_urgent;
+  wire [   2:0] bd_cbf_cr_class;
+  wire [  15:0] bd_cbf_cr_count;
+  wire          bd_cbf_hold_init_ack;
+  /* verilator lint_off UNUSEDSIGNAL */  // unit event without a register yet
+  wire [   1:0] bd_cbf_ev_drop;
+  wire          bd_cbf_ev_overflow;
+  wire          bd_cbf_alarm_overflow;
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */  // unit event without a register yet
   wire          bd_llr_ev_nack_sent;
@@ -455,8 +472,6 @@ module bd_port (
   wire          bd_llr_ev_init;
   wire          bd_llr_alarm_timeout;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  assign tx_credit_ok = {BD_LANES{1'b1}};
 
   // Register block
   bd_csr #(
@@ -875,9 +890,65 @@ module bd_port (
   );
 
 
-  // Link-level retry. Credit flow control is wired separately: until then the
-  // client TX bus feeds retry directly and the credit inputs say nothing is due
-  // and INIT_ACK is not held.
+  // Credit flow control between the client TX bus and retry
+  bd_cbf u_cbf (
+      .clk                  (clk_core),
+      .rst_n                (rst_core_sync_n),
+      .cfg_credit_en        (cfg_credit_en),
+      .cfg_cbf_tx_buf       (cfg_cbf_tx_buf),
+      .cfg_cbf_rx_buf       (cfg_cbf_rx_buf),
+      .cfg_cbf_deadline     (cfg_cbf_deadline),
+      .cfg_llr_refresh      (cfg_llr_refresh),
+      .tx_valid             (tx_valid),
+      .tx_ready             (tx_ready),
+      .tx_data              (tx_data),
+      .tx_sop               (tx_sop),
+      .tx_eop               (tx_eop),
+      .tx_err               (tx_err),
+      .tx_empty             (tx_empty),
+      .tx_class             (tx_class),
+      .tx_ts_req            (tx_ts_req),
+      .tx_ts_tag            (tx_ts_tag),
+      .tx_credit_ok         (tx_credit_ok),
+      .bd_cbf_tx_valid      (bd_cbf_tx_valid),
+      .bd_llr_tx_ready      (bd_llr_tx_ready),
+      .bd_cbf_tx_data       (bd_cbf_tx_data),
+      .bd_cbf_tx_sop        (bd_cbf_tx_sop),
+      .bd_cbf_tx_eop        (bd_cbf_tx_eop),
+      .bd_cbf_tx_err        (bd_cbf_tx_err),
+      .bd_cbf_tx_empty      (bd_cbf_tx_empty),
+      .bd_cbf_tx_class      (bd_cbf_tx_class),
+      .bd_cbf_tx_ts_req     (bd_cbf_tx_ts_req),
+      .bd_cbf_tx_ts_tag     (bd_cbf_tx_ts_tag),
+      .rx_valid             (rx_valid),
+      .rx_sop               (rx_sop),
+      .rx_eop               (rx_eop),
+      .rx_empty             (rx_empty),
+      .rx_class             (rx_class),
+      .rx_status            (rx_status),
+      .cr_release_valid     (cr_release_valid),
+      .cr_release_class     (cr_release_class),
+      .cr_release_units     (cr_release_units),
+      .cr_drained           (cr_drained),
+      .bd_mrx_msg_valid     (bd_mrx_msg_valid),
+      .bd_mrx_msg           (bd_mrx_msg),
+      .bd_llr_cr_sent       (bd_llr_cr_sent),
+      .bd_llr_tx_session_up (bd_llr_tx_session_up),
+      .bd_llr_tx_init_done  (bd_llr_tx_init_done),
+      .bd_llr_rx_init       (bd_llr_rx_init),
+      .bd_llr_rx_reset_mark (bd_llr_rx_reset_mark),
+      .bd_llr_link_drop     (bd_llr_link_drop),
+      .bd_cbf_cr_due        (bd_cbf_cr_due),
+      .bd_cbf_cr_urgent     (bd_cbf_cr_urgent),
+      .bd_cbf_cr_class      (bd_cbf_cr_class),
+      .bd_cbf_cr_count      (bd_cbf_cr_count),
+      .bd_cbf_hold_init_ack (bd_cbf_hold_init_ack),
+      .bd_cbf_ev_drop       (bd_cbf_ev_drop),
+      .bd_cbf_ev_overflow   (bd_cbf_ev_overflow),
+      .bd_cbf_alarm_overflow(bd_cbf_alarm_overflow)
+  );
+
+  // Link-level retry
   bd_llr u_llr (
       .clk                   (clk_core),
       .rst_n                 (rst_core_sync_n),
@@ -890,16 +961,16 @@ module bd_port (
       .cfg_cbf_deadline      (cfg_cbf_deadline),
       .link_up               (bd_cdc_link_up),
       .bd_cdc_remote_fault   (bd_cdc_remote_fault),
-      .bd_cbf_tx_valid       (tx_valid),
-      .bd_cbf_tx_data        (tx_data),
-      .bd_cbf_tx_sop         (tx_sop),
-      .bd_cbf_tx_eop         (tx_eop),
-      .bd_cbf_tx_err         (tx_err),
-      .bd_cbf_tx_empty       (tx_empty),
-      .bd_cbf_tx_class       (tx_class),
-      .bd_cbf_tx_ts_req      (tx_ts_req),
-      .bd_cbf_tx_ts_tag      (tx_ts_tag),
-      .bd_llr_tx_ready       (tx_ready),
+      .bd_cbf_tx_valid       (bd_cbf_tx_valid),
+      .bd_cbf_tx_data        (bd_cbf_tx_data),
+      .bd_cbf_tx_sop         (bd_cbf_tx_sop),
+      .bd_cbf_tx_eop         (bd_cbf_tx_eop),
+      .bd_cbf_tx_err         (bd_cbf_tx_err),
+      .bd_cbf_tx_empty       (bd_cbf_tx_empty),
+      .bd_cbf_tx_class       (bd_cbf_tx_class),
+      .bd_cbf_tx_ts_req      (bd_cbf_tx_ts_req),
+      .bd_cbf_tx_ts_tag      (bd_cbf_tx_ts_tag),
+      .bd_llr_tx_ready       (bd_llr_tx_ready),
       .bd_llr_tx_valid       (bd_llr_tx_valid),
       .bd_llr_tx_data        (bd_llr_tx_data),
       .bd_llr_tx_sop         (bd_llr_tx_sop),
@@ -946,12 +1017,12 @@ module bd_port (
       .bd_llr_msg_urgent     (bd_llr_msg_urgent),
       .bd_llr_msg_nack       (bd_llr_msg_nack),
       .bd_pcs_msg_ready      (bd_pcs_msg_ready),
-      .bd_cbf_cr_due         (1'b0),
-      .bd_cbf_cr_urgent      (1'b0),
-      .bd_cbf_cr_class       ({BD_CLASS_W{1'b0}}),
-      .bd_cbf_cr_count       ({BD_MSG_COUNT_W{1'b0}}),
+      .bd_cbf_cr_due         (bd_cbf_cr_due),
+      .bd_cbf_cr_urgent      (bd_cbf_cr_urgent),
+      .bd_cbf_cr_class       (bd_cbf_cr_class),
+      .bd_cbf_cr_count       (bd_cbf_cr_count),
       .bd_llr_cr_sent        (bd_llr_cr_sent),
-      .bd_cbf_hold_init_ack  (1'b0),
+      .bd_cbf_hold_init_ack  (bd_cbf_hold_init_ack),
       .bd_llr_tx_session_up  (bd_llr_tx_session_up),
       .bd_llr_tx_init_done   (bd_llr_tx_init_done),
       .bd_llr_rx_init        (bd_llr_rx_init),
