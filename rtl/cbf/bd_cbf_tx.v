@@ -400,7 +400,8 @@ module bd_cbf_tx #(
       tx_credit_ok <= ok_next;
 
       if (bd_llr_tx_init_done) begin
-        // Restart the charged counts and gate every class until its first count
+        // Restart the charged counts and gate every class until its first
+        // count. A count that arrives with INIT_ACK belongs to the new session.
         for (c = 0; c < CLASSES; c = c + 1) begin
           charged_q[c] <= {CNT_W{1'b0}};
           held_q[c]    <= restart_held[c];
@@ -408,7 +409,7 @@ module bd_cbf_tx #(
           refund_s2[c] <= {UNITS_W{1'b0}};
         end
         class_open_q    <= {CLASSES{1'b0}};
-        update_valid_s1 <= {CLASSES{1'b0}};
+        update_valid_s1 <= msg_update;
         open_s2         <= {CLASSES{1'b0}};
         charges_s1      <= {(CLASSES * 2) {1'b0}};
       end else begin
