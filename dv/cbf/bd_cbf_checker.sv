@@ -97,9 +97,12 @@ module bd_cbf_tx_checker #(
          (seg_balance < FRAME_UNITS)) |=> !bd_cbf_tx_sop[s]);
   end
 
-  // Ready passes through and the output beat holds while retry is not ready
-  a_ready_through :
-  assert property (@(posedge clk) tx_ready == bd_llr_tx_ready);
+  // Ready follows retry, and no beat is taken in reset
+  a_ready_from_retry :
+  assert property (@(posedge clk) tx_ready |-> bd_llr_tx_ready);
+
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !tx_ready);
 
   a_output_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -143,7 +146,7 @@ module bd_cbf_rx_checker #(
     input logic                     rebase,
     input logic [        CNT_W-1:0] delivered_q          [CLASSES],
     input logic [        CNT_W-1:0] released_q           [CLASSES],
-    input logic [      CLASSES-1:0] changed_q
+    input logic [      CLASSES-1:0] offered
 );
 
   // Track the end mark and the drained inputs independently of the design
@@ -182,13 +185,13 @@ module bd_cbf_rx_checker #(
 
   a_changed_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (changed_q != '0) |-> (bd_cbf_cr_due && changed_q[bd_cbf_cr_class]));
+      (offered != '0) |-> (bd_cbf_cr_due && offered[bd_cbf_cr_class]));
 
   // A sent class leaves the turn unless it is the only one changed
   a_turn_moves :
   assert property (@(posedge clk) disable iff (!rst_n) (bd_llr_cr_sent && ($countones(
-      changed_q
-  ) > 1) && changed_q[bd_cbf_cr_class]) |=> (bd_cbf_cr_class != $past(
+      offered
+  ) > 1) && offered[bd_cbf_cr_class]) |=> (bd_cbf_cr_class != $past(
       bd_cbf_cr_class
   )));
 

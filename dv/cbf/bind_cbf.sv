@@ -45,5 +45,5 @@ bind bd_cbf_rx bd_cbf_rx_checker u_checker (
     .rebase               (rebase),
     .delivered_q          (delivered_q),
     .released_q           (released_q),
-    .changed_q            (changed_q)
+    .offered              (offered)
 );

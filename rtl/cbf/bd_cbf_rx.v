@@ -227,15 +227,16 @@ module bd_cbf_rx #(
 
   // Pick the candidate: the next changed class in turn, or the next class in
   // turn for the retry unit's refresh when nothing changed
-  reg [CLASS_W-1:0] pick_index;
-  reg [CLASS_W-1:0] pick_changed;
-  reg               any_changed;
+  reg  [CLASS_W-1:0] pick_index;
+  reg  [CLASS_W-1:0] pick_changed;
+  reg                any_changed;
+  wire [CLASSES-1:0] offered = changed_q & ~({CLASSES{bd_cbf_hold_init_ack}} & force_q);
   always @(*) begin
     pick_changed = pointer_q;
     any_changed  = 1'b0;
     for (k = 0; k < CLASSES; k = k + 1) begin
       pick_index = pointer_q + k[CLASS_W-1:0];
-      if (changed_q[pick_index] & ~any_changed) begin
+      if (offered[pick_index] & ~any_changed) begin
         pick_changed = pick_index;
         any_changed  = 1'b1;
       end
@@ -246,8 +247,9 @@ module bd_cbf_rx #(
     bd_cbf_cr_count  = released_q[pick_changed];
   end
 
-  // Next state of the candidate flags. A count forced by a rebase stays due
-  // while INIT_ACK is held, because the partner ignores counts until then.
+  // Next state of the candidate flags. A count forced by a rebase is offered
+  // only once INIT_ACK is no longer held, because the partner ignores counts
+  // until then.
   wire drain_hold = ~(&drained_seen_q);
   wire hold_next = drain_hold | bd_llr_rx_init | (|init_delay_q);
   reg [CLASSES-1:0] sent_now;

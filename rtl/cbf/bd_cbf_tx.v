@@ -80,20 +80,20 @@ module bd_cbf_tx #(
   integer                    k;
 
   // Per-class accounts
-  reg     [       CNT_W-1:0] charged_q                           [0:CLASSES-1];
-  reg     [       CNT_W-1:0] released_q                          [0:CLASSES-1];
-  reg     [       BUF_W-1:0] buf_q                               [0:CLASSES-1];
-  reg     [      HELD_W-1:0] held_q                              [0:CLASSES-1];
+  reg     [       CNT_W-1:0] charged_q       [0:CLASSES-1];
+  reg     [       CNT_W-1:0] released_q      [0:CLASSES-1];
+  reg     [       BUF_W-1:0] buf_q           [0:CLASSES-1];
+  reg     [      HELD_W-1:0] held_q          [0:CLASSES-1];
   reg     [     CLASSES-1:0] class_open_q;
 
   // Update pipeline
   reg     [     CLASSES-1:0] update_valid_s1;
-  reg     [       CNT_W-1:0] update_count_s1                     [0:CLASSES-1];
+  reg     [       CNT_W-1:0] update_count_s1 [0:CLASSES-1];
   reg     [        ENDS-1:0] end_valid_s1;
   reg     [ENDS*CLASS_W-1:0] end_class_s1;
   reg     [ENDS*UNITS_W-1:0] end_refund_s1;
-  reg     [      HELD_W-1:0] adjust_s2                           [0:CLASSES-1];
-  reg     [     UNITS_W-1:0] refund_s2                           [0:CLASSES-1];
+  reg     [      HELD_W-1:0] adjust_s2       [0:CLASSES-1];
+  reg     [     UNITS_W-1:0] refund_s2       [0:CLASSES-1];
   reg     [     CLASSES-1:0] open_s2;
   reg     [   CLASSES*2-1:0] charges_s1;
 
@@ -104,16 +104,23 @@ module bd_cbf_tx #(
   reg     [     CLASS_W-1:0] frame_class_q;
   reg     [    SEGCNT_W-1:0] frame_segs_q;
 
-  // Ready passes through, the beat is taken into the output stage
-  wire                       accept = tx_valid & bd_llr_tx_ready;
-  assign tx_ready = bd_llr_tx_ready;
+  // Ready passes through once out of reset, and the beat is taken into the
+  // output stage
+  reg                        running_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) running_q <= 1'b0;
+    else running_q <= 1'b1;
+  end
+
+  assign tx_ready = bd_llr_tx_ready & running_q;
+  wire accept = tx_valid & tx_ready;
 
   // Charges of the beat taken last cycle reach the balance one cycle late, so
   // the gate compares the balance with one to four frames and picks by them
-  reg [  HELD_W-1:0] pending_units[0:CLASSES-1];
-  reg [ CLASSES-1:0] held_one;
-  reg [ CLASSES-1:0] held_two;
-  reg [  HELD_W-1:0] frames_level;
+  reg [HELD_W-1:0] pending_units[0:CLASSES-1];
+  reg [CLASSES-1:0] held_one;
+  reg [CLASSES-1:0] held_two;
+  reg [HELD_W-1:0] frames_level;
   reg [FRAMES_MAX:1] held_frames;
   always @(*) begin
     for (c = 0; c < CLASSES; c = c + 1) begin
@@ -363,7 +370,7 @@ module bd_cbf_tx #(
         ok_level   = TWO_FRAMES + ONE_FRAME * k[HELD_W-1:0];
         ok_fits[k] = ~ok_base[HELD_W-1] & (ok_base >= ok_level);
       end
-      if (tx_valid & ~bd_llr_tx_ready) begin
+      if (tx_valid & ~tx_ready) begin
         ok_frames = {1'b0, beat_starts[2*c+:2]};
       end else begin
         ok_frames = (accept ? {1'b0, beat_charges[2*c+:2]} : 3'd0) +
@@ -466,11 +473,11 @@ module bd_cbf_tx #(
       bd_cbf_tx_err    <= {SEGS{1'b0}};
       bd_cbf_tx_ts_req <= {SEGS{1'b0}};
     end else if (bd_llr_tx_ready) begin
-      bd_cbf_tx_valid  <= tx_valid & ((|beat_keep) | ~(|seg_drop));
-      bd_cbf_tx_sop    <= tx_valid ? beat_sop : {SEGS{1'b0}};
-      bd_cbf_tx_eop    <= tx_valid ? (seg_end & beat_keep) : {SEGS{1'b0}};
-      bd_cbf_tx_err    <= tx_valid ? (tx_err & seg_end & beat_keep) : {SEGS{1'b0}};
-      bd_cbf_tx_ts_req <= tx_valid ? (tx_ts_req & beat_sop) : {SEGS{1'b0}};
+      bd_cbf_tx_valid  <= accept & ((|beat_keep) | ~(|seg_drop));
+      bd_cbf_tx_sop    <= accept ? beat_sop : {SEGS{1'b0}};
+      bd_cbf_tx_eop    <= accept ? (seg_end & beat_keep) : {SEGS{1'b0}};
+      bd_cbf_tx_err    <= accept ? (tx_err & seg_end & beat_keep) : {SEGS{1'b0}};
+      bd_cbf_tx_ts_req <= accept ? (tx_ts_req & beat_sop) : {SEGS{1'b0}};
     end
   end
 
