@@ -385,8 +385,8 @@ Changes reach the credit held with these delays:
    * - Session starts (every class closes)
      - t+1
 
-The data of a beat passes the credit unit in one cycle, and ``tx_ready`` is the
-retry unit's ready without change.
+The data of a beat passes the credit unit in one cycle. ``tx_ready`` is the
+retry unit's ready, and it is low while the core domain is in reset.
 
 Receiving
 ~~~~~~~~~
