@@ -346,7 +346,8 @@ Sending
 
 Every class is closed after reset and again whenever the sender's session
 starts (INIT_ACK received). A class opens when its first credit count of the
-session arrives. The credit held by class c is CBF_TX_BUF[c] less the units in
+session arrives. Counts are taken while the session is up, and from the beat
+that carries the INIT_ACK only those that follow it. The credit held by class c is CBF_TX_BUF[c] less the units in
 flight, which are the units charged less the last released count received.
 
 A frame of class c may start only while class c is open and holds at least 36
@@ -379,7 +380,7 @@ Changes reach the credit held with these delays:
    * - Last segment taken (refund)
      - t+3
    * - ACK_CREDIT passed on by the receive path (class opens)
-     - t+3
+     - t+5
    * - New CBF_TX_BUF[c] value passed on by the register block
      - t+2
    * - Session starts (every class closes)

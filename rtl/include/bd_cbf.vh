@@ -13,3 +13,6 @@ localparam integer BD_CBF_SEG_INDEX_W = 4;
 
 // Cycles after INIT whose frame ends still count in the old session
 localparam integer BD_CBF_REBASE_LAG = 3;
+
+// Cycles from a message on the receive path to the session decision of retry
+localparam integer BD_CBF_MSG_LAG = 2;
