@@ -366,6 +366,9 @@ only when class c is open and its credit, less the starts that the beat of
 cycle t+1 can still hold, covers two more maximum frames. The starts counted
 are those of the beat held on the bus in cycle t (``tx_valid`` high and
 ``tx_ready`` low), or two if no beat was held and bit c was high in cycle t.
+Bit c therefore never rises for a class that holds less than 72 units, and it
+stays high while idle only from 144 units up, so CBF_TX_BUF[c] must be at least
+72 for a client that obeys ``tx_credit_ok`` to send class c.
 
 Changes reach the credit held with these delays:
 
