@@ -1,0 +1,2122 @@
+// Retry unit testbench
+
+`timescale 1ps / 1ps
+
+module tb_llr;
+
+  `include "bd_llr_model.svh"
+
+  localparam int PERIOD = 2353;
+  localparam int REDIRECT_LIMIT = 8;
+  localparam int REPLAY_SHARE = 4;
+  localparam int NACK_SHARE = 2;
+  localparam int MSG_BUDGET = 8;
+  localparam int DROP_SLACK = 3;
+
+  bit clk = 0;
+  logic rst_n = 1;
+  always #(PERIOD / 2) clk = ~clk;
+
+  // Configuration
+  logic          cfg_retry_en;
+  logic [   7:0] cfg_llr_ack_frames;
+  logic [  15:0] cfg_llr_ack_time;
+  logic [  19:0] cfg_llr_replay_timeout;
+  logic [  15:0] cfg_llr_nack_resend;
+  logic [  15:0] cfg_llr_refresh;
+  logic [  15:0] cfg_cbf_deadline;
+  logic          link_up;
+  logic          remote_fault;
+
+  // Client TX bus into the unit
+  logic          tx_valid;
+  logic [1023:0] tx_data;
+  logic [   7:0] tx_sop;
+  logic [   7:0] tx_eop;
+  logic [   7:0] tx_err;
+  logic [  31:0] tx_empty;
+  logic [  23:0] tx_class;
+  logic [   7:0] tx_ts_req;
+  logic [ 127:0] tx_ts_tag;
+  wire           tx_ready;
+
+  // Unit output to mtx
+  wire           out_valid;
+  wire  [1023:0] out_data;
+  wire  [   7:0] out_sop;
+  wire  [   7:0] out_eop;
+  wire  [   7:0] out_err;
+  wire  [  31:0] out_empty;
+  wire  [  23:0] out_class;
+  wire  [   7:0] out_ts_req;
+  wire  [ 127:0] out_ts_tag;
+  wire  [  95:0] out_seq;
+  wire  [  15:0] out_replay;
+  wire           out_abort;
+  logic          mtx_ready;
+
+  // mrx beats into the unit
+  logic          in_valid;
+  logic [1023:0] in_data;
+  logic [   7:0] in_sop;
+  logic [   7:0] in_eop;
+  logic [  31:0] in_empty;
+  logic [  23:0] in_class;
+  logic [  23:0] in_status;
+  logic [  95:0] in_seq;
+  logic [  15:0] in_replay;
+  logic [   1:0] in_ts_valid;
+  logic [   5:0] in_ts_seg;
+  logic [ 159:0] in_ts_time;
+
+  // Client RX bus
+  wire           rx_valid;
+  wire  [1023:0] rx_data;
+  wire  [   7:0] rx_sop;
+  wire  [   7:0] rx_eop;
+  wire  [  31:0] rx_empty;
+  wire  [  23:0] rx_class;
+  wire  [  23:0] rx_status;
+  wire  [   1:0] rx_ts_valid;
+  wire  [   5:0] rx_ts_seg;
+  wire  [ 159:0] rx_ts_time;
+  wire  [   3:0] rx_ts_replay;
+
+  // Messages
+  logic [   3:0] msg_in_valid;
+  logic [ 191:0] msg_in;
+  logic          nack_in_valid;
+  logic [  47:0] nack_in;
+  logic          uncorr;
+  wire           msg_valid;
+  wire  [  47:0] msg_data;
+  wire           msg_urgent;
+  wire           msg_nack;
+  logic          pcs_ready;
+
+  // Credit unit side
+  logic          cr_due;
+  logic          cr_urgent;
+  logic [   2:0] cr_class;
+  logic [  15:0] cr_count;
+  wire           cr_sent;
+  logic          hold_init_ack;
+  wire           session_up;
+  wire           init_done;
+  wire           rx_init;
+  wire           rx_reset_mark;
+  wire           link_drop;
+
+  // Events
+  wire           ev_nack_sent;
+  wire           ev_nack_taken;
+  wire           ev_replay;
+  wire           ev_timeout;
+  wire  [   1:0] ev_dup;
+  wire           ev_future;
+  wire           ev_init;
+  wire           alarm_timeout;
+
+  bd_llr dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .cfg_retry_en          (cfg_retry_en),
+      .cfg_llr_ack_frames    (cfg_llr_ack_frames),
+      .cfg_llr_ack_time      (cfg_llr_ack_time),
+      .cfg_llr_replay_timeout(cfg_llr_replay_timeout),
+      .cfg_llr_nack_resend   (cfg_llr_nack_resend),
+      .cfg_llr_refresh       (cfg_llr_refresh),
+      .cfg_cbf_deadline      (cfg_cbf_deadline),
+      .link_up               (link_up),
+      .bd_cdc_remote_fault   (remote_fault),
+      .bd_cbf_tx_valid       (tx_valid),
+      .bd_cbf_tx_data        (tx_data),
+      .bd_cbf_tx_sop         (tx_sop),
+      .bd_cbf_tx_eop         (tx_eop),
+      .bd_cbf_tx_err         (tx_err),
+      .bd_cbf_tx_empty       (tx_empty),
+      .bd_cbf_tx_class       (tx_class),
+      .bd_cbf_tx_ts_req      (tx_ts_req),
+      .bd_cbf_tx_ts_tag      (tx_ts_tag),
+      .bd_llr_tx_ready       (tx_ready),
+      .bd_llr_tx_valid       (out_valid),
+      .bd_llr_tx_data        (out_data),
+      .bd_llr_tx_sop         (out_sop),
+      .bd_llr_tx_eop         (out_eop),
+      .bd_llr_tx_err         (out_err),
+      .bd_llr_tx_empty       (out_empty),
+      .bd_llr_tx_class       (out_class),
+      .bd_llr_tx_ts_req      (out_ts_req),
+      .bd_llr_tx_ts_tag      (out_ts_tag),
+      .bd_llr_seq            (out_seq),
+      .bd_llr_replay         (out_replay),
+      .bd_llr_abort          (out_abort),
+      .bd_mtx_tx_ready       (mtx_ready),
+      .bd_mrx_rx_valid       (in_valid),
+      .bd_mrx_rx_data        (in_data),
+      .bd_mrx_rx_sop         (in_sop),
+      .bd_mrx_rx_eop         (in_eop),
+      .bd_mrx_rx_empty       (in_empty),
+      .bd_mrx_rx_class       (in_class),
+      .bd_mrx_rx_status      (in_status),
+      .bd_mrx_rx_seq         (in_seq),
+      .bd_mrx_rx_replay      (in_replay),
+      .bd_mrx_ts_valid       (in_ts_valid),
+      .bd_mrx_ts_seg         (in_ts_seg),
+      .bd_mrx_ts_time        (in_ts_time),
+      .rx_valid              (rx_valid),
+      .rx_data               (rx_data),
+      .rx_sop                (rx_sop),
+      .rx_eop                (rx_eop),
+      .rx_empty              (rx_empty),
+      .rx_class              (rx_class),
+      .rx_status             (rx_status),
+      .rx_ts_valid           (rx_ts_valid),
+      .rx_ts_seg             (rx_ts_seg),
+      .rx_ts_time            (rx_ts_time),
+      .rx_ts_replay          (rx_ts_replay),
+      .bd_mrx_msg_valid      (msg_in_valid),
+      .bd_mrx_msg            (msg_in),
+      .bd_cdc_nack_valid     (nack_in_valid),
+      .bd_cdc_nack_msg       (nack_in),
+      .bd_cdc_uncorr         (uncorr),
+      .bd_llr_msg_valid      (msg_valid),
+      .bd_llr_msg_data       (msg_data),
+      .bd_llr_msg_urgent     (msg_urgent),
+      .bd_llr_msg_nack       (msg_nack),
+      .bd_pcs_msg_ready      (pcs_ready),
+      .bd_cbf_cr_due         (cr_due),
+      .bd_cbf_cr_urgent      (cr_urgent),
+      .bd_cbf_cr_class       (cr_class),
+      .bd_cbf_cr_count       (cr_count),
+      .bd_llr_cr_sent        (cr_sent),
+      .bd_cbf_hold_init_ack  (hold_init_ack),
+      .bd_llr_tx_session_up  (session_up),
+      .bd_llr_tx_init_done   (init_done),
+      .bd_llr_rx_init        (rx_init),
+      .bd_llr_rx_reset_mark  (rx_reset_mark),
+      .bd_llr_link_drop      (link_drop),
+      .bd_llr_ev_nack_sent   (ev_nack_sent),
+      .bd_llr_ev_nack_taken  (ev_nack_taken),
+      .bd_llr_ev_replay      (ev_replay),
+      .bd_llr_ev_timeout     (ev_timeout),
+      .bd_llr_ev_dup         (ev_dup),
+      .bd_llr_ev_future      (ev_future),
+      .bd_llr_ev_init        (ev_init),
+      .bd_llr_alarm_timeout  (alarm_timeout)
+  );
+
+  // Results
+  int passed = 0;
+  int failed = 0;
+  int cyc = 0;
+  int fail_prints = 0;
+  string test_name = "basic";
+  int watchdog = 200000;
+
+  function automatic void check(bit ok, string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      if (fail_prints < 40) begin
+        fail_prints++;
+        $display("FAIL cycle %0d: %s", cyc, what);
+      end
+    end
+  endfunction
+
+  // Test knobs, rates in permille unless named _pct
+  int k_size_mode = 0;
+  int k_rx_size_mode = 0;
+  int k_client_pct = 97;
+  int k_gap_pct = 8;
+  int k_mtx_ready_pct = 90;
+  int k_pcs_ready_pct = 60;
+  int k_pcs_wait_urgent = 4;
+  int k_pcs_wait = 40;
+  int k_rx_pct = 92;
+  int k_line_delay = 60;
+  int k_early_delay = 20;
+  int k_corr_delay = 50;
+  int k_back_delay = 60;
+  int k_line_poison = 0;
+  int k_line_lost = 0;
+  int k_ack_loss = 0;
+  int k_nack_early_loss = 0;
+  int k_nack_corr_loss = 0;
+  int k_nack_dup = 0;
+  int k_nack_stale = 0;
+  int k_nack_damage = 0;
+  bit k_nack_r6 = 0;
+  int k_rx_poison = 0;
+  int k_rx_fcs = 0;
+  int k_rx_length = 0;
+  int k_rx_lost = 0;
+  int k_rx_err = 30;
+  int k_rx_pulse = 0;
+  int k_back_loss = 0;
+  int k_pr_ack_frames = 4;
+  int k_pr_ack_time = 64;
+  int k_pr_resend = 1500;
+  bit k_pr_ack_hold = 0;
+  int k_ps_window = 2047;
+  int k_ps_timeout = 6000;
+  int k_ps_init_period = 700;
+  int k_hold_cycles = 20;
+  bit k_idle_beats = 0;
+  bit k_fragment = 0;
+  bit k_back_ack_hold = 0;
+
+  // Frame content, a function of frame and segment
+  function automatic logic [31:0] mix32(logic [31:0] x);
+    x = x ^ (x >> 16);
+    x = x * 32'h7FEB352D;
+    x = x ^ (x >> 15);
+    x = x * 32'h846CA68B;
+    x = x ^ (x >> 16);
+    return x;
+  endfunction
+
+  function automatic logic [127:0] seg_data(int id, int seg);
+    logic [127:0] v;
+    for (int j = 0; j < 4; j++) v[32*j+:32] = mix32((32'(id) * 32'h9E3779B1) ^ 32'(seg * 4 + j));
+    return v;
+  endfunction
+
+  function automatic bit seg_match(logic [127:0] a, logic [127:0] b, int n);
+    for (int k = 0; k < n; k++) if (a[8*k+:8] !== b[8*k+:8]) return 0;
+    return 1;
+  endfunction
+
+  function automatic int nsegs(int len);
+    return (len + 15) / 16;
+  endfunction
+
+  function automatic bit chance(int permille);
+    return permille > 0 && $urandom_range(0, 999) < permille;
+  endfunction
+
+  function automatic int pick_len(int mode);
+    int r;
+    case (mode)
+      1: return $urandom_range(1, 48);
+      2: return 9212;
+      3: return $urandom_range(1, 16);
+      default: begin
+        r = $urandom_range(0, 99);
+        if (r < 70) return $urandom_range(1, 200);
+        if (r < 92) return $urandom_range(201, 2000);
+        return $urandom_range(2001, 9212);
+      end
+    endcase
+  endfunction
+
+  typedef struct {
+    int len;
+    int cls;
+    bit err;
+    bit ts;
+    int tag;
+  } frame_t;
+  frame_t frames[int];
+
+  // Next input values, applied at the falling edge
+  logic          nx_tx_valid;
+  logic [1023:0] nx_tx_data;
+  logic [   7:0] nx_tx_sop;
+  logic [   7:0] nx_tx_eop;
+  logic [   7:0] nx_tx_err;
+  logic [  31:0] nx_tx_empty;
+  logic [  23:0] nx_tx_class;
+  logic [   7:0] nx_tx_ts_req;
+  logic [ 127:0] nx_tx_ts_tag;
+  int            nx_meta_id      [8];
+  int            cur_meta_id     [8];
+  logic          nx_in_valid;
+  logic [1023:0] nx_in_data;
+  logic [   7:0] nx_in_sop;
+  logic [   7:0] nx_in_eop;
+  logic [  31:0] nx_in_empty;
+  logic [  23:0] nx_in_class;
+  logic [  23:0] nx_in_status;
+  logic [  95:0] nx_in_seq;
+  logic [  15:0] nx_in_replay;
+  logic [   1:0] nx_in_ts_valid;
+  logic [   5:0] nx_in_ts_seg;
+  logic [ 159:0] nx_in_ts_time;
+  logic [   3:0] nx_msg_in_valid;
+  logic [ 191:0] nx_msg_in;
+  logic          nx_nack_in_valid;
+  logic [  47:0] nx_nack_in;
+  logic          nx_uncorr;
+  logic          nx_mtx_ready;
+  logic          nx_pcs_ready;
+  logic          nx_cr_due;
+  logic          nx_cr_urgent;
+  logic [   2:0] nx_cr_class;
+  logic [  15:0] nx_cr_count;
+
+  // Link and reset state seen by the models
+  bit in_reset = 0;
+  bit started = 0;
+  int reset_end = -1000;
+  bit link_ok = 0;
+  int n_drops_model = 0;
+
+  // ---------------------------------------------------------------- TX side
+
+  // Client driver
+  int cl_next_id = 1;
+  int cl_cur = 0;
+  int cl_seg = 0;
+  int cl_queued = 0;
+  bit cl_traffic = 0;
+  int cl_force_len = 0;
+  int cl_force_ts = -1;
+
+  function automatic int new_client_frame();
+    frame_t f;
+    int id = cl_next_id++;
+    f.len = cl_force_len > 0 ? cl_force_len : pick_len(k_size_mode);
+    f.cls = $urandom_range(0, 7);
+    f.err = chance(15);
+    f.ts = cl_force_ts >= 0 ? cl_force_ts[0] : chance(300);
+    f.tag = $urandom_range(0, 65535);
+    frames[id] = f;
+    return id;
+  endfunction
+
+  // Build the next client beat; it is held until taken, so the driver state moves now
+  function automatic void cl_build();
+    int s = 0;
+    int sops = 0;
+    int eops = 0;
+    int n;
+    nx_tx_data = '0;
+    nx_tx_sop = '0;
+    nx_tx_eop = '0;
+    nx_tx_err = '0;
+    nx_tx_empty = '0;
+    nx_tx_class = '0;
+    nx_tx_ts_req = '0;
+    nx_tx_ts_tag = '0;
+    for (int i = 0; i < 8; i++) nx_meta_id[i] = 0;
+    while (s < 8) begin
+      if (cl_cur != 0) begin
+        n = nsegs(frames[cl_cur].len);
+        nx_tx_data[128*s+:128] = seg_data(cl_cur, cl_seg);
+        nx_meta_id[s] = cl_cur;
+        if (cl_seg == n - 1) begin
+          nx_tx_eop[s] = 1;
+          nx_tx_err[s] = frames[cl_cur].err;
+          nx_tx_empty[4*s+:4] = 4'(16 * n - frames[cl_cur].len);
+          eops++;
+          cl_cur = 0;
+        end else cl_seg++;
+        s++;
+      end else begin
+        if (!cl_traffic || sops == 2 || eops == 2) break;
+        if (chance(k_gap_pct * 10)) begin
+          s++;
+          continue;
+        end
+        if (cl_queued == 0) cl_queued = new_client_frame();
+        nx_tx_sop[s] = 1;
+        nx_tx_class[3*s+:3] = 3'(frames[cl_queued].cls);
+        nx_tx_ts_req[s] = frames[cl_queued].ts;
+        nx_tx_ts_tag[16*s+:16] = 16'(frames[cl_queued].tag);
+        sops++;
+        cl_cur = cl_queued;
+        cl_seg = 0;
+        cl_queued = 0;
+      end
+    end
+  endfunction
+
+  // Sender model and output checker
+  lm_sender txm = new;
+  int tx_sess = 0;
+  bit txs_up = 0;
+  int txs_down_at = -1000;
+  int txs_up_at = -1000;
+  int dut_init_epoch = -1;
+  int init_epoch_prev = -1;
+  int sess_ids[$];
+  int sess_of[int];
+  int abs_of[int];
+  int base_seg[int];
+  int txcount[int];
+  int buf_beats[$];
+  int in_pos = 0;
+  bit out_open = 0;
+  int out_abs = -1;
+  int out_seg = 0;
+  int exp_next = 0;
+  bit out_replaying = 0;
+
+  typedef struct {
+    int target;
+    bit mandatory;
+    int age;
+    int limit;
+    int born;
+    int stalls;
+  } redirect_t;
+  redirect_t redir[$];
+  bit abort_seen = 0;
+  int to_timer = 0;
+  int replay_lat_max = -1;
+  int replay_lat_clean_max = -1;
+  int n_redirects = 0;
+  int n_nack_acted = 0;
+  int n_timeouts_model = 0;
+  int n_tx_taken = 0;
+  int n_tx_starts = 0;
+  int n_tx_replayed = 0;
+  int n_aborts = 0;
+  int n_window_max = 0;
+  int n_buf_max = 0;
+  int stuck = 0;
+  int mtx_ready_run = 0;
+  bit out_hold_prev = 0;
+  logic [1351:0] out_prev;
+  bit abort_prev = 0;
+  int sess_mismatch = 0;
+  int n_init_done = 0;
+  int n_sessions_model = 0;
+
+  function automatic void tx_new_session();
+    tx_sess++;
+    n_sessions_model++;
+    txs_up = 1;
+    txs_up_at = cyc;
+    txm.init();
+    sess_ids.delete();
+    txcount.delete();
+    buf_beats.delete();
+    base_seg.delete();
+    redir.delete();
+    in_pos = 0;
+    out_open = 0;
+    out_abs = -1;
+    exp_next = 0;
+    abort_seen = 0;
+    to_timer = 0;
+    init_epoch_prev = dut_init_epoch;
+  endfunction
+
+  function automatic void tx_drop();
+    txs_up = 0;
+    txs_down_at = cyc;
+    redir.delete();
+    out_abs = -1;
+    abort_seen = 0;
+  endfunction
+
+  function automatic int out_pos();
+    if (out_open && out_abs >= 0 && base_seg.exists(out_abs)) return base_seg[out_abs] + out_seg;
+    if (exp_next < sess_ids.size()) return base_seg[exp_next];
+    return in_pos;
+  endfunction
+
+  // A client beat was taken
+  function automatic void cl_accept();
+    int touched = -1;
+    int id;
+    n_tx_taken++;
+    for (int s = 0; s < 8; s++) begin
+      id = cur_meta_id[s];
+      if (id == 0) continue;
+      if (tx_sop[s]) begin
+        if (!cfg_retry_en || txs_up) begin
+          abs_of[id] = sess_ids.size();
+          sess_of[id] = tx_sess;
+          base_seg[sess_ids.size()] = in_pos;
+          sess_ids.push_back(id);
+          txm.next_new = sess_ids.size();
+          if (cfg_retry_en) begin
+            if (sess_ids.size() - txm.acked > n_window_max) n_window_max = sess_ids.size() - txm.acked;
+            check(sess_ids.size() - txm.acked <= LM_WINDOW, $sformatf(
+                  "window exceeded: %0d frames outstanding", sess_ids.size() - txm.acked));
+          end
+        end else begin
+          sess_of[id] = -1;
+          check(cyc - txs_down_at <= DROP_SLACK, "client frame taken while the sender has no session");
+        end
+      end
+      if (sess_of.exists(id) && sess_of[id] == tx_sess && (txs_up || !cfg_retry_en)) begin
+        if (abs_of[id] > touched) touched = abs_of[id];
+        in_pos++;
+      end
+    end
+    if (touched >= 0 && cfg_retry_en) begin
+      buf_beats.push_back(touched);
+      while (buf_beats.size() > 0 && buf_beats[0] < txm.acked) void'(buf_beats.pop_front());
+      if (buf_beats.size() > n_buf_max) n_buf_max = buf_beats.size();
+      check(buf_beats.size() <= LM_BUF_BEATS, $sformatf(
+            "replay buffer over-full: %0d unacknowledged beats", buf_beats.size()));
+    end
+  endfunction
+
+  // Line events for the partner receiver
+  typedef struct {
+    int at;
+    int seq;
+    int abs;
+    int kind;
+    int fault;
+  } line_t;
+  line_t line_q[$];
+  int lose_plan[$];
+  int poison_plan[$];
+
+  function automatic void line_event(int abs, int kind);
+    line_t l;
+    int tx_number = txcount.exists(abs) ? txcount[abs] - 1 : 0;
+    int key = abs * 16 + tx_number;
+    l.at = cyc + k_line_delay;
+    l.seq = abs & LM_SEQ_MASK;
+    l.abs = abs;
+    l.kind = kind;
+    l.fault = 0;
+    if (chance(k_line_poison)) l.fault = 1;
+    if (chance(k_line_lost)) l.fault = 2;
+    foreach (poison_plan[i]) if (poison_plan[i] == key) l.fault = 1;
+    foreach (lose_plan[i]) if (lose_plan[i] == key) l.fault = 2;
+    if (cfg_retry_en) line_q.push_back(l);
+  endfunction
+
+  function automatic void redirect_add(int target, bit mandatory, int limit);
+    redirect_t r;
+    r.target = target;
+    r.mandatory = mandatory;
+    r.age = 0;
+    r.limit = limit;
+    r.born = cyc;
+    r.stalls = 0;
+    redir.push_back(r);
+    if (trace_msgs) $display("trace cycle %0d: replay from seq %0d due (mandatory %0d)", cyc, target & LM_SEQ_MASK, mandatory);
+  endfunction
+
+  // Match a START against the expected continuation, a replay target or a skip over acknowledged frames
+  function automatic void tx_start(int s);
+    int seq = out_seq[12*s+:12];
+    int rc = out_replay[2*s+:2];
+    int found = -1;
+    int d;
+    int id;
+    int lat;
+    n_tx_starts++;
+    if (trace_msgs) $display("trace cycle %0d: START seq %0d replay %0d, expected %0d, %0d redirects, A %0d N %0d", cyc, seq, rc,
+                             exp_next & LM_SEQ_MASK, redir.size(), txm.acked & LM_SEQ_MASK, sess_ids.size() & LM_SEQ_MASK);
+    if (!cfg_retry_en) found = exp_next;
+    else begin
+      if (!txs_up) begin
+        check(cyc - txs_down_at <= DROP_SLACK, $sformatf("START seq %0d sent with no session", seq));
+        out_open = 1;
+        out_abs = -1;
+        return;
+      end
+      // A replay START follows its NACK or timeout by at least two cycles
+      for (int i = redir.size() - 1; i >= 0; i--) begin
+        if ((redir[i].target & LM_SEQ_MASK) == seq && cyc - redir[i].born >= 2) begin
+          found = redir[i].target;
+          lat = cyc - redir[i].born;
+          if (lat > replay_lat_max) replay_lat_max = lat;
+          if (redir[i].stalls == 0 && redir[i].mandatory && lat > replay_lat_clean_max)
+            replay_lat_clean_max = lat;
+          n_redirects++;
+          for (int k = 0; k <= i; k++) void'(redir.pop_front());
+          break;
+        end
+      end
+      if (found < 0 && !abort_seen) begin
+        d = lm_diff(seq, exp_next);
+        if (d == 0) found = exp_next;
+        else if (d < LM_HALF && exp_next + d <= txm.acked) found = exp_next + d;
+      end
+      if (found < 0) begin
+        check(0, $sformatf("START seq %0d replay %0d, expected seq %0d%s", seq, rc, exp_next & LM_SEQ_MASK,
+                           abort_seen ? " or a replay target after ABORT" : ""));
+        for (int a = sess_ids.size() - 1; a >= 0 && a > sess_ids.size() - 4000; a--)
+          if ((a & LM_SEQ_MASK) == seq) begin
+            found = a;
+            break;
+          end
+      end
+    end
+    abort_seen = 0;
+    if (found < 0 || found >= sess_ids.size()) begin
+      check(found < 0, $sformatf("START seq %0d of a frame the client never sent", seq));
+      out_open = 1;
+      out_abs = -1;
+      return;
+    end
+    id = sess_ids[found];
+    if (!txcount.exists(found)) txcount[found] = 0;
+    if (cfg_retry_en)
+      check(rc == (txcount[found] & 3), $sformatf(
+            "seq %0d sent with replay count %0d, expected %0d", seq, rc, txcount[found] & 3));
+    else check(rc == 0, "replay count not zero with retry off");
+    out_replaying = txcount[found] > 0;
+    if (txcount[found] > 0) n_tx_replayed++;
+    txcount[found]++;
+    check(out_class[3*s+:3] == 3'(frames[id].cls), "class of a frame to mtx");
+    check(out_ts_req[s] == frames[id].ts, $sformatf("time stamp request of seq %0d", seq));
+    if (frames[id].ts) check(out_ts_tag[16*s+:16] == 16'(frames[id].tag), "time stamp tag");
+    out_open = 1;
+    out_abs = found;
+    out_seg = 0;
+    exp_next = found + 1;
+  endfunction
+
+  function automatic void tx_segment(int s);
+    int id;
+    int n;
+    int bytes;
+    if (out_abs >= 0) begin
+      id = sess_ids[out_abs];
+      n = nsegs(frames[id].len);
+      if (out_seg >= n) check(0, $sformatf("frame seq %0d longer than sent", out_abs & LM_SEQ_MASK));
+      else begin
+        bytes = (out_seg == n - 1) ? frames[id].len - 16 * (n - 1) : 16;
+        check(seg_match(out_data[128*s+:128], seg_data(id, out_seg), bytes), $sformatf(
+              "data of seq %0d segment %0d", out_abs & LM_SEQ_MASK, out_seg));
+      end
+      if (out_eop[s]) begin
+        check(out_seg == n - 1, $sformatf("seq %0d ends at segment %0d of %0d", out_abs & LM_SEQ_MASK,
+                                          out_seg, n));
+        check(out_err[s] == frames[id].err, "error mark of a frame to mtx");
+        check(out_empty[4*s+:4] == 4'(16 * n - frames[id].len), "empty count of a frame to mtx");
+        line_event(out_abs, frames[id].err ? 1 : 0);
+      end
+    end
+    if (out_eop[s]) out_open = 0;
+    out_seg++;
+  endfunction
+
+  function automatic void tx_out_cycle();
+    logic [1351:0] now;
+    now = {out_data, out_sop, out_eop, out_err, out_empty, out_class, out_ts_req, out_ts_tag, out_seq, out_replay};
+    // The beat waiting for mtx may be dropped when a replay starts
+    if (out_hold_prev && !abort_prev && !out_abort && !in_reset && !(redir.size() > 0 && cyc - redir[$].born <= 3))
+      check(out_valid && now == out_prev, $sformatf(
+            "beat to mtx changed while it waited for ready (valid %0d, sop %02h to %02h, eop %02h to %02h, data %0s)",
+            out_valid, out_prev[327:320], out_sop, out_prev[319:312], out_eop,
+            now[1351:328] == out_prev[1351:328] ? "same" : "changed"));
+    out_hold_prev = out_valid && !mtx_ready;
+    out_prev = now;
+    abort_prev = out_abort;
+    mtx_ready_run = mtx_ready ? mtx_ready_run + 1 : 0;
+
+    if (trace_msgs && out_abort) $display("trace cycle %0d: ABORT, open %0d", cyc, out_open);
+    if (out_abort) begin
+      n_aborts++;
+      check(cfg_retry_en, "ABORT with retry off");
+      check(redir.size() > 0 || !txs_up || cyc - txs_down_at <= DROP_SLACK, "ABORT without a NACK or timeout");
+      if (out_open && out_abs >= 0) line_event(out_abs, 2);
+      out_open = 0;
+      abort_seen = 1;
+    end
+
+    if (out_valid && mtx_ready) begin
+      for (int s = 0; s < 8; s++) begin
+        if (out_sop[s]) begin
+          check(!out_open, "START to mtx inside an open frame");
+          tx_start(s);
+        end
+        if (out_open) tx_segment(s);
+        else check(!out_eop[s], "end to mtx without a start");
+      end
+    end
+
+    // Replay deadline counts cycles in which the output could move
+    if (redir.size() > 0) begin
+      for (int i = 0; i < redir.size(); i++) begin
+        if (out_valid && !mtx_ready) redir[i].stalls++;
+        else redir[i].age++;
+      end
+      if (redir[$].mandatory && redir[$].age > redir[$].limit) begin
+        check(0, $sformatf("no replay from seq %0d within %0d cycles", redir[$].target & LM_SEQ_MASK,
+                           redir[$].limit));
+        redir.delete();
+      end
+    end
+  endfunction
+
+  // Replay timeout of the model
+  function automatic void tx_timeout_cycle();
+    int limit = int'(cfg_llr_replay_timeout);
+    if (!cfg_retry_en || !txs_up || limit < 16) return;
+    if (sess_ids.size() > txm.acked) to_timer++;
+    if (to_timer == limit - 3) begin
+      redirect_add(txm.acked, 1, REDIRECT_LIMIT + 16);
+      n_timeouts_model++;
+      to_timer = -3;
+    end
+  endfunction
+
+  function automatic void tx_ack_in(logic [47:0] m);
+    int old = txm.acked;
+    int limit = int'(cfg_llr_replay_timeout);
+    if (txm.take_ack(int'(m[15:4])) < 0) return;
+    // An ACK near the timeout makes that replay optional
+    foreach (redir[i]) if (redir[i].age <= 8) redir[i].mandatory = 0;
+    if (to_timer >= limit - 12 || to_timer < 0) redirect_add(old, 0, 0);
+    to_timer = 0;
+    while (buf_beats.size() > 0 && buf_beats[0] < txm.acked) void'(buf_beats.pop_front());
+  endfunction
+
+  function automatic void tx_nack_in(logic [47:0] m);
+    int t = txm.take_nack(int'(m[15:4]), int'(m[23:16]));
+    if (trace_msgs) $display("trace cycle %0d: NACK in seq %0d event %0d, A %0d N %0d, acted %0d", cyc, m[15:4], m[23:16],
+                             txm.acked & LM_SEQ_MASK, sess_ids.size() & LM_SEQ_MASK, t >= 0);
+    if (t < 0) return;
+    n_nack_acted++;
+    redirect_add(t, 1, REDIRECT_LIMIT);
+  endfunction
+
+  // Message inputs as the unit sees them this cycle; NACKs are checked against A before the ACKs
+  function automatic void tx_msgs_in();
+    logic [47:0] m;
+    if (!cfg_retry_en) return;
+    for (int i = 0; i < 4; i++) begin
+      m = msg_in[48*i+:48];
+      if (msg_in_valid[i] && m[3:0] == 4'(LM_KIND_INIT_ACK) && !txs_up && link_ok &&
+          int'(m[11:4]) == dut_init_epoch)
+        tx_new_session();
+    end
+    if (!txs_up || cyc == txs_up_at) return;
+    if (nack_in_valid && nack_in[3:0] == 4'(LM_KIND_NACK)) tx_nack_in(nack_in);
+    for (int i = 0; i < 4; i++) begin
+      m = msg_in[48*i+:48];
+      if (msg_in_valid[i] && m[3:0] == 4'(LM_KIND_NACK)) tx_nack_in(m);
+    end
+    for (int i = 0; i < 4; i++) begin
+      m = msg_in[48*i+:48];
+      if (msg_in_valid[i] && m[3:0] == 4'(LM_KIND_ACK)) tx_ack_in(m);
+    end
+  endfunction
+
+  // tx_ready must return once the window and buffer have room and no replay runs
+  function automatic void tx_progress_cycle();
+    bit room;
+    if (!cfg_retry_en || !txs_up || in_reset) begin
+      stuck = 0;
+      return;
+    end
+    room = (sess_ids.size() - txm.acked <= LM_WINDOW - 3) && (buf_beats.size() <= LM_BUF_BEATS - 2);
+    if (tx_valid && !tx_ready && link_ok && redir.size() == 0 && !out_replaying && room && mtx_ready_run >= 4 &&
+        in_pos - out_pos() <= 24 && cyc - txs_up_at > 8)
+      stuck++;
+    else stuck = 0;
+    if (stuck == 9)
+      check(0, $sformatf("tx_ready low with room in the window (%0d frames) and buffer (%0d beats) and no replay running",
+                         sess_ids.size() - txm.acked, buf_beats.size()));
+  endfunction
+
+  // Partner receiver of the unit's frames
+  lm_receiver prx = new;
+  int pr_epoch = -1;
+  int pr_abs = 0;
+  int pr_since_ack = 0;
+  int pr_ack_timer = 0;
+  int pr_last_ack = 0;
+  int pr_resend_timer = 0;
+  logic [47:0] pr_last_nack;
+  bit pr_have_nack = 0;
+  int pr_delivered = 0;
+  int pr_nacks = 0;
+
+  typedef struct {
+    int at;
+    logic [47:0] msg;
+    bit early;
+  } chan_t;
+  chan_t to_unit[$];
+
+  function automatic void unit_push(logic [47:0] m, int delay, bit early);
+    chan_t c;
+    c.at = cyc + delay;
+    c.msg = m;
+    c.early = early;
+    to_unit.push_back(c);
+  endfunction
+
+  function automatic void pr_send_ack();
+    if (k_pr_ack_hold) return;
+    if (!chance(k_ack_loss)) unit_push(lm_ack(prx.expected, 0, 0), k_corr_delay, 0);
+    pr_last_ack = prx.expected;
+    pr_since_ack = 0;
+    pr_ack_timer = 0;
+  endfunction
+
+  function automatic void pr_send_nack();
+    logic [47:0] m;
+    logic [47:0] bad;
+    int n = prx.next_event();
+    prx.outstanding = 1;
+    pr_resend_timer = 0;
+    pr_nacks++;
+    m = lm_nack(prx.expected, n);
+    if (k_nack_r6) begin
+      for (int i = 0; i < 32; i++) unit_push(m, k_corr_delay + i / 4, 0);
+      unit_push(m, k_early_delay + 8, 1);
+    end else begin
+      if (!chance(k_nack_early_loss)) begin
+        if (chance(k_nack_damage)) begin
+          bad = lm_nack($urandom_range(0, 4095), $urandom_range(0, 255));
+          unit_push(bad, k_early_delay, 1);
+        end else unit_push(m, k_early_delay, 1);
+      end
+      if (!chance(k_nack_corr_loss)) unit_push(m, k_corr_delay, 0);
+      if (chance(k_nack_dup)) unit_push(m, k_early_delay + $urandom_range(1, 6), 1);
+      if (chance(k_nack_dup)) unit_push(m, k_corr_delay + $urandom_range(1, 6), 0);
+      if (pr_have_nack && chance(k_nack_stale)) unit_push(pr_last_nack, k_corr_delay + $urandom_range(5, 40), 1);
+    end
+    pr_last_nack = m;
+    pr_have_nack = 1;
+  endfunction
+
+  function automatic void pr_frame(line_t l);
+    int kind;
+    int status;
+    bit nack_due;
+    bit ack_due;
+    bit advanced;
+    if (l.fault != 0) pr_send_nack();
+    if (l.fault == 2) return;
+    kind = prx.start(l.seq, nack_due, ack_due);
+    if (kind == 0) begin
+      status = l.fault == 1 ? LM_ST_POISON : l.kind == 0 ? LM_ST_OK : l.kind == 1 ? LM_ST_ERROR : LM_ST_RETRY;
+      void'(prx.finish(status, nack_due, advanced));
+      if (advanced) begin
+        check(l.abs == pr_abs, $sformatf("partner accepted frame %0d where frame %0d was next", l.abs, pr_abs));
+        pr_abs++;
+        pr_delivered++;
+        pr_since_ack++;
+        if (pr_since_ack >= k_pr_ack_frames) pr_send_ack();
+      end
+    end
+    if (nack_due) pr_send_nack();
+    if (ack_due) pr_send_ack();
+  endfunction
+
+  function automatic void pr_init(int epoch);
+    if (epoch != pr_epoch) begin
+      prx.init();
+      pr_epoch = epoch;
+      pr_abs = 0;
+      pr_since_ack = 0;
+      pr_ack_timer = 0;
+      pr_last_ack = 0;
+      pr_have_nack = 0;
+      line_q.delete();
+    end
+    if (!chance(k_ack_loss)) unit_push(lm_init(LM_KIND_INIT_ACK, epoch), k_corr_delay, 0);
+  endfunction
+
+  function automatic void pr_cycle();
+    while (line_q.size() > 0 && line_q[0].at <= cyc) pr_frame(line_q.pop_front());
+    if (pr_epoch < 0) return;
+    if (prx.expected != pr_last_ack) pr_ack_timer++;
+    if (pr_ack_timer >= k_pr_ack_time) pr_send_ack();
+    if (prx.outstanding) begin
+      pr_resend_timer++;
+      if (pr_resend_timer >= k_pr_resend) pr_send_nack();
+    end
+  endfunction
+
+  // Deliver due messages to the unit, at most one early NACK and four corrected words a cycle
+  function automatic void unit_deliver();
+    int used = 0;
+    bit early_used = 0;
+    logic [47:0] nack_this = '0;
+    bit have_nack = 0;
+    chan_t keep[$];
+    nx_msg_in_valid = '0;
+    nx_msg_in = '0;
+    nx_nack_in_valid = 0;
+    nx_nack_in = '0;
+    foreach (to_unit[i]) begin
+      chan_t c = to_unit[i];
+      bit is_nack = c.msg[3:0] == 4'(LM_KIND_NACK);
+      bit ok = c.at <= cyc + 1 && !in_reset;
+      // Two different NACKs never meet in one cycle, so their order is defined
+      if (ok && is_nack && have_nack && c.msg != nack_this) ok = 0;
+      if (ok && c.early && early_used) ok = 0;
+      if (ok && !c.early && used == 4) ok = 0;
+      if (!ok) begin
+        keep.push_back(c);
+        continue;
+      end
+      if (is_nack) begin
+        have_nack = 1;
+        nack_this = c.msg;
+      end
+      if (c.early) begin
+        nx_nack_in_valid = 1;
+        nx_nack_in = c.msg;
+        early_used = 1;
+      end else begin
+        nx_msg_in_valid[used] = 1;
+        nx_msg_in[48*used+:48] = c.msg;
+        used++;
+      end
+    end
+    to_unit = keep;
+  endfunction
+
+  // ---------------------------------------------------------------- Messages from the unit
+
+  localparam int OB_ACK = 1;
+  localparam int OB_NACK = 2;
+  localparam int OB_INIT_ACK = 4;
+  localparam int OB_CR = 5;
+
+  typedef struct {
+    int kind;
+    int need;
+    int age;
+    int limit;
+    int born;
+    bit mandatory;
+    bit uncorr;
+    string why;
+  } oblig_t;
+  oblig_t obl[$];
+  int last_ack_sent = 0;
+  int last_n = 0;
+  int ack_timer = 0;
+  int resend_timer = 0;
+  int refresh_gap = 0;
+  int offer_start = 0;
+  bit offering = 0;
+  int nack_lat_max = -1;
+  int nack_permits = 0;
+  int n_event_skips = 0;
+  bit trace_msgs = 0;
+  int nack_lat_pending = -1;
+  int n_msg_kind[8];
+  int n_cr_expected = 0;
+  int n_cr_seen = 0;
+  int init_wait = 0;
+  int init_since = 0;
+  bit cr_urgent_prev = 0;
+  int n_rx_init_expected = 0;
+  int n_rx_init_seen = 0;
+  int n_link_drop_seen = 0;
+  int n_ev[8];
+  int n_alarm = 0;
+
+  typedef struct {
+    int at;
+    logic [47:0] msg;
+  } back_t;
+  back_t back_q[$];
+
+  // ---------------------------------------------------------------- RX side
+
+  // Partner sender, producing mrx beats
+  lm_sender pst = new;
+  bit ps_up = 0;
+  bit ps_enable = 1;
+  bit ps_traffic = 0;
+  int ps_epoch = 1;
+  int ps_init_timer = 100000;
+  int ps_ids[$];
+  int ps_rc[int];
+  int ps_p = 0;
+  int ps_cur = -1;
+  int ps_seg = 0;
+  int ps_fault = 0;
+  bit ps_abort = 0;
+  int ps_abort_status = LM_ST_RETRY;
+  int ps_cut = -1;
+  int ps_timer = 0;
+  int ps_next_id = 1000000;
+  int ps_force_len = 0;
+  int ps_force_ts = -1;
+  int ps_fault_plan[$];
+  int ps_fault_kind[$];
+  int ps_starts = 0;
+  int ps_timeouts = 0;
+  int ps_redirects = 0;
+
+  function automatic int new_partner_frame();
+    frame_t f;
+    int id = ps_next_id++;
+    f.len = ps_force_len > 0 ? ps_force_len : pick_len(k_rx_size_mode) + 4;
+    if (f.len < 64) f.len = 64;
+    if (f.len > 9216) f.len = 9216;
+    f.cls = $urandom_range(0, 7);
+    f.err = chance(k_rx_err);
+    f.ts = ps_force_ts >= 0 ? ps_force_ts[0] : chance(500);
+    f.tag = 0;
+    frames[id] = f;
+    return id;
+  endfunction
+
+  function automatic void ps_redirect(int target);
+    ps_redirects++;
+    ps_p = target;
+    if (ps_cur >= 0) begin
+      ps_abort = 1;
+      ps_abort_status = LM_ST_RETRY;
+    end
+  endfunction
+
+  function automatic void ps_build();
+    int s = 0;
+    int sops = 0;
+    int eops = 0;
+    int nts = 0;
+    int n;
+    int id;
+    int abs;
+    int key;
+    bit any = 0;
+    nx_in_valid = 0;
+    nx_in_data = '0;
+    nx_in_sop = '0;
+    nx_in_eop = '0;
+    nx_in_empty = '0;
+    nx_in_class = '0;
+    nx_in_status = '0;
+    nx_in_seq = '0;
+    nx_in_replay = '0;
+    nx_in_ts_valid = '0;
+    nx_in_ts_seg = '0;
+    nx_in_ts_time = '0;
+    nx_uncorr = ps_up && chance(k_rx_pulse);
+    if (in_reset) return;
+    if (!ps_abort && !chance(k_rx_pct * 10)) return;
+
+    // End a frame cut by a replay or a link drop
+    if (ps_abort && ps_cur >= 0) begin
+      id = ps_ids[ps_cur];
+      nx_in_data[127:0] = seg_data(id, ps_seg);
+      nx_in_eop[0] = 1;
+      nx_in_status[2:0] = 3'(ps_abort_status);
+      if (ps_abort_status != LM_ST_RETRY) ps_cut = ps_cur;
+      ps_cur = -1;
+      s = 1;
+      eops = 1;
+      any = 1;
+    end
+    ps_abort = 0;
+
+    while (s < 8) begin
+      if (ps_cur >= 0) begin
+        id = ps_ids[ps_cur];
+        n = nsegs(frames[id].len);
+        nx_in_data[128*s+:128] = seg_data(id, ps_seg);
+        any = 1;
+        if (ps_seg == n - 1) begin
+          nx_in_eop[s] = 1;
+          nx_in_empty[4*s+:4] = 4'(16 * n - frames[id].len);
+          case (ps_fault)
+            1: nx_in_status[3*s+:3] = 3'(LM_ST_POISON);
+            2: nx_in_status[3*s+:3] = 3'(LM_ST_FCS);
+            3: nx_in_status[3*s+:3] = 3'(LM_ST_LENGTH);
+            default: nx_in_status[3*s+:3] = frames[id].err ? 3'(LM_ST_ERROR) : 3'(LM_ST_OK);
+          endcase
+          eops++;
+          ps_cur = -1;
+        end else ps_seg++;
+        s++;
+      end else begin
+        if (!ps_up || sops == 2 || eops == 2) break;
+        if (chance(k_gap_pct * 10)) begin
+          s++;
+          continue;
+        end
+        if (ps_p >= ps_ids.size()) begin
+          if (!ps_traffic || ps_ids.size() - pst.acked >= k_ps_window) break;
+          ps_ids.push_back(new_partner_frame());
+          pst.next_new = ps_ids.size();
+        end
+        abs = ps_p++;
+        id = ps_ids[abs];
+        if (!ps_rc.exists(abs)) ps_rc[abs] = 0;
+        key = abs * 16 + ps_rc[abs];
+        ps_rc[abs]++;
+        ps_starts++;
+        ps_fault = 0;
+        if (chance(k_rx_poison)) ps_fault = 1;
+        else if (chance(k_rx_fcs)) ps_fault = 2;
+        else if (chance(k_rx_length)) ps_fault = 3;
+        else if (chance(k_rx_lost)) ps_fault = 4;
+        foreach (ps_fault_plan[i]) if (ps_fault_plan[i] == key) ps_fault = ps_fault_kind[i];
+        // A lost START takes the whole frame with it
+        if (ps_fault == 4) begin
+          nx_uncorr = 1;
+          continue;
+        end
+        // The uncorrectable pulse arrives ahead of the poisoned data
+        if (ps_fault == 1) nx_uncorr = 1;
+        nx_in_sop[s] = 1;
+        nx_in_seq[12*s+:12] = 12'(abs);
+        nx_in_replay[2*s+:2] = 2'(ps_rc[abs] - 1);
+        nx_in_class[3*s+:3] = 3'(frames[id].cls);
+        if (frames[id].ts && nts < 2) begin
+          nx_in_ts_valid[nts] = 1;
+          nx_in_ts_seg[3*nts+:3] = 3'(s);
+          nx_in_ts_time[80*nts+:80] = {$urandom, $urandom, 16'($urandom)};
+          nts++;
+        end
+        sops++;
+        ps_cur = abs;
+        ps_seg = 0;
+      end
+    end
+    nx_in_valid = any || chance(20);
+  endfunction
+
+  // Messages from the unit reach the partner sender
+  function automatic void ps_msg(logic [47:0] m);
+    int t;
+    if (m[3:0] == 4'(LM_KIND_INIT_ACK)) begin
+      if (!ps_up && int'(m[11:4]) == (ps_epoch & 8'hFF)) begin
+        ps_up = 1;
+        pst.init();
+        ps_ids.delete();
+        ps_rc.delete();
+        ps_p = 0;
+        ps_cur = -1;
+        ps_timer = 0;
+        ps_cut = -1;
+        crx_next = 0;
+      end
+      return;
+    end
+    if (!ps_up) return;
+    if (m[3:0] == 4'(LM_KIND_ACK)) begin
+      if (k_back_ack_hold) return;
+      if (pst.take_ack(int'(m[15:4])) >= 0) ps_timer = 0;
+    end
+    if (m[3:0] == 4'(LM_KIND_NACK)) begin
+      t = pst.take_nack(int'(m[15:4]), int'(m[23:16]));
+      if (t >= 0) ps_redirect(t);
+    end
+  endfunction
+
+  function automatic void ps_cycle();
+    if (ps_up && ps_ids.size() > pst.acked) begin
+      ps_timer++;
+      if (ps_timer >= k_ps_timeout) begin
+        ps_timeouts++;
+        ps_redirect(pst.acked);
+        ps_timer = 0;
+      end
+    end
+    if (!ps_up && ps_enable && link_ok && !in_reset) begin
+      ps_init_timer++;
+      if (ps_init_timer >= k_ps_init_period) begin
+        unit_push(lm_init(LM_KIND_INIT, ps_epoch & 8'hFF), k_corr_delay, 0);
+        ps_init_timer = 0;
+      end
+    end
+  endfunction
+
+  // The partner sender's session ends; a frame in progress ends with the given status
+  function automatic void ps_drop(int status);
+    if (ps_cur >= 0) begin
+      ps_abort = 1;
+      ps_abort_status = status;
+    end
+    ps_up = 0;
+    ps_epoch = (ps_epoch + 1) & 8'hFF;
+    ps_init_timer = k_ps_init_period - 20;
+  endfunction
+
+  // Receiver model: expected client beat one cycle after each mrx beat
+  lm_receiver rm = new;
+  int rm_epoch = -1;
+  bit rm_up = 0;
+  bit rm_open = 0;
+  bit rm_deliver = 0;
+  typedef struct {
+    logic [7:0] sop;
+    logic [7:0] eop;
+    logic [7:0] segs;
+    logic [1023:0] data;
+    logic [31:0] empty;
+    logic [23:0] cls;
+    logic [23:0] status;
+    int nts;
+    int ts_seg[2];
+    logic [79:0] ts_time[2];
+    int ts_rc[2];
+  } rxexp_t;
+  rxexp_t rx_exp;
+  bit mark_wanted = 0;
+  int futures_before = 0;
+  int n_future_cycles = 0;
+  int n_marks = 0;
+  int e_hist_cyc[$];
+  int e_hist_val[$];
+  int n_rx_beats_checked = 0;
+
+  // Client end-to-end view
+  int crx_next = 0;
+  bit crx_open = 0;
+  int crx_abs = 0;
+  int crx_seg = 0;
+  int n_rx_ok = 0;
+  int n_rx_error = 0;
+  int n_rx_retry = 0;
+  int n_rx_ts = 0;
+  int n_rx_ts_replayed = 0;
+
+  function automatic void e_changed();
+    e_hist_cyc.push_back(cyc);
+    e_hist_val.push_back(rm.expected);
+    if (e_hist_cyc.size() > 4096) begin
+      void'(e_hist_cyc.pop_front());
+      void'(e_hist_val.pop_front());
+    end
+  endfunction
+
+  // Was v the expected number at some cycle from since on
+  function automatic bit e_recent(int v, int since);
+    if (v == rm.expected) return 1;
+    for (int i = e_hist_cyc.size() - 1; i >= 0; i--) begin
+      if (e_hist_val[i] == v) return 1;
+      if (e_hist_cyc[i] < since) return 0;
+    end
+    return 0;
+  endfunction
+
+  function automatic rxexp_t rx_predict();
+    rxexp_t e;
+    int seq;
+    int kind;
+    int st;
+    bit nack_due;
+    bit ack_due;
+    bit advanced;
+    e.sop = '0;
+    e.eop = '0;
+    e.segs = '0;
+    e.data = '0;
+    e.empty = '0;
+    e.cls = '0;
+    e.status = '0;
+    e.nts = 0;
+    if (in_reset || !in_valid) return e;
+    futures_before = rm.futures;
+    for (int s = 0; s < 8; s++) begin
+      if (in_sop[s]) begin
+        seq = int'(in_seq[12*s+:12]);
+        kind = 0;
+        if (cfg_retry_en) begin
+          kind = rm.start(seq, nack_due, ack_due);
+          if (nack_due) oblig_add(OB_NACK, 0, MSG_BUDGET, 1, "future");
+          if (ack_due) oblig_add(OB_ACK, rm.expected, MSG_BUDGET, 1, "duplicate");
+        end
+        rm_open = 1;
+        rm_deliver = (kind == 0);
+        if (rm_deliver) begin
+          e.sop[s] = 1;
+          e.cls[3*s+:3] = in_class[3*s+:3];
+          for (int i = 0; i < 2; i++)
+            if (in_ts_valid[i] && int'(in_ts_seg[3*i+:3]) == s) begin
+              e.ts_seg[e.nts] = s;
+              e.ts_time[e.nts] = in_ts_time[80*i+:80];
+              e.ts_rc[e.nts] = int'(in_replay[2*s+:2]);
+              e.nts++;
+            end
+        end
+      end
+      if (rm_open) begin
+        if (rm_deliver) begin
+          e.segs[s] = 1;
+          e.data[128*s+:128] = in_data[128*s+:128];
+        end
+        if (in_eop[s]) begin
+          if (rm_deliver) begin
+            e.eop[s] = 1;
+            e.empty[4*s+:4] = in_empty[4*s+:4];
+            st = int'(in_status[3*s+:3]);
+            if (cfg_retry_en) begin
+              st = rm.finish(st, nack_due, advanced);
+              if (advanced) begin
+                e_changed();
+                oblig_nack_optional();
+              end
+              if (nack_due) oblig_add(OB_NACK, 0, MSG_BUDGET, 1, "corrupted end");
+              else if (uncorr && st == LM_ST_RETRY && int'(in_status[3*s+:3]) != LM_ST_RETRY) nack_permits++;
+            end
+            e.status[3*s+:3] = 3'(st);
+          end
+          rm_open = 0;
+          rm_deliver = 0;
+        end
+      end
+    end
+    if (rm.futures != futures_before) n_future_cycles++;
+    return e;
+  endfunction
+
+  function automatic void rx_compare();
+    rxexp_t e = rx_exp;
+    logic [7:0] act_sop = rx_valid ? rx_sop : 8'h00;
+    logic [7:0] act_eop = rx_valid ? rx_eop : 8'h00;
+    int nbytes;
+    bit found;
+    if (in_reset) begin
+      check(!rx_valid && rx_ts_valid == 0, "RX client beat during reset");
+      return;
+    end
+    if (rx_reset_mark) begin
+      check(mark_wanted || !cfg_retry_en, "second reset end mark");
+      check(rx_valid && rx_sop == 0 && rx_eop == 8'h01 && rx_status[2:0] == 3'(LM_ST_ERROR),
+            "reset end mark is not an end with error status on segment 0");
+      check(e.segs == 0, "reset end mark collides with frame data");
+      mark_wanted = 0;
+      n_marks++;
+      crx_open = 0;
+      return;
+    end
+    if (mark_wanted && rx_valid) check(0, "RX client beat before the reset end mark");
+    n_rx_beats_checked++;
+    check(act_sop == e.sop && act_eop == e.eop, $sformatf(
+          "client RX marks sop %02h eop %02h, expected sop %02h eop %02h", act_sop, act_eop, e.sop, e.eop));
+    if (e.segs != 0) check(rx_valid, "client RX beat missing");
+    for (int s = 0; s < 8; s++) begin
+      if (!e.segs[s]) continue;
+      nbytes = e.eop[s] ? 16 - int'(e.empty[4*s+:4]) : 16;
+      check(seg_match(rx_data[128*s+:128], e.data[128*s+:128], nbytes), $sformatf("client RX data segment %0d", s));
+      if (e.sop[s]) check(rx_class[3*s+:3] == e.cls[3*s+:3], "client RX class");
+      if (e.eop[s]) begin
+        check(rx_empty[4*s+:4] == e.empty[4*s+:4], "client RX empty count");
+        check(rx_status[3*s+:3] == e.status[3*s+:3], $sformatf(
+              "client RX status %0d, expected %0d", rx_status[3*s+:3], e.status[3*s+:3]));
+      end
+    end
+
+    // Stamps as a set, each pointing at a delivered start
+    for (int i = 0; i < 2; i++) begin
+      if (!(rx_valid && rx_ts_valid[i])) continue;
+      found = 0;
+      for (int j = 0; j < e.nts; j++)
+        if (e.ts_seg[j] == int'(rx_ts_seg[3*i+:3]) && e.ts_time[j] == rx_ts_time[80*i+:80] &&
+            e.ts_rc[j] == int'(rx_ts_replay[2*i+:2]))
+          found = 1;
+      check(found, $sformatf("RX stamp %0d on segment %0d not expected", i, rx_ts_seg[3*i+:3]));
+    end
+    for (int j = 0; j < e.nts; j++) begin
+      found = 0;
+      for (int i = 0; i < 2; i++)
+        if (rx_valid && rx_ts_valid[i] && e.ts_seg[j] == int'(rx_ts_seg[3*i+:3])) found = 1;
+      check(found, $sformatf("RX stamp for segment %0d missing", e.ts_seg[j]));
+      n_rx_ts++;
+      if (e.ts_rc[j] != 0) n_rx_ts_replayed++;
+    end
+
+    if (rx_valid) client_rx();
+  endfunction
+
+  // End to end: the client sees every partner frame once and in order
+  function automatic void client_rx();
+    int id;
+    int n;
+    int st;
+    int nbytes;
+    for (int s = 0; s < 8; s++) begin
+      if (rx_sop[s]) begin
+        check(!crx_open, "client RX start inside an open frame");
+        crx_open = 1;
+        crx_abs = crx_next;
+        crx_seg = 0;
+      end
+      if (!crx_open) continue;
+      if (!cfg_retry_en || crx_abs >= ps_ids.size()) begin
+        if (rx_eop[s]) crx_open = 0;
+        continue;
+      end
+      id = ps_ids[crx_abs];
+      n = nsegs(frames[id].len);
+      nbytes = rx_eop[s] ? 16 - int'(rx_empty[4*s+:4]) : 16;
+      if (crx_seg < n)
+        check(seg_match(rx_data[128*s+:128], seg_data(id, crx_seg), nbytes), $sformatf(
+              "client RX frame %0d segment %0d is not the next partner frame", crx_abs, crx_seg));
+      else check(0, "client RX frame longer than sent");
+      if (rx_eop[s]) begin
+        st = int'(rx_status[3*s+:3]);
+        if (st == LM_ST_RETRY) n_rx_retry++;
+        else if (crx_abs == ps_cut && st == LM_ST_ERROR) begin
+          crx_next++;
+          n_rx_error++;
+        end else begin
+          check(crx_seg == n - 1, $sformatf("client RX frame %0d delivered with %0d of %0d segments", crx_abs,
+                                            crx_seg + 1, n));
+          check(st == (frames[id].err ? LM_ST_ERROR : LM_ST_OK), $sformatf(
+                "client RX frame %0d status %0d", crx_abs, st));
+          if (st == LM_ST_ERROR) n_rx_error++;
+          else n_rx_ok++;
+          crx_next++;
+        end
+        crx_open = 0;
+      end
+      crx_seg++;
+    end
+  endfunction
+
+  function automatic void oblig_add(int kind, int need, int limit, bit mandatory, string why = "");
+    oblig_t o;
+    o.why = why;
+    if (trace_msgs) $display("trace cycle %0d: %s due (%s), E %0d outstanding %0d", cyc, kind_name(kind), why, rm.expected,
+                             rm.outstanding);
+    o.kind = kind;
+    o.need = need;
+    o.age = 0;
+    o.limit = limit;
+    o.born = cyc;
+    o.mandatory = mandatory;
+    o.uncorr = 0;
+    obl.push_back(o);
+  endfunction
+
+  function automatic bit oblig_has_before(int kind, int t);
+    foreach (obl[i]) if (obl[i].kind == kind && obl[i].born < t) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit oblig_has(int kind);
+    foreach (obl[i]) if (obl[i].kind == kind) return 1;
+    return 0;
+  endfunction
+
+  // E advanced, so a NACK for a corrupted end that has not left yet is no longer required
+  function automatic void oblig_nack_optional();
+    foreach (obl[i]) if (obl[i].kind == OB_NACK && !obl[i].uncorr) obl[i].mandatory = 0;
+  endfunction
+
+  function automatic void oblig_drop(int kind);
+    oblig_t keep[$];
+    foreach (obl[i]) if (obl[i].kind != kind) keep.push_back(obl[i]);
+    obl = keep;
+  endfunction
+
+  function automatic string kind_name(int kind);
+    case (kind)
+      OB_ACK: return "ACK";
+      OB_NACK: return "NACK";
+      OB_INIT_ACK: return "INIT_ACK";
+      OB_CR: return "credit ACK_CREDIT";
+      default: return "message";
+    endcase
+  endfunction
+
+  function automatic void back_push(logic [47:0] m, int loss);
+    back_t b;
+    if (chance(loss)) return;
+    b.at = cyc + k_back_delay;
+    b.msg = m;
+    back_q.push_back(b);
+  endfunction
+
+  // Receiver-side events of this cycle that make messages due
+  function automatic void rx_msgs_in();
+    logic [47:0] m;
+    int epoch;
+    if (!cfg_retry_en || in_reset) return;
+    for (int i = 0; i < 4; i++) begin
+      m = msg_in[48*i+:48];
+      if (!(msg_in_valid[i] && m[3:0] == 4'(LM_KIND_INIT))) continue;
+      epoch = int'(m[11:4]);
+      if (epoch != rm_epoch) begin
+        rm.init();
+        rm_epoch = epoch;
+        rm_up = 1;
+        rm_open = 0;
+        rm_deliver = 0;
+        last_n = 0;
+        last_ack_sent = 0;
+        ack_timer = 0;
+        resend_timer = 0;
+        refresh_gap = 0;
+        e_changed();
+        oblig_drop(OB_NACK);
+        oblig_drop(OB_ACK);
+        n_rx_init_expected++;
+        // A new epoch while the session is up is a link drop
+        if (txs_up) begin
+          tx_drop();
+          n_drops_model++;
+          to_unit.delete();
+          line_q.delete();
+          pr_epoch = -1;
+        end
+      end
+      if (!oblig_has(OB_INIT_ACK)) oblig_add(OB_INIT_ACK, epoch, MSG_BUDGET, 1, "INIT");
+    end
+    if (uncorr && rm_up) begin
+      oblig_add(OB_NACK, 0, MSG_BUDGET, 1, "uncorrectable");
+      obl[$].uncorr = 1;
+      rm.outstanding = 1;
+      if (nack_lat_pending < 0) nack_lat_pending = cyc;
+    end
+  endfunction
+
+  function automatic void msg_take(logic [47:0] m);
+    int kind = int'(m[3:0]);
+    int v;
+    int n;
+    oblig_t keep[$];
+    if (kind < 8) n_msg_kind[kind]++;
+    case (kind)
+      LM_KIND_ACK: begin
+        v = int'(m[15:4]);
+        check(e_recent(v, offer_start - 4), $sformatf("ACK %0d is not a recent expected number (E %0d)", v,
+                                                     rm.expected));
+        check(int'(m[18:16]) == int'(cr_class) && int'(m[34:19]) == int'(cr_count),
+              "credit half of ACK_CREDIT is not the credit unit's candidate");
+        n_cr_expected++;
+        last_ack_sent = v;
+        ack_timer = 0;
+        refresh_gap = 0;
+        foreach (obl[i])
+          if (!(obl[i].kind == OB_CR || (obl[i].kind == OB_ACK && lm_diff(v, obl[i].need) < LM_HALF)))
+            keep.push_back(obl[i]);
+        obl = keep;
+        back_push(m, k_ack_loss);
+      end
+      LM_KIND_NACK: begin
+        v = int'(m[15:4]);
+        n = int'(m[23:16]);
+        check(msg_nack, "NACK offered without the NACK flag");
+        check(n != last_n, $sformatf("loss-event number %0d repeated", n));
+        if (n != ((last_n + 1) & 8'hFF)) n_event_skips++;
+        check(e_recent(v, offer_start - 4), $sformatf("NACK for %0d, expected number is %0d", v, rm.expected));
+        if (!oblig_has_before(OB_NACK, cyc) && !(rm.outstanding && resend_timer >= int'(cfg_llr_nack_resend) - 8)) begin
+          check(nack_permits > 0, "NACK without a loss event");
+          if (nack_permits > 0) nack_permits--;
+        end
+        last_n = n;
+        // Events close to the offer may or may not be covered by this NACK
+        foreach (obl[i]) begin
+          if (obl[i].kind != OB_NACK) keep.push_back(obl[i]);
+          else if (obl[i].born >= offer_start - 2) nack_permits++;
+        end
+        obl = keep;
+        resend_timer = 0;
+        rm.outstanding = 1;
+        nack_lat_pending = -1;
+        back_push(m, k_back_loss);
+      end
+      LM_KIND_INIT: begin
+        v = int'(m[11:4]);
+        check(!txs_up, "INIT while the session is up");
+        if (v != dut_init_epoch && init_epoch_prev >= 0)
+          check(v == ((init_epoch_prev + 1) & 8'hFF), $sformatf("INIT epoch %0d after session epoch %0d", v,
+                                                                  init_epoch_prev));
+        if (v == dut_init_epoch)
+          check(init_since >= int'(cfg_llr_nack_resend) - 16, $sformatf(
+                "INIT sent again after %0d cycles", init_since));
+        dut_init_epoch = v;
+        init_wait = 0;
+        init_since = 0;
+        back_push(m, k_ack_loss);
+      end
+      LM_KIND_INIT_ACK: begin
+        v = int'(m[11:4]);
+        check(v == rm_epoch, $sformatf("INIT_ACK %0d, last INIT was %0d", v, rm_epoch));
+        check(!hold_init_ack, "INIT_ACK while the credit unit holds it");
+        oblig_drop(OB_INIT_ACK);
+        back_push(m, k_back_loss);
+      end
+      default: check(0, $sformatf("message of unknown kind %0d", kind));
+    endcase
+  endfunction
+
+  function automatic void msg_cycle();
+    logic [47:0] m = msg_data;
+    bit stall = msg_valid && !pcs_ready;
+    bit take = msg_valid && pcs_ready;
+    if (in_reset) begin
+      check(!msg_valid, "message offered during reset");
+      offering = 0;
+      return;
+    end
+    if (!cfg_retry_en) begin
+      if (take) check(m[3:0] != 4'(LM_KIND_NACK), "NACK with retry off");
+      return;
+    end
+    if (msg_valid && !offering) begin
+      offering = 1;
+      offer_start = cyc;
+    end
+    if (msg_valid) begin
+      check(msg_nack == (m[3:0] == 4'(LM_KIND_NACK)), "NACK flag does not match the message kind");
+      if (m[3:0] == 4'(LM_KIND_ACK) && cr_urgent && cr_urgent_prev)
+        check(msg_urgent, "ACK_CREDIT with an urgent credit count not marked urgent");
+      if (m[3:0] == 4'(LM_KIND_ACK) && cyc - offer_start > int'(cfg_cbf_deadline) + 4)
+        check(msg_urgent, "ACK_CREDIT waited past the deadline without asking for a slot");
+      if (m[3:0] == 4'(LM_KIND_NACK) && nack_lat_pending >= 0 && int'(m[23:16]) != last_n) begin
+        if (cyc - nack_lat_pending > nack_lat_max) nack_lat_max = cyc - nack_lat_pending;
+        nack_lat_pending = -1;
+      end
+    end
+    cr_urgent_prev = cr_urgent;
+    if (take && trace_msgs) $display("trace cycle %0d: message kind %0d fields %h urgent %0d", cyc, m[3:0], m[47:4], msg_urgent);
+    if (take) begin
+      msg_take(m);
+      offering = 0;
+    end
+
+    // Due messages must leave; stalls and other messages do not count
+    if (!stall && !take) begin
+      for (int i = 0; i < obl.size(); i++) begin
+        if (obl[i].kind == OB_INIT_ACK && hold_init_ack) continue;
+        obl[i].age++;
+      end
+    end
+    for (int i = 0; i < obl.size(); i++) begin
+      if (obl[i].mandatory && obl[i].age > obl[i].limit) begin
+        check(0, $sformatf("%s due since cycle %0d (%s, E %0d, last ACK %0d) not sent", kind_name(obl[i].kind),
+                           obl[i].born, obl[i].why, rm.expected, last_ack_sent));
+        obl[i].mandatory = 0;
+      end
+    end
+
+    // Coalescing and resend timers of the model
+    if (rm_up) begin
+      if (lm_diff(rm.expected, last_ack_sent) >= (cfg_llr_ack_frames == 0 ? 1 : int'(cfg_llr_ack_frames)) &&
+          !oblig_has(OB_ACK))
+        oblig_add(OB_ACK, (rm.expected - 1) & LM_SEQ_MASK, MSG_BUDGET, 1, "frames");
+      if (rm.expected != last_ack_sent && !oblig_has(OB_ACK)) begin
+        ack_timer++;
+        if (ack_timer >= int'(cfg_llr_ack_time)) oblig_add(OB_ACK, last_ack_sent, MSG_BUDGET + 4, 1, "timer");
+      end
+      if (rm.outstanding && !oblig_has(OB_NACK)) begin
+        resend_timer++;
+        if (resend_timer == int'(cfg_llr_nack_resend)) oblig_add(OB_NACK, 0, MSG_BUDGET + 4, 1, "resend");
+      end
+      if (!stall) refresh_gap++;
+      if (link_ok && refresh_gap == int'(cfg_llr_refresh) + 16)
+        check(0, $sformatf("no ACK_CREDIT refresh for %0d cycles", refresh_gap));
+    end
+
+    // INIT while the sender waits for INIT_ACK
+    init_since++;
+    if (!txs_up && link_ok && cyc - reset_end > 2) begin
+      init_wait++;
+      if (init_wait == int'(cfg_llr_nack_resend) + 24) check(0, "INIT not sent while the sender has no session");
+    end else init_wait = 0;
+  endfunction
+
+  // Credit unit: candidate moves on after each sent count
+  int cr_due_since = 0;
+  function automatic void cbf_cycle();
+    nx_cr_class = cr_class;
+    nx_cr_count = cr_count;
+    nx_cr_due = cr_due;
+    nx_cr_urgent = cr_urgent;
+    if (cr_sent) n_cr_seen++;
+    if (!in_reset && cfg_retry_en)
+      check(n_cr_expected - n_cr_seen <= 1 && n_cr_expected - n_cr_seen >= 0, $sformatf(
+            "credit sent pulses %0d for %0d ACK_CREDIT messages", n_cr_seen, n_cr_expected));
+    if (cr_sent) begin
+      nx_cr_class = cr_class + 1;
+      nx_cr_count = 16'($urandom);
+      nx_cr_due = 0;
+      nx_cr_urgent = 0;
+    end else if (!cr_due && rm_up && chance(2)) begin
+      nx_cr_due = 1;
+      cr_due_since = cyc;
+      oblig_add(OB_CR, 0, MSG_BUDGET, 1, "credit due");
+    end else if (cr_due && cyc - cr_due_since >= int'(cfg_cbf_deadline)) nx_cr_urgent = 1;
+    if (in_reset) begin
+      nx_cr_due = 0;
+      nx_cr_urgent = 0;
+    end
+  endfunction
+
+  // pcs takes messages at random, and urgent ones within a few cycles
+  int pcs_wait = 0;
+  function automatic void pcs_cycle();
+    pcs_wait = msg_valid && !pcs_ready ? pcs_wait + 1 : 0;
+    nx_pcs_ready = $urandom_range(0, 99) < k_pcs_ready_pct;
+    if ((msg_valid && (msg_urgent || msg_nack) && pcs_wait >= k_pcs_wait_urgent) || pcs_wait >= k_pcs_wait)
+      nx_pcs_ready = 1;
+  endfunction
+
+  // Messages from the unit reach the partners
+  function automatic void back_cycle();
+    while (back_q.size() > 0 && back_q[0].at <= cyc) begin
+      back_t b = back_q.pop_front();
+      if (b.msg[3:0] == 4'(LM_KIND_INIT)) pr_init(int'(b.msg[11:4]));
+      else ps_msg(b.msg);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------- Cycle loop
+
+  bit first_after_reset = 0;
+  bit link_ok_prev = 0;
+  logic nx_hold;
+  int hold_until = 0;
+  int lose_first_ack = 0;
+  int ready_low_run = 0;
+  int ready_low_max = 0;
+
+  function automatic void model_drop(int status);
+    if (txs_up) begin
+      tx_drop();
+      n_drops_model++;
+    end else txs_down_at = cyc;
+    pr_epoch = -1;
+    line_q.delete();
+    to_unit.delete();
+    back_q.delete();
+    if (ps_up) ps_drop(status);
+    rm_up = 0;
+    oblig_drop(OB_ACK);
+    oblig_drop(OB_NACK);
+    oblig_drop(OB_CR);
+    nack_lat_pending = -1;
+  endfunction
+
+  function automatic void model_reset();
+    tx_drop();
+    out_open = 0;
+    dut_init_epoch = -1;
+    init_epoch_prev = -1;
+    pr_epoch = -1;
+    line_q.delete();
+    to_unit.delete();
+    back_q.delete();
+    ps_cur = -1;
+    ps_abort = 0;
+    ps_up = 0;
+    ps_epoch = (ps_epoch + 1) & 8'hFF;
+    ps_init_timer = 0;
+    rm.init();
+    rm_epoch = -1;
+    rm_up = 0;
+    rm_open = 0;
+    rm_deliver = 0;
+    obl.delete();
+    last_n = 0;
+    last_ack_sent = 0;
+    crx_open = 0;
+    mark_wanted = cfg_retry_en;
+    out_hold_prev = 0;
+    n_cr_expected = 0;
+    n_cr_seen = 0;
+    nack_lat_pending = -1;
+    offering = 0;
+    stuck = 0;
+    // The partner's INIT meets the first cycle after reset
+    unit_push(lm_init(LM_KIND_INIT, ps_epoch), 0, 0);
+  endfunction
+
+  // Fragment of a frame that was in flight across the reset
+  function automatic void fragment_beat();
+    nx_in_valid = 1;
+    nx_in_data = {32{$urandom}};
+    nx_in_sop = '0;
+    nx_in_eop = 8'h04;
+    nx_in_status = '0;
+  endfunction
+
+  always @(posedge clk) begin
+    cyc++;
+    // Nothing is known before the first reset
+    if (!started) nx_hold = hold_init_ack;
+    else cycle_step();
+  end
+
+  task automatic cycle_step();
+    bit now_ok;
+    now_ok = link_up && !remote_fault;
+    if (!now_ok && link_ok_prev && !in_reset) model_drop(LM_ST_ERROR);
+    link_ok = now_ok;
+    link_ok_prev = now_ok;
+
+    if (in_reset) begin
+      check(!tx_ready && !out_valid && !out_abort, "TX side active during reset");
+    end else begin
+      tx_msgs_in();
+      rx_msgs_in();
+    end
+    tx_out_cycle();
+    if (tx_valid && tx_ready && !in_reset) cl_accept();
+    tx_timeout_cycle();
+    tx_progress_cycle();
+    rx_compare();
+    rx_exp = rx_predict();
+    msg_cycle();
+
+    // Session state against the model
+    if (cfg_retry_en && !in_reset) begin
+      if (session_up != txs_up) sess_mismatch++;
+      else sess_mismatch = 0;
+      if (sess_mismatch == DROP_SLACK + 2)
+        check(0, $sformatf("session_up is %0d where the model has %0d", session_up, txs_up));
+    end
+    if (!in_reset) begin
+      if (init_done) n_init_done++;
+      if (rx_init) n_rx_init_seen++;
+      if (link_drop) n_link_drop_seen++;
+      n_ev[0] += int'(ev_nack_sent);
+      n_ev[1] += int'(ev_nack_taken);
+      n_ev[2] += int'(ev_replay);
+      n_ev[3] += int'(ev_timeout);
+      n_ev[4] += int'(ev_dup);
+      n_ev[5] += int'(ev_future);
+      n_ev[6] += int'(ev_init);
+      n_alarm += int'(alarm_timeout);
+    end
+
+    // tx_ready with retry off and in the idle-beat case
+    ready_low_run = (tx_valid && !tx_ready && !in_reset && link_ok) ? ready_low_run + 1 : 0;
+    if (ready_low_run > ready_low_max && (cyc - reset_end > 4)) ready_low_max = ready_low_run;
+    if (!cfg_retry_en && ready_low_run == 12 && mtx_ready_run >= 8)
+      check(0, "tx_ready low for 12 cycles with retry off and mtx ready");
+
+    pr_cycle();
+    back_cycle();
+    ps_cycle();
+
+    // Next client beat
+    if (!tx_valid || tx_ready || (!in_reset && !tx_valid)) begin
+      if ((cl_traffic || cl_cur != 0 || k_idle_beats) && $urandom_range(0, 99) < k_client_pct) begin
+        cl_build();
+        nx_tx_valid = 1;
+      end else nx_tx_valid = 0;
+    end
+    nx_mtx_ready = $urandom_range(0, 99) < k_mtx_ready_pct;
+    ps_build();
+    if (first_after_reset && k_fragment) fragment_beat();
+    unit_deliver();
+    cbf_cycle();
+    pcs_cycle();
+    nx_hold = hold_init_ack;
+    if (!in_reset && cyc >= hold_until) nx_hold = 0;
+
+    if (cyc % 10000 == 0)
+      $display("progress cycle %0d: TX %0d frames taken, %0d starts, %0d replayed, %0d aborts; RX %0d ok, %0d error, %0d retry; NACKs out %0d, acted %0d; checks %0d passed, %0d failed",
+               cyc, cl_next_id - 1, n_tx_starts, n_tx_replayed, n_aborts, n_rx_ok, n_rx_error, n_rx_retry,
+               n_msg_kind[LM_KIND_NACK], n_nack_acted, passed, failed);
+    if (cyc >= watchdog) begin
+      $display("FAIL llr %s: watchdog at cycle %0d", test_name, cyc);
+      $display("0 passed, 1 failed");
+      $fatal(1);
+    end
+  endtask
+
+  always @(negedge clk) begin
+    tx_valid <= nx_tx_valid;
+    tx_data <= nx_tx_data;
+    tx_sop <= nx_tx_sop;
+    tx_eop <= nx_tx_eop;
+    tx_err <= nx_tx_err;
+    tx_empty <= nx_tx_empty;
+    tx_class <= nx_tx_class;
+    tx_ts_req <= nx_tx_ts_req;
+    tx_ts_tag <= nx_tx_ts_tag;
+    cur_meta_id <= nx_meta_id;
+    mtx_ready <= nx_mtx_ready;
+    in_valid <= nx_in_valid;
+    in_data <= nx_in_data;
+    in_sop <= nx_in_sop;
+    in_eop <= nx_in_eop;
+    in_empty <= nx_in_empty;
+    in_class <= nx_in_class;
+    in_status <= nx_in_status;
+    in_seq <= nx_in_seq;
+    in_replay <= nx_in_replay;
+    in_ts_valid <= nx_in_ts_valid;
+    in_ts_seg <= nx_in_ts_seg;
+    in_ts_time <= nx_in_ts_time;
+    msg_in_valid <= nx_msg_in_valid;
+    msg_in <= nx_msg_in;
+    nack_in_valid <= nx_nack_in_valid;
+    nack_in <= nx_nack_in;
+    uncorr <= nx_uncorr;
+    pcs_ready <= nx_pcs_ready;
+    cr_due <= nx_cr_due;
+    cr_urgent <= nx_cr_urgent;
+    cr_class <= nx_cr_class;
+    cr_count <= nx_cr_count;
+    hold_init_ack <= nx_hold;
+  end
+
+  // ---------------------------------------------------------------- Test steps
+
+  // Core reset, asserted and released a quarter cycle after an edge
+  task automatic core_reset(int cycles);
+    @(posedge clk);
+    #(PERIOD / 4);
+    rst_n = 0;
+    in_reset = 1;
+    started = 1;
+    model_reset();
+    hold_until = 1 << 30;
+    nx_hold = 1;
+    hold_init_ack = 1;
+    repeat (cycles - 1) @(posedge clk);
+    #(PERIOD / 4);
+    first_after_reset = 1;
+    @(posedge clk);
+    #(PERIOD / 4);
+    rst_n = 1;
+    in_reset = 0;
+    first_after_reset = 0;
+    reset_end = cyc;
+    hold_until = cyc + k_hold_cycles;
+  endtask
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_up(int limit);
+    int t0 = cyc;
+    while (!((txs_up || !cfg_retry_en) && ps_up) && cyc - t0 < limit) @(posedge clk);
+    check((txs_up || !cfg_retry_en) && ps_up, "sessions did not come up");
+    $display("progress cycle %0d: sessions up", cyc);
+  endtask
+
+  task automatic bring_up();
+    link_up = 1;
+    remote_fault = 0;
+    core_reset(6);
+    if (!cfg_retry_en) ps_up = 1;
+    wait_up(4000);
+  endtask
+
+  task automatic traffic(int cycles);
+    cl_traffic = 1;
+    ps_traffic = 1;
+    wait_cycles(cycles);
+  endtask
+
+  task automatic faults_off();
+    k_line_poison = 0;
+    k_line_lost = 0;
+    k_ack_loss = 0;
+    k_nack_early_loss = 0;
+    k_nack_corr_loss = 0;
+    k_nack_damage = 0;
+    k_rx_poison = 0;
+    k_rx_fcs = 0;
+    k_rx_length = 0;
+    k_rx_lost = 0;
+    k_rx_pulse = 0;
+    k_back_loss = 0;
+    k_pr_ack_hold = 0;
+    k_back_ack_hold = 0;
+  endtask
+
+  // Stop traffic and wait until every frame both ways is delivered and acknowledged
+  task automatic drain(int limit);
+    int t0 = cyc;
+    bit done = 0;
+    cl_traffic = 0;
+    ps_traffic = 0;
+    faults_off();
+    $display("progress cycle %0d: draining", cyc);
+    while (!done && cyc - t0 < limit) begin
+      @(posedge clk);
+      done = cl_cur == 0 && !tx_valid && ps_cur < 0 && crx_next == ps_ids.size() && pst.acked == ps_ids.size();
+      if (cfg_retry_en) done = done && txm.acked == sess_ids.size() && pr_abs == sess_ids.size() && !out_open;
+      else done = done && exp_next == sess_ids.size() && !out_open;
+    end
+    check(cl_cur == 0 && !tx_valid, "client TX did not finish");
+    if (cfg_retry_en) begin
+      check(pr_abs == sess_ids.size(), $sformatf("partner received %0d of %0d frames", pr_abs, sess_ids.size()));
+      check(txm.acked == sess_ids.size(), $sformatf("%0d of %0d frames acknowledged", txm.acked,
+                                                     sess_ids.size()));
+      check(pst.acked == ps_ids.size(), $sformatf("unit acknowledged %0d of %0d partner frames", pst.acked,
+                                                  ps_ids.size()));
+    end else check(exp_next == sess_ids.size(), $sformatf("%0d of %0d frames sent", exp_next, sess_ids.size()));
+    check(crx_next == ps_ids.size() || !cfg_retry_en, $sformatf("client received %0d of %0d partner frames",
+                                                              crx_next, ps_ids.size()));
+    $display("progress cycle %0d: drained after %0d cycles", cyc, cyc - t0);
+  endtask
+
+  // Directed NACK from the partner receiver, on both paths
+  task automatic partner_nack(int seq);
+    logic [47:0] m;
+    int n = prx.next_event();
+    m = lm_nack(seq, n);
+    unit_push(m, 2, 1);
+    unit_push(m, k_corr_delay, 0);
+    pr_last_nack = m;
+    pr_have_nack = 1;
+  endtask
+
+  `include "tb_llr_tests.svh"
+
+  // Event counts against the model
+  function automatic void final_checks();
+    if (!cfg_retry_en) return;
+    check(n_ev[0] == n_msg_kind[LM_KIND_NACK], $sformatf("NACK sent events %0d, NACKs taken by pcs %0d", n_ev[0],
+                                                         n_msg_kind[LM_KIND_NACK]));
+    check(n_ev[1] == n_nack_acted, $sformatf("NACK taken events %0d, model %0d", n_ev[1], n_nack_acted));
+    check(n_ev[4] == rm.dups, $sformatf("duplicate events %0d, model %0d", n_ev[4], rm.dups));
+    check(n_ev[5] == n_future_cycles, $sformatf("future events %0d, model %0d", n_ev[5], n_future_cycles));
+    check(n_ev[2] >= n_nack_acted, $sformatf("replay events %0d for %0d NACKs acted on", n_ev[2], n_nack_acted));
+    check(n_ev[3] == n_alarm, $sformatf("timeout events %0d, timeout alarms %0d", n_ev[3], n_alarm));
+    check(n_init_done == n_sessions_model, $sformatf("init done pulses %0d, sessions %0d", n_init_done,
+                                                     n_sessions_model));
+    check(n_rx_init_seen == n_rx_init_expected, $sformatf("RX init pulses %0d, new epochs %0d", n_rx_init_seen,
+                                                          n_rx_init_expected));
+    check(n_link_drop_seen == n_drops_model, $sformatf("link drop pulses %0d, model %0d", n_link_drop_seen,
+                                                       n_drops_model));
+    check(!mark_wanted, "no reset end mark after the last reset");
+  endfunction
+
+  initial begin
+    string name;
+    if (!$value$plusargs("test=%s", name)) name = "basic";
+    trace_msgs = $test$plusargs("trace");
+    test_name = name;
+    cfg_retry_en = 1;
+    cfg_llr_ack_frames = 16;
+    cfg_llr_ack_time = 128;
+    cfg_llr_replay_timeout = 3000;
+    cfg_llr_nack_resend = 800;
+    cfg_llr_refresh = 512;
+    cfg_cbf_deadline = 64;
+    link_up = 0;
+    remote_fault = 0;
+    nx_tx_valid = 0;
+    nx_in_valid = 0;
+    nx_msg_in_valid = 0;
+    nx_nack_in_valid = 0;
+    nx_uncorr = 0;
+    nx_mtx_ready = 1;
+    nx_pcs_ready = 1;
+    nx_cr_due = 0;
+    nx_cr_urgent = 0;
+    nx_cr_class = 0;
+    nx_cr_count = 0;
+    nx_hold = 0;
+    for (int i = 0; i < 8; i++) nx_meta_id[i] = 0;
+    $display("progress: test %s", test_name);
+    run_test(test_name);
+    final_checks();
+    $display("MEASURED llr %s: replay start after NACK or timeout at the unit input, worst %0d cycles, worst without back-pressure %0d cycles (plan share %0d)",
+             test_name, replay_lat_max, replay_lat_clean_max, REPLAY_SHARE);
+    $display("MEASURED llr %s: NACK offered after an uncorrectable pulse, worst %0d cycles (plan share %0d)", test_name,
+             nack_lat_max, NACK_SHARE);
+    $display("progress: %s window peak %0d frames, buffer peak %0d beats, %0d replays, %0d timeouts, %0d duplicates, %0d futures, %0d RX beats compared",
+             test_name, n_window_max, n_buf_max, n_redirects, n_timeouts_model, rm.dups, rm.futures,
+             n_rx_beats_checked);
+    $display("checks: %0d passed, %0d failed", passed, failed);
+    if (failed == 0) begin
+      $display("PASS llr %s", test_name);
+      $display("1 passed, 0 failed");
+      $finish;
+    end
+    $display("FAIL llr %s", test_name);
+    $display("0 passed, 1 failed");
+    $fatal(1);
+  end
+endmodule

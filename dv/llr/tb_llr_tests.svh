@@ -1,0 +1,446 @@
+  // Retry unit tests, one per run, chosen with +test=
+
+  task automatic fill_window(int limit);
+    int t0 = cyc;
+    int last = -1;
+    int quiet = 0;
+    k_pr_ack_hold = 1;
+    cl_traffic = 1;
+    while (cyc - t0 < limit && quiet < 200) begin
+      @(posedge clk);
+      quiet = (sess_ids.size() == last) ? quiet + 1 : 0;
+      last = sess_ids.size();
+    end
+    $display("progress cycle %0d: sender holds %0d frames in %0d beats", cyc, sess_ids.size() - txm.acked,
+             buf_beats.size());
+  endtask
+
+  task automatic release_acks();
+    k_pr_ack_hold = 0;
+    pr_send_ack();
+  endtask
+
+  task automatic randomize_knobs();
+    k_size_mode = $urandom_range(0, 3);
+    k_rx_size_mode = $urandom_range(0, 3);
+    k_client_pct = $urandom_range(60, 100);
+    k_gap_pct = $urandom_range(0, 30);
+    k_mtx_ready_pct = $urandom_range(40, 100);
+    k_pcs_ready_pct = $urandom_range(20, 100);
+    k_rx_pct = $urandom_range(50, 100);
+    k_line_delay = $urandom_range(10, 120);
+    k_early_delay = $urandom_range(4, 30);
+    k_corr_delay = k_early_delay + $urandom_range(0, 60);
+    k_back_delay = $urandom_range(10, 100);
+    k_line_poison = $urandom_range(0, 15);
+    k_line_lost = $urandom_range(0, 8);
+    k_ack_loss = $urandom_range(0, 300);
+    k_nack_early_loss = $urandom_range(0, 500);
+    k_nack_corr_loss = $urandom_range(0, 500);
+    k_nack_dup = $urandom_range(0, 500);
+    k_nack_stale = $urandom_range(0, 300);
+    k_nack_damage = $urandom_range(0, 60);
+    k_rx_poison = $urandom_range(0, 15);
+    k_rx_fcs = $urandom_range(0, 8);
+    k_rx_length = $urandom_range(0, 4);
+    k_rx_lost = $urandom_range(0, 8);
+    k_rx_pulse = $urandom_range(0, 1);
+    k_back_loss = $urandom_range(0, 200);
+    k_pr_ack_frames = $urandom_range(1, 16);
+    k_pr_ack_time = $urandom_range(16, 200);
+    cfg_llr_ack_frames = 8'($urandom_range(1, 32));
+    cfg_llr_ack_time = 16'($urandom_range(16, 300));
+    cfg_llr_refresh = 16'($urandom_range(300, 1200));
+    cfg_cbf_deadline = 16'($urandom_range(8, 100));
+  endtask
+
+  task automatic lossy_knobs();
+    k_ack_loss = 150;
+    k_nack_early_loss = 300;
+    k_nack_corr_loss = 300;
+    k_nack_dup = 300;
+    k_nack_stale = 200;
+    k_nack_damage = 40;
+    k_line_poison = 8;
+    k_line_lost = 4;
+    k_rx_poison = 8;
+    k_rx_fcs = 4;
+    k_rx_length = 2;
+    k_rx_lost = 4;
+    k_rx_pulse = 1;
+    k_back_loss = 100;
+  endtask
+
+  task automatic run_test(string name);
+    int seed;
+    int t0;
+    case (name)
+      "basic": begin
+        watchdog = 60000;
+        bring_up();
+        traffic(30000);
+        drain(8000);
+      end
+
+      // Lost ACKs and NACKs, NACK copies twice and out of order, early path ahead of ACKs
+      "lossy": begin
+        watchdog = 80000;
+        lossy_knobs();
+        bring_up();
+        traffic(50000);
+        drain(20000);
+      end
+
+      // Several wraps of the sequence numbers both ways, with losses
+      "wrap": begin
+        watchdog = 60000;
+        k_size_mode = 3;
+        k_rx_size_mode = 3;
+        k_gap_pct = 2;
+        k_line_poison = 2;
+        k_rx_poison = 2;
+        k_ack_loss = 50;
+        bring_up();
+        traffic(25000);
+        drain(10000);
+        check(tx_sess == 1 && sess_ids.size() > 3 * 4096, $sformatf("only %0d frames sent", sess_ids.size()));
+        check(ps_ids.size() > 2 * 4096, $sformatf("only %0d frames received", ps_ids.size()));
+      end
+
+      // NACK at sequence wrap with the window and replay buffer full, then a timeout replay of the full window
+      "wrap_full": begin
+        watchdog = 60000;
+        k_size_mode = 3;
+        k_gap_pct = 0;
+        k_client_pct = 100;
+        cfg_llr_replay_timeout = 20'd12000;
+        bring_up();
+        cl_traffic = 1;
+        while (sess_ids.size() < 3000) @(posedge clk);
+        fill_window(8000);
+        check(sess_ids.size() - txm.acked >= LM_WINDOW - 2 || buf_beats.size() >= LM_BUF_BEATS - 1,
+              "window or buffer not filled");
+        wait_cycles(300);
+        t0 = (txm.acked + 4095) & ~LM_SEQ_MASK;
+        if (t0 >= sess_ids.size()) t0 = txm.acked + 1000;
+        $display("progress cycle %0d: NACK for seq %0d with %0d frames outstanding", cyc, t0 & LM_SEQ_MASK,
+                 sess_ids.size() - txm.acked);
+        partner_nack(t0 & LM_SEQ_MASK);
+        wait_cycles(4000);
+        release_acks();
+        wait_cycles(3000);
+        fill_window(8000);
+        $display("progress cycle %0d: waiting for the timeout", cyc);
+        t0 = n_timeouts_model;
+        while (n_timeouts_model == t0 && cyc < watchdog - 20000) @(posedge clk);
+        wait_cycles(3000);
+        release_acks();
+        drain(10000);
+        check(n_timeouts_model > 0, "no timeout replay");
+      end
+
+      // Window limit, including a frame open at the edge of the window (M8)
+      "window", "m8": begin
+        watchdog = 60000;
+        k_gap_pct = 0;
+        k_client_pct = 100;
+        cfg_llr_replay_timeout = 20'd30000;
+        bring_up();
+        cl_force_len = 16;
+        k_pr_ack_hold = 1;
+        cl_traffic = 1;
+        while (sess_ids.size() - txm.acked < 2040 && cyc < 20000) @(posedge clk);
+        cl_force_len = 9212;
+        fill_window(6000);
+        check(sess_ids.size() - txm.acked >= 2040, "window not filled");
+        check(cl_cur != 0, "no frame open at the edge of the window");
+        wait_cycles(2000);
+        release_acks();
+        cl_force_len = 0;
+        traffic(6000);
+        drain(10000);
+      end
+
+      // Second NACK during a replay (jumbo frames, short resend at the partner)
+      "nack2": begin
+        watchdog = 80000;
+        k_size_mode = 2;
+        k_pr_resend = 150;
+        k_line_poison = 30;
+        k_nack_dup = 300;
+        bring_up();
+        traffic(40000);
+        drain(15000);
+        check(n_aborts > 0, "no ABORT seen");
+      end
+
+      // Replay timeout with every ACK lost, both directions
+      "timeout": begin
+        watchdog = 60000;
+        cfg_llr_replay_timeout = 20'd1500;
+        k_ps_timeout = 1500;
+        bring_up();
+        traffic(5000);
+        k_ack_loss = 1000;
+        $display("progress cycle %0d: every ACK lost", cyc);
+        traffic(10000);
+        k_ack_loss = 0;
+        traffic(5000);
+        drain(10000);
+        check(n_timeouts_model >= 2, $sformatf("%0d timeouts", n_timeouts_model));
+        check(n_ev[3] >= 2, $sformatf("%0d timeout events", n_ev[3]));
+        check(ps_timeouts >= 1, "partner never timed out");
+      end
+
+      // INIT with a new epoch, link down and remote fault, each in mid-traffic
+      "init": begin
+        watchdog = 80000;
+        bring_up();
+        traffic(6000);
+        $display("progress cycle %0d: partner INIT in mid-traffic", cyc);
+        ps_drop(LM_ST_RETRY);
+        ps_init_timer = k_ps_init_period;
+        wait_up(6000);
+        traffic(6000);
+        $display("progress cycle %0d: link down", cyc);
+        #(PERIOD / 4) link_up = 0;
+        wait_cycles(300);
+        link_up = 1;
+        wait_up(6000);
+        traffic(6000);
+        $display("progress cycle %0d: remote fault", cyc);
+        #(PERIOD / 4) remote_fault = 1;
+        wait_cycles(200);
+        remote_fault = 0;
+        wait_up(6000);
+        traffic(6000);
+        drain(10000);
+        check(n_drops_model == 3, $sformatf("%0d drops", n_drops_model));
+      end
+
+      // Core reset in mid-traffic with a client TX frame open
+      "reset_tx": begin
+        k_fragment = 1;
+        watchdog = 60000;
+        k_size_mode = 2;
+        bring_up();
+        traffic(8000);
+        while (cl_cur == 0) @(posedge clk);
+        $display("progress cycle %0d: core reset with client frame %0d open", cyc, cl_cur);
+        core_reset(5);
+        wait_up(6000);
+        traffic(8000);
+        drain(10000);
+      end
+
+      // Core reset in the middle of a 9,216-byte frame on the client RX bus (M2)
+      "reset_rx", "m2": begin
+        k_fragment = 1;
+        watchdog = 60000;
+        k_rx_size_mode = 2;
+        k_hold_cycles = 200;
+        bring_up();
+        traffic(8000);
+        while (!crx_open) @(posedge clk);
+        $display("progress cycle %0d: core reset with client RX frame %0d open", cyc, crx_abs);
+        core_reset(5);
+        wait_up(6000);
+        traffic(8000);
+        drain(10000);
+        check(n_marks == 2, $sformatf("%0d reset end marks", n_marks));
+      end
+
+      // Window of 2,048 frames at wrap: every replayed frame is a duplicate (M1)
+      "m1": begin
+        watchdog = 60000;
+        k_rx_size_mode = 3;
+        k_gap_pct = 0;
+        k_rx_pct = 100;
+        k_ps_window = 2048;
+        k_ps_timeout = 1 << 30;
+        bring_up();
+        ps_traffic = 1;
+        while (ps_ids.size() < 3000) @(posedge clk);
+        k_back_ack_hold = 1;
+        while (ps_ids.size() - pst.acked < 2048 && cyc < 30000) @(posedge clk);
+        wait_cycles(500);
+        t0 = rm.dups;
+        $display("progress cycle %0d: partner replays %0d frames from seq %0d, E %0d", cyc,
+                 ps_ids.size() - pst.acked, pst.acked & LM_SEQ_MASK, rm.expected);
+        ps_redirect(pst.acked);
+        wait_cycles(3000);
+        check(rm.dups - t0 >= 2048, $sformatf("%0d duplicates", rm.dups - t0));
+        k_back_ack_hold = 0;
+        k_ps_timeout = 6000;
+        drain(10000);
+      end
+
+      // INIT_ACK held after a core reset until the credit unit releases it (M3)
+      "m3": begin
+        watchdog = 40000;
+        k_hold_cycles = 2500;
+        bring_up();
+        traffic(5000);
+        drain(6000);
+      end
+
+      // Uncorrectable codeword in a 9,216-byte frame, NACK on both paths and a resend during the replay (M4)
+      "m4": begin
+        watchdog = 60000;
+        k_size_mode = 2;
+        k_rx_size_mode = 2;
+        k_pr_resend = 100;
+        cfg_llr_nack_resend = 100;
+        bring_up();
+        poison_plan.push_back(3 * 16);
+        poison_plan.push_back(9 * 16);
+        ps_fault_plan.push_back(4 * 16);
+        ps_fault_kind.push_back(1);
+        ps_fault_plan.push_back(12 * 16);
+        ps_fault_kind.push_back(1);
+        traffic(12000);
+        drain(12000);
+        check(n_aborts > 0, "no ABORT on the TX side");
+        check(n_rx_retry > 0, "no RETRY delivery on the RX side");
+      end
+
+      // First ACK_CREDIT lost after bring-up: the refresh repairs it (M5)
+      "m5": begin
+        watchdog = 30000;
+        k_ps_timeout = 1 << 30;
+        cfg_llr_refresh = 600;
+        bring_up();
+        k_ack_loss = 1000;
+        ps_traffic = 1;
+        while (ps_ids.size() < 3) @(posedge clk);
+        ps_traffic = 0;
+        wait_cycles(300);
+        k_ack_loss = 0;
+        t0 = cyc;
+        while (pst.acked != ps_ids.size() && cyc - t0 < 2000) @(posedge clk);
+        check(pst.acked == ps_ids.size(), "refresh did not repair the lost ACK");
+        $display("progress cycle %0d: partner acknowledged after %0d cycles", cyc, cyc - t0);
+        drain(4000);
+      end
+
+      // NACK and an ACK covering the NACKed frame in one cycle, with a client beat (M6)
+      "m6": begin
+        watchdog = 40000;
+        k_client_pct = 100;
+        bring_up();
+        for (int round = 0; round < 20; round++) begin
+          k_pr_ack_hold = 1;
+          cl_traffic = 1;
+          wait_cycles(200);
+          t0 = txm.acked + 2;
+          if (t0 + 6 < pr_abs) begin
+            unit_push(lm_nack(t0 & LM_SEQ_MASK, prx.next_event()), 3, 1);
+            unit_push(lm_ack((t0 + 5) & LM_SEQ_MASK, 0, 0), 3, 0);
+          end
+          wait_cycles(100);
+          release_acks();
+          wait_cycles(300);
+        end
+        drain(10000);
+        check(n_nack_acted >= 10, $sformatf("%0d NACKs acted on", n_nack_acted));
+      end
+
+      // Idle client beats longer than the buffer with nothing outstanding (M7)
+      "m7": begin
+        watchdog = 30000;
+        bring_up();
+        k_idle_beats = 1;
+        ready_low_max = 0;
+        wait_cycles(3000);
+        check(ready_low_max <= 2, $sformatf("tx_ready low for %0d cycles on idle beats", ready_low_max));
+        check(n_tx_taken > 2048, $sformatf("only %0d idle beats taken", n_tx_taken));
+        k_idle_beats = 0;
+        traffic(4000);
+        drain(6000);
+      end
+
+      // Replayed copy of a lost frame lost again: the second NACK replays at once (R3)
+      "r3": begin
+        watchdog = 40000;
+        cfg_llr_replay_timeout = 20'd60000;
+        k_ps_timeout = 1 << 30;
+        bring_up();
+        for (int f = 5; f < 200; f += 37) begin
+          lose_plan.push_back(f * 16);
+          lose_plan.push_back(f * 16 + 1);
+          ps_fault_plan.push_back(f * 16);
+          ps_fault_kind.push_back(4);
+          ps_fault_plan.push_back(f * 16 + 1);
+          ps_fault_kind.push_back(4);
+        end
+        traffic(10000);
+        drain(8000);
+        check(n_timeouts_model == 0, "timeout needed");
+      end
+
+      // Time-stamped frames replayed twice keep their replay count with the stamp (R5)
+      "r5": begin
+        watchdog = 30000;
+        cl_force_ts = 1;
+        ps_force_ts = 1;
+        bring_up();
+        for (int f = 5; f < 100; f += 23) begin
+          poison_plan.push_back(f * 16);
+          poison_plan.push_back(f * 16 + 1);
+          ps_fault_plan.push_back(f * 16);
+          ps_fault_kind.push_back(1);
+          ps_fault_plan.push_back(f * 16 + 1);
+          ps_fault_kind.push_back(1);
+        end
+        traffic(8000);
+        drain(8000);
+        check(n_rx_ts_replayed > 0, "no stamp of a replayed copy delivered");
+      end
+
+      // 32 NACK copies, 31 of them late on the early path: one replay per NACK (R6)
+      "r6": begin
+        watchdog = 40000;
+        k_nack_r6 = 1;
+        k_line_poison = 20;
+        bring_up();
+        traffic(15000);
+        drain(8000);
+        check(n_nack_acted > 0, "no NACK acted on");
+      end
+
+      // Retry off: both directions pass through
+      "retry_off": begin
+        watchdog = 30000;
+        cfg_retry_en = 0;
+        k_rx_poison = 20;
+        k_rx_fcs = 10;
+        bring_up();
+        traffic(10000);
+        drain(4000);
+      end
+
+      default: begin
+        if ($sscanf(name, "rand%d", seed) == 1) begin
+          watchdog = 120000;
+          randomize_knobs();
+          $display("progress: knobs size %0d/%0d mtx %0d%% pcs %0d%% delays %0d/%0d/%0d/%0d losses ack %0d nack %0d/%0d",
+                   k_size_mode, k_rx_size_mode, k_mtx_ready_pct, k_pcs_ready_pct, k_line_delay, k_early_delay,
+                   k_corr_delay, k_back_delay, k_ack_loss, k_nack_early_loss, k_nack_corr_loss);
+          bring_up();
+          traffic(20000);
+          if (seed % 2 == 0) begin
+            $display("progress cycle %0d: core reset", cyc);
+            k_fragment = 1;
+            core_reset(4);
+            wait_up(8000);
+          end
+          traffic(20000);
+          drain(30000);
+        end else begin
+          $display("FAIL llr %s: unknown test", name);
+          $display("0 passed, 1 failed");
+          $fatal(1);
+        end
+      end
+    endcase
+  endtask

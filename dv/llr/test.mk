@@ -1,0 +1,46 @@
+# Retry unit test
+
+LLR_OUT := $(BUILD)/llr
+LLR_SEED ?= 3
+LLR_CASES := basic lossy wrap wrap_full window nack2 timeout init reset_tx reset_rx \
+	m1 m3 m4 m5 m6 m7 r3 r5 r6 retry_off rand1 rand2 rand3 rand4
+LLR_CHECKER := $(wildcard dv/llr/bd_llr_checker.sv dv/llr/bind_llr.sv)
+LLR_SOURCES := $(shell cat rtl/llr/llr.f 2>/dev/null) $(LLR_CHECKER) dv/llr/tb_llr.sv
+LLR_DEPS := $(LLR_SOURCES) dv/llr/bd_llr_model.svh dv/llr/tb_llr_tests.svh dv/llr/test.mk \
+	$(wildcard rtl/include/*.vh)
+
+.PHONY: test-llr $(addprefix test-llr-,$(LLR_CASES))
+
+$(LLR_OUT)/obj/Vtb_llr: $(LLR_DEPS)
+	@mkdir -p $(LLR_OUT)
+	@echo "test-llr: building with Verilator"
+	verilator --binary --timing --assert --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+	  -Irtl/include -Idv/llr --timescale 1ns/1ps --top-module tb_llr -Mdir $(LLR_OUT)/obj \
+	  --build-jobs 2 -MAKEFLAGS OPT_FAST=-O2 $(LLR_SOURCES) > $(LLR_OUT)/build.log 2>&1 || \
+	  { tail -40 $(LLR_OUT)/build.log; echo "FAIL test-llr: build failed"; echo '0 passed, 1 failed'; exit 1; }
+
+# Each case runs from random initial state on its own fixed seed
+$(addprefix test-llr-,$(LLR_CASES)): test-llr-%: $(LLR_OUT)/obj/Vtb_llr
+	@seed=$$(echo $* | sed -n 's/^rand//p'); [ -n "$$seed" ] || seed=$(LLR_SEED); \
+	echo "test-llr-$*: $(LLR_OUT)/obj/Vtb_llr +test=$* +verilator+rand+reset+2 +verilator+seed+$$seed"; \
+	{ $(LLR_OUT)/obj/Vtb_llr +test=$* +verilator+rand+reset+2 +verilator+seed+$$seed 2>&1; \
+	  echo $$? > $(LLR_OUT)/$*.status; } | tee $(LLR_OUT)/$*.log; \
+	status=$$(cat $(LLR_OUT)/$*.status); \
+	if [ $$status -ne 0 ] && ! grep -qE '^FAIL llr' $(LLR_OUT)/$*.log; then \
+	  echo "FAIL llr $*: simulation stopped with status $$status before its summary"; \
+	fi; \
+	exit $$status
+
+# A failing case listed in the known issues is reported and not counted
+test-llr: $(LLR_OUT)/obj/Vtb_llr
+	@pass=0; fail=0; known=0; \
+	for c in $(LLR_CASES); do \
+	  if $(MAKE) --no-print-directory test-llr-$$c > $(LLR_OUT)/$$c.out 2>&1; then pass=$$((pass+1)); \
+	  elif grep -q "^test-llr-$$c " dv/known_issues.txt; then known=$$((known+1)); \
+	    echo "KNOWN test-llr-$$c: $$(grep "^test-llr-$$c " dv/known_issues.txt | cut -d' ' -f2-)"; \
+	  else fail=$$((fail+1)); fi; \
+	  grep -hE '^(PASS|FAIL|MEASURED)' $(LLR_OUT)/$$c.out; \
+	done; \
+	echo "test-llr: $$known known issues"; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
