@@ -432,3 +432,180 @@ Known issues
        but local fault clears at alignment, so frames that arrive in between are
        lost. The tests wait one marker period after link-up. At N = 8,192 that
        window is up to 44,565 cycles.
+
+Retry unit testbench
+--------------------
+
+The retry unit has its own testbench, ``dv/llr/tb_llr.sv``, written from the
+retry and credit protocol description and the interface description without
+reading the unit's RTL. It drives every port of one ``bd_llr`` at full rate and
+models both ends around it. On the TX side a client driver sends random frames of
+1 to 9,212 bytes under the segment rules, and a partner receiver takes what the
+unit sends toward the MAC, drops or poisons frames on a modelled line, and
+answers with ACK and NACK words on the early and the corrected path. On the RX
+side a partner sender produces MAC-format beats with sequence numbers, replay
+counts, statuses and time stamps, replays on the unit's own NACKs and timeouts,
+and loses, poisons or damages frames. A credit-unit stand-in offers counts and a
+PCS stand-in takes messages with random back-pressure.
+
+Expected values come from the reference model ``dv/llr/bd_llr_model.svh`` (the
+receiver's sequence check, end-status mapping and loss events, and the sender's
+ACK and NACK acceptance), applied to exactly what the unit sees at its inputs.
+The testbench checks:
+
+* every START toward the MAC against the next frame of the client, a replay
+  target or a skip over acknowledged frames, with its replay count, class, stamp
+  request and data, and every ABORT against a NACK or timeout,
+* the window (2,047 frames) and the replay buffer (1,024 beats) at every client
+  beat taken, and that ``tx_ready`` returns once both have room and no replay
+  runs,
+* every client RX beat one cycle after its MAC beat: starts, ends, data, class,
+  status, stamps and their replay counts, with duplicates and future frames
+  removed whole, and zero data in the other segments,
+* end to end, that the partner receiver and the RX client see every frame
+  exactly once and in order within a session,
+* every message offered to the PCS: kind, fields, the NACK flag, a new
+  loss-event number, ACK and NACK values that the receiver's expected number
+  had, the credit half equal to the credit unit's candidate, urgency, and that
+  every due ACK, NACK, INIT_ACK and credit count leaves within 8 cycles that are
+  not stalled by the PCS,
+* the replay start within 8 cycles of a NACK at the unit's input that the model
+  acts on, and within 16 cycles of the model's replay timeout,
+* the session, drop, init and event outputs against the model's counts, and the
+  end mark as the first RX beat after every reset.
+
+Every test starts from random initial state (``--x-initial unique`` and
+``+verilator+rand+reset+2``) with assertions on, including the designer's bound
+checker ``dv/llr/bd_llr_checker.sv``. It has a cycle watchdog, prints a progress
+line every 10,000 cycles, and ends with ``PASS llr <test>`` or ``FAIL llr
+<test>``, a ``MEASURED`` line for the replay and NACK latencies and a ``cover``
+line with the counts of the cover points below. Each core reset is asserted and
+released a quarter cycle after a clock edge, and the first cycle after it carries
+a client beat, the partner's INIT and, in the reset tests, the tail of a frame
+that was in flight across the reset.
+
+You run every test with ``make test-llr`` and one with ``make
+test-llr-<test>``. The tests use seed 3, and ``rand<N>`` uses seed N. Add
+``+trace`` to the simulator command line printed in ``build/llr/<test>.log`` to
+see every message, START, ABORT and due message.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 50 34
+
+   * - Test
+     - Stimulus
+     - Covers
+   * - ``basic``
+     - Mixed sizes both ways, clean channel, back-pressure from the MAC and PCS
+     - Numbering, delivery, ACK coalescing, refresh, credit half
+   * - ``lossy``
+     - ACKs lost, NACK copies lost on either path, doubled, stale and damaged,
+       frames lost and poisoned both ways, stray uncorrectable pulses
+     - Lossy and corrupting message channel, early path ahead of ACKs
+   * - ``wrap``
+     - More than 12,000 small frames each way with losses
+     - Sequence wrap, several times
+   * - ``wrap_full``
+     - ACKs withheld until the window and buffer are full across the wrap, a
+       NACK for the frame at the wrap, then a timeout replay of the full window
+     - NACK at wrap with the replay buffer full, timeout
+   * - ``window``, ``m8``
+     - ACKs withheld, 2,040 one-segment frames, then a jumbo frame open at the
+       edge of the window
+     - Window limit (M8)
+   * - ``nack2``
+     - Jumbo frames, poisoned often, partner NACK resend of 150 cycles
+     - Second NACK during a replay (DR-01)
+   * - ``timeout``
+     - Every ACK lost for 10,000 cycles both ways
+     - Replay timeout, duplicates acknowledged again
+   * - ``init``
+     - Partner INIT with a new epoch, link down, remote fault, each in traffic
+     - INIT in mid-traffic, drops
+   * - ``reset_tx``, ``reset_rx``, ``m2``
+     - Core reset with a client TX jumbo frame open, or in a 9,216-byte frame on
+       the client RX bus
+     - Reset in mid-traffic on TX and RX, first cycle after reset (M2)
+   * - ``m1``
+     - Partner window of 2,048 frames across the wrap, ACKs withheld, full replay
+     - d = 2,048 is a duplicate, ACK sent again (M1)
+   * - ``m3``
+     - INIT_ACK held 2,500 cycles after the reset
+     - INIT_ACK withheld until the hold ends (M3)
+   * - ``m4``
+     - Uncorrectable codeword in 9,216-byte frames both ways, NACK resend of 100
+       cycles so that a resend arrives during the replay
+     - ABORT gives RETRY without NACK, exactly once delivery (M4)
+   * - ``m5``
+     - First ACK_CREDIT lost after bring-up, partner timeout disabled
+     - Refresh repairs the lost ACK (M5)
+   * - ``m6``
+     - NACK and an ACK covering the NACKed frame in one cycle with a client beat
+     - Replay runs and no segment is lost (M6)
+   * - ``m7``
+     - Idle client beats for 3,000 cycles with nothing outstanding
+     - ``tx_ready`` stays high (M7)
+   * - ``r3``
+     - A frame and its replayed copy lost, both ways, timeout disabled
+     - Second NACK replays at once (R3)
+   * - ``r5``
+     - Every frame stamped, frames poisoned on their first two transmissions
+     - Replay count 2 on the accepted copy and its stamp (R5)
+   * - ``r6``
+     - Every NACK as 32 corrected copies, four a cycle, and a late early copy
+     - One replay per NACK (R6)
+   * - ``retry_off``
+     - Retry off, poisoned and FCS-error frames
+     - Pass-through both ways, statuses unchanged
+   * - ``rand1`` to ``rand4``
+     - Random sizes, rates, delays and fault rates; ``rand2`` and ``rand4`` also
+       reset the core in traffic
+     - Random mix on fixed seeds
+
+Cover points
+~~~~~~~~~~~~
+
+The ``cover`` line of each test counts these events. A count is printed only
+when it is not zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Cover point
+     - Event
+   * - ``nack_acted_early_path``, ``nack_acted_corrected_path``
+     - The copy that made the model act came from that path
+   * - ``nack_copy_ignored``
+     - A NACK copy with a loss-event number already acted on
+   * - ``nack_during_replay``
+     - A NACK acted on while a replay is due or running
+   * - ``ack_and_nack_same_cycle``
+     - An ACK and a NACK reach the unit in one cycle
+   * - ``abort_with_frame_open``, ``abort_without_frame_open``
+     - ABORT toward the MAC with and without an open frame
+   * - ``frame_sent_three_times``
+     - A frame leaves with replay count 2
+   * - ``tx_sequence_wrap``
+     - A new frame with sequence number 0 after the first session frame
+   * - ``tx_two_ends_in_beat``, ``rx_two_ends_delivered``
+     - Two frame ends in one beat toward the MAC and to the client
+   * - ``rx_line_status_<s>``
+     - A frame taken in sequence ends with MAC status s (0 to 5)
+   * - ``rx_duplicate_at_2048``, ``rx_future_at_2047``
+     - A START exactly 2,048 behind or 2,047 ahead of E
+   * - ``rx_stamp_moved_to_position_0``
+     - The first of two stamps is dropped and the second delivered
+   * - ``rx_beat_all_starts_dropped``
+     - Every start of a beat is a duplicate or future frame
+   * - ``retry_with_stamp``
+     - A frame delivered with RETRY status in a beat with a stamp
+   * - ``ack_credit_urgent``, ``ack_across_wrap``
+     - ACK_CREDIT asking for a slot, and an ACK that wraps past 0
+   * - ``init_same_epoch``, ``rx_init_new_epoch``
+     - INIT answered again, INIT with a new epoch
+   * - ``window_full``, ``buffer_full``
+     - The window reaches 2,045 frames, the buffer 1,023 beats
+   * - ``link_drop``, ``reset_end_mark``, ``timeout_replay``
+     - Drops, reset end marks and timeout replays of the model

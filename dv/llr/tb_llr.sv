@@ -14,7 +14,7 @@ module tb_llr;
   localparam int DROP_SLACK = 3;
 
   bit clk = 0;
-  logic rst_n = 1;
+  logic rst_n = 0;
   always #(PERIOD / 2) clk = ~clk;
 
   // Configuration
@@ -468,6 +468,7 @@ module tb_llr;
   int replay_lat_max = -1;
   int replay_lat_clean_max = -1;
   int n_redirects = 0;
+  int cov[string];
   int n_nack_acted = 0;
   int n_timeouts_model = 0;
   int n_tx_taken = 0;
@@ -523,7 +524,10 @@ module tb_llr;
   function automatic void cl_accept();
     int touched = -1;
     int id;
+    bit remnant_beat = 0;
     n_tx_taken++;
+    // A beat that finishes a frame started before the drop may also start one
+    if (cur_meta_id[0] != 0 && !tx_sop[0]) remnant_beat = 1;
     for (int s = 0; s < 8; s++) begin
       id = cur_meta_id[s];
       if (id == 0) continue;
@@ -541,7 +545,7 @@ module tb_llr;
           end
         end else begin
           sess_of[id] = -1;
-          check(cyc - txs_down_at <= DROP_SLACK, "client frame taken while the sender has no session");
+          check(cyc - txs_down_at <= DROP_SLACK || remnant_beat, "client frame taken while the sender has no session");
         end
       end
       if (sess_of.exists(id) && sess_of[id] == tx_sess && (txs_up || !cfg_retry_en)) begin
@@ -659,6 +663,8 @@ module tb_llr;
             "seq %0d sent with replay count %0d, expected %0d", seq, rc, txcount[found] & 3));
     else check(rc == 0, "replay count not zero with retry off");
     out_replaying = txcount[found] > 0;
+    if (txcount[found] == 2) cov["frame_sent_three_times"]++;
+    if (found > 0 && (found & LM_SEQ_MASK) == 0 && txcount[found] == 0) cov["tx_sequence_wrap"]++;
     if (txcount[found] > 0) n_tx_replayed++;
     txcount[found]++;
     check(out_class[3*s+:3] == 3'(frames[id].cls), "class of a frame to mtx");
@@ -715,10 +721,13 @@ module tb_llr;
       check(cfg_retry_en, "ABORT with retry off");
       check(redir.size() > 0 || !txs_up || cyc - txs_down_at <= DROP_SLACK, "ABORT without a NACK or timeout");
       if (out_open && out_abs >= 0) line_event(out_abs, 2);
+      if (out_open) cov["abort_with_frame_open"]++;
+      else cov["abort_without_frame_open"]++;
       out_open = 0;
       abort_seen = 1;
     end
 
+    if (out_valid && mtx_ready && $countones(out_eop) == 2) cov["tx_two_ends_in_beat"]++;
     if (out_valid && mtx_ready) begin
       for (int s = 0; s < 8; s++) begin
         if (out_sop[s]) begin
@@ -767,8 +776,12 @@ module tb_llr;
     while (buf_beats.size() > 0 && buf_beats[0] < txm.acked) void'(buf_beats.pop_front());
   endfunction
 
-  function automatic void tx_nack_in(logic [47:0] m);
+  function automatic void tx_nack_in(logic [47:0] m, bit early);
     int t = txm.take_nack(int'(m[15:4]), int'(m[23:16]));
+    if (t < 0) cov["nack_copy_ignored"]++;
+    else if (early) cov["nack_acted_early_path"]++;
+    else cov["nack_acted_corrected_path"]++;
+    if (t >= 0 && (redir.size() > 0 || out_replaying)) cov["nack_during_replay"]++;
     if (trace_msgs) $display("trace cycle %0d: NACK in seq %0d event %0d, A %0d N %0d, acted %0d", cyc, m[15:4], m[23:16],
                              txm.acked & LM_SEQ_MASK, sess_ids.size() & LM_SEQ_MASK, t >= 0);
     if (t < 0) return;
@@ -787,10 +800,19 @@ module tb_llr;
         tx_new_session();
     end
     if (!txs_up || cyc == txs_up_at) return;
-    if (nack_in_valid && nack_in[3:0] == 4'(LM_KIND_NACK)) tx_nack_in(nack_in);
+    if (nack_in_valid && nack_in[3:0] == 4'(LM_KIND_NACK)) tx_nack_in(nack_in, 1);
+    begin
+      bit have_ack = 0;
+      bit have_nack = nack_in_valid;
+      for (int i = 0; i < 4; i++) begin
+        if (msg_in_valid[i] && msg_in[48*i+:4] == 4'(LM_KIND_ACK)) have_ack = 1;
+        if (msg_in_valid[i] && msg_in[48*i+:4] == 4'(LM_KIND_NACK)) have_nack = 1;
+      end
+      if (have_ack && have_nack) cov["ack_and_nack_same_cycle"]++;
+    end
     for (int i = 0; i < 4; i++) begin
       m = msg_in[48*i+:48];
-      if (msg_in_valid[i] && m[3:0] == 4'(LM_KIND_NACK)) tx_nack_in(m);
+      if (msg_in_valid[i] && m[3:0] == 4'(LM_KIND_NACK)) tx_nack_in(m, 0);
     end
     for (int i = 0; i < 4; i++) begin
       m = msg_in[48*i+:48];
@@ -1236,6 +1258,8 @@ module tb_llr;
   bit rm_up = 0;
   bit rm_open = 0;
   bit rm_deliver = 0;
+  bit rm_cut = 0;
+  bit crx_cut = 0;
   typedef struct {
     logic [7:0] sop;
     logic [7:0] eop;
@@ -1310,10 +1334,13 @@ module tb_llr;
       if (in_sop[s]) begin
         seq = int'(in_seq[12*s+:12]);
         kind = 0;
-        if (cfg_retry_en) begin
+        if (cfg_retry_en && !rm_up) kind = 3;
+        else if (cfg_retry_en) begin
           kind = rm.start(seq, nack_due, ack_due);
           if (nack_due) oblig_add(OB_NACK, 0, MSG_BUDGET, 1, "future");
           if (ack_due) oblig_add(OB_ACK, rm.expected, MSG_BUDGET, 1, "duplicate");
+          if (kind == 2 && lm_diff(seq, rm.expected) == LM_HALF) cov["rx_duplicate_at_2048"]++;
+          if (kind == 1 && lm_diff(seq, rm.expected) == LM_WINDOW) cov["rx_future_at_2047"]++;
         end
         rm_open = 1;
         rm_deliver = (kind == 0);
@@ -1339,7 +1366,8 @@ module tb_llr;
             e.eop[s] = 1;
             e.empty[4*s+:4] = in_empty[4*s+:4];
             st = int'(in_status[3*s+:3]);
-            if (cfg_retry_en) begin
+            if (cfg_retry_en && rm_cut) st = LM_ST_ERROR;
+            else if (cfg_retry_en) begin
               st = rm.finish(st, nack_due, advanced);
               if (advanced) begin
                 e_changed();
@@ -1349,13 +1377,18 @@ module tb_llr;
               else if (uncorr && st == LM_ST_RETRY && int'(in_status[3*s+:3]) != LM_ST_RETRY) nack_permits++;
             end
             e.status[3*s+:3] = 3'(st);
+            if (cfg_retry_en) cov[$sformatf("rx_line_status_%0d", in_status[3*s+:3])]++;
           end
           rm_open = 0;
           rm_deliver = 0;
+          rm_cut = 0;
         end
       end
     end
     if (rm.futures != futures_before) n_future_cycles++;
+    if ($countones(e.eop) == 2) cov["rx_two_ends_delivered"]++;
+    if (in_ts_valid == 2'b11 && e.nts == 1) cov["rx_stamp_moved_to_position_0"]++;
+    if (in_sop != 0 && e.sop == 0 && cfg_retry_en && rm_up) cov["rx_beat_all_starts_dropped"]++;
     return e;
   endfunction
 
@@ -1370,7 +1403,7 @@ module tb_llr;
       return;
     end
     if (rx_reset_mark) begin
-      check(mark_wanted || !cfg_retry_en, "second reset end mark");
+      check(mark_wanted, "second reset end mark");
       check(rx_valid && rx_sop == 0 && rx_eop == 8'h01 && rx_status[2:0] == 3'(LM_ST_ERROR),
             "reset end mark is not an end with error status on segment 0");
       check(e.segs == 0, "reset end mark collides with frame data");
@@ -1385,7 +1418,10 @@ module tb_llr;
           "client RX marks sop %02h eop %02h, expected sop %02h eop %02h", act_sop, act_eop, e.sop, e.eop));
     if (e.segs != 0) check(rx_valid, "client RX beat missing");
     for (int s = 0; s < 8; s++) begin
-      if (!e.segs[s]) continue;
+      if (!e.segs[s]) begin
+        if (rx_valid) check(rx_data[128*s+:128] == '0, $sformatf("client RX segment %0d without frame data is not zero", s));
+        continue;
+      end
       nbytes = e.eop[s] ? 16 - int'(e.empty[4*s+:4]) : 16;
       check(seg_match(rx_data[128*s+:128], e.data[128*s+:128], nbytes), $sformatf("client RX data segment %0d", s));
       if (e.sop[s]) check(rx_class[3*s+:3] == e.cls[3*s+:3], "client RX class");
@@ -1445,8 +1481,9 @@ module tb_llr;
       else check(0, "client RX frame longer than sent");
       if (rx_eop[s]) begin
         st = int'(rx_status[3*s+:3]);
+        if (st == LM_ST_RETRY && rx_ts_valid != 0) cov["retry_with_stamp"]++;
         if (st == LM_ST_RETRY) n_rx_retry++;
-        else if (crx_abs == ps_cut && st == LM_ST_ERROR) begin
+        else if ((crx_abs == ps_cut || crx_cut) && st == LM_ST_ERROR) begin
           crx_next++;
           n_rx_error++;
         end else begin
@@ -1459,6 +1496,7 @@ module tb_llr;
           crx_next++;
         end
         crx_open = 0;
+        crx_cut = 0;
       end
       crx_seg++;
     end
@@ -1527,6 +1565,7 @@ module tb_llr;
       m = msg_in[48*i+:48];
       if (!(msg_in_valid[i] && m[3:0] == 4'(LM_KIND_INIT))) continue;
       epoch = int'(m[11:4]);
+      if (epoch == rm_epoch) cov["init_same_epoch"]++;
       if (epoch != rm_epoch) begin
         rm.init();
         rm_epoch = epoch;
@@ -1570,6 +1609,8 @@ module tb_llr;
     case (kind)
       LM_KIND_ACK: begin
         v = int'(m[15:4]);
+        if (msg_urgent) cov["ack_credit_urgent"]++;
+        if (v < last_ack_sent && v < 100 && last_ack_sent > 3900) cov["ack_across_wrap"]++;
         check(e_recent(v, offer_start - 4), $sformatf("ACK %0d is not a recent expected number (E %0d)", v,
                                                      rm.expected));
         check(int'(m[18:16]) == int'(cr_class) && int'(m[34:19]) == int'(cr_count),
@@ -1651,6 +1692,7 @@ module tb_llr;
     end
     if (msg_valid) begin
       check(msg_nack == (m[3:0] == 4'(LM_KIND_NACK)), "NACK flag does not match the message kind");
+      if (m[3:0] != 4'(LM_KIND_ACK)) check(msg_urgent, $sformatf("message of kind %0d does not ask for a slot", m[3:0]));
       if (m[3:0] == 4'(LM_KIND_ACK) && cr_urgent && cr_urgent_prev)
         check(msg_urgent, "ACK_CREDIT with an urgent credit count not marked urgent");
       if (m[3:0] == 4'(LM_KIND_ACK) && cyc - offer_start > int'(cfg_cbf_deadline) + 4)
@@ -1773,6 +1815,8 @@ module tb_llr;
     to_unit.delete();
     back_q.delete();
     if (ps_up) ps_drop(status);
+    if (rm_open && rm_deliver) rm_cut = 1;
+    if (crx_open) crx_cut = 1;
     rm_up = 0;
     oblig_drop(OB_ACK);
     oblig_drop(OB_NACK);
@@ -1803,7 +1847,7 @@ module tb_llr;
     last_n = 0;
     last_ack_sent = 0;
     crx_open = 0;
-    mark_wanted = cfg_retry_en;
+    mark_wanted = 1;
     out_hold_prev = 0;
     n_cr_expected = 0;
     n_cr_seen = 0;
@@ -1857,6 +1901,11 @@ module tb_llr;
       else sess_mismatch = 0;
       if (sess_mismatch == DROP_SLACK + 2)
         check(0, $sformatf("session_up is %0d where the model has %0d", session_up, txs_up));
+    end
+    if (!cfg_retry_en && !in_reset) begin
+      if (session_up != link_ok) sess_mismatch++;
+      else sess_mismatch = 0;
+      if (sess_mismatch == DROP_SLACK + 2) check(0, "session_up does not follow the link with retry off");
     end
     if (!in_reset) begin
       if (init_done) n_init_done++;
@@ -2070,6 +2119,7 @@ module tb_llr;
     check(n_link_drop_seen == n_drops_model, $sformatf("link drop pulses %0d, model %0d", n_link_drop_seen,
                                                        n_drops_model));
     check(!mark_wanted, "no reset end mark after the last reset");
+    check(n_marks > 0, "no reset end mark");
   endfunction
 
   initial begin
@@ -2109,14 +2159,26 @@ module tb_llr;
     $display("progress: %s window peak %0d frames, buffer peak %0d beats, %0d replays, %0d timeouts, %0d duplicates, %0d futures, %0d RX beats compared",
              test_name, n_window_max, n_buf_max, n_redirects, n_timeouts_model, rm.dups, rm.futures,
              n_rx_beats_checked);
+    begin
+      string line = "";
+      if (n_window_max >= LM_WINDOW - 2) cov["window_full"]++;
+      if (n_buf_max >= LM_BUF_BEATS - 1) cov["buffer_full"]++;
+      cov["rx_init_new_epoch"] += n_rx_init_expected;
+      cov["link_drop"] += n_drops_model;
+      cov["reset_end_mark"] += n_marks;
+      cov["timeout_replay"] += n_timeouts_model;
+      foreach (cov[k]) line = {line, $sformatf(" %s=%0d", k, cov[k])};
+      $display("cover llr %s:%s", test_name, line);
+    end
     $display("checks: %0d passed, %0d failed", passed, failed);
     if (failed == 0) begin
       $display("PASS llr %s", test_name);
       $display("1 passed, 0 failed");
       $finish;
+    end else begin
+      $display("FAIL llr %s", test_name);
+      $display("0 passed, 1 failed");
+      $fatal(1);
     end
-    $display("FAIL llr %s", test_name);
-    $display("0 passed, 1 failed");
-    $fatal(1);
   end
 endmodule
