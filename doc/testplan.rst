@@ -528,8 +528,9 @@ see every message, START, ABORT and due message.
        the client RX bus
      - Reset in mid-traffic on TX and RX, first cycle after reset (M2)
    * - ``m1``
-     - Partner window of 2,048 frames across the wrap, ACKs withheld, full replay
-     - d = 2,048 is a duplicate, ACK sent again (M1)
+     - Partner window of 2,048 frames across the wrap, ACKs withheld, full
+       replay, then one START 2,047 ahead of E
+     - d = 2,048 is a duplicate, ACK sent again, d = 2,047 is a future frame (M1)
    * - ``m3``
      - INIT_ACK held 2,500 cycles after the reset
      - INIT_ACK withheld until the hold ends (M3)
@@ -555,6 +556,9 @@ see every message, START, ABORT and due message.
    * - ``r6``
      - Every NACK as 32 corrected copies, four a cycle, and a late early copy
      - One replay per NACK (R6)
+   * - ``deadline``
+     - The PCS takes 3 % of offers, CBF_DEADLINE 24 cycles
+     - ACK_CREDIT asks for a slot after the deadline
    * - ``retry_off``
      - Retry off, poisoned and FCS-error frames
      - Pass-through both ways, statuses unchanged
@@ -583,8 +587,8 @@ when it is not zero.
      - A NACK acted on while a replay is due or running
    * - ``ack_and_nack_same_cycle``
      - An ACK and a NACK reach the unit in one cycle
-   * - ``abort_with_frame_open``, ``abort_without_frame_open``
-     - ABORT toward the MAC with and without an open frame
+   * - ``abort_with_frame_open``
+     - ABORT toward the MAC with an open frame
    * - ``frame_sent_three_times``
      - A frame leaves with replay count 2
    * - ``tx_sequence_wrap``

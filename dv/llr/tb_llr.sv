@@ -265,6 +265,7 @@ module tb_llr;
   int k_hold_cycles = 20;
   bit k_idle_beats = 0;
   bit k_fragment = 0;
+  int k_inject_seq = -1;
   bit k_back_ack_hold = 0;
 
   // Frame content, a function of frame and segment
@@ -524,10 +525,7 @@ module tb_llr;
   function automatic void cl_accept();
     int touched = -1;
     int id;
-    bit remnant_beat = 0;
     n_tx_taken++;
-    // A beat that finishes a frame started before the drop may also start one
-    if (cur_meta_id[0] != 0 && !tx_sop[0]) remnant_beat = 1;
     for (int s = 0; s < 8; s++) begin
       id = cur_meta_id[s];
       if (id == 0) continue;
@@ -545,7 +543,7 @@ module tb_llr;
           end
         end else begin
           sess_of[id] = -1;
-          check(cyc - txs_down_at <= DROP_SLACK || remnant_beat, "client frame taken while the sender has no session");
+          check(cyc - txs_down_at <= DROP_SLACK, "client frame taken while the sender has no session");
         end
       end
       if (sess_of.exists(id) && sess_of[id] == tx_sess && (txs_up || !cfg_retry_en)) begin
@@ -722,7 +720,6 @@ module tb_llr;
       check(redir.size() > 0 || !txs_up || cyc - txs_down_at <= DROP_SLACK, "ABORT without a NACK or timeout");
       if (out_open && out_abs >= 0) line_event(out_abs, 2);
       if (out_open) cov["abort_with_frame_open"]++;
-      else cov["abort_without_frame_open"]++;
       out_open = 0;
       abort_seen = 1;
     end
@@ -1112,6 +1109,17 @@ module tb_llr;
     nx_in_ts_time = '0;
     nx_uncorr = ps_up && chance(k_rx_pulse);
     if (in_reset) return;
+
+    // One START at a chosen sequence number, outside the partner's own stream
+    if (k_inject_seq >= 0 && ps_cur < 0 && !ps_abort) begin
+      nx_in_valid = 1;
+      nx_in_sop[0] = 1;
+      nx_in_eop[0] = 1;
+      nx_in_seq[11:0] = 12'(k_inject_seq);
+      nx_in_data[127:0] = {4{$urandom}};
+      k_inject_seq = -1;
+      return;
+    end
     if (!ps_abort && !chance(k_rx_pct * 10)) return;
 
     // End a frame cut by a replay or a link drop
@@ -1259,6 +1267,7 @@ module tb_llr;
   bit rm_open = 0;
   bit rm_deliver = 0;
   bit rm_cut = 0;
+  bit rm_drop_next = 0;
   bit crx_cut = 0;
   typedef struct {
     logic [7:0] sop;
@@ -1312,6 +1321,14 @@ module tb_llr;
     return 0;
   endfunction
 
+  function automatic void rm_drop_apply();
+    if (!rm_drop_next) return;
+    if (rm_open && rm_deliver) rm_cut = 1;
+    rm_up = 0;
+    rm_epoch = -1;
+    rm_drop_next = 0;
+  endfunction
+
   function automatic rxexp_t rx_predict();
     rxexp_t e;
     int seq;
@@ -1328,7 +1345,10 @@ module tb_llr;
     e.cls = '0;
     e.status = '0;
     e.nts = 0;
-    if (in_reset || !in_valid) return e;
+    if (in_reset || !in_valid) begin
+      rm_drop_apply();
+      return e;
+    end
     futures_before = rm.futures;
     for (int s = 0; s < 8; s++) begin
       if (in_sop[s]) begin
@@ -1386,6 +1406,7 @@ module tb_llr;
       end
     end
     if (rm.futures != futures_before) n_future_cycles++;
+    rm_drop_apply();
     if ($countones(e.eop) == 2) cov["rx_two_ends_delivered"]++;
     if (in_ts_valid == 2'b11 && e.nts == 1) cov["rx_stamp_moved_to_position_0"]++;
     if (in_sop != 0 && e.sop == 0 && cfg_retry_en && rm_up) cov["rx_beat_all_starts_dropped"]++;
@@ -1413,6 +1434,7 @@ module tb_llr;
       return;
     end
     if (mark_wanted && rx_valid) check(0, "RX client beat before the reset end mark");
+    if (mark_wanted && cyc == reset_end + 3) check(0, "no end mark in the first cycles after reset");
     n_rx_beats_checked++;
     check(act_sop == e.sop && act_eop == e.eop, $sformatf(
           "client RX marks sop %02h eop %02h, expected sop %02h eop %02h", act_sop, act_eop, e.sop, e.eop));
@@ -1815,9 +1837,9 @@ module tb_llr;
     to_unit.delete();
     back_q.delete();
     if (ps_up) ps_drop(status);
-    if (rm_open && rm_deliver) rm_cut = 1;
+    // The receiver sees the drop from the next cycle on
+    rm_drop_next = 1;
     if (crx_open) crx_cut = 1;
-    rm_up = 0;
     oblig_drop(OB_ACK);
     oblig_drop(OB_NACK);
     oblig_drop(OB_CR);

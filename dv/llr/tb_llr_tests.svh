@@ -273,6 +273,28 @@
         k_back_ack_hold = 0;
         k_ps_timeout = 6000;
         drain(10000);
+        // A START 2,047 ahead of E is a future frame and costs a NACK
+        t0 = rm.futures;
+        k_inject_seq = (rm.expected + LM_WINDOW) & LM_SEQ_MASK;
+        wait_cycles(200);
+        check(rm.futures == t0 + 1, "START 2,047 ahead of E not taken as a future frame");
+        ps_traffic = 1;
+        wait_cycles(500);
+        drain(6000);
+      end
+
+      // PCS slow to take messages: ACK_CREDIT asks for a slot after the deadline
+      "deadline": begin
+        watchdog = 40000;
+        cfg_cbf_deadline = 24;
+        k_pcs_ready_pct = 3;
+        k_pcs_wait = 300;
+        bring_up();
+        traffic(12000);
+        k_pcs_ready_pct = 60;
+        k_pcs_wait = 40;
+        drain(8000);
+        check(cov["ack_credit_urgent"] > 0, "no ACK_CREDIT asked for a slot");
       end
 
       // INIT_ACK held after a core reset until the credit unit releases it (M3)
