@@ -638,9 +638,9 @@ and the 27 tests about one minute together. Every test passed.
      - 2,046 frames in 1,023 beats (``wrap_full``), 2,043 frames and 1,024
        beats (``window``)
    * - Sequence wrap
-     - 12 wraps of new frames over all tests, 3 in ``wrap`` alone
+     - 12 wraps of new frames over all tests, 8 in ``wrap`` alone
    * - RX beats compared with the model
-     - about 600,000 over all tests
+     - about 560,000 over all tests
 
 Over all tests the cover line counted 447 NACKs acted on from the early path
 and 122 from the corrected path, 2,293 ignored copies, 206 NACKs during a
