@@ -560,8 +560,10 @@ see every message, START, ABORT and due message.
      - The PCS takes 3 % of offers, CBF_DEADLINE 24 cycles
      - ACK_CREDIT asks for a slot after the deadline
    * - ``retry_off``
-     - Retry off, poisoned and FCS-error frames
-     - Pass-through both ways, statuses unchanged
+     - Retry off, poisoned and FCS-error frames, link down and remote fault in
+       traffic
+     - Pass-through both ways, statuses unchanged, no new frame taken while the
+       link is down
    * - ``rand1`` to ``rand4``
      - Random sizes, rates, delays and fault rates; ``rand2`` and ``rand4`` also
        reset the core in traffic

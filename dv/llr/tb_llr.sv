@@ -363,6 +363,7 @@ module tb_llr;
   int reset_end = -1000;
   bit link_ok = 0;
   int n_drops_model = 0;
+  int link_down_at = -1000;
 
   // ---------------------------------------------------------------- TX side
 
@@ -526,6 +527,9 @@ module tb_llr;
     int touched = -1;
     int id;
     n_tx_taken++;
+    // With retry off only the frame in progress may finish while the link is down
+    if (!cfg_retry_en && tx_sop != 0 && !link_ok && cyc - link_down_at > DROP_SLACK && (cur_meta_id[0] == 0 || tx_sop[0]))
+      check(0, "client frame started while the link is down with retry off");
     for (int s = 0; s < 8; s++) begin
       id = cur_meta_id[s];
       if (id == 0) continue;
@@ -1823,7 +1827,6 @@ module tb_llr;
   bit link_ok_prev = 0;
   logic nx_hold;
   int hold_until = 0;
-  int lose_first_ack = 0;
   int ready_low_run = 0;
   int ready_low_max = 0;
 
@@ -1899,6 +1902,7 @@ module tb_llr;
   task automatic cycle_step();
     bit now_ok;
     now_ok = link_up && !remote_fault;
+    if (!now_ok && link_ok_prev) link_down_at = cyc;
     if (!now_ok && link_ok_prev && !in_reset) model_drop(LM_ST_ERROR);
     link_ok = now_ok;
     link_ok_prev = now_ok;
@@ -2181,6 +2185,8 @@ module tb_llr;
     $display("progress: %s window peak %0d frames, buffer peak %0d beats, %0d replays, %0d timeouts, %0d duplicates, %0d futures, %0d RX beats compared",
              test_name, n_window_max, n_buf_max, n_redirects, n_timeouts_model, rm.dups, rm.futures,
              n_rx_beats_checked);
+    $display("progress: %s partner received %0d frames and sent %0d NACKs; partner sender made %0d starts and %0d replays; %0d RX stamps; %0d loss-event numbers skipped",
+             test_name, pr_delivered, pr_nacks, ps_starts, ps_redirects, n_rx_ts, n_event_skips);
     begin
       string line = "";
       if (n_window_max >= LM_WINDOW - 2) cov["window_full"]++;

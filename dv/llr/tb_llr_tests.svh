@@ -437,7 +437,17 @@
         k_rx_poison = 20;
         k_rx_fcs = 10;
         bring_up();
-        traffic(10000);
+        traffic(6000);
+        $display("progress cycle %0d: link down", cyc);
+        #(PERIOD / 4) link_up = 0;
+        wait_cycles(300);
+        link_up = 1;
+        traffic(4000);
+        $display("progress cycle %0d: remote fault", cyc);
+        #(PERIOD / 4) remote_fault = 1;
+        wait_cycles(200);
+        remote_fault = 0;
+        traffic(4000);
         drain(4000);
       end
 
