@@ -620,8 +620,8 @@ Results
 ~~~~~~~
 
 The latest ``make test-llr`` ran the retry unit as merged at the time, with its
-bound checker, on a shared eight-core machine. The build took 3 to 5 minutes
-and the 27 tests about one minute together. Every test passed.
+bound checker, on a shared eight-core machine. The build took 1 to 5 minutes,
+depending on the load, and the 27 tests 45 seconds together. Every test passed.
 
 .. list-table::
    :header-rows: 1

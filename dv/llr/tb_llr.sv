@@ -2128,6 +2128,10 @@ module tb_llr;
 
   `include "tb_llr_tests.svh"
 
+  function automatic string cycles_or_none(int n);
+    return n < 0 ? "no sample" : $sformatf("%0d cycles", n);
+  endfunction
+
   // Event counts against the model
   function automatic void final_checks();
     if (!cfg_retry_en) return;
@@ -2178,10 +2182,10 @@ module tb_llr;
     $display("progress: test %s", test_name);
     run_test(test_name);
     final_checks();
-    $display("MEASURED llr %s: replay start after NACK or timeout at the unit input, worst %0d cycles, worst without back-pressure %0d cycles (plan share %0d)",
-             test_name, replay_lat_max, replay_lat_clean_max, REPLAY_SHARE);
-    $display("MEASURED llr %s: NACK offered after an uncorrectable pulse, worst %0d cycles (plan share %0d)", test_name,
-             nack_lat_max, NACK_SHARE);
+    $display("MEASURED llr %s: replay start after NACK or timeout at the unit input, worst %s, worst without back-pressure %s (plan share %0d cycles)",
+             test_name, cycles_or_none(replay_lat_max), cycles_or_none(replay_lat_clean_max), REPLAY_SHARE);
+    $display("MEASURED llr %s: NACK offered after an uncorrectable pulse, worst %s (plan share %0d cycles)", test_name,
+             cycles_or_none(nack_lat_max), NACK_SHARE);
     $display("progress: %s window peak %0d frames, buffer peak %0d beats, %0d replays, %0d timeouts, %0d duplicates, %0d futures, %0d RX beats compared",
              test_name, n_window_max, n_buf_max, n_redirects, n_timeouts_model, rm.dups, rm.futures,
              n_rx_beats_checked);
