@@ -2140,7 +2140,10 @@ module tb_llr;
     check(n_ev[1] == n_nack_acted, $sformatf("NACK taken events %0d, model %0d", n_ev[1], n_nack_acted));
     check(n_ev[4] == rm.dups, $sformatf("duplicate events %0d, model %0d", n_ev[4], rm.dups));
     check(n_ev[5] == n_future_cycles, $sformatf("future events %0d, model %0d", n_ev[5], n_future_cycles));
-    check(n_ev[2] >= n_nack_acted, $sformatf("replay events %0d for %0d NACKs acted on", n_ev[2], n_nack_acted));
+    check(n_ev[2] == n_ev[1] + n_ev[3], $sformatf("replay events %0d for %0d NACKs taken and %0d timeouts", n_ev[2],
+                                                  n_ev[1], n_ev[3]));
+    check(n_ev[6] == n_msg_kind[LM_KIND_INIT], $sformatf("INIT events %0d, INITs taken by pcs %0d", n_ev[6],
+                                                         n_msg_kind[LM_KIND_INIT]));
     check(n_ev[3] == n_alarm, $sformatf("timeout events %0d, timeout alarms %0d", n_ev[3], n_alarm));
     check(n_init_done == n_sessions_model, $sformatf("init done pulses %0d, sessions %0d", n_init_done,
                                                      n_sessions_model));
