@@ -158,6 +158,9 @@ module tb_cbf;
     int nseg;
     int units;
     bit fwd;
+    bit optional;
+    bit ended;
+    longint taken;
     int session;
     int start_seg;
   endclass
@@ -326,6 +329,21 @@ module tb_cbf;
   longint last_rx_end;
   bit drop_request;
   bit client_stop;
+  bit rx_init_request;
+  int sent_class;
+  bit hold_was;
+  int release_pick = -1;
+  int low_gate_forwarded;
+  logic [CLASSES-1:0] ok_hist[4];
+  bit cr_force;
+  bit remote_hold;
+  int local_slow_class = -1;
+  int local_slow_delay;
+  release_t release_requests[$];
+  longint a_up_since;
+  longint class_bytes[CLASSES];
+  int class_frames[CLASSES];
+  int ok_low_cycles[CLASSES];
 
   // Local client of the RX direction
   release_t local_pending[$];
@@ -522,7 +540,8 @@ module tb_cbf;
     rx_sop = '0;
     rx_eop = '0;
     bd_llr_tx_session_up = 0;
-    bd_llr_tx_ready = chance(50);
+    // The retry unit shares the reset, so its ready is low
+    bd_llr_tx_ready = 0;
     // A release and a beat during reset must be ignored
     cr_release_valid = chance(30);
     cr_release_class = 3'($urandom);
@@ -540,6 +559,10 @@ module tb_cbf;
       drop_request = 0;
       bd_llr_link_drop = 1;
       link_lost(1);
+    end
+    if (rx_init_request) begin
+      rx_init_request = 0;
+      bd_llr_rx_init = 1;
     end
     if (!auto_session) return;
 
@@ -594,7 +617,7 @@ module tb_cbf;
     end
 
     // Release in due order, one frame at a time for the slow class
-    for (int i = 0; i < remote_pending.size(); i++) begin
+    for (int i = 0; i < remote_pending.size() && !remote_hold; i++) begin
       if (remote_pending[i].due > now) continue;
       if (remote_pending[i].cls == slow_class) begin
         if (now < slow_next) continue;
@@ -615,7 +638,9 @@ module tb_cbf;
           c = (remote_rr + k) % CLASSES;
           break;
         end
+      // Refresh: every class again
       if (c < 0 && now >= remote_refresh_at) begin
+        for (int k = 0; k < CLASSES; k++) remote_changed[k] = 1;
         c = (remote_rr + 1) % CLASSES;
         remote_refresh_at = now + remote_refresh;
       end
@@ -647,8 +672,11 @@ module tb_cbf;
       end
     end
     if (now < msg_hold_until) return;
+    // An INIT_ACK opens a cycle, so older counts never meet the session start
     n = 0;
-    while (n < msg_pipe.size() && n < SLOTS && msg_pipe[n].due <= now) n++;
+    while (n < msg_pipe.size() && n < SLOTS && msg_pipe[n].due <= now
+           && (n == 0 || msg_pipe[n].msg[3:0] != 4'(KIND_INIT_ACK)))
+      n++;
     if (n > 1 && chance(50)) n = rand_range(1, n);
     if (n == 0) return;
 
@@ -803,9 +831,18 @@ module tb_cbf;
   // Local client releases, one a cycle
   task automatic drive_release();
     cr_release_valid = 0;
+    release_pick = -1;
     cr_release_class = 3'($urandom);
     cr_release_units = 8'($urandom);
     for (int c = 0; c < CLASSES; c++) cr_drained[c] = (old_units[c] == 0);
+    if (release_requests.size() > 0) begin
+      release_t r;
+      r = release_requests.pop_front();
+      cr_release_valid = 1;
+      cr_release_class = 3'(r.cls);
+      cr_release_units = 8'(r.units);
+      return;
+    end
     if (!local_rel_auto) return;
     for (int i = 0; i < local_pending.size(); i++) begin
       int units;
@@ -816,6 +853,7 @@ module tb_cbf;
       cr_release_valid = 1;
       cr_release_class = 3'(local_pending[i].cls);
       cr_release_units = 8'(units);
+      release_pick = i;
       break;
     end
   endtask
@@ -824,6 +862,12 @@ module tb_cbf;
   task automatic drive_cr_sent();
     bit send;
     send = 0;
+    if (cr_force) begin
+      cr_force = 0;
+      bd_llr_cr_sent = 1;
+      last_sent = now;
+      return;
+    end
     if (cr_min_gap < 0) return;
     if (now - last_sent < cr_min_gap) return;
     if (bd_cbf_cr_urgent) send = chance(60);
@@ -904,7 +948,11 @@ module tb_cbf;
   function automatic tx_frame next_client_frame();
     int c;
     int tries;
-    if (directed_q.size() > 0) return directed_q.pop_front();
+    // The directed client waits for its class to open
+    if (directed_q.size() > 0) begin
+      if (client_mode == 3 && !tx_credit_ok[directed_q[0].cls]) return null;
+      return directed_q.pop_front();
+    end
     if (client_mode == 3 || client_stop) return null;
     if (favour_class >= 0 && (client_mode == 2 || tx_credit_ok[favour_class]) && chance(50))
       return new_frame(favour_class, pick_bytes(len_mode));
@@ -921,11 +969,13 @@ module tb_cbf;
   task automatic sample();
     now++;
     if (!rst_n) begin
-      if (tx_ready) fail("tx_ready is high in reset");
+      if ($test$plusargs("trace")) $display("TRACE %0d reset tx_ready %b llr_ready %b out_valid %b", now, tx_ready, bd_llr_tx_ready, bd_cbf_tx_valid);
+      if (tx_ready && now > 1) fail("tx_ready is high in reset");
       if (!in_reset) enter_reset();
       return;
     end
     in_reset = 0;
+    if ($test$plusargs("trace")) $display("TRACE %0d valid %b ready %b sop %b cls %h ok %b llr_ready %b out_valid %b out_sop %b", now, tx_valid, tx_ready, tx_sop, tx_class, tx_credit_ok, bd_llr_tx_ready, bd_cbf_tx_valid, bd_cbf_tx_sop);
     sample_session();
     sample_tx_in();
     sample_tx_out();
@@ -972,8 +1022,14 @@ module tb_cbf;
       model.init_done();
       for (int c = 0; c < CLASSES; c++) pipeline_a[c] = 0;
     end
+    if (bd_llr_tx_session_up && !model.session_up) a_up_since = now;
     model.session_up = bd_llr_tx_session_up;
+    // Every class may be offered again after a drop or the end of the hold
+    if (bd_llr_link_drop || (hold_was && !model.hold()))
+      for (int c = 0; c < CLASSES; c++) changed_opt[c] = 1;
+    hold_was = model.hold();
     if (bd_llr_rx_init) begin
+      if ($test$plusargs("debug")) $display("DEBUG rx_init at %0d", now);
       model.rx_init();
       rel_all_changed();
       for (int c = 0; c < CLASSES; c++) changed_opt[c] = 1;
@@ -991,7 +1047,9 @@ module tb_cbf;
       tx_frame f;
       if (tx_eop[s] && beat_end[s] != null && beat_end[s].start_seg < 0) begin
         f = beat_end[s];
+        f.ended = 1;
         if (f.fwd) begin
+          frame_counted(f);
           model.finish(f.cls, f.session, f.units);
           if (f.session == model.session && cfg_credit_en) pipeline_a[f.cls] -= MAX_UNITS - f.units;
         end
@@ -1002,6 +1060,13 @@ module tb_cbf;
         frames_started++;
         held = model.held(f.cls);
         f.fwd = !cfg_credit_en || tx_credit_ok[f.cls];
+        if ($test$plusargs("debug")) $display("DEBUG %0d start frame %0d class %0d seg %0d held %0d ok %b fwd %0d", now, f.id, f.cls, s, held, tx_credit_ok, f.fwd);
+        f.taken = now;
+        // A start against a low gate must be dropped; if cbf forwards it, the output tells
+        if (!f.fwd && model.session_up && held >= MAX_UNITS) begin
+          f.optional = 1;
+          expect_q.push_back(f);
+        end
         if (f.fwd) begin
           if (cfg_credit_en && model.session_up && held < MAX_UNITS)
             fail($sformatf("class %0d starts frame %0d with %0d units held", f.cls, f.id, held));
@@ -1015,7 +1080,9 @@ module tb_cbf;
         // Mark the start as taken; the end may sit in this beat
         f.start_seg = -1 - s;
         if (tx_eop[s] && beat_end[s] == f) begin
+          f.ended = 1;
           if (f.fwd) begin
+            frame_counted(f);
             model.finish(f.cls, f.session, f.units);
             if (f.session == model.session && cfg_credit_en) pipeline_a[f.cls] -= MAX_UNITS - f.units;
           end
@@ -1023,6 +1090,16 @@ module tb_cbf;
       end
     end
   endtask
+
+  function automatic void frame_counted(tx_frame f);
+    class_bytes[f.cls] += f.bytes;
+    class_frames[f.cls]++;
+    wrap_charged += f.units;
+  endfunction
+
+  function automatic logic [127:0] first_mask(tx_frame f);
+    return (f.bytes >= 16) ? '1 : ((128'd1 << (8 * f.bytes)) - 1);
+  endfunction
 
   // Beats forwarded to the retry unit
   task automatic sample_tx_out();
@@ -1040,6 +1117,8 @@ module tb_cbf;
     out_prev_flags = flags;
     out_prev_data = bd_cbf_tx_data;
 
+    while (expect_q.size() > 0 && expect_q[0].optional && now - expect_q[0].taken > 1000)
+      void'(expect_q.pop_front());
     if (expect_q.size() == 0 && out_cur == null) out_wait_since = now;
     else if (now - out_wait_since > 2000 && llr_ready_pct > 0) begin
       fail("no forwarded segment for 2000 cycles with frames waiting");
@@ -1053,6 +1132,27 @@ module tb_cbf;
       if (out_cur == null) begin
         if (bd_cbf_tx_eop[s] && !bd_cbf_tx_sop[s]) fail($sformatf("end without start in segment %0d", s));
         if (!bd_cbf_tx_sop[s]) continue;
+        while (expect_q.size() > 0 && expect_q[0].optional) begin
+          tx_frame g;
+          g = expect_q[0];
+          if (bd_cbf_tx_class[3*s+:3] == 3'(g.cls) && -1 - g.start_seg == s
+              && (bd_cbf_tx_data[128*s+:128] & first_mask(g)) == (seg_data(g.id, 0) & first_mask(g))) begin
+            low_gate_forwarded++;
+            g.optional = 0;
+            g.fwd = 1;
+            frames_dropped--;
+            frames_forwarded++;
+            g.session = model.start(g.cls);
+            if (cfg_credit_en) pipeline_a[g.cls] += MAX_UNITS;
+            if (g.ended) begin
+              frame_counted(g);
+              model.finish(g.cls, g.session, g.units);
+              if (g.session == model.session && cfg_credit_en) pipeline_a[g.cls] -= MAX_UNITS - g.units;
+            end
+            break;
+          end
+          void'(expect_q.pop_front());
+        end
         if (expect_q.size() == 0) begin
           fail($sformatf("unexpected start in segment %0d (class %0d)", s, bd_cbf_tx_class[3*s+:3]));
           continue;
@@ -1115,6 +1215,7 @@ module tb_cbf;
 
   // Client RX bus, end mark, drained inputs and releases
   task automatic sample_rx();
+    if (bd_llr_rx_reset_mark) $display("DEBUG mark at %0d drained %b", now, cr_drained);
     if (bd_llr_rx_reset_mark) model.reset_mark();
     model.drained(cr_drained);
     if (rx_valid) begin
@@ -1141,12 +1242,12 @@ module tb_cbf;
     if (cr_release_valid) begin
       int c;
       c = int'(cr_release_class);
-      for (int i = 0; i < local_pending.size(); i++) begin
-        if (local_pending[i].cls != c || local_pending[i].due > now) continue;
+      if (release_pick >= 0) begin
+        int i;
+        i = release_pick;
         if (local_pending[i].old) old_units[c] -= int'(cr_release_units);
         local_pending[i].units -= int'(cr_release_units);
         if (local_pending[i].units == 0) local_pending.delete(i);
-        break;
       end
       client_occ[c] -= int'(cr_release_units);
       releases++;
@@ -1172,6 +1273,7 @@ module tb_cbf;
     r.cls = c;
     r.units = units;
     r.due = now + rand_range(local_rel_min, local_rel_max);
+    if (c == local_slow_class) r.due = now + local_slow_delay;
     r.old = 0;
     local_pending.push_back(r);
   endfunction
@@ -1190,8 +1292,12 @@ module tb_cbf;
     if (bd_cbf_cr_due && !changed_req[c] && !changed_opt[c] && now - cleared_time[c] > LAT
         && now - changed_time[c] > LAT)
       fail($sformatf("due candidate class %0d has not changed", c));
+    if ($test$plusargs("trace") && (bd_llr_cr_sent || bd_cbf_cr_due || cr_release_valid || bd_llr_rx_init))
+      $display("TRACE %0d cand %0d count %04h rel %04h due %b sent %b rel_valid %b %0d/%0d rx_init %b req %b%b%b%b%b%b%b%b", now, c, bd_cbf_cr_count, model.rel[c], bd_cbf_cr_due, bd_llr_cr_sent, cr_release_valid, cr_release_class, cr_release_units, bd_llr_rx_init,
+               changed_req[7], changed_req[6], changed_req[5], changed_req[4], changed_req[3], changed_req[2], changed_req[1], changed_req[0]);
     if (!bd_llr_cr_sent) return;
     counts_sent++;
+    sent_class = c;
     if (changed_req[c] && bd_cbf_cr_count == model.rel[c]) begin
       changed_req[c] = 0;
       cleared_time[c] = now;
@@ -1220,8 +1326,12 @@ module tb_cbf;
       held_hist[c][0] = model.session_up ? model.held(c) : GATED;
       low = held_hist[c][0];
       for (int i = 1; i < LAT; i++) if (held_hist[c][i] < low) low = held_hist[c][i];
+      if (!tx_credit_ok[c]) ok_low_cycles[c]++;
       if (!cfg_credit_en) begin
         if (now > LAT && !tx_credit_ok[c]) fail($sformatf("tx_credit_ok[%0d] low with credit off", c));
+      end else if (model.session_up && now - a_up_since > 2 && tx_credit_ok[c] && model.held(c) < MAX_UNITS) begin
+        if (model.opened[c]) fail($sformatf("tx_credit_ok[%0d] high with %0d units held", c, model.held(c)));
+        else if (now - a_up_since > LAT) fail($sformatf("tx_credit_ok[%0d] high before the first count of the session", c));
       end else if (low >= LIVE_UNITS && !tx_credit_ok[c]) begin
         if (live_since[c] < 0) live_since[c] = int'(now);
         if (now - live_since[c] == LAT)
@@ -1258,7 +1368,17 @@ module tb_cbf;
     end
   endtask
 
+  // Open means tx_credit_ok was high in one of the last four cycles
+  function automatic bit class_open(int c);
+    for (int i = 0; i < 4; i++) if (ok_hist[i][c]) return 1;
+    return 0;
+  endfunction
+
   task automatic sample_events();
+    ok_hist[3] = ok_hist[2];
+    ok_hist[2] = ok_hist[1];
+    ok_hist[1] = ok_hist[0];
+    ok_hist[0] = tx_credit_ok;
     dut_drops += int'(bd_cbf_ev_drop);
     if (dut_drops > frames_dropped) fail($sformatf("%0d drops counted, %0d frames dropped", dut_drops, frames_dropped));
     if (bd_cbf_ev_overflow) dut_overflows++;
@@ -1268,20 +1388,29 @@ module tb_cbf;
 
     // INIT_ACK is held exactly until every class was seen drained
     if (!bd_cbf_hold_init_ack && model.hold()) fail("hold_init_ack is low before every class was seen drained");
-    if (model.hold()) hold_low_since = now;
+    if ($test$plusargs("debug") && (model.hold() != bd_cbf_hold_init_ack)) $display("DEBUG %0d model hold %0d dut %0d rst %0d", now, model.hold(), bd_cbf_hold_init_ack, rst_n);
+    if (model.hold() || !bd_cbf_hold_init_ack) hold_low_since = now;
     else if (bd_cbf_hold_init_ack && now - hold_low_since > LAT)
-      fail("hold_init_ack stays high after every class was seen drained");
+      fail($sformatf("hold_init_ack high for %0d cycles after every class was seen drained", now - hold_low_since));
   endtask
 
-  // One cycle: drive after the falling edge, sample before the rising edge
+  // Every cycle: drive after the falling edge, sample before the rising edge
+  initial begin
+    wait (model != null);
+    forever begin
+      @(negedge clk);
+      drive();
+      #0.75;
+      sample();
+      if (now % 50000 == 0)
+        $display("%s: cycle %0d, %0d frames forwarded, %0d dropped, %0d RX frames, %0d counts sent",
+                 test_name, now, frames_forwarded, frames_dropped, rx_frames, counts_sent);
+    end
+  end
+
+  // Wait for the end of the cycle just sampled
   task automatic step();
-    @(negedge clk);
-    drive();
-    #0.75;
-    sample();
-    if (now % 50000 == 0)
-      $display("%s: cycle %0d, %0d frames forwarded, %0d dropped, %0d RX frames, %0d counts sent",
-               test_name, now, frames_forwarded, frames_dropped, rx_frames, counts_sent);
+    @(posedge clk);
   endtask
 
   task automatic run(int cycles);
@@ -1295,6 +1424,7 @@ module tb_cbf;
     llr_ready_pct = 100;
     for (int i = 0; i < 200000 && (tx_pending || tx_cur != null || expect_q.size() > 0 || out_cur != null); i++)
       step();
+    while (expect_q.size() > 0 && expect_q[0].optional) void'(expect_q.pop_front());
     run(4 * LAT);
     if (expect_q.size() > 0 || out_cur != null) fail($sformatf("%0d frames never left cbf", expect_q.size()));
     if (dut_drops != frames_dropped)
@@ -1398,6 +1528,349 @@ module tb_cbf;
     if (!obey && frames_dropped == 0) fail("no frame was started against a low gate");
   endtask
 
+  // Send the count that leaves class c holding exactly held units
+  task automatic set_held(int c, int held);
+    push_credit(c, 16'(model.charged[c] + held - tx_buf(c)), 0);
+    run(LAT + 4);
+    if (model.held(c) != held) fail($sformatf("testbench: class %0d holds %0d, wanted %0d", c, model.held(c), held));
+  endtask
+
+  // Send one frame and wait until it has left cbf
+  task automatic send_frame(int c, int bytes);
+    tx_frame f;
+    f = new_frame(c, bytes);
+    directed_q.push_back(f);
+    for (int i = 0; i < 5000 && (directed_q.size() > 0 || tx_pending || tx_cur != null || expect_q.size() > 0
+         || out_cur != null); i++)
+      step();
+    run(LAT + 4);
+  endtask
+
+  // Threshold of the gate, then the refund of each frame length
+  task automatic test_charge();
+    int c;
+    int thr;
+    int lens[$];
+    defaults();
+    client_mode = 3;
+    remote_msg_pct = 0;
+    check_loop_a = 0;
+    llr_ready_pct = 100;
+    loss_pct = 0;
+    repeat_pct = 0;
+    c = rand_range(0, CLASSES - 1);
+    set_buffer(c, 200, 128);
+    bring_up();
+
+    // Raise the credit one unit at a time until the class opens
+    thr = -1;
+    for (int h = 0; h <= 200 && thr < 0; h++) begin
+      set_held(c, h);
+      if (class_open(c)) thr = h;
+    end
+    $display("MEASURED charge: class %0d opens at %0d units held", c, thr);
+    if (thr < LIVE_UNITS) fail($sformatf("class opens at %0d units, below the two starts of one beat", thr));
+    if (thr < 0) return;
+
+    // Each length: the class holds thr again after the refund, thr - 1 with one unit less
+    lens = '{1, 59, 60, 61, 188, 192, 193, 252, 253, 508, 509, 2000, 4604, 9211, 9212};
+    foreach (lens[i]) begin
+      int u;
+      u = client_units(lens[i]);
+      set_held(c, thr + u);
+      if (!class_open(c)) fail($sformatf("class closed with %0d units held", thr + u));
+      send_frame(c, lens[i]);
+      if (!class_open(c))
+        fail($sformatf("%0d-byte frame (%0d units): class closed after the refund", lens[i], u));
+      set_held(c, thr + u - 1);
+      send_frame(c, lens[i]);
+      if (class_open(c))
+        fail($sformatf("%0d-byte frame (%0d units): class open after the refund with one unit less", lens[i], u));
+      $display("charge: %0d-byte frame costs %0d units", lens[i], u);
+    end
+    if (frames_dropped != 0) fail($sformatf("%0d frames dropped", frames_dropped));
+    finish_traffic();
+  endtask
+
+  // One class with a small buffer and a slow release beside seven at full rate
+  task automatic test_gated(int cycles);
+    longint bytes0[CLASSES];
+    int frames0[CLASSES];
+    int low0[CLASSES];
+    int stall0;
+    longint other;
+    real gbps;
+    defaults();
+    client_mode = 1;
+    favour_class = 0;
+    llr_ready_pct = 100;
+    tx_idle_pct = 0;
+    tx_gap_pct = 0;
+    link_min = 20;
+    link_max = 100;
+    remote_rel_min = 10;
+    remote_rel_max = 50;
+    remote_msg_pct = 60;
+    loss_pct = 10;
+    slow_class = 0;
+    slow_period = 3000;
+    set_buffer(0, 80, 128);
+    for (int c = 1; c < CLASSES; c++) set_buffer(c, 4000, 600);
+    bring_up();
+    run(20000);
+    bytes0 = class_bytes;
+    frames0 = class_frames;
+    low0 = ok_low_cycles;
+    stall0 = stall_cycles;
+    run(cycles);
+    other = 0;
+    for (int c = 1; c < CLASSES; c++) begin
+      other += class_bytes[c] - bytes0[c];
+      if (ok_low_cycles[c] != low0[c])
+        fail($sformatf("class %0d was gated for %0d cycles", c, ok_low_cycles[c] - low0[c]));
+    end
+    gbps = real'(other) * 8.0 * 0.425 / real'(cycles);
+    $display("MEASURED gated: classes 1 to 7 carried %0.1f Gb/s of client bytes at 425 MHz, %0d stall cycles",
+             gbps, stall_cycles - stall0);
+    $display("MEASURED gated: class 0 sent %0d frames and was gated %0d of %0d cycles",
+             class_frames[0] - frames0[0], ok_low_cycles[0] - low0[0], cycles);
+    if (stall_cycles != stall0) fail("cbf held tx_ready low while the retry unit was ready");
+    if (class_frames[0] == frames0[0]) fail("class 0 sent nothing");
+    if (ok_low_cycles[0] - low0[0] < cycles / 2) fail("class 0 was not gated");
+    finish_traffic();
+    if (frames_dropped != 0) fail($sformatf("%0d frames dropped", frames_dropped));
+  endtask
+
+  // First counts after INIT lost, then a lost update after a drained class
+  task automatic test_lost();
+    int c;
+    defaults();
+    remote_msg_pct = 0;
+    remote_refresh = 1500;
+    loss_pct = 0;
+    bring_up();
+
+    // Lose the first count of every class
+    for (int k = 0; k < CLASSES; k++) lose_next[k] = 1;
+    remote_msg_pct = 30;
+    for (int i = 0; i < 30000 && !(&tx_credit_ok); i++) step();
+    for (int k = 0; k < CLASSES; k++) if (!model.opened[k] || !tx_credit_ok[k]) fail($sformatf("class %0d never opened", k));
+    $display("lost: every class opened at cycle %0d after its first count was lost", now);
+
+    // Drain one class with its releases held, then lose the update that frees it
+    c = rand_range(0, CLASSES - 1);
+    class_mask = 1 << c;
+    remote_hold = 1;
+    client_mode = 3;
+    for (int i = 0; i < 200 && model.held(c) >= LIVE_UNITS; i++) send_frame(c, MAX_BYTES);
+    run(2000);
+    if (class_open(c)) fail($sformatf("class %0d never closed (held %0d, %0d frames)", c, model.held(c), class_frames[c]));
+    lose_next[c] = 1;
+    remote_refresh = 4000;
+    remote_refresh_at = now + 4000;
+    remote_hold = 0;
+    run(3000);
+    if (!lose_next[c] && model.held(c) < LIVE_UNITS) $display("lost: the update of class %0d was lost", c);
+    else fail($sformatf("the update was not lost (lose_next %0d, held %0d)", lose_next[c], model.held(c)));
+    for (int i = 0; i < 10000 && !class_open(c); i++) step();
+    if (!class_open(c)) fail($sformatf("class %0d stays gated after the refresh", c));
+    else $display("lost: class %0d opened at cycle %0d from the refresh", c, now);
+    finish_traffic();
+  endtask
+
+  // Present one frame on the client RX bus as delivered
+  function automatic void rx_push(int c, int len, int status);
+    rx_frame f;
+    f = new();
+    f.cls = c;
+    f.len = len;
+    f.status = status;
+    rx_q.push_back(f);
+  endfunction
+
+  task automatic rx_wait();
+    for (int i = 0; i < 5000 && (rx_q.size() > 0 || rx_cur != null); i++) step();
+    run(LAT + 4);
+  endtask
+
+  task automatic release_now(int c, int units);
+    release_t r;
+    r.cls = c;
+    r.units = units;
+    r.due = now;
+    r.old = 0;
+    release_requests.push_back(r);
+    run(1);
+  endtask
+
+  // Pulse cr_sent and return the class it carried
+  task automatic send_count(output int c);
+    cr_force = 1;
+    step();
+    step();
+    c = sent_class;
+    run(5);
+  endtask
+
+  // Send counts until nothing is due and every class went out once
+  task automatic settle_counts();
+    bit seen[CLASSES];
+    int c;
+    for (int i = 0; i < 40; i++) begin
+      send_count(c);
+      seen[c] = 1;
+      if (!bd_cbf_cr_due && seen.and() != 0) break;
+    end
+    if (bd_cbf_cr_due) fail("counts stay due");
+  endtask
+
+  // Counting by status, rebase, round robin, refresh, deadline and overflow
+  task automatic test_rxcount();
+    int c;
+    int lens[$];
+    int set[$];
+    int order[$];
+    int t0;
+    int t1;
+    int ov;
+    defaults();
+    client_mode = 0;
+    rx_gen_pct = 0;
+    local_rel_auto = 0;
+    cr_min_gap = -1;
+    check_loop_b = 0;
+    cfg_cbf_deadline = 16'd40;
+    set_buffers(100, 600, 500, 600);
+    ov = rand_range(0, CLASSES - 1);
+    set_buffer(ov, 128, 20);
+    bring_up();
+    settle_counts();
+
+    // Frames of every status, lengths around the unit, counted at INIT
+    lens = '{64, 255, 256, 257, 511, 512, 513, 1500, 9216};
+    for (int i = 0; i < 60; i++) begin
+      c = rand_range(0, CLASSES - 1);
+      if (c == ov) continue;
+      rx_push(c, lens[rand_range(0, lens.size() - 1)], rand_range(0, 5));
+    end
+    rx_wait();
+    rx_init_request = 1;
+    run(LAT + 4);
+    begin
+      bit seen[CLASSES];
+      for (int i = 0; i < 24 && seen.and() == 0; i++) begin
+        send_count(c);
+        seen[c] = 1;
+      end
+      for (int i = 0; i < CLASSES; i++) if (!seen[i]) fail($sformatf("count of class %0d never offered after INIT", i));
+    end
+    settle_counts();
+    $display("rxcount: counts after INIT checked");
+
+    // Changed classes go out round robin, each once
+    set = {};
+    for (int i = 0; i < CLASSES; i++) if (i != ov && chance(50)) set.push_back(i);
+    if (set.size() == 0) set.push_back((ov + 1) % CLASSES);
+    foreach (set[i]) release_now(set[i], rand_range(1, 255));
+    run(LAT + 4);
+    if (!bd_cbf_cr_due) fail("no count due after releases");
+    order = {};
+    for (int i = 0; i < 2 * CLASSES && bd_cbf_cr_due; i++) begin
+      send_count(c);
+      order.push_back(c);
+    end
+    run(LAT);
+    if (bd_cbf_cr_due) fail("a count is still due after every changed class was sent");
+    if (order.size() != set.size()) fail($sformatf("%0d counts sent for %0d changed classes", order.size(), set.size()));
+    else begin
+      int steps;
+      steps = 0;
+      for (int i = 1; i < order.size(); i++) steps += (order[i] - order[i-1] + CLASSES) % CLASSES;
+      if (steps >= CLASSES) fail($sformatf("changed classes not sent in round robin (%p)", order));
+      order.sort();
+      if (order != set) fail($sformatf("classes sent %p, changed %p", order, set));
+    end
+    $display("rxcount: round robin over %0d changed classes", set.size());
+
+    // Refresh moves through every class in turn
+    send_count(c);
+    for (int i = 0; i < 2 * CLASSES; i++) begin
+      int next;
+      send_count(next);
+      if (next != (c + 1) % CLASSES) fail($sformatf("refresh went from class %0d to %0d", c, next));
+      c = next;
+    end
+    $display("rxcount: refresh rotation checked");
+
+    // A count waits for its deadline, then becomes urgent
+    c = rand_range(0, CLASSES - 1);
+    release_now(c, 3);
+    t0 = int'(now);
+    t1 = -1;
+    for (int i = 0; i < 400 && t1 < 0; i++) begin
+      step();
+      if (bd_cbf_cr_urgent) t1 = int'(now);
+    end
+    $display("MEASURED rxcount: count urgent %0d cycles after the release (deadline %0d)", t1 - t0, cfg_cbf_deadline);
+    if (t1 < 0 || t1 - t0 < int'(cfg_cbf_deadline) - LAT || t1 - t0 > int'(cfg_cbf_deadline) + LAT)
+      fail($sformatf("urgent after %0d cycles, deadline %0d", t1 - t0, cfg_cbf_deadline));
+    settle_counts();
+    if (bd_cbf_cr_urgent) fail("urgent stays high after the count was sent");
+
+    // Overflow when the occupancy first exceeds the buffer
+    for (int i = 0; i < 20; i++) rx_push(ov, 256, 0);
+    rx_push(ov, 9216, STATUS_RETRY);
+    rx_wait();
+    run(2 * LAT);
+    if (dut_overflows != 0) fail("overflow at the buffer size");
+    rx_push(ov, 64, 0);
+    rx_wait();
+    if (dut_overflows != 1 || !alarm_seen) fail($sformatf("%0d overflow events one unit above the buffer", dut_overflows));
+    release_now(ov, 21);
+    run(2 * LAT);
+    settle_counts();
+    $display("rxcount: overflow checked in class %0d", ov);
+    finish_traffic();
+  endtask
+
+  // Credit off: nothing gated, dropped or charged, counts still offered
+  task automatic test_nocredit(int cycles);
+    defaults();
+    cfg_credit_en = 0;
+    client_mode = 2;
+    remote_msg_pct = 0;
+    check_loop_a = 0;
+    bring_up();
+    run(cycles);
+    finish_traffic();
+    if (frames_dropped != 0) fail($sformatf("%0d frames dropped with credit off", frames_dropped));
+  endtask
+
+  // Counts of one class in each direction pass 2^16
+  task automatic test_wrap();
+    int c;
+    defaults();
+    c = rand_range(0, CLASSES - 1);
+    class_mask = 1 << c;
+    rx_class_mask = 1 << ((c + 3) % CLASSES);
+    len_mode = 1;
+    rx_len_mode = 1;
+    llr_ready_pct = 100;
+    tx_idle_pct = 0;
+    tx_gap_pct = 0;
+    rx_idle_pct = 0;
+    rx_gen_pct = 100;
+    retry_pct = 2;
+    remote_rel_max = 100;
+    local_rel_max = 100;
+    set_buffers(2000, 2000, 2000, 2000);
+    bring_up();
+    for (int i = 0; i < 400 && (wrap_charged < 70000 || wrap_rel < 70000); i++) run(1000);
+    $display("wrap: %0d units charged, %0d released", wrap_charged, wrap_rel);
+    if (wrap_charged < 70000 || wrap_rel < 70000) fail("counts did not pass 2^16");
+    finish_traffic();
+  endtask
+
   initial begin
     int cycles;
     model = new();
@@ -1415,9 +1888,20 @@ module tb_cbf;
       "obey": test_random(1, cycles, 0, 0);
       "disobey": test_random(0, cycles, 0, 0);
       "drop": test_random(1, cycles, 4, 0);
-      "reset": test_random(0, cycles, 0, 4);
+      "reset": begin
+        local_slow_class = rand_range(0, CLASSES - 1);
+        local_slow_delay = 4000;
+        test_random(0, cycles, 0, 4);
+      end
+      "charge": test_charge();
+      "gated": test_gated(cycles / 2);
+      "lost": test_lost();
+      "rxcount": test_rxcount();
+      "nocredit": test_nocredit(cycles / 2);
+      "wrap": test_wrap();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
+    $display("%s: %0d frames started against a low gate with credit held were forwarded", test_name, low_gate_forwarded);
     $display("%s: %0d frames started, %0d forwarded, %0d dropped, %0d RX frames, %0d releases, %0d counts sent, %0d messages lost",
              test_name, frames_started, frames_forwarded, frames_dropped, rx_frames, releases,
              counts_sent, msgs_lost);

@@ -20,7 +20,7 @@ $(CBF_BIN): $(wildcard rtl/cbf/*.v rtl/cbf/cbf.f) rtl/include/bd_cbf.vh rtl/incl
 	verilator --binary --timing --assert --x-initial unique --timescale 1ns/1ps \
 	  -Wno-fatal -Wno-lint -Wno-style -Irtl/include -f rtl/cbf/cbf.f $(CBF_CHECKER) $(CBF_TB) \
 	  --top-module tb_cbf --Mdir $(CBF_OUT)/obj -o tb_cbf -j 2 \
-	  -MAKEFLAGS "OPT_FAST=-O2" > $(CBF_OUT)/build.log 2>&1 \
+	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" > $(CBF_OUT)/build.log 2>&1 \
 	  || { tail -40 $(CBF_OUT)/build.log; exit 1; }
 
 # Run each test:seed of $(1) from random initial state and count the results
