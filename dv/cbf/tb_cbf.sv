@@ -331,6 +331,8 @@ module tb_cbf;
   bit client_stop;
   bit rx_init_request;
   int sent_class;
+  longint rx_init_time = -100;
+  longint opt_time[CLASSES];
   bit hold_was;
   int release_pick = -1;
   int low_gate_forwarded;
@@ -1011,7 +1013,7 @@ module tb_cbf;
     end
     for (int c = 0; c < CLASSES; c++) begin
       changed_req[c] = 0;
-      changed_opt[c] = 1;
+      begin changed_opt[c] = 1; opt_time[c] = now; end
     end
     rel_all_changed();
   endtask
@@ -1026,13 +1028,14 @@ module tb_cbf;
     model.session_up = bd_llr_tx_session_up;
     // Every class may be offered again after a drop or the end of the hold
     if (bd_llr_link_drop || (hold_was && !model.hold()))
-      for (int c = 0; c < CLASSES; c++) changed_opt[c] = 1;
+      for (int c = 0; c < CLASSES; c++) begin changed_opt[c] = 1; opt_time[c] = now; end
     hold_was = model.hold();
     if (bd_llr_rx_init) begin
       if ($test$plusargs("debug")) $display("DEBUG rx_init at %0d", now);
       model.rx_init();
+      rx_init_time = now;
       rel_all_changed();
-      for (int c = 0; c < CLASSES; c++) changed_opt[c] = 1;
+      for (int c = 0; c < CLASSES; c++) begin changed_opt[c] = 1; opt_time[c] = now; end
     end
   endtask
 
@@ -1063,7 +1066,7 @@ module tb_cbf;
         if ($test$plusargs("debug")) $display("DEBUG %0d start frame %0d class %0d seg %0d held %0d ok %b fwd %0d", now, f.id, f.cls, s, held, tx_credit_ok, f.fwd);
         f.taken = now;
         // A start against a low gate must be dropped; if cbf forwards it, the output tells
-        if (!f.fwd && model.session_up && held >= MAX_UNITS) begin
+        if (!f.fwd && cfg_credit_en && held >= MAX_UNITS) begin
           f.optional = 1;
           expect_q.push_back(f);
         end
@@ -1282,7 +1285,8 @@ module tb_cbf;
   task automatic sample_candidate();
     int c;
     c = int'(bd_cbf_cr_class);
-    if (!rel_recent(c, bd_cbf_cr_count))
+    // The rebase may take a few cycles; INIT_ACK is held meanwhile
+    if (now - rx_init_time > LAT && !rel_recent(c, bd_cbf_cr_count))
       fail($sformatf("candidate class %0d count %04h, released count is %04h", c, bd_cbf_cr_count,
                      model.rel[c]));
     if (bd_cbf_cr_urgent && !bd_cbf_cr_due) fail("cr_urgent without cr_due");
@@ -1291,7 +1295,8 @@ module tb_cbf;
         fail($sformatf("class %0d released units but no count is due", k));
     if (bd_cbf_cr_due && !changed_req[c] && !changed_opt[c] && now - cleared_time[c] > LAT
         && now - changed_time[c] > LAT)
-      fail($sformatf("due candidate class %0d has not changed", c));
+      fail($sformatf("due candidate class %0d has not changed%s", c,
+                     model.drained_seen[c] ? "" : " (its releases are ignored until drained)"));
     if ($test$plusargs("trace") && (bd_llr_cr_sent || bd_cbf_cr_due || cr_release_valid || bd_llr_rx_init))
       $display("TRACE %0d cand %0d count %04h rel %04h due %b sent %b rel_valid %b %0d/%0d rx_init %b req %b%b%b%b%b%b%b%b", now, c, bd_cbf_cr_count, model.rel[c], bd_cbf_cr_due, bd_llr_cr_sent, cr_release_valid, cr_release_class, cr_release_units, bd_llr_rx_init,
                changed_req[7], changed_req[6], changed_req[5], changed_req[4], changed_req[3], changed_req[2], changed_req[1], changed_req[0]);
@@ -1302,7 +1307,8 @@ module tb_cbf;
       changed_req[c] = 0;
       cleared_time[c] = now;
     end
-    if (changed_opt[c]) begin
+    // A send just after the event may carry the count from before it
+    if (changed_opt[c] && now - opt_time[c] > LAT) begin
       changed_opt[c] = 0;
       cleared_time[c] = now;
     end
