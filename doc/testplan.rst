@@ -432,3 +432,106 @@ Known issues
        but local fault clears at alignment, so frames that arrive in between are
        lost. The tests wait one marker period after link-up. At N = 8,192 that
        window is up to 44,565 cycles.
+
+Credit unit testbench
+---------------------
+
+The credit unit ``bd_cbf`` has its own testbench, ``dv/cbf/tb_cbf.sv``, written
+from the retry and credit protocol and the interface description without
+reading the RTL. The testbench plays every neighbour of the unit. It drives the
+client TX bus at full rate with frames of 1 to 9,212 bytes over all eight
+classes, up to two ends and a third start in one beat, and applies back-pressure
+on ``bd_llr_tx_ready``. It acts as the retry unit (session pulses, end mark,
+``bd_llr_cr_sent``) and as the partner in both directions. The partner receiver
+delivers the forwarded frames into a buffer of ``CBF_TX_BUF`` units, releases
+them and returns ACK_CREDIT messages through a channel that loses and repeats
+them. The partner sender obeys the counts that ``bd_cbf_cr_count`` offers and
+delivers frames of every status on the client RX bus, with RETRY copies ahead
+of the counted copy, and the local client releases what it received.
+
+The reference model, ``dv/cbf/cbf_ref.sv``, holds the sender's charged and
+released counts and the receiver's delivered and released counts of each class,
+all mod 2^16, the drain hold and the overflow flags. The testbench checks
+against it every cycle:
+
+* Forwarded frames leave unchanged, in order and in their segments, and the
+  output beat is held while ``bd_llr_tx_ready`` is low.
+* No class starts a frame, and no ``tx_credit_ok`` bit is high, with fewer than
+  36 units held or before the first count of the session. A class holding 72
+  units or more opens within 16 cycles.
+* A frame started against a low ``tx_credit_ok`` is dropped whole and counted
+  in ``bd_cbf_ev_drop``, unless the class still holds 36 units, in which case it
+  may be forwarded and charged.
+* Per class, credit held plus units on the link, in the receiver's buffer and
+  released but not yet reported equals the buffer, in both directions, and no
+  buffer overflows.
+* ``bd_cbf_cr_count`` is the released count of ``bd_cbf_cr_class``, a released
+  class becomes due, ``bd_cbf_hold_init_ack`` stays high until every class was
+  seen drained after the end mark and falls within 8 cycles after, and
+  ``bd_cbf_ev_overflow`` matches the model.
+
+The testbench allows the unit 8 cycles to act on a message, release, refund,
+INIT or drained input. Within 8 cycles of an INIT the offered count is not
+checked, because the rebase may take several cycles while INIT_ACK is held.
+
+You run the tests with ``make test-cbf`` and one test with
+``make test-cbf-<test>``. Build output and one log per run go to
+``build/cbf/``. Every run starts from random initial state
+(``+verilator+rand+reset+2``) with assertions and the unit's bound checkers on,
+and ends with a ``PASS`` or ``FAIL`` line. The main loop prints progress every
+50,000 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seeds
+     - Stimulus
+   * - ``obey``
+     - 1, 2
+     - 200,000 cycles of random closed-loop traffic with a client that obeys
+       ``tx_credit_ok``. No frame may be dropped.
+   * - ``disobey``
+     - 1, 2
+     - The same with a client that ignores ``tx_credit_ok``. Frames must be
+       dropped and counted.
+   * - ``charge``
+     - 1
+     - Raises the credit of one class a unit at a time to find where it opens,
+       then checks the refund of frames of 1 to 9,212 bytes: the class holds
+       exactly the opening credit after a frame, and one unit less keeps it
+       closed.
+   * - ``gated``
+     - 1
+     - Class 0 with 80 units and a release every 3,000 cycles beside seven
+       classes with 4,000 units, at full rate for 100,000 cycles.
+   * - ``lost``
+     - 1
+     - The first count of every class after INIT is lost, and later the update
+       that frees a drained class is lost. Each class opens from a refresh.
+   * - ``rxcount``
+     - 1
+     - Frames of every status and of lengths around the unit, counted through an
+       INIT rebase, round robin over changed classes, refresh rotation, the
+       deadline and the overflow at one unit above the buffer.
+   * - ``reset``
+     - 1, 2
+     - Four core resets in random traffic, each with a received frame open and
+       one class of the client holding frames for 4,000 cycles (counterexamples
+       M2 and M3). Beats, releases and RX beats are presented in the first
+       cycle after the reset.
+   * - ``drop``
+     - 1
+     - Four link drops in random traffic, with the open RX frame ended with
+       error status.
+   * - ``nocredit``
+     - 1
+     - Credit off: every ``tx_credit_ok`` bit high and nothing dropped, while
+       counts are still offered.
+   * - ``wrap``
+     - 1
+     - Maximum frames in one class each way until both counts pass 2^16.
+
+Credit unit results
+~~~~~~~~~~~~~~~~~~~
+
