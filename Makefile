@@ -4,7 +4,7 @@ BUILD ?= build
 TOP := bd_port
 FLIST := rtl/bd_port.f
 INC := -Irtl/include
-UNITS := fenc fsyn fkes fcor lane pcs cdc mtx mrx csr
+UNITS := fenc fsyn fkes fcor lane pcs cdc mtx mrx csr cbf
 LAYOUT_UNITS := fenc fsyn fcor
 JOBS ?= $(shell nproc)
 

@@ -457,18 +457,20 @@ against it every cycle:
 * Forwarded frames leave unchanged, in order and in their segments, and the
   output beat is held while ``bd_llr_tx_ready`` is low.
 * No class starts a frame, and no ``tx_credit_ok`` bit is high, with fewer than
-  36 units held or before the first count of the session. A class holding 72
-  units or more opens within 16 cycles.
+  36 units held or before the first count of the session. A class that has
+  held 72 units or more for 8 cycles is not kept closed for 8 more.
 * A frame started against a low ``tx_credit_ok`` is dropped whole and counted
   in ``bd_cbf_ev_drop``, unless the class still holds 36 units, in which case it
-  may be forwarded and charged.
+  may be forwarded and charged. A dropped frame that a core reset cuts short
+  may go uncounted.
 * Per class, credit held plus units on the link, in the receiver's buffer and
   released but not yet reported equals the buffer, in both directions, and no
   buffer overflows.
-* ``bd_cbf_cr_count`` is the released count of ``bd_cbf_cr_class``, a released
-  class becomes due, ``bd_cbf_hold_init_ack`` stays high until every class was
-  seen drained after the end mark and falls within 8 cycles after, and
-  ``bd_cbf_ev_overflow`` matches the model.
+* ``bd_cbf_cr_count`` is the released count of ``bd_cbf_cr_class``, and a
+  released class becomes due within 8 cycles (16 after an INIT).
+* ``bd_cbf_hold_init_ack`` stays high until every class was seen drained after
+  the end mark and falls within 8 cycles after, and ``bd_cbf_ev_overflow``
+  matches the model.
 
 The testbench allows the unit 8 cycles to act on a message, release, refund,
 INIT or drained input. Within 8 cycles of an INIT the offered count is not

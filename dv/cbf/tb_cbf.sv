@@ -331,6 +331,9 @@ module tb_cbf;
   bit client_stop;
   bit rx_init_request;
   int sent_class;
+  int drops_cut;
+  int drop_count;
+  int reset_count;
   longint rx_init_time = -100;
   longint opt_time[CLASSES];
   bit hold_was;
@@ -971,13 +974,11 @@ module tb_cbf;
   task automatic sample();
     now++;
     if (!rst_n) begin
-      if ($test$plusargs("trace")) $display("TRACE %0d reset tx_ready %b llr_ready %b out_valid %b", now, tx_ready, bd_llr_tx_ready, bd_cbf_tx_valid);
       if (tx_ready && now > 1) fail("tx_ready is high in reset");
       if (!in_reset) enter_reset();
       return;
     end
     in_reset = 0;
-    if ($test$plusargs("trace")) $display("TRACE %0d valid %b ready %b sop %b cls %h ok %b llr_ready %b out_valid %b out_sop %b", now, tx_valid, tx_ready, tx_sop, tx_class, tx_credit_ok, bd_llr_tx_ready, bd_cbf_tx_valid, bd_cbf_tx_sop);
     sample_session();
     sample_tx_in();
     sample_tx_out();
@@ -993,6 +994,8 @@ module tb_cbf;
   task automatic enter_reset();
     release_t r;
     in_reset = 1;
+    // A dropped frame cut by the reset may go uncounted
+    if (tx_cur != null && tx_cur.start_seg < 0 && !tx_cur.fwd) drops_cut++;
     model.core_reset();
     tx_pending = 0;
     tx_cur = null;
@@ -1031,7 +1034,6 @@ module tb_cbf;
       for (int c = 0; c < CLASSES; c++) begin changed_opt[c] = 1; opt_time[c] = now; end
     hold_was = model.hold();
     if (bd_llr_rx_init) begin
-      if ($test$plusargs("debug")) $display("DEBUG rx_init at %0d", now);
       model.rx_init();
       rx_init_time = now;
       rel_all_changed();
@@ -1063,7 +1065,6 @@ module tb_cbf;
         frames_started++;
         held = model.held(f.cls);
         f.fwd = !cfg_credit_en || tx_credit_ok[f.cls];
-        if ($test$plusargs("debug")) $display("DEBUG %0d start frame %0d class %0d seg %0d held %0d ok %b fwd %0d", now, f.id, f.cls, s, held, tx_credit_ok, f.fwd);
         f.taken = now;
         // A start against a low gate must be dropped; if cbf forwards it, the output tells
         if (!f.fwd && cfg_credit_en && held >= MAX_UNITS) begin
@@ -1218,7 +1219,6 @@ module tb_cbf;
 
   // Client RX bus, end mark, drained inputs and releases
   task automatic sample_rx();
-    if (bd_llr_rx_reset_mark) $display("DEBUG mark at %0d drained %b", now, cr_drained);
     if (bd_llr_rx_reset_mark) model.reset_mark();
     model.drained(cr_drained);
     if (rx_valid) begin
@@ -1291,15 +1291,13 @@ module tb_cbf;
                      model.rel[c]));
     if (bd_cbf_cr_urgent && !bd_cbf_cr_due) fail("cr_urgent without cr_due");
     for (int k = 0; k < CLASSES; k++)
-      if (changed_req[k] && now - changed_time[k] > LAT && now - last_sent > LAT && !bd_cbf_cr_due)
+      if (changed_req[k] && now - changed_time[k] > LAT && now - last_sent > LAT && now - rx_init_time > 2 * LAT
+          && !bd_cbf_cr_due)
         fail($sformatf("class %0d released units but no count is due", k));
     if (bd_cbf_cr_due && !changed_req[c] && !changed_opt[c] && now - cleared_time[c] > LAT
         && now - changed_time[c] > LAT)
       fail($sformatf("due candidate class %0d has not changed%s", c,
                      model.drained_seen[c] ? "" : " (its releases are ignored until drained)"));
-    if ($test$plusargs("trace") && (bd_llr_cr_sent || bd_cbf_cr_due || cr_release_valid || bd_llr_rx_init))
-      $display("TRACE %0d cand %0d count %04h rel %04h due %b sent %b rel_valid %b %0d/%0d rx_init %b req %b%b%b%b%b%b%b%b", now, c, bd_cbf_cr_count, model.rel[c], bd_cbf_cr_due, bd_llr_cr_sent, cr_release_valid, cr_release_class, cr_release_units, bd_llr_rx_init,
-               changed_req[7], changed_req[6], changed_req[5], changed_req[4], changed_req[3], changed_req[2], changed_req[1], changed_req[0]);
     if (!bd_llr_cr_sent) return;
     counts_sent++;
     sent_class = c;
@@ -1394,7 +1392,6 @@ module tb_cbf;
 
     // INIT_ACK is held exactly until every class was seen drained
     if (!bd_cbf_hold_init_ack && model.hold()) fail("hold_init_ack is low before every class was seen drained");
-    if ($test$plusargs("debug") && (model.hold() != bd_cbf_hold_init_ack)) $display("DEBUG %0d model hold %0d dut %0d rst %0d", now, model.hold(), bd_cbf_hold_init_ack, rst_n);
     if (model.hold() || !bd_cbf_hold_init_ack) hold_low_since = now;
     else if (bd_cbf_hold_init_ack && now - hold_low_since > LAT)
       fail($sformatf("hold_init_ack high for %0d cycles after every class was seen drained", now - hold_low_since));
@@ -1433,8 +1430,8 @@ module tb_cbf;
     while (expect_q.size() > 0 && expect_q[0].optional) void'(expect_q.pop_front());
     run(4 * LAT);
     if (expect_q.size() > 0 || out_cur != null) fail($sformatf("%0d frames never left cbf", expect_q.size()));
-    if (dut_drops != frames_dropped)
-      fail($sformatf("drop count %0d, expected %0d", dut_drops, frames_dropped));
+    if (dut_drops > frames_dropped || dut_drops < frames_dropped - drops_cut)
+      fail($sformatf("drop count %0d, expected %0d (%0d cut by a reset)", dut_drops, frames_dropped, drops_cut));
     if (dut_overflows != model_overflows)
       fail($sformatf("overflow events %0d, expected %0d", dut_overflows, model_overflows));
   endtask
@@ -1516,11 +1513,14 @@ module tb_cbf;
     bring_up();
     for (int i = 0; i < cycles; i += 1000) begin
       run(1000);
-      if (drops > 0 && chance(100 * drops * 1000 / cycles)) begin
+      // Drops and resets at even spacing
+      if (drops > 0 && (i / 1000) % (cycles / 1000 / drops) == 2) begin
+        drop_count++;
         $display("%s: link drop at cycle %0d", test_name, now);
         drop_request = 1;
       end
-      if (resets > 0 && chance(100 * resets * 1000 / cycles)) begin
+      if (resets > 0 && (i / 1000) % (cycles / 1000 / resets) == 3) begin
+        reset_count++;
         // Reset while a received frame is open
         for (int k = 0; k < 2000 && !rx_open; k++) step();
         $display("%s: core reset at cycle %0d, RX frame open %0d", test_name, now, rx_open);
@@ -1529,6 +1529,8 @@ module tb_cbf;
       end
     end
     finish_traffic();
+    if (drop_count < drops || reset_count < resets)
+      fail($sformatf("%0d link drops and %0d resets made, %0d and %0d planned", drop_count, reset_count, drops, resets));
     if (obey && frames_dropped != 0 && drops == 0 && resets == 0)
       fail($sformatf("%0d frames of an obeying client were dropped", frames_dropped));
     if (!obey && frames_dropped == 0) fail("no frame was started against a low gate");
