@@ -537,3 +537,60 @@ and ends with a ``PASS`` or ``FAIL`` line. The main loop prints progress every
 Credit unit results
 ~~~~~~~~~~~~~~~~~~~
 
+The latest ``make test-cbf`` ran all 13 runs against the unit as merged at the
+time. The build took 4 to 11 minutes on the loaded shared machine and the runs
+took 1 to 4 seconds each, about 70,000 cycles a second.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Status
+     - Measured
+   * - ``obey``
+     - pass
+     - About 8,300 frames forwarded, none dropped, about 9,500 RX frames and
+       one message in five lost, each seed
+   * - ``disobey``
+     - pass
+     - 16 and 32 frames dropped and counted. A further 284 and 636 frames
+       started against a low ``tx_credit_ok`` with credit held were forwarded
+   * - ``charge``
+     - pass
+     - The class opens at 72 units held. With 72 to 143 units held and no
+       starts, ``tx_credit_ok`` alternates every cycle. Refunds exact for all
+       15 lengths
+   * - ``gated``
+     - pass
+     - Classes 1 to 7 carried 429.8 Gb/s of client bytes (the bus carries
+       435.2 Gb/s at 425 MHz) with no stall cycle, while class 0 was gated
+       98,825 of 100,000 cycles and sent 31 frames
+   * - ``lost``
+     - pass
+     - Every class opened from a later count, and the drained class from the
+       refresh after its update was lost
+   * - ``rxcount``
+     - pass
+     - Count urgent 42 cycles after the release with a 40-cycle deadline
+   * - ``reset``
+     - pass
+     - Four core resets each, with 146 and 161 frames dropped
+   * - ``drop``
+     - pass
+     - Four link drops
+   * - ``nocredit``
+     - pass
+     - 4,218 frames, none dropped
+   * - ``wrap``
+     - pass
+     - 71,820 units charged in one class and 70,236 released in another, so
+       both 16-bit counts wrapped
+
+Two faults were found and fixed on the way: ``tx_ready`` followed
+``bd_llr_tx_ready`` during reset, and counts stayed due while releases were
+ignored during the drain hold.
+
+What the testbench does not cover: frames that end on the RX bus within
+3 cycles of an INIT (the tests keep the RX bus idle around it, because no
+frame can arrive then), a change of the buffer registers during traffic, and
+the message word check, which the retry unit handles.
