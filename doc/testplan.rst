@@ -557,9 +557,9 @@ took 1 to 4 seconds each, about 70,000 cycles a second.
        started against a low ``tx_credit_ok`` with credit held were forwarded
    * - ``charge``
      - pass
-     - The class opens at 72 units held. With 72 to 143 units held and no
-       starts, ``tx_credit_ok`` alternates every cycle. Refunds exact for all
-       15 lengths
+     - The class opens at 72 units held. With 73 units held and no starts,
+       ``tx_credit_ok`` alternated every cycle. Refunds exact for all 15
+       lengths
    * - ``gated``
      - pass
      - Classes 1 to 7 carried 429.8 Gb/s of client bytes (the bus carries
