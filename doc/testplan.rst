@@ -520,8 +520,9 @@ and ends with a ``PASS`` or ``FAIL`` line. The main loop prints progress every
      - 1, 2
      - Four core resets in random traffic, each with a received frame open and
        one class of the client holding frames for 4,000 cycles (counterexamples
-       M2 and M3). Beats, releases and RX beats are presented in the first
-       cycle after the reset.
+       M2 and M3). In half the resets ``cr_drained`` is all ones until the end
+       mark, which must not end the hold. Beats, releases and RX beats are
+       presented in the first cycle after the reset.
    * - ``drop``
      - 1
      - Four link drops in random traffic, with the open RX frame ended with

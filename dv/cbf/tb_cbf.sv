@@ -331,6 +331,9 @@ module tb_cbf;
   bit client_stop;
   bit rx_init_request;
   int sent_class;
+  int trace_class = -1;
+  longint trace_from;
+  bit drained_early;
   int drops_cut;
   int drop_count;
   int reset_count;
@@ -839,7 +842,8 @@ module tb_cbf;
     release_pick = -1;
     cr_release_class = 3'($urandom);
     cr_release_units = 8'($urandom);
-    for (int c = 0; c < CLASSES; c++) cr_drained[c] = (old_units[c] == 0);
+    // Drained inputs before the end mark must not be sampled
+    for (int c = 0; c < CLASSES; c++) cr_drained[c] = (old_units[c] == 0) || (mark_pending && drained_early);
     if (release_requests.size() > 0) begin
       release_t r;
       r = release_requests.pop_front();
@@ -979,6 +983,10 @@ module tb_cbf;
       return;
     end
     in_reset = 0;
+    if (trace_class >= 0 && now >= trace_from && now < trace_from + 200)
+      $display("trace %0d: ok %b ready %b valid %b sop %b class %h eop %b held %0d msgs %b init %b", now, tx_credit_ok,
+               tx_ready, tx_valid, tx_sop, tx_class, tx_eop, model.held(trace_class), bd_mrx_msg_valid,
+               bd_llr_tx_init_done);
     sample_session();
     sample_tx_in();
     sample_tx_out();
@@ -1007,6 +1015,7 @@ module tb_cbf;
     cut_pending = 0;
     mark_pending = 1;
     mark_at = now + reset_left + rand_range(1, 6);
+    drained_early = chance(50);
     ret_pipe.delete();
     link_lost(0);
     // The client's frames from before the reset become old
@@ -1072,7 +1081,8 @@ module tb_cbf;
           expect_q.push_back(f);
         end
         if (f.fwd) begin
-          if (cfg_credit_en && model.session_up && held < MAX_UNITS)
+          // A start in the cycle of the INIT_ACK pulse was granted before it
+          if (cfg_credit_en && model.session_up && held < MAX_UNITS && !(bd_llr_tx_init_done && held == GATED))
             fail($sformatf("class %0d starts frame %0d with %0d units held", f.cls, f.id, held));
           f.session = model.start(f.cls);
           if (cfg_credit_en) pipeline_a[f.cls] += MAX_UNITS;
@@ -1889,6 +1899,8 @@ module tb_cbf;
     if (!$value$plusargs("test=%s", test_name)) test_name = "obey";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 200000;
+    // Cycle trace of one class for debugging
+    if ($value$plusargs("trace=%d", trace_class)) void'($value$plusargs("from=%d", trace_from));
     void'($urandom(seed));
     $display("%s: seed %0d", test_name, seed);
     defaults();
