@@ -458,7 +458,8 @@ against it every cycle:
   output beat is held while ``bd_llr_tx_ready`` is low.
 * No class starts a frame, and no ``tx_credit_ok`` bit is high, with fewer than
   36 units held or before the first count of the session. A class that has
-  held 72 units or more for 8 cycles is not kept closed for 8 more.
+  held 72 units or more for 8 cycles is not kept closed for 8 more, unless a
+  beat with a start of the class waits on ``tx_ready``.
 * A frame started against a low ``tx_credit_ok`` is dropped whole and counted
   in ``bd_cbf_ev_drop``, unless the class still holds 36 units, in which case it
   may be forwarded and charged. A dropped frame that a core reset cuts short

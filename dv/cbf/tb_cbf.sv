@@ -331,6 +331,8 @@ module tb_cbf;
   bit client_stop;
   bit rx_init_request;
   int sent_class;
+  int held_before[CLASSES];
+  bit held_waiting[CLASSES];
   int trace_class = -1;
   longint trace_from;
   bit drained_early;
@@ -983,6 +985,13 @@ module tb_cbf;
       return;
     end
     in_reset = 0;
+    for (int c = 0; c < CLASSES; c++) begin
+      held_before[c] = model.held(c);
+      held_waiting[c] = 0;
+    end
+    // Starts of a beat held by tx_ready are promised credit already
+    if (tx_valid && !tx_ready)
+      for (int s = 0; s < SEGS; s++) if (tx_sop[s]) held_waiting[int'(tx_class[3*s+:3])] = 1;
     if (trace_class >= 0 && now >= trace_from && now < trace_from + 200)
       $display("trace %0d: ok %b ready %b valid %b sop %b class %h eop %b held %0d msgs %b init %b", now, tx_credit_ok,
                tx_ready, tx_valid, tx_sop, tx_class, tx_eop, model.held(trace_class), bd_mrx_msg_valid,
@@ -1343,10 +1352,10 @@ module tb_cbf;
       if (!tx_credit_ok[c]) ok_low_cycles[c]++;
       if (!cfg_credit_en) begin
         if (now > LAT && !tx_credit_ok[c]) fail($sformatf("tx_credit_ok[%0d] low with credit off", c));
-      end else if (model.session_up && now - a_up_since > 2 && tx_credit_ok[c] && model.held(c) < MAX_UNITS) begin
-        if (model.opened[c]) fail($sformatf("tx_credit_ok[%0d] high with %0d units held", c, model.held(c)));
+      end else if (model.session_up && now - a_up_since > 2 && tx_credit_ok[c] && held_before[c] < MAX_UNITS) begin
+        if (model.opened[c]) fail($sformatf("tx_credit_ok[%0d] high with %0d units held", c, held_before[c]));
         else if (now - a_up_since > LAT) fail($sformatf("tx_credit_ok[%0d] high before the first count of the session", c));
-      end else if (low >= LIVE_UNITS && !tx_credit_ok[c]) begin
+      end else if (low >= LIVE_UNITS && !tx_credit_ok[c] && !held_waiting[c]) begin
         if (live_since[c] < 0) live_since[c] = int'(now);
         if (now - live_since[c] == LAT)
           fail($sformatf("tx_credit_ok[%0d] low with at least %0d units held for %0d cycles", c, low, 2 * LAT));
