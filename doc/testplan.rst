@@ -555,7 +555,7 @@ took 1 to 4 seconds each, about 70,000 cycles a second.
        one message in five lost, each seed
    * - ``disobey``
      - pass
-     - 16 and 32 frames dropped and counted. A further 284 and 636 frames
+     - 11 and 31 frames dropped and counted. A further 260 and 653 frames
        started against a low ``tx_credit_ok`` with credit held were forwarded
    * - ``charge``
      - pass
@@ -564,9 +564,9 @@ took 1 to 4 seconds each, about 70,000 cycles a second.
        lengths
    * - ``gated``
      - pass
-     - Classes 1 to 7 carried 429.8 Gb/s of client bytes (the bus carries
+     - Classes 1 to 7 carried 429.5 Gb/s of client bytes (the bus carries
        435.2 Gb/s at 425 MHz) with no stall cycle, while class 0 was gated
-       98,825 of 100,000 cycles and sent 31 frames
+       98,841 of 100,000 cycles and sent 34 frames
    * - ``lost``
      - pass
      - Every class opened from a later count, and the drained class from the
@@ -576,16 +576,16 @@ took 1 to 4 seconds each, about 70,000 cycles a second.
      - Count urgent 42 cycles after the release with a 40-cycle deadline
    * - ``reset``
      - pass
-     - Four core resets each, with 146 and 161 frames dropped
+     - Four core resets each, with 98 and 155 frames dropped
    * - ``drop``
      - pass
      - Four link drops
    * - ``nocredit``
      - pass
-     - 4,218 frames, none dropped
+     - 4,291 frames, none dropped
    * - ``wrap``
      - pass
-     - 71,820 units charged in one class and 70,236 released in another, so
+     - 71,784 units charged in one class and 70,380 released in another, so
        both 16-bit counts wrapped
 
 Two faults were found and fixed on the way: ``tx_ready`` followed
