@@ -473,8 +473,10 @@ against it every cycle:
   the end mark and falls within 8 cycles after, and ``bd_cbf_ev_overflow``
   matches the model.
 
-The testbench allows the unit 8 cycles to act on a message, release, refund,
-INIT or drained input. Within 8 cycles of an INIT the offered count is not
+The testbench raises ``bd_llr_tx_session_up`` and pulses
+``bd_llr_tx_init_done`` two cycles after the INIT_ACK word, as the retry unit
+does, and delivers no other message until two cycles later. It allows the unit
+8 cycles to act on a message, release, refund, INIT or drained input. Within 8 cycles of an INIT the offered count is not
 checked, because the rebase may take several cycles while INIT_ACK is held.
 
 You run the tests with ``make test-cbf`` and one test with
@@ -551,11 +553,11 @@ took 1 to 4 seconds each, about 70,000 cycles a second.
      - Measured
    * - ``obey``
      - pass
-     - About 8,300 frames forwarded, none dropped, about 9,500 RX frames and
+     - About 8,150 frames forwarded, none dropped, about 9,500 RX frames and
        one message in five lost, each seed
    * - ``disobey``
      - pass
-     - 11 and 31 frames dropped and counted. A further 260 and 653 frames
+     - 13 and 35 frames dropped and counted. A further 251 and 665 frames
        started against a low ``tx_credit_ok`` with credit held were forwarded
    * - ``charge``
      - pass
@@ -564,9 +566,9 @@ took 1 to 4 seconds each, about 70,000 cycles a second.
        lengths
    * - ``gated``
      - pass
-     - Classes 1 to 7 carried 429.5 Gb/s of client bytes (the bus carries
+     - Classes 1 to 7 carried 430.3 Gb/s of client bytes (the bus carries
        435.2 Gb/s at 425 MHz) with no stall cycle, while class 0 was gated
-       98,841 of 100,000 cycles and sent 34 frames
+       98,687 of 100,000 cycles and sent 34 frames
    * - ``lost``
      - pass
      - Every class opened from a later count, and the drained class from the
@@ -576,16 +578,16 @@ took 1 to 4 seconds each, about 70,000 cycles a second.
      - Count urgent 42 cycles after the release with a 40-cycle deadline
    * - ``reset``
      - pass
-     - Four core resets each, with 98 and 155 frames dropped
+     - Four core resets each, with 137 and 169 frames dropped
    * - ``drop``
      - pass
      - Four link drops
    * - ``nocredit``
      - pass
-     - 4,291 frames, none dropped
+     - 4,322 frames, none dropped
    * - ``wrap``
      - pass
-     - 71,784 units charged in one class and 70,380 released in another, so
+     - 73,260 units charged in one class and 70,380 released in another, so
        both 16-bit counts wrapped
 
 Two faults were found and fixed on the way: ``tx_ready`` followed

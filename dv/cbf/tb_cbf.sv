@@ -331,6 +331,7 @@ module tb_cbf;
   bit client_stop;
   bit rx_init_request;
   int sent_class;
+  longint init_done_at;
   int held_before[CLASSES];
   bit held_waiting[CLASSES];
   int trace_class = -1;
@@ -499,6 +500,7 @@ module tb_cbf;
   // Loss of the link in both directions
   function automatic void link_lost(bit cut_open);
     a_up = 0;
+    init_done_at = 0;
     b_up = 0;
     link_a.delete();
     link_b.delete();
@@ -681,6 +683,11 @@ module tb_cbf;
         bd_mrx_msg[48*i+:4] = 4'(rand_range(2, 15));
       end
     end
+    if (init_done_at != 0 && now >= init_done_at) begin
+      bd_llr_tx_init_done = 1;
+      a_up = 1;
+      init_done_at = 0;
+    end
     if (now < msg_hold_until) return;
     // An INIT_ACK opens a cycle, so older counts never meet the session start
     n = 0;
@@ -704,10 +711,10 @@ module tb_cbf;
       if (chance(noise_pct)) bd_mrx_msg[48*pos[k]+35+:13] = 13'($urandom);
       msgs_delivered++;
       if (m.msg[3:0] == 4'(KIND_INIT_ACK)) begin
+        // The retry unit raises the session two cycles after the INIT_ACK word
         if (m.epoch == msg_epoch && !a_up && auto_session) begin
-          bd_llr_tx_init_done = 1;
-          a_up = 1;
-          msg_hold_until = now + 2;
+          init_done_at = now + 2;
+          msg_hold_until = now + 4;
           // Later words wait until the session is up
           for (int j = pos[k] + 1; j < SLOTS; j++) bd_mrx_msg_valid[j] = 0;
           break;
