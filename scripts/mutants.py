@@ -162,7 +162,9 @@ def run_one(row, build):
 
 def run(args):
     rows = read_table()
-    active = [r for r in rows if r["joined"] == "yes"]
+    active = [r for r in rows if r["joined"] == "yes" or r["id"] in (args.ids or [])]
+    if args.ids:
+        active = [r for r in active if r["id"] in args.ids]
     print(f"mutants: {len(active)} of {len(rows)} rows have joined; running them", flush=True)
     build = os.path.abspath(os.environ.get("BUILD", "build"))
     bad = 0
@@ -186,6 +188,7 @@ def main():
     d.add_argument("--per-unit", type=int)
     r = sub.add_parser("run")
     r.add_argument("--jobs", type=int, default=4)
+    r.add_argument("--ids", nargs="+", help="run only these rows, joined or not")
     args = parser.parse_args()
     draw(args) if args.cmd == "draw" else run(args)
 
