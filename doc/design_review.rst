@@ -23,14 +23,14 @@ plan, and the table names the test or run that covers it.
      - data loss
      - ABORT word for frames cut short by a replay; the receiver gives RETRY and
        does not advance. One NACK per loss event, acted on once.
-     - ``make model`` (message model); retry unit not built yet
+     - ``make model`` (message model); top-level ``dr01_nack_in_replay``
    * - DR-02
      - NACKs taken only from the raw stream fail their check in about 18% of
        codewords with 15 errors, and the replay waits for a resend timer.
      - missed requirement
      - NACK also taken from the corrected stream; duplicates removed by the loss
        event number.
-     - retry unit not built yet
+     - top-level ``dr02_nack_errors`` (replay latency measured), ``nack_symbol``
    * - DR-03
      - The last cumulative credit update or ACK of a quiet link is lost in an
        uncorrectable codeword, and the class stays gated or the sender replays
@@ -38,7 +38,7 @@ plan, and the table names the test or run that covers it.
      - deadlock
      - Cumulative ACK and every class's count repeated on a refresh timer in IDLE
        words.
-     - ``make model``; credit unit not built yet
+     - ``make model``; top-level ``dr03_lost_update``
    * - DR-04
      - FEC bypass switched in traffic: beats overlap going to bypass, and a gap
        underflows the crossing going back.
@@ -53,7 +53,7 @@ plan, and the table names the test or run that covers it.
      - credit overflow
      - Per-class drained inputs; after a core reset INIT_ACK waits for them and
        earlier releases are ignored.
-     - ``make model``; credit unit not built yet
+     - ``make model``; top-level ``credit_reset_core`` (credit probe)
    * - DR-06
      - A key-equation solver of six engines at one iteration a cycle takes 30
        cycles and breaks the 56-cycle receive target.

@@ -96,6 +96,35 @@ and rebuilds the frames on the line. It then:
 * checks time stamps against the cycle in which the symbol holding the START
   block header leaves or arrives on the lanes.
 
+With retry on, the model also follows the retry and credit protocol on the
+lines. It reads the sequence number and replay count of every START word, the
+ABORT words and every MSG word, and keeps both ends of each direction:
+
+* The sender side maps every START to its client frame. A START that carries the
+  sender's next new number is the next client frame, and any other START must lie
+  inside the window and replays the client frame of its number. After an INIT
+  with a new epoch the first frame must carry number 0, and the first new frame
+  is found by its content among the client frames, because a sender discards
+  what it held at a drop.
+* The receiver side keeps the expected number E and decides every START as the
+  retry and credit protocol description does: accept, future frame or
+  duplicate. An accepted frame advances E when it ends with TERM and a good FCS,
+  or with ERROR. Duplicates and future frames must never reach the client, an
+  accepted frame that ends corrupted or with ABORT must be delivered with RETRY
+  status, and a damaged frame may also be lost.
+* Every frame delivered with status OK or error must be the next client frame.
+  Only across a link drop may client frames be skipped, and they are counted.
+* NACK words are grouped by loss-event number. The NACK latency runs from each
+  uncorrectable flag (``bd_cdc_uncorr`` of the receiving port) to the next NACK
+  with a new loss-event number on that port's TX lanes. The replay latency runs
+  from the arrival of the first NACK copy that is free of channel errors at the
+  sender's latest lane to the next START of the NACKed number on the sender's TX
+  lanes. A rewind is a START whose number does not follow the previous one.
+* The released count of every class in the ACK_CREDIT words of the return line
+  is kept, and words lost in uncorrectable codewords are counted.
+* TX and RX statistics are counted as the interface description defines the
+  register banks, from the client frames sent and the frames delivered.
+
 A delivered frame with status OK must equal the next undamaged line frame. A
 damaged frame may be lost or delivered with poisoned status, never as OK. A
 damaged frame can end poisoned before the transmitter has sent its last word, so
@@ -155,6 +184,16 @@ Cover points
      - ``reset_core_a``, ``reset_rx_a``, ``reset_core_b``, ``reset_rx_b``
    * - Bypass switched on and off in a frame
      - ``bypass_switch``
+   * - Duplicate, future frame, RETRY end, ABORT, rewind, sequence wrap
+     - model counts in ``retry_uncorr`` and ``dr01_nack_in_replay``
+   * - First NACK copy hit, all copies of a codeword hit, replayed copy lost again
+     - ``nack_symbol``, ``dr02_nack_errors``, ``lost_replay``
+   * - Credit or ACK word lost, class gated, class reopened by a refresh
+     - ``dr03_lost_update``, ``credit_gated``
+   * - Core reset with a frame open and frames held by the client
+     - ``credit_reset_core``
+   * - Stamp pair of a replayed copy
+     - ``retry_stamps``
 
 Tests
 -----
@@ -194,12 +233,12 @@ until then.
      - Latency at most 24 cycles; frames with a detected error poisoned (DR-08)
    * - ``throughput_64``, ``throughput_jumbo``, ``throughput_mixed``
      - Product marker period, minimum gap both ways
-     - MAC rate (length plus 20 bytes a frame) at least 400 Gb/s at both TX and
-       RX over 45,000 cycles, longer than one marker period (DR-09)
+     - MAC rate (length plus 20 bytes a frame) at least 400 Gb/s on both TX
+       lines over one whole marker period (DR-09); client bus rates printed
    * - ``throughput_64@period=4,window=8000``
      - N = 16, minimum-size frames at minimum gap both ways
-     - MAC rate at least 400 Gb/s over 8,000 cycles, so every marker beat must
-       be paid from IDLE words
+     - MAC rate at least 400 Gb/s on both TX lines over 91 marker periods, so
+       every marker beat must be paid from IDLE words
    * - ``tx_latency``
      - Sparse traffic both ways
      - Client to lanes at most 24 cycles
@@ -249,20 +288,122 @@ until then.
      - Every frame stamped, frames at all codeword phases (DR-13)
      - RX and TX stamps exact to the cycle at equal clocks
 
-In the throughput tests the rate is counted from one frame end to another, so
-the window holds whole frames. Both client buses stall for a marker beat and
-catch up over the following IDLE words, so each end of the window is uncertain
-by one beat. A rate is therefore compared with the limit after adding two beats
-(256 bytes) over the window, and the log prints that resolution beside the rate.
-Over 45,000 cycles the resolution is 0.019 Gb/s, more than the 0.010 Gb/s that
-unpaid markers cost at N = 8,192 (DR-09). The marker payment is therefore checked
-at N = 16, where unpaid markers would cost 5 Gb/s against a resolution of
-0.11 Gb/s.
+The throughput tests decide the rate on the TX lanes of both ports, where the
+model counts whole frames between marker codewords. The window starts at the
+first START after a marker codeword and ends at the first START after the marker
+that closes the last whole marker period in the test window (one period at
+N = 8,192, 91 periods at N = 16). Each frame in the window counts its length
+plus 20 bytes, and the window counts every line word, marker beats included. The
+model also runs the deficit idle count of the line format specification and
+corrects for its value at both ends. What remains uncertain is the marker
+payment, because up to two IDLE words of it can fall on either side of an end.
+That is 16 bytes, which the log prints as the resolution (0.0012 Gb/s over one
+period at N = 8,192) and adds to the rate before it is compared with 400 Gb/s.
+An unpaid marker beat costs 128 bytes a period, 0.0098 Gb/s at N = 8,192, so the
+resolution is well under the shortfall. The client bus rates are still printed,
+with their resolution of two beats, but they decide nothing.
 
 The symbol that holds a block header bit can straddle two lane words. The model
 therefore computes the stamp error against both the cycle of the first and of
 the last bit of that symbol, and ``timestamps`` passes when either reading gives
 the same error for every frame.
+
+Retry, credit and counter tests
+-------------------------------
+
+These tests program both ports with retry on (and credits on where named),
+ACK coalescing of 8 frames or 64 cycles, a replay timeout of 3,000 cycles, a NACK
+resend time of 1,500 cycles and a refresh of 1,024 cycles, all longer than the
+round trip of the testbench. They wait for the INIT and INIT_ACK of both
+directions on the lines before they send. Every test checks, besides the common
+checks, that each client frame reaches the partner exactly once and in order,
+that every replayed START lies inside the window, and that every loss event with
+frames to replay started a replay.
+
+With credits on, a client model for each direction holds every frame delivered
+with a status other than RETRY and releases its units after a delay per class,
+one release a cycle, round robin over classes. After a core reset of its port,
+what it still holds counts as earlier frames, and ``cr_drained`` of a class rises
+only after the release of its last earlier frame was presented. Every cycle it
+checks, per class, that credits in flight (charged units less the released count
+on the return line) plus credits held equal the buffer, with the flight made of
+frames on the way, frames in the client's buffer and releases not yet reported,
+each of them never negative and the client's buffer never above its size. Every
+accepted start must find the class holding at least one maximum frame (36
+units). The credit probe holds all releases and offers jumbo frames of every
+class: a class with buffer B must admit exactly floor(B/36) of them, so that
+credit granted twice or lost shows as one frame more or less. Buffers of 36k and
+36k + 35 units catch both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks and limits
+   * - ``retry_uncorr``
+     - 4,608 minimum-size and 128 mixed frames A to B, 256 mixed B to A;
+       uncorrectable codewords every 31st A to B and 47th B to A, and a run of
+       about four every 700 cycles A to B
+     - Use case 2: exactly once and in order through single and runs of
+       uncorrectable codewords and lost ACKs, sequence numbers wrapped, NACK
+       latency at most 40 cycles and replay latency at most 48 cycles both ways
+   * - ``dr01_nack_in_replay``
+     - Jumbo frames; one uncorrectable codeword inside a frame, a second one
+       inside its replay; NACK resend time 200 cycles at B
+     - ABORT ends, exactly once, no rewind without a new loss event (DR-01)
+   * - ``dr02_nack_errors``
+     - One symbol error in word 1 of blocks 0 to 14 of every codeword B to A
+       (where NACK copies stand), uncorrectable codewords A to B
+     - Replay latency at most 48 cycles from the first clean copy, no second
+       replay for one loss event (DR-02)
+   * - ``nack_symbol``
+     - As ``dr02_nack_errors`` with blocks 0 to 7 hit
+     - The first NACK copy hit at least once, replay within 48 cycles of the
+       first copy, no second replay (R6)
+   * - ``lost_replay``
+     - Jumbo frames; each replay that follows a loss is lost again, three times
+     - Replayed copies lost again, a new loss event and replay within 48 cycles
+       each time (R3)
+   * - ``retry_stuck_zero``
+     - Lanes A to B all zero for three codewords in a jumbo frame
+     - The frame ends with RETRY and is replayed (R4)
+   * - ``retry_stamps``
+     - Every frame stamped, uncorrectable codewords every 23rd A to B
+     - RX stamp replay count equal to the accepted copy's, a TX stamp of the
+       same transmission for every RX stamp, RX less TX stamp constant within one
+       cycle (R5)
+   * - ``poison_no_retry``
+     - Retry off, uncorrectable codewords A to B
+     - Poisoned status, nothing replayed
+   * - ``credit_rate_64``, ``credit_rate_mixed``, ``credit_rate_jumbo``
+     - Credits on, 512 units a class, minimum gap over all eight classes both
+       ways, N = 16
+     - Use case 3: rate over 91 whole marker periods at least 400 Gb/s each way,
+       no start without credit, no overflow, the credit invariant every cycle
+   * - ``credit_gated``
+     - Class 3 buffer 40 units, its client releasing after 400 cycles; the
+       other classes 512 units; per-class queues at A
+     - Class 3 gated, the other classes open, rate at least 400 Gb/s
+   * - ``dr03_lost_update``
+     - Class 0 buffer 72 units filled by two jumbo frames with releases held;
+       the return line poisoned for 150 cycles while the client releases;
+       refresh 400 cycles
+     - Class 0 reopens within one refresh period plus 200 cycles, the lost last
+       ACK causes no replay (DR-03)
+   * - ``credit_reset_core``
+     - B's core reset while a frame is open on B's client bus and B's client
+       holds class 1 frames; APB read in the first cycle after the reset
+     - End mark with error status as the first RX beat, link and sessions back,
+       no overflow, credit probe exact (DR-05, R2)
+   * - ``credit_reset_rx``
+     - B's RX reset alone in mid-traffic, as above
+     - Link back, at most once across the drop, no overflow, credit probe exact
+   * - ``counters``
+     - Retry on, every ninth frame A to B with a client error, uncorrectable
+       codewords A to B, 0 to 15 errors a codeword B to A
+     - Every TX and RX statistics counter of both ports and the decoder counters
+       equal the model
 
 Where the tests run
 -------------------
@@ -298,6 +439,13 @@ on a lock.
      - One test each
      - Run in CI and listed in ``dv/known_issues.txt``, so that a known failure
        does not hide the result of ``make test-top``.
+   * - ``make test-top-<test>`` for each retry, credit and counter test
+     - One test each
+     - A test joins ``make test-top`` once it passes. Until then it is listed in
+       ``dv/known_issues.txt``.
+   * - ``make test-top-retry-long``
+     - ``credit_rate_mixed@period=13,window=45000``
+     - Not in CI, for the same reason as ``make test-top-long``.
 
 Every test keeps its cycle watchdog, and a test whose simulator does not finish
 counts as failed. ``TOP_CI_TARGETS`` lists the targets that CI runs.

@@ -27,11 +27,19 @@ extern "C" {
 #define FRAME_MAX 9216
 #define MAX_FRAMES 65536
 #define MAX_REPORTS 20
+#define SEQ_MOD 4096
+#define SEQ_HALF 2048
+#define PULSES 4096
+#define NACK_EVENTS 1024
+#define CLASSES 8
+#define STAT_BINS 14
 
 enum { T_INVALID, T_IDLE, T_START, T_ERROR, T_ABORT, T_MSG, T_FAULT, T_SLOT, T_TERM0 };
 enum { END_TERM, END_ERROR, END_ABORT, END_CUT };
 enum { ST_OK, ST_FCS, ST_LENGTH, ST_POISON, ST_RETRY, ST_ERROR };
-enum { DMG_RANDOM, DMG_BURST, DMG_PARITY, DMG_LANE, DMG_VALID, DMG_FIRST_BEAT };
+enum { DMG_RANDOM, DMG_BURST, DMG_PARITY, DMG_LANE, DMG_VALID, DMG_FIRST_BEAT, DMG_MSG_WORD };
+enum { ACT_ACCEPT, ACT_DUP, ACT_FUTURE, ACT_UNKNOWN };
+enum { MSG_ACK_CREDIT = 1, MSG_NACK, MSG_INIT, MSG_INIT_ACK };
 
 #define TIME_INCR 0x25A5Aull
 
@@ -61,6 +69,12 @@ struct line_frame {
     int64_t header_call;
     int garbled;
     int delivered;
+    int seq;
+    int replay;
+    int action;
+    int64_t client;
+    int fresh;
+    int64_t start_fs;
 };
 
 struct client_frame {
@@ -70,6 +84,17 @@ struct client_frame {
     int err;
     int64_t time;
     int64_t header_call;
+};
+
+// One loss event as seen on the return line
+struct nack_event {
+    int event;
+    int seq;
+    int64_t first_fs;
+    int64_t clean_fs;
+    int first_hit;
+    int want_replay;
+    int resolved;
 };
 
 struct latency_group {
@@ -182,6 +207,97 @@ struct link {
     int64_t stamp_rx_max[2];
     int64_t *tx_stamps;
     char *tx_stamp_valid;
+
+    // Retry view of this direction: the sender's line state and the receiver's expected number
+    int retry;
+    int frame_seq;
+    int frame_replay;
+    int frame_action;
+    int frame_fresh;
+    int64_t frame_client;
+    int64_t frame_start_fs;
+    int tx_next_new;
+    int tx_session_new;
+    int tx_epoch;
+    int tx_epoch_valid;
+    int64_t client_next;
+    int64_t seq_client[SEQ_MOD];
+    int session_search;
+    int rx_expected;
+    int rx_known;
+    int rx_epoch;
+    int rx_epoch_valid;
+    int64_t rx_inits;
+    int64_t tx_inits;
+    int64_t init_acks;
+    int64_t delivered_client;
+    int64_t delivered_count;
+    int session_jump;
+    int64_t order_errors;
+    int64_t skipped_at_drop;
+    int64_t line_dup;
+    int64_t line_future;
+    int64_t line_replays;
+    int64_t line_replays_damaged;
+    int64_t line_aborts;
+    int64_t rx_retry;
+    int64_t window_errors;
+
+    // Loss events of this direction's data, from NACK words on the return line
+    int nack_any;
+    int nack_last;
+    struct nack_event nacks[NACK_EVENTS];
+    int64_t nack_count;
+    int64_t nack_first_hit;
+    int64_t pulses[PULSES];
+    int64_t pulse_head;
+    int64_t pulse_tail;
+    int64_t pulse_total;
+    int nack_lat_max;
+    int64_t nack_lat_count;
+    int replay_lat_max;
+    int replay_lat_first_max;
+    int64_t replay_lat_count;
+    int64_t lost_updates;
+    int64_t ack_seen;
+    int ack_line;
+
+    // Credit counts of this direction's receiver as seen on the return line
+    int credit_line[CLASSES];
+    int credit_valid[CLASSES];
+    int64_t credit_updates[CLASSES];
+
+    // Statistics that the registers must hold
+    int64_t tx_stat[STAT_BINS];
+    int64_t rx_stat[STAT_BINS];
+
+    // Exact rate on the line between marker codewords
+    int64_t line_words;
+    int64_t markers_seen;
+    int64_t rate_from_marker;
+    int64_t rate_markers;
+    int rate_state;
+    int64_t rate_start_word;
+    int64_t rate_end_word;
+    int64_t rate_bytes;
+    int64_t rate_frames;
+    int rate_counting;
+    int dic;
+    int rate_dic_start;
+    int rate_dic_end;
+    int64_t rewinds;
+    int last_start_seq;
+
+    // Time stamps of every transmission, by tag and replay count
+    int64_t (*tx_stamp_copy)[4];
+    char (*tx_stamp_copy_valid)[4];
+    int rx_stamp_replay;
+    int64_t stamp_pairs;
+    int64_t stamp_replay_errors;
+    int64_t stamp_unpaired;
+    int64_t stamp_pair_min;
+    int64_t stamp_pair_max;
+    int64_t stamp_replayed;
 };
 
 static struct link links[2];
@@ -213,6 +329,8 @@ static void reset_link(struct link *lk)
     free(lk->client);
     free(lk->tx_stamps);
     free(lk->tx_stamp_valid);
+    free(lk->tx_stamp_copy);
+    free(lk->tx_stamp_copy_valid);
     if (lk->pcap)
         fclose(lk->pcap);
     memset(lk, 0, sizeof(*lk));
@@ -220,7 +338,14 @@ static void reset_link(struct link *lk)
     lk->client = (struct client_frame *)calloc(MAX_FRAMES, sizeof(struct client_frame));
     lk->tx_stamps = (int64_t *)calloc(MAX_FRAMES, sizeof(int64_t));
     lk->tx_stamp_valid = (char *)calloc(MAX_FRAMES, 1);
+    lk->tx_stamp_copy = (int64_t(*)[4])calloc(MAX_FRAMES, sizeof(*lk->tx_stamp_copy));
+    lk->tx_stamp_copy_valid = (char(*)[4])calloc(MAX_FRAMES, sizeof(*lk->tx_stamp_copy_valid));
     lk->dmg_every = 1;
+    lk->delivered_client = -1;
+    lk->nack_lat_max = -1;
+    lk->replay_lat_max = -1;
+    lk->replay_lat_first_max = -1;
+    lk->rx_known = 1;
     lk->tx_lat_min = 1 << 30;
     for (int l = 0; l < LANES; l++)
         lk->found[l] = -1;
@@ -343,6 +468,15 @@ static void make_damage(struct link *lk, int64_t k)
         cw->errors = count;
         return;
     }
+    if (lk->dmg_mode == DMG_MSG_WORD) {
+        // Hit word 1 of the first blocks, where message slots stand
+        if (count > 20)
+            count = 20;
+        for (int j = 0; j < count; j++)
+            cw->err[(1028 * (j / 4) + 257 * (j % 4) + 100) / 10] = (uint16_t)(1 + rng() % 1023);
+        cw->errors = count;
+        return;
+    }
     int start = (int)(rng() % BD_RS_N);
     while (placed < count) {
         int s;
@@ -440,9 +574,85 @@ static int expected_status(const unsigned char *bytes, int len, int end)
 }
 
 // Compare a finished line frame with the client frame sent in its place
+static void parse_error(struct link *lk, int dir, const char *what);
+
+// Client frame as it must stand on the line: padded, with its FCS
+static int client_want(struct client_frame *cf, unsigned char *want, int *bad_client)
+{
+    int len = cf->len < 60 ? 60 : cf->len;
+    memset(want, 0, FRAME_MAX + 64);
+    memcpy(want, cf->bytes, (size_t)(cf->len > FRAME_MAX ? FRAME_MAX : cf->len));
+    uint32_t crc = (uint32_t)crc32(0, want, (uInt)len);
+    for (int b = 0; b < 4; b++)
+        want[len + b] = (unsigned char)(crc >> (8 * b));
+    *bad_client = cf->err || cf->len > FRAME_MAX - 4;
+    return len + 4;
+}
+
+// With retry on, a line frame belongs to the client frame of its sequence number
+static void check_tx_retry(struct link *lk, int dir, struct line_frame *lf)
+{
+    char msg[256];
+    unsigned char want[FRAME_MAX + 64];
+    int bad_client;
+    int64_t index = lf->client;
+    if (lf->end == END_CUT || index < 0)
+        return;
+
+    // After a drop the sender discards what it held, so find the first new frame by content
+    if (lk->session_search && lf->fresh && lf->end == END_TERM) {
+        for (int64_t j = index; j < lk->nclient && j < index + 256; j++) {
+            struct client_frame *cf = &lk->client[j % MAX_FRAMES];
+            int len = client_want(cf, want, &bad_client);
+            if (bad_client || len != lf->len || cf->cls != lf->cls || memcmp(lf->bytes, want, (size_t)len))
+                continue;
+            lk->skipped_at_drop += j - index;
+            lk->client_next += j - index;
+            lk->seq_client[lf->seq] = j;
+            lf->client = index = j;
+            break;
+        }
+        lk->session_search = 0;
+    }
+    if (index + 1 > lk->client_checked)
+        lk->client_checked = index + 1;
+    if (index >= lk->nclient) {
+        snprintf(msg, sizeof(msg), "line frame %d with sequence number %d before its client frame %lld", lk->nframes,
+                 lf->seq, (long long)index);
+        if (lf->end != END_ABORT)
+            parse_error(lk, dir, msg);
+        return;
+    }
+    struct client_frame *cf = &lk->client[index % MAX_FRAMES];
+    int len = client_want(cf, want, &bad_client);
+    int wrong;
+    if (lf->end == END_ABORT)
+        wrong = lf->len > len || memcmp(lf->bytes, want, (size_t)lf->len) || lf->cls != cf->cls;
+    else if (bad_client)
+        wrong = lf->end != END_ERROR;
+    else
+        wrong = lf->end != END_TERM || lf->len != len || memcmp(lf->bytes, want, (size_t)len) || lf->cls != cf->cls;
+    if (lf->fresh)
+        cf->header_call = lf->header_call;
+    if (!wrong)
+        return;
+    if (lk->garble || lf->garbled) {
+        lk->garbled_events++;
+        return;
+    }
+    snprintf(msg, sizeof(msg), "client frame %lld (sequence number %d, replay %d): line has %d bytes end %d class %d, "
+             "expected %d bytes class %d", (long long)index, lf->seq, lf->replay, lf->len, lf->end, lf->cls, len, cf->cls);
+    report(lk, dir, msg);
+    lk->tx_errors++;
+}
+
 static void check_tx_frame(struct link *lk, int dir, struct line_frame *lf)
 {
     char msg[256];
+    if (lk->retry) {
+        check_tx_retry(lk, dir, lf);
+        return;
+    }
     if (lf->end == END_CUT) {
         if (lk->client_checked < lk->nclient)
             lk->client_checked++;
@@ -540,7 +750,33 @@ static void finish_frame(struct link *lk, int dir, int end)
     lf->first_call = lk->frame_first_call;
     lf->header_call = lk->frame_header_call;
     lf->delivered = 0;
+    lf->seq = lk->frame_seq;
+    lf->replay = lk->frame_replay;
+    lf->action = lk->frame_action;
+    lf->client = lk->frame_client;
+    lf->fresh = lk->frame_fresh;
+    lf->start_fs = lk->frame_start_fs;
     check_tx_frame(lk, dir, lf);
+
+    // Receiver advances on an accepted frame that ends in sequence
+    if (lk->retry) {
+        const unsigned char *bytes = lf->rx_bytes ? lf->rx_bytes : lf->bytes;
+        int status = expected_status(bytes, lf->len, end);
+        if (lf->action == ACT_ACCEPT && !lf->damaged && !lf->garbled && (status == ST_OK || status == ST_ERROR))
+            lk->rx_expected = (lk->rx_expected + 1) % SEQ_MOD;
+        else if (lf->action == ACT_ACCEPT && lf->garbled && !lf->damaged)
+            lk->rx_known = 0;
+        lk->line_aborts += end == END_ABORT;
+        lk->line_replays_damaged += !lf->fresh && lf->damaged;
+    }
+    // Deficit idle count of the line format specification
+    if (end == END_TERM || end == END_ERROR)
+        lk->dic = (lk->dic + 4 + lf->len % 8) % 8;
+    if (lk->rate_counting && (end == END_TERM || end == END_ERROR)) {
+        lk->rate_bytes += lf->len + 20;
+        lk->rate_frames++;
+    }
+    lk->rate_counting = 0;
     lk->nframes++;
     lk->in_frame = 0;
 
@@ -605,12 +841,301 @@ static void parse_error(struct link *lk, int dir, const char *what)
     lk->tx_errors++;
 }
 
+// Statistics bank index of a frame length, as the registers bin it
+static int size_bin(int len)
+{
+    if (len <= 64)
+        return 4;
+    if (len <= 127)
+        return 5;
+    if (len <= 255)
+        return 6;
+    if (len <= 511)
+        return 7;
+    if (len <= 1023)
+        return 8;
+    if (len <= 1518)
+        return 9;
+    return 10;
+}
+
+// Register statistics of one frame ending on a client bus
+static void count_frame(int64_t *bank, int status, int len)
+{
+    if (status == ST_RETRY)
+        return;
+    if (status == ST_OK) {
+        bank[0]++;
+        bank[13] += len;
+    }
+    bank[1] += status == ST_FCS;
+    bank[2] += status == ST_LENGTH;
+    bank[3] += status == ST_POISON;
+    bank[11] += status == ST_ERROR;
+    if (len >= 64)
+        bank[size_bin(len)]++;
+}
+
+// Line lanes time of a word, and its arrival at the partner's latest lane
+static int64_t word_fs(struct link *lk, struct codeword *cw, int bit)
+{
+    return lk->call_time[bit_call(lk, cw->index, bit) % HIST];
+}
+
+static int64_t word_arrival_fs(struct link *lk, struct codeword *cw, int bit)
+{
+    int64_t pos = bit_position(lk, cw->index, bit);
+    int64_t call = pos / LANE_W;
+    return lk->call_time[call % HIST] + (arrival_call(lk, pos) - call) * lk->tx_period;
+}
+
+// A word whose symbols carry a channel error fails the raw check
+static int word_hit(struct codeword *cw, int bit, int width)
+{
+    if (cw->errors < 0)
+        return 1;
+    for (int s = bit / 10; s <= (bit + width - 1) / 10; s++)
+        if (cw->err[s])
+            return 1;
+    return 0;
+}
+
+static int cycles_up(int64_t fs, int64_t period)
+{
+    if (period <= 0)
+        return -1;
+    return (int)((fs + period - 1) / period);
+}
+
+// A NACK word on the return line of direction data
+static void nack_word(struct link *data, struct link *rev, struct codeword *cw, uint64_t word, int bit, int width,
+                      int clean)
+{
+    int seq = (int)((word >> 12) & 0xFFF);
+    int event = (int)((word >> 24) & 0xFF);
+    int64_t sent = word_fs(rev, cw, bit);
+    int64_t arrived = word_arrival_fs(rev, cw, bit);
+    if (data->nack_any && event == data->nack_last) {
+        struct nack_event *n = &data->nacks[(data->nack_count - 1) % NACK_EVENTS];
+        if (n->clean_fs < 0 && clean)
+            n->clean_fs = arrived;
+        return;
+    }
+    data->nack_any = 1;
+    data->nack_last = event;
+    struct nack_event *n = &data->nacks[data->nack_count % NACK_EVENTS];
+    data->nack_count++;
+    memset(n, 0, sizeof(*n));
+    n->event = event;
+    n->seq = seq;
+    n->first_fs = arrived;
+    n->clean_fs = clean ? arrived : -1;
+    n->first_hit = !clean;
+    n->want_replay = data->retry && seq != data->tx_next_new && !data->tx_session_new;
+    data->nack_first_hit += !clean;
+
+    // Every uncorrectable pulse up to now is answered by this loss event
+    while (data->pulse_head < data->pulse_tail && data->pulses[data->pulse_head % PULSES] <= sent) {
+        int lat = cycles_up(sent - data->pulses[data->pulse_head % PULSES], rev->tx_period);
+        if (lat > data->nack_lat_max)
+            data->nack_lat_max = lat;
+        data->nack_lat_count++;
+        data->pulse_head++;
+    }
+    (void)width;
+}
+
+// A MSG word on line dir speaks for the data of the other direction, except INIT
+static void handle_msg(struct link *lk, int dir, struct codeword *cw, uint64_t word, int bit, int width)
+{
+    struct link *data = &links[1 - dir];
+    int kind = (int)((word >> 8) & 15);
+    int usable = !cw->uncorrectable;
+    int clean = !word_hit(cw, bit, width);
+    int epoch = (int)((word >> 12) & 0xFF);
+    switch (kind) {
+    case MSG_ACK_CREDIT: {
+        if (!usable) {
+            data->lost_updates++;
+            break;
+        }
+        int cls = (int)((word >> 24) & 7);
+        data->ack_line = (int)((word >> 12) & 0xFFF);
+        data->ack_seen++;
+        data->credit_line[cls] = (int)((word >> 27) & 0xFFFF);
+        data->credit_valid[cls] = 1;
+        data->credit_updates[cls]++;
+        break;
+    }
+    case MSG_NACK:
+        nack_word(data, lk, cw, word, bit, width, clean);
+        break;
+    case MSG_INIT:
+        if (!lk->tx_epoch_valid || epoch != lk->tx_epoch) {
+            lk->tx_epoch = epoch;
+            lk->tx_epoch_valid = 1;
+            lk->tx_inits++;
+            lk->tx_session_new = 1;
+            lk->session_search = 1;
+            lk->session_jump = 1;
+            lk->tx_next_new = 0;
+        }
+        if (usable && (!lk->rx_epoch_valid || epoch != lk->rx_epoch)) {
+            lk->rx_epoch = epoch;
+            lk->rx_epoch_valid = 1;
+            lk->rx_expected = 0;
+            lk->rx_known = 1;
+            lk->rx_inits++;
+        }
+        break;
+    case MSG_INIT_ACK:
+        if (usable)
+            data->init_acks++;
+        break;
+    default:
+        parse_error(lk, dir, "MSG word of an unknown kind");
+    }
+}
+
+// Sequence number of a START: the sender's next new number or a replay inside the window
+static void start_retry(struct link *lk, int dir, struct codeword *cw)
+{
+    char text[160];
+    int seq = lk->frame_seq;
+    lk->frame_client = -1;
+    lk->frame_fresh = 1;
+    lk->frame_action = ACT_ACCEPT;
+    if (!lk->retry)
+        return;
+    if (lk->tx_session_new && seq != 0) {
+        snprintf(text, sizeof(text), "first frame of a session has sequence number %d", seq);
+        parse_error(lk, dir, text);
+    }
+    if (!lk->tx_session_new && seq != (lk->last_start_seq + 1) % SEQ_MOD)
+        lk->rewinds++;
+    lk->last_start_seq = seq;
+    lk->frame_fresh = lk->tx_session_new || seq == lk->tx_next_new;
+    if (lk->frame_fresh) {
+        lk->frame_client = lk->client_next++;
+        lk->seq_client[seq] = lk->frame_client;
+        lk->tx_next_new = (seq + 1) % SEQ_MOD;
+        lk->tx_session_new = 0;
+    } else {
+        int back = (lk->tx_next_new - seq + SEQ_MOD) % SEQ_MOD;
+        if (back < 1 || back >= SEQ_HALF) {
+            snprintf(text, sizeof(text), "START with sequence number %d outside the window (next new %d)", seq,
+                     lk->tx_next_new);
+            parse_error(lk, dir, text);
+            lk->window_errors++;
+        } else {
+            lk->frame_client = lk->seq_client[seq];
+        }
+        lk->line_replays++;
+
+        // Replay latency of every loss event that asked for this frame
+        int64_t lo = lk->nack_count > 64 ? lk->nack_count - 64 : 0;
+        for (int64_t i = lo; i < lk->nack_count; i++) {
+            struct nack_event *n = &lk->nacks[i % NACK_EVENTS];
+            if (n->resolved || n->seq != seq || lk->frame_start_fs < n->first_fs)
+                continue;
+            n->resolved = 1;
+            int64_t from = n->clean_fs >= 0 ? n->clean_fs : n->first_fs;
+            int lat = cycles_up(lk->frame_start_fs - from, lk->tx_period);
+            int lat_first = cycles_up(lk->frame_start_fs - n->first_fs, lk->tx_period);
+            if (lat > lk->replay_lat_max)
+                lk->replay_lat_max = lat;
+            if (lat_first > lk->replay_lat_first_max)
+                lk->replay_lat_first_max = lat_first;
+            lk->replay_lat_count++;
+        }
+    }
+
+    // Receiver decision against its expected number
+    if (cw->uncorrectable || !lk->rx_known) {
+        lk->frame_action = ACT_UNKNOWN;
+        return;
+    }
+    int d = (seq - lk->rx_expected + SEQ_MOD) % SEQ_MOD;
+    if (d == 0) {
+        lk->frame_action = ACT_ACCEPT;
+    } else if (d < SEQ_HALF) {
+        lk->frame_action = ACT_FUTURE;
+        lk->line_future++;
+    } else {
+        lk->frame_action = ACT_DUP;
+        lk->line_dup++;
+    }
+}
+
+// Exact MAC rate between marker codewords: count whole frames from the first START after one marker to the first
+// START after the last marker of the window
+static void rate_start(struct link *lk)
+{
+    if (lk->rate_state == 2) {
+        lk->rate_start_word = lk->line_words;
+        lk->rate_bytes = 0;
+        lk->rate_frames = 0;
+        lk->rate_dic_start = lk->dic;
+        lk->rate_state = 3;
+    } else if (lk->rate_state == 4) {
+        lk->rate_end_word = lk->line_words;
+        lk->rate_dic_end = lk->dic;
+        lk->rate_state = 5;
+    }
+    lk->rate_counting = lk->rate_state == 3;
+}
+
+static void rate_marker(struct link *lk)
+{
+    if (lk->rate_state == 1) {
+        lk->rate_state = 2;
+        lk->rate_markers = 0;
+    } else if (lk->rate_state == 3 && ++lk->rate_markers >= lk->rate_from_marker) {
+        lk->rate_state = 4;
+    }
+}
+
+void bd_model_rate(int dir, int markers)
+{
+    struct link *lk = &links[dir];
+    lk->rate_state = 1;
+    lk->rate_from_marker = markers;
+}
+
+void bd_model_retry(int dir, int on)
+{
+    struct link *lk = &links[dir];
+    lk->retry = on;
+    lk->tx_session_new = 1;
+    lk->session_search = 1;
+    lk->session_jump = 1;
+}
+
+// The receiving core was reset: its expected number and epoch are gone until the next INIT
+void bd_model_rx_reset(int dir)
+{
+    struct link *lk = &links[dir];
+    lk->rx_epoch_valid = 0;
+    lk->rx_known = 0;
+    lk->session_jump = 1;
+}
+
+// Uncorrectable pulse of the receiver of direction dir
+void bd_model_uncorr(int dir, long long now)
+{
+    struct link *lk = &links[dir];
+    lk->pulses[lk->pulse_tail % PULSES] = now;
+    lk->pulse_tail++;
+    lk->pulse_total++;
+}
+
 // Walk one word of the line stream
 static void parse_word(struct link *lk, int dir, struct codeword *cw, const uint16_t *msg, int ctrl, int first_ctrl,
                        int bit, int block_bit)
 {
     char text[160];
     uint64_t word;
+    lk->line_words++;
     if (lk->in_frame && cw->uncorrectable)
         lk->frame_damaged = 1;
     if (!ctrl) {
@@ -665,10 +1190,17 @@ static void parse_word(struct link *lk, int dir, struct codeword *cw, const uint
         lk->frame_first_cw = (int)cw->index;
         lk->frame_first_call = -1;
         lk->frame_header_call = bit_position(lk, cw->index, block_bit - block_bit % 10);
+        lk->frame_seq = (int)((word >> 8) & 0xFFF);
+        lk->frame_replay = (int)((word >> 23) & 3);
+        lk->frame_start_fs = word_fs(lk, cw, bit);
+        start_retry(lk, dir, cw);
+        rate_start(lk);
         break;
     case T_MSG:
         if (check8(word) != (uint8_t)(word >> 56))
             parse_error(lk, dir, "MSG word with a bad check field");
+        else
+            handle_msg(lk, dir, cw, word, bit, first_ctrl ? 60 : 64);
         break;
     case T_FAULT:
         // A fault replaces the stream at once, so it can cut a frame
@@ -726,6 +1258,9 @@ static void parse_codeword(struct link *lk, int dir, struct codeword *cw, uint16
             parse_error(lk, dir, "marker beat bits 960..1027 not zero");
         lk->scr = SCR_SEED;
         lk->scr_valid = 1;
+        lk->line_words += 16;
+        lk->markers_seen++;
+        rate_marker(lk);
     }
     if (!lk->scr_valid)
         return;
@@ -978,6 +1513,9 @@ void bd_model_tx_seg(int dir, int sop, int eop, int err, int cls, int nbytes, co
         cf->time = lk->tx_time;
         cf->header_call = -1;
         lk->nclient++;
+        int oversize = lk->tx_len > FRAME_MAX - 4;
+        int line_len = oversize ? FRAME_MAX : (lk->tx_len < 60 ? 60 : lk->tx_len) + 4;
+        count_frame(lk->tx_stat, lk->tx_err ? ST_ERROR : oversize ? ST_LENGTH : ST_OK, line_len);
     }
 }
 
@@ -1163,6 +1701,133 @@ static void check_rx_frame(struct link *lk, int dir, int status, int retry)
     lk->rx_errors++;
 }
 
+// Each client frame reaches the partner client once and in order while the link stays up
+static void client_order(struct link *lk, int dir, struct line_frame *lf)
+{
+    char text[200];
+    if (lf->client < 0)
+        return;
+    if (lf->client != lk->delivered_client + 1) {
+        if (lk->session_jump && lf->client > lk->delivered_client) {
+            lk->skipped_at_drop += lf->client - lk->delivered_client - 1;
+        } else {
+            snprintf(text, sizeof(text), "client frame %lld delivered after client frame %lld",
+                     (long long)lf->client, (long long)lk->delivered_client);
+            report(lk, dir, text);
+            lk->order_errors++;
+        }
+    }
+    lk->session_jump = 0;
+    if (lf->client > lk->delivered_client)
+        lk->delivered_client = lf->client;
+    lk->delivered_count++;
+
+    // Pair the RX stamp with the TX stamp of the same transmission
+    if (lk->rx_stamp_valid && lf->client < MAX_FRAMES) {
+        if (lk->rx_stamp_replay >= 0 && lk->rx_stamp_replay != lf->replay)
+            lk->stamp_replay_errors++;
+        if (!lk->tx_stamp_copy_valid[lf->client][lf->replay]) {
+            lk->stamp_unpaired++;
+        } else {
+            int64_t diff = lk->rx_stamp - lk->tx_stamp_copy[lf->client][lf->replay];
+            if (!lk->stamp_pairs || diff < lk->stamp_pair_min)
+                lk->stamp_pair_min = diff;
+            if (!lk->stamp_pairs || diff > lk->stamp_pair_max)
+                lk->stamp_pair_max = diff;
+            lk->stamp_pairs++;
+            lk->stamp_replayed += lf->replay != 0;
+        }
+    }
+}
+
+// Match one delivered frame against the line frames with retry on
+static void check_rx_retry(struct link *lk, int dir, int status)
+{
+    char text[200];
+    int len = lk->rx_len;
+    while (lk->rx_ptr < lk->nframes) {
+        struct line_frame *lf = &lk->frames[lk->rx_ptr % MAX_FRAMES];
+        if (lf->action == ACT_DUP || lf->action == ACT_FUTURE) {
+            lk->rx_ptr++;
+            continue;
+        }
+        const unsigned char *bytes = lf->rx_bytes ? lf->rx_bytes : lf->bytes;
+        int want = expected_status(bytes, lf->len, lf->end);
+        int same = lf->len == len && !memcmp(bytes, lk->rx_buf, (size_t)len) && lf->cls == lk->rx_cls;
+        if (lf->damaged || lf->garbled || lf->action == ACT_UNKNOWN) {
+            if (status == ST_OK && same && want == ST_OK && !lf->damaged) {
+                lk->rx_ok++;
+                client_order(lk, dir, lf);
+                delivered(lk, lf, len);
+                return;
+            }
+            if (status == ST_OK && same) {
+                snprintf(text, sizeof(text), "line frame %d hit by an uncorrectable codeword delivered as OK", lk->rx_ptr);
+                report(lk, dir, text);
+                lk->rx_errors++;
+                delivered(lk, lf, len);
+                return;
+            }
+            if (status != ST_OK) {
+                if (status != ST_RETRY && !lf->garbled) {
+                    snprintf(text, sizeof(text), "damaged line frame %d delivered with status %d, expected RETRY",
+                             lk->rx_ptr, status);
+                    report(lk, dir, text);
+                    lk->rx_errors++;
+                } else {
+                    lk->rx_bad_status++;
+                    lk->rx_retry += status == ST_RETRY;
+                }
+                delivered(lk, lf, len);
+                return;
+            }
+            lk->rx_ptr++;
+            lk->rx_lost++;
+            continue;
+        }
+
+        // An accepted frame ends in sequence (OK, ERROR) or is retried
+        int expect = want == ST_OK || want == ST_ERROR ? want : ST_RETRY;
+        if (!same || status != expect) {
+            if (status != ST_OK && lk->garble) {
+                lk->garbled_events++;
+                return;
+            }
+            snprintf(text, sizeof(text), "line frame %d (sequence number %d, %d bytes, status %d) delivered as %d bytes status %d",
+                     lk->rx_ptr, lf->seq, lf->len, expect, len, status);
+            report(lk, dir, text);
+            lk->rx_errors++;
+        } else if (status == ST_RETRY) {
+            lk->rx_bad_status++;
+            lk->rx_retry++;
+        } else {
+            lk->rx_ok += status == ST_OK;
+            lk->rx_bad_status += status != ST_OK;
+            client_order(lk, dir, lf);
+        }
+        delivered(lk, lf, len);
+        return;
+    }
+    if (status != ST_OK && lk->garble) {
+        lk->garbled_events++;
+        return;
+    }
+
+    // A damaged frame can end before the transmitter has sent its last word
+    if (status == ST_RETRY && lk->in_frame && (lk->frame_damaged || lk->frame_garbled) &&
+        lk->frame_action != ACT_DUP && lk->frame_action != ACT_FUTURE) {
+        if (lk->rx_early++ == 0) {
+            lk->rx_bad_status++;
+            lk->rx_retry++;
+            return;
+        }
+    }
+    snprintf(text, sizeof(text), "delivered frame of %d bytes status %d that the receiver must not deliver", len, status);
+    report(lk, dir, text);
+    lk->rx_errors++;
+}
+
+
 // The receiving port was reset in a frame
 void bd_model_rx_abort(int dir)
 {
@@ -1173,6 +1838,21 @@ void bd_model_rx_stamp(int dir, long long stamp)
 {
     links[dir].rx_stamp = stamp;
     links[dir].rx_stamp_valid = 2;
+    links[dir].rx_stamp_replay = -1;
+}
+
+void bd_model_rx_stamp_replay(int dir, int replay)
+{
+    links[dir].rx_stamp_replay = replay;
+}
+
+void bd_model_tx_stamp_copy(int dir, int tag, int replay, long long stamp)
+{
+    struct link *lk = &links[dir];
+    if (tag < 0 || tag >= MAX_FRAMES)
+        return;
+    lk->tx_stamp_copy[tag][replay & 3] = stamp;
+    lk->tx_stamp_copy_valid[tag][replay & 3] = 1;
 }
 
 void bd_model_tx_stamp(int dir, int tag, long long stamp)
@@ -1211,7 +1891,11 @@ void bd_model_rx_seg(int dir, int sop, int eop, int status, int cls, int nbytes,
         lk->rx_active = 0;
         if (status == ST_OK)
             write_pcap(lk, lk->rx_buf, lk->rx_len, now);
-        check_rx_frame(lk, dir, status, retry);
+        count_frame(lk->rx_stat, status, lk->rx_len);
+        if (lk->retry)
+            check_rx_retry(lk, dir, status);
+        else
+            check_rx_frame(lk, dir, status, retry);
         lk->rx_stamp_valid = 0;
     }
 }
@@ -1290,7 +1974,60 @@ long long bd_model_stat(int dir, int which)
     case 47: return lk->garbled_events;
     case 48: return lk->tx_inj_max;
     case 49: return lk->tx_inj_at_max;
+    case 50: return lk->delivered_count;
+    case 51: return lk->order_errors;
+    case 52: return lk->line_dup;
+    case 53: return lk->line_future;
+    case 54: return lk->rx_retry;
+    case 55: return lk->line_replays;
+    case 56: return lk->line_aborts;
+    case 57: return lk->nack_count;
+    case 58: return lk->nack_lat_max;
+    case 59: return lk->nack_lat_count;
+    case 60: return lk->replay_lat_max;
+    case 61: return lk->replay_lat_count;
+    case 62: {
+        long long open = 0;
+        int64_t lo = lk->nack_count > NACK_EVENTS ? lk->nack_count - NACK_EVENTS : 0;
+        for (int64_t i = lo; i < lk->nack_count; i++)
+            open += lk->nacks[i % NACK_EVENTS].want_replay && !lk->nacks[i % NACK_EVENTS].resolved;
+        return open;
+    }
+    case 63: return lk->nclient - 1 - lk->delivered_client;
+    case 64: return lk->nack_first_hit;
+    case 65: return lk->lost_updates;
+    case 66: return lk->tx_inits;
+    case 67: return lk->init_acks;
+    case 68: return lk->line_replays_damaged;
+    case 69: return lk->replay_lat_first_max;
+    case 70: return lk->pulse_total;
+    case 71: return lk->pulse_tail - lk->pulse_head;
+    case 72: return lk->rx_inits;
+    case 73: return lk->skipped_at_drop;
+    case 74: return lk->window_errors;
+    case 75: return lk->ack_seen;
+    case 76: return lk->markers_seen;
+    case 77: return lk->rate_state == 5;
+    case 78: return lk->rate_end_word - lk->rate_start_word;
+    case 79: return lk->rate_bytes;
+    case 80: return lk->rate_frames;
+    case 81: return lk->stamp_pairs;
+    case 82: return lk->stamp_replay_errors;
+    case 83: return lk->stamp_unpaired;
+    case 84: return lk->stamp_pairs ? lk->stamp_pair_max - lk->stamp_pair_min : -1;
+    case 85: return lk->stamp_replayed;
+    case 86: return lk->rx_expected;
+    case 87: return lk->rate_dic_start - lk->rate_dic_end;
+    case 88: return lk->rewinds;
     default:
+        if (which >= 100 && which < 100 + STAT_BINS)
+            return lk->tx_stat[which - 100];
+        if (which >= 120 && which < 120 + STAT_BINS)
+            return lk->rx_stat[which - 120];
+        if (which >= 140 && which < 140 + CLASSES)
+            return lk->credit_valid[which - 140] ? lk->credit_line[which - 140] : -1;
+        if (which >= 150 && which < 150 + CLASSES)
+            return lk->credit_updates[which - 150];
         if (which >= 20 && which < 28)
             return lk->lane_sym[which - 20];
         if (which >= 30 && which < 39) {
@@ -1309,7 +2046,7 @@ long long bd_model_missing(int dir)
     long long missing = 0;
     for (int i = lk->rx_ptr; i < lk->nframes; i++) {
         struct line_frame *lf = &lk->frames[i % MAX_FRAMES];
-        if (!lf->damaged && !lf->garbled)
+        if (!lf->damaged && !lf->garbled && (!lk->retry || lf->action == ACT_ACCEPT))
             missing++;
     }
     return missing;

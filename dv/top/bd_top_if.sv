@@ -27,6 +27,7 @@ interface bd_top_if (
   logic [   1:0] rx_ts_valid;
   logic [   5:0] rx_ts_seg;
   logic [ 159:0] rx_ts_time;
+  logic [   3:0] rx_ts_replay;
 
   logic          txts_valid;
   logic [  15:0] txts_tag;

@@ -109,6 +109,31 @@ package bd_top_pkg;
     output int sent
   );
 
+  // Retry, credit, rate and stamp pairing in the model
+  import "DPI-C" function void bd_model_retry(
+    input int dir,
+    input int on
+  );
+  import "DPI-C" function void bd_model_rx_reset(input int dir);
+  import "DPI-C" function void bd_model_uncorr(
+    input int dir,
+    input longint now
+  );
+  import "DPI-C" function void bd_model_rate(
+    input int dir,
+    input int markers
+  );
+  import "DPI-C" function void bd_model_rx_stamp_replay(
+    input int dir,
+    input int replay
+  );
+  import "DPI-C" function void bd_model_tx_stamp_copy(
+    input int dir,
+    input int tag,
+    input int replay,
+    input longint stamp
+  );
+
   // Model statistics by index
   localparam int STAT_CLIENT_FRAMES = 0;
   localparam int STAT_LINE_FRAMES = 1;
@@ -189,6 +214,7 @@ package bd_top_pkg;
     int ready_in_reset;
     bit in_frame;
     bit clocked;
+    bit paused;
 
     function new(virtual bd_top_if vif, int dir);
       this.vif = vif;
@@ -302,6 +328,9 @@ package bd_top_pkg;
       vif.tx_valid <= 1'b0;
       forever begin
         @(posedge vif.clk);
+
+        // Leave the bus to another driver
+        if (paused) continue;
         if (!vif.rst_n) begin
           // Skip the first edge, because simulated flops hold their random start value until the first clock edge
           if (vif.tx_ready && clocked) ready_in_reset++;
@@ -352,6 +381,11 @@ package bd_top_pkg;
     longint fcs_pairs;
     int rule_errors;
     longint stamps;
+    bit replay_port;
+    longint end_marks;
+    longint first_beats;
+    bit first_is_mark;
+    bit seen_reset;
 
     function new(virtual bd_top_if vif, int dir);
       this.vif = vif;
@@ -364,9 +398,21 @@ package bd_top_pkg;
         if (!vif.rst_n) begin
           if (in_frame) bd_model_rx_abort(dir);
           in_frame = 0;
+          seen_reset = 1;
           continue;
         end
-        if (vif.txts_valid) bd_model_tx_stamp(1 - dir, int'(vif.txts_tag), longint'(vif.txts_time[63:0]));
+        if (vif.txts_valid) begin
+          bd_model_tx_stamp(1 - dir, int'(vif.txts_tag), longint'(vif.txts_time[63:0]));
+          bd_model_tx_stamp_copy(1 - dir, int'(vif.txts_tag), int'(vif.txts_replay), longint'(vif.txts_time[63:0]));
+        end
+
+        // Note whether the first RX beat after a reset is the end mark alone
+        if (vif.rx_valid && seen_reset) begin
+          seen_reset = 0;
+          first_beats++;
+          first_is_mark = vif.rx_eop == 8'h01 && vif.rx_sop == 8'h00 && vif.rx_status[2:0] == BD_ST_ERROR;
+          if (first_is_mark) end_marks++;
+        end
         if (vif.rx_valid) sample();
       end
     endtask
@@ -384,6 +430,7 @@ package bd_top_pkg;
           in_frame = 1;
           if (stamp_index < 2 && vif.rx_ts_valid[stamp_index] && int'(vif.rx_ts_seg[3*stamp_index+:3]) == s) begin
             bd_model_rx_stamp(dir, longint'(vif.rx_ts_time[80*stamp_index+:64]));
+            if (replay_port) bd_model_rx_stamp_replay(dir, int'(vif.rx_ts_replay[2*stamp_index+:2]));
             stamps++;
             stamp_index++;
           end
@@ -465,5 +512,6 @@ package bd_top_pkg;
   endclass
 
 `include "bd_top_regs.svh"
+`include "bd_top_credit.svh"
 
 endpackage

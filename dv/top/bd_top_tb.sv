@@ -54,6 +54,9 @@ module bd_top_tb;
       .rx_ts_valid(a_if.rx_ts_valid),
       .rx_ts_seg(a_if.rx_ts_seg),
       .rx_ts_time(a_if.rx_ts_time),
+`ifdef BD_TB_RX_TS_REPLAY
+      .rx_ts_replay(a_if.rx_ts_replay),
+`endif
       .txts_valid(a_if.txts_valid),
       .txts_tag(a_if.txts_tag),
       .txts_time(a_if.txts_time),
@@ -103,6 +106,9 @@ module bd_top_tb;
       .rx_ts_valid(b_if.rx_ts_valid),
       .rx_ts_seg(b_if.rx_ts_seg),
       .rx_ts_time(b_if.rx_ts_time),
+`ifdef BD_TB_RX_TS_REPLAY
+      .rx_ts_replay(b_if.rx_ts_replay),
+`endif
       .txts_valid(b_if.txts_valid),
       .txts_tag(b_if.txts_tag),
       .txts_time(b_if.txts_time),
@@ -357,6 +363,45 @@ module bd_top_tb;
     end
   endfunction
 
+  // Arm the model's exact rate count on both TX lines over whole marker periods within a window
+  int rate_markers;
+
+  task automatic rate_arm(input int period_log2, input int window);
+    rate_markers = int'(real'(window) / (5.44 * real'(1 << period_log2)));
+    if (rate_markers < 1) rate_markers = 1;
+    bd_model_rate(0, rate_markers);
+    bd_model_rate(1, rate_markers);
+    $display("[%0d] counting whole frames over %0d marker periods of %0d codewords", cycle, rate_markers,
+             1 << period_log2);
+  endtask
+
+  // The window runs from the first START after a marker codeword to the first START after the last marker. Frames
+  // cost their length plus 20 bytes, and the model corrects for the deficit idle count at both ends. Up to two IDLE
+  // words of marker payment can still fall on either side of an end, which is the resolution.
+  task automatic report_line_rate(input int dir, input string what);
+    longint words = bd_model_stat(dir, STAT_RATE_WORDS);
+    longint bytes = bd_model_stat(dir, STAT_RATE_BYTES) + bd_model_stat(dir, STAT_RATE_DIC);
+    real rate;
+    real resolution;
+    check(bd_model_stat(dir, STAT_RATE_DONE) != 0, {what, ": rate window closed on a marker codeword"});
+    if (words <= 0) return;
+    rate = real'(bytes) * 400.0 / (8.0 * real'(words));
+    resolution = 16.0 * 400.0 / (8.0 * real'(words));
+    $display("[%0d] %s: %0d frames, %0d MAC bytes in %0d line words over %0d marker periods, %0d bytes short of the line, %0.4f Gb/s, resolution %0.4f Gb/s",
+             cycle, what, bd_model_stat(dir, STAT_RATE_FRAMES), bytes, words, rate_markers, 8 * words - bytes, rate,
+             resolution);
+    measured({what, " MAC rate over whole marker periods, plus resolution"}, rate + resolution, 400.0, 0, "Gb/s");
+  endtask
+
+  task automatic rate_wait_report(input int period_log2);
+    longint start = cycle;
+    longint limit = longint'(real'(rate_markers + 2) * 5.44 * real'(1 << period_log2)) + 1000;
+    while ((bd_model_stat(0, STAT_RATE_DONE) == 0 || bd_model_stat(1, STAT_RATE_DONE) == 0) && cycle - start < limit)
+      cycles_a(100);
+    report_line_rate(0, "A TX line");
+    report_line_rate(1, "B TX line");
+  endtask
+
   task automatic finish_test();
     close_pcap();
     $display("%0d passed, %0d failed", passed, failed);
@@ -365,6 +410,7 @@ module bd_top_tb;
   endtask
 
 `include "bd_top_tests.svh"
+`include "bd_top_tests_retry.svh"
 
   initial begin
     int port;
@@ -426,7 +472,12 @@ module bd_top_tb;
     $display("[0] test %s, seed %0d, B clock %0.4f ps against A %0.4f ps", test_name, seed, period_b, period_a);
     bd_model_clocks(0, longint'(period_a * 1000.0), longint'(period_b * 1000.0));
     bd_model_clocks(1, longint'(period_b * 1000.0), longint'(period_a * 1000.0));
-    run_test(test_name);
+`ifdef BD_TB_RX_TS_REPLAY
+    monitor_a.replay_port = 1;
+    monitor_b.replay_port = 1;
+`endif
+    if (retry_test_known(test_name)) run_retry_test(test_name);
+    else run_test(test_name);
     check(apb_a.errors == 0 && apb_b.errors == 0,
           $sformatf("register accesses completed (%0d errors)", apb_a.errors + apb_b.errors));
     check_observer();

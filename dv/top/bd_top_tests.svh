@@ -84,7 +84,6 @@
     real rate = real'(bytes1 - bytes0) * 8.0 / (real'(fs1 - fs0) * 1.0e-15) * 1.0e-9;
     $display("[%0d] %s: %0d MAC bytes in %0.3f us, %0.3f Gb/s, resolution %0.3f Gb/s", cycle, what, bytes1 - bytes0,
              real'(fs1 - fs0) * 1.0e-9, rate, resolution);
-    measured({what, " plus resolution"}, rate + resolution, 400.0, 0, "Gb/s");
   endtask
 
   // Use case 3 and DR-09: MAC rate at minimum gap, at the product marker period unless +period is given
@@ -108,6 +107,7 @@
 
     // Measure between frame ends over a window longer than one marker period (44,565 cycles at N = 8,192)
     cycles_a(2000);
+    rate_arm(period_log2, int'(window));
     rate_mark(0, driver_a, monitor_a, bytes0[0], fs0[0]);
     rate_mark(1, driver_b, monitor_b, bytes0[1], fs0[1]);
     rate_mark(0, driver_b, monitor_b, bytes0[2], fs0[2]);
@@ -117,7 +117,6 @@
     rate_mark(1, driver_b, monitor_b, bytes1[1], fs1[1]);
     rate_mark(0, driver_b, monitor_b, bytes1[2], fs1[2]);
     rate_mark(1, driver_a, monitor_a, bytes1[3], fs1[3]);
-    check(driver_a.pending() > 0 && driver_b.pending() > 0, "clients still had frames queued at the end of the window");
     $display("[%0d] throughput window %0d cycles of A's clock (%0.1f us) with %s", cycle, window,
              real'(window) * CORE_PERIOD * 1.0e-6, file);
 
@@ -127,6 +126,10 @@
       resolution = 256.0 * 8.0 / (real'(fs1[m] - fs0[m]) * 1.0e-15) * 1.0e-9;
       report_rate({names[m], ", ", file}, bytes0[m], fs0[m], bytes1[m], fs1[m], resolution);
     end
+
+    // Decide the rate on the lines, where whole frames are counted between marker codewords
+    rate_wait_report(period_log2);
+    check(driver_a.pending() > 0 && driver_b.pending() > 0, "clients still had frames queued at the end of the window");
 
     // Stop the clients and let the line drain
     driver_a.frames = driver_a.frames[0:driver_a.next_head];
@@ -534,9 +537,9 @@
     case (name)
       "rx_latency": test_rx_latency();
       "bypass_latency": test_bypass_latency();
-      "throughput_64": test_throughput("min64.pcap", 140);
+      "throughput_64": test_throughput("min64.pcap", 260);
       "throughput_jumbo": test_throughput("jumbo.pcap", 320);
-      "throughput_mixed": test_throughput("mixed.pcap", 20);
+      "throughput_mixed": test_throughput("mixed.pcap", 40);
       "tx_latency": test_tx_latency();
       "bringup": test_bringup();
       "ppm": test_ppm(8);

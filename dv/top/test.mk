@@ -7,7 +7,8 @@ TOP_OPT_FAST ?= -O1
 TOP_SV := dv/top/bd_top_if.sv dv/top/bd_top_pkg.sv dv/top/bd_top_channel.sv dv/top/bd_top_observer.sv \
 	dv/top/bd_top_bind.sv dv/top/bd_top_tb.sv
 TOP_C := dv/model/bd_model.c dv/model/bd_rs.c dv/model/bd_obs.c
-TOP_DEPS := $(TOP_SV) $(TOP_C) dv/top/bd_top_regs.svh dv/top/bd_top_tests.svh dv/top/bd_top.vlt \
+TOP_DEPS := $(TOP_SV) $(TOP_C) dv/top/bd_top_regs.svh dv/top/bd_top_tests.svh dv/top/bd_top_tests_retry.svh \
+	dv/top/bd_top_credit.svh dv/top/bd_top.vlt \
 	$(wildcard rtl/*.f rtl/*/*.f rtl/*.v rtl/*/*.v rtl/include/*.vh)
 
 # Short marker periods, run in CI; the longest tests are listed first
@@ -21,8 +22,19 @@ TOP_LONG_TESTS ?= throughput_64 throughput_jumbo throughput_mixed
 # Tests that fail for a reason listed in dv/known_issues.txt, each with its own target
 TOP_KNOWN_TESTS ?= rx_latency bypass_latency bypass_switch timestamps
 
+# Retry, credit and counter tests, one target each; they pass only with the retry and credit units in the port
+TOP_RETRY_TESTS ?= retry_uncorr dr01_nack_in_replay dr02_nack_errors nack_symbol lost_replay retry_stuck_zero \
+	retry_stamps poison_no_retry credit_rate_64 credit_rate_mixed credit_rate_jumbo credit_gated dr03_lost_update \
+	credit_reset_core credit_reset_rx counters
+
+# Credit rate at the product marker period, not in CI for the same reason as the throughput tests
+TOP_RETRY_LONG_TESTS ?= credit_rate_mixed@period=13,window=45000
+
 # Every top-level target that CI runs
 TOP_CI_TARGETS := test-top $(addprefix test-top-,$(TOP_KNOWN_TESTS))
+
+# Connect the RX stamp replay count once the port has it
+TOP_DEFINES := $(if $(shell grep -l "rx_ts_replay" rtl/bd_port.v 2>/dev/null),+define+BD_TB_RX_TS_REPLAY)
 
 TOP_RUN = python3 dv/scripts/bd_top_run.py --sim $(TOP_OUT)/Vbd_top_tb --jobs $(TOP_JOBS)
 
@@ -32,7 +44,7 @@ $(TOP_OUT)/Vbd_top_tb: $(TOP_DEPS)
 	mkdir -p $(TOP_OUT)
 	verilator --binary --timing --assert --x-initial unique --timescale 1ps/1fs -Wall -Wno-fatal -j $(TOP_JOBS) \
 		--top-module bd_top_tb -Mdir $(TOP_OUT)/obj -o ../Vbd_top_tb \
-		-Irtl/include -Idv/top dv/top/bd_top.vlt -f rtl/bd_port.f $(TOP_SV) $(abspath $(TOP_C)) \
+		-Irtl/include -Idv/top $(TOP_DEFINES) dv/top/bd_top.vlt -f rtl/bd_port.f $(TOP_SV) $(abspath $(TOP_C)) \
 		-CFLAGS "-I$(abspath dv/model)" -LDFLAGS "-lz -lpthread" \
 		-MAKEFLAGS "OPT_FAST=$(TOP_OPT_FAST) OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
@@ -48,7 +60,10 @@ test-top: top-sim
 test-top-long: top-sim
 	$(TOP_RUN) --target $@ --out $(TOP_OUT)/$@ $(if $(TEST),$(TEST),$(TOP_LONG_TESTS))
 
-$(addprefix test-top-,$(TOP_KNOWN_TESTS)): test-top-%: top-sim
+$(addprefix test-top-,$(TOP_KNOWN_TESTS) $(TOP_RETRY_TESTS)): test-top-%: top-sim
 	$(TOP_RUN) --target $@ --out $(TOP_OUT)/$@ $*
 
-.PHONY: test-top test-top-long $(addprefix test-top-,$(TOP_KNOWN_TESTS))
+test-top-retry-long: top-sim
+	$(TOP_RUN) --target $@ --out $(TOP_OUT)/$@ $(TOP_RETRY_LONG_TESTS)
+
+.PHONY: test-top test-top-long test-top-retry-long $(addprefix test-top-,$(TOP_KNOWN_TESTS) $(TOP_RETRY_TESTS))

@@ -1,0 +1,648 @@
+// Retry, credit and counter tests
+
+  localparam int RETRY_TIMEOUT = 3000;
+  localparam int RETRY_RESEND = 1500;
+  localparam longint TIME_CYCLE = 64'h25A5A;
+
+  bd_top_credit credit_ab;
+  bd_top_credit credit_ba;
+  int refresh_cycles = 1024;
+
+  // Uncorrectable flags as the retry unit sees them, for the NACK latency
+  always @(posedge clk_b) if (u_port_b.bd_cdc_uncorr === 1'b1) bd_model_uncorr(0, now_fs());
+  always @(posedge clk_a) if (u_port_a.bd_cdc_uncorr === 1'b1) bd_model_uncorr(1, now_fs());
+
+  // Timers, enables and buffers of one port
+  task automatic retry_regs(input bd_top_regs regs, input bit retry, input bit credit, input int buffers[8]);
+    regs.apb.write(BD_REG_LLR_ACK, 32'(8) << BD_LLR_ACK_FRAMES_LSB | 32'(64) << BD_LLR_ACK_TIME_LSB);
+    regs.apb.write(BD_REG_LLR_REPLAY, 32'(RETRY_TIMEOUT));
+    regs.apb.write(BD_REG_LLR_NACK, 32'(RETRY_RESEND));
+    regs.apb.write(BD_REG_LLR_REFRESH, 32'(refresh_cycles));
+    for (int c = 0; c < 8; c++) begin
+      regs.apb.write(12'(BD_REG_CBF_TX_BUF + BD_REG_CBF_TX_BUF_STRIDE * c), 32'(buffers[c]));
+      regs.apb.write(12'(BD_REG_CBF_RX_BUF + BD_REG_CBF_RX_BUF_STRIDE * c), 32'(buffers[c]));
+    end
+    regs.ctrl_bit(BD_CTRL_RETRY_EN_LSB, retry);
+    regs.ctrl_bit(BD_CTRL_CREDIT_EN_LSB, credit);
+  endtask
+
+  // Reset, program both ports, bring the link up and wait for both retry sessions
+  task automatic start_link(input bit retry, input bit credit, input int period_log2, input int buffers[8],
+                            output bit up);
+    int took;
+    bd_model_retry(0, retry);
+    bd_model_retry(1, retry);
+    reset_all();
+    retry_regs(regs_a, retry, credit, buffers);
+    retry_regs(regs_b, retry, credit, buffers);
+    regs_a.lane_cfg(period_log2, 2);
+    regs_b.lane_cfg(period_log2, 2);
+    credit_ab = new(a_if, b_if, 0);
+    credit_ba = new(b_if, a_if, 1);
+    for (int c = 0; c < 8; c++) begin
+      credit_ab.tx_buf[c] = buffers[c];
+      credit_ab.rx_buf[c] = buffers[c];
+      credit_ba.tx_buf[c] = buffers[c];
+      credit_ba.rx_buf[c] = buffers[c];
+    end
+    credit_ab.run();
+    credit_ba.run();
+    wait_link(period_log2 > 8 ? 150000 : 20000, up, took);
+    check(up, "link up on both ports");
+    if (!up) return;
+    cycles_a(int'(real'(1 << period_log2) * 5.44) + 100);
+    if (retry) begin
+      wait_session(5000, up);
+      if (!up) return;
+    end
+    credit_ab.checking = credit;
+    credit_ba.checking = credit;
+    driver_a.obey_credit = credit;
+    driver_b.obey_credit = credit;
+  endtask
+
+  // Both senders have their INIT_ACK once the model has seen it on the line
+  task automatic wait_session(input int timeout, output bit up);
+    longint start = cycle;
+    up = 0;
+    while (!up && cycle - start < timeout) begin
+      cycles_a(50);
+      up = bd_model_stat(0, STAT_INIT_ACKS) > 0 && bd_model_stat(1, STAT_INIT_ACKS) > 0;
+    end
+    check(up, $sformatf("INIT and INIT_ACK exchanged both ways (INIT A %0d B %0d, INIT_ACK A %0d B %0d)",
+                        bd_model_stat(0, STAT_TX_INITS), bd_model_stat(1, STAT_TX_INITS),
+                        bd_model_stat(0, STAT_INIT_ACKS), bd_model_stat(1, STAT_INIT_ACKS)));
+  endtask
+
+  function automatic int equal_buffers(input int units, output int buffers[8]);
+    foreach (buffers[c]) buffers[c] = units;
+    return units;
+  endfunction
+
+  task automatic no_damage();
+    bd_model_damage(0, DMG_RANDOM, 0, 0, 1, 0);
+    bd_model_damage(1, DMG_RANDOM, 0, 0, 1, 0);
+  endtask
+
+  // Put about one uncorrectable codeword on a line
+  task automatic uncorrectable_once(input int dir);
+    bd_model_damage(dir, DMG_RANDOM, 20, 24, 1, 0);
+    cycles_a(5);
+    bd_model_damage(dir, DMG_RANDOM, 0, 0, 1, 0);
+  endtask
+
+  // Wait until every client frame of both directions has reached the partner, or the limit
+  task automatic settle(input int limit);
+    longint start = cycle;
+    while (cycle - start < limit && (bd_model_stat(0, STAT_CLIENT_MISSING) > 0 || bd_model_stat(1, STAT_CLIENT_MISSING) > 0 ||
+                                     driver_a.pending() > 0 || driver_b.pending() > 0))
+      cycles_a(100);
+    $display("[%0d] settled after %0d cycles, undelivered A to B %0d, B to A %0d", cycle, cycle - start,
+             bd_model_stat(0, STAT_CLIENT_MISSING), bd_model_stat(1, STAT_CLIENT_MISSING));
+    cycles_a(400);
+  endtask
+
+  // Exactly once and in order, with the retry activity of one direction
+  task automatic check_retry(input int dir, input bit expect_replay, input bit no_drop);
+    string name = dir == 0 ? "A to B" : "B to A";
+    $display("[%0d] %s retry: %0d client frames delivered, duplicates %0d and future frames %0d dropped, %0d RETRY ends, %0d replayed frames, %0d ABORT words, %0d rewinds, %0d loss events (first copy hit in %0d), %0d credit or ACK words lost",
+             cycle, name, bd_model_stat(dir, STAT_DELIVERED), bd_model_stat(dir, STAT_LINE_DUP),
+             bd_model_stat(dir, STAT_LINE_FUTURE), bd_model_stat(dir, STAT_RX_RETRY),
+             bd_model_stat(dir, STAT_LINE_REPLAYS), bd_model_stat(dir, STAT_LINE_ABORTS),
+             bd_model_stat(dir, STAT_REWINDS), bd_model_stat(dir, STAT_NACK_EVENTS),
+             bd_model_stat(dir, STAT_NACK_FIRST_HIT), bd_model_stat(dir, STAT_LOST_UPDATES));
+    check(bd_model_stat(dir, STAT_ORDER_ERRORS) == 0,
+          $sformatf("%s: each client frame delivered once and in order (%0d out of order or repeated)", name,
+                    bd_model_stat(dir, STAT_ORDER_ERRORS)));
+    check(bd_model_stat(dir, STAT_WINDOW_ERRORS) == 0, $sformatf("%s: every replayed START inside the window", name));
+    check(bd_model_stat(dir, STAT_REPLAY_MISSING) == 0,
+          $sformatf("%s: every loss event with frames to replay started a replay (%0d did not)", name,
+                    bd_model_stat(dir, STAT_REPLAY_MISSING)));
+    if (no_drop)
+      check(bd_model_stat(dir, STAT_CLIENT_MISSING) == 0 && bd_model_stat(dir, STAT_SKIPPED_AT_DROP) == 0,
+            $sformatf("%s: every client frame delivered (%0d missing, %0d skipped)", name,
+                      bd_model_stat(dir, STAT_CLIENT_MISSING), bd_model_stat(dir, STAT_SKIPPED_AT_DROP)));
+    if (expect_replay) check(bd_model_stat(dir, STAT_LINE_REPLAYS) > 0, $sformatf("%s: frames replayed", name));
+  endtask
+
+  // NACK and replay latency of the data of one direction
+  task automatic report_retry_latency(input int dir);
+    string data = dir == 0 ? "A to B" : "B to A";
+    string receiver = dir == 0 ? "B" : "A";
+    string sender = dir == 0 ? "A" : "B";
+    $display("[%0d] %s: %0d uncorrectable flags, %0d NACK latency samples, %0d replay latency samples", cycle, data,
+             bd_model_stat(dir, STAT_PULSES), bd_model_stat(dir, STAT_NACK_LAT_COUNT),
+             bd_model_stat(dir, STAT_REPLAY_LAT_COUNT));
+    check(bd_model_stat(dir, STAT_NACK_LAT_COUNT) > 0 && bd_model_stat(dir, STAT_PULSES_OPEN) == 0,
+          $sformatf("%s: a NACK for every uncorrectable flag (%0d flags unanswered)", data,
+                    bd_model_stat(dir, STAT_PULSES_OPEN)));
+    if (bd_model_stat(dir, STAT_NACK_LAT_COUNT) > 0)
+      measured($sformatf("NACK latency, %s uncorrectable flag to NACK on %s lanes", receiver, receiver),
+               real'(bd_model_stat(dir, STAT_NACK_LAT_MAX)), 40.0, 1, "cycles");
+    check(bd_model_stat(dir, STAT_REPLAY_LAT_COUNT) > 0, $sformatf("%s: replay latency measured", data));
+    if (bd_model_stat(dir, STAT_REPLAY_LAT_COUNT) > 0)
+      measured($sformatf("replay latency, NACK at %s lanes to replay START on %s lanes", sender, sender),
+               real'(bd_model_stat(dir, STAT_REPLAY_LAT_MAX)), 48.0, 1, "cycles");
+  endtask
+
+  task automatic finish_retry(input bit traffic_a, input bit traffic_b, input bit no_drop);
+    finish_both(traffic_a, traffic_b);
+    check_retry(0, 0, no_drop);
+    check_retry(1, 0, no_drop);
+  endtask
+
+  // Credit findings of one direction
+  task automatic check_credit(input bd_top_credit credit);
+    string name = credit.dir == 0 ? "A to B" : "B to A";
+    for (int c = 0; c < 8; c++)
+      $display("[%0d] %s class %0d: %0d starts, gated %0d cycles, buffer peak %0d of %0d units, line count %0d", cycle,
+               name, c, credit.starts[c], credit.gated_cycles[c], credit.max_occupancy[c], credit.rx_buf[c],
+               bd_model_stat(credit.dir, STAT_CREDIT_LINE + c));
+    check(credit.no_credit_starts == 0, $sformatf("%s: no class started a frame without credit (%0d did)", name,
+                                                  credit.no_credit_starts));
+    check(credit.overflows == 0, $sformatf("%s: no receiver buffer overflowed (%0d times)", name, credit.overflows));
+    check(credit.invariant_errors == 0, $sformatf("%s: credits in flight plus held equal the buffer every cycle (%0d cycles failed)",
+                                                  name, credit.invariant_errors));
+  endtask
+
+  // Exact MAC rate of both TX lines over whole marker periods
+  task automatic measure_rate(input int period_log2, input int window);
+    rate_arm(period_log2, window);
+    rate_wait_report(period_log2);
+  endtask
+
+  // Use case 2: single and runs of uncorrectable codewords both ways, lost ACKs, sequence wrap
+  task automatic test_retry_uncorr();
+    bit up;
+    int buffers[8];
+    void'(equal_buffers(128, buffers));
+    start_link(1, 0, 2, buffers, up);
+    if (!up) return;
+    load(driver_a, "min64.pcap", 9);
+    load(driver_a, "mixed.pcap", 1);
+    load(driver_b, "mixed.pcap", 2);
+    while (driver_a.pending() > 0 || driver_b.pending() > 0) begin
+      bd_model_damage(0, DMG_RANDOM, 16, 24, 31, 0);
+      bd_model_damage(1, DMG_RANDOM, 16, 24, 47, 0);
+      cycles_a(700);
+      $display("[%0d] run of uncorrectable codewords A to B", cycle);
+      bd_model_damage(0, DMG_RANDOM, 16, 24, 1, 0);
+      cycles_a(18);
+    end
+    no_damage();
+    settle(3 * RETRY_TIMEOUT);
+    finish_retry(1, 1, 1);
+    check(bd_model_stat(0, STAT_DELIVERED) > 4096, $sformatf("A to B sequence numbers wrapped (%0d frames)",
+                                                             bd_model_stat(0, STAT_DELIVERED)));
+    check(bd_model_stat(0, STAT_LOST_UPDATES) > 0, "ACKs to A lost in uncorrectable codewords");
+    check(bd_model_stat(0, STAT_LINE_REPLAYS) > 0 && bd_model_stat(1, STAT_LINE_REPLAYS) > 0, "both ways replayed");
+    report_retry_latency(0);
+    report_retry_latency(1);
+  endtask
+
+  // DR-01: a second NACK and a resend reach the sender during the replay of jumbo frames
+  task automatic test_dr01();
+    bit up;
+    int buffers[8];
+    longint replays;
+    void'(equal_buffers(128, buffers));
+    start_link(1, 0, 2, buffers, up);
+    if (!up) return;
+    regs_b.apb.write(BD_REG_LLR_NACK, 32'd200);
+    load(driver_a, "jumbo.pcap", 3);
+    cycles_a(300);
+    uncorrectable_once(0);
+    replays = bd_model_stat(0, STAT_LINE_REPLAYS);
+    for (int i = 0; i < 100 && bd_model_stat(0, STAT_LINE_REPLAYS) == replays; i++) cycles_a(5);
+    cycles_a(30);
+    $display("[%0d] second loss inside the replay", cycle);
+    uncorrectable_once(0);
+    settle(3 * RETRY_TIMEOUT);
+    finish_retry(1, 0, 1);
+    check(bd_model_stat(0, STAT_LINE_ABORTS) > 0, "frames cut short by a replay ended with ABORT");
+    check(bd_model_stat(0, STAT_NACK_EVENTS) >= 2, "two loss events");
+    check(bd_model_stat(0, STAT_REWINDS) <= bd_model_stat(0, STAT_NACK_EVENTS),
+          $sformatf("no replay without a new loss event (%0d rewinds, %0d events)", bd_model_stat(0, STAT_REWINDS),
+                    bd_model_stat(0, STAT_NACK_EVENTS)));
+    report_retry_latency(0);
+  endtask
+
+  // DR-02 and R6: NACK copies hit by correctable symbol errors
+  task automatic test_nack_errors(input int hit_blocks);
+    bit up;
+    int buffers[8];
+    void'(equal_buffers(128, buffers));
+    start_link(1, 0, 2, buffers, up);
+    if (!up) return;
+    bd_model_damage(1, DMG_MSG_WORD, hit_blocks, hit_blocks, 1, 0);
+    bd_model_damage(0, DMG_RANDOM, 16, 24, 37, 0);
+    load(driver_a, "mixed.pcap", 1);
+    load(driver_b, "mixed.pcap", 1);
+    run_traffic(80000);
+    no_damage();
+    settle(3 * RETRY_TIMEOUT);
+    finish_retry(1, 1, 1);
+    check(bd_model_stat(0, STAT_NACK_FIRST_HIT) > 0, "the first NACK copy of a loss event was hit");
+    check(bd_model_stat(0, STAT_REWINDS) <= bd_model_stat(0, STAT_NACK_EVENTS),
+          $sformatf("no second replay for one loss event (%0d rewinds, %0d events)", bd_model_stat(0, STAT_REWINDS),
+                    bd_model_stat(0, STAT_NACK_EVENTS)));
+    report_retry_latency(0);
+    if (bd_model_stat(0, STAT_REPLAY_LAT_COUNT) > 0)
+      measured("replay latency, first NACK copy at A lanes to replay START on A lanes",
+               real'(bd_model_stat(0, STAT_REPLAY_LAT_FIRST_MAX)), 48.0, 1, "cycles");
+  endtask
+
+  // R3: the replayed copy of a lost frame is lost again
+  task automatic test_lost_replay();
+    bit up;
+    int buffers[8];
+    longint replays;
+    void'(equal_buffers(128, buffers));
+    start_link(1, 0, 2, buffers, up);
+    if (!up) return;
+    load(driver_a, "jumbo.pcap", 2);
+    for (int round = 0; round < 3; round++) begin
+      cycles_a(200);
+      replays = bd_model_stat(0, STAT_LINE_REPLAYS);
+      uncorrectable_once(0);
+      for (int i = 0; i < 100 && bd_model_stat(0, STAT_LINE_REPLAYS) == replays; i++) cycles_a(5);
+      $display("[%0d] replay seen, losing it again", cycle);
+      uncorrectable_once(0);
+    end
+    settle(3 * RETRY_TIMEOUT);
+    finish_retry(1, 0, 1);
+    check(bd_model_stat(0, STAT_REPLAYS_DAMAGED) > 0,
+          $sformatf("replayed frames lost again (%0d)", bd_model_stat(0, STAT_REPLAYS_DAMAGED)));
+    report_retry_latency(0);
+  endtask
+
+  // R4 with retry on: the line stuck at zero in mid-frame
+  task automatic test_retry_stuck_zero();
+    bit up;
+    int buffers[8];
+    void'(equal_buffers(128, buffers));
+    start_link(1, 0, 2, buffers, up);
+    if (!up) return;
+    load(driver_a, "jumbo.pcap", 2);
+    load(driver_b, "mixed.pcap", 1);
+    cycles_a(300);
+    bd_model_stuck(0, 3);
+    settle(3 * RETRY_TIMEOUT);
+    finish_retry(1, 1, 1);
+    check(bd_model_stat(0, STAT_RX_RETRY) > 0, "the frame on the dead line ended with RETRY");
+    check(bd_model_stat(0, STAT_LINE_REPLAYS) > 0, "the frame was replayed");
+  endtask
+
+  // R5: TX and RX stamps of the accepted copy carry the same replay count
+  task automatic test_retry_stamps();
+    bit up;
+    int buffers[8];
+    void'(equal_buffers(128, buffers));
+    start_link(1, 0, 2, buffers, up);
+    if (!up) return;
+    check(monitor_b.replay_port, "RX stamps carry a replay count (rx_ts_replay)");
+    void'(driver_a.add_pcap({CASES, "/mixed.pcap"}, 2, 7));
+    foreach (driver_a.frames[i]) begin
+      driver_a.frames[i].ts_req = 1;
+      driver_a.frames[i].tag = i;
+    end
+    driver_a.idle_percent = 20;
+    bd_model_damage(0, DMG_RANDOM, 16, 24, 23, 0);
+    run_traffic(80000);
+    no_damage();
+    settle(3 * RETRY_TIMEOUT);
+    finish_retry(1, 0, 1);
+    $display("[%0d] stamp pairs %0d (%0d of replayed copies), replay count mismatches %0d, unpaired %0d, spread %0d",
+             cycle, bd_model_stat(0, STAT_STAMP_PAIRS), bd_model_stat(0, STAT_STAMP_REPLAYED),
+             bd_model_stat(0, STAT_STAMP_REPLAY_ERRORS), bd_model_stat(0, STAT_STAMP_UNPAIRED),
+             bd_model_stat(0, STAT_STAMP_PAIR_SPREAD));
+    check(bd_model_stat(0, STAT_STAMP_PAIRS) >= 100, "stamp pairs over at least 100 frames");
+    check(bd_model_stat(0, STAT_STAMP_REPLAYED) > 0, "stamp pairs of replayed copies");
+    check(bd_model_stat(0, STAT_STAMP_REPLAY_ERRORS) == 0, "RX stamp replay count equals the accepted copy's");
+    check(bd_model_stat(0, STAT_STAMP_UNPAIRED) == 0, "a TX stamp with the same tag and replay count for every RX stamp");
+    check(bd_model_stat(0, STAT_STAMP_PAIR_SPREAD) >= 0 && bd_model_stat(0, STAT_STAMP_PAIR_SPREAD) <= longint'(TIME_CYCLE),
+          "RX less TX stamp of one transmission constant within the crossing's one cycle");
+  endtask
+
+  // Retry off: poisoned frames still end poisoned
+  task automatic test_poison_no_retry();
+    bit up;
+    int buffers[8];
+    void'(equal_buffers(128, buffers));
+    start_link(0, 0, 2, buffers, up);
+    if (!up) return;
+    bd_model_damage(0, DMG_RANDOM, 16, 24, 6, 0);
+    load(driver_a, "mixed.pcap", 1);
+    load(driver_b, "mixed.pcap", 1);
+    run_traffic(60000);
+    no_damage();
+    cycles_a(400);
+    finish_both(1, 1);
+    check(bd_model_stat(0, STAT_RX_BAD_STATUS) > 0, "poisoned frames delivered with poisoned status");
+    check(bd_model_stat(0, STAT_LINE_REPLAYS) == 0, "nothing replayed with retry off");
+  endtask
+
+  // Use case 3: minimum gap over all eight classes under credits, rate decided over whole marker periods
+  task automatic test_credit_rate(input string file, input int copies);
+    bit up;
+    int buffers[8];
+    int period_log2 = 4;
+    int window = 8000;
+    watchdog_limit = 300000;
+    if ($value$plusargs("period=%d", period_log2) && period_log2 > 8) watchdog_limit = 600000;
+    void'($value$plusargs("window=%d", window));
+    void'(equal_buffers(512, buffers));
+    start_link(1, 1, period_log2, buffers, up);
+    if (!up) return;
+    load(driver_a, file, copies);
+    load(driver_b, file, copies);
+    cycles_a(2000);
+    measure_rate(period_log2, window);
+    check(driver_a.pending() > 0 && driver_b.pending() > 0, "clients still had frames queued at the end of the window");
+    driver_a.frames = driver_a.frames[0:driver_a.next_head];
+    driver_b.frames = driver_b.frames[0:driver_b.next_head];
+    settle(3 * RETRY_TIMEOUT);
+    finish_retry(1, 1, 1);
+    check_credit(credit_ab);
+    check_credit(credit_ba);
+  endtask
+
+  // Queue frames of a pcap file on a class driver, rotating the class
+  task automatic load_classes(input bd_top_class_driver driver, input string file, input int copies);
+    int count = bd_pcap_load({CASES, "/", file});
+    int added = 0;
+    for (int c = 0; c < copies; c++)
+      for (int i = 0; i < count; i++) begin
+        bd_top_frame f = new();
+        f.bytes = new[bd_pcap_len(i)];
+        foreach (f.bytes[k]) f.bytes[k] = 8'(bd_pcap_byte(i, k));
+        f.cls = added % 8;
+        driver.add_class(f);
+        added++;
+      end
+  endtask
+
+  function automatic bd_top_class_driver class_driver_a();
+    bd_top_class_driver driver = new(a_if, 0);
+    driver_a.paused = 1;
+    fork
+      driver.run_class();
+    join_none
+    return driver;
+  endfunction
+
+  // One class with a small buffer and a slow client is gated while seven run at full rate
+  task automatic test_credit_gated();
+    bit up;
+    int buffers[8];
+    bd_top_class_driver driver;
+    watchdog_limit = 300000;
+    void'(equal_buffers(512, buffers));
+    buffers[3] = 40;
+    start_link(1, 1, 4, buffers, up);
+    if (!up) return;
+    credit_ab.release_delay[3] = 400;
+    driver = class_driver_a();
+    load_classes(driver, "mixed.pcap", 4);
+    load(driver_b, "mixed.pcap", 1);
+    cycles_a(2000);
+    measure_rate(4, 4000);
+    for (int i = 0; i < 400 && driver.class_pending() > 0; i++) cycles_a(100);
+    check(driver.class_pending() == 0, $sformatf("A client sent every frame (%0d left)", driver.class_pending()));
+    settle(3 * RETRY_TIMEOUT);
+    finish_retry(1, 1, 1);
+    check_credit(credit_ab);
+    check_credit(credit_ba);
+    check(credit_ab.gated_cycles[3] > 0, "class 3 was gated");
+    for (int c = 0; c < 8; c++)
+      if (c != 3) check(credit_ab.gated_cycles[c] < credit_ab.gated_cycles[3] / 4, $sformatf("class %0d mostly open", c));
+  endtask
+
+  // DR-03: the last credit update and ACK of a quiet link are lost in uncorrectable codewords
+  task automatic test_dr03();
+    bit up;
+    int buffers[8];
+    bd_top_class_driver driver;
+    longint opened;
+    longint start;
+    refresh_cycles = 400;
+    void'(equal_buffers(128, buffers));
+    buffers[0] = 72;
+    start_link(1, 1, 2, buffers, up);
+    if (!up) return;
+    credit_ab.release_hold[0] = 1;
+    driver = class_driver_a();
+    for (int i = 0; i < 4; i++) begin
+      bd_top_frame f = new();
+      int count = bd_pcap_load({CASES, "/jumbo.pcap"});
+      f.bytes = new[bd_pcap_len(i % count)];
+      foreach (f.bytes[k]) f.bytes[k] = 8'(bd_pcap_byte(i % count, k));
+      f.cls = 0;
+      driver.add_class(f);
+    end
+    cycles_a(1500);
+    check(credit_ab.starts[0] == 2 && !a_if.tx_credit_ok[0],
+          $sformatf("class 0 gated after two jumbo frames fill its buffer (%0d started)", credit_ab.starts[0]));
+
+    // Lose everything B sends while the client frees the buffer
+    bd_model_damage(1, DMG_RANDOM, 20, 24, 1, 0);
+    cycles_a(10);
+    credit_ab.release_hold[0] = 0;
+    cycles_a(150);
+    bd_model_damage(1, DMG_RANDOM, 0, 0, 1, 0);
+    start = cycle;
+    $display("[%0d] return line clean again, %0d credit or ACK words lost", cycle, bd_model_stat(0, STAT_LOST_UPDATES));
+    check(bd_model_stat(0, STAT_LOST_UPDATES) > 0, "credit updates lost in uncorrectable codewords");
+    opened = -1;
+    for (int i = 0; i < 3 * refresh_cycles && opened < 0; i++) begin
+      @(posedge clk_a);
+      if (a_if.tx_credit_ok[0]) opened = cycle - start;
+    end
+    $display("[%0d] class 0 open again %0d cycles after the line recovered (refresh %0d cycles)", cycle, opened,
+             refresh_cycles);
+    check(opened >= 0 && opened <= refresh_cycles + 200, "a refresh reopens the class within one refresh period");
+    settle(3 * RETRY_TIMEOUT);
+    check(driver.class_pending() == 0, "all four frames sent");
+    finish_retry(1, 0, 1);
+    check(bd_model_stat(0, STAT_LINE_REPLAYS) == 0, "lost ACKs repaired by the refresh, without a replay");
+    check_credit(credit_ab);
+  endtask
+
+  // Every class admits exactly the frames its buffer holds, so no credit was granted twice or lost
+  task automatic credit_probe(input bd_top_credit credit);
+    bd_top_class_driver driver;
+    longint starts0[8];
+    void'(bd_pcap_load({CASES, "/jumbo.pcap"}));
+    for (int c = 0; c < 8; c++) begin
+      credit.release_hold[c] = 1;
+      starts0[c] = credit.starts[c];
+    end
+    driver = class_driver_a();
+    for (int c = 0; c < 8; c++)
+      for (int i = 0; i < credit.tx_buf[c] / MAX_UNITS + 2; i++) begin
+        bd_top_frame f = new();
+        f.bytes = new[bd_pcap_len(0)];
+        foreach (f.bytes[k]) f.bytes[k] = 8'(bd_pcap_byte(0, k));
+        f.cls = c;
+        driver.add_class(f);
+      end
+    cycles_a(3000);
+    for (int c = 0; c < 8; c++)
+      check(credit.starts[c] - starts0[c] == credit.tx_buf[c] / MAX_UNITS,
+            $sformatf("class %0d admits exactly its buffer of %0d units: %0d jumbo frames, expected %0d", c,
+                      credit.tx_buf[c], credit.starts[c] - starts0[c], credit.tx_buf[c] / MAX_UNITS));
+    for (int c = 0; c < 8; c++) credit.release_hold[c] = 0;
+    for (int i = 0; i < 100 && driver.class_pending() > 0; i++) cycles_a(100);
+    check(driver.class_pending() == 0, "probe frames all sent after release");
+  endtask
+
+  // DR-05 and R2: core reset of B with a received frame open on its client bus and frames held by its client,
+  // or an RX reset of B in mid-traffic
+  task automatic test_credit_reset(input bit core);
+    bit up;
+    int took;
+    int buffers[8];
+    logic [31:0] id;
+    longint marks;
+    string name = core ? "B core reset" : "B RX reset";
+    void'(equal_buffers(144, buffers));
+    for (int c = 1; c < 8; c += 2) buffers[c] = 179;
+    start_link(1, 1, 2, buffers, up);
+    if (!up) return;
+    credit_ab.release_delay[1] = 1000000;
+    load(driver_a, "jumbo.pcap", 4);
+    load(driver_b, "mixed.pcap", 1);
+    for (int i = 0; i < 400 && !(monitor_b.in_frame && credit_ab.release_due[1].size() > 0); i++) cycles_a(5);
+    check(monitor_b.in_frame && credit_ab.release_due[1].size() > 0,
+          "a frame open on B's client bus and class 1 frames held by B's client");
+    credit_ab.checking = 0;
+    credit_ba.checking = 0;
+    marks = monitor_b.end_marks;
+    garble(0, 1);
+    garble(1, 1);
+    #(period_a / 4.0);
+    $display("[%0d] %s asserted", cycle, name);
+    if (core) begin
+      b_core_n = 1'b0;
+      bd_model_tx_restart(1);
+      bd_model_rx_reset(0);
+    end else begin
+      b_rx_n = 1'b0;
+    end
+    cycles_a(40);
+    @(posedge clk_b);
+    #(period_a / 4.0);
+    b_core_n = 1'b1;
+    b_rx_n = 1'b1;
+    $display("[%0d] %s released", cycle, name);
+    repeat (2) @(posedge clk_b);
+    regs_b.apb.read(BD_REG_ID, id);
+    check(id == BD_REG_ID_RESET, $sformatf("%s: ID read in the first cycle after reset returns %08h", name, id));
+
+    // The held class 1 frames are released late, after the port has come back
+    if (core) begin
+      int buf_b[8] = buffers;
+      regs_b.lane_cfg(2, 2);
+      retry_regs(regs_b, 1, 1, buf_b);
+    end
+    credit_ab.release_delay[1] = 8;
+    foreach (credit_ab.release_due[1][i]) credit_ab.release_due[1][i] = credit_ab.cycle_count + 600;
+    wait_link(30000, up, took);
+    check(up, $sformatf("%s: link back up", name));
+    cycles_a(400);
+    garble(0, 0);
+    garble(1, 0);
+    if (core)
+      check(monitor_b.end_marks == marks + 1 && monitor_b.first_is_mark,
+            "first RX beat after the core reset is the end mark with error status");
+    run_traffic(80000);
+    settle(3 * RETRY_TIMEOUT);
+    finish_retry(1, 1, 0);
+    check(credit_ab.overflows == 0 && credit_ba.overflows == 0, "no receiver buffer overflowed over the reset");
+    for (int i = 0; i < 40 && credit_ab.waiting() > 0; i++) cycles_a(100);
+    cycles_a(3 * refresh_cycles);
+    credit_probe(credit_ab);
+    check_credit(credit_ab);
+  endtask
+
+  // Every statistics counter of both ports against the model after traffic with errors
+  task automatic stat_read(input bd_top_regs regs, input bit rx, input int index, output longint value);
+    logic [31:0] low, high;
+    logic [11:0] base = rx ? BD_REG_RX_STAT : BD_REG_TX_STAT;
+    regs.apb.read(12'(base + BD_REG_TX_STAT_STRIDE * index), low);
+    regs.apb.read(12'(base + BD_REG_TX_STAT_STRIDE * index + 4), high);
+    value = longint'({high, low});
+  endtask
+
+  task automatic compare_stats(input int dir);
+    bd_top_regs tx_regs = dir == 0 ? regs_a : regs_b;
+    bd_top_regs rx_regs = dir == 0 ? regs_b : regs_a;
+    string names[14] = '{"FRAMES_OK", "FCS_ERR", "LEN_ERR", "POISONED", "BIN_64", "BIN_65_127", "BIN_128_255",
+                         "BIN_256_511", "BIN_512_1023", "BIN_1024_1518", "BIN_1519_MAX", "CLIENT_ERR",
+                         "DROP_LINK_DOWN", "BYTES_OK"};
+    longint value;
+    for (int i = 0; i < 14; i++) begin
+      stat_read(tx_regs, 0, i, value);
+      check(value == bd_model_stat(dir, STAT_TX_BANK + i),
+            $sformatf("%s TX %s %0d, model %0d", dir == 0 ? "A" : "B", names[i], value,
+                      bd_model_stat(dir, STAT_TX_BANK + i)));
+      stat_read(rx_regs, 1, i, value);
+      check(value == bd_model_stat(dir, STAT_RX_BANK + i),
+            $sformatf("%s RX %s %0d, model %0d", dir == 0 ? "B" : "A", names[i], value,
+                      bd_model_stat(dir, STAT_RX_BANK + i)));
+    end
+  endtask
+
+  task automatic test_counters();
+    bit up;
+    int buffers[8];
+    void'(equal_buffers(128, buffers));
+    start_link(1, 0, 2, buffers, up);
+    if (!up) return;
+    load(driver_a, "mixed.pcap", 2);
+    load(driver_b, "mixed.pcap", 1);
+    foreach (driver_a.frames[i]) driver_a.frames[i].err = i % 9 == 4;
+    bd_model_damage(0, DMG_RANDOM, 16, 24, 37, 0);
+    bd_model_damage(1, DMG_RANDOM, 0, 15, 1, 0);
+    run_traffic(80000);
+    no_damage();
+    settle(3 * RETRY_TIMEOUT);
+    finish_retry(1, 1, 1);
+    compare_stats(0);
+    compare_stats(1);
+    check_counters(0);
+    check_counters(1);
+  endtask
+
+  // Retry and credit tests by name; returns 0 for a name it does not know
+  function automatic bit retry_test_known(input string name);
+    case (name)
+      "retry_uncorr", "dr01_nack_in_replay", "dr02_nack_errors", "nack_symbol", "lost_replay", "retry_stuck_zero",
+          "retry_stamps", "poison_no_retry", "credit_rate_64", "credit_rate_mixed", "credit_rate_jumbo",
+          "credit_gated", "dr03_lost_update", "credit_reset_core", "credit_reset_rx", "counters":
+      return 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  task automatic run_retry_test(input string name);
+    case (name)
+      "retry_uncorr": test_retry_uncorr();
+      "dr01_nack_in_replay": test_dr01();
+      "dr02_nack_errors": test_nack_errors(15);
+      "nack_symbol": test_nack_errors(8);
+      "lost_replay": test_lost_replay();
+      "retry_stuck_zero": test_retry_stuck_zero();
+      "retry_stamps": test_retry_stamps();
+      "poison_no_retry": test_poison_no_retry();
+      "credit_rate_64": test_credit_rate("min64.pcap", 40);
+      "credit_rate_mixed": test_credit_rate("mixed.pcap", 12);
+      "credit_rate_jumbo": test_credit_rate("jumbo.pcap", 60);
+      "credit_gated": test_credit_gated();
+      "dr03_lost_update": test_dr03();
+      "credit_reset_core": test_credit_reset(1);
+      "credit_reset_rx": test_credit_reset(0);
+      "counters": test_counters();
+      default: check(0, {"known test name ", name});
+    endcase
+  endtask
