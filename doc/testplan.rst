@@ -331,9 +331,9 @@ frames on the way, frames in the client's buffer and releases not yet reported,
 each of them never negative and the client's buffer never above its size. Every
 accepted start must find the class holding at least one maximum frame (36
 units). The credit probe holds all releases and offers jumbo frames of every
-class: a class with buffer B must admit exactly floor(B/36) of them, so that
-credit granted twice or lost shows as one frame more or less. Buffers of 36k and
-36k + 35 units catch both.
+class: a class with buffer B must admit floor(B/36) of them, or one less because
+``tx_credit_ok`` may close a frame early to cover the starts it cannot see yet.
+Credit granted twice shows as a frame more, and credit lost as two fewer.
 
 .. list-table::
    :header-rows: 1

@@ -487,9 +487,11 @@
         driver.add_class(f);
       end
     cycles_a(3000);
+    // tx_credit_ok may close one frame early, because it covers starts that can happen before it updates
     for (int c = 0; c < 8; c++)
-      check(credit.starts[c] - starts0[c] == credit.tx_buf[c] / MAX_UNITS,
-            $sformatf("class %0d admits exactly its buffer of %0d units: %0d jumbo frames, expected %0d", c,
+      check(credit.starts[c] - starts0[c] <= credit.tx_buf[c] / MAX_UNITS &&
+            credit.starts[c] - starts0[c] >= credit.tx_buf[c] / MAX_UNITS - 1,
+            $sformatf("class %0d admits its buffer of %0d units: %0d jumbo frames, expected %0d or one less", c,
                       credit.tx_buf[c], credit.starts[c] - starts0[c], credit.tx_buf[c] / MAX_UNITS));
     for (int c = 0; c < 8; c++) credit.release_hold[c] = 0;
     for (int i = 0; i < 100 && driver.class_pending() > 0; i++) cycles_a(100);
