@@ -382,7 +382,7 @@ Credit granted twice shows as a frame more, and credit lost as two fewer.
      - Use case 3: rate over 91 whole marker periods at least 400 Gb/s each way,
        no start without credit, no overflow, the credit invariant every cycle
    * - ``credit_gated``
-     - Class 3 buffer 40 units, its client releasing after 400 cycles; the
+     - Class 3 buffer 80 units, its client releasing after 400 cycles; the
        other classes 512 units; per-class queues at A
      - Class 3 gated, the other classes open, rate at least 400 Gb/s
    * - ``dr03_lost_update``

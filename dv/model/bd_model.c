@@ -287,6 +287,10 @@ struct link {
     int rate_dic_end;
     int64_t rewinds;
     int last_start_seq;
+    int64_t msg_sent;
+    int64_t nack_msgs;
+    int64_t last_nack_word;
+    int last_nack_event;
 
     // Time stamps of every transmission, by tag and replay count
     int64_t (*tx_stamp_copy)[4];
@@ -951,6 +955,19 @@ static void handle_msg(struct link *lk, int dir, struct codeword *cw, uint64_t w
     struct link *data = &links[1 - dir];
     int kind = (int)((word >> 8) & 15);
     int usable = !cw->uncorrectable;
+
+    // Count messages sent; the copies of one NACK stand in successive blocks and count once
+    if (kind != MSG_NACK) {
+        lk->msg_sent++;
+    } else {
+        int event = (int)((word >> 24) & 0xFF);
+        if (!lk->nack_msgs || event != lk->last_nack_event || lk->line_words - lk->last_nack_word > 4 * 40) {
+            lk->msg_sent++;
+            lk->nack_msgs++;
+        }
+        lk->last_nack_event = event;
+        lk->last_nack_word = lk->line_words;
+    }
     int clean = !word_hit(cw, bit, width);
     int epoch = (int)((word >> 12) & 0xFF);
     switch (kind) {
@@ -989,8 +1006,11 @@ static void handle_msg(struct link *lk, int dir, struct codeword *cw, uint64_t w
         }
         break;
     case MSG_INIT_ACK:
-        if (usable)
+        // Flags raised before the session cannot be answered with a NACK
+        if (usable) {
             data->init_acks++;
+            data->pulse_head = data->pulse_tail;
+        }
         break;
     default:
         parse_error(lk, dir, "MSG word of an unknown kind");
@@ -2019,6 +2039,8 @@ long long bd_model_stat(int dir, int which)
     case 86: return lk->rx_expected;
     case 87: return lk->rate_dic_start - lk->rate_dic_end;
     case 88: return lk->rewinds;
+    case 89: return lk->msg_sent;
+    case 90: return lk->nack_msgs;
     default:
         if (which >= 100 && which < 100 + STAT_BINS)
             return lk->tx_stat[which - 100];

@@ -381,7 +381,6 @@ package bd_top_pkg;
     longint fcs_pairs;
     int rule_errors;
     longint stamps;
-    bit replay_port;
     longint end_marks;
     longint first_beats;
     bit first_is_mark;
@@ -430,7 +429,7 @@ package bd_top_pkg;
           in_frame = 1;
           if (stamp_index < 2 && vif.rx_ts_valid[stamp_index] && int'(vif.rx_ts_seg[3*stamp_index+:3]) == s) begin
             bd_model_rx_stamp(dir, longint'(vif.rx_ts_time[80*stamp_index+:64]));
-            if (replay_port) bd_model_rx_stamp_replay(dir, int'(vif.rx_ts_replay[2*stamp_index+:2]));
+            bd_model_rx_stamp_replay(dir, int'(vif.rx_ts_replay[2*stamp_index+:2]));
             stamps++;
             stamp_index++;
           end

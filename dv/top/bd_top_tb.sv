@@ -54,9 +54,7 @@ module bd_top_tb;
       .rx_ts_valid(a_if.rx_ts_valid),
       .rx_ts_seg(a_if.rx_ts_seg),
       .rx_ts_time(a_if.rx_ts_time),
-`ifdef BD_TB_RX_TS_REPLAY
       .rx_ts_replay(a_if.rx_ts_replay),
-`endif
       .txts_valid(a_if.txts_valid),
       .txts_tag(a_if.txts_tag),
       .txts_time(a_if.txts_time),
@@ -106,9 +104,7 @@ module bd_top_tb;
       .rx_ts_valid(b_if.rx_ts_valid),
       .rx_ts_seg(b_if.rx_ts_seg),
       .rx_ts_time(b_if.rx_ts_time),
-`ifdef BD_TB_RX_TS_REPLAY
       .rx_ts_replay(b_if.rx_ts_replay),
-`endif
       .txts_valid(b_if.txts_valid),
       .txts_tag(b_if.txts_tag),
       .txts_time(b_if.txts_time),
@@ -472,10 +468,6 @@ module bd_top_tb;
     $display("[0] test %s, seed %0d, B clock %0.4f ps against A %0.4f ps", test_name, seed, period_b, period_a);
     bd_model_clocks(0, longint'(period_a * 1000.0), longint'(period_b * 1000.0));
     bd_model_clocks(1, longint'(period_b * 1000.0), longint'(period_a * 1000.0));
-`ifdef BD_TB_RX_TS_REPLAY
-    monitor_a.replay_port = 1;
-    monitor_b.replay_port = 1;
-`endif
     if (retry_test_known(test_name)) run_retry_test(test_name);
     else run_test(test_name);
     check(apb_a.errors == 0 && apb_b.errors == 0,

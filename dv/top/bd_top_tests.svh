@@ -537,7 +537,7 @@
     case (name)
       "rx_latency": test_rx_latency();
       "bypass_latency": test_bypass_latency();
-      "throughput_64": test_throughput("min64.pcap", 260);
+      "throughput_64": test_throughput("min64.pcap", 300);
       "throughput_jumbo": test_throughput("jumbo.pcap", 320);
       "throughput_mixed": test_throughput("mixed.pcap", 40);
       "tx_latency": test_tx_latency();

@@ -33,8 +33,6 @@ TOP_RETRY_LONG_TESTS ?= credit_rate_mixed@period=13,window=45000
 # Every top-level target that CI runs
 TOP_CI_TARGETS := test-top $(addprefix test-top-,$(TOP_KNOWN_TESTS))
 
-# Connect the RX stamp replay count once the port has it
-TOP_DEFINES := $(if $(shell grep -l "rx_ts_replay" rtl/bd_port.v 2>/dev/null),+define+BD_TB_RX_TS_REPLAY)
 
 TOP_RUN = python3 dv/scripts/bd_top_run.py --sim $(TOP_OUT)/Vbd_top_tb --jobs $(TOP_JOBS)
 
@@ -44,7 +42,7 @@ $(TOP_OUT)/Vbd_top_tb: $(TOP_DEPS)
 	mkdir -p $(TOP_OUT)
 	verilator --binary --timing --assert --x-initial unique --timescale 1ps/1fs -Wall -Wno-fatal -j $(TOP_JOBS) \
 		--top-module bd_top_tb -Mdir $(TOP_OUT)/obj -o ../Vbd_top_tb \
-		-Irtl/include -Idv/top $(TOP_DEFINES) dv/top/bd_top.vlt -f rtl/bd_port.f $(TOP_SV) $(abspath $(TOP_C)) \
+		-Irtl/include -Idv/top dv/top/bd_top.vlt -f rtl/bd_port.f $(TOP_SV) $(abspath $(TOP_C)) \
 		-CFLAGS "-I$(abspath dv/model)" -LDFLAGS "-lz -lpthread" \
 		-MAKEFLAGS "OPT_FAST=$(TOP_OPT_FAST) OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
