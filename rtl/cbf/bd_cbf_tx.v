@@ -1,0 +1,486 @@
+// Credit flow control transmit side
+
+module bd_cbf_tx #(
+    parameter integer CLASSES   = 8,
+    parameter integer CLASS_W   = 3,
+    parameter integer SEGS      = 8,
+    parameter integer SEG_W     = 128,
+    parameter integer EMPTY_W   = 4,
+    parameter integer TAG_W     = 16,
+    parameter integer CNT_W     = 16,
+    parameter integer BUF_W     = 15,
+    parameter integer MSG_WORDS = 4,
+    parameter integer MSG_W     = 48,
+    parameter integer EV_W      = 2
+) (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       cfg_credit_en,
+    input  wire [  CLASSES*BUF_W-1:0] cfg_cbf_tx_buf,
+    // client TX bus
+    input  wire                       tx_valid,
+    output wire                       tx_ready,
+    input  wire [     SEGS*SEG_W-1:0] tx_data,
+    input  wire [           SEGS-1:0] tx_sop,
+    input  wire [           SEGS-1:0] tx_eop,
+    input  wire [           SEGS-1:0] tx_err,
+    input  wire [   SEGS*EMPTY_W-1:0] tx_empty,
+    input  wire [   SEGS*CLASS_W-1:0] tx_class,
+    input  wire [           SEGS-1:0] tx_ts_req,
+    input  wire [     SEGS*TAG_W-1:0] tx_ts_tag,
+    output reg  [        CLASSES-1:0] tx_credit_ok,
+    // TX bus to retry
+    output reg                        bd_cbf_tx_valid,
+    input  wire                       bd_llr_tx_ready,
+    output reg  [     SEGS*SEG_W-1:0] bd_cbf_tx_data,
+    output reg  [           SEGS-1:0] bd_cbf_tx_sop,
+    output reg  [           SEGS-1:0] bd_cbf_tx_eop,
+    output reg  [           SEGS-1:0] bd_cbf_tx_err,
+    output reg  [   SEGS*EMPTY_W-1:0] bd_cbf_tx_empty,
+    output reg  [   SEGS*CLASS_W-1:0] bd_cbf_tx_class,
+    output reg  [           SEGS-1:0] bd_cbf_tx_ts_req,
+    output reg  [     SEGS*TAG_W-1:0] bd_cbf_tx_ts_tag,
+    // released counts from the partner
+    input  wire [      MSG_WORDS-1:0] bd_mrx_msg_valid,
+    input  wire [MSG_WORDS*MSG_W-1:0] bd_mrx_msg,
+    input  wire                       bd_llr_tx_session_up,
+    input  wire                       bd_llr_tx_init_done,
+    output reg  [           EV_W-1:0] bd_cbf_ev_drop
+);
+
+  // Shared constants: each unit uses only some of them
+  // verilator lint_off UNUSEDPARAM
+  `include "bd_defs.vh"
+  `include "bd_cbf.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer HELD_W = BD_CBF_HELD_W;
+  localparam integer SEGCNT_W = BD_CBF_SEGCNT_W;
+  localparam integer UNITS_W = BD_CBF_UNITS_W;
+  localparam integer INDEX_W = BD_CBF_SEG_INDEX_W;
+  localparam integer ENDS = 2;
+  localparam integer FRAMES_MAX = 4;
+  localparam integer OK_LEVELS = 5;
+  localparam [HELD_W-1:0] ONE_FRAME = {{(HELD_W - UNITS_W) {1'b0}}, BD_CBF_FRAME_UNITS};
+  localparam [HELD_W-1:0] TWO_FRAMES = {ONE_FRAME[HELD_W-2:0], 1'b0};
+  localparam [SEGCNT_W-1:0] SEGCNT_MAX = {SEGCNT_W{1'b1}};
+  localparam [SEGCNT_W:0] UNIT_ROUND = {
+    {(SEGCNT_W + 1 - BD_CBF_UNIT_SEGS_LOG2) {1'b0}}, {BD_CBF_UNIT_SEGS_LOG2{1'b1}}
+  };
+
+  // Message field offsets within a message (payload bit 8 is message bit 0)
+  localparam integer MSG_KIND = 0;
+  localparam integer MSG_CLASS = BD_MSG_CLASS_LSB - BD_MSG_KIND_LSB;
+  localparam integer MSG_COUNT = BD_MSG_COUNT_LSB - BD_MSG_KIND_LSB;
+
+  integer                    s;
+  integer                    c;
+  integer                    e;
+  integer                    i;
+  integer                    k;
+
+  // Per-class accounts
+  reg     [       CNT_W-1:0] charged_q                           [0:CLASSES-1];
+  reg     [       CNT_W-1:0] released_q                          [0:CLASSES-1];
+  reg     [       BUF_W-1:0] buf_q                               [0:CLASSES-1];
+  reg     [      HELD_W-1:0] held_q                              [0:CLASSES-1];
+  reg     [     CLASSES-1:0] class_open_q;
+
+  // Update pipeline
+  reg     [     CLASSES-1:0] update_valid_s1;
+  reg     [       CNT_W-1:0] update_count_s1                     [0:CLASSES-1];
+  reg     [        ENDS-1:0] end_valid_s1;
+  reg     [ENDS*CLASS_W-1:0] end_class_s1;
+  reg     [ENDS*UNITS_W-1:0] end_refund_s1;
+  reg     [      HELD_W-1:0] adjust_s2                           [0:CLASSES-1];
+  reg     [     UNITS_W-1:0] refund_s2                           [0:CLASSES-1];
+  reg     [     CLASSES-1:0] open_s2;
+  reg     [   CLASSES*2-1:0] charges_s1;
+
+  // Frame in progress on the client bus
+  reg                        frame_open_q;
+  reg                        frame_drop_q;
+  reg                        frame_charged_q;
+  reg     [     CLASS_W-1:0] frame_class_q;
+  reg     [    SEGCNT_W-1:0] frame_segs_q;
+
+  // Ready passes through, the beat is taken into the output stage
+  wire                       accept = tx_valid & bd_llr_tx_ready;
+  assign tx_ready = bd_llr_tx_ready;
+
+  // Charges of the beat taken last cycle reach the balance one cycle late, so
+  // the gate compares the balance with one to four frames and picks by them
+  reg [  HELD_W-1:0] pending_units[0:CLASSES-1];
+  reg [ CLASSES-1:0] held_one;
+  reg [ CLASSES-1:0] held_two;
+  reg [  HELD_W-1:0] frames_level;
+  reg [FRAMES_MAX:1] held_frames;
+  always @(*) begin
+    for (c = 0; c < CLASSES; c = c + 1) begin
+      for (k = 1; k <= FRAMES_MAX; k = k + 1) begin
+        frames_level   = ONE_FRAME * k[HELD_W-1:0];
+        held_frames[k] = ~held_q[c][HELD_W-1] & (held_q[c] >= frames_level);
+      end
+      case (charges_s1[2*c+:2])
+        2'd0: begin
+          pending_units[c] = {HELD_W{1'b0}};
+          held_one[c] = held_frames[1];
+          held_two[c] = held_frames[2];
+        end
+        2'd1: begin
+          pending_units[c] = ONE_FRAME;
+          held_one[c] = held_frames[2];
+          held_two[c] = held_frames[3];
+        end
+        default: begin
+          pending_units[c] = TWO_FRAMES;
+          held_one[c] = held_frames[3];
+          held_two[c] = held_frames[4];
+        end
+      endcase
+    end
+  end
+
+  // Place every segment: in a frame or not, and a start or an end
+  reg [  SEGS:0] open_before;
+  reg [SEGS-1:0] in_frame;
+  reg [SEGS-1:0] seg_start;
+  reg [SEGS-1:0] seg_end;
+  always @(*) begin
+    open_before[0] = frame_open_q;
+    for (s = 0; s < SEGS; s = s + 1) begin
+      in_frame[s] = open_before[s] | tx_sop[s];
+      seg_start[s] = tx_sop[s] & ~open_before[s];
+      seg_end[s] = in_frame[s] & tx_eop[s];
+      open_before[s+1] = in_frame[s] & ~tx_eop[s];
+    end
+  end
+
+  // Find the first two starts and the first two ends of the beat
+  reg first_valid;
+  reg second_valid;
+  reg [INDEX_W-1:0] first_index;
+  reg [INDEX_W-1:0] second_index;
+  reg [ENDS-1:0] end_found;
+  reg [ENDS*INDEX_W-1:0] end_index;
+  always @(*) begin
+    first_valid  = 1'b0;
+    second_valid = 1'b0;
+    first_index  = {INDEX_W{1'b0}};
+    second_index = {INDEX_W{1'b0}};
+    end_found    = {ENDS{1'b0}};
+    end_index    = {(ENDS * INDEX_W) {1'b0}};
+    for (s = SEGS - 1; s >= 0; s = s - 1) begin
+      if (seg_start[s]) begin
+        second_valid = first_valid;
+        second_index = first_index;
+        first_valid  = 1'b1;
+        first_index  = s[INDEX_W-1:0];
+      end
+      if (seg_end[s]) begin
+        end_found[1] = end_found[0];
+        end_index[INDEX_W+:INDEX_W] = end_index[0+:INDEX_W];
+        end_found[0] = 1'b1;
+        end_index[0+:INDEX_W] = s[INDEX_W-1:0];
+      end
+    end
+  end
+
+  // Gate the two starts. The second start of a class in the beat needs the
+  // balance for two frames.
+  wire [CLASS_W-1:0] first_class = tx_class[CLASS_W*first_index+:CLASS_W];
+  wire [CLASS_W-1:0] second_class = tx_class[CLASS_W*second_index+:CLASS_W];
+  wire first_gate = class_open_q[first_class] & held_one[first_class];
+  wire second_gate = class_open_q[second_class] &
+      (((second_class == first_class) & first_gate) ? held_two[second_class] :
+                                                       held_one[second_class]);
+  wire first_charged = cfg_credit_en & first_valid & first_gate;
+  wire second_charged = cfg_credit_en & second_valid & second_gate;
+  wire first_drop = cfg_credit_en & first_valid & ~first_gate;
+  wire second_drop = cfg_credit_en & second_valid & ~second_gate;
+
+  // Drop the segments of the frames that start against a low gate
+  reg [SEGS-1:0] seg_drop;
+  reg owner_second;
+  reg owner_first;
+  always @(*) begin
+    for (s = 0; s < SEGS; s = s + 1) begin
+      owner_second = second_valid & (s[INDEX_W-1:0] >= second_index);
+      owner_first  = first_valid & (s[INDEX_W-1:0] >= first_index);
+      if (owner_second) seg_drop[s] = in_frame[s] & second_drop;
+      else if (owner_first) seg_drop[s] = in_frame[s] & first_drop;
+      else seg_drop[s] = in_frame[s] & frame_drop_q;
+    end
+  end
+  wire [SEGS-1:0] beat_keep = in_frame & ~seg_drop;
+  wire [SEGS-1:0] beat_sop = seg_start & ~seg_drop;
+  wire [EV_W-1:0] beat_drops = {1'b0, first_drop} + {1'b0, second_drop};
+
+  // Refund of each frame that ends in the beat. The FCS spills into a new
+  // segment when fewer than four bytes are left, and a padded frame stays
+  // within one unit.
+  reg [ENDS-1:0] beat_end_valid;
+  reg [ENDS*CLASS_W-1:0] beat_end_class;
+  reg [ENDS*UNITS_W-1:0] beat_end_refund;
+  reg [INDEX_W-1:0] end_at;
+  reg [SEGCNT_W:0] end_segs;
+  reg [SEGCNT_W:0] end_line_segs;
+  reg [SEGCNT_W:0] end_units_wide;
+  reg [UNITS_W-1:0] end_units;
+  always @(*) begin
+    for (e = 0; e < ENDS; e = e + 1) begin
+      end_at = end_index[INDEX_W*e+:INDEX_W];
+      if (second_valid & (end_at >= second_index)) begin
+        beat_end_valid[e] = end_found[e] & second_charged;
+        beat_end_class[CLASS_W*e+:CLASS_W] = second_class;
+        end_segs = {{(SEGCNT_W + 1 - INDEX_W) {1'b0}}, end_at - second_index};
+      end else if (first_valid & (end_at >= first_index)) begin
+        beat_end_valid[e] = end_found[e] & first_charged;
+        beat_end_class[CLASS_W*e+:CLASS_W] = first_class;
+        end_segs = {{(SEGCNT_W + 1 - INDEX_W) {1'b0}}, end_at - first_index};
+      end else begin
+        beat_end_valid[e] = end_found[e] & frame_charged_q;
+        beat_end_class[CLASS_W*e+:CLASS_W] = frame_class_q;
+        end_segs = {1'b0, frame_segs_q} + {{(SEGCNT_W + 1 - INDEX_W) {1'b0}}, end_at};
+      end
+      end_line_segs = end_segs + {{SEGCNT_W{1'b0}}, 1'b1} +
+          {{SEGCNT_W{1'b0}}, (tx_empty[EMPTY_W*end_at+:EMPTY_W] < BD_CBF_FCS_BYTES)};
+      end_units_wide = (end_line_segs + UNIT_ROUND) >> BD_CBF_UNIT_SEGS_LOG2;
+      end_units = (end_units_wide >= {{(SEGCNT_W + 1 - UNITS_W) {1'b0}}, BD_CBF_FRAME_UNITS}) ?
+          BD_CBF_FRAME_UNITS : end_units_wide[UNITS_W-1:0];
+      beat_end_refund[UNITS_W*e+:UNITS_W] = BD_CBF_FRAME_UNITS - end_units;
+    end
+  end
+
+  // Frame still open after the beat
+  reg frame_drop_next;
+  reg frame_charged_next;
+  reg [CLASS_W-1:0] frame_class_next;
+  reg [SEGCNT_W:0] frame_segs_sum;
+  reg [SEGCNT_W-1:0] frame_segs_next;
+  always @(*) begin
+    frame_segs_sum = {1'b0, frame_segs_q} + SEGS[SEGCNT_W:0];
+    if (second_valid) begin
+      frame_drop_next = second_drop;
+      frame_charged_next = second_charged;
+      frame_class_next = second_class;
+      frame_segs_next = SEGS[SEGCNT_W-1:0] - {{(SEGCNT_W - INDEX_W) {1'b0}}, second_index};
+    end else if (first_valid) begin
+      frame_drop_next = first_drop;
+      frame_charged_next = first_charged;
+      frame_class_next = first_class;
+      frame_segs_next = SEGS[SEGCNT_W-1:0] - {{(SEGCNT_W - INDEX_W) {1'b0}}, first_index};
+    end else begin
+      frame_drop_next = frame_drop_q;
+      frame_charged_next = frame_charged_q;
+      frame_class_next = frame_class_q;
+      frame_segs_next = frame_segs_sum[SEGCNT_W] ? SEGCNT_MAX : frame_segs_sum[SEGCNT_W-1:0];
+    end
+  end
+
+  // Starts per class: charged ones, and all of them for the credit flag
+  reg [CLASSES*2-1:0] beat_charges;
+  reg [CLASSES*2-1:0] beat_starts;
+  always @(*) begin
+    for (c = 0; c < CLASSES; c = c + 1) begin
+      beat_charges[2*c+:2] = {1'b0, first_charged & (first_class == c[CLASS_W-1:0])} +
+          {1'b0, second_charged & (second_class == c[CLASS_W-1:0])};
+      beat_starts[2*c+:2] = {1'b0, first_valid & (first_class == c[CLASS_W-1:0])} +
+          {1'b0, second_valid & (second_class == c[CLASS_W-1:0])};
+    end
+  end
+
+  // Take the last count of each class from the messages of a cycle
+  reg [CLASSES-1:0] msg_update;
+  reg [  CNT_W-1:0] msg_count  [0:CLASSES-1];
+  reg [CLASS_W-1:0] msg_class;
+  always @(*) begin
+    msg_update = {CLASSES{1'b0}};
+    for (c = 0; c < CLASSES; c = c + 1) msg_count[c] = {CNT_W{1'b0}};
+    for (i = 0; i < MSG_WORDS; i = i + 1) begin
+      msg_class = bd_mrx_msg[MSG_W*i+MSG_CLASS+:CLASS_W];
+      if (bd_mrx_msg_valid[i] & bd_llr_tx_session_up &
+          (bd_mrx_msg[MSG_W*i+MSG_KIND+:4] == BD_MSG_ACK_CREDIT)) begin
+        msg_update[msg_class] = 1'b1;
+        msg_count[msg_class]  = bd_mrx_msg[MSG_W*i+MSG_COUNT+:CNT_W];
+      end
+    end
+  end
+
+  // Sum the refunds of the frames that ended, per class
+  reg [UNITS_W-1:0] refund_s1[0:CLASSES-1];
+  always @(*) begin
+    for (c = 0; c < CLASSES; c = c + 1) begin
+      refund_s1[c] = {UNITS_W{1'b0}};
+      for (e = 0; e < ENDS; e = e + 1) begin
+        if (end_valid_s1[e] & (end_class_s1[CLASS_W*e+:CLASS_W] == c[CLASS_W-1:0])) begin
+          refund_s1[c] = refund_s1[c] + end_refund_s1[UNITS_W*e+:UNITS_W];
+        end
+      end
+    end
+  end
+
+  // Balance changes of released counts and buffer size. Differences are taken
+  // mod 2^16 and sign-extended, so a count that restarts after INIT is
+  // followed exactly.
+  reg [CNT_W-1:0] released_next[0:CLASSES-1];
+  reg [CNT_W-1:0] buf_wide_next[0:CLASSES-1];
+  reg [CNT_W-1:0] release_delta;
+  reg [CNT_W-1:0] buf_delta;
+  reg [HELD_W-1:0] adjust_next[0:CLASSES-1];
+  reg [CNT_W-1:0] restart_in_flight;
+  reg [HELD_W-1:0] restart_held[0:CLASSES-1];
+  always @(*) begin
+    for (c = 0; c < CLASSES; c = c + 1) begin
+      released_next[c] = update_valid_s1[c] ? update_count_s1[c] : released_q[c];
+      buf_wide_next[c] = {{(CNT_W - BUF_W) {1'b0}}, cfg_cbf_tx_buf[BUF_W*c+:BUF_W]};
+      release_delta = released_next[c] - released_q[c];
+      buf_delta = buf_wide_next[c] - {{(CNT_W - BUF_W) {1'b0}}, buf_q[c]};
+      adjust_next[c] = {{(HELD_W - CNT_W) {release_delta[CNT_W-1]}}, release_delta} +
+          {{(HELD_W - CNT_W) {buf_delta[CNT_W-1]}}, buf_delta} +
+          {{(HELD_W - UNITS_W) {1'b0}}, refund_s1[c]};
+      restart_in_flight = {CNT_W{1'b0}} - released_next[c];
+      restart_held[c] = {{(HELD_W - CNT_W) {1'b0}}, buf_wide_next[c]} -
+          {{(HELD_W - CNT_W) {restart_in_flight[CNT_W-1]}}, restart_in_flight};
+    end
+  end
+
+  // Credit flag for the next cycle. A client that builds each beat from the
+  // flag of the cycle before can still start frames in the beat of the next
+  // cycle: the held beat with its own starts, or a new beat with two starts of
+  // every class whose flag is high now. The flag is raised only if two more
+  // starts fit after those. The balance is compared with every level in
+  // parallel, and the starts of the beat pick the result.
+  reg [HELD_W-1:0] ok_base;
+  reg [HELD_W-1:0] ok_level;
+  reg [OK_LEVELS-1:0] ok_fits;
+  reg [2:0] ok_frames;
+  reg [CLASSES-1:0] ok_next;
+  always @(*) begin
+    for (c = 0; c < CLASSES; c = c + 1) begin
+      ok_base = held_q[c] + adjust_s2[c] - pending_units[c];
+      for (k = 0; k < OK_LEVELS; k = k + 1) begin
+        ok_level   = TWO_FRAMES + ONE_FRAME * k[HELD_W-1:0];
+        ok_fits[k] = ~ok_base[HELD_W-1] & (ok_base >= ok_level);
+      end
+      if (tx_valid & ~bd_llr_tx_ready) begin
+        ok_frames = {1'b0, beat_starts[2*c+:2]};
+      end else begin
+        ok_frames = (accept ? {1'b0, beat_charges[2*c+:2]} : 3'd0) +
+            (tx_credit_ok[c] ? 3'd2 : 3'd0);
+      end
+      ok_next[c] = ~cfg_credit_en |
+          (~bd_llr_tx_init_done & (class_open_q[c] | open_s2[c]) & ok_fits[ok_frames]);
+    end
+  end
+
+  // Per-class accounts
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (c = 0; c < CLASSES; c = c + 1) begin
+        charged_q[c]       <= {CNT_W{1'b0}};
+        released_q[c]      <= {CNT_W{1'b0}};
+        buf_q[c]           <= {BUF_W{1'b0}};
+        held_q[c]          <= {HELD_W{1'b0}};
+        update_count_s1[c] <= {CNT_W{1'b0}};
+        adjust_s2[c]       <= {HELD_W{1'b0}};
+        refund_s2[c]       <= {UNITS_W{1'b0}};
+      end
+      class_open_q    <= {CLASSES{1'b0}};
+      update_valid_s1 <= {CLASSES{1'b0}};
+      open_s2         <= {CLASSES{1'b0}};
+      charges_s1      <= {(CLASSES * 2) {1'b0}};
+      tx_credit_ok    <= {CLASSES{1'b0}};
+    end else begin
+      for (c = 0; c < CLASSES; c = c + 1) begin
+        released_q[c] <= released_next[c];
+        buf_q[c]      <= cfg_cbf_tx_buf[BUF_W*c+:BUF_W];
+        if (msg_update[c]) update_count_s1[c] <= msg_count[c];
+      end
+      tx_credit_ok <= ok_next;
+
+      if (bd_llr_tx_init_done) begin
+        // Restart the charged counts and gate every class until its first count
+        for (c = 0; c < CLASSES; c = c + 1) begin
+          charged_q[c] <= {CNT_W{1'b0}};
+          held_q[c]    <= restart_held[c];
+          adjust_s2[c] <= {HELD_W{1'b0}};
+          refund_s2[c] <= {UNITS_W{1'b0}};
+        end
+        class_open_q    <= {CLASSES{1'b0}};
+        update_valid_s1 <= {CLASSES{1'b0}};
+        open_s2         <= {CLASSES{1'b0}};
+        charges_s1      <= {(CLASSES * 2) {1'b0}};
+      end else begin
+        for (c = 0; c < CLASSES; c = c + 1) begin
+          charged_q[c] <= charged_q[c] + pending_units[c][CNT_W-1:0] -
+              {{(CNT_W - UNITS_W) {1'b0}}, refund_s2[c]};
+          held_q[c] <= held_q[c] + adjust_s2[c] - pending_units[c];
+          adjust_s2[c] <= adjust_next[c];
+          refund_s2[c] <= refund_s1[c];
+        end
+        class_open_q    <= class_open_q | open_s2;
+        update_valid_s1 <= msg_update;
+        open_s2         <= update_valid_s1;
+        charges_s1      <= accept ? beat_charges : {(CLASSES * 2) {1'b0}};
+      end
+    end
+  end
+
+  // Frame state and ends
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_open_q    <= 1'b0;
+      frame_drop_q    <= 1'b0;
+      frame_charged_q <= 1'b0;
+      frame_class_q   <= {CLASS_W{1'b0}};
+      frame_segs_q    <= {SEGCNT_W{1'b0}};
+      end_valid_s1    <= {ENDS{1'b0}};
+      end_class_s1    <= {(ENDS * CLASS_W) {1'b0}};
+      end_refund_s1   <= {(ENDS * UNITS_W) {1'b0}};
+      bd_cbf_ev_drop  <= {EV_W{1'b0}};
+    end else begin
+      if (accept) begin
+        frame_open_q    <= open_before[SEGS];
+        frame_drop_q    <= frame_drop_next;
+        frame_charged_q <= frame_charged_next & ~bd_llr_tx_init_done;
+        frame_class_q   <= frame_class_next;
+        frame_segs_q    <= frame_segs_next;
+      end else if (bd_llr_tx_init_done) begin
+        frame_charged_q <= 1'b0;
+      end
+      end_valid_s1   <= (accept & ~bd_llr_tx_init_done) ? beat_end_valid : {ENDS{1'b0}};
+      end_class_s1   <= beat_end_class;
+      end_refund_s1  <= beat_end_refund;
+      bd_cbf_ev_drop <= accept ? beat_drops : {EV_W{1'b0}};
+    end
+  end
+
+  // Output stage, held while retry is not ready
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bd_cbf_tx_valid  <= 1'b0;
+      bd_cbf_tx_sop    <= {SEGS{1'b0}};
+      bd_cbf_tx_eop    <= {SEGS{1'b0}};
+      bd_cbf_tx_err    <= {SEGS{1'b0}};
+      bd_cbf_tx_ts_req <= {SEGS{1'b0}};
+    end else if (bd_llr_tx_ready) begin
+      bd_cbf_tx_valid  <= tx_valid & ((|beat_keep) | ~(|seg_drop));
+      bd_cbf_tx_sop    <= tx_valid ? beat_sop : {SEGS{1'b0}};
+      bd_cbf_tx_eop    <= tx_valid ? (seg_end & beat_keep) : {SEGS{1'b0}};
+      bd_cbf_tx_err    <= tx_valid ? (tx_err & seg_end & beat_keep) : {SEGS{1'b0}};
+      bd_cbf_tx_ts_req <= tx_valid ? (tx_ts_req & beat_sop) : {SEGS{1'b0}};
+    end
+  end
+
+  // Beat data needs no reset
+  always @(posedge clk) begin
+    if (accept) begin
+      bd_cbf_tx_data   <= tx_data;
+      bd_cbf_tx_empty  <= tx_empty;
+      bd_cbf_tx_class  <= tx_class;
+      bd_cbf_tx_ts_tag <= tx_ts_tag;
+    end
+  end
+
+endmodule
