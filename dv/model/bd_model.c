@@ -1003,6 +1003,9 @@ static void handle_msg(struct link *lk, int dir, struct codeword *cw, uint64_t w
             lk->rx_expected = 0;
             lk->rx_known = 1;
             lk->rx_inits++;
+
+            // Loss-event numbers restart with the session
+            lk->nack_any = 0;
         }
         break;
     case MSG_INIT_ACK:

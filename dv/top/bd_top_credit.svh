@@ -39,6 +39,8 @@
   localparam int STAT_STAMP_REPLAYED = 85;
   localparam int STAT_RATE_DIC = 87;
   localparam int STAT_REWINDS = 88;
+  localparam int STAT_MSG_SENT = 89;
+  localparam int STAT_NACK_MSGS = 90;
   localparam int STAT_TX_BANK = 100;
   localparam int STAT_RX_BANK = 120;
   localparam int STAT_CREDIT_LINE = 140;
