@@ -32,11 +32,19 @@
     int took;
     bd_model_retry(0, retry);
     bd_model_retry(1, retry);
+
+    // Keep the lanes dark while both ports are programmed, so that the link comes up with retry already on
+    u_chan_ab.cut = 1;
+    u_chan_ba.cut = 1;
     reset_all();
-    retry_regs(regs_a, retry, credit, buffers);
-    retry_regs(regs_b, retry, credit, buffers);
     regs_a.lane_cfg(period_log2, 2);
     regs_b.lane_cfg(period_log2, 2);
+    fork
+      retry_regs(regs_a, retry, credit, buffers);
+      retry_regs(regs_b, retry, credit, buffers);
+    join
+    u_chan_ab.cut = 0;
+    u_chan_ba.cut = 0;
     credit_ab = new(a_if, b_if, 0);
     credit_ba = new(b_if, a_if, 1);
     for (int c = 0; c < 8; c++) begin
