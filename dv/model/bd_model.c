@@ -2043,6 +2043,7 @@ long long bd_model_stat(int dir, int which)
     case 87: return lk->rate_dic_start - lk->rate_dic_end;
     case 88: return lk->rewinds;
     case 89: return lk->msg_sent;
+    case 91: return lk->ack_seen ? (lk->tx_next_new - lk->ack_line + SEQ_MOD) % SEQ_MOD : -1;
     case 90: return lk->nack_msgs;
     default:
         if (which >= 100 && which < 100 + STAT_BINS)

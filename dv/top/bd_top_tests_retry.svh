@@ -468,6 +468,18 @@
     $display("[%0d] class 0 open again %0d cycles after the line recovered (refresh %0d cycles)", cycle, opened,
              refresh_cycles);
     check(opened >= 0 && opened <= refresh_cycles + 200, "a refresh reopens the class within one refresh period");
+
+    // Lose the last ACK: poison the return line as the last frame reaches B
+    for (int i = 0; i < 400 && (driver.class_pending() > 0 || bd_model_stat(0, STAT_CLIENT_MISSING) > 0); i++)
+      cycles_a(5);
+    bd_model_damage(1, DMG_RANDOM, 20, 24, 1, 0);
+    cycles_a(200);
+    bd_model_damage(1, DMG_RANDOM, 0, 0, 1, 0);
+    $display("[%0d] last ACK window over, %0d credit or ACK words lost in all", cycle,
+             bd_model_stat(0, STAT_LOST_UPDATES));
+    cycles_a(2 * refresh_cycles);
+    check(bd_model_stat(0, STAT_UNACKED) == 0,
+          $sformatf("every frame acknowledged on the line (%0d not)", bd_model_stat(0, STAT_UNACKED)));
     settle(3 * RETRY_TIMEOUT);
     check(driver.class_pending() == 0, "all four frames sent");
     finish_retry(1, 0, 1);
