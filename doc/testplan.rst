@@ -303,6 +303,13 @@ An unpaid marker beat costs 128 bytes a period, 0.0098 Gb/s at N = 8,192, so the
 resolution is well under the shortfall. The client bus rates are still printed,
 with their resolution of two beats, but they decide nothing.
 
+A marker beat can only be paid where the deficit idle count produces IDLE
+words, about one for every two frames. At N = 16 a marker period of 1,280 words
+holds enough of them only for short frames, so the rate with mixed or jumbo
+frames is decided at N = 1,024 or above. ``throughput_mixed@period=4`` measured
+396.303 Gb/s (8,672 bytes short over 92 periods), which is this limit of the
+format at N = 16 and not a fault.
+
 The symbol that holds a block header bit can straddle two lane words. The model
 therefore computes the stamp error against both the cycle of the first and of
 the last bit of that symbol, and ``timestamps`` passes when either reading gives
@@ -378,19 +385,20 @@ Credit granted twice shows as a frame more, and credit lost as two fewer.
      - Poisoned status, nothing replayed
    * - ``credit_rate_64``, ``credit_rate_mixed``, ``credit_rate_jumbo``
      - Credits on, 512 units a class, minimum gap over all eight classes both
-       ways, N = 16
-     - Use case 3: rate over 91 whole marker periods at least 400 Gb/s each way,
+       ways; N = 16 for minimum-size frames, N = 1,024 for mixed and jumbo
+       frames
+     - Use case 3: rate over whole marker periods at least 400 Gb/s each way,
        no start without credit, no overflow, the credit invariant every cycle
    * - ``credit_gated``
      - Class 3 buffer 80 units, its client releasing after 400 cycles; the
        other classes 512 units; per-class queues at A
      - Class 3 gated, the other classes open, rate at least 400 Gb/s
    * - ``dr03_lost_update``
-     - Class 0 buffer 72 units filled by two jumbo frames with releases held;
-       the return line poisoned for 150 cycles while the client releases;
-       refresh 400 cycles
-     - Class 0 reopens within one refresh period plus 200 cycles, the lost last
-       ACK causes no replay (DR-03)
+     - Class 0 buffer 72 units filled by jumbo frames with releases held; the
+       return line poisoned for 150 cycles while the client releases, and for
+       200 cycles as the last frame reaches B; refresh 400 cycles
+     - Class 0 reopens within one refresh period plus 200 cycles, every frame
+       acknowledged on the line, the lost last ACK causes no replay (DR-03)
    * - ``credit_reset_core``
      - B's core reset while a frame is open on B's client bus and B's client
        holds class 1 frames; APB read in the first cycle after the reset
@@ -468,9 +476,10 @@ build.
      - Measured
    * - ``throughput_64@period=4,window=8000``
      - pass
-     - MAC rate at N = 16 over 8,000 cycles: A TX 400.044, B RX 399.973, B TX
-       400.044 and A RX 399.973 Gb/s, resolution 0.109 Gb/s, limit 400 Gb/s.
-       Every frame delivered OK
+     - Both TX lines at N = 16 over 92 whole marker periods: 11,215 frames,
+       942,056 MAC bytes in 117,757 line words, no byte short, 400.0000 Gb/s,
+       resolution 0.0068 Gb/s, limit 400 Gb/s. Client buses 399.944 to 400.044
+       Gb/s (resolution 0.109 Gb/s, printed only). Every frame delivered OK
    * - ``bringup@ppm=200``
      - pass
      - Link up 240 cycles after reset. Lane map and skew register (32 cycles)
@@ -537,7 +546,8 @@ build.
      - fail (known issue)
      - TX stamps exact, RX stamp error spread 1 cycle over 128 frames (limit 0)
    * - ``throughput_64``, ``throughput_jumbo``, ``throughput_mixed``
-     - pass (``make test-top-long``)
+     - pass (``make test-top-long``), before the rate was counted on the lines;
+       not run since
      - Link up after 133,860 cycles, 700 seconds a test. MAC rate over 45,000
        cycles (A TX, B RX, B TX, A RX): 399.982, 399.986, 399.982, 399.986 Gb/s
        with 64-byte frames, 400.025, 400.007, 400.025, 400.007 Gb/s with jumbo

@@ -27,6 +27,11 @@ TOP_RETRY_TESTS ?= retry_uncorr dr01_nack_in_replay dr02_nack_errors nack_symbol
 	retry_stamps poison_no_retry credit_rate_64 credit_rate_mixed credit_rate_jumbo credit_gated dr03_lost_update \
 	credit_reset_core credit_reset_rx counters
 
+# At N = 16 a period holds fewer IDLE words than a marker beat needs unless the frames are short, so the rate with
+# larger frames is decided at N = 1,024
+TOP_OPTS_credit_rate_mixed := @period=10,window=12000
+TOP_OPTS_credit_rate_jumbo := @period=10,window=12000
+
 # Credit rate at the product marker period, not in CI for the same reason as the throughput tests
 TOP_RETRY_LONG_TESTS ?= credit_rate_mixed@period=13,window=45000
 
@@ -59,7 +64,7 @@ test-top-long: top-sim
 	$(TOP_RUN) --target $@ --out $(TOP_OUT)/$@ $(if $(TEST),$(TEST),$(TOP_LONG_TESTS))
 
 $(addprefix test-top-,$(TOP_KNOWN_TESTS) $(TOP_RETRY_TESTS)): test-top-%: top-sim
-	$(TOP_RUN) --target $@ --out $(TOP_OUT)/$@ $*
+	$(TOP_RUN) --target $@ --out $(TOP_OUT)/$@ $*$(TOP_OPTS_$*)
 
 test-top-retry-long: top-sim
 	$(TOP_RUN) --target $@ --out $(TOP_OUT)/$@ $(TOP_RETRY_LONG_TESTS)
