@@ -557,6 +557,39 @@ build.
 In every passing test the reedsolo check agreed with the decoder on every
 codeword, with at most one codeword realigned.
 
+The retry, credit and counter tests ran once, two at a time, against the port
+with the retry and credit units wired in and the register block of the time
+(without the unit event counters).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Status
+     - Measured
+   * - ``retry_uncorr``
+     - fail (known issue)
+     - Stopped at 20,000 cycles: A had 22 frames taken and B 32, so the run
+       could not finish
+   * - ``dr01_nack_in_replay``
+     - fail (known issue)
+     - NACK latency 14 cycles (limit 40). A's ``tx_ready`` stayed low, so no
+       frame was sent and no replay latency was measured
+   * - ``dr03_lost_update``
+     - fail (known issue)
+     - The first class 0 count after INIT read minus 144 units, so the class
+       never opened
+   * - ``credit_rate_64``
+     - fail (known issue)
+     - ``tx_credit_ok`` zero for the whole test on both ports
+   * - ``credit_reset_core``
+     - fail (known issue)
+     - The end mark with error status was the first RX beat after the core
+       reset. No traffic reached B before the reset
+   * - other retry, credit and counter tests
+     - not run to completion
+     - 
+
 Known issues
 ------------
 
