@@ -588,7 +588,7 @@ with the retry and credit units wired in and the register block of the time
        reset. No traffic reached B before the reset
    * - other retry, credit and counter tests
      - not run to completion
-     - 
+     - Listed in ``dv/known_issues.txt``
 
 Known issues
 ------------
