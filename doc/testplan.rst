@@ -433,7 +433,7 @@ on a lock.
      - ``throughput_64@period=4,window=8000``, ``bringup@ppm=200``,
        ``ppm@ppm=-200``, the four reset tests, ``fault``, ``uncorrectable``,
        ``prbs``, ``marker_max_skew``, ``inject``, ``tx_latency``, ``skew_over``,
-       ``markers_15``, ``fcs_pair``, ``stuck_zero``
+       ``markers_15``, ``fcs_pair``, ``stuck_zero``, ``poison_no_retry``
      - Run in CI. They cover use cases 1 to 4 at N = 4 or 16 and finish in 80
        to 110 seconds with five or six in parallel. Retry is not built yet, so
        use case 2 is covered as far as poisoning and the decoder counters.
@@ -586,6 +586,10 @@ with the retry and credit units wired in and the register block of the time
      - fail (known issue)
      - The end mark with error status was the first RX beat after the core
        reset. No traffic reached B before the reset
+   * - ``poison_no_retry``
+     - pass (in ``make test-top``)
+     - Retry off: frames hit by uncorrectable codewords delivered poisoned,
+       nothing replayed
    * - other retry, credit and counter tests
      - not run to completion
      - Listed in ``dv/known_issues.txt``

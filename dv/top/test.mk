@@ -14,7 +14,7 @@ TOP_DEPS := $(TOP_SV) $(TOP_C) dv/top/bd_top_regs.svh dv/top/bd_top_tests.svh dv
 # Short marker periods, run in CI; the longest tests are listed first
 TOP_TESTS ?= throughput_64@period=4,window=8000 bringup@ppm=200 ppm@ppm=-200 reset_core_b reset_rx_b \
 	reset_core_a reset_rx_a fault uncorrectable prbs marker_max_skew inject tx_latency skew_over markers_15 \
-	fcs_pair stuck_zero
+	fcs_pair stuck_zero poison_no_retry
 
 # Product marker period of 8,192 codewords, about 90,000 cycles to lock, so not in CI
 TOP_LONG_TESTS ?= throughput_64 throughput_jumbo throughput_mixed
@@ -24,7 +24,7 @@ TOP_KNOWN_TESTS ?= rx_latency bypass_latency bypass_switch timestamps
 
 # Retry, credit and counter tests, one target each; they pass only with the retry and credit units in the port
 TOP_RETRY_TESTS ?= retry_uncorr dr01_nack_in_replay dr02_nack_errors nack_symbol lost_replay retry_stuck_zero \
-	retry_stamps poison_no_retry credit_rate_64 credit_rate_mixed credit_rate_jumbo credit_gated dr03_lost_update \
+	retry_stamps credit_rate_64 credit_rate_mixed credit_rate_jumbo credit_gated dr03_lost_update \
 	credit_reset_core credit_reset_rx counters
 
 # At N = 16 a period holds fewer IDLE words than a marker beat needs unless the frames are short, so the rate with
