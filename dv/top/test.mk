@@ -24,7 +24,7 @@ TOP_KNOWN_TESTS ?= rx_latency bypass_latency bypass_switch timestamps
 
 # Retry, credit and counter tests, one target each; they pass only with the retry and credit units in the port
 TOP_RETRY_TESTS ?= retry_uncorr dr01_nack_in_replay dr02_nack_errors nack_symbol lost_replay retry_stuck_zero \
-	retry_stamps credit_rate_64 credit_rate_mixed credit_rate_jumbo credit_gated dr03_lost_update \
+	retry_stamps poison_no_retry credit_rate_64 credit_rate_mixed credit_rate_jumbo credit_gated dr03_lost_update \
 	credit_reset_core credit_reset_rx counters
 
 # At N = 16 a period holds fewer IDLE words than a marker beat needs unless the frames are short, so the rate with
