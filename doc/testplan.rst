@@ -586,6 +586,10 @@ with the retry and credit units wired in and the register block of the time
      - fail (known issue)
      - The end mark with error status was the first RX beat after the core
        reset. No traffic reached B before the reset
+   * - ``counters``
+     - fail (known issue)
+     - Stopped at 20,000 cycles with 76 frames of A taken and none delivered,
+       so no counter was compared
    * - ``poison_no_retry``
      - pass (in ``make test-top``)
      - Retry off: frames hit by uncorrectable codewords delivered poisoned,
