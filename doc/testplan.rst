@@ -28,6 +28,14 @@ Testbench
    * - Tests
      - ``dv/top/bd_top_tests.svh``
      - One task per test, selected with ``+test=``
+   * - Retry, credit and counter tests
+     - ``dv/top/bd_top_tests_retry.svh``
+     - Retry and credit setup, the tests of use cases 2 and 3 and the counter
+       comparison
+   * - Credit client and class driver
+     - ``dv/top/bd_top_credit.svh``
+     - Charges, holds and releases credit units and checks the credit invariant
+       every cycle; TX driver with a queue per class
    * - Register access
      - ``dv/top/bd_top_regs.svh``
      - The register fields the tests use, from ``rtl/include/bd_regs.vh``
