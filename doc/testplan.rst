@@ -594,6 +594,15 @@ with the retry and credit units wired in and the register block of the time
      - fail (known issue)
      - The end mark with error status was the first RX beat after the core
        reset. No traffic reached B before the reset
+   * - ``credit_reset_rx``
+     - fail (known issue)
+     - No traffic before the reset (credits closed). After B's RX reset and the
+       new INIT, 32 frames A to B and 128 B to A delivered exactly once, no
+       start without credit, no overflow, and every class admitted 3 jumbo frames
+       in the credit probe (buffers 144 and 179 units)
+   * - ``retry_stuck_zero``, ``lost_replay``
+     - fail (known issue)
+     - A's client had 0 and 10 frames taken, so nothing was replayed
    * - ``counters``
      - fail (known issue)
      - Stopped at 20,000 cycles with 76 frames of A taken and none delivered,
