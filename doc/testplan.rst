@@ -603,6 +603,10 @@ with the retry and credit units wired in and the register block of the time
    * - ``retry_stuck_zero``, ``lost_replay``
      - fail (known issue)
      - A's client had 0 and 10 frames taken, so nothing was replayed
+   * - ``nack_symbol``
+     - fail (known issue)
+     - Each port took 128 frames but sent 4 (A) and 1 (B); 184 loss events,
+       13 with the first NACK copy hit, none answered by a replay
    * - ``counters``
      - fail (known issue)
      - Stopped at 20,000 cycles with 76 frames of A taken and none delivered,
