@@ -11,7 +11,7 @@ module bd_mtx_checker (
     input logic       bd_mtx_beat_valid,
     input logic [7:0] fifo_fill,
     input logic [5:0] merge_count,
-    input logic [5:0] group_count,
+    input logic [5:0] group_total,
     input logic [7:0] group_end,
     input logic       group_valid,
     input logic [6:0] tag_fill,
@@ -48,7 +48,7 @@ module bd_mtx_checker (
   a_list_bound :
   assert property (@(posedge clk) disable iff (!rst_n) merge_count <= 6'd36);
   a_group_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) group_count <= 6'd36);
+  assert property (@(posedge clk) disable iff (!rst_n) group_total <= 6'd36);
   a_two_ends :
   assert property (@(posedge clk) disable iff (!rst_n) group_valid |-> $countones(group_end) <= 2);
 
@@ -75,7 +75,7 @@ bind bd_mtx bd_mtx_checker u_checker (
     .bd_mtx_beat_valid   (bd_mtx_beat_valid),
     .fifo_fill           (bd_mtx_fifo_fill),
     .merge_count         (bd_mtx_merge_count_s3),
-    .group_count         (bd_mtx_group_count),
+    .group_total         (bd_mtx_group_total_s2),
     .group_end           (bd_mtx_in_end_s1),
     .group_valid         (bd_mtx_in_valid_s1),
     .tag_fill            (u_ts.tag_fill),

@@ -9,6 +9,27 @@ localparam integer BD_MTX_PAD_LEN = 60;
 localparam integer BD_MTX_FCS_BYTES = 4;
 localparam integer BD_MTX_SEG_CNT_W = 10;
 localparam integer BD_MTX_LEN_W = 14;
+localparam integer BD_MTX_DATA_W = 1024;
+localparam integer BD_MTX_EMPTY_W = 32;
+localparam integer BD_MTX_CLASSES_W = 24;
+localparam integer BD_MTX_TAG_W = 16;
+localparam integer BD_MTX_TAGS_W = 128;
+localparam integer BD_MTX_SEQS_W = 96;
+localparam integer BD_MTX_REPLAYS_W = 16;
+localparam integer BD_MTX_TIME_W = 80;
+localparam integer BD_MTX_INCR_W = 32;
+localparam integer BD_MTX_LENS_W = 112;
+
+// Segment fields inside the unit
+localparam integer BD_MTX_BYTES_W = 5;
+localparam integer BD_MTX_K_W = 2;
+localparam integer BD_MTX_KIND_W = 2;
+localparam integer BD_MTX_CNT_W = 4;
+localparam integer BD_MTX_OFF_W = 6;
+localparam integer BD_MTX_START_W = 25;
+localparam integer BD_MTX_TYPE_W = 4;
+localparam integer BD_MTX_IDLE_W = 2;
+localparam integer BD_MTX_SEG_IDX_W = 3;
 
 // Segment and byte of the pad length and of the longest client frame
 localparam [9:0] BD_MTX_SHORT_SEGS = 10'd3;
@@ -29,6 +50,20 @@ localparam integer BD_MTX_FIFO_DEPTH = 128;
 localparam integer BD_MTX_FIFO_AW = 7;
 localparam integer BD_MTX_INBUF_DEPTH = 2;
 
+// FCS fix-ups, at most two frame ends a beat
+localparam integer BD_MTX_FIXES = 2;
+localparam integer BD_MTX_FIX_SEL_W = 5;
+localparam integer BD_MTX_FIX_BYTE_W = 3;
+localparam integer BD_MTX_FCS_W = 32;
+
+// Statistics events
+localparam integer BD_MTX_EV_W = 2;
+localparam integer BD_MTX_EV_BYTES_W = 15;
+localparam integer BD_MTX_BINS = 7;
+localparam integer BD_MTX_EV_BINS_W = 14;
+localparam integer BD_MTX_PAID_W = 5;
+localparam integer BD_MTX_FILLER_W = 5;
+
 // Frame end kinds
 localparam [1:0] BD_MTX_END_TERM = 2'd0;
 localparam [1:0] BD_MTX_END_ERROR = 2'd1;
@@ -44,6 +79,7 @@ localparam integer BD_MTX_TAG_DEPTH = 64;
 localparam integer BD_MTX_TAG_AW = 6;
 localparam integer BD_MTX_TXTS_DEPTH = 16;
 localparam integer BD_MTX_TXTS_AW = 4;
+localparam integer BD_MTX_TAG_ENTRY_W = 18;
 
 // Client to beat latency at the best request phase
 localparam integer BD_MTX_LAT = 5;

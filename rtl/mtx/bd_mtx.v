@@ -141,20 +141,25 @@ module bd_mtx (
       .out_state(bd_mtx_crc_state)
   );
 
-  // Word groups
-  wire [                             5:0] bd_mtx_group_count;
-  wire                                    bd_mtx_group_valid_s2;
-  wire [BD_MTX_IW*BD_MTX_GROUP_MAX*8-1:0] bd_mtx_group_word_s2;
-  wire [                            31:0] bd_mtx_group_cnt_s2;
-  wire [                            47:0] bd_mtx_group_off_s2;
-  wire [                             5:0] bd_mtx_group_total_s2;
-  wire [                             1:0] bd_mtx_group_fix_valid_s2;
-  wire [                             5:0] bd_mtx_group_fix_seg_s2;
-  wire [                             9:0] bd_mtx_group_fix_sel_s2;
-  wire [                            11:0] bd_mtx_group_fix_word_s2;
-  wire [                             5:0] bd_mtx_group_fix_byte_s2;
-  wire [                             1:0] bd_mtx_group_tag_push;
-  wire [                            35:0] bd_mtx_group_tag;
+  // Word counts and offsets
+  wire [                   BD_MTX_OFF_W-1:0] bd_mtx_group_bound;
+  wire                                       bd_mtx_group_valid_s2;
+  wire [                  BD_MTX_DATA_W-1:0] bd_mtx_group_data_s2;
+  wire [                    BD_MTX_SEGS-1:0] bd_mtx_group_first_s2;
+  wire [     BD_MTX_SEGS*BD_MTX_START_W-1:0] bd_mtx_group_start_s2;
+  wire [                    BD_MTX_SEGS-1:0] bd_mtx_group_mark_s2;
+  wire [       BD_MTX_SEGS*BD_MTX_CNT_W-1:0] bd_mtx_group_nd_s2;
+  wire [                    BD_MTX_SEGS-1:0] bd_mtx_group_end_s2;
+  wire [      BD_MTX_SEGS*BD_MTX_TYPE_W-1:0] bd_mtx_group_type_s2;
+  wire [       BD_MTX_SEGS*BD_MTX_OFF_W-1:0] bd_mtx_group_off_s2;
+  wire [                   BD_MTX_OFF_W-1:0] bd_mtx_group_total_s2;
+  wire [                   BD_MTX_FIXES-1:0] bd_mtx_group_fix_valid_s2;
+  wire [  BD_MTX_FIXES*BD_MTX_SEG_IDX_W-1:0] bd_mtx_group_fix_seg_s2;
+  wire [  BD_MTX_FIXES*BD_MTX_FIX_SEL_W-1:0] bd_mtx_group_fix_sel_s2;
+  wire [      BD_MTX_FIXES*BD_MTX_OFF_W-1:0] bd_mtx_group_fix_word_s2;
+  wire [ BD_MTX_FIXES*BD_MTX_FIX_BYTE_W-1:0] bd_mtx_group_fix_byte_s2;
+  wire [                   BD_MTX_FIXES-1:0] bd_mtx_group_tag_push;
+  wire [BD_MTX_FIXES*BD_MTX_TAG_ENTRY_W-1:0] bd_mtx_group_tag;
 
   bd_mtx_group u_group (
       .clk                      (clk),
@@ -179,10 +184,15 @@ module bd_mtx (
       .bd_mtx_in_ev_drop_s1     (bd_mtx_in_ev_drop_s1),
       .bd_mtx_in_ev_abort_s1    (bd_mtx_in_ev_abort_s1),
       .bd_lane_mk_debt          (bd_lane_mk_debt),
-      .bd_mtx_group_count       (bd_mtx_group_count),
+      .bd_mtx_group_bound       (bd_mtx_group_bound),
       .bd_mtx_group_valid_s2    (bd_mtx_group_valid_s2),
-      .bd_mtx_group_word_s2     (bd_mtx_group_word_s2),
-      .bd_mtx_group_cnt_s2      (bd_mtx_group_cnt_s2),
+      .bd_mtx_group_data_s2     (bd_mtx_group_data_s2),
+      .bd_mtx_group_first_s2    (bd_mtx_group_first_s2),
+      .bd_mtx_group_start_s2    (bd_mtx_group_start_s2),
+      .bd_mtx_group_mark_s2     (bd_mtx_group_mark_s2),
+      .bd_mtx_group_nd_s2       (bd_mtx_group_nd_s2),
+      .bd_mtx_group_end_s2      (bd_mtx_group_end_s2),
+      .bd_mtx_group_type_s2     (bd_mtx_group_type_s2),
       .bd_mtx_group_off_s2      (bd_mtx_group_off_s2),
       .bd_mtx_group_total_s2    (bd_mtx_group_total_s2),
       .bd_mtx_group_fix_valid_s2(bd_mtx_group_fix_valid_s2),
@@ -215,8 +225,13 @@ module bd_mtx (
       .clk                      (clk),
       .rst_n                    (rst_n),
       .bd_mtx_group_valid_s2    (bd_mtx_group_valid_s2),
-      .bd_mtx_group_word_s2     (bd_mtx_group_word_s2),
-      .bd_mtx_group_cnt_s2      (bd_mtx_group_cnt_s2),
+      .bd_mtx_group_data_s2     (bd_mtx_group_data_s2),
+      .bd_mtx_group_first_s2    (bd_mtx_group_first_s2),
+      .bd_mtx_group_start_s2    (bd_mtx_group_start_s2),
+      .bd_mtx_group_mark_s2     (bd_mtx_group_mark_s2),
+      .bd_mtx_group_nd_s2       (bd_mtx_group_nd_s2),
+      .bd_mtx_group_end_s2      (bd_mtx_group_end_s2),
+      .bd_mtx_group_type_s2     (bd_mtx_group_type_s2),
       .bd_mtx_group_off_s2      (bd_mtx_group_off_s2),
       .bd_mtx_group_total_s2    (bd_mtx_group_total_s2),
       .bd_mtx_group_fix_valid_s2(bd_mtx_group_fix_valid_s2),
@@ -257,8 +272,10 @@ module bd_mtx (
       .bd_mtx_ev_filler         (bd_mtx_ev_filler)
   );
 
-  // Admit a beat only when its worst case fits behind the words in flight
-  wire [8:0] in_flight = {1'b0, bd_mtx_fifo_fill} + {3'd0, bd_mtx_group_count} +
+  // Admit a beat only when its worst case fits behind the words in flight.
+  // The beat in the count stage enters with a bound on its words, so that no
+  // count logic sits in front of the admission decision.
+  wire [8:0] in_flight = {1'b0, bd_mtx_fifo_fill} + {3'd0, bd_mtx_group_bound} +
                          {3'd0, bd_mtx_group_total_s2} + {3'd0, bd_mtx_merge_count_s3};
   assign bd_mtx_space_ok = ({23'd0, in_flight} <= BD_MTX_FIFO_DEPTH - BD_MTX_LIST_MAX);
 

@@ -1,27 +1,23 @@
 // MAC transmit word buffer and beat former
 
 module bd_mtx_fifo (
-    input  wire          clk,
-    input  wire          rst_n,
-    // merged word list
-    input  wire          bd_mtx_merge_valid_s3,
-    input  wire [2519:0] bd_mtx_merge_word_s3,
-    input  wire [   5:0] bd_mtx_merge_count_s3,
-    input  wire [   1:0] bd_mtx_merge_fix_valid_s3,
-    input  wire [  11:0] bd_mtx_merge_fix_word_s3,
-    input  wire [   5:0] bd_mtx_merge_fix_byte_s3,
-    input  wire [  63:0] bd_mtx_merge_fcs_s3,
-    // request pacing
-    input  wire          bd_pcs_req,
-    input  wire          bd_pcs_slot_req,
-    // fill for admission
-    output wire [   7:0] bd_mtx_fifo_fill,
-    // beat out
-    output reg           bd_mtx_beat_valid,
-    output reg  [1023:0] bd_mtx_beat,
-    output reg  [  15:0] bd_mtx_beat_ctrl,
-    output reg  [   3:0] bd_mtx_beat_mark,
-    output reg  [   4:0] bd_mtx_ev_filler
+    clk,
+    rst_n,
+    bd_mtx_merge_valid_s3,
+    bd_mtx_merge_word_s3,
+    bd_mtx_merge_count_s3,
+    bd_mtx_merge_fix_valid_s3,
+    bd_mtx_merge_fix_word_s3,
+    bd_mtx_merge_fix_byte_s3,
+    bd_mtx_merge_fcs_s3,
+    bd_pcs_req,
+    bd_pcs_slot_req,
+    bd_mtx_fifo_fill,
+    bd_mtx_beat_valid,
+    bd_mtx_beat,
+    bd_mtx_beat_ctrl,
+    bd_mtx_beat_mark,
+    bd_mtx_ev_filler
 );
 
   // Shared constants: each unit uses only some of them
@@ -30,110 +26,181 @@ module bd_mtx_fifo (
   `include "bd_mtx.vh"
   // verilator lint_on UNUSEDPARAM
 
-  reg [BD_MTX_IW-1:0] mem[0:BD_MTX_FIFO_DEPTH-1];
-  reg [BD_MTX_FIFO_AW-1:0] wr_ptr;
-  reg [BD_MTX_FIFO_AW-1:0] rd_ptr;
-  reg [BD_MTX_FIFO_AW:0] fill;
+  localparam integer DEPTH = BD_MTX_FIFO_DEPTH;
+  localparam integer AW = BD_MTX_FIFO_AW;
+  localparam integer IW = BD_MTX_IW;
+  localparam integer LIST = BD_MTX_LIST_MAX;
+  localparam integer WORDS = BD_WORDS_PER_BEAT;
+
+  input wire clk;
+  input wire rst_n;
+
+  // word list
+  input wire bd_mtx_merge_valid_s3;
+  input wire [IW*LIST-1:0] bd_mtx_merge_word_s3;
+  input wire [BD_MTX_OFF_W-1:0] bd_mtx_merge_count_s3;
+  input wire [BD_MTX_FIXES-1:0] bd_mtx_merge_fix_valid_s3;
+  input wire [BD_MTX_FIXES*BD_MTX_OFF_W-1:0] bd_mtx_merge_fix_word_s3;
+  input wire [BD_MTX_FIXES*BD_MTX_FIX_BYTE_W-1:0] bd_mtx_merge_fix_byte_s3;
+  input wire [BD_MTX_FIXES*BD_MTX_FCS_W-1:0] bd_mtx_merge_fcs_s3;
+
+  // request pacing
+  input wire bd_pcs_req;
+  input wire bd_pcs_slot_req;
+
+  // fill for admission
+  output wire [AW:0] bd_mtx_fifo_fill;
+
+  // beat out
+  output reg bd_mtx_beat_valid;
+  output reg [BD_WORDS_W-1:0] bd_mtx_beat;
+  output reg [WORDS-1:0] bd_mtx_beat_ctrl;
+  output reg [BD_BLOCKS_PER_BEAT-1:0] bd_mtx_beat_mark;
+  output reg [BD_MTX_FILLER_W-1:0] bd_mtx_ev_filler;
+
+  // Words are held in flops, because the buffer writes up to a whole list
+  // and reads a whole beat every cycle.
+  reg [IW*DEPTH-1:0] store;
+  reg [AW-1:0] wr_ptr;
+  reg [AW-1:0] rd_ptr;
+  reg [AW:0] fill;
   reg req_s1;
 
-  assign bd_mtx_fifo_fill = {{(7 - BD_MTX_FIFO_AW) {1'b0}}, fill};
+  assign bd_mtx_fifo_fill = fill;
 
   // Patch the FCS bytes into the list. The CRC finishes beside the merge, so
   // its bytes arrive one stage after the words they belong to.
-  reg [BD_MTX_IW*BD_MTX_LIST_MAX-1:0] patched;
+  reg [IW*LIST-1:0] patched;
   reg [127:0] fcs_wide;
-  reg [5:0] at;
+  reg [BD_MTX_OFF_W-1:0] at;
   integer f;
+  integer p;
   always @(*) begin
-    patched  = bd_mtx_merge_word_s3;
-    fcs_wide = 128'd0;
-    at       = 6'd0;
-    for (f = 0; f < 2; f = f + 1) begin
-      if (bd_mtx_merge_fix_valid_s3[f]) begin
-        fcs_wide = {96'd0, bd_mtx_merge_fcs_s3[32*f+:32]} << (8 * bd_mtx_merge_fix_byte_s3[3*f+:3]);
-        at = bd_mtx_merge_fix_word_s3[6*f+:6];
-        if ({26'd0, at} < BD_MTX_LIST_MAX)
-          patched[BD_MTX_IW*at+:64] = patched[BD_MTX_IW*at+:64] ^ fcs_wide[63:0];
-        at = at + 6'd1;
-        if ({26'd0, at} < BD_MTX_LIST_MAX)
-          patched[BD_MTX_IW*at+:64] = patched[BD_MTX_IW*at+:64] ^ fcs_wide[127:64];
+    patched = bd_mtx_merge_word_s3;
+    for (f = 0; f < BD_MTX_FIXES; f = f + 1) begin
+      fcs_wide = {96'd0, bd_mtx_merge_fcs_s3[BD_MTX_FCS_W*f+:BD_MTX_FCS_W]} <<
+          (8 * bd_mtx_merge_fix_byte_s3[BD_MTX_FIX_BYTE_W*f+:BD_MTX_FIX_BYTE_W]);
+      at = bd_mtx_merge_fix_word_s3[BD_MTX_OFF_W*f+:BD_MTX_OFF_W];
+      for (p = 0; p < LIST; p = p + 1) begin
+        if (bd_mtx_merge_fix_valid_s3[f] && (at == p[BD_MTX_OFF_W-1:0]))
+          patched[IW*p+:64] = patched[IW*p+:64] ^ fcs_wide[63:0];
+        if (bd_mtx_merge_fix_valid_s3[f] && (at + 1'b1 == p[BD_MTX_OFF_W-1:0]))
+          patched[IW*p+:64] = patched[IW*p+:64] ^ fcs_wide[127:64];
       end
     end
   end
 
+  // Rotate the list and its write mask onto the write pointer, smallest
+  // shift first so that each stage is only as wide as the words it can hold
+  reg [DEPTH-1:0] list_mask;
+  integer e;
+  always @(*) begin
+    list_mask = {DEPTH{1'b0}};
+    for (e = 0; e < LIST; e = e + 1) begin
+      list_mask[e] = bd_mtx_merge_valid_s3 && (e < bd_mtx_merge_count_s3);
+    end
+  end
+
+  wire [IW*DEPTH-1:0] rot_stage[0:AW];
+  wire [DEPTH-1:0] mask_stage[0:AW];
+  assign rot_stage[0]  = {{(IW * (DEPTH - LIST)) {1'b0}}, patched};
+  assign mask_stage[0] = list_mask;
+
+  // Bring the oldest words to the front, largest shift first so that only the
+  // words a beat can use survive the last stages
+  wire [IW*DEPTH-1:0] front_stage[0:AW];
+  assign front_stage[AW] = store;
+
+  genvar k;
+  generate
+    for (k = 0; k < AW; k = k + 1) begin : g_shift
+      localparam integer N = 1 << k;
+      assign rot_stage[k+1] = wr_ptr[k] ? {rot_stage[k][IW*(DEPTH-N)-1:0], rot_stage[k][IW*DEPTH-1-:IW*N]}
+                                        : rot_stage[k];
+      assign mask_stage[k+1] = wr_ptr[k] ? {mask_stage[k][DEPTH-N-1:0], mask_stage[k][DEPTH-1-:N]}
+                                         : mask_stage[k];
+      assign front_stage[k] = rd_ptr[k] ? {front_stage[k+1][IW*N-1:0], front_stage[k+1][IW*DEPTH-1:IW*N]}
+                                        : front_stage[k+1];
+    end
+  endgenerate
+
+  wire [IW*DEPTH-1:0] rot = rot_stage[AW];
+  wire [DEPTH-1:0] mask = mask_stage[AW];
+  wire [IW*DEPTH-1:0] front = front_stage[0];
+
   // Pick the words of the next beat
-  reg     [BD_MTX_IW-1:0] pick;
-  reg     [       1023:0] beat_c;
-  reg     [         15:0] ctrl_c;
-  reg     [          3:0] mark_c;
-  reg     [          4:0] taken;
-  reg     [          4:0] filler;
-  reg     [          4:0] index;
-  reg     [          4:0] need;
-  integer                 q;
+  reg [IW-1:0] pick;
+  reg [BD_WORDS_W-1:0] beat_c;
+  reg [WORDS-1:0] ctrl_c;
+  reg [BD_BLOCKS_PER_BEAT-1:0] mark_c;
+  reg [4:0] taken;
+  reg [BD_MTX_FILLER_W-1:0] filler;
+  reg [4:0] index;
+  reg [4:0] need;
+  integer q;
 
   // Word q takes buffer word q, less the slots ahead of it, so every
   // position has a fixed index and no count runs along the beat
   always @(*) begin
-    beat_c = 1024'd0;
-    ctrl_c = 16'd0;
-    mark_c = 4'd0;
-    filler = 5'd0;
+    beat_c = {BD_WORDS_W{1'b0}};
+    ctrl_c = {WORDS{1'b0}};
+    mark_c = {BD_BLOCKS_PER_BEAT{1'b0}};
+    filler = {BD_MTX_FILLER_W{1'b0}};
     index  = 5'd0;
-    pick   = {BD_MTX_IW{1'b0}};
+    pick   = {IW{1'b0}};
     need   = bd_pcs_slot_req ? 5'd12 : 5'd16;
     taken  = ({3'd0, need} <= fill) ? need : fill[4:0];
-    for (q = 0; q < BD_WORDS_PER_BEAT; q = q + 1) begin
+    for (q = 0; q < WORDS; q = q + 1) begin
       index = bd_pcs_slot_req ? (q[4:0] - ((q[4:0] + 5'd2) >> 2)) : q[4:0];
       if (bd_pcs_slot_req && (q % 4 == 1)) begin
-        beat_c[64*q+:64] = {60'd0, BD_T_SLOT};
+        beat_c[BD_WORD_W*q+:BD_WORD_W] = {60'd0, BD_T_SLOT};
         ctrl_c[q] = 1'b1;
       end else if ({3'd0, index} < fill) begin
-        pick = mem[rd_ptr+{2'd0, index}];
-        if (pick[BD_MTX_IW_CTRL]) beat_c[64*q+:64] = {pick[55:0], 4'd0, pick[BD_MTX_IW_TYPE+:4]};
-        else beat_c[64*q+:64] = pick[63:0];
+        pick = front[IW*index+:IW];
+        if (pick[BD_MTX_IW_CTRL])
+          beat_c[BD_WORD_W*q+:BD_WORD_W] = {pick[55:0], 4'd0, pick[BD_MTX_IW_TYPE+:4]};
+        else beat_c[BD_WORD_W*q+:BD_WORD_W] = pick[63:0];
         ctrl_c[q] = pick[BD_MTX_IW_CTRL];
         if (pick[BD_MTX_IW_TS]) mark_c[q/4] = 1'b1;
       end else begin
         // Fill an empty buffer with idle words, which the receiver drops
-        beat_c[64*q+:64] = {60'd0, BD_T_IDLE};
+        beat_c[BD_WORD_W*q+:BD_WORD_W] = {60'd0, BD_T_IDLE};
         ctrl_c[q] = 1'b1;
         filler = filler + 5'd1;
       end
     end
   end
 
-  wire [5:0] popped = req_s1 ? {1'b0, taken} : 6'd0;
-  wire [5:0] pushed = bd_mtx_merge_valid_s3 ? bd_mtx_merge_count_s3 : 6'd0;
+  wire [BD_MTX_OFF_W-1:0] popped = req_s1 ? {1'b0, taken} : {BD_MTX_OFF_W{1'b0}};
+  wire [BD_MTX_OFF_W-1:0] pushed = bd_mtx_merge_valid_s3 ? bd_mtx_merge_count_s3 : {BD_MTX_OFF_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_ptr            <= {BD_MTX_FIFO_AW{1'b0}};
-      rd_ptr            <= {BD_MTX_FIFO_AW{1'b0}};
-      fill              <= {(BD_MTX_FIFO_AW + 1) {1'b0}};
+      wr_ptr            <= {AW{1'b0}};
+      rd_ptr            <= {AW{1'b0}};
+      fill              <= {(AW + 1) {1'b0}};
       req_s1            <= 1'b0;
       bd_mtx_beat_valid <= 1'b0;
-      bd_mtx_beat_ctrl  <= 16'd0;
-      bd_mtx_beat_mark  <= 4'd0;
-      bd_mtx_ev_filler  <= 5'd0;
+      bd_mtx_beat_ctrl  <= {WORDS{1'b0}};
+      bd_mtx_beat_mark  <= {BD_BLOCKS_PER_BEAT{1'b0}};
+      bd_mtx_ev_filler  <= {BD_MTX_FILLER_W{1'b0}};
     end else begin
       req_s1            <= bd_pcs_req;
       wr_ptr            <= wr_ptr + {1'b0, pushed};
       rd_ptr            <= rd_ptr + {1'b0, popped};
       fill              <= fill + {2'd0, pushed} - {2'd0, popped};
       bd_mtx_beat_valid <= req_s1;
-      bd_mtx_beat_ctrl  <= req_s1 ? ctrl_c : 16'd0;
-      bd_mtx_beat_mark  <= req_s1 ? mark_c : 4'd0;
-      bd_mtx_ev_filler  <= req_s1 ? filler : 5'd0;
+      bd_mtx_beat_ctrl  <= req_s1 ? ctrl_c : {WORDS{1'b0}};
+      bd_mtx_beat_mark  <= req_s1 ? mark_c : {BD_BLOCKS_PER_BEAT{1'b0}};
+      bd_mtx_ev_filler  <= req_s1 ? filler : {BD_MTX_FILLER_W{1'b0}};
     end
   end
 
   // Word storage and beat data need no reset
   integer i;
   always @(posedge clk) begin
-    for (i = 0; i < BD_MTX_LIST_MAX; i = i + 1) begin
-      if (bd_mtx_merge_valid_s3 && (i < bd_mtx_merge_count_s3))
-        mem[wr_ptr+i[BD_MTX_FIFO_AW-1:0]] <= patched[BD_MTX_IW*i+:BD_MTX_IW];
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      if (mask[i]) store[IW*i+:IW] <= rot[IW*i+:IW];
     end
     if (req_s1) bd_mtx_beat <= beat_c;
   end

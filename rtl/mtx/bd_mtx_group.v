@@ -1,56 +1,54 @@
-// MAC transmit word groups
+// MAC transmit word counts and offsets
 
 module bd_mtx_group (
-    input  wire          clk,
-    input  wire          rst_n,
-    // segment beat from the input stage
-    input  wire          bd_mtx_in_valid_s1,
-    input  wire [1023:0] bd_mtx_in_data_s1,
-    input  wire [   7:0] bd_mtx_in_use_s1,
-    input  wire [   7:0] bd_mtx_in_sop_s1,
-    input  wire [   7:0] bd_mtx_in_end_s1,
-    input  wire [  15:0] bd_mtx_in_kind_s1,
-    input  wire [  39:0] bd_mtx_in_bytes_s1,
-    input  wire [   7:0] bd_mtx_in_short_s1,
-    input  wire [  15:0] bd_mtx_in_k_s1,
-    input  wire [ 111:0] bd_mtx_in_len_s1,
-    input  wire [  23:0] bd_mtx_in_class_s1,
-    input  wire [  95:0] bd_mtx_in_seq_s1,
-    input  wire [  15:0] bd_mtx_in_replay_s1,
-    input  wire [   7:0] bd_mtx_in_ts_s1,
-    input  wire [ 127:0] bd_mtx_in_tag_s1,
-    input  wire [   7:0] bd_mtx_in_ev_err_s1,
-    input  wire [   7:0] bd_mtx_in_ev_over_s1,
-    input  wire [   7:0] bd_mtx_in_ev_drop_s1,
-    input  wire [   7:0] bd_mtx_in_ev_abort_s1,
-    // marker debt
-    input  wire          bd_lane_mk_debt,
-    // words in this stage, for admission
-    output reg  [   5:0] bd_mtx_group_count,
-    // groups
-    output reg           bd_mtx_group_valid_s2,
-    output reg  [6719:0] bd_mtx_group_word_s2,
-    output reg  [  31:0] bd_mtx_group_cnt_s2,
-    output reg  [  47:0] bd_mtx_group_off_s2,
-    output reg  [   5:0] bd_mtx_group_total_s2,
-    // FCS fix-ups, two frame ends a beat
-    output reg  [   1:0] bd_mtx_group_fix_valid_s2,
-    output reg  [   5:0] bd_mtx_group_fix_seg_s2,
-    output reg  [   9:0] bd_mtx_group_fix_sel_s2,
-    output reg  [  11:0] bd_mtx_group_fix_word_s2,
-    output reg  [   5:0] bd_mtx_group_fix_byte_s2,
-    // time stamp tags in start order
-    output reg  [   1:0] bd_mtx_group_tag_push,
-    output reg  [  35:0] bd_mtx_group_tag,
-    // statistics events
-    output reg  [   1:0] bd_mtx_ev_frames,
-    output reg  [  14:0] bd_mtx_ev_bytes,
-    output reg  [   1:0] bd_mtx_ev_err,
-    output reg  [   1:0] bd_mtx_ev_oversize,
-    output reg  [   1:0] bd_mtx_ev_drop,
-    output reg  [   1:0] bd_mtx_ev_abort,
-    output reg  [  13:0] bd_mtx_ev_bins,
-    output reg  [   4:0] bd_mtx_ev_debt_paid
+    clk,
+    rst_n,
+    bd_mtx_in_valid_s1,
+    bd_mtx_in_data_s1,
+    bd_mtx_in_use_s1,
+    bd_mtx_in_sop_s1,
+    bd_mtx_in_end_s1,
+    bd_mtx_in_kind_s1,
+    bd_mtx_in_bytes_s1,
+    bd_mtx_in_short_s1,
+    bd_mtx_in_k_s1,
+    bd_mtx_in_len_s1,
+    bd_mtx_in_class_s1,
+    bd_mtx_in_seq_s1,
+    bd_mtx_in_replay_s1,
+    bd_mtx_in_ts_s1,
+    bd_mtx_in_tag_s1,
+    bd_mtx_in_ev_err_s1,
+    bd_mtx_in_ev_over_s1,
+    bd_mtx_in_ev_drop_s1,
+    bd_mtx_in_ev_abort_s1,
+    bd_lane_mk_debt,
+    bd_mtx_group_bound,
+    bd_mtx_group_valid_s2,
+    bd_mtx_group_data_s2,
+    bd_mtx_group_first_s2,
+    bd_mtx_group_start_s2,
+    bd_mtx_group_mark_s2,
+    bd_mtx_group_nd_s2,
+    bd_mtx_group_end_s2,
+    bd_mtx_group_type_s2,
+    bd_mtx_group_off_s2,
+    bd_mtx_group_total_s2,
+    bd_mtx_group_fix_valid_s2,
+    bd_mtx_group_fix_seg_s2,
+    bd_mtx_group_fix_sel_s2,
+    bd_mtx_group_fix_word_s2,
+    bd_mtx_group_fix_byte_s2,
+    bd_mtx_group_tag_push,
+    bd_mtx_group_tag,
+    bd_mtx_ev_frames,
+    bd_mtx_ev_bytes,
+    bd_mtx_ev_err,
+    bd_mtx_ev_oversize,
+    bd_mtx_ev_drop,
+    bd_mtx_ev_abort,
+    bd_mtx_ev_bins,
+    bd_mtx_ev_debt_paid
 );
 
   // Shared constants: each unit uses only some of them
@@ -59,217 +57,336 @@ module bd_mtx_group (
   `include "bd_mtx.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam integer GW = BD_MTX_IW * BD_MTX_GROUP_MAX;
+  localparam integer SEGS = BD_MTX_SEGS;
+
+  input wire clk;
+  input wire rst_n;
+
+  // segment beat from the input stage
+  input wire bd_mtx_in_valid_s1;
+  input wire [BD_MTX_DATA_W-1:0] bd_mtx_in_data_s1;
+  input wire [SEGS-1:0] bd_mtx_in_use_s1;
+  input wire [SEGS-1:0] bd_mtx_in_sop_s1;
+  input wire [SEGS-1:0] bd_mtx_in_end_s1;
+  input wire [SEGS*BD_MTX_KIND_W-1:0] bd_mtx_in_kind_s1;
+  input wire [SEGS*BD_MTX_BYTES_W-1:0] bd_mtx_in_bytes_s1;
+  input wire [SEGS-1:0] bd_mtx_in_short_s1;
+  input wire [SEGS*BD_MTX_K_W-1:0] bd_mtx_in_k_s1;
+  input wire [BD_MTX_LENS_W-1:0] bd_mtx_in_len_s1;
+  input wire [BD_MTX_CLASSES_W-1:0] bd_mtx_in_class_s1;
+  input wire [BD_MTX_SEQS_W-1:0] bd_mtx_in_seq_s1;
+  input wire [BD_MTX_REPLAYS_W-1:0] bd_mtx_in_replay_s1;
+  input wire [SEGS-1:0] bd_mtx_in_ts_s1;
+  input wire [BD_MTX_TAGS_W-1:0] bd_mtx_in_tag_s1;
+  input wire [SEGS-1:0] bd_mtx_in_ev_err_s1;
+  input wire [SEGS-1:0] bd_mtx_in_ev_over_s1;
+  input wire [SEGS-1:0] bd_mtx_in_ev_drop_s1;
+  input wire [SEGS-1:0] bd_mtx_in_ev_abort_s1;
+
+  // marker debt
+  input wire bd_lane_mk_debt;
+
+  // most words the beat in this stage can take, for admission
+  output wire [BD_MTX_OFF_W-1:0] bd_mtx_group_bound;
+
+  // segment descriptors and list offsets
+  output reg bd_mtx_group_valid_s2;
+  output reg [BD_MTX_DATA_W-1:0] bd_mtx_group_data_s2;
+  output reg [SEGS-1:0] bd_mtx_group_first_s2;
+  output reg [SEGS*BD_MTX_START_W-1:0] bd_mtx_group_start_s2;
+  output reg [SEGS-1:0] bd_mtx_group_mark_s2;
+  output reg [SEGS*BD_MTX_CNT_W-1:0] bd_mtx_group_nd_s2;
+  output reg [SEGS-1:0] bd_mtx_group_end_s2;
+  output reg [SEGS*BD_MTX_TYPE_W-1:0] bd_mtx_group_type_s2;
+  output reg [SEGS*BD_MTX_OFF_W-1:0] bd_mtx_group_off_s2;
+  output reg [BD_MTX_OFF_W-1:0] bd_mtx_group_total_s2;
+
+  // FCS fix-ups, word index within the segment
+  output reg [BD_MTX_FIXES-1:0] bd_mtx_group_fix_valid_s2;
+  output reg [BD_MTX_FIXES*BD_MTX_SEG_IDX_W-1:0] bd_mtx_group_fix_seg_s2;
+  output reg [BD_MTX_FIXES*BD_MTX_FIX_SEL_W-1:0] bd_mtx_group_fix_sel_s2;
+  output reg [BD_MTX_FIXES*BD_MTX_OFF_W-1:0] bd_mtx_group_fix_word_s2;
+  output reg [BD_MTX_FIXES*BD_MTX_FIX_BYTE_W-1:0] bd_mtx_group_fix_byte_s2;
+
+  // time stamp tags in start order
+  output reg [BD_MTX_FIXES-1:0] bd_mtx_group_tag_push;
+  output reg [BD_MTX_FIXES*BD_MTX_TAG_ENTRY_W-1:0] bd_mtx_group_tag;
+
+  // statistics events
+  output reg [BD_MTX_EV_W-1:0] bd_mtx_ev_frames;
+  output reg [BD_MTX_EV_BYTES_W-1:0] bd_mtx_ev_bytes;
+  output reg [BD_MTX_EV_W-1:0] bd_mtx_ev_err;
+  output reg [BD_MTX_EV_W-1:0] bd_mtx_ev_oversize;
+  output reg [BD_MTX_EV_W-1:0] bd_mtx_ev_drop;
+  output reg [BD_MTX_EV_W-1:0] bd_mtx_ev_abort;
+  output reg [BD_MTX_EV_BINS_W-1:0] bd_mtx_ev_bins;
+  output reg [BD_MTX_PAID_W-1:0] bd_mtx_ev_debt_paid;
 
   // Deficit idle count and marker debt
-  reg     [              2:0] dic;
-  reg     [BD_MTX_DEBT_W-1:0] debt;
+  reg [2:0] dic;
+  reg [BD_MTX_DEBT_W-1:0] debt;
 
-  reg     [              2:0] dic_n;
-  reg     [BD_MTX_DEBT_W-1:0] debt_n;
-  reg     [         GW*8-1:0] word_c;
-  reg     [             31:0] cnt_c;
-  reg     [             47:0] off_c;
-  reg     [              5:0] total_c;
-  reg     [              1:0] fix_valid_c;
-  reg     [              5:0] fix_seg_c;
-  reg     [              9:0] fix_sel_c;
-  reg     [             11:0] fix_word_c;
-  reg     [              5:0] fix_byte_c;
-  reg     [              1:0] tag_push_c;
-  reg     [             35:0] tag_c;
-  reg     [              1:0] ev_frames_c;
-  reg     [             14:0] ev_bytes_c;
-  reg     [              1:0] ev_err_c;
-  reg     [              1:0] ev_over_c;
-  reg     [              1:0] ev_drop_c;
-  reg     [              1:0] ev_abort_c;
-  reg     [             13:0] ev_bins_c;
-  reg     [              4:0] paid_c;
+  // Per-segment words and end fields, all segments side by side
+  reg [SEGS-1:0] first_c;
+  reg [SEGS-1:0] end_c;
+  reg [SEGS-1:0] term_c;
+  reg [SEGS*BD_MTX_CNT_W-1:0] nd_c;
+  reg [SEGS*3-1:0] nbytes_c;
+  reg [SEGS*6-1:0] fpos_c;
+  reg [SEGS*BD_MTX_TYPE_W-1:0] type_c;
+  reg [SEGS*BD_MTX_START_W-1:0] start_c;
+  reg [SEGS*BD_MTX_CNT_W-1:0] base_c;
+  reg [SEGS*BD_MTX_FIX_SEL_W-1:0] sel_c;
+  reg [SEGS*BD_MTX_LEN_W-1:0] flen_c;
+  reg [SEGS*BD_MTX_BINS-1:0] bin_c;
 
-  reg     [              3:0] pos;
-  reg     [              3:0] nd;
-  reg     [              2:0] nbytes;
-  reg     [              4:0] dsum;
-  reg     [              1:0] idles;
-  reg     [              1:0] del;
-  reg     [              1:0] slot;
-  reg     [              1:0] tslot;
-  reg     [              5:0] fpos;
-  reg     [              4:0] mbytes;
-  reg     [              1:0] kidx;
-  reg     [ BD_MTX_LEN_W-1:0] flen;
-  reg     [              2:0] bin;
-  reg     [             63:0] word0;
-  reg     [             63:0] word1;
-  reg     [             63:0] tail;
-  reg     [             47:0] start_bits;
-  reg     [              2:0] cls;
-  integer                     s;
-  integer                     j;
-
-  // Place one internal word in a group
-  task automatic put_word;
-    input integer seg;
-    input [3:0] at;
-    input [63:0] data;
-    input ctrl;
-    input [3:0] wtype;
-    input ts;
-    begin
-      word_c[GW*seg+BD_MTX_IW*at+:BD_MTX_IW] = {ts, wtype, ctrl, data};
-    end
-  endtask
+  reg [47:0] start_bits;
+  reg [1:0] kidx;
+  reg [4:0] mbytes;
+  reg [BD_MTX_LEN_W-1:0] flen;
+  integer s;
 
   always @(*) begin
-    dic_n       = dic;
-    debt_n      = debt;
-    word_c      = {(GW * 8) {1'b0}};
-    cnt_c       = 32'd0;
-    off_c       = 48'd0;
-    total_c     = 6'd0;
-    fix_valid_c = 2'd0;
-    fix_seg_c   = 6'd0;
-    fix_sel_c   = 10'd0;
-    fix_word_c  = 12'd0;
-    fix_byte_c  = 6'd0;
-    tag_push_c  = 2'd0;
-    tag_c       = 36'd0;
-    ev_frames_c = 2'd0;
-    ev_bytes_c  = 15'd0;
-    ev_err_c    = 2'd0;
-    ev_over_c   = 2'd0;
-    ev_drop_c   = 2'd0;
-    ev_abort_c  = 2'd0;
-    ev_bins_c   = 14'd0;
-    paid_c      = 5'd0;
-    slot        = 2'd0;
-    tslot       = 2'd0;
-    pos         = 4'd0;
-    nd          = 4'd0;
-    nbytes      = 3'd0;
-    dsum        = 5'd0;
-    idles       = 2'd0;
-    del         = 2'd0;
-    fpos        = 6'd0;
-    mbytes      = 5'd0;
-    kidx        = 2'd0;
-    flen        = {BD_MTX_LEN_W{1'b0}};
-    bin         = 3'd0;
-    word0       = 64'd0;
-    word1       = 64'd0;
-    tail        = 64'd0;
-    start_bits  = 48'd0;
-    cls         = 3'd0;
-    for (s = 0; s < BD_MTX_SEGS; s = s + 1) begin
-      pos    = 4'd0;
-      word0  = bd_mtx_in_data_s1[BD_MTX_SEG_W*s+:64];
-      word1  = bd_mtx_in_data_s1[BD_MTX_SEG_W*s+64+:64];
-      mbytes = bd_mtx_in_bytes_s1[5*s+:5];
-      kidx   = bd_mtx_in_k_s1[2*s+:2];
-      flen   = bd_mtx_in_len_s1[BD_MTX_LEN_W*s+:BD_MTX_LEN_W];
-      if (bd_mtx_in_valid_s1 & bd_mtx_in_use_s1[s]) begin
-        // Start word
-        if (bd_mtx_in_sop_s1[s]) begin
-          cls = bd_mtx_in_class_s1[3*s+:3];
-          start_bits = {31'd0, bd_mtx_in_replay_s1[2*s+:2], cls, bd_mtx_in_seq_s1[12*s+:12]};
-          put_word(s, pos, {8'd0, bd_mtx_check(start_bits), start_bits}, 1'b1, BD_T_START,
-                   bd_mtx_in_ts_s1[s]);
-          pos = pos + 4'd1;
-          if (bd_mtx_in_ts_s1[s]) begin
-            tag_push_c[tslot[0]] = 1'b1;
-            tag_c[18*tslot[0]+:18] = {bd_mtx_in_replay_s1[2*s+:2], bd_mtx_in_tag_s1[16*s+:16]};
-            tslot = tslot + 2'd1;
-          end
-        end
-        if (!bd_mtx_in_end_s1[s]) begin
-          // Middle segment
-          put_word(s, pos, word0, 1'b0, 4'd0, 1'b0);
-          put_word(s, pos + 4'd1, word1, 1'b0, 4'd0, 1'b0);
-          pos = pos + 4'd2;
-        end else begin
-          // Tail words with room for pad and FCS
-          if (bd_mtx_in_short_s1[s]) begin
-            nd = 4'd8 - {1'b0, kidx, 1'b0};
-            nbytes = 3'd0;
-            fpos = 6'd60 - {kidx, 4'd0};
-          end else begin
-            nd = {1'b0, mbytes[4:3]} + {3'd0, (mbytes[2:0] >= 3'd4)};
-            nbytes = mbytes[2:0] + 3'd4;
-            fpos = {1'b0, mbytes};
-          end
-          for (j = 0; j < 8; j = j + 1) begin
-            if (j < nd) begin
-              put_word(s, pos, (j == 0) ? word0 : ((j == 1) ? word1 : 64'd0), 1'b0, 4'd0, 1'b0);
-              pos = pos + 4'd1;
-            end
-          end
-          tail = (nd == 4'd0) ? word0 : ((nd == 4'd1) ? word1 : 64'd0);
-          case (bd_mtx_in_kind_s1[2*s+:2])
-            BD_MTX_END_TERM: put_word(s, pos, tail, 1'b1, BD_T_TERM0 + {1'b0, nbytes}, 1'b0);
-            BD_MTX_END_ABORT: put_word(s, pos, 64'd0, 1'b1, BD_T_ABORT, 1'b0);
-            default: put_word(s, pos, 64'd0, 1'b1, BD_T_ERROR, 1'b0);
-          endcase
-          pos = pos + 4'd1;
+    first_c = bd_mtx_in_sop_s1 & bd_mtx_in_use_s1 & {SEGS{bd_mtx_in_valid_s1}};
+    end_c   = bd_mtx_in_end_s1 & bd_mtx_in_use_s1 & {SEGS{bd_mtx_in_valid_s1}};
+    for (s = 0; s < SEGS; s = s + 1) begin
+      kidx = bd_mtx_in_k_s1[BD_MTX_K_W*s+:BD_MTX_K_W];
+      mbytes = bd_mtx_in_bytes_s1[BD_MTX_BYTES_W*s+:BD_MTX_BYTES_W];
+      term_c[s] = end_c[s] & (bd_mtx_in_kind_s1[BD_MTX_KIND_W*s+:BD_MTX_KIND_W] == BD_MTX_END_TERM);
 
-          // FCS fix-up for a good end
-          if (bd_mtx_in_kind_s1[2*s+:2] == BD_MTX_END_TERM) begin
-            fix_valid_c[slot[0]] = 1'b1;
-            fix_seg_c[3*slot+:3] = s[2:0];
-            if (bd_mtx_in_short_s1[s])
-              fix_sel_c[5*slot+:5] = (kidx == 2'd3) ? 5'd4 : (5'd16 + {3'd0, kidx});
-            else fix_sel_c[5*slot+:5] = 5'd16 - mbytes;
-            fix_word_c[6*slot+:6] = {2'd0, pos - 4'd1 - nd} + {3'd0, fpos[5:3]};
-            fix_byte_c[3*slot+:3] = fpos[2:0];
-            ev_frames_c = ev_frames_c + 2'd1;
-            if (flen < 14'd60) flen = 14'd60;
-            flen = flen + 14'd4;
-            ev_bytes_c = ev_bytes_c + {1'b0, flen};
-            if (flen == 14'd64) bin = 3'd0;
-            else if (flen < 14'd128) bin = 3'd1;
-            else if (flen < 14'd256) bin = 3'd2;
-            else if (flen < 14'd512) bin = 3'd3;
-            else if (flen < 14'd1024) bin = 3'd4;
-            else if (flen < 14'd1519) bin = 3'd5;
-            else bin = 3'd6;
-            ev_bins_c[2*bin+:2] = ev_bins_c[2*bin+:2] + 2'd1;
-          end
-          if (bd_mtx_in_ev_err_s1[s]) ev_err_c = ev_err_c + 2'd1;
-          if (bd_mtx_in_ev_over_s1[s]) ev_over_c = ev_over_c + 2'd1;
-          if (bd_mtx_in_ev_abort_s1[s]) ev_abort_c = ev_abort_c + 2'd1;
+      // Start word fields
+      start_bits = {
+        31'd0,
+        bd_mtx_in_replay_s1[BD_REPLAY_W*s+:BD_REPLAY_W],
+        bd_mtx_in_class_s1[BD_CLASS_W*s+:BD_CLASS_W],
+        bd_mtx_in_seq_s1[BD_SEQ_W*s+:BD_SEQ_W]
+      };
+      start_c[BD_MTX_START_W*s+:BD_MTX_START_W] = {bd_mtx_check(start_bits), start_bits[16:0]};
 
-          // Deficit idle count, less marker debt
-          dsum = {2'd0, dic_n} + 5'd4 + {2'd0, nbytes};
-          dic_n = dsum[2:0];
-          idles = dsum[4:3];
-          del = (debt_n >= {5'd0, idles}) ? idles : debt_n[1:0];
-          debt_n = debt_n - {5'd0, del};
-          paid_c = paid_c + {3'd0, del};
-          idles = idles - del;
-          if (idles != 2'd0) begin
-            put_word(s, pos, 64'd0, 1'b1, BD_T_IDLE, 1'b0);
-            pos = pos + 4'd1;
-          end
-          if (idles == 2'd2) begin
-            put_word(s, pos, 64'd0, 1'b1, BD_T_IDLE, 1'b0);
-            pos = pos + 4'd1;
-          end
-          slot = slot + 2'd1;
-        end
+      // Tail words with room for pad and FCS
+      if (bd_mtx_in_short_s1[s]) begin
+        nd_c[BD_MTX_CNT_W*s+:BD_MTX_CNT_W] = 4'd8 - {1'b0, kidx, 1'b0};
+        nbytes_c[3*s+:3] = 3'd0;
+        fpos_c[6*s+:6] = 6'd60 - {kidx, 4'd0};
+        sel_c[BD_MTX_FIX_SEL_W*s+:BD_MTX_FIX_SEL_W] = (kidx == 2'd3) ? 5'd4 : (5'd16 + {3'd0, kidx});
+      end else begin
+        nd_c[BD_MTX_CNT_W*s+:BD_MTX_CNT_W] = {2'd0, mbytes[4:3]} + {3'd0, (mbytes[2:0] >= 3'd4)};
+        nbytes_c[3*s+:3] = mbytes[2:0] + 3'd4;
+        fpos_c[6*s+:6] = {1'b0, mbytes};
+        sel_c[BD_MTX_FIX_SEL_W*s+:BD_MTX_FIX_SEL_W] = 5'd16 - mbytes;
       end
-      if (bd_mtx_in_valid_s1 & bd_mtx_in_ev_drop_s1[s]) ev_drop_c = ev_drop_c + 2'd1;
-      cnt_c[4*s+:4] = pos;
-      off_c[6*s+:6] = total_c;
-      total_c = total_c + {2'd0, pos};
+      if (!end_c[s]) nd_c[BD_MTX_CNT_W*s+:BD_MTX_CNT_W] = bd_mtx_in_use_s1[s] ? 4'd2 : 4'd0;
+      if (!bd_mtx_in_valid_s1) nd_c[BD_MTX_CNT_W*s+:BD_MTX_CNT_W] = 4'd0;
+
+      // End word type
+      case (bd_mtx_in_kind_s1[BD_MTX_KIND_W*s+:BD_MTX_KIND_W])
+        BD_MTX_END_TERM:
+        type_c[BD_MTX_TYPE_W*s+:BD_MTX_TYPE_W] = BD_T_TERM0 + {1'b0, nbytes_c[3*s+:3]};
+        BD_MTX_END_ABORT: type_c[BD_MTX_TYPE_W*s+:BD_MTX_TYPE_W] = BD_T_ABORT;
+        default: type_c[BD_MTX_TYPE_W*s+:BD_MTX_TYPE_W] = BD_T_ERROR;
+      endcase
+
+      // Words before any idle
+      base_c[BD_MTX_CNT_W*s+:BD_MTX_CNT_W] = nd_c[BD_MTX_CNT_W*s+:BD_MTX_CNT_W] +
+          {3'd0, first_c[s]} + {3'd0, end_c[s]};
+
+      // Padded length with FCS, and its size bin
+      flen = bd_mtx_in_len_s1[BD_MTX_LEN_W*s+:BD_MTX_LEN_W];
+      if (flen < 14'd60) flen = 14'd60;
+      flen = flen + 14'd4;
+      flen_c[BD_MTX_LEN_W*s+:BD_MTX_LEN_W] = flen;
+      bin_c[BD_MTX_BINS*s+:BD_MTX_BINS] = {
+        flen >= 14'd1519,
+        (flen >= 14'd1024) && (flen < 14'd1519),
+        (flen >= 14'd512) && (flen < 14'd1024),
+        (flen >= 14'd256) && (flen < 14'd512),
+        (flen >= 14'd128) && (flen < 14'd256),
+        (flen > 14'd64) && (flen < 14'd128),
+        flen == 14'd64
+      };
     end
-    if (bd_lane_mk_debt) begin
-      if (debt_n > BD_MTX_DEBT_MAX - BD_MTX_DEBT_STEP) debt_n = BD_MTX_DEBT_MAX;
-      else debt_n = debt_n + BD_MTX_DEBT_STEP;
+  end
+
+  // Bound the words of the beat without counting them: two words a segment,
+  // plus a start word, an end word and two idles for each frame edge, plus
+  // six pad words for each short frame. A beat has at most two of each edge.
+  wire [SEGS-1:0] short_end = end_c & bd_mtx_in_short_s1;
+  wire [1:0] starts = {
+    (first_c & (first_c - {{(SEGS - 1) {1'b0}}, 1'b1})) != {SEGS{1'b0}}, first_c != {SEGS{1'b0}}
+  };
+  wire [1:0] ends = {
+    (end_c & (end_c - {{(SEGS - 1) {1'b0}}, 1'b1})) != {SEGS{1'b0}}, end_c != {SEGS{1'b0}}
+  };
+  wire [1:0] shorts = {
+    (short_end & (short_end - {{(SEGS - 1) {1'b0}}, 1'b1})) != {SEGS{1'b0}},
+    short_end != {SEGS{1'b0}}
+  };
+  assign bd_mtx_group_bound = !bd_mtx_in_valid_s1 ? {BD_MTX_OFF_W{1'b0}} :
+      6'd16 + {5'd0, starts[0]} + {5'd0, starts[1]} + {4'd0, ends[0], ends[0]} +
+      {4'd0, ends[1], ends[1]} + {3'd0, shorts[0], shorts[0], 1'b0} + {3'd0, shorts[1], shorts[1], 1'b0};
+
+  // Pick the two frame ends of the beat. The client bus carries at most two
+  // ends a beat, and a cut frame ends in place of its own end mark, so the
+  // lowest and the remaining end are all there is.
+  wire [SEGS-1:0] end_lo = end_c & (~end_c + {{(SEGS - 1) {1'b0}}, 1'b1});
+  wire [SEGS-1:0] end_hi = end_c & ~end_lo;
+  wire has_lo = |end_lo;
+  wire has_hi = |end_hi;
+
+  reg [2:0] nbytes_lo;
+  reg [2:0] nbytes_hi;
+  reg [BD_MTX_SEG_IDX_W-1:0] seg_lo;
+  reg [BD_MTX_SEG_IDX_W-1:0] seg_hi;
+  reg [SEGS-1:0] below_lo;
+  reg [SEGS-1:0] below_hi;
+  always @(*) begin
+    nbytes_lo = 3'd0;
+    nbytes_hi = 3'd0;
+    seg_lo    = {BD_MTX_SEG_IDX_W{1'b0}};
+    seg_hi    = {BD_MTX_SEG_IDX_W{1'b0}};
+    for (s = 0; s < SEGS; s = s + 1) begin
+      nbytes_lo = nbytes_lo | (nbytes_c[3*s+:3] & {3{end_lo[s]}});
+      nbytes_hi = nbytes_hi | (nbytes_c[3*s+:3] & {3{end_hi[s]}});
+      seg_lo    = seg_lo | (s[BD_MTX_SEG_IDX_W-1:0] & {BD_MTX_SEG_IDX_W{end_lo[s]}});
+      seg_hi    = seg_hi | (s[BD_MTX_SEG_IDX_W-1:0] & {BD_MTX_SEG_IDX_W{end_hi[s]}});
     end
-    for (s = 0; s < 2; s = s + 1) begin
-      fix_word_c[6*s+:6] = fix_word_c[6*s+:6] + off_c[6*fix_seg_c[3*s+:3]+:6];
+    // Segments past each end
+    below_lo = {end_lo[SEGS-2:0], 1'b0};
+    below_hi = {end_hi[SEGS-2:0], 1'b0};
+    for (s = 1; s < SEGS; s = s + 1) begin
+      below_lo[s] = below_lo[s] | below_lo[s-1];
+      below_hi[s] = below_hi[s] | below_hi[s-1];
     end
-    bd_mtx_group_count = total_c;
+  end
+
+  // Deficit idle count, less marker debt, first end then second
+  wire [4:0] dsum_lo = {2'd0, dic} + 5'd4 + {2'd0, nbytes_lo};
+  wire [1:0] idles_lo_all = dsum_lo[4:3];
+  wire [1:0] paid_lo = has_lo ? ((debt >= {5'd0, idles_lo_all}) ? idles_lo_all : debt[1:0]) : 2'd0;
+  wire [1:0] idles_lo = has_lo ? (idles_lo_all - paid_lo) : 2'd0;
+  wire [BD_MTX_DEBT_W-1:0] debt_mid = debt - {5'd0, paid_lo};
+  wire [2:0] dic_mid = has_lo ? dsum_lo[2:0] : dic;
+
+  wire [4:0] dsum_hi = {2'd0, dic_mid} + 5'd4 + {2'd0, nbytes_hi};
+  wire [1:0] idles_hi_all = dsum_hi[4:3];
+  wire [1:0] paid_hi = has_hi ? ((debt_mid >= {5'd0, idles_hi_all}) ? idles_hi_all : debt_mid[1:0])
+                              : 2'd0;
+  wire [1:0] idles_hi = has_hi ? (idles_hi_all - paid_hi) : 2'd0;
+  wire [BD_MTX_DEBT_W-1:0] debt_end = debt_mid - {5'd0, paid_hi};
+  wire [2:0] dic_n = has_hi ? dsum_hi[2:0] : dic_mid;
+
+  // Add a marker's debt, saturating
+  wire [BD_MTX_DEBT_W-1:0] debt_n = !bd_lane_mk_debt ? debt_end :
+      (debt_end > BD_MTX_DEBT_MAX - BD_MTX_DEBT_STEP) ? BD_MTX_DEBT_MAX :
+      debt_end + BD_MTX_DEBT_STEP;
+
+  // Prefix sum of the words before idles, as a three-level tree
+  wire [BD_MTX_OFF_W-1:0] b[0:SEGS-1];
+  genvar g;
+  generate
+    for (g = 0; g < SEGS; g = g + 1) begin : g_base
+      assign b[g] = {2'd0, base_c[BD_MTX_CNT_W*g+:BD_MTX_CNT_W]};
+    end
+  endgenerate
+  wire [BD_MTX_OFF_W-1:0] p01 = b[0] + b[1];
+  wire [BD_MTX_OFF_W-1:0] p23 = b[2] + b[3];
+  wire [BD_MTX_OFF_W-1:0] p45 = b[4] + b[5];
+  wire [BD_MTX_OFF_W-1:0] p67 = b[6] + b[7];
+  wire [BD_MTX_OFF_W-1:0] p02 = p01 + b[2];
+  wire [BD_MTX_OFF_W-1:0] p03 = p01 + p23;
+  wire [BD_MTX_OFF_W-1:0] p46 = p45 + b[6];
+  wire [BD_MTX_OFF_W-1:0] p47 = p45 + p67;
+  wire [BD_MTX_OFF_W*SEGS-1:0] prefix = {
+    p03 + p46, p03 + p45, p03 + b[4], p03, p02, p01, b[0], {BD_MTX_OFF_W{1'b0}}
+  };
+  wire [BD_MTX_OFF_W-1:0] total_base = p03 + p47;
+
+  // Offsets with the idles of earlier ends added
+  reg [SEGS*BD_MTX_OFF_W-1:0] off_c;
+  always @(*) begin
+    for (s = 0; s < SEGS; s = s + 1) begin
+      off_c[BD_MTX_OFF_W*s+:BD_MTX_OFF_W] = prefix[BD_MTX_OFF_W*s+:BD_MTX_OFF_W] +
+          ({4'd0, idles_lo} & {BD_MTX_OFF_W{below_lo[s]}}) +
+          ({4'd0, idles_hi} & {BD_MTX_OFF_W{below_hi[s]}});
+    end
+  end
+  wire [BD_MTX_OFF_W-1:0] total_c = total_base + {4'd0, idles_lo} + {4'd0, idles_hi};
+
+  // FCS fix-ups for good ends
+  wire [BD_MTX_FIXES-1:0] fix_valid_c = {has_hi & |(end_hi & term_c), |(end_lo & term_c)};
+  reg [5:0] fpos_lo;
+  reg [5:0] fpos_hi;
+  reg [BD_MTX_FIX_SEL_W-1:0] sel_lo;
+  reg [BD_MTX_FIX_SEL_W-1:0] sel_hi;
+  reg first_lo;
+  reg first_hi;
+  always @(*) begin
+    fpos_lo  = 6'd0;
+    fpos_hi  = 6'd0;
+    sel_lo   = {BD_MTX_FIX_SEL_W{1'b0}};
+    sel_hi   = {BD_MTX_FIX_SEL_W{1'b0}};
+    first_lo = 1'b0;
+    first_hi = 1'b0;
+    for (s = 0; s < SEGS; s = s + 1) begin
+      fpos_lo = fpos_lo | (fpos_c[6*s+:6] & {6{end_lo[s]}});
+      fpos_hi = fpos_hi | (fpos_c[6*s+:6] & {6{end_hi[s]}});
+      sel_lo   = sel_lo | (sel_c[BD_MTX_FIX_SEL_W*s+:BD_MTX_FIX_SEL_W] & {BD_MTX_FIX_SEL_W{end_lo[s]}});
+      sel_hi   = sel_hi | (sel_c[BD_MTX_FIX_SEL_W*s+:BD_MTX_FIX_SEL_W] & {BD_MTX_FIX_SEL_W{end_hi[s]}});
+      first_lo = first_lo | (first_c[s] & end_lo[s]);
+      first_hi = first_hi | (first_c[s] & end_hi[s]);
+    end
+  end
+
+  // Tags of stamped starts, at most two a beat
+  wire [SEGS-1:0] ts_all = first_c & bd_mtx_in_ts_s1;
+  wire [SEGS-1:0] ts_lo = ts_all & (~ts_all + {{(SEGS - 1) {1'b0}}, 1'b1});
+  wire [SEGS-1:0] ts_hi = ts_all & ~ts_lo;
+  reg [BD_MTX_TAG_ENTRY_W-1:0] tag_lo;
+  reg [BD_MTX_TAG_ENTRY_W-1:0] tag_hi;
+  always @(*) begin
+    tag_lo = {BD_MTX_TAG_ENTRY_W{1'b0}};
+    tag_hi = {BD_MTX_TAG_ENTRY_W{1'b0}};
+    for (s = 0; s < SEGS; s = s + 1) begin
+      tag_lo = tag_lo | ({bd_mtx_in_replay_s1[BD_REPLAY_W*s+:BD_REPLAY_W],
+                          bd_mtx_in_tag_s1[BD_MTX_TAG_W*s+:BD_MTX_TAG_W]} &
+                         {BD_MTX_TAG_ENTRY_W{ts_lo[s]}});
+      tag_hi = tag_hi | ({bd_mtx_in_replay_s1[BD_REPLAY_W*s+:BD_REPLAY_W],
+                          bd_mtx_in_tag_s1[BD_MTX_TAG_W*s+:BD_MTX_TAG_W]} &
+                         {BD_MTX_TAG_ENTRY_W{ts_hi[s]}});
+    end
+  end
+
+  // Statistics of the ends
+  reg [BD_MTX_LEN_W-1:0] flen_lo;
+  reg [BD_MTX_LEN_W-1:0] flen_hi;
+  reg [BD_MTX_EV_BINS_W-1:0] bins_c;
+  reg [BD_MTX_EV_W-1:0] frames_c;
+  reg [BD_MTX_EV_W-1:0] err_c;
+  reg [BD_MTX_EV_W-1:0] over_c;
+  reg [BD_MTX_EV_W-1:0] drop_c;
+  reg [BD_MTX_EV_W-1:0] abort_c;
+  integer bin;
+  always @(*) begin
+    flen_lo  = {BD_MTX_LEN_W{1'b0}};
+    flen_hi  = {BD_MTX_LEN_W{1'b0}};
+    bins_c   = {BD_MTX_EV_BINS_W{1'b0}};
+    frames_c = {BD_MTX_EV_W{1'b0}};
+    err_c    = {BD_MTX_EV_W{1'b0}};
+    over_c   = {BD_MTX_EV_W{1'b0}};
+    drop_c   = {BD_MTX_EV_W{1'b0}};
+    abort_c  = {BD_MTX_EV_W{1'b0}};
+    for (s = 0; s < SEGS; s = s + 1) begin
+      flen_lo  = flen_lo | (flen_c[BD_MTX_LEN_W*s+:BD_MTX_LEN_W] & {BD_MTX_LEN_W{end_lo[s] & term_c[s]}});
+      flen_hi  = flen_hi | (flen_c[BD_MTX_LEN_W*s+:BD_MTX_LEN_W] & {BD_MTX_LEN_W{end_hi[s] & term_c[s]}});
+      frames_c = frames_c + {1'b0, term_c[s]};
+      err_c = err_c + {1'b0, end_c[s] & bd_mtx_in_ev_err_s1[s]};
+      over_c = over_c + {1'b0, end_c[s] & bd_mtx_in_ev_over_s1[s]};
+      abort_c = abort_c + {1'b0, end_c[s] & bd_mtx_in_ev_abort_s1[s]};
+      drop_c = drop_c + {1'b0, bd_mtx_in_valid_s1 & bd_mtx_in_ev_drop_s1[s]};
+      for (bin = 0; bin < BD_MTX_BINS; bin = bin + 1) begin
+        bins_c[2*bin+:2] = bins_c[2*bin+:2] + {1'b0, term_c[s] & bin_c[BD_MTX_BINS*s+bin]};
+      end
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -277,52 +394,62 @@ module bd_mtx_group (
       dic                       <= 3'd0;
       debt                      <= {BD_MTX_DEBT_W{1'b0}};
       bd_mtx_group_valid_s2     <= 1'b0;
-      bd_mtx_group_cnt_s2       <= 32'd0;
-      bd_mtx_group_off_s2       <= 48'd0;
-      bd_mtx_group_total_s2     <= 6'd0;
-      bd_mtx_group_fix_valid_s2 <= 2'd0;
-      bd_mtx_group_fix_seg_s2   <= 6'd0;
-      bd_mtx_group_fix_sel_s2   <= 10'd0;
-      bd_mtx_group_fix_word_s2  <= 12'd0;
-      bd_mtx_group_fix_byte_s2  <= 6'd0;
-      bd_mtx_group_tag_push     <= 2'd0;
-      bd_mtx_group_tag          <= 36'd0;
-      bd_mtx_ev_frames          <= 2'd0;
-      bd_mtx_ev_bytes           <= 15'd0;
-      bd_mtx_ev_err             <= 2'd0;
-      bd_mtx_ev_oversize        <= 2'd0;
-      bd_mtx_ev_drop            <= 2'd0;
-      bd_mtx_ev_abort           <= 2'd0;
-      bd_mtx_ev_bins            <= 14'd0;
-      bd_mtx_ev_debt_paid       <= 5'd0;
+      bd_mtx_group_first_s2     <= {SEGS{1'b0}};
+      bd_mtx_group_mark_s2      <= {SEGS{1'b0}};
+      bd_mtx_group_nd_s2        <= {(SEGS * BD_MTX_CNT_W) {1'b0}};
+      bd_mtx_group_end_s2       <= {SEGS{1'b0}};
+      bd_mtx_group_off_s2       <= {(SEGS * BD_MTX_OFF_W) {1'b0}};
+      bd_mtx_group_total_s2     <= {BD_MTX_OFF_W{1'b0}};
+      bd_mtx_group_fix_valid_s2 <= {BD_MTX_FIXES{1'b0}};
+      bd_mtx_group_fix_seg_s2   <= {(BD_MTX_FIXES * BD_MTX_SEG_IDX_W) {1'b0}};
+      bd_mtx_group_fix_sel_s2   <= {(BD_MTX_FIXES * BD_MTX_FIX_SEL_W) {1'b0}};
+      bd_mtx_group_fix_word_s2  <= {(BD_MTX_FIXES * BD_MTX_OFF_W) {1'b0}};
+      bd_mtx_group_fix_byte_s2  <= {(BD_MTX_FIXES * BD_MTX_FIX_BYTE_W) {1'b0}};
+      bd_mtx_group_tag_push     <= {BD_MTX_FIXES{1'b0}};
+      bd_mtx_group_tag          <= {(BD_MTX_FIXES * BD_MTX_TAG_ENTRY_W) {1'b0}};
+      bd_mtx_ev_frames          <= {BD_MTX_EV_W{1'b0}};
+      bd_mtx_ev_bytes           <= {BD_MTX_EV_BYTES_W{1'b0}};
+      bd_mtx_ev_err             <= {BD_MTX_EV_W{1'b0}};
+      bd_mtx_ev_oversize        <= {BD_MTX_EV_W{1'b0}};
+      bd_mtx_ev_drop            <= {BD_MTX_EV_W{1'b0}};
+      bd_mtx_ev_abort           <= {BD_MTX_EV_W{1'b0}};
+      bd_mtx_ev_bins            <= {BD_MTX_EV_BINS_W{1'b0}};
+      bd_mtx_ev_debt_paid       <= {BD_MTX_PAID_W{1'b0}};
     end else begin
-      dic                       <= dic_n;
-      debt                      <= debt_n;
-      bd_mtx_group_valid_s2     <= bd_mtx_in_valid_s1;
-      bd_mtx_group_cnt_s2       <= cnt_c;
-      bd_mtx_group_off_s2       <= off_c;
-      bd_mtx_group_total_s2     <= total_c;
+      dic <= dic_n;
+      debt <= debt_n;
+      bd_mtx_group_valid_s2 <= bd_mtx_in_valid_s1;
+      bd_mtx_group_first_s2 <= first_c;
+      bd_mtx_group_mark_s2 <= ts_all;
+      bd_mtx_group_nd_s2 <= nd_c;
+      bd_mtx_group_end_s2 <= end_c;
+      bd_mtx_group_off_s2 <= off_c;
+      bd_mtx_group_total_s2 <= total_c;
       bd_mtx_group_fix_valid_s2 <= fix_valid_c;
-      bd_mtx_group_fix_seg_s2   <= fix_seg_c;
-      bd_mtx_group_fix_sel_s2   <= fix_sel_c;
-      bd_mtx_group_fix_word_s2  <= fix_word_c;
-      bd_mtx_group_fix_byte_s2  <= fix_byte_c;
-      bd_mtx_group_tag_push     <= tag_push_c;
-      bd_mtx_group_tag          <= tag_c;
-      bd_mtx_ev_frames          <= ev_frames_c;
-      bd_mtx_ev_bytes           <= ev_bytes_c;
-      bd_mtx_ev_err             <= ev_err_c;
-      bd_mtx_ev_oversize        <= ev_over_c;
-      bd_mtx_ev_drop            <= ev_drop_c;
-      bd_mtx_ev_abort           <= ev_abort_c;
-      bd_mtx_ev_bins            <= ev_bins_c;
-      bd_mtx_ev_debt_paid       <= paid_c;
+      bd_mtx_group_fix_seg_s2 <= {seg_hi, seg_lo};
+      bd_mtx_group_fix_sel_s2 <= {sel_hi, sel_lo};
+      bd_mtx_group_fix_word_s2 <= {
+        {5'd0, first_hi} + {3'd0, fpos_hi[5:3]}, {5'd0, first_lo} + {3'd0, fpos_lo[5:3]}
+      };
+      bd_mtx_group_fix_byte_s2 <= {fpos_hi[2:0], fpos_lo[2:0]};
+      bd_mtx_group_tag_push <= {|ts_hi, |ts_lo};
+      bd_mtx_group_tag <= {tag_hi, tag_lo};
+      bd_mtx_ev_frames <= frames_c;
+      bd_mtx_ev_bytes <= {1'b0, flen_lo} + {1'b0, flen_hi};
+      bd_mtx_ev_err <= err_c;
+      bd_mtx_ev_oversize <= over_c;
+      bd_mtx_ev_drop <= drop_c;
+      bd_mtx_ev_abort <= abort_c;
+      bd_mtx_ev_bins <= bins_c;
+      bd_mtx_ev_debt_paid <= {3'd0, paid_lo} + {3'd0, paid_hi};
     end
   end
 
-  // Group words need no reset
+  // Segment data and start fields need no reset
   always @(posedge clk) begin
-    bd_mtx_group_word_s2 <= word_c;
+    bd_mtx_group_data_s2  <= bd_mtx_in_data_s1;
+    bd_mtx_group_start_s2 <= start_c;
+    bd_mtx_group_type_s2  <= type_c;
   end
 
 endmodule
