@@ -6,7 +6,7 @@ FENC_SYMS := 100 20
 FENC_RTL := $(shell cat rtl/fenc/fenc.f)
 FENC_DV := dv/fenc/bd_fenc_checker.sv dv/fenc/bind_fenc.sv dv/fenc/tb_fenc.sv
 # The testbench runs for a few hundred cycles, so the C++ is built without optimization
-FENC_VERILATOR := verilator --binary --timing --assert --x-initial unique -Irtl/include -j 0 \
+FENC_VERILATOR := verilator --binary --timing --assert --x-initial unique -Irtl/include -j 2 \
 	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 .PHONY: test-fenc

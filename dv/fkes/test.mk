@@ -23,5 +23,5 @@ $(FKES_OUT)/obj/Vtb_fkes: $(FKES_SOURCES) rtl/include/bd_defs.vh rtl/include/bd_
 	@mkdir -p $(FKES_OUT)
 	@echo "test-fkes: building with Verilator"
 	verilator --binary --timing --assert --x-initial unique -Wall -Irtl/include \
-	  --timescale 1ns/1ps --top-module tb_fkes -Mdir $(FKES_OUT)/obj --build-jobs 4 \
+	  --timescale 1ns/1ps --top-module tb_fkes -Mdir $(FKES_OUT)/obj --build-jobs 2 \
 	  -MAKEFLAGS OPT_FAST=-O2 $(FKES_SOURCES)

@@ -5,7 +5,7 @@ LANE_BUILD := $(BUILD)/lane
 LANE_SEED ?= 1
 LANE_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
 	-Wno-fatal -Wno-lint -Wno-style -O2 --top-module tb_lane \
-	-Irtl/include -CFLAGS -O1 -j 8
+	-Irtl/include -CFLAGS -O1 -j 2
 
 .PHONY: test-lane test-lane-known lint-lane
 

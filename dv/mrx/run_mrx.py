@@ -1,14 +1,15 @@
 #!/usr/bin/env python3
 """Run the MAC receive cases against the reference model."""
-import concurrent.futures
 import os
 import random
 import subprocess
 import sys
 import zlib
 
-import mrx_ref as mref
-from mrx_ref import ref
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', 'scripts'))
+import bd_case_runner  # noqa: E402
+import mrx_ref as mref  # noqa: E402
+from mrx_ref import ref  # noqa: E402
 
 INCR = 0x0002_5A5A
 T = ref
@@ -263,37 +264,8 @@ def run_case(name, cfg, simv, workdir, seed):
     return errors, info
 
 
-def run_named(name, simv, workdir, seed):
-    return run_case(name, CASES[name], simv, workdir, seed)
-
-
 def main():
-    simv, workdir = sys.argv[1], sys.argv[2]
-    names = sys.argv[3:] or list(CASES)
-    workers = min(4, os.cpu_count() or 1)
-    passed = failed = 0
-    with concurrent.futures.ProcessPoolExecutor(workers) as pool:
-        jobs = {}
-        for i, name in enumerate(names):
-            print('%s case %s started' % ('mrx', name), flush=True)
-            jobs[pool.submit(run_named, name, simv, workdir, 2000 + i)] = name
-        for job in concurrent.futures.as_completed(jobs):
-            name = jobs[job]
-            # A checker that trips over malformed output counts as a failed case
-            try:
-                errors, info = job.result()
-            except Exception as exc:
-                errors, info = ['checker raised %r' % exc], 'output could not be checked'
-            if errors:
-                failed += 1
-                print('  FAIL %s: %s' % (name, info))
-                for e in errors[:10]:
-                    print('    ' + e)
-            else:
-                passed += 1
-                print('  pass %s: %s' % (name, info), flush=True)
-    print('%d passed, %d failed' % (passed, failed))
-    sys.exit(1 if failed else 0)
+    bd_case_runner.main_for('mrx', CASES, run_case, 2000)
 
 
 if __name__ == '__main__':

@@ -3,7 +3,7 @@
 BUILD ?= build
 PCS_BUILD := $(abspath $(BUILD))/pcs
 PCS_FLAGS := --binary --timing --assert --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-	-Irtl/include -Idv/pcs --top-module tb_pcs -j 0 -CFLAGS -O0 --Mdir $(PCS_BUILD)
+	-Irtl/include -Idv/pcs --top-module tb_pcs -j 2 -CFLAGS -O0 --Mdir $(PCS_BUILD)
 
 .PHONY: test-pcs
 test-pcs:

@@ -3,19 +3,19 @@
 module bd_fenc #(
     parameter integer SYMS = 100
 ) (
-    input  wire               clk,
-    input  wire               rst_n,
-    input  wire [     1027:0] bd_lane_tx_beat,
-    input  wire               bd_lane_tx_beat_valid,
-    input  wire               bd_lane_tx_beat_marker,
-    input  wire [        3:0] bd_lane_tx_beat_mark,
-    output reg                bd_fenc_req,
-    output reg                bd_fenc_req_first,
-    output reg  [SYMS*10-1:0] bd_fenc_sym,
-    output reg                bd_fenc_cw_start,
-    output reg  [        6:0] bd_fenc_cw_off,
-    output reg                bd_fenc_cw_marker,
-    output reg  [        1:0] bd_fenc_ts_fire
+    clk,
+    rst_n,
+    bd_lane_tx_beat,
+    bd_lane_tx_beat_valid,
+    bd_lane_tx_beat_marker,
+    bd_lane_tx_beat_mark,
+    bd_fenc_req,
+    bd_fenc_req_first,
+    bd_fenc_sym,
+    bd_fenc_cw_start,
+    bd_fenc_cw_off,
+    bd_fenc_cw_marker,
+    bd_fenc_ts_fire
 );
 
   // Shared includes hold constants for every unit, so unused ones are waived
@@ -24,6 +24,20 @@ module bd_fenc #(
   `include "bd_gf.vh"
   `include "bd_fenc.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire [BD_BEAT_W-1:0] bd_lane_tx_beat;
+  input wire bd_lane_tx_beat_valid;
+  input wire bd_lane_tx_beat_marker;
+  input wire [BD_BLOCKS_PER_BEAT-1:0] bd_lane_tx_beat_mark;
+  output reg bd_fenc_req;
+  output reg bd_fenc_req_first;
+  output reg [SYMS*BD_SYM_W-1:0] bd_fenc_sym;
+  output reg bd_fenc_cw_start;
+  output reg [BD_FENC_OFF_W-1:0] bd_fenc_cw_off;
+  output reg bd_fenc_cw_marker;
+  output reg [BD_FENC_FIRE_W-1:0] bd_fenc_ts_fire;
 
   localparam integer LINE_W = SYMS * BD_SYM_W;
   localparam integer CW_BITS = BD_MSG_SYMS * BD_SYM_W;

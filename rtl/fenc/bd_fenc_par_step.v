@@ -3,13 +3,13 @@
 module bd_fenc_par_step #(
     parameter integer STEPS = 5
 ) (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          bd_fenc_beat_en,
-    input  wire [   2:0] bd_fenc_beat_index,
-    input  wire [1027:0] bd_fenc_beat,
-    input  wire [   7:0] bd_fenc_beat_tail,
-    output reg  [ 299:0] bd_fenc_parity
+    clk,
+    rst_n,
+    bd_fenc_beat_en,
+    bd_fenc_beat_index,
+    bd_fenc_beat,
+    bd_fenc_beat_tail,
+    bd_fenc_parity
 );
 
   // Shared includes hold constants for every unit, so unused ones are waived
@@ -18,6 +18,14 @@ module bd_fenc_par_step #(
   `include "bd_gf.vh"
   `include "bd_fenc.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire bd_fenc_beat_en;
+  input wire [BD_FENC_INDEX_W-1:0] bd_fenc_beat_index;
+  input wire [BD_BEAT_W-1:0] bd_fenc_beat;
+  input wire [BD_FENC_TAIL_W-1:0] bd_fenc_beat_tail;
+  output reg [BD_FENC_PAR_W-1:0] bd_fenc_parity;
 
   localparam integer PAR_W = BD_FENC_PAR_W;
   localparam integer CHUNK_SYMS = BD_FENC_CHUNK_SYMS;
@@ -28,34 +36,13 @@ module bd_fenc_par_step #(
   localparam integer NARROW = WIDE - 1;
   localparam integer HI_STEPS = CHUNK_SYMS - STEPS * NARROW;
   localparam integer STEP_W = WIDE * BD_SYM_W;
-  localparam integer TOP_POWER = WIDE + BD_PAR_SYMS - 1;
   localparam integer STEP_CNT_W = $clog2(STEPS + 1);
 
   // Build g(x) as g_0..g_29, monic
   localparam [PAR_W-1:0] GEN = bd_gf_gen_poly(BD_PAR_SYMS, BD_RS_FCR);
 
-  // Tabulate x^e mod g(x) for e = 30 .. TOP_POWER, lowest power first
-  function automatic [WIDE*PAR_W-1:0] rem_table;
-    input [PAR_W-1:0] g;
-    reg [PAR_W-1:0] v;
-    reg [BD_SYM_W-1:0] top;
-    integer e;
-    integer i;
-    begin
-      rem_table = 0;
-      v = g;
-      for (e = BD_PAR_SYMS; e <= TOP_POWER; e = e + 1) begin
-        rem_table[PAR_W*(e-BD_PAR_SYMS)+:PAR_W] = v;
-        top = v[PAR_W-1-:10];
-        v = {v[PAR_W-11:0], 10'd0};
-        for (i = 0; i < BD_PAR_SYMS; i = i + 1) begin
-          v[10*i+:10] = v[10*i+:10] ^ bd_gf_mul(top, g[10*i+:10]);
-        end
-      end
-    end
-  endfunction
-
-  localparam [WIDE*PAR_W-1:0] REM = rem_table(GEN);
+  // Tabulate x^e mod g(x) for e = 30 .. 29 + WIDE, lowest power first
+  localparam [CHUNK_SYMS*PAR_W-1:0] REM = bd_fenc_rem_powers(GEN, WIDE);
 
   // Gather coefficient i of x^(width+29-u) mod g(x) for every step symbol u
   function automatic [STEP_W-1:0] rem_column;
@@ -70,38 +57,8 @@ module bd_fenc_par_step #(
     end
   endfunction
 
-  // Select the step bits that feed bit b of one remainder coefficient
-  function automatic [STEP_W-1:0] step_mask;
-    input [STEP_W-1:0] column;
-    input [3:0] b;
-    reg [BD_SYM_W-1:0] c;
-    reg [BD_SYM_W-1:0] bits;
-    integer u;
-    integer t;
-    begin
-      step_mask = {STEP_W{1'b0}};
-      for (u = 0; u < WIDE; u = u + 1) begin
-        c = column[10*u+:10];
-        for (t = 0; t < BD_SYM_W; t = t + 1) begin
-          bits[t] = c[b];
-          c = {c[8:0], 1'b0} ^ (c[9] ? BD_GF_POLY[9:0] : 10'd0);
-        end
-        step_mask = step_mask | ({{(STEP_W - BD_SYM_W) {1'b0}}, bits} << (10 * u));
-      end
-    end
-  endfunction
-
-  // Align the chunk to the codeword, carrying the tail of the previous beat
-  reg [CHUNK_W-1:0] chunk;
-  always @* begin
-    case (bd_fenc_beat_index)
-      3'd0: chunk = {bd_fenc_beat[1019:0], 10'd0};
-      3'd1: chunk = {bd_fenc_beat[1021:0], bd_fenc_beat_tail[7:0]};
-      3'd2: chunk = {bd_fenc_beat[1023:0], bd_fenc_beat_tail[7:2]};
-      3'd3: chunk = {bd_fenc_beat[1025:0], bd_fenc_beat_tail[7:4]};
-      default: chunk = {bd_fenc_beat[1027:0], bd_fenc_beat_tail[7:6]};
-    endcase
-  end
+  // Align the chunk to the codeword
+  wire [CHUNK_W-1:0] chunk = bd_fenc_align(bd_fenc_beat_index, bd_fenc_beat, bd_fenc_beat_tail);
 
   // Hold the chunk while its steps run
   reg [CHUNK_W+STEP_W-1:0] chunk_q;
@@ -161,8 +118,14 @@ module bd_fenc_par_step #(
       localparam [STEP_W-1:0] WIDE_COLUMN = rem_column(WIDE, coef);
       localparam [STEP_W-1:0] NARROW_COLUMN = rem_column(NARROW, coef);
       for (b = 0; b < BD_SYM_W; b = b + 1) begin : g_bit
-        localparam [STEP_W-1:0] WIDE_MASK = step_mask(WIDE_COLUMN, b);
-        localparam [STEP_W-1:0] NARROW_MASK = step_mask(NARROW_COLUMN, b);
+        localparam [CHUNK_W-1:0] WIDE_FULL = bd_fenc_mask(
+            {{(CHUNK_W - STEP_W) {1'b0}}, WIDE_COLUMN}, WIDE, b
+        );
+        localparam [CHUNK_W-1:0] NARROW_FULL = bd_fenc_mask(
+            {{(CHUNK_W - STEP_W) {1'b0}}, NARROW_COLUMN}, WIDE, b
+        );
+        localparam [STEP_W-1:0] WIDE_MASK = WIDE_FULL[STEP_W-1:0];
+        localparam [STEP_W-1:0] NARROW_MASK = NARROW_FULL[STEP_W-1:0];
         wire wide_shift;
         wire narrow_shift;
         if (coef >= WIDE) begin : g_wide_shift

@@ -80,6 +80,7 @@ localparam integer BD_MTX_TAG_AW = 6;
 localparam integer BD_MTX_TXTS_DEPTH = 16;
 localparam integer BD_MTX_TXTS_AW = 4;
 localparam integer BD_MTX_TAG_ENTRY_W = 18;
+localparam integer BD_MTX_FIRE_W = 2;
 
 // Client to beat latency at the best request phase
 localparam integer BD_MTX_LAT = 5;

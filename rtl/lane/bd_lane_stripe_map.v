@@ -16,28 +16,38 @@ module bd_lane_stripe_map (
 
   // Lanes whose line offset is 0..3 take 12.5 symbols from the head of a
   // symbol, the others finish the symbol left over from the last cycle.
+  // Both phases are mapped with constant positions and the phase picks one,
+  // because a position that depends on the phase signal turns every slot
+  // into a shifter across the whole line.
   integer lane;
   integer slot;
+  integer phase;
   integer offset;
   integer pos;
   always @(*) begin
     word = 1000'd0;
+    offset = 0;
+    pos = 0;
     residue_out = 40'd0;
     for (lane = 0; lane < BD_LANES; lane = lane + 1) begin
-      offset = even ? lane : ((lane + 4) % 8);
-      if (offset < 4) begin
-        for (slot = 0; slot < BD_LANE_SLOTS; slot = slot + 1) begin
-          pos = offset + 8 * slot;
-          word[BD_LANE_W*lane+10*slot+:10] = sym[10*pos+:10];
-        end
-        pos = offset + 8 * BD_LANE_SLOTS;
-        word[BD_LANE_W*lane+120+:5] = sym[10*pos+:5];
-        residue_out[5*lane+:5] = sym[10*pos+5+:5];
-      end else begin
-        word[BD_LANE_W*lane+:5] = residue_in[5*lane+:5];
-        for (slot = 0; slot < BD_LANE_SLOTS; slot = slot + 1) begin
-          pos = offset + 8 * slot;
-          word[BD_LANE_W*lane+5+10*slot+:10] = sym[10*pos+:10];
+      for (phase = 0; phase < 2; phase = phase + 1) begin
+        offset = (phase == 1) ? lane : ((lane + 4) % 8);
+        if ((phase == 1) == even) begin
+          if (offset < 4) begin
+            for (slot = 0; slot < BD_LANE_SLOTS; slot = slot + 1) begin
+              pos = offset + 8 * slot;
+              word[BD_LANE_W*lane+10*slot+:10] = sym[10*pos+:10];
+            end
+            pos = offset + 8 * BD_LANE_SLOTS;
+            word[BD_LANE_W*lane+120+:5] = sym[10*pos+:5];
+            residue_out[5*lane+:5] = sym[10*pos+5+:5];
+          end else begin
+            word[BD_LANE_W*lane+:5] = residue_in[5*lane+:5];
+            for (slot = 0; slot < BD_LANE_SLOTS; slot = slot + 1) begin
+              pos = offset + 8 * slot;
+              word[BD_LANE_W*lane+5+10*slot+:10] = sym[10*pos+:10];
+            end
+          end
         end
       end
     end

@@ -1,55 +1,47 @@
 // MAC transmit
 
 module bd_mtx (
-    input  wire          clk,
-    input  wire          rst_n,
-    // client TX bus
-    input  wire          tx_valid,
-    output wire          tx_ready,
-    input  wire [1023:0] tx_data,
-    input  wire [   7:0] tx_sop,
-    input  wire [   7:0] tx_eop,
-    input  wire [   7:0] tx_err,
-    input  wire [  31:0] tx_empty,
-    input  wire [  23:0] tx_class,
-    input  wire [   7:0] tx_ts_req,
-    input  wire [ 127:0] tx_ts_tag,
-    // pacing, slots and markers
-    input  wire          bd_pcs_req,
-    input  wire          bd_pcs_slot_req,
-    input  wire          bd_lane_mk_debt,
-    // link state
-    input  wire          link_up,
-    input  wire          bd_cdc_remote_fault,
-    // retry unit
-    input  wire [  95:0] bd_llr_seq,
-    input  wire [  15:0] bd_llr_replay,
-    input  wire          bd_llr_abort,
-    // time
-    input  wire [  79:0] time_now,
-    input  wire [  31:0] time_incr,
-    input  wire [   1:0] bd_fenc_ts_fire,
-    // beat out
-    output wire          bd_mtx_beat_valid,
-    output wire [1023:0] bd_mtx_beat,
-    output wire [  15:0] bd_mtx_beat_ctrl,
-    output wire [   3:0] bd_mtx_beat_mark,
-    // TX time stamps
-    output wire          txts_valid,
-    output wire [  15:0] txts_tag,
-    output wire [  79:0] txts_time,
-    output wire [   1:0] txts_replay,
-    // statistics events
-    output wire [   1:0] bd_mtx_ev_frames,
-    output wire [  14:0] bd_mtx_ev_bytes,
-    output wire [  13:0] bd_mtx_ev_bins,
-    output wire [   1:0] bd_mtx_ev_err,
-    output wire [   1:0] bd_mtx_ev_oversize,
-    output wire [   1:0] bd_mtx_ev_drop,
-    output wire [   1:0] bd_mtx_ev_abort,
-    output wire [   4:0] bd_mtx_ev_debt_paid,
-    output wire [   4:0] bd_mtx_ev_filler,
-    output wire          bd_mtx_ev_ts_lost
+    clk,
+    rst_n,
+    tx_valid,
+    tx_ready,
+    tx_data,
+    tx_sop,
+    tx_eop,
+    tx_err,
+    tx_empty,
+    tx_class,
+    tx_ts_req,
+    tx_ts_tag,
+    bd_pcs_req,
+    bd_pcs_slot_req,
+    bd_lane_mk_debt,
+    link_up,
+    bd_cdc_remote_fault,
+    bd_llr_seq,
+    bd_llr_replay,
+    bd_llr_abort,
+    time_now,
+    time_incr,
+    bd_fenc_ts_fire,
+    bd_mtx_beat_valid,
+    bd_mtx_beat,
+    bd_mtx_beat_ctrl,
+    bd_mtx_beat_mark,
+    txts_valid,
+    txts_tag,
+    txts_time,
+    txts_replay,
+    bd_mtx_ev_frames,
+    bd_mtx_ev_bytes,
+    bd_mtx_ev_bins,
+    bd_mtx_ev_err,
+    bd_mtx_ev_oversize,
+    bd_mtx_ev_drop,
+    bd_mtx_ev_abort,
+    bd_mtx_ev_debt_paid,
+    bd_mtx_ev_filler,
+    bd_mtx_ev_ts_lost
 );
 
   // Shared constants: each unit uses only some of them
@@ -58,30 +50,88 @@ module bd_mtx (
   `include "bd_mtx.vh"
   // verilator lint_on UNUSEDPARAM
 
+  input wire clk;
+  input wire rst_n;
+
+  // client TX bus
+  input wire tx_valid;
+  output wire tx_ready;
+  input wire [BD_MTX_DATA_W-1:0] tx_data;
+  input wire [BD_MTX_SEGS-1:0] tx_sop;
+  input wire [BD_MTX_SEGS-1:0] tx_eop;
+  input wire [BD_MTX_SEGS-1:0] tx_err;
+  input wire [BD_MTX_EMPTY_W-1:0] tx_empty;
+  input wire [BD_MTX_CLASSES_W-1:0] tx_class;
+  input wire [BD_MTX_SEGS-1:0] tx_ts_req;
+  input wire [BD_MTX_TAGS_W-1:0] tx_ts_tag;
+
+  // pacing, slots and markers
+  input wire bd_pcs_req;
+  input wire bd_pcs_slot_req;
+  input wire bd_lane_mk_debt;
+
+  // link state
+  input wire link_up;
+  input wire bd_cdc_remote_fault;
+
+  // retry unit
+  input wire [BD_MTX_SEQS_W-1:0] bd_llr_seq;
+  input wire [BD_MTX_REPLAYS_W-1:0] bd_llr_replay;
+  input wire bd_llr_abort;
+
+  // time
+  input wire [BD_MTX_TIME_W-1:0] time_now;
+  input wire [BD_MTX_INCR_W-1:0] time_incr;
+  input wire [BD_MTX_FIRE_W-1:0] bd_fenc_ts_fire;
+
+  // beat out
+  output wire bd_mtx_beat_valid;
+  output wire [BD_WORDS_W-1:0] bd_mtx_beat;
+  output wire [BD_WORDS_PER_BEAT-1:0] bd_mtx_beat_ctrl;
+  output wire [BD_BLOCKS_PER_BEAT-1:0] bd_mtx_beat_mark;
+
+  // TX time stamps
+  output wire txts_valid;
+  output wire [BD_MTX_TAG_W-1:0] txts_tag;
+  output wire [BD_MTX_TIME_W-1:0] txts_time;
+  output wire [BD_REPLAY_W-1:0] txts_replay;
+
+  // statistics events
+  output wire [BD_MTX_EV_W-1:0] bd_mtx_ev_frames;
+  output wire [BD_MTX_EV_BYTES_W-1:0] bd_mtx_ev_bytes;
+  output wire [BD_MTX_EV_BINS_W-1:0] bd_mtx_ev_bins;
+  output wire [BD_MTX_EV_W-1:0] bd_mtx_ev_err;
+  output wire [BD_MTX_EV_W-1:0] bd_mtx_ev_oversize;
+  output wire [BD_MTX_EV_W-1:0] bd_mtx_ev_drop;
+  output wire [BD_MTX_EV_W-1:0] bd_mtx_ev_abort;
+  output wire [BD_MTX_PAID_W-1:0] bd_mtx_ev_debt_paid;
+  output wire [BD_MTX_FILLER_W-1:0] bd_mtx_ev_filler;
+  output wire bd_mtx_ev_ts_lost;
+
   // Input stage
-  wire          bd_mtx_space_ok;
-  wire          bd_mtx_in_take;
-  wire [1023:0] bd_mtx_in_crc_data;
-  wire [   7:0] bd_mtx_in_crc_sop;
-  wire          bd_mtx_in_valid_s1;
-  wire [1023:0] bd_mtx_in_data_s1;
-  wire [   7:0] bd_mtx_in_use_s1;
-  wire [   7:0] bd_mtx_in_sop_s1;
-  wire [   7:0] bd_mtx_in_end_s1;
-  wire [  15:0] bd_mtx_in_kind_s1;
-  wire [  39:0] bd_mtx_in_bytes_s1;
-  wire [   7:0] bd_mtx_in_short_s1;
-  wire [  15:0] bd_mtx_in_k_s1;
-  wire [ 111:0] bd_mtx_in_len_s1;
-  wire [  23:0] bd_mtx_in_class_s1;
-  wire [  95:0] bd_mtx_in_seq_s1;
-  wire [  15:0] bd_mtx_in_replay_s1;
-  wire [   7:0] bd_mtx_in_ts_s1;
-  wire [ 127:0] bd_mtx_in_tag_s1;
-  wire [   7:0] bd_mtx_in_ev_err_s1;
-  wire [   7:0] bd_mtx_in_ev_over_s1;
-  wire [   7:0] bd_mtx_in_ev_drop_s1;
-  wire [   7:0] bd_mtx_in_ev_abort_s1;
+  wire                                  bd_mtx_space_ok;
+  wire                                  bd_mtx_in_take;
+  wire [             BD_MTX_DATA_W-1:0] bd_mtx_in_crc_data;
+  wire [               BD_MTX_SEGS-1:0] bd_mtx_in_crc_sop;
+  wire                                  bd_mtx_in_valid_s1;
+  wire [             BD_MTX_DATA_W-1:0] bd_mtx_in_data_s1;
+  wire [               BD_MTX_SEGS-1:0] bd_mtx_in_use_s1;
+  wire [               BD_MTX_SEGS-1:0] bd_mtx_in_sop_s1;
+  wire [               BD_MTX_SEGS-1:0] bd_mtx_in_end_s1;
+  wire [ BD_MTX_SEGS*BD_MTX_KIND_W-1:0] bd_mtx_in_kind_s1;
+  wire [BD_MTX_SEGS*BD_MTX_BYTES_W-1:0] bd_mtx_in_bytes_s1;
+  wire [               BD_MTX_SEGS-1:0] bd_mtx_in_short_s1;
+  wire [    BD_MTX_SEGS*BD_MTX_K_W-1:0] bd_mtx_in_k_s1;
+  wire [             BD_MTX_LENS_W-1:0] bd_mtx_in_len_s1;
+  wire [          BD_MTX_CLASSES_W-1:0] bd_mtx_in_class_s1;
+  wire [             BD_MTX_SEQS_W-1:0] bd_mtx_in_seq_s1;
+  wire [          BD_MTX_REPLAYS_W-1:0] bd_mtx_in_replay_s1;
+  wire [               BD_MTX_SEGS-1:0] bd_mtx_in_ts_s1;
+  wire [             BD_MTX_TAGS_W-1:0] bd_mtx_in_tag_s1;
+  wire [               BD_MTX_SEGS-1:0] bd_mtx_in_ev_err_s1;
+  wire [               BD_MTX_SEGS-1:0] bd_mtx_in_ev_over_s1;
+  wire [               BD_MTX_SEGS-1:0] bd_mtx_in_ev_drop_s1;
+  wire [               BD_MTX_SEGS-1:0] bd_mtx_in_ev_abort_s1;
 
   bd_mtx_in u_in (
       .clk                  (clk),
@@ -127,7 +177,7 @@ module bd_mtx (
   );
 
   // CRC state at segment ends
-  wire [255:0] bd_mtx_crc_state;
+  wire [BD_MTX_SEGS*BD_MTX_FCS_W-1:0] bd_mtx_crc_state;
 
   bd_crc32_beat #(
       .SEGS     (BD_MTX_SEGS),
@@ -213,13 +263,13 @@ module bd_mtx (
   );
 
   // Merge and FCS
-  wire                                 bd_mtx_merge_valid_s3;
-  wire [BD_MTX_IW*BD_MTX_LIST_MAX-1:0] bd_mtx_merge_word_s3;
-  wire [                          5:0] bd_mtx_merge_count_s3;
-  wire [                          1:0] bd_mtx_merge_fix_valid_s3;
-  wire [                         11:0] bd_mtx_merge_fix_word_s3;
-  wire [                          5:0] bd_mtx_merge_fix_byte_s3;
-  wire [                         63:0] bd_mtx_merge_fcs_s3;
+  wire                                      bd_mtx_merge_valid_s3;
+  wire [     BD_MTX_IW*BD_MTX_LIST_MAX-1:0] bd_mtx_merge_word_s3;
+  wire [                  BD_MTX_OFF_W-1:0] bd_mtx_merge_count_s3;
+  wire [                  BD_MTX_FIXES-1:0] bd_mtx_merge_fix_valid_s3;
+  wire [     BD_MTX_FIXES*BD_MTX_OFF_W-1:0] bd_mtx_merge_fix_word_s3;
+  wire [BD_MTX_FIXES*BD_MTX_FIX_BYTE_W-1:0] bd_mtx_merge_fix_byte_s3;
+  wire [     BD_MTX_FIXES*BD_MTX_FCS_W-1:0] bd_mtx_merge_fcs_s3;
 
   bd_mtx_merge u_merge (
       .clk                      (clk),
@@ -250,7 +300,7 @@ module bd_mtx (
   );
 
   // Word buffer and beats
-  wire [7:0] bd_mtx_fifo_fill;
+  wire [BD_MTX_FIFO_AW+1-1:0] bd_mtx_fifo_fill;
 
   bd_mtx_fifo u_fifo (
       .clk                      (clk),

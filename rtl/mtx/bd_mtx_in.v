@@ -1,50 +1,46 @@
 // MAC transmit input stage
 
 module bd_mtx_in (
-    input  wire          clk,
-    input  wire          rst_n,
-    // client bus
-    input  wire          tx_valid,
-    output reg           tx_ready,
-    input  wire [1023:0] tx_data,
-    input  wire [   7:0] tx_sop,
-    input  wire [   7:0] tx_eop,
-    input  wire [   7:0] tx_err,
-    input  wire [  31:0] tx_empty,
-    input  wire [  23:0] tx_class,
-    input  wire [   7:0] tx_ts_req,
-    input  wire [ 127:0] tx_ts_tag,
-    input  wire [  95:0] bd_llr_seq,
-    input  wire [  15:0] bd_llr_replay,
-    // link state and requests
-    input  wire          link_up,
-    input  wire          bd_cdc_remote_fault,
-    input  wire          bd_llr_abort,
-    input  wire          bd_mtx_space_ok,
-    // beat for the CRC, same cycle
-    output reg           bd_mtx_in_take,
-    output reg  [1023:0] bd_mtx_in_crc_data,
-    output reg  [   7:0] bd_mtx_in_crc_sop,
-    // beat for grouping, next cycle
-    output reg           bd_mtx_in_valid_s1,
-    output reg  [1023:0] bd_mtx_in_data_s1,
-    output reg  [   7:0] bd_mtx_in_use_s1,
-    output reg  [   7:0] bd_mtx_in_sop_s1,
-    output reg  [   7:0] bd_mtx_in_end_s1,
-    output reg  [  15:0] bd_mtx_in_kind_s1,
-    output reg  [  39:0] bd_mtx_in_bytes_s1,
-    output reg  [   7:0] bd_mtx_in_short_s1,
-    output reg  [  15:0] bd_mtx_in_k_s1,
-    output reg  [ 111:0] bd_mtx_in_len_s1,
-    output reg  [  23:0] bd_mtx_in_class_s1,
-    output reg  [  95:0] bd_mtx_in_seq_s1,
-    output reg  [  15:0] bd_mtx_in_replay_s1,
-    output reg  [   7:0] bd_mtx_in_ts_s1,
-    output reg  [ 127:0] bd_mtx_in_tag_s1,
-    output reg  [   7:0] bd_mtx_in_ev_err_s1,
-    output reg  [   7:0] bd_mtx_in_ev_over_s1,
-    output reg  [   7:0] bd_mtx_in_ev_drop_s1,
-    output reg  [   7:0] bd_mtx_in_ev_abort_s1
+    clk,
+    rst_n,
+    tx_valid,
+    tx_ready,
+    tx_data,
+    tx_sop,
+    tx_eop,
+    tx_err,
+    tx_empty,
+    tx_class,
+    tx_ts_req,
+    tx_ts_tag,
+    bd_llr_seq,
+    bd_llr_replay,
+    link_up,
+    bd_cdc_remote_fault,
+    bd_llr_abort,
+    bd_mtx_space_ok,
+    bd_mtx_in_take,
+    bd_mtx_in_crc_data,
+    bd_mtx_in_crc_sop,
+    bd_mtx_in_valid_s1,
+    bd_mtx_in_data_s1,
+    bd_mtx_in_use_s1,
+    bd_mtx_in_sop_s1,
+    bd_mtx_in_end_s1,
+    bd_mtx_in_kind_s1,
+    bd_mtx_in_bytes_s1,
+    bd_mtx_in_short_s1,
+    bd_mtx_in_k_s1,
+    bd_mtx_in_len_s1,
+    bd_mtx_in_class_s1,
+    bd_mtx_in_seq_s1,
+    bd_mtx_in_replay_s1,
+    bd_mtx_in_ts_s1,
+    bd_mtx_in_tag_s1,
+    bd_mtx_in_ev_err_s1,
+    bd_mtx_in_ev_over_s1,
+    bd_mtx_in_ev_drop_s1,
+    bd_mtx_in_ev_abort_s1
 );
 
   // Shared constants: each unit uses only some of them
@@ -52,6 +48,55 @@ module bd_mtx_in (
   `include "bd_defs.vh"
   `include "bd_mtx.vh"
   // verilator lint_on UNUSEDPARAM
+
+  input wire clk;
+  input wire rst_n;
+
+  // client bus
+  input wire tx_valid;
+  output reg tx_ready;
+  input wire [BD_MTX_DATA_W-1:0] tx_data;
+  input wire [BD_MTX_SEGS-1:0] tx_sop;
+  input wire [BD_MTX_SEGS-1:0] tx_eop;
+  input wire [BD_MTX_SEGS-1:0] tx_err;
+  input wire [BD_MTX_EMPTY_W-1:0] tx_empty;
+  input wire [BD_MTX_CLASSES_W-1:0] tx_class;
+  input wire [BD_MTX_SEGS-1:0] tx_ts_req;
+  input wire [BD_MTX_TAGS_W-1:0] tx_ts_tag;
+  input wire [BD_MTX_SEQS_W-1:0] bd_llr_seq;
+  input wire [BD_MTX_REPLAYS_W-1:0] bd_llr_replay;
+
+  // link state and requests
+  input wire link_up;
+  input wire bd_cdc_remote_fault;
+  input wire bd_llr_abort;
+  input wire bd_mtx_space_ok;
+
+  // beat for the CRC, same cycle
+  output reg bd_mtx_in_take;
+  output reg [BD_MTX_DATA_W-1:0] bd_mtx_in_crc_data;
+  output reg [BD_MTX_SEGS-1:0] bd_mtx_in_crc_sop;
+
+  // beat for grouping, next cycle
+  output reg bd_mtx_in_valid_s1;
+  output reg [BD_MTX_DATA_W-1:0] bd_mtx_in_data_s1;
+  output reg [BD_MTX_SEGS-1:0] bd_mtx_in_use_s1;
+  output reg [BD_MTX_SEGS-1:0] bd_mtx_in_sop_s1;
+  output reg [BD_MTX_SEGS-1:0] bd_mtx_in_end_s1;
+  output reg [BD_MTX_SEGS*BD_MTX_KIND_W-1:0] bd_mtx_in_kind_s1;
+  output reg [BD_MTX_SEGS*BD_MTX_BYTES_W-1:0] bd_mtx_in_bytes_s1;
+  output reg [BD_MTX_SEGS-1:0] bd_mtx_in_short_s1;
+  output reg [BD_MTX_SEGS*BD_MTX_K_W-1:0] bd_mtx_in_k_s1;
+  output reg [BD_MTX_LENS_W-1:0] bd_mtx_in_len_s1;
+  output reg [BD_MTX_CLASSES_W-1:0] bd_mtx_in_class_s1;
+  output reg [BD_MTX_SEQS_W-1:0] bd_mtx_in_seq_s1;
+  output reg [BD_MTX_REPLAYS_W-1:0] bd_mtx_in_replay_s1;
+  output reg [BD_MTX_SEGS-1:0] bd_mtx_in_ts_s1;
+  output reg [BD_MTX_TAGS_W-1:0] bd_mtx_in_tag_s1;
+  output reg [BD_MTX_SEGS-1:0] bd_mtx_in_ev_err_s1;
+  output reg [BD_MTX_SEGS-1:0] bd_mtx_in_ev_over_s1;
+  output reg [BD_MTX_SEGS-1:0] bd_mtx_in_ev_drop_s1;
+  output reg [BD_MTX_SEGS-1:0] bd_mtx_in_ev_abort_s1;
 
   // Input buffer
   reg  [BD_MTX_BEAT_W-1:0] buf_mem        [0:BD_MTX_INBUF_DEPTH-1];

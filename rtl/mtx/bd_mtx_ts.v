@@ -1,21 +1,18 @@
 // MAC transmit time stamps
 
 module bd_mtx_ts (
-    input  wire        clk,
-    input  wire        rst_n,
-    // tags in start order
-    input  wire [ 1:0] bd_mtx_group_tag_push,
-    input  wire [35:0] bd_mtx_group_tag,
-    // fires from the encoder
-    input  wire [ 1:0] bd_fenc_ts_fire,
-    input  wire [79:0] time_now,
-    input  wire [31:0] time_incr,
-    // report
-    output reg         txts_valid,
-    output reg  [15:0] txts_tag,
-    output reg  [79:0] txts_time,
-    output reg  [ 1:0] txts_replay,
-    output reg         bd_mtx_ev_ts_lost
+    clk,
+    rst_n,
+    bd_mtx_group_tag_push,
+    bd_mtx_group_tag,
+    bd_fenc_ts_fire,
+    time_now,
+    time_incr,
+    txts_valid,
+    txts_tag,
+    txts_time,
+    txts_replay,
+    bd_mtx_ev_ts_lost
 );
 
   // Shared constants: each unit uses only some of them
@@ -24,6 +21,25 @@ module bd_mtx_ts (
   `include "bd_mtx.vh"
   `include "bd_lane.vh"
   // verilator lint_on UNUSEDPARAM
+
+  input wire clk;
+  input wire rst_n;
+
+  // tags in start order
+  input wire [BD_MTX_FIXES-1:0] bd_mtx_group_tag_push;
+  input wire [BD_MTX_FIXES*BD_MTX_TAG_ENTRY_W-1:0] bd_mtx_group_tag;
+
+  // fires from the encoder
+  input wire [BD_MTX_FIRE_W-1:0] bd_fenc_ts_fire;
+  input wire [BD_MTX_TIME_W-1:0] time_now;
+  input wire [BD_MTX_INCR_W-1:0] time_incr;
+
+  // report
+  output reg txts_valid;
+  output reg [BD_MTX_TAG_W-1:0] txts_tag;
+  output reg [BD_MTX_TIME_W-1:0] txts_time;
+  output reg [BD_REPLAY_W-1:0] txts_replay;
+  output reg bd_mtx_ev_ts_lost;
 
   // Tag queue
   reg [17:0] tag_mem[0:BD_MTX_TAG_DEPTH-1];

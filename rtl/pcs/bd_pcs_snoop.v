@@ -57,8 +57,29 @@ module bd_pcs_snoop (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [9:0] base_step = base + LINE_SYMS;
   wire [7:0] phase = base_now[9:2];
-  wire [BD_PCS_SNOOP_ENTRY_W-1:0] entry = TABLE[phase*BD_PCS_SNOOP_ENTRY_W+:BD_PCS_SNOOP_ENTRY_W];
   wire line_ok = bd_fsyn_raw_valid && bd_lane_rx_align && (base_ok || bd_fsyn_raw_cw_start);
+
+  // Look up each entry bit in its own column of the table. A column is a
+  // small ROM that synthesis builds as logic, where the whole table would be
+  // one ROM above the flow's memory limit.
+  function automatic [255:0] table_column;
+    input integer column;
+    integer row;
+    begin
+      table_column = 256'd0;
+      for (row = 0; row < BD_PCS_SNOOP_PHASES; row = row + 1)
+      table_column[row] = TABLE[row*BD_PCS_SNOOP_ENTRY_W+column];
+    end
+  endfunction
+
+  wire [BD_PCS_SNOOP_ENTRY_W-1:0] entry;
+  genvar column;
+  generate
+    for (column = 0; column < BD_PCS_SNOOP_ENTRY_W; column = column + 1) begin : g_column
+      localparam [255:0] COLUMN = table_column(column);
+      assign entry[column] = COLUMN[phase];
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
