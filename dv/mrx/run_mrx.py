@@ -41,7 +41,8 @@ def frame_stream(rng, count, kinds):
             fb = good_frame(rng, 9216)
         else:
             fb = good_frame(rng, rng.randint(64, 400))
-        fw = T.frame_words(fb, seq=rng.getrandbits(12), cls=rng.randrange(8))
+        fw = T.frame_words(fb, seq=rng.getrandbits(12), cls=rng.randrange(8),
+                           replay=rng.randrange(4))
         if kind == 'abort':
             cut = rng.randint(1, len(fw) - 1)
             fw = fw[:cut] + [(T.ctrl_word(T.T_ABORT), 1)]
@@ -194,8 +195,8 @@ def run_case(name, cfg, simv, workdir, seed):
         if g['status'] != e['status']:
             errors.append('status %d, expected %d at cycle %d' %
                           (g['status'], e['status'], g['end_cycle']))
-        if g['cls'] != e['cls'] or g['seq'] != e['seq']:
-            errors.append('class or sequence differs at cycle %d' % g['cycle'])
+        if g['cls'] != e['cls'] or g['seq'] != e['seq'] or g['replay'] != e['replay']:
+            errors.append('class, sequence or replay count differs at cycle %d' % g['cycle'])
         if e.get('stamp'):
             if g['stamp'] != e['time'] & ((1 << 80) - 1):
                 errors.append('RX stamp %s, expected %x at cycle %d' %

@@ -56,9 +56,9 @@ def line_frame(data):
     return padded + zlib.crc32(padded).to_bytes(4, 'little')
 
 
-def frame_words(fbytes, seq=0, cls=0):
+def frame_words(fbytes, seq=0, cls=0, replay=0):
     """START, data words, TERMn for a frame that already holds its FCS."""
-    words = [(start_word(seq, cls), 1)]
+    words = [(start_word(seq, cls, replay), 1)]
     full = len(fbytes) // 8
     for i in range(full):
         words.append((int.from_bytes(fbytes[8 * i:8 * i + 8], 'little'), 0))

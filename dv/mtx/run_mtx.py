@@ -248,10 +248,11 @@ def run_case(name, cfg, simv, workdir, seed):
                sum(1 for f in frames if f.oversize)]
         if ev != exp:
             errors.append('statistics events %s, expected %s' % (ev, exp))
+        # Every frame that ends takes a size bin, whatever its status
         got_bins = [sum((int(s[6], 16) >> (2 * b)) & 3 for s in rec['S']) for b in range(7)]
-        if got_bins != size_bins([max(len(f.data), 60) + 4 for f in good]):
-            errors.append('size bins %s, expected %s' %
-                          (got_bins, size_bins([max(len(f.data), 60) + 4 for f in good])))
+        exp_bins = size_bins([f.dic_len() for f in frames])
+        if got_bins != exp_bins:
+            errors.append('size bins %s, expected %s' % (got_bins, exp_bins))
 
     # Latency from accept to the START word
     acc = {}

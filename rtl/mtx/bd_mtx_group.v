@@ -356,7 +356,16 @@ module bd_mtx_group (
     end
   end
 
-  // Statistics of the ends
+  // Statistics of the ends. Every end but an abort takes a size bin, because
+  // an aborted frame is sent again.
+  wire [SEGS-1:0] abort_end;
+  genvar a;
+  generate
+    for (a = 0; a < SEGS; a = a + 1) begin : g_abort_end
+      assign abort_end[a] = bd_mtx_in_kind_s1[BD_MTX_KIND_W*a+:BD_MTX_KIND_W] == BD_MTX_END_ABORT;
+    end
+  endgenerate
+  wire [SEGS-1:0] binned_c = end_c & ~abort_end;
   reg [BD_MTX_LEN_W-1:0] flen_lo;
   reg [BD_MTX_LEN_W-1:0] flen_hi;
   reg [BD_MTX_EV_BINS_W-1:0] bins_c;
@@ -384,7 +393,7 @@ module bd_mtx_group (
       abort_c = abort_c + {1'b0, end_c[s] & bd_mtx_in_ev_abort_s1[s]};
       drop_c = drop_c + {1'b0, bd_mtx_in_valid_s1 & bd_mtx_in_ev_drop_s1[s]};
       for (bin = 0; bin < BD_MTX_BINS; bin = bin + 1) begin
-        bins_c[2*bin+:2] = bins_c[2*bin+:2] + {1'b0, term_c[s] & bin_c[BD_MTX_BINS*s+bin]};
+        bins_c[2*bin+:2] = bins_c[2*bin+:2] + {1'b0, binned_c[s] & bin_c[BD_MTX_BINS*s+bin]};
       end
     end
   end
