@@ -119,14 +119,14 @@ plan, and the table names the test or run that covers it.
      - deadlock
      - After a core reset the RX client bus first sends an end mark with error
        status; the drained inputs are sampled only after it.
-     - ``make model``; credit unit not built yet
+     - ``make model``; ``test-llr`` (``reset_rx``, ``m2``); ``test-cbf`` (``reset``); top-level ``credit_reset_core`` (fails, see the known issues)
    * - R3
      - The replayed copy of a lost frame is lost again. The receiver repeats the
        NACK with the old loss event number, which the sender ignores, and only the
        no-progress timeout recovers.
      - missed requirement
      - Every uncorrectable codeword and every timer resend opens a new loss event.
-     - ``make model``; retry unit not built yet
+     - ``make model``; ``test-llr`` (``r3``); top-level ``lost_replay`` (fails, see the known issues)
    * - R4
      - The lanes stick at zero for a few codewords in mid-frame. The all-zero word
        is a valid codeword, so nothing is poisoned, and the frame ends with an
@@ -139,10 +139,10 @@ plan, and the table names the test or run that covers it.
      - TX and RX stamps of a replayed frame belong to different transmissions.
      - wrong time stamps
      - A replay count in the START word is reported with both stamps.
-     - retry unit not built yet
+     - ``test-llr`` (``r5``); top-level ``retry_stamps`` (fails, see the known issues)
    * - R6
      - One symbol error in a NACK word sends the NACK through the corrected path,
        and the replay misses its 48-cycle limit.
      - missed requirement
      - The NACK is repeated in word 1 of 32 successive blocks.
-     - ``test-pcs`` (NACK copies, all-corrupted copies ignored); retry unit not built yet
+     - ``test-pcs`` (NACK copies, all-corrupted copies ignored); ``test-llr`` (``r6``); top-level ``nack_symbol`` (fails, see the known issues)

@@ -1016,10 +1016,8 @@ Every other address is unmapped. The status registers show the inputs of the
 cycle before the sample cycle (see `Interrupt`_), and their reset value is what
 they show while the RX domain reports nothing.
 
-The credit registers (``CTRL.CREDIT_EN``, ``CBF_TX_BUF``, ``CBF_RX_BUF``) can be
-written and read back, but the credit unit is not built yet, so they have no
-effect in this release. ``CBF_DEADLINE`` applies to the messages of the retry
-unit.
+``CBF_DEADLINE`` applies to every message of the retry unit, not only to credit
+counts.
 
 Register fields
 ~~~~~~~~~~~~~~~
@@ -1056,7 +1054,7 @@ Register fields
    * - 5
      - CREDIT_EN
      - 0
-     - Credit flow control (no effect yet).
+     - Credit flow control.
 
 .. list-table:: LANE_CFG (0x044)
    :header-rows: 1

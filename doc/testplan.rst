@@ -464,8 +464,8 @@ on a lock.
        ``prbs``, ``marker_max_skew``, ``inject``, ``tx_latency``, ``skew_over``,
        ``markers_15``, ``fcs_pair``, ``stuck_zero``, ``poison_no_retry``
      - Run in CI. They cover use cases 1 to 4 at N = 4 or 16 and finish in 80
-       to 110 seconds with five or six in parallel. Retry is not built yet, so
-       use case 2 is covered as far as poisoning and the decoder counters.
+       to 110 seconds with five or six in parallel. With retry off, use case 2
+       is covered as far as poisoning and the decoder counters.
    * - ``make test-top-long``
      - ``throughput_64``, ``throughput_jumbo``, ``throughput_mixed``
      - Not in CI. At N = 8,192 lock alone takes 89,000 to 134,000 cycles and a
