@@ -988,6 +988,7 @@ module tb_cbf;
     now++;
     if (!rst_n) begin
       if (tx_ready && now > 1) fail("tx_ready is high in reset");
+      if (bd_cbf_tx_valid && now > 1) fail("bd_cbf_tx_valid is high in reset");
       if (!in_reset) enter_reset();
       return;
     end
