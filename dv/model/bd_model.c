@@ -1854,14 +1854,14 @@ static void check_rx_retry(struct link *lk, int dir, int status)
             if (status == ST_OK && same && want == ST_OK && !lf->damaged) {
                 lk->rx_ok++;
                 client_order(lk, dir, lf);
-                delivered(lk, lf, len);
+                delivered(lk, lf, len, status);
                 return;
             }
             if (status == ST_OK && same) {
                 snprintf(text, sizeof(text), "line frame %d hit by an uncorrectable codeword delivered as OK", lk->rx_ptr);
                 report(lk, dir, text);
                 lk->rx_errors++;
-                delivered(lk, lf, len);
+                delivered(lk, lf, len, status);
                 return;
             }
             if (status != ST_OK) {
@@ -1874,7 +1874,7 @@ static void check_rx_retry(struct link *lk, int dir, int status)
                     lk->rx_bad_status++;
                     lk->rx_retry += status == ST_RETRY;
                 }
-                delivered(lk, lf, len);
+                delivered(lk, lf, len, status);
                 return;
             }
             lk->rx_ptr++;
@@ -1901,7 +1901,7 @@ static void check_rx_retry(struct link *lk, int dir, int status)
             lk->rx_bad_status += status != ST_OK;
             client_order(lk, dir, lf);
         }
-        delivered(lk, lf, len);
+        delivered(lk, lf, len, status);
         return;
     }
     if (status != ST_OK && lk->garble) {
