@@ -60,6 +60,9 @@ CASES = {
                     repeat=True),
     'rate64_n16': dict(count=4, sizes=sizes_uniform(60, 60), valid=100, mk=4, cycles=40000,
                        repeat=True),
+    'abort_replay': dict(count=300, sizes=sizes_uniform(2000, 9212), err=0, ts=0, over=0,
+                         valid=100, slot=0, gap=0, mk=13, cycles=200000, abort=True,
+                         replay=True),
 }
 
 
@@ -97,6 +100,8 @@ def run_case(name, cfg, simv, workdir, seed):
         args += ['+down_from=4000', '+down_to=6000']
     if cfg.get('abort'):
         args += ['+abort_at=3000']
+    if cfg.get('replay'):
+        args += ['+abort_replay=1']
     # Count a simulator that stops early, on an assertion or $fatal, as a failed case
     proc = subprocess.run(args, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     if proc.returncode != 0:
@@ -157,6 +162,21 @@ def run_case(name, cfg, simv, workdir, seed):
         if len(second) != len(frames) - resume_frame_of(frames, resume):
             errors.append('after reset %d frames, expected %d' %
                           (len(second), len(frames) - resume_frame_of(frames, resume)))
+    elif cfg.get('replay'):
+        # One frame is cut by ABORT and sent again whole right after it
+        aborted = [i for i, g in enumerate(got) if g['end'] == ref.T_ABORT]
+        if len(aborted) != 1:
+            errors.append('%d frames ended by ABORT, expected 1' % len(aborted))
+            pairs = []
+        else:
+            a = aborted[0]
+            cut = got[a]
+            if cut['bytes'] != frames[a].data[:len(cut['bytes'])]:
+                errors.append('aborted frame data differs')
+            pairs = list(zip(got[:a], frames[:a])) + list(zip(got[a + 1:], frames[a:]))
+            if len(got) != len(frames) + 1:
+                errors.append('%d frames with the aborted one, expected %d' %
+                              (len(got), len(frames) + 1))
     elif cfg.get('abort'):
         # One frame is cut by ABORT and the next client frame follows it
         aborted = [i for i, g in enumerate(got) if g['end'] == ref.T_ABORT]

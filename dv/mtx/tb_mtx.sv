@@ -38,6 +38,9 @@ module tb_mtx;
   reg [1:0] bd_fenc_ts_fire;
   reg llr_abort;
   integer abort_at;
+  integer abort_replay;
+  integer open_beat;
+  reg open_frame;
 
   wire bd_mtx_beat_valid;
   wire [1023:0] bd_mtx_beat;
@@ -129,6 +132,7 @@ module tb_mtx;
     if (!$value$plusargs("down_to=%d", down_to)) down_to = -1;
     if (!$value$plusargs("repeat=%d", repeat_on)) repeat_on = 0;
     if (!$value$plusargs("abort_at=%d", abort_at)) abort_at = -1;
+    if (!$value$plusargs("abort_replay=%d", abort_replay)) abort_replay = 0;
     drain = 3000;
     $readmemh(file_name, beats, 0, n_beats - 1);
     if (!$value$plusargs("out=%s", file_name)) $fatal(1, "no +out");
@@ -148,6 +152,11 @@ module tb_mtx;
                                               (($urandom % 100) < valid_pct);
     if (reset_at > 0 && cycle >= reset_at && cycle <= reset_at + 5) begin
       bi <= resume_beat;
+      tx_valid <= 1'b0;
+    end
+    // Act as the retry unit: no beat with the abort pulse, then the open frame again
+    if (abort_replay != 0 && cycle == abort_at && open_frame) begin
+      bi <= open_beat;
       tx_valid <= 1'b0;
     end
     // schedule
@@ -191,6 +200,26 @@ module tb_mtx;
 
   // Leave time to drain after the last beat
   always @(posedge clk) if (bi >= n_beats && drain > 0) drain <= drain - 1;
+
+  // Track the beat that holds the start of the open client frame
+  integer seg;
+  reg open_next;
+  integer open_beat_next;
+  always @(posedge clk) begin
+    open_next = open_frame;
+    open_beat_next = open_beat;
+    if (tx_valid && tx_ready) begin
+      for (seg = 0; seg < 8; seg = seg + 1) begin
+        if (cur[1032+seg]) open_next = 1'b0;
+        if (cur[1024+seg]) begin
+          open_next = 1'b1;
+          open_beat_next = bi;
+        end
+      end
+    end
+    open_frame <= rst_n && open_next;
+    open_beat  <= open_beat_next;
+  end
 
   // Fire time stamps a fixed delay after the marked beat
   always @(posedge clk) begin
@@ -247,6 +276,8 @@ module tb_mtx;
     time_incr = 32'h0002_5A5A;
     bd_fenc_ts_fire = 2'd0;
     llr_abort = 1'b0;
+    open_frame = 1'b0;
+    open_beat = 0;
     req_d1 = 1'b0;
     req_d2 = 1'b0;
     slot_d1 = 1'b0;

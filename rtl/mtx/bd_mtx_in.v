@@ -123,11 +123,22 @@ module bd_mtx_in (
     tx_sop,
     tx_data
   };
+  // Abort of the open frame. The pulse comes in a cycle without a client beat, so
+  // it follows exactly the beats buffered at that time. Once those are through,
+  // an abort-only beat ends the open frame and holds back everything behind it.
+  reg          f_in;
+  reg          f_abort;
+  reg  [  1:0] abort_wait;
+  wire         abort_due = f_abort | bd_llr_abort;
+  wire [  1:0] abort_ahead = bd_llr_abort ? buf_count : abort_wait;
+  wire         abort_block = abort_due & (abort_ahead == 2'd0) & f_in;
+  wire         abort_go = abort_block & bd_mtx_space_ok;
+
   assign accept = tx_valid & tx_ready;
   assign from_buf = (buf_count != 2'd0);
   assign sel_beat = from_buf ? buf_mem[buf_head] : live_beat;
-  assign pop = from_buf & bd_mtx_space_ok;
-  assign push = accept & ~(~from_buf & bd_mtx_space_ok);
+  assign pop = from_buf & bd_mtx_space_ok & ~abort_block;
+  assign push = accept & ~(~from_buf & bd_mtx_space_ok & ~abort_block);
   assign buf_count_next = buf_count + {1'b0, push} - {1'b0, pop};
 
   // Unpack the selected beat
@@ -141,7 +152,7 @@ module bd_mtx_in (
   wire    [ 127:0] sel_tag = sel_beat[1239:1112];
   wire    [  95:0] sel_seq = sel_beat[1335:1240];
   wire    [  15:0] sel_replay = sel_beat[1351:1336];
-  wire             sel_valid = (from_buf | accept) & bd_mtx_space_ok;
+  wire             sel_valid = (from_buf | accept) & bd_mtx_space_ok & ~abort_block;
 
   // Track link state and client frame position
   reg              link_ok;
@@ -183,16 +194,13 @@ module bd_mtx_in (
 
   // Frame state
   reg     [BD_MTX_SEG_CNT_W-1:0] f_cnt;
-  reg                            f_in;
   reg                            f_drop;
   reg                            f_err;
-  reg                            f_abort;
 
   reg     [BD_MTX_SEG_CNT_W-1:0] cnt_n;
   reg                            in_n;
   reg                            drop_n;
   reg                            err_n;
-  reg                            abort_n;
   reg                            starting;
   reg     [                 4:0] seg_bytes;
   reg     [    BD_MTX_LEN_W-1:0] total;
@@ -224,9 +232,8 @@ module bd_mtx_in (
     first      = 4'd0;
     k          = f_cnt;
     in_n       = f_in;
-    drop_n     = f_drop;
+    drop_n     = f_drop & ~(abort_due & (abort_ahead == 2'd0));
     err_n      = f_err;
-    abort_n    = f_abort | bd_llr_abort;
     use_c      = 8'd0;
     sop_c      = 8'd0;
     end_c      = 8'd0;
@@ -276,13 +283,6 @@ module bd_mtx_in (
               ev_drop_c[s] = 1'b1;
               in_n = 1'b0;
               drop_n = ~sel_eop[s];
-            end else if (~starting & abort_n) begin
-              end_c[s] = 1'b1;
-              kind_c[2*s+:2] = BD_MTX_END_ABORT;
-              ev_abort_c[s] = 1'b1;
-              abort_n = 1'b0;
-              in_n = 1'b0;
-              drop_n = ~sel_eop[s];
             end else if ((k > BD_MTX_MAX_SEGS) || ((k == BD_MTX_MAX_SEGS) &&
                                                    (seg_bytes > BD_MTX_MAX_BYTES))) begin
               end_c[s] = 1'b1;
@@ -300,16 +300,28 @@ module bd_mtx_in (
         end
       end
     end
-    // Carry the count of an open frame, and drop an abort with nothing to cut
+    // Carry the count of an open frame
     if (sel_valid) cnt_n = base + {{(BD_MTX_SEG_CNT_W - 4) {1'b0}}, 4'd8 - first};
-    abort_n = abort_n & in_n;
+
+    // End the open frame in segment 0 with no data bytes
+    if (abort_go) begin
+      use_c[0] = 1'b1;
+      end_c[0] = 1'b1;
+      kind_c[1:0] = BD_MTX_END_ABORT;
+      bytes_c[4:0] = 5'd0;
+      k_c[1:0] = f_cnt[1:0];
+      len_c[BD_MTX_LEN_W-1:0] = {f_cnt, 4'd0};
+      ev_abort_c[0] = 1'b1;
+      in_n = 1'b0;
+      drop_n = 1'b0;
+    end
   end
 
   // Clear bytes past the end and invert the first four for the CRC. The
   // inversion stands for the all-ones initial value, so every segment CRC
   // can start from zero and trailing zero fill can be removed afterwards.
   always @(*) begin
-    data_c = sel_data;
+    data_c = abort_go ? {BD_MTX_DATA_W{1'b0}} : sel_data;
     for (s = 0; s < BD_MTX_SEGS; s = s + 1) begin
       for (b = 0; b < BD_MTX_SEG_BYTES; b = b + 1) begin
         if (end_c[s] && (b >= bytes_c[5*s+:5])) data_c[8*(BD_MTX_SEG_BYTES*s+b)+:8] = 8'd0;
@@ -319,7 +331,7 @@ module bd_mtx_in (
     for (s = 0; s < BD_MTX_SEGS; s = s + 1) begin
       if (sop_c[s]) crc_c[BD_MTX_SEG_W*s+:32] = ~data_c[BD_MTX_SEG_W*s+:32];
     end
-    bd_mtx_in_take    = sel_valid;
+    bd_mtx_in_take    = sel_valid | abort_go;
     bd_mtx_in_crc_data = crc_c;
     bd_mtx_in_crc_sop = sop_c;
   end
@@ -331,6 +343,7 @@ module bd_mtx_in (
       f_drop                <= 1'b0;
       f_err                 <= 1'b0;
       f_abort               <= 1'b0;
+      abort_wait            <= 2'd0;
       bd_mtx_in_valid_s1    <= 1'b0;
       bd_mtx_in_use_s1      <= 8'd0;
       bd_mtx_in_sop_s1      <= 8'd0;
@@ -354,8 +367,9 @@ module bd_mtx_in (
       f_in                  <= in_n;
       f_drop                <= drop_n;
       f_err                 <= err_n;
-      f_abort               <= abort_n;
-      bd_mtx_in_valid_s1    <= sel_valid;
+      f_abort               <= abort_due & ~abort_go & ~((abort_ahead == 2'd0) & ~f_in);
+      abort_wait            <= abort_ahead - {1'b0, pop & (abort_ahead != 2'd0)};
+      bd_mtx_in_valid_s1    <= sel_valid | abort_go;
       bd_mtx_in_use_s1      <= use_c;
       bd_mtx_in_sop_s1      <= sop_c;
       bd_mtx_in_end_s1      <= end_c;
