@@ -184,7 +184,11 @@ after a drop always starts a new session, even when a reset sender repeats an
 old epoch.
 
 A link drop is any of: local fault, remote fault, or an INIT with a new epoch
-while the session is up. On a drop both directions stop. Frames not yet
+while the session is up in both directions. An INIT with a new epoch that
+arrives while the sender still waits for its INIT_ACK, or before the first INIT
+of the partner, only starts a new receive session. Otherwise the INIT sent after
+one end's drop would drop the other end in turn, and the two ends would restart
+each other during bring-up. On a drop both directions stop. Frames not yet
 acknowledged are discarded and never sent after the new INIT, so retry delivers
 at most once across a drop. A frame that the sender has open toward the MAC is
 ended with ABORT. A frame open on the RX client bus is delivered to its end and
@@ -275,7 +279,10 @@ The rules below are the ones the pipeline model checked.
        is low from t + 1.
    * - t + 1
      - If a frame is open toward the MAC it is ended with ABORT
-       (``bd_llr_abort``). The read pointer and start segment are loaded from
+       (``bd_llr_abort``). No beat is presented in this cycle. The MAC ends the
+       open frame with an ABORT word of its own, after the beats it still
+       buffers, so the first replay beat starts a new frame. The read pointer
+       and start segment are loaded from
        the table and the first replay beat is read. A NACK in this cycle
        restarts the sequence.
    * - t + 2

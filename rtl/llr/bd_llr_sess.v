@@ -63,12 +63,17 @@ module bd_llr_sess (
   reg link_seen;
   reg retry_seen;
 
-  // Drops: link lost, retry switched off, or a new INIT while the receive session is up
+  // Drops: link lost, retry switched off, or a new INIT while the send session is up
   wire want = retry_on && link_ok;
   wire init_new = init_valid && (!rx_up || (init_epoch != rx_epoch));
   wire link_fall = link_seen && !link_ok;
   wire link_rise = !link_seen && link_ok;
-  wire init_drop = retry_on && link_ok && rx_up && init_valid && (init_epoch != rx_epoch);
+
+  // Drop only when both directions are up. A new epoch that arrives while this end
+  // still waits for INIT_ACK, or before its first INIT, only starts the receiver.
+  // Dropping there would bump the local epoch, which the partner would take as a
+  // new session in turn, so the two ends would restart each other during bring-up.
+  wire init_drop = retry_on && link_ok && tx_up && rx_up && init_valid && (init_epoch != rx_epoch);
 
   assign drop  = link_fall || (retry_seen && !retry_on) || init_drop;
   assign tx_up = (tx_state == BD_LLR_TX_UP);
