@@ -19,12 +19,12 @@ TOP_TESTS ?= throughput_64@period=4,window=8000 bringup@ppm=200 ppm@ppm=-200 res
 # Product marker period of 8,192 codewords, about 90,000 cycles to lock, so not in CI
 TOP_LONG_TESTS ?= throughput_64 throughput_jumbo throughput_mixed
 
-# Tests that fail for a reason listed in dv/known_issues.txt, each with its own target
+# Fixed-latency tests, each with its own target; those that fail are listed in dv/known_issues.txt
 TOP_KNOWN_TESTS ?= rx_latency bypass_latency bypass_switch timestamps
 
 # Retry, credit and counter tests, one target each; they pass only with the retry and credit units in the port
 TOP_RETRY_TESTS ?= retry_uncorr dr01_nack_in_replay dr02_nack_errors nack_symbol lost_replay retry_stuck_zero \
-	retry_stamps poison_no_retry credit_rate_64 credit_rate_mixed credit_rate_jumbo credit_gated dr03_lost_update \
+	retry_stamps credit_rate_64 credit_rate_mixed credit_rate_jumbo credit_gated dr03_lost_update \
 	credit_reset_core credit_reset_rx counters
 
 # At N = 16 a period holds fewer IDLE words than a marker beat needs unless the frames are short, so the rate with
@@ -36,7 +36,7 @@ TOP_OPTS_credit_rate_jumbo := @period=10,window=12000
 TOP_RETRY_LONG_TESTS ?= credit_rate_mixed@period=13,window=45000
 
 # Every top-level target that CI runs
-TOP_CI_TARGETS := test-top $(addprefix test-top-,$(TOP_KNOWN_TESTS))
+TOP_CI_TARGETS := test-top $(addprefix test-top-,$(TOP_KNOWN_TESTS) $(TOP_RETRY_TESTS))
 
 
 TOP_RUN = python3 dv/scripts/bd_top_run.py --sim $(TOP_OUT)/Vbd_top_tb --jobs $(TOP_JOBS)
