@@ -353,8 +353,12 @@ Sending
 Every class is closed after reset and again whenever the sender's session
 starts (INIT_ACK received). A class opens when its first credit count of the
 session arrives. Counts are taken while the session is up, and from the beat
-that carries the INIT_ACK only those that follow it. The credit held by class c is CBF_TX_BUF[c] less the units in
-flight, which are the units charged less the last released count received.
+that carries the INIT_ACK only those that follow it. Each count is delayed by
+two cycles before this decision, because the retry unit registers the receive
+path's messages and raises its session flag two cycles after the INIT_ACK beat.
+Both units must keep that delay equal. The credit held by class c is
+CBF_TX_BUF[c] less the units in flight, which are the units charged less the
+last released count received.
 
 A frame of class c may start only while class c is open and holds at least 36
 units. A second start of the same class in one beat needs 72 units. A frame
