@@ -6,16 +6,17 @@ error correction over eight 53.125 Gb/s lanes. The receive path has a fixed
 latency that does not depend on the number of corrected symbols.
 
 ```
-           clk_core                                          |  clk_rx
-client TX ─> mtx ─> pcs tx ─> lane tx ─> fenc ─> lane stripe ─> lane_tx[8 x 125]
-  (1,024-bit         words    markers    RS        PRBS31, error injection
-  segmented bus)     blocks   schedule   encoder
-                     scrambler
-                                                             |
-client RX <─ mrx <─ cdc <──── pcs rx <─ fcor <─ fkes <─ fsyn <─ lane rx <─ lane_rx[8 x 125]
-  (no ready)  FCS   async    descramble Chien   key eq. syndromes lock, deskew,
-              check FIFO     decode     Forney  solver  buffer    reorder
-                                                             |
+           clk_core                                                        |  clk_rx
+client TX ─> cbf ─> llr ─> mtx ─> pcs tx ─> lane tx ─> fenc ─> lane stripe ─> lane_tx[8 x 125]
+  (1,024-bit credit  retry  MAC    words    markers    RS      PRBS31, error injection
+  segmented gates   replay  CRC    blocks   schedule   encoder
+  bus)              buffer         scrambler
+                                                                           |
+client RX <─ llr <─ mrx <─ cdc <──── pcs rx <─ fcor <─ fkes <─ fsyn <─ lane rx <─ lane_rx[8 x 125]
+  (no ready) seq.   FCS   async    descramble Chien   key eq. syndromes lock, deskew,
+             check  check FIFO     decode     Forney  solver  buffer    reorder
+       cbf counts delivered and released units; llr sends ACK, NACK, INIT and credit messages
+                                                                           |
 APB4 ─> csr (registers, statistics, time counter, irq) reaches every unit
 ```
 
@@ -33,8 +34,18 @@ APB4 ─> csr (registers, statistics, time counter, irq) reaches every unit
 - Eight lanes with alignment markers, BIP-8, lane reorder, deskew of up to 32
   cycles, PRBS31 and symbol error injection.
 - Local and remote fault signalling.
-- APB4 registers with RMON-style statistics, interrupts and a 64-bit nanosecond
-  time counter. Two-step TX and RX time stamps.
+- Link-level retry: go-back-N with 12-bit sequence numbers, a 128 KiB replay
+  buffer in one-port SRAM macros, cumulative and coalesced ACKs, NACKs with
+  loss-event numbers taken from both the raw and the corrected stream,
+  duplicate discard, timeout and INIT handshake. Retry at the top level is not
+  yet reliable (see known issues).
+- Credit flow control over eight classes in 256-byte units, with per-class
+  gating of the client bus, cumulative counts and release from the client's
+  buffer. Credit at the top level does not yet reach full rate (see known
+  issues).
+- APB4 registers with RMON-style statistics, unit event counters, interrupts
+  with mask and write-one-to-clear, and a 64-bit nanosecond time counter.
+  Two-step TX and RX time stamps with the replay count of the stamped copy.
 
 The line format is in `doc/specification.rst`, the ports and registers in
 `doc/interface.rst`, and the retry and credit protocol in `doc/retry.rst`. The C
@@ -54,7 +65,7 @@ It runs these targets:
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the port, and Verilator on the 20-symbol layout builds |
 | `make elab` | Yosys reads the whole port and refuses latches, loops, undriven and multiply driven nets |
-| `make test` | unit testbenches and the two-port top-level testbench, with random initial state |
+| `make test` | unit testbenches (including `test-llr` and `test-cbf`) and the two-port top-level testbench, with random initial state |
 | `make formal` | SymbiYosys proofs of the lane lock state machine and the crossing pointers |
 | `make mutants` | the joined rows of the mutant table `dv/mutants/mutants.tsv` |
 
