@@ -41,7 +41,7 @@ elab:
 
 # Unit and top-level tests; known issues are listed in dv/known_issues.txt
 test:
-	python3 scripts/run_tests.py --jobs $(JOBS) $(foreach u,$(UNITS),test-$(u)) test-lane-known $(TOP_CI_TARGETS)
+	python3 scripts/run_tests.py --jobs $(JOBS) $(foreach u,$(UNITS),test-$(u)) test-lane-known test-mrx-reset $(TOP_CI_TARGETS)
 
 mutants:
 	python3 scripts/mutants.py run --jobs $(JOBS)

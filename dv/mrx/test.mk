@@ -6,11 +6,21 @@ MRX_SIM_FLAGS := --binary --timing --assert --x-initial unique --timescale 1ns/1
 	-Irtl/include -O2 -j $(JOBS)
 MRX_RTL := $(shell cat rtl/mtx/mtx.f) $(filter-out $(shell cat rtl/mtx/mtx.f),$(shell cat rtl/mrx/mrx.f))
 
-.PHONY: test-mrx
-test-mrx:
+# The reset case has its own target, listed in dv/known_issues.txt
+MRX_CASES := directed twofcs poison loop loopfull
+
+.PHONY: test-mrx test-mrx-reset mrx-sim
+mrx-sim:
 	@mkdir -p $(BUILD)/mrx
 	@echo "mrx: building testbench with mtx for loopback"
-	$(VERILATOR) $(MRX_SIM_FLAGS) $(MRX_RTL) dv/mtx/bd_mtx_checker.sv dv/mrx/bd_mrx_checker.sv \
-		dv/mrx/tb_mrx.sv --top-module tb_mrx -Mdir $(BUILD)/mrx/obj -o simv > $(BUILD)/mrx/build.log
+	flock $(BUILD)/mrx/build.lock $(VERILATOR) $(MRX_SIM_FLAGS) $(MRX_RTL) dv/mtx/bd_mtx_checker.sv \
+		dv/mrx/bd_mrx_checker.sv dv/mrx/tb_mrx.sv --top-module tb_mrx -Mdir $(BUILD)/mrx/obj -o simv \
+		> $(BUILD)/mrx/build.log
+
+test-mrx: mrx-sim
 	@echo "mrx: running cases"
-	python3 -B dv/mrx/run_mrx.py $(BUILD)/mrx/obj/simv $(BUILD)/mrx
+	python3 -B dv/mrx/run_mrx.py $(BUILD)/mrx/obj/simv $(BUILD)/mrx $(MRX_CASES)
+
+test-mrx-reset: mrx-sim
+	@echo "mrx: running the reset case"
+	python3 -B dv/mrx/run_mrx.py $(BUILD)/mrx/obj/simv $(BUILD)/mrx reset

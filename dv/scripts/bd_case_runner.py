@@ -5,19 +5,21 @@ import os
 import sys
 
 
-def run_cases(unit, run_named, names, seed_base, jobs=None):
+def run_cases(unit, run_named, names, seed_base, jobs=None, order=None):
     """Run run_named(name, seed) for every case; return the exit status for the unit.
 
     run_named returns (errors, info). A case whose checker raises counts as failed.
+    A case's seed follows its place in order, so a subset runs on the same seeds.
     """
+    order = order or names
     workers = jobs or int(os.environ.get('JOBS', '0') or 0) or min(4, os.cpu_count() or 1)
     passed = failed = 0
     context = multiprocessing.get_context('fork')
     with concurrent.futures.ProcessPoolExecutor(workers, mp_context=context) as pool:
         jobs_by_future = {}
-        for i, name in enumerate(names):
+        for name in names:
             print('%s case %s started' % (unit, name), flush=True)
-            jobs_by_future[pool.submit(run_named, name, seed_base + i)] = name
+            jobs_by_future[pool.submit(run_named, name, seed_base + order.index(name))] = name
         for job in concurrent.futures.as_completed(jobs_by_future):
             name = jobs_by_future[job]
             # A checker that trips over malformed output counts as a failed case
@@ -48,7 +50,7 @@ def main_for(unit, cases, run_case, seed_base):
     # Case tables hold lambdas, which cannot be pickled, so the forked workers
     # find the table through this module instead of through the call
     _SETUP.update(cases=cases, run_case=run_case, simv=simv, workdir=workdir)
-    sys.exit(run_cases(unit, _run_one, names, seed_base))
+    sys.exit(run_cases(unit, _run_one, names, seed_base, order=list(cases)))
 
 
 _SETUP = {}

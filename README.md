@@ -117,17 +117,26 @@ which run in CI and are reported without failing it.
 
 | Issue | Reason or state |
 |---|---|
-| Retry (`llr`) and credit flow control (`cbf`) are not built | `tx_credit_ok` is driven all ones, the credit release and drained inputs are ignored, and the retry and credit registers have no effect. The protocol is specified in `doc/retry.rst` and model-checked. |
+| Retry at the top level delivers damaged frames | With retry on, frames flow and NACKs start replays (`lost_replay` and `retry_stuck_zero` pass), but after replays the receiving port delivers frames hit by an uncorrectable codeword as OK and frames with wrong lengths (`retry_uncorr`, `dr02_nack_errors`, `counters`). This is data corruption, traced as far as the status that reaches `llr` from `mrx`. |
+| NACK latency at the top level | The NACK is on the lanes 13 to 14 cycles after the uncorrectable flag when the line is quiet, but up to 959 to 4,864 cycles under load (`nack_symbol`, `retry_uncorr`), against 40. The PCS places NACK copies only in free words; not yet traced further. |
+| Replay latency at the top level | 35 cycles in `dr01_nack_in_replay` and `nack_symbol`, but up to 66 in `retry_uncorr`, against 48. |
+| `dr01_nack_in_replay` | The second uncorrectable codeword the test injects inside the replay raises no uncorrectable flag at the receiver, so only one loss event is seen. The injection is suspected. |
+| `retry_stamps` | Every stamp pairs by replay count, but after 643 loss events the sender still had 233 frames to send when the test ended. |
+| Credit rate at the top level | With credits on every class opens and the credit invariant holds, but 64-byte traffic reaches 376 and 370 Gb/s (`credit_rate_64`) and `credit_gated` 396 Gb/s against 400. `tx_credit_ok` alternates every cycle while a class holds under 144 units, which is the suspected cause. `credit_rate_mixed` and `credit_rate_jumbo` have not been run to completion. |
+| `dr03_lost_update` | The credit side behaves as the retry and credit protocol description says, but after the link drop in the damage window the testbench's credit client keeps its old base instead of rebasing at the new INIT, so its invariant check fails. The test needs the rebase. |
+| `credit_reset_rx`, `credit_reset_core` | After an RX reset of B and the new INIT, 60 loss events start no replay and two frames arrive out of order or repeated. `credit_reset_core` was not rerun after the retry session fix. |
+| Retry unit mutants 32, 34 and 35 | Each sets a register to 1 instead of 0 in reset, and `test-llr` does not catch it. 32 and 35 are equivalent by reading (the value is overwritten before it is used) but not proved. The table allows two waivers and both are taken, so the three rows are not joined. |
 | `make test-top-bypass_latency` fails | Latency and every frame meet the limits and the model, and every frame over a detected error arrives poisoned, but the reedsolo check reports one bypass codeword whose delivered data differs from the received data (cause not found). |
 | `make test-top-bypass_switch` fails | Each of 14 switches at N = 4 to 256 hits one frame, but 9 of those frames are lost instead of poisoned, and the reedsolo check reports bypass codewords that differ from the received ones. N = 512 to 8,192 are not run. |
 | `make test-top-timestamps` fails | RX stamps are taken on the realigned lane words and miss the lane alignment bit offset, so they are one cycle early for headers in the part of a lane word that arrived a cycle later. TX stamps are exact. |
 | `make test-lane-known` fails | 32 cycles of skew cannot be resolved at marker periods 4 and 8, because markers closer than twice the skew make the lane pairing ambiguous. The specification limits the range there. |
-| MAC rate at marker period 8,192 | `make test-top-long` (not in CI, about 12 minutes) measures 64-byte and mixed traffic at 399.982 to 399.992 Gb/s, under 400 by less than its 0.019 Gb/s resolution, so the figure is not settled. |
-| RX time stamps carry no replay count | The START word carries the replay count and `txts_replay` reports it, but the RX stamp port has no such field yet. |
-| Layout | `fcor`'s GF inverse table and `pcs`'s snoop table become ROMs over 4,096 bits, which the flow refuses. `mtx` synthesis did not finish in 11 minutes. `lane`, `mrx`, `fkes` and the full port were not synthesized, no unit has been routed clean (csr stopped in detailed route), and `make synth` has not been run. |
+| MAC rate at marker period 8,192 | Not measured with the exact count. At N = 16, 64-byte frames measure exactly 400.0000 Gb/s; mixed frames measure 396.3 Gb/s there because a period that short holds fewer IDLE words than the marker beat needs. |
+| `make test-mrx-reset` fails | The reset case of the receive MAC test loses 7 frames that were in flight at the reset, where the case allows 4. The allowance is the testbench's own, not a specification figure. The case runs on its own target so the other five cases stay in `make test-mrx`. |
+| `mtx` seed sensitivity | Placing the new abort case in the middle of the `test-mtx` case list gave the `ratemix` case a different seed, and it then reported two gaps longer than the deficit idle count. Not traced. |
+| Statistics gaps | Crossing insertions have no event output and are not counted. RX undersize and oversize are one length event. The carry of the unit event counters into their high word is not exercised in `test-csr`. |
+| Timing | `mtx` synthesizes (251,354 cells) but misses 425 MHz by 820 ps on its partial CRC registers, fed from the client bus through the segment walk and the CRC XOR trees in one cycle. `lane` synthesis was stopped after 25 minutes at 6.5 GB. `mrx`, `fkes`, `fcor` at 100 symbols, `llr` and `cbf` have not been timed. |
+| Full-port synthesis | `make synth` ran once for 33 minutes (5.6 GB) and stopped when the flow refused three inferred memories: the retry unit's replay counts (2,048 x 2 bits, at the 4,096-bit limit), the `mtx` input buffer (4 x 1,352) and the `mrx` FIFO (64 x 155). They must be written as flops or placed behind the RAM wrapper, so the full port has no cell count or timing yet. |
+| Layout | No unit has been routed clean (csr stopped in detailed route). |
 | Synthesis size | `fkes` is about 163,000 generic gates and the `fenc` parity matrix about 150,000 XOR2 at 100 symbols a cycle. |
-| Timing risk | `mtx` input and merge stages and `mrx` delineation are single-cycle stages over 16 words that have not been timed. |
-| Unit events without registers | Several unit events (transmit aborts, marker debt paid, filler idles, lost TX stamps, RX retry frames, dropped messages, empty frames, bypass verdicts, crossing deletions, injected symbols) are produced but not counted in a register. |
 | Crossing reset hazard | If the run-flag and pointer synchronizers resolve a cycle apart after an RX reset, one garbage read is possible in silicon. Simulation cannot show it. |
 | Crossing proof depth | The pointer proof is bounded at 72 steps. An unbounded proof (abc pdr) did not finish in 15 minutes. |
-| CI time | `.ci/run` took 25 minutes on this 8-core machine, against an aim of ten minutes. Yosys elaboration of the whole port alone takes about 12 minutes, and the two-port testbench takes 5 to 12 minutes to build. |
