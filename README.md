@@ -78,37 +78,47 @@ reedsolo and scapy, tshark, rumur and zlib. `.ci/run` installs the packages.
 
 ## Measured results
 
-Figures are from simulation at 425 MHz. Each names the make target that measured
-it.
+Figures are from simulation at 425 MHz, taken from one CI run of this release.
+Each names the make target that measured it.
 
 | Figure | Specification | Measured | Target |
 |---|---|---|---|
-| RX latency with FEC, last codeword bit at the lanes to its last byte on the client bus | at most 56 cycles, identical for 0 to 15 errors and uncorrectable | 46 to 53 cycles; spread 0 for 0 to 15 errors and uncorrectable at equal clocks, 1 cycle with a 200 ppm offset | `make test-top-rx_latency` |
-| RX latency in bypass | at most 24 cycles | 17 to 24 cycles, spread 0 at equal clocks | `make test-top-bypass_latency` |
-| TX latency, client to lanes | at most 24 cycles | 14 to 20 cycles | `make test-top` (tx_latency) |
-| Lock under 32 cycles of skew, lane reorder and +-200 ppm | lock | locked, skew register 32, lane map correct, no frame lost in 4,096 each way | `make test-top` (bringup, ppm) |
-| 15 errors in every codeword, markers included | lock kept, frames exact | 551 codewords, lock kept, every frame exact | `make test-top` (markers_15) |
-| MAC rate at minimum gap, marker period 16, 64-byte frames | 400 Gb/s each way | 399.973 to 400.044 Gb/s over 8,000 cycles (resolution 0.109 Gb/s) | `make test-top` (throughput_64) |
-| MAC rate at minimum gap, marker period 8,192 | 400 Gb/s each way | 9,216 bytes 400.007 to 400.025; 64 bytes 399.982 to 399.986; mixed 399.988 to 399.992 (resolution 0.019 Gb/s) | `make test-top-long` |
-| MAC rate of the transmitter alone, marker period 8,192 | 400 Gb/s | 400.0000 (64 bytes), 399.9953 (9,216 bytes, one frame is 0.37) | `make test-mtx` |
+| RX latency with FEC, last codeword bit at the lanes to its last byte on the client bus | at most 56 cycles, identical for 0 to 15 errors and uncorrectable | 47 to 54 cycles; spread 0 for one codeword phase and byte position at equal clocks, 1 with a 200 ppm offset | `make test-top-rx_latency` |
+| RX latency in bypass | at most 24 cycles | 18 to 25 cycles, spread 0 (missed by one cycle, see known issues) | `make test-top-bypass_latency` |
+| TX latency, client to lanes | at most 24 cycles | 16 to 23 cycles; up to 25 under back-to-back minimum frames (see known issues) | `make test-top` (tx_latency, throughput_64) |
+| MAC rate at minimum gap, marker period 16, 64-byte frames | 400 Gb/s each way | exactly 400.0000 Gb/s on both lines, 11,215 whole frames over 92 marker periods, 0 bytes short | `make test-top` (throughput_64) |
+| NACK latency, uncorrectable flag to NACK on the lanes | at most 40 cycles | 13 cycles on a quiet line; far longer under load (see known issues) | `make test-top-dr01_nack_in_replay` |
+| Replay latency, NACK at the lanes to replay on the lanes | at most 48 cycles | 35 cycles on a quiet line; up to 66 under load (see known issues) | `make test-top-dr01_nack_in_replay` |
+| Retry unit, replay start after a NACK at its input | 4 cycles in the plan | 4 cycles without back-pressure from the MAC, 5 to 9 with it | `make test-llr` |
+| Retry unit, NACK offered after the uncorrectable pulse | 2 cycles in the plan | 2 cycles | `make test-llr` |
+| Retry window and replay buffer | 2,047 frames, 1,024 beats | 2,046 frames in 1,023 beats at sequence wrap; 1,024 beats full | `make test-llr` (wrap_full, window) |
+| Credit gating, one class slow | other classes at full rate | seven classes carried 430.3 Gb/s of client bytes with no stall while class 0 was gated | `make test-cbf` (gated) |
+| Lock under 32 cycles of skew, lane reorder and +-200 ppm | lock | locked, skew register 32, lane map correct, no frame lost | `make test-top` (bringup, ppm) |
+| 15 errors in every codeword, markers included | lock kept, frames exact | lock kept, every frame exact | `make test-top` (markers_15) |
+| MAC rate of the transmitter alone, marker period 8,192 | 400 Gb/s | 400.0000 (64 bytes), 399.9953 (9,216 bytes, one frame is 0.37), 399.9989 (mixed) | `make test-mtx` |
 | Key-equation solver latency | fixed | 16 cycles for every codeword | `make test-fkes` |
 | Syndromes, Chien search and Forney | verdict by E + 26 | verdict at E + 25, every codeword | `make test-fcor` |
 | Clock crossing latency | constant within one cycle | 3.0 to 4.0 core cycles at +-200 ppm | `make test-cdc` |
-| Lock time, two good markers | | 79 cycles at N = 4, 232 at N = 16 | `make test-lane` |
 | Deskew | 32 cycles | 32 cycles from N = 16; 9 at N = 4 and 20 at N = 8 | `make test-lane`, `make test-lane-known` |
 
 Unit timing after synthesis and floorplan at the slow corner (WC, 2,353 ps), from
 `make -C syn time UNITS=<unit>`: csr +414 ps (21,374 cells), cdc +171 ps (53,320),
 fenc at 20 symbols +542 ps (70,591), fsyn at 20 symbols +184 ps (20,082), pcs
-+149 ps (99,743, with the memory limit raised). The other units, the full port
-and every layout to route were not completed (see known issues).
++149 ps (99,743, with the memory limit raised, before its table was split), mtx
+-820 ps (251,354 cells, 32,042 um2). `syn/README.rst` has the details. The other
+units, the full port and every layout to route were not completed (see known
+issues).
 
 Proofs, from `make formal`: the lane lock state machine never drops lock on raw
 markers while aligned and drops it after exactly the configured number of bad
 post-FEC verdicts (k-induction, depth 12); the crossing pointers lose, duplicate
 and reorder nothing at clock ratios 2:3, 3:2, 3:4 and 4:3 (bounded, 72 steps).
 The retry protocol models pass in rumur (`make model`; 911,936 and 484,287
-states). All 30 mutants are killed or waived (`make mutants`).
+states), run before the retry unit was written and not rerun since.
+
+Mutants, from `make mutants`: the table has 38 rows. 35 are joined and each is
+killed or waived (two waived as proved equivalent). Three rows of the retry unit
+survive and are not joined (see known issues).
 
 ## Known issues
 
@@ -126,7 +136,7 @@ which run in CI and are reported without failing it.
 | `dr03_lost_update` | The credit side behaves as the retry and credit protocol description says, but after the link drop in the damage window the testbench's credit client keeps its old base instead of rebasing at the new INIT, so its invariant check fails. The test needs the rebase. |
 | `credit_reset_rx`, `credit_reset_core` | After an RX reset of B and the new INIT, 60 loss events start no replay and two frames arrive out of order or repeated. `credit_reset_core` was not rerun after the retry session fix. |
 | Retry unit mutants 32, 34 and 35 | Each sets a register to 1 instead of 0 in reset, and `test-llr` does not catch it. 32 and 35 are equivalent by reading (the value is overwritten before it is used) but not proved. The table allows two waivers and both are taken, so the three rows are not joined. |
-| `make test-top-bypass_latency` fails | Latency and every frame meet the limits and the model, and every frame over a detected error arrives poisoned, but the reedsolo check reports one bypass codeword whose delivered data differs from the received data (cause not found). |
+| `make test-top-bypass_latency` fails | Bypass latency is 18 to 25 cycles against 24, because the retry unit adds its one RX cycle in every mode. Every frame meets the model, and every frame over a detected error arrives poisoned, but the reedsolo check reports one bypass codeword whose delivered data differs from the received data (cause not found). |
 | `make test-top-bypass_switch` fails | Each of 14 switches at N = 4 to 256 hits one frame, but 9 of those frames are lost instead of poisoned, and the reedsolo check reports bypass codewords that differ from the received ones. N = 512 to 8,192 are not run. |
 | `make test-top-timestamps` fails | RX stamps are taken on the realigned lane words and miss the lane alignment bit offset, so they are one cycle early for headers in the part of a lane word that arrived a cycle later. TX stamps are exact. |
 | `make test-lane-known` fails | 32 cycles of skew cannot be resolved at marker periods 4 and 8, because markers closer than twice the skew make the lane pairing ambiguous. The specification limits the range there. |
@@ -134,6 +144,8 @@ which run in CI and are reported without failing it.
 | `make test-mrx-reset` fails | The reset case of the receive MAC test loses 7 frames that were in flight at the reset, where the case allows 4. The allowance is the testbench's own, not a specification figure. The case runs on its own target so the other five cases stay in `make test-mrx`. |
 | `mtx` seed sensitivity | Placing the new abort case in the middle of the `test-mtx` case list gave the `ratemix` case a different seed, and it then reported two gaps longer than the deficit idle count. Not traced. |
 | Statistics gaps | Crossing insertions have no event output and are not counted. RX undersize and oversize are one length event. The carry of the unit event counters into their high word is not exercised in `test-csr`. |
+| TX latency under load | With the credit and retry units in the TX path, `tx_latency` measures 16 to 23 cycles, but back-to-back minimum frames in `throughput_64` reach 25 cycles against 24. The test that checks the figure does not run at that load. |
+| CI time | The CI run of this release took 28 minutes up to the end of the tests on this 8-core machine, and the mutants add about ten more, against an aim of 30 minutes. The two-port testbench takes about 12 minutes to build. |
 | Timing | `mtx` synthesizes (251,354 cells) but misses 425 MHz by 820 ps on its partial CRC registers, fed from the client bus through the segment walk and the CRC XOR trees in one cycle. `lane` synthesis was stopped after 25 minutes at 6.5 GB. `mrx`, `fkes`, `fcor` at 100 symbols, `llr` and `cbf` have not been timed. |
 | Full-port synthesis | `make synth` ran once for 33 minutes (5.6 GB) and stopped when the flow refused three inferred memories: the retry unit's replay counts (2,048 x 2 bits, at the 4,096-bit limit), the `mtx` input buffer (4 x 1,352) and the `mrx` FIFO (64 x 155). They must be written as flops or placed behind the RAM wrapper, so the full port has no cell count or timing yet. |
 | Layout | No unit has been routed clean (csr stopped in detailed route). |
