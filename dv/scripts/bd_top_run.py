@@ -6,6 +6,7 @@ import concurrent.futures
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -18,8 +19,9 @@ def start_server(out):
     if os.path.exists(port_file):
         os.remove(port_file)
     log = open(os.path.join(out, "rs_server.log"), "w")
+    # Start the server in its own process group, so that its decoder workers end with it
     server = subprocess.Popen([sys.executable, os.path.join(HERE, "bd_rs_server.py"), "--port-file", port_file],
-                              stdout=log, stderr=subprocess.STDOUT)
+                              stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
     for _ in range(100):
         if os.path.exists(port_file):
             with open(port_file) as f:
@@ -27,8 +29,16 @@ def start_server(out):
         if server.poll() is not None:
             break
         time.sleep(0.1)
-    server.kill()
+    stop_server(server)
     raise SystemExit("reedsolo server did not start, see %s" % log.name)
+
+
+def stop_server(server):
+    try:
+        os.killpg(server.pid, signal.SIGTERM)
+    except ProcessLookupError:
+        pass
+    server.wait()
 
 
 def run_one(sim, out, name, port, seed, target, extra):
@@ -96,8 +106,7 @@ def main():
                       (name, "PASS" if ok else "FAIL", checks[0], checks[1], "ok" if pcap_ok else "BAD", rc, seconds),
                       flush=True)
     finally:
-        server.terminate()
-        server.wait()
+        stop_server(server)
     passed = sum(1 for _, ok in results if ok)
     failed = len(results) - passed
     print("top: suite took %.0f s" % (time.time() - start))
