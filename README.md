@@ -145,7 +145,7 @@ which run in CI and are reported without failing it.
 | `mtx` seed sensitivity | Placing the new abort case in the middle of the `test-mtx` case list gave the `ratemix` case a different seed, and it then reported two gaps longer than the deficit idle count. Not traced. |
 | Statistics gaps | Crossing insertions have no event output and are not counted. RX undersize and oversize are one length event. The carry of the unit event counters into their high word is not exercised in `test-csr`. |
 | TX latency under load | With the credit and retry units in the TX path, `tx_latency` measures 16 to 23 cycles, but back-to-back minimum frames in `throughput_64` reach 25 cycles against 24. The test that checks the figure does not run at that load. |
-| CI time | The CI run of this release took 28 minutes up to the end of the tests on this 8-core machine, and the mutants add about ten more, against an aim of 30 minutes. The two-port testbench takes about 12 minutes to build. |
+| CI time | On this 8-core machine the CI steps of this release took 28 minutes up to the end of the tests, and a separate run of the 35 joined mutants took about 15 minutes more, so a whole run takes about 45 minutes against an aim of 30. The two-port testbench takes about 12 minutes to build. |
 | Timing | `mtx` synthesizes (251,354 cells) but misses 425 MHz by 820 ps on its partial CRC registers, fed from the client bus through the segment walk and the CRC XOR trees in one cycle. `lane` synthesis was stopped after 25 minutes at 6.5 GB. `mrx`, `fkes`, `fcor` at 100 symbols, `llr` and `cbf` have not been timed. |
 | Full-port synthesis | `make synth` ran once for 33 minutes (5.6 GB) and stopped when the flow refused three inferred memories: the retry unit's replay counts (2,048 x 2 bits, at the 4,096-bit limit), the `mtx` input buffer (4 x 1,352) and the `mrx` FIFO (64 x 155). They must be written as flops or placed behind the RAM wrapper, so the full port has no cell count or timing yet. |
 | Layout | No unit has been routed clean (csr stopped in detailed route). |
