@@ -155,7 +155,7 @@ def run_one(row, build):
     ran = re.search(r"\d+ passed, \d+ failed|WATCHDOG|FAIL", text)
     if code == 0:
         return row, "survived"
-    if not ran or re.search(r"build failed|%Error: Exiting due to|make: \*\*\* \[.*obj", text):
+    if not ran or re.search(r"^FAIL [\w-]+: build failed|^%Error: Exiting due to", text, re.M):
         return row, "build-error"
     return row, "killed"
 
