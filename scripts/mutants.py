@@ -162,9 +162,10 @@ def run_one(row, build):
 
 def run(args):
     rows = read_table()
-    active = [r for r in rows if r["joined"] == "yes" or r["id"] in (args.ids or [])]
     if args.ids:
-        active = [r for r in active if r["id"] in args.ids]
+        active = [r for r in rows if r["id"] in args.ids]
+    else:
+        active = [r for r in rows if r["joined"] == "yes"]
     print(f"mutants: {len(active)} of {len(rows)} rows have joined; running them", flush=True)
     build = os.path.abspath(os.environ.get("BUILD", "build"))
     bad = 0
