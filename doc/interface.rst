@@ -768,7 +768,7 @@ connections`_).
    * - 11
      - LLR_NACK_SENT
      - ``bd_llr_ev_nack_sent``
-     - NACK messages sent.
+     - NACK messages handed to the PCS (32 copies count once).
    * - 12
      - LLR_NACK_TAKEN
      - ``bd_llr_ev_nack_taken``
@@ -788,11 +788,12 @@ connections`_).
    * - 16
      - LLR_FUTURE
      - ``bd_llr_ev_future``
-     - Frames received ahead of the expected sequence number and dropped.
+     - Beats in which at least one start ahead of the expected sequence number
+       was dropped.
    * - 17
      - LLR_INIT
      - ``bd_llr_ev_init``
-     - INIT messages accepted.
+     - INIT messages handed to the PCS, resends included.
    * - 18
      - CBF_DROP
      - ``bd_cbf_ev_drop``
