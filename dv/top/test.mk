@@ -42,14 +42,15 @@ TOP_CI_TARGETS := test-top $(addprefix test-top-,$(TOP_KNOWN_TESTS) $(TOP_RETRY_
 TOP_RUN = python3 dv/scripts/bd_top_run.py --sim $(TOP_OUT)/Vbd_top_tb --jobs $(TOP_JOBS)
 
 # Compile the C++ at -O1, which builds in less than half the time of -O2 and simulates as fast
+# Verilator generates the C++ first and exits, so its memory is free before the compile starts
 # The testbench files are lint-clean under -Wall; RTL warnings are left to the lint target, so they do not stop this build
 $(TOP_OUT)/Vbd_top_tb: $(TOP_DEPS)
 	mkdir -p $(TOP_OUT)
-	verilator --binary --timing --assert --x-initial unique --timescale 1ps/1fs -Wall -Wno-fatal -j $(TOP_JOBS) \
+	verilator --cc --exe --main --timing --assert --x-initial unique --timescale 1ps/1fs -Wall -Wno-fatal -j $(TOP_JOBS) \
 		--top-module bd_top_tb -Mdir $(TOP_OUT)/obj -o ../Vbd_top_tb \
 		-Irtl/include -Idv/top dv/top/bd_top.vlt -f rtl/bd_port.f $(TOP_SV) $(abspath $(TOP_C)) \
-		-CFLAGS "-I$(abspath dv/model)" -LDFLAGS "-lz -lpthread" \
-		-MAKEFLAGS "OPT_FAST=$(TOP_OPT_FAST) OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+		-CFLAGS "-I$(abspath dv/model)" -LDFLAGS "-lz -lpthread"
+	$(MAKE) -C $(TOP_OUT)/obj -f Vbd_top_tb.mk -j $(TOP_JOBS) OPT_FAST=$(TOP_OPT_FAST) OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 # Build once when several top-level targets start together
 .PHONY: top-sim
