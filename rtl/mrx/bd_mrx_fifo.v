@@ -23,7 +23,7 @@ module bd_mrx_fifo (
 
   localparam integer SW = BD_MRX_SE_W;
 
-  reg [SW-1:0] mem[0:BD_MRX_FIFO_DEPTH-1];
+  wire [SW*BD_MRX_FIFO_DEPTH-1:0] mem_flat;
   reg [BD_MRX_FIFO_AW-1:0] wr_ptr;
   reg [BD_MRX_FIFO_AW-1:0] rd_ptr;
   reg [BD_MRX_FIFO_AW:0] fill;
@@ -34,6 +34,7 @@ module bd_mrx_fifo (
   // later beat must still be able to set its end mark and status.
   reg [SW*BD_MRX_SEGS-1:0] take_c;
   reg [SW-1:0] entry;
+  reg [BD_MRX_FIFO_AW-1:0] read_at;
   reg [BD_MRX_FIFO_AW:0] avail;
   reg [3:0] n;
   reg [3:0] upto_eop;
@@ -49,9 +50,11 @@ module bd_mrx_fifo (
     sops     = 2'd0;
     eops     = 2'd0;
     stop     = 1'b0;
+    read_at  = rd_ptr;
     entry    = {SW{1'b0}};
     for (i = 0; i < BD_MRX_SEGS; i = i + 1) begin
-      entry = mem[rd_ptr+i[BD_MRX_FIFO_AW-1:0]];
+      read_at = rd_ptr + i[BD_MRX_FIFO_AW-1:0];
+      entry = mem_flat[SW*read_at+:SW];
       if ((i >= avail) || (entry[BD_MRX_SE_SOP] && (sops == 2'd2))) stop = 1'b1;
       if (!stop) begin
         take_c[SW*i+:SW] = entry;
@@ -94,16 +97,48 @@ module bd_mrx_fifo (
     end
   end
 
-  // Segment storage and beat data need no reset
+  // Segment storage needs no reset
+  // The buffer takes up to nine segments and gives eight a cycle, so it is
+  // held in flops rather than a macro.
   wire [BD_MRX_FIFO_AW-1:0] tail = wr_ptr - 1'b1;
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < BD_MRX_FIFO_DEPTH; slot = slot + 1) begin : g_slot
+      localparam [BD_MRX_FIFO_AW-1:0] INDEX = slot;
+      wire [BD_MRX_FIFO_AW-1:0] offset = INDEX - wr_ptr;
+      reg  [            SW-1:0] seg;
+      reg                       write;
+      reg  [            SW-1:0] write_seg;
+      integer                   j;
+
+      // Pick the incoming segment that lands here
+      always @(*) begin
+        write     = 1'b0;
+        write_seg = {SW{1'b0}};
+        for (j = 0; j < BD_MRX_BEAT_SEGS; j = j + 1) begin
+          if ((offset == j[BD_MRX_FIFO_AW-1:0]) && (j < bd_mrx_delin_count)) begin
+            write     = 1'b1;
+            write_seg = bd_mrx_delin_seg[SW*j+:SW];
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (write) begin
+          seg <= write_seg;
+        end else if (bd_mrx_delin_patch && (tail == INDEX)) begin
+          seg[BD_MRX_SE_EOP] <= 1'b1;
+          seg[BD_MRX_SE_STATUS+:3] <= bd_mrx_delin_patch_status;
+        end
+      end
+
+      assign mem_flat[SW*slot+:SW] = seg;
+    end
+  endgenerate
+
+  // Beat data needs no reset
   always @(posedge clk) begin
-    if (bd_mrx_delin_patch) begin
-      mem[tail][BD_MRX_SE_EOP] <= 1'b1;
-      mem[tail][BD_MRX_SE_STATUS+:3] <= bd_mrx_delin_patch_status;
-    end
-    for (i = 0; i < BD_MRX_BEAT_SEGS; i = i + 1) begin
-      if (i < bd_mrx_delin_count) mem[wr_ptr+i[BD_MRX_FIFO_AW-1:0]] <= bd_mrx_delin_seg[SW*i+:SW];
-    end
     bd_mrx_fifo_seg_s2 <= take_c;
   end
 

@@ -98,8 +98,9 @@ module bd_mtx_in (
   output reg [BD_MTX_SEGS-1:0] bd_mtx_in_ev_drop_s1;
   output reg [BD_MTX_SEGS-1:0] bd_mtx_in_ev_abort_s1;
 
-  // Input buffer
-  reg  [BD_MTX_BEAT_W-1:0] buf_mem        [0:BD_MTX_INBUF_DEPTH-1];
+  // Input buffer, two beats in flops
+  reg  [BD_MTX_BEAT_W-1:0] buf_beat_0;
+  reg  [BD_MTX_BEAT_W-1:0] buf_beat_1;
   reg  [              1:0] buf_count;
   reg                      buf_head;
   reg                      buf_tail;
@@ -136,7 +137,7 @@ module bd_mtx_in (
 
   assign accept = tx_valid & tx_ready;
   assign from_buf = (buf_count != 2'd0);
-  assign sel_beat = from_buf ? buf_mem[buf_head] : live_beat;
+  assign sel_beat = !from_buf ? live_beat : buf_head ? buf_beat_1 : buf_beat_0;
   assign pop = from_buf & bd_mtx_space_ok & ~abort_block;
   assign push = accept & ~(~from_buf & bd_mtx_space_ok & ~abort_block);
   assign buf_count_next = buf_count + {1'b0, push} - {1'b0, pop};
@@ -189,7 +190,8 @@ module bd_mtx_in (
 
   // Buffer data needs no reset
   always @(posedge clk) begin
-    if (push) buf_mem[buf_tail] <= live_beat;
+    if (push && !buf_tail) buf_beat_0 <= live_beat;
+    if (push && buf_tail) buf_beat_1 <= live_beat;
   end
 
   // Frame state
