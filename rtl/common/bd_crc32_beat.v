@@ -2,14 +2,15 @@
 
 module bd_crc32_beat #(
     parameter integer SEGS      = 8,
-    parameter integer SEG_BYTES = 16
+    parameter integer SEG_BYTES = 16,
+    parameter integer OUT_REG   = 1
 ) (
     input  wire                        clk,
     input  wire                        rst_n,
     input  wire                        in_valid,
     input  wire [8*SEG_BYTES*SEGS-1:0] in_data,
     input  wire [            SEGS-1:0] in_sop,
-    output reg  [         32*SEGS-1:0] out_state
+    output wire [         32*SEGS-1:0] out_state
 );
 
   localparam integer SEG_W = 8 * SEG_BYTES;
@@ -89,16 +90,33 @@ module bd_crc32_beat #(
     end
   end
 
+  // Carry the last segment into the next beat
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_state <= {(32 * SEGS) {1'b0}};
-      carry     <= 32'd0;
-    end else begin
-      if (valid_s1) begin
-        out_state <= state;
-        carry     <= state[32*(SEGS-1)+:32];
-      end
+      carry <= 32'd0;
+    end else if (valid_s1) begin
+      carry <= state[32*(SEGS-1)+:32];
     end
   end
+
+  // Register the states, or hand them on unregistered to a caller that
+  // finishes the CRC in the same cycle
+  generate
+    if (OUT_REG != 0) begin : g_out_reg
+      reg [32*SEGS-1:0] state_s2;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          state_s2 <= {(32 * SEGS) {1'b0}};
+        end else if (valid_s1) begin
+          state_s2 <= state;
+        end
+      end
+
+      assign out_state = state_s2;
+    end else begin : g_out_comb
+      assign out_state = state;
+    end
+  endgenerate
 
 endmodule

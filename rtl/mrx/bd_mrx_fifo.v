@@ -1,18 +1,16 @@
 // MAC receive segment buffer and beat former
 
 module bd_mrx_fifo (
-    input  wire          clk,
-    input  wire          rst_n,
-    // segments from delineation
-    input  wire [1394:0] bd_mrx_delin_seg,
-    input  wire [   3:0] bd_mrx_delin_count,
-    input  wire          bd_mrx_delin_patch,
-    input  wire [   2:0] bd_mrx_delin_patch_status,
-    input  wire          bd_mrx_delin_tail_open,
-    // beat of segments
-    output reg           bd_mrx_fifo_valid_s2,
-    output reg  [1239:0] bd_mrx_fifo_seg_s2,
-    output reg           bd_mrx_ev_overflow
+    clk,
+    rst_n,
+    bd_mrx_delin_seg,
+    bd_mrx_delin_count,
+    bd_mrx_delin_patch,
+    bd_mrx_delin_patch_status,
+    bd_mrx_delin_tail_open,
+    bd_mrx_fifo_valid_s2,
+    bd_mrx_fifo_seg_s2,
+    bd_mrx_ev_overflow
 );
 
   // Shared constants: each unit uses only some of them
@@ -22,6 +20,23 @@ module bd_mrx_fifo (
   // verilator lint_on UNUSEDPARAM
 
   localparam integer SW = BD_MRX_SE_W;
+  localparam integer COUNT_W = 4;
+  localparam integer STATUS_W = 3;
+
+  input wire clk;
+  input wire rst_n;
+
+  // segments from delineation
+  input wire [SW*BD_MRX_BEAT_SEGS-1:0] bd_mrx_delin_seg;
+  input wire [COUNT_W-1:0] bd_mrx_delin_count;
+  input wire bd_mrx_delin_patch;
+  input wire [STATUS_W-1:0] bd_mrx_delin_patch_status;
+  input wire bd_mrx_delin_tail_open;
+
+  // beat of segments
+  output reg bd_mrx_fifo_valid_s2;
+  output reg [SW*BD_MRX_SEGS-1:0] bd_mrx_fifo_seg_s2;
+  output reg bd_mrx_ev_overflow;
 
   wire [SW*BD_MRX_FIFO_DEPTH-1:0] mem_flat;
   reg [BD_MRX_FIFO_AW-1:0] wr_ptr;
@@ -54,7 +69,7 @@ module bd_mrx_fifo (
     entry    = {SW{1'b0}};
     for (i = 0; i < BD_MRX_SEGS; i = i + 1) begin
       read_at = rd_ptr + i[BD_MRX_FIFO_AW-1:0];
-      entry = mem_flat[SW*read_at+:SW];
+      entry   = mem_flat[SW*read_at+:SW];
       if ((i >= avail) || (entry[BD_MRX_SE_SOP] && (sops == 2'd2))) stop = 1'b1;
       if (!stop) begin
         take_c[SW*i+:SW] = entry;
@@ -106,11 +121,11 @@ module bd_mrx_fifo (
   generate
     for (slot = 0; slot < BD_MRX_FIFO_DEPTH; slot = slot + 1) begin : g_slot
       localparam [BD_MRX_FIFO_AW-1:0] INDEX = slot;
-      wire [BD_MRX_FIFO_AW-1:0] offset = INDEX - wr_ptr;
-      reg  [            SW-1:0] seg;
-      reg                       write;
-      reg  [            SW-1:0] write_seg;
-      integer                   j;
+      wire    [BD_MRX_FIFO_AW-1:0] offset = INDEX - wr_ptr;
+      reg     [            SW-1:0] seg;
+      reg                          write;
+      reg     [            SW-1:0] write_seg;
+      integer                      j;
 
       // Pick the incoming segment that lands here
       always @(*) begin
@@ -129,7 +144,7 @@ module bd_mrx_fifo (
           seg <= write_seg;
         end else if (bd_mrx_delin_patch && (tail == INDEX)) begin
           seg[BD_MRX_SE_EOP] <= 1'b1;
-          seg[BD_MRX_SE_STATUS+:3] <= bd_mrx_delin_patch_status;
+          seg[BD_MRX_SE_STATUS+:STATUS_W] <= bd_mrx_delin_patch_status;
         end
       end
 

@@ -110,9 +110,6 @@ module bd_mtx (
 
   // Input stage
   wire                                  bd_mtx_space_ok;
-  wire                                  bd_mtx_in_take;
-  wire [             BD_MTX_DATA_W-1:0] bd_mtx_in_crc_data;
-  wire [               BD_MTX_SEGS-1:0] bd_mtx_in_crc_sop;
   wire                                  bd_mtx_in_valid_s1;
   wire [             BD_MTX_DATA_W-1:0] bd_mtx_in_data_s1;
   wire [               BD_MTX_SEGS-1:0] bd_mtx_in_use_s1;
@@ -132,6 +129,7 @@ module bd_mtx (
   wire [               BD_MTX_SEGS-1:0] bd_mtx_in_ev_over_s1;
   wire [               BD_MTX_SEGS-1:0] bd_mtx_in_ev_drop_s1;
   wire [               BD_MTX_SEGS-1:0] bd_mtx_in_ev_abort_s1;
+  wire [             BD_MTX_DATA_W-1:0] bd_mtx_in_crc_data_s1;
 
   bd_mtx_in u_in (
       .clk                  (clk),
@@ -152,9 +150,6 @@ module bd_mtx (
       .bd_cdc_remote_fault  (bd_cdc_remote_fault),
       .bd_llr_abort         (bd_llr_abort),
       .bd_mtx_space_ok      (bd_mtx_space_ok),
-      .bd_mtx_in_take       (bd_mtx_in_take),
-      .bd_mtx_in_crc_data   (bd_mtx_in_crc_data),
-      .bd_mtx_in_crc_sop    (bd_mtx_in_crc_sop),
       .bd_mtx_in_valid_s1   (bd_mtx_in_valid_s1),
       .bd_mtx_in_data_s1    (bd_mtx_in_data_s1),
       .bd_mtx_in_use_s1     (bd_mtx_in_use_s1),
@@ -173,21 +168,23 @@ module bd_mtx (
       .bd_mtx_in_ev_err_s1  (bd_mtx_in_ev_err_s1),
       .bd_mtx_in_ev_over_s1 (bd_mtx_in_ev_over_s1),
       .bd_mtx_in_ev_drop_s1 (bd_mtx_in_ev_drop_s1),
-      .bd_mtx_in_ev_abort_s1(bd_mtx_in_ev_abort_s1)
+      .bd_mtx_in_ev_abort_s1(bd_mtx_in_ev_abort_s1),
+      .bd_mtx_in_crc_data_s1(bd_mtx_in_crc_data_s1)
   );
 
-  // CRC state at segment ends
+  // CRC state at segment ends, alongside the grouped beat
   wire [BD_MTX_SEGS*BD_MTX_FCS_W-1:0] bd_mtx_crc_state;
 
   bd_crc32_beat #(
       .SEGS     (BD_MTX_SEGS),
-      .SEG_BYTES(BD_MTX_SEG_BYTES)
+      .SEG_BYTES(BD_MTX_SEG_BYTES),
+      .OUT_REG  (0)
   ) u_crc (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (bd_mtx_in_take),
-      .in_data  (bd_mtx_in_crc_data),
-      .in_sop   (bd_mtx_in_crc_sop),
+      .in_valid (bd_mtx_in_valid_s1),
+      .in_data  (bd_mtx_in_crc_data_s1),
+      .in_sop   (bd_mtx_in_sop_s1),
       .out_state(bd_mtx_crc_state)
   );
 

@@ -19,9 +19,6 @@ module bd_mtx_in (
     bd_cdc_remote_fault,
     bd_llr_abort,
     bd_mtx_space_ok,
-    bd_mtx_in_take,
-    bd_mtx_in_crc_data,
-    bd_mtx_in_crc_sop,
     bd_mtx_in_valid_s1,
     bd_mtx_in_data_s1,
     bd_mtx_in_use_s1,
@@ -40,7 +37,8 @@ module bd_mtx_in (
     bd_mtx_in_ev_err_s1,
     bd_mtx_in_ev_over_s1,
     bd_mtx_in_ev_drop_s1,
-    bd_mtx_in_ev_abort_s1
+    bd_mtx_in_ev_abort_s1,
+    bd_mtx_in_crc_data_s1
 );
 
   // Shared constants: each unit uses only some of them
@@ -72,11 +70,6 @@ module bd_mtx_in (
   input wire bd_llr_abort;
   input wire bd_mtx_space_ok;
 
-  // beat for the CRC, same cycle
-  output reg bd_mtx_in_take;
-  output reg [BD_MTX_DATA_W-1:0] bd_mtx_in_crc_data;
-  output reg [BD_MTX_SEGS-1:0] bd_mtx_in_crc_sop;
-
   // beat for grouping, next cycle
   output reg bd_mtx_in_valid_s1;
   output reg [BD_MTX_DATA_W-1:0] bd_mtx_in_data_s1;
@@ -98,19 +91,20 @@ module bd_mtx_in (
   output reg [BD_MTX_SEGS-1:0] bd_mtx_in_ev_drop_s1;
   output reg [BD_MTX_SEGS-1:0] bd_mtx_in_ev_abort_s1;
 
-  // Input buffer, two beats in flops
-  reg  [BD_MTX_BEAT_W-1:0] buf_beat_0;
-  reg  [BD_MTX_BEAT_W-1:0] buf_beat_1;
-  reg  [              1:0] buf_count;
-  reg                      buf_head;
-  reg                      buf_tail;
+  // beat for the CRC
+  output reg [BD_MTX_DATA_W-1:0] bd_mtx_in_crc_data_s1;
+
+  // Skid buffer of one beat. Ready drops for a cycle whenever a beat is held,
+  // so the buffer empties after every stall instead of adding a cycle to each
+  // beat for as long as the client keeps sending.
+  reg                      buf_full;
+  reg  [BD_MTX_BEAT_W-1:0] buf_beat;
   wire [BD_MTX_BEAT_W-1:0] live_beat;
   wire [BD_MTX_BEAT_W-1:0] sel_beat;
   wire                     accept;
-  wire                     from_buf;
   wire                     push;
   wire                     pop;
-  wire [              1:0] buf_count_next;
+  wire                     buf_full_next;
 
   assign live_beat = {
     bd_llr_replay,
@@ -124,23 +118,23 @@ module bd_mtx_in (
     tx_sop,
     tx_data
   };
+
   // Abort of the open frame. The pulse comes in a cycle without a client beat, so
-  // it follows exactly the beats buffered at that time. Once those are through,
-  // an abort-only beat ends the open frame and holds back everything behind it.
-  reg          f_in;
-  reg          f_abort;
-  reg  [  1:0] abort_wait;
-  wire         abort_due = f_abort | bd_llr_abort;
-  wire [  1:0] abort_ahead = bd_llr_abort ? buf_count : abort_wait;
-  wire         abort_block = abort_due & (abort_ahead == 2'd0) & f_in;
-  wire         abort_go = abort_block & bd_mtx_space_ok;
+  // it follows exactly the beat held at that time. Once that is through, an
+  // abort-only beat ends the open frame and holds back everything behind it.
+  reg  f_in;
+  reg  f_abort;
+  reg  abort_wait;
+  wire abort_due = f_abort | bd_llr_abort;
+  wire abort_ahead = bd_llr_abort ? buf_full : abort_wait;
+  wire abort_block = abort_due & ~abort_ahead & f_in;
+  wire abort_go = abort_block & bd_mtx_space_ok;
 
   assign accept = tx_valid & tx_ready;
-  assign from_buf = (buf_count != 2'd0);
-  assign sel_beat = !from_buf ? live_beat : buf_head ? buf_beat_1 : buf_beat_0;
-  assign pop = from_buf & bd_mtx_space_ok & ~abort_block;
-  assign push = accept & ~(~from_buf & bd_mtx_space_ok & ~abort_block);
-  assign buf_count_next = buf_count + {1'b0, push} - {1'b0, pop};
+  assign sel_beat = buf_full ? buf_beat : live_beat;
+  assign pop = buf_full & bd_mtx_space_ok & ~abort_block;
+  assign push = accept & ~(~buf_full & bd_mtx_space_ok & ~abort_block);
+  assign buf_full_next = push | (buf_full & ~pop);
 
   // Unpack the selected beat
   wire    [1023:0] sel_data = sel_beat[1023:0];
@@ -153,7 +147,7 @@ module bd_mtx_in (
   wire    [ 127:0] sel_tag = sel_beat[1239:1112];
   wire    [  95:0] sel_seq = sel_beat[1335:1240];
   wire    [  15:0] sel_replay = sel_beat[1351:1336];
-  wire             sel_valid = (from_buf | accept) & bd_mtx_space_ok & ~abort_block;
+  wire             sel_valid = (buf_full | accept) & bd_mtx_space_ok & ~abort_block;
 
   // Track link state and client frame position
   reg              link_ok;
@@ -172,26 +166,21 @@ module bd_mtx_in (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      buf_count       <= 2'd0;
-      buf_head        <= 1'b0;
-      buf_tail        <= 1'b0;
+      buf_full        <= 1'b0;
       tx_ready        <= 1'b0;
       link_ok         <= 1'b0;
       client_in_frame <= 1'b0;
     end else begin
-      buf_count       <= buf_count_next;
-      buf_head        <= buf_head ^ pop;
-      buf_tail        <= buf_tail ^ push;
+      buf_full        <= buf_full_next;
       link_ok         <= link_up & ~bd_cdc_remote_fault;
       client_in_frame <= client_in_frame_next;
-      tx_ready        <= (buf_count_next < 2'd2) & (link_ok | client_in_frame_next);
+      tx_ready        <= ~buf_full_next & (link_ok | client_in_frame_next);
     end
   end
 
   // Buffer data needs no reset
   always @(posedge clk) begin
-    if (push && !buf_tail) buf_beat_0 <= live_beat;
-    if (push && buf_tail) buf_beat_1 <= live_beat;
+    if (push) buf_beat <= live_beat;
   end
 
   // Frame state
@@ -203,7 +192,6 @@ module bd_mtx_in (
   reg                            in_n;
   reg                            drop_n;
   reg                            err_n;
-  reg                            starting;
   reg     [                 4:0] seg_bytes;
   reg     [    BD_MTX_LEN_W-1:0] total;
   reg     [                 7:0] use_c;
@@ -219,23 +207,72 @@ module bd_mtx_in (
   reg     [                 7:0] ev_drop_c;
   reg     [                 7:0] ev_abort_c;
   reg     [              1023:0] data_c;
-  reg     [              1023:0] crc_c;
   integer                        s;
   integer                        b;
 
-  // Walk the segments in order. Segment counts are the frame base plus a
-  // constant offset, so no increment chain runs across the beat.
-  reg     [BD_MTX_SEG_CNT_W-1:0] base;
+  // Segment states, computed side by side because a walk of the eight
+  // segments does not fit behind the client bus input delay. An end mark
+  // always leaves the next segment idle, so the state entering a segment
+  // follows from the last end mark before it, any start after that, the link
+  // and the oversize marks of a carried frame.
+  reg     [       BD_MTX_SEGS:0] in_at;
+  reg     [       BD_MTX_SEGS:0] drop_at;
+  reg     [     BD_MTX_SEGS-1:0] start;
+  reg     [     BD_MTX_SEGS-1:0] over;
+  reg     [   BD_MTX_SEGS*5-1:0] seg_bytes_c;
+  reg     [BD_MTX_SEG_CNT_W-1:0] carried_k;
   reg     [BD_MTX_SEG_CNT_W-1:0] k;
-  reg     [                 3:0] first;
+  reg     [BD_MTX_SEG_CNT_W-1:0] last_start;
+  reg                            drop_init;
+  reg                            end_seen;
+  reg                            start_seen;
+  reg                            over_seen;
+  reg                            carried;
+  reg                            err_acc;
+  integer                        j;
+
+  localparam [BD_MTX_SEG_CNT_W-1:0] SEGS_CNT = BD_MTX_SEGS[BD_MTX_SEG_CNT_W-1:0];
+
   always @(*) begin
-    cnt_n      = f_cnt;
-    base       = f_cnt;
-    first      = 4'd0;
-    k          = f_cnt;
-    in_n       = f_in;
-    drop_n     = f_drop & ~(abort_due & (abort_ahead == 2'd0));
-    err_n      = f_err;
+    drop_init = f_drop & ~(abort_due & ~abort_ahead);
+
+    // Find the byte count and oversize mark of every segment
+    for (s = 0; s < BD_MTX_SEGS; s = s + 1) begin
+      seg_bytes_c[5*s+:5] = sel_eop[s] ? (5'd16 - {1'b0, sel_empty[4*s+:4]}) : 5'd16;
+      carried_k = f_cnt + s[BD_MTX_SEG_CNT_W-1:0];
+      over[s] = (carried_k > BD_MTX_MAX_SEGS) ||
+                ((carried_k == BD_MTX_MAX_SEGS) && (seg_bytes_c[5*s+:5] > BD_MTX_MAX_BYTES));
+    end
+
+    // Find the state entering every segment
+    for (s = 0; s <= BD_MTX_SEGS; s = s + 1) begin
+      end_seen   = 1'b0;
+      start_seen = 1'b0;
+      over_seen  = 1'b0;
+      for (j = 0; j < s; j = j + 1) begin
+        start_seen = (start_seen | sel_sop[j]) & ~sel_eop[j];
+        end_seen   = end_seen | sel_eop[j];
+        over_seen  = over_seen | over[j];
+      end
+      if (end_seen || (!drop_init && !f_in)) begin
+        in_at[s]   = start_seen & link_ok;
+        drop_at[s] = start_seen & ~link_ok;
+      end else if (drop_init) begin
+        in_at[s]   = 1'b0;
+        drop_at[s] = 1'b1;
+      end else begin
+        in_at[s]   = (s == 0) || (link_ok && !over_seen);
+        drop_at[s] = ~in_at[s];
+      end
+    end
+
+    for (s = 0; s < BD_MTX_SEGS; s = s + 1) begin
+      start[s] = sel_valid & ~in_at[s] & ~drop_at[s] & sel_sop[s] & link_ok;
+    end
+  end
+
+  // Describe every segment
+  always @(*) begin
     use_c      = 8'd0;
     sop_c      = 8'd0;
     end_c      = 8'd0;
@@ -248,62 +285,70 @@ module bd_mtx_in (
     ev_over_c  = 8'd0;
     ev_drop_c  = 8'd0;
     ev_abort_c = 8'd0;
-    starting   = 1'b0;
     seg_bytes  = 5'd16;
     total      = {BD_MTX_LEN_W{1'b0}};
+    k          = f_cnt;
+    carried    = 1'b1;
+    err_acc    = f_err;
     for (s = 0; s < BD_MTX_SEGS; s = s + 1) begin
-      seg_bytes = sel_eop[s] ? (5'd16 - {1'b0, sel_empty[4*s+:4]}) : 5'd16;
-      if (sel_valid) begin
-        if (drop_n) begin
-          if (sel_eop[s]) drop_n = 1'b0;
-        end else if (in_n | sel_sop[s]) begin
-          starting = ~in_n;
-          if (starting & ~link_ok) begin
-            // Discard a frame that starts while the link is down
-            ev_drop_c[s] = 1'b1;
-            drop_n = ~sel_eop[s];
-          end else begin
-            if (starting) begin
-              base     = {BD_MTX_SEG_CNT_W{1'b0}};
-              first    = s[3:0];
-              err_n    = 1'b0;
-              in_n     = 1'b1;
-              sop_c[s] = 1'b1;
-            end
-            use_c[s] = 1'b1;
-            err_n = err_n | sel_err[s];
-            k = base + {{(BD_MTX_SEG_CNT_W - 4) {1'b0}}, s[3:0] - first};
-            total = {k, 4'd0} + {{(BD_MTX_LEN_W - 5) {1'b0}}, seg_bytes};
-            k_c[2*s+:2] = k[1:0];
-            short_c[s] = (k < BD_MTX_SHORT_SEGS) || ((k == BD_MTX_SHORT_SEGS) &&
-                                                     (seg_bytes < BD_MTX_SHORT_BYTES));
-            len_c[BD_MTX_LEN_W*s+:BD_MTX_LEN_W] = total;
-            bytes_c[5*s+:5] = seg_bytes;
-            if (~starting & ~link_ok) begin
-              end_c[s] = 1'b1;
-              kind_c[2*s+:2] = BD_MTX_END_ERROR;
-              ev_drop_c[s] = 1'b1;
-              in_n = 1'b0;
-              drop_n = ~sel_eop[s];
-            end else if ((k > BD_MTX_MAX_SEGS) || ((k == BD_MTX_MAX_SEGS) &&
-                                                   (seg_bytes > BD_MTX_MAX_BYTES))) begin
-              end_c[s] = 1'b1;
-              kind_c[2*s+:2] = BD_MTX_END_ERROR;
-              ev_over_c[s] = 1'b1;
-              in_n = 1'b0;
-              drop_n = ~sel_eop[s];
-            end else if (sel_eop[s]) begin
-              end_c[s] = 1'b1;
-              kind_c[2*s+:2] = err_n ? BD_MTX_END_ERROR : BD_MTX_END_TERM;
-              ev_err_c[s] = err_n;
-              in_n = 1'b0;
-            end
-          end
+      seg_bytes = seg_bytes_c[5*s+:5];
+
+      // Count segments from the last start, or on from the carried frame
+      carried = 1'b1;
+      k = f_cnt + s[BD_MTX_SEG_CNT_W-1:0];
+      for (j = 0; j <= s; j = j + 1) begin
+        if (start[j]) begin
+          carried = 1'b0;
+          k = s[BD_MTX_SEG_CNT_W-1:0] - j[BD_MTX_SEG_CNT_W-1:0];
+        end
+      end
+
+      // Collect the error marks of the frame so far
+      err_acc = f_err & carried;
+      for (j = 0; j <= s; j = j + 1) begin
+        if (start[j]) err_acc = 1'b0;
+        if (sel_valid && (in_at[j] || start[j])) err_acc = err_acc | sel_err[j];
+      end
+
+      // Discard a frame that starts while the link is down
+      if (sel_valid && !in_at[s] && !drop_at[s] && sel_sop[s] && !link_ok) ev_drop_c[s] = 1'b1;
+
+      if (sel_valid && (in_at[s] || start[s])) begin
+        sop_c[s] = start[s];
+        use_c[s] = 1'b1;
+        total = {k, 4'd0} + {{(BD_MTX_LEN_W - 5) {1'b0}}, seg_bytes};
+        k_c[2*s+:2] = k[1:0];
+        short_c[s] = (k < BD_MTX_SHORT_SEGS) || ((k == BD_MTX_SHORT_SEGS) &&
+                                                 (seg_bytes < BD_MTX_SHORT_BYTES));
+        len_c[BD_MTX_LEN_W*s+:BD_MTX_LEN_W] = total;
+        bytes_c[5*s+:5] = seg_bytes;
+        if (in_at[s] && !link_ok) begin
+          end_c[s] = 1'b1;
+          kind_c[2*s+:2] = BD_MTX_END_ERROR;
+          ev_drop_c[s] = 1'b1;
+        end else if (in_at[s] && carried && over[s]) begin
+          end_c[s] = 1'b1;
+          kind_c[2*s+:2] = BD_MTX_END_ERROR;
+          ev_over_c[s] = 1'b1;
+        end else if (sel_eop[s]) begin
+          end_c[s] = 1'b1;
+          kind_c[2*s+:2] = err_acc ? BD_MTX_END_ERROR : BD_MTX_END_TERM;
+          ev_err_c[s] = err_acc;
         end
       end
     end
-    // Carry the count of an open frame
-    if (sel_valid) cnt_n = base + {{(BD_MTX_SEG_CNT_W - 4) {1'b0}}, 4'd8 - first};
+
+    // Carry the frame state and the count of an open frame
+    last_start = {BD_MTX_SEG_CNT_W{1'b0}};
+    for (j = 0; j < BD_MTX_SEGS; j = j + 1) begin
+      if (start[j]) last_start = j[BD_MTX_SEG_CNT_W-1:0];
+    end
+    in_n   = sel_valid ? in_at[BD_MTX_SEGS] : f_in;
+    drop_n = sel_valid ? drop_at[BD_MTX_SEGS] : drop_init;
+    err_n  = sel_valid ? err_acc : f_err;
+    cnt_n  = f_cnt;
+    if (sel_valid && (start != {BD_MTX_SEGS{1'b0}})) cnt_n = SEGS_CNT - last_start;
+    else if (sel_valid) cnt_n = f_cnt + SEGS_CNT;
 
     // End the open frame in segment 0 with no data bytes
     if (abort_go) begin
@@ -319,9 +364,7 @@ module bd_mtx_in (
     end
   end
 
-  // Clear bytes past the end and invert the first four for the CRC. The
-  // inversion stands for the all-ones initial value, so every segment CRC
-  // can start from zero and trailing zero fill can be removed afterwards.
+  // Clear bytes past the end
   always @(*) begin
     data_c = abort_go ? {BD_MTX_DATA_W{1'b0}} : sel_data;
     for (s = 0; s < BD_MTX_SEGS; s = s + 1) begin
@@ -329,13 +372,19 @@ module bd_mtx_in (
         if (end_c[s] && (b >= bytes_c[5*s+:5])) data_c[8*(BD_MTX_SEG_BYTES*s+b)+:8] = 8'd0;
       end
     end
-    crc_c = data_c;
+  end
+
+  // Invert the first four bytes of a frame for the CRC. The inversion stands
+  // for the all-ones initial value, so every segment CRC can start from zero
+  // and trailing zero fill can be removed afterwards. It is taken from the
+  // registered beat because the client bus leaves no room for the CRC trees
+  // in the input cycle.
+  always @(*) begin
+    bd_mtx_in_crc_data_s1 = bd_mtx_in_data_s1;
     for (s = 0; s < BD_MTX_SEGS; s = s + 1) begin
-      if (sop_c[s]) crc_c[BD_MTX_SEG_W*s+:32] = ~data_c[BD_MTX_SEG_W*s+:32];
+      if (bd_mtx_in_sop_s1[s])
+        bd_mtx_in_crc_data_s1[BD_MTX_SEG_W*s+:32] = ~bd_mtx_in_data_s1[BD_MTX_SEG_W*s+:32];
     end
-    bd_mtx_in_take    = sel_valid | abort_go;
-    bd_mtx_in_crc_data = crc_c;
-    bd_mtx_in_crc_sop = sop_c;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -345,7 +394,7 @@ module bd_mtx_in (
       f_drop                <= 1'b0;
       f_err                 <= 1'b0;
       f_abort               <= 1'b0;
-      abort_wait            <= 2'd0;
+      abort_wait            <= 1'b0;
       bd_mtx_in_valid_s1    <= 1'b0;
       bd_mtx_in_use_s1      <= 8'd0;
       bd_mtx_in_sop_s1      <= 8'd0;
@@ -369,8 +418,8 @@ module bd_mtx_in (
       f_in                  <= in_n;
       f_drop                <= drop_n;
       f_err                 <= err_n;
-      f_abort               <= abort_due & ~abort_go & ~((abort_ahead == 2'd0) & ~f_in);
-      abort_wait            <= abort_ahead - {1'b0, pop & (abort_ahead != 2'd0)};
+      f_abort               <= abort_due & ~abort_go & ~(~abort_ahead & ~f_in);
+      abort_wait            <= abort_ahead & ~pop;
       bd_mtx_in_valid_s1    <= sel_valid | abort_go;
       bd_mtx_in_use_s1      <= use_c;
       bd_mtx_in_sop_s1      <= sop_c;
