@@ -100,7 +100,7 @@ class Model:
                         self.add(w.to_bytes(8, 'little'), cyc, sofs)
                 elif t == ref.T_START:
                     if self.cur is not None:
-                        self.end(ST_ERROR, cyc)
+                        self.end(ST_LENGTH, cyc)
                     age = (b['age'] >> (3 * q)) & 7
                     self.cur = {'bytes': b'', 'cls': (w >> 20) & 7, 'seq': (w >> 8) & 0xFFF,
                                 'replay': (w >> 23) & 3,

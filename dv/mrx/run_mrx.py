@@ -123,6 +123,30 @@ CASES = {
 }
 
 
+# Cycles from a beat at the MAC input to its last segment on the client bus: the word classes
+# are registered (1), delineation writes the segment buffer (1), the buffer forms the output
+# beat (1), the FCS check takes two stages (2) and the bus is registered (1).
+PIPE_DEPTH = 6
+
+
+def in_flight(frames, reset_cycle):
+    """Frames whose end entered before the reset but cannot have left the bus by then.
+
+    A reset loses every frame whose end has not reached the client bus. A frame ends on the bus
+    no earlier than PIPE_DEPTH cycles after its end word entered, and no earlier than the cycle
+    after the frame two ahead of it, because a bus cycle carries at most two frame ends. The
+    testbench asserts the reset at the start of the reset cycle, so the last cycle that can
+    deliver is the one before it.
+    """
+    leave = []
+    for i, f in enumerate(frames):
+        t = f['end_cycle'] + PIPE_DEPTH
+        if i >= 2:
+            t = max(t, leave[i - 2] + 1)
+        leave.append(t)
+    return sum(1 for t in leave if t >= reset_cycle)
+
+
 def run_case(name, cfg, simv, workdir, seed):
     rng = random.Random(seed)
     stim = os.path.join(workdir, name + '.hex')
@@ -182,9 +206,10 @@ def run_case(name, cfg, simv, workdir, seed):
             if g['bytes'] != e['bytes'] or g['status'] != e['status']:
                 errors.append('frame before the reset differs at cycle %d' % g['cycle'])
                 break
-        if len(pre[0]) - len(got_pre) > 4 or len(got_pre) > len(pre[0]):
-            errors.append('%d frames before the reset, expected up to %d' %
-                          (len(got_pre), len(pre[0])))
+        may_lose = in_flight(pre[0], reset_cycle)
+        if len(pre[0]) - len(got_pre) > may_lose or len(got_pre) > len(pre[0]):
+            errors.append('%d frames before the reset, expected %d less up to %d in flight' %
+                          (len(got_pre), len(pre[0]), may_lose))
     if len(got) != len(expect):
         errors.append('%d frames out, expected %d' % (len(got), len(expect)))
     lat = []
@@ -226,8 +251,11 @@ def run_case(name, cfg, simv, workdir, seed):
         got_bins = [sum((int(s[8]) >> (2 * b)) & 3 for s in rec['S']) for b in range(7)]
         edges = [64, 127, 255, 511, 1023, 1518, 1 << 20]
         exp_bins = [0] * 7
-        for n in good:
-            exp_bins[next(i for i, e in enumerate(edges) if n <= e)] += 1
+        # Every frame that ends is binned by size, except an aborted one and a runt or oversize one
+        for e in expect:
+            n = len(e['bytes'])
+            if e['status'] != mref.ST_RETRY and mref.FRAME_MIN <= n <= mref.FRAME_MAX:
+                exp_bins[next(i for i, edge in enumerate(edges) if n <= edge)] += 1
         if got_bytes != sum(good) or got_bins != exp_bins:
             errors.append('good bytes %d and bins %s, expected %d and %s' %
                           (got_bytes, got_bins, sum(good), exp_bins))

@@ -78,8 +78,10 @@ module bd_mrx_delin (
       if (!bd_cdc_ctrl[w]) begin
         k_data[w] = 1'b1;
       end else if (cl_type == BD_T_START) begin
+        // A start inside a frame cuts it short, so the open frame ends as truncated
         k_start[w] = 1'b1;
-        k_end[w]   = 1'b1;
+        k_end[w] = 1'b1;
+        k_status[3*w+:3] = BD_ST_LENGTH;
       end else if (cl_type >= BD_T_TERM0) begin
         k_term[w] = 1'b1;
         k_end[w] = 1'b1;

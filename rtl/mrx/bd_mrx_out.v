@@ -180,18 +180,22 @@ module bd_mrx_out (
             status = BD_ST_FCS;
           status_c[3*s+:3] = status;
           flen = run_len + 14'd16 - {10'd0, entry[BD_MRX_SE_EMPTY+:4]};
+
+          // Bin every frame by size except an aborted one and a runt or oversize frame
+          if (flen == 14'd64) bin = 3'd0;
+          else if (flen < 14'd128) bin = 3'd1;
+          else if (flen < 14'd256) bin = 3'd2;
+          else if (flen < 14'd512) bin = 3'd3;
+          else if (flen < 14'd1024) bin = 3'd4;
+          else if (flen < 14'd1519) bin = 3'd5;
+          else bin = 3'd6;
+          if ((status != BD_ST_RETRY) && (flen >= 14'd64) && (flen <= BD_FRAME_MAX[BD_MRX_LEN_W-1:0]))
+            bins_c[2*bin+:2] = bins_c[2*bin+:2] + 2'd1;
+
           case (status)
             BD_ST_OK: begin
               frames_c = frames_c + 2'd1;
               bytes_c  = bytes_c + {1'b0, flen};
-              if (flen == 14'd64) bin = 3'd0;
-              else if (flen < 14'd128) bin = 3'd1;
-              else if (flen < 14'd256) bin = 3'd2;
-              else if (flen < 14'd512) bin = 3'd3;
-              else if (flen < 14'd1024) bin = 3'd4;
-              else if (flen < 14'd1519) bin = 3'd5;
-              else bin = 3'd6;
-              bins_c[2*bin+:2] = bins_c[2*bin+:2] + 2'd1;
             end
             BD_ST_FCS: fcs_c = fcs_c + 2'd1;
             BD_ST_LENGTH: length_c = length_c + 2'd1;
