@@ -243,8 +243,9 @@ module bd_llr_rx (
     end else begin
       open <= open_n;
       keep <= keep_n;
-      // A frame being delivered when the session drops ends with error status
-      cut <= cut_n || (session_drop && open_n && keep_n);
+      // A frame being delivered when the session drops or restarts ends with error status, so
+      // its end cannot advance the E of the new session
+      cut <= cut_n || ((session_drop || session_start) && open_n && keep_n);
       expected <= session_start ? {BD_SEQ_W{1'b0}} : expected + {10'd0, adv_n};
       advance <= session_start ? 2'd0 : adv_n;
       ev_dup <= dup_n;
