@@ -1593,6 +1593,7 @@ module tb_llr;
       epoch = int'(m[11:4]);
       if (epoch == rm_epoch) cov["init_same_epoch"]++;
       if (epoch != rm_epoch) begin
+        automatic bit rx_was_up = rm_up;
         rm.init();
         rm_epoch = epoch;
         rm_up = 1;
@@ -1607,8 +1608,8 @@ module tb_llr;
         oblig_drop(OB_NACK);
         oblig_drop(OB_ACK);
         n_rx_init_expected++;
-        // A new epoch while the session is up is a link drop
-        if (txs_up) begin
+        // A new epoch is a link drop only while both directions are up
+        if (txs_up && rx_was_up) begin
           tx_drop();
           n_drops_model++;
           to_unit.delete();
