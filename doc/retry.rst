@@ -97,10 +97,19 @@ ACK_CREDIT carries both the ACK and one class's count, and classes that changed
 are sent round robin.
 
 The retry unit hands a due message to the PCS at once, and the PCS places it in
-the next IDLE word. A message that the PCS cannot take yet waits in the retry
-unit, and once it has waited CBF_DEADLINE cycles it asks for a slot. Only one
-message is handed over a cycle, in this order: NACK, INIT_ACK, INIT, ACK_CREDIT.
-A NACK, INIT or INIT_ACK always asks for a slot.
+the next IDLE word. The PCS holds up to four messages other than NACK in order.
+A message that the PCS cannot take yet waits in the retry unit, and once it has
+waited CBF_DEADLINE cycles it asks for a slot. Only one message is handed over a
+cycle, in this order: NACK, INIT_ACK, INIT, ACK_CREDIT. A NACK, INIT or INIT_ACK
+always asks for a slot.
+
+The PCS takes a NACK even while its queue is full, because back-to-back frames
+can leave no IDLE word for a long time. A NACK waits only for the copies of the
+previous NACK, which take at most eight beats. The PCS holds the slot request
+until the beats that the MAC has formed with slots cover every remaining NACK
+copy, and also while it holds a message that asked for a slot or its queue is
+full. A quiet line therefore costs no slots, and a loaded one loses four words a
+beat only while messages wait.
 
 When LLR_REFRESH cycles pass without an ACK_CREDIT, the receiver sends eight
 ACK_CREDIT messages in IDLE words, one for each class, each with the current
@@ -184,11 +193,13 @@ after a drop always starts a new session, even when a reset sender repeats an
 old epoch.
 
 A link drop is any of: local fault, remote fault, or an INIT with a new epoch
-while the session is up in both directions. An INIT with a new epoch that
-arrives while the sender still waits for its INIT_ACK, or before the first INIT
-of the partner, only starts a new receive session. Otherwise the INIT sent after
-one end's drop would drop the other end in turn, and the two ends would restart
-each other during bring-up. On a drop both directions stop. Frames not yet
+that arrives while the session is up in both directions, that is, after this
+end's sender has received its INIT_ACK and its receiver has taken an INIT. An
+INIT with a new epoch that arrives while the sender still waits for its
+INIT_ACK, or before the receiver has taken any INIT since the link came up,
+only starts a new receive session. Otherwise the INIT sent after one end's drop
+would drop the other end in turn, and the two ends would restart each other
+during bring-up. On a drop both directions stop. Frames not yet
 acknowledged are discarded and never sent after the new INIT, so retry delivers
 at most once across a drop. A frame that the sender has open toward the MAC is
 ended with ABORT. A frame open on the RX client bus is delivered to its end and

@@ -30,7 +30,8 @@ module bd_pcs_tx_checker (
   // Queue stays in range and never pops empty
   a_queue_range : assert property (queue_count <= 3'd4);
   a_pop_nonempty : assert property (msg_placed |-> queue_count != 3'd0);
-  a_ready_full : assert property (queue_count == 3'd4 |-> !bd_pcs_msg_ready);
+  a_ready_full : assert property (queue_count == 3'd4 && !msg_nack |-> !bd_pcs_msg_ready);
+  a_nack_ready : assert property (msg_nack && !nack_pend_valid |-> bd_pcs_msg_ready);
   a_nack_range : assert property (nack_left <= 6'd32);
   a_nack_hold : assert property (nack_pend_valid && nack_left != 6'd0 |=> nack_pend_valid);
   a_accept_nack : assert property (msg_valid && bd_pcs_msg_ready && msg_nack |=> nack_pend_valid);

@@ -265,8 +265,8 @@ module tb_pcs;
       bd_lane_req_reseed <= go && r.reseed;
       if (go) req_issued++;
 
-      // Form a beat for each request
-      if (bd_pcs_req) begin
+      // Form a beat one cycle after each request, as the MAC does
+      if (pipe_valid) begin
         if (bd_pcs_slot_req) slot_beats++;
         for (int w = 0; w < 16; w++) begin
           word_t x;

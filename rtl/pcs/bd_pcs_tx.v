@@ -34,7 +34,6 @@ module bd_pcs_tx (
   localparam integer QPTR_W = 2;
   localparam integer QCNT_W = 3;
   localparam integer NACK_CNT_W = 6;
-  localparam integer SLOT_CNT_W = 4;
   localparam [63:0] IDLE_WORD = {60'd0, BD_T_IDLE};
   localparam [63:0] FAULT_WORD = {48'd0, BD_FAULT_REMOTE, 4'h0, BD_T_FAULT};
 
@@ -65,6 +64,7 @@ module bd_pcs_tx (
 
   // Message queue
   reg [63:0] queue_word[0:BD_PCS_MSGQ_DEPTH-1];
+  reg [BD_PCS_MSGQ_DEPTH-1:0] queue_urgent;
   reg [QPTR_W-1:0] queue_rd;
   reg [QPTR_W-1:0] queue_wr;
   reg [QCNT_W-1:0] queue_count;
@@ -72,15 +72,17 @@ module bd_pcs_tx (
   reg [63:0] nack_pend_word;
   reg [63:0] nack_word;
   reg [NACK_CNT_W-1:0] nack_left;
-  reg [SLOT_CNT_W-1:0] slot_left;
 
   wire accept = msg_valid && bd_pcs_msg_ready;
   wire [63:0] accept_word = bd_pcs_msg_word(msg_data);
   wire queue_any = (queue_count != {QCNT_W{1'b0}});
+  wire queue_full = (queue_count == BD_PCS_MSGQ_DEPTH[QCNT_W-1:0]);
   wire [63:0] queue_head = queue_word[queue_rd];
   wire nack_start = (nack_left == {NACK_CNT_W{1'b0}}) && nack_pend_valid;
 
-  assign bd_pcs_msg_ready = (queue_count != BD_PCS_MSGQ_DEPTH[QCNT_W-1:0]) && !nack_pend_valid;
+  // A NACK never waits behind the queue, which can stay full for a long time
+  // when frames leave no IDLE words
+  assign bd_pcs_msg_ready = msg_nack ? !nack_pend_valid : !queue_full;
 
   // Place messages into free words
   wire fault_local = cfg_fault_en && bd_cdc_local_fault;
@@ -150,38 +152,57 @@ module bd_pcs_tx (
   end
 
   // Update the queue and NACK state
+  wire queue_push = accept && !msg_nack;
+  wire [NACK_CNT_W-1:0] nack_left_next = nack_start ? BD_NACK_COPIES[NACK_CNT_W-1:0]
+                                                    : nack_left - {3'd0, nack_placed};
+  wire [BD_PCS_MSGQ_DEPTH-1:0] queue_urgent_next =
+      (queue_urgent & ~(msg_placed ? ({{(BD_PCS_MSGQ_DEPTH - 1) {1'b0}}, 1'b1} << queue_rd)
+                                   : {BD_PCS_MSGQ_DEPTH{1'b0}}))
+      | ((queue_push && msg_urgent) ? ({{(BD_PCS_MSGQ_DEPTH - 1) {1'b0}}, 1'b1} << queue_wr)
+                                    : {BD_PCS_MSGQ_DEPTH{1'b0}});
+
+  // Count what the slot beat the MAC forms now will carry, one cycle before
+  // it reaches the fill
+  wire [QPTR_W-1:0] queue_rd_next = queue_rd + {{(QPTR_W - 1) {1'b0}}, msg_placed};
+  wire [QCNT_W-1:0] queue_count_next = queue_count + {2'd0, queue_push} - {2'd0, msg_placed};
+  wire slot_formed = req_d1 && bd_pcs_slot_req;
+  wire [NACK_CNT_W-1:0] slot_copies = slot_formed ? BLOCKS[NACK_CNT_W-1:0] : {NACK_CNT_W{1'b0}};
+  wire slot_serves_queue = slot_formed && (nack_left_next < BLOCKS[NACK_CNT_W-1:0]);
+  wire [BD_PCS_MSGQ_DEPTH-1:0] urgent_left = queue_urgent_next
+      & ~(slot_serves_queue ? ({{(BD_PCS_MSGQ_DEPTH - 1) {1'b0}}, 1'b1} << queue_rd_next)
+                            : {BD_PCS_MSGQ_DEPTH{1'b0}});
+  wire full_left = (queue_count_next == BD_PCS_MSGQ_DEPTH[QCNT_W-1:0]) && !slot_serves_queue;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue_rd <= {QPTR_W{1'b0}};
       queue_wr <= {QPTR_W{1'b0}};
       queue_count <= {QCNT_W{1'b0}};
+      queue_urgent <= {BD_PCS_MSGQ_DEPTH{1'b0}};
       nack_pend_valid <= 1'b0;
       nack_left <= {NACK_CNT_W{1'b0}};
-      slot_left <= {SLOT_CNT_W{1'b0}};
       bd_pcs_slot_req <= 1'b0;
     end else begin
-      if (accept && !msg_nack) queue_wr <= queue_wr + 1'b1;
-      if (msg_placed) queue_rd <= queue_rd + 1'b1;
-      queue_count <= queue_count + {2'd0, accept && !msg_nack} - {2'd0, msg_placed};
+      if (queue_push) queue_wr <= queue_wr + 1'b1;
+      queue_rd <= queue_rd_next;
+      queue_count <= queue_count_next;
+      queue_urgent <= queue_urgent_next;
 
       if (accept && msg_nack) nack_pend_valid <= 1'b1;
       else if (nack_start) nack_pend_valid <= 1'b0;
+      nack_left <= nack_left_next;
 
-      if (nack_start) nack_left <= BD_NACK_COPIES[NACK_CNT_W-1:0];
-      else nack_left <= nack_left - {3'd0, nack_placed};
-
-      if (nack_start) slot_left <= BD_PCS_NACK_SLOT_BEATS[SLOT_CNT_W-1:0];
-      else if (accept && msg_urgent && !msg_nack && slot_left == {SLOT_CNT_W{1'b0}})
-        slot_left <= {{(SLOT_CNT_W - 1) {1'b0}}, 1'b1};
-      else if (bd_lane_req && slot_left != {SLOT_CNT_W{1'b0}}) slot_left <= slot_left - 1'b1;
-
-      bd_pcs_slot_req <= (slot_left != {SLOT_CNT_W{1'b0}});
+      // Hold the slot request until the beats already formed cover every NACK
+      // copy, and while an urgent message or a full queue waits
+      bd_pcs_slot_req <= (nack_left_next > slot_copies)
+          || (urgent_left != {BD_PCS_MSGQ_DEPTH{1'b0}})
+          || full_left;
     end
   end
 
   // Store message words
   always @(posedge clk) begin
-    if (accept && !msg_nack) queue_word[queue_wr] <= accept_word;
+    if (queue_push) queue_word[queue_wr] <= accept_word;
     if (accept && msg_nack) nack_pend_word <= accept_word;
     if (nack_start) nack_word <= nack_pend_word;
   end
