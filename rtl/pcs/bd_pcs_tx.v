@@ -64,7 +64,6 @@ module bd_pcs_tx (
 
   // Message queue
   reg [63:0] queue_word[0:BD_PCS_MSGQ_DEPTH-1];
-  reg [BD_PCS_MSGQ_DEPTH-1:0] queue_urgent;
   reg [QPTR_W-1:0] queue_rd;
   reg [QPTR_W-1:0] queue_wr;
   reg [QCNT_W-1:0] queue_count;
@@ -72,6 +71,7 @@ module bd_pcs_tx (
   reg [63:0] nack_pend_word;
   reg [63:0] nack_word;
   reg [NACK_CNT_W-1:0] nack_left;
+  reg urgent_wait;
 
   wire accept = msg_valid && bd_pcs_msg_ready;
   wire [63:0] accept_word = bd_pcs_msg_word(msg_data);
@@ -155,48 +155,35 @@ module bd_pcs_tx (
   wire queue_push = accept && !msg_nack;
   wire [NACK_CNT_W-1:0] nack_left_next = nack_start ? BD_NACK_COPIES[NACK_CNT_W-1:0]
                                                     : nack_left - {3'd0, nack_placed};
-  wire [BD_PCS_MSGQ_DEPTH-1:0] queue_urgent_next =
-      (queue_urgent & ~(msg_placed ? ({{(BD_PCS_MSGQ_DEPTH - 1) {1'b0}}, 1'b1} << queue_rd)
-                                   : {BD_PCS_MSGQ_DEPTH{1'b0}}))
-      | ((queue_push && msg_urgent) ? ({{(BD_PCS_MSGQ_DEPTH - 1) {1'b0}}, 1'b1} << queue_wr)
-                                    : {BD_PCS_MSGQ_DEPTH{1'b0}});
 
-  // Count what the slot beat the MAC forms now will carry, one cycle before
-  // it reaches the fill
-  wire [QPTR_W-1:0] queue_rd_next = queue_rd + {{(QPTR_W - 1) {1'b0}}, msg_placed};
-  wire [QCNT_W-1:0] queue_count_next = queue_count + {2'd0, queue_push} - {2'd0, msg_placed};
+  // The MAC forms the beat one cycle before the fill sees it, so a slot beat
+  // formed now already covers four of the remaining NACK copies
   wire slot_formed = req_d1 && bd_pcs_slot_req;
   wire [NACK_CNT_W-1:0] slot_copies = slot_formed ? BLOCKS[NACK_CNT_W-1:0] : {NACK_CNT_W{1'b0}};
-  wire slot_serves_queue = slot_formed && (nack_left_next < BLOCKS[NACK_CNT_W-1:0]);
-  wire [BD_PCS_MSGQ_DEPTH-1:0] urgent_left = queue_urgent_next
-      & ~(slot_serves_queue ? ({{(BD_PCS_MSGQ_DEPTH - 1) {1'b0}}, 1'b1} << queue_rd_next)
-                            : {BD_PCS_MSGQ_DEPTH{1'b0}});
-  wire full_left = (queue_count_next == BD_PCS_MSGQ_DEPTH[QCNT_W-1:0]) && !slot_serves_queue;
+  wire urgent_next = (urgent_wait && !slot_formed) || (queue_push && msg_urgent);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue_rd <= {QPTR_W{1'b0}};
       queue_wr <= {QPTR_W{1'b0}};
       queue_count <= {QCNT_W{1'b0}};
-      queue_urgent <= {BD_PCS_MSGQ_DEPTH{1'b0}};
       nack_pend_valid <= 1'b0;
       nack_left <= {NACK_CNT_W{1'b0}};
+      urgent_wait <= 1'b0;
       bd_pcs_slot_req <= 1'b0;
     end else begin
       if (queue_push) queue_wr <= queue_wr + 1'b1;
-      queue_rd <= queue_rd_next;
-      queue_count <= queue_count_next;
-      queue_urgent <= queue_urgent_next;
+      if (msg_placed) queue_rd <= queue_rd + 1'b1;
+      queue_count <= queue_count + {2'd0, queue_push} - {2'd0, msg_placed};
 
       if (accept && msg_nack) nack_pend_valid <= 1'b1;
       else if (nack_start) nack_pend_valid <= 1'b0;
       nack_left <= nack_left_next;
 
-      // Hold the slot request until the beats already formed cover every NACK
-      // copy, and while an urgent message or a full queue waits
-      bd_pcs_slot_req <= (nack_left_next > slot_copies)
-          || (urgent_left != {BD_PCS_MSGQ_DEPTH{1'b0}})
-          || full_left;
+      // Hold the slot request until the formed beats cover every NACK copy,
+      // and for one beat after an urgent message
+      urgent_wait <= urgent_next;
+      bd_pcs_slot_req <= (nack_left_next > slot_copies) || urgent_next;
     end
   end
 
