@@ -107,9 +107,9 @@ The PCS takes a NACK even while its queue is full, because back-to-back frames
 can leave no IDLE word for a long time. A NACK waits only for the copies of the
 previous NACK, which take at most eight beats. The PCS holds the slot request
 until the beats that the MAC has formed with slots cover every remaining NACK
-copy, so a NACK costs exactly eight slot beats. A message that asked for a slot
-gets one slot beat, and its queue position decides whether that beat carries
-it. Note that messages other than NACK can still wait in a full queue for as
+copy, so a NACK costs eight slot beats. A message that asked for a slot raises
+the request for one cycle when it enters the queue, unless a request is already
+raised, and its queue position decides whether that beat carries it. Note that messages other than NACK can still wait in a full queue for as
 long as the frames leave no IDLE word.
 
 When LLR_REFRESH cycles pass without an ACK_CREDIT, the receiver sends eight

@@ -160,7 +160,7 @@ module bd_pcs_tx (
   // formed now already covers four of the remaining NACK copies
   wire slot_formed = req_d1 && bd_pcs_slot_req;
   wire [NACK_CNT_W-1:0] slot_copies = slot_formed ? BLOCKS[NACK_CNT_W-1:0] : {NACK_CNT_W{1'b0}};
-  wire urgent_next = (urgent_wait && !slot_formed) || (queue_push && msg_urgent);
+  wire urgent_next = queue_push && msg_urgent && !bd_pcs_slot_req && !urgent_wait;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -181,9 +181,9 @@ module bd_pcs_tx (
       nack_left <= nack_left_next;
 
       // Hold the slot request until the formed beats cover every NACK copy,
-      // and for one beat after an urgent message
+      // and raise it for one cycle after an urgent message
       urgent_wait <= urgent_next;
-      bd_pcs_slot_req <= (nack_left_next > slot_copies) || urgent_next;
+      bd_pcs_slot_req <= (nack_left_next > slot_copies) || urgent_wait;
     end
   end
 
