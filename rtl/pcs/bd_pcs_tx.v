@@ -34,7 +34,6 @@ module bd_pcs_tx (
   localparam integer QPTR_W = 2;
   localparam integer QCNT_W = 3;
   localparam integer NACK_CNT_W = 6;
-  localparam integer SLOT_CNT_W = 4;
   localparam [63:0] IDLE_WORD = {60'd0, BD_T_IDLE};
   localparam [63:0] FAULT_WORD = {48'd0, BD_FAULT_REMOTE, 4'h0, BD_T_FAULT};
 
@@ -72,15 +71,18 @@ module bd_pcs_tx (
   reg [63:0] nack_pend_word;
   reg [63:0] nack_word;
   reg [NACK_CNT_W-1:0] nack_left;
-  reg [SLOT_CNT_W-1:0] slot_left;
+  reg urgent_wait;
 
   wire accept = msg_valid && bd_pcs_msg_ready;
   wire [63:0] accept_word = bd_pcs_msg_word(msg_data);
   wire queue_any = (queue_count != {QCNT_W{1'b0}});
+  wire queue_full = (queue_count == BD_PCS_MSGQ_DEPTH[QCNT_W-1:0]);
   wire [63:0] queue_head = queue_word[queue_rd];
   wire nack_start = (nack_left == {NACK_CNT_W{1'b0}}) && nack_pend_valid;
 
-  assign bd_pcs_msg_ready = (queue_count != BD_PCS_MSGQ_DEPTH[QCNT_W-1:0]) && !nack_pend_valid;
+  // A NACK never waits behind the queue, which can stay full for a long time
+  // when frames leave no IDLE words
+  assign bd_pcs_msg_ready = msg_nack ? !nack_pend_valid : !queue_full;
 
   // Place messages into free words
   wire fault_local = cfg_fault_en && bd_cdc_local_fault;
@@ -150,6 +152,16 @@ module bd_pcs_tx (
   end
 
   // Update the queue and NACK state
+  wire queue_push = accept && !msg_nack;
+  wire [NACK_CNT_W-1:0] nack_left_next = nack_start ? BD_NACK_COPIES[NACK_CNT_W-1:0]
+                                                    : nack_left - {3'd0, nack_placed};
+
+  // The MAC forms the beat one cycle before the fill sees it, so a slot beat
+  // formed now already covers four of the remaining NACK copies
+  wire slot_formed = req_d1 && bd_pcs_slot_req;
+  wire [NACK_CNT_W-1:0] slot_copies = slot_formed ? BLOCKS[NACK_CNT_W-1:0] : {NACK_CNT_W{1'b0}};
+  wire urgent_next = queue_push && msg_urgent && !bd_pcs_slot_req && !urgent_wait;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue_rd <= {QPTR_W{1'b0}};
@@ -157,31 +169,27 @@ module bd_pcs_tx (
       queue_count <= {QCNT_W{1'b0}};
       nack_pend_valid <= 1'b0;
       nack_left <= {NACK_CNT_W{1'b0}};
-      slot_left <= {SLOT_CNT_W{1'b0}};
+      urgent_wait <= 1'b0;
       bd_pcs_slot_req <= 1'b0;
     end else begin
-      if (accept && !msg_nack) queue_wr <= queue_wr + 1'b1;
+      if (queue_push) queue_wr <= queue_wr + 1'b1;
       if (msg_placed) queue_rd <= queue_rd + 1'b1;
-      queue_count <= queue_count + {2'd0, accept && !msg_nack} - {2'd0, msg_placed};
+      queue_count <= queue_count + {2'd0, queue_push} - {2'd0, msg_placed};
 
       if (accept && msg_nack) nack_pend_valid <= 1'b1;
       else if (nack_start) nack_pend_valid <= 1'b0;
+      nack_left <= nack_left_next;
 
-      if (nack_start) nack_left <= BD_NACK_COPIES[NACK_CNT_W-1:0];
-      else nack_left <= nack_left - {3'd0, nack_placed};
-
-      if (nack_start) slot_left <= BD_PCS_NACK_SLOT_BEATS[SLOT_CNT_W-1:0];
-      else if (accept && msg_urgent && !msg_nack && slot_left == {SLOT_CNT_W{1'b0}})
-        slot_left <= {{(SLOT_CNT_W - 1) {1'b0}}, 1'b1};
-      else if (bd_lane_req && slot_left != {SLOT_CNT_W{1'b0}}) slot_left <= slot_left - 1'b1;
-
-      bd_pcs_slot_req <= (slot_left != {SLOT_CNT_W{1'b0}});
+      // Hold the slot request until the formed beats cover every NACK copy,
+      // and raise it for one cycle after an urgent message
+      urgent_wait <= urgent_next;
+      bd_pcs_slot_req <= (nack_left_next > slot_copies) || urgent_wait;
     end
   end
 
   // Store message words
   always @(posedge clk) begin
-    if (accept && !msg_nack) queue_word[queue_wr] <= accept_word;
+    if (queue_push) queue_word[queue_wr] <= accept_word;
     if (accept && msg_nack) nack_pend_word <= accept_word;
     if (nack_start) nack_word <= nack_pend_word;
   end
