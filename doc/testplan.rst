@@ -304,20 +304,23 @@ until then.
      - Every frame stamped, frames at all codeword phases (DR-13)
      - RX and TX stamps exact to the cycle at equal clocks
 
-The throughput tests decide the rate on the TX lanes of both ports, where the
-model counts whole frames between marker codewords. The window starts at the
-first START after a marker codeword and ends at the first START after the marker
-that closes the last whole marker period in the test window (one period at
-N = 8,192, 91 periods at N = 16). Each frame in the window counts its length
-plus 20 bytes, and the window counts every line word, marker beats included. The
-model also runs the deficit idle count of the line format specification and
-corrects for its value at both ends. What remains uncertain is the marker
-payment, because up to two IDLE words of it can fall on either side of an end.
-That is 16 bytes, which the log prints as the resolution (0.0012 Gb/s over one
-period at N = 8,192) and adds to the rate before it is compared with 400 Gb/s.
-An unpaid marker beat costs 128 bytes a period, 0.0098 Gb/s at N = 8,192, so the
-resolution is well under the shortfall. The client bus rates are still printed,
-with their resolution of two beats, but they decide nothing.
+The throughput and credit rate tests decide the rate on the TX lanes of both
+ports, where the model counts whole frames between marker codewords. Each frame
+counts its length plus 20 bytes, and the window counts every line word, marker
+beats included. The model runs the deficit idle count of the line format
+specification and corrects for its value at both ends. It also keeps the marker
+debt as the specification defines it: 16 words for each marker beat, less the
+IDLE words that the deficit idle count asked for in a gap but that are missing
+from it (a MSG word between frames stands for an IDLE word). The window starts
+at the first START after a marker codeword and ends at the first START after
+the marker that closes the last whole marker period in the test window (one
+period at N = 8,192, 91 periods at N = 16) at which no more debt is owed than at
+the start. Debt for earlier markers that was paid inside the window is added
+back to its words. The rate is then exact, with no resolution, and it is 400
+Gb/s exactly when every marker beat is paid and no IDLE word is added. A window
+that never closes, because the debt keeps growing, fails the test. The client
+bus rates are still printed, with their resolution of two beats, but they
+decide nothing.
 
 A marker beat can only be paid where the deficit idle count produces IDLE
 words, about one for every two frames. At N = 16 a marker period of 1,280 words
@@ -371,6 +374,17 @@ class: a class with buffer B must admit floor(B/36) of them, or one less because
 ``tx_credit_ok`` may close a frame early to cover the starts it cannot see yet.
 Credit granted twice shows as a frame more, and credit lost as two fewer.
 
+The client follows the sessions on the lines. When a new INIT of its direction
+has been answered by an INIT_ACK, and no received frame is open on the client
+bus, it rebases as the retry and credit protocol description does: the charged
+count restarts at 0, the released count becomes the released count less the
+delivered count, and the delivered count becomes 0, so what the client still
+holds stays in flight. A frame that the sender had open at the drop is not
+refunded. A class is checked again, and may start a frame, only after its first
+credit count that follows the INIT_ACK on the line. After a core reset of the
+receiving port the client drops its held frames from the counts, because the
+port restarts its own counts at 0.
+
 .. list-table::
    :header-rows: 1
 
@@ -385,9 +399,12 @@ Credit granted twice shows as a frame more, and credit lost as two fewer.
        uncorrectable codewords and lost ACKs, sequence numbers wrapped, NACK
        latency at most 40 cycles and replay latency at most 48 cycles both ways
    * - ``dr01_nack_in_replay``
-     - Jumbo frames; one uncorrectable codeword inside a frame, a second one
-       inside its replay; NACK resend time 200 cycles at B
-     - ABORT ends, exactly once, no rewind without a new loss event (DR-01)
+     - Jumbo frames; exactly one uncorrectable codeword inside a frame, and a
+       second one 30 cycles after the first replayed START; NACK resend time 200
+       cycles at B
+     - Both codewords uncorrectable by the model and flagged at B, the second
+       one inside a replayed frame, ABORT ends, exactly once, no rewind without
+       a new loss event (DR-01)
    * - ``dr02_nack_errors``
      - One symbol error in word 1 of blocks 0 to 14 of every codeword B to A
        (where NACK copies stand), uncorrectable codewords A to B
@@ -423,11 +440,12 @@ Credit granted twice shows as a frame more, and credit lost as two fewer.
        other classes 512 units; per-class queues at A
      - Class 3 gated, the other classes open, rate at least 400 Gb/s
    * - ``dr03_lost_update``
-     - Class 0 buffer 72 units filled by jumbo frames with releases held; the
-       return line poisoned for 150 cycles while the client releases, and for
-       200 cycles as the last frame reaches B; refresh 400 cycles
-     - Class 0 reopens within one refresh period plus 200 cycles, every frame
-       acknowledged on the line, the lost last ACK causes no replay (DR-03)
+     - N = 16; class 0 buffer 72 units filled by jumbo frames with releases
+       held; the return line poisoned for 150 cycles while the client releases,
+       and for 200 cycles as the last frame reaches B; refresh 400 cycles
+     - Class 0 reopens within one refresh period plus 200 cycles, the link
+       stays up, every frame acknowledged on the line, the lost last ACK causes
+       no replay, the credit invariant every cycle (DR-03)
    * - ``credit_reset_core``
      - B's core reset while a frame is open on B's client bus and B's client
        holds class 1 frames; APB read in the first cycle after the reset
@@ -440,7 +458,46 @@ Credit granted twice shows as a frame more, and credit lost as two fewer.
      - Retry on, every ninth frame A to B with a client error, uncorrectable
        codewords A to B, 0 to 15 errors a codeword B to A
      - Every TX and RX statistics counter of both ports and the decoder counters
-       equal the model
+       equal the model, and the unit event counters of both ports as listed
+       below
+
+``counters`` reads the unit event counters of both ports at the end and
+compares them as follows. A port's TX events are taken from its own TX line and
+its RX events from the partner's TX line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Expected
+   * - TX_ABORT
+     - ABORT words on the line
+   * - TX_DEBT_PAID
+     - At most 16 for each marker codeword on the line (the model cannot tell a
+       paid IDLE word from a missing filler word)
+   * - TX_FILLER, RX_MSG_DROP
+     - Printed only, because they depend on when the port's buffers run empty
+       and on cycle boundaries that the line does not show
+   * - TX_TS_LOST, RX_VERDICT_BAD, RX_OVERFLOW
+     - Zero, because no stamp is requested, bypass is off and the client takes
+       every beat
+   * - TX_MSG_SENT, LLR_NACK_SENT, LLR_INIT
+     - MSG, NACK and INIT words on the line, the copies of one NACK counted once
+   * - TX_INJ_SYM
+     - Symbols that differ from the model's own encoding of the line
+   * - RX_RETRY
+     - Frames delivered with RETRY status, as the model accepted them
+   * - RX_EMPTY_FRAME
+     - Undamaged line frames without a byte
+   * - LLR_REPLAY
+     - Rewinds on the line, and equal to LLR_NACK_TAKEN plus LLR_TIMEOUT
+   * - LLR_DUP
+     - Frames the model's receiver finds duplicate
+   * - LLR_FUTURE
+     - Between half and all of the future frames the model's receiver finds,
+       because the counter counts beats
+   * - CBF_DROP, CBF_OVERFLOW
+     - Starts without credit and buffer overflows seen by the credit client
 
 Where the tests run
 -------------------
@@ -467,10 +524,13 @@ on a lock.
        to 110 seconds with five or six in parallel. With retry off, use case 2
        is covered as far as poisoning and the decoder counters.
    * - ``make test-top-long``
-     - ``throughput_64``, ``throughput_jumbo``, ``throughput_mixed``
+     - ``throughput_64``, ``throughput_jumbo``, ``throughput_mixed``,
+       ``bypass_switch@max_period=13``
      - Not in CI. At N = 8,192 lock alone takes 89,000 to 134,000 cycles and a
        test runs up to 250,000 cycles, 10 to 15 minutes, which does not fit
-       beside the rest of CI.
+       beside the rest of CI. The bypass switch at every marker period the
+       register allows (N = 4 to 8,192) runs here, and ``make
+       test-top-bypass_switch`` runs N = 4 to 256 in CI.
    * - ``make test-top-rx_latency``, ``make test-top-bypass_latency``,
        ``make test-top-bypass_switch``, ``make test-top-timestamps``
      - One test each

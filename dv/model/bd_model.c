@@ -139,6 +139,12 @@ struct link {
     int garble_next;
     int stuck_left;
     int64_t dmg_count;
+    int once_left;
+    int once_mode;
+    int once_min;
+    int once_max;
+    int64_t empty_frames;
+    int64_t init_words;
 
     // Line parse
     int scr_valid;
@@ -296,6 +302,11 @@ struct link {
     int dic;
     int rate_dic_start;
     int rate_dic_end;
+    int gap_expected;
+    int64_t gap_idles;
+    int64_t owed;
+    int64_t rate_owed_start;
+    int64_t rate_owed_end;
     int64_t rewinds;
     int last_start_seq;
     int64_t msg_sent;
@@ -397,6 +408,16 @@ void bd_model_damage(int dir, int mode, int min, int max, int every, int lane)
     lk->dmg_lane = lane;
 }
 
+// Damage exactly the next few codewords, whatever the standing settings
+void bd_model_damage_next(int dir, int mode, int min, int max, int codewords)
+{
+    struct link *lk = &links[dir];
+    lk->once_mode = mode;
+    lk->once_min = min;
+    lk->once_max = max;
+    lk->once_left = codewords;
+}
+
 void bd_model_stuck(int dir, int codewords)
 {
     links[dir].stuck_left = codewords;
@@ -464,11 +485,18 @@ static void make_damage(struct link *lk, int64_t k)
         cw->errors = -1;
         return;
     }
-    if (lk->dmg_max <= 0 || (lk->dmg_count++ % lk->dmg_every) != 0)
+    int once = lk->once_left > 0;
+    int mode = once ? lk->once_mode : lk->dmg_mode;
+    int min = once ? lk->once_min : lk->dmg_min;
+    int max = once ? lk->once_max : lk->dmg_max;
+    if (once) {
+        lk->once_left--;
+    } else if (max <= 0 || (lk->dmg_count++ % lk->dmg_every) != 0) {
         return;
-    int count = lk->dmg_min + (int)(rng() % (unsigned)(lk->dmg_max - lk->dmg_min + 1));
+    }
+    int count = min + (int)(rng() % (unsigned)(max - min + 1));
     int placed = 0;
-    if (lk->dmg_mode == DMG_VALID) {
+    if (mode == DMG_VALID) {
         // Add a codeword that flips message bits 84 bytes apart, so no syndrome shows it
         uint16_t delta[BD_RS_K];
         memset(delta, 0, sizeof(delta));
@@ -485,7 +513,7 @@ static void make_damage(struct link *lk, int64_t k)
         cw->errors = count;
         return;
     }
-    if (lk->dmg_mode == DMG_MSG_WORD) {
+    if (mode == DMG_MSG_WORD) {
         // Hit word 1 of the first blocks, where message slots stand
         if (count > 20)
             count = 20;
@@ -497,7 +525,7 @@ static void make_damage(struct link *lk, int64_t k)
     int start = (int)(rng() % BD_RS_N);
     while (placed < count) {
         int s;
-        switch (lk->dmg_mode) {
+        switch (mode) {
         case DMG_BURST:
             s = (start + placed) % BD_RS_N;
             break;
@@ -787,9 +815,14 @@ static void finish_frame(struct link *lk, int dir, int end)
         lk->line_aborts += end == END_ABORT;
         lk->line_replays_damaged += !lf->fresh && lf->damaged;
     }
-    // Deficit idle count of the line format specification
-    if (end == END_TERM || end == END_ERROR)
+    lk->empty_frames += lf->len == 0 && !lf->damaged && !lf->garbled;
+    // Deficit idle count of the line format specification, and the IDLE words it asks for after this frame
+    lk->gap_expected = -1;
+    lk->gap_idles = 0;
+    if (end == END_TERM || end == END_ERROR) {
+        lk->gap_expected = (lk->dic + 4 + lf->len % 8) / 8;
         lk->dic = (lk->dic + 4 + lf->len % 8) % 8;
+    }
     if (lk->rate_counting && (end == END_TERM || end == END_ERROR)) {
         lk->rate_bytes += lf->len + 20;
         lk->rate_frames++;
@@ -1002,6 +1035,7 @@ static void handle_msg(struct link *lk, int dir, struct codeword *cw, uint64_t w
         nack_word(data, lk, cw, word, bit, width, clean);
         break;
     case MSG_INIT:
+        lk->init_words++;
         if (!lk->tx_epoch_valid || epoch != lk->tx_epoch) {
             lk->tx_epoch = epoch;
             lk->tx_epoch_valid = 1;
@@ -1023,10 +1057,13 @@ static void handle_msg(struct link *lk, int dir, struct codeword *cw, uint64_t w
         }
         break;
     case MSG_INIT_ACK:
-        // Flags raised before the session cannot be answered with a NACK
+        // Flags raised before the session cannot be answered with a NACK, and the sender takes credit counts
+        // only from those that follow its INIT_ACK
         if (usable) {
             data->init_acks++;
             data->pulse_head = data->pulse_tail;
+            for (int c = 0; c < CLASSES; c++)
+                data->credit_valid[c] = 0;
         }
         break;
     default:
@@ -1105,7 +1142,8 @@ static void start_retry(struct link *lk, int dir, struct codeword *cw)
 }
 
 // Exact MAC rate between marker codewords: count whole frames from the first START after one marker to the first
-// START after the last marker of the window
+// START after the last marker of the window at which no more marker debt is owed than at the start. Any debt paid
+// beyond that is added back to the words, so the rate needs no resolution.
 static void rate_start(struct link *lk)
 {
     if (lk->rate_state == 2) {
@@ -1113,13 +1151,15 @@ static void rate_start(struct link *lk)
         lk->rate_bytes = 0;
         lk->rate_frames = 0;
         lk->rate_dic_start = lk->dic;
+        lk->rate_owed_start = lk->owed;
         lk->rate_state = 3;
-    } else if (lk->rate_state == 4) {
+    } else if (lk->rate_state == 4 && lk->owed <= lk->rate_owed_start) {
         lk->rate_end_word = lk->line_words;
         lk->rate_dic_end = lk->dic;
+        lk->rate_owed_end = lk->owed;
         lk->rate_state = 5;
     }
-    lk->rate_counting = lk->rate_state == 3;
+    lk->rate_counting = lk->rate_state == 3 || lk->rate_state == 4;
 }
 
 static void rate_marker(struct link *lk)
@@ -1197,6 +1237,8 @@ static void parse_word(struct link *lk, int dir, struct codeword *cw, const uint
     if (!first_ctrl && msg_field(msg, bit + 4, 4))
         parse_error(lk, dir, "control word with nonzero reserved bits");
 
+    if ((type == T_IDLE || type == T_MSG) && !lk->in_frame)
+        lk->gap_idles++;
     switch (type) {
     case T_IDLE:
     case T_ERROR:
@@ -1235,6 +1277,11 @@ static void parse_word(struct link *lk, int dir, struct codeword *cw, const uint
         lk->frame_replay = (int)((word >> 23) & 3);
         lk->frame_start_fs = word_fs(lk, cw, bit);
         start_retry(lk, dir, cw);
+
+        // IDLE words missing from the gap paid marker debt
+        if (lk->gap_expected > lk->gap_idles)
+            lk->owed -= lk->gap_expected - lk->gap_idles;
+        lk->gap_expected = -1;
         rate_start(lk);
         break;
     case T_MSG:
@@ -1304,6 +1351,7 @@ static void parse_codeword(struct link *lk, int dir, struct codeword *cw, uint16
         lk->scr = SCR_SEED;
         lk->scr_valid = 1;
         lk->line_words += 16;
+        lk->owed += 16;
         lk->markers_seen++;
         rate_marker(lk);
     }
@@ -2131,6 +2179,11 @@ long long bd_model_stat(int dir, int which)
     case 89: return lk->msg_sent;
     case 91: return lk->ack_seen ? (lk->tx_next_new - lk->ack_line + SEQ_MOD) % SEQ_MOD : -1;
     case 90: return lk->nack_msgs;
+    case 92: return lk->once_left;
+    case 93: return lk->empty_frames;
+    case 94: return lk->init_words;
+    case 95: return lk->rate_owed_start - lk->rate_owed_end;
+    case 96: return lk->owed;
     default:
         if (which >= 100 && which < 100 + STAT_BINS)
             return lk->tx_stat[which - 100];

@@ -64,9 +64,10 @@ def check(record):
     decoded = list(struct.unpack_from("<%dH" % K, record, HEADER.size + 2 * N))
     poisoned = bool(flags & 1)
     bypass = bool(flags & 2)
+    cycle = flags >> 4
     mask = ((1 << (10 * K)) - 1) ^ ((1 << first_bit) - 1)
     dut_bits = as_bits(decoded) & mask
-    label = "observer %d codeword %d" % (observer, seq)
+    label = "observer %d codeword %d (decoder cycle %d)" % (observer, seq, cycle)
 
     # Bypass passes data through and flags any nonzero syndrome
     if bypass:
@@ -74,7 +75,12 @@ def check(record):
         if bad != poisoned:
             return "%s bypass verdict %d, expected %d" % (label, poisoned, bad)
         if dut_bits != as_bits(received[:K]) & mask:
-            return "%s bypass data differs from received" % label
+            first = first_bit // 10
+            wrong = [i for i in range(first, K) if decoded[i] != received[i]]
+            beats = sorted(set(10 * i // 1028 for i in wrong))
+            zeros = sum(1 for i in wrong if decoded[i] == 0)
+            return "%s bypass data differs from received in %d symbols (%d to %d, beats %s, %d decoded as zero)" % (
+                label, len(wrong), wrong[0], wrong[-1], beats, zeros)
         return None
 
     # A correction is right when re-encoding it lands within 15 symbols of what was received,

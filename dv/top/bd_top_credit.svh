@@ -42,6 +42,11 @@
   localparam int STAT_MSG_SENT = 89;
   localparam int STAT_NACK_MSGS = 90;
   localparam int STAT_UNACKED = 91;
+  localparam int STAT_ONCE_LEFT = 92;
+  localparam int STAT_EMPTY_FRAMES = 93;
+  localparam int STAT_INIT_WORDS = 94;
+  localparam int STAT_RATE_DEBT = 95;
+  localparam int STAT_OWED = 96;
   localparam int STAT_TX_BANK = 100;
   localparam int STAT_RX_BANK = 120;
   localparam int STAT_CREDIT_LINE = 140;
@@ -72,6 +77,7 @@
 
     // Sender side
     bit tx_open;
+    bit tx_old;
     int tx_cls;
     int tx_len;
     longint charged[8];
@@ -92,6 +98,14 @@
     int old_left[8];
     int next_class;
     longint cycle_count;
+
+    // Session of this direction as seen on the lines
+    longint session_inits;
+    longint session_acks;
+    bit session_pending;
+    longint pending_since;
+    bit stale[8];
+    int rebases;
 
     // Findings
     int no_credit_starts;
@@ -126,16 +140,48 @@
       return d >= 32768 ? d - 65536 : d;
     endfunction
 
-    // Start a new accounting base, for a session that starts with nothing in flight
+    // Start the accounting of a new session. The sender's charged count restarts at 0, and the receiver's
+    // released count becomes released less delivered, so what the client still holds stays in flight. A frame
+    // open at the sender belongs to the old session and is not refunded.
     function void rebase();
       for (int c = 0; c < 8; c++) begin
         charged[c] = 0;
+        released[c] = diff16(released[c], delivered[c]);
         delivered[c] = 0;
-        released[c] = 0;
+        stale[c] = 1;
       end
+      tx_old = tx_open;
+      rebases++;
+      note($sformatf("new session, counts rebased (%0d)", rebases));
+    endfunction
+
+    // Rebase once the new session's INIT_ACK is on the line, because the receiver has taken the INIT and ended
+    // any frame open at the drop by then, and the sender has not started a frame of the new session yet
+    function void follow_session();
+      longint inits = bd_model_stat(dir, STAT_RX_INITS);
+      longint acks = bd_model_stat(dir, STAT_INIT_ACKS);
+      if (inits != session_inits) begin
+        session_inits = inits;
+        session_acks = acks;
+        session_pending = 1;
+        pending_since = cycle_count;
+      end
+
+      // A frame left open at the drop would hold the rebase back for ever
+      if (session_pending && checking && cycle_count - pending_since == 5000) begin
+        invariant_errors++;
+        note("no rebase 5,000 cycles after a new INIT");
+      end
+      if (session_pending && acks != session_acks && !rx_open) begin
+        session_pending = 0;
+        rebase();
+      end
+      for (int c = 0; c < 8; c++)
+        if (stale[c] && !session_pending && bd_model_stat(dir, STAT_CREDIT_LINE + c) >= 0) stale[c] = 0;
     endfunction
 
     function int held(input int c);
+      if (stale[c] || session_pending) return 0;
       return tx_buf[c] - diff16(charged[c], line_count(c));
     endfunction
 
@@ -145,6 +191,7 @@
         @(posedge tx_vif.clk);
         if (!tx_vif.rst_n) begin
           tx_open = 0;
+          tx_old = 0;
           continue;
         end
         for (int c = 0; c < 8; c++) if (!tx_vif.tx_credit_ok[c]) gated_cycles[c]++;
@@ -164,8 +211,9 @@
           if (!tx_open) continue;
           tx_len += tx_vif.tx_eop[s] ? 16 - int'(tx_vif.tx_empty[4*s+:4]) : 16;
           if (tx_vif.tx_eop[s]) begin
-            charged[tx_cls] -= MAX_UNITS - frame_units(tx_len);
+            if (!tx_old) charged[tx_cls] -= MAX_UNITS - frame_units(tx_len);
             tx_open = 0;
+            tx_old = 0;
           end
         end
       end
@@ -179,11 +227,12 @@
         @(posedge rx_vif.clk);
         rx_vif.cr_release_valid <= 1'b0;
         if (!rx_vif.rst_n) begin
-          // The port forgets the open frame, and what the client holds now predates the reset
+          // The port forgets the open frame and its counts, and what the client holds now predates the reset
           rx_open = 0;
           for (int c = 0; c < 8; c++) begin
             foreach (release_old[c][i]) release_old[c][i] = 1;
             old_left[c] = release_old[c].size();
+            delivered[c] = released[c];
           end
           continue;
         end
@@ -235,6 +284,7 @@
         // Drained once no frame from before a core reset is left, after its release was presented
         for (int c = 0; c < 8; c++) rx_vif.cr_drained[c] <= old_left[c] == 0;
         cycle_count++;
+        follow_session();
         check_invariant();
       end
     endtask
@@ -242,7 +292,7 @@
     // Per class, held is the buffer less the flight, and the flight is frames on the way, frames in the client and
     // releases not yet reported, none of them negative, so held never goes below zero
     function void check_invariant();
-      if (!checking) return;
+      if (!checking || session_pending) return;
       for (int c = 0; c < 8; c++) begin
         int line = line_count(c);
         int in_flight = diff16(charged[c], line);
@@ -250,6 +300,7 @@
         int unreported = diff16(released[c], line);
         int holding = diff16(delivered[c], released[c]);
         bit ok = transit >= 0 && unreported >= 0 && in_flight <= tx_buf[c] && holding <= rx_buf[c];
+        if (stale[c]) continue;
         if (!ok) begin
           invariant_errors++;
           note($sformatf("class %0d: in flight %0d (frames on the way %0d, in the client %0d, releases not reported %0d), held %0d, buffer %0d",

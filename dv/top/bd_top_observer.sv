@@ -53,6 +53,7 @@ module bd_top_observer #(
   bit [SYMS*10-1:0] sym_line;
   int dec_started = 0;
   int verdicts_taken = 0;
+  int cycles = 0;
 
   // Message symbols in which a decoded codeword differs from a received one
   function automatic int symbol_diff(input bit [5439:0] received, input bit [5139:0] decoded, input bit marker);
@@ -69,11 +70,16 @@ module bd_top_observer #(
   end
 
   always @(posedge clk) begin
+    cycles++;
+    if (cfg_bypass != last_bypass)
+      $display("observer %0d: bypass %0d at decoder cycle %0d, codeword %0d next", id, cfg_bypass, cycles, seq);
+
     // A mode change takes effect at a later marker and drops beats, and a test that breaks the line on purpose
     // makes the two streams slip, so pairing starts again after either
     if (cfg_bypass != last_bypass || obs_quiet[id]) holdoff = 200;
     if (holdoff > 0 && rst_n) begin
       holdoff--;
+      if (holdoff == 0) $display("observer %0d: pairing restarts at decoder cycle %0d", id, cycles);
       obs_partial[id] += rx_queue.size() + dec_queue.size();
       rx_active = 0;
       dec_active = 0;
@@ -224,7 +230,7 @@ module bd_top_observer #(
         dec_mk = dec_marker_queue.pop_front();
         bad = dec_poison_queue.pop_front();
         if (cfg_bypass) bad = verdict_queue.pop_front();
-        flags = int'(bad) | (int'(cfg_bypass) << 1);
+        flags = int'(bad) | (int'(cfg_bypass) << 1) | (cycles << 4);
         bd_obs_send(id, seq, flags, dec_mk ? 1028 : 0, received, decoded);
         obs_sent[id]++;
         seq++;

@@ -26,6 +26,13 @@ package bd_top_pkg;
     input int every,
     input int lane
   );
+  import "DPI-C" function void bd_model_damage_next(
+    input int dir,
+    input int mode,
+    input int min,
+    input int max,
+    input int codewords
+  );
   import "DPI-C" function void bd_model_stuck(
     input int dir,
     input int codewords

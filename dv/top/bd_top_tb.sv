@@ -371,27 +371,28 @@ module bd_top_tb;
              1 << period_log2);
   endtask
 
-  // The window runs from the first START after a marker codeword to the first START after the last marker. Frames
-  // cost their length plus 20 bytes, and the model corrects for the deficit idle count at both ends. Up to two IDLE
-  // words of marker payment can still fall on either side of an end, which is the resolution.
+  // The window runs from the first START after a marker codeword to the first START after the last marker at which
+  // no more marker debt is owed than at the start. Frames cost their length plus 20 bytes, and the model corrects
+  // for the deficit idle count at both ends. Debt paid in the window for markers before it shortened the window,
+  // so those words are added back, and the rate is exact.
   task automatic report_line_rate(input int dir, input string what);
-    longint words = bd_model_stat(dir, STAT_RATE_WORDS);
+    longint words = bd_model_stat(dir, STAT_RATE_WORDS) + bd_model_stat(dir, STAT_RATE_DEBT);
     longint bytes = bd_model_stat(dir, STAT_RATE_BYTES) + bd_model_stat(dir, STAT_RATE_DIC);
     real rate;
-    real resolution;
-    check(bd_model_stat(dir, STAT_RATE_DONE) != 0, {what, ": rate window closed on a marker codeword"});
+    check(bd_model_stat(dir, STAT_RATE_DONE) != 0,
+          $sformatf("%s: rate window closed on a marker codeword with the marker debt paid (%0d words owed)", what,
+                    bd_model_stat(dir, STAT_OWED)));
     if (words <= 0) return;
     rate = real'(bytes) * 400.0 / (8.0 * real'(words));
-    resolution = 16.0 * 400.0 / (8.0 * real'(words));
-    $display("[%0d] %s: %0d frames, %0d MAC bytes in %0d line words over %0d marker periods, %0d bytes short of the line, %0.4f Gb/s, resolution %0.4f Gb/s",
-             cycle, what, bd_model_stat(dir, STAT_RATE_FRAMES), bytes, words, rate_markers, 8 * words - bytes, rate,
-             resolution);
-    measured({what, " MAC rate over whole marker periods, plus resolution"}, rate + resolution, 400.0, 0, "Gb/s");
+    $display("[%0d] %s: %0d frames, %0d MAC bytes in %0d line words over %0d marker periods (%0d words of earlier debt added), %0d bytes short of the line, %0.6f Gb/s",
+             cycle, what, bd_model_stat(dir, STAT_RATE_FRAMES), bytes, words, rate_markers,
+             bd_model_stat(dir, STAT_RATE_DEBT), 8 * words - bytes, rate);
+    measured({what, " MAC rate over whole marker periods"}, rate, 400.0, 0, "Gb/s");
   endtask
 
   task automatic rate_wait_report(input int period_log2);
     longint start = cycle;
-    longint limit = longint'(real'(rate_markers + 2) * 5.44 * real'(1 << period_log2)) + 1000;
+    longint limit = longint'(real'(rate_markers + 4) * 5.44 * real'(1 << period_log2)) + 1000;
     while ((bd_model_stat(0, STAT_RATE_DONE) == 0 || bd_model_stat(1, STAT_RATE_DONE) == 0) && cycle - start < limit)
       cycles_a(100);
     report_line_rate(0, "A TX line");

@@ -92,11 +92,15 @@
     bd_model_damage(1, DMG_RANDOM, 0, 0, 1, 0);
   endtask
 
-  // Put about one uncorrectable codeword on a line
+  // Make exactly the next codeword on a line uncorrectable. Damage switched on for a few cycles hits no codeword
+  // when none starts in that time, so the model counts the codeword off instead.
   task automatic uncorrectable_once(input int dir);
-    bd_model_damage(dir, DMG_RANDOM, 20, 24, 1, 0);
-    cycles_a(5);
-    bd_model_damage(dir, DMG_RANDOM, 0, 0, 1, 0);
+    longint uncorr = bd_model_stat(dir, STAT_CW_UNCORR);
+    bd_model_damage_next(dir, DMG_RANDOM, 20, 24, 1);
+    for (int i = 0; i < 100 && bd_model_stat(dir, STAT_ONCE_LEFT) > 0; i++) cycles_a(1);
+    cycles_a(12);
+    check(bd_model_stat(dir, STAT_CW_UNCORR) == uncorr + 1,
+          $sformatf("%s: the damaged codeword is uncorrectable by the model's decoder", dir == 0 ? "A to B" : "B to A"));
   endtask
 
   // Wait until every client frame of both directions has reached the partner, or the limit
@@ -162,6 +166,7 @@
   // Credit findings of one direction
   task automatic check_credit(input bd_top_credit credit);
     string name = credit.dir == 0 ? "A to B" : "B to A";
+    $display("[%0d] %s credit client: %0d sessions rebased", cycle, name, credit.rebases);
     for (int c = 0; c < 8; c++)
       $display("[%0d] %s class %0d: %0d starts, gated %0d cycles, buffer peak %0d of %0d units, line count %0d", cycle,
                name, c, credit.starts[c], credit.gated_cycles[c], credit.max_occupancy[c], credit.rx_buf[c],
@@ -213,20 +218,31 @@
     bit up;
     int buffers[8];
     longint replays;
+    longint uncorr0;
+    longint pulses0;
     void'(equal_buffers(128, buffers));
     start_link(1, 0, 2, buffers, up);
     if (!up) return;
     regs_b.apb.write(BD_REG_LLR_NACK, 32'd200);
     load(driver_a, "jumbo.pcap", 3);
     cycles_a(300);
-    uncorrectable_once(0);
     replays = bd_model_stat(0, STAT_LINE_REPLAYS);
-    for (int i = 0; i < 100 && bd_model_stat(0, STAT_LINE_REPLAYS) == replays; i++) cycles_a(5);
+    uncorr0 = bd_model_stat(0, STAT_CW_UNCORR);
+    pulses0 = bd_model_stat(0, STAT_PULSES);
+    uncorrectable_once(0);
+    for (int i = 0; i < 500 && bd_model_stat(0, STAT_LINE_REPLAYS) == replays; i++) cycles_a(1);
+    check(bd_model_stat(0, STAT_LINE_REPLAYS) > replays, "the first loss started a replay");
     cycles_a(30);
     $display("[%0d] second loss inside the replay", cycle);
     uncorrectable_once(0);
     settle(3 * RETRY_TIMEOUT);
     finish_retry(1, 0, 1);
+    $display("[%0d] A to B: %0d uncorrectable codewords by the model, %0d uncorrectable flags at B, %0d replayed frames hit",
+             cycle, bd_model_stat(0, STAT_CW_UNCORR) - uncorr0, bd_model_stat(0, STAT_PULSES) - pulses0,
+             bd_model_stat(0, STAT_REPLAYS_DAMAGED));
+    check(bd_model_stat(0, STAT_CW_UNCORR) - uncorr0 == 2 && bd_model_stat(0, STAT_PULSES) - pulses0 == 2,
+          "two uncorrectable codewords, each flagged at B");
+    check(bd_model_stat(0, STAT_REPLAYS_DAMAGED) > 0, "the second loss hit a replayed frame");
     check(bd_model_stat(0, STAT_LINE_ABORTS) > 0, "frames cut short by a replay ended with ABORT");
     check(bd_model_stat(0, STAT_NACK_EVENTS) >= 2, "two loss events");
     check(bd_model_stat(0, STAT_REWINDS) <= bd_model_stat(0, STAT_NACK_EVENTS),
@@ -299,6 +315,7 @@
     finish_retry(1, 1, 1);
     check(bd_model_stat(0, STAT_RX_RETRY) > 0, "the frame on the dead line ended with RETRY");
     check(bd_model_stat(0, STAT_LINE_REPLAYS) > 0, "the frame was replayed");
+    report_retry_latency(0);
   endtask
 
   // R5: TX and RX stamps of the accepted copy carry the same replay count
@@ -329,6 +346,7 @@
     check(bd_model_stat(0, STAT_STAMP_UNPAIRED) == 0, "a TX stamp with the same tag and replay count for every RX stamp");
     check(bd_model_stat(0, STAT_STAMP_PAIR_SPREAD) >= 0 && bd_model_stat(0, STAT_STAMP_PAIR_SPREAD) <= longint'(TIME_CYCLE),
           "RX less TX stamp of one transmission constant within the crossing's one cycle");
+    report_retry_latency(0);
   endtask
 
   // Retry off: poisoned frames still end poisoned
@@ -432,11 +450,18 @@
     bd_top_class_driver driver;
     longint opened;
     longint start;
+    int sessions_ab;
+    int sessions_ba;
     refresh_cycles = 400;
     void'(equal_buffers(128, buffers));
     buffers[0] = 72;
-    start_link(1, 1, 2, buffers, up);
+
+    // At N = 16 the damage windows cover at most two marker codewords, so the lanes keep lock and only the
+    // messages are lost
+    start_link(1, 1, 4, buffers, up);
     if (!up) return;
+    sessions_ab = credit_ab.rebases;
+    sessions_ba = credit_ba.rebases;
     credit_ab.release_hold[0] = 1;
     driver = class_driver_a();
     for (int i = 0; i < 4; i++) begin
@@ -478,6 +503,9 @@
     $display("[%0d] last ACK window over, %0d credit or ACK words lost in all", cycle,
              bd_model_stat(0, STAT_LOST_UPDATES));
     cycles_a(2 * refresh_cycles);
+    check(credit_ab.rebases == sessions_ab && credit_ba.rebases == sessions_ba,
+          $sformatf("no new session, so the link never dropped (%0d and %0d new)", credit_ab.rebases - sessions_ab,
+                    credit_ba.rebases - sessions_ba));
     check(bd_model_stat(0, STAT_UNACKED) == 0,
           $sformatf("every frame acknowledged on the line (%0d not)", bd_model_stat(0, STAT_UNACKED)));
     settle(3 * RETRY_TIMEOUT);
@@ -573,6 +601,10 @@
     cycles_a(400);
     garble(0, 0);
     garble(1, 0);
+
+    // Check the invariant again from the new session on
+    credit_ab.checking = 1;
+    credit_ba.checking = 1;
     if (core)
       check(monitor_b.end_marks == marks + 1 && monitor_b.first_is_mark,
             "first RX beat after the core reset is the end mark with error status");
@@ -614,6 +646,78 @@
     end
   endtask
 
+  task automatic event_read(input bd_top_regs regs, input int index, output longint value);
+    logic [31:0] low, high;
+    regs.apb.read(12'(BD_REG_EV_STAT + BD_REG_EV_STAT_STRIDE * index), low);
+    regs.apb.read(12'(BD_REG_EV_STAT + BD_REG_EV_STAT_STRIDE * index + 4), high);
+    value = longint'({high, low});
+  endtask
+
+  // Unit event counters of one port. TX events come from its own line and RX events from the partner's line.
+  task automatic compare_events(input int port, input bd_top_credit credit_tx, input bd_top_credit credit_rx);
+    bd_top_regs regs = port == 0 ? regs_a : regs_b;
+    string name = port == 0 ? "A" : "B";
+    int tx = port;
+    int rx = 1 - port;
+    longint value[20];
+    longint want;
+    string names[20] = '{"TX_ABORT", "TX_DEBT_PAID", "TX_FILLER", "TX_TS_LOST", "TX_MSG_SENT", "TX_INJ_SYM",
+                         "RX_RETRY", "RX_MSG_DROP", "RX_EMPTY_FRAME", "RX_VERDICT_BAD", "RX_OVERFLOW",
+                         "LLR_NACK_SENT", "LLR_NACK_TAKEN", "LLR_REPLAY", "LLR_TIMEOUT", "LLR_DUP", "LLR_FUTURE",
+                         "LLR_INIT", "CBF_DROP", "CBF_OVERFLOW"};
+    for (int i = 0; i < 20; i++) begin
+      event_read(regs, i, value[i]);
+      $display("[%0d] %s EV_STAT %0d %s = %0d", cycle, name, i, names[i], value[i]);
+    end
+
+    // Counts the model reads off the lines
+    check(value[0] == bd_model_stat(tx, STAT_LINE_ABORTS),
+          $sformatf("%s TX_ABORT %0d, ABORT words on its line %0d", name, value[0], bd_model_stat(tx, STAT_LINE_ABORTS)));
+    check(value[4] == bd_model_stat(tx, STAT_MSG_SENT),
+          $sformatf("%s TX_MSG_SENT %0d, messages on its line %0d", name, value[4], bd_model_stat(tx, STAT_MSG_SENT)));
+    check(value[5] == bd_model_stat(tx, STAT_TX_INJ_SYM),
+          $sformatf("%s TX_INJ_SYM %0d, symbols off the model's encoding %0d", name, value[5],
+                    bd_model_stat(tx, STAT_TX_INJ_SYM)));
+    check(value[6] == bd_model_stat(rx, STAT_RX_RETRY),
+          $sformatf("%s RX_RETRY %0d, RETRY ends delivered %0d", name, value[6], bd_model_stat(rx, STAT_RX_RETRY)));
+    check(value[8] == bd_model_stat(rx, STAT_EMPTY_FRAMES),
+          $sformatf("%s RX_EMPTY_FRAME %0d, frames without a byte on the partner's line %0d", name, value[8],
+                    bd_model_stat(rx, STAT_EMPTY_FRAMES)));
+    check(value[11] == bd_model_stat(tx, STAT_NACK_MSGS),
+          $sformatf("%s LLR_NACK_SENT %0d, NACK messages on its line %0d", name, value[11],
+                    bd_model_stat(tx, STAT_NACK_MSGS)));
+    check(value[13] == bd_model_stat(tx, STAT_REWINDS),
+          $sformatf("%s LLR_REPLAY %0d, rewinds on its line %0d", name, value[13], bd_model_stat(tx, STAT_REWINDS)));
+    check(value[12] + value[14] == value[13],
+          $sformatf("%s LLR_NACK_TAKEN %0d plus LLR_TIMEOUT %0d equal LLR_REPLAY %0d", name, value[12], value[14],
+                    value[13]));
+    check(value[15] == bd_model_stat(rx, STAT_LINE_DUP),
+          $sformatf("%s LLR_DUP %0d, duplicates on the partner's line %0d", name, value[15],
+                    bd_model_stat(rx, STAT_LINE_DUP)));
+
+    // A beat can carry two future frames, and the counter counts beats
+    want = bd_model_stat(rx, STAT_LINE_FUTURE);
+    check(value[16] <= want && 2 * value[16] >= want,
+          $sformatf("%s LLR_FUTURE %0d beats, future frames on the partner's line %0d", name, value[16], want));
+    check(value[17] == bd_model_stat(tx, STAT_INIT_WORDS),
+          $sformatf("%s LLR_INIT %0d, INIT words on its line %0d", name, value[17], bd_model_stat(tx, STAT_INIT_WORDS)));
+
+    // Marker debt is paid only from idle words, at most one marker beat a marker codeword
+    check(value[1] <= 16 * bd_model_stat(tx, STAT_MARKERS),
+          $sformatf("%s TX_DEBT_PAID %0d, at most 16 for each of %0d markers", name, value[1],
+                    bd_model_stat(tx, STAT_MARKERS)));
+
+    // Events the stimulus cannot cause: no stamps requested, no bypass, a client that takes every beat and
+    // releases every frame within a few cycles, and a client that obeys tx_credit_ok
+    check(value[3] == 0, $sformatf("%s TX_TS_LOST %0d with no stamps requested", name, value[3]));
+    check(value[9] == 0, $sformatf("%s RX_VERDICT_BAD %0d without bypass", name, value[9]));
+    check(value[10] == 0, $sformatf("%s RX_OVERFLOW %0d", name, value[10]));
+    check(value[18] == credit_tx.no_credit_starts,
+          $sformatf("%s CBF_DROP %0d, starts without credit %0d", name, value[18], credit_tx.no_credit_starts));
+    check(value[19] == credit_rx.overflows,
+          $sformatf("%s CBF_OVERFLOW %0d, client buffer overflows %0d", name, value[19], credit_rx.overflows));
+  endtask
+
   task automatic test_counters();
     bit up;
     int buffers[8];
@@ -633,6 +737,8 @@
     compare_stats(1);
     check_counters(0);
     check_counters(1);
+    compare_events(0, credit_ab, credit_ba);
+    compare_events(1, credit_ba, credit_ab);
   endtask
 
   // Retry and credit tests by name; returns 0 for a name it does not know

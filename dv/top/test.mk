@@ -16,8 +16,9 @@ TOP_TESTS ?= throughput_64@period=4,window=8000 bringup@ppm=200 ppm@ppm=-200 res
 	reset_core_a reset_rx_a fault uncorrectable prbs marker_max_skew inject tx_latency skew_over markers_15 \
 	fcs_pair stuck_zero poison_no_retry
 
-# Product marker period of 8,192 codewords, about 90,000 cycles to lock, so not in CI
-TOP_LONG_TESTS ?= throughput_64 throughput_jumbo throughput_mixed
+# Product marker period of 8,192 codewords, about 90,000 cycles to lock, so not in CI. The bypass switch at the
+# marker periods from 512 codewords up takes about 500,000 cycles.
+TOP_LONG_TESTS ?= throughput_64 throughput_jumbo throughput_mixed bypass_switch@max_period=13
 
 # Fixed-latency tests, each with its own target; those that fail are listed in dv/known_issues.txt
 TOP_KNOWN_TESTS ?= rx_latency bypass_latency bypass_switch timestamps
