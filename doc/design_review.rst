@@ -46,7 +46,7 @@ plan, and the table names the test or run that covers it.
      - The switch is a latency step at a marker codeword boundary; overlapping
        beats are dropped and one poisoned beat stands in their place; the
        crossing re-centres between frames.
-     - ``test-fcor`` (switch, chain-switch); top-level ``bypass_switch``
+     - ``test-fcor`` (switch, chain-switch); top-level ``bypass_switch`` (fails, see the known issues)
    * - DR-05
      - A core reset clears the receiver's counts while the client still holds
        frames, and INIT reports the full buffer free.
@@ -72,13 +72,13 @@ plan, and the table names the test or run that covers it.
      - missed requirement
      - Bypass streams; the verdict crosses separately and poisons the codeword's
        beats on the core side.
-     - ``test-fcor`` (bypass beats and verdicts); top-level ``bypass_latency``
+     - ``test-fcor`` (bypass beats and verdicts); top-level ``bypass_latency`` (latency fails, see the known issues)
    * - DR-09
      - Paying for markers only from idle words beyond the minimum gap gives
        399.990 Gb/s.
      - missed requirement
      - IDLE words inside gaps are deleted to pay for marker beats.
-     - ``test-mtx`` (rate64, rate9216, ratemix at N = 8,192)
+     - ``test-mtx`` (rate64, rate9216, ratemix at N = 8,192); top-level ``throughput_64@period=4,window=8000`` (exact rate with the marker debt paid)
    * - DR-10
      - A crossing FIFO in flip-flops under 4,096 bits holds only three full beats.
      - data loss

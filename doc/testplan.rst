@@ -164,9 +164,12 @@ pool of worker processes and reports a mismatch when a correctable codeword is
 poisoned or corrected wrongly, or an uncorrectable one is not poisoned. In
 bypass it checks that the data passes unchanged and that the verdict equals
 "syndromes not all zero". Codewords with all-zero syndromes are screened with a
-table-driven syndrome check before reedsolo is called. At the end of the test
-the testbench waits for the server's count and fails when any codeword is
-unchecked or mismatched.
+table-driven syndrome check before reedsolo is called. A mismatch names the
+decoder cycle of the pair, and a bypass data mismatch also names the differing
+symbols and beats and any whole-beat shift under which the beats agree. The
+observer prints each bypass change and each restart of its pairing with the
+same cycle count. At the end of the test the testbench waits for the server's
+count and fails when any codeword is unchecked or mismatched.
 
 Cover points
 ------------
@@ -565,10 +568,12 @@ build.
      - Measured
    * - ``throughput_64@period=4,window=8000``
      - pass
-     - Both TX lines at N = 16 over 92 whole marker periods: 11,215 frames,
-       942,056 MAC bytes in 117,757 line words, no byte short, 400.0000 Gb/s,
-       resolution 0.0068 Gb/s, limit 400 Gb/s. Client buses 399.944 to 400.044
-       Gb/s (resolution 0.109 Gb/s, printed only). Every frame delivered OK
+     - Both TX lines at N = 16 over 92 whole marker periods with the marker
+       debt back at its start value: 11,215 frames, 942,064 (A) and 942,056 (B)
+       MAC bytes in 117,758 and 117,757 line words, no earlier debt added, no
+       byte short, 400.000000 Gb/s exactly, limit 400 Gb/s. Client buses
+       399.944 to 400.044 Gb/s (resolution 0.109 Gb/s, printed only). Every
+       frame delivered OK
    * - ``bringup@ppm=200``
      - pass
      - Link up 240 cycles after reset. Lane map and skew register (32 cycles)
@@ -626,12 +631,19 @@ build.
    * - ``bypass_latency``
      - fail (known issue)
      - Every frame matches the model and every frame over a detected error is
-       poisoned. Bypass latency 17 to 24 cycles (limit 24), spread 0. One
-       reedsolo mismatch (bypass data differs from the received data)
+       poisoned. Bypass latency 25 cycles (limit 24), spread 0. The reedsolo
+       check agreed on all 1,971 codewords (8 realigned)
    * - ``bypass_switch``
      - fail (known issue)
-     - 14 switches at N = 4 to 256: 6 frames poisoned, 9 lost (limit none
-       lost), 11 reedsolo mismatches
+     - 14 switches at N = 4 to 256: 5 frames poisoned and 10 lost (limit
+       none lost). Every delivered frame matched the model. 27 of 7,852
+       reedsolo pairs mismatched, all from the observer. On A's decoder,
+       which never switches and sees only idle traffic, pairs of clean
+       codewords differ in 4 to 20 symbols, a slip by one idle codeword. On
+       B's decoder the 11 codewords right after the reset at N = 8, with B in
+       bypass from reset, differ from the collected raw codewords in every
+       beat and at no whole-beat shift, while the frames they carried were
+       delivered intact
    * - ``timestamps``
      - fail (known issue)
      - TX stamps exact, RX stamp error spread 1 cycle over 128 frames (limit 0);
@@ -649,9 +661,12 @@ build.
 In every passing test the reedsolo check agreed with the decoder on every
 codeword, with at most one codeword realigned.
 
-The retry, credit and counter tests ran once, two at a time, against the port
-with the retry and credit units wired in and the register block of the time
-(without the unit event counters).
+The retry, credit and counter tests ran against the port with the retry and
+credit units wired in and the register block with the unit event counters. The
+rows of ``dr01_nack_in_replay``, ``dr03_lost_update``, ``credit_rate_64`` and
+``counters`` are from the latest run, four tests at a time with one reedsolo
+server (``make test-top TEST=<test>``, which runs the same test as its own
+target). The other rows are from an earlier run and were not repeated.
 
 .. list-table::
    :header-rows: 1
@@ -664,16 +679,23 @@ with the retry and credit units wired in and the register block of the time
      - Stopped at 20,000 cycles: A had 22 frames taken and B 32, so the run
        could not finish
    * - ``dr01_nack_in_replay``
-     - fail (known issue)
-     - NACK latency 14 cycles (limit 40). A's ``tx_ready`` stayed low, so no
-       frame was sent and no replay latency was measured
+     - pass
+     - Both injected codewords uncorrectable by the model and flagged at B, the
+       second inside a replayed frame. 2 loss events, 2 rewinds, 2 ABORT words,
+       24 frames delivered once and in order. NACK latency 14 cycles (limit
+       40), replay latency 35 cycles (limit 48). Reedsolo agreed on 1,116
+       codewords
    * - ``dr03_lost_update``
-     - fail (known issue)
-     - The first class 0 count after INIT read minus 144 units, so the class
-       never opened
+     - pass
+     - At N = 16 the link stayed up. Class 0 reopened from a refresh 326
+       cycles after the line recovered (limit 600), 2 credit or ACK words
+       lost, every frame acknowledged, no replay, credit invariant every
+       cycle. Reedsolo agreed on 1,618 codewords
    * - ``credit_rate_64``
      - fail (known issue)
-     - ``tx_credit_ok`` zero for the whole test on both ports
+     - Every class opens and the credit invariant holds, but the marker debt
+       owed grows to 364 words on A's line and 298 on B's over 92 periods,
+       so the exact rate window never closes
    * - ``credit_reset_core``
      - fail (known issue)
      - The end mark with error status was the first RX beat after the core
@@ -693,8 +715,14 @@ with the retry and credit units wired in and the register block of the time
        13 with the first NACK copy hit, none answered by a replay
    * - ``counters``
      - fail (known issue)
-     - Stopped at 20,000 cycles with 76 frames of A taken and none delivered,
-       so no counter was compared
+     - A's TX bank counts replays (FRAMES_OK 648, model 228) and B's RX bank
+       counts frames the client never sees (FRAMES_OK 555, model 228,
+       POISONED 78, model 0). Of the unit event counters, RX_RETRY differs
+       (132, model 60), and RX_EMPTY_FRAME (2, model 0) and LLR_REPLAY (138,
+       109 rewinds) needed the bounds now in the table above. TX_ABORT,
+       TX_MSG_SENT, LLR_NACK_SENT, LLR_DUP, LLR_FUTURE (374 beats for 396
+       frames), LLR_INIT and the zero counts agree. 160 delivered frames
+       still differ from the model
    * - ``poison_no_retry``
      - pass (in ``make test-top``)
      - Retry off: frames hit by uncorrectable codewords delivered poisoned,
@@ -713,14 +741,21 @@ Known issues
      - Issue
    * - ``bypass_latency``
      - Frames over detected errors are poisoned, because the MAC holds bypass
-       beats until their verdict has crossed, and the latency is met. The
-       reedsolo check still reports one bypass codeword whose delivered data
-       differs from the received data, whose cause was not found.
+       beats until their verdict has crossed. The latency is 25 cycles against
+       24, because the retry unit adds its RX cycle in every mode.
    * - ``bypass_switch``
      - A switch into bypass drops the codewords still in the codeword buffer,
        so a frame that starts in them is lost. A switch back to normal also
-       loses a frame in about half the cases. Periods from N = 512 up are not
-       run (``bypass_switch@max_period=13`` runs them).
+       loses a frame in about half the cases. Periods from N = 512 up run only
+       in ``make test-top-long``.
+   * - reedsolo check on idle traffic
+     - The observer pairs the two streams by order and realigns only when a
+       pair differs in more than 100 symbols. Idle codewords differ only in
+       their message words, so after a slip it pairs neighbouring idle
+       codewords and reports 4 to 20 wrong symbols. This is a fault of the
+       observer, seen in ``bypass_switch`` on the decoder that never switches.
+       The fix is to number each codeword in both streams from the last marker
+       codeword and pair only equal numbers.
    * - ``timestamps``
      - The stamp delay is counted in realigned lane words, but the lane aligner
        shifts each lane by its bit offset, so a header in the part of a word that

@@ -58,6 +58,23 @@ def as_bits(symbols):
     return value
 
 
+def beat_shift(dut_bits, rx_bits, first_bit):
+    """Find a whole-beat shift under which the delivered beats equal the received ones."""
+    beat = 1028
+    first = first_bit // beat
+    for shift in (1, -1, 2, -2, 3, -3):
+        span = 5 - abs(shift)
+        lo = max(first, -shift, 0)
+        hi = min(5, 5 - shift)
+        if hi - lo < 1 or span < 1:
+            continue
+        mask = ((1 << (beat * hi)) - 1) ^ ((1 << (beat * lo)) - 1)
+        moved = rx_bits >> (beat * shift) if shift > 0 else rx_bits << (beat * -shift)
+        if dut_bits & mask == moved & mask:
+            return ", beat b equal to received beat b%+d over beats %d to %d" % (shift, lo, hi - 1)
+    return ""
+
+
 def check(record):
     tag, observer, seq, flags, first_bit = HEADER.unpack_from(record, 0)
     received = list(struct.unpack_from("<%dH" % N, record, HEADER.size))
@@ -79,8 +96,9 @@ def check(record):
             wrong = [i for i in range(first, K) if decoded[i] != received[i]]
             beats = sorted(set(10 * i // 1028 for i in wrong))
             zeros = sum(1 for i in wrong if decoded[i] == 0)
-            return "%s bypass data differs from received in %d symbols (%d to %d, beats %s, %d decoded as zero)" % (
-                label, len(wrong), wrong[0], wrong[-1], beats, zeros)
+            return "%s bypass data differs from received in %d symbols (%d to %d, beats %s, %d decoded as zero%s)" % (
+                label, len(wrong), wrong[0], wrong[-1], beats, zeros, beat_shift(dut_bits, as_bits(received[:K]),
+                                                                                  first_bit))
         return None
 
     # A correction is right when re-encoding it lands within 15 symbols of what was received,
