@@ -363,8 +363,9 @@ that every replayed START lies inside the window, and that every loss event with
 frames to replay started a replay.
 
 With credits on, a client model for each direction holds every frame delivered
-with a status other than RETRY and releases its units after a delay per class,
-one release a cycle, round robin over classes. After a core reset of its port,
+with a status other than RETRY and releases its units after a delay per class.
+Each cycle it releases every due frame of one class, up to 255 units, round
+robin over classes, because minimum frames arrive at 1.4 a cycle. After a core reset of its port,
 what it still holds counts as earlier frames, and ``cr_drained`` of a class rises
 only after the release of its last earlier frame was presented. Every cycle it
 checks, per class, that credits in flight (charged units less the released count
@@ -484,16 +485,24 @@ its RX events from the partner's TX line.
    * - TX_TS_LOST, RX_VERDICT_BAD, RX_OVERFLOW
      - Zero, because no stamp is requested, bypass is off and the client takes
        every beat
-   * - TX_MSG_SENT, LLR_NACK_SENT, LLR_INIT
-     - MSG, NACK and INIT words on the line, the copies of one NACK counted once
+   * - TX_MSG_SENT
+     - Between the MSG words on the line before the reads and 50 cycles after
+       them, because the refresh keeps sending (the copies of one NACK count
+       once)
+   * - LLR_NACK_SENT, LLR_INIT
+     - NACK and INIT words on the line, the copies of one NACK counted once
    * - TX_INJ_SYM
      - Symbols that differ from the model's own encoding of the line
    * - RX_RETRY
      - Frames delivered with RETRY status, as the model accepted them
    * - RX_EMPTY_FRAME
-     - Undamaged line frames without a byte
+     - At least the undamaged line frames without a byte, and at most one more
+       for each uncorrectable codeword, which can hold the first data word of a
+       frame
    * - LLR_REPLAY
-     - Rewinds on the line, and equal to LLR_NACK_TAKEN plus LLR_TIMEOUT
+     - At least the rewinds on the line, because a replay that a NACK restarts
+       in its second cycle sends no START, and equal to LLR_NACK_TAKEN plus
+       LLR_TIMEOUT
    * - LLR_DUP
      - Frames the model's receiver finds duplicate
    * - LLR_FUTURE
@@ -666,7 +675,14 @@ credit units wired in and the register block with the unit event counters. The
 rows of ``dr01_nack_in_replay``, ``dr03_lost_update``, ``credit_rate_64`` and
 ``counters`` are from the latest run, four tests at a time with one reedsolo
 server (``make test-top TEST=<test>``, which runs the same test as its own
-target). The other rows are from an earlier run and were not repeated.
+target). ``counters`` and ``dr02_nack_errors`` were run again with the model
+that lets a damaged copy be lost when its clean replay follows, which took the
+model mismatches of ``counters`` from 160 to 27 and of ``dr02_nack_errors``
+from 154 to 1, and ``dr01_nack_in_replay`` and ``dr03_lost_update`` passed
+again with it. The bounds on TX_MSG_SENT, RX_EMPTY_FRAME and LLR_REPLAY and
+the credit client that releases every due frame of a class in one cycle were
+written after these runs and have not run yet. The other rows are from an
+earlier run and were not repeated.
 
 .. list-table::
    :header-rows: 1
@@ -718,11 +734,17 @@ target). The other rows are from an earlier run and were not repeated.
      - A's TX bank counts replays (FRAMES_OK 648, model 228) and B's RX bank
        counts frames the client never sees (FRAMES_OK 555, model 228,
        POISONED 78, model 0). Of the unit event counters, RX_RETRY differs
-       (132, model 60), and RX_EMPTY_FRAME (2, model 0) and LLR_REPLAY (138,
-       109 rewinds) needed the bounds now in the table above. TX_ABORT,
-       TX_MSG_SENT, LLR_NACK_SENT, LLR_DUP, LLR_FUTURE (374 beats for 396
-       frames), LLR_INIT and the zero counts agree. 160 delivered frames
-       still differ from the model
+       (132, model 93). TX_ABORT, TX_MSG_SENT, LLR_NACK_SENT, LLR_DUP,
+       LLR_FUTURE (374 beats for 396 frames), LLR_INIT and the zero counts
+       agree, and RX_EMPTY_FRAME (2), LLR_REPLAY (138 for 109 rewinds) and
+       TX_MSG_SENT needed the bounds given above. 27 delivered frames differ
+       from the model, the first an aborted copy that is not delivered
+   * - ``dr02_nack_errors``
+     - fail (known issue)
+     - 128 frames each way delivered, one aborted copy delivered with 4,320
+       of its 5,056 bytes, 52 rewinds for 48 loss events. NACK latency 1,019
+       cycles (limit 40), replay latency 35 cycles, 39 from the first copy
+       (limit 48)
    * - ``poison_no_retry``
      - pass (in ``make test-top``)
      - Retry off: frames hit by uncorrectable codewords delivered poisoned,

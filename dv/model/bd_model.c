@@ -1884,6 +1884,18 @@ static void client_order(struct link *lk, int dir, struct line_frame *lf)
     }
 }
 
+// A later undamaged copy of the same frame, taken in sequence, is still to be delivered
+static int replay_waits(struct link *lk, const struct line_frame *lf)
+{
+    for (int i = lk->rx_ptr + 1; i < lk->nframes; i++) {
+        const struct line_frame *later = &lk->frames[i % MAX_FRAMES];
+        if (!later->delivered && later->seq == lf->seq && later->action == ACT_ACCEPT && !later->damaged &&
+            !later->garbled)
+            return 1;
+    }
+    return 0;
+}
+
 // Match one delivered frame against the line frames with retry on
 static void check_rx_retry(struct link *lk, int dir, int status)
 {
@@ -1904,6 +1916,13 @@ static void check_rx_retry(struct link *lk, int dir, int status)
                 client_order(lk, dir, lf);
                 delivered(lk, lf, len, status);
                 return;
+            }
+            // A damaged copy may be lost whole, for example when its START or first data word was in the
+            // uncorrectable codeword, and then its clean replay is the frame delivered
+            if (status == ST_OK && same && replay_waits(lk, lf)) {
+                lk->rx_ptr++;
+                lk->rx_lost++;
+                continue;
             }
             if (status == ST_OK && same) {
                 snprintf(text, sizeof(text), "line frame %d hit by an uncorrectable codeword delivered as OK", lk->rx_ptr);
