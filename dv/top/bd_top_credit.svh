@@ -264,21 +264,26 @@
           end
         end
 
-        // Release one due frame a cycle, round robin over classes
+        // Release every due frame of one class a cycle, up to 255 units, round robin over classes. Minimum
+        // frames arrive at 1.4 a cycle, so one frame a cycle would fall behind.
         for (int k = 0; k < 8 && !found; k++) begin
           int c = (next_class + k) % 8;
+          int units = 0;
           if (release_hold[c] || release_due[c].size() == 0 || release_due[c][0] > cycle_count) continue;
           found = 1;
           next_class = (c + 1) % 8;
+          while (release_due[c].size() > 0 && release_due[c][0] <= cycle_count && units + release_units[c][0] <= 255) begin
+            units += release_units[c][0];
+            occupancy[c] -= release_units[c][0];
+            if (release_old[c][0]) old_left[c]--;
+            else released[c] += release_units[c][0];
+            void'(release_due[c].pop_front());
+            void'(release_units[c].pop_front());
+            void'(release_old[c].pop_front());
+          end
           rx_vif.cr_release_valid <= 1'b1;
           rx_vif.cr_release_class <= 3'(c);
-          rx_vif.cr_release_units <= 8'(release_units[c][0]);
-          occupancy[c] -= release_units[c][0];
-          if (release_old[c][0]) old_left[c]--;
-          else released[c] += release_units[c][0];
-          void'(release_due[c].pop_front());
-          void'(release_units[c].pop_front());
-          void'(release_old[c].pop_front());
+          rx_vif.cr_release_units <= 8'(units);
         end
 
         // Drained once no frame from before a core reset is left, after its release was presented

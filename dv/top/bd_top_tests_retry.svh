@@ -452,13 +452,15 @@
     longint start;
     int sessions_ab;
     int sessions_ba;
+    int period_log2 = 4;
     refresh_cycles = 400;
     void'(equal_buffers(128, buffers));
     buffers[0] = 72;
 
     // At N = 16 the damage windows cover at most two marker codewords, so the lanes keep lock and only the
     // messages are lost
-    start_link(1, 1, 4, buffers, up);
+    void'($value$plusargs("period=%d", period_log2));
+    start_link(1, 1, period_log2, buffers, up);
     if (!up) return;
     sessions_ab = credit_ab.rebases;
     sessions_ba = credit_ba.rebases;
@@ -665,29 +667,44 @@
                          "RX_RETRY", "RX_MSG_DROP", "RX_EMPTY_FRAME", "RX_VERDICT_BAD", "RX_OVERFLOW",
                          "LLR_NACK_SENT", "LLR_NACK_TAKEN", "LLR_REPLAY", "LLR_TIMEOUT", "LLR_DUP", "LLR_FUTURE",
                          "LLR_INIT", "CBF_DROP", "CBF_OVERFLOW"};
+    longint msg_before;
+    longint msg_after;
+
+    // The refresh keeps sending messages, so TX_MSG_SENT is bounded by the line counts before and after the reads
+    msg_before = bd_model_stat(tx, STAT_MSG_SENT);
     for (int i = 0; i < 20; i++) begin
       event_read(regs, i, value[i]);
       $display("[%0d] %s EV_STAT %0d %s = %0d", cycle, name, i, names[i], value[i]);
     end
+    cycles_a(50);
+    msg_after = bd_model_stat(tx, STAT_MSG_SENT);
 
     // Counts the model reads off the lines
     check(value[0] == bd_model_stat(tx, STAT_LINE_ABORTS),
           $sformatf("%s TX_ABORT %0d, ABORT words on its line %0d", name, value[0], bd_model_stat(tx, STAT_LINE_ABORTS)));
-    check(value[4] == bd_model_stat(tx, STAT_MSG_SENT),
-          $sformatf("%s TX_MSG_SENT %0d, messages on its line %0d", name, value[4], bd_model_stat(tx, STAT_MSG_SENT)));
+    check(value[4] >= msg_before && value[4] <= msg_after,
+          $sformatf("%s TX_MSG_SENT %0d, messages on its line %0d before the reads and %0d after", name, value[4],
+                    msg_before, msg_after));
     check(value[5] == bd_model_stat(tx, STAT_TX_INJ_SYM),
           $sformatf("%s TX_INJ_SYM %0d, symbols off the model's encoding %0d", name, value[5],
                     bd_model_stat(tx, STAT_TX_INJ_SYM)));
     check(value[6] == bd_model_stat(rx, STAT_RX_RETRY),
           $sformatf("%s RX_RETRY %0d, RETRY ends delivered %0d", name, value[6], bd_model_stat(rx, STAT_RX_RETRY)));
-    check(value[8] == bd_model_stat(rx, STAT_EMPTY_FRAMES),
-          $sformatf("%s RX_EMPTY_FRAME %0d, frames without a byte on the partner's line %0d", name, value[8],
-                    bd_model_stat(rx, STAT_EMPTY_FRAMES)));
+
+    // A frame whose first data word falls in an uncorrectable codeword also ends without a byte, at most one for
+    // each such codeword
+    want = bd_model_stat(rx, STAT_EMPTY_FRAMES);
+    check(value[8] >= want && value[8] <= want + bd_model_stat(rx, STAT_CW_UNCORR),
+          $sformatf("%s RX_EMPTY_FRAME %0d, frames without a byte on the partner's line %0d, plus at most %0d uncorrectable codewords",
+                    name, value[8], want, bd_model_stat(rx, STAT_CW_UNCORR)));
     check(value[11] == bd_model_stat(tx, STAT_NACK_MSGS),
           $sformatf("%s LLR_NACK_SENT %0d, NACK messages on its line %0d", name, value[11],
                     bd_model_stat(tx, STAT_NACK_MSGS)));
-    check(value[13] == bd_model_stat(tx, STAT_REWINDS),
-          $sformatf("%s LLR_REPLAY %0d, rewinds on its line %0d", name, value[13], bd_model_stat(tx, STAT_REWINDS)));
+
+    // A replay that a NACK restarts in its second cycle sends no START, so it leaves no rewind on the line
+    check(value[13] >= bd_model_stat(tx, STAT_REWINDS),
+          $sformatf("%s LLR_REPLAY %0d, at least the rewinds on its line %0d", name, value[13],
+                    bd_model_stat(tx, STAT_REWINDS)));
     check(value[12] + value[14] == value[13],
           $sformatf("%s LLR_NACK_TAKEN %0d plus LLR_TIMEOUT %0d equal LLR_REPLAY %0d", name, value[12], value[14],
                     value[13]));
@@ -739,6 +756,7 @@
     check_counters(1);
     compare_events(0, credit_ab, credit_ba);
     compare_events(1, credit_ba, credit_ab);
+    report_retry_latency(0);
   endtask
 
   // Retry and credit tests by name; returns 0 for a name it does not know
