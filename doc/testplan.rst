@@ -681,7 +681,8 @@ model mismatches of ``counters`` from 160 to 27 and of ``dr02_nack_errors``
 from 154 to 1, and ``dr01_nack_in_replay`` and ``dr03_lost_update`` passed
 again with it. The bounds on TX_MSG_SENT, RX_EMPTY_FRAME and LLR_REPLAY and
 the credit client that releases every due frame of a class in one cycle were
-written after these runs and have not run yet. The other rows are from an
+written after these runs and have not run yet. ``credit_reset_core`` and
+``credit_reset_rx`` ran last, on the same build. The other rows are from an
 earlier run and were not repeated.
 
 .. list-table::
@@ -715,13 +716,16 @@ earlier run and were not repeated.
    * - ``credit_reset_core``
      - fail (known issue)
      - The end mark with error status was the first RX beat after the core
-       reset. No traffic reached B before the reset
+       reset, the link came back, both credit clients rebased at the new
+       sessions and the invariant held every cycle after, no overflow, and
+       every class admitted 3 jumbo frames in the credit probe (buffers 144
+       and 179 units). One 1,004-byte frame B to A was delivered as OK that
+       the model's receiver must not deliver
    * - ``credit_reset_rx``
      - fail (known issue)
-     - No traffic before the reset (credits closed). After B's RX reset and the
-       new INIT, 32 frames A to B and 128 B to A delivered exactly once, no
-       start without credit, no overflow, and every class admitted 3 jumbo frames
-       in the credit probe (buffers 144 and 179 units)
+     - Link back, both clients rebased, invariant held, no overflow, credit
+       probe exact as above. The reedsolo check failed on the observer's
+       pairing of idle codewords on A's decoder
    * - ``retry_stuck_zero``, ``lost_replay``
      - fail (known issue)
      - A's client had 0 and 10 frames taken, so nothing was replayed
