@@ -164,9 +164,12 @@ pool of worker processes and reports a mismatch when a correctable codeword is
 poisoned or corrected wrongly, or an uncorrectable one is not poisoned. In
 bypass it checks that the data passes unchanged and that the verdict equals
 "syndromes not all zero". Codewords with all-zero syndromes are screened with a
-table-driven syndrome check before reedsolo is called. At the end of the test
-the testbench waits for the server's count and fails when any codeword is
-unchecked or mismatched.
+table-driven syndrome check before reedsolo is called. A mismatch names the
+decoder cycle of the pair, and a bypass data mismatch also names the differing
+symbols and beats and any whole-beat shift under which the beats agree. The
+observer prints each bypass change and each restart of its pairing with the
+same cycle count. At the end of the test the testbench waits for the server's
+count and fails when any codeword is unchecked or mismatched.
 
 Cover points
 ------------
@@ -304,20 +307,23 @@ until then.
      - Every frame stamped, frames at all codeword phases (DR-13)
      - RX and TX stamps exact to the cycle at equal clocks
 
-The throughput tests decide the rate on the TX lanes of both ports, where the
-model counts whole frames between marker codewords. The window starts at the
-first START after a marker codeword and ends at the first START after the marker
-that closes the last whole marker period in the test window (one period at
-N = 8,192, 91 periods at N = 16). Each frame in the window counts its length
-plus 20 bytes, and the window counts every line word, marker beats included. The
-model also runs the deficit idle count of the line format specification and
-corrects for its value at both ends. What remains uncertain is the marker
-payment, because up to two IDLE words of it can fall on either side of an end.
-That is 16 bytes, which the log prints as the resolution (0.0012 Gb/s over one
-period at N = 8,192) and adds to the rate before it is compared with 400 Gb/s.
-An unpaid marker beat costs 128 bytes a period, 0.0098 Gb/s at N = 8,192, so the
-resolution is well under the shortfall. The client bus rates are still printed,
-with their resolution of two beats, but they decide nothing.
+The throughput and credit rate tests decide the rate on the TX lanes of both
+ports, where the model counts whole frames between marker codewords. Each frame
+counts its length plus 20 bytes, and the window counts every line word, marker
+beats included. The model runs the deficit idle count of the line format
+specification and corrects for its value at both ends. It also keeps the marker
+debt as the specification defines it: 16 words for each marker beat, less the
+IDLE words that the deficit idle count asked for in a gap but that are missing
+from it (a MSG word between frames stands for an IDLE word). The window starts
+at the first START after a marker codeword and ends at the first START after
+the marker that closes the last whole marker period in the test window (one
+period at N = 8,192, 91 periods at N = 16) at which no more debt is owed than at
+the start. Debt for earlier markers that was paid inside the window is added
+back to its words. The rate is then exact, with no resolution, and it is 400
+Gb/s exactly when every marker beat is paid and no IDLE word is added. A window
+that never closes, because the debt keeps growing, fails the test. The client
+bus rates are still printed, with their resolution of two beats, but they
+decide nothing.
 
 A marker beat can only be paid where the deficit idle count produces IDLE
 words, about one for every two frames. At N = 16 a marker period of 1,280 words
@@ -357,8 +363,9 @@ that every replayed START lies inside the window, and that every loss event with
 frames to replay started a replay.
 
 With credits on, a client model for each direction holds every frame delivered
-with a status other than RETRY and releases its units after a delay per class,
-one release a cycle, round robin over classes. After a core reset of its port,
+with a status other than RETRY and releases its units after a delay per class.
+Each cycle it releases every due frame of one class, up to 255 units, round
+robin over classes, because minimum frames arrive at 1.4 a cycle. After a core reset of its port,
 what it still holds counts as earlier frames, and ``cr_drained`` of a class rises
 only after the release of its last earlier frame was presented. Every cycle it
 checks, per class, that credits in flight (charged units less the released count
@@ -370,6 +377,17 @@ units). The credit probe holds all releases and offers jumbo frames of every
 class: a class with buffer B must admit floor(B/36) of them, or one less because
 ``tx_credit_ok`` may close a frame early to cover the starts it cannot see yet.
 Credit granted twice shows as a frame more, and credit lost as two fewer.
+
+The client follows the sessions on the lines. When a new INIT of its direction
+has been answered by an INIT_ACK, and no received frame is open on the client
+bus, it rebases as the retry and credit protocol description does: the charged
+count restarts at 0, the released count becomes the released count less the
+delivered count, and the delivered count becomes 0, so what the client still
+holds stays in flight. A frame that the sender had open at the drop is not
+refunded. A class is checked again, and may start a frame, only after its first
+credit count that follows the INIT_ACK on the line. After a core reset of the
+receiving port the client drops its held frames from the counts, because the
+port restarts its own counts at 0.
 
 .. list-table::
    :header-rows: 1
@@ -385,9 +403,12 @@ Credit granted twice shows as a frame more, and credit lost as two fewer.
        uncorrectable codewords and lost ACKs, sequence numbers wrapped, NACK
        latency at most 40 cycles and replay latency at most 48 cycles both ways
    * - ``dr01_nack_in_replay``
-     - Jumbo frames; one uncorrectable codeword inside a frame, a second one
-       inside its replay; NACK resend time 200 cycles at B
-     - ABORT ends, exactly once, no rewind without a new loss event (DR-01)
+     - Jumbo frames; exactly one uncorrectable codeword inside a frame, and a
+       second one 30 cycles after the first replayed START; NACK resend time 200
+       cycles at B
+     - Both codewords uncorrectable by the model and flagged at B, the second
+       one inside a replayed frame, ABORT ends, exactly once, no rewind without
+       a new loss event (DR-01)
    * - ``dr02_nack_errors``
      - One symbol error in word 1 of blocks 0 to 14 of every codeword B to A
        (where NACK copies stand), uncorrectable codewords A to B
@@ -423,11 +444,12 @@ Credit granted twice shows as a frame more, and credit lost as two fewer.
        other classes 512 units; per-class queues at A
      - Class 3 gated, the other classes open, rate at least 400 Gb/s
    * - ``dr03_lost_update``
-     - Class 0 buffer 72 units filled by jumbo frames with releases held; the
-       return line poisoned for 150 cycles while the client releases, and for
-       200 cycles as the last frame reaches B; refresh 400 cycles
-     - Class 0 reopens within one refresh period plus 200 cycles, every frame
-       acknowledged on the line, the lost last ACK causes no replay (DR-03)
+     - N = 16; class 0 buffer 72 units filled by jumbo frames with releases
+       held; the return line poisoned for 150 cycles while the client releases,
+       and for 200 cycles as the last frame reaches B; refresh 400 cycles
+     - Class 0 reopens within one refresh period plus 200 cycles, the link
+       stays up, every frame acknowledged on the line, the lost last ACK causes
+       no replay, the credit invariant every cycle (DR-03)
    * - ``credit_reset_core``
      - B's core reset while a frame is open on B's client bus and B's client
        holds class 1 frames; APB read in the first cycle after the reset
@@ -440,7 +462,54 @@ Credit granted twice shows as a frame more, and credit lost as two fewer.
      - Retry on, every ninth frame A to B with a client error, uncorrectable
        codewords A to B, 0 to 15 errors a codeword B to A
      - Every TX and RX statistics counter of both ports and the decoder counters
-       equal the model
+       equal the model, and the unit event counters of both ports as listed
+       below
+
+``counters`` reads the unit event counters of both ports at the end and
+compares them as follows. A port's TX events are taken from its own TX line and
+its RX events from the partner's TX line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Expected
+   * - TX_ABORT
+     - ABORT words on the line
+   * - TX_DEBT_PAID
+     - At most 16 for each marker codeword on the line (the model cannot tell a
+       paid IDLE word from a missing filler word)
+   * - TX_FILLER, RX_MSG_DROP
+     - Printed only, because they depend on when the port's buffers run empty
+       and on cycle boundaries that the line does not show
+   * - TX_TS_LOST, RX_VERDICT_BAD, RX_OVERFLOW
+     - Zero, because no stamp is requested, bypass is off and the client takes
+       every beat
+   * - TX_MSG_SENT
+     - Between the MSG words on the line before the reads and 50 cycles after
+       them, because the refresh keeps sending (the copies of one NACK count
+       once)
+   * - LLR_NACK_SENT, LLR_INIT
+     - NACK and INIT words on the line, the copies of one NACK counted once
+   * - TX_INJ_SYM
+     - Symbols that differ from the model's own encoding of the line
+   * - RX_RETRY
+     - Frames delivered with RETRY status, as the model accepted them
+   * - RX_EMPTY_FRAME
+     - At least the undamaged line frames without a byte, and at most one more
+       for each uncorrectable codeword, which can hold the first data word of a
+       frame
+   * - LLR_REPLAY
+     - At least the rewinds on the line, because a replay that a NACK restarts
+       in its second cycle sends no START, and equal to LLR_NACK_TAKEN plus
+       LLR_TIMEOUT
+   * - LLR_DUP
+     - Frames the model's receiver finds duplicate
+   * - LLR_FUTURE
+     - Between half and all of the future frames the model's receiver finds,
+       because the counter counts beats
+   * - CBF_DROP, CBF_OVERFLOW
+     - Starts without credit and buffer overflows seen by the credit client
 
 Where the tests run
 -------------------
@@ -467,10 +536,13 @@ on a lock.
        to 110 seconds with five or six in parallel. With retry off, use case 2
        is covered as far as poisoning and the decoder counters.
    * - ``make test-top-long``
-     - ``throughput_64``, ``throughput_jumbo``, ``throughput_mixed``
+     - ``throughput_64``, ``throughput_jumbo``, ``throughput_mixed``,
+       ``bypass_switch@max_period=13``
      - Not in CI. At N = 8,192 lock alone takes 89,000 to 134,000 cycles and a
        test runs up to 250,000 cycles, 10 to 15 minutes, which does not fit
-       beside the rest of CI.
+       beside the rest of CI. The bypass switch at every marker period the
+       register allows (N = 4 to 8,192) runs here, and ``make
+       test-top-bypass_switch`` runs N = 4 to 256 in CI.
    * - ``make test-top-rx_latency``, ``make test-top-bypass_latency``,
        ``make test-top-bypass_switch``, ``make test-top-timestamps``
      - One test each
@@ -505,10 +577,12 @@ build.
      - Measured
    * - ``throughput_64@period=4,window=8000``
      - pass
-     - Both TX lines at N = 16 over 92 whole marker periods: 11,215 frames,
-       942,056 MAC bytes in 117,757 line words, no byte short, 400.0000 Gb/s,
-       resolution 0.0068 Gb/s, limit 400 Gb/s. Client buses 399.944 to 400.044
-       Gb/s (resolution 0.109 Gb/s, printed only). Every frame delivered OK
+     - Both TX lines at N = 16 over 92 whole marker periods with the marker
+       debt back at its start value: 11,215 frames, 942,064 (A) and 942,056 (B)
+       MAC bytes in 117,758 and 117,757 line words, no earlier debt added, no
+       byte short, 400.000000 Gb/s exactly, limit 400 Gb/s. Client buses
+       399.944 to 400.044 Gb/s (resolution 0.109 Gb/s, printed only). Every
+       frame delivered OK
    * - ``bringup@ppm=200``
      - pass
      - Link up 240 cycles after reset. Lane map and skew register (32 cycles)
@@ -566,12 +640,19 @@ build.
    * - ``bypass_latency``
      - fail (known issue)
      - Every frame matches the model and every frame over a detected error is
-       poisoned. Bypass latency 17 to 24 cycles (limit 24), spread 0. One
-       reedsolo mismatch (bypass data differs from the received data)
+       poisoned. Bypass latency 25 cycles (limit 24), spread 0. The reedsolo
+       check agreed on all 1,971 codewords (8 realigned)
    * - ``bypass_switch``
      - fail (known issue)
-     - 14 switches at N = 4 to 256: 6 frames poisoned, 9 lost (limit none
-       lost), 11 reedsolo mismatches
+     - 14 switches at N = 4 to 256: 5 frames poisoned and 10 lost (limit
+       none lost). Every delivered frame matched the model. 27 of 7,852
+       reedsolo pairs mismatched, all from the observer. On A's decoder,
+       which never switches and sees only idle traffic, pairs of clean
+       codewords differ in 4 to 20 symbols, a slip by one idle codeword. On
+       B's decoder the 11 codewords right after the reset at N = 8, with B in
+       bypass from reset, differ from the collected raw codewords in every
+       beat and at no whole-beat shift, while the frames they carried were
+       delivered intact
    * - ``timestamps``
      - fail (known issue)
      - TX stamps exact, RX stamp error spread 1 cycle over 128 frames (limit 0);
@@ -589,9 +670,20 @@ build.
 In every passing test the reedsolo check agreed with the decoder on every
 codeword, with at most one codeword realigned.
 
-The retry, credit and counter tests ran once, two at a time, against the port
-with the retry and credit units wired in and the register block of the time
-(without the unit event counters).
+The retry, credit and counter tests ran against the port with the retry and
+credit units wired in and the register block with the unit event counters. The
+rows of ``dr01_nack_in_replay``, ``dr03_lost_update``, ``credit_rate_64`` and
+``counters`` are from the latest run, four tests at a time with one reedsolo
+server (``make test-top TEST=<test>``, which runs the same test as its own
+target). ``counters`` and ``dr02_nack_errors`` were run again with the model
+that lets a damaged copy be lost when its clean replay follows, which took the
+model mismatches of ``counters`` from 160 to 27 and of ``dr02_nack_errors``
+from 154 to 1, and ``dr01_nack_in_replay`` and ``dr03_lost_update`` passed
+again with it. The bounds on TX_MSG_SENT, RX_EMPTY_FRAME and LLR_REPLAY and
+the credit client that releases every due frame of a class in one cycle were
+written after these runs and have not run yet. ``credit_reset_core`` and
+``credit_reset_rx`` ran last, on the same build. The other rows are from an
+earlier run and were not repeated.
 
 .. list-table::
    :header-rows: 1
@@ -604,26 +696,36 @@ with the retry and credit units wired in and the register block of the time
      - Stopped at 20,000 cycles: A had 22 frames taken and B 32, so the run
        could not finish
    * - ``dr01_nack_in_replay``
-     - fail (known issue)
-     - NACK latency 14 cycles (limit 40). A's ``tx_ready`` stayed low, so no
-       frame was sent and no replay latency was measured
+     - pass
+     - Both injected codewords uncorrectable by the model and flagged at B, the
+       second inside a replayed frame. 2 loss events, 2 rewinds, 2 ABORT words,
+       24 frames delivered once and in order. NACK latency 14 cycles (limit
+       40), replay latency 35 cycles (limit 48). Reedsolo agreed on 1,116
+       codewords
    * - ``dr03_lost_update``
-     - fail (known issue)
-     - The first class 0 count after INIT read minus 144 units, so the class
-       never opened
+     - pass
+     - At N = 16 the link stayed up. Class 0 reopened from a refresh 326
+       cycles after the line recovered (limit 600), 2 credit or ACK words
+       lost, every frame acknowledged, no replay, credit invariant every
+       cycle. Reedsolo agreed on 1,618 codewords
    * - ``credit_rate_64``
      - fail (known issue)
-     - ``tx_credit_ok`` zero for the whole test on both ports
+     - Every class opens and the credit invariant holds, but the marker debt
+       owed grows to 364 words on A's line and 298 on B's over 92 periods,
+       so the exact rate window never closes
    * - ``credit_reset_core``
      - fail (known issue)
      - The end mark with error status was the first RX beat after the core
-       reset. No traffic reached B before the reset
+       reset, the link came back, both credit clients rebased at the new
+       sessions and the invariant held every cycle after, no overflow, and
+       every class admitted 3 jumbo frames in the credit probe (buffers 144
+       and 179 units). One 1,004-byte frame B to A was delivered as OK that
+       the model's receiver must not deliver
    * - ``credit_reset_rx``
      - fail (known issue)
-     - No traffic before the reset (credits closed). After B's RX reset and the
-       new INIT, 32 frames A to B and 128 B to A delivered exactly once, no
-       start without credit, no overflow, and every class admitted 3 jumbo frames
-       in the credit probe (buffers 144 and 179 units)
+     - Link back, both clients rebased, invariant held, no overflow, credit
+       probe exact as above. The reedsolo check failed on the observer's
+       pairing of idle codewords on A's decoder
    * - ``retry_stuck_zero``, ``lost_replay``
      - fail (known issue)
      - A's client had 0 and 10 frames taken, so nothing was replayed
@@ -633,8 +735,20 @@ with the retry and credit units wired in and the register block of the time
        13 with the first NACK copy hit, none answered by a replay
    * - ``counters``
      - fail (known issue)
-     - Stopped at 20,000 cycles with 76 frames of A taken and none delivered,
-       so no counter was compared
+     - A's TX bank counts replays (FRAMES_OK 648, model 228) and B's RX bank
+       counts frames the client never sees (FRAMES_OK 555, model 228,
+       POISONED 78, model 0). Of the unit event counters, RX_RETRY differs
+       (132, model 93). TX_ABORT, TX_MSG_SENT, LLR_NACK_SENT, LLR_DUP,
+       LLR_FUTURE (374 beats for 396 frames), LLR_INIT and the zero counts
+       agree, and RX_EMPTY_FRAME (2), LLR_REPLAY (138 for 109 rewinds) and
+       TX_MSG_SENT needed the bounds given above. 27 delivered frames differ
+       from the model, the first an aborted copy that is not delivered
+   * - ``dr02_nack_errors``
+     - fail (known issue)
+     - 128 frames each way delivered, one aborted copy delivered with 4,320
+       of its 5,056 bytes, 52 rewinds for 48 loss events. NACK latency 1,019
+       cycles (limit 40), replay latency 35 cycles, 39 from the first copy
+       (limit 48)
    * - ``poison_no_retry``
      - pass (in ``make test-top``)
      - Retry off: frames hit by uncorrectable codewords delivered poisoned,
@@ -653,14 +767,21 @@ Known issues
      - Issue
    * - ``bypass_latency``
      - Frames over detected errors are poisoned, because the MAC holds bypass
-       beats until their verdict has crossed, and the latency is met. The
-       reedsolo check still reports one bypass codeword whose delivered data
-       differs from the received data, whose cause was not found.
+       beats until their verdict has crossed. The latency is 25 cycles against
+       24, because the retry unit adds its RX cycle in every mode.
    * - ``bypass_switch``
      - A switch into bypass drops the codewords still in the codeword buffer,
        so a frame that starts in them is lost. A switch back to normal also
-       loses a frame in about half the cases. Periods from N = 512 up are not
-       run (``bypass_switch@max_period=13`` runs them).
+       loses a frame in about half the cases. Periods from N = 512 up run only
+       in ``make test-top-long``.
+   * - reedsolo check on idle traffic
+     - The observer pairs the two streams by order and realigns only when a
+       pair differs in more than 100 symbols. Idle codewords differ only in
+       their message words, so after a slip it pairs neighbouring idle
+       codewords and reports 4 to 20 wrong symbols. This is a fault of the
+       observer, seen in ``bypass_switch`` on the decoder that never switches.
+       The fix is to number each codeword in both streams from the last marker
+       codeword and pair only equal numbers.
    * - ``timestamps``
      - The stamp delay is counted in realigned lane words, but the lane aligner
        shifts each lane by its bit offset, so a header in the part of a word that
