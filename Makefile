@@ -10,13 +10,20 @@ JOBS ?= $(shell nproc)
 
 export BUILD
 
+# Cache the C++ compiles of the Verilator builds, so that the mutant copies reuse the unit builds
+export OBJCACHE ?= $(shell command -v ccache)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros
+
 .PHONY: ci lint elab test mutants mutants-draw model synth pnr clean
 
-# Elaboration and the proofs are single-threaded, so they run beside the tests
+# Every CI target runs in one scheduler. The two-port testbench build and the top-level tests
+# are the critical path and run at normal priority, and everything else fills the idle cores
+# at a lower priority, longest first.
 ci:
-	$(MAKE) lint
-	$(MAKE) -O -j3 elab formal test
-	$(MAKE) mutants
+	python3 scripts/run_tests.py --jobs $(JOBS) --critical top-sim --critical test-top \
+	  --hold 'test-top*=top-sim' $(addprefix --hold ,$(MUTANT_HOLDS)) top-sim $(CI_TOP_TARGETS) \
+	  elab $(CI_UNIT_TARGETS) lint $(FORMAL_TARGETS) $(addprefix mutant-,$(MUTANT_ROWS))
 
 -include $(wildcard dv/*/test.mk formal/*/formal.mk)
 
@@ -41,10 +48,26 @@ elab:
 
 # Unit and top-level tests; known issues are listed in dv/known_issues.txt
 test:
-	python3 scripts/run_tests.py --jobs $(JOBS) $(foreach u,$(UNITS),test-$(u)) test-lane-known test-mrx-reset $(TOP_CI_TARGETS)
+	python3 scripts/run_tests.py --jobs $(JOBS) --critical top-sim --critical test-top \
+	  --hold 'test-top*=top-sim' top-sim $(CI_TOP_TARGETS) $(CI_UNIT_TARGETS)
+
+# Longest first, from the last CI run
+CI_UNIT_TARGETS := $(foreach u,fcor mtx llr lane csr fenc fkes fsyn cbf pcs mrx cdc,test-$(u)) \
+	test-lane-known test-mrx-reset
+CI_TOP_FIRST := test-top-retry_uncorr test-top-retry_stamps test-top-bypass_switch \
+	test-top-credit_rate_mixed test-top-credit_rate_jumbo test-top
+CI_TOP_TARGETS = $(filter $(CI_TOP_FIRST),$(TOP_CI_TARGETS)) $(filter-out $(CI_TOP_FIRST),$(TOP_CI_TARGETS))
+
+# Mutant rows that have joined, each a target of its own that starts once its unit test has
+# built, so that the copy finds the unit's C++ in the compile cache
+MUTANT_ROWS := $(shell python3 scripts/mutants.py list)
+MUTANT_HOLDS := $(shell python3 scripts/mutants.py list --holds)
 
 mutants:
 	python3 scripts/mutants.py run --jobs $(JOBS)
+
+mutant-%:
+	@python3 scripts/mutants.py run --ids $*
 
 # Draw the first 30 rows, or a share for units that join later (MUTANT_UNITS="llr cbf")
 MUTANT_SHARE ?= 4
@@ -63,9 +86,11 @@ pnr:
 clean:
 	rm -rf $(BUILD)
 
-# Proofs: lane lock state machine and crossing pointers
+# Proofs: lane lock state machine, crossing pointers and retry mutant equivalence
+FORMAL_TARGETS := formal-lane formal-cdc formal-llr
+
 .PHONY: formal formal-lane
-formal: formal-lane formal-cdc
+formal: $(FORMAL_TARGETS)
 
 formal-lane:
 	@mkdir -p $(BUILD)/formal/lane

@@ -136,11 +136,20 @@ def apply(root, row):
     return True
 
 
-def run_one(row, build):
-    root = os.path.join(build, "mutants", f"m{row['id']}")
+def make_copy(root, row):
     shutil.rmtree(root, ignore_errors=True)
     shutil.copytree(".", root, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
-    if not apply(root, row):
+    return apply(root, row)
+
+
+def run_one(row, build):
+    # A row proved equivalent is checked by its proof, run on the product tree
+    proof = re.match(r"equivalent: proved by (\S+)", row["result"])
+    if proof:
+        code = subprocess.run(["make", "--no-print-directory", proof.group(1)]).returncode
+        return row, "proved" if code == 0 else "proof-failed"
+    root = os.path.join(build, "mutants", f"m{row['id']}")
+    if not make_copy(root, row):
         return row, "line-gone"
     log = os.path.join(root, "mutant.log")
     with open(log, "w") as out:
@@ -166,7 +175,7 @@ def run(args):
         active = [r for r in rows if r["id"] in args.ids]
     else:
         active = [r for r in rows if r["joined"] == "yes"]
-    print(f"mutants: {len(active)} of {len(rows)} rows have joined; running them", flush=True)
+    print(f"mutants: running {len(active)} of the {len(rows)} rows", flush=True)
     build = os.path.abspath(os.environ.get("BUILD", "build"))
     bad = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -174,10 +183,27 @@ def run(args):
             waived = row["result"].startswith("waived")
             print(f"mutant {row['id']} ({row['unit']}, {row['kind']}) {row['file']}:{row['line']}: "
                   f"{result}{' (waived)' if waived and result == 'survived' else ''}", flush=True)
-            if result != "killed" and not waived:
+            if result not in ("killed", "proved") and not waived:
                 bad += 1
-    print(f"mutants: {len(active) - bad} killed or waived, {bad} not killed")
+    print(f"mutants: {len(active) - bad} killed, proved or waived, {bad} not")
     sys.exit(1 if bad else 0)
+
+
+def joined(args):
+    rows = [r for r in read_table() if r["joined"] == "yes"]
+    if args.holds:
+        print(" ".join(f"mutant-{r['id']}={r['test']}" for r in rows))
+    else:
+        print(" ".join(r["id"] for r in rows))
+
+
+def copy(args):
+    rows = [r for r in read_table() if r["id"] == args.id]
+    if not rows:
+        sys.exit(f"mutants: no row {args.id}")
+    if not make_copy(args.out, rows[0]):
+        sys.exit(f"mutants: line of row {args.id} is gone")
+    print(f"mutants: row {args.id} applied to a copy in {args.out}")
 
 
 def main():
@@ -190,8 +216,13 @@ def main():
     r = sub.add_parser("run")
     r.add_argument("--jobs", type=int, default=4)
     r.add_argument("--ids", nargs="+", help="run only these rows, joined or not")
+    c = sub.add_parser("copy", help="apply one row to a copy of the tree")
+    c.add_argument("id")
+    c.add_argument("out")
+    j = sub.add_parser("list", help="print the rows that have joined")
+    j.add_argument("--holds", action="store_true", help="pair each row with the test it needs")
     args = parser.parse_args()
-    draw(args) if args.cmd == "draw" else run(args)
+    {"draw": draw, "run": run, "copy": copy, "list": joined}[args.cmd](args)
 
 
 if __name__ == "__main__":

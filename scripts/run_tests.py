@@ -1,10 +1,10 @@
 #!/usr/bin/env python3
-"""Run test targets in parallel and summarize against the known-issues list."""
+"""Run make targets in parallel and summarize against the known-issues list."""
 import argparse
-import concurrent.futures
 import os
 import subprocess
 import sys
+import threading
 import time
 
 KNOWN = "dv/known_issues.txt"
@@ -23,18 +23,102 @@ def load_known():
     return known
 
 
-def run(target, build, timeout):
+def run(target, build, timeout, niceness):
     log = os.path.join(build, "logs", target + ".log")
     os.makedirs(os.path.dirname(log), exist_ok=True)
     start = time.time()
+    command = ["make", "--no-print-directory", target]
+    if niceness:
+        command = ["nice", "-n", str(niceness)] + command
     with open(log, "w") as out:
         try:
-            proc = subprocess.run(["make", "--no-print-directory", target],
-                                  stdout=out, stderr=subprocess.STDOUT, timeout=timeout)
-            code = proc.returncode
+            code = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT, timeout=timeout).returncode
         except subprocess.TimeoutExpired:
             code = "timeout"
-    return target, code, time.time() - start, log
+    return code, time.time() - start, log
+
+
+# Run the critical path at normal priority and let the rest fill the idle cores
+class Scheduler:
+    def __init__(self, args, known):
+        self.args = args
+        self.known = known
+        self.build = os.environ.get("BUILD", "build")
+        self.lock = threading.Condition()
+        holds = dict(hold.split("=", 1) for hold in args.hold)
+        self.holds = {prefix: needed for prefix, needed in holds.items() if needed in args.targets}
+        self.done = {}
+        self.queue = list(args.targets)
+        self.running = {"critical": 0, "filler": 0}
+        self.passed, self.failed, self.excused = [], [], []
+        self.start = time.time()
+
+    def pool(self, target):
+        return "critical" if any(target.startswith(p) for p in self.args.critical) else "filler"
+
+    # A hold names a target exactly, or a prefix ending in *
+    def blocked(self, target):
+        for name, needed in self.holds.items():
+            match = target.startswith(name[:-1]) if name.endswith("*") else target == name
+            if match and target != needed and needed not in self.done:
+                return True
+        return False
+
+    # Take the first runnable target, critical ones ahead of the rest
+    def take(self, pool):
+        for target in self.queue:
+            if self.pool(target) == pool and not self.blocked(target):
+                self.queue.remove(target)
+                return target
+        return None
+
+    def worker(self, pool):
+        while True:
+            with self.lock:
+                target = self.take(pool)
+                while target is None and self.queue:
+                    self.lock.wait()
+                    target = self.take(pool)
+                if target is None:
+                    return
+                self.running[pool] += 1
+            print(f"test: {target} started at {time.time() - self.start:.0f} s", flush=True)
+            niceness = 0 if pool == "critical" else self.args.nice
+            code, seconds, log = run(target, self.build, self.args.timeout, niceness)
+            with self.lock:
+                self.report(target, code, seconds, log)
+                self.done[target] = code
+                self.running[pool] -= 1
+                self.lock.notify_all()
+
+    def report(self, target, code, seconds, log):
+        # Show the per-test summary lines of the target
+        for line in open(log, errors="replace"):
+            if any(key in line for key in ("PASS", "FAIL", "passed", "failed", "MEASURED", "KNOWN", "mutant ")):
+                print(f"  {target}: {line.rstrip()}")
+        if code == 0:
+            self.passed.append(target)
+            print(f"test: {target} passed in {seconds:.0f} s", flush=True)
+        elif target in self.known:
+            self.excused.append(target)
+            print(f"test: {target} FAILED as a known issue ({self.known[target]}), log {log}", flush=True)
+        else:
+            self.failed.append(target)
+            print(f"test: {target} FAILED (exit {code}) in {seconds:.0f} s, log {log}", flush=True)
+
+    def run(self):
+        jobs = self.args.jobs
+        print(f"test: running {len(self.queue)} targets, {jobs} on the critical path and "
+              f"{jobs} more at nice {self.args.nice}", flush=True)
+        threads = [threading.Thread(target=self.worker, args=(pool,))
+                   for pool in ("critical", "filler") for _ in range(jobs)]
+        for thread in threads:
+            thread.start()
+        for thread in threads:
+            thread.join()
+        print(f"test: all targets done in {time.time() - self.start:.0f} s")
+        print(f"{len(self.passed)} passed, {len(self.failed)} failed, {len(self.excused)} known issues")
+        return 1 if self.failed else 0
 
 
 def main():
@@ -42,30 +126,13 @@ def main():
     parser.add_argument("targets", nargs="+")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=1500)
+    parser.add_argument("--critical", action="append", default=[],
+                        help="targets with this prefix run at normal priority")
+    parser.add_argument("--nice", type=int, default=10, help="niceness of the other targets")
+    parser.add_argument("--hold", action="append", default=[],
+                        help="NAME=TARGET: start NAME (or every target that starts with NAME*) after TARGET")
     args = parser.parse_args()
-    build = os.environ.get("BUILD", "build")
-    known = load_known()
-    passed, failed, excused = [], [], []
-    print(f"test: running {len(args.targets)} targets, {args.jobs} at a time", flush=True)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run, t, build, args.timeout) for t in args.targets]
-        for future in concurrent.futures.as_completed(futures):
-            target, code, seconds, log = future.result()
-            # Show the per-test summary lines of the target
-            for line in open(log, errors="replace"):
-                if any(key in line for key in ("PASS", "FAIL", "passed", "failed", "MEASURED", "KNOWN")):
-                    print(f"  {target}: {line.rstrip()}")
-            if code == 0:
-                passed.append(target)
-                print(f"test: {target} passed in {seconds:.0f} s", flush=True)
-            elif target in known:
-                excused.append(target)
-                print(f"test: {target} FAILED as a known issue ({known[target]}), log {log}", flush=True)
-            else:
-                failed.append(target)
-                print(f"test: {target} FAILED (exit {code}), log {log}", flush=True)
-    print(f"{len(passed)} passed, {len(failed)} failed, {len(excused)} known issues")
-    sys.exit(1 if failed else 0)
+    sys.exit(Scheduler(args, load_known()).run())
 
 
 if __name__ == "__main__":

@@ -1,0 +1,34 @@
+# Retry mutant equivalence proofs
+
+LLR_EQUIV := $(abspath $(BUILD))/formal/llr
+LLR_EQUIV_ROWS := 32 35
+LLR_EQUIV_FREE := free_ram_1p.v free_ram_1r1w.v free_llr_cnt.v
+LLR_EQUIV_SKIP := bd_ram_model|bd_ram_1p|bd_ram_1r1w|bd_llr_cnt
+
+# Register whose reset value each row changes; it is the only register left unpaired
+LLR_EQUIV_REG_32 := u_tx.timeout_count
+LLR_EQUIV_REG_35 := u_tx.arrive
+
+# List the unit's sources from a tree, with the RAMs and the count table left free
+llr_equiv_list = { grep -vE '$(LLR_EQUIV_SKIP)' $(1)/rtl/llr/llr.f | sed 's|^|$(1)/|'; \
+	for file in $(LLR_EQUIV_FREE); do echo $(abspath formal/llr)/$$file; done; \
+	echo '-I$(1)/rtl/include'; }
+
+.PHONY: formal-llr $(addprefix formal-llr-m,$(LLR_EQUIV_ROWS))
+formal-llr: $(addprefix formal-llr-m,$(LLR_EQUIV_ROWS))
+
+$(addprefix formal-llr-m,$(LLR_EQUIV_ROWS)): formal-llr-m%:
+	@rm -rf $(LLR_EQUIV)/m$*
+	@mkdir -p $(LLR_EQUIV)/m$*
+	@echo "formal-llr-m$*: applying mutant row $* to a copy"
+	@python3 scripts/mutants.py copy $* $(LLR_EQUIV)/m$*/gate
+	@$(call llr_equiv_list,$(abspath .)) > $(LLR_EQUIV)/m$*/gold.f
+	@$(call llr_equiv_list,$(LLR_EQUIV)/m$*/gate) > $(LLR_EQUIV)/m$*/gate.f
+	@cp formal/llr/*.ys formal/llr/equiv.sby $(LLR_EQUIV)/m$*/
+	@echo 'expose -dff w:* w:$(LLR_EQUIV_REG_$*) %d' > $(LLR_EQUIV)/m$*/correspond.ys
+	@echo "formal-llr-m$*: building the miter of the retry unit against row $*"
+	cd $(LLR_EQUIV)/m$* && TMPDIR=/tmp yosys -q -l miter.log -s miter.ys
+	@echo "formal-llr-m$*: proving the miter by induction"
+	cd $(LLR_EQUIV)/m$* && sby -f equiv.sby > sby.log 2>&1; status=$$?; tail -n 3 sby.log; \
+	  if [ $$status -ne 0 ]; then echo "FAIL formal-llr-m$*: proof not complete"; exit 1; fi
+	@echo "PASS formal-llr-m$*: row $* is equivalent at the ports of bd_llr"
