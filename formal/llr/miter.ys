@@ -1,4 +1,6 @@
 # Miter of the retry unit against a mutated copy
+
+read_slang -f gold.f --top bd_llr
 script prepare.ys
 script correspond.ys
 script reset.ys
