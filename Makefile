@@ -19,9 +19,10 @@ export CCACHE_SLOPPINESS ?= pch_defines,time_macros
 
 # Every CI target runs in one scheduler. The two-port testbench build and the top-level tests
 # are the critical path and run at normal priority, and everything else fills the idle cores
-# at a lower priority, longest first.
+# at a lower priority, longest first. The time-out is long because a niced target can wait
+# for cores while the top-level tests run.
 ci:
-	python3 scripts/run_tests.py --jobs $(JOBS) --critical top-sim --critical test-top \
+	python3 scripts/run_tests.py --jobs $(JOBS) --timeout 3600 --critical top-sim --critical test-top \
 	  --hold 'test-top*=top-sim' $(addprefix --hold ,$(MUTANT_HOLDS)) top-sim $(CI_TOP_TARGETS) \
 	  elab $(CI_UNIT_TARGETS) lint $(FORMAL_TARGETS) $(addprefix mutant-,$(MUTANT_ROWS))
 

@@ -156,7 +156,7 @@ def run_one(row, build):
         try:
             proc = subprocess.run(["make", "--no-print-directory", "-C", root, row["test"],
                                    "BUILD=build"], stdout=out, stderr=subprocess.STDOUT,
-                                  timeout=1200)
+                                  timeout=2400)
             code = proc.returncode
         except subprocess.TimeoutExpired:
             return row, "timeout"
