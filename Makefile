@@ -87,11 +87,12 @@ pnr:
 clean:
 	rm -rf $(BUILD)
 
-# Proofs: lane lock state machine, crossing pointers and retry mutant equivalence
-FORMAL_TARGETS := formal-lane formal-cdc formal-llr
+# Proofs: lane lock state machine, crossing pointers and retry mutant equivalence. CI runs
+# the retry proofs as the mutant rows that name them.
+FORMAL_TARGETS := formal-lane formal-cdc
 
 .PHONY: formal formal-lane
-formal: $(FORMAL_TARGETS)
+formal: $(FORMAL_TARGETS) formal-llr
 
 formal-lane:
 	@mkdir -p $(BUILD)/formal/lane

@@ -144,7 +144,7 @@ def make_copy(root, row):
 
 def run_one(row, build):
     # A row proved equivalent is checked by its proof, run on the product tree
-    proof = re.match(r"equivalent: proved by (\S+)", row["result"])
+    proof = re.match(r"equivalent: proved by ([\w-]+)", row["result"])
     if proof:
         code = subprocess.run(["make", "--no-print-directory", proof.group(1)]).returncode
         return row, "proved" if code == 0 else "proof-failed"

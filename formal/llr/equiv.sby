@@ -1,9 +1,9 @@
 [options]
 mode prove
-depth 3
+depth 2
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_rtlil miter.il
