@@ -23,7 +23,7 @@ export CCACHE_SLOPPINESS ?= pch_defines,time_macros
 # for cores while the top-level tests run.
 ci:
 	python3 scripts/run_tests.py --jobs $(JOBS) --timeout 3600 --critical top-sim --critical test-top \
-	  --hold 'test-top*=top-sim' $(addprefix --hold ,$(MUTANT_HOLDS)) top-sim $(CI_TOP_TARGETS) \
+	  $(addprefix --hold ,$(CI_HOLDS) $(MUTANT_HOLDS)) top-sim $(CI_TOP_TARGETS) \
 	  elab $(CI_UNIT_TARGETS) lint $(FORMAL_TARGETS) $(addprefix mutant-,$(MUTANT_ROWS))
 
 -include $(wildcard dv/*/test.mk formal/*/formal.mk)
@@ -50,14 +50,17 @@ elab:
 # Unit and top-level tests; known issues are listed in dv/known_issues.txt
 test:
 	python3 scripts/run_tests.py --jobs $(JOBS) --critical top-sim --critical test-top \
-	  --hold 'test-top*=top-sim' top-sim $(CI_TOP_TARGETS) $(CI_UNIT_TARGETS)
+	  $(addprefix --hold ,$(CI_HOLDS)) top-sim $(CI_TOP_TARGETS) $(CI_UNIT_TARGETS)
 
-# Longest first, from the last CI run
+# Longest first, from the last CI run. The second target of a unit waits for its first, which
+# builds the testbench they share.
 CI_UNIT_TARGETS := $(foreach u,fcor mtx llr lane csr fenc fkes fsyn cbf pcs mrx cdc,test-$(u)) \
 	test-lane-known test-mrx-reset
+CI_HOLDS := 'test-top*=top-sim' test-lane-known=test-lane test-mrx-reset=test-mrx
 CI_TOP_FIRST := test-top-retry_uncorr test-top-retry_stamps test-top-bypass_switch \
 	test-top-credit_rate_mixed test-top-credit_rate_jumbo test-top
-CI_TOP_TARGETS = $(filter $(CI_TOP_FIRST),$(TOP_CI_TARGETS)) $(filter-out $(CI_TOP_FIRST),$(TOP_CI_TARGETS))
+CI_TOP_TARGETS = $(foreach t,$(CI_TOP_FIRST),$(filter $(t),$(TOP_CI_TARGETS))) \
+	$(filter-out $(CI_TOP_FIRST),$(TOP_CI_TARGETS))
 
 # Mutant rows that have joined, each a target of its own that starts once its unit test has
 # built, so that the copy finds the unit's C++ in the compile cache
