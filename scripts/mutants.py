@@ -173,6 +173,9 @@ def run(args):
     rows = read_table()
     if args.ids:
         active = [r for r in rows if r["id"] in args.ids]
+        missing = set(args.ids) - {r["id"] for r in active}
+        if missing:
+            sys.exit(f"mutants: no rows {' '.join(sorted(missing))} in the table")
     else:
         active = [r for r in rows if r["joined"] == "yes"]
     print(f"mutants: running {len(active)} of the {len(rows)} rows", flush=True)
