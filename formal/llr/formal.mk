@@ -2,7 +2,8 @@
 
 LLR_EQUIV := $(abspath $(BUILD))/formal/llr
 LLR_EQUIV_ROWS := 32 35
-# Rows whose proof has passed; row 32 has not finished yet
+# Rows whose proof has passed. The induction of row 32 fails, because its counter never
+# realigns by itself, so that row needs an invariant that pairs the counts while the session is up.
 LLR_EQUIV_PROVED := 35
 LLR_EQUIV_FREE := free_ram_1p.v free_ram_1r1w.v free_llr_cnt.v
 LLR_EQUIV_SKIP := bd_ram_model|bd_ram_1p|bd_ram_1r1w|bd_llr_cnt
