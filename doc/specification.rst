@@ -325,6 +325,14 @@ verdict is known before any word of the codeword is delineated and every block
 of a codeword with a nonzero syndrome is poisoned. The hold is included in the
 bypass latency above.
 
+A change of the bypass bit takes effect when the next marker codeword reaches the
+decoder input, as a step in latency. Going into bypass, the codewords still in the
+codeword buffer overlap the bypass stream. They are dropped and one poisoned beat
+stands in their place, so the frame in progress ends poisoned. Going back, no beat
+leaves the decoder until the marker codeword of the switch has passed the buffer,
+which is a gap of about 32 cycles. The clock crossing keeps a frame open over a gap
+of up to 47 cycles and closes it with a poisoned beat after 48.
+
 Time stamps
 -----------
 

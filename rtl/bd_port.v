@@ -188,6 +188,7 @@ module bd_port (
   wire           bd_lane_rx_cw_start;
   wire [    6:0] bd_lane_rx_cw_off;
   wire           bd_lane_rx_cw_marker;
+  wire [    6:0] bd_lane_rx_late_shift;
   wire [    7:0] bd_lane_rx_lock;
   wire           bd_lane_rx_align;
   wire [   23:0] bd_lane_rx_map;
@@ -660,6 +661,7 @@ module bd_port (
       .bd_lane_rx_cw_start   (bd_lane_rx_cw_start),
       .bd_lane_rx_cw_off     (bd_lane_rx_cw_off),
       .bd_lane_rx_cw_marker  (bd_lane_rx_cw_marker),
+      .bd_lane_rx_late_shift (bd_lane_rx_late_shift),
       .bd_lane_rx_lock       (bd_lane_rx_lock),
       .bd_lane_rx_align      (bd_lane_rx_align),
       .bd_lane_rx_map        (bd_lane_rx_map),
@@ -757,6 +759,7 @@ module bd_port (
       .bd_fsyn_raw_cw_start (bd_fsyn_raw_cw_start),
       .bd_fsyn_raw_cw_off   (bd_fsyn_raw_cw_off),
       .bd_fsyn_raw_cw_marker(bd_fsyn_raw_cw_marker),
+      .bd_lane_rx_late_shift(bd_lane_rx_late_shift),
       .cfg_bypass           (cfg_rx_bypass),
       .cfg_deg_window       (cfg_rx_deg_window),
       .cfg_deg_set          (cfg_rx_deg_set),

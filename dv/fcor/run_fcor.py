@@ -5,11 +5,11 @@ import subprocess
 import sys
 
 CASES = [
-    ("mix", "s100", ["+stim={b}/mix.txt"]),
+    ("mix", "s100", ["+stim={b}/mix.txt", "+late_shift=60"]),
     ("alarm", "s100", ["+stim={b}/alarm.txt", "+deg_window=100", "+deg_set=100", "+deg_clr=20",
                        "+alarm_sets=1", "+alarm_clears=1"]),
-    ("switch", "s100", ["+stim={b}/switch.txt", "+byp_on=300", "+byp_off=700"]),
-    ("chain-mix", "s100", ["+stim={b}/mix.txt", "+chain"]),
+    ("switch", "s100", ["+stim={b}/switch.txt", "+byp_on=300", "+byp_off=700", "+late_shift=1"]),
+    ("chain-mix", "s100", ["+stim={b}/mix.txt", "+chain", "+late_shift=97"]),
     ("chain-switch", "s100", ["+stim={b}/switch.txt", "+byp_on=300", "+byp_off=700", "+chain"]),
     ("syms20-mix", "s20", ["+stim={b}/mix.txt", "+max_cw=120"]),
     ("syms20-switch", "s20", ["+stim={b}/switch.txt", "+max_cw=100", "+byp_on=900", "+byp_off=2200"]),

@@ -182,6 +182,7 @@ module tb_fcor;
       .bd_fsyn_raw_cw_start (f_raw_start),
       .bd_fsyn_raw_cw_off   (f_raw_off),
       .bd_fsyn_raw_cw_marker(raw_marker),
+      .bd_lane_rx_late_shift(late_shift),
       .cfg_bypass           (cfg_bypass),
       .cfg_deg_window       (cfg_deg_window),
       .cfg_deg_set          (cfg_deg_set),
@@ -252,6 +253,7 @@ module tb_fcor;
   bit    [   7:0] x_mkg        [   ];
 
   int             byp_on;
+  bit    [   6:0] late_shift;
   int             byp_off;
   int             passed;
   int             failed;
@@ -266,6 +268,17 @@ module tb_fcor;
 
   function automatic int line_of(int j, int s);
     return (CW * j + s) / SYMS;
+  endfunction
+
+  // One more cycle of age for a header symbol whose last bit lies in the older part of the
+  // latest lane's word. Lines place 8 lanes of 12.5 symbols after four symbols that finish the
+  // previous line's half symbols, and the upper four lane offsets start 5 bits into the word.
+  function automatic int early_of(int j, int s);
+    int pos = (CW * j + s) % SYMS;
+    int lane_offset = (pos - 4) % 8;
+    int first_bit = 10 * ((pos - 4) / 8) + (lane_offset >= 4 ? 5 : 0);
+    int last_bit = pos < 4 ? 4 : first_bit + 9;
+    return last_bit + int'(late_shift) < 125 ? 1 : 0;
   endfunction
 
   task automatic fail_msg(string what);
@@ -433,7 +446,8 @@ module tb_fcor;
         end
         if (!keep) continue;
         for (q = 0; q < 4; q++) begin
-          age[3*q+:3] = 3'(last_line - line_of(j, (1028 * b + 257 * q) / 10));
+          age[3*q+:3] = 3'(last_line - line_of(j, (1028 * b + 257 * q) / 10) +
+                           early_of(j, (1028 * b + 257 * q) / 10));
         end
         t = tin + 2;
         if (cw_marker[j] != 0 && b == 0) begin
@@ -657,6 +671,7 @@ module tb_fcor;
     if (!$value$plusargs("stim=%s", stim)) $fatal(1, "missing +stim=");
     chain = $test$plusargs("chain");
     if (!$value$plusargs("byp_on=%d", byp_on)) byp_on = 1 << 30;
+    if (!$value$plusargs("late_shift=%d", late_shift)) late_shift = 7'd125;
     if (!$value$plusargs("byp_off=%d", byp_off)) byp_off = 1 << 30;
     if (!$value$plusargs("deg_window=%d", cfg_deg_window)) cfg_deg_window = 0;
     if (!$value$plusargs("deg_set=%d", cfg_deg_set)) cfg_deg_set = 16'hFFFF;

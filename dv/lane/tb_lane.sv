@@ -717,10 +717,10 @@ module tb_lane;
     lat_max = 0;
     check_data(500);
     $display("  symbol latency from fenc to RX output: %0d to %0d cycles", lat_min, lat_max);
-    // Tx 3, channel 2, RX 4 from the pins of the latest lane; a symbol split
+    // Tx 3, channel 2, RX 3 from the pins of the latest lane; a symbol split
     // over two lane words waits one more cycle, and skew adds to every lane
-    if (lat_min != 3 + 2 + 4 + (skew_bits + LW - 1) / LW) fail("minimum latency");
-    if (lat_max != 3 + 2 + 4 + 1 + (skew_bits + LW - 1) / LW) fail("maximum latency");
+    if (lat_min != 3 + 2 + 3 + (skew_bits + LW - 1) / LW) fail("minimum latency");
+    if (lat_max != 3 + 2 + 3 + 1 + (skew_bits + LW - 1) / LW) fail("maximum latency");
     finish_test();
   endtask
 

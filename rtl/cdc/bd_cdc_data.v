@@ -37,7 +37,7 @@ module bd_cdc_data (
   localparam integer WORDS = BD_WORDS_PER_BEAT;
   localparam integer BLK_W = 256 + 4 + 1 + 3;
   localparam integer SIDE_W = 3;
-  localparam integer STALL_W = 3;
+  localparam integer STALL_W = BD_CDC_STALL_W;
   localparam [63:0] IDLE_WORD = {60'd0, BD_T_IDLE};
   localparam [63:0] ERROR_WORD = {60'd0, BD_T_ERROR};
 

@@ -22,6 +22,7 @@ module bd_fcor_asm #(
     input  wire               bd_fcor_md_nostart,
     input  wire               bd_fcor_md_hold,
     input  wire               bd_fcor_md_switch,
+    input  wire [        6:0] bd_lane_rx_late_shift,
     output reg  [     1027:0] bd_fcor_beat,
     output reg                bd_fcor_beat_valid,
     output reg                bd_fcor_beat_poison,
@@ -49,12 +50,14 @@ module bd_fcor_asm #(
   localparam integer SH_STEPS = 11;
   localparam integer SH_BASE = BD_SYM_W * (BACK * SYMS + BD_FCOR_BIAS);
   localparam integer AGE_W = 3;
+  localparam integer POS_W = 7;
   localparam [IDX_W-1:0] LINE_SYMS = SYMS[IDX_W-1:0];
   localparam integer LAST_IDX_I = BD_CW_SYMS - 1 + BD_FCOR_BIAS;
   localparam [IDX_W-1:0] LAST_IDX = LAST_IDX_I[IDX_W-1:0];
   localparam integer HEADS = BD_BEATS_PER_CW * BD_BLOCKS_PER_BEAT * BACK;
   localparam [BD_BEATS_PER_CW*IDX_W-1:0] LAST_TAB = last_table(0);
   localparam [HEADS*IDX_W-1:0] HEAD_TAB = head_table(0);
+  localparam [(1<<POS_W)*7-1:0] LANE_BIT_TAB = lane_bit_table(0);
 
   // Index tables are built in 32-bit integers and only their low bits are kept
   /* verilator lint_off UNUSEDSIGNAL */
@@ -92,6 +95,23 @@ module bd_fcor_asm #(
       end
     end
   endfunction
+
+  // Lane bit that carries the last bit of each line position
+  // Positions 0 to 3 end in bits 0 to 4 of their lane word, and lanes that carry odd offsets of
+  // a line start their symbols five bits in.
+  function automatic [(1<<POS_W)*7-1:0] lane_bit_table;
+    input integer unused;
+    integer p;
+    integer v;
+    begin
+      lane_bit_table = {(1 << POS_W) * 7{1'b0}};
+      for (p = 0; p < (1 << POS_W); p = p + 1) begin
+        if (p < 4) v = 4;
+        else v = 10 * ((p - 4) / 8) + 9 + (((p - 4) % 8) >= 4 ? 5 : 0) + unused;
+        lane_bit_table[7*p+:7] = v[6:0];
+      end
+    end
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg  [              LINE_W-1:0] sym;
@@ -118,6 +138,7 @@ module bd_fcor_asm #(
   reg  [                     2:0] beat_idx;
   reg  [                SH_W-1:0] shift_c;
   reg  [                    11:0] age_c;
+  reg  [ BD_BLOCKS_PER_BEAT*POS_W-1:0] pos_c;
 
   // First stage
   reg  [              LINE_W-1:0] line_s1;
@@ -127,6 +148,8 @@ module bd_fcor_asm #(
   reg  [                     2:0] beat_s1;
   reg  [                SH_W-1:0] shift_s1;
   reg  [                    11:0] age_s1;
+  reg  [ BD_BLOCKS_PER_BEAT*POS_W-1:0] pos_s1;
+  reg  [                    11:0] age_late;
   reg                             bad_s1;
   reg                             marker_s1;
   reg                             byp_s1;
@@ -171,6 +194,7 @@ module bd_fcor_asm #(
     beat_idx = 3'd0;
     shift_c  = {SH_W{1'b0}};
     age_c    = 12'd0;
+    pos_c    = {BD_BLOCKS_PER_BEAT * POS_W{1'b0}};
     for (b = 0; b < BD_BEATS_PER_CW; b = b + 1) begin
       if (use_line && old_act && next_base <= LAST_TAB[IDX_W*b+:IDX_W] &&
           LAST_TAB[IDX_W*b+:IDX_W] <= next_base + LINE_SYMS - 1'b1) begin
@@ -184,6 +208,8 @@ module bd_fcor_asm #(
               back = back + 1'b1;
           end
           age_c[AGE_W*q+:AGE_W] = back;
+          pos_c[POS_W*q+:POS_W] = HEAD_TAB[IDX_W*((b*BD_BLOCKS_PER_BEAT+q)*BACK)+:POS_W] +
+              LINE_SYMS[POS_W-1:0] * {{(POS_W - AGE_W) {1'b0}}, back} - next_base[POS_W-1:0];
         end
       end
     end
@@ -226,6 +252,7 @@ module bd_fcor_asm #(
       beat_s1    <= 3'd0;
       shift_s1   <= {SH_W{1'b0}};
       age_s1     <= 12'd0;
+      pos_s1     <= {BD_BLOCKS_PER_BEAT * POS_W{1'b0}};
       bad_s1     <= 1'b0;
       marker_s1  <= 1'b0;
       byp_s1     <= 1'b0;
@@ -235,6 +262,7 @@ module bd_fcor_asm #(
       beat_s1    <= beat_idx;
       shift_s1   <= shift_c;
       age_s1     <= age_c;
+      pos_s1     <= pos_c;
       bad_s1     <= trk_bad;
       marker_s1  <= trk_marker;
       byp_s1     <= trk_byp;
@@ -245,6 +273,18 @@ module bd_fcor_asm #(
     if (use_line) begin
       line_s1 <= sym ^ err;
       hist_s1 <= {line_s1, hist_s1[(WIN_LINES-1)*LINE_W-1:LINE_W]};
+    end
+  end
+
+  // Count a header that arrived before the latest lane's word boundary as one cycle older
+  // The latest lane's word holds the end of its older lane word below 125 minus its shift, and
+  // those bits reached the lanes a cycle earlier than the rest of the line.
+  always @(*) begin : l_late
+    integer q;
+    reg [7:0] sum;
+    for (q = 0; q < BD_BLOCKS_PER_BEAT; q = q + 1) begin
+      sum = {1'b0, LANE_BIT_TAB[7*pos_s1[POS_W*q+:POS_W]+:7]} + {1'b0, bd_lane_rx_late_shift};
+      age_late[AGE_W*q+:AGE_W] = age_s1[AGE_W*q+:AGE_W] + {2'd0, sum < 8'd125};
     end
   end
 
@@ -281,7 +321,7 @@ module bd_fcor_asm #(
       bd_fcor_beat_first  <= data_beat && beat_s1 == (marker_s1 ? 3'd1 : 3'd0);
       bd_fcor_beat_reseed <= data_beat && marker_s1 && beat_s1 == 3'd1;
       bd_fcor_beat_byp    <= data_beat && byp_s1;
-      bd_fcor_beat_age    <= data_beat ? age_s1 : 12'd0;
+      bd_fcor_beat_age    <= data_beat ? age_late : 12'd0;
       bd_fcor_bt_mk_fire  <= mk_beat;
       bd_fcor_bt_mk_bad   <= bad_s1;
     end

@@ -5,7 +5,11 @@ localparam integer BD_CDC_AW = 3;
 localparam integer BD_CDC_DEPTH = 8;
 localparam integer BD_CDC_TARGET = 1;
 localparam integer BD_CDC_HIGH = 6;
-localparam integer BD_CDC_STALL_LIMIT = 4;
+
+// An open frame is closed after a stall longer than the gap of about one codeword buffer
+// delay that a switch back from bypass leaves inside it
+localparam integer BD_CDC_STALL_LIMIT = 48;
+localparam integer BD_CDC_STALL_W = 6;
 
 // Run handshake and snapshot settle time in cycles
 localparam integer BD_CDC_SETTLE = 8;

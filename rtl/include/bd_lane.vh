@@ -2,7 +2,7 @@
 
 // Fixed latencies
 localparam integer BD_LANE_TX_LAT = 3;
-localparam integer BD_LANE_RX_LAT = 4;
+localparam integer BD_LANE_RX_LAT = 3;
 
 // Request to pcs beat return, counted from bd_lane_req
 localparam integer BD_LANE_BEAT_DLY = 5;

@@ -42,6 +42,7 @@ module bd_lane (
     output wire          bd_lane_rx_cw_start,
     output wire [   6:0] bd_lane_rx_cw_off,
     output wire          bd_lane_rx_cw_marker,
+    output wire [   6:0] bd_lane_rx_late_shift,
     // RX status and events
     output wire [   7:0] bd_lane_rx_lock,
     output wire          bd_lane_rx_align,
@@ -121,7 +122,7 @@ module bd_lane (
   wire [ 55:0] mk_off;
   wire [ 47:0] delay;
   wire [ 55:0] shift;
-  wire [999:0] aligned_s3;
+  wire [999:0] aligned_s2;
   wire         force_relock;
   wire [ 23:0] inverse_map;
   wire         frame_init;
@@ -175,7 +176,7 @@ module bd_lane (
           .word_s1   (word_s1),
           .delay     (delay[6*lane+:6]),
           .shift     (shift[7*lane+:7]),
-          .aligned_s3(aligned_s3[BD_LANE_W*lane+:BD_LANE_W])
+          .aligned_s2(aligned_s2[BD_LANE_W*lane+:BD_LANE_W])
       );
 
       bd_lane_prbs_check u_prbs_check (
@@ -201,6 +202,7 @@ module bd_lane (
       .aligned              (bd_lane_rx_align),
       .delay                (delay),
       .shift                (shift),
+      .late_shift           (bd_lane_rx_late_shift),
       .inverse_map          (inverse_map),
       .skew                 (bd_lane_rx_skew),
       .skew_err             (bd_lane_rx_skew_err),
@@ -213,7 +215,7 @@ module bd_lane (
   bd_lane_rx_destripe u_destripe (
       .clk                  (clk_rx),
       .rst_n                (rst_rx_n),
-      .aligned_s3           (aligned_s3),
+      .aligned_s2           (aligned_s2),
       .inverse_map          (inverse_map),
       .aligned              (bd_lane_rx_align),
       .frame_init           (frame_init),

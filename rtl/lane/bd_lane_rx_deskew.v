@@ -11,6 +11,7 @@ module bd_lane_rx_deskew (
     output reg         aligned,
     output reg  [47:0] delay,
     output reg  [55:0] shift,
+    output reg  [ 6:0] late_shift,
     output reg  [23:0] inverse_map,
     output reg  [ 5:0] skew,
     output reg         skew_err,
@@ -69,6 +70,19 @@ module bd_lane_rx_deskew (
     end
   end
   wire [BD_LANE_AGE_W-1:0] spread = age_max - age_min;
+
+  // Find the bit shift of the latest lane
+  // Shifts run from 1 to 125 and a word of delay is worth 125 bits, so the latest lane is the
+  // undelayed lane with the largest shift.
+  reg [6:0] late_shift_next;
+  integer m;
+  always @(*) begin
+    late_shift_next = 7'd0;
+    for (m = 0; m < BD_LANES; m = m + 1) begin
+      if (age[BD_LANE_AGE_W*m+:BD_LANE_AGE_W] == age_min && shift_cand[7*m+:7] > late_shift_next)
+        late_shift_next = shift_cand[7*m+:7];
+    end
+  end
 
   // Check that the lane numbers form a permutation
   reg [BD_LANES-1:0] id_seen;
@@ -129,6 +143,7 @@ module bd_lane_rx_deskew (
       skew <= 6'd0;
       delay <= 48'd0;
       shift <= {8{7'd125}};
+      late_shift <= 7'd125;
       inverse_map <= 24'd0;
     end else begin
       force_relock <= 1'b0;
@@ -157,6 +172,7 @@ module bd_lane_rx_deskew (
             frame_age <= age_min[0];
             delay <= delay_next;
             shift <= shift_cand;
+            late_shift <= late_shift_next;
             inverse_map <= inverse_map_next;
           end else if (give_up) begin
             state <= BD_DSK_WAIT;

@@ -3,7 +3,7 @@
 module bd_lane_rx_destripe (
     input  wire         clk,
     input  wire         rst_n,
-    input  wire [999:0] aligned_s3,
+    input  wire [999:0] aligned_s2,
     input  wire [ 23:0] inverse_map,
     input  wire         aligned,
     input  wire         frame_init,
@@ -28,16 +28,16 @@ module bd_lane_rx_destripe (
   localparam [2:0] SETTLE_CYCLES = 3'd4;
 
   // The anchor line holds the marker codeword start at offset 4. Framing
-  // is loaded two or three lines after it, the decision latency.
-  localparam [9:0] INIT_POS_EVEN = 10'd196;
-  localparam [9:0] INIT_POS_ODD = 10'd296;
+  // is loaded three or four lines after it, the decision latency.
+  localparam [9:0] INIT_POS_EVEN = 10'd296;
+  localparam [9:0] INIT_POS_ODD = 10'd396;
 
   // Put lanes in logical order
   reg [999:0] logical_word;
   integer lane;
   always @(*) begin
     for (lane = 0; lane < BD_LANES; lane = lane + 1) begin
-      logical_word[BD_LANE_W*lane+:BD_LANE_W] = aligned_s3[BD_LANE_W*inverse_map[3*lane+:3]+:BD_LANE_W];
+      logical_word[BD_LANE_W*lane+:BD_LANE_W] = aligned_s2[BD_LANE_W*inverse_map[3*lane+:3]+:BD_LANE_W];
     end
   end
 
@@ -48,7 +48,7 @@ module bd_lane_rx_destripe (
   reg [2:0] settle;
   reg run;
 
-  wire even = frame_init ? !frame_age : even_reg;
+  wire even = frame_init ? frame_age : even_reg;
   wire [9:0] pos = frame_init ? (frame_age ? INIT_POS_ODD : INIT_POS_EVEN) : pos_reg;
   wire [9:0] pos_after = pos + LINE_SYMS;
   wire start_at_zero = (pos == 10'd0);

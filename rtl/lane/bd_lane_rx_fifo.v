@@ -6,7 +6,7 @@ module bd_lane_rx_fifo (
     input  wire [124:0] word_s1,
     input  wire [  5:0] delay,
     input  wire [  6:0] shift,
-    output reg  [124:0] aligned_s3
+    output reg  [124:0] aligned_s2
 );
 
   // Each module uses a few of the shared constants
@@ -32,16 +32,14 @@ module bd_lane_rx_fifo (
   wire [124:0] delayed = (delay == 6'd0) ? word_s1 : history[rd_ptr];
 
   reg  [124:0] delayed_s2;
-  reg  [124:0] delayed_s3;
   always @(posedge clk) begin
     delayed_s2 <= delayed;
-    delayed_s3 <= delayed_s2;
   end
 
   // Shift by 1..125 bits across the last two words
-  wire [249:0] pair = {delayed_s2, delayed_s3};
+  wire [249:0] pair = {delayed, delayed_s2};
   always @(posedge clk) begin
-    aligned_s3 <= pair[{1'b0, shift}+:125];
+    aligned_s2 <= pair[{1'b0, shift}+:125];
   end
 
 endmodule
