@@ -557,14 +557,27 @@ module tb_cdc;
     end_phase(0);
     check(c_ovf && err_beats > 0, "overflow flagged and frames ended with an error");
 
-    // Write gap inside a frame
+    // Write gap inside a frame as long as a switch back from bypass leaves
+    start_phase("switch gap", 2353.0, 2353.0);
+    traffic = 1;
+    cnt_on = 1;
+    run_core(2000);
+    wait (model_in_frame);
+    hole = 1;
+    run_core(40);
+    hole = 0;
+    run_core(2000);
+    end_phase(0);
+    check(!c_unf && err_beats == 0, "a 40-cycle gap kept the frame open without an underflow");
+
+    // Write gap inside a frame beyond the stall limit
     start_phase("underflow", 2353.0, 2353.0);
     traffic = 1;
     cnt_on = 1;
     run_core(2000);
     wait (model_in_frame);
     hole = 1;
-    run_core(30);
+    run_core(60);
     hole = 0;
     run_core(2000);
     end_phase(0);

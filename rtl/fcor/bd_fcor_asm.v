@@ -114,48 +114,48 @@ module bd_fcor_asm #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg  [              LINE_W-1:0] sym;
-  reg                             valid;
-  reg                             start;
-  reg  [                     6:0] off;
-  reg                             marker;
-  reg  [              LINE_W-1:0] err;
-  reg                             bad_new;
+  reg  [                  LINE_W-1:0] sym;
+  reg                                 valid;
+  reg                                 start;
+  reg  [                         6:0] off;
+  reg                                 marker;
+  reg  [                  LINE_W-1:0] err;
+  reg                                 bad_new;
 
   // Codeword tracker
-  reg                             trk_act;
-  reg                             trk_bad;
-  reg                             trk_marker;
-  reg                             trk_byp;
-  reg  [               IDX_W-1:0] next_base;
-  reg  [                SH_W-1:0] next_shift;
-  reg                             standin_pend;
-  wire                            use_line;
-  wire                            old_act;
-  wire                            take_start;
-  wire                            pend_now;
-  reg                             fire;
-  reg  [                     2:0] beat_idx;
-  reg  [                SH_W-1:0] shift_c;
-  reg  [                    11:0] age_c;
-  reg  [ BD_BLOCKS_PER_BEAT*POS_W-1:0] pos_c;
+  reg                                 trk_act;
+  reg                                 trk_bad;
+  reg                                 trk_marker;
+  reg                                 trk_byp;
+  reg  [                   IDX_W-1:0] next_base;
+  reg  [                    SH_W-1:0] next_shift;
+  reg                                 standin_pend;
+  wire                                use_line;
+  wire                                old_act;
+  wire                                take_start;
+  wire                                pend_now;
+  reg                                 fire;
+  reg  [                         2:0] beat_idx;
+  reg  [                    SH_W-1:0] shift_c;
+  reg  [                        11:0] age_c;
+  reg  [BD_BLOCKS_PER_BEAT*POS_W-1:0] pos_c;
 
   // First stage
-  reg  [              LINE_W-1:0] line_s1;
-  reg  [(WIN_LINES-1)*LINE_W-1:0] hist_s1;
-  reg                             fire_s1;
-  reg                             standin_s1;
-  reg  [                     2:0] beat_s1;
-  reg  [                SH_W-1:0] shift_s1;
-  reg  [                    11:0] age_s1;
-  reg  [ BD_BLOCKS_PER_BEAT*POS_W-1:0] pos_s1;
-  reg  [                    11:0] age_late;
-  reg                             bad_s1;
-  reg                             marker_s1;
-  reg                             byp_s1;
-  reg  [           BD_BEAT_W-1:0] beat_c;
-  wire                            mk_beat;
-  wire                            data_beat;
+  reg  [                  LINE_W-1:0] line_s1;
+  reg  [    (WIN_LINES-1)*LINE_W-1:0] hist_s1;
+  reg                                 fire_s1;
+  reg                                 standin_s1;
+  reg  [                         2:0] beat_s1;
+  reg  [                    SH_W-1:0] shift_s1;
+  reg  [                        11:0] age_s1;
+  reg  [BD_BLOCKS_PER_BEAT*POS_W-1:0] pos_s1;
+  reg  [                        11:0] age_late;
+  reg                                 bad_s1;
+  reg                                 marker_s1;
+  reg                                 byp_s1;
+  reg  [               BD_BEAT_W-1:0] beat_c;
+  wire                                mk_beat;
+  wire                                data_beat;
 
   // Choose the line source
   always @(*) begin
