@@ -220,6 +220,19 @@ release, for every frame delivered with a status other than RETRY, the units
 computed from its delivered length. Overflow is flagged when D - Rel exceeds
 CBF_RX_BUF.
 
+A class runs at full rate only while its buffer covers the round trip of a unit
+on top of what the gate needs. The round trip T runs from a start on your client
+bus through the TX path, the line and the partner's RX path to its client, then
+through the release, the wait of up to CBF_DEADLINE cycles for an IDLE word, and
+back over the line to the credit unit. For a class that sends R units a cycle,
+set CBF_TX_BUF to at least 216 + R x T. Of the 216 units, 144 keep
+``tx_credit_ok`` high and 72 cover the maximum charges of the latest starts
+before their refunds land. Minimum frames spread over eight classes at 400 Gb/s
+give R = 0.175, and T is about 240 cycles with the reset CBF_DEADLINE of 64 and
+a client that releases within 8 cycles, so each class needs about 260 units.
+At 1.4 minimum frames a cycle your client must combine the frames of a class into
+one release, because the port takes one release a cycle.
+
 On accepting an INIT the receiver rebases each class: Rel becomes Rel - D and D
 becomes 0. The first count after INIT_ACK is then minus the space the client
 still holds, and the sender, whose C restarted at 0, sees exactly that space in
