@@ -266,6 +266,7 @@ module tb_llr;
   bit k_idle_beats = 0;
   bit k_fragment = 0;
   int k_inject_seq = -1;
+  int k_first_seq = -1;
   bit k_back_ack_hold = 0;
 
   // Frame content, a function of frame and segment
@@ -1301,6 +1302,7 @@ module tb_llr;
   int crx_abs = 0;
   int crx_seg = 0;
   int n_rx_ok = 0;
+  int n_rx_starts = 0;
   int n_rx_error = 0;
   int n_rx_retry = 0;
   int n_rx_ts = 0;
@@ -1885,6 +1887,19 @@ module tb_llr;
   endfunction
 
   // Fragment of a frame that was in flight across the reset
+  function automatic void first_start_beat();
+    nx_in_valid = 1;
+    nx_in_data = '0;
+    nx_in_data[127:0] = {4{$urandom}};
+    nx_in_sop = 8'h01;
+    nx_in_eop = 8'h01;
+    nx_in_empty = '0;
+    nx_in_status = '0;
+    nx_in_seq = '0;
+    nx_in_seq[11:0] = 12'(k_first_seq);
+    nx_in_ts_valid = '0;
+  endfunction
+
   function automatic void fragment_beat();
     nx_in_valid = 1;
     nx_in_data = {32{$urandom}};
@@ -1945,6 +1960,7 @@ module tb_llr;
       n_ev[4] += int'(ev_dup);
       n_ev[5] += int'(ev_future);
       n_ev[6] += int'(ev_init);
+      if (rx_valid) n_rx_starts += $countones(rx_sop);
       n_alarm += int'(alarm_timeout);
     end
 
@@ -1968,6 +1984,7 @@ module tb_llr;
     nx_mtx_ready = $urandom_range(0, 99) < k_mtx_ready_pct;
     ps_build();
     if (first_after_reset && k_fragment) fragment_beat();
+    if (first_after_reset && k_first_seq >= 0) first_start_beat();
     unit_deliver();
     cbf_cycle();
     pcs_cycle();

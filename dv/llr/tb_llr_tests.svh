@@ -73,6 +73,7 @@
 
   task automatic run_test(string name);
     int seed;
+    int first_seqs[2] = '{5, 2048};
     int t0;
     case (name)
       "basic": begin
@@ -247,6 +248,27 @@
         wait_up(6000);
         traffic(8000);
         drain(10000);
+        check(n_marks == 2, $sformatf("%0d reset end marks", n_marks));
+      end
+
+      // START in the first cycle after reset, future then duplicate number
+      "first_cycle_start": begin
+        watchdog = 20000;
+        link_up = 1;
+        remote_fault = 0;
+        foreach (first_seqs[i]) begin
+          $display("progress cycle %0d: core reset, START with seq %0d in the first cycle after it", cyc,
+                   first_seqs[i]);
+          k_first_seq = first_seqs[i];
+          core_reset(6);
+          k_first_seq = -1;
+          wait_up(4000);
+          check(n_ev[4] == 0 && n_ev[5] == 0, $sformatf("seq %0d: %0d duplicate and %0d future events",
+                                                         first_seqs[i], n_ev[4], n_ev[5]));
+          check(rm.dups == 0 && rm.futures == 0, $sformatf("seq %0d: model counted the START", first_seqs[i]));
+          check(n_rx_starts == 0, $sformatf("seq %0d: %0d starts delivered to the client", first_seqs[i],
+                                            n_rx_starts));
+        end
         check(n_marks == 2, $sformatf("%0d reset end marks", n_marks));
       end
 
