@@ -1886,7 +1886,7 @@ module tb_llr;
     unit_push(lm_init(LM_KIND_INIT, ps_epoch), 0, 0);
   endfunction
 
-  // Fragment of a frame that was in flight across the reset
+  // START on segment 0 at a chosen number
   function automatic void first_start_beat();
     nx_in_valid = 1;
     nx_in_data = '0;
@@ -1900,6 +1900,7 @@ module tb_llr;
     nx_in_ts_valid = '0;
   endfunction
 
+  // Fragment of a frame that was in flight across the reset
   function automatic void fragment_beat();
     nx_in_valid = 1;
     nx_in_data = {32{$urandom}};

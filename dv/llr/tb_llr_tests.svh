@@ -263,6 +263,9 @@
           core_reset(6);
           k_first_seq = -1;
           wait_up(4000);
+
+          // Wait for the INIT done pulse and late events
+          wait_cycles(50);
           check(n_ev[4] == 0 && n_ev[5] == 0, $sformatf("seq %0d: %0d duplicate and %0d future events",
                                                          first_seqs[i], n_ev[4], n_ev[5]));
           check(rm.dups == 0 && rm.futures == 0, $sformatf("seq %0d: model counted the START", first_seqs[i]));
