@@ -109,8 +109,9 @@ previous NACK, which take at most eight beats. The PCS holds the slot request
 until the beats that the MAC has formed with slots cover every remaining NACK
 copy, so a NACK costs eight slot beats. A message that asked for a slot raises
 the request for one cycle when it enters the queue, unless a request is already
-raised, and its queue position decides whether that beat carries it. Note that messages other than NACK can still wait in a full queue for as
-long as the frames leave no IDLE word.
+raised, and its queue position decides whether that beat carries it. Note that
+messages other than NACK can still wait in a full queue for as long as the frames
+leave no IDLE word.
 
 When LLR_REFRESH cycles pass without an ACK_CREDIT, the receiver sends eight
 ACK_CREDIT messages in IDLE words, one for each class, each with the current
