@@ -32,6 +32,7 @@ TOP_RETRY_TESTS ?= retry_uncorr dr01_nack_in_replay dr02_nack_errors nack_symbol
 # larger frames is decided at N = 1,024
 TOP_OPTS_credit_rate_mixed := @period=10,window=12000
 TOP_OPTS_credit_rate_jumbo := @period=10,window=12000
+TOP_OPTS_credit_gated := @period=10,window=12000
 
 # Credit rate at the product marker period, not in CI for the same reason as the throughput tests
 TOP_RETRY_LONG_TESTS ?= credit_rate_mixed@period=13,window=45000

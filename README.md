@@ -78,24 +78,26 @@ reedsolo and scapy, tshark, rumur and zlib. `.ci/run` installs the packages.
 
 ## Measured results
 
-Figures are from simulation at 425 MHz, taken from one CI run of this release.
+Figures are from simulation at 425 MHz, taken from one run of this release.
 Each names the make target that measured it.
 
 | Figure | Specification | Measured | Target |
 |---|---|---|---|
-| RX latency with FEC, last codeword bit at the lanes to its last byte on the client bus | at most 56 cycles, identical for 0 to 15 errors and uncorrectable | 47 to 54 cycles; spread 0 for one codeword phase and byte position at equal clocks, 1 with a 200 ppm offset | `make test-top-rx_latency` |
-| RX latency in bypass | at most 24 cycles | 18 to 25 cycles, spread 0 (missed by one cycle, see known issues) | `make test-top-bypass_latency` |
-| TX latency, client to lanes | at most 24 cycles | 16 to 23 cycles; up to 25 under back-to-back minimum frames (see known issues) | `make test-top` (tx_latency, throughput_64) |
-| MAC rate at minimum gap, marker period 16, 64-byte frames | 400 Gb/s each way | exactly 400.0000 Gb/s on both lines, 11,215 whole frames over 92 marker periods, 0 bytes short | `make test-top` (throughput_64) |
-| NACK latency, uncorrectable flag to NACK on the lanes | at most 40 cycles | 13 cycles on a quiet line; far longer under load (see known issues) | `make test-top-dr01_nack_in_replay` |
-| Replay latency, NACK at the lanes to replay on the lanes | at most 48 cycles | 35 cycles on a quiet line; up to 66 under load (see known issues) | `make test-top-dr01_nack_in_replay` |
+| RX latency with FEC, last codeword bit at the lanes to its last byte on the client bus | at most 56 cycles, identical for 0 to 15 errors and uncorrectable | at most 53 cycles; spread 0 for one codeword phase and byte position at equal clocks, 1 with a 200 ppm offset | `make test-top-rx_latency` |
+| RX latency in bypass | at most 24 cycles | at most 24 cycles, spread 0; a detected error in the first beat poisons its frame | `make test-top-bypass_latency` |
+| RX and TX time stamps against the lane arrival and departure cycles | exact at equal clocks | 0 cycles of error for every frame | `make test-top-timestamps` |
+| TX latency, client to lanes | at most 24 cycles | 16 to 22 cycles; 16 to 24 under back-to-back minimum frames | `make test-top` (tx_latency, throughput_64) |
+| MAC rate at minimum gap, marker period 16, 64-byte frames | 400 Gb/s each way | exactly 400.000 Gb/s on both lines over 92 whole marker periods | `make test-top` (throughput_64) |
+| MAC rate with credits on, 64-byte frames over eight classes | 400 Gb/s each way | exactly 400.000 Gb/s on both lines; no class sent without credit, the credit invariant held every cycle | `make test-top-credit_rate_64` |
+| NACK latency, uncorrectable flag to NACK on the lanes | at most 40 cycles | 13 cycles | `make test-top-dr01_nack_in_replay` |
+| Replay latency, NACK at the lanes to replay on the lanes | at most 48 cycles | 33 cycles; up to 66 where an old NACK copy restarts a replay (see known issues) | `make test-top-dr01_nack_in_replay`, `make test-top-retry_uncorr` |
 | Retry unit, replay start after a NACK at its input | 4 cycles in the plan | 4 cycles without back-pressure from the MAC, 5 to 9 with it | `make test-llr` |
 | Retry unit, NACK offered after the uncorrectable pulse | 2 cycles in the plan | 2 cycles | `make test-llr` |
 | Retry window and replay buffer | 2,047 frames, 1,024 beats | 2,046 frames in 1,023 beats at sequence wrap; 1,024 beats full | `make test-llr` (wrap_full, window) |
 | Credit gating, one class slow | other classes at full rate | seven classes carried 430.3 Gb/s of client bytes with no stall while class 0 was gated | `make test-cbf` (gated) |
 | Lock under 32 cycles of skew, lane reorder and +-200 ppm | lock | locked, skew register 32, lane map correct, no frame lost | `make test-top` (bringup, ppm) |
 | 15 errors in every codeword, markers included | lock kept, frames exact | lock kept, every frame exact | `make test-top` (markers_15) |
-| MAC rate of the transmitter alone, marker period 8,192 | 400 Gb/s | 400.0000 (64 bytes), 399.9953 (9,216 bytes, one frame is 0.37), 399.9989 (mixed) | `make test-mtx` |
+| MAC rate of the transmitter alone, marker period 8,192 | 400 Gb/s | 400.000 (64 bytes), 400.008 (9,216 bytes), 399.999 (mixed) | `make test-mtx` |
 | Key-equation solver latency | fixed | 16 cycles for every codeword | `make test-fkes` |
 | Syndromes, Chien search and Forney | verdict by E + 26 | verdict at E + 25, every codeword | `make test-fcor` |
 | Clock crossing latency | constant within one cycle | 3.0 to 4.0 core cycles at +-200 ppm | `make test-cdc` |
@@ -105,20 +107,27 @@ Unit timing after synthesis and floorplan at the slow corner (WC, 2,353 ps), fro
 `make -C syn time UNITS=<unit>`: csr +414 ps (21,374 cells), cdc +171 ps (53,320),
 fenc at 20 symbols +542 ps (70,591), fsyn at 20 symbols +184 ps (20,082), pcs
 +149 ps (99,743, with the memory limit raised, before its table was split), mtx
--820 ps (251,354 cells, 32,042 um2). `syn/README.rst` has the details. The other
-units, the full port and every layout to route were not completed (see known
-issues).
+-820 ps (251,354 cells, before its input stage and CRC were reworked). Timed after
+synthesis alone with `make -C syn pnr UNITS=<unit> STAGE=synth-report`: the
+reworked mtx input stage +221 ps, its CRC step +234 ps and merge +78 ps, each as a
+module of its own, and cbf -566 ps (20,708 cells) on a path that passes through
+the unit without a register. `syn/README.rst` has the details. The whole mtx
+again, lane, mrx, fkes, fcor at 100 symbols, llr, the full port and every layout
+to route were not completed (see known issues).
 
 Proofs, from `make formal`: the lane lock state machine never drops lock on raw
 markers while aligned and drops it after exactly the configured number of bad
 post-FEC verdicts (k-induction, depth 12); the crossing pointers lose, duplicate
 and reorder nothing at clock ratios 2:3, 3:2, 3:4 and 4:3 (bounded, 72 steps).
-The retry protocol models pass in rumur (`make model`; 911,936 and 484,287
-states), run before the retry unit was written and not rerun since.
+`make formal-llr` proves retry unit mutant row 35 equivalent to the product
+(k-induction against a miter). The retry protocol models pass in rumur (`make
+model`; 911,936 and 484,287 states), run before the retry unit was written and not
+rerun since.
 
-Mutants, from `make mutants`: the table has 38 rows. 35 are joined and each is
-killed or waived (two waived as proved equivalent). Three rows of the retry unit
-survive and are not joined (see known issues).
+Mutants, from `make mutants` and the mutant rows of `make ci`: the table has 38
+rows of deliberate test bugs. 37 are joined and each is killed, waived as proved
+equivalent (two rows) or proved equivalent by its own target (row 35). Row 32 is
+not joined (see known issues).
 
 ## Known issues
 
