@@ -37,12 +37,13 @@ APB4 ─> csr (registers, statistics, time counter, irq) reaches every unit
 - Link-level retry: go-back-N with 12-bit sequence numbers, a 128 KiB replay
   buffer in one-port SRAM macros, cumulative and coalesced ACKs, NACKs with
   loss-event numbers taken from both the raw and the corrected stream,
-  duplicate discard, timeout and INIT handshake. Retry at the top level is not
-  yet reliable (see known issues).
+  duplicate discard, timeout and INIT handshake. Retry at the top level does
+  not yet deliver exactly once under dense uncorrectable codewords (see known
+  issues).
 - Credit flow control over eight classes in 256-byte units, with per-class
   gating of the client bus, cumulative counts and release from the client's
-  buffer. Credit at the top level does not yet reach full rate (see known
-  issues).
+  buffer. With credits on, 64-byte frames run at full rate, larger frames do
+  not yet (see known issues).
 - APB4 registers with RMON-style statistics, unit event counters, interrupts
   with mask and write-one-to-clear, and a 64-bit nanosecond time counter.
   Two-step TX and RX time stamps with the replay count of the stamped copy.
@@ -59,22 +60,25 @@ The test command, which CI runs through `.ci/run`, is:
 make ci
 ```
 
-It runs these targets:
+It runs these targets in one scheduler, with the two-port testbench build and
+the top-level tests at normal priority and the rest on the idle cores at a lower
+priority:
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the port, and Verilator on the 20-symbol layout builds |
 | `make elab` | Yosys reads the whole port and refuses latches, loops, undriven and multiply driven nets |
-| `make test` | unit testbenches (including `test-llr` and `test-cbf`) and the two-port top-level testbench, with random initial state |
-| `make formal` | SymbiYosys proofs of the lane lock state machine and the crossing pointers |
-| `make mutants` | the joined rows of the mutant table `dv/mutants/mutants.tsv` |
+| `make test` | unit testbenches (including `test-llr` and `test-cbf`) and the two-port top-level testbench, with random initial state; every `test-top-<name>` target runs one top-level test |
+| `make formal-lane`, `make formal-cdc` | SymbiYosys proofs of the lane lock state machine and the crossing pointers |
+| `make mutant-<row>` | each joined row of the mutant table `dv/mutants/mutants.tsv` (`make mutants` runs them all) |
 
 Outside CI, `make model` runs the retry protocol models in rumur, `make synth`
 synthesizes the full port in the OpenROAD flow for ASAP7, and `make pnr` lays out
 each unit from one config and SDC, with the decoder units at 20 symbols a cycle.
 
 You need Verilator 5.052, slang, Yosys 0.69 with read_slang, Python 3 with
-reedsolo and scapy, tshark, rumur and zlib. `.ci/run` installs the packages.
+reedsolo and scapy, tshark, rumur, zlib, SymbiYosys with yices and bitwuzla, and
+ccache. `.ci/run` installs the packages.
 
 ## Measured results
 
@@ -136,28 +140,24 @@ which run in CI and are reported without failing it.
 
 | Issue | Reason or state |
 |---|---|
-| Retry at the top level delivers damaged frames | With retry on, frames flow and NACKs start replays (`lost_replay` and `retry_stuck_zero` pass), but after replays the receiving port delivers frames hit by an uncorrectable codeword as OK and frames with wrong lengths (`retry_uncorr`, `dr02_nack_errors`, `counters`). This is data corruption, traced as far as the status that reaches `llr` from `mrx`. |
-| NACK latency at the top level | The NACK is on the lanes 13 to 14 cycles after the uncorrectable flag when the line is quiet, but up to 959 to 4,864 cycles under load (`nack_symbol`, `retry_uncorr`), against 40. The PCS places NACK copies only in free words; not yet traced further. |
-| Replay latency at the top level | 35 cycles in `dr01_nack_in_replay` and `nack_symbol`, but up to 66 in `retry_uncorr`, against 48. |
-| `dr01_nack_in_replay` | The second uncorrectable codeword the test injects inside the replay raises no uncorrectable flag at the receiver, so only one loss event is seen. The injection is suspected. |
-| `retry_stamps` | Every stamp pairs by replay count, but after 643 loss events the sender still had 233 frames to send when the test ended. |
-| Credit rate at the top level | With credits on every class opens and the credit invariant holds, but 64-byte traffic reaches 376 and 370 Gb/s (`credit_rate_64`) and `credit_gated` 396 Gb/s against 400. `tx_credit_ok` alternates every cycle while a class holds under 144 units, which is the suspected cause. `credit_rate_mixed` and `credit_rate_jumbo` have not been run to completion. |
-| `dr03_lost_update` | The credit side behaves as the retry and credit protocol description says, but after the link drop in the damage window the testbench's credit client keeps its old base instead of rebasing at the new INIT, so its invariant check fails. The test needs the rebase. |
-| `credit_reset_rx`, `credit_reset_core` | After an RX reset of B and the new INIT, 60 loss events start no replay and two frames arrive out of order or repeated. `credit_reset_core` was not rerun after the retry session fix. |
-| Retry unit mutants 32, 34 and 35 | Each sets a register to 1 instead of 0 in reset, and `test-llr` does not catch it. 32 and 35 are equivalent by reading (the value is overwritten before it is used) but not proved. The table allows two waivers and both are taken, so the three rows are not joined. |
-| `make test-top-bypass_latency` fails | Bypass latency is 18 to 25 cycles against 24, because the retry unit adds its one RX cycle in every mode. Every frame meets the model, and every frame over a detected error arrives poisoned, but the reedsolo check reports one bypass codeword whose delivered data differs from the received data (cause not found). |
-| `make test-top-bypass_switch` fails | Each of 14 switches at N = 4 to 256 hits one frame, but 9 of those frames are lost instead of poisoned, and the reedsolo check reports bypass codewords that differ from the received ones. N = 512 to 8,192 are not run. |
-| `make test-top-timestamps` fails | RX stamps are taken on the realigned lane words and miss the lane alignment bit offset, so they are one cycle early for headers in the part of a lane word that arrived a cycle later. TX stamps are exact. |
+| Retry does not yet deliver exactly once under dense uncorrectable codewords | With an uncorrectable codeword every few hundred cycles in both directions, B's client receives 5 frames out of order or repeated and misses 12 (`retry_uncorr`), and `dr02_nack_errors` and `counters` each see one or two repeated frames. Single losses, lost replays and a stuck line deliver exactly once (`dr01_nack_in_replay`, `lost_replay`, `retry_stuck_zero`). Not traced. |
+| Old NACK copies restart replays | The corrected-path copy of an older loss event can arrive after the early path has acted on a newer one, and the sender acts on any number that differs from the last one it took, so it rewinds again (47 rewinds for 43 loss events in `nack_symbol`, 57 for 49 in `dr02_nack_errors`). Such a rewind makes the worst replay latency 58 cycles against 48 in `retry_uncorr`. The fix needs a newer-than rule for loss-event numbers in the protocol and its models. |
+| `retry_stamps` | Every stamp pairs by replay count and every frame is delivered once, but the stimulus puts an uncorrectable codeword on the line about every 125 cycles, close to the retry round trip, so the sender still had frames to send when the test ended. |
+| Statistics banks count at the MAC | The register map says the TX and RX banks count frames on the client side, but the events come from the MAC, so the TX bank counts every transmission including replays and the RX bank counts duplicates and frames that retry turns into RETRY (`counters`: A TX FRAMES_OK 521 and B RX FRAMES_OK 441 against 228). The unit event counters agree with the model. |
+| Credit rate with larger frames | At marker period 1,024 mixed frames reach 398.83 and 398.86 Gb/s (`credit_rate_mixed`) and jumbo frames 378.83 and 378.80 Gb/s (`credit_rate_jumbo`) against 400. Credit is not the limit, because no class is gated. The suspect, not yet confirmed by a count, is credit messages that find no IDLE word within CBF_DEADLINE and take SLOT beats inside frames. |
+| `credit_gated` | Class 3 is gated and the other classes stay open, but the rate window does not close with the marker debt paid. The test now decides the rate at marker period 1,024, as the other credit rate tests do. |
+| `credit_reset_core` | The end mark, the rebased credit invariant and the credit probe pass after B's core reset, but B to A has one frame unlike the model and two loss events that started no replay. |
+| `credit_reset_rx` | The link comes back and every credit check passes after B's RX reset, but the reedsolo check fails, most likely on the observer's pairing of idle codewords. |
+| `make test-top-bypass_switch` fails | 14 switches at N = 4 to 256 give 6 poisoned frames and 10 lost frames, where one poisoned frame and none lost are specified. A switch into bypass drops the codewords still in the codeword buffer, so a frame that starts in them is lost. The loss on a switch back to FEC is not traced. N = 512 to 8,192 are in `make test-top-long`, which was not run. |
 | `make test-lane-known` fails | 32 cycles of skew cannot be resolved at marker periods 4 and 8, because markers closer than twice the skew make the lane pairing ambiguous. The specification limits the range there. |
-| MAC rate at marker period 8,192 | Not measured with the exact count. At N = 16, 64-byte frames measure exactly 400.0000 Gb/s; mixed frames measure 396.3 Gb/s there because a period that short holds fewer IDLE words than the marker beat needs. |
-| `make test-mrx-reset` fails | The reset case of the receive MAC test loses 7 frames that were in flight at the reset, where the case allows 4. The allowance is the testbench's own, not a specification figure. The case runs on its own target so the other five cases stay in `make test-mrx`. |
-| `mtx` seed sensitivity | Placing the new abort case in the middle of the `test-mtx` case list gave the `ratemix` case a different seed, and it then reported two gaps longer than the deficit idle count. Not traced. |
+| Retry unit mutant 32 | Resetting the timeout count to all ones is equivalent by reading, because the count is cleared while the send session is down. `make formal-llr-m32` passes its base case but not its induction step, which needs an invariant that pairs the two copies' counts, so the row is not joined. |
+| MAC rate at marker period 8,192 | Not measured with the exact count in this release (`make test-top-long` was not run). |
+| `mtx` seed sensitivity | Placing a new case in the middle of the `test-mtx` case list once gave the `ratemix` case a different seed, and it then reported two gaps longer than the deficit idle count. Not traced. |
 | Statistics gaps | Crossing insertions have no event output and are not counted. RX undersize and oversize are one length event. The carry of the unit event counters into their high word is not exercised in `test-csr`. |
-| TX latency under load | With the credit and retry units in the TX path, `tx_latency` measures 16 to 23 cycles, but back-to-back minimum frames in `throughput_64` reach 25 cycles against 24. The test that checks the figure does not run at that load. |
-| CI time | On this 8-core machine the CI steps of this release took 28 minutes up to the end of the tests, and a separate run of the 35 joined mutants took about 15 minutes more, so a whole run takes about 45 minutes against an aim of 30. The two-port testbench takes about 12 minutes to build. |
-| Timing | `mtx` synthesizes (251,354 cells) but misses 425 MHz by 820 ps on its partial CRC registers, fed from the client bus through the segment walk and the CRC XOR trees in one cycle. `lane` synthesis was stopped after 25 minutes at 6.5 GB. `mrx`, `fkes`, `fcor` at 100 symbols, `llr` and `cbf` have not been timed. |
-| Full-port synthesis | `make synth` ran once for 33 minutes (5.6 GB) and stopped when the flow refused three inferred memories: the retry unit's replay counts (2,048 x 2 bits, at the 4,096-bit limit), the `mtx` input buffer (4 x 1,352) and the `mrx` FIFO (64 x 155). They must be written as flops or placed behind the RAM wrapper, so the full port has no cell count or timing yet. |
+| Timing | The whole of `mtx` has not been timed again since its input stage and CRC were reworked. `lane`, `mrx`, `fkes`, `fcor` at 100 symbols and `llr` have not been timed. `cbf` misses by 566 ps on the path from `bd_llr_tx_ready` to `tx_ready`, which passes through it without a register and must be timed at the port, and by 404 ps from its inputs into `tx_credit_ok`. |
+| Full-port synthesis | The three memories that the flow refused (retry replay counts, `mtx` input buffer, `mrx` segment buffer) are now flops. `make synth` was started once more and was stopped after 53 minutes by the kernel's out-of-memory killer at 3.5 GB, in the coarse Yosys passes, while other builds filled the machine. The full port has no cell count or timing yet. |
 | Layout | No unit has been routed clean (csr stopped in detailed route). |
 | Synthesis size | `fkes` is about 163,000 generic gates and the `fenc` parity matrix about 150,000 XOR2 at 100 symbols a cycle. |
 | Crossing reset hazard | If the run-flag and pointer synchronizers resolve a cycle apart after an RX reset, one garbage read is possible in silicon. Simulation cannot show it. |
 | Crossing proof depth | The pointer proof is bounded at 72 steps. An unbounded proof (abc pdr) did not finish in 15 minutes. |
+| CI time | CI_TIME_PLACEHOLDER |
