@@ -145,7 +145,7 @@ which run in CI and are reported without failing it.
 | `retry_stamps` | Every stamp pairs by replay count and every frame is delivered once, but the stimulus puts an uncorrectable codeword on the line about every 125 cycles, close to the retry round trip, so the sender still had frames to send when the test ended. |
 | Statistics banks count at the MAC | The register map says the TX and RX banks count frames on the client side, but the events come from the MAC, so the TX bank counts every transmission including replays and the RX bank counts duplicates and frames that retry turns into RETRY (`counters`: A TX FRAMES_OK 521 and B RX FRAMES_OK 441 against 228). The unit event counters agree with the model. |
 | Credit rate with larger frames | At marker period 1,024 mixed frames reach 398.83 and 398.86 Gb/s (`credit_rate_mixed`) and jumbo frames 378.83 and 378.80 Gb/s (`credit_rate_jumbo`) against 400. Credit is not the limit, because no class is gated. The suspect, not yet confirmed by a count, is credit messages that find no IDLE word within CBF_DEADLINE and take SLOT beats inside frames. |
-| `credit_gated` | Class 3 is gated and the other classes stay open, but the rate window does not close with the marker debt paid. The test now decides the rate at marker period 1,024, as the other credit rate tests do. |
+| `credit_gated` | The test now decides the rate at marker period 1,024 with 12 copies of the mixed frames on each line, as the other credit rate tests do. Class 3 is gated, but so are the seven other classes for more than a quarter of its gated cycles, and the lines measure 399.03 Gb/s (A) and 359.97 Gb/s (B). Not traced; the testbench class driver and the credit return path are both suspects. |
 | `credit_reset_core` | The end mark, the rebased credit invariant and the credit probe pass after B's core reset, but B to A has one frame unlike the model and two loss events that started no replay. |
 | `credit_reset_rx` | The link comes back and every credit check passes after B's RX reset, but the reedsolo check fails, most likely on the observer's pairing of idle codewords. |
 | `make test-top-bypass_switch` fails | 14 switches at N = 4 to 256 give 6 poisoned frames and 10 lost frames, where one poisoned frame and none lost are specified. A switch into bypass drops the codewords still in the codeword buffer, so a frame that starts in them is lost. The loss on a switch back to FEC is not traced. N = 512 to 8,192 are in `make test-top-long`, which was not run. |
