@@ -72,6 +72,10 @@ priority:
 | `make formal-lane`, `make formal-cdc` | SymbiYosys proofs of the lane lock state machine and the crossing pointers |
 | `make mutant-<row>` | each joined row of the mutant table `dv/mutants/mutants.tsv` (`make mutants` runs them all) |
 
+On this 8-core machine with no other load, one `.ci/run` of this release took 25
+minutes, of which `make ci` took 1,487 s. The two-port testbench build takes
+about 9 minutes of that.
+
 Outside CI, `make model` runs the retry protocol models in rumur, `make synth`
 synthesizes the full port in the OpenROAD flow for ASAP7, and `make pnr` lays out
 each unit from one config and SDC, with the decoder units at 20 symbols a cycle.
@@ -160,4 +164,3 @@ which run in CI and are reported without failing it.
 | Synthesis size | `fkes` is about 163,000 generic gates and the `fenc` parity matrix about 150,000 XOR2 at 100 symbols a cycle. |
 | Crossing reset hazard | If the run-flag and pointer synchronizers resolve a cycle apart after an RX reset, one garbage read is possible in silicon. Simulation cannot show it. |
 | Crossing proof depth | The pointer proof is bounded at 72 steps. An unbounded proof (abc pdr) did not finish in 15 minutes. |
-| CI time | CI_TIME_PLACEHOLDER |
