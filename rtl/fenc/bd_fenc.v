@@ -43,36 +43,43 @@ module bd_fenc #(
   localparam integer CW_BITS = BD_MSG_SYMS * BD_SYM_W;
   localparam integer WIN_W = 2 * BD_BEAT_W;
   localparam integer PAR_W = BD_FENC_PAR_W;
-  localparam [9:0] CW_SYMS = BD_CW_SYMS[9:0];
-  localparam [9:0] MSG_SYMS = BD_MSG_SYMS[9:0];
-  localparam [10:0] LINE_SYMS = SYMS[10:0];
-  localparam [10:0] MASK_FIRST = BD_MASK_FIRST[10:0];
+  localparam integer POS_W = BD_FENC_POS_W;
+  localparam integer END_W = BD_FENC_END_W;
+  localparam integer CNT_W = BD_FENC_CNT_W;
+  localparam integer OFF_W = BD_FENC_OFF_W;
+  localparam integer BIT_W = BD_FENC_BIT_W;
+  localparam integer INDEX_W = BD_FENC_INDEX_W;
+  localparam integer MARK_W = BD_BLOCKS_PER_BEAT;
+  localparam [POS_W-1:0] CW_SYMS = BD_CW_SYMS[POS_W-1:0];
+  localparam [POS_W-1:0] MSG_SYMS = BD_MSG_SYMS[POS_W-1:0];
+  localparam [END_W-1:0] LINE_SYMS = SYMS[END_W-1:0];
+  localparam [END_W-1:0] MASK_FIRST = BD_MASK_FIRST[END_W-1:0];
 
   // Hold each line position until its description starts, five cycles before it leaves
   localparam integer POS_PIPE = BD_FENC_REQ_LEAD - 4;
   localparam integer DESC_STAGE = POS_PIPE - 1;
-  localparam [10:0] CW_SYMS_W = BD_CW_SYMS[10:0];
-  localparam [10:0] MSG_SYMS_W = BD_MSG_SYMS[10:0];
+  localparam [END_W-1:0] CW_SYMS_W = BD_CW_SYMS[END_W-1:0];
+  localparam [END_W-1:0] MSG_SYMS_W = BD_MSG_SYMS[END_W-1:0];
 
   // Advance the schedule one line a cycle
-  reg [9:0] sched_pos_q;
-  wire [10:0] sched_end = {1'b0, sched_pos_q} + LINE_SYMS;
+  reg [POS_W-1:0] sched_pos_q;
+  wire [END_W-1:0] sched_end = {1'b0, sched_pos_q} + LINE_SYMS;
   wire sched_wrap = sched_end > {1'b0, CW_SYMS};
-  wire [ 9:0] sched_pos_next = sched_wrap || sched_end == {1'b0, CW_SYMS} ?
-      sched_end[9:0] - CW_SYMS : sched_end[9:0];
+  wire [POS_W-1:0] sched_pos_next = sched_wrap || sched_end == {1'b0, CW_SYMS} ?
+      sched_end[POS_W-1:0] - CW_SYMS : sched_end[POS_W-1:0];
 
   // Test whether a codeword symbol falls in the line at pos
   function automatic in_line;
-    input [9:0] pos;
-    input [9:0] sym;
+    input [POS_W-1:0] pos;
+    input [POS_W-1:0] sym;
     begin
       in_line = sym >= pos && {1'b0, sym} < {1'b0, pos} + LINE_SYMS;
     end
   endfunction
 
   // Request the beat whose first symbol falls in the scheduled line
-  reg       req_hit;
-  reg [2:0] req_index;
+  reg               req_hit;
+  reg [INDEX_W-1:0] req_index;
   always @* begin
     req_hit   = 1'b1;
     req_index = 3'd0;
@@ -84,8 +91,8 @@ module bd_fenc #(
     else req_hit = 1'b0;
   end
 
-  reg [2:0] req_index_q;
-  reg [9:0] pos_pipe_q[0:POS_PIPE-1];
+  reg [INDEX_W-1:0] req_index_q;
+  reg [POS_W-1:0] pos_pipe_q[0:POS_PIPE-1];
   reg [POS_PIPE-1:0] live_pipe_q;
   integer stage;
   always @(posedge clk or negedge rst_n) begin
@@ -109,7 +116,7 @@ module bd_fenc #(
 
   // Expect each beat exactly one request loop after its request
   reg [BD_TX_REQ_LOOP-1:0] arr_pipe_q;
-  reg [2:0] arr_index_q[0:BD_TX_REQ_LOOP-1];
+  reg [INDEX_W-1:0] arr_index_q[0:BD_TX_REQ_LOOP-1];
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arr_pipe_q <= {BD_TX_REQ_LOOP{1'b0}};
@@ -123,13 +130,13 @@ module bd_fenc #(
   end
 
   wire                 arr_en = arr_pipe_q[BD_TX_REQ_LOOP-1];
-  wire [          2:0] arr_index = arr_index_q[BD_TX_REQ_LOOP-1];
+  wire [  INDEX_W-1:0] arr_index = arr_index_q[BD_TX_REQ_LOOP-1];
 
   // Hold the two newest beats and take a missing beat as zeros
   reg  [BD_BEAT_W-1:0] win_new_q;
   reg  [BD_BEAT_W-1:0] win_prev_q;
-  reg  [          3:0] mark_new_q;
-  reg  [          3:0] mark_prev_q;
+  reg  [   MARK_W-1:0] mark_new_q;
+  reg  [   MARK_W-1:0] mark_prev_q;
   reg                  marker_new_q;
   wire                 beat_ok = arr_en && bd_lane_tx_beat_valid;
   wire [BD_BEAT_W-1:0] beat_in = beat_ok ? bd_lane_tx_beat : {BD_BEAT_W{1'b0}};
@@ -165,7 +172,7 @@ module bd_fenc #(
           .bd_fenc_beat_en   (arr_en),
           .bd_fenc_beat_index(arr_index),
           .bd_fenc_beat      (beat_in),
-          .bd_fenc_beat_tail (win_new_q[BD_BEAT_W-1-:8]),
+          .bd_fenc_beat_tail (win_new_q[BD_BEAT_W-1-:BD_FENC_TAIL_W]),
           .bd_fenc_parity    (parity)
       );
     end else begin : g_par_step
@@ -177,7 +184,7 @@ module bd_fenc #(
           .bd_fenc_beat_en   (arr_en),
           .bd_fenc_beat_index(arr_index),
           .bd_fenc_beat      (beat_in),
-          .bd_fenc_beat_tail (win_new_q[BD_BEAT_W-1-:8]),
+          .bd_fenc_beat_tail (win_new_q[BD_BEAT_W-1-:BD_FENC_TAIL_W]),
           .bd_fenc_parity    (parity)
       );
     end
@@ -187,55 +194,55 @@ module bd_fenc #(
   // The window contents follow from the schedule, so the older beat index is derived too.
   // Symbol counts never exceed the line, so the upper bits of each difference are unused.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [9:0] d0_pos = pos_pipe_q[DESC_STAGE];
-  wire [10:0] d0_end = {1'b0, d0_pos} + LINE_SYMS;
+  wire [POS_W-1:0] d0_pos = pos_pipe_q[DESC_STAGE];
+  wire [END_W-1:0] d0_end = {1'b0, d0_pos} + LINE_SYMS;
   wire d0_wrap = d0_end > {1'b0, CW_SYMS};
-  wire [9:0] d0_off_full = CW_SYMS - d0_pos;
-  wire [10:0] d0_a_end = d0_wrap ? {1'b0, CW_SYMS} : d0_end;
-  wire [10:0] d0_a_msg_end = d0_a_end < {1'b0, MSG_SYMS} ? d0_a_end : {1'b0, MSG_SYMS};
-  wire [10:0] d0_a_msg_full = d0_a_msg_end - {1'b0, d0_pos};
-  wire [6:0] d0_a_msg = d0_pos < MSG_SYMS ? d0_a_msg_full[6:0] : 7'd0;
-  wire [9:0] d0_par_first = d0_pos > MSG_SYMS ? d0_pos : MSG_SYMS;
-  wire [10:0] d0_a_par_full = d0_a_end - {1'b0, d0_par_first};
-  wire [6:0] d0_a_par = d0_a_end > {1'b0, d0_par_first} ? d0_a_par_full[6:0] : 7'd0;
-  wire [10:0] d0_b_msg_full = d0_end - {1'b0, CW_SYMS};
-  wire [6:0] d0_b_msg = d0_wrap ? d0_b_msg_full[6:0] : 7'd0;
-  wire [10:0] d0_last = d0_end - 11'd1;
+  wire [POS_W-1:0] d0_off_full = CW_SYMS - d0_pos;
+  wire [END_W-1:0] d0_a_end = d0_wrap ? {1'b0, CW_SYMS} : d0_end;
+  wire [END_W-1:0] d0_a_msg_end = d0_a_end < {1'b0, MSG_SYMS} ? d0_a_end : {1'b0, MSG_SYMS};
+  wire [END_W-1:0] d0_a_msg_full = d0_a_msg_end - {1'b0, d0_pos};
+  wire [CNT_W-1:0] d0_a_msg = d0_pos < MSG_SYMS ? d0_a_msg_full[CNT_W-1:0] : 7'd0;
+  wire [POS_W-1:0] d0_par_first = d0_pos > MSG_SYMS ? d0_pos : MSG_SYMS;
+  wire [END_W-1:0] d0_a_par_full = d0_a_end - {1'b0, d0_par_first};
+  wire [CNT_W-1:0] d0_a_par = d0_a_end > {1'b0, d0_par_first} ? d0_a_par_full[CNT_W-1:0] : 7'd0;
+  wire [END_W-1:0] d0_b_msg_full = d0_end - {1'b0, CW_SYMS};
+  wire [CNT_W-1:0] d0_b_msg = d0_wrap ? d0_b_msg_full[CNT_W-1:0] : 7'd0;
+  wire [END_W-1:0] d0_last = d0_end - 11'd1;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [9:0] d0_first_sym = d0_a_msg != 7'd0 ? d0_pos : 10'd0;
-  wire [2:0] d0_first_beat = d0_first_sym >= 10'd412 ? 3'd4 :
+  wire [POS_W-1:0] d0_first_sym = d0_a_msg != 7'd0 ? d0_pos : 10'd0;
+  wire [INDEX_W-1:0] d0_first_beat = d0_first_sym >= 10'd412 ? 3'd4 :
       d0_first_sym >= 10'd309 ? 3'd3 : d0_first_sym >= 10'd206 ? 3'd2 :
       d0_first_sym >= 10'd103 ? 3'd1 : 3'd0;
 
   // Name the newest beat started by the end of the line, then the one before it
-  wire [2:0] d0_new_beat = d0_wrap || d0_pos == 10'd0 ? 3'd0 :
+  wire [INDEX_W-1:0] d0_new_beat = d0_wrap || d0_pos == 10'd0 ? 3'd0 :
       d0_last >= {1'b0, BD_FENC_BEAT4_SYM} ? 3'd4 : d0_last >= {1'b0, BD_FENC_BEAT3_SYM} ? 3'd3 :
       d0_last >= {1'b0, BD_FENC_BEAT2_SYM} ? 3'd2 : d0_last >= {1'b0, BD_FENC_BEAT1_SYM} ? 3'd1 : 3'd0;
-  wire [2:0] d0_prev_beat = d0_new_beat == 3'd0 ? 3'd4 : d0_new_beat - 3'd1;
+  wire [INDEX_W-1:0] d0_prev_beat = d0_new_beat == 3'd0 ? 3'd4 : d0_new_beat - 3'd1;
 
   reg d1_live;
   reg d1_start;
-  reg [6:0] d1_off;
-  reg [6:0] d1_a_par;
-  reg [6:0] d1_msg_syms;
-  reg [9:0] d1_pos;
-  reg [9:0] d1_first_sym;
-  reg [2:0] d1_prev_beat;
+  reg [OFF_W-1:0] d1_off;
+  reg [CNT_W-1:0] d1_a_par;
+  reg [CNT_W-1:0] d1_msg_syms;
+  reg [POS_W-1:0] d1_pos;
+  reg [POS_W-1:0] d1_first_sym;
+  reg [INDEX_W-1:0] d1_prev_beat;
   reg d1_prev_older_cw;
   reg d2_live;
   reg d2_start;
-  reg [6:0] d2_off;
-  reg [6:0] d2_a_par;
-  reg [9:0] d2_pos;
-  reg [12:0] d2_win_off;
-  reg [12:0] d2_msg_bits;
+  reg [OFF_W-1:0] d2_off;
+  reg [CNT_W-1:0] d2_a_par;
+  reg [POS_W-1:0] d2_pos;
+  reg [BIT_W-1:0] d2_win_off;
+  reg [BIT_W-1:0] d2_msg_bits;
   reg d3_live;
   reg d3_start;
-  reg [6:0] d3_off;
-  reg [6:0] d3_a_par;
-  reg [9:0] d3_pos;
-  reg [12:0] d3_win_off;
-  reg [12:0] d3_win_end;
+  reg [OFF_W-1:0] d3_off;
+  reg [CNT_W-1:0] d3_a_par;
+  reg [POS_W-1:0] d3_pos;
+  reg [BIT_W-1:0] d3_win_off;
+  reg [BIT_W-1:0] d3_win_end;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -265,7 +272,7 @@ module bd_fenc #(
     end else begin
       d1_live <= live_pipe_q[DESC_STAGE];
       d1_start <= d0_wrap || d0_pos == 10'd0;
-      d1_off <= d0_wrap ? d0_off_full[6:0] : 7'd0;
+      d1_off <= d0_wrap ? d0_off_full[OFF_W-1:0] : 7'd0;
       d1_a_par <= d0_a_par;
       d1_msg_syms <= d0_a_msg + d0_b_msg;
       d1_pos <= d0_pos;
@@ -281,7 +288,7 @@ module bd_fenc #(
       d2_pos <= d1_pos;
       d2_win_off <= {d1_first_sym, 3'd0} + {2'd0, d1_first_sym, 1'b0} -
           {d1_prev_beat, 5'd0, d1_prev_beat, 2'd0} +
-          (d1_prev_older_cw ? CW_BITS[12:0] : 13'd0);
+          (d1_prev_older_cw ? CW_BITS[BIT_W-1:0] : {BIT_W{1'b0}});
       d2_msg_bits <= {3'd0, d1_msg_syms, 3'd0} + {5'd0, d1_msg_syms, 1'b0};
 
       d3_live <= d2_live;
@@ -301,32 +308,32 @@ module bd_fenc #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Count marked blocks whose header bit falls in the line
-  wire [7:0] win_mark = {mark_new_q, mark_prev_q};
-  reg [2:0] fire;
+  wire [2 * MARK_W-1:0] win_mark = {mark_new_q, mark_prev_q};
+  reg [BD_FENC_FIRES_W-1:0] fire;
   integer blk;
   /* verilator lint_off UNUSEDSIGNAL */
   integer hdr_bit;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [12:0] hdr;
+  reg [BIT_W-1:0] hdr;
   always @* begin
     fire = 3'd0;
     for (blk = 0; blk < 2 * BD_BLOCKS_PER_BEAT; blk = blk + 1) begin
       hdr_bit = BD_BLOCK_W * (blk % BD_BLOCKS_PER_BEAT) + BD_BEAT_W * (blk / BD_BLOCKS_PER_BEAT);
-      hdr = hdr_bit[12:0];
+      hdr = hdr_bit[BIT_W-1:0];
       if (win_mark[blk] && hdr >= d3_win_off && hdr < d3_win_end) fire = fire + 3'd1;
     end
   end
 
   // Stage the line for parity insertion
   reg [LINE_W-1:0] msg_s2;
-  reg [9:0] pos_s2;
+  reg [POS_W-1:0] pos_s2;
   reg live_s2;
   reg start_s2;
-  reg [6:0] off_s2;
-  reg [6:0] a_par_s2;
-  reg [9:0] par_shift_s2;
+  reg [OFF_W-1:0] off_s2;
+  reg [CNT_W-1:0] a_par_s2;
+  reg [POS_W-1:0] par_shift_s2;
   reg marker_s2;
-  reg [2:0] fire_s2;
+  reg [BD_FENC_FIRES_W-1:0] fire_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -359,7 +366,7 @@ module bd_fenc #(
   integer sh;
   always @* begin
     msg_b = msg_s2;
-    for (sh = 0; sh < 7; sh = sh + 1) begin
+    for (sh = 0; sh < CNT_W; sh = sh + 1) begin
       if (a_par_s2[sh]) msg_b = msg_b << (BD_SYM_W << sh);
     end
   end
@@ -368,7 +375,7 @@ module bd_fenc #(
   reg [LINE_W+2*PAR_W-1:0] par_ext;
   always @* begin
     par_ext = {{(LINE_W + PAR_W) {1'b0}}, parity};
-    for (sh = 0; sh < 10; sh = sh + 1) begin
+    for (sh = 0; sh < POS_W; sh = sh + 1) begin
       if (par_shift_s2[sh]) par_ext = par_ext << (BD_SYM_W << sh);
     end
   end
@@ -382,10 +389,10 @@ module bd_fenc #(
   integer k;
   always @* begin
     for (k = 0; k < SYMS; k = k + 1) begin
-      in_b = {1'b0, pos_s2} >= CW_SYMS_W - k[10:0];
-      in_par = !in_b && {1'b0, pos_s2} >= MSG_SYMS_W - k[10:0];
-      masked = in_b ? {1'b0, pos_s2} >= CW_SYMS_W + MASK_FIRST - k[10:0] :
-          k >= BD_MASK_FIRST || {1'b0, pos_s2} >= MASK_FIRST - k[10:0];
+      in_b = {1'b0, pos_s2} >= CW_SYMS_W - k[END_W-1:0];
+      in_par = !in_b && {1'b0, pos_s2} >= MSG_SYMS_W - k[END_W-1:0];
+      masked = in_b ? {1'b0, pos_s2} >= CW_SYMS_W + MASK_FIRST - k[END_W-1:0] :
+          k >= BD_MASK_FIRST || {1'b0, pos_s2} >= MASK_FIRST - k[END_W-1:0];
       if (in_b) line[10*k+:10] = msg_b[10*k+:10];
       else if (in_par) line[10*k+:10] = par_line[10*k+:10];
       else line[10*k+:10] = msg_s2[10*k+:10];
@@ -406,7 +413,7 @@ module bd_fenc #(
       bd_fenc_cw_start <= start_s2;
       bd_fenc_cw_off <= start_s2 ? off_s2 : 7'd0;
       bd_fenc_cw_marker <= marker_s2;
-      bd_fenc_ts_fire <= fire_s2 > 3'd3 ? 2'd3 : fire_s2[1:0];
+      bd_fenc_ts_fire <= fire_s2 > 3'd3 ? 2'd3 : fire_s2[BD_FENC_FIRE_W-1:0];
     end
   end
 

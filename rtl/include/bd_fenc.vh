@@ -17,11 +17,18 @@ localparam integer BD_FENC_TAIL_W = 8;
 localparam integer BD_FENC_OFF_W = 7;
 localparam integer BD_FENC_FIRE_W = 2;
 
+// Line description fields
+localparam integer BD_FENC_POS_W = 10;
+localparam integer BD_FENC_END_W = BD_FENC_POS_W + 1;
+localparam integer BD_FENC_CNT_W = 7;
+localparam integer BD_FENC_BIT_W = 13;
+localparam integer BD_FENC_FIRES_W = 3;
+
 // First symbol of each beat of a codeword
-localparam [9:0] BD_FENC_BEAT1_SYM = 10'd102;
-localparam [9:0] BD_FENC_BEAT2_SYM = 10'd205;
-localparam [9:0] BD_FENC_BEAT3_SYM = 10'd308;
-localparam [9:0] BD_FENC_BEAT4_SYM = 10'd411;
+localparam [BD_FENC_POS_W-1:0] BD_FENC_BEAT1_SYM = 10'd102;
+localparam [BD_FENC_POS_W-1:0] BD_FENC_BEAT2_SYM = 10'd205;
+localparam [BD_FENC_POS_W-1:0] BD_FENC_BEAT3_SYM = 10'd308;
+localparam [BD_FENC_POS_W-1:0] BD_FENC_BEAT4_SYM = 10'd411;
 
 // Powers x^30 .. x^(29+n) mod g(x) of the monic generator g, lowest power first
 function automatic [BD_FENC_CHUNK_SYMS*BD_FENC_PAR_W-1:0] bd_fenc_rem_powers;
