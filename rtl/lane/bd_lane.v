@@ -1,63 +1,57 @@
 // Lane unit
 
 module bd_lane (
-    input  wire          clk_core,
-    input  wire          rst_core_n,
-    input  wire          clk_rx,
-    input  wire          rst_rx_n,
-    // TX schedule
-    input  wire          bd_fenc_req,
-    input  wire          bd_fenc_req_first,
-    input  wire [1027:0] bd_pcs_tx_beat,
-    input  wire [   3:0] bd_pcs_tx_beat_mark,
-    output wire          bd_lane_req,
-    output wire          bd_lane_req_reseed,
-    output wire          bd_lane_mk_debt,
-    output wire [1027:0] bd_lane_tx_beat,
-    output wire          bd_lane_tx_beat_valid,
-    output wire          bd_lane_tx_beat_marker,
-    output wire [   3:0] bd_lane_tx_beat_mark,
-    // TX line
-    input  wire [ 999:0] bd_fenc_sym,
-    input  wire          bd_fenc_cw_start,
-    input  wire [   6:0] bd_fenc_cw_off,
-    input  wire          bd_fenc_cw_marker,
-    output wire [ 999:0] lane_tx,
-    output wire [   4:0] bd_lane_ev_inj_sym,
-    // TX configuration
-    input  wire [   3:0] cfg_mk_period_log2,
-    input  wire          cfg_prbs_tx_en,
-    input  wire          cfg_inj_en,
-    input  wire [   4:0] cfg_inj_count,
-    input  wire [   1:0] cfg_inj_mode,
-    input  wire [   2:0] cfg_inj_lane,
-    input  wire [  15:0] cfg_inj_period,
-    input  wire [  15:0] cfg_inj_seed,
-    // RX line
-    input  wire [ 999:0] lane_rx,
-    input  wire          bd_fcor_mk_valid,
-    input  wire [   7:0] bd_fcor_mk_good,
-    output wire [ 999:0] bd_lane_rx_sym,
-    output wire          bd_lane_rx_valid,
-    output wire          bd_lane_rx_cw_start,
-    output wire [   6:0] bd_lane_rx_cw_off,
-    output wire          bd_lane_rx_cw_marker,
-    output wire [   6:0] bd_lane_rx_late_shift,
-    // RX status and events
-    output wire [   7:0] bd_lane_rx_lock,
-    output wire          bd_lane_rx_align,
-    output wire [  23:0] bd_lane_rx_map,
-    output wire [   5:0] bd_lane_rx_skew,
-    output wire          bd_lane_rx_skew_err,
-    output wire [   7:0] bd_lane_ev_bad_mk,
-    output wire [   7:0] bd_lane_ev_bip_err,
-    output wire [  63:0] bd_lane_ev_prbs_err,
-    output wire [   7:0] bd_lane_prbs_lock,
-    // RX configuration
-    input  wire [   3:0] cfg_rx_mk_period_log2,
-    input  wire [   3:0] cfg_lock_good,
-    input  wire [   3:0] cfg_lock_bad,
-    input  wire          cfg_prbs_rx_en
+    clk_core,
+    rst_core_n,
+    clk_rx,
+    rst_rx_n,
+    bd_fenc_req,
+    bd_fenc_req_first,
+    bd_pcs_tx_beat,
+    bd_pcs_tx_beat_mark,
+    bd_lane_req,
+    bd_lane_req_reseed,
+    bd_lane_mk_debt,
+    bd_lane_tx_beat,
+    bd_lane_tx_beat_valid,
+    bd_lane_tx_beat_marker,
+    bd_lane_tx_beat_mark,
+    bd_fenc_sym,
+    bd_fenc_cw_start,
+    bd_fenc_cw_off,
+    bd_fenc_cw_marker,
+    lane_tx,
+    bd_lane_ev_inj_sym,
+    cfg_mk_period_log2,
+    cfg_prbs_tx_en,
+    cfg_inj_en,
+    cfg_inj_count,
+    cfg_inj_mode,
+    cfg_inj_lane,
+    cfg_inj_period,
+    cfg_inj_seed,
+    lane_rx,
+    bd_fcor_mk_valid,
+    bd_fcor_mk_good,
+    bd_lane_rx_sym,
+    bd_lane_rx_valid,
+    bd_lane_rx_cw_start,
+    bd_lane_rx_cw_off,
+    bd_lane_rx_cw_marker,
+    bd_lane_rx_late_shift,
+    bd_lane_rx_lock,
+    bd_lane_rx_align,
+    bd_lane_rx_map,
+    bd_lane_rx_skew,
+    bd_lane_rx_skew_err,
+    bd_lane_ev_bad_mk,
+    bd_lane_ev_bip_err,
+    bd_lane_ev_prbs_err,
+    bd_lane_prbs_lock,
+    cfg_rx_mk_period_log2,
+    cfg_lock_good,
+    cfg_lock_bad,
+    cfg_prbs_rx_en
 );
 
   // Each module uses a few of the shared constants
@@ -65,6 +59,70 @@ module bd_lane (
   `include "bd_defs.vh"
   `include "bd_lane.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk_core;
+  input wire rst_core_n;
+  input wire clk_rx;
+  input wire rst_rx_n;
+
+  // TX schedule
+  input wire bd_fenc_req;
+  input wire bd_fenc_req_first;
+  input wire [BD_BEAT_W-1:0] bd_pcs_tx_beat;
+  input wire [BD_BLOCKS_PER_BEAT-1:0] bd_pcs_tx_beat_mark;
+  output wire bd_lane_req;
+  output wire bd_lane_req_reseed;
+  output wire bd_lane_mk_debt;
+  output wire [BD_BEAT_W-1:0] bd_lane_tx_beat;
+  output wire bd_lane_tx_beat_valid;
+  output wire bd_lane_tx_beat_marker;
+  output wire [BD_BLOCKS_PER_BEAT-1:0] bd_lane_tx_beat_mark;
+
+  // TX line
+  input wire [BD_LINE_W-1:0] bd_fenc_sym;
+  input wire bd_fenc_cw_start;
+  input wire [BD_LANE_CW_OFF_W-1:0] bd_fenc_cw_off;
+  input wire bd_fenc_cw_marker;
+  output wire [BD_LINE_W-1:0] lane_tx;
+  output wire [BD_LANE_INJ_EV_W-1:0] bd_lane_ev_inj_sym;
+
+  // TX configuration
+  input wire [BD_LANE_PERIOD_LOG2_W-1:0] cfg_mk_period_log2;
+  input wire cfg_prbs_tx_en;
+  input wire cfg_inj_en;
+  input wire [BD_LANE_INJ_COUNT_W-1:0] cfg_inj_count;
+  input wire [BD_LANE_INJ_MODE_W-1:0] cfg_inj_mode;
+  input wire [BD_LANE_ID_W-1:0] cfg_inj_lane;
+  input wire [BD_LANE_INJ_PERIOD_W-1:0] cfg_inj_period;
+  input wire [BD_LANE_INJ_SEED_W-1:0] cfg_inj_seed;
+
+  // RX line
+  input wire [BD_LINE_W-1:0] lane_rx;
+  input wire bd_fcor_mk_valid;
+  input wire [BD_LANES-1:0] bd_fcor_mk_good;
+  output wire [BD_LINE_W-1:0] bd_lane_rx_sym;
+  output wire bd_lane_rx_valid;
+  output wire bd_lane_rx_cw_start;
+  output wire [BD_LANE_CW_OFF_W-1:0] bd_lane_rx_cw_off;
+  output wire bd_lane_rx_cw_marker;
+  output wire [BD_LANE_OFF_W-1:0] bd_lane_rx_late_shift;
+
+  // RX status and events
+  output wire [BD_LANES-1:0] bd_lane_rx_lock;
+  output wire bd_lane_rx_align;
+  output wire [BD_LANES * BD_LANE_ID_W-1:0] bd_lane_rx_map;
+  output wire [BD_LANE_SKEW_W-1:0] bd_lane_rx_skew;
+  output wire bd_lane_rx_skew_err;
+  output wire [BD_LANES-1:0] bd_lane_ev_bad_mk;
+  output wire [BD_LANES-1:0] bd_lane_ev_bip_err;
+  output wire [BD_LANES * BD_LANE_PRBS_EV_W-1:0] bd_lane_ev_prbs_err;
+  output wire [BD_LANES-1:0] bd_lane_prbs_lock;
+
+  // RX configuration
+  input wire [BD_LANE_PERIOD_LOG2_W-1:0] cfg_rx_mk_period_log2;
+  input wire [BD_LANE_LOCK_CNT_W-1:0] cfg_lock_good;
+  input wire [BD_LANE_LOCK_CNT_W-1:0] cfg_lock_bad;
+  input wire cfg_prbs_rx_en;
 
   // TX schedule and marker beats
   wire [63:0] tx_bip;

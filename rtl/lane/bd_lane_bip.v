@@ -1,15 +1,30 @@
 // Lane BIP-8 accumulator
 
 module bd_lane_bip (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         clear,
-    input  wire [124:0] word,
-    input  wire         mark,
-    input  wire [  6:0] mark_pos,
-    output reg  [  7:0] bip_done,
-    output reg          bip_done_valid
+    clk,
+    rst_n,
+    clear,
+    word,
+    mark,
+    mark_pos,
+    bip_done,
+    bip_done_valid
 );
+
+  // Each module uses a few of the shared constants
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bd_defs.vh"
+  `include "bd_lane.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+  input wire [BD_LANE_W-1:0] word;
+  input wire mark;
+  input wire [BD_LANE_OFF_W-1:0] mark_pos;
+  output reg [BD_LANE_BIP_W-1:0] bip_done;
+  output reg bip_done_valid;
 
   reg     [7:0] acc;
   reg     [2:0] phase;

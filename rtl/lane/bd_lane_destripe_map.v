@@ -1,11 +1,11 @@
 // Lane word to line mapping
 
 module bd_lane_destripe_map (
-    input  wire [999:0] word,
-    input  wire         even,
-    input  wire [ 39:0] residue_in,
-    output reg  [999:0] sym,
-    output reg  [ 39:0] residue_out
+    word,
+    even,
+    residue_in,
+    sym,
+    residue_out
 );
 
   // Each module uses a few of the shared constants
@@ -13,6 +13,12 @@ module bd_lane_destripe_map (
   `include "bd_defs.vh"
   `include "bd_lane.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire [BD_LINE_W-1:0] word;
+  input wire even;
+  input wire [BD_LANES * BD_LANE_HALF_W-1:0] residue_in;
+  output reg [BD_LINE_W-1:0] sym;
+  output reg [BD_LANES * BD_LANE_HALF_W-1:0] residue_out;
 
   // Line positions 0..3 finish the last four symbols of the previous line,
   // so the line starts four symbols early and every symbol is complete.

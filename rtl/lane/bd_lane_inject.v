@@ -1,18 +1,18 @@
 // Lane TX symbol error injection
 
 module bd_lane_inject (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         bd_fenc_cw_start,
-    input  wire [  6:0] bd_fenc_cw_off,
-    input  wire         cfg_inj_en,
-    input  wire [  4:0] cfg_inj_count,
-    input  wire [  1:0] cfg_inj_mode,
-    input  wire [  2:0] cfg_inj_lane,
-    input  wire [ 15:0] cfg_inj_seed,
-    input  wire [ 15:0] cfg_inj_period,
-    output reg  [999:0] inj_s2,
-    output reg  [  4:0] bd_lane_ev_inj_sym
+    clk,
+    rst_n,
+    bd_fenc_cw_start,
+    bd_fenc_cw_off,
+    cfg_inj_en,
+    cfg_inj_count,
+    cfg_inj_mode,
+    cfg_inj_lane,
+    cfg_inj_seed,
+    cfg_inj_period,
+    inj_s2,
+    bd_lane_ev_inj_sym
 );
 
   // Each module uses a few of the shared constants
@@ -20,6 +20,19 @@ module bd_lane_inject (
   `include "bd_defs.vh"
   `include "bd_lane.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire bd_fenc_cw_start;
+  input wire [BD_LANE_CW_OFF_W-1:0] bd_fenc_cw_off;
+  input wire cfg_inj_en;
+  input wire [BD_LANE_INJ_COUNT_W-1:0] cfg_inj_count;
+  input wire [BD_LANE_INJ_MODE_W-1:0] cfg_inj_mode;
+  input wire [BD_LANE_ID_W-1:0] cfg_inj_lane;
+  input wire [BD_LANE_INJ_SEED_W-1:0] cfg_inj_seed;
+  input wire [BD_LANE_INJ_PERIOD_W-1:0] cfg_inj_period;
+  output reg [BD_LINE_W-1:0] inj_s2;
+  output reg [BD_LANE_INJ_EV_W-1:0] bd_lane_ev_inj_sym;
 
   localparam [31:0] LFSR_TAPS = 32'h8020_0003;
   localparam [9:0] CW_LAST = 10'd543;
@@ -76,11 +89,11 @@ module bd_lane_inject (
 
   // Decide whether codeword symbol s is hit
   function automatic hit_symbol;
-    input [9:0] s;
+    input [BD_LANE_CW_SYM_W-1:0] s;
     input [PARAM_W-1:0] param;
-    input [1:0] mode;
-    input [4:0] count;
-    input [2:0] lane;
+    input [BD_LANE_INJ_MODE_W-1:0] mode;
+    input [BD_LANE_INJ_COUNT_W-1:0] count;
+    input [BD_LANE_ID_W-1:0] lane;
     reg enable;
     reg [4:0] xor_key;
     reg [3:0] seg_key;

@@ -1,12 +1,12 @@
 // Lane RX PRBS31 checker
 
 module bd_lane_prbs_check (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         enable,
-    input  wire [124:0] word_s1,
-    output reg  [  7:0] error_count,
-    output reg          prbs_lock
+    clk,
+    rst_n,
+    enable,
+    word_s1,
+    error_count,
+    prbs_lock
 );
 
   // Each module uses a few of the shared constants
@@ -14,6 +14,13 @@ module bd_lane_prbs_check (
   `include "bd_defs.vh"
   `include "bd_lane.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire enable;
+  input wire [BD_LANE_W-1:0] word_s1;
+  output reg [BD_LANE_PRBS_EV_W-1:0] error_count;
+  output reg prbs_lock;
 
   // Predict the word from the last received bits, or from the own state
   // once locked so that every line error is counted once.

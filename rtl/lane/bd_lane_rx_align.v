@@ -1,14 +1,14 @@
 // Lane RX marker search over all bit offsets
 
 module bd_lane_rx_align (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire [124:0] lane_word,
-    output reg  [124:0] word_s1,
-    output wire [249:0] window_s4,
-    output reg  [124:0] hit_s4,
-    output reg          any_hit_s4,
-    output reg  [  6:0] first_off_s4
+    clk,
+    rst_n,
+    lane_word,
+    word_s1,
+    window_s4,
+    hit_s4,
+    any_hit_s4,
+    first_off_s4
 );
 
   // Each module uses a few of the shared constants
@@ -16,6 +16,15 @@ module bd_lane_rx_align (
   `include "bd_defs.vh"
   `include "bd_lane.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire [BD_LANE_W-1:0] lane_word;
+  output reg [BD_LANE_W-1:0] word_s1;
+  output wire [2 * BD_LANE_W-1:0] window_s4;
+  output reg [BD_LANE_W-1:0] hit_s4;
+  output reg any_hit_s4;
+  output reg [BD_LANE_OFF_W-1:0] first_off_s4;
 
   localparam integer GROUP_W = 16;
   localparam [2:0] POP_SAT = 3'd5;

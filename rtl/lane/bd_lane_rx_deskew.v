@@ -1,23 +1,23 @@
 // Lane RX deskew control
 
 module bd_lane_rx_deskew (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire [ 7:0] lock,
-    input  wire [23:0] lane_id,
-    input  wire [ 7:0] mk_evt,
-    input  wire [55:0] mk_off,
-    input  wire [ 3:0] cfg_rx_mk_period_log2,
-    output reg         aligned,
-    output reg  [47:0] delay,
-    output reg  [55:0] shift,
-    output reg  [ 6:0] late_shift,
-    output reg  [23:0] inverse_map,
-    output reg  [ 5:0] skew,
-    output reg         skew_err,
-    output reg         force_relock,
-    output reg         frame_init,
-    output reg         frame_age
+    clk,
+    rst_n,
+    lock,
+    lane_id,
+    mk_evt,
+    mk_off,
+    cfg_rx_mk_period_log2,
+    aligned,
+    delay,
+    shift,
+    late_shift,
+    inverse_map,
+    skew,
+    skew_err,
+    force_relock,
+    frame_init,
+    frame_age
 );
 
   // Each module uses a few of the shared constants
@@ -25,6 +25,24 @@ module bd_lane_rx_deskew (
   `include "bd_defs.vh"
   `include "bd_lane.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire [BD_LANES-1:0] lock;
+  input wire [BD_LANES * BD_LANE_ID_W-1:0] lane_id;
+  input wire [BD_LANES-1:0] mk_evt;
+  input wire [BD_LANES * BD_LANE_OFF_W-1:0] mk_off;
+  input wire [BD_LANE_PERIOD_LOG2_W-1:0] cfg_rx_mk_period_log2;
+  output reg aligned;
+  output reg [BD_LANES * BD_LANE_SKEW_W-1:0] delay;
+  output reg [BD_LANES * BD_LANE_OFF_W-1:0] shift;
+  output reg [BD_LANE_OFF_W-1:0] late_shift;
+  output reg [BD_LANES * BD_LANE_ID_W-1:0] inverse_map;
+  output reg [BD_LANE_SKEW_W-1:0] skew;
+  output reg skew_err;
+  output reg force_relock;
+  output reg frame_init;
+  output reg frame_age;
 
   localparam [BD_LANE_AGE_W-1:0] AGE_MAX = {BD_LANE_AGE_W{1'b1}};
 

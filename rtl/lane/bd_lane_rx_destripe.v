@@ -1,19 +1,19 @@
 // Lane RX reorder, destripe and codeword framing
 
 module bd_lane_rx_destripe (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire [999:0] aligned_s2,
-    input  wire [ 23:0] inverse_map,
-    input  wire         aligned,
-    input  wire         frame_init,
-    input  wire         frame_age,
-    input  wire [  3:0] cfg_rx_mk_period_log2,
-    output reg  [999:0] bd_lane_rx_sym,
-    output reg          bd_lane_rx_valid,
-    output reg          bd_lane_rx_cw_start,
-    output reg  [  6:0] bd_lane_rx_cw_off,
-    output reg          bd_lane_rx_cw_marker
+    clk,
+    rst_n,
+    aligned_s2,
+    inverse_map,
+    aligned,
+    frame_init,
+    frame_age,
+    cfg_rx_mk_period_log2,
+    bd_lane_rx_sym,
+    bd_lane_rx_valid,
+    bd_lane_rx_cw_start,
+    bd_lane_rx_cw_off,
+    bd_lane_rx_cw_marker
 );
 
   // Each module uses a few of the shared constants
@@ -21,6 +21,20 @@ module bd_lane_rx_destripe (
   `include "bd_defs.vh"
   `include "bd_lane.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire [BD_LINE_W-1:0] aligned_s2;
+  input wire [BD_LANES * BD_LANE_ID_W-1:0] inverse_map;
+  input wire aligned;
+  input wire frame_init;
+  input wire frame_age;
+  input wire [BD_LANE_PERIOD_LOG2_W-1:0] cfg_rx_mk_period_log2;
+  output reg [BD_LINE_W-1:0] bd_lane_rx_sym;
+  output reg bd_lane_rx_valid;
+  output reg bd_lane_rx_cw_start;
+  output reg [BD_LANE_CW_OFF_W-1:0] bd_lane_rx_cw_off;
+  output reg bd_lane_rx_cw_marker;
 
   localparam integer CW_COUNT_W = 13;
   localparam [9:0] CW_SYMS = 10'd544;

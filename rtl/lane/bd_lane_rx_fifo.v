@@ -1,12 +1,12 @@
 // Lane RX deskew delay and bit shift
 
 module bd_lane_rx_fifo (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire [124:0] word_s1,
-    input  wire [  5:0] delay,
-    input  wire [  6:0] shift,
-    output reg  [124:0] aligned_s2
+    clk,
+    rst_n,
+    word_s1,
+    delay,
+    shift,
+    aligned_s2
 );
 
   // Each module uses a few of the shared constants
@@ -14,6 +14,13 @@ module bd_lane_rx_fifo (
   `include "bd_defs.vh"
   `include "bd_lane.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire [BD_LANE_W-1:0] word_s1;
+  input wire [BD_LANE_SKEW_W-1:0] delay;
+  input wire [BD_LANE_OFF_W-1:0] shift;
+  output reg [BD_LANE_W-1:0] aligned_s2;
 
   // Keep the last 32 words in a circular flop array
   reg [124:0] history[0:BD_LANE_FIFO_DEPTH-1];

@@ -1,25 +1,25 @@
 // Lane RX marker lock and BIP check
 
 module bd_lane_rx_lock (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire [249:0] window_s4,
-    input  wire [124:0] hit_s4,
-    input  wire         any_hit_s4,
-    input  wire [  6:0] first_off_s4,
-    input  wire [  3:0] cfg_rx_mk_period_log2,
-    input  wire [  3:0] cfg_lock_good,
-    input  wire [  3:0] cfg_lock_bad,
-    input  wire         group_aligned,
-    input  wire         verdict_valid,
-    input  wire         verdict_good,
-    input  wire         force_relock,
-    output wire         lock,
-    output reg  [  2:0] lane_id,
-    output wire         mk_evt,
-    output wire [  6:0] mk_off,
-    output wire         ev_bad_mk,
-    output wire         ev_bip_err
+    clk,
+    rst_n,
+    window_s4,
+    hit_s4,
+    any_hit_s4,
+    first_off_s4,
+    cfg_rx_mk_period_log2,
+    cfg_lock_good,
+    cfg_lock_bad,
+    group_aligned,
+    verdict_valid,
+    verdict_good,
+    force_relock,
+    lock,
+    lane_id,
+    mk_evt,
+    mk_off,
+    ev_bad_mk,
+    ev_bip_err
 );
 
   // Each module uses a few of the shared constants
@@ -27,6 +27,26 @@ module bd_lane_rx_lock (
   `include "bd_defs.vh"
   `include "bd_lane.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire [2 * BD_LANE_W-1:0] window_s4;
+  input wire [BD_LANE_W-1:0] hit_s4;
+  input wire any_hit_s4;
+  input wire [BD_LANE_OFF_W-1:0] first_off_s4;
+  input wire [BD_LANE_PERIOD_LOG2_W-1:0] cfg_rx_mk_period_log2;
+  input wire [BD_LANE_LOCK_CNT_W-1:0] cfg_lock_good;
+  input wire [BD_LANE_LOCK_CNT_W-1:0] cfg_lock_bad;
+  input wire group_aligned;
+  input wire verdict_valid;
+  input wire verdict_good;
+  input wire force_relock;
+  output wire lock;
+  output reg [BD_LANE_ID_W-1:0] lane_id;
+  output wire mk_evt;
+  output wire [BD_LANE_OFF_W-1:0] mk_off;
+  output wire ev_bad_mk;
+  output wire ev_bip_err;
 
   localparam [BD_LANE_DIST_W-1:0] WORD_BITS = 23'd125;
 

@@ -1,11 +1,11 @@
 // Line to lane word mapping
 
 module bd_lane_stripe_map (
-    input  wire [999:0] sym,
-    input  wire         even,
-    input  wire [ 39:0] residue_in,
-    output reg  [999:0] word,
-    output reg  [ 39:0] residue_out
+    sym,
+    even,
+    residue_in,
+    word,
+    residue_out
 );
 
   // Each module uses a few of the shared constants
@@ -13,6 +13,12 @@ module bd_lane_stripe_map (
   `include "bd_defs.vh"
   `include "bd_lane.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire [BD_LINE_W-1:0] sym;
+  input wire even;
+  input wire [BD_LANES * BD_LANE_HALF_W-1:0] residue_in;
+  output reg [BD_LINE_W-1:0] word;
+  output reg [BD_LANES * BD_LANE_HALF_W-1:0] residue_out;
 
   // Lanes whose line offset is 0..3 take 12.5 symbols from the head of a
   // symbol, the others finish the symbol left over from the last cycle.

@@ -1,21 +1,21 @@
 // Lane TX beat schedule and marker beat
 
 module bd_lane_tx_sched (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          bd_fenc_req,
-    input  wire          bd_fenc_req_first,
-    input  wire [1027:0] bd_pcs_tx_beat,
-    input  wire [   3:0] bd_pcs_tx_beat_mark,
-    input  wire [   3:0] cfg_mk_period_log2,
-    input  wire [  63:0] bip,
-    output wire          bd_lane_req,
-    output wire          bd_lane_req_reseed,
-    output wire          bd_lane_mk_debt,
-    output reg  [1027:0] bd_lane_tx_beat,
-    output reg           bd_lane_tx_beat_valid,
-    output reg           bd_lane_tx_beat_marker,
-    output reg  [   3:0] bd_lane_tx_beat_mark
+    clk,
+    rst_n,
+    bd_fenc_req,
+    bd_fenc_req_first,
+    bd_pcs_tx_beat,
+    bd_pcs_tx_beat_mark,
+    cfg_mk_period_log2,
+    bip,
+    bd_lane_req,
+    bd_lane_req_reseed,
+    bd_lane_mk_debt,
+    bd_lane_tx_beat,
+    bd_lane_tx_beat_valid,
+    bd_lane_tx_beat_marker,
+    bd_lane_tx_beat_mark
 );
 
   // Each module uses a few of the shared constants
@@ -23,6 +23,22 @@ module bd_lane_tx_sched (
   `include "bd_defs.vh"
   `include "bd_lane.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire bd_fenc_req;
+  input wire bd_fenc_req_first;
+  input wire [BD_BEAT_W-1:0] bd_pcs_tx_beat;
+  input wire [BD_BLOCKS_PER_BEAT-1:0] bd_pcs_tx_beat_mark;
+  input wire [BD_LANE_PERIOD_LOG2_W-1:0] cfg_mk_period_log2;
+  input wire [BD_LANES * BD_LANE_BIP_W-1:0] bip;
+  output wire bd_lane_req;
+  output wire bd_lane_req_reseed;
+  output wire bd_lane_mk_debt;
+  output reg [BD_BEAT_W-1:0] bd_lane_tx_beat;
+  output reg bd_lane_tx_beat_valid;
+  output reg bd_lane_tx_beat_marker;
+  output reg [BD_BLOCKS_PER_BEAT-1:0] bd_lane_tx_beat_mark;
 
   localparam integer CW_COUNT_W = 13;
 

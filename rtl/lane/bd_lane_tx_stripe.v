@@ -1,16 +1,16 @@
 // Lane TX striping, BIP and PRBS31
 
 module bd_lane_tx_stripe (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire [999:0] bd_fenc_sym,
-    input  wire         bd_fenc_cw_start,
-    input  wire [  6:0] bd_fenc_cw_off,
-    input  wire         bd_fenc_cw_marker,
-    input  wire [999:0] inj_s2,
-    input  wire         cfg_prbs_tx_en,
-    output wire [ 63:0] bip,
-    output reg  [999:0] lane_tx
+    clk,
+    rst_n,
+    bd_fenc_sym,
+    bd_fenc_cw_start,
+    bd_fenc_cw_off,
+    bd_fenc_cw_marker,
+    inj_s2,
+    cfg_prbs_tx_en,
+    bip,
+    lane_tx
 );
 
   // Each module uses a few of the shared constants
@@ -18,6 +18,17 @@ module bd_lane_tx_stripe (
   `include "bd_defs.vh"
   `include "bd_lane.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire [BD_LINE_W-1:0] bd_fenc_sym;
+  input wire bd_fenc_cw_start;
+  input wire [BD_LANE_CW_OFF_W-1:0] bd_fenc_cw_off;
+  input wire bd_fenc_cw_marker;
+  input wire [BD_LINE_W-1:0] inj_s2;
+  input wire cfg_prbs_tx_en;
+  output wire [BD_LANES * BD_LANE_BIP_W-1:0] bip;
+  output reg [BD_LINE_W-1:0] lane_tx;
 
   localparam [6:0] LAST_START_OFF = 7'd96;
 
