@@ -1,50 +1,45 @@
 // MAC receive
 
 module bd_mrx (
-    input  wire          clk,
-    input  wire          rst_n,
-    // beat stream and verdicts from the crossing
-    input  wire          bd_cdc_valid,
-    input  wire [1023:0] bd_cdc_words,
-    input  wire [  15:0] bd_cdc_ctrl,
-    input  wire [   3:0] bd_cdc_poison,
-    input  wire          bd_cdc_first,
-    input  wire          bd_cdc_byp,
-    input  wire [  11:0] bd_cdc_age,
-    input  wire          bd_cdc_verdict_valid,
-    input  wire          bd_cdc_verdict_bad,
-    // time
-    input  wire [  79:0] time_now,
-    input  wire [  31:0] time_incr,
-    // client RX bus
-    output wire          rx_valid,
-    output wire [1023:0] rx_data,
-    output wire [   7:0] rx_sop,
-    output wire [   7:0] rx_eop,
-    output wire [  31:0] rx_empty,
-    output wire [  23:0] rx_class,
-    output wire [  23:0] rx_status,
-    output wire [  95:0] bd_mrx_rx_seq,
-    output wire [  15:0] bd_mrx_rx_replay,
-    output wire [   1:0] rx_ts_valid,
-    output wire [   5:0] rx_ts_seg,
-    output wire [ 159:0] rx_ts_time,
-    // messages, one a block
-    output wire [   3:0] bd_mrx_msg_valid,
-    output wire [ 191:0] bd_mrx_msg,
-    // statistics events
-    output wire [   1:0] bd_mrx_ev_frames,
-    output wire [  14:0] bd_mrx_ev_bytes,
-    output wire [  13:0] bd_mrx_ev_bins,
-    output wire [   1:0] bd_mrx_ev_fcs,
-    output wire [   1:0] bd_mrx_ev_length,
-    output wire [   1:0] bd_mrx_ev_poison,
-    output wire [   1:0] bd_mrx_ev_retry,
-    output wire [   1:0] bd_mrx_ev_error,
-    output wire [   2:0] bd_mrx_ev_msg_drop,
-    output wire [   2:0] bd_mrx_ev_empty_frame,
-    output wire          bd_mrx_ev_verdict_bad,
-    output wire          bd_mrx_ev_overflow
+    clk,
+    rst_n,
+    bd_cdc_valid,
+    bd_cdc_words,
+    bd_cdc_ctrl,
+    bd_cdc_poison,
+    bd_cdc_first,
+    bd_cdc_byp,
+    bd_cdc_age,
+    bd_cdc_verdict_valid,
+    bd_cdc_verdict_bad,
+    time_now,
+    time_incr,
+    rx_valid,
+    rx_data,
+    rx_sop,
+    rx_eop,
+    rx_empty,
+    rx_class,
+    rx_status,
+    bd_mrx_rx_seq,
+    bd_mrx_rx_replay,
+    rx_ts_valid,
+    rx_ts_seg,
+    rx_ts_time,
+    bd_mrx_msg_valid,
+    bd_mrx_msg,
+    bd_mrx_ev_frames,
+    bd_mrx_ev_bytes,
+    bd_mrx_ev_bins,
+    bd_mrx_ev_fcs,
+    bd_mrx_ev_length,
+    bd_mrx_ev_poison,
+    bd_mrx_ev_retry,
+    bd_mrx_ev_error,
+    bd_mrx_ev_msg_drop,
+    bd_mrx_ev_empty_frame,
+    bd_mrx_ev_verdict_bad,
+    bd_mrx_ev_overflow
 );
 
   // Shared constants: each unit uses only some of them
@@ -52,6 +47,56 @@ module bd_mrx (
   `include "bd_defs.vh"
   `include "bd_mrx.vh"
   // verilator lint_on UNUSEDPARAM
+
+  input wire clk;
+  input wire rst_n;
+
+  // beat stream and verdicts from the crossing
+  input wire bd_cdc_valid;
+  input wire [BD_WORDS_W-1:0] bd_cdc_words;
+  input wire [BD_WORDS_PER_BEAT-1:0] bd_cdc_ctrl;
+  input wire [BD_BLOCKS_PER_BEAT-1:0] bd_cdc_poison;
+  input wire bd_cdc_first;
+  input wire bd_cdc_byp;
+  input wire [BD_BLOCKS_PER_BEAT * BD_MRX_AGE_W-1:0] bd_cdc_age;
+  input wire bd_cdc_verdict_valid;
+  input wire bd_cdc_verdict_bad;
+
+  // time
+  input wire [BD_TIME_W-1:0] time_now;
+  input wire [BD_MRX_INCR_W-1:0] time_incr;
+
+  // client RX bus
+  output wire rx_valid;
+  output wire [BD_WORDS_W-1:0] rx_data;
+  output wire [BD_MRX_SEGS-1:0] rx_sop;
+  output wire [BD_MRX_SEGS-1:0] rx_eop;
+  output wire [BD_MRX_SEGS * BD_MRX_EMPTY_W-1:0] rx_empty;
+  output wire [BD_MRX_SEGS * BD_CLASS_W-1:0] rx_class;
+  output wire [BD_MRX_SEGS * BD_MRX_STATUS_W-1:0] rx_status;
+  output wire [BD_MRX_SEGS * BD_SEQ_W-1:0] bd_mrx_rx_seq;
+  output wire [BD_MRX_SEGS * BD_REPLAY_W-1:0] bd_mrx_rx_replay;
+  output wire [BD_MRX_STAMPS-1:0] rx_ts_valid;
+  output wire [BD_MRX_STAMPS * BD_MRX_SEG_IDX_W-1:0] rx_ts_seg;
+  output wire [BD_MRX_STAMPS * BD_TIME_W-1:0] rx_ts_time;
+
+  // messages, one a block
+  output wire [BD_BLOCKS_PER_BEAT-1:0] bd_mrx_msg_valid;
+  output wire [BD_BLOCKS_PER_BEAT * BD_MSG_W-1:0] bd_mrx_msg;
+
+  // statistics events
+  output wire [BD_MRX_EV_W-1:0] bd_mrx_ev_frames;
+  output wire [BD_MRX_EV_BYTES_W-1:0] bd_mrx_ev_bytes;
+  output wire [BD_MRX_EV_BINS_W-1:0] bd_mrx_ev_bins;
+  output wire [BD_MRX_EV_W-1:0] bd_mrx_ev_fcs;
+  output wire [BD_MRX_EV_W-1:0] bd_mrx_ev_length;
+  output wire [BD_MRX_EV_W-1:0] bd_mrx_ev_poison;
+  output wire [BD_MRX_EV_W-1:0] bd_mrx_ev_retry;
+  output wire [BD_MRX_EV_W-1:0] bd_mrx_ev_error;
+  output wire [BD_MRX_EV_MSG_W-1:0] bd_mrx_ev_msg_drop;
+  output wire [BD_MRX_EV_MSG_W-1:0] bd_mrx_ev_empty_frame;
+  output wire bd_mrx_ev_verdict_bad;
+  output wire bd_mrx_ev_overflow;
 
   // Hold bypass beats until their codeword's verdict has crossed, less the cycle that
   // delineation takes before it applies the verdict. A beat that follows a held beat is held as

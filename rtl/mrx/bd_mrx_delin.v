@@ -1,39 +1,32 @@
 // MAC receive frame delineation
 
 module bd_mrx_delin (
-    input  wire          clk,
-    input  wire          rst_n,
-    // beat stream from the crossing
-    input  wire          bd_cdc_valid,
-    input  wire [1023:0] bd_cdc_words,
-    input  wire [  15:0] bd_cdc_ctrl,
-    input  wire [   3:0] bd_cdc_poison,
-    input  wire          bd_cdc_first,
-    input  wire          bd_cdc_byp,
-    input  wire [  11:0] bd_cdc_age,
-    input  wire          bd_cdc_verdict_valid,
-    input  wire          bd_cdc_verdict_bad,
-    // segments completed this beat, written at the end of the cycle
-    output reg  [1394:0] bd_mrx_delin_seg,
-    output reg  [   3:0] bd_mrx_delin_count,
-    // end of a frame whose last segment is already buffered
-    output reg           bd_mrx_delin_patch,
-    output reg  [   2:0] bd_mrx_delin_patch_status,
-    // last buffered segment belongs to an open frame
-    output reg           bd_mrx_delin_tail_open,
-    input  wire [  79:0] time_now,
-    // frames that reached their first byte, with their start time and age
-    output reg  [   1:0] bd_mrx_delin_sof_s1,
-    output reg  [ 159:0] bd_mrx_delin_sof_time_s1,
-    output reg  [   5:0] bd_mrx_delin_sof_age_s1,
-    output reg  [   1:0] bd_mrx_delin_sof_byp_s1,
-    // messages, one a block
-    output reg  [   3:0] bd_mrx_msg_valid,
-    output reg  [ 191:0] bd_mrx_msg,
-    // events
-    output reg  [   2:0] bd_mrx_ev_msg_drop,
-    output reg  [   2:0] bd_mrx_ev_empty_frame,
-    output reg           bd_mrx_ev_verdict_bad
+    clk,
+    rst_n,
+    bd_cdc_valid,
+    bd_cdc_words,
+    bd_cdc_ctrl,
+    bd_cdc_poison,
+    bd_cdc_first,
+    bd_cdc_byp,
+    bd_cdc_age,
+    bd_cdc_verdict_valid,
+    bd_cdc_verdict_bad,
+    bd_mrx_delin_seg,
+    bd_mrx_delin_count,
+    bd_mrx_delin_patch,
+    bd_mrx_delin_patch_status,
+    bd_mrx_delin_tail_open,
+    time_now,
+    bd_mrx_delin_sof_s1,
+    bd_mrx_delin_sof_time_s1,
+    bd_mrx_delin_sof_age_s1,
+    bd_mrx_delin_sof_byp_s1,
+    bd_mrx_msg_valid,
+    bd_mrx_msg,
+    bd_mrx_ev_msg_drop,
+    bd_mrx_ev_empty_frame,
+    bd_mrx_ev_verdict_bad
 );
 
   // Shared constants: each unit uses only some of them
@@ -41,6 +34,47 @@ module bd_mrx_delin (
   `include "bd_defs.vh"
   `include "bd_mrx.vh"
   // verilator lint_on UNUSEDPARAM
+
+  input wire clk;
+  input wire rst_n;
+
+  // beat stream from the crossing
+  input wire bd_cdc_valid;
+  input wire [BD_WORDS_W-1:0] bd_cdc_words;
+  input wire [BD_WORDS_PER_BEAT-1:0] bd_cdc_ctrl;
+  input wire [BD_BLOCKS_PER_BEAT-1:0] bd_cdc_poison;
+  input wire bd_cdc_first;
+  input wire bd_cdc_byp;
+  input wire [BD_BLOCKS_PER_BEAT * BD_MRX_AGE_W-1:0] bd_cdc_age;
+  input wire bd_cdc_verdict_valid;
+  input wire bd_cdc_verdict_bad;
+
+  // segments completed this beat, written at the end of the cycle
+  output reg [BD_MRX_BEAT_SEGS * BD_MRX_SE_W-1:0] bd_mrx_delin_seg;
+  output reg [BD_MRX_COUNT_W-1:0] bd_mrx_delin_count;
+
+  // end of a frame whose last segment is already buffered
+  output reg bd_mrx_delin_patch;
+  output reg [BD_MRX_STATUS_W-1:0] bd_mrx_delin_patch_status;
+
+  // last buffered segment belongs to an open frame
+  output reg bd_mrx_delin_tail_open;
+  input wire [BD_TIME_W-1:0] time_now;
+
+  // frames that reached their first byte, with their start time and age
+  output reg [BD_MRX_STAMPS-1:0] bd_mrx_delin_sof_s1;
+  output reg [BD_MRX_STAMPS * BD_TIME_W-1:0] bd_mrx_delin_sof_time_s1;
+  output reg [BD_MRX_STAMPS * BD_MRX_AGE_W-1:0] bd_mrx_delin_sof_age_s1;
+  output reg [BD_MRX_STAMPS-1:0] bd_mrx_delin_sof_byp_s1;
+
+  // messages, one a block
+  output reg [BD_BLOCKS_PER_BEAT-1:0] bd_mrx_msg_valid;
+  output reg [BD_BLOCKS_PER_BEAT * BD_MSG_W-1:0] bd_mrx_msg;
+
+  // events
+  output reg [BD_MRX_EV_MSG_W-1:0] bd_mrx_ev_msg_drop;
+  output reg [BD_MRX_EV_MSG_W-1:0] bd_mrx_ev_empty_frame;
+  output reg bd_mrx_ev_verdict_bad;
 
   localparam integer SW = BD_MRX_SE_W;
   localparam integer WORDS = BD_WORDS_PER_BEAT;

@@ -1,36 +1,32 @@
 // MAC receive FCS check and client bus
 
 module bd_mrx_out (
-    input  wire          clk,
-    input  wire          rst_n,
-    // beat of segments
-    input  wire          bd_mrx_fifo_valid_s2,
-    input  wire [1239:0] bd_mrx_fifo_seg_s2,
-    // time stamps in frame order
-    input  wire [ 159:0] bd_mrx_ts_head,
-    output reg  [   1:0] bd_mrx_ts_pop,
-    // client RX bus
-    output reg           rx_valid,
-    output reg  [1023:0] rx_data,
-    output reg  [   7:0] rx_sop,
-    output reg  [   7:0] rx_eop,
-    output reg  [  31:0] rx_empty,
-    output reg  [  23:0] rx_class,
-    output reg  [  23:0] rx_status,
-    output reg  [  95:0] bd_mrx_rx_seq,
-    output reg  [  15:0] bd_mrx_rx_replay,
-    output reg  [   1:0] rx_ts_valid,
-    output reg  [   5:0] rx_ts_seg,
-    output reg  [ 159:0] rx_ts_time,
-    // statistics events
-    output reg  [   1:0] bd_mrx_ev_frames,
-    output reg  [  14:0] bd_mrx_ev_bytes,
-    output reg  [  13:0] bd_mrx_ev_bins,
-    output reg  [   1:0] bd_mrx_ev_fcs,
-    output reg  [   1:0] bd_mrx_ev_length,
-    output reg  [   1:0] bd_mrx_ev_poison,
-    output reg  [   1:0] bd_mrx_ev_retry,
-    output reg  [   1:0] bd_mrx_ev_error
+    clk,
+    rst_n,
+    bd_mrx_fifo_valid_s2,
+    bd_mrx_fifo_seg_s2,
+    bd_mrx_ts_head,
+    bd_mrx_ts_pop,
+    rx_valid,
+    rx_data,
+    rx_sop,
+    rx_eop,
+    rx_empty,
+    rx_class,
+    rx_status,
+    bd_mrx_rx_seq,
+    bd_mrx_rx_replay,
+    rx_ts_valid,
+    rx_ts_seg,
+    rx_ts_time,
+    bd_mrx_ev_frames,
+    bd_mrx_ev_bytes,
+    bd_mrx_ev_bins,
+    bd_mrx_ev_fcs,
+    bd_mrx_ev_length,
+    bd_mrx_ev_poison,
+    bd_mrx_ev_retry,
+    bd_mrx_ev_error
 );
 
   // Shared constants: each unit uses only some of them
@@ -38,6 +34,41 @@ module bd_mrx_out (
   `include "bd_defs.vh"
   `include "bd_mrx.vh"
   // verilator lint_on UNUSEDPARAM
+
+  input wire clk;
+  input wire rst_n;
+
+  // beat of segments
+  input wire bd_mrx_fifo_valid_s2;
+  input wire [BD_MRX_SEGS * BD_MRX_SE_W-1:0] bd_mrx_fifo_seg_s2;
+
+  // time stamps in frame order
+  input wire [BD_MRX_STAMPS * BD_TIME_W-1:0] bd_mrx_ts_head;
+  output reg [BD_MRX_STAMPS-1:0] bd_mrx_ts_pop;
+
+  // client RX bus
+  output reg rx_valid;
+  output reg [BD_WORDS_W-1:0] rx_data;
+  output reg [BD_MRX_SEGS-1:0] rx_sop;
+  output reg [BD_MRX_SEGS-1:0] rx_eop;
+  output reg [BD_MRX_SEGS * BD_MRX_EMPTY_W-1:0] rx_empty;
+  output reg [BD_MRX_SEGS * BD_CLASS_W-1:0] rx_class;
+  output reg [BD_MRX_SEGS * BD_MRX_STATUS_W-1:0] rx_status;
+  output reg [BD_MRX_SEGS * BD_SEQ_W-1:0] bd_mrx_rx_seq;
+  output reg [BD_MRX_SEGS * BD_REPLAY_W-1:0] bd_mrx_rx_replay;
+  output reg [BD_MRX_STAMPS-1:0] rx_ts_valid;
+  output reg [BD_MRX_STAMPS * BD_MRX_SEG_IDX_W-1:0] rx_ts_seg;
+  output reg [BD_MRX_STAMPS * BD_TIME_W-1:0] rx_ts_time;
+
+  // statistics events
+  output reg [BD_MRX_EV_W-1:0] bd_mrx_ev_frames;
+  output reg [BD_MRX_EV_BYTES_W-1:0] bd_mrx_ev_bytes;
+  output reg [BD_MRX_EV_BINS_W-1:0] bd_mrx_ev_bins;
+  output reg [BD_MRX_EV_W-1:0] bd_mrx_ev_fcs;
+  output reg [BD_MRX_EV_W-1:0] bd_mrx_ev_length;
+  output reg [BD_MRX_EV_W-1:0] bd_mrx_ev_poison;
+  output reg [BD_MRX_EV_W-1:0] bd_mrx_ev_retry;
+  output reg [BD_MRX_EV_W-1:0] bd_mrx_ev_error;
 
   localparam integer SW = BD_MRX_SE_W;
 

@@ -1,17 +1,15 @@
 // MAC receive time stamps
 
 module bd_mrx_ts (
-    input  wire         clk,
-    input  wire         rst_n,
-    // frame starts with their start word time and block age
-    input  wire [  1:0] bd_mrx_delin_sof_s1,
-    input  wire [159:0] bd_mrx_delin_sof_time_s1,
-    input  wire [  5:0] bd_mrx_delin_sof_age_s1,
-    input  wire [  1:0] bd_mrx_delin_sof_byp_s1,
-    input  wire [ 31:0] time_incr,
-    // stamps in frame order
-    input  wire [  1:0] bd_mrx_ts_pop,
-    output wire [159:0] bd_mrx_ts_head
+    clk,
+    rst_n,
+    bd_mrx_delin_sof_s1,
+    bd_mrx_delin_sof_time_s1,
+    bd_mrx_delin_sof_age_s1,
+    bd_mrx_delin_sof_byp_s1,
+    time_incr,
+    bd_mrx_ts_pop,
+    bd_mrx_ts_head
 );
 
   // Shared constants: each unit uses only some of them
@@ -23,6 +21,20 @@ module bd_mrx_ts (
   `include "bd_pcs.vh"
   `include "bd_cdc.vh"
   // verilator lint_on UNUSEDPARAM
+
+  input wire clk;
+  input wire rst_n;
+
+  // frame starts with their start word time and block age
+  input wire [BD_MRX_STAMPS-1:0] bd_mrx_delin_sof_s1;
+  input wire [BD_MRX_STAMPS * BD_TIME_W-1:0] bd_mrx_delin_sof_time_s1;
+  input wire [BD_MRX_STAMPS * BD_MRX_AGE_W-1:0] bd_mrx_delin_sof_age_s1;
+  input wire [BD_MRX_STAMPS-1:0] bd_mrx_delin_sof_byp_s1;
+  input wire [BD_MRX_INCR_W-1:0] time_incr;
+
+  // stamps in frame order
+  input wire [BD_MRX_STAMPS-1:0] bd_mrx_ts_pop;
+  output wire [BD_MRX_STAMPS * BD_TIME_W-1:0] bd_mrx_ts_head;
 
   // Lane pins to the beat at this unit, less the block age
   localparam integer PATH_LAT = BD_LANE_RX_LAT + BD_FCOR_AGE_BASE + BD_PCS_RX_LAT + BD_CDC_LAT;
