@@ -12,12 +12,21 @@ sources = $(sort $(addprefix $(REPO)/,$(filter %.v,$(shell cat $(REPO)/rtl/$(1))
 flow = $(MAKE) -C $(BUILD)/$(1) -f $(FLOW_HOME)/Makefile FLOW_HOME=$(FLOW_HOME) \
   DESIGN_CONFIG=$(REPO)/syn/config.mk REPO=$(REPO) WORK_HOME=$(BUILD)/$(1) UNIT=$(1)
 
-.PHONY: synth pnr time
+.PHONY: synth synth-units pnr time
 
 # Synthesize the port at full width and time it after floorplan
 synth:
 	mkdir -p $(BUILD)/port
 	$(call flow,port) DESIGN_NAME=bd_port VERILOG_LIST="$(call sources,bd_port.f)" floorplan
+
+# Synthesize the port with every unit kept as a module of its own and time the joined
+# netlist after synthesis. Technology mapping then runs one unit at a time, which keeps
+# the peak memory within a shared machine.
+PORT_UNITS = csr mtx pcs lane fenc fsyn fkes fcor cdc mrx cbf llr
+synth-units:
+	mkdir -p $(BUILD)/port_units
+	$(call flow,port_units) DESIGN_NAME=bd_port VERILOG_LIST="$(call sources,bd_port.f)" \
+	  SYNTH_KEEP_MODULES="$(foreach unit,$(PORT_UNITS),bd_$(unit)\$$\$$bd_port.u_$(unit))" synth-report
 
 # Lay out each unit to route, or stop early with STAGE=floorplan
 pnr:
