@@ -27,6 +27,8 @@ synth-units:
 	mkdir -p $(BUILD)/port_units
 	$(call flow,port_units) DESIGN_NAME=bd_port VERILOG_LIST="$(call sources,bd_port.f)" \
 	  SYNTH_KEEP_MODULES="$(foreach unit,$(PORT_UNITS),bd_$(unit)\$$\$$bd_port.u_$(unit))" synth-report
+	$(call flow,port_units) DESIGN_NAME=bd_port VERILOG_LIST="$(call sources,bd_port.f)" RUN_SCRIPT=$(REPO)/syn/report_units.tcl \
+	  RUN_LOG_NAME_STEM=1_units run
 
 # Lay out each unit to route, or stop early with STAGE=floorplan
 pnr:

@@ -28,3 +28,13 @@ foreach clock $clocks {
 if {[llength $clocks] > 1} {
   set_clock_groups -asynchronous -group [get_clocks clk_core] -group [get_clocks clk_rx]
 }
+
+# Budget the retry ready at the credit unit
+# bd_llr_tx_ready leaves a register in llr and reaches tx_ready through one gate
+# in cbf, so a cbf run gives it 10 % of the period outside the unit instead of 60 %.
+# The port run times the whole path.
+set llr_ready [get_ports -quiet bd_llr_tx_ready]
+if {[llength $llr_ready] > 0} {
+  set_input_delay -max [expr {0.1 * $period}] -clock [lindex $clocks 0] $llr_ready
+  set_input_delay -min [expr {$io_min * $period}] -clock [lindex $clocks 0] $llr_ready
+}
