@@ -137,23 +137,26 @@ module bd_mtx_in (
   assign buf_full_next = push | (buf_full & ~pop);
 
   // Unpack the selected beat
-  wire    [1023:0] sel_data = sel_beat[1023:0];
-  wire    [   7:0] sel_sop = sel_beat[1031:1024];
-  wire    [   7:0] sel_eop = sel_beat[1039:1032];
-  wire    [   7:0] sel_err = sel_beat[1047:1040];
-  wire    [  31:0] sel_empty = sel_beat[1079:1048];
-  wire    [  23:0] sel_class = sel_beat[1103:1080];
-  wire    [   7:0] sel_ts = sel_beat[1111:1104];
-  wire    [ 127:0] sel_tag = sel_beat[1239:1112];
-  wire    [  95:0] sel_seq = sel_beat[1335:1240];
-  wire    [  15:0] sel_replay = sel_beat[1351:1336];
-  wire             sel_valid = (buf_full | accept) & bd_mtx_space_ok & ~abort_block;
+  wire [BD_MTX_DATA_W-1:0] sel_data;
+  wire [BD_MTX_SEGS-1:0] sel_sop;
+  wire [BD_MTX_SEGS-1:0] sel_eop;
+  wire [BD_MTX_SEGS-1:0] sel_err;
+  wire [BD_MTX_EMPTY_W-1:0] sel_empty;
+  wire [BD_MTX_CLASSES_W-1:0] sel_class;
+  wire [BD_MTX_SEGS-1:0] sel_ts;
+  wire [BD_MTX_TAGS_W-1:0] sel_tag;
+  wire [BD_MTX_SEQS_W-1:0] sel_seq;
+  wire [BD_MTX_REPLAYS_W-1:0] sel_replay;
+  assign {
+    sel_replay, sel_seq, sel_tag, sel_ts, sel_class, sel_empty, sel_err, sel_eop, sel_sop, sel_data
+  } = sel_beat;
+  wire    sel_valid = (buf_full | accept) & bd_mtx_space_ok & ~abort_block;
 
   // Track link state and client frame position
-  reg              link_ok;
-  reg              client_in_frame;
-  reg              client_in_frame_next;
-  integer          c;
+  reg     link_ok;
+  reg     client_in_frame;
+  reg     client_in_frame_next;
+  integer c;
   always @(*) begin
     client_in_frame_next = client_in_frame;
     if (accept) begin

@@ -41,15 +41,21 @@ module bd_mtx_ts (
   output reg [BD_REPLAY_W-1:0] txts_replay;
   output reg bd_mtx_ev_ts_lost;
 
+  localparam integer ENTRY_W = BD_MTX_TAG_ENTRY_W;
+  localparam integer TAGS_W = BD_MTX_FIXES * ENTRY_W;
+  localparam integer HALF_W = BD_MTX_TIME_W / 2;
+  localparam integer OFFSET_W = BD_MTX_INCR_W + 2;
+  localparam integer REPORT_W = BD_MTX_TIME_W + ENTRY_W;
+
   // Tag queue
-  reg [17:0] tag_mem[0:BD_MTX_TAG_DEPTH-1];
+  reg [ENTRY_W-1:0] tag_mem[0:BD_MTX_TAG_DEPTH-1];
   reg [BD_MTX_TAG_AW-1:0] tag_wr;
   reg [BD_MTX_TAG_AW-1:0] tag_rd;
   reg [BD_MTX_TAG_AW:0] tag_fill;
 
-  wire [1:0] tag_in = bd_mtx_group_tag_push[0] + bd_mtx_group_tag_push[1];
-  wire [1:0] fire_ok = ({1'b0, tag_fill} >= {6'd0, bd_fenc_ts_fire}) ? bd_fenc_ts_fire
-                                                                     : tag_fill[1:0];
+  wire [BD_MTX_FIRE_W-1:0] tag_in = bd_mtx_group_tag_push[0] + bd_mtx_group_tag_push[1];
+  wire [BD_MTX_FIRE_W-1:0] fire_ok = ({1'b0, tag_fill} >= {6'd0, bd_fenc_ts_fire}) ? bd_fenc_ts_fire
+                                                                     : tag_fill[BD_MTX_FIRE_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -66,63 +72,63 @@ module bd_mtx_ts (
 
   // Tag storage needs no reset
   always @(posedge clk) begin
-    if (bd_mtx_group_tag_push[0]) tag_mem[tag_wr] <= bd_mtx_group_tag[17:0];
-    if (bd_mtx_group_tag_push[1]) tag_mem[tag_wr+1'b1] <= bd_mtx_group_tag[35:18];
+    if (bd_mtx_group_tag_push[0]) tag_mem[tag_wr] <= bd_mtx_group_tag[0+:ENTRY_W];
+    if (bd_mtx_group_tag_push[1]) tag_mem[tag_wr+1'b1] <= bd_mtx_group_tag[ENTRY_W+:ENTRY_W];
   end
 
   // Offset to the lane pins
-  reg [33:0] offset;
+  reg [OFFSET_W-1:0] offset;
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) offset <= 34'd0;
+    if (!rst_n) offset <= {OFFSET_W{1'b0}};
     else offset <= BD_LANE_TX_LAT[1:0] * {2'd0, time_incr};
   end
 
   // Capture the fire time, then add in two halves
-  reg [ 1:0] fire_s1;
-  reg [35:0] tags_s1;
-  reg [79:0] time_s1;
-  reg [ 1:0] fire_s2;
-  reg [35:0] tags_s2;
-  reg [40:0] low_s2;
-  reg [39:0] high_s2;
-  reg [ 1:0] fire_s3;
-  reg [35:0] tags_s3;
-  reg [79:0] time_s3;
+  reg [BD_MTX_FIRE_W-1:0] fire_s1;
+  reg [TAGS_W-1:0] tags_s1;
+  reg [BD_MTX_TIME_W-1:0] time_s1;
+  reg [BD_MTX_FIRE_W-1:0] fire_s2;
+  reg [TAGS_W-1:0] tags_s2;
+  reg [HALF_W:0] low_s2;
+  reg [HALF_W-1:0] high_s2;
+  reg [BD_MTX_FIRE_W-1:0] fire_s3;
+  reg [TAGS_W-1:0] tags_s3;
+  reg [BD_MTX_TIME_W-1:0] time_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fire_s1 <= 2'd0;
-      tags_s1 <= 36'd0;
-      time_s1 <= 80'd0;
-      fire_s2 <= 2'd0;
-      tags_s2 <= 36'd0;
-      low_s2  <= 41'd0;
-      high_s2 <= 40'd0;
-      fire_s3 <= 2'd0;
-      tags_s3 <= 36'd0;
-      time_s3 <= 80'd0;
+      fire_s1 <= {BD_MTX_FIRE_W{1'b0}};
+      tags_s1 <= {TAGS_W{1'b0}};
+      time_s1 <= {BD_MTX_TIME_W{1'b0}};
+      fire_s2 <= {BD_MTX_FIRE_W{1'b0}};
+      tags_s2 <= {TAGS_W{1'b0}};
+      low_s2  <= {(HALF_W + 1) {1'b0}};
+      high_s2 <= {HALF_W{1'b0}};
+      fire_s3 <= {BD_MTX_FIRE_W{1'b0}};
+      tags_s3 <= {TAGS_W{1'b0}};
+      time_s3 <= {BD_MTX_TIME_W{1'b0}};
     end else begin
       fire_s1 <= fire_ok;
       tags_s1 <= {tag_mem[tag_rd+1'b1], tag_mem[tag_rd]};
       time_s1 <= time_now;
       fire_s2 <= fire_s1;
       tags_s2 <= tags_s1;
-      low_s2  <= {1'b0, time_s1[39:0]} + {7'd0, offset};
-      high_s2 <= time_s1[79:40];
+      low_s2  <= {1'b0, time_s1[HALF_W-1:0]} + {{(HALF_W + 1 - OFFSET_W) {1'b0}}, offset};
+      high_s2 <= time_s1[BD_MTX_TIME_W-1:HALF_W];
       fire_s3 <= fire_s2;
       tags_s3 <= tags_s2;
-      time_s3 <= {high_s2 + {39'd0, low_s2[40]}, low_s2[39:0]};
+      time_s3 <= {high_s2 + {{(HALF_W - 1) {1'b0}}, low_s2[HALF_W]}, low_s2[HALF_W-1:0]};
     end
   end
 
   // Report queue, one stamp a cycle
-  reg [97:0] rep_mem[0:BD_MTX_TXTS_DEPTH-1];
+  reg [REPORT_W-1:0] rep_mem[0:BD_MTX_TXTS_DEPTH-1];
   reg [BD_MTX_TXTS_AW-1:0] rep_wr;
   reg [BD_MTX_TXTS_AW-1:0] rep_rd;
   reg [BD_MTX_TXTS_AW:0] rep_fill;
-  wire [1:0] rep_in = (fire_s3 > 2'd2) ? 2'd2 : fire_s3;
+  wire [BD_MTX_FIRE_W-1:0] rep_in = (fire_s3 > 2'd2) ? 2'd2 : fire_s3;
   wire room = ({27'd0, rep_fill} <= BD_MTX_TXTS_DEPTH - 2);
-  wire [1:0] rep_push = room ? rep_in : 2'd0;
+  wire [BD_MTX_FIRE_W-1:0] rep_push = room ? rep_in : 2'd0;
   wire rep_pop = (rep_fill != 0);
 
   always @(posedge clk or negedge rst_n) begin
@@ -131,9 +137,9 @@ module bd_mtx_ts (
       rep_rd            <= {BD_MTX_TXTS_AW{1'b0}};
       rep_fill          <= {(BD_MTX_TXTS_AW + 1) {1'b0}};
       txts_valid        <= 1'b0;
-      txts_tag          <= 16'd0;
-      txts_time         <= 80'd0;
-      txts_replay       <= 2'd0;
+      txts_tag          <= {BD_MTX_TAG_W{1'b0}};
+      txts_time         <= {BD_MTX_TIME_W{1'b0}};
+      txts_replay       <= {BD_REPLAY_W{1'b0}};
       bd_mtx_ev_ts_lost <= 1'b0;
     end else begin
       rep_wr <= rep_wr + {{(BD_MTX_TXTS_AW - 2) {1'b0}}, rep_push};
@@ -143,17 +149,15 @@ module bd_mtx_ts (
       txts_valid <= rep_pop;
       bd_mtx_ev_ts_lost <= ~room & (rep_in != 2'd0);
       if (rep_pop) begin
-        txts_tag    <= rep_mem[rep_rd][15:0];
-        txts_replay <= rep_mem[rep_rd][17:16];
-        txts_time   <= rep_mem[rep_rd][97:18];
+        {txts_time, txts_replay, txts_tag} <= rep_mem[rep_rd];
       end
     end
   end
 
   // Report storage needs no reset
   always @(posedge clk) begin
-    if (rep_push != 2'd0) rep_mem[rep_wr] <= {time_s3, tags_s3[17:0]};
-    if (rep_push == 2'd2) rep_mem[rep_wr+1'b1] <= {time_s3, tags_s3[35:18]};
+    if (rep_push != 2'd0) rep_mem[rep_wr] <= {time_s3, tags_s3[0+:ENTRY_W]};
+    if (rep_push == 2'd2) rep_mem[rep_wr+1'b1] <= {time_s3, tags_s3[ENTRY_W+:ENTRY_W]};
   end
 
 endmodule
