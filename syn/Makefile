@@ -23,10 +23,16 @@ synth:
 # netlist after synthesis. Technology mapping then runs one unit at a time, which keeps
 # the peak memory within a shared machine.
 PORT_UNITS = csr mtx pcs lane fenc fsyn fkes fcor cdc mrx cbf llr
+
+# The front end names each unit bd_<unit>$bd_port.u_<unit>. The dollar sign passes a
+# make expansion, a shell echo, a bash command line and the export to Yosys in the
+# flow, so it is escaped once for each.
+KEEP_SEP = \\\$$$$\\\$$$$
+
 synth-units:
 	mkdir -p $(BUILD)/port_units
 	$(call flow,port_units) DESIGN_NAME=bd_port VERILOG_LIST="$(call sources,bd_port.f)" \
-	  SYNTH_KEEP_MODULES="$(foreach unit,$(PORT_UNITS),bd_$(unit)\$$\$$bd_port.u_$(unit))" synth-report
+	  SYNTH_KEEP_MODULES='$(foreach unit,$(PORT_UNITS),bd_$(unit)$(KEEP_SEP)bd_port.u_$(unit))' synth-report
 	$(call flow,port_units) DESIGN_NAME=bd_port VERILOG_LIST="$(call sources,bd_port.f)" RUN_SCRIPT=$(REPO)/syn/report_units.tcl \
 	  RUN_LOG_NAME_STEM=1_units run
 
