@@ -50,7 +50,8 @@ module bd_cdc #(
     output wire                      bd_cdc_ovf,
     output wire                      bd_cdc_unf,
     output wire                      bd_cdc_msg_ovf,
-    output wire                      bd_cdc_ev_delete
+    output wire                      bd_cdc_ev_delete,
+    output wire                      bd_cdc_ev_insert
 );
 
   // Run handshake
@@ -92,7 +93,8 @@ module bd_cdc #(
       .bd_cdc_first    (bd_cdc_first),
       .bd_cdc_byp      (bd_cdc_byp),
       .bd_cdc_age      (bd_cdc_age),
-      .bd_cdc_unf      (bd_cdc_unf)
+      .bd_cdc_unf      (bd_cdc_unf),
+      .bd_cdc_ev_insert(bd_cdc_ev_insert)
   );
 
   // Message crossing

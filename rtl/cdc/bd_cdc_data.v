@@ -23,7 +23,8 @@ module bd_cdc_data (
     output reg           bd_cdc_first,
     output reg           bd_cdc_byp,
     output reg  [  11:0] bd_cdc_age,
-    output reg           bd_cdc_unf
+    output reg           bd_cdc_unf,
+    output reg           bd_cdc_ev_insert
 );
 
   // Shared tables carry more constants than one unit uses
@@ -204,8 +205,12 @@ module bd_cdc_data (
       bd_cdc_byp <= 1'b0;
       bd_cdc_age <= 12'd0;
       bd_cdc_unf <= 1'b0;
+      bd_cdc_ev_insert <= 1'b0;
     end else begin
       mark_done <= do_mark;
+
+      // Report a cycle without a beat between frames, which the MAC sees as an inserted idle beat
+      bd_cdc_ev_insert <= rd_run && !in_frame && !take;
 
       // Count stalled cycles inside a frame
       if (!rd_run || !in_frame || take) stall <= {STALL_W{1'b0}};

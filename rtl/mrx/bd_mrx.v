@@ -41,6 +41,8 @@ module bd_mrx (
     output wire [   1:0] bd_mrx_ev_poison,
     output wire [   1:0] bd_mrx_ev_retry,
     output wire [   1:0] bd_mrx_ev_error,
+    output wire [   1:0] bd_mrx_ev_undersize,
+    output wire [   1:0] bd_mrx_ev_oversize,
     output wire [   2:0] bd_mrx_ev_msg_drop,
     output wire [   2:0] bd_mrx_ev_empty_frame,
     output wire          bd_mrx_ev_verdict_bad,
@@ -185,7 +187,9 @@ module bd_mrx (
       .bd_mrx_ev_length    (bd_mrx_ev_length),
       .bd_mrx_ev_poison    (bd_mrx_ev_poison),
       .bd_mrx_ev_retry     (bd_mrx_ev_retry),
-      .bd_mrx_ev_error     (bd_mrx_ev_error)
+      .bd_mrx_ev_error     (bd_mrx_ev_error),
+      .bd_mrx_ev_undersize (bd_mrx_ev_undersize),
+      .bd_mrx_ev_oversize  (bd_mrx_ev_oversize)
   );
 
 endmodule

@@ -30,7 +30,9 @@ module bd_mrx_out (
     output reg  [   1:0] bd_mrx_ev_length,
     output reg  [   1:0] bd_mrx_ev_poison,
     output reg  [   1:0] bd_mrx_ev_retry,
-    output reg  [   1:0] bd_mrx_ev_error
+    output reg  [   1:0] bd_mrx_ev_error,
+    output reg  [   1:0] bd_mrx_ev_undersize,
+    output reg  [   1:0] bd_mrx_ev_oversize
 );
 
   // Shared constants: each unit uses only some of them
@@ -128,6 +130,8 @@ module bd_mrx_out (
   reg [   1:0] poison_c;
   reg [   1:0] retry_c;
   reg [   1:0] error_c;
+  reg [   1:0] under_c;
+  reg [   1:0] over_c;
   reg [BD_MRX_LEN_W-1:0] frame_len;
 
   always @(*) begin
@@ -150,6 +154,8 @@ module bd_mrx_out (
     poison_c  = 2'd0;
     retry_c   = 2'd0;
     error_c   = 2'd0;
+    under_c   = 2'd0;
+    over_c    = 2'd0;
     status    = BD_ST_OK;
     bin       = 3'd0;
     flen      = {BD_MRX_LEN_W{1'b0}};
@@ -198,7 +204,11 @@ module bd_mrx_out (
               bytes_c  = bytes_c + {1'b0, flen};
             end
             BD_ST_FCS: fcs_c = fcs_c + 2'd1;
-            BD_ST_LENGTH: length_c = length_c + 2'd1;
+            BD_ST_LENGTH: begin
+              length_c = length_c + 2'd1;
+              if (flen < BD_FRAME_MIN[BD_MRX_LEN_W-1:0]) under_c = under_c + 2'd1;
+              if (flen > BD_FRAME_MAX[BD_MRX_LEN_W-1:0]) over_c = over_c + 2'd1;
+            end
             BD_ST_POISON: poison_c = poison_c + 2'd1;
             BD_ST_RETRY: retry_c = retry_c + 2'd1;
             default: error_c = error_c + 2'd1;
@@ -254,6 +264,17 @@ module bd_mrx_out (
       bd_mrx_ev_poison <= poison_c;
       bd_mrx_ev_retry  <= retry_c;
       bd_mrx_ev_error  <= error_c;
+    end
+  end
+
+  // Split the length errors into undersize and oversize frames
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bd_mrx_ev_undersize <= 2'd0;
+      bd_mrx_ev_oversize  <= 2'd0;
+    end else begin
+      bd_mrx_ev_undersize <= under_c;
+      bd_mrx_ev_oversize  <= over_c;
     end
   end
 
