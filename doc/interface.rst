@@ -571,16 +571,27 @@ input that is already high sets its bit at the end of the second cycle after res
 Statistics
 ----------
 
-Two banks of 64-bit counters, one for TX and one for RX, count frames as they end
-on the client side. A counter wraps at 2^64. Read the low word first. The
-low-word read returns bits [31:0] in its sample cycle and takes a snapshot of
-bits [63:32] at the same instant. A read of the high word returns that snapshot,
-whatever the counter has done since. Each counter has its own snapshot, which is
-zero after reset until the first low-word read.
+Two banks of 64-bit counters, one for TX and one for RX, count frames on the
+client side. The TX bank counts every frame that you hand over on the client TX
+bus exactly once, as its last segment passes from the credit unit to the retry
+unit. A replay is therefore never counted, and a frame dropped whole at a low
+credit gate is counted only in CBF_DROP. The RX bank counts every frame delivered
+on the client RX bus by its status, with its last segment.
 
-An event in cycle t of the frame event inputs counts in reads whose sample cycle
-is t+2 or later. An event in the sample cycle of a low-word read is therefore not
-in the value read, and shows in the next read.
+A counter wraps at 2^64. Read the low word first. The low-word read returns bits
+[31:0] in its sample cycle and takes a snapshot of bits [63:32] at the same
+instant. A read of the high word returns that snapshot, whatever the counter has
+done since. Each counter has its own snapshot, which is zero after reset until the
+first low-word read.
+
+A frame whose last segment is on the client RX bus in cycle t counts in reads
+whose sample cycle is t+6 or later. A TX frame counts from the same distance to
+the cycle in which its last segment passes to the retry unit, which is the cycle
+after the client TX bus takes it unless retry holds the beat. The DROP_LINK_DOWN
+input and the unit event inputs count two cycles after their event, so an event
+in cycle t counts in reads whose sample cycle is t+2 or later. An event in the
+sample cycle of a low-word read is therefore not in the value read, and shows in
+the next read.
 
 .. list-table:: Statistics counters (index i, low word at base + 8i, high word at base + 8i + 4)
    :header-rows: 1
@@ -592,7 +603,7 @@ in the value read, and shows in the next read.
      - RX bank (base 0x300)
    * - 0
      - FRAMES_OK
-     - Frames sent without error.
+     - Frames of up to 9,212 bytes without ``tx_err``.
      - Frames delivered with status 0.
    * - 1
      - FCS_ERR
@@ -600,7 +611,8 @@ in the value read, and shows in the next read.
      - Frames delivered with status 1.
    * - 2
      - LEN_ERR
-     - Frames longer than 9,212 bytes, cut and ended with an ERROR word.
+     - Frames longer than 9,212 bytes without ``tx_err``. The port cuts them and
+       ends them with an ERROR word.
      - Frames delivered with status 2.
    * - 3
      - POISONED
@@ -636,27 +648,31 @@ in the value read, and shows in the next read.
      - Same.
    * - 11
      - CLIENT_ERR
-     - Frames marked with ``tx_err``.
+     - Frames marked with ``tx_err``, whatever their length.
      - Frames delivered with status 5.
    * - 12
      - DROP_LINK_DOWN
-     - Frames dropped whole because the link was down.
-     - Frames dropped whole because the link was down.
+     - Frames that the MAC dropped whole because the link was down. They were
+       handed over, so they are also counted above.
+     - Always zero.
    * - 13
      - BYTES_OK
-     - Bytes of the frames counted in FRAMES_OK, including FCS.
+     - Line bytes of the frames counted in FRAMES_OK, including pad and FCS.
      - Bytes of the frames counted in FRAMES_OK, including FCS.
 
-Frame lengths in the size bins include the FCS. Every frame that ends is counted
-in one size bin, whatever its status, except a received frame shorter than 64
-bytes or longer than 9,216 bytes, which is counted only as a length error. Frames
-delivered with RETRY status and frames cut short by a replay are not counted in
-these banks, because they are sent and delivered again. They are counted in the
-unit event counters below.
+The size bins count lengths with the FCS. A TX frame takes the bin of its line
+length, which is your bytes padded to 60, plus the FCS, or 9,216 for a frame cut
+for length. Every TX frame takes one bin. An RX frame takes the bin of the bytes
+delivered, and only when it is 64 to 9,216 bytes long and its status is not
+RETRY. A frame delivered with RETRY status is counted in RX_RETRY below and
+nowhere in the RX bank, because retry delivers it again. The end mark that
+follows a core reset (see `After a core reset`_) is an end outside a frame and is
+not counted.
 
 The TX bank has no undersize count, because the port pads short frames, and its
-LEN_ERR is the oversize count. The RX LEN_ERR counts undersize and oversize
-frames together.
+LEN_ERR is the oversize count. The RX LEN_ERR counts every frame delivered with
+status 2, which includes undersize, oversize and truncated frames. RX_UNDERSIZE
+and RX_OVERSIZE below count the first two at the MAC.
 
 The RX counters below are counted in the RX domain, 32 bits wide and wrapping, and
 copied to the core domain by a repeating snapshot. A read returns the latest copy,
@@ -746,8 +762,9 @@ connections`_).
      - Symbols made wrong by the error injection.
    * - 6
      - RX_RETRY
-     - ``bd_mrx_ev_retry``
-     - Frames delivered with RETRY status.
+     - ``bd_csr_rx_retry``
+     - Frames delivered on the client RX bus with RETRY status. They count like
+       the RX bank, from cycle t+6 for a frame that ends in cycle t.
    * - 7
      - RX_MSG_DROP
      - ``bd_mrx_ev_msg_drop``
@@ -802,6 +819,24 @@ connections`_).
      - CBF_OVERFLOW
      - ``bd_cbf_ev_overflow``
      - Times a class's receive buffer occupancy first exceeded its size.
+   * - 20
+     - CDC_INSERT
+     - ``bd_cdc_ev_insert``
+     - Core cycles between frames in which the RX clock crossing passed no beat,
+       because its fill was below the target. The MAC sees each as an inserted
+       idle beat. The cycles that the decoder leaves empty for parity are among
+       them, so the count grows at equal clocks too.
+   * - 21
+     - RX_UNDERSIZE
+     - ``bd_mrx_ev_undersize``
+     - Frames that the MAC receiver ended with length error status shorter than
+       64 bytes. They are counted before retry, so a duplicate or future frame
+       that retry drops is counted too.
+   * - 22
+     - RX_OVERSIZE
+     - ``bd_mrx_ev_oversize``
+     - Frames that the MAC receiver cut with length error status because they
+       were longer than 9,216 bytes, counted before retry like RX_UNDERSIZE.
 
 Time counter
 ------------
@@ -845,7 +880,7 @@ zero).
    * - 0x004
      - VERSION
      - RO
-     - 0x0001_0001
+     - 0x0001_0002
      - Register map version: MAJOR [31:16], MINOR [15:0].
    * - 0x008
      - SCRATCH
@@ -1011,7 +1046,7 @@ zero).
      - RO
      - 0
      - RX counters, see `Statistics`_.
-   * - 0x500 to 0x59C
+   * - 0x500 to 0x5B4
      - EV_STAT
      - RO
      - 0
@@ -1298,19 +1333,22 @@ Outputs for RX-domain units go through the configuration crossing.
      - 39 x 32
      - RX counter snapshot, counter i at [32i+31:32i], in the order of the RX
        counter registers.
-   * - ``bd_mtx_ev_frame``
-     - 26
-     - TX frame events: bits [2i+1:2i] count the frames (0 to 2) that end in
-       this cycle and belong to statistic i (0 to 12).
-   * - ``bd_mtx_ev_bytes``
+   * - ``bd_csr_tx_frame``
+     - 24
+     - TX frame counts from the TX tap: bits [2i+1:2i] count the frames (0 to 2)
+       of statistic i (0 to 11) that end in this cycle.
+   * - ``bd_csr_tx_bytes``
      - 16
      - TX bytes of the frames counted in FRAMES_OK in this cycle.
-   * - ``bd_mrx_ev_frame``
-     - 26
-     - RX frame events, as for TX.
-   * - ``bd_mrx_ev_bytes``
-     - 16
-     - RX bytes of the frames counted in FRAMES_OK in this cycle.
+   * - ``bd_mtx_ev_drop``
+     - 2
+     - Count for TX DROP_LINK_DOWN.
+   * - ``bd_csr_rx_frame``, ``bd_csr_rx_bytes``
+     - 24, 16
+     - RX frame counts and bytes from the RX tap, as for TX.
+   * - ``bd_csr_rx_retry``
+     - 2
+     - Count for EV_STAT 6 from the RX tap.
    * - ``bd_mtx_ev_abort``, ``bd_mtx_ev_debt_paid``, ``bd_mtx_ev_filler``,
        ``bd_mtx_ev_ts_lost``
      - 2, 5, 5, 1
@@ -1318,10 +1356,10 @@ Outputs for RX-domain units go through the configuration crossing.
    * - ``bd_pcs_ev_msg_sent``, ``bd_lane_ev_inj_sym``
      - 2, 5
      - Counts for EV_STAT 4 and 5.
-   * - ``bd_mrx_ev_retry``, ``bd_mrx_ev_msg_drop``, ``bd_mrx_ev_empty_frame``,
-       ``bd_mrx_ev_verdict_bad``, ``bd_mrx_ev_overflow``
-     - 2, 3, 3, 1, 1
-     - Counts for EV_STAT 6 to 10.
+   * - ``bd_mrx_ev_msg_drop``, ``bd_mrx_ev_empty_frame``, ``bd_mrx_ev_verdict_bad``,
+       ``bd_mrx_ev_overflow``
+     - 3, 3, 1, 1
+     - Counts for EV_STAT 7 to 10.
    * - ``bd_llr_ev_nack_sent``, ``bd_llr_ev_nack_taken``, ``bd_llr_ev_replay``,
        ``bd_llr_ev_timeout``, ``bd_llr_ev_dup``, ``bd_llr_ev_future``,
        ``bd_llr_ev_init``
@@ -1330,6 +1368,9 @@ Outputs for RX-domain units go through the configuration crossing.
    * - ``bd_cbf_ev_drop``, ``bd_cbf_ev_overflow``
      - 2, 1
      - Counts for EV_STAT 18 and 19.
+   * - ``bd_cdc_ev_insert``, ``bd_mrx_ev_undersize``, ``bd_mrx_ev_oversize``
+     - 1, 2, 2
+     - Counts for EV_STAT 20 to 22.
    * - ``bd_llr_alarm_timeout``
      - 1
      - Retry timeout alarm, a one-cycle pulse for each replay timeout. Sets
@@ -1339,10 +1380,16 @@ Outputs for RX-domain units go through the configuration crossing.
      - Credit overflow alarm. Sets IRQ_STATUS.CREDIT_OVERFLOW in every cycle in
        which it is high.
 
-All status inputs must already be synchronous to ``clk_core``. The frame events
-of one frame are given once, in one cycle, normally the cycle of its last segment.
-An event input gives the number of events of its cycle, and it must be zero in
-cycles without events. The widths in this section are named in
+All status inputs must already be synchronous to ``clk_core``. An event input
+gives the number of events of its cycle, and it must be zero in cycles without
+events.
+
+The frame counts come from two taps (``bd_csr_tap``) placed in ``bd_port``. The TX
+tap watches the bus from the credit unit to the retry unit, taking a beat when
+``bd_cbf_tx_valid`` and ``bd_llr_tx_ready`` are both high, and the RX tap watches
+the client RX bus. A tap registers its bus and gives the counts of a beat's frame
+ends four cycles later, up to two ends a cycle. It follows the frame across beats
+to find each length. The widths in this section are named in
 ``rtl/include/bd_regs.vh`` (the APB4 widths as ``BD_APB_*_W``, the event inputs as
 ``BD_EVS_*_W``, the configuration outputs by their register fields), and the RTL
 ports use these names. The RX-domain events MK_CW and CDC_DELETE reach the block

@@ -2,6 +2,7 @@ rtl/common/bd_sync_bit.v
 rtl/common/bd_sync_reset.v
 rtl/csr/bd_csr_time.v
 rtl/csr/bd_csr_stat.v
+rtl/csr/bd_csr_tap.v
 rtl/csr/bd_csr_irq.v
 rtl/csr/bd_csr.v
 rtl/common/bd_crc32_data.v

@@ -271,6 +271,7 @@ module bd_port (
   wire           bd_cdc_unf;
   wire           bd_cdc_msg_ovf;
   wire           bd_cdc_ev_delete;
+  wire           bd_cdc_ev_insert;
 
   // RX status carried to the core domain
   localparam integer RX_STAT_W = 49;
@@ -352,28 +353,43 @@ module bd_port (
   wire [ 2:0] bd_mrx_ev_empty_frame;
   wire        bd_mrx_ev_verdict_bad;
   wire        bd_mrx_ev_overflow;
-  wire [25:0] mtx_stat_frame;
-  wire [25:0] mrx_stat_frame;
+  wire [ 1:0] bd_mrx_ev_undersize;
+  wire [ 1:0] bd_mrx_ev_oversize;
 
-  assign mtx_stat_frame = {
-    bd_mtx_ev_drop,
-    bd_mtx_ev_err,
+  // The MAC's own frame counts see replays, duplicates and RETRY frames, so the
+  // statistics banks take their frames from the client bus taps instead
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_mac_stats = ^{
+    bd_mtx_ev_frames,
+    bd_mtx_ev_bytes,
     bd_mtx_ev_bins,
-    2'd0,
+    bd_mtx_ev_err,
     bd_mtx_ev_oversize,
-    2'd0,
-    bd_mtx_ev_frames
-  };
-
-  assign mrx_stat_frame = {
-    2'd0,
-    bd_mrx_ev_error,
+    bd_mrx_ev_frames,
+    bd_mrx_ev_bytes,
     bd_mrx_ev_bins,
-    bd_mrx_ev_poison,
-    bd_mrx_ev_length,
     bd_mrx_ev_fcs,
-    bd_mrx_ev_frames
+    bd_mrx_ev_length,
+    bd_mrx_ev_poison,
+    bd_mrx_ev_retry,
+    bd_mrx_ev_error
   };
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Client bus statistics taps
+  localparam integer TAP_SEGS = 8;
+  localparam integer TAP_STATUS_W = 3;
+  localparam integer TAP_FRAME_W = BD_STAT_DROP_LINK_DOWN * BD_EV_CNT_W;
+  wire [  TAP_FRAME_W-1:0] bd_csr_tx_frame;
+  wire [BD_EV_BYTES_W-1:0] bd_csr_tx_bytes;
+  wire [  TAP_FRAME_W-1:0] bd_csr_rx_frame;
+  wire [BD_EV_BYTES_W-1:0] bd_csr_rx_bytes;
+  wire [  BD_EV_CNT_W-1:0] bd_csr_rx_retry;
+
+  // The TX tap sees no RETRY status
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [BD_EV_CNT_W-1:0] bd_csr_tx_retry;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // MAC receive output into retry, and retry's own signals
   wire          bd_mrx_rx_valid;
@@ -469,17 +485,18 @@ module bd_port (
       .bd_cdc_uncorr         (bd_cdc_uncorr),
       .bd_cdc_err            (bd_cdc_ovf | bd_cdc_unf | bd_cdc_msg_ovf),
       .bd_cdc_rx_counters    (bd_cdc_rxcnt),
-      .bd_mtx_ev_frame       (mtx_stat_frame),
-      .bd_mtx_ev_bytes       ({1'b0, bd_mtx_ev_bytes}),
-      .bd_mrx_ev_frame       (mrx_stat_frame),
-      .bd_mrx_ev_bytes       ({1'b0, bd_mrx_ev_bytes}),
+      .bd_csr_tx_frame       (bd_csr_tx_frame),
+      .bd_csr_tx_bytes       (bd_csr_tx_bytes),
+      .bd_mtx_ev_drop        (bd_mtx_ev_drop),
+      .bd_csr_rx_frame       (bd_csr_rx_frame),
+      .bd_csr_rx_bytes       (bd_csr_rx_bytes),
+      .bd_csr_rx_retry       (bd_csr_rx_retry),
       .bd_mtx_ev_abort       (bd_mtx_ev_abort),
       .bd_mtx_ev_debt_paid   (bd_mtx_ev_debt_paid),
       .bd_mtx_ev_filler      (bd_mtx_ev_filler),
       .bd_mtx_ev_ts_lost     (bd_mtx_ev_ts_lost),
       .bd_pcs_ev_msg_sent    (bd_pcs_ev_msg_sent),
       .bd_lane_ev_inj_sym    (bd_lane_ev_inj_sym),
-      .bd_mrx_ev_retry       (bd_mrx_ev_retry),
       .bd_mrx_ev_msg_drop    (bd_mrx_ev_msg_drop),
       .bd_mrx_ev_empty_frame (bd_mrx_ev_empty_frame),
       .bd_mrx_ev_verdict_bad (bd_mrx_ev_verdict_bad),
@@ -493,6 +510,9 @@ module bd_port (
       .bd_llr_ev_init        (bd_llr_ev_init),
       .bd_cbf_ev_drop        (bd_cbf_ev_drop),
       .bd_cbf_ev_overflow    (bd_cbf_ev_overflow),
+      .bd_cdc_ev_insert      (bd_cdc_ev_insert),
+      .bd_mrx_ev_undersize   (bd_mrx_ev_undersize),
+      .bd_mrx_ev_oversize    (bd_mrx_ev_oversize),
       .bd_llr_alarm_timeout  (bd_llr_alarm_timeout),
       .bd_cbf_alarm_overflow (bd_cbf_alarm_overflow),
       .cfg_bypass            (cfg_bypass),
@@ -523,6 +543,41 @@ module bd_port (
       .cfg_cbf_rx_buf        (cfg_cbf_rx_buf),
       .time_now              (time_now),
       .time_incr             (time_incr)
+  );
+
+  // Count TX frames as the credit unit hands them to retry, after the low-gate
+  // drops and before any replay
+  bd_csr_tap #(
+      .LINE(1)
+  ) u_tx_tap (
+      .clk             (clk_core),
+      .rst_n           (rst_core_sync_n),
+      .tap_valid       (bd_cbf_tx_valid & bd_llr_tx_ready),
+      .tap_sop         (bd_cbf_tx_sop),
+      .tap_eop         (bd_cbf_tx_eop),
+      .tap_err         (bd_cbf_tx_err),
+      .tap_empty       (bd_cbf_tx_empty),
+      .tap_status      ({(TAP_SEGS * TAP_STATUS_W) {1'b0}}),
+      .bd_csr_tap_frame(bd_csr_tx_frame),
+      .bd_csr_tap_bytes(bd_csr_tx_bytes),
+      .bd_csr_tap_retry(bd_csr_tx_retry)
+  );
+
+  // Count RX frames as they are delivered on the client bus
+  bd_csr_tap #(
+      .LINE(0)
+  ) u_rx_tap (
+      .clk             (clk_core),
+      .rst_n           (rst_core_sync_n),
+      .tap_valid       (rx_valid),
+      .tap_sop         (rx_sop),
+      .tap_eop         (rx_eop),
+      .tap_err         ({TAP_SEGS{1'b0}}),
+      .tap_empty       (rx_empty),
+      .tap_status      (rx_status),
+      .bd_csr_tap_frame(bd_csr_rx_frame),
+      .bd_csr_tap_bytes(bd_csr_rx_bytes),
+      .bd_csr_tap_retry(bd_csr_rx_retry)
   );
 
   // MAC transmit
@@ -834,7 +889,8 @@ module bd_port (
       .bd_cdc_ovf            (bd_cdc_ovf),
       .bd_cdc_unf            (bd_cdc_unf),
       .bd_cdc_msg_ovf        (bd_cdc_msg_ovf),
-      .bd_cdc_ev_delete      (bd_cdc_ev_delete)
+      .bd_cdc_ev_delete      (bd_cdc_ev_delete),
+      .bd_cdc_ev_insert      (bd_cdc_ev_insert)
   );
 
   // MAC receive
@@ -877,7 +933,9 @@ module bd_port (
       .bd_mrx_ev_msg_drop   (bd_mrx_ev_msg_drop),
       .bd_mrx_ev_empty_frame(bd_mrx_ev_empty_frame),
       .bd_mrx_ev_verdict_bad(bd_mrx_ev_verdict_bad),
-      .bd_mrx_ev_overflow   (bd_mrx_ev_overflow)
+      .bd_mrx_ev_overflow   (bd_mrx_ev_overflow),
+      .bd_mrx_ev_undersize  (bd_mrx_ev_undersize),
+      .bd_mrx_ev_oversize   (bd_mrx_ev_oversize)
   );
 
 

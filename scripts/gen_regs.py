@@ -11,7 +11,7 @@ H = "sw/bd_regs.h"
 # Registers: name, offset, access, fields (name, lsb, width, reset), count, stride
 REGS = [
     ("ID", 0x000, "RO", [("VALUE", 0, 32, 0x42445043)]),
-    ("VERSION", 0x004, "RO", [("MINOR", 0, 16, 0x0001), ("MAJOR", 16, 16, 0x0001)]),
+    ("VERSION", 0x004, "RO", [("MINOR", 0, 16, 0x0002), ("MAJOR", 16, 16, 0x0001)]),
     ("SCRATCH", 0x008, "RW", [("VALUE", 0, 32, 0)]),
     ("CTRL", 0x040, "RW", [("BYPASS", 0, 1, 0), ("FAULT_EN", 1, 1, 1),
                            ("PRBS_TX_EN", 2, 1, 0), ("PRBS_RX_EN", 3, 1, 0),
@@ -50,7 +50,7 @@ REGS = [
     ("TX_STAT", 0x200, "RO", [], 14, 8),
     ("RX_STAT", 0x300, "RO", [], 14, 8),
     ("RX_CNT", 0x400, "RO", [], 39, 4),
-    ("EV_STAT", 0x500, "RO", [], 20, 8),
+    ("EV_STAT", 0x500, "RO", [], 23, 8),
 ]
 
 IRQ_BITS = ["LOCK_LOST", "ALIGN_CHANGE", "LOCAL_FAULT", "REMOTE_FAULT", "DEG_ALARM",
@@ -71,7 +71,7 @@ EVENTS = [("TX_ABORT", 2), ("TX_DEBT_PAID", 5), ("TX_FILLER", 5), ("TX_TS_LOST",
           ("RX_EMPTY_FRAME", 3), ("RX_VERDICT_BAD", 1), ("RX_OVERFLOW", 1),
           ("LLR_NACK_SENT", 1), ("LLR_NACK_TAKEN", 1), ("LLR_REPLAY", 1), ("LLR_TIMEOUT", 1),
           ("LLR_DUP", 2), ("LLR_FUTURE", 1), ("LLR_INIT", 1), ("CBF_DROP", 2),
-          ("CBF_OVERFLOW", 1)]
+          ("CBF_OVERFLOW", 1), ("CDC_INSERT", 1), ("RX_UNDERSIZE", 2), ("RX_OVERSIZE", 2)]
 
 # Port widths of the register block
 PORTS = [("APB_ADDR", 12), ("APB_DATA", 32), ("APB_STRB", 4), ("APB_PROT", 3),

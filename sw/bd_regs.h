@@ -12,7 +12,7 @@
 
 /* VERSION (RO) */
 #define BD_REG_VERSION 0x004u
-#define BD_REG_VERSION_RESET 0x00010001u
+#define BD_REG_VERSION_RESET 0x00010002u
 #define BD_VERSION_MINOR_SHIFT 0u
 #define BD_VERSION_MINOR_MASK 0x0000FFFFu
 #define BD_VERSION_MAJOR_SHIFT 16u
@@ -303,7 +303,7 @@
 /* EV_STAT (RO) */
 #define BD_REG_EV_STAT_LO(i) (0x500u + 8u * (unsigned)(i))
 #define BD_REG_EV_STAT_HI(i) (0x504u + 8u * (unsigned)(i))
-#define BD_REG_EV_STAT_NUM 20u
+#define BD_REG_EV_STAT_NUM 23u
 
 /* Statistics counter indexes */
 #define BD_STAT_FRAMES_OK 0u
@@ -355,5 +355,8 @@
 #define BD_EVS_LLR_INIT 17u
 #define BD_EVS_CBF_DROP 18u
 #define BD_EVS_CBF_OVERFLOW 19u
+#define BD_EVS_CDC_INSERT 20u
+#define BD_EVS_RX_UNDERSIZE 21u
+#define BD_EVS_RX_OVERSIZE 22u
 
 #endif

@@ -5,7 +5,7 @@ module tb_csr;
 
   localparam int RXCNT = 39;
   localparam int STATS = 14;
-  localparam int EVS = 20;
+  localparam int EVS = 23;
   localparam int IRQS = 10;
   localparam int EVENTS = 13;
   localparam int BYTES_OK = 13;
@@ -56,7 +56,7 @@ module tb_csr;
   logic st_cbf_ovf = 1'b0;
 
   // Unit event inputs, in the order of the event counters, with their widths
-  localparam int EV_WIDTH[EVS] = '{2, 5, 5, 1, 2, 5, 2, 3, 3, 1, 1, 1, 1, 1, 1, 2, 1, 1, 2, 1};
+  localparam int EV_WIDTH[EVS] = '{2, 5, 5, 1, 2, 5, 2, 3, 3, 1, 1, 1, 1, 1, 1, 2, 1, 1, 2, 1, 1, 2, 2};
   logic [4:0] unit_ev[EVS];
   initial for (int i = 0; i < EVS; i++) unit_ev[i] = '0;
 
@@ -107,17 +107,18 @@ module tb_csr;
       .bd_cdc_uncorr         (st_uncorr),
       .bd_cdc_err            (st_cdc_err),
       .bd_cdc_rx_counters    (rx_counters),
-      .bd_mtx_ev_frame       (mtx_ev),
-      .bd_mtx_ev_bytes       (mtx_bytes),
-      .bd_mrx_ev_frame       (mrx_ev),
-      .bd_mrx_ev_bytes       (mrx_bytes),
+      .bd_csr_tx_frame       (mtx_ev[23:0]),
+      .bd_csr_tx_bytes       (mtx_bytes),
+      .bd_mtx_ev_drop        (mtx_ev[25:24]),
+      .bd_csr_rx_frame       (mrx_ev[23:0]),
+      .bd_csr_rx_bytes       (mrx_bytes),
+      .bd_csr_rx_retry       (unit_ev[6][1:0]),
       .bd_mtx_ev_abort       (unit_ev[0][1:0]),
       .bd_mtx_ev_debt_paid   (unit_ev[1][4:0]),
       .bd_mtx_ev_filler      (unit_ev[2][4:0]),
       .bd_mtx_ev_ts_lost     (unit_ev[3][0:0]),
       .bd_pcs_ev_msg_sent    (unit_ev[4][1:0]),
       .bd_lane_ev_inj_sym    (unit_ev[5][4:0]),
-      .bd_mrx_ev_retry       (unit_ev[6][1:0]),
       .bd_mrx_ev_msg_drop    (unit_ev[7][2:0]),
       .bd_mrx_ev_empty_frame (unit_ev[8][2:0]),
       .bd_mrx_ev_verdict_bad (unit_ev[9][0:0]),
@@ -131,6 +132,9 @@ module tb_csr;
       .bd_llr_ev_init        (unit_ev[17][0:0]),
       .bd_cbf_ev_drop        (unit_ev[18][1:0]),
       .bd_cbf_ev_overflow    (unit_ev[19][0:0]),
+      .bd_cdc_ev_insert      (unit_ev[20][0:0]),
+      .bd_mrx_ev_undersize   (unit_ev[21][1:0]),
+      .bd_mrx_ev_oversize    (unit_ev[22][1:0]),
       .bd_llr_alarm_timeout  (st_llr_to),
       .bd_cbf_alarm_overflow (st_cbf_ovf),
       .cfg_bypass            (cfg_bypass),
@@ -195,7 +199,7 @@ module tb_csr;
       rname[i] = "";
     end
     def("ID", 'h000, RO, 0, 32'h4244_5043);
-    def("VERSION", 'h004, RO, 0, 32'h0001_0001);
+    def("VERSION", 'h004, RO, 0, 32'h0001_0002);
     def("SCRATCH", 'h008, RW, 32'hFFFF_FFFF, 0);
     def("CTRL", 'h040, RW, 32'h0000_003F, 32'h0000_0002);
     def("LANE_CFG", 'h044, RW, 32'h0000_FF0F, 32'h0000_420D);
@@ -349,7 +353,7 @@ module tb_csr;
         tby = 16'hFFFF;
       end else if (ev_on) begin
         tev = 26'($urandom());
-        rev = 26'($urandom());
+        rev = 26'($urandom() & 32'h00FF_FFFF);
         tby = 16'($urandom_range(ev_max_bytes));
         rby = 16'($urandom_range(ev_max_bytes));
       end
@@ -666,6 +670,38 @@ module tb_csr;
     end
   endtask
 
+  // Place the low word of one unit event counter just below a carry. The bank
+  // adds at most 31 a cycle, so a carry cannot be reached by counting alone.
+  task automatic preload_event(input int i, input logic [31:0] value);
+    case (i)
+      0: dut.u_evs.g_cnt[0].low_q = value;
+      1: dut.u_evs.g_cnt[1].low_q = value;
+      2: dut.u_evs.g_cnt[2].low_q = value;
+      3: dut.u_evs.g_cnt[3].low_q = value;
+      4: dut.u_evs.g_cnt[4].low_q = value;
+      5: dut.u_evs.g_cnt[5].low_q = value;
+      6: dut.u_evs.g_cnt[6].low_q = value;
+      7: dut.u_evs.g_cnt[7].low_q = value;
+      8: dut.u_evs.g_cnt[8].low_q = value;
+      9: dut.u_evs.g_cnt[9].low_q = value;
+      10: dut.u_evs.g_cnt[10].low_q = value;
+      11: dut.u_evs.g_cnt[11].low_q = value;
+      12: dut.u_evs.g_cnt[12].low_q = value;
+      13: dut.u_evs.g_cnt[13].low_q = value;
+      14: dut.u_evs.g_cnt[14].low_q = value;
+      15: dut.u_evs.g_cnt[15].low_q = value;
+      16: dut.u_evs.g_cnt[16].low_q = value;
+      17: dut.u_evs.g_cnt[17].low_q = value;
+      18: dut.u_evs.g_cnt[18].low_q = value;
+      19: dut.u_evs.g_cnt[19].low_q = value;
+      20: dut.u_evs.g_cnt[20].low_q = value;
+      21: dut.u_evs.g_cnt[21].low_q = value;
+      22: dut.u_evs.g_cnt[22].low_q = value;
+      default: fail($sformatf("no event counter %0d", i));
+    endcase
+    for (int h = 0; h < HIST; h++) cum_ev[i][h][31:0] = value;
+  endtask
+
   // Watchdog
   initial begin
     repeat (MAX_CYCLES) @(posedge clk);
@@ -739,7 +775,10 @@ module tb_csr;
           "LLR_FUTURE",
           "LLR_INIT",
           "CBF_DROP",
-          "CBF_OVERFLOW"
+          "CBF_OVERFLOW",
+          "CDC_INSERT",
+          "RX_UNDERSIZE",
+          "RX_OVERSIZE"
       };
       string irq_names[IRQS] = '{
           "LOCK_LOST",
@@ -1026,6 +1065,35 @@ module tb_csr;
       if (lo == 0) fail($sformatf("event counter %0d stayed at zero under traffic", i));
     end
     end_section("unit event counters");
+
+    section("unit event counters carry into the high word");
+    for (int i = 0; i < EVS; i++) begin
+      logic [63:0] count_before;
+      int step;
+      step = (1 << EV_WIDTH[i]) - 1;
+      // Quiet the inputs so that nothing is in flight, then count at the full rate
+      ev_on = 0;
+      ev_const = 0;
+      idle(4);
+      @(negedge clk);
+      count_before = cum_ev[i][int'(cyc%HIST)];
+      preload_event(i, 32'hFFFF_FFFF - 32'(step * $urandom_range(6, 30)) - 32'($urandom_range(step)));
+      ev_const = 1;
+      for (int n = 0; n < 24; n++) begin
+        rd(12'('h500 + 8 * i), lo);
+        idle($urandom_range(2));
+        rd(12'('h504 + 8 * i), hi);
+      end
+      ev_const = 0;
+      idle(4);
+      rd(12'('h500 + 8 * i), lo);
+      rd(12'('h504 + 8 * i), hi);
+      if (hi != count_before[63:32] + 1)
+        fail($sformatf("event counter %0d high word %0d, expected one carry above %0d", i, hi,
+                       count_before[63:32]));
+      if (i % 8 == 0) $display("test: unit event carry, counter %0d at cycle %0d", i, cyc);
+    end
+    end_section("unit event counters carry into the high word");
 
     section("RX counter snapshot vector");
     for (int n = 0; n < 4; n++) begin

@@ -26,17 +26,18 @@ module bd_csr (
     bd_cdc_uncorr,
     bd_cdc_err,
     bd_cdc_rx_counters,
-    bd_mtx_ev_frame,
-    bd_mtx_ev_bytes,
-    bd_mrx_ev_frame,
-    bd_mrx_ev_bytes,
+    bd_csr_tx_frame,
+    bd_csr_tx_bytes,
+    bd_mtx_ev_drop,
+    bd_csr_rx_frame,
+    bd_csr_rx_bytes,
+    bd_csr_rx_retry,
     bd_mtx_ev_abort,
     bd_mtx_ev_debt_paid,
     bd_mtx_ev_filler,
     bd_mtx_ev_ts_lost,
     bd_pcs_ev_msg_sent,
     bd_lane_ev_inj_sym,
-    bd_mrx_ev_retry,
     bd_mrx_ev_msg_drop,
     bd_mrx_ev_empty_frame,
     bd_mrx_ev_verdict_bad,
@@ -50,6 +51,9 @@ module bd_csr (
     bd_llr_ev_init,
     bd_cbf_ev_drop,
     bd_cbf_ev_overflow,
+    bd_cdc_ev_insert,
+    bd_mrx_ev_undersize,
+    bd_mrx_ev_oversize,
     bd_llr_alarm_timeout,
     bd_cbf_alarm_overflow,
     cfg_bypass,
@@ -121,11 +125,13 @@ module bd_csr (
   input wire bd_cdc_err;
   input wire [BD_RXCNT_NUM*BD_RXCNT_W-1:0] bd_cdc_rx_counters;
 
-  // Frame events from the MAC
-  input wire [BD_EV_NUM*BD_EV_CNT_W-1:0] bd_mtx_ev_frame;
-  input wire [BD_EV_BYTES_W-1:0] bd_mtx_ev_bytes;
-  input wire [BD_EV_NUM*BD_EV_CNT_W-1:0] bd_mrx_ev_frame;
-  input wire [BD_EV_BYTES_W-1:0] bd_mrx_ev_bytes;
+  // Frame events from the client bus taps, and link-down drops from the MAC
+  input wire [BD_STAT_DROP_LINK_DOWN*BD_EV_CNT_W-1:0] bd_csr_tx_frame;
+  input wire [BD_EV_BYTES_W-1:0] bd_csr_tx_bytes;
+  input wire [BD_EV_CNT_W-1:0] bd_mtx_ev_drop;
+  input wire [BD_STAT_DROP_LINK_DOWN*BD_EV_CNT_W-1:0] bd_csr_rx_frame;
+  input wire [BD_EV_BYTES_W-1:0] bd_csr_rx_bytes;
+  input wire [BD_EVS_RX_RETRY_W-1:0] bd_csr_rx_retry;
 
   // Unit events, counts per cycle
   input wire [BD_EVS_TX_ABORT_W-1:0] bd_mtx_ev_abort;
@@ -134,7 +140,6 @@ module bd_csr (
   input wire [BD_EVS_TX_TS_LOST_W-1:0] bd_mtx_ev_ts_lost;
   input wire [BD_EVS_TX_MSG_SENT_W-1:0] bd_pcs_ev_msg_sent;
   input wire [BD_EVS_TX_INJ_SYM_W-1:0] bd_lane_ev_inj_sym;
-  input wire [BD_EVS_RX_RETRY_W-1:0] bd_mrx_ev_retry;
   input wire [BD_EVS_RX_MSG_DROP_W-1:0] bd_mrx_ev_msg_drop;
   input wire [BD_EVS_RX_EMPTY_FRAME_W-1:0] bd_mrx_ev_empty_frame;
   input wire [BD_EVS_RX_VERDICT_BAD_W-1:0] bd_mrx_ev_verdict_bad;
@@ -148,6 +153,9 @@ module bd_csr (
   input wire [BD_EVS_LLR_INIT_W-1:0] bd_llr_ev_init;
   input wire [BD_EVS_CBF_DROP_W-1:0] bd_cbf_ev_drop;
   input wire [BD_EVS_CBF_OVERFLOW_W-1:0] bd_cbf_ev_overflow;
+  input wire [BD_EVS_CDC_INSERT_W-1:0] bd_cdc_ev_insert;
+  input wire [BD_EVS_RX_UNDERSIZE_W-1:0] bd_mrx_ev_undersize;
+  input wire [BD_EVS_RX_OVERSIZE_W-1:0] bd_mrx_ev_oversize;
 
   // Alarms of the retry and credit units
   input wire bd_llr_alarm_timeout;
@@ -646,24 +654,30 @@ module bd_csr (
       .bd_csr_time_now(time_value)
   );
 
-  // Count the frame statistics
+  // Count the frame statistics. No receive unit reports a frame dropped for a
+  // down link, so the RX DROP_LINK_DOWN stays zero.
   wire [BD_STAT_NUM*BD_EV_BYTES_W-1:0] tx_inc;
   wire [BD_STAT_NUM*BD_EV_BYTES_W-1:0] rx_inc;
+  wire [    BD_EV_NUM*BD_EV_CNT_W-1:0] tx_frame;
+  wire [    BD_EV_NUM*BD_EV_CNT_W-1:0] rx_frame;
+
+  assign tx_frame = {bd_mtx_ev_drop, bd_csr_tx_frame};
+  assign rx_frame = {{BD_EV_CNT_W{1'b0}}, bd_csr_rx_frame};
 
   genvar s;
   generate
     for (s = 0; s < BD_EV_NUM; s = s + 1) begin : g_ev
       assign tx_inc[s*BD_EV_BYTES_W+:BD_EV_BYTES_W] = {
-        {(BD_EV_BYTES_W - BD_EV_CNT_W) {1'b0}}, bd_mtx_ev_frame[s*BD_EV_CNT_W+:BD_EV_CNT_W]
+        {(BD_EV_BYTES_W - BD_EV_CNT_W) {1'b0}}, tx_frame[s*BD_EV_CNT_W+:BD_EV_CNT_W]
       };
       assign rx_inc[s*BD_EV_BYTES_W+:BD_EV_BYTES_W] = {
-        {(BD_EV_BYTES_W - BD_EV_CNT_W) {1'b0}}, bd_mrx_ev_frame[s*BD_EV_CNT_W+:BD_EV_CNT_W]
+        {(BD_EV_BYTES_W - BD_EV_CNT_W) {1'b0}}, rx_frame[s*BD_EV_CNT_W+:BD_EV_CNT_W]
       };
     end
   endgenerate
 
-  assign tx_inc[BD_STAT_BYTES_OK*BD_EV_BYTES_W+:BD_EV_BYTES_W] = bd_mtx_ev_bytes;
-  assign rx_inc[BD_STAT_BYTES_OK*BD_EV_BYTES_W+:BD_EV_BYTES_W] = bd_mrx_ev_bytes;
+  assign tx_inc[BD_STAT_BYTES_OK*BD_EV_BYTES_W+:BD_EV_BYTES_W] = bd_csr_tx_bytes;
+  assign rx_inc[BD_STAT_BYTES_OK*BD_EV_BYTES_W+:BD_EV_BYTES_W] = bd_csr_rx_bytes;
 
   generate
     for (s = 0; s < BD_STAT_NUM; s = s + 1) begin : g_snap
@@ -709,7 +723,7 @@ module bd_csr (
     evs_inc[BD_EVS_TX_TS_LOST*BD_EVS_INC_W+:BD_EVS_TX_TS_LOST_W] = bd_mtx_ev_ts_lost;
     evs_inc[BD_EVS_TX_MSG_SENT*BD_EVS_INC_W+:BD_EVS_TX_MSG_SENT_W] = bd_pcs_ev_msg_sent;
     evs_inc[BD_EVS_TX_INJ_SYM*BD_EVS_INC_W+:BD_EVS_TX_INJ_SYM_W] = bd_lane_ev_inj_sym;
-    evs_inc[BD_EVS_RX_RETRY*BD_EVS_INC_W+:BD_EVS_RX_RETRY_W] = bd_mrx_ev_retry;
+    evs_inc[BD_EVS_RX_RETRY*BD_EVS_INC_W+:BD_EVS_RX_RETRY_W] = bd_csr_rx_retry;
     evs_inc[BD_EVS_RX_MSG_DROP*BD_EVS_INC_W+:BD_EVS_RX_MSG_DROP_W] = bd_mrx_ev_msg_drop;
     evs_inc[BD_EVS_RX_EMPTY_FRAME*BD_EVS_INC_W+:BD_EVS_RX_EMPTY_FRAME_W] = bd_mrx_ev_empty_frame;
     evs_inc[BD_EVS_RX_VERDICT_BAD*BD_EVS_INC_W+:BD_EVS_RX_VERDICT_BAD_W] = bd_mrx_ev_verdict_bad;
@@ -723,6 +737,9 @@ module bd_csr (
     evs_inc[BD_EVS_LLR_INIT*BD_EVS_INC_W+:BD_EVS_LLR_INIT_W] = bd_llr_ev_init;
     evs_inc[BD_EVS_CBF_DROP*BD_EVS_INC_W+:BD_EVS_CBF_DROP_W] = bd_cbf_ev_drop;
     evs_inc[BD_EVS_CBF_OVERFLOW*BD_EVS_INC_W+:BD_EVS_CBF_OVERFLOW_W] = bd_cbf_ev_overflow;
+    evs_inc[BD_EVS_CDC_INSERT*BD_EVS_INC_W+:BD_EVS_CDC_INSERT_W] = bd_cdc_ev_insert;
+    evs_inc[BD_EVS_RX_UNDERSIZE*BD_EVS_INC_W+:BD_EVS_RX_UNDERSIZE_W] = bd_mrx_ev_undersize;
+    evs_inc[BD_EVS_RX_OVERSIZE*BD_EVS_INC_W+:BD_EVS_RX_OVERSIZE_W] = bd_mrx_ev_oversize;
   end
 
   generate

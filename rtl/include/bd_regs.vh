@@ -10,10 +10,10 @@ localparam [31:0] BD_ID_VALUE_RESET = 32'h42445043;
 
 // VERSION (RO)
 localparam [11:0] BD_REG_VERSION = 12'h004;
-localparam [31:0] BD_REG_VERSION_RESET = 32'h0001_0001;
+localparam [31:0] BD_REG_VERSION_RESET = 32'h0001_0002;
 localparam integer BD_VERSION_MINOR_LSB = 0;
 localparam integer BD_VERSION_MINOR_W = 16;
-localparam [15:0] BD_VERSION_MINOR_RESET = 16'h1;
+localparam [15:0] BD_VERSION_MINOR_RESET = 16'h2;
 localparam integer BD_VERSION_MAJOR_LSB = 16;
 localparam integer BD_VERSION_MAJOR_W = 16;
 localparam [15:0] BD_VERSION_MAJOR_RESET = 16'h1;
@@ -380,7 +380,7 @@ localparam integer BD_REG_RX_CNT_STRIDE = 4;
 
 // EV_STAT (RO)
 localparam [11:0] BD_REG_EV_STAT = 12'h500;
-localparam integer BD_REG_EV_STAT_NUM = 20;
+localparam integer BD_REG_EV_STAT_NUM = 23;
 localparam integer BD_REG_EV_STAT_STRIDE = 8;
 
 // Statistics counter indexes
@@ -460,7 +460,13 @@ localparam integer BD_EVS_CBF_DROP = 18;
 localparam integer BD_EVS_CBF_DROP_W = 2;
 localparam integer BD_EVS_CBF_OVERFLOW = 19;
 localparam integer BD_EVS_CBF_OVERFLOW_W = 1;
-localparam integer BD_EVS_NUM = 20;
+localparam integer BD_EVS_CDC_INSERT = 20;
+localparam integer BD_EVS_CDC_INSERT_W = 1;
+localparam integer BD_EVS_RX_UNDERSIZE = 21;
+localparam integer BD_EVS_RX_UNDERSIZE_W = 2;
+localparam integer BD_EVS_RX_OVERSIZE = 22;
+localparam integer BD_EVS_RX_OVERSIZE_W = 2;
+localparam integer BD_EVS_NUM = 23;
 localparam integer BD_EVS_INC_W = 5;
 
 // Register block port widths
