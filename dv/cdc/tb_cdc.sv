@@ -68,6 +68,7 @@ module tb_cdc;
   wire c_unf;
   wire c_msg_ovf;
   wire c_ev_delete;
+  wire c_ev_insert;
 
   bd_cdc #(
       .STAT_W   (STAT_W),
@@ -119,7 +120,8 @@ module tb_cdc;
       .bd_cdc_ovf            (c_ovf),
       .bd_cdc_unf            (c_unf),
       .bd_cdc_msg_ovf        (c_msg_ovf),
-      .bd_cdc_ev_delete      (c_ev_delete)
+      .bd_cdc_ev_delete      (c_ev_delete),
+      .bd_cdc_ev_insert      (c_ev_insert)
   );
 
   // Results
@@ -268,6 +270,19 @@ module tb_cdc;
 
   always @(posedge clk_rx) begin
     if (rst_rx_n && c_ev_delete) deletes_dut++;
+  end
+
+  // An insertion is a core cycle without a beat, so it never comes with one
+  int inserts_dut = 0;
+  int inserts_total = 0;
+  int insert_clashes = 0;
+
+  always @(posedge clk_core) begin
+    if (rst_core_n && c_ev_insert) begin
+      inserts_dut++;
+      inserts_total++;
+      if (c_valid) insert_clashes++;
+    end
   end
 
   always @(posedge clk_core) begin
@@ -472,6 +487,7 @@ module tb_cdc;
     skipped = 0;
     deletes_seen = 0;
     deletes_dut = 0;
+    inserts_dut = 0;
     lat_min = 1e9;
     lat_max = 0;
     lat_samples = 0;
@@ -492,6 +508,8 @@ module tb_cdc;
     left = exp_q.size();
     $display("  %0d beats delivered, %0d left in FIFO, %0d deleted, %0d error beats, latency %.2f..%.2f core cycles",
              got, left, deletes_seen, err_beats, lat_min / core_period, lat_max / core_period);
+    $display("  %0d insertions reported", inserts_dut);
+    check(insert_clashes == 0, $sformatf("%0d insertions reported in a cycle with a beat", insert_clashes));
     check(rst_core_n && rst_rx_n ? left <= 1 : 1, "at most one beat waits below the target");
     if (clean || idle_rich)
       check(deletes_seen == deletes_dut, $sformatf("deletions seen %0d, reported %0d", deletes_seen, deletes_dut));
@@ -627,6 +645,7 @@ module tb_cdc;
     end_phase(0);
     check(err_beats == 1, "frame in progress ended with an error on receive reset");
     check(!c_ovf && !c_unf, "no overflow after receive reset");
+    check(inserts_total > 0, "idle insertions reported between frames");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);

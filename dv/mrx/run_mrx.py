@@ -259,6 +259,12 @@ def run_case(name, cfg, simv, workdir, seed):
         if got_bytes != sum(good) or got_bins != exp_bins:
             errors.append('good bytes %d and bins %s, expected %d and %s' %
                           (got_bytes, got_bins, sum(good), exp_bins))
+        # Length errors split into undersize and oversize frames
+        got_split = [sum(int(x[k]) for x in rec['L']) for k in (1, 2)]
+        lens = [len(e['bytes']) for e in expect if e['status'] == mref.ST_LENGTH]
+        exp_split = [sum(1 for n in lens if n < mref.FRAME_MIN), sum(1 for n in lens if n > mref.FRAME_MAX)]
+        if got_split != exp_split:
+            errors.append('undersize and oversize events %s, expected %s' % (got_split, exp_split))
         empties = sum(int(d[2]) for d in rec['D'])
         if empties != model.empty:
             errors.append('%d empty frames counted, expected %d' % (empties, model.empty))

@@ -135,6 +135,8 @@ module tb_mrx;
   wire [1:0] ev_poison;
   wire [1:0] ev_retry;
   wire [1:0] ev_error;
+  wire [1:0] ev_undersize;
+  wire [1:0] ev_oversize;
   wire [2:0] ev_msg_drop;
   wire [2:0] ev_empty_frame;
   wire ev_verdict_bad;
@@ -179,7 +181,9 @@ module tb_mrx;
       .bd_mrx_ev_msg_drop   (ev_msg_drop),
       .bd_mrx_ev_empty_frame(ev_empty_frame),
       .bd_mrx_ev_verdict_bad(ev_verdict_bad),
-      .bd_mrx_ev_overflow   (ev_overflow)
+      .bd_mrx_ev_overflow   (ev_overflow),
+      .bd_mrx_ev_undersize  (ev_undersize),
+      .bd_mrx_ev_oversize   (ev_oversize)
   );
 
   initial begin
@@ -358,6 +362,8 @@ module tb_mrx;
     if (rst_n && (ev_msg_drop != 0 || ev_empty_frame != 0))
       $fwrite(fd, "D %0d %0d %0d\n", cycle, ev_msg_drop, ev_empty_frame);
     if (rst_n && ev_overflow) $fwrite(fd, "X %0d overflow\n", cycle);
+    if (rst_n && (ev_undersize != 0 || ev_oversize != 0))
+      $fwrite(fd, "L %0d %0d %0d\n", cycle, ev_undersize, ev_oversize);
   end
 
   // Reset, and again in mid-traffic on request
