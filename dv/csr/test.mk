@@ -14,7 +14,8 @@ test-csr:
 	  dv/csr/csr_header.c -CFLAGS -I$(abspath sw) --top-module tb_csr --Mdir $(CSR_BUILD)/obj -o tb_csr \
 	  > $(CSR_BUILD)/build.log 2>&1 || { cat $(CSR_BUILD)/build.log; exit 1; }
 	@echo "test-csr: building the client bus tap testbench"
-	verilator $(CSR_VFLAGS) rtl/csr/bd_csr_tap.v dv/csr/tb_csr_tap.sv --top-module tb_csr_tap \
+	verilator $(CSR_VFLAGS) rtl/csr/bd_csr_tap.v dv/csr/bd_csr_tap_checker.sv dv/csr/bind_csr_tap.sv \
+	  dv/csr/tb_csr_tap.sv --top-module tb_csr_tap \
 	  --Mdir $(CSR_BUILD)/tap -o tb_csr_tap > $(CSR_BUILD)/tap_build.log 2>&1 \
 	  || { cat $(CSR_BUILD)/tap_build.log; exit 1; }
 	@pass=0; fail=0; \
