@@ -36,6 +36,8 @@ module bd_mrx (
     bd_mrx_ev_poison,
     bd_mrx_ev_retry,
     bd_mrx_ev_error,
+    bd_mrx_ev_undersize,
+    bd_mrx_ev_oversize,
     bd_mrx_ev_msg_drop,
     bd_mrx_ev_empty_frame,
     bd_mrx_ev_verdict_bad,
@@ -93,6 +95,8 @@ module bd_mrx (
   output wire [BD_MRX_EV_W-1:0] bd_mrx_ev_poison;
   output wire [BD_MRX_EV_W-1:0] bd_mrx_ev_retry;
   output wire [BD_MRX_EV_W-1:0] bd_mrx_ev_error;
+  output wire [BD_MRX_EV_W-1:0] bd_mrx_ev_undersize;
+  output wire [BD_MRX_EV_W-1:0] bd_mrx_ev_oversize;
   output wire [BD_MRX_EV_MSG_W-1:0] bd_mrx_ev_msg_drop;
   output wire [BD_MRX_EV_MSG_W-1:0] bd_mrx_ev_empty_frame;
   output wire bd_mrx_ev_verdict_bad;
@@ -102,17 +106,17 @@ module bd_mrx (
   // delineation takes before it applies the verdict. A beat that follows a held beat is held as
   // well, so a mode switch never reorders the stream.
   localparam integer HOLD_DEPTH = BD_MRX_BYP_DELAY - 1;
-  reg  [   HOLD_DEPTH-1:0] hold_valid;
-  reg  [BD_MRX_HOLD_W-1:0] hold_beat   [0:HOLD_DEPTH-1];
-  reg  [             79:0] hold_time   [0:HOLD_DEPTH-1];
+  reg [HOLD_DEPTH-1:0] hold_valid;
+  reg [BD_MRX_HOLD_W-1:0] hold_beat[0:HOLD_DEPTH-1];
+  reg [79:0] hold_time[0:HOLD_DEPTH-1];
   wire [BD_MRX_HOLD_W-1:0] in_beat = {
     bd_cdc_age, bd_cdc_byp, bd_cdc_first, bd_cdc_poison, bd_cdc_ctrl, bd_cdc_words
   };
-  wire                     hold_in = bd_cdc_valid & (bd_cdc_byp | (|hold_valid));
-  wire                     hold_out = hold_valid[HOLD_DEPTH-1];
+  wire hold_in = bd_cdc_valid & (bd_cdc_byp | (|hold_valid));
+  wire hold_out = hold_valid[HOLD_DEPTH-1];
   wire [BD_MRX_HOLD_W-1:0] beat_s0 = hold_out ? hold_beat[HOLD_DEPTH-1] : in_beat;
-  wire                     valid_s0 = hold_out | (bd_cdc_valid & ~hold_in);
-  wire [             79:0] time_s0 = hold_out ? hold_time[HOLD_DEPTH-1] : time_now;
+  wire valid_s0 = hold_out | (bd_cdc_valid & ~hold_in);
+  wire [79:0] time_s0 = hold_out ? hold_time[HOLD_DEPTH-1] : time_now;
   integer h;
 
   always @(posedge clk or negedge rst_n) begin
@@ -230,7 +234,9 @@ module bd_mrx (
       .bd_mrx_ev_length    (bd_mrx_ev_length),
       .bd_mrx_ev_poison    (bd_mrx_ev_poison),
       .bd_mrx_ev_retry     (bd_mrx_ev_retry),
-      .bd_mrx_ev_error     (bd_mrx_ev_error)
+      .bd_mrx_ev_error     (bd_mrx_ev_error),
+      .bd_mrx_ev_undersize (bd_mrx_ev_undersize),
+      .bd_mrx_ev_oversize  (bd_mrx_ev_oversize)
   );
 
 endmodule
