@@ -585,7 +585,7 @@ done since. Each counter has its own snapshot, which is zero after reset until t
 first low-word read.
 
 A frame whose last segment is on the client RX bus in cycle t counts in reads
-whose sample cycle is t+6 or later. A TX frame counts from the same distance to
+whose sample cycle is t+7 or later. A TX frame counts from the same distance to
 the cycle in which its last segment passes to the retry unit, which is the cycle
 after the client TX bus takes it unless retry holds the beat. The DROP_LINK_DOWN
 input and the unit event inputs count two cycles after their event, so an event
@@ -764,7 +764,7 @@ connections`_).
      - RX_RETRY
      - ``bd_csr_rx_retry``
      - Frames delivered on the client RX bus with RETRY status. They count like
-       the RX bank, from cycle t+6 for a frame that ends in cycle t.
+       the RX bank, from cycle t+7 for a frame that ends in cycle t.
    * - 7
      - RX_MSG_DROP
      - ``bd_mrx_ev_msg_drop``
@@ -1388,11 +1388,12 @@ The frame counts come from two taps (``bd_csr_tap``) placed in ``bd_port``. The 
 tap watches the bus from the credit unit to the retry unit, taking a beat when
 ``bd_cbf_tx_valid`` and ``bd_llr_tx_ready`` are both high, and the RX tap watches
 the client RX bus. A tap registers its bus and gives the counts of a beat's frame
-ends four cycles later, up to two ends a cycle. It follows the frame across beats
-to find each length. The widths in this section are named in
-``rtl/include/bd_regs.vh`` (the APB4 widths as ``BD_APB_*_W``, the event inputs as
-``BD_EVS_*_W``, the configuration outputs by their register fields), and the RTL
-ports use these names. The RX-domain events MK_CW and CDC_DELETE reach the block
+ends five cycles later, up to two ends a cycle. It follows the frame across beats
+to find each length.
+
+The widths in this section are named in ``rtl/include/bd_regs.vh`` (the APB4
+widths as ``BD_APB_*_W``, the event inputs as ``BD_EVS_*_W``, the configuration
+outputs by their register fields), and the RTL ports use these names. The RX-domain events MK_CW and CDC_DELETE reach the block
 through the RX counter snapshot, like the other RX counters.
 
 .. list-table:: bd_csr outputs besides APB4 and irq

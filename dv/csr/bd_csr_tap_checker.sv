@@ -35,8 +35,9 @@ module bd_csr_tap_checker (
   a_bytes_with_ok :
   assert property (disable iff (!rst_n) bd_csr_tap_frame[1:0] == 2'd0 |-> bd_csr_tap_bytes == 16'd0);
 
-  // No length is carried while no frame is open
+  // No length is carried while no frame is open. The carried length is one stage
+  // behind the open flag.
   a_carry_closed :
-  assert property (disable iff (!rst_n) !open_q |-> carry_q == 14'd0);
+  assert property (disable iff (!rst_n) $past(rst_n) && !$past(open_q) |-> carry_q == 14'd0);
 
 endmodule

@@ -4,7 +4,7 @@ module tb_csr_tap;
 
   localparam int SEGS = 8;
   localparam int COUNTS = 12;
-  localparam int LATENCY = 4;
+  localparam int LATENCY = 5;
   localparam int HIST = 8;
   localparam int CLIENT_MAX = 9212;
   localparam int FRAME_MIN = 64;

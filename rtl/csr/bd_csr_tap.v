@@ -58,6 +58,7 @@ module bd_csr_tap #(
   reg     [ SEGS*EMPTY_W-1:0] empty_s1;
   reg     [SEGS*STATUS_W-1:0] status_s1;
 
+  integer                     g;
   integer                     s;
 
   always @(posedge clk or negedge rst_n) begin
@@ -72,9 +73,9 @@ module bd_csr_tap #(
       sop_s1   <= tap_valid ? tap_sop : {SEGS{1'b0}};
       eop_s1   <= tap_valid ? tap_eop : {SEGS{1'b0}};
       empty_s1 <= tap_empty;
-      for (s = 0; s < SEGS; s = s + 1) begin
-        status_s1[STATUS_W*s+:STATUS_W] <= tap_err[s] ? BD_ST_ERROR :
-            tap_status[STATUS_W*s+:STATUS_W];
+      for (g = 0; g < SEGS; g = g + 1) begin
+        status_s1[STATUS_W*g+:STATUS_W] <= tap_err[g] ? BD_ST_ERROR :
+            tap_status[STATUS_W*g+:STATUS_W];
       end
     end
   end
@@ -160,43 +161,84 @@ module bd_csr_tap #(
     end
   endfunction
 
-  wire [NSEG_W-1:0] first_segs = count_segs(part_first);
-  wire [NSEG_W-1:0] second_segs = count_segs(part_second);
-  wire [NSEG_W-1:0] tail_segs = count_segs(part_tail);
-  wire [LEN_W-1:0] first_base = first_fresh ? {LEN_W{1'b0}} : carry_q;
-  wire [LEN_W-1:0] tail_base = (tail_fresh || (ends_seen != 2'd0)) ? {LEN_W{1'b0}} : carry_q;
-  wire [SUM_W-1:0] first_sum = {1'b0, first_base} + {7'd0, first_segs, 4'd0} -
-      {{(SUM_W - EMPTY_W) {1'b0}}, first_empty};
-  wire [SUM_W-1:0] second_sum = {7'd0, second_segs, 4'd0} -
-      {{(SUM_W - EMPTY_W) {1'b0}}, second_empty};
-  wire [SUM_W-1:0] tail_sum = {1'b0, tail_base} + {7'd0, tail_segs, 4'd0};
-
-  // Hold the open frame and the two ends of the beat
-  reg [ENDS-1:0] end_s2;
-  reg [LEN_W-1:0] len_first_s2;
-  reg [LEN_W-1:0] len_second_s2;
+  // Register the split of the beat. The open flag is kept here and the carried
+  // length one stage later, to keep the segment scan and the length adders in
+  // separate cycles.
+  reg                valid_s2;
+  reg                open_s2;
+  reg [    ENDS-1:0] end_s2;
+  reg                first_fresh_s2;
+  reg                tail_keep_s2;
+  reg [  NSEG_W-1:0] first_segs_s2;
+  reg [  NSEG_W-1:0] second_segs_s2;
+  reg [  NSEG_W-1:0] tail_segs_s2;
+  reg [ EMPTY_W-1:0] first_empty_s2;
+  reg [ EMPTY_W-1:0] second_empty_s2;
   reg [STATUS_W-1:0] status_first_s2;
   reg [STATUS_W-1:0] status_second_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_q           <= 1'b0;
-      carry_q          <= {LEN_W{1'b0}};
+      valid_s2         <= 1'b0;
+      open_s2          <= 1'b0;
       end_s2           <= {ENDS{1'b0}};
-      len_first_s2     <= {LEN_W{1'b0}};
-      len_second_s2    <= {LEN_W{1'b0}};
+      first_fresh_s2   <= 1'b0;
+      tail_keep_s2     <= 1'b0;
+      first_segs_s2    <= {NSEG_W{1'b0}};
+      second_segs_s2   <= {NSEG_W{1'b0}};
+      tail_segs_s2     <= {NSEG_W{1'b0}};
+      first_empty_s2   <= {EMPTY_W{1'b0}};
+      second_empty_s2  <= {EMPTY_W{1'b0}};
       status_first_s2  <= BD_ST_OK;
       status_second_s2 <= BD_ST_OK;
     end else begin
-      if (valid_s1) begin
-        open_q  <= cur;
-        carry_q <= cur ? sat_len(tail_sum) : {LEN_W{1'b0}};
-      end
+      if (valid_s1) open_q <= cur;
+      valid_s2         <= valid_s1;
+      open_s2          <= cur;
       end_s2           <= {second_end, first_end};
-      len_first_s2     <= sat_len(first_sum);
-      len_second_s2    <= sat_len(second_sum);
+      first_fresh_s2   <= first_fresh;
+      tail_keep_s2     <= !tail_fresh && (ends_seen == 2'd0);
+      first_segs_s2    <= count_segs(part_first);
+      second_segs_s2   <= count_segs(part_second);
+      tail_segs_s2     <= count_segs(part_tail);
+      first_empty_s2   <= first_empty;
+      second_empty_s2  <= second_empty;
       status_first_s2  <= first_status;
       status_second_s2 <= second_status;
+    end
+  end
+
+  // Add up the lengths, carrying the open frame across beats
+  wire [LEN_W-1:0] first_base = first_fresh_s2 ? {LEN_W{1'b0}} : carry_q;
+  wire [LEN_W-1:0] tail_base = tail_keep_s2 ? carry_q : {LEN_W{1'b0}};
+  wire [SUM_W-1:0] first_sum = {1'b0, first_base} + {7'd0, first_segs_s2, 4'd0} -
+      {{(SUM_W - EMPTY_W) {1'b0}}, first_empty_s2};
+  wire [SUM_W-1:0] second_sum = {7'd0, second_segs_s2, 4'd0} -
+      {{(SUM_W - EMPTY_W) {1'b0}}, second_empty_s2};
+  wire [SUM_W-1:0] tail_sum = {1'b0, tail_base} + {7'd0, tail_segs_s2, 4'd0};
+
+  reg [ENDS-1:0] end_s3;
+  reg [LEN_W-1:0] len_first_s3;
+  reg [LEN_W-1:0] len_second_s3;
+  reg [STATUS_W-1:0] status_first_s3;
+  reg [STATUS_W-1:0] status_second_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carry_q          <= {LEN_W{1'b0}};
+      end_s3           <= {ENDS{1'b0}};
+      len_first_s3     <= {LEN_W{1'b0}};
+      len_second_s3    <= {LEN_W{1'b0}};
+      status_first_s3  <= BD_ST_OK;
+      status_second_s3 <= BD_ST_OK;
+    end else begin
+      if (valid_s2) carry_q <= open_s2 ? sat_len(tail_sum) : {LEN_W{1'b0}};
+      end_s3           <= end_s2;
+      len_first_s3     <= sat_len(first_sum);
+      len_second_s3    <= sat_len(second_sum);
+      status_first_s3  <= status_first_s2;
+      status_second_s3 <= status_second_s2;
     end
   end
 
@@ -221,25 +263,25 @@ module bd_csr_tap #(
     end
   endfunction
 
-  reg [    ENDS-1:0] end_s3;
-  reg [   LEN_W-1:0] len_first_s3;
-  reg [   LEN_W-1:0] len_second_s3;
-  reg [STATUS_W-1:0] status_first_s3;
-  reg [STATUS_W-1:0] status_second_s3;
+  reg [    ENDS-1:0] end_s4;
+  reg [   LEN_W-1:0] len_first_s4;
+  reg [   LEN_W-1:0] len_second_s4;
+  reg [STATUS_W-1:0] status_first_s4;
+  reg [STATUS_W-1:0] status_second_s4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      end_s3           <= {ENDS{1'b0}};
-      len_first_s3     <= {LEN_W{1'b0}};
-      len_second_s3    <= {LEN_W{1'b0}};
-      status_first_s3  <= BD_ST_OK;
-      status_second_s3 <= BD_ST_OK;
+      end_s4           <= {ENDS{1'b0}};
+      len_first_s4     <= {LEN_W{1'b0}};
+      len_second_s4    <= {LEN_W{1'b0}};
+      status_first_s4  <= BD_ST_OK;
+      status_second_s4 <= BD_ST_OK;
     end else begin
-      end_s3           <= end_s2;
-      len_first_s3     <= line_len(len_first_s2);
-      len_second_s3    <= line_len(len_second_s2);
-      status_first_s3  <= grade(len_first_s2, status_first_s2);
-      status_second_s3 <= grade(len_second_s2, status_second_s2);
+      end_s4           <= end_s3;
+      len_first_s4     <= line_len(len_first_s3);
+      len_second_s4    <= line_len(len_second_s3);
+      status_first_s4  <= grade(len_first_s3, status_first_s3);
+      status_second_s4 <= grade(len_second_s3, status_second_s3);
     end
   end
 
@@ -272,12 +314,12 @@ module bd_csr_tap #(
     end
   endfunction
 
-  wire [COUNTS-1:0] hit_first = classify(len_first_s3, status_first_s3) & {COUNTS{end_s3[0]}};
-  wire [COUNTS-1:0] hit_second = classify(len_second_s3, status_second_s3) & {COUNTS{end_s3[1]}};
-  wire retry_first = end_s3[0] && (status_first_s3 == BD_ST_RETRY);
-  wire retry_second = end_s3[1] && (status_second_s3 == BD_ST_RETRY);
-  wire [LEN_W-1:0] ok_first = hit_first[BD_STAT_FRAMES_OK] ? len_first_s3 : {LEN_W{1'b0}};
-  wire [LEN_W-1:0] ok_second = hit_second[BD_STAT_FRAMES_OK] ? len_second_s3 : {LEN_W{1'b0}};
+  wire [COUNTS-1:0] hit_first = classify(len_first_s4, status_first_s4) & {COUNTS{end_s4[0]}};
+  wire [COUNTS-1:0] hit_second = classify(len_second_s4, status_second_s4) & {COUNTS{end_s4[1]}};
+  wire retry_first = end_s4[0] && (status_first_s4 == BD_ST_RETRY);
+  wire retry_second = end_s4[1] && (status_second_s4 == BD_ST_RETRY);
+  wire [LEN_W-1:0] ok_first = hit_first[BD_STAT_FRAMES_OK] ? len_first_s4 : {LEN_W{1'b0}};
+  wire [LEN_W-1:0] ok_second = hit_second[BD_STAT_FRAMES_OK] ? len_second_s4 : {LEN_W{1'b0}};
 
   // Sum the two ends of each counter
   integer c;
