@@ -369,16 +369,18 @@ charged 36 units when its first segment is taken, and the unused part,
 as sent on the line: your bytes padded to 60, plus the 4-byte FCS. Only first
 transmissions are charged, because retry replays frames behind this point.
 
-``tx_credit_ok`` is registered. You can build the beat of cycle t+1 from
-``tx_credit_ok`` in cycle t, with up to two starts of every class whose bit is
-high, and no start will be dropped. For this the port raises bit c in cycle t+1
-only when class c is open and its credit, less the starts that the beat of
-cycle t+1 can still hold, covers two more maximum frames. The starts counted
-are those of the beat held on the bus in cycle t (``tx_valid`` high and
-``tx_ready`` low), or two if no beat was held and bit c was high in cycle t.
-Bit c therefore never rises for a class that holds less than 72 units, and it
-stays high while idle only from 144 units up, so CBF_TX_BUF[c] must be at least
-72 for a client that obeys ``tx_credit_ok`` to send class c.
+``tx_credit_ok`` is registered, and it is computed from registers only. You
+can build the beat of cycle t+1 from ``tx_credit_ok`` in cycle t, with up to two
+starts of every class whose bit is high, and no start will be dropped. For this
+the port raises bit c in cycle t+1 only when class c is open and its credit
+before the beat of cycle t, less the starts that the beats of cycles t and t+1
+can still hold, covers two more maximum frames. The beat of cycle t counts with
+the starts of the beat held on the bus in cycle t-1 (``tx_valid`` high and
+``tx_ready`` low), or with two starts if no beat was held and bit c was high in
+cycle t-1. The beat of cycle t+1 counts with two starts if bit c is high in
+cycle t. Bit c therefore never rises for a class that holds less than 72 units,
+and it stays high while idle only from 216 units up, so CBF_TX_BUF[c] must be
+at least 72 for a client that obeys ``tx_credit_ok`` to send class c.
 
 Changes reach the credit held with these delays:
 

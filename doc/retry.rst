@@ -238,11 +238,12 @@ on top of what the gate needs. The round trip T runs from a start on your client
 bus through the TX path, the line and the partner's RX path to its client, then
 through the release, the wait of up to CBF_DEADLINE cycles for an IDLE word, and
 back over the line to the credit unit. For a class that sends R units a cycle,
-set CBF_TX_BUF to at least 216 + R x T. Of the 216 units, 144 keep
-``tx_credit_ok`` high and 72 cover the maximum charges of the latest starts
-before their refunds land. Minimum frames spread over eight classes at 400 Gb/s
-give R = 0.175, and T is about 240 cycles with the reset CBF_DEADLINE of 64 and
-a client that releases within 8 cycles, so each class needs about 260 units.
+set CBF_TX_BUF to at least 288 + R x T. Of the 288 units, 216 keep
+``tx_credit_ok`` high, because the flag is computed a beat ahead of the starts
+it covers, and 72 cover the maximum charges of the latest starts before their
+refunds land. Minimum frames spread over eight classes at 400 Gb/s give
+R = 0.175, and T is about 240 cycles with the reset CBF_DEADLINE of 64 and a
+client that releases within 8 cycles, so each class needs about 330 units.
 At 1.4 minimum frames a cycle your client must combine the frames of a class into
 one release, because the port takes one release a cycle.
 

@@ -97,6 +97,9 @@ module bd_cbf_tx #(
   reg     [     UNITS_W-1:0] refund_s2       [0:CLASSES-1];
   reg     [     CLASSES-1:0] open_s2;
   reg     [   CLASSES*2-1:0] charges_s1;
+  reg                        held_s1;
+  reg     [   CLASSES*2-1:0] starts_s1;
+  reg     [     CLASSES-1:0] ok_s1;
 
   // Frame in progress on the client bus
   reg                        frame_open_q;
@@ -395,12 +398,11 @@ module bd_cbf_tx #(
     end
   end
 
-  // Credit flag for the next cycle. A client that builds each beat from the
-  // flag of the cycle before can still start frames in the beat of the next
-  // cycle: the held beat with its own starts, or a new beat with two starts of
-  // every class whose flag is high now. The flag is raised only if two more
-  // starts fit after those. The balance is compared with every level in
-  // parallel, and the starts of the beat pick the result.
+  // Credit flag for the next cycle, from registers only. The beat of this
+  // cycle is not known in time, so it counts as the beat held last cycle with
+  // its own starts, or as two starts of every class whose flag was high last
+  // cycle. The beat of the next cycle counts as two starts while the flag is
+  // high now, and the flag is raised only if two more starts fit after both.
   reg [HELD_W-1:0] ok_base;
   reg [HELD_W-1:0] ok_level;
   reg [OK_LEVELS-1:0] ok_fits;
@@ -413,14 +415,23 @@ module bd_cbf_tx #(
         ok_level   = TWO_FRAMES + ONE_FRAME * k[HELD_W-1:0];
         ok_fits[k] = ~ok_base[HELD_W-1] & (ok_base >= ok_level);
       end
-      if (tx_valid & ~tx_ready) begin
-        ok_frames = {1'b0, beat_starts[2*c+:2]};
-      end else begin
-        ok_frames = (accept ? {1'b0, beat_charges[2*c+:2]} : 3'd0) +
-            (tx_credit_ok[c] ? 3'd2 : 3'd0);
-      end
+      ok_frames = (held_s1 ? {1'b0, starts_s1[2*c+:2]} : (ok_s1[c] ? 3'd2 : 3'd0)) +
+          (tx_credit_ok[c] ? 3'd2 : 3'd0);
       ok_next[c] = ~cfg_credit_en |
           (~bd_llr_tx_init_done & (class_open_q[c] | open_s2[c]) & ok_fits[ok_frames]);
+    end
+  end
+
+  // Beat held on the bus and the flag of the last cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_s1   <= 1'b0;
+      starts_s1 <= {(CLASSES * 2) {1'b0}};
+      ok_s1     <= {CLASSES{1'b0}};
+    end else begin
+      held_s1   <= tx_valid & ~tx_ready;
+      starts_s1 <= beat_starts;
+      ok_s1     <= tx_credit_ok;
     end
   end
 
