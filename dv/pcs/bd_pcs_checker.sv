@@ -10,7 +10,8 @@ module bd_pcs_tx_checker (
     input logic       msg_nack,
     input logic [2:0] queue_count,
     input logic [5:0] nack_left,
-    input logic       msg_placed,
+    input logic [1:0] msg_placed,
+    input logic [3:0] queue_credit,
     input logic       nack_pend_valid,
     input logic       valid_s1,
     input logic       req_d2
@@ -29,12 +30,15 @@ module bd_pcs_tx_checker (
 
   // Queue stays in range and never pops empty
   a_queue_range : assert property (queue_count <= 3'd4);
-  a_pop_nonempty : assert property (msg_placed |-> queue_count != 3'd0);
+  a_pop_nonempty : assert property ({1'b0, msg_placed} <= queue_count);
   a_ready_full : assert property (queue_count == 3'd4 && !msg_nack |-> !bd_pcs_msg_ready);
   a_nack_ready : assert property (msg_nack && !nack_pend_valid |-> bd_pcs_msg_ready);
   a_nack_range : assert property (nack_left <= 6'd32);
   a_nack_hold : assert property (nack_pend_valid && nack_left != 6'd0 |=> nack_pend_valid);
   a_accept_nack : assert property (msg_valid && bd_pcs_msg_ready && msg_nack |=> nack_pend_valid);
+
+  // An ACK_CREDIT that asked for no slot never queues behind another
+  a_credit_marks : assert property ($countones(queue_credit) <= queue_count);
 
 endmodule
 

@@ -64,6 +64,7 @@ module bd_pcs_tx (
 
   // Message queue
   reg [63:0] queue_word[0:BD_PCS_MSGQ_DEPTH-1];
+  reg [BD_PCS_MSGQ_DEPTH-1:0] queue_credit;
   reg [QPTR_W-1:0] queue_rd;
   reg [QPTR_W-1:0] queue_wr;
   reg [QCNT_W-1:0] queue_count;
@@ -72,17 +73,25 @@ module bd_pcs_tx (
   reg [63:0] nack_word;
   reg [NACK_CNT_W-1:0] nack_left;
   reg urgent_wait;
+  reg urgent_pend;
 
   wire accept = msg_valid && bd_pcs_msg_ready;
   wire [63:0] accept_word = bd_pcs_msg_word(msg_data);
   wire queue_any = (queue_count != {QCNT_W{1'b0}});
   wire queue_full = (queue_count == BD_PCS_MSGQ_DEPTH[QCNT_W-1:0]);
   wire [63:0] queue_head = queue_word[queue_rd];
+  wire [63:0] queue_next = queue_word[queue_rd+1'b1];
+  wire queue_two = (queue_count > 3'd1);
+  wire credit_queued = |queue_credit;
+  wire msg_credit = (msg_data[3:0] == BD_MSG_ACK_CREDIT);
   wire nack_start = (nack_left == {NACK_CNT_W{1'b0}}) && nack_pend_valid;
 
   // A NACK never waits behind the queue, which can stay full for a long time
-  // when frames leave no IDLE words
-  assign bd_pcs_msg_ready = msg_nack ? !nack_pend_valid : !queue_full;
+  // when frames leave no IDLE words. An ACK_CREDIT that asks for no slot waits
+  // in the retry unit while another one is queued, so the ACK and count it
+  // carries are taken when it can leave soon.
+  assign bd_pcs_msg_ready = msg_nack ? !nack_pend_valid :
+                            !queue_full && (!msg_credit || !credit_queued || msg_urgent);
 
   // Place messages into free words
   wire fault_local = cfg_fault_en && bd_cdc_local_fault;
@@ -93,7 +102,7 @@ module bd_pcs_tx (
   reg [15:0] free;
   reg [15:0] taken;
   reg [2:0] nack_placed;
-  reg msg_placed;
+  reg [1:0] msg_placed;
   reg [3:0] fill_type;
   integer w;
   integer q;
@@ -105,7 +114,7 @@ module bd_pcs_tx (
     q = 0;
     taken = 16'd0;
     nack_placed = 3'd0;
-    msg_placed = 1'b0;
+    msg_placed = 2'd0;
 
     // Mark idle and slot words
     for (w = 0; w < WORDS; w = w + 1) begin
@@ -130,12 +139,17 @@ module bd_pcs_tx (
         end
       end
 
-      // Put the queue head in the first other free word
+      // Put the queue head and the entry behind it in the first two other
+      // free words
       for (w = 0; w < WORDS; w = w + 1) begin
-        if (free[w] && !taken[w] && queue_any && !msg_placed) begin
+        if (free[w] && !taken[w] && queue_any && (msg_placed == 2'd0)) begin
           taken[w] = 1'b1;
           fill_words[64*w+:64] = queue_head;
-          msg_placed = 1'b1;
+          msg_placed = 2'd1;
+        end else if (free[w] && !taken[w] && queue_two && (msg_placed == 2'd1)) begin
+          taken[w] = 1'b1;
+          fill_words[64*w+:64] = queue_next;
+          msg_placed = 2'd2;
         end
       end
 
@@ -147,7 +161,7 @@ module bd_pcs_tx (
 
     if (!req_d2) begin
       nack_placed = 3'd0;
-      msg_placed  = 1'b0;
+      msg_placed  = 2'd0;
     end
   end
 
@@ -162,6 +176,15 @@ module bd_pcs_tx (
   wire [NACK_CNT_W-1:0] slot_copies = slot_formed ? BLOCKS[NACK_CNT_W-1:0] : {NACK_CNT_W{1'b0}};
   wire urgent_next = queue_push && msg_urgent && !bd_pcs_slot_req && !urgent_wait;
 
+  // Clear the credit marks of the entries placed
+  reg [BD_PCS_MSGQ_DEPTH-1:0] credit_next;
+  always @(*) begin
+    credit_next = queue_credit;
+    if (msg_placed != 2'd0) credit_next[queue_rd] = 1'b0;
+    if (msg_placed == 2'd2) credit_next[queue_rd+1'b1] = 1'b0;
+    if (queue_push) credit_next[queue_wr] = msg_credit;
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue_rd <= {QPTR_W{1'b0}};
@@ -170,20 +193,26 @@ module bd_pcs_tx (
       nack_pend_valid <= 1'b0;
       nack_left <= {NACK_CNT_W{1'b0}};
       urgent_wait <= 1'b0;
+      urgent_pend <= 1'b0;
+      queue_credit <= {BD_PCS_MSGQ_DEPTH{1'b0}};
       bd_pcs_slot_req <= 1'b0;
     end else begin
       if (queue_push) queue_wr <= queue_wr + 1'b1;
-      if (msg_placed) queue_rd <= queue_rd + 1'b1;
-      queue_count <= queue_count + {2'd0, queue_push} - {2'd0, msg_placed};
+      queue_rd <= queue_rd + msg_placed;
+      queue_count <= queue_count + {2'd0, queue_push} - {1'b0, msg_placed};
+      queue_credit <= credit_next;
 
       if (accept && msg_nack) nack_pend_valid <= 1'b1;
       else if (nack_start) nack_pend_valid <= 1'b0;
       nack_left <= nack_left_next;
 
       // Hold the slot request until the formed beats cover every NACK copy,
-      // and raise it for one cycle after an urgent message
+      // and after an urgent message until the MAC has formed one slot beat.
+      // A request in a cycle without a beat forms nothing.
       urgent_wait <= urgent_next;
-      bd_pcs_slot_req <= (nack_left_next > slot_copies) || urgent_wait;
+      urgent_pend <= (urgent_pend && !slot_formed) || urgent_wait;
+      bd_pcs_slot_req <= (nack_left_next > slot_copies) || urgent_wait ||
+          (urgent_pend && !slot_formed);
     end
   end
 
@@ -213,7 +242,7 @@ module bd_pcs_tx (
       reseed_s1 <= reseed_d2;
       ctrl_s1 <= fill_ctrl;
       mark_s1 <= bd_mtx_beat_mark;
-      bd_pcs_ev_msg_sent <= {1'b0, msg_placed}
+      bd_pcs_ev_msg_sent <= msg_placed
           + {1'b0, nack_placed != 3'd0 && nack_left == BD_NACK_COPIES[NACK_CNT_W-1:0]};
     end
   end
