@@ -229,6 +229,7 @@ module tb_pcs;
   int msgs_sent = 0;
   int nacks_sent = 0;
   int slot_beats = 0;
+  int pair_beats = 0;
 
   // Transmitted beats kept for the line and the receiver
   typedef struct {
@@ -348,6 +349,7 @@ module tb_pcs;
       automatic tx_exp_t e = tx_exp.pop_front();
       tx_beat_t tb;
       automatic bit ok = 1;
+      automatic int beat_msgs = 0;
       tb.beat = bd_pcs_tx_beat;
       tb.role = e.role;
       tb.nack_blocks = 0;
@@ -388,10 +390,13 @@ module tb_pcs;
             check(exp_msgs.size() > 0 && d.w[k] == exp_msgs[0], "message in order with its check");
             if (exp_msgs.size() > 0) void'(exp_msgs.pop_front());
             msgs_sent++;
+            beat_msgs++;
           end else ok = 0;
         end
       end
       check(ok, $sformatf("transmitted words match the MAC beat (lf %0d rf %0d)", e.lf, e.rf));
+      check(beat_msgs <= 2, "at most two queued messages a beat");
+      if (beat_msgs == 2) pair_beats++;
       beats_out++;
       line_q.push_back(tb);
       rx_pipe.push_back(tb);
@@ -709,6 +714,8 @@ module tb_pcs;
     check(exp_nacks.size() == 0 && nack_copies == 0, "every NACK sent in 32 copies");
     check(slot_beats >= 8 * nacks_sent, "slot requested for every NACK");
     check(msgs_sent > 20 && nacks_sent > 5, "enough messages exercised");
+    $display("%0d beats carried two queued messages", pair_beats);
+    check(pair_beats > 0, "two queued messages placed in one beat");
     check(corrupted > 20, "corrupted beats exercised");
     check(fault_beats > 0 && remote_seen > 0, "remote fault received and flagged");
     foreach (nack_first_line[i]) begin

@@ -87,11 +87,14 @@ module bd_pcs_tx (
   wire nack_start = (nack_left == {NACK_CNT_W{1'b0}}) && nack_pend_valid;
 
   // A NACK never waits behind the queue, which can stay full for a long time
-  // when frames leave no IDLE words. An ACK_CREDIT that asks for no slot waits
-  // in the retry unit while another one is queued, so the ACK and count it
-  // carries are taken when it can leave soon.
+  // when frames leave no IDLE words. An ACK_CREDIT waits in the retry unit
+  // while another one is queued, so the ACK and count it carries are taken
+  // when it can leave soon, unless it asked for a slot in the cycle before.
+  // The registered request keeps the retry unit's urgency compare off the
+  // ready path.
+  reg urgent_seen;
   assign bd_pcs_msg_ready = msg_nack ? !nack_pend_valid :
-                            !queue_full && (!msg_credit || !credit_queued || msg_urgent);
+                            !queue_full && (!msg_credit || !credit_queued || urgent_seen);
 
   // Place messages into free words
   wire fault_local = cfg_fault_en && bd_cdc_local_fault;
@@ -194,6 +197,7 @@ module bd_pcs_tx (
       nack_left <= {NACK_CNT_W{1'b0}};
       urgent_wait <= 1'b0;
       urgent_pend <= 1'b0;
+      urgent_seen <= 1'b0;
       queue_credit <= {BD_PCS_MSGQ_DEPTH{1'b0}};
       bd_pcs_slot_req <= 1'b0;
     end else begin
@@ -201,6 +205,7 @@ module bd_pcs_tx (
       queue_rd <= queue_rd + msg_placed;
       queue_count <= queue_count + {2'd0, queue_push} - {1'b0, msg_placed};
       queue_credit <= credit_next;
+      urgent_seen <= msg_valid && msg_urgent && !msg_nack && !accept;
 
       if (accept && msg_nack) nack_pend_valid <= 1'b1;
       else if (nack_start) nack_pend_valid <= 1'b0;
