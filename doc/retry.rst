@@ -96,22 +96,28 @@ due when the client releases space in its class. Every message of kind
 ACK_CREDIT carries both the ACK and one class's count, and classes that changed
 are sent round robin.
 
-The retry unit hands a due message to the PCS at once, and the PCS places it in
-the next IDLE word. The PCS holds up to four messages other than NACK in order.
-A message that the PCS cannot take yet waits in the retry unit, and once it has
-waited CBF_DEADLINE cycles it asks for a slot. Only one message is handed over a
-cycle, in this order: NACK, INIT_ACK, INIT, ACK_CREDIT. A NACK, INIT or INIT_ACK
-always asks for a slot.
+The retry unit hands a due message to the PCS as soon as the PCS can take it,
+and the PCS places it in the next IDLE word. The PCS holds up to four messages
+other than NACK in order, and at most one of them is an ACK_CREDIT that asked
+for no slot. A further ACK_CREDIT waits in the retry unit, where its ACK and
+count stay current, because a queued word would carry them unchanged for as
+long as the frames leave no IDLE word. A message that the PCS cannot take yet
+waits in the retry unit, and once it has waited CBF_DEADLINE cycles it asks for
+a slot. The PCS takes such an ACK_CREDIT one cycle later, behind a queued one.
+Only one message is handed over a cycle, in this order: NACK, INIT_ACK, INIT,
+ACK_CREDIT. A NACK, INIT or INIT_ACK always asks for a slot.
 
 The PCS takes a NACK even while its queue is full, because back-to-back frames
 can leave no IDLE word for a long time. A NACK waits only for the copies of the
 previous NACK, which take at most eight beats. The PCS holds the slot request
 until the beats that the MAC has formed with slots cover every remaining NACK
 copy, so a NACK costs eight slot beats. A message that asked for a slot raises
-the request for one cycle when it enters the queue, unless a request is already
-raised, and its queue position decides whether that beat carries it. Note that
-messages other than NACK can still wait in a full queue for as long as the frames
-leave no IDLE word.
+the request when it enters the queue, unless a request is already raised, and
+holds it until the MAC has formed one slot beat. Each beat carries up to two
+queued messages in order, in its first free words other than the NACK copies,
+so a slot beat carries the message that asked for it and the one ahead of it.
+Note that messages other than NACK can still wait in a full queue for as long
+as the frames leave no IDLE word.
 
 When LLR_REFRESH cycles pass without an ACK_CREDIT, the receiver sends eight
 ACK_CREDIT messages in IDLE words, one for each class, each with the current
