@@ -395,8 +395,8 @@ module tb_pcs;
         end
       end
       check(ok, $sformatf("transmitted words match the MAC beat (lf %0d rf %0d)", e.lf, e.rf));
-      check(beat_msgs <= 2, "at most two queued messages a beat");
-      if (beat_msgs == 2) pair_beats++;
+      check(beat_msgs <= 3, "at most three queued messages a beat");
+      if (beat_msgs >= 2) pair_beats++;
       beats_out++;
       line_q.push_back(tb);
       rx_pipe.push_back(tb);
@@ -714,8 +714,8 @@ module tb_pcs;
     check(exp_nacks.size() == 0 && nack_copies == 0, "every NACK sent in 32 copies");
     check(slot_beats >= 8 * nacks_sent, "slot requested for every NACK");
     check(msgs_sent > 20 && nacks_sent > 5, "enough messages exercised");
-    $display("%0d beats carried two queued messages", pair_beats);
-    check(pair_beats > 0, "two queued messages placed in one beat");
+    $display("%0d beats carried two or three queued messages", pair_beats);
+    check(pair_beats > 0, "several queued messages placed in one beat");
     check(corrupted > 20, "corrupted beats exercised");
     check(fault_beats > 0 && remote_seen > 0, "remote fault received and flagged");
     foreach (nack_first_line[i]) begin

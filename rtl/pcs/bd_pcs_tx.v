@@ -73,15 +73,13 @@ module bd_pcs_tx (
   reg [63:0] nack_word;
   reg [NACK_CNT_W-1:0] nack_left;
   reg urgent_wait;
-  reg urgent_pend;
 
   wire accept = msg_valid && bd_pcs_msg_ready;
   wire [63:0] accept_word = bd_pcs_msg_word(msg_data);
-  wire queue_any = (queue_count != {QCNT_W{1'b0}});
   wire queue_full = (queue_count == BD_PCS_MSGQ_DEPTH[QCNT_W-1:0]);
   wire [63:0] queue_head = queue_word[queue_rd];
-  wire [63:0] queue_next = queue_word[queue_rd+1'b1];
-  wire queue_two = (queue_count > 3'd1);
+  wire [63:0] queue_second = queue_word[queue_rd+2'd1];
+  wire [63:0] queue_third = queue_word[queue_rd+2'd2];
   wire credit_queued = |queue_credit;
   wire msg_credit = (msg_data[3:0] == BD_MSG_ACK_CREDIT);
   wire nack_start = (nack_left == {NACK_CNT_W{1'b0}}) && nack_pend_valid;
@@ -89,12 +87,15 @@ module bd_pcs_tx (
   // A NACK never waits behind the queue, which can stay full for a long time
   // when frames leave no IDLE words. An ACK_CREDIT waits in the retry unit
   // while another one is queued, so the ACK and count it carries are taken
-  // when it can leave soon, unless it asked for a slot in the cycle before.
-  // The registered request keeps the retry unit's urgency compare off the
-  // ready path.
+  // when it can leave soon. It is taken anyway when it asked for a slot in the
+  // cycle before, or while a slot beat is on its way, which then carries it.
+  // The registered flags keep the retry unit's urgency compare off the ready
+  // path.
   reg urgent_seen;
+  reg urgent_pend;
+  wire slot_coming = bd_pcs_slot_req || urgent_wait || urgent_pend;
   assign bd_pcs_msg_ready = msg_nack ? !nack_pend_valid :
-                            !queue_full && (!msg_credit || !credit_queued || urgent_seen);
+      !queue_full && (!msg_credit || !credit_queued || urgent_seen || slot_coming);
 
   // Place messages into free words
   wire fault_local = cfg_fault_en && bd_cdc_local_fault;
@@ -106,6 +107,8 @@ module bd_pcs_tx (
   reg [15:0] taken;
   reg [2:0] nack_placed;
   reg [1:0] msg_placed;
+  wire nack_first = (nack_left == BD_NACK_COPIES[NACK_CNT_W-1:0]);
+  wire [1:0] place_max = nack_first ? 2'd2 : 2'd3;
   reg [3:0] fill_type;
   integer w;
   integer q;
@@ -142,17 +145,19 @@ module bd_pcs_tx (
         end
       end
 
-      // Put the queue head and the entry behind it in the first two other
-      // free words
+      // Put up to three queue entries in order in the other free words. Only
+      // two go in a beat that starts a NACK, so the message event fits its
+      // two bits.
       for (w = 0; w < WORDS; w = w + 1) begin
-        if (free[w] && !taken[w] && queue_any && (msg_placed == 2'd0)) begin
+        if (free[w] && !taken[w] && ({1'b0, msg_placed} < queue_count) &&
+            (msg_placed != place_max)) begin
           taken[w] = 1'b1;
-          fill_words[64*w+:64] = queue_head;
-          msg_placed = 2'd1;
-        end else if (free[w] && !taken[w] && queue_two && (msg_placed == 2'd1)) begin
-          taken[w] = 1'b1;
-          fill_words[64*w+:64] = queue_next;
-          msg_placed = 2'd2;
+          case (msg_placed)
+            2'd0: fill_words[64*w+:64] = queue_head;
+            2'd1: fill_words[64*w+:64] = queue_second;
+            default: fill_words[64*w+:64] = queue_third;
+          endcase
+          msg_placed = msg_placed + 2'd1;
         end
       end
 
@@ -184,7 +189,8 @@ module bd_pcs_tx (
   always @(*) begin
     credit_next = queue_credit;
     if (msg_placed != 2'd0) credit_next[queue_rd] = 1'b0;
-    if (msg_placed == 2'd2) credit_next[queue_rd+1'b1] = 1'b0;
+    if (msg_placed > 2'd1) credit_next[queue_rd+2'd1] = 1'b0;
+    if (msg_placed > 2'd2) credit_next[queue_rd+2'd2] = 1'b0;
     if (queue_push) credit_next[queue_wr] = msg_credit;
   end
 
@@ -247,8 +253,7 @@ module bd_pcs_tx (
       reseed_s1 <= reseed_d2;
       ctrl_s1 <= fill_ctrl;
       mark_s1 <= bd_mtx_beat_mark;
-      bd_pcs_ev_msg_sent <= msg_placed
-          + {1'b0, nack_placed != 3'd0 && nack_left == BD_NACK_COPIES[NACK_CNT_W-1:0]};
+      bd_pcs_ev_msg_sent <= msg_placed + {1'b0, nack_placed != 3'd0 && nack_first};
     end
   end
 
