@@ -30,7 +30,7 @@ module bd_llr_checker (
     input logic [7:0] tx_store_sop,
     input logic tx_line_open,
     input logic [10:0] tx_replay_seq,
-    input logic tx_nack_ok,
+    input logic tx_nack_take,
     input logic [7:0] tx_nack_event,
     input logic [1:0] tx_queue_count,
     // RX
@@ -176,16 +176,27 @@ module bd_llr_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       rewind && !tx_trigger && take_sop != 8'd0 |-> first_taken_seq == rewind_seq);
 
-  // One action per loss event at the sender
+  // One action per loss event at the sender: each number taken is newer than the last
   logic [7:0] last_taken;
+  logic taken_any;
+  logic [7:0] taken_ahead;
+  assign taken_ahead = tx_nack_event - last_taken;
+
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) last_taken <= 8'd0;
-    else if (tx_session_start) last_taken <= 8'd0;
-    else if (tx_nack_ok) last_taken <= tx_nack_event;
+    if (!rst_n) begin
+      last_taken <= 8'd0;
+      taken_any  <= 1'b0;
+    end else if (tx_session_start) begin
+      taken_any <= 1'b0;
+    end else if (tx_nack_take) begin
+      last_taken <= tx_nack_event;
+      taken_any  <= 1'b1;
+    end
   end
 
   a_event_once :
-  assert property (@(posedge clk) disable iff (!rst_n) tx_nack_ok |-> tx_nack_event != last_taken);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_nack_take && taken_any |-> taken_ahead != 8'd0 && !taken_ahead[7]);
 
   // One NACK per loss event at the receiver
   logic [7:0] last_sent;

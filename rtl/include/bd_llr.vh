@@ -100,6 +100,14 @@ function automatic bd_llr_open_after;
   end
 endfunction
 
+// Loss-event number newer than another: 1 to 127 ahead, mod 256
+function automatic bd_llr_event_newer;
+  input [7:0] ahead;
+  begin
+    bd_llr_event_newer = (ahead != 8'd0) && !ahead[7];
+  end
+endfunction
+
 // Sequence numbers of the starts of a beat: the first start takes base and the
 // second base + 1, since a beat holds at most two starts
 function automatic [95:0] bd_llr_seq_expand;

@@ -98,6 +98,7 @@ module bd_llr_tx (
   reg [BD_LLR_PTR_W-1:0] write_ptr;
   reg [BD_LLR_PTR_W-1:0] tail_ptr;
   reg [BD_MSG_EVENT_W-1:0] last_event;
+  reg last_known;
   reg [BD_LLR_TIMEOUT_W-1:0] timeout_count;
   reg client_open;
   reg line_open;
@@ -160,28 +161,55 @@ module bd_llr_tx (
   wire [BD_LLR_SEQ_BUS_W-1:0] live_seq = bd_llr_seq_expand(bd_cbf_tx_sop, seq_next);
   wire [BD_LLR_PTR_W-1:0] write_ptr_after = write_ptr + {{(BD_LLR_PTR_W - 1) {1'b0}}, store_live};
 
-  // Check the NACKs of this cycle against the window and the last event acted on
+  // Keep the NACKs of this cycle whose loss-event number is newer and whose e lies in [A, N]
   wire [BD_SEQ_W-1:0] window_used = seq_next - seq_acked;
+  reg [NACKS-1:0] nack_pass;
+  reg [NACKS-1:0] nack_inside;
+  reg [BD_SEQ_W-1:0] nack_offset;
+  reg [BD_MSG_EVENT_W-1:0] event_ahead;
+  integer n;
+  integer j;
+
+  always @(*) begin
+    for (n = 0; n < NACKS; n = n + 1) begin
+      nack_offset = nack_seq[BD_SEQ_W*n+:BD_SEQ_W] - seq_acked;
+      event_ahead = nack_event[BD_MSG_EVENT_W*n+:BD_MSG_EVENT_W] - last_event;
+      nack_inside[n] = (nack_offset < window_used);
+      nack_pass[n] = nack_valid[n] && (nack_offset <= window_used) &&
+          (!last_known || bd_llr_event_newer(event_ahead));
+    end
+  end
+
+  // Take the newest of them; copies with equal numbers go by slot
+  reg [NACKS-1:0] nack_newest;
+  reg [BD_MSG_EVENT_W-1:0] event_lead;
+  reg nack_take;
   reg nack_ok;
   reg [BD_LLR_CNT_AW-1:0] nack_pick_seq;
   reg [BD_MSG_EVENT_W-1:0] nack_pick_event;
-  reg [BD_SEQ_W-1:0] nack_offset;
-  integer n;
 
   always @(*) begin
+    for (n = 0; n < NACKS; n = n + 1) begin
+      nack_newest[n] = nack_pass[n];
+      for (j = 0; j < NACKS; j = j + 1) begin
+        event_lead = nack_event[BD_MSG_EVENT_W*j+:BD_MSG_EVENT_W]
+            - nack_event[BD_MSG_EVENT_W*n+:BD_MSG_EVENT_W];
+        if (nack_pass[j] && bd_llr_event_newer(event_lead)) nack_newest[n] = 1'b0;
+      end
+    end
+    nack_take = 1'b0;
     nack_ok = 1'b0;
     nack_pick_seq = {BD_LLR_CNT_AW{1'b0}};
     nack_pick_event = {BD_MSG_EVENT_W{1'b0}};
-    nack_offset = {BD_SEQ_W{1'b0}};
     for (n = NACKS - 1; n >= 0; n = n - 1) begin
-      nack_offset = nack_seq[BD_SEQ_W*n+:BD_SEQ_W] - seq_acked;
-      if (nack_valid[n] && (nack_event[BD_MSG_EVENT_W*n+:BD_MSG_EVENT_W] != last_event) &&
-          (nack_offset < window_used)) begin
-        nack_ok = 1'b1;
+      if (nack_newest[n]) begin
+        nack_take = 1'b1;
+        nack_ok = nack_inside[n];
         nack_pick_seq = nack_seq[BD_SEQ_W*n+:BD_LLR_CNT_AW];
         nack_pick_event = nack_event[BD_MSG_EVENT_W*n+:BD_MSG_EVENT_W];
       end
     end
+    nack_take = nack_take && live;
     nack_ok = nack_ok && live;
   end
 
@@ -483,6 +511,7 @@ module bd_llr_tx (
       tail_read_empty <= 1'b0;
       tail_read_ptr <= {BD_LLR_PTR_W{1'b0}};
       last_event <= {BD_MSG_EVENT_W{1'b0}};
+      last_known <= 1'b0;
       timeout_count <= {BD_LLR_TIMEOUT_W{1'b0}};
       client_open <= 1'b0;
       client_drop <= 1'b0;
@@ -523,7 +552,10 @@ module bd_llr_tx (
       end
 
       // Replay start and reads
-      if (nack_ok) last_event <= nack_pick_event;
+      if (nack_take) begin
+        last_event <= nack_pick_event;
+        last_known <= 1'b1;
+      end
       replay_table <= trigger;
       if (trigger) replay_table_bank <= replay_seq[0];
       replay_run <= run_next;
@@ -546,7 +578,7 @@ module bd_llr_tx (
         tail_seq <= {BD_SEQ_W{1'b0}};
         tail_ptr <= write_ptr_after;
         tail_read <= 1'b0;
-        last_event <= {BD_MSG_EVENT_W{1'b0}};
+        last_known <= 1'b0;
         replay_table <= 1'b0;
         replay_run <= 1'b0;
         arrive <= 1'b0;
