@@ -140,18 +140,38 @@ A NACK is outstanding from when its loss event occurs until E advances. An ABORT
 never starts a NACK. Loss-event numbers restart at 1 after each INIT. A NACK
 carries the E and the loss-event number of the moment it is handed to the PCS, so
 a loss event that occurs while an earlier NACK still waits for the PCS replaces
-it, and only the newer number is sent. The sender acts on any number it has not
-just acted on, so nothing is lost by skipping one. Every NACK is placed in word 1 of 32 successive blocks (slot
-request held for 8 beats), so 15 symbol errors in a codeword cannot hit every
-copy. Each copy is also seen twice by the partner, on the early path before
-correction and on the corrected path after it.
+it, and only the newer number is sent. Every NACK is placed in word 1 of 32
+successive blocks (slot request held for 8 beats), so 15 symbol errors in a
+codeword cannot hit every copy. Each copy is also seen twice by the partner, on
+the early path before correction and on the corrected path after it. Because the
+early path is faster, a copy of an older NACK can arrive after a copy of a newer
+one.
 
-The sender acts on a NACK(e, n) only if n differs from the last loss-event number
-it acted on and A <= e < N. It then records n, ends the frame in progress on the
-line with ABORT and replays from e. Repeated copies and the second path's copy
-carry the same n and are ignored. A copy of an older NACK that arrives after a
-newer one was acted on can start a needless replay, which the receiver absorbs as
-duplicates. A NACK with e = N has nothing to replay and is ignored.
+Loss-event numbers are compared mod 256. A number n is newer than m when
+(n - m) mod 256 lies between 1 and 127. The receiver must never have NACK copies
+in flight whose numbers are 128 or more apart. Loss events come at most once a
+codeword apart from resends, whose timer must exceed the round trip, and every
+copy of a NACK reaches the partner within about 120 cycles of its loss event
+(40 to the lanes, up to 16 beats of copies, 56 through the corrected path), so
+fewer than 30 numbers can be in flight at once.
+
+The sender keeps the last loss-event number it took, L, which is unknown at the
+start of a session. It takes a NACK(e, n) only if n is newer than L, or L is
+unknown, and A <= e <= N. It then sets L to n. If e < N it also ends the frame in
+progress on the line with ABORT and replays from e. Repeated copies, the second
+path's copy and every copy of an older NACK are therefore ignored. When NACKs with
+different numbers arrive in one cycle, only the newest of those that pass is
+taken, and among copies with the same number the early copy goes first, then the
+corrected copies in block order. A NACK with e = N has nothing to replay, but its
+number is recorded all the same. Otherwise the numbers spent on losses that hit
+no frame, which are common on an idle link, would leave L behind until new
+numbers looked older than L.
+
+Two cases are left to the no-progress timeout, which replays from A. If 128
+NACKs in a row are lost whole, the numbers that follow look older than L until
+they pass it again. A damaged early copy whose check passes, and whose e happens
+to lie in [A, N], can carry a number up to 127 ahead of L, and the NACKs that
+follow are ignored until the receiver's numbers pass it.
 
 Replay and ABORT
 ----------------
@@ -173,7 +193,7 @@ INIT and INIT_ACK
 A session is started per direction by its sender. When the link comes up, the
 sender increments its epoch and sends INIT(epoch) every LLR_NACK.RESEND cycles
 until it receives INIT_ACK with the same epoch. It then sets A, N and P to 0,
-empties the replay buffer, sets its last loss-event number to 0 and its charged
+empties the replay buffer, forgets its last loss-event number, sets its charged
 counts to 0, and gates every class until the first ACK_CREDIT of that class
 arrives. While it waits for INIT_ACK it ignores NACKs, because the early copy of a
 NACK from the new session can overtake the INIT_ACK, and it ignores ACK_CREDIT,
@@ -388,7 +408,7 @@ the cycle.
    * - NACK sent
      - A NACK is handed to the PCS (its 32 copies count once).
    * - NACK taken
-     - The sender acts on a NACK (new loss-event number, inside the window).
+     - The sender takes a NACK and replays (newer loss-event number, A <= e < N).
    * - Replay
      - A replay starts, after a NACK or a timeout.
    * - Timeout
@@ -431,6 +451,10 @@ run with an assertion. It checks that:
   stays up, and no frame is delivered after a drop that was not sent after it,
 * no replay buffer entry is freed before the frame was delivered,
 * no ACK or NACK from the corrected path lies outside the sender's window,
+* the sender takes a NACK exactly when its loss-event number is newer than the
+  last one it took, and the numbers in flight lie within half the number space
+  (the model keeps the numbers unwrapped and shows the sender only their value
+  mod 8),
 * the client buffer never holds more than its size,
 * while the session is up, the credit in flight seen by the sender (C - R) equals
   the undelivered frames of the window plus the space the client holds plus the
@@ -442,7 +466,8 @@ Channel faults are: loss of any word (on the sender channel this is an
 uncorrectable codeword, which poisons an open frame and raises a NACK at once),
 damage of a frame end (a miscorrected codeword that fails the FCS), loss of a
 corrected or early message, and an early NACK copy whose fields were damaged but
-whose check passed. The link can also drop, and either end's core can reset.
+whose check passed, with any sequence number and any loss-event number newer than
+the sender's. The link can also drop, and either end's core can reset.
 
 ``model/retry_pipeline.m`` models the retry unit's TX side cycle by cycle with
 the replay buffer, the banked sequence table, the write and read pointers, the
@@ -454,7 +479,11 @@ independently of the design. It checks that no unacknowledged beat is freed or
 overwritten, that every START leaves with the next sequence number in order or
 the NACKed one after a rewind, that the replay starts exactly at the NACKed frame's
 first segment, and that after the replay the client's segments continue with no
-loss, repeat or reordering. A progress check fails if ``tx_ready`` stays low for
+loss, repeat or reordering. A NACK cycle brings the early copy of a new loss
+event together with the corrected copy of the one before it, which the sender has
+not taken, and every other cycle brings a late copy of an event older than the
+last one taken. The model checks that the pipeline takes the newest copy and
+replays from its e, and that the late copy changes nothing. A progress check fails if ``tx_ready`` stays low for
 two cycles while no replay runs and every frame the receiver could accept has
 been acknowledged.
 
@@ -471,9 +500,9 @@ Sizes and results
    * - retry_messages
      - 2-bit sequence numbers, window 2 (half the space, the largest the
        comparison allows), one class of 2 units, counts mod 4, loss-event
-       numbers mod 4, one sender word and two return words in flight, one
+       numbers mod 8, one sender word and two return words in flight, one
        early copy, at most two faults (losses, damage, drops, resets) a run
-     - No error. 911,936 states, 3,544,255 rules fired, 19 s.
+     - No error. 827,509 states, 2,976,302 rules fired, 32 s.
    * - retry_pipeline
      - Sequence numbers mod 6 with wrap, window 3, replay buffer of 3 beats,
        2 segments a beat, frames of 1 or 2 segments
@@ -505,6 +534,10 @@ The message model was cut down to finish within five minutes. It leaves out:
 * an INIT with a new epoch while the session is up, because the model's drop is
   seen by both ends at once.
 
+With loss-event numbers mod 8 and at most two faults, the model cannot lose 128
+NACKs in a row, so the two cases that the newer-than rule leaves to the timeout
+are not reached.
+
 Counts and loss-event numbers are stored relative to the sender's last seen
 value. This is a symmetry reduction and loses nothing, because the protocol
 compares them only by difference. Sequence numbers stay absolute, so wrap is
@@ -516,8 +549,8 @@ The pipeline model was cut down in the same way. It leaves out:
   idle and frame segments (a beat is all idle or all frame),
 * ACKs of part of what the receiver has taken (an ACK covers all of it or
   nothing), which only delays the tail,
-* the loss-event check, because every NACK reaching the pipeline is taken as a
-  new event (repeats are the message model's concern),
+* NACK copies other than the two of a NACK cycle and the one late copy, and a
+  sender that has not taken any number yet (the message model covers both),
 * the receive side, credit gating and time stamps.
 
 Decisions
@@ -528,9 +561,15 @@ Writing the models required these decisions, which the rules above state:
 * The duplicate range is d >= 2,048. The models show that go-back-N works up to
   a window of exactly half the sequence space, so the 2,047-frame limit has one
   frame of margin.
-* The sender acts on a loss-event number that differs from the last one acted on,
-  rather than one that is newer. A damaged early copy can then block at most one
-  later NACK, and an old copy can only cause a needless replay.
+* The sender takes a loss-event number only if it is newer than the last one it
+  took, within half the number space. Under the earlier rule, any number that
+  differs, the corrected copy of an older NACK restarted a replay after the early
+  copy of a newer one had been taken (M9). The cost is that a damaged early copy
+  can block later NACKs until the receiver's numbers pass it, and the timeout
+  recovers the losses meanwhile.
+* A NACK whose e is N records its number without a replay, and the sender's last
+  number is unknown at the start of a session, so numbers that the sender never
+  acted on cannot leave it behind the receiver.
 * The receiver's uncorrectable pulse, not the poisoned frame end, is the loss
   event that always sends a new NACK. A poisoned end of a frame sends one only
   when none is outstanding, so a burst of poisoned frames costs one NACK.
@@ -621,6 +660,14 @@ retry unit's testbench.
      - Fill the window to 2,046 frames, start one more and hold its end while
        ACKs are withheld. Once the ACKs arrive ``tx_ready`` returns and the frame
        completes.
+   * - M9
+     - The early copy of NACK 2 is taken, and the corrected copy of NACK 1
+       arrives after it. Under the rule "any number that differs" it restarts
+       the replay (12 steps).
+     - The sender takes only a number newer than the last one it took.
+     - Send NACKs on both paths with the numbers in and out of order, two in
+       one cycle, one with e = N, and steps of 127 and 128 across the wrap.
+       Only the newer numbers replay, each from its own e.
 
 Review cases R3, R5 and R6 are adopted in the rules above. The message model
 checks them for safety and progress, but without them it still finds no error,

@@ -6,7 +6,8 @@ const
   CLASSES      : 1;
   BUFFER_UNITS : 2;   -- receive buffer of each class
   COUNT_MOD    : 4;   -- cumulative credit counts
-  LEV_MOD      : 4;   -- loss-event numbers
+  LEV_MOD      : 8;   -- loss-event numbers on the line
+  LEV_HALF     : 4;   -- newer means 1 to LEV_HALF - 1 ahead
   AGE_MAX      : 7;   -- client frames handed over since a frame, seen by the checks only
   AB_DEPTH     : 1;   -- words in flight from sender to receiver
   BA_DEPTH     : 2;   -- words in flight on the corrected path back
@@ -17,7 +18,8 @@ type
   seq_t   : 0..SEQ_MOD-1;
   class_t : 0..CLASSES-1;
   count_t : 0..COUNT_MOD-1;
-  lev_t   : 0..LEV_MOD-1;
+  lev_t   : -LEV_HALF..LEV_MOD-1;  -- loss-event number less the sender's, not wrapped
+  wire_t  : 0..LEV_MOD-1;
   age_t   : 0..AGE_MAX;
   epoch_t : 0..1;
   units_t : 0..BUFFER_UNITS;
@@ -70,7 +72,8 @@ var
   tx_charged   : array [class_t] of count_t;
   tx_released  : array [class_t] of count_t;
   tx_known     : array [class_t] of boolean;
-  tx_last_lev  : lev_t;
+  tx_lev_known : boolean;  -- a loss-event number was taken in this session
+  tx_lev_bogus : boolean;  -- last number taken came from a damaged copy, seen by the checks only
 
   -- receiver
   rx_link       : rx_link_t;
@@ -164,6 +167,8 @@ end;
 
 -- Counts and loss-event numbers are compared only by difference, so the model
 -- keeps them relative to the sender's last seen value, which stays at zero.
+-- Loss-event numbers are kept unwrapped, so the checks know which copy is
+-- really newer, and the sender sees only their value mod LEV_MOD.
 procedure shift_counts(c : class_t; base : count_t);
 begin
   tx_charged[c] := count_diff(tx_charged[c], base);
@@ -177,20 +182,33 @@ begin
   end;
 end;
 
+function lev_shifted(v : lev_t; base : lev_t) : lev_t;
+begin
+  assert v - base >= -LEV_HALF & v - base < LEV_MOD "loss-event number outside the model's range";
+  return v - base;
+end;
+
 procedure shift_levs(base : lev_t);
 begin
-  tx_last_lev := 0;
-  rx_lev := (rx_lev + LEV_MOD - base) % LEV_MOD;
+  rx_lev := lev_shifted(rx_lev, base);
   for i : 0..BA_DEPTH-1 do
     if i < ba_count & ba[i].kind = BA_NACK then
-      ba[i].lev := (ba[i].lev + LEV_MOD - base) % LEV_MOD;
+      ba[i].lev := lev_shifted(ba[i].lev, base);
     endif;
   end;
   for i : 0..EARLY_DEPTH-1 do
     if i < early_count then
-      early[i].lev := (early[i].lev + LEV_MOD - base) % LEV_MOD;
+      early[i].lev := lev_shifted(early[i].lev, base);
     endif;
   end;
+end;
+
+-- Newer than the sender's number: 1 to LEV_HALF - 1 ahead on the line
+function lev_newer(v : lev_t) : boolean;
+var w : wire_t;
+begin
+  w := (v + LEV_MOD) % LEV_MOD;
+  return w >= 1 & w < LEV_HALF;
 end;
 
 -- Channel queues
@@ -280,7 +298,8 @@ begin
     undefine tx_released[c];
     tx_known[c] := false;
   end;
-  tx_last_lev := 0;
+  tx_lev_known := false;
+  tx_lev_bogus := false;
 end;
 
 procedure tx_start_replay(from : seq_t);
@@ -554,6 +573,7 @@ begin
 end;
 
 procedure tx_take_nack(n : nack_t);
+var newer : boolean; base : lev_t; from : seq_t;
 begin
   assert tx_link != TX_DOWN "NACK while the link is down";
   if tx_link = TX_UP then
@@ -561,10 +581,22 @@ begin
       assert seq_diff(n.seq, tx_oldest) <= seq_diff(tx_next, tx_oldest) "NACK outside the window";
     endif;
 
-    -- act once per loss event, only inside the window
-    if n.lev != tx_last_lev & seq_diff(n.seq, tx_oldest) < seq_diff(tx_next, tx_oldest) then
-      shift_levs(n.lev);
-      tx_start_replay(n.seq);
+    -- judge the number only by its wrapped value
+    newer := !tx_lev_known | lev_newer(n.lev);
+    if tx_lev_known & !n.bogus & !tx_lev_bogus then
+      assert newer = (n.lev > 0) "loss-event order misjudged";
+    endif;
+
+    -- take a newer number with A <= e <= N, and replay only when e < N
+    if newer & seq_diff(n.seq, tx_oldest) <= seq_diff(tx_next, tx_oldest) then
+      base := n.lev;
+      from := n.seq;
+      tx_lev_known := true;
+      tx_lev_bogus := n.bogus;
+      shift_levs(base);
+      if seq_diff(from, tx_oldest) < seq_diff(tx_next, tx_oldest) then
+        tx_start_replay(from);
+      endif;
     endif;
   endif;
 end;
@@ -716,7 +748,12 @@ rule "send NACK"
 ==>
 var w : ba_word_t;
 begin
-  rx_lev := (rx_lev + 1) % LEV_MOD;
+  -- the numbers mean nothing to a sender that has taken none, so keep them small
+  if !tx_lev_known then
+    shift_levs(rx_lev);
+  endif;
+  assert rx_lev + 1 < LEV_MOD "loss-event number outside the model's range";
+  rx_lev := rx_lev + 1;
 
   -- send the early copy first; a full raw path loses it
   if early_count < EARLY_DEPTH then
@@ -854,15 +891,15 @@ begin
   early_pop();
 end;
 
-ruleset s : seq_t do
+ruleset s : seq_t; v : 1..LEV_HALF-1 do
   rule "damage early NACK past its check"
     early_count > 0 & !early[0].bogus & faults_left > 0
   ==>
   begin
     faults_left := faults_left - 1;
-    -- give it any sequence number and a loss event not yet acted on
+    -- give it any sequence number and any loss-event number newer than the sender's
     early[0].seq := s;
-    early[0].lev := (tx_last_lev + 1) % LEV_MOD;
+    early[0].lev := v;
     early[0].bogus := true;
   end;
 end;
@@ -881,6 +918,17 @@ invariant "credits in flight plus held equal the buffer"
     count_diff(tx_charged[c], tx_released[c]) =
       undelivered(c) + cl_held[c] + count_diff(rx_released[c], tx_released[c])
   end;
+
+invariant "loss-event numbers in flight lie within half the number space"
+  (tx_link = TX_UP & rx_link = RX_UP & tx_lev_known & !tx_lev_bogus)
+  ->
+  (rx_lev > -LEV_HALF & rx_lev < LEV_HALF &
+   (forall i : 0..BA_DEPTH-1 do
+      (i < ba_count & ba[i].kind = BA_NACK) -> (ba[i].lev > -LEV_HALF & ba[i].lev < LEV_HALF)
+    end) &
+   (forall i : 0..EARLY_DEPTH-1 do
+      (i < early_count & !early[i].bogus) -> (early[i].lev > -LEV_HALF & early[i].lev < LEV_HALF)
+    end));
 
 liveness "link can always settle with every frame delivered and every credit back"
   tx_link = TX_UP & rx_link = RX_UP & tx_oldest = tx_next & !tx_in_frame &

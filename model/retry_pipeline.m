@@ -7,6 +7,8 @@ const
   SEGS      : 2;   -- segments in a beat
   FRAME_MAX : 2;   -- segments in the longest frame
   GHOST_MOD : 8;   -- client segment numbers, seen by the checks only
+  LEV_MOD   : 8;   -- loss-event numbers on the line
+  LEV_HALF  : 4;   -- newer means 1 to LEV_HALF - 1 ahead
 
 type
   seq_t   : 0..SEQ_MOD-1;
@@ -14,6 +16,7 @@ type
   used_t  : 0..BEATS;
   seg_t   : 0..SEGS-1;
   ghost_t : 0..GHOST_MOD-1;
+  lev_t   : 0..LEV_MOD-1;
 
   kind_t : enum { K_IDLE, K_SOF, K_MID, K_EOF, K_ONE };
 
@@ -34,7 +37,16 @@ type
   end;
 
 
+  -- EV_NACK brings the early copy of a new loss event with the corrected copy
+  -- of the one before it, which was not taken yet. Every other cycle brings a
+  -- late corrected copy of an event older than the one taken last.
   event_t : enum { EV_NONE, EV_NACK, EV_TIMEOUT };
+
+  copy_t : record
+    valid : boolean;
+    lev   : lev_t;
+    seq   : seq_t;
+  end;
 
 var
   -- client side
@@ -87,6 +99,24 @@ end;
 function in_window(s : seq_t) : boolean;
 begin
   return seq_diff(s, oldest) < seq_diff(next_seq, oldest);
+end;
+
+-- Newer than the last number taken, which the model keeps at 0
+function lev_newer(v : lev_t) : boolean;
+begin
+  return v >= 1 & v < LEV_HALF;
+end;
+
+-- A copy is taken when its number is newer and A <= e <= N
+function lev_take(c : copy_t) : boolean;
+begin
+  return c.valid & lev_newer(c.lev) & seq_diff(c.seq, oldest) <= seq_diff(next_seq, oldest);
+end;
+
+-- One of two copies beats the other when its number is newer than the other's
+function lev_beats(a : lev_t; b : lev_t) : boolean;
+begin
+  return (a + LEV_MOD - b) % LEV_MOD >= 1 & (a + LEV_MOD - b) % LEV_MOD < LEV_HALF;
 end;
 
 function starts_in(k0 : kind_t; k1 : kind_t) : 0..2;
@@ -255,6 +285,9 @@ ruleset valid : boolean; k0 : kind_t; k1 : kind_t; ev : event_t; ack : 0..WINDOW
     open     : boolean;
     owner    : seq_t;
     a        : seq_t;
+    early    : copy_t;
+    late     : copy_t;
+    pick     : copy_t;
   begin
     -- emit the output register
     if out_valid & !out_kill then
@@ -348,10 +381,33 @@ ruleset valid : boolean; k0 : kind_t; k1 : kind_t; ev : event_t; ack : 0..WINDOW
       undefine lookup_seq;
     endif;
 
+    -- NACK copies of this cycle: the early one and one corrected one
+    early.valid := ev = EV_NACK;
+    early.lev := 2;
+    early.seq := obs_expect;
+    late.valid := true;
+    late.lev := (ev = EV_NACK ? 1 : LEV_MOD - 1);
+    late.seq := oldest;
+
+    -- take the newest copy that passes, as the retry unit does
+    pick.valid := false;
+    undefine pick.lev;
+    undefine pick.seq;
+    if lev_take(early) & !(lev_take(late) & lev_beats(late.lev, early.lev)) then
+      pick := early;
+    elsif lev_take(late) then
+      pick := late;
+    endif;
+    if ev = EV_NACK then
+      assert pick.valid & pick.lev = early.lev "newest NACK copy not taken";
+    else
+      assert !pick.valid "stale NACK copy taken";
+    endif;
+
     -- take a NACK or timeout
     go := false;
-    if ev = EV_NACK then
-      from := obs_expect;
+    if pick.valid then
+      from := pick.seq;
       go := in_window(from);
     elsif ev = EV_TIMEOUT then
       from := oldest;
