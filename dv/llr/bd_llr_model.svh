@@ -22,6 +22,12 @@ function automatic int lm_diff(int a, int b);
   return (a - b) & LM_SEQ_MASK;
 endfunction
 
+// Loss-event number a is newer than b: 1 to 127 ahead, mod 256
+function automatic bit lm_event_newer(int a, int b);
+  int d = (a - b) & 8'hFF;
+  return d >= 1 && d <= 127;
+endfunction
+
 // Message payload bits [55:8] as carried on the message ports
 function automatic logic [47:0] lm_ack(int ack, int cls, int count);
   logic [47:0] m = '0;
@@ -128,16 +134,21 @@ class lm_receiver;
   endfunction
 endclass
 
+localparam int LM_NACK_IGNORED = -1;
+localparam int LM_NACK_NOTHING = -2;
+
 // Sender rules on absolute frame numbers within one session
 class lm_sender;
   int acked;
   int next_new;
   int last_event;
+  bit last_known;
 
   function void init();
     acked = 0;
     next_new = 0;
     last_event = 0;
+    last_known = 0;
   endfunction
 
   // ACK a is taken only between A and N; returns the new A or -1
@@ -148,12 +159,31 @@ class lm_sender;
     return acked;
   endfunction
 
-  // NACK(e, n) acted on when n is new and A <= e < N; returns the target or -1
+  // NACK(e, n) passes when n is newer than the last number taken, or none was taken this
+  // session, and A <= e <= N
+  function bit nack_passes(int seq, int event_num);
+    if (last_known && !lm_event_newer(event_num, last_event)) return 0;
+    return lm_diff(seq, acked) <= next_new - acked;
+  endfunction
+
+  // Take a NACK that passes: record n and return the replay target, or LM_NACK_NOTHING for e = N.
+  // Returns LM_NACK_IGNORED for a NACK that does not pass.
   function int take_nack(int seq, int event_num);
     int d = lm_diff(seq, acked);
-    if (event_num == last_event) return -1;
-    if (d >= next_new - acked) return -1;
+    if (!nack_passes(seq, event_num)) return LM_NACK_IGNORED;
     last_event = event_num;
+    last_known = 1;
+    if (d == next_new - acked) return LM_NACK_NOTHING;
     return acked + d;
+  endfunction
+
+  // Of the NACKs of one cycle, the index of the newest that passes, the lowest on a tie, or -1
+  function int pick_nack(logic [47:0] msgs[$]);
+    int pick = -1;
+    foreach (msgs[i]) begin
+      if (!nack_passes(int'(msgs[i][15:4]), int'(msgs[i][23:16]))) continue;
+      if (pick < 0 || lm_event_newer(int'(msgs[i][23:16]), int'(msgs[pick][23:16]))) pick = i;
+    end
+    return pick;
   endfunction
 endclass

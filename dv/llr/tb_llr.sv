@@ -780,12 +780,13 @@ module tb_llr;
 
   function automatic void tx_nack_in(logic [47:0] m, bit early);
     int t = txm.take_nack(int'(m[15:4]), int'(m[23:16]));
-    if (t < 0) cov["nack_copy_ignored"]++;
+    if (t == LM_NACK_NOTHING) cov["nack_taken_nothing_to_replay"]++;
+    else if (t < 0) cov["nack_copy_ignored"]++;
     else if (early) cov["nack_acted_early_path"]++;
     else cov["nack_acted_corrected_path"]++;
     if (t >= 0 && (redir.size() > 0 || out_replaying)) cov["nack_during_replay"]++;
-    if (trace_msgs) $display("trace cycle %0d: NACK in seq %0d event %0d, A %0d N %0d, acted %0d", cyc, m[15:4], m[23:16],
-                             txm.acked & LM_SEQ_MASK, sess_ids.size() & LM_SEQ_MASK, t >= 0);
+    if (trace_msgs) $display("trace cycle %0d: NACK in seq %0d event %0d, A %0d N %0d, last %0d, acted %0d", cyc, m[15:4],
+                             m[23:16], txm.acked & LM_SEQ_MASK, sess_ids.size() & LM_SEQ_MASK, txm.last_event, t >= 0);
     if (t < 0) return;
     n_nack_acted++;
     redirect_add(t, 1, REDIRECT_LIMIT);
@@ -802,19 +803,33 @@ module tb_llr;
         tx_new_session();
     end
     if (!txs_up || cyc == txs_up_at) return;
-    if (nack_in_valid && nack_in[3:0] == 4'(LM_KIND_NACK)) tx_nack_in(nack_in, 1);
+
+    // Gather the NACKs of the cycle, early copy first, and take only the newest that passes
     begin
       bit have_ack = 0;
-      bit have_nack = nack_in_valid;
-      for (int i = 0; i < 4; i++) begin
-        if (msg_in_valid[i] && msg_in[48*i+:4] == 4'(LM_KIND_ACK)) have_ack = 1;
-        if (msg_in_valid[i] && msg_in[48*i+:4] == 4'(LM_KIND_NACK)) have_nack = 1;
+      logic [47:0] nacks[$];
+      bit nack_early[$];
+      int pick;
+      if (nack_in_valid && nack_in[3:0] == 4'(LM_KIND_NACK)) begin
+        nacks.push_back(nack_in);
+        nack_early.push_back(1);
       end
-      if (have_ack && have_nack) cov["ack_and_nack_same_cycle"]++;
-    end
-    for (int i = 0; i < 4; i++) begin
-      m = msg_in[48*i+:48];
-      if (msg_in_valid[i] && m[3:0] == 4'(LM_KIND_NACK)) tx_nack_in(m, 0);
+      for (int i = 0; i < 4; i++) begin
+        m = msg_in[48*i+:48];
+        if (msg_in_valid[i] && m[3:0] == 4'(LM_KIND_ACK)) have_ack = 1;
+        if (msg_in_valid[i] && m[3:0] == 4'(LM_KIND_NACK)) begin
+          nacks.push_back(m);
+          nack_early.push_back(0);
+        end
+      end
+      if (have_ack && nacks.size() > 0) cov["ack_and_nack_same_cycle"]++;
+      pick = txm.pick_nack(nacks);
+      foreach (nacks[i]) begin
+        if (nacks[i] != nacks[0]) cov["two_nacks_same_cycle"]++;
+        if (i == pick) tx_nack_in(nacks[i], nack_early[i]);
+        else if (trace_msgs) $display("trace cycle %0d: NACK in seq %0d event %0d not the newest that passes", cyc,
+                                      nacks[i][15:4], nacks[i][23:16]);
+      end
     end
     for (int i = 0; i < 4; i++) begin
       m = msg_in[48*i+:48];
@@ -955,8 +970,6 @@ module tb_llr;
   function automatic void unit_deliver();
     int used = 0;
     bit early_used = 0;
-    logic [47:0] nack_this = '0;
-    bit have_nack = 0;
     chan_t keep[$];
     nx_msg_in_valid = '0;
     nx_msg_in = '0;
@@ -964,19 +977,12 @@ module tb_llr;
     nx_nack_in = '0;
     foreach (to_unit[i]) begin
       chan_t c = to_unit[i];
-      bit is_nack = c.msg[3:0] == 4'(LM_KIND_NACK);
       bit ok = c.at <= cyc + 1 && !in_reset;
-      // Two different NACKs never meet in one cycle, so their order is defined
-      if (ok && is_nack && have_nack && c.msg != nack_this) ok = 0;
       if (ok && c.early && early_used) ok = 0;
       if (ok && !c.early && used == 4) ok = 0;
       if (!ok) begin
         keep.push_back(c);
         continue;
-      end
-      if (is_nack) begin
-        have_nack = 1;
-        nack_this = c.msg;
       end
       if (c.early) begin
         nx_nack_in_valid = 1;
@@ -1956,6 +1962,7 @@ module tb_llr;
       if (link_drop) n_link_drop_seen++;
       n_ev[0] += int'(ev_nack_sent);
       n_ev[1] += int'(ev_nack_taken);
+      if (trace_msgs && ev_nack_taken) $display("trace cycle %0d: unit took a NACK, %0d so far", cyc, n_ev[1]);
       n_ev[2] += int'(ev_replay);
       n_ev[3] += int'(ev_timeout);
       n_ev[4] += int'(ev_dup);

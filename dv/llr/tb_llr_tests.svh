@@ -20,6 +20,16 @@
     pr_send_ack();
   endtask
 
+  // NACK copies on the early path, the corrected path or both in one cycle; count the NACKs taken
+  task automatic nack_copies(string what, int early_seq, int early_event, int corr_seq, int corr_event, int want);
+    int taken_then = n_ev[1];
+    if (early_seq >= 0) unit_push(lm_nack(early_seq & LM_SEQ_MASK, early_event & 8'hFF), 3, 1);
+    if (corr_seq >= 0) unit_push(lm_nack(corr_seq & LM_SEQ_MASK, corr_event & 8'hFF), 3, 0);
+    wait_cycles(700);
+    $display("progress cycle %0d: %s, %0d NACKs taken", cyc, what, n_ev[1] - taken_then);
+    check(n_ev[1] - taken_then == want, $sformatf("%s: %0d NACKs taken where %0d are due", what, n_ev[1] - taken_then, want));
+  endtask
+
   task automatic randomize_knobs();
     k_size_mode = $urandom_range(0, 3);
     k_rx_size_mode = $urandom_range(0, 3);
@@ -390,6 +400,38 @@
         end
         drain(10000);
         check(n_nack_acted >= 10, $sformatf("%0d NACKs acted on", n_nack_acted));
+      end
+
+      // Loss-event numbers: an older copy after a newer one never rewinds, a newer one always does (M9)
+      "m9": begin
+        watchdog = 40000;
+        k_size_mode = 3;
+        cfg_llr_replay_timeout = 20'd60000;
+        bring_up();
+        k_pr_ack_hold = 1;
+        cl_traffic = 1;
+        wait_cycles(150);
+        cl_traffic = 0;
+        while (cl_cur != 0 || tx_valid) @(posedge clk);
+        wait_cycles(200);
+        t0 = txm.acked;
+        $display("progress cycle %0d: %0d frames outstanding from seq %0d", cyc, sess_ids.size() - t0,
+                 t0 & LM_SEQ_MASK);
+        check(sess_ids.size() - t0 >= 8, "fewer than 8 frames outstanding");
+        nack_copies("first number of the session", t0 + 1, 200, -1, 0, 1);
+        nack_copies("newer number", t0 + 2, 201, -1, 0, 1);
+        nack_copies("corrected copy of the older number after the newer", -1, 0, t0 + 1, 200, 0);
+        nack_copies("early newer and corrected older in one cycle", t0 + 4, 203, t0 + 3, 202, 1);
+        nack_copies("corrected newer and early older in one cycle", t0 + 2, 204, t0 + 5, 205, 1);
+        nack_copies("newer number with e = N", -1, 0, sess_ids.size(), 206, 0);
+        nack_copies("same number as the one with e = N", t0 + 1, 206, -1, 0, 0);
+        nack_copies("next number after e = N", t0 + 1, 207, -1, 0, 1);
+        nack_copies("number 128 ahead", t0 + 1, 207 + 128, -1, 0, 0);
+        nack_copies("number 127 ahead, across the wrap", t0 + 2, 207 + 127, -1, 0, 1);
+        nack_copies("copy 129 behind", -1, 0, t0 + 1, 207, 0);
+        nack_copies("next number after the wrap", t0 + 3, 207 + 128, -1, 0, 1);
+        release_acks();
+        drain(10000);
       end
 
       // Idle client beats longer than the buffer with nothing outstanding (M7)
