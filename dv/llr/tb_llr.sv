@@ -473,6 +473,7 @@ module tb_llr;
   int n_redirects = 0;
   int cov[string];
   int n_nack_acted = 0;
+  int take_cycles[$];
   int n_timeouts_model = 0;
   int n_tx_taken = 0;
   int n_tx_starts = 0;
@@ -789,6 +790,8 @@ module tb_llr;
                              m[23:16], txm.acked & LM_SEQ_MASK, sess_ids.size() & LM_SEQ_MASK, txm.last_event, t >= 0);
     if (t < 0) return;
     n_nack_acted++;
+    take_cycles.push_back(cyc);
+    if (take_cycles.size() > 4) void'(take_cycles.pop_front());
     redirect_add(t, 1, REDIRECT_LIMIT);
   endfunction
 
@@ -1860,6 +1863,11 @@ module tb_llr;
 
   function automatic void model_reset();
     tx_drop();
+
+    // The unit registers a NACK before it takes it, so a core reset within a cycle of a NACK the
+    // model took stops the unit from taking it
+    foreach (take_cycles[i]) if (cyc - take_cycles[i] <= 1) n_nack_acted--;
+    take_cycles.delete();
     out_open = 0;
     dut_init_epoch = -1;
     init_epoch_prev = -1;

@@ -33,7 +33,9 @@ module bd_llr_txq #(
   output wire [WIDTH-1:0] head_entry;
   output reg [BD_LLR_QCNT_W-1:0] count;
 
-  reg [WIDTH-1:0] entry[0:BD_LLR_QUEUE_DEPTH-1];
+  // Hold each entry in its own register, because an array this wide is inferred as a memory
+  // that the flow refuses and no platform macro has the ports of a shift queue
+  wire [WIDTH-1:0] entry[0:BD_LLR_QUEUE_DEPTH-1];
 
   // Shift out the taken head
   wire [BD_LLR_QCNT_W-1:0] kept = count - {{(BD_LLR_QCNT_W - 1) {1'b0}}, pop};
@@ -72,11 +74,13 @@ module bd_llr_txq #(
   generate
     for (i = 0; i < BD_LLR_QUEUE_DEPTH; i = i + 1) begin : g_entry
       localparam [BD_LLR_QCNT_W:0] INDEX = i;
+      reg [WIDTH-1:0] value;
       always @(posedge clk) begin
-        if (INDEX < kept_wide) entry[i] <= shifted[i];
-        else if (INDEX == kept_wide) entry[i] <= first_in;
-        else if ((INDEX == kept_wide + 1'b1) && second_push) entry[i] <= live_entry;
+        if (INDEX < kept_wide) value <= shifted[i];
+        else if (INDEX == kept_wide) value <= first_in;
+        else if ((INDEX == kept_wide + 1'b1) && second_push) value <= live_entry;
       end
+      assign entry[i] = value;
     end
   endgenerate
 
