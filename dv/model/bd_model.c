@@ -1,6 +1,7 @@
 // Port transaction-level model
 
 #include <stdint.h>
+#include <stdarg.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -66,6 +67,7 @@ struct line_frame {
     int cls;
     int end;
     int damaged;
+    int damage_bytes;
     unsigned char *rx_bytes;
     int first_cw;
     int64_t first_call;
@@ -158,6 +160,7 @@ struct link {
     int frame_len;
     int frame_cls;
     int frame_damaged;
+    int frame_damage_bytes;
     int rx_early;
     int frame_first_cw;
     int64_t frame_cut_cw;
@@ -341,6 +344,23 @@ static void report(struct link *lk, int dir, const char *what)
 {
     if (lk->reports++ < MAX_REPORTS)
         printf("model dir %d: %s\n", dir, what);
+}
+
+// Retry trace of one data direction, in core cycles of port A (BD_RETRY_TRACE=0 or 1)
+static int trace_dir = -2;
+
+static void trace(int dir, int64_t fs, const char *format, ...)
+{
+    if (trace_dir == -2)
+        trace_dir = getenv("BD_RETRY_TRACE") ? atoi(getenv("BD_RETRY_TRACE")) : -1;
+    if (dir != trace_dir || links[0].tx_period <= 0)
+        return;
+    va_list args;
+    va_start(args, format);
+    printf("trace %d @%lld: ", dir, (long long)(fs / links[0].tx_period));
+    vprintf(format, args);
+    printf("\n");
+    va_end(args);
 }
 
 static void reset_link(struct link *lk)
@@ -790,6 +810,7 @@ static void finish_frame(struct link *lk, int dir, int end)
     lf->cls = lk->frame_cls;
     lf->end = end;
     lf->damaged = lk->frame_damaged;
+    lf->damage_bytes = lk->frame_damage_bytes;
     lf->garbled = lk->frame_garbled || lk->garble || end == END_CUT;
     lf->first_cw = lk->frame_first_cw;
     lf->cut_cw = lk->frame_cut_cw;
@@ -814,6 +835,8 @@ static void finish_frame(struct link *lk, int dir, int end)
             lk->rx_known = 0;
         lk->line_aborts += end == END_ABORT;
         lk->line_replays_damaged += !lf->fresh && lf->damaged;
+        trace(dir, lf->start_fs, "line frame %d seq %d ends %d, %d bytes, status %d, damaged %d garbled %d, E now %d",
+              lk->nframes, lf->seq, end, lf->len, status, lf->damaged, lf->garbled, lk->rx_expected);
     }
     lk->empty_frames += lf->len == 0 && !lf->damaged && !lf->garbled;
     // Deficit idle count of the line format specification, and the IDLE words it asks for after this frame
@@ -972,6 +995,8 @@ static void nack_word(struct link *data, struct link *rev, struct codeword *cw, 
             n->clean_fs = arrived;
         return;
     }
+    trace(rev == &links[0] ? 1 : 0, arrived, "NACK event %d seq %d at sender lanes, copy %s", event, seq,
+          clean ? "clean" : "hit");
     data->nack_any = 1;
     data->nack_last = event;
     struct nack_event *n = &data->nacks[data->nack_count % NACK_EVENTS];
@@ -1024,6 +1049,8 @@ static void handle_msg(struct link *lk, int dir, struct codeword *cw, uint64_t w
             break;
         }
         int cls = (int)((word >> 24) & 7);
+        if (data->ack_line != (int)((word >> 12) & 0xFFF))
+            trace(1 - dir, word_arrival_fs(lk, cw, bit), "ACK %d", (int)((word >> 12) & 0xFFF));
         data->ack_line = (int)((word >> 12) & 0xFFF);
         data->ack_seen++;
         data->credit_line[cls] = (int)((word >> 27) & 0xFFFF);
@@ -1116,6 +1143,8 @@ static void start_retry(struct link *lk, int dir, struct codeword *cw)
             int64_t from = n->clean_fs >= 0 ? n->clean_fs : n->first_fs;
             int lat = cycles_up(lk->frame_start_fs - from, lk->tx_period);
             int lat_first = cycles_up(lk->frame_start_fs - n->first_fs, lk->tx_period);
+            trace(dir, lk->frame_start_fs, "replay START seq %d answers NACK event %d after %d cycles", seq, n->event,
+                  lat);
             if (lat > lk->replay_lat_max)
                 lk->replay_lat_max = lat;
             if (lat_first > lk->replay_lat_first_max)
@@ -1127,6 +1156,8 @@ static void start_retry(struct link *lk, int dir, struct codeword *cw)
     // Receiver decision against its expected number
     if (cw->uncorrectable || !lk->rx_known) {
         lk->frame_action = ACT_UNKNOWN;
+        trace(dir, lk->frame_start_fs, "line frame %d START seq %d replay %d client %lld cw %lld unknown (E %d)",
+              lk->nframes, seq, lk->frame_replay, (long long)lk->frame_client, (long long)cw->index, lk->rx_expected);
         return;
     }
     int d = (seq - lk->rx_expected + SEQ_MOD) % SEQ_MOD;
@@ -1139,6 +1170,10 @@ static void start_retry(struct link *lk, int dir, struct codeword *cw)
         lk->frame_action = ACT_DUP;
         lk->line_dup++;
     }
+    trace(dir, lk->frame_start_fs, "line frame %d START seq %d replay %d client %lld cw %lld %s (E %d)", lk->nframes,
+          seq, lk->frame_replay, (long long)lk->frame_client, (long long)cw->index,
+          lk->frame_action == ACT_ACCEPT ? "accept" : lk->frame_action == ACT_FUTURE ? "future" : "dup",
+          lk->rx_expected);
 }
 
 // Exact MAC rate between marker codewords: count whole frames from the first START after one marker to the first
@@ -1201,6 +1236,7 @@ void bd_model_rx_reset(int dir)
 void bd_model_uncorr(int dir, long long now)
 {
     struct link *lk = &links[dir];
+    trace(dir, now, "uncorrectable flag at receiver");
     lk->pulses[lk->pulse_tail % PULSES] = now;
     lk->pulse_tail++;
     lk->pulse_total++;
@@ -1214,8 +1250,10 @@ static void parse_word(struct link *lk, int dir, struct codeword *cw, const uint
     uint64_t word;
     lk->line_words++;
     if (lk->in_frame && cw->uncorrectable) {
-        if (!lk->frame_damaged)
+        if (!lk->frame_damaged) {
             lk->frame_cut_cw = cw->index;
+            lk->frame_damage_bytes = lk->frame_len;
+        }
         lk->frame_damaged = 1;
     }
     if (!ctrl) {
@@ -1266,6 +1304,7 @@ static void parse_word(struct link *lk, int dir, struct codeword *cw, const uint
         lk->frame_len = 0;
         lk->frame_cls = (int)((word >> 20) & 7);
         lk->frame_damaged = cw->uncorrectable;
+        lk->frame_damage_bytes = 0;
         lk->frame_cut_cw = -1;
         lk->frame_flipped = 0;
         lk->frame_garbled = lk->garble_next;
@@ -1466,6 +1505,9 @@ static void complete_codeword(struct link *lk, int dir, int64_t k)
                 lk->lane_sym[s % LANES]++;
     }
     cw->errors = cw->uncorrectable ? 16 : corrupt;
+    if (cw->uncorrectable)
+        trace(dir, lk->call_time[((lk->base + CW_LANE_BITS * k) / LANE_W) % HIST], "codeword %lld uncorrectable",
+              (long long)k);
 
     // Last bit at the partner lanes, after the channel delay
     int64_t call = (lk->base + CW_LANE_BITS * k + CW_LANE_BITS - 1) / LANE_W;
@@ -1907,6 +1949,14 @@ static void check_rx_retry(struct link *lk, int dir, int status)
             lk->rx_ptr++;
             continue;
         }
+
+        // The receiver never sees a START in an uncorrectable codeword, and a frame poisoned before its first
+        // byte ends empty, which is not delivered
+        if (lf->damaged && lf->damage_bytes == 0 && !lf->garbled) {
+            lk->rx_ptr++;
+            lk->rx_lost++;
+            continue;
+        }
         const unsigned char *bytes = lf->rx_bytes ? lf->rx_bytes : lf->bytes;
         int want = expected_status(bytes, lf->len, lf->end);
         int same = lf->len == len && !memcmp(bytes, lk->rx_buf, (size_t)len) && lf->cls == lk->rx_cls;
@@ -2068,10 +2118,15 @@ void bd_model_rx_seg(int dir, int sop, int eop, int status, int cls, int nbytes,
         if (status == ST_OK)
             write_pcap(lk, lk->rx_buf, lk->rx_len, now);
         count_frame(lk->rx_stat, status, lk->rx_len);
-        if (lk->retry)
+        if (lk->retry) {
+            int before = lk->rx_ptr;
             check_rx_retry(lk, dir, status);
-        else
+            struct line_frame *lf = &lk->frames[(lk->rx_ptr > 0 ? lk->rx_ptr - 1 : 0) % MAX_FRAMES];
+            trace(dir, now, "RX %d bytes status %d class %d, line frames %d to %d, last seq %d client %lld", lk->rx_len,
+                  status, cls, before, lk->rx_ptr - 1, lf->seq, (long long)lf->client);
+        } else {
             check_rx_frame(lk, dir, status, retry);
+        }
         lk->rx_stamp_valid = 0;
     }
 }
