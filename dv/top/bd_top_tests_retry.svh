@@ -331,7 +331,11 @@
       driver_a.frames[i].tag = i;
     end
     driver_a.idle_percent = 20;
-    bd_model_damage(0, DMG_RANDOM, 16, 24, 23, 0);
+
+    // Lose one codeword in 47 (256 cycles). From a lost codeword to the replayed START on the lanes can take
+    // 126 cycles within the NACK and replay limits, and a 9,216-byte frame needs 73 more, so with a loss every
+    // 125 cycles each replay of a long frame is hit again and the link makes no progress.
+    bd_model_damage(0, DMG_RANDOM, 16, 24, 47, 0);
     run_traffic(80000);
     no_damage();
     settle(3 * RETRY_TIMEOUT);
