@@ -502,15 +502,16 @@ Sizes and results
        comparison allows), one class of 2 units, counts mod 4, loss-event
        numbers mod 8, one sender word and two return words in flight, one
        early copy, at most two faults (losses, damage, drops, resets) a run
-     - No error. 827,509 states, 2,976,302 rules fired, 32 s.
+     - No error. 827,509 states, 2,976,302 rules fired, 40 s.
    * - retry_pipeline
      - Sequence numbers mod 6 with wrap, window 3, replay buffer of 3 beats,
        2 segments a beat, frames of 1 or 2 segments
-     - No error. 484,287 states, 7,875,075 rules fired, 83 s.
+     - No error. 484,287 states, 7,875,075 rules fired, 217 s.
 
-The times are rumur's own, from one ``make model`` run on a shared machine, and
-were up to three times longer under heavier load. The state counts do not
-depend on the machine.
+The times are rumur's own, from one ``make model`` run on a machine whose eight
+cores carried a load of about 20. The pipeline model took 83 s on a lighter load
+before its NACK copies were added, with the same state count, so its time
+depends mostly on the load. The state counts do not depend on the machine.
 
 What the models leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
