@@ -509,9 +509,8 @@ Sizes and results
      - No error. 484,287 states, 7,875,075 rules fired, 217 s.
 
 The times are rumur's own, from one ``make model`` run on a machine whose eight
-cores carried a load of about 20. The pipeline model took 83 s on a lighter load
-before its NACK copies were added, with the same state count, so its time
-depends mostly on the load. The state counts do not depend on the machine.
+cores carried a load of about 20, and they are shorter on a quiet machine. The
+state counts do not depend on the machine.
 
 What the models leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
