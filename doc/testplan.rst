@@ -149,16 +149,25 @@ Reedsolo check
 --------------
 
 The observer is bound into every ``bd_fcor``. It collects the received symbols
-of each codeword from the codeword buffer output (``bd_fsyn_dly_*``), or in
-bypass from the raw tap that feeds the decoder (``bd_fsyn_raw_*``), and the
-decoded beats and poison flag (``bd_fcor_beat*``), or the bypass verdict
-(``bd_fcor_byp_*``). It pairs them in codeword order and queues them to a sender
-thread. When the two streams slip, the observer realigns: on the marker flag,
-and on content when a pair differs in more than 100 of its 514 message symbols,
-which no decoder can do. A bypass verdict that arrives before the first beat of
-any collected codeword belongs to an earlier codeword and is dropped. Pairing
-starts again 200 cycles after a bypass switch and after a test breaks a line on
-purpose. The suite fails when more than one codeword in twenty is realigned. The simulation never waits. The server decodes each codeword with
+of each codeword from the codeword buffer output (``bd_fsyn_dly_*``) and from
+the raw tap that feeds the decoder (``bd_fsyn_raw_*``), and the decoded beats
+with their poison and bypass flags (``bd_fcor_beat*``) and the bypass verdict
+(``bd_fcor_byp_*``). Every codeword is numbered in its own stream by its place
+after the last marker codeword. A decoded codeword is paired with the latest
+received codeword of its mode (the buffer output with the FEC, the raw tap in
+bypass) that has the same place and started no later than the decoded one.
+Because a decoded codeword trails its received copy by less than one marker
+period, no other codeword fits the rule, even when the line repeats itself every
+marker period, as a stream of fault words does after a reset of the partner. A
+decoded codeword without a partner, and a received codeword that the decoder
+skipped in the same mode, count as realigned. A bypass verdict belongs to the
+latest bypass codeword whose first beat has been seen. Pairing needs no pause
+at a bypass switch. It starts again 200 cycles after a test breaks a line on
+purpose, and after a reset of the decoder at the first marker codeword.
+The observer also prints the longest time from a received codeword's start to
+its decoded first beat, for each tap. The suite fails when more than one codeword
+in twenty is realigned. The simulation never waits. The server decodes each
+codeword with
 ``RSCodec(nsym=30, nsize=544, c_exp=10, prim=0x46F, generator=2, fcr=1)`` in a
 pool of worker processes and reports a mismatch when a correctable codeword is
 poisoned or corrected wrongly, or an uncorrectable one is not poisoned. In

@@ -62,6 +62,7 @@ struct codeword {
 
 struct line_frame {
     unsigned char *bytes;
+    int64_t start_symbol;
     int len;
     int cls;
     int end;
@@ -160,6 +161,7 @@ struct link {
     int frame_damaged;
     int rx_early;
     int frame_first_cw;
+    int64_t frame_start_symbol;
     int64_t frame_cut_cw;
     int64_t frame_first_call;
     struct line_frame *frames;
@@ -308,6 +310,33 @@ struct link {
     int64_t rate_owed_start;
     int64_t rate_owed_end;
     int64_t rewinds;
+
+    // Words inside frames that came from SLOT beats, over the run and inside the rate window
+    int64_t slot_words;
+    int64_t slot_msgs;
+    int64_t slot_beats;
+    int64_t slot_off_word1;
+    int64_t slot_last_beat;
+    int64_t rate_slot_words;
+    int64_t rate_slot_msgs;
+    int64_t rate_slot_beats;
+    int64_t rate_slot_last_beat;
+    int64_t rate_slot_off_word1;
+    int64_t rate_gap_extra;
+
+    // Latency step of the last bypass switch, by codeword, and the marker codewords sent since
+    int step_armed;
+    int step_old_bypass;
+    int64_t step_old_last;
+    int64_t step_new_first;
+    int step_old_max;
+    int step_new_max;
+    int64_t step_marker_found;
+    int64_t lost_start_symbol;
+    int64_t marker_ring[64];
+
+    // Delivered frames by status
+    int64_t rx_status_count[8];
     int last_start_seq;
     int64_t msg_sent;
     int64_t nack_msgs;
@@ -377,6 +406,8 @@ static void reset_link(struct link *lk)
         lk->found[l] = -1;
     for (int b = 0; b < 3; b++)
         lk->lat_bucket[b].min = 1 << 30;
+    lk->slot_last_beat = -1;
+    lk->rate_slot_last_beat = -1;
 }
 
 void bd_model_init(int seed)
@@ -423,9 +454,35 @@ void bd_model_stuck(int dir, int codewords)
     links[dir].stuck_left = codewords;
 }
 
+// A bypass change also starts watching for its latency step
 void bd_model_bypass(int dir, int on)
 {
-    links[dir].bypass = on;
+    struct link *lk = &links[dir];
+    if (on != lk->bypass) {
+        lk->step_armed = 1;
+        lk->step_old_bypass = lk->bypass;
+        lk->step_old_last = -1;
+        lk->step_new_first = -1;
+        lk->step_old_max = -1;
+        lk->step_new_max = -1;
+        lk->step_marker_found = -1;
+    }
+    lk->bypass = on;
+}
+
+// Codeword index of the first marker codeword after the last old-mode sample, if it is no later than the first
+// new-mode sample, else -1. The ring holds the last 64 marker codewords, far more than the samples trail them.
+static int64_t step_marker(struct link *lk)
+{
+    int64_t found = -1;
+    if (lk->step_old_last < 0 || lk->step_new_first < 0 || lk->step_old_last >= lk->step_new_first)
+        return -1;
+    for (int64_t i = lk->markers_seen > 64 ? lk->markers_seen - 64 : 0; i < lk->markers_seen; i++) {
+        int64_t k = lk->marker_ring[i % 64];
+        if (k > lk->step_old_last && (found < 0 || k < found))
+            found = k;
+    }
+    return found >= 0 && found <= lk->step_new_first ? found : -1;
 }
 
 // Frames on the line or in flight while garbling is on may be lost or end with any bad status
@@ -792,6 +849,7 @@ static void finish_frame(struct link *lk, int dir, int end)
     lf->damaged = lk->frame_damaged;
     lf->garbled = lk->frame_garbled || lk->garble || end == END_CUT;
     lf->first_cw = lk->frame_first_cw;
+    lf->start_symbol = lk->frame_start_symbol;
     lf->cut_cw = lk->frame_cut_cw;
     lf->first_call = lk->frame_first_call;
     lf->header_call = lk->frame_header_call;
@@ -923,7 +981,7 @@ static void count_frame(int64_t *bank, int status, int len)
     bank[2] += status == ST_LENGTH;
     bank[3] += status == ST_POISON;
     bank[11] += status == ST_ERROR;
-    if (len >= 64)
+    if (len >= 64 && len <= FRAME_MAX)
         bank[size_bin(len)]++;
 }
 
@@ -1206,6 +1264,29 @@ void bd_model_uncorr(int dir, long long now)
     lk->pulse_total++;
 }
 
+// Inside a frame an IDLE or MSG word at word 1 of a block stands in a SLOT, and one elsewhere is counted apart.
+// Beats are counted once each.
+static void count_slot(struct link *lk, struct codeword *cw, int msg, int bit, int block_bit)
+{
+    int64_t beat = 5 * cw->index + block_bit / 1028;
+    int in_window = lk->rate_state == 3 || lk->rate_state == 4;
+    int off_word1 = (bit - block_bit - 1) / 64 != 1;
+    lk->slot_words++;
+    lk->slot_msgs += msg;
+    lk->slot_off_word1 += off_word1;
+    if (beat != lk->slot_last_beat)
+        lk->slot_beats++;
+    lk->slot_last_beat = beat;
+    if (!in_window)
+        return;
+    lk->rate_slot_words++;
+    lk->rate_slot_msgs += msg;
+    lk->rate_slot_off_word1 += off_word1;
+    if (beat != lk->rate_slot_last_beat)
+        lk->rate_slot_beats++;
+    lk->rate_slot_last_beat = beat;
+}
+
 // Walk one word of the line stream
 static void parse_word(struct link *lk, int dir, struct codeword *cw, const uint16_t *msg, int ctrl, int first_ctrl,
                        int bit, int block_bit)
@@ -1239,6 +1320,8 @@ static void parse_word(struct link *lk, int dir, struct codeword *cw, const uint
 
     if ((type == T_IDLE || type == T_MSG) && !lk->in_frame)
         lk->gap_idles++;
+    if ((type == T_IDLE || type == T_MSG) && lk->in_frame)
+        count_slot(lk, cw, type == T_MSG, bit, block_bit);
     switch (type) {
     case T_IDLE:
     case T_ERROR:
@@ -1271,6 +1354,7 @@ static void parse_word(struct link *lk, int dir, struct codeword *cw, const uint
         lk->frame_garbled = lk->garble_next;
         lk->garble_next = 0;
         lk->frame_first_cw = (int)cw->index;
+        lk->frame_start_symbol = (int64_t)BD_RS_N * cw->index + bit / 10;
         lk->frame_first_call = -1;
         lk->frame_header_call = bit_position(lk, cw->index, block_bit - block_bit % 10);
         lk->frame_seq = (int)((word >> 8) & 0xFFF);
@@ -1278,9 +1362,11 @@ static void parse_word(struct link *lk, int dir, struct codeword *cw, const uint
         lk->frame_start_fs = word_fs(lk, cw, bit);
         start_retry(lk, dir, cw);
 
-        // IDLE words missing from the gap paid marker debt
+        // IDLE words missing from the gap paid marker debt, and extra ones cost rate
         if (lk->gap_expected > lk->gap_idles)
             lk->owed -= lk->gap_expected - lk->gap_idles;
+        if (lk->gap_expected >= 0 && lk->gap_idles > lk->gap_expected && (lk->rate_state == 3 || lk->rate_state == 4))
+            lk->rate_gap_extra += lk->gap_idles - lk->gap_expected;
         lk->gap_expected = -1;
         rate_start(lk);
         break;
@@ -1352,6 +1438,7 @@ static void parse_codeword(struct link *lk, int dir, struct codeword *cw, uint16
         lk->scr_valid = 1;
         lk->line_words += 16;
         lk->owed += 16;
+        lk->marker_ring[lk->markers_seen % 64] = cw->index;
         lk->markers_seen++;
         rate_marker(lk);
     }
@@ -1678,6 +1765,27 @@ static void add_sample(struct link *lk, int64_t k, int position, int flag_a, int
     int lat = (int)((t - cw->lane_time + lk->rx_period - 1) / lk->rx_period);
     int bucket = cw->uncorrectable ? 2 : cw->errors ? 1 : 0;
     add_latency(&lk->lat_bucket[bucket], lat, cw->errors);
+
+    // The FEC path alone holds a codeword for longer than the bypass limit of 24 cycles, so the latency tells the
+    // mode that delivered the codeword. Only frame ends are taken, because any other byte can wait for the next
+    // word of its frame across the gap of a switch.
+    if (lk->step_armed && (position == BD_RS_K || flag_b)) {
+        int64_t old_last = lk->step_old_last;
+        int64_t new_first = lk->step_new_first;
+        if ((lat <= 24) == lk->step_old_bypass) {
+            if (k > lk->step_old_last)
+                lk->step_old_last = k;
+            if (lat > lk->step_old_max)
+                lk->step_old_max = lat;
+        } else {
+            if (lk->step_new_first < 0 || k < lk->step_new_first)
+                lk->step_new_first = k;
+            if (lat > lk->step_new_max)
+                lk->step_new_max = lat;
+        }
+        if (lk->step_old_last != old_last || lk->step_new_first != new_first)
+            lk->step_marker_found = step_marker(lk);
+    }
     if (lat > lk->lat_max)
         lk->lat_max = lat;
     if (busy)
@@ -1799,6 +1907,7 @@ static void check_rx_frame(struct link *lk, int dir, int status, int retry)
             }
 
             // A damaged frame may be lost whole
+            lk->lost_start_symbol = lf->start_symbol;
             lk->rx_ptr++;
             lk->rx_lost++;
             continue;
@@ -2068,6 +2177,7 @@ void bd_model_rx_seg(int dir, int sop, int eop, int status, int cls, int nbytes,
         if (status == ST_OK)
             write_pcap(lk, lk->rx_buf, lk->rx_len, now);
         count_frame(lk->rx_stat, status, lk->rx_len);
+        lk->rx_status_count[status & 7]++;
         if (lk->retry)
             check_rx_retry(lk, dir, status);
         else
@@ -2203,6 +2313,21 @@ long long bd_model_stat(int dir, int which)
     case 94: return lk->init_words;
     case 95: return lk->rate_owed_start - lk->rate_owed_end;
     case 96: return lk->owed;
+    case 160: return lk->slot_words;
+    case 161: return lk->slot_msgs;
+    case 162: return lk->slot_beats;
+    case 163: return lk->slot_off_word1;
+    case 164: return lk->rate_slot_words;
+    case 165: return lk->rate_slot_msgs;
+    case 166: return lk->rate_slot_beats;
+    case 167: return lk->rate_gap_extra;
+    case 168: return lk->rate_slot_off_word1;
+    case 170: return lk->step_old_last;
+    case 171: return lk->step_new_first;
+    case 172: return lk->step_marker_found;
+    case 173: return lk->step_old_max;
+    case 174: return lk->step_new_max;
+    case 175: return lk->lost_start_symbol;
     default:
         if (which >= 100 && which < 100 + STAT_BINS)
             return lk->tx_stat[which - 100];
@@ -2210,6 +2335,8 @@ long long bd_model_stat(int dir, int which)
             return lk->rx_stat[which - 120];
         if (which >= 140 && which < 140 + CLASSES)
             return lk->credit_valid[which - 140] ? lk->credit_line[which - 140] : -1;
+        if (which >= 180 && which < 188)
+            return lk->rx_status_count[which - 180];
         if (which >= 150 && which < 150 + CLASSES)
             return lk->credit_updates[which - 150];
         if (which >= 20 && which < 28)

@@ -22,6 +22,7 @@ bind bd_fcor bd_top_observer #(
     .bd_fcor_beat_poison(bd_fcor_beat_poison),
     .bd_fcor_beat_first(bd_fcor_beat_first),
     .bd_fcor_beat_reseed(bd_fcor_beat_reseed),
+    .bd_fcor_beat_byp(bd_fcor_beat_byp),
     .bd_fcor_byp_valid(bd_fcor_byp_valid),
     .bd_fcor_byp_bad(bd_fcor_byp_bad)
 );

@@ -51,6 +51,15 @@
   localparam int STAT_RX_BANK = 120;
   localparam int STAT_CREDIT_LINE = 140;
   localparam int STAT_CREDIT_UPDATES = 150;
+  localparam int STAT_SLOT_WORDS = 160;
+  localparam int STAT_SLOT_MSGS = 161;
+  localparam int STAT_SLOT_BEATS = 162;
+  localparam int STAT_SLOT_OFF_WORD1 = 163;
+  localparam int STAT_RATE_SLOT_WORDS = 164;
+  localparam int STAT_RATE_SLOT_MSGS = 165;
+  localparam int STAT_RATE_SLOT_BEATS = 166;
+  localparam int STAT_RATE_GAP_EXTRA = 167;
+  localparam int STAT_RATE_SLOT_OFF_WORD1 = 168;
 
   localparam int DMG_MSG_WORD = 6;
 
@@ -194,7 +203,8 @@
           tx_old = 0;
           continue;
         end
-        for (int c = 0; c < 8; c++) if (!tx_vif.tx_credit_ok[c]) gated_cycles[c]++;
+        // Every class is closed from reset until its first count of the session, so gating counts from then on
+        if (checking) for (int c = 0; c < 8; c++) if (!tx_vif.tx_credit_ok[c]) gated_cycles[c]++;
         if (!(tx_vif.tx_valid && tx_vif.tx_ready)) continue;
         for (int s = 0; s < 8; s++) begin
           if (tx_vif.tx_sop[s]) begin

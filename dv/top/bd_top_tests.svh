@@ -501,12 +501,22 @@
   // N = 4 to 2^max_period (8 unless given; periods 9 to 13 take 17,000 to 270,000 cycles each). From
   // the second period on, the period changes through a reset of both ports, and B's first register
   // access after that reset writes the bypass on.
+  localparam int STAT_STEP_OLD_LAST = 170;
+  localparam int STAT_STEP_NEW_FIRST = 171;
+  localparam int STAT_STEP_MARKER = 172;
+  localparam int STAT_STEP_OLD_MAX = 173;
+  localparam int STAT_STEP_NEW_MAX = 174;
+  localparam int STAT_LOST_START = 175;
+  localparam int STAT_RX_STATUS = 180;
+
   task automatic test_bypass_switch();
     bit up;
     int took;
     int max_log2;
     int switches = 0;
-    longint bad0, lost0;
+    longint status0[6];
+    longint lost0;
+    longint lost_all = 0;
     if (!$value$plusargs("max_period=%d", max_log2)) max_log2 = 8;
     start_short(up);
     if (!up) return;
@@ -531,6 +541,7 @@
         b_rx_n = 1'b1;
         repeat (2) @(posedge regs_b.apb.vif.clk);
         regs_b.apb.write(BD_REG_CTRL, BD_REG_CTRL_RESET | (32'd1 << BD_CTRL_BYPASS_LSB));
+        bd_model_bypass(0, 1);
         regs_b.lane_cfg(p, 2);
         regs_a.lane_cfg(p, 2);
         wait_link(20 * period_cycles + 20000, up, took);
@@ -541,29 +552,56 @@
         garble(1, 0);
       end
 
-      // Switch both ways, each with a jumbo frame in flight when the next marker codeword starts
+      // Switch both ways, each with a jumbo frame in flight when the next marker codeword starts. The model lets
+      // the frames around the switch end badly or go missing, and the counts below hold them to what is specified.
+      // The observer keeps pairing through the switch.
       for (int step = 0; step < 2; step++) begin
         bit on = p == 2 ? step == 0 : step == 1;
-        bad0 = bd_model_stat(0, STAT_RX_BAD_STATUS);
+        int poisoned;
+        int other_bad = 0;
+        int lost;
+        for (int st = 0; st < 6; st++) status0[st] = bd_model_stat(0, STAT_RX_STATUS + st);
         lost0 = bd_model_stat(0, STAT_RX_LOST);
         load(driver_a, "jumbo.pcap", (period_cycles + 700) / 600 + 1);
         cycles_a(300);
-        garble(0, 1);
+        bd_model_garble(0, 1);
         regs_b.ctrl_bit(BD_CTRL_BYPASS_LSB, on);
+        bd_model_bypass(0, on);
         cycles_a(period_cycles + 150);
-        garble(0, 0);
+        bd_model_garble(0, 0);
         run_traffic(200000);
         switches++;
-        $display("[%0d] N = %0d, bypass %s: %0d frames poisoned, %0d lost", cycle, 1 << p, on ? "on" : "off",
-                 bd_model_stat(0, STAT_RX_BAD_STATUS) - bad0, bd_model_stat(0, STAT_RX_LOST) - lost0);
+        poisoned = int'(bd_model_stat(0, STAT_RX_STATUS + int'(BD_ST_POISON)) - status0[BD_ST_POISON]);
+        for (int st = 1; st < 6; st++)
+          if (st != int'(BD_ST_POISON)) other_bad += int'(bd_model_stat(0, STAT_RX_STATUS + st) - status0[st]);
+        lost = int'(bd_model_stat(0, STAT_RX_LOST) - lost0);
+        lost_all += lost;
+        $display("[%0d] N = %0d, bypass %s: %0d frames poisoned, %0d with another bad status, %0d lost", cycle,
+                 1 << p, on ? "on" : "off", poisoned, other_bad, lost);
+        check(poisoned == (on ? 1 : 0) && other_bad == 0,
+              $sformatf("N = %0d, bypass %s: %s", 1 << p, on ? "on" : "off",
+                        on ? "exactly the frame in progress ends poisoned" : "no frame ends badly over the gap"));
+        check(lost == 0, $sformatf("N = %0d, bypass %s: no frame lost", 1 << p, on ? "on" : "off"));
+
+        // Say where the START of a lost frame stood, in lines of 100 symbols before the marker codeword of the step
+        if (lost > 0 && bd_model_stat(0, STAT_STEP_MARKER) >= 0)
+          $display("[%0d] N = %0d, bypass %s: the last lost frame started %0d symbols (%0d lines) before marker codeword %0d",
+                   cycle, 1 << p, on ? "on" : "off",
+                   544 * bd_model_stat(0, STAT_STEP_MARKER) - bd_model_stat(0, STAT_LOST_START),
+                   (544 * bd_model_stat(0, STAT_STEP_MARKER) - bd_model_stat(0, STAT_LOST_START)) / 100,
+                   bd_model_stat(0, STAT_STEP_MARKER));
+        $display("[%0d] N = %0d, bypass %s: last %s frame end in codeword %0d (latency up to %0d), first %s frame end in codeword %0d (latency up to %0d)",
+                 cycle, 1 << p, on ? "on" : "off", on ? "FEC" : "bypass", bd_model_stat(0, STAT_STEP_OLD_LAST),
+                 bd_model_stat(0, STAT_STEP_OLD_MAX), on ? "bypass" : "FEC", bd_model_stat(0, STAT_STEP_NEW_FIRST),
+                 bd_model_stat(0, STAT_STEP_NEW_MAX));
+        check(bd_model_stat(0, STAT_STEP_MARKER) >= 0,
+              $sformatf("N = %0d, bypass %s: latency steps once, at marker codeword %0d", 1 << p, on ? "on" : "off",
+                        bd_model_stat(0, STAT_STEP_MARKER)));
       end
     end
     finish_both(1, 0);
-    bad0 = bd_model_stat(0, STAT_RX_BAD_STATUS);
-    $display("[%0d] bypass switched %0d times: %0d frames with poisoned status, %0d lost", cycle, switches, bad0,
-             bd_model_stat(0, STAT_RX_LOST));
-    check(bad0 >= 1 && bad0 <= switches, "at most the frame in progress ends poisoned at each switch");
-    check(bd_model_stat(0, STAT_RX_LOST) == 0, "no frame lost over the switches");
+    $display("[%0d] bypass switched %0d times, %0d frames lost at the switches", cycle, switches, lost_all);
+    check(lost_all == 0, "no frame lost over the switches");
   endtask
 
   // DR-11: 15 errors in every codeword, markers included

@@ -178,10 +178,28 @@
                                                   name, credit.invariant_errors));
   endtask
 
-  // Exact MAC rate of both TX lines over whole marker periods
+  // Words of one TX line that took the place of frame or gap words, read off the line. Inside a frame a MSG or IDLE
+  // word stands in a SLOT when it is word 1 of a block, and each such word, any other IDLE inside a frame and each
+  // IDLE above the deficit idle count in a gap cost 8 bytes of the rate window.
+  task automatic report_slots(input int dir, input string what);
+    longint words = bd_model_stat(dir, STAT_RATE_WORDS) + bd_model_stat(dir, STAT_RATE_DEBT);
+    longint bytes = bd_model_stat(dir, STAT_RATE_BYTES) + bd_model_stat(dir, STAT_RATE_DIC);
+    longint framed = bd_model_stat(dir, STAT_RATE_SLOT_WORDS);
+    longint extra = bd_model_stat(dir, STAT_RATE_GAP_EXTRA);
+    $display("[%0d] %s: over the run, %0d beats inside frames hold %0d MSG or IDLE words (%0d messages, %0d not at word 1 of a block)",
+             cycle, what, bd_model_stat(dir, STAT_SLOT_BEATS), bd_model_stat(dir, STAT_SLOT_WORDS),
+             bd_model_stat(dir, STAT_SLOT_MSGS), bd_model_stat(dir, STAT_SLOT_OFF_WORD1));
+    $display("[%0d] %s: in the rate window, %0d beats inside frames hold %0d MSG or IDLE words (%0d messages, %0d not at word 1 of a block), and gaps hold %0d IDLE words above the deficit idle count, together %0d of the %0d bytes short of the line",
+             cycle, what, bd_model_stat(dir, STAT_RATE_SLOT_BEATS), framed, bd_model_stat(dir, STAT_RATE_SLOT_MSGS),
+             bd_model_stat(dir, STAT_RATE_SLOT_OFF_WORD1), extra, 8 * (framed + extra), 8 * words - bytes);
+  endtask
+
+  // Exact MAC rate of both TX lines over whole marker periods, and the words that SLOT beats took
   task automatic measure_rate(input int period_log2, input int window);
     rate_arm(period_log2, window);
     rate_wait_report(period_log2);
+    report_slots(0, "A TX line");
+    report_slots(1, "B TX line");
   endtask
 
   // Use case 2: single and runs of uncorrectable codewords both ways, lost ACKs, sequence wrap
@@ -430,12 +448,23 @@
     buffers[3] = 80;
     start_link(1, 1, period_log2, buffers, up);
     if (!up) return;
+
+    // Give class 3 its full buffer from B to A, so that B's in-order client never waits behind a gated class
+    regs_b.apb.write(12'(BD_REG_CBF_TX_BUF + BD_REG_CBF_TX_BUF_STRIDE * 3), 32'(512));
+    regs_a.apb.write(12'(BD_REG_CBF_RX_BUF + BD_REG_CBF_RX_BUF_STRIDE * 3), 32'(512));
+    credit_ba.tx_buf[3] = 512;
+    credit_ba.rx_buf[3] = 512;
     credit_ab.release_delay[3] = 400;
     driver = class_driver_a();
     load_classes(driver, "mixed.pcap", 12);
     load(driver_b, "mixed.pcap", 12);
     cycles_a(2000);
     measure_rate(period_log2, window);
+    begin
+      bit queued = driver_b.pending() > 0;
+      for (int c = 0; c < 8; c++) if (c != 3 && driver.queues[c].size() == 0) queued = 0;
+      check(queued, "clients still had frames of every open class queued at the end of the window");
+    end
     for (int i = 0; i < 400 && driver.class_pending() > 0; i++) cycles_a(100);
     check(driver.class_pending() == 0, $sformatf("A client sent every frame (%0d left)", driver.class_pending()));
     settle(3 * RETRY_TIMEOUT);
