@@ -477,8 +477,9 @@ module tb_fcor;
       end
     end
 
-    // One poisoned beat in place of the dropped ones at each switch
+    // One poisoned beat in place of the dropped ones at each switch into bypass
     for (int k = 0; k < sw_count; k++) begin
+      if (sw_dir[k] == 0) continue;
       t = sw_cycle[k] + 2;
       if (x_beat[t]) t++;
       expect_beat(t, '0, 1'b1, 1'b0, 1'b0, 1'b0, 12'd0, -1);

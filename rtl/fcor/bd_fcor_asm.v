@@ -289,8 +289,8 @@ module bd_fcor_asm #(
   end
 
   // Drop the marker beat, it feeds the marker verdict only
-  // A mode switch sends one poisoned stand-in beat in the first slot without a beat, so a
-  // frame cut by the switch ends poisoned.
+  // A switch into bypass sends one poisoned stand-in beat in the first slot without a beat, so
+  // the frame cut by the dropped codewords ends poisoned. The switch back drops nothing.
   assign mk_beat   = fire_s1 && marker_s1 && beat_s1 == 3'd0;
   assign data_beat = fire_s1 && !mk_beat;
 

@@ -53,7 +53,7 @@ module bd_fcor_mode (
   assign to_bypass = state == ST_NORMAL && marker_start && cfg_bypass;
   assign to_normal = state == ST_BYPASS && marker_start && !cfg_bypass;
   assign reach = state == ST_WAIT && dly_start && wait_count == {{(CNT_W - 1) {1'b0}}, 1'b1};
-  assign bd_fcor_md_switch = to_bypass || to_normal;
+  assign bd_fcor_md_switch = to_bypass;
 
   // Pick the line source for this cycle
   always @(*) begin
