@@ -43,9 +43,11 @@ plan, and the table names the test or run that covers it.
      - FEC bypass switched in traffic: beats overlap going to bypass, and a gap
        underflows the crossing going back.
      - data corruption
-     - The switch is a latency step at a marker codeword boundary; overlapping
-       beats are dropped and one poisoned beat stands in their place; the
-       crossing re-centres between frames.
+     - The switch is a latency step at a marker codeword boundary. Going into
+       bypass, the codewords in the buffer are dropped and one poisoned beat
+       stands in their place. A frame that starts in them is lost, which a step
+       at full line rate cannot avoid. Going back, nothing is dropped and the
+       crossing keeps the frame open over the gap.
      - ``test-fcor`` (switch, chain-switch); top-level ``bypass_switch`` (fails, see the known issues)
    * - DR-05
      - A core reset clears the receiver's counts while the client still holds
