@@ -330,32 +330,32 @@ Bypass switch
 
 A change of the bypass bit (CTRL.BYPASS) takes effect when the next marker
 codeword reaches the decoder input. The decoder then takes its lines from the
-other tap, so the RX latency steps by the 31 lines between the raw tap and the
-codeword buffer output. The scrambler is seeded again by the marker codeword, so
-the first beat after the switch is decoded correctly in either direction.
+other tap, and the two taps are 31 lines apart, so the RX latency steps by about
+that much. The scrambler is seeded again by the marker codeword, so the first
+beat after the switch is decoded correctly in either direction.
 
 Going into bypass, the decoder drops the codewords whose lines are still in the
-codeword buffer and sends one poisoned beat in their place. The dropped lines hold
-about 3,600 bytes of frame data, and their beats cannot be sent later because the
-decoder already sends a beat in almost every cycle at full line rate. The outcome
-depends on what the dropped lines carry:
+codeword buffer and sends one poisoned beat in their place. The dropped lines
+hold about 3,600 bytes of frame data, and their beats cannot be sent later
+because the decoder already sends a beat in almost every cycle at full line
+rate. The outcome depends on what the dropped lines carry:
 
-* The frame in progress ends poisoned at the stand-in beat. Its remaining words
-  after the switch have no START, so the MAC discards them.
+* The frame in progress ends poisoned at the stand-in beat. Any of its words
+  that follow the switch have no START, so the MAC discards them.
 * A frame whose START word lies in the dropped lines is lost, and so is a frame
   that lies wholly in them.
 * When the dropped lines hold no START word, no frame is lost.
 
-To switch without losing frames, switch while the partner does not send, or with
-retry on, which resends a lost frame as it does one lost to an uncorrectable
-codeword.
+To switch without losing frames, switch while the partner does not send, or
+with retry on, which resends a lost frame as it does one lost to an
+uncorrectable codeword.
 
 Going back to the FEC, nothing is dropped and no beat is poisoned. The decoder
 ends the codeword before the marker codeword from the raw tap and sends no beat
-until the marker codeword leaves the codeword buffer, which is a gap of 31 cycles
-inside the frame in progress. The clock crossing keeps a frame open over a gap of
-up to 47 cycles and closes it with a poisoned beat after 48, so the frame arrives
-whole.
+until the marker codeword leaves the codeword buffer, which is a gap of about 31
+cycles inside the frame in progress. The clock crossing keeps a frame open over
+a gap of up to 47 cycles and closes it with a poisoned beat after 48, so the
+frame arrives whole.
 
 A bypass bit written in the first cycle after a reset takes effect at the first
 marker codeword after lock. Nothing is dropped there, because no beat is decoded
