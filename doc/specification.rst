@@ -334,17 +334,21 @@ other tap, and the two taps are 31 lines apart, so the RX latency steps by about
 that much. The scrambler is seeded again by the marker codeword, so the first
 beat after the switch is decoded correctly in either direction.
 
-Going into bypass, the decoder drops the codewords whose lines are still in the
-codeword buffer and sends one poisoned beat in their place. The dropped lines
-hold about 3,600 bytes of frame data, and their beats cannot be sent later
-because the decoder already sends a beat in almost every cycle at full line
-rate. The outcome depends on what the dropped lines carry:
+Going into bypass, the decoder drops the beats that are still in the codeword
+buffer and sends one poisoned beat in their place. Let the marker codeword of
+the switch start at stream symbol S, which is carried in cycle L = floor(S/100).
+Every beat of an earlier codeword whose last symbol lies in cycles L-31 to L is
+dropped, so the dropped beats cover every symbol from stream symbol 100(L-31) to
+S-1 and the start of the first dropped beat. That is about 3,600 bytes of frame
+data. These beats cannot be sent later, because the decoder already sends a beat
+in almost every cycle at full line rate. The outcome depends on what the dropped
+beats carry:
 
-* The frame in progress ends poisoned at the stand-in beat. Any of its words
-  that follow the switch have no START, so the MAC discards them.
-* A frame whose START word lies in the dropped lines is lost, and so is a frame
-  that lies wholly in them.
-* When the dropped lines hold no START word, no frame is lost.
+* The frame that is open after the last beat sent before them ends poisoned at
+  the stand-in beat. Any of its words after the switch have no START, so the MAC
+  discards them. If no frame is open there, no frame is poisoned.
+* A frame whose START word lies in a dropped beat is lost.
+* Every other frame arrives as it would without the switch.
 
 To switch without losing frames, switch while the partner does not send, or
 with retry on, which resends a lost frame as it does one lost to an
