@@ -356,8 +356,8 @@ uncorrectable codeword.
 
 Going back to the FEC, nothing is dropped and no beat is poisoned. The decoder
 ends the codeword before the marker codeword from the raw tap and sends no beat
-until the marker codeword leaves the codeword buffer, which is a gap of about 31
-cycles inside the frame in progress. The clock crossing keeps a frame open over
+until the marker codeword leaves the codeword buffer. With the marker beat, which
+carries no data, that is a gap of about 32 cycles inside the frame in progress. The clock crossing keeps a frame open over
 a gap of up to 47 cycles and closes it with a poisoned beat after 48, so the
 frame arrives whole.
 
