@@ -325,13 +325,45 @@ verdict is known before any word of the codeword is delineated and every block
 of a codeword with a nonzero syndrome is poisoned. The hold is included in the
 bypass latency above.
 
-A change of the bypass bit takes effect when the next marker codeword reaches the
-decoder input, as a step in latency. Going into bypass, the codewords still in the
-codeword buffer overlap the bypass stream. They are dropped and one poisoned beat
-stands in their place, so the frame in progress ends poisoned. Going back, no beat
-leaves the decoder until the marker codeword of the switch has passed the buffer,
-which is a gap of about 32 cycles. The clock crossing keeps a frame open over a gap
-of up to 47 cycles and closes it with a poisoned beat after 48.
+Bypass switch
+-------------
+
+A change of the bypass bit (CTRL.BYPASS) takes effect when the next marker
+codeword reaches the decoder input. The decoder then takes its lines from the
+other tap, and the two taps are 31 lines apart, so the RX latency steps by about
+that much. The scrambler is seeded again by the marker codeword, so the first
+beat after the switch is decoded correctly in either direction.
+
+Going into bypass, the decoder drops the beats that are still in the codeword
+buffer and sends one poisoned beat in their place. Let the marker codeword of
+the switch start at stream symbol S, which is carried in cycle L = floor(S/100).
+Every beat of an earlier codeword whose last symbol lies in cycles L-31 to L is
+dropped, so the dropped beats cover every symbol from stream symbol 100(L-31) to
+S-1 and the start of the first dropped beat. That is about 3,600 bytes of frame
+data. These beats cannot be sent later, because the decoder already sends a beat
+in almost every cycle at full line rate. The outcome depends on what the dropped
+beats carry:
+
+* The frame that is open after the last beat sent before them ends poisoned at
+  the stand-in beat. Any of its words after the switch have no START, so the MAC
+  discards them. If no frame is open there, no frame is poisoned.
+* A frame whose START word lies in a dropped beat is lost.
+* Every other frame arrives as it would without the switch.
+
+To switch without losing frames, switch while the partner does not send, or
+with retry on, which resends a lost frame as it does one lost to an
+uncorrectable codeword.
+
+Going back to the FEC, nothing is dropped and no beat is poisoned. The decoder
+ends the codeword before the marker codeword from the raw tap and sends no beat
+until the marker codeword leaves the codeword buffer. With the marker beat, which
+carries no data, that is a gap of about 32 cycles inside the frame in progress. The clock crossing keeps a frame open over
+a gap of up to 47 cycles and closes it with a poisoned beat after 48, so the
+frame arrives whole.
+
+A bypass bit written in the first cycle after a reset takes effect at the first
+marker codeword after lock. Nothing is dropped there, because no beat is decoded
+before that codeword seeds the scrambler.
 
 Time stamps
 -----------
