@@ -1,66 +1,126 @@
 // Baudette-PCS port
 
 module bd_port (
-    input wire clk_core,
-    input wire rst_core_n,
-    input wire clk_rx,
-    input wire rst_rx_n,
-
-    output wire [999:0] lane_tx,
-    input  wire [999:0] lane_rx,
-
-    input  wire          tx_valid,
-    output wire          tx_ready,
-    input  wire [1023:0] tx_data,
-    input  wire [   7:0] tx_sop,
-    input  wire [   7:0] tx_eop,
-    input  wire [   7:0] tx_err,
-    input  wire [  31:0] tx_empty,
-    input  wire [  23:0] tx_class,
-    input  wire [   7:0] tx_ts_req,
-    input  wire [ 127:0] tx_ts_tag,
-    output wire [   7:0] tx_credit_ok,
-
-    output wire          rx_valid,
-    output wire [1023:0] rx_data,
-    output wire [   7:0] rx_sop,
-    output wire [   7:0] rx_eop,
-    output wire [  31:0] rx_empty,
-    output wire [  23:0] rx_class,
-    output wire [  23:0] rx_status,
-    output wire [   1:0] rx_ts_valid,
-    output wire [   5:0] rx_ts_seg,
-    output wire [ 159:0] rx_ts_time,
-    output wire [   3:0] rx_ts_replay,
-
-    output wire        txts_valid,
-    output wire [15:0] txts_tag,
-    output wire [79:0] txts_time,
-    output wire [ 1:0] txts_replay,
-
-    input wire       cr_release_valid,
-    input wire [2:0] cr_release_class,
-    input wire [7:0] cr_release_units,
-    input wire [7:0] cr_drained,
-
-    input  wire        psel,
-    input  wire        penable,
-    input  wire        pwrite,
-    input  wire [11:0] paddr,
-    input  wire [31:0] pwdata,
-    input  wire [ 3:0] pstrb,
-    input  wire [ 2:0] pprot,
-    output wire [31:0] prdata,
-    output wire        pready,
-    output wire        pslverr,
-    output wire        irq
+    clk_core,
+    rst_core_n,
+    clk_rx,
+    rst_rx_n,
+    lane_tx,
+    lane_rx,
+    tx_valid,
+    tx_ready,
+    tx_data,
+    tx_sop,
+    tx_eop,
+    tx_err,
+    tx_empty,
+    tx_class,
+    tx_ts_req,
+    tx_ts_tag,
+    tx_credit_ok,
+    rx_valid,
+    rx_data,
+    rx_sop,
+    rx_eop,
+    rx_empty,
+    rx_class,
+    rx_status,
+    rx_ts_valid,
+    rx_ts_seg,
+    rx_ts_time,
+    rx_ts_replay,
+    txts_valid,
+    txts_tag,
+    txts_time,
+    txts_replay,
+    cr_release_valid,
+    cr_release_class,
+    cr_release_units,
+    cr_drained,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    pstrb,
+    pprot,
+    prdata,
+    pready,
+    pslverr,
+    irq
 );
 
   // Shared constants; not every one is used here
   /* verilator lint_off UNUSEDPARAM */
-`include "bd_defs.vh"
-`include "bd_regs.vh"
+  `include "bd_defs.vh"
+  `include "bd_regs.vh"
+  `include "bd_lane.vh"
+  `include "bd_fkes.vh"
+  `include "bd_mtx.vh"
+  `include "bd_mrx.vh"
+  `include "bd_cbf.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  // Clocks and resets
+  input wire clk_core;
+  input wire rst_core_n;
+  input wire clk_rx;
+  input wire rst_rx_n;
+
+  // Lanes
+  output wire [BD_LINE_W-1:0] lane_tx;
+  input wire [BD_LINE_W-1:0] lane_rx;
+
+  // Client TX bus
+  input wire tx_valid;
+  output wire tx_ready;
+  input wire [BD_WORDS_W-1:0] tx_data;
+  input wire [BD_MTX_SEGS-1:0] tx_sop;
+  input wire [BD_MTX_SEGS-1:0] tx_eop;
+  input wire [BD_MTX_SEGS-1:0] tx_err;
+  input wire [BD_MTX_EMPTY_W-1:0] tx_empty;
+  input wire [BD_MTX_CLASSES_W-1:0] tx_class;
+  input wire [BD_MTX_SEGS-1:0] tx_ts_req;
+  input wire [BD_MTX_TAGS_W-1:0] tx_ts_tag;
+  output wire [BD_CLASSES-1:0] tx_credit_ok;
+
+  // Client RX bus
+  output wire rx_valid;
+  output wire [BD_WORDS_W-1:0] rx_data;
+  output wire [BD_MRX_SEGS-1:0] rx_sop;
+  output wire [BD_MRX_SEGS-1:0] rx_eop;
+  output wire [BD_MRX_SEGS*BD_MRX_EMPTY_W-1:0] rx_empty;
+  output wire [BD_MRX_SEGS*BD_CLASS_W-1:0] rx_class;
+  output wire [BD_MRX_SEGS*BD_MRX_STATUS_W-1:0] rx_status;
+  output wire [BD_MRX_STAMPS-1:0] rx_ts_valid;
+  output wire [BD_MRX_STAMPS*BD_MRX_SEG_IDX_W-1:0] rx_ts_seg;
+  output wire [BD_MRX_STAMPS*BD_TIME_W-1:0] rx_ts_time;
+  output wire [BD_MRX_STAMPS*BD_REPLAY_W-1:0] rx_ts_replay;
+
+  // TX time stamps
+  output wire txts_valid;
+  output wire [BD_MTX_TAG_W-1:0] txts_tag;
+  output wire [BD_MTX_TIME_W-1:0] txts_time;
+  output wire [BD_REPLAY_W-1:0] txts_replay;
+
+  // Credit release
+  input wire cr_release_valid;
+  input wire [BD_CLASS_W-1:0] cr_release_class;
+  input wire [BD_CBF_RELEASE_W-1:0] cr_release_units;
+  input wire [BD_CLASSES-1:0] cr_drained;
+
+  // APB4
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [BD_APB_ADDR_W-1:0] paddr;
+  input wire [BD_APB_DATA_W-1:0] pwdata;
+  input wire [BD_APB_STRB_W-1:0] pstrb;
+  input wire [BD_APB_PROT_W-1:0] pprot;
+  output wire [BD_APB_DATA_W-1:0] prdata;
+  output wire pready;
+  output wire pslverr;
+  output wire irq;
 
   // Reset synchronizers
   wire rst_core_sync_n;
@@ -79,37 +139,39 @@ module bd_port (
   );
 
   // Core-domain configuration from the register block
-  wire           cfg_bypass;
-  wire           cfg_fault_en;
-  wire           cfg_prbs_tx_en;
-  wire           cfg_prbs_rx_en;
-  wire           cfg_retry_en;
-  wire           cfg_credit_en;
-  wire [    3:0] cfg_mk_period_log2;
-  wire [    3:0] cfg_lock_good;
-  wire [    3:0] cfg_lock_bad;
-  wire           cfg_inj_en;
-  wire [    4:0] cfg_inj_count;
-  wire [    1:0] cfg_inj_mode;
-  wire [    2:0] cfg_inj_lane;
-  wire [   15:0] cfg_inj_period;
-  wire [   15:0] cfg_inj_seed;
-  wire [   31:0] cfg_deg_window;
-  wire [   15:0] cfg_deg_set;
-  wire [   15:0] cfg_deg_clr;
-  wire [    7:0] cfg_llr_ack_frames;
-  wire [   15:0] cfg_llr_ack_time;
-  wire [   19:0] cfg_llr_replay_timeout;
-  wire [   15:0] cfg_llr_nack_resend;
-  wire [   15:0] cfg_llr_refresh;
-  wire [   15:0] cfg_cbf_deadline;
-  wire [8*15-1:0] cfg_cbf_tx_buf;
-  wire [8*15-1:0] cfg_cbf_rx_buf;
-  wire [   79:0] time_now;
-  wire [   31:0] time_incr;
+  wire                                                   cfg_bypass;
+  wire                                                   cfg_fault_en;
+  wire                                                   cfg_prbs_tx_en;
+  wire                                                   cfg_prbs_rx_en;
+  wire                                                   cfg_retry_en;
+  wire                                                   cfg_credit_en;
+  wire [               BD_LANE_CFG_MK_PERIOD_LOG2_W-1:0] cfg_mk_period_log2;
+  wire [                    BD_LANE_CFG_LOCK_GOOD_W-1:0] cfg_lock_good;
+  wire [                     BD_LANE_CFG_LOCK_BAD_W-1:0] cfg_lock_bad;
+  wire                                                   cfg_inj_en;
+  wire [                        BD_INJ_CTRL_COUNT_W-1:0] cfg_inj_count;
+  wire [                         BD_INJ_CTRL_MODE_W-1:0] cfg_inj_mode;
+  wire [                         BD_INJ_CTRL_LANE_W-1:0] cfg_inj_lane;
+  wire [                      BD_INJ_PERIOD_VALUE_W-1:0] cfg_inj_period;
+  wire [                        BD_INJ_SEED_VALUE_W-1:0] cfg_inj_seed;
+  wire [                      BD_DEG_WINDOW_VALUE_W-1:0] cfg_deg_window;
+  wire [                        BD_DEG_THRESH_SET_W-1:0] cfg_deg_set;
+  wire [                        BD_DEG_THRESH_CLR_W-1:0] cfg_deg_clr;
+  wire [                        BD_LLR_ACK_FRAMES_W-1:0] cfg_llr_ack_frames;
+  wire [                          BD_LLR_ACK_TIME_W-1:0] cfg_llr_ack_time;
+  wire [                    BD_LLR_REPLAY_TIMEOUT_W-1:0] cfg_llr_replay_timeout;
+  wire [                       BD_LLR_NACK_RESEND_W-1:0] cfg_llr_nack_resend;
+  wire [                      BD_LLR_REFRESH_TIME_W-1:0] cfg_llr_refresh;
+  wire [                     BD_CBF_DEADLINE_TIME_W-1:0] cfg_cbf_deadline;
+  wire [BD_REG_CBF_TX_BUF_NUM*BD_CBF_TX_BUF_UNITS_W-1:0] cfg_cbf_tx_buf;
+  wire [BD_REG_CBF_RX_BUF_NUM*BD_CBF_RX_BUF_UNITS_W-1:0] cfg_cbf_rx_buf;
+  wire [                                  BD_TIME_W-1:0] time_now;
+  wire [                       BD_TIME_INCR_VALUE_W-1:0] time_incr;
 
   // RX-domain copies of the configuration
-  localparam integer RX_CFG_W = 78;
+  localparam integer RX_CFG_W = BD_CTRL_PRBS_RX_EN_W + BD_LANE_CFG_LOCK_BAD_W +
+      BD_LANE_CFG_LOCK_GOOD_W + BD_LANE_CFG_MK_PERIOD_LOG2_W + BD_DEG_THRESH_CLR_W +
+      BD_DEG_THRESH_SET_W + BD_DEG_WINDOW_VALUE_W + BD_CTRL_BYPASS_W;
   localparam [RX_CFG_W-1:0] RX_CFG_RESET = {
     BD_CTRL_PRBS_RX_EN_RESET,
     BD_LANE_CFG_LOCK_BAD_RESET,
@@ -120,16 +182,16 @@ module bd_port (
     BD_DEG_WINDOW_VALUE_RESET,
     BD_CTRL_BYPASS_RESET
   };
-  wire [RX_CFG_W-1:0] cfg_rx_core;
-  wire [RX_CFG_W-1:0] bd_cdc_cfg_rx;
-  wire                cfg_rx_bypass;
-  wire [        31:0] cfg_rx_deg_window;
-  wire [        15:0] cfg_rx_deg_set;
-  wire [        15:0] cfg_rx_deg_clr;
-  wire [         3:0] cfg_rx_mk_period_log2;
-  wire [         3:0] cfg_rx_lock_good;
-  wire [         3:0] cfg_rx_lock_bad;
-  wire                cfg_rx_prbs_rx_en;
+  wire [                    RX_CFG_W-1:0] cfg_rx_core;
+  wire [                    RX_CFG_W-1:0] bd_cdc_cfg_rx;
+  wire                                    cfg_rx_bypass;
+  wire [       BD_DEG_WINDOW_VALUE_W-1:0] cfg_rx_deg_window;
+  wire [         BD_DEG_THRESH_SET_W-1:0] cfg_rx_deg_set;
+  wire [         BD_DEG_THRESH_CLR_W-1:0] cfg_rx_deg_clr;
+  wire [BD_LANE_CFG_MK_PERIOD_LOG2_W-1:0] cfg_rx_mk_period_log2;
+  wire [     BD_LANE_CFG_LOCK_GOOD_W-1:0] cfg_rx_lock_good;
+  wire [      BD_LANE_CFG_LOCK_BAD_W-1:0] cfg_rx_lock_bad;
+  wire                                    cfg_rx_prbs_rx_en;
 
   assign cfg_rx_core = {
     cfg_prbs_rx_en,
@@ -154,135 +216,137 @@ module bd_port (
   } = bd_cdc_cfg_rx;
 
   // TX request loop and beats
-  wire           bd_fenc_req;
-  wire           bd_fenc_req_first;
-  wire [  999:0] bd_fenc_sym;
-  wire           bd_fenc_cw_start;
-  wire [    6:0] bd_fenc_cw_off;
-  wire           bd_fenc_cw_marker;
-  wire [    1:0] bd_fenc_ts_fire;
-  wire           bd_lane_req;
-  wire           bd_lane_req_reseed;
-  wire           bd_lane_mk_debt;
-  wire [ 1027:0] bd_lane_tx_beat;
-  wire           bd_lane_tx_beat_valid;
-  wire           bd_lane_tx_beat_marker;
-  wire [    3:0] bd_lane_tx_beat_mark;
-  wire [    4:0] bd_lane_ev_inj_sym;
-  wire           bd_pcs_req;
-  wire           bd_pcs_slot_req;
-  wire           bd_pcs_msg_ready;
-  wire [ 1027:0] bd_pcs_tx_beat;
-  wire [    3:0] bd_pcs_tx_beat_mark;
-  wire [    1:0] bd_pcs_ev_msg_sent;
+  wire                                        bd_fenc_req;
+  wire                                        bd_fenc_req_first;
+  wire [                       BD_LINE_W-1:0] bd_fenc_sym;
+  wire                                        bd_fenc_cw_start;
+  wire [                BD_LANE_CW_OFF_W-1:0] bd_fenc_cw_off;
+  wire                                        bd_fenc_cw_marker;
+  wire [                   BD_MTX_FIRE_W-1:0] bd_fenc_ts_fire;
+  wire                                        bd_lane_req;
+  wire                                        bd_lane_req_reseed;
+  wire                                        bd_lane_mk_debt;
+  wire [                       BD_BEAT_W-1:0] bd_lane_tx_beat;
+  wire                                        bd_lane_tx_beat_valid;
+  wire                                        bd_lane_tx_beat_marker;
+  wire [              BD_BLOCKS_PER_BEAT-1:0] bd_lane_tx_beat_mark;
+  wire [                BD_LANE_INJ_EV_W-1:0] bd_lane_ev_inj_sym;
+  wire                                        bd_pcs_req;
+  wire                                        bd_pcs_slot_req;
+  wire                                        bd_pcs_msg_ready;
+  wire [                       BD_BEAT_W-1:0] bd_pcs_tx_beat;
+  wire [              BD_BLOCKS_PER_BEAT-1:0] bd_pcs_tx_beat_mark;
+  wire [            BD_EVS_TX_MSG_SENT_W-1:0] bd_pcs_ev_msg_sent;
   /* verilator lint_off UNUSEDSIGNAL */  // pcs times each beat from its own request
-  wire           bd_mtx_beat_valid;
+  wire                                        bd_mtx_beat_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [ 1023:0] bd_mtx_beat;
-  wire [   15:0] bd_mtx_beat_ctrl;
-  wire [    3:0] bd_mtx_beat_mark;
+  wire [                      BD_WORDS_W-1:0] bd_mtx_beat;
+  wire [               BD_WORDS_PER_BEAT-1:0] bd_mtx_beat_ctrl;
+  wire [              BD_BLOCKS_PER_BEAT-1:0] bd_mtx_beat_mark;
 
   // RX line and decoder
-  wire [  999:0] bd_lane_rx_sym;
-  wire           bd_lane_rx_valid;
-  wire           bd_lane_rx_cw_start;
-  wire [    6:0] bd_lane_rx_cw_off;
-  wire           bd_lane_rx_cw_marker;
-  wire [    6:0] bd_lane_rx_late_shift;
-  wire [    7:0] bd_lane_rx_lock;
-  wire           bd_lane_rx_align;
-  wire [   23:0] bd_lane_rx_map;
-  wire [    5:0] bd_lane_rx_skew;
-  wire           bd_lane_rx_skew_err;
-  wire [    7:0] bd_lane_ev_bad_mk;
-  wire [    7:0] bd_lane_ev_bip_err;
-  wire [   63:0] bd_lane_ev_prbs_err;
-  wire [    7:0] bd_lane_prbs_lock;
-  wire           bd_fsyn_syn_valid;
-  wire [  299:0] bd_fsyn_syn;
-  wire           bd_fsyn_syn_nz;
-  wire           bd_fsyn_syn_marker;
-  wire [  999:0] bd_fsyn_raw_sym;
-  wire           bd_fsyn_raw_valid;
-  wire           bd_fsyn_raw_cw_start;
-  wire [    6:0] bd_fsyn_raw_cw_off;
-  wire           bd_fsyn_raw_cw_marker;
-  wire [  999:0] bd_fsyn_dly_sym;
-  wire           bd_fsyn_dly_valid;
-  wire           bd_fsyn_dly_cw_start;
-  wire [    6:0] bd_fsyn_dly_cw_off;
-  wire           bd_fsyn_dly_cw_marker;
-  wire           bd_fkes_valid;
-  wire [  159:0] bd_fkes_lambda;
-  wire [  149:0] bd_fkes_omega;
-  wire [    4:0] bd_fkes_deg;
-  wire           bd_fkes_fail;
-  wire [ 1027:0] bd_fcor_beat;
-  wire           bd_fcor_beat_valid;
-  wire           bd_fcor_beat_poison;
-  wire           bd_fcor_beat_first;
-  wire           bd_fcor_beat_reseed;
-  wire           bd_fcor_beat_byp;
-  wire [   11:0] bd_fcor_beat_age;
-  wire           bd_fcor_mk_valid;
-  wire [    7:0] bd_fcor_mk_good;
-  wire           bd_fcor_uncorr;
-  wire           bd_fcor_byp_valid;
-  wire           bd_fcor_byp_bad;
-  wire           bd_fcor_ev_corr_cw;
-  wire           bd_fcor_ev_uncorr_cw;
-  wire [    4:0] bd_fcor_ev_corr_sym;
-  wire [   39:0] bd_fcor_ev_lane_sym;
-  wire           bd_fcor_deg_alarm;
+  wire [                       BD_LINE_W-1:0] bd_lane_rx_sym;
+  wire                                        bd_lane_rx_valid;
+  wire                                        bd_lane_rx_cw_start;
+  wire [                BD_LANE_CW_OFF_W-1:0] bd_lane_rx_cw_off;
+  wire                                        bd_lane_rx_cw_marker;
+  wire [                   BD_LANE_OFF_W-1:0] bd_lane_rx_late_shift;
+  wire [                        BD_LANES-1:0] bd_lane_rx_lock;
+  wire                                        bd_lane_rx_align;
+  wire [           BD_LANES*BD_LANE_ID_W-1:0] bd_lane_rx_map;
+  wire [                  BD_LANE_SKEW_W-1:0] bd_lane_rx_skew;
+  wire                                        bd_lane_rx_skew_err;
+  wire [                        BD_LANES-1:0] bd_lane_ev_bad_mk;
+  wire [                        BD_LANES-1:0] bd_lane_ev_bip_err;
+  wire [      BD_LANES*BD_LANE_PRBS_EV_W-1:0] bd_lane_ev_prbs_err;
+  wire [                        BD_LANES-1:0] bd_lane_prbs_lock;
+  wire                                        bd_fsyn_syn_valid;
+  wire [            BD_PAR_SYMS*BD_SYM_W-1:0] bd_fsyn_syn;
+  wire                                        bd_fsyn_syn_nz;
+  wire                                        bd_fsyn_syn_marker;
+  wire [                       BD_LINE_W-1:0] bd_fsyn_raw_sym;
+  wire                                        bd_fsyn_raw_valid;
+  wire                                        bd_fsyn_raw_cw_start;
+  wire [                BD_LANE_CW_OFF_W-1:0] bd_fsyn_raw_cw_off;
+  wire                                        bd_fsyn_raw_cw_marker;
+  wire [                       BD_LINE_W-1:0] bd_fsyn_dly_sym;
+  wire                                        bd_fsyn_dly_valid;
+  wire                                        bd_fsyn_dly_cw_start;
+  wire [                BD_LANE_CW_OFF_W-1:0] bd_fsyn_dly_cw_off;
+  wire                                        bd_fsyn_dly_cw_marker;
+  wire                                        bd_fkes_valid;
+  wire [                BD_FKES_LAMBDA_W-1:0] bd_fkes_lambda;
+  wire [                 BD_FKES_OMEGA_W-1:0] bd_fkes_omega;
+  wire [                   BD_FKES_DEG_W-1:0] bd_fkes_deg;
+  wire                                        bd_fkes_fail;
+  wire [                       BD_BEAT_W-1:0] bd_fcor_beat;
+  wire                                        bd_fcor_beat_valid;
+  wire                                        bd_fcor_beat_poison;
+  wire                                        bd_fcor_beat_first;
+  wire                                        bd_fcor_beat_reseed;
+  wire                                        bd_fcor_beat_byp;
+  wire [ BD_BLOCKS_PER_BEAT*BD_MRX_AGE_W-1:0] bd_fcor_beat_age;
+  wire                                        bd_fcor_mk_valid;
+  wire [                        BD_LANES-1:0] bd_fcor_mk_good;
+  wire                                        bd_fcor_uncorr;
+  wire                                        bd_fcor_byp_valid;
+  wire                                        bd_fcor_byp_bad;
+  wire                                        bd_fcor_ev_corr_cw;
+  wire                                        bd_fcor_ev_uncorr_cw;
+  wire [         BD_RXCNT_CORR_SYM_INC_W-1:0] bd_fcor_ev_corr_sym;
+  wire [BD_LANES*BD_RXCNT_LANE_SYM_INC_W-1:0] bd_fcor_ev_lane_sym;
+  wire                                        bd_fcor_deg_alarm;
 
   // RX PCS and crossing
-  wire [ 1023:0] bd_pcs_rx_words;
-  wire [   15:0] bd_pcs_rx_ctrl;
-  wire [    3:0] bd_pcs_rx_poison;
-  wire           bd_pcs_rx_valid;
-  wire           bd_pcs_rx_first;
-  wire           bd_pcs_rx_byp;
-  wire [   11:0] bd_pcs_rx_age;
-  wire           bd_pcs_rx_local_fault;
-  wire           bd_pcs_rx_remote_fault;
-  wire           bd_pcs_snoop_valid;
-  wire [   47:0] bd_pcs_snoop_msg;
-  wire [    2:0] bd_pcs_ev_bad_block;
-  wire [    4:0] bd_pcs_ev_msg_drop;
-  wire [ 1023:0] bd_cdc_words;
-  wire [   15:0] bd_cdc_ctrl;
-  wire [    3:0] bd_cdc_poison;
-  wire           bd_cdc_valid;
-  wire           bd_cdc_first;
-  wire           bd_cdc_byp;
-  wire [   11:0] bd_cdc_age;
-  wire           bd_cdc_verdict_valid;
-  wire           bd_cdc_verdict_bad;
-  wire           bd_cdc_nack_valid;
-  wire [   47:0] bd_cdc_nack_msg;
-  wire           bd_cdc_uncorr;
-  wire           bd_cdc_local_fault;
-  wire           bd_cdc_remote_fault;
-  wire           bd_cdc_link_up;
+  wire [                      BD_WORDS_W-1:0] bd_pcs_rx_words;
+  wire [               BD_WORDS_PER_BEAT-1:0] bd_pcs_rx_ctrl;
+  wire [              BD_BLOCKS_PER_BEAT-1:0] bd_pcs_rx_poison;
+  wire                                        bd_pcs_rx_valid;
+  wire                                        bd_pcs_rx_first;
+  wire                                        bd_pcs_rx_byp;
+  wire [ BD_BLOCKS_PER_BEAT*BD_MRX_AGE_W-1:0] bd_pcs_rx_age;
+  wire                                        bd_pcs_rx_local_fault;
+  wire                                        bd_pcs_rx_remote_fault;
+  wire                                        bd_pcs_snoop_valid;
+  wire [                        BD_MSG_W-1:0] bd_pcs_snoop_msg;
+  wire [    BD_RXCNT_INVALID_BLOCK_INC_W-1:0] bd_pcs_ev_bad_block;
+  wire [         BD_RXCNT_MSG_DROP_INC_W-1:0] bd_pcs_ev_msg_drop;
+  wire [                      BD_WORDS_W-1:0] bd_cdc_words;
+  wire [               BD_WORDS_PER_BEAT-1:0] bd_cdc_ctrl;
+  wire [              BD_BLOCKS_PER_BEAT-1:0] bd_cdc_poison;
+  wire                                        bd_cdc_valid;
+  wire                                        bd_cdc_first;
+  wire                                        bd_cdc_byp;
+  wire [ BD_BLOCKS_PER_BEAT*BD_MRX_AGE_W-1:0] bd_cdc_age;
+  wire                                        bd_cdc_verdict_valid;
+  wire                                        bd_cdc_verdict_bad;
+  wire                                        bd_cdc_nack_valid;
+  wire [                        BD_MSG_W-1:0] bd_cdc_nack_msg;
+  wire                                        bd_cdc_uncorr;
+  wire                                        bd_cdc_local_fault;
+  wire                                        bd_cdc_remote_fault;
+  wire                                        bd_cdc_link_up;
   /* verilator lint_off UNUSEDSIGNAL */  // the register block reads the copy itself
-  wire           bd_cdc_rxcnt_fresh;
+  wire                                        bd_cdc_rxcnt_fresh;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire           bd_cdc_ovf;
-  wire           bd_cdc_unf;
-  wire           bd_cdc_msg_ovf;
-  wire           bd_cdc_ev_delete;
+  wire                                        bd_cdc_ovf;
+  wire                                        bd_cdc_unf;
+  wire                                        bd_cdc_msg_ovf;
+  wire                                        bd_cdc_ev_delete;
 
   // RX status carried to the core domain
-  localparam integer RX_STAT_W = 49;
-  wire [RX_STAT_W-1:0] rx_status_rx;
-  wire [RX_STAT_W-1:0] bd_cdc_status;
-  wire [          7:0] bd_cdc_rx_lock;
-  wire                 bd_cdc_rx_align;
-  wire [         23:0] bd_cdc_rx_map;
-  wire [          5:0] bd_cdc_rx_skew;
-  wire                 bd_cdc_rx_skew_err;
-  wire [          7:0] bd_cdc_prbs_lock;
-  wire                 bd_cdc_deg_alarm;
+  localparam integer RX_STAT_W = BD_LINK_STATUS_DEG_ALARM_W + BD_LANE_STATUS_PRBS_LOCK_W +
+      BD_LANE_STATUS_SKEW_ERR_W + BD_LANE_STATUS_SKEW_W + BD_LANE_MAP_MAP_W +
+      BD_LANE_STATUS_ALIGN_W + BD_LANE_STATUS_LOCK_W;
+  wire [                 RX_STAT_W-1:0] rx_status_rx;
+  wire [                 RX_STAT_W-1:0] bd_cdc_status;
+  wire [     BD_LANE_STATUS_LOCK_W-1:0] bd_cdc_rx_lock;
+  wire                                  bd_cdc_rx_align;
+  wire [         BD_LANE_MAP_MAP_W-1:0] bd_cdc_rx_map;
+  wire [     BD_LANE_STATUS_SKEW_W-1:0] bd_cdc_rx_skew;
+  wire                                  bd_cdc_rx_skew_err;
+  wire [BD_LANE_STATUS_PRBS_LOCK_W-1:0] bd_cdc_prbs_lock;
+  wire                                  bd_cdc_deg_alarm;
 
   assign rx_status_rx = {
     bd_fcor_deg_alarm,
@@ -305,17 +369,19 @@ module bd_port (
   } = bd_cdc_status;
 
   // RX event counts in the order of the RX counter registers
-  localparam integer RX_EV_W = 8;
+  localparam integer RX_EV_W = BD_RXCNT_INC_W;
   wire [BD_RXCNT_NUM*RX_EV_W-1:0] rx_events;
-  wire [   BD_RXCNT_NUM*32-1:0] bd_cdc_rxcnt;
+  wire [BD_RXCNT_NUM*BD_RXCNT_W-1:0] bd_cdc_rxcnt;
 
   genvar lane;
   generate
     for (lane = 0; lane < BD_LANES; lane = lane + 1) begin : g_rx_events
       assign rx_events[(BD_RXCNT_BAD_MK+lane)*RX_EV_W+:RX_EV_W] = {7'd0, bd_lane_ev_bad_mk[lane]};
       assign rx_events[(BD_RXCNT_BIP_ERR+lane)*RX_EV_W+:RX_EV_W] = {7'd0, bd_lane_ev_bip_err[lane]};
-      assign rx_events[(BD_RXCNT_PRBS_ERR+lane)*RX_EV_W+:RX_EV_W] = bd_lane_ev_prbs_err[lane*8+:8];
-      assign rx_events[(BD_RXCNT_LANE_SYM+lane)*RX_EV_W+:RX_EV_W] = {3'd0, bd_fcor_ev_lane_sym[lane*5+:5]};
+      assign rx_events[(BD_RXCNT_PRBS_ERR+lane)*RX_EV_W+:RX_EV_W] = bd_lane_ev_prbs_err[lane*BD_LANE_PRBS_EV_W+:BD_LANE_PRBS_EV_W];
+      assign rx_events[(BD_RXCNT_LANE_SYM+lane)*RX_EV_W+:RX_EV_W] = {
+        3'd0, bd_fcor_ev_lane_sym[lane*BD_RXCNT_LANE_SYM_INC_W+:BD_RXCNT_LANE_SYM_INC_W]
+      };
     end
   endgenerate
 
@@ -330,39 +396,33 @@ module bd_port (
   assign rx_events[BD_RXCNT_CDC_DELETE*RX_EV_W+:RX_EV_W] = {7'd0, bd_cdc_ev_delete};
 
   // MAC statistics events
-  wire [ 1:0] bd_mtx_ev_frames;
-  wire [14:0] bd_mtx_ev_bytes;
-  wire [13:0] bd_mtx_ev_bins;
-  wire [ 1:0] bd_mtx_ev_err;
-  wire [ 1:0] bd_mtx_ev_oversize;
-  wire [ 1:0] bd_mtx_ev_drop;
-  wire [ 1:0] bd_mtx_ev_abort;
-  wire [ 4:0] bd_mtx_ev_debt_paid;
-  wire [ 4:0] bd_mtx_ev_filler;
-  wire        bd_mtx_ev_ts_lost;
-  wire [ 1:0] bd_mrx_ev_frames;
-  wire [14:0] bd_mrx_ev_bytes;
-  wire [13:0] bd_mrx_ev_bins;
-  wire [ 1:0] bd_mrx_ev_fcs;
-  wire [ 1:0] bd_mrx_ev_length;
-  wire [ 1:0] bd_mrx_ev_poison;
-  wire [ 1:0] bd_mrx_ev_retry;
-  wire [ 1:0] bd_mrx_ev_error;
-  wire [ 2:0] bd_mrx_ev_msg_drop;
-  wire [ 2:0] bd_mrx_ev_empty_frame;
-  wire        bd_mrx_ev_verdict_bad;
-  wire        bd_mrx_ev_overflow;
-  wire [25:0] mtx_stat_frame;
-  wire [25:0] mrx_stat_frame;
+  wire [          BD_MTX_EV_W-1:0] bd_mtx_ev_frames;
+  wire [    BD_MTX_EV_BYTES_W-1:0] bd_mtx_ev_bytes;
+  wire [     BD_MTX_EV_BINS_W-1:0] bd_mtx_ev_bins;
+  wire [          BD_MTX_EV_W-1:0] bd_mtx_ev_err;
+  wire [          BD_MTX_EV_W-1:0] bd_mtx_ev_oversize;
+  wire [          BD_MTX_EV_W-1:0] bd_mtx_ev_drop;
+  wire [          BD_MTX_EV_W-1:0] bd_mtx_ev_abort;
+  wire [        BD_MTX_PAID_W-1:0] bd_mtx_ev_debt_paid;
+  wire [      BD_MTX_FILLER_W-1:0] bd_mtx_ev_filler;
+  wire                             bd_mtx_ev_ts_lost;
+  wire [          BD_MRX_EV_W-1:0] bd_mrx_ev_frames;
+  wire [    BD_MRX_EV_BYTES_W-1:0] bd_mrx_ev_bytes;
+  wire [     BD_MRX_EV_BINS_W-1:0] bd_mrx_ev_bins;
+  wire [          BD_MRX_EV_W-1:0] bd_mrx_ev_fcs;
+  wire [          BD_MRX_EV_W-1:0] bd_mrx_ev_length;
+  wire [          BD_MRX_EV_W-1:0] bd_mrx_ev_poison;
+  wire [          BD_MRX_EV_W-1:0] bd_mrx_ev_retry;
+  wire [          BD_MRX_EV_W-1:0] bd_mrx_ev_error;
+  wire [      BD_MRX_EV_MSG_W-1:0] bd_mrx_ev_msg_drop;
+  wire [      BD_MRX_EV_MSG_W-1:0] bd_mrx_ev_empty_frame;
+  wire                             bd_mrx_ev_verdict_bad;
+  wire                             bd_mrx_ev_overflow;
+  wire [BD_EV_NUM*BD_EV_CNT_W-1:0] mtx_stat_frame;
+  wire [BD_EV_NUM*BD_EV_CNT_W-1:0] mrx_stat_frame;
 
   assign mtx_stat_frame = {
-    bd_mtx_ev_drop,
-    bd_mtx_ev_err,
-    bd_mtx_ev_bins,
-    2'd0,
-    bd_mtx_ev_oversize,
-    2'd0,
-    bd_mtx_ev_frames
+    bd_mtx_ev_drop, bd_mtx_ev_err, bd_mtx_ev_bins, 2'd0, bd_mtx_ev_oversize, 2'd0, bd_mtx_ev_frames
   };
 
   assign mrx_stat_frame = {
@@ -376,71 +436,71 @@ module bd_port (
   };
 
   // MAC receive output into retry, and retry's own signals
-  wire          bd_mrx_rx_valid;
-  wire [1023:0] bd_mrx_rx_data;
-  wire [   7:0] bd_mrx_rx_sop;
-  wire [   7:0] bd_mrx_rx_eop;
-  wire [  31:0] bd_mrx_rx_empty;
-  wire [  23:0] bd_mrx_rx_class;
-  wire [  23:0] bd_mrx_rx_status;
-  wire [  95:0] bd_mrx_rx_seq;
-  wire [  15:0] bd_mrx_rx_replay;
-  wire [   1:0] bd_mrx_ts_valid;
-  wire [   5:0] bd_mrx_ts_seg;
-  wire [ 159:0] bd_mrx_ts_time;
-  wire [   3:0] bd_mrx_msg_valid;
-  wire [ 191:0] bd_mrx_msg;
-  wire          bd_mtx_tx_ready;
-  wire          bd_llr_tx_valid;
-  wire [1023:0] bd_llr_tx_data;
-  wire [   7:0] bd_llr_tx_sop;
-  wire [   7:0] bd_llr_tx_eop;
-  wire [   7:0] bd_llr_tx_err;
-  wire [  31:0] bd_llr_tx_empty;
-  wire [  23:0] bd_llr_tx_class;
-  wire [   7:0] bd_llr_tx_ts_req;
-  wire [ 127:0] bd_llr_tx_ts_tag;
-  wire [  95:0] bd_llr_seq;
-  wire [  15:0] bd_llr_replay;
-  wire          bd_llr_abort;
-  wire          bd_llr_msg_valid;
-  wire [  47:0] bd_llr_msg_data;
-  wire          bd_llr_msg_urgent;
-  wire          bd_llr_msg_nack;
-  wire          bd_llr_cr_sent;
-  wire          bd_llr_tx_session_up;
-  wire          bd_llr_tx_init_done;
-  wire          bd_llr_rx_init;
-  wire          bd_llr_rx_reset_mark;
-  wire          bd_llr_link_drop;
+  wire                                      bd_mrx_rx_valid;
+  wire [                    BD_WORDS_W-1:0] bd_mrx_rx_data;
+  wire [                   BD_MRX_SEGS-1:0] bd_mrx_rx_sop;
+  wire [                   BD_MRX_SEGS-1:0] bd_mrx_rx_eop;
+  wire [    BD_MRX_SEGS*BD_MRX_EMPTY_W-1:0] bd_mrx_rx_empty;
+  wire [        BD_MRX_SEGS*BD_CLASS_W-1:0] bd_mrx_rx_class;
+  wire [   BD_MRX_SEGS*BD_MRX_STATUS_W-1:0] bd_mrx_rx_status;
+  wire [          BD_MRX_SEGS*BD_SEQ_W-1:0] bd_mrx_rx_seq;
+  wire [       BD_MRX_SEGS*BD_REPLAY_W-1:0] bd_mrx_rx_replay;
+  wire [                 BD_MRX_STAMPS-1:0] bd_mrx_ts_valid;
+  wire [BD_MRX_STAMPS*BD_MRX_SEG_IDX_W-1:0] bd_mrx_ts_seg;
+  wire [       BD_MRX_STAMPS*BD_TIME_W-1:0] bd_mrx_ts_time;
+  wire [            BD_BLOCKS_PER_BEAT-1:0] bd_mrx_msg_valid;
+  wire [   BD_BLOCKS_PER_BEAT*BD_MSG_W-1:0] bd_mrx_msg;
+  wire                                      bd_mtx_tx_ready;
+  wire                                      bd_llr_tx_valid;
+  wire [                    BD_WORDS_W-1:0] bd_llr_tx_data;
+  wire [                   BD_MTX_SEGS-1:0] bd_llr_tx_sop;
+  wire [                   BD_MTX_SEGS-1:0] bd_llr_tx_eop;
+  wire [                   BD_MTX_SEGS-1:0] bd_llr_tx_err;
+  wire [                BD_MTX_EMPTY_W-1:0] bd_llr_tx_empty;
+  wire [              BD_MTX_CLASSES_W-1:0] bd_llr_tx_class;
+  wire [                   BD_MTX_SEGS-1:0] bd_llr_tx_ts_req;
+  wire [                 BD_MTX_TAGS_W-1:0] bd_llr_tx_ts_tag;
+  wire [                 BD_MTX_SEQS_W-1:0] bd_llr_seq;
+  wire [              BD_MTX_REPLAYS_W-1:0] bd_llr_replay;
+  wire                                      bd_llr_abort;
+  wire                                      bd_llr_msg_valid;
+  wire [                      BD_MSG_W-1:0] bd_llr_msg_data;
+  wire                                      bd_llr_msg_urgent;
+  wire                                      bd_llr_msg_nack;
+  wire                                      bd_llr_cr_sent;
+  wire                                      bd_llr_tx_session_up;
+  wire                                      bd_llr_tx_init_done;
+  wire                                      bd_llr_rx_init;
+  wire                                      bd_llr_rx_reset_mark;
+  wire                                      bd_llr_link_drop;
 
   // Credit flow control to retry
-  wire          bd_llr_tx_ready;
-  wire          bd_cbf_tx_valid;
-  wire [1023:0] bd_cbf_tx_data;
-  wire [   7:0] bd_cbf_tx_sop;
-  wire [   7:0] bd_cbf_tx_eop;
-  wire [   7:0] bd_cbf_tx_err;
-  wire [  31:0] bd_cbf_tx_empty;
-  wire [  23:0] bd_cbf_tx_class;
-  wire [   7:0] bd_cbf_tx_ts_req;
-  wire [ 127:0] bd_cbf_tx_ts_tag;
-  wire          bd_cbf_cr_due;
-  wire          bd_cbf_cr_urgent;
-  wire [   2:0] bd_cbf_cr_class;
-  wire [  15:0] bd_cbf_cr_count;
-  wire          bd_cbf_hold_init_ack;
-  wire [   1:0] bd_cbf_ev_drop;
-  wire          bd_cbf_ev_overflow;
-  wire          bd_cbf_alarm_overflow;
-  wire          bd_llr_ev_nack_sent;
-  wire          bd_llr_ev_nack_taken;
-  wire          bd_llr_ev_replay;
-  wire          bd_llr_ev_timeout;
-  wire [   1:0] bd_llr_ev_dup;
-  wire          bd_llr_ev_future;
-  wire          bd_llr_ev_init;
-  wire          bd_llr_alarm_timeout;
+  wire                                      bd_llr_tx_ready;
+  wire                                      bd_cbf_tx_valid;
+  wire [                    BD_WORDS_W-1:0] bd_cbf_tx_data;
+  wire [                   BD_MTX_SEGS-1:0] bd_cbf_tx_sop;
+  wire [                   BD_MTX_SEGS-1:0] bd_cbf_tx_eop;
+  wire [                   BD_MTX_SEGS-1:0] bd_cbf_tx_err;
+  wire [                BD_MTX_EMPTY_W-1:0] bd_cbf_tx_empty;
+  wire [              BD_MTX_CLASSES_W-1:0] bd_cbf_tx_class;
+  wire [                   BD_MTX_SEGS-1:0] bd_cbf_tx_ts_req;
+  wire [                 BD_MTX_TAGS_W-1:0] bd_cbf_tx_ts_tag;
+  wire                                      bd_cbf_cr_due;
+  wire                                      bd_cbf_cr_urgent;
+  wire [                    BD_CLASS_W-1:0] bd_cbf_cr_class;
+  wire [                BD_MSG_COUNT_W-1:0] bd_cbf_cr_count;
+  wire                                      bd_cbf_hold_init_ack;
+  wire [             BD_EVS_CBF_DROP_W-1:0] bd_cbf_ev_drop;
+  wire                                      bd_cbf_ev_overflow;
+  wire                                      bd_cbf_alarm_overflow;
+  wire                                      bd_llr_ev_nack_sent;
+  wire                                      bd_llr_ev_nack_taken;
+  wire                                      bd_llr_ev_replay;
+  wire                                      bd_llr_ev_timeout;
+  wire [              BD_EVS_LLR_DUP_W-1:0] bd_llr_ev_dup;
+  wire                                      bd_llr_ev_future;
+  wire                                      bd_llr_ev_init;
+  wire                                      bd_llr_alarm_timeout;
 
   // Register block
   bd_csr u_csr (

@@ -61,9 +61,10 @@ STATS = ["FRAMES_OK", "FCS_ERR", "LEN_ERR", "POISONED", "BIN_64", "BIN_65_127",
          "BIN_128_255", "BIN_256_511", "BIN_512_1023", "BIN_1024_1518", "BIN_1519_MAX",
          "CLIENT_ERR", "DROP_LINK_DOWN", "BYTES_OK"]
 
-RX_CNT = ([("BAD_MK", 8), ("BIP_ERR", 8), ("PRBS_ERR", 8), ("CORR_CW", 1),
-           ("UNCORR_CW", 1), ("CORR_SYM", 1), ("LANE_SYM", 8), ("INVALID_BLOCK", 1),
-           ("MSG_DROP", 1), ("MK_CW", 1), ("CDC_DELETE", 1)])
+# RX counters: name, number of counters and width of the per-cycle count input
+RX_CNT = [("BAD_MK", 8, 1), ("BIP_ERR", 8, 1), ("PRBS_ERR", 8, 8), ("CORR_CW", 1, 1),
+          ("UNCORR_CW", 1, 1), ("CORR_SYM", 1, 5), ("LANE_SYM", 8, 5), ("INVALID_BLOCK", 1, 3),
+          ("MSG_DROP", 1, 5), ("MK_CW", 1, 1), ("CDC_DELETE", 1, 1)]
 
 # Unit event counters: name and width of the per-cycle count input
 EVENTS = [("TX_ABORT", 2), ("TX_DEBT_PAID", 5), ("TX_FILLER", 5), ("TX_TS_LOST", 1),
@@ -122,12 +123,14 @@ def write_vh(regs):
     add("localparam integer BD_EV_CNT_W = 2;")
     add("localparam integer BD_EV_BYTES_W = 16;")
     add("")
-    add("// RX counter indexes in the cdc snapshot vector")
+    add("// RX counter indexes in the cdc snapshot vector and per-cycle count widths")
     index = 0
-    for cnt, num in RX_CNT:
+    for cnt, num, width in RX_CNT:
         add(f"localparam integer BD_RXCNT_{cnt} = {index};")
+        add(f"localparam integer BD_RXCNT_{cnt}_INC_W = {width};")
         index += num
     add(f"localparam integer BD_RXCNT_NUM = {index};")
+    add(f"localparam integer BD_RXCNT_INC_W = {max(w for _, _, w in RX_CNT)};")
     add("")
     add("// Unit event counter indexes and per-cycle count widths")
     for i, (event, width) in enumerate(EVENTS):
@@ -171,7 +174,7 @@ def write_h(regs):
     add("")
     add("/* RX counter indexes */")
     index = 0
-    for cnt, num in RX_CNT:
+    for cnt, num, _ in RX_CNT:
         if num > 1:
             add(f"#define BD_RXCNT_{cnt}(lane) ({index}u + (unsigned)(lane))")
         else:

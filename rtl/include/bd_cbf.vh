@@ -10,6 +10,7 @@ localparam integer BD_CBF_SEGCNT_W = 10;
 localparam integer BD_CBF_UNITS_W = 7;
 localparam integer BD_CBF_HELD_W = 17;
 localparam integer BD_CBF_SEG_INDEX_W = 4;
+localparam integer BD_CBF_RELEASE_W = 8;
 
 // Cycles after INIT whose frame ends still count in the old session
 localparam integer BD_CBF_REBASE_LAG = 3;

@@ -61,6 +61,7 @@ localparam integer BD_ST_SEQ_LSB = 8;
 localparam integer BD_SEQ_W = 12;
 localparam integer BD_ST_CLASS_LSB = 20;
 localparam integer BD_CLASS_W = 3;
+localparam integer BD_CLASSES = 8;
 localparam integer BD_ST_REPLAY_LSB = 23;
 localparam integer BD_REPLAY_W = 2;
 localparam integer BD_CHECK_LSB = 56;

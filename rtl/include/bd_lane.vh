@@ -12,6 +12,23 @@ localparam integer BD_LANE_CW_BITS = 680;
 localparam integer BD_LANE_HALF_W = 5;
 localparam integer BD_LANE_SLOTS = 12;
 localparam integer BD_LANE_DIST_W = 23;
+localparam integer BD_LANE_PRBS_W = 31;
+
+// Port fields
+localparam integer BD_LANE_ID_W = 3;
+localparam integer BD_LANE_OFF_W = 7;
+localparam integer BD_LANE_CW_OFF_W = 7;
+localparam integer BD_LANE_CW_SYM_W = 10;
+localparam integer BD_LANE_SKEW_W = 6;
+localparam integer BD_LANE_BIP_W = 8;
+localparam integer BD_LANE_PRBS_EV_W = 8;
+localparam integer BD_LANE_PERIOD_LOG2_W = 4;
+localparam integer BD_LANE_LOCK_CNT_W = 4;
+localparam integer BD_LANE_INJ_COUNT_W = 5;
+localparam integer BD_LANE_INJ_EV_W = 5;
+localparam integer BD_LANE_INJ_MODE_W = 2;
+localparam integer BD_LANE_INJ_PERIOD_W = 16;
+localparam integer BD_LANE_INJ_SEED_W = 16;
 
 // Marker fields by marker bit
 localparam integer BD_MK_LANE_LSB = 64;

@@ -13,6 +13,19 @@ localparam integer BD_MRX_SE_REPLAY = 152;
 localparam integer BD_MRX_SE_TS = 154;
 localparam integer BD_MRX_SE_W = 155;
 
+// Port fields
+localparam integer BD_MRX_SEG_IDX_W = 3;
+localparam integer BD_MRX_EMPTY_W = 4;
+localparam integer BD_MRX_STATUS_W = 3;
+localparam integer BD_MRX_STAMPS = 2;
+localparam integer BD_MRX_AGE_W = 3;
+localparam integer BD_MRX_COUNT_W = 4;
+localparam integer BD_MRX_INCR_W = 32;
+localparam integer BD_MRX_EV_W = 2;
+localparam integer BD_MRX_EV_MSG_W = 3;
+localparam integer BD_MRX_EV_BYTES_W = 15;
+localparam integer BD_MRX_EV_BINS_W = 14;
+
 // Segments one beat can complete, and the segment buffer
 localparam integer BD_MRX_BEAT_SEGS = 9;
 localparam integer BD_MRX_FIFO_DEPTH = 64;

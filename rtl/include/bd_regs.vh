@@ -405,19 +405,31 @@ localparam integer BD_EV_NUM = 13;
 localparam integer BD_EV_CNT_W = 2;
 localparam integer BD_EV_BYTES_W = 16;
 
-// RX counter indexes in the cdc snapshot vector
+// RX counter indexes in the cdc snapshot vector and per-cycle count widths
 localparam integer BD_RXCNT_BAD_MK = 0;
+localparam integer BD_RXCNT_BAD_MK_INC_W = 1;
 localparam integer BD_RXCNT_BIP_ERR = 8;
+localparam integer BD_RXCNT_BIP_ERR_INC_W = 1;
 localparam integer BD_RXCNT_PRBS_ERR = 16;
+localparam integer BD_RXCNT_PRBS_ERR_INC_W = 8;
 localparam integer BD_RXCNT_CORR_CW = 24;
+localparam integer BD_RXCNT_CORR_CW_INC_W = 1;
 localparam integer BD_RXCNT_UNCORR_CW = 25;
+localparam integer BD_RXCNT_UNCORR_CW_INC_W = 1;
 localparam integer BD_RXCNT_CORR_SYM = 26;
+localparam integer BD_RXCNT_CORR_SYM_INC_W = 5;
 localparam integer BD_RXCNT_LANE_SYM = 27;
+localparam integer BD_RXCNT_LANE_SYM_INC_W = 5;
 localparam integer BD_RXCNT_INVALID_BLOCK = 35;
+localparam integer BD_RXCNT_INVALID_BLOCK_INC_W = 3;
 localparam integer BD_RXCNT_MSG_DROP = 36;
+localparam integer BD_RXCNT_MSG_DROP_INC_W = 5;
 localparam integer BD_RXCNT_MK_CW = 37;
+localparam integer BD_RXCNT_MK_CW_INC_W = 1;
 localparam integer BD_RXCNT_CDC_DELETE = 38;
+localparam integer BD_RXCNT_CDC_DELETE_INC_W = 1;
 localparam integer BD_RXCNT_NUM = 39;
+localparam integer BD_RXCNT_INC_W = 8;
 
 // Unit event counter indexes and per-cycle count widths
 localparam integer BD_EVS_TX_ABORT = 0;
