@@ -82,7 +82,7 @@ class Scheduler:
                 if target is None:
                     return
                 self.running[pool] += 1
-            print(f"test: {target} started at {time.time() - self.start:.0f} s", flush=True)
+                print(f"test: {target} started at {time.time() - self.start:.0f} s", flush=True)
             niceness = 0 if pool == "critical" else self.args.nice
             code, seconds, log = run(target, self.build, self.args.timeout, niceness)
             with self.lock:
