@@ -2,9 +2,8 @@
 
 LLR_EQUIV := $(abspath $(BUILD))/formal/llr
 LLR_EQUIV_ROWS := 32 35
-# Rows whose proof has passed. The induction of row 32 fails, because its counter never
-# realigns by itself, so that row needs an invariant that pairs the counts while the session is up.
-LLR_EQUIV_PROVED := 35
+# Rows whose proof has passed
+LLR_EQUIV_PROVED := 32 35
 LLR_EQUIV_FREE := free_ram_1p.v free_ram_1r1w.v free_llr_cnt.v
 LLR_EQUIV_SKIP := bd_ram_model|bd_ram_1p|bd_ram_1r1w|bd_llr_cnt
 
@@ -12,9 +11,15 @@ LLR_EQUIV_SKIP := bd_ram_model|bd_ram_1p|bd_ram_1r1w|bd_llr_cnt
 LLR_EQUIV_REG_32 := u_tx.timeout_count
 LLR_EQUIV_REG_35 := u_tx.arrive
 
-# List the unit's sources from a tree, with the RAMs and the count table left free
+# The timeout counts of row 32 differ after reset until the first cycle with the session down,
+# so its induction needs the invariant that they agree while the session is live. A probe bound
+# into both copies shows the count only then, and the miter compares the probes.
+LLR_EQUIV_PROBE_32 := timeout_probe.sv
+LLR_EQUIV_PAIR_32 := u_tx.u_timeout_probe.live_count
+
+# List the unit's sources from a tree, with the RAMs and the count table left free, and a row's probe
 llr_equiv_list = { grep -vE '$(LLR_EQUIV_SKIP)' $(1)/rtl/llr/llr.f | sed 's|^|$(1)/|'; \
-	for file in $(LLR_EQUIV_FREE); do echo $(abspath formal/llr)/$$file; done; \
+	for file in $(LLR_EQUIV_FREE) $(2); do echo $(abspath formal/llr)/$$file; done; \
 	echo '-I$(1)/rtl/include'; }
 
 .PHONY: formal-llr $(addprefix formal-llr-m,$(LLR_EQUIV_ROWS))
@@ -25,10 +30,11 @@ $(addprefix formal-llr-m,$(LLR_EQUIV_ROWS)): formal-llr-m%:
 	@mkdir -p $(LLR_EQUIV)/m$*
 	@echo "formal-llr-m$*: applying mutant row $* to a copy"
 	@python3 scripts/mutants.py copy $* $(LLR_EQUIV)/m$*/gate
-	@$(call llr_equiv_list,$(abspath .)) > $(LLR_EQUIV)/m$*/gold.f
-	@$(call llr_equiv_list,$(LLR_EQUIV)/m$*/gate) > $(LLR_EQUIV)/m$*/gate.f
+	@$(call llr_equiv_list,$(abspath .),$(LLR_EQUIV_PROBE_$*)) > $(LLR_EQUIV)/m$*/gold.f
+	@$(call llr_equiv_list,$(LLR_EQUIV)/m$*/gate,$(LLR_EQUIV_PROBE_$*)) > $(LLR_EQUIV)/m$*/gate.f
 	@cp formal/llr/*.ys formal/llr/equiv.sby $(LLR_EQUIV)/m$*/
 	@echo 'expose -dff w:* w:$(LLR_EQUIV_REG_$*) %d' > $(LLR_EQUIV)/m$*/correspond.ys
+	@$(if $(LLR_EQUIV_PAIR_$*),echo 'expose w:$(LLR_EQUIV_PAIR_$*)' >> $(LLR_EQUIV)/m$*/correspond.ys)
 	@echo "formal-llr-m$*: building the miter of the retry unit against row $*"
 	cd $(LLR_EQUIV)/m$* && TMPDIR=/tmp yosys -q -l miter.log -s miter.ys
 	@echo "formal-llr-m$*: proving the miter by induction"
