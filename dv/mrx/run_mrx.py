@@ -2,7 +2,6 @@
 """Run the MAC receive cases against the reference model."""
 import os
 import random
-import subprocess
 import sys
 import zlib
 
@@ -174,16 +173,9 @@ def run_case(name, cfg, simv, workdir, seed):
         args += ['+lines=%d' % len(lines)]
         if cfg.get('reset'):
             args += ['+reset_at=%d' % cfg['reset']]
-    # Count a simulator that stops early, on an assertion or $fatal, as a failed case
-    proc = subprocess.run(args, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-    if proc.returncode != 0:
-        tail = [ln for ln in proc.stdout.splitlines() if ln.strip()][-4:]
-        return ['simulator stopped with status %d' % proc.returncode] + tail, \
-            'stopped early'
-    rec = ref.parse_log(log)
-    errors = []
-    if rec['W']:
-        errors.append('cycle watchdog expired')
+    errors, rec = bd_case_runner.simulate(args, log, ref.parse_log)
+    if rec is None:
+        return errors, 'stopped early'
     for x in rec['X']:
         errors.append('buffer ' + ' '.join(x))
 

@@ -2,7 +2,6 @@
 """Run the MAC transmit cases against the reference model."""
 import os
 import random
-import subprocess
 import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', 'scripts'))
@@ -102,16 +101,9 @@ def run_case(name, cfg, simv, workdir, seed):
         args += ['+abort_at=3000']
     if cfg.get('replay'):
         args += ['+abort_replay=1']
-    # Count a simulator that stops early, on an assertion or $fatal, as a failed case
-    proc = subprocess.run(args, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-    if proc.returncode != 0:
-        tail = [ln for ln in proc.stdout.splitlines() if ln.strip()][-4:]
-        return ['simulator stopped with status %d' % proc.returncode] + tail, \
-            'stopped early'
-    rec = ref.parse_log(log)
-    errors = []
-    if rec['W']:
-        errors.append('cycle watchdog expired')
+    errors, rec = bd_case_runner.simulate(args, log, ref.parse_log)
+    if rec is None:
+        return errors, 'stopped early'
     for x in rec['X']:
         errors.append('pacing: ' + ' '.join(x))
 
@@ -162,23 +154,10 @@ def run_case(name, cfg, simv, workdir, seed):
         if len(second) != len(frames) - resume_frame_of(frames, resume):
             errors.append('after reset %d frames, expected %d' %
                           (len(second), len(frames) - resume_frame_of(frames, resume)))
-    elif cfg.get('replay'):
-        # One frame is cut by ABORT and sent again whole right after it
-        aborted = [i for i, g in enumerate(got) if g['end'] == ref.T_ABORT]
-        if len(aborted) != 1:
-            errors.append('%d frames ended by ABORT, expected 1' % len(aborted))
-            pairs = []
-        else:
-            a = aborted[0]
-            cut = got[a]
-            if cut['bytes'] != frames[a].data[:len(cut['bytes'])]:
-                errors.append('aborted frame data differs')
-            pairs = list(zip(got[:a], frames[:a])) + list(zip(got[a + 1:], frames[a:]))
-            if len(got) != len(frames) + 1:
-                errors.append('%d frames with the aborted one, expected %d' %
-                              (len(got), len(frames) + 1))
     elif cfg.get('abort'):
-        # One frame is cut by ABORT and the next client frame follows it
+        # One frame is cut by ABORT. A replay sends it again whole right after the cut, and
+        # without one the next client frame follows.
+        resent = 1 if cfg.get('replay') else 0
         aborted = [i for i, g in enumerate(got) if g['end'] == ref.T_ABORT]
         if len(aborted) != 1:
             errors.append('%d frames ended by ABORT, expected 1' % len(aborted))
@@ -188,10 +167,10 @@ def run_case(name, cfg, simv, workdir, seed):
             cut = got[a]
             if cut['bytes'] != frames[a].data[:len(cut['bytes'])]:
                 errors.append('aborted frame data differs')
-            pairs = list(zip(got[:a], frames[:a])) + list(zip(got[a + 1:], frames[a + 1:]))
-            if len(got) != len(frames):
+            pairs = list(zip(got[:a], frames[:a])) + list(zip(got[a + 1:], frames[a + 1 - resent:]))
+            if len(got) != len(frames) + resent:
                 errors.append('%d frames with the aborted one, expected %d' %
-                              (len(got), len(frames)))
+                              (len(got), len(frames) + resent))
     elif cfg.get('down'):
         # Frames cut or dropped while down must not appear as good frames
         pairs = []

@@ -2,6 +2,7 @@
 import concurrent.futures
 import multiprocessing
 import os
+import subprocess
 import sys
 
 
@@ -37,6 +38,20 @@ def run_cases(unit, run_named, names, seed_base, jobs=None, order=None):
                 print('  pass %s: %s' % (name, info), flush=True)
     print('%d passed, %d failed' % (passed, failed), flush=True)
     return 1 if failed else 0
+
+
+def simulate(args, log, parse_log):
+    """Run the simulator and parse its log; return (errors, record).
+
+    A simulator that stops early, on an assertion or $fatal, gives no record.
+    """
+    proc = subprocess.run(args, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    if proc.returncode != 0:
+        tail = [ln for ln in proc.stdout.splitlines() if ln.strip()][-4:]
+        return ['simulator stopped with status %d' % proc.returncode] + tail, None
+    record = parse_log(log)
+    errors = ['cycle watchdog expired'] if record['W'] else []
+    return errors, record
 
 
 def main_for(unit, cases, run_case, seed_base):
