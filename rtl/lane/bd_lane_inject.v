@@ -34,14 +34,16 @@ module bd_lane_inject (
   output reg [BD_LINE_W-1:0] inj_s2;
   output reg [BD_LANE_INJ_EV_W-1:0] bd_lane_ev_inj_sym;
 
-  localparam [31:0] LFSR_TAPS = 32'h8020_0003;
-  localparam [9:0] CW_LAST = 10'd543;
-  localparam [9:0] PARITY_FIRST = 10'd514;
+  localparam integer SYM_W = BD_LANE_CW_SYM_W;
+  localparam integer LFSR_W = 2 * BD_LANE_INJ_SEED_W;
+  localparam [LFSR_W-1:0] LFSR_TAPS = 32'h8020_0003;
+  localparam [SYM_W-1:0] CW_LAST = 10'd543;
+  localparam [SYM_W-1:0] PARITY_FIRST = 10'd514;
   localparam integer PARAM_W = 1 + 5 + 4 + 1 + 9 + 5;
 
   // Register codeword framing from fenc
-  reg       cw_start_s1;
-  reg [6:0] cw_off_s1;
+  reg                        cw_start_s1;
+  reg [BD_LANE_CW_OFF_W-1:0] cw_off_s1;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cw_start_s1 <= 1'b0;
@@ -53,7 +55,7 @@ module bd_lane_inject (
   end
 
   // Step the random source, held at the seed while disabled
-  reg [31:0] lfsr;
+  reg [LFSR_W-1:0] lfsr;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) lfsr <= 32'hFFFF_0000;
     else if (!cfg_inj_en) lfsr <= {cfg_inj_seed, ~cfg_inj_seed};
@@ -61,7 +63,7 @@ module bd_lane_inject (
   end
 
   // Track the symbol index of line position 0
-  reg [9:0] line_pos;
+  reg [SYM_W-1:0] line_pos;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) line_pos <= CW_LAST;
     else if (cw_start_s1) line_pos <= 10'd100 - {3'd0, cw_off_s1};
@@ -69,8 +71,8 @@ module bd_lane_inject (
   end
 
   // Pick the injected codewords
-  reg  [15:0] period_count;
-  wire        pick_new = cfg_inj_en && (period_count >= cfg_inj_period);
+  reg  [BD_LANE_INJ_PERIOD_W-1:0] period_count;
+  wire                            pick_new = cfg_inj_en && (period_count >= cfg_inj_period);
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) period_count <= 16'd0;
     else if (!cfg_inj_en) period_count <= 16'd0;
@@ -127,11 +129,11 @@ module bd_lane_inject (
   endfunction
 
   // Build the error pattern of the line
-  reg     [ 99:0] hit_s1;
-  reg     [999:0] pattern_s1;
-  reg     [ 19:0] value_dbl;
-  integer         k;
-  integer         n;
+  reg     [BD_LINE_SYMS-1:0] hit_s1;
+  reg     [   BD_LINE_W-1:0] pattern_s1;
+  reg     [  2*BD_SYM_W-1:0] value_dbl;
+  integer                    k;
+  integer                    n;
   always @(*) begin
     value_dbl = {2{(lfsr[31:22] == 10'd0) ? 10'h001 : lfsr[31:22]}};
     for (k = 0; k < BD_LINE_SYMS; k = k + 1) begin
@@ -148,9 +150,9 @@ module bd_lane_inject (
   end
 
   // Count injected symbols, spreading a busy cycle over the next ones
-  reg [99:0] hit_s2;
-  reg [ 7:0] pending;
-  reg [ 6:0] hit_count;
+  reg [BD_LINE_SYMS-1:0] hit_s2;
+  reg [7:0] pending;
+  reg [6:0] hit_count;
   always @(*) begin
     hit_count = 7'd0;
     for (n = 0; n < BD_LINE_SYMS; n = n + 1) hit_count = hit_count + {6'd0, hit_s2[n]};
@@ -160,7 +162,7 @@ module bd_lane_inject (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hit_s2 <= 100'd0;
+      hit_s2 <= {BD_LINE_SYMS{1'b0}};
       pending <= 8'd0;
       bd_lane_ev_inj_sym <= 5'd0;
     end else begin
