@@ -8,11 +8,12 @@ function automatic [9:0] bd_gf_mul;
   integer i;
   begin
     prod = 19'd0;
+    // Mask instead of branching, so elaboration sees no decision tree per multiply
     for (i = 0; i < 10; i = i + 1) begin
-      if (b[i]) prod = prod ^ ({9'd0, a} << i);
+      prod = prod ^ ({19{b[i]}} & ({9'd0, a} << i));
     end
     for (i = 18; i >= 10; i = i - 1) begin
-      if (prod[i]) prod = prod ^ ({8'd0, 11'h46F} << (i - 10));
+      prod = prod ^ ({19{prod[i]}} & ({8'd0, 11'h46F} << (i - 10)));
     end
     bd_gf_mul = prod[9:0];
   end
