@@ -253,6 +253,20 @@ client that releases within 8 cycles, so each class needs about 330 units.
 At 1.4 minimum frames a cycle your client must combine the frames of a class into
 one release, because the port takes one release a cycle.
 
+Messages ride IDLE words at no cost. A message that has waited CBF_DEADLINE
+cycles forces one slot beat, and that beat carries it together with the messages
+queued ahead of it or taken while the beat is on its way, up to three. The four
+SLOT words of the beat sit inside a frame and are not paid for with IDLE words,
+so every forced slot beat costs 32 bytes of MAC rate. Frames of 9,216 bytes at
+minimum gap leave half an IDLE word each, and none for the 32 frames after each
+marker beat, because the deficit idle count pays the marker's 16 words first.
+With such frames at full load a message waits longer than the reset CBF_DEADLINE
+of 64 cycles for most IDLE words, so the deadline is met by a slot beat about
+every 64 cycles, and the MAC rate falls short of 400 Gb/s by that cost. The full
+rate with long frames needs the slot words paid for like marker words, and a
+deadline longer than the interval between IDLE words that the markers leave
+free. Neither is implemented yet.
+
 On accepting an INIT the receiver rebases each class: Rel becomes Rel - D and D
 becomes 0. The first count after INIT_ACK is then minus the space the client
 still holds, and the sender, whose C restarted at 0, sees exactly that space in
