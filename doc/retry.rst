@@ -103,7 +103,8 @@ for no slot. A further ACK_CREDIT waits in the retry unit, where its ACK and
 count stay current, because a queued word would carry them unchanged for as
 long as the frames leave no IDLE word. A message that the PCS cannot take yet
 waits in the retry unit, and once it has waited CBF_DEADLINE cycles it asks for
-a slot. The PCS takes such an ACK_CREDIT one cycle later, behind a queued one.
+a slot. The PCS takes such an ACK_CREDIT one cycle later, behind a queued one,
+and it takes any ACK_CREDIT while a slot beat is on its way.
 Only one message is handed over a cycle, in this order: NACK, INIT_ACK, INIT,
 ACK_CREDIT. A NACK, INIT or INIT_ACK always asks for a slot.
 
@@ -113,9 +114,10 @@ previous NACK, which take at most eight beats. The PCS holds the slot request
 until the beats that the MAC has formed with slots cover every remaining NACK
 copy, so a NACK costs eight slot beats. A message that asked for a slot raises
 the request when it enters the queue, unless a request is already raised, and
-holds it until the MAC has formed one slot beat. Each beat carries up to two
+holds it until the MAC has formed one slot beat. Each beat carries up to three
 queued messages in order, in its first free words other than the NACK copies,
-so a slot beat carries the message that asked for it and the one ahead of it.
+and two in the beat that carries the first copy of a NACK. A slot beat therefore
+carries the message that asked for it together with those around it.
 Note that messages other than NACK can still wait in a full queue for as long
 as the frames leave no IDLE word.
 
