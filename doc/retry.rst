@@ -103,7 +103,8 @@ for no slot. A further ACK_CREDIT waits in the retry unit, where its ACK and
 count stay current, because a queued word would carry them unchanged for as
 long as the frames leave no IDLE word. A message that the PCS cannot take yet
 waits in the retry unit, and once it has waited CBF_DEADLINE cycles it asks for
-a slot. The PCS takes such an ACK_CREDIT one cycle later, behind a queued one.
+a slot. The PCS takes such an ACK_CREDIT one cycle later, behind a queued one,
+and it takes any ACK_CREDIT while a slot beat is on its way.
 Only one message is handed over a cycle, in this order: NACK, INIT_ACK, INIT,
 ACK_CREDIT. A NACK, INIT or INIT_ACK always asks for a slot.
 
@@ -113,9 +114,10 @@ previous NACK, which take at most eight beats. The PCS holds the slot request
 until the beats that the MAC has formed with slots cover every remaining NACK
 copy, so a NACK costs eight slot beats. A message that asked for a slot raises
 the request when it enters the queue, unless a request is already raised, and
-holds it until the MAC has formed one slot beat. Each beat carries up to two
+holds it until the MAC has formed one slot beat. Each beat carries up to three
 queued messages in order, in its first free words other than the NACK copies,
-so a slot beat carries the message that asked for it and the one ahead of it.
+and two in the beat that carries the first copy of a NACK. A slot beat therefore
+carries the message that asked for it together with those around it.
 Note that messages other than NACK can still wait in a full queue for as long
 as the frames leave no IDLE word.
 
@@ -272,6 +274,20 @@ R = 0.175, and T is about 240 cycles with the reset CBF_DEADLINE of 64 and a
 client that releases within 8 cycles, so each class needs about 330 units.
 At 1.4 minimum frames a cycle your client must combine the frames of a class into
 one release, because the port takes one release a cycle.
+
+Messages ride IDLE words at no cost. A message that has waited CBF_DEADLINE
+cycles forces one slot beat, and that beat carries it together with the messages
+queued ahead of it or taken while the beat is on its way, up to three. The four
+SLOT words of the beat sit inside a frame and are not paid for with IDLE words,
+so every forced slot beat costs 32 bytes of MAC rate. Frames of 9,216 bytes at
+minimum gap leave half an IDLE word each, and none for the 32 frames after each
+marker beat, because the deficit idle count pays the marker's 16 words first.
+With such frames at full load a message waits longer than the reset CBF_DEADLINE
+of 64 cycles for most IDLE words, so the deadline is met by a slot beat about
+every 64 cycles, and the MAC rate falls short of 400 Gb/s by that cost. The full
+rate with long frames needs the slot words paid for like marker words, and a
+deadline longer than the interval between IDLE words that the markers leave
+free. Neither is implemented yet.
 
 On accepting an INIT the receiver rebases each class: Rel becomes Rel - D and D
 becomes 0. The first count after INIT_ACK is then minus the space the client
