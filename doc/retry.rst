@@ -157,21 +157,27 @@ fewer than 30 numbers can be in flight at once.
 
 The sender keeps the last loss-event number it took, L, which is unknown at the
 start of a session. It takes a NACK(e, n) only if n is newer than L, or L is
-unknown, and A <= e <= N. It then sets L to n. If e < N it also ends the frame in
-progress on the line with ABORT and replays from e. Repeated copies, the second
-path's copy and every copy of an older NACK are therefore ignored. When NACKs with
-different numbers arrive in one cycle, only the newest of those that pass is
-taken, and among copies with the same number the early copy goes first, then the
-corrected copies in block order. A NACK with e = N has nothing to replay, but its
-number is recorded all the same. Otherwise the numbers spent on losses that hit
-no frame, which are common on an idle link, would leave L behind until new
-numbers looked older than L.
+unknown, and A <= e <= N. An early copy must in addition be at most 15 ahead of
+L ((n - L) mod 256 between 1 and 15), because only the early path can deliver a
+copy whose fields were damaged and whose check still passed. A NACK further
+ahead is taken from its corrected copy, which arrives about 30 cycles later. The
+sender then sets L to n. If e < N it also ends the frame in progress on the line
+with ABORT and replays from e. Repeated copies, the second path's copy and every
+copy of an older NACK are therefore ignored. When NACKs with different numbers
+arrive in one cycle, only the newest of those that pass is taken, and among
+copies with the same number the early copy goes first, then the corrected copies
+in block order. A NACK with e = N has nothing to replay, but its number is
+recorded all the same. Otherwise the numbers spent on losses that hit no frame,
+which are common on an idle link, would leave L behind until new numbers looked
+older than L.
 
 Two cases are left to the no-progress timeout, which replays from A. If 128
 NACKs in a row are lost whole, the numbers that follow look older than L until
 they pass it again. A damaged early copy whose check passes, and whose e happens
-to lie in [A, N], can carry a number up to 127 ahead of L, and the NACKs that
-follow are ignored until the receiver's numbers pass it.
+to lie in [A, N], can carry a number up to 15 ahead of L, and the NACKs that
+follow are ignored until the receiver's numbers pass it. A damaged copy is taken
+only when its number lands in those 15 of the 256 values, so it blocks less than
+one NACK on average.
 
 Replay and ABORT
 ----------------
@@ -452,9 +458,9 @@ run with an assertion. It checks that:
 * no replay buffer entry is freed before the frame was delivered,
 * no ACK or NACK from the corrected path lies outside the sender's window,
 * the sender takes a NACK exactly when its loss-event number is newer than the
-  last one it took, and the numbers in flight lie within half the number space
-  (the model keeps the numbers unwrapped and shows the sender only their value
-  mod 8),
+  last one it took, by at most 2 for an early copy, and the numbers in flight lie
+  within half the number space (the model keeps the numbers unwrapped and shows
+  the sender only their value mod 8),
 * the client buffer never holds more than its size,
 * while the session is up, the credit in flight seen by the sender (C - R) equals
   the undelivered frames of the window plus the space the client holds plus the
@@ -502,11 +508,11 @@ Sizes and results
        comparison allows), one class of 2 units, counts mod 4, loss-event
        numbers mod 8, one sender word and two return words in flight, one
        early copy, at most two faults (losses, damage, drops, resets) a run
-     - No error. 827,509 states, 2,976,302 rules fired, 40 s.
+     - No error. 821,953 states, 2,961,482 rules fired, 56 s.
    * - retry_pipeline
      - Sequence numbers mod 6 with wrap, window 3, replay buffer of 3 beats,
        2 segments a beat, frames of 1 or 2 segments
-     - No error. 484,287 states, 7,875,075 rules fired, 217 s.
+     - No error. 484,287 states, 7,875,075 rules fired, 137 s.
 
 The times are rumur's own, from one ``make model`` run on a machine whose eight
 cores carried a load of about 20, and they are shorter on a quiet machine. The
@@ -566,7 +572,9 @@ Writing the models required these decisions, which the rules above state:
   differs, the corrected copy of an older NACK restarted a replay after the early
   copy of a newer one had been taken (M9). The cost is that a damaged early copy
   can block later NACKs until the receiver's numbers pass it, and the timeout
-  recovers the losses meanwhile.
+  recovers the losses meanwhile. Early copies are therefore taken only up to 15
+  ahead, which the early copy of a NACK meets unless the sender missed more than
+  14 NACKs before it, and the corrected copy covers the rest of the window.
 * A NACK whose e is N records its number without a replay, and the sender's last
   number is unknown at the start of a session, so numbers that the sender never
   acted on cannot leave it behind the receiver.
@@ -666,8 +674,9 @@ retry unit's testbench.
        the replay (12 steps).
      - The sender takes only a number newer than the last one it took.
      - Send NACKs on both paths with the numbers in and out of order, two in
-       one cycle, one with e = N, and steps of 127 and 128 across the wrap.
-       Only the newer numbers replay, each from its own e.
+       one cycle, one with e = N, steps of 127 and 128 across the wrap, and
+       early copies 15 and 16 ahead. Only the newer numbers replay, each from
+       its own e, and an early copy 16 ahead waits for its corrected copy.
 
 Review cases R3, R5 and R6 are adopted in the rules above. The message model
 checks them for safety and progress, but without them it still finds no error,

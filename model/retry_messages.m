@@ -8,6 +8,7 @@ const
   COUNT_MOD    : 4;   -- cumulative credit counts
   LEV_MOD      : 8;   -- loss-event numbers on the line
   LEV_HALF     : 4;   -- newer means 1 to LEV_HALF - 1 ahead
+  EARLY_AHEAD  : 2;   -- an early copy is taken at most this far ahead
   AGE_MAX      : 7;   -- client frames handed over since a frame, seen by the checks only
   AB_DEPTH     : 1;   -- words in flight from sender to receiver
   BA_DEPTH     : 2;   -- words in flight on the corrected path back
@@ -572,7 +573,7 @@ begin
   ba_pop();
 end;
 
-procedure tx_take_nack(n : nack_t);
+procedure tx_take_nack(n : nack_t; from_early : boolean);
 var newer : boolean; base : lev_t; from : seq_t;
 begin
   assert tx_link != TX_DOWN "NACK while the link is down";
@@ -582,9 +583,10 @@ begin
     endif;
 
     -- judge the number only by its wrapped value
-    newer := !tx_lev_known | lev_newer(n.lev);
+    newer := !tx_lev_known |
+             (lev_newer(n.lev) & (!from_early | (n.lev + LEV_MOD) % LEV_MOD <= EARLY_AHEAD));
     if tx_lev_known & !n.bogus & !tx_lev_bogus then
-      assert newer = (n.lev > 0) "loss-event order misjudged";
+      assert newer = (n.lev > 0 & (!from_early | n.lev <= EARLY_AHEAD)) "loss-event order misjudged";
     endif;
 
     -- take a newer number with A <= e <= N, and replay only when e < N
@@ -609,7 +611,7 @@ begin
   n.seq := ba[0].seq;
   n.lev := ba[0].lev;
   n.bogus := false;
-  tx_take_nack(n);
+  tx_take_nack(n, false);
   ba_pop();
 end;
 
@@ -617,7 +619,7 @@ rule "take early NACK"
   early_count > 0
 ==>
 begin
-  tx_take_nack(early[0]);
+  tx_take_nack(early[0], true);
   early_pop();
 end;
 

@@ -9,6 +9,7 @@ const
   GHOST_MOD : 8;   -- client segment numbers, seen by the checks only
   LEV_MOD   : 8;   -- loss-event numbers on the line
   LEV_HALF  : 4;   -- newer means 1 to LEV_HALF - 1 ahead
+  EARLY_AHEAD : 2; -- an early copy is taken at most this far ahead
 
 type
   seq_t   : 0..SEQ_MOD-1;
@@ -107,10 +108,12 @@ begin
   return v >= 1 & v < LEV_HALF;
 end;
 
--- A copy is taken when its number is newer and A <= e <= N
-function lev_take(c : copy_t) : boolean;
+-- A copy is taken when its number is newer, for an early copy by at most
+-- EARLY_AHEAD, and A <= e <= N
+function lev_take(c : copy_t; from_early : boolean) : boolean;
 begin
-  return c.valid & lev_newer(c.lev) & seq_diff(c.seq, oldest) <= seq_diff(next_seq, oldest);
+  return c.valid & lev_newer(c.lev) & (!from_early | c.lev <= EARLY_AHEAD) &
+         seq_diff(c.seq, oldest) <= seq_diff(next_seq, oldest);
 end;
 
 -- One of two copies beats the other when its number is newer than the other's
@@ -393,9 +396,9 @@ ruleset valid : boolean; k0 : kind_t; k1 : kind_t; ev : event_t; ack : 0..WINDOW
     pick.valid := false;
     undefine pick.lev;
     undefine pick.seq;
-    if lev_take(early) & !(lev_take(late) & lev_beats(late.lev, early.lev)) then
+    if lev_take(early, true) & !(lev_take(late, false) & lev_beats(late.lev, early.lev)) then
       pick := early;
-    elsif lev_take(late) then
+    elsif lev_take(late, false) then
       pick := late;
     endif;
     if ev = EV_NACK then

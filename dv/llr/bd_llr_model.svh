@@ -134,6 +134,7 @@ class lm_receiver;
   endfunction
 endclass
 
+localparam int LM_EARLY_AHEAD = 15;
 localparam int LM_NACK_IGNORED = -1;
 localparam int LM_NACK_NOTHING = -2;
 
@@ -160,17 +161,18 @@ class lm_sender;
   endfunction
 
   // NACK(e, n) passes when n is newer than the last number taken, or none was taken this
-  // session, and A <= e <= N
-  function bit nack_passes(int seq, int event_num);
+  // session, and A <= e <= N. An early copy must be at most LM_EARLY_AHEAD newer.
+  function bit nack_passes(int seq, int event_num, bit early);
     if (last_known && !lm_event_newer(event_num, last_event)) return 0;
+    if (last_known && early && ((event_num - last_event) & 8'hFF) > LM_EARLY_AHEAD) return 0;
     return lm_diff(seq, acked) <= next_new - acked;
   endfunction
 
   // Take a NACK that passes: record n and return the replay target, or LM_NACK_NOTHING for e = N.
   // Returns LM_NACK_IGNORED for a NACK that does not pass.
-  function int take_nack(int seq, int event_num);
+  function int take_nack(int seq, int event_num, bit early);
     int d = lm_diff(seq, acked);
-    if (!nack_passes(seq, event_num)) return LM_NACK_IGNORED;
+    if (!nack_passes(seq, event_num, early)) return LM_NACK_IGNORED;
     last_event = event_num;
     last_known = 1;
     if (d == next_new - acked) return LM_NACK_NOTHING;
@@ -178,10 +180,10 @@ class lm_sender;
   endfunction
 
   // Of the NACKs of one cycle, the index of the newest that passes, the lowest on a tie, or -1
-  function int pick_nack(logic [47:0] msgs[$]);
+  function int pick_nack(logic [47:0] msgs[$], bit early[$]);
     int pick = -1;
     foreach (msgs[i]) begin
-      if (!nack_passes(int'(msgs[i][15:4]), int'(msgs[i][23:16]))) continue;
+      if (!nack_passes(int'(msgs[i][15:4]), int'(msgs[i][23:16]), early[i])) continue;
       if (pick < 0 || lm_event_newer(int'(msgs[i][23:16]), int'(msgs[pick][23:16]))) pick = i;
     end
     return pick;

@@ -780,7 +780,7 @@ module tb_llr;
   endfunction
 
   function automatic void tx_nack_in(logic [47:0] m, bit early);
-    int t = txm.take_nack(int'(m[15:4]), int'(m[23:16]));
+    int t = txm.take_nack(int'(m[15:4]), int'(m[23:16]), early);
     if (t == LM_NACK_NOTHING) cov["nack_taken_nothing_to_replay"]++;
     else if (t < 0) cov["nack_copy_ignored"]++;
     else if (early) cov["nack_acted_early_path"]++;
@@ -826,7 +826,7 @@ module tb_llr;
         end
       end
       if (have_ack && nacks.size() > 0) cov["ack_and_nack_same_cycle"]++;
-      pick = txm.pick_nack(nacks);
+      pick = txm.pick_nack(nacks, nack_early);
       foreach (nacks[i]) begin
         if (nacks[i] != nacks[0]) cov["two_nacks_same_cycle"]++;
         if (i == pick) tx_nack_in(nacks[i], nack_early[i]);
@@ -1240,7 +1240,7 @@ module tb_llr;
       if (pst.take_ack(int'(m[15:4])) >= 0) ps_timer = 0;
     end
     if (m[3:0] == 4'(LM_KIND_NACK)) begin
-      t = pst.take_nack(int'(m[15:4]), int'(m[23:16]));
+      t = pst.take_nack(int'(m[15:4]), int'(m[23:16]), 0);
       if (t >= 0) ps_redirect(t);
     end
   endfunction

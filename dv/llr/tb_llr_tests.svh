@@ -426,10 +426,13 @@
         nack_copies("newer number with e = N", -1, 0, sess_ids.size(), 206, 0);
         nack_copies("same number as the one with e = N", t0 + 1, 206, -1, 0, 0);
         nack_copies("next number after e = N", t0 + 1, 207, -1, 0, 1);
-        nack_copies("number 128 ahead", t0 + 1, 207 + 128, -1, 0, 0);
-        nack_copies("number 127 ahead, across the wrap", t0 + 2, 207 + 127, -1, 0, 1);
+        nack_copies("number 128 ahead", -1, 0, t0 + 1, 207 + 128, 0);
+        nack_copies("number 127 ahead, across the wrap", -1, 0, t0 + 2, 207 + 127, 1);
         nack_copies("copy 129 behind", -1, 0, t0 + 1, 207, 0);
         nack_copies("next number after the wrap", t0 + 3, 207 + 128, -1, 0, 1);
+        nack_copies("early copy 16 ahead", t0 + 1, 207 + 128 + 16, -1, 0, 0);
+        nack_copies("corrected copy 16 ahead", -1, 0, t0 + 1, 207 + 128 + 16, 1);
+        nack_copies("early copy 15 ahead", t0 + 2, 207 + 128 + 31, -1, 0, 1);
         release_acks();
         drain(10000);
       end
