@@ -156,28 +156,28 @@ copy of a NACK reaches the partner within about 120 cycles of its loss event
 fewer than 30 numbers can be in flight at once.
 
 The sender keeps the last loss-event number it took, L, which is unknown at the
-start of a session. It takes a NACK(e, n) only if n is newer than L, or L is
-unknown, and A <= e <= N. An early copy must in addition be at most 15 ahead of
-L ((n - L) mod 256 between 1 and 15), because only the early path can deliver a
-copy whose fields were damaged and whose check still passed. A NACK further
-ahead is taken from its corrected copy, which arrives about 30 cycles later. The
-sender then sets L to n. If e < N it also ends the frame in progress on the line
-with ABORT and replays from e. Repeated copies, the second path's copy and every
-copy of an older NACK are therefore ignored. When NACKs with different numbers
-arrive in one cycle, only the newest of those that pass is taken, and among
-copies with the same number the early copy goes first, then the corrected copies
-in block order. A NACK with e = N has nothing to replay, but its number is
-recorded all the same. Otherwise the numbers spent on losses that hit no frame,
-which are common on an idle link, would leave L behind until new numbers looked
-older than L.
+start of a session. It takes a NACK(e, n) only if A <= e <= N and n is new. A
+corrected copy is new if n is newer than L, because it can trail the early copy
+of a later NACK. An early copy is new if n differs from L, because a damaged
+early copy can pass its check with any number, and a rule of newer numbers would
+then ignore every NACK up to that number. Before the first NACK of a session any
+n is new. The sender then sets L to n. If e < N it also ends the frame in
+progress on the line with ABORT and replays from e. Repeated copies, the second
+path's copy and every corrected copy of an older NACK are therefore ignored.
+When NACKs with different numbers arrive in one cycle, only the newest of those
+that pass is taken, and among copies with the same number the early copy goes
+first, then the corrected copies in block order. A NACK with e = N has nothing
+to replay, but its number is recorded all the same. Otherwise the numbers spent
+on losses that hit no frame, which are common on an idle link, would leave L
+behind until new numbers looked older than L.
 
-Two cases are left to the no-progress timeout, which replays from A. If 128
-NACKs in a row are lost whole, the numbers that follow look older than L until
-they pass it again. A damaged early copy whose check passes, and whose e happens
-to lie in [A, N], can carry a number up to 15 ahead of L, and the NACKs that
-follow are ignored until the receiver's numbers pass it. A damaged copy is taken
-only when its number lands in those 15 of the 256 values, so it blocks less than
-one NACK on average.
+A damaged early copy whose check passes and whose e happens to lie in [A, N]
+costs one needless replay. If its number is ahead of the receiver's, the
+corrected copies of the NACKs after it look older until the receiver's numbers
+pass it, but their early copies differ from it and are taken. If 128 NACKs in a
+row are lost whole, their successors look older than L on the corrected path
+until they pass it again, and the no-progress timeout, which replays from A,
+covers a NACK whose early copies were all lost in that time.
 
 Replay and ABORT
 ----------------
@@ -414,7 +414,7 @@ the cycle.
    * - NACK sent
      - A NACK is handed to the PCS (its 32 copies count once).
    * - NACK taken
-     - The sender takes a NACK and replays (newer loss-event number, A <= e < N).
+     - The sender takes a NACK and replays (new loss-event number, A <= e < N).
    * - Replay
      - A replay starts, after a NACK or a timeout.
    * - Timeout
@@ -457,10 +457,10 @@ run with an assertion. It checks that:
   stays up, and no frame is delivered after a drop that was not sent after it,
 * no replay buffer entry is freed before the frame was delivered,
 * no ACK or NACK from the corrected path lies outside the sender's window,
-* the sender takes a NACK exactly when its loss-event number is newer than the
-  last one it took, by at most 2 for an early copy, and the numbers in flight lie
-  within half the number space (the model keeps the numbers unwrapped and shows
-  the sender only their value mod 8),
+* the sender takes a genuine NACK exactly when its loss-event number is newer
+  than the last one it took, and the numbers in flight lie within half the
+  number space (the model keeps the numbers unwrapped and shows the sender only
+  their value mod 8),
 * the client buffer never holds more than its size,
 * while the session is up, the credit in flight seen by the sender (C - R) equals
   the undelivered frames of the window plus the space the client holds plus the
@@ -472,8 +472,8 @@ Channel faults are: loss of any word (on the sender channel this is an
 uncorrectable codeword, which poisons an open frame and raises a NACK at once),
 damage of a frame end (a miscorrected codeword that fails the FCS), loss of a
 corrected or early message, and an early NACK copy whose fields were damaged but
-whose check passed, with any sequence number and any loss-event number newer than
-the sender's. The link can also drop, and either end's core can reset.
+whose check passed, with any sequence number and a loss-event number from 2
+behind to 3 ahead of the sender's. The link can also drop, and either end's core can reset.
 
 ``model/retry_pipeline.m`` models the retry unit's TX side cycle by cycle with
 the replay buffer, the banked sequence table, the write and read pointers, the
@@ -508,11 +508,11 @@ Sizes and results
        comparison allows), one class of 2 units, counts mod 4, loss-event
        numbers mod 8, one sender word and two return words in flight, one
        early copy, at most two faults (losses, damage, drops, resets) a run
-     - No error. 821,953 states, 2,961,482 rules fired, 56 s.
+     - No error. 1,009,841 states, 3,634,296 rules fired, 88 s.
    * - retry_pipeline
      - Sequence numbers mod 6 with wrap, window 3, replay buffer of 3 beats,
        2 segments a beat, frames of 1 or 2 segments
-     - No error. 484,287 states, 7,875,075 rules fired, 137 s.
+     - No error. 484,287 states, 7,875,075 rules fired, 214 s.
 
 The times are rumur's own, from one ``make model`` run on a machine whose eight
 cores carried a load of about 20, and they are shorter on a quiet machine. The
@@ -567,14 +567,14 @@ Writing the models required these decisions, which the rules above state:
 * The duplicate range is d >= 2,048. The models show that go-back-N works up to
   a window of exactly half the sequence space, so the 2,047-frame limit has one
   frame of margin.
-* The sender takes a loss-event number only if it is newer than the last one it
-  took, within half the number space. Under the earlier rule, any number that
-  differs, the corrected copy of an older NACK restarted a replay after the early
-  copy of a newer one had been taken (M9). The cost is that a damaged early copy
-  can block later NACKs until the receiver's numbers pass it, and the timeout
-  recovers the losses meanwhile. Early copies are therefore taken only up to 15
-  ahead, which the early copy of a NACK meets unless the sender missed more than
-  14 NACKs before it, and the corrected copy covers the rest of the window.
+* The sender takes a loss-event number from the corrected path only if it is
+  newer than the last one it took, within half the number space. Under the
+  earlier rule, any number that differs, the corrected copy of an older NACK
+  restarted a replay after the early copy of a newer one had been taken (M9).
+  Early copies keep the rule of any number that differs, because they arrive in
+  the order the NACKs were sent and only they can carry a damaged number that
+  passed its check. With the newer rule on both paths, such a copy held off the
+  NACKs after it for 634 cycles in ``make test-top-dr02_nack_errors``.
 * A NACK whose e is N records its number without a replay, and the sender's last
   number is unknown at the start of a session, so numbers that the sender never
   acted on cannot leave it behind the receiver.
@@ -675,8 +675,8 @@ retry unit's testbench.
      - The sender takes only a number newer than the last one it took.
      - Send NACKs on both paths with the numbers in and out of order, two in
        one cycle, one with e = N, steps of 127 and 128 across the wrap, and
-       early copies 15 and 16 ahead. Only the newer numbers replay, each from
-       its own e, and an early copy 16 ahead waits for its corrected copy.
+       early copies far ahead and behind. Corrected copies replay only for newer
+       numbers, early copies for any other number, each from its own e.
 
 Review cases R3, R5 and R6 are adopted in the rules above. The message model
 checks them for safety and progress, but without them it still finds no error,

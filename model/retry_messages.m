@@ -8,7 +8,6 @@ const
   COUNT_MOD    : 4;   -- cumulative credit counts
   LEV_MOD      : 8;   -- loss-event numbers on the line
   LEV_HALF     : 4;   -- newer means 1 to LEV_HALF - 1 ahead
-  EARLY_AHEAD  : 2;   -- an early copy is taken at most this far ahead
   AGE_MAX      : 7;   -- client frames handed over since a frame, seen by the checks only
   AB_DEPTH     : 1;   -- words in flight from sender to receiver
   BA_DEPTH     : 2;   -- words in flight on the corrected path back
@@ -583,10 +582,14 @@ begin
     endif;
 
     -- judge the number only by its wrapped value
-    newer := !tx_lev_known |
-             (lev_newer(n.lev) & (!from_early | (n.lev + LEV_MOD) % LEV_MOD <= EARLY_AHEAD));
+    -- a corrected copy must be newer, an early copy need only differ
+    if from_early then
+      newer := !tx_lev_known | (n.lev + LEV_MOD) % LEV_MOD != 0;
+    else
+      newer := !tx_lev_known | lev_newer(n.lev);
+    endif;
     if tx_lev_known & !n.bogus & !tx_lev_bogus then
-      assert newer = (n.lev > 0 & (!from_early | n.lev <= EARLY_AHEAD)) "loss-event order misjudged";
+      assert newer = (n.lev > 0) "loss-event order misjudged";
     endif;
 
     -- take a newer number with A <= e <= N, and replay only when e < N
@@ -893,13 +896,13 @@ begin
   early_pop();
 end;
 
-ruleset s : seq_t; v : 1..LEV_HALF-1 do
+ruleset s : seq_t; v : -2..LEV_HALF-1 do
   rule "damage early NACK past its check"
-    early_count > 0 & !early[0].bogus & faults_left > 0
+    early_count > 0 & !early[0].bogus & faults_left > 0 & v != 0
   ==>
   begin
     faults_left := faults_left - 1;
-    -- give it any sequence number and any loss-event number newer than the sender's
+    -- give it any sequence number and a loss-event number near the sender's
     early[0].seq := s;
     early[0].lev := v;
     early[0].bogus := true;

@@ -9,7 +9,6 @@ const
   GHOST_MOD : 8;   -- client segment numbers, seen by the checks only
   LEV_MOD   : 8;   -- loss-event numbers on the line
   LEV_HALF  : 4;   -- newer means 1 to LEV_HALF - 1 ahead
-  EARLY_AHEAD : 2; -- an early copy is taken at most this far ahead
 
 type
   seq_t   : 0..SEQ_MOD-1;
@@ -108,11 +107,11 @@ begin
   return v >= 1 & v < LEV_HALF;
 end;
 
--- A copy is taken when its number is newer, for an early copy by at most
--- EARLY_AHEAD, and A <= e <= N
+-- A copy is taken when A <= e <= N and its number is new: newer than the last
+-- one taken for a corrected copy, different from it for an early copy
 function lev_take(c : copy_t; from_early : boolean) : boolean;
 begin
-  return c.valid & lev_newer(c.lev) & (!from_early | c.lev <= EARLY_AHEAD) &
+  return c.valid & (from_early ? c.lev != 0 : lev_newer(c.lev)) &
          seq_diff(c.seq, oldest) <= seq_diff(next_seq, oldest);
 end;
 

@@ -31,6 +31,7 @@ module bd_llr_checker (
     input logic tx_line_open,
     input logic [10:0] tx_replay_seq,
     input logic tx_nack_take,
+    input logic tx_nack_early,
     input logic [7:0] tx_nack_event,
     input logic [1:0] tx_queue_count,
     // RX
@@ -176,7 +177,8 @@ module bd_llr_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       rewind && !tx_trigger && take_sop != 8'd0 |-> first_taken_seq == rewind_seq);
 
-  // One action per loss event at the sender: each number taken is newer than the last
+  // One action per loss event at the sender: a number taken from the corrected path is newer
+  // than the last, and one from the early path differs from it
   logic [7:0] last_taken;
   logic taken_any;
   logic [7:0] taken_ahead;
@@ -196,7 +198,7 @@ module bd_llr_checker (
 
   a_event_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tx_nack_take && taken_any |-> taken_ahead != 8'd0 && !taken_ahead[7]);
+      tx_nack_take && taken_any |-> taken_ahead != 8'd0 && (tx_nack_early || !taken_ahead[7]));
 
   // One NACK per loss event at the receiver
   logic [7:0] last_sent;

@@ -134,7 +134,6 @@ class lm_receiver;
   endfunction
 endclass
 
-localparam int LM_EARLY_AHEAD = 15;
 localparam int LM_NACK_IGNORED = -1;
 localparam int LM_NACK_NOTHING = -2;
 
@@ -160,11 +159,11 @@ class lm_sender;
     return acked;
   endfunction
 
-  // NACK(e, n) passes when n is newer than the last number taken, or none was taken this
-  // session, and A <= e <= N. An early copy must be at most LM_EARLY_AHEAD newer.
+  // NACK(e, n) passes when A <= e <= N and n is new: for a corrected copy newer than the last
+  // number taken, for an early copy different from it. Any n passes before the first is taken.
   function bit nack_passes(int seq, int event_num, bit early);
-    if (last_known && !lm_event_newer(event_num, last_event)) return 0;
-    if (last_known && early && ((event_num - last_event) & 8'hFF) > LM_EARLY_AHEAD) return 0;
+    if (last_known && early && event_num == last_event) return 0;
+    if (last_known && !early && !lm_event_newer(event_num, last_event)) return 0;
     return lm_diff(seq, acked) <= next_new - acked;
   endfunction
 

@@ -28,6 +28,7 @@ bind bd_llr bd_llr_checker u_llr_checker (
     .tx_line_open        (u_tx.line_open_taken),
     .tx_replay_seq       (u_tx.replay_seq),
     .tx_nack_take        (u_tx.nack_take),
+    .tx_nack_early       (u_tx.nack_newest[0]),
     .tx_nack_event       (u_tx.nack_pick_event),
     .tx_queue_count      (u_tx.queue_count),
     .bd_mrx_rx_valid     (bd_mrx_rx_valid),

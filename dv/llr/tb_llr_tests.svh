@@ -430,9 +430,10 @@
         nack_copies("number 127 ahead, across the wrap", -1, 0, t0 + 2, 207 + 127, 1);
         nack_copies("copy 129 behind", -1, 0, t0 + 1, 207, 0);
         nack_copies("next number after the wrap", t0 + 3, 207 + 128, -1, 0, 1);
-        nack_copies("early copy 16 ahead", t0 + 1, 207 + 128 + 16, -1, 0, 0);
-        nack_copies("corrected copy 16 ahead", -1, 0, t0 + 1, 207 + 128 + 16, 1);
-        nack_copies("early copy 15 ahead", t0 + 2, 207 + 128 + 31, -1, 0, 1);
+        nack_copies("early copy 200 ahead, as from a damaged copy", t0 + 1, 207 + 128 + 200, -1, 0, 1);
+        nack_copies("corrected copy 56 behind it", -1, 0, t0 + 2, 207 + 128 + 144, 0);
+        nack_copies("early copy of the same number", t0 + 2, 207 + 128 + 144, -1, 0, 1);
+        nack_copies("early copy of an older number", t0 + 3, 207 + 128 + 143, -1, 0, 1);
         release_acks();
         drain(10000);
       end

@@ -33,9 +33,6 @@ localparam integer BD_LLR_PTR_W = 11;
 localparam integer BD_LLR_SIDE_W = 228;
 localparam integer BD_LLR_RAM_W = 1252;
 
-// An early NACK copy is taken at most this far ahead of the last loss-event number
-localparam [7:0] BD_LLR_EARLY_AHEAD = 8'd15;
-
 // Sequence table: two banks on the low sequence bit, entry {beat pointer, segment}
 localparam integer BD_LLR_TAB_DEPTH = 1024;
 localparam integer BD_LLR_TAB_AW = 10;

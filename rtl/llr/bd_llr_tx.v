@@ -161,9 +161,10 @@ module bd_llr_tx (
   wire [BD_LLR_SEQ_BUS_W-1:0] live_seq = bd_llr_seq_expand(bd_cbf_tx_sop, seq_next);
   wire [BD_LLR_PTR_W-1:0] write_ptr_after = write_ptr + {{(BD_LLR_PTR_W - 1) {1'b0}}, store_live};
 
-  // Keep the NACKs of this cycle whose loss-event number is newer and whose e lies in [A, N].
-  // Only the early copy in slot 0 can carry a damaged number that passed its check, so it is
-  // held to a short step ahead, and its corrected copy covers a longer one.
+  // Keep the NACKs of this cycle whose loss-event number is new and whose e lies in [A, N].
+  // A corrected copy must be newer than the last number taken, because it can trail the early
+  // copy of a later NACK. The early copy in slot 0 need only differ from it, because a damaged
+  // early copy can pass its check with any number and must not hold off the NACKs after it.
   wire [BD_SEQ_W-1:0] window_used = seq_next - seq_acked;
   reg [NACKS-1:0] nack_pass;
   reg [NACKS-1:0] nack_inside;
@@ -178,8 +179,8 @@ module bd_llr_tx (
       event_ahead = nack_event[BD_MSG_EVENT_W*n+:BD_MSG_EVENT_W] - last_event;
       nack_inside[n] = (nack_offset < window_used);
       nack_pass[n] = nack_valid[n] && (nack_offset <= window_used) &&
-          (!last_known || (bd_llr_event_newer(event_ahead) &&
-                           (n != 0 || event_ahead <= BD_LLR_EARLY_AHEAD)));
+          (!last_known || ((n == 0) ? (event_ahead != {BD_MSG_EVENT_W{1'b0}})
+                                    : bd_llr_event_newer(event_ahead)));
     end
   end
 
