@@ -672,7 +672,8 @@ retry unit's testbench.
      - The early copy of NACK 2 is taken, and the corrected copy of NACK 1
        arrives after it. Under the rule "any number that differs" it restarts
        the replay (12 steps).
-     - The sender takes only a number newer than the last one it took.
+     - A corrected copy is taken only with a number newer than the last one
+       taken.
      - Send NACKs on both paths with the numbers in and out of order, two in
        one cycle, one with e = N, steps of 127 and 128 across the wrap, and
        early copies far ahead and behind. Corrected copies replay only for newer
