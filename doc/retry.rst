@@ -574,7 +574,8 @@ Writing the models required these decisions, which the rules above state:
   Early copies keep the rule of any number that differs, because they arrive in
   the order the NACKs were sent and only they can carry a damaged number that
   passed its check. With the newer rule on both paths, such a copy held off the
-  NACKs after it for 634 cycles in ``make test-top-dr02_nack_errors``.
+  NACKs after it for 634 cycles in ``make test-top-dr02_nack_errors``, which
+  measures 34 cycles with this rule.
 * A NACK whose e is N records its number without a replay, and the sender's last
   number is unknown at the start of a session, so numbers that the sender never
   acted on cannot leave it behind the receiver.
