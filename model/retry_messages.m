@@ -572,7 +572,7 @@ begin
   ba_pop();
 end;
 
-procedure tx_take_nack(n : nack_t);
+procedure tx_take_nack(n : nack_t; from_early : boolean);
 var newer : boolean; base : lev_t; from : seq_t;
 begin
   assert tx_link != TX_DOWN "NACK while the link is down";
@@ -582,7 +582,12 @@ begin
     endif;
 
     -- judge the number only by its wrapped value
-    newer := !tx_lev_known | lev_newer(n.lev);
+    -- a corrected copy must be newer, an early copy need only differ
+    if from_early then
+      newer := !tx_lev_known | (n.lev + LEV_MOD) % LEV_MOD != 0;
+    else
+      newer := !tx_lev_known | lev_newer(n.lev);
+    endif;
     if tx_lev_known & !n.bogus & !tx_lev_bogus then
       assert newer = (n.lev > 0) "loss-event order misjudged";
     endif;
@@ -609,7 +614,7 @@ begin
   n.seq := ba[0].seq;
   n.lev := ba[0].lev;
   n.bogus := false;
-  tx_take_nack(n);
+  tx_take_nack(n, false);
   ba_pop();
 end;
 
@@ -617,7 +622,7 @@ rule "take early NACK"
   early_count > 0
 ==>
 begin
-  tx_take_nack(early[0]);
+  tx_take_nack(early[0], true);
   early_pop();
 end;
 
@@ -891,13 +896,13 @@ begin
   early_pop();
 end;
 
-ruleset s : seq_t; v : 1..LEV_HALF-1 do
+ruleset s : seq_t; v : -2..LEV_HALF-1 do
   rule "damage early NACK past its check"
-    early_count > 0 & !early[0].bogus & faults_left > 0
+    early_count > 0 & !early[0].bogus & faults_left > 0 & v != 0
   ==>
   begin
     faults_left := faults_left - 1;
-    -- give it any sequence number and any loss-event number newer than the sender's
+    -- give it any sequence number and a loss-event number near the sender's
     early[0].seq := s;
     early[0].lev := v;
     early[0].bogus := true;

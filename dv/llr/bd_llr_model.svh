@@ -159,18 +159,19 @@ class lm_sender;
     return acked;
   endfunction
 
-  // NACK(e, n) passes when n is newer than the last number taken, or none was taken this
-  // session, and A <= e <= N
-  function bit nack_passes(int seq, int event_num);
-    if (last_known && !lm_event_newer(event_num, last_event)) return 0;
+  // NACK(e, n) passes when A <= e <= N and n is new: for a corrected copy newer than the last
+  // number taken, for an early copy different from it. Any n passes before the first is taken.
+  function bit nack_passes(int seq, int event_num, bit early);
+    if (last_known && early && event_num == last_event) return 0;
+    if (last_known && !early && !lm_event_newer(event_num, last_event)) return 0;
     return lm_diff(seq, acked) <= next_new - acked;
   endfunction
 
   // Take a NACK that passes: record n and return the replay target, or LM_NACK_NOTHING for e = N.
   // Returns LM_NACK_IGNORED for a NACK that does not pass.
-  function int take_nack(int seq, int event_num);
+  function int take_nack(int seq, int event_num, bit early);
     int d = lm_diff(seq, acked);
-    if (!nack_passes(seq, event_num)) return LM_NACK_IGNORED;
+    if (!nack_passes(seq, event_num, early)) return LM_NACK_IGNORED;
     last_event = event_num;
     last_known = 1;
     if (d == next_new - acked) return LM_NACK_NOTHING;
@@ -178,10 +179,10 @@ class lm_sender;
   endfunction
 
   // Of the NACKs of one cycle, the index of the newest that passes, the lowest on a tie, or -1
-  function int pick_nack(logic [47:0] msgs[$]);
+  function int pick_nack(logic [47:0] msgs[$], bit early[$]);
     int pick = -1;
     foreach (msgs[i]) begin
-      if (!nack_passes(int'(msgs[i][15:4]), int'(msgs[i][23:16]))) continue;
+      if (!nack_passes(int'(msgs[i][15:4]), int'(msgs[i][23:16]), early[i])) continue;
       if (pick < 0 || lm_event_newer(int'(msgs[i][23:16]), int'(msgs[pick][23:16]))) pick = i;
     end
     return pick;
