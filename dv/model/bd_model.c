@@ -989,6 +989,17 @@ static void nack_word(struct link *data, struct link *rev, struct codeword *cw, 
     int event = (int)((word >> 24) & 0xFF);
     int64_t sent = word_fs(rev, cw, bit);
     int64_t arrived = word_arrival_fs(rev, cw, bit);
+
+    // A hit copy whose raw bits still pass the check reaches the early path with wrong fields
+    if (!clean && cw->errors >= 0) {
+        int payload_bit = width == 60 ? bit + 4 : bit + 8;
+        uint64_t raw = word ^ msg_field(cw->err, bit, 4) ^ (msg_field(cw->err, payload_bit, 56) << 8);
+        if (raw != word && (raw & 15) == T_MSG && check8(raw) == (uint8_t)(raw >> 56)) {
+            trace(rev == &links[0] ? 1 : 0, arrived,
+                  "hit copy of NACK event %d passes its check as kind %d, seq %d, event %d", event,
+                  (int)((raw >> 8) & 15), (int)((raw >> 12) & 0xFFF), (int)((raw >> 24) & 0xFF));
+        }
+    }
     if (data->nack_any && event == data->nack_last) {
         struct nack_event *n = &data->nacks[(data->nack_count - 1) % NACK_EVENTS];
         if (n->clean_fs < 0 && clean)
