@@ -721,8 +721,9 @@
     check(value[5] == bd_model_stat(tx, STAT_TX_INJ_SYM),
           $sformatf("%s TX_INJ_SYM %0d, symbols off the model's encoding %0d", name, value[5],
                     bd_model_stat(tx, STAT_TX_INJ_SYM)));
-    check(value[6] == bd_model_stat(rx, STAT_RX_RETRY),
-          $sformatf("%s RX_RETRY %0d, RETRY ends delivered %0d", name, value[6], bd_model_stat(rx, STAT_RX_RETRY)));
+    check(value[6] == bd_model_stat(rx, STAT_RX_STATUS + int'(BD_ST_RETRY)),
+          $sformatf("%s RX_RETRY %0d, RETRY ends on its client bus %0d", name, value[6],
+                    bd_model_stat(rx, STAT_RX_STATUS + int'(BD_ST_RETRY))));
 
     // A frame whose first data word falls in an uncorrectable codeword also ends without a byte, at most one for
     // each such codeword
