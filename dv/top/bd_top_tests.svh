@@ -497,10 +497,7 @@
     finish_both(1, 1);
   endtask
 
-  // DR-04: B's receiver switched into bypass and back in jumbo traffic at every marker period from
-  // N = 4 to 2^max_period (8 unless given; periods 9 to 13 take 17,000 to 270,000 cycles each). From
-  // the second period on, the period changes through a reset of both ports, and B's first register
-  // access after that reset writes the bypass on.
+  // Model statistics of a bypass switch and of delivered frames by status
   localparam int STAT_STEP_OLD_LAST = 170;
   localparam int STAT_STEP_NEW_FIRST = 171;
   localparam int STAT_STEP_MARKER = 172;
@@ -509,6 +506,10 @@
   localparam int STAT_LOST_START = 175;
   localparam int STAT_RX_STATUS = 180;
 
+  // DR-04: B's receiver switched into bypass and back in jumbo traffic at every marker period from
+  // N = 4 to 2^max_period (8 unless given; periods 9 to 13 take 17,000 to 270,000 cycles each). From
+  // the second period on, the period changes through a reset of both ports, and B's first register
+  // access after that reset writes the bypass on.
   task automatic test_bypass_switch();
     bit up;
     int took;
