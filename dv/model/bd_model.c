@@ -1,6 +1,7 @@
 // Port transaction-level model
 
 #include <stdint.h>
+#include <stdarg.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -67,6 +68,7 @@ struct line_frame {
     int cls;
     int end;
     int damaged;
+    int damage_bytes;
     unsigned char *rx_bytes;
     int first_cw;
     int64_t first_call;
@@ -159,6 +161,7 @@ struct link {
     int frame_len;
     int frame_cls;
     int frame_damaged;
+    int frame_damage_bytes;
     int rx_early;
     int frame_first_cw;
     int64_t frame_start_symbol;
@@ -370,6 +373,23 @@ static void report(struct link *lk, int dir, const char *what)
 {
     if (lk->reports++ < MAX_REPORTS)
         printf("model dir %d: %s\n", dir, what);
+}
+
+// Retry trace of one data direction, in core cycles of port A (BD_RETRY_TRACE=0 or 1)
+static int trace_dir = -2;
+
+static void trace(int dir, int64_t fs, const char *format, ...)
+{
+    if (trace_dir == -2)
+        trace_dir = getenv("BD_RETRY_TRACE") ? atoi(getenv("BD_RETRY_TRACE")) : -1;
+    if (dir != trace_dir || links[0].tx_period <= 0)
+        return;
+    va_list args;
+    va_start(args, format);
+    printf("trace %d @%lld: ", dir, (long long)(fs / links[0].tx_period));
+    vprintf(format, args);
+    printf("\n");
+    va_end(args);
 }
 
 static void reset_link(struct link *lk)
@@ -847,6 +867,7 @@ static void finish_frame(struct link *lk, int dir, int end)
     lf->cls = lk->frame_cls;
     lf->end = end;
     lf->damaged = lk->frame_damaged;
+    lf->damage_bytes = lk->frame_damage_bytes;
     lf->garbled = lk->frame_garbled || lk->garble || end == END_CUT;
     lf->first_cw = lk->frame_first_cw;
     lf->start_symbol = lk->frame_start_symbol;
@@ -872,6 +893,8 @@ static void finish_frame(struct link *lk, int dir, int end)
             lk->rx_known = 0;
         lk->line_aborts += end == END_ABORT;
         lk->line_replays_damaged += !lf->fresh && lf->damaged;
+        trace(dir, lf->start_fs, "line frame %d seq %d ends %d, %d bytes, status %d, damaged %d garbled %d, E now %d",
+              lk->nframes, lf->seq, end, lf->len, status, lf->damaged, lf->garbled, lk->rx_expected);
     }
     lk->empty_frames += lf->len == 0 && !lf->damaged && !lf->garbled;
     // Deficit idle count of the line format specification, and the IDLE words it asks for after this frame
@@ -1024,12 +1047,25 @@ static void nack_word(struct link *data, struct link *rev, struct codeword *cw, 
     int event = (int)((word >> 24) & 0xFF);
     int64_t sent = word_fs(rev, cw, bit);
     int64_t arrived = word_arrival_fs(rev, cw, bit);
+
+    // A hit copy whose raw bits still pass the check reaches the early path with wrong fields
+    if (!clean && cw->errors >= 0) {
+        int payload_bit = width == 60 ? bit + 4 : bit + 8;
+        uint64_t raw = word ^ msg_field(cw->err, bit, 4) ^ (msg_field(cw->err, payload_bit, 56) << 8);
+        if (raw != word && (raw & 15) == T_MSG && check8(raw) == (uint8_t)(raw >> 56)) {
+            trace(rev == &links[0] ? 1 : 0, arrived,
+                  "hit copy of NACK event %d passes its check as kind %d, seq %d, event %d", event,
+                  (int)((raw >> 8) & 15), (int)((raw >> 12) & 0xFFF), (int)((raw >> 24) & 0xFF));
+        }
+    }
     if (data->nack_any && event == data->nack_last) {
         struct nack_event *n = &data->nacks[(data->nack_count - 1) % NACK_EVENTS];
         if (n->clean_fs < 0 && clean)
             n->clean_fs = arrived;
         return;
     }
+    trace(rev == &links[0] ? 1 : 0, arrived, "NACK event %d seq %d at sender lanes, copy %s", event, seq,
+          clean ? "clean" : "hit");
     data->nack_any = 1;
     data->nack_last = event;
     struct nack_event *n = &data->nacks[data->nack_count % NACK_EVENTS];
@@ -1082,6 +1118,8 @@ static void handle_msg(struct link *lk, int dir, struct codeword *cw, uint64_t w
             break;
         }
         int cls = (int)((word >> 24) & 7);
+        if (data->ack_line != (int)((word >> 12) & 0xFFF))
+            trace(1 - dir, word_arrival_fs(lk, cw, bit), "ACK %d", (int)((word >> 12) & 0xFFF));
         data->ack_line = (int)((word >> 12) & 0xFFF);
         data->ack_seen++;
         data->credit_line[cls] = (int)((word >> 27) & 0xFFFF);
@@ -1174,6 +1212,8 @@ static void start_retry(struct link *lk, int dir, struct codeword *cw)
             int64_t from = n->clean_fs >= 0 ? n->clean_fs : n->first_fs;
             int lat = cycles_up(lk->frame_start_fs - from, lk->tx_period);
             int lat_first = cycles_up(lk->frame_start_fs - n->first_fs, lk->tx_period);
+            trace(dir, lk->frame_start_fs, "replay START seq %d answers NACK event %d after %d cycles", seq, n->event,
+                  lat);
             if (lat > lk->replay_lat_max)
                 lk->replay_lat_max = lat;
             if (lat_first > lk->replay_lat_first_max)
@@ -1185,6 +1225,8 @@ static void start_retry(struct link *lk, int dir, struct codeword *cw)
     // Receiver decision against its expected number
     if (cw->uncorrectable || !lk->rx_known) {
         lk->frame_action = ACT_UNKNOWN;
+        trace(dir, lk->frame_start_fs, "line frame %d START seq %d replay %d client %lld cw %lld unknown (E %d)",
+              lk->nframes, seq, lk->frame_replay, (long long)lk->frame_client, (long long)cw->index, lk->rx_expected);
         return;
     }
     int d = (seq - lk->rx_expected + SEQ_MOD) % SEQ_MOD;
@@ -1197,6 +1239,10 @@ static void start_retry(struct link *lk, int dir, struct codeword *cw)
         lk->frame_action = ACT_DUP;
         lk->line_dup++;
     }
+    trace(dir, lk->frame_start_fs, "line frame %d START seq %d replay %d client %lld cw %lld %s (E %d)", lk->nframes,
+          seq, lk->frame_replay, (long long)lk->frame_client, (long long)cw->index,
+          lk->frame_action == ACT_ACCEPT ? "accept" : lk->frame_action == ACT_FUTURE ? "future" : "dup",
+          lk->rx_expected);
 }
 
 // Exact MAC rate between marker codewords: count whole frames from the first START after one marker to the first
@@ -1259,6 +1305,7 @@ void bd_model_rx_reset(int dir)
 void bd_model_uncorr(int dir, long long now)
 {
     struct link *lk = &links[dir];
+    trace(dir, now, "uncorrectable flag at receiver");
     lk->pulses[lk->pulse_tail % PULSES] = now;
     lk->pulse_tail++;
     lk->pulse_total++;
@@ -1295,8 +1342,10 @@ static void parse_word(struct link *lk, int dir, struct codeword *cw, const uint
     uint64_t word;
     lk->line_words++;
     if (lk->in_frame && cw->uncorrectable) {
-        if (!lk->frame_damaged)
+        if (!lk->frame_damaged) {
             lk->frame_cut_cw = cw->index;
+            lk->frame_damage_bytes = lk->frame_len;
+        }
         lk->frame_damaged = 1;
     }
     if (!ctrl) {
@@ -1349,6 +1398,7 @@ static void parse_word(struct link *lk, int dir, struct codeword *cw, const uint
         lk->frame_len = 0;
         lk->frame_cls = (int)((word >> 20) & 7);
         lk->frame_damaged = cw->uncorrectable;
+        lk->frame_damage_bytes = 0;
         lk->frame_cut_cw = -1;
         lk->frame_flipped = 0;
         lk->frame_garbled = lk->garble_next;
@@ -1553,6 +1603,9 @@ static void complete_codeword(struct link *lk, int dir, int64_t k)
                 lk->lane_sym[s % LANES]++;
     }
     cw->errors = cw->uncorrectable ? 16 : corrupt;
+    if (cw->uncorrectable)
+        trace(dir, lk->call_time[((lk->base + CW_LANE_BITS * k) / LANE_W) % HIST], "codeword %lld uncorrectable",
+              (long long)k);
 
     // Last bit at the partner lanes, after the channel delay
     int64_t call = (lk->base + CW_LANE_BITS * k + CW_LANE_BITS - 1) / LANE_W;
@@ -2016,6 +2069,14 @@ static void check_rx_retry(struct link *lk, int dir, int status)
             lk->rx_ptr++;
             continue;
         }
+
+        // The receiver never sees a START in an uncorrectable codeword, and a frame poisoned before its first
+        // byte ends empty, which is not delivered
+        if (lf->damaged && lf->damage_bytes == 0 && !lf->garbled) {
+            lk->rx_ptr++;
+            lk->rx_lost++;
+            continue;
+        }
         const unsigned char *bytes = lf->rx_bytes ? lf->rx_bytes : lf->bytes;
         int want = expected_status(bytes, lf->len, lf->end);
         int same = lf->len == len && !memcmp(bytes, lk->rx_buf, (size_t)len) && lf->cls == lk->rx_cls;
@@ -2178,10 +2239,15 @@ void bd_model_rx_seg(int dir, int sop, int eop, int status, int cls, int nbytes,
             write_pcap(lk, lk->rx_buf, lk->rx_len, now);
         count_frame(lk->rx_stat, status, lk->rx_len);
         lk->rx_status_count[status & 7]++;
-        if (lk->retry)
+        if (lk->retry) {
+            int before = lk->rx_ptr;
             check_rx_retry(lk, dir, status);
-        else
+            struct line_frame *lf = &lk->frames[(lk->rx_ptr > 0 ? lk->rx_ptr - 1 : 0) % MAX_FRAMES];
+            trace(dir, now, "RX %d bytes status %d class %d, line frames %d to %d, last seq %d client %lld", lk->rx_len,
+                  status, cls, before, lk->rx_ptr - 1, lf->seq, (long long)lf->client);
+        } else {
             check_rx_frame(lk, dir, status, retry);
+        }
         lk->rx_stamp_valid = 0;
     }
 }
