@@ -523,6 +523,7 @@ module tb_fcor;
 
   // Degraded alarm reference
   bit [31:0] m_count;
+  bit [31:0] m_cfg;
   bit [31:0] m_last;
   bit        m_on;
   int        m_sum;
@@ -549,8 +550,9 @@ module tb_fcor;
         m_sum = total;
       end
     end
-    m_last = cfg_deg_window - 1;
-    m_on   = cfg_deg_window != 0;
+    m_last = m_cfg - 1;
+    m_on   = m_cfg != 0;
+    m_cfg  = cfg_deg_window;
     if (!was && m_alarm) alarm_sets++;
     if (was && !m_alarm) alarm_clears++;
   endtask
@@ -688,8 +690,9 @@ module tb_fcor;
     m_count = 0;
     m_sum = 0;
     m_alarm = 0;
-    m_on = cfg_deg_window != 0;
-    m_last = cfg_deg_window - 1;
+    m_cfg = cfg_deg_window;
+    m_on = 1'b0;
+    m_last = 32'hFFFF_FFFF;
     drive(0);
     repeat (4) @(negedge clk);
     rst_n = 1'b1;

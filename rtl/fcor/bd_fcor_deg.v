@@ -13,6 +13,7 @@ module bd_fcor_deg (
   localparam integer SUM_W = 17;
   localparam [SUM_W-1:0] SUM_MAX = {1'b1, {(SUM_W - 1) {1'b0}}};
 
+  reg  [     31:0] window_cfg;
   reg  [     31:0] window_count;
   reg  [     31:0] window_last;
   reg              window_on;
@@ -26,13 +27,17 @@ module bd_fcor_deg (
   assign window_end = window_count == window_last;
 
   // Hold the window bound a cycle ahead to keep the compare short
+  // The setting is registered once more before the subtract, because it arrives late at the
+  // unit boundary and is static in operation.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      window_cfg  <= 32'd0;
       window_last <= 32'd0;
       window_on   <= 1'b0;
     end else begin
-      window_last <= cfg_deg_window - 32'd1;
-      window_on   <= cfg_deg_window != 32'd0;
+      window_cfg  <= cfg_deg_window;
+      window_last <= window_cfg - 32'd1;
+      window_on   <= window_cfg != 32'd0;
     end
   end
 
