@@ -647,52 +647,32 @@ build.
        uncorrectable (17 samples), spread 0 in every group at equal clocks; with
        B 200 ppm slow spread 1 (limit 1)
    * - ``bypass_latency``
-     - fail (known issue)
-     - Every frame matches the model and every frame over a detected error is
-       poisoned. Bypass latency 25 cycles (limit 24), spread 0. The reedsolo
-       check agreed on all 1,971 codewords (8 realigned)
+     - pass
+     - Bypass latency 24 cycles (limit 24), spread 0. Every frame over a
+       detected error is poisoned, and the decoder verdicts agree with reedsolo
    * - ``bypass_switch``
      - fail (known issue)
-     - 14 switches at N = 4 to 256: 5 frames poisoned and 10 lost (limit
-       none lost). Every delivered frame matched the model. 27 of 7,852
-       reedsolo pairs mismatched, all from the observer. On A's decoder,
-       which never switches and sees only idle traffic, pairs of clean
-       codewords differ in 4 to 20 symbols, a slip by one idle codeword. On
-       B's decoder the 11 codewords right after the reset at N = 8, with B in
-       bypass from reset, differ from the collected raw codewords in every
-       beat and at no whole-beat shift, while the frames they carried were
-       delivered intact
+     - 14 switches at N = 4 to 256. Every switch back to FEC poisons and loses
+       nothing. Every switch into bypass poisons exactly the frame in progress,
+       and 6 of the 7 lose one frame, which the test does not yet allow although
+       the Bypass switch section of the specification drops the lines left in
+       the codeword buffer. The latency-step check finds no frame end of the old
+       mode at 6 switches. Reedsolo agrees through the switches
    * - ``timestamps``
-     - fail (known issue)
-     - TX stamps exact, RX stamp error spread 1 cycle over 128 frames (limit 0);
-       the error is one value for START headers at lane bits 60 to 124 and one
-       less for bits 0 to 59
-   * - ``throughput_64``, ``throughput_jumbo``, ``throughput_mixed``
-     - pass (``make test-top-long``), before the rate was counted on the lines;
-       not run since
-     - Link up after 133,860 cycles, 700 seconds a test. MAC rate over 45,000
-       cycles (A TX, B RX, B TX, A RX): 399.982, 399.986, 399.982, 399.986 Gb/s
-       with 64-byte frames, 400.025, 400.007, 400.025, 400.007 Gb/s with jumbo
-       frames, 399.990, 399.988, 399.990, 399.992 Gb/s with mixed sizes,
-       resolution 0.019 Gb/s. Every frame delivered OK
+     - pass
+     - RX and TX stamp error 0 cycles over 128 frames each (limit 0)
+   * - ``throughput_64``, ``throughput_jumbo``, ``throughput_mixed`` at N = 8,192
+     - 64 bytes pass, jumbo and mixed fail (``make test-top-long``, run on the
+       RTL before this release's retry, credit and statistics changes)
+     - MAC rate counted exactly over one whole marker period: 400.000 Gb/s on
+       both lines with 64-byte frames, 399.834 Gb/s with jumbo frames (2,176
+       bytes short), 399.954 (A) and 399.944 (B) Gb/s with mixed frames
 
 In every passing test the reedsolo check agreed with the decoder on every
 codeword, with at most one codeword realigned.
 
-The retry, credit and counter tests ran against the port with the retry and
-credit units wired in and the register block with the unit event counters. The
-rows of ``dr01_nack_in_replay``, ``dr03_lost_update``, ``credit_rate_64`` and
-``counters`` are from the latest run, four tests at a time with one reedsolo
-server (``make test-top TEST=<test>``, which runs the same test as its own
-target). ``counters`` and ``dr02_nack_errors`` were run again with the model
-that lets a damaged copy be lost when its clean replay follows, which took the
-model mismatches of ``counters`` from 160 to 27 and of ``dr02_nack_errors``
-from 154 to 1, and ``dr01_nack_in_replay`` and ``dr03_lost_update`` passed
-again with it. The bounds on TX_MSG_SENT, RX_EMPTY_FRAME and LLR_REPLAY and
-the credit client that releases every due frame of a class in one cycle were
-written after these runs and have not run yet. ``credit_reset_core`` and
-``credit_reset_rx`` ran last, on the same build. The other rows are from an
-earlier run and were not repeated.
+The retry, credit and counter rows are from one ``.ci/run`` of this release, each
+test through its own target.
 
 .. list-table::
    :header-rows: 1
@@ -701,70 +681,62 @@ earlier run and were not repeated.
      - Status
      - Measured
    * - ``retry_uncorr``
-     - fail (known issue)
-     - Stopped at 20,000 cycles: A had 22 frames taken and B 32, so the run
-       could not finish
+     - pass
+     - 4,736 frames A to B and 256 B to A delivered once and in order through
+       248 and 82 loss events, sequence numbers wrapped. NACK latency 15 cycles
+       (limit 40) and replay latency 35 cycles (limit 48) both ways
    * - ``dr01_nack_in_replay``
      - pass
-     - Both injected codewords uncorrectable by the model and flagged at B, the
-       second inside a replayed frame. 2 loss events, 2 rewinds, 2 ABORT words,
-       24 frames delivered once and in order. NACK latency 14 cycles (limit
-       40), replay latency 35 cycles (limit 48). Reedsolo agreed on 1,116
-       codewords
+     - 2 loss events, the second inside a replayed frame, 2 rewinds, 24 frames
+       delivered once and in order. NACK latency 13 cycles, replay latency 33
+   * - ``dr02_nack_errors``
+     - pass
+     - 45 loss events, the first NACK copy hit in 39, 41 rewinds, 128 frames
+       each way delivered once and in order. NACK latency 15 cycles, replay
+       latency 34 (35 from the first copy)
+   * - ``nack_symbol``
+     - pass
+     - 45 loss events, 37 rewinds, 128 frames each way once and in order. NACK
+       latency 15 cycles, replay latency 33
+   * - ``lost_replay``, ``retry_stuck_zero``
+     - pass
+     - Every frame delivered once and in order. NACK latency 14 cycles, replay
+       latency 32 and 31
+   * - ``retry_stamps``
+     - pass
+     - Every stamp pairs by replay count, 256 frames delivered. NACK latency 14
+       cycles, replay latency 33
    * - ``dr03_lost_update``
      - pass
-     - At N = 16 the link stayed up. Class 0 reopened from a refresh 326
-       cycles after the line recovered (limit 600), 2 credit or ACK words
-       lost, every frame acknowledged, no replay, credit invariant every
-       cycle. Reedsolo agreed on 1,618 codewords
+     - 2 credit or ACK words lost, credit reopened from a refresh, no replay,
+       credit invariant every cycle
    * - ``credit_rate_64``
+     - pass
+     - 400.000 Gb/s on both lines over whole marker periods, no class gated
+   * - ``credit_rate_mixed``, ``credit_rate_jumbo``
      - fail (known issue)
-     - Every class opens and the credit invariant holds, but the marker debt
-       owed grows to 364 words on A's line and 298 on B's over 92 periods,
-       so the exact rate window never closes
+     - 399.077 (A) and 399.094 (B) Gb/s mixed, 399.347 Gb/s jumbo. The line
+       count puts the whole shortfall in SLOT words of forced slot beats
+   * - ``credit_gated``
+     - fail (known issue)
+     - Class 3 gated 39,548 cycles, the other seven never. Lines 399.051 and
+       399.094 Gb/s, short by the forced slot beats
    * - ``credit_reset_core``
      - fail (known issue)
-     - The end mark with error status was the first RX beat after the core
-       reset, the link came back, both credit clients rebased at the new
-       sessions and the invariant held every cycle after, no overflow, and
-       every class admitted 3 jumbo frames in the credit probe (buffers 144
-       and 179 units). One 1,004-byte frame B to A was delivered as OK that
-       the model's receiver must not deliver
+     - End mark, rebased invariant and credit probe pass. One B to A frame
+       differs from the model, and 2 loss events after B's reset started no
+       replay
    * - ``credit_reset_rx``
-     - fail (known issue)
-     - Link back, both clients rebased, invariant held, no overflow, credit
-       probe exact as above. The reedsolo check failed on the observer's
-       pairing of idle codewords on A's decoder
-   * - ``retry_stuck_zero``, ``lost_replay``
-     - fail (known issue)
-     - A's client had 0 and 10 frames taken, so nothing was replayed
-   * - ``nack_symbol``
-     - fail (known issue)
-     - Each port took 128 frames but sent 4 (A) and 1 (B); 184 loss events,
-       13 with the first NACK copy hit, none answered by a replay
+     - pass
+     - Link back, clients rebased, invariant held, reedsolo agrees
    * - ``counters``
-     - fail (known issue)
-     - A's TX bank counts replays (FRAMES_OK 648, model 228) and B's RX bank
-       counts frames the client never sees (FRAMES_OK 555, model 228,
-       POISONED 78, model 0). Of the unit event counters, RX_RETRY differs
-       (132, model 93). TX_ABORT, TX_MSG_SENT, LLR_NACK_SENT, LLR_DUP,
-       LLR_FUTURE (374 beats for 396 frames), LLR_INIT and the zero counts
-       agree, and RX_EMPTY_FRAME (2), LLR_REPLAY (138 for 109 rewinds) and
-       TX_MSG_SENT needed the bounds given above. 27 delivered frames differ
-       from the model, the first an aborted copy that is not delivered
-   * - ``dr02_nack_errors``
-     - fail (known issue)
-     - 128 frames each way delivered, one aborted copy delivered with 4,320
-       of its 5,056 bytes, 52 rewinds for 48 loss events. NACK latency 1,019
-       cycles (limit 40), replay latency 35 cycles, 39 from the first copy
-       (limit 48)
+     - pass
+     - Every TX and RX bank counter of both ports and the unit event counters
+       equal the model (143 checks). NACK latency 15 cycles, replay latency 33
    * - ``poison_no_retry``
      - pass (in ``make test-top``)
      - Retry off: frames hit by uncorrectable codewords delivered poisoned,
        nothing replayed
-   * - other retry, credit and counter tests
-     - not run to completion
-     - Listed in ``dv/known_issues.txt``
 
 Known issues
 ------------
@@ -774,28 +746,19 @@ Known issues
 
    * - Test
      - Issue
-   * - ``bypass_latency``
-     - Frames over detected errors are poisoned, because the MAC holds bypass
-       beats until their verdict has crossed. The latency is 25 cycles against
-       24, because the retry unit adds its RX cycle in every mode.
    * - ``bypass_switch``
-     - A switch into bypass drops the codewords still in the codeword buffer,
-       so a frame that starts in them is lost. A switch back to normal also
-       loses a frame in about half the cases. Periods from N = 512 up run only
-       in ``make test-top-long``.
-   * - reedsolo check on idle traffic
-     - The observer pairs the two streams by order and realigns only when a
-       pair differs in more than 100 symbols. Idle codewords differ only in
-       their message words, so after a slip it pairs neighbouring idle
-       codewords and reports 4 to 20 wrong symbols. This is a fault of the
-       observer, seen in ``bypass_switch`` on the decoder that never switches.
-       The fix is to number each codeword in both streams from the last marker
-       codeword and pair only equal numbers.
-   * - ``timestamps``
-     - The stamp delay is counted in realigned lane words, but the lane aligner
-       shifts each lane by its bit offset, so a header in the part of a word that
-       arrived a cycle later is stamped a cycle early. The fix needs the aligner's
-       bit offset of the latest lane.
+     - A switch into bypass drops the lines left in the codeword buffer, so a
+       frame whose START lies in them is lost, as the specification now states.
+       The test still asks for no frame lost and finds no old-mode frame end at
+       some switches. Periods from N = 512 up run only in ``make
+       test-top-long``.
+   * - ``credit_rate_mixed``, ``credit_rate_jumbo``, ``credit_gated``
+     - Messages that wait CBF_DEADLINE force slot beats inside frames, and the
+       MAC does not pay their SLOT words back from later IDLE words.
+   * - ``credit_reset_core``
+     - The model ends the frame it is parsing at B's reset while the channel
+       still carries the rest, and counts loss events after the reset, whose
+       replay buffer is gone, as owing a replay.
    * - all tests at N = 16 and above
      - A receiver has no descrambler state until its first marker after lock,
        but local fault clears at alignment, so frames that arrive in between are

@@ -37,15 +37,17 @@ APB4 ─> csr (registers, statistics, time counter, irq) reaches every unit
 - Link-level retry: go-back-N with 12-bit sequence numbers, a 128 KiB replay
   buffer in one-port SRAM macros, cumulative and coalesced ACKs, NACKs with
   loss-event numbers taken from both the raw and the corrected stream,
-  duplicate discard, timeout and INIT handshake. Retry at the top level does
-  not yet deliver exactly once under dense uncorrectable codewords (see known
-  issues).
+  duplicate discard, timeout and INIT handshake. A corrected NACK copy is
+  taken only when its loss-event number is newer than the last one taken.
 - Credit flow control over eight classes in 256-byte units, with per-class
   gating of the client bus, cumulative counts and release from the client's
   buffer. With credits on, 64-byte frames run at full rate, larger frames do
   not yet (see known issues).
-- APB4 registers with RMON-style statistics, unit event counters, interrupts
-  with mask and write-one-to-clear, and a 64-bit nanosecond time counter.
+- APB4 registers with RMON-style statistics counted on the client buses (each
+  TX frame once whatever its replays, each delivered RX frame by its status,
+  RETRY frames in a counter of their own), unit event counters including
+  crossing insertions and RX undersize and oversize, interrupts with mask and
+  write-one-to-clear, and a 64-bit nanosecond time counter.
   Two-step TX and RX time stamps with the replay count of the stamped copy.
 
 The line format is in `doc/specification.rst`, the ports and registers in
@@ -97,8 +99,12 @@ Each names the make target that measured it.
 | TX latency, client to lanes | at most 24 cycles | 16 to 22 cycles; 16 to 24 under back-to-back minimum frames | `make test-top` (tx_latency, throughput_64) |
 | MAC rate at minimum gap, marker period 16, 64-byte frames | 400 Gb/s each way | exactly 400.000 Gb/s on both lines over 92 whole marker periods | `make test-top` (throughput_64) |
 | MAC rate with credits on, 64-byte frames over eight classes | 400 Gb/s each way | exactly 400.000 Gb/s on both lines; no class sent without credit, the credit invariant held every cycle | `make test-top-credit_rate_64` |
-| NACK latency, uncorrectable flag to NACK on the lanes | at most 40 cycles | 13 cycles | `make test-top-dr01_nack_in_replay` |
-| Replay latency, NACK at the lanes to replay on the lanes | at most 48 cycles | 33 cycles; up to 66 where an old NACK copy restarts a replay (see known issues) | `make test-top-dr01_nack_in_replay`, `make test-top-retry_uncorr` |
+| Retry delivery through uncorrectable codewords, lost ACKs and sequence wrap | every frame exactly once and in order | every frame once and in order, 4,736 frames A to B and 256 B to A, sequence numbers wrapped | `make test-top-retry_uncorr` |
+| NACK latency, uncorrectable flag to NACK on the lanes | at most 40 cycles | 13 to 15 cycles | `make test-top-retry_uncorr`, `make test-top-dr01_nack_in_replay`, `make test-top-nack_symbol` |
+| Replay latency, NACK at the lanes to replay on the lanes | at most 48 cycles | at most 35 cycles (33 in `nack_symbol`, 34 in `dr02_nack_errors`) | `make test-top-retry_uncorr`, `make test-top-dr02_nack_errors`, `make test-top-nack_symbol` |
+| Statistics of both ports after retry traffic with errors and replays | every counter as the model | every TX and RX bank counter (client side, replays counted once) and the unit event counters equal the C model, 143 checks | `make test-top-counters` |
+| MAC rate with credits on, mixed and jumbo frames, marker period 1,024 | 400 Gb/s each way | 399.077 (A) and 399.094 (B) Gb/s mixed, 399.347 Gb/s jumbo; missed, see known issues | `make test-top-credit_rate_mixed`, `make test-top-credit_rate_jumbo` |
+| Credit gating at the top level, class 3 with an 80-unit buffer and a slow client | only class 3 gated | class 3 gated 39,548 cycles, the other seven never; lines 399.051 and 399.094 Gb/s | `make test-top-credit_gated` |
 | Retry unit, replay start after a NACK at its input | 4 cycles in the plan | 4 cycles without back-pressure from the MAC, 5 to 9 with it | `make test-llr` |
 | Retry unit, NACK offered after the uncorrectable pulse | 2 cycles in the plan | 2 cycles | `make test-llr` |
 | Retry window and replay buffer | 2,047 frames, 1,024 beats | 2,046 frames in 1,023 beats at sequence wrap; 1,024 beats full | `make test-llr` (wrap_full, window) |
@@ -118,24 +124,30 @@ fenc at 20 symbols +542 ps (70,591), fsyn at 20 symbols +184 ps (20,082), pcs
 -820 ps (251,354 cells, before its input stage and CRC were reworked). Timed after
 synthesis alone with `make -C syn pnr UNITS=<unit> STAGE=synth-report`: the
 reworked mtx input stage +221 ps, its CRC step +234 ps and merge +78 ps, each as a
-module of its own, and cbf -566 ps (20,708 cells) on a path that passes through
-the unit without a register. `syn/README.rst` has the details. The whole mtx
-again, lane, mrx, fkes, fcor at 100 symbols, llr, the full port and every layout
-to route were not completed (see known issues).
+module of its own, and cbf -348 ps (21,175 cells) from the client start marks
+through its segment walk, with the retry ready budgeted at 10 % of the period
+because it leaves a register in llr. fcor at 100 symbols, timed after synthesis
+alone with `make -C syn pnr UNITS=fcor STAGE=synth-report VERILOG_TOP_PARAMS="SYMS
+100"`, has 359,915 cells and a worst slack of -630 ps on the unregistered
+bypass verdict path from `bd_fsyn_syn_valid` to `bd_fcor_byp_bad`, which must be
+timed at the port, and +1,103 ps from register to register. `syn/README.rst` has
+the details. The whole mtx again, lane, mrx, fkes, llr, the full port and every
+layout to route were not completed (see known issues).
 
 Proofs, from `make formal`: the lane lock state machine never drops lock on raw
 markers while aligned and drops it after exactly the configured number of bad
 post-FEC verdicts (k-induction, depth 12); the crossing pointers lose, duplicate
 and reorder nothing at clock ratios 2:3, 3:2, 3:4 and 4:3 (bounded, 72 steps).
-`make formal-llr` proves retry unit mutant row 35 equivalent to the product
-(k-induction against a miter). The retry protocol models pass in rumur (`make
-model`; 911,936 and 484,287 states), run before the retry unit was written and not
-rerun since.
+`make formal-llr` proves retry unit mutant rows 32 and 35 equivalent to the
+product (k-induction against a miter; the miter of row 32 also compares the two
+timeout counts while the send session is up). The retry protocol models pass in
+rumur with the newer-than rule for loss-event numbers (`make model`; 1,009,841 and
+484,287 states).
 
-Mutants, from `make mutants` and the mutant rows of `make ci`: the table has 38
-rows of deliberate test bugs. 37 are joined and each is killed, waived as proved
-equivalent (two rows) or proved equivalent by its own target (row 35). Row 32 is
-not joined (see known issues).
+Mutants, from `make mutants` and the mutant rows of `make ci`: the table has 37
+rows of deliberate test bugs, all joined. Each is killed, waived as proved
+equivalent (two rows) or proved equivalent by its own target (rows 32 and 35).
+Row 11 left the table because the bypass switch rework removed its line.
 
 ## Known issues
 
@@ -144,22 +156,16 @@ which run in CI and are reported without failing it.
 
 | Issue | Reason or state |
 |---|---|
-| Retry does not yet deliver exactly once under dense uncorrectable codewords | With an uncorrectable codeword every few hundred cycles in both directions, B's client receives 5 frames out of order or repeated and misses 12 (`retry_uncorr`), and `dr02_nack_errors` and `counters` each see one or two repeated frames. Single losses, lost replays and a stuck line deliver exactly once (`dr01_nack_in_replay`, `lost_replay`, `retry_stuck_zero`). Not traced. |
-| Old NACK copies restart replays | The corrected-path copy of an older loss event can arrive after the early path has acted on a newer one, and the sender acts on any number that differs from the last one it took, so it rewinds again (47 rewinds for 43 loss events in `nack_symbol`, 57 for 49 in `dr02_nack_errors`). Such a rewind makes the worst replay latency 58 cycles against 48 in `retry_uncorr`. The fix needs a newer-than rule for loss-event numbers in the protocol and its models. |
-| `retry_stamps` | Every stamp pairs by replay count and every frame is delivered once, but the stimulus puts an uncorrectable codeword on the line about every 125 cycles, close to the retry round trip, so the sender still had frames to send when the test ended. |
-| Statistics banks count at the MAC | The register map says the TX and RX banks count frames on the client side, but the events come from the MAC, so the TX bank counts every transmission including replays and the RX bank counts duplicates and frames that retry turns into RETRY (`counters`: A TX FRAMES_OK 521 and B RX FRAMES_OK 441 against 228). The unit event counters agree with the model. |
-| Credit rate with larger frames | At marker period 1,024 mixed frames reach 398.83 and 398.86 Gb/s (`credit_rate_mixed`) and jumbo frames 378.83 and 378.80 Gb/s (`credit_rate_jumbo`) against 400. Credit is not the limit, because no class is gated. The suspect, not yet confirmed by a count, is credit messages that find no IDLE word within CBF_DEADLINE and take SLOT beats inside frames. |
-| `credit_gated` | The test now decides the rate at marker period 1,024 with 12 copies of the mixed frames on each line, as the other credit rate tests do. Class 3 is gated, but so are the seven other classes for more than a quarter of its gated cycles, and the lines measure 399.03 Gb/s (A) and 359.97 Gb/s (B). Not traced; the testbench class driver and the credit return path are both suspects. |
-| `credit_reset_core` | The end mark, the rebased credit invariant and the credit probe pass after B's core reset, but B to A has one frame unlike the model and two loss events that started no replay. |
-| `credit_reset_rx` | The link comes back and every credit check passes after B's RX reset, but the reedsolo check fails, most likely on the observer's pairing of idle codewords. |
-| `make test-top-bypass_switch` fails | 14 switches at N = 4 to 256 give 6 poisoned frames and 10 lost frames, where one poisoned frame and none lost are specified. A switch into bypass drops the codewords still in the codeword buffer, so a frame that starts in them is lost. The loss on a switch back to FEC is not traced. N = 512 to 8,192 are in `make test-top-long`, which was not run. |
+| Credit rate with larger frames | At marker period 1,024 mixed frames reach 399.077 (A) and 399.094 (B) Gb/s (`make test-top-credit_rate_mixed`) and jumbo frames 399.347 Gb/s on both lines (`make test-top-credit_rate_jumbo`) against 400, with no class gated. The tests count the line, and the whole shortfall is the SLOT words of slot beats that CBF_DEADLINE forces inside frames. The MAC pays a marker beat back from later IDLE words but not a slot beat, and 9,216-byte frames leave only half an IDLE word each. The fix needs slot words paid like the marker debt, or a deadline rule that waits for IDLE words; `doc/retry.rst` (Credit flow control) states this as not built. |
+| `credit_gated` | Class 3 alone is gated and the seven other classes never are, but the lines reach 399.051 (A) and 399.094 (B) Gb/s, short by the same forced slot beats. |
+| `credit_reset_core` | The end mark, the rebased credit invariant and the credit probe pass after B's core reset. The model flags one B to A frame that left B's lanes whole before the reset, because it ends the frame it is parsing at the reset while the channel still carries the rest, and it counts two loss events after the reset, whose replay buffer is gone, as owing a replay. Both are read as model faults, the second not confirmed by the cycle of the events. |
+| Bypass switch (`make test-top-bypass_switch` fails) | A switch back to FEC poisons and loses nothing, a switch into bypass poisons exactly the frame in progress, and the reedsolo check passes through the switches. A switch into bypass must drop the 31 lines left in the codeword buffer, because the decoder already sends a beat in almost every cycle at full line rate, so a frame whose START lies in them is lost (`doc/specification.rst`, Bypass switch). The test still asks for no frame lost, and 6 of 7 switches into bypass lose one frame, some of them counted lost by the model after reaching the client poisoned. Its latency-step check fails at 6 switches where it finds no frame end of the old mode. Not traced. Retry on a bypass switch is not tested. |
 | `make test-lane-known` fails | 32 cycles of skew cannot be resolved at marker periods 4 and 8, because markers closer than twice the skew make the lane pairing ambiguous. The specification limits the range there. |
-| Retry unit mutant 32 | Resetting the timeout count to all ones is equivalent by reading, because the count is cleared while the send session is down. `make formal-llr-m32` passes its base case but not its induction step, which needs an invariant that pairs the two copies' counts, so the row is not joined. |
-| MAC rate at marker period 8,192 | Not measured with the exact count in this release (`make test-top-long` was not run). |
+| MAC rate at marker period 8,192 | Counted exactly over one whole marker period on the RTL before this release's retry, credit and statistics changes: 400.000 Gb/s with 64-byte frames, but 399.834 Gb/s with jumbo frames (2,176 bytes short) and 399.954 (A) and 399.944 (B) Gb/s with mixed frames, against 400 (`make test-top-long`, throughput_64, throughput_jumbo, throughput_mixed). Not traced, and not in CI. |
 | `mtx` seed sensitivity | Placing a new case in the middle of the `test-mtx` case list once gave the `ratemix` case a different seed, and it then reported two gaps longer than the deficit idle count. Not traced. |
-| Statistics gaps | Crossing insertions have no event output and are not counted. RX undersize and oversize are one length event. The carry of the unit event counters into their high word is not exercised in `test-csr`. |
-| Timing | The whole of `mtx` has not been timed again since its input stage and CRC were reworked. `lane`, `mrx`, `fkes`, `fcor` at 100 symbols and `llr` have not been timed. `cbf` misses by 566 ps on the path from `bd_llr_tx_ready` to `tx_ready`, which passes through it without a register and must be timed at the port, and by 404 ps from its inputs into `tx_credit_ok`. |
-| Full-port synthesis | The three memories that the flow refused (retry replay counts, `mtx` input buffer, `mrx` segment buffer) are now flops. `make synth` was started once more and was stopped after 53 minutes by the kernel's out-of-memory killer at 3.5 GB, in the coarse Yosys passes, while other builds filled the machine. The full port has no cell count or timing yet. |
+| Statistics gaps | RX DROP_LINK_DOWN is always zero, because frames that retry drops while its receive session is down have no event. Crossing insertions are counted in every core cycle without a beat between frames, parity gaps included, so only a bound is checked. The TX bank leaving out frames dropped at a low credit gate is not checked at the top level. |
+| Timing | The whole of `mtx` has not been timed again since its input stage and CRC were reworked, and `lane`, `mrx`, `fkes` and `llr` have not been timed. `cbf` misses by 348 ps from `tx_sop` through its segment walk and class gate into its output stage, which needs the per-segment rework that the `mtx` input stage got. `fcor` at 100 symbols misses by 630 ps on the unregistered bypass verdict path, which must be budgeted at the port as the retry ready is, and missed by 155 ps from `cfg_deg_window` into the alarm window before that input got a register stage, which has not been timed since. |
+| Full-port synthesis | Three runs at 100 symbols a cycle gave no cell count, area or slack. The first `make synth` was stopped by the kernel's out-of-memory killer after 53 minutes while other builds filled the machine. The second ran on a quiet machine, finished the coarse Yosys passes in 25.5 minutes at a 6.4 GB peak, and stopped at the flow's memory check on the retry TX queue (4 x 1,352 bits), whose entries are now registers; the limit was not raised. The third, `make -C syn synth-units`, keeps each unit as a module of its own and times the joined netlist in OpenSTA; it was still in the fine Yosys passes when this release was cut. The best figure reached is the register count per unit in `syn/README.rst`, at most 131,955 flip-flop bits. |
 | Layout | No unit has been routed clean (csr stopped in detailed route). |
 | Synthesis size | `fkes` is about 163,000 generic gates and the `fenc` parity matrix about 150,000 XOR2 at 100 symbols a cycle. |
 | Crossing reset hazard | If the run-flag and pointer synchronizers resolve a cycle apart after an RX reset, one garbage read is possible in silicon. Simulation cannot show it. |
