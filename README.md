@@ -74,9 +74,9 @@ priority:
 | `make formal-lane`, `make formal-cdc` | SymbiYosys proofs of the lane lock state machine and the crossing pointers |
 | `make mutant-<row>` | each joined row of the mutant table `dv/mutants/mutants.tsv` (`make mutants` runs them all) |
 
-On this 8-core machine with no other load, one `.ci/run` of this release took 25
-minutes, of which `make ci` took 1,487 s. The two-port testbench build takes
-about 9 minutes of that.
+On this 8-core machine one `.ci/run` of this release took 30 minutes, of which
+`make ci` took 1,801 s, while two synthesis runs used the spare cores at low
+priority. The two-port testbench build takes about 11 minutes of that.
 
 Outside CI, `make model` runs the retry protocol models in rumur, `make synth`
 synthesizes the full port in the OpenROAD flow for ASAP7, and `make pnr` lays out
