@@ -164,7 +164,7 @@ which run in CI and are reported without failing it.
 | MAC rate at marker period 8,192 | Counted exactly over one whole marker period on the RTL before this release's retry, credit and statistics changes: 400.000 Gb/s with 64-byte frames, but 399.834 Gb/s with jumbo frames (2,176 bytes short) and 399.954 (A) and 399.944 (B) Gb/s with mixed frames, against 400 (`make test-top-long`, throughput_64, throughput_jumbo, throughput_mixed). Not traced, and not in CI. |
 | `mtx` seed sensitivity | Placing a new case in the middle of the `test-mtx` case list once gave the `ratemix` case a different seed, and it then reported two gaps longer than the deficit idle count. Not traced. |
 | Statistics gaps | RX DROP_LINK_DOWN is always zero, because frames that retry drops while its receive session is down have no event. Crossing insertions are counted in every core cycle without a beat between frames, parity gaps included, so only a bound is checked. The TX bank leaving out frames dropped at a low credit gate is not checked at the top level. |
-| Timing | The whole of `mtx` has not been timed again since its input stage and CRC were reworked, and `lane`, `mrx`, `fkes` and `llr` have not been timed. `cbf` misses by 348 ps from `tx_sop` through its segment walk and class gate into its output stage, which needs the per-segment rework that the `mtx` input stage got. `fcor` at 100 symbols misses by 630 ps on the unregistered bypass verdict path, which must be budgeted at the port as the retry ready is, and missed by 155 ps from `cfg_deg_window` into the alarm window before that input got a register stage, which has not been timed since. |
+| Timing | The whole of `mtx` has not been timed again since its input stage and CRC were reworked, and `lane` and `fkes` have not been timed (a `lane` run was stopped after 70 minutes in ABC). `mrx` alone was stopped by the out-of-memory killer at 17.8 GB in technology mapping; its variable-index word placement in `bd_mrx_delin` is the suspect, as it is for most of the elaboration time. `llr` after synthesis alone has 89,474 cells and a worst slack of -1,172 ps on the path from `cfg_cbf_deadline` to `bd_llr_msg_urgent`, an input-to-output path given 60 % of the period at each end (`make -C syn pnr UNITS=llr STAGE=synth-report`); its register-to-register slack was not extracted. `cbf` misses by 348 ps from `tx_sop` through its segment walk and class gate into its output stage, which needs the per-segment rework that the `mtx` input stage got. `fcor` at 100 symbols misses by 630 ps on the unregistered bypass verdict path, which must be budgeted at the port as the retry ready is, and missed by 155 ps from `cfg_deg_window` into the alarm window before that input got a register stage, which has not been timed since. |
 | Full-port synthesis | Three runs at 100 symbols a cycle gave no cell count, area or slack. The first `make synth` was stopped by the kernel's out-of-memory killer after 53 minutes while other builds filled the machine. The second ran on a quiet machine, finished the coarse Yosys passes in 25.5 minutes at a 6.4 GB peak, and stopped at the flow's memory check on the retry TX queue (4 x 1,352 bits), whose entries are now registers; the limit was not raised. The third, `make -C syn synth-units`, keeps each unit as a module of its own and times the joined netlist in OpenSTA; it reached technology mapping after 48 minutes and was stopped there by the out-of-memory killer at an 18.6 GB peak on an otherwise quiet machine, so the full port needs one Yosys process per unit or a larger machine. The best figure reached is the register count per unit in `syn/README.rst`, at most 131,955 flip-flop bits. |
 | Layout | No unit has been routed clean (csr stopped in detailed route). |
 | Synthesis size | `fkes` is about 163,000 generic gates and the `fenc` parity matrix about 150,000 XOR2 at 100 symbols a cycle. |
