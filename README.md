@@ -131,8 +131,9 @@ alone with `make -C syn pnr UNITS=fcor STAGE=synth-report VERILOG_TOP_PARAMS="SY
 100"`, has 359,915 cells and a worst slack of -630 ps on the unregistered
 bypass verdict path from `bd_fsyn_syn_valid` to `bd_fcor_byp_bad`, which must be
 timed at the port, and +1,103 ps from register to register. `syn/README.rst` has
-the details. The whole mtx again, lane, mrx, fkes, llr, the full port and every
-layout to route were not completed (see known issues).
+the details. llr after synthesis alone has 89,474 cells and -1,172 ps on an
+input-to-output path. The whole mtx again, lane, mrx, fkes, the full port and
+every layout to route were not completed (see known issues).
 
 Proofs, from `make formal`: the lane lock state machine never drops lock on raw
 markers while aligned and drops it after exactly the configured number of bad
