@@ -656,7 +656,8 @@ the next read.
      - DROP_LINK_DOWN
      - Frames that the MAC dropped whole because the link was down. They were
        handed over, so they are also counted above.
-     - Always zero.
+     - Frames ended or discarded because the link went down (see `Link-down
+       drops`_).
    * - 13
      - BYTES_OK
      - Line bytes of the frames counted in FRAMES_OK, including pad and FCS.
@@ -839,6 +840,39 @@ connections`_).
      - ``bd_mrx_ev_oversize``
      - Frames that the MAC receiver cut with length error status because they
        were longer than 9,216 bytes, counted before retry like RX_UNDERSIZE.
+
+Link-down drops
+~~~~~~~~~~~~~~~
+
+The link is down while ``LINK_STATUS.LOCAL_FAULT`` or
+``LINK_STATUS.REMOTE_FAULT`` is set. With retry on, the retry receiver also has
+a receive session. It ends when the link goes down, and it comes up when an INIT
+from the partner is received. An INIT with a new epoch while it is up ends it and
+starts a new one at once. After a reset and after retry is switched on, it is
+down until the first INIT. The RX DROP_LINK_DOWN counter counts these frames,
+each once:
+
+- A frame that is open on the client RX bus (its first segment delivered, its
+  last not yet) when the link goes down or, with retry on, when the receive
+  session ends. It counts in the cycle in which its last segment is on the
+  client RX bus, if that segment carries status 5. With retry on, the port gives
+  it status 5. With retry off, it keeps the status of the receive path, which is
+  5 when the loss cut the frame short (the clock crossing ends a frame that it
+  cannot finish with an ERROR word) and can be another when the last word of the
+  frame had already crossed. Because the frame is delivered, it is also counted
+  in CLIENT_ERR and, at 64 to 9,216 bytes, in a size bin.
+- With retry on, a frame that reaches the retry receiver while the receive
+  session is down. It is discarded whole and never appears on the client RX bus.
+  It counts in the cycle in which its first segment would have been on the client
+  RX bus.
+
+Frames lost before the MAC while the link is down, for example while the lanes
+are not locked or the clock crossing has stopped, are not seen as frames and are
+not counted. A port with retry on whose partner has retry off never brings its
+receive session up, so it counts every frame that reaches its MAC and delivers
+none. A frame open on the client RX bus when the RX domain is reset counts once
+in either mode. The counter follows the timing of the unit event inputs, so a
+frame counted in cycle t counts in reads whose sample cycle is t+2 or later.
 
 Time counter
 ------------
@@ -1351,6 +1385,10 @@ Outputs for RX-domain units go through the configuration crossing.
    * - ``bd_csr_rx_retry``
      - 2
      - Count for EV_STAT 6 from the RX tap.
+   * - ``bd_llr_ev_link_drop``
+     - 4
+     - Count for RX DROP_LINK_DOWN from the retry receiver: frames ended or
+       discarded in this cycle for the link (0 to 8).
    * - ``bd_mtx_ev_abort``, ``bd_mtx_ev_debt_paid``, ``bd_mtx_ev_filler``,
        ``bd_mtx_ev_ts_lost``
      - 2, 5, 5, 1
