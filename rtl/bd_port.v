@@ -522,6 +522,7 @@ module bd_port (
   wire [              BD_EVS_LLR_DUP_W-1:0] bd_llr_ev_dup;
   wire                                      bd_llr_ev_future;
   wire                                      bd_llr_ev_init;
+  wire [             BD_EV_LINK_DROP_W-1:0] bd_llr_ev_link_drop;
   wire                                      bd_llr_alarm_timeout;
 
   // Register block
@@ -574,6 +575,7 @@ module bd_port (
       .bd_llr_ev_dup         (bd_llr_ev_dup),
       .bd_llr_ev_future      (bd_llr_ev_future),
       .bd_llr_ev_init        (bd_llr_ev_init),
+      .bd_llr_ev_link_drop   (bd_llr_ev_link_drop),
       .bd_cbf_ev_drop        (bd_cbf_ev_drop),
       .bd_cbf_ev_overflow    (bd_cbf_ev_overflow),
       .bd_cdc_ev_insert      (bd_cdc_ev_insert),
@@ -1150,6 +1152,7 @@ module bd_port (
       .bd_llr_ev_dup         (bd_llr_ev_dup),
       .bd_llr_ev_future      (bd_llr_ev_future),
       .bd_llr_ev_init        (bd_llr_ev_init),
+      .bd_llr_ev_link_drop   (bd_llr_ev_link_drop),
       .bd_llr_alarm_timeout  (bd_llr_alarm_timeout)
   );
 

@@ -118,10 +118,12 @@ def write_vh(regs):
         add(f"localparam integer BD_STAT_{stat} = {i};")
     add(f"localparam integer BD_STAT_NUM = {len(STATS)};")
     add("")
-    add("// Frame events: one 2-bit count per statistic 0..12, plus a 16-bit byte count")
+    add("// Frame events: one 2-bit count per statistic 0..12, a 16-bit byte count")
+    add("// and a 4-bit count of RX frames lost to the link")
     add(f"localparam integer BD_EV_NUM = {len(STATS) - 1};")
     add("localparam integer BD_EV_CNT_W = 2;")
     add("localparam integer BD_EV_BYTES_W = 16;")
+    add("localparam integer BD_EV_LINK_DROP_W = 4;")
     add("")
     add("// RX counter indexes in the cdc snapshot vector and per-cycle count widths")
     index = 0

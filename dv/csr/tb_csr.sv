@@ -9,6 +9,7 @@ module tb_csr;
   localparam int IRQS = 10;
   localparam int EVENTS = 13;
   localparam int BYTES_OK = 13;
+  localparam int DROP_LINK_DOWN = 12;
   localparam int MAX_CYCLES = 1_500_000;
   localparam int HIST = 16;
 
@@ -52,6 +53,7 @@ module tb_csr;
   logic [25:0] mrx_ev = '0;
   logic [15:0] mtx_bytes = '0;
   logic [15:0] mrx_bytes = '0;
+  logic [3:0] llr_drop = '0;
   logic st_llr_to = 1'b0;
   logic st_cbf_ovf = 1'b0;
 
@@ -113,6 +115,7 @@ module tb_csr;
       .bd_csr_rx_frame       (mrx_ev[23:0]),
       .bd_csr_rx_bytes       (mrx_bytes),
       .bd_csr_rx_retry       (unit_ev[6][1:0]),
+      .bd_llr_ev_link_drop   (llr_drop),
       .bd_mtx_ev_abort       (unit_ev[0][1:0]),
       .bd_mtx_ev_debt_paid   (unit_ev[1][4:0]),
       .bd_mtx_ev_filler      (unit_ev[2][4:0]),
@@ -337,10 +340,12 @@ module tb_csr;
       mrx_ev <= '0;
       mtx_bytes <= '0;
       mrx_bytes <= '0;
+      llr_drop <= '0;
       for (int i = 0; i < EVS; i++) unit_ev[i] <= '0;
     end else begin
       logic [25:0] tev, rev;
       logic [15:0] tby, rby;
+      logic [3:0] rdrop;
       if (time_now !== mtime) fail($sformatf("time_now %h, model %h", time_now, mtime));
       if (irq !== |(mstatus & mval['h144/4][IRQS-1:0]))
         fail($sformatf("irq %b, status %h enable %h", irq, mstatus, mval['h144/4]));
@@ -349,6 +354,7 @@ module tb_csr;
       rev = '0;
       tby = '0;
       rby = '0;
+      rdrop = '0;
       if (ev_const) begin
         tby = 16'hFFFF;
       end else if (ev_on) begin
@@ -356,6 +362,7 @@ module tb_csr;
         rev = 26'($urandom() & 32'h00FF_FFFF);
         tby = 16'($urandom_range(ev_max_bytes));
         rby = 16'($urandom_range(ev_max_bytes));
+        rdrop = 4'($urandom_range(8));
       end
       mtx_ev <= tev;
       for (int i = 0; i < EVS; i++) begin
@@ -369,10 +376,11 @@ module tb_csr;
       mrx_ev <= rev;
       mtx_bytes <= tby;
       mrx_bytes <= rby;
+      llr_drop <= rdrop;
       for (int i = 0; i < STATS; i++) begin
         logic [63:0] ti, ri;
         ti = (i == BYTES_OK) ? 64'(tby) : 64'(tev[2*i+:2]);
-        ri = (i == BYTES_OK) ? 64'(rby) : 64'(rev[2*i+:2]);
+        ri = (i == BYTES_OK) ? 64'(rby) : (i == DROP_LINK_DOWN) ? 64'(rdrop) : 64'(rev[2*i+:2]);
         cum_tx[i][k] = cum_tx[i][(k+HIST-1)%HIST] + ti;
         cum_rx[i][k] = cum_rx[i][(k+HIST-1)%HIST] + ri;
       end
@@ -1041,8 +1049,10 @@ module tb_csr;
     idle(4);
     for (int i = 0; i < STATS; i++) begin
       rd(12'('h200 + 8 * i), lo);
+      if (lo == 0) fail($sformatf("TX statistic %0d stayed at zero under traffic", i));
       rd(12'('h204 + 8 * i), hi);
       rd(12'('h300 + 8 * i), lo);
+      if (lo == 0) fail($sformatf("RX statistic %0d stayed at zero under traffic", i));
       rd(12'('h304 + 8 * i), hi);
     end
     end_section("64-bit counters with snapshot");

@@ -32,6 +32,7 @@ module bd_csr (
     bd_csr_rx_frame,
     bd_csr_rx_bytes,
     bd_csr_rx_retry,
+    bd_llr_ev_link_drop,
     bd_mtx_ev_abort,
     bd_mtx_ev_debt_paid,
     bd_mtx_ev_filler,
@@ -125,13 +126,15 @@ module bd_csr (
   input wire bd_cdc_err;
   input wire [BD_RXCNT_NUM*BD_RXCNT_W-1:0] bd_cdc_rx_counters;
 
-  // Frame events from the client bus taps, and link-down drops from the MAC
+  // Frame events from the client bus taps, and link-down drops from the MAC and
+  // the retry receiver
   input wire [BD_STAT_DROP_LINK_DOWN*BD_EV_CNT_W-1:0] bd_csr_tx_frame;
   input wire [BD_EV_BYTES_W-1:0] bd_csr_tx_bytes;
   input wire [BD_EV_CNT_W-1:0] bd_mtx_ev_drop;
   input wire [BD_STAT_DROP_LINK_DOWN*BD_EV_CNT_W-1:0] bd_csr_rx_frame;
   input wire [BD_EV_BYTES_W-1:0] bd_csr_rx_bytes;
   input wire [BD_EVS_RX_RETRY_W-1:0] bd_csr_rx_retry;
+  input wire [BD_EV_LINK_DROP_W-1:0] bd_llr_ev_link_drop;
 
   // Unit events, counts per cycle
   input wire [BD_EVS_TX_ABORT_W-1:0] bd_mtx_ev_abort;
@@ -654,15 +657,12 @@ module bd_csr (
       .bd_csr_time_now(time_value)
   );
 
-  // Count the frame statistics. No receive unit reports a frame dropped for a
-  // down link, so the RX DROP_LINK_DOWN stays zero.
+  // Count the frame statistics
   wire [BD_STAT_NUM*BD_EV_BYTES_W-1:0] tx_inc;
   wire [BD_STAT_NUM*BD_EV_BYTES_W-1:0] rx_inc;
   wire [    BD_EV_NUM*BD_EV_CNT_W-1:0] tx_frame;
-  wire [    BD_EV_NUM*BD_EV_CNT_W-1:0] rx_frame;
 
   assign tx_frame = {bd_mtx_ev_drop, bd_csr_tx_frame};
-  assign rx_frame = {{BD_EV_CNT_W{1'b0}}, bd_csr_rx_frame};
 
   genvar s;
   generate
@@ -670,13 +670,18 @@ module bd_csr (
       assign tx_inc[s*BD_EV_BYTES_W+:BD_EV_BYTES_W] = {
         {(BD_EV_BYTES_W - BD_EV_CNT_W) {1'b0}}, tx_frame[s*BD_EV_CNT_W+:BD_EV_CNT_W]
       };
+    end
+    for (s = 0; s < BD_STAT_DROP_LINK_DOWN; s = s + 1) begin : g_rx_ev
       assign rx_inc[s*BD_EV_BYTES_W+:BD_EV_BYTES_W] = {
-        {(BD_EV_BYTES_W - BD_EV_CNT_W) {1'b0}}, rx_frame[s*BD_EV_CNT_W+:BD_EV_CNT_W]
+        {(BD_EV_BYTES_W - BD_EV_CNT_W) {1'b0}}, bd_csr_rx_frame[s*BD_EV_CNT_W+:BD_EV_CNT_W]
       };
     end
   endgenerate
 
   assign tx_inc[BD_STAT_BYTES_OK*BD_EV_BYTES_W+:BD_EV_BYTES_W] = bd_csr_tx_bytes;
+  assign rx_inc[BD_STAT_DROP_LINK_DOWN*BD_EV_BYTES_W+:BD_EV_BYTES_W] = {
+    {(BD_EV_BYTES_W - BD_EV_LINK_DROP_W) {1'b0}}, bd_llr_ev_link_drop
+  };
   assign rx_inc[BD_STAT_BYTES_OK*BD_EV_BYTES_W+:BD_EV_BYTES_W] = bd_csr_rx_bytes;
 
   generate

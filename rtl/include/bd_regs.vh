@@ -400,10 +400,12 @@ localparam integer BD_STAT_DROP_LINK_DOWN = 12;
 localparam integer BD_STAT_BYTES_OK = 13;
 localparam integer BD_STAT_NUM = 14;
 
-// Frame events: one 2-bit count per statistic 0..12, plus a 16-bit byte count
+// Frame events: one 2-bit count per statistic 0..12, a 16-bit byte count
+// and a 4-bit count of RX frames lost to the link
 localparam integer BD_EV_NUM = 13;
 localparam integer BD_EV_CNT_W = 2;
 localparam integer BD_EV_BYTES_W = 16;
+localparam integer BD_EV_LINK_DROP_W = 4;
 
 // RX counter indexes in the cdc snapshot vector and per-cycle count widths
 localparam integer BD_RXCNT_BAD_MK = 0;

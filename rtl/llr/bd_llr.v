@@ -86,6 +86,7 @@ module bd_llr (
     bd_llr_ev_dup,
     bd_llr_ev_future,
     bd_llr_ev_init,
+    bd_llr_ev_link_drop,
     bd_llr_alarm_timeout
 );
 
@@ -197,6 +198,7 @@ module bd_llr (
   output wire [1:0] bd_llr_ev_dup;
   output wire bd_llr_ev_future;
   output wire bd_llr_ev_init;
+  output wire [BD_LLR_SEG_W:0] bd_llr_ev_link_drop;
   output wire bd_llr_alarm_timeout;
 
   localparam integer NACKS = BD_LLR_MSGS + 1;
@@ -363,6 +365,7 @@ module bd_llr (
       .clk             (clk),
       .rst_n           (rst_n),
       .retry_on        (retry_on),
+      .link_ok         (link_ok),
       .session_up      (rx_up),
       .session_start   (rx_start),
       .session_drop    (drop && retry_on),
@@ -394,7 +397,8 @@ module bd_llr (
       .advance         (advance),
       .ev_dup          (bd_llr_ev_dup),
       .ev_future       (ev_future),
-      .ev_corrupt      (ev_corrupt)
+      .ev_corrupt      (ev_corrupt),
+      .ev_link_drop    (bd_llr_ev_link_drop)
   );
 
   assign bd_llr_ev_future = ev_future;

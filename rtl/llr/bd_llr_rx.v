@@ -4,6 +4,7 @@ module bd_llr_rx (
     clk,
     rst_n,
     retry_on,
+    link_ok,
     session_up,
     session_start,
     session_drop,
@@ -35,7 +36,8 @@ module bd_llr_rx (
     advance,
     ev_dup,
     ev_future,
-    ev_corrupt
+    ev_corrupt,
+    ev_link_drop
 );
 
   // Shared constants: each unit uses only some of them
@@ -49,6 +51,7 @@ module bd_llr_rx (
   input wire clk;
   input wire rst_n;
   input wire retry_on;
+  input wire link_ok;
   input wire session_up;
   input wire session_start;
   input wire session_drop;
@@ -81,11 +84,14 @@ module bd_llr_rx (
   output reg [1:0] ev_dup;
   output reg ev_future;
   output reg ev_corrupt;
+  output reg [BD_LLR_SEG_W:0] ev_link_drop;
 
   // Frame state of the input stream
   reg open;
   reg keep;
   reg cut;
+  reg lost;
+  reg link_seen;
   reg mark_pending;
 
   // Compare every segment's number with E, E + 1 and E + 2 ahead of the walk
@@ -112,6 +118,8 @@ module bd_llr_rx (
   reg open_n;
   reg keep_n;
   reg cut_n;
+  reg lost_n;
+  reg [BD_LLR_SEGS-1:0] lost_seg;
   reg [1:0] adv_n;
   reg [1:0] dup_n;
   reg future_n;
@@ -125,6 +133,8 @@ module bd_llr_rx (
     open_n = open;
     keep_n = keep;
     cut_n = cut;
+    lost_n = lost;
+    lost_seg = {BD_LLR_SEGS{1'b0}};
     adv_n = 2'd0;
     dup_n = 2'd0;
     future_n = 1'b0;
@@ -139,10 +149,12 @@ module bd_llr_rx (
         if (bd_mrx_rx_sop[s]) begin
           open_n = 1'b1;
           cut_n  = 1'b0;
+          lost_n = 1'b0;
           if (!retry_on) begin
             keep_n = 1'b1;
           end else if (!session_up) begin
             keep_n = 1'b0;
+            lost_seg[s] = 1'b1;
           end else if (match[adv_n][s]) begin
             keep_n = 1'b1;
           end else if (future[adv_n][s]) begin
@@ -170,6 +182,7 @@ module bd_llr_rx (
             end
           end
           status_n[3*s+:3] = status_out;
+          if (keep_n && lost_n && (status_out == BD_ST_ERROR)) lost_seg[s] = 1'b1;
           open_n = 1'b0;
         end
       end
@@ -219,6 +232,21 @@ module bd_llr_rx (
     end
   end
 
+  // Count the frames lost to the link
+  function automatic [BD_LLR_SEG_W:0] count_lost;
+    input [BD_LLR_SEGS-1:0] segs;
+    integer j;
+    begin
+      count_lost = {(BD_LLR_SEG_W + 1) {1'b0}};
+      for (j = 0; j < BD_LLR_SEGS; j = j + 1) begin
+        count_lost = count_lost + {{BD_LLR_SEG_W{1'b0}}, segs[j]};
+      end
+    end
+  endfunction
+
+  // Note a link fall for retry off, where no session drop reaches this unit
+  wire link_fall = link_seen && !link_ok;
+
   // The MAC leaves reset with nothing to deliver, so the mark takes the first cycle
   wire show_mark = mark_pending;
   wire any_deliver = (deliver != {BD_LLR_SEGS{1'b0}});
@@ -228,6 +256,9 @@ module bd_llr_rx (
       open <= 1'b0;
       keep <= 1'b0;
       cut <= 1'b0;
+      lost <= 1'b0;
+      link_seen <= 1'b0;
+      ev_link_drop <= {(BD_LLR_SEG_W + 1) {1'b0}};
       mark_pending <= 1'b1;
       expected <= {BD_SEQ_W{1'b0}};
       advance <= 2'd0;
@@ -246,6 +277,9 @@ module bd_llr_rx (
       // A frame being delivered when the session drops or restarts ends with error status, so
       // its end cannot advance the E of the new session
       cut <= cut_n || ((session_drop || session_start) && open_n && keep_n);
+      lost <= lost_n || ((session_drop || session_start || link_fall) && open_n && keep_n);
+      link_seen <= link_ok;
+      ev_link_drop <= count_lost(lost_seg);
       expected <= session_start ? {BD_SEQ_W{1'b0}} : expected + {10'd0, adv_n};
       advance <= session_start ? 2'd0 : adv_n;
       ev_dup <= dup_n;
