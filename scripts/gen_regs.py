@@ -106,6 +106,8 @@ def write_vh(regs):
         if count > 1:
             add(f"localparam integer BD_REG_{name}_NUM = {count};")
             add(f"localparam integer BD_REG_{name}_STRIDE = {stride};")
+            add(f"localparam integer BD_REG_{name}_IDX_LSB = {stride.bit_length() - 1};")
+            add(f"localparam integer BD_REG_{name}_IDX_W = {(count - 1).bit_length()};")
         if fields:
             add(f"localparam [31:0] BD_REG_{name}_RESET = 32'h{reset >> 16:04X}_{reset & 0xFFFF:04X};")
         for field, lsb, width, value in fields:

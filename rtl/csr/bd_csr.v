@@ -198,15 +198,21 @@ module bd_csr (
 
   localparam integer WORD_W = BD_APB_DATA_W;
   localparam integer ADDR_W = BD_APB_ADDR_W;
-  localparam integer WADDR_W = ADDR_W - 2;
+  localparam integer BYTE_W = $clog2(BD_APB_STRB_W);
+  localparam integer WADDR_W = ADDR_W - BYTE_W;
   localparam integer IRQ_W = BD_IRQ_W;
-  localparam [3:0] MK_LOG2_MAX = 4'd13;
-  localparam [3:0] LOCK_MIN = 4'd1;
+  localparam integer MK_W = BD_LANE_CFG_MK_PERIOD_LOG2_W;
+  localparam integer LOCK_W = BD_LANE_CFG_LOCK_GOOD_W;
+  localparam integer SNAP_W = BD_TIME_W - WORD_W;
+
+  // The reset marker period is the product one, which is also the longest
+  localparam [MK_W-1:0] MK_LOG2_MAX = BD_LANE_CFG_MK_PERIOD_LOG2_RESET;
+  localparam [LOCK_W-1:0] LOCK_MIN = 1;
 
   // Ignore the byte offset and the protection level
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [1:0] unused_addr = paddr[1:0];
-  wire [2:0] unused_prot = pprot;
+  wire [BYTE_W-1:0] unused_addr = paddr[BYTE_W-1:0];
+  wire [BD_APB_PROT_W-1:0] unused_prot = pprot;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Merge a write under the byte strobes
@@ -235,29 +241,42 @@ module bd_csr (
       bd_csr_write_s1 <= 1'b0;
       bd_csr_waddr_s1 <= {WADDR_W{1'b0}};
       bd_csr_wdata_s1 <= {WORD_W{1'b0}};
-      bd_csr_strb_s1  <= 4'd0;
+      bd_csr_strb_s1  <= {BD_APB_STRB_W{1'b0}};
     end else begin
       bd_csr_req_s1 <= bd_csr_setup;
       if (bd_csr_setup) begin
         bd_csr_write_s1 <= pwrite;
-        bd_csr_waddr_s1 <= paddr[ADDR_W-1:2];
+        bd_csr_waddr_s1 <= paddr[ADDR_W-1:BYTE_W];
         bd_csr_wdata_s1 <= pwdata;
         bd_csr_strb_s1  <= pstrb;
       end
     end
   end
 
-  wire [ADDR_W-1:0] bd_csr_addr;
-  wire [WORD_W-1:0] bd_csr_wmask;
+  wire    [ADDR_W-1:0] bd_csr_addr;
+  reg     [WORD_W-1:0] bd_csr_wmask;
+  integer              b;
 
-  assign bd_csr_addr = {bd_csr_waddr_s1, 2'b00};
-  assign bd_csr_wmask = {
-    {8{bd_csr_strb_s1[3]}}, {8{bd_csr_strb_s1[2]}}, {8{bd_csr_strb_s1[1]}}, {8{bd_csr_strb_s1[0]}}
-  };
+  assign bd_csr_addr = {bd_csr_waddr_s1, {BYTE_W{1'b0}}};
 
-  // Decode the counter regions
-  localparam integer STAT_IDX_W = 5;
-  localparam integer RXCNT_IDX_W = 7;
+  always @(*) begin
+    for (b = 0; b < BD_APB_STRB_W; b = b + 1) begin
+      bd_csr_wmask[8*b+:8] = {8{bd_csr_strb_s1[b]}};
+    end
+  end
+
+  // Decode the counter regions. The three statistics banks share the index
+  // of the widest bank, and a bank is hit only below its own count.
+  localparam integer STAT_LSB = BD_REG_TX_STAT_IDX_LSB;
+  localparam integer STAT_IDX_W = BD_REG_EV_STAT_IDX_W;
+  localparam integer STAT_BLOCK = STAT_LSB + BD_REG_TX_STAT_IDX_W;
+  localparam integer EVS_BLOCK = BD_REG_EV_STAT_IDX_LSB + BD_REG_EV_STAT_IDX_W;
+  localparam integer RXCNT_LSB = BD_REG_RX_CNT_IDX_LSB;
+  localparam integer RXCNT_IDX_W = BD_REG_RX_CNT_IDX_W;
+  localparam integer RXCNT_BLOCK = RXCNT_LSB + RXCNT_IDX_W;
+  localparam integer BUF_LSB = BD_REG_CBF_TX_BUF_IDX_LSB;
+  localparam integer BUF_IDX_W = BD_REG_CBF_TX_BUF_IDX_W;
+  localparam integer BUF_BLOCK = BUF_LSB + BUF_IDX_W;
   localparam integer STAT_LAST_I = BD_STAT_NUM - 1;
   localparam [STAT_IDX_W-1:0] STAT_LAST = STAT_LAST_I[STAT_IDX_W-1:0];
   localparam [RXCNT_IDX_W:0] RXCNT_END = BD_RXCNT_NUM[RXCNT_IDX_W:0];
@@ -271,18 +290,30 @@ module bd_csr (
   wire [ STAT_IDX_W-1:0] bd_csr_stat_idx;
   wire [RXCNT_IDX_W-1:0] bd_csr_rxcnt_idx;
   wire                   bd_csr_stat_hi;
+  wire                   bd_csr_tx_buf_hit;
+  wire                   bd_csr_rx_buf_hit;
+  wire [  BUF_IDX_W-1:0] bd_csr_buf_idx;
 
-  assign bd_csr_stat_idx = bd_csr_addr[7:3];
-  assign bd_csr_stat_hi = bd_csr_addr[2];
-  assign bd_csr_rxcnt_idx = bd_csr_addr[8:2];
-  assign bd_csr_tx_stat_hit = (bd_csr_addr[11:8] == BD_REG_TX_STAT[11:8]) &&
-                              (bd_csr_stat_idx <= STAT_LAST);
-  assign bd_csr_rx_stat_hit = (bd_csr_addr[11:8] == BD_REG_RX_STAT[11:8]) &&
-                              (bd_csr_stat_idx <= STAT_LAST);
-  assign bd_csr_rxcnt_hit = (bd_csr_addr[11:9] == BD_REG_RX_CNT[11:9]) &&
-                            ({1'b0, bd_csr_rxcnt_idx} < RXCNT_END);
-  assign bd_csr_evs_hit = (bd_csr_addr[11:8] == BD_REG_EV_STAT[11:8]) &&
-                          (bd_csr_stat_idx <= EVS_LAST);
+  assign bd_csr_stat_idx = bd_csr_addr[STAT_LSB+:STAT_IDX_W];
+  assign bd_csr_stat_hi = bd_csr_addr[STAT_LSB-1];
+  assign bd_csr_rxcnt_idx = bd_csr_addr[RXCNT_LSB+:RXCNT_IDX_W];
+  assign bd_csr_buf_idx = bd_csr_addr[BUF_LSB+:BUF_IDX_W];
+  assign bd_csr_tx_stat_hit =
+      (bd_csr_addr[ADDR_W-1:STAT_BLOCK] == BD_REG_TX_STAT[ADDR_W-1:STAT_BLOCK]) &&
+      (bd_csr_stat_idx <= STAT_LAST);
+  assign bd_csr_rx_stat_hit =
+      (bd_csr_addr[ADDR_W-1:STAT_BLOCK] == BD_REG_RX_STAT[ADDR_W-1:STAT_BLOCK]) &&
+      (bd_csr_stat_idx <= STAT_LAST);
+  assign bd_csr_rxcnt_hit =
+      (bd_csr_addr[ADDR_W-1:RXCNT_BLOCK] == BD_REG_RX_CNT[ADDR_W-1:RXCNT_BLOCK]) &&
+      ({1'b0, bd_csr_rxcnt_idx} < RXCNT_END);
+  assign bd_csr_evs_hit =
+      (bd_csr_addr[ADDR_W-1:EVS_BLOCK] == BD_REG_EV_STAT[ADDR_W-1:EVS_BLOCK]) &&
+      (bd_csr_stat_idx <= EVS_LAST);
+  assign bd_csr_tx_buf_hit =
+      bd_csr_addr[ADDR_W-1:BUF_BLOCK] == BD_REG_CBF_TX_BUF[ADDR_W-1:BUF_BLOCK];
+  assign bd_csr_rx_buf_hit =
+      bd_csr_addr[ADDR_W-1:BUF_BLOCK] == BD_REG_CBF_RX_BUF[ADDR_W-1:BUF_BLOCK];
 
   // Hold the control registers
   reg [                      WORD_W-1:0] scratch_q;
@@ -316,7 +347,7 @@ module bd_csr (
   reg [       BD_TIME_LOAD0_VALUE_W-1:0] time_load0_q;
   reg [       BD_TIME_LOAD1_VALUE_W-1:0] time_load1_q;
   reg [       BD_TIME_LOAD2_VALUE_W-1:0] time_load2_q;
-  reg [            BD_TIME_W-WORD_W-1:0] time_snap_q;
+  reg [                      SNAP_W-1:0] time_snap_q;
   reg [                       IRQ_W-1:0] irq_enable_q;
 
   // Register the status inputs
@@ -336,12 +367,12 @@ module bd_csr (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lock_s1            <= 8'd0;
+      lock_s1            <= {BD_LANE_STATUS_LOCK_W{1'b0}};
       align_s1           <= 1'b0;
-      skew_s1            <= 6'd0;
+      skew_s1            <= {BD_LANE_STATUS_SKEW_W{1'b0}};
       skew_err_s1        <= 1'b0;
-      map_s1             <= 24'd0;
-      prbs_lock_s1       <= 8'd0;
+      map_s1             <= {BD_LANE_MAP_MAP_W{1'b0}};
+      prbs_lock_s1       <= {BD_LANE_STATUS_PRBS_LOCK_W{1'b0}};
       local_fault_s1     <= 1'b0;
       remote_fault_s1    <= 1'b0;
       deg_alarm_s1       <= 1'b0;
@@ -367,41 +398,73 @@ module bd_csr (
   end
 
   // Build word views of the registers
-  wire [WORD_W-1:0] ctrl_word;
-  wire [WORD_W-1:0] lane_cfg_word;
-  wire [WORD_W-1:0] inj_ctrl_word;
-  wire [WORD_W-1:0] deg_thresh_word;
-  wire [WORD_W-1:0] llr_ack_word;
-  wire [WORD_W-1:0] lane_status_word;
-  wire [WORD_W-1:0] link_status_word;
-  wire [IRQ_W-1:0] irq_status;
+  reg  [   WORD_W-1:0] ctrl_word;
+  reg  [   WORD_W-1:0] lane_cfg_word;
+  reg  [   WORD_W-1:0] inj_ctrl_word;
+  reg  [   WORD_W-1:0] deg_thresh_word;
+  reg  [   WORD_W-1:0] llr_ack_word;
+  reg  [   WORD_W-1:0] lane_status_word;
+  reg  [   WORD_W-1:0] link_status_word;
+  wire [    IRQ_W-1:0] irq_status;
   wire [BD_TIME_W-1:0] time_value;
 
-  assign ctrl_word = {
-    26'd0, credit_en_q, retry_en_q, prbs_rx_en_q, prbs_tx_en_q, fault_en_q, bypass_q
-  };
-  assign lane_cfg_word = {16'd0, lock_bad_q, lock_good_q, 4'd0, mk_period_log2_q};
-  assign inj_ctrl_word = {9'd0, inj_lane_q, 2'd0, inj_mode_q, 3'd0, inj_count_q, 7'd0, inj_en_q};
-  assign deg_thresh_word = {deg_clr_q, deg_set_q};
-  assign llr_ack_word = {llr_ack_time_q, 8'd0, llr_ack_frames_q};
-  assign lane_status_word = {2'd0, skew_s1, 6'd0, skew_err_s1, align_s1, prbs_lock_s1, lock_s1};
-  assign link_status_word = {28'd0, cdc_err_s1, deg_alarm_s1, remote_fault_s1, local_fault_s1};
+  always @(*) begin
+    ctrl_word = {WORD_W{1'b0}};
+    ctrl_word[BD_CTRL_BYPASS_LSB] = bypass_q;
+    ctrl_word[BD_CTRL_FAULT_EN_LSB] = fault_en_q;
+    ctrl_word[BD_CTRL_PRBS_TX_EN_LSB] = prbs_tx_en_q;
+    ctrl_word[BD_CTRL_PRBS_RX_EN_LSB] = prbs_rx_en_q;
+    ctrl_word[BD_CTRL_RETRY_EN_LSB] = retry_en_q;
+    ctrl_word[BD_CTRL_CREDIT_EN_LSB] = credit_en_q;
+
+    lane_cfg_word = {WORD_W{1'b0}};
+    lane_cfg_word[BD_LANE_CFG_MK_PERIOD_LOG2_LSB+:MK_W] = mk_period_log2_q;
+    lane_cfg_word[BD_LANE_CFG_LOCK_GOOD_LSB+:BD_LANE_CFG_LOCK_GOOD_W] = lock_good_q;
+    lane_cfg_word[BD_LANE_CFG_LOCK_BAD_LSB+:BD_LANE_CFG_LOCK_BAD_W] = lock_bad_q;
+
+    inj_ctrl_word = {WORD_W{1'b0}};
+    inj_ctrl_word[BD_INJ_CTRL_EN_LSB] = inj_en_q;
+    inj_ctrl_word[BD_INJ_CTRL_COUNT_LSB+:BD_INJ_CTRL_COUNT_W] = inj_count_q;
+    inj_ctrl_word[BD_INJ_CTRL_MODE_LSB+:BD_INJ_CTRL_MODE_W] = inj_mode_q;
+    inj_ctrl_word[BD_INJ_CTRL_LANE_LSB+:BD_INJ_CTRL_LANE_W] = inj_lane_q;
+
+    deg_thresh_word = {WORD_W{1'b0}};
+    deg_thresh_word[BD_DEG_THRESH_SET_LSB+:BD_DEG_THRESH_SET_W] = deg_set_q;
+    deg_thresh_word[BD_DEG_THRESH_CLR_LSB+:BD_DEG_THRESH_CLR_W] = deg_clr_q;
+
+    llr_ack_word = {WORD_W{1'b0}};
+    llr_ack_word[BD_LLR_ACK_FRAMES_LSB+:BD_LLR_ACK_FRAMES_W] = llr_ack_frames_q;
+    llr_ack_word[BD_LLR_ACK_TIME_LSB+:BD_LLR_ACK_TIME_W] = llr_ack_time_q;
+
+    lane_status_word = {WORD_W{1'b0}};
+    lane_status_word[BD_LANE_STATUS_LOCK_LSB+:BD_LANE_STATUS_LOCK_W] = lock_s1;
+    lane_status_word[BD_LANE_STATUS_PRBS_LOCK_LSB+:BD_LANE_STATUS_PRBS_LOCK_W] = prbs_lock_s1;
+    lane_status_word[BD_LANE_STATUS_ALIGN_LSB] = align_s1;
+    lane_status_word[BD_LANE_STATUS_SKEW_ERR_LSB] = skew_err_s1;
+    lane_status_word[BD_LANE_STATUS_SKEW_LSB+:BD_LANE_STATUS_SKEW_W] = skew_s1;
+
+    link_status_word = {WORD_W{1'b0}};
+    link_status_word[BD_LINK_STATUS_LOCAL_FAULT_LSB] = local_fault_s1;
+    link_status_word[BD_LINK_STATUS_REMOTE_FAULT_LSB] = remote_fault_s1;
+    link_status_word[BD_LINK_STATUS_DEG_ALARM_LSB] = deg_alarm_s1;
+    link_status_word[BD_LINK_STATUS_CDC_ERR_LSB] = cdc_err_s1;
+  end
 
   // Connect the counter banks
-  wire [BD_STAT_NUM*32-1:0] tx_stat_low;
-  wire [BD_STAT_NUM*32-1:0] tx_stat_high;
-  wire [BD_STAT_NUM*32-1:0] rx_stat_low;
-  wire [BD_STAT_NUM*32-1:0] rx_stat_high;
-  wire [   BD_STAT_NUM-1:0] tx_snap_req;
-  wire [   BD_STAT_NUM-1:0] rx_snap_req;
-  wire [ BD_EVS_NUM*32-1:0] evs_low;
-  wire [ BD_EVS_NUM*32-1:0] evs_high;
-  wire [    BD_EVS_NUM-1:0] evs_snap_req;
+  wire [BD_STAT_NUM*WORD_W-1:0] tx_stat_low;
+  wire [BD_STAT_NUM*WORD_W-1:0] tx_stat_high;
+  wire [BD_STAT_NUM*WORD_W-1:0] rx_stat_low;
+  wire [BD_STAT_NUM*WORD_W-1:0] rx_stat_high;
+  wire [       BD_STAT_NUM-1:0] tx_snap_req;
+  wire [       BD_STAT_NUM-1:0] rx_snap_req;
+  wire [ BD_EVS_NUM*WORD_W-1:0] evs_low;
+  wire [ BD_EVS_NUM*WORD_W-1:0] evs_high;
+  wire [        BD_EVS_NUM-1:0] evs_snap_req;
 
   // Select the read data
-  reg  [        WORD_W-1:0] rd_data;
-  reg                       rd_mapped;
-  reg                       rd_only;
+  reg  [            WORD_W-1:0] rd_data;
+  reg                           rd_mapped;
+  reg                           rd_only;
 
   always @(*) begin
     rd_data   = {WORD_W{1'b0}};
@@ -409,22 +472,22 @@ module bd_csr (
     rd_only   = 1'b0;
     if (bd_csr_tx_stat_hit) begin
       rd_only = 1'b1;
-      rd_data = bd_csr_stat_hi ? tx_stat_high[bd_csr_stat_idx*32+:32] :
-          tx_stat_low[bd_csr_stat_idx*32+:32];
+      rd_data = bd_csr_stat_hi ? tx_stat_high[bd_csr_stat_idx*WORD_W+:WORD_W] :
+          tx_stat_low[bd_csr_stat_idx*WORD_W+:WORD_W];
     end else if (bd_csr_rx_stat_hit) begin
       rd_only = 1'b1;
-      rd_data = bd_csr_stat_hi ? rx_stat_high[bd_csr_stat_idx*32+:32] :
-          rx_stat_low[bd_csr_stat_idx*32+:32];
+      rd_data = bd_csr_stat_hi ? rx_stat_high[bd_csr_stat_idx*WORD_W+:WORD_W] :
+          rx_stat_low[bd_csr_stat_idx*WORD_W+:WORD_W];
     end else if (bd_csr_evs_hit) begin
       rd_only = 1'b1;
-      rd_data = bd_csr_stat_hi ? evs_high[bd_csr_stat_idx*32+:32] : evs_low[bd_csr_stat_idx*32+:32];
+      rd_data = bd_csr_stat_hi ? evs_high[bd_csr_stat_idx*WORD_W+:WORD_W] : evs_low[bd_csr_stat_idx*WORD_W+:WORD_W];
     end else if (bd_csr_rxcnt_hit) begin
       rd_only = 1'b1;
       rd_data = bd_cdc_rx_counters[bd_csr_rxcnt_idx*BD_RXCNT_W+:BD_RXCNT_W];
-    end else if ((bd_csr_addr[11:5] == BD_REG_CBF_TX_BUF[11:5]) ||
-                 (bd_csr_addr[11:5] == BD_REG_CBF_RX_BUF[11:5])) begin
+    end else if (bd_csr_tx_buf_hit || bd_csr_rx_buf_hit) begin
       rd_data = {
-        17'd0, bd_csr_addr[5] ? cbf_rx_buf_q[bd_csr_addr[4:2]] : cbf_tx_buf_q[bd_csr_addr[4:2]]
+        {(WORD_W - BUF_W) {1'b0}},
+        bd_csr_rx_buf_hit ? cbf_rx_buf_q[bd_csr_buf_idx] : cbf_tx_buf_q[bd_csr_buf_idx]
       };
     end else begin
       case (bd_csr_addr)
@@ -440,30 +503,30 @@ module bd_csr (
         BD_REG_CTRL: rd_data = ctrl_word;
         BD_REG_LANE_CFG: rd_data = lane_cfg_word;
         BD_REG_INJ_CTRL: rd_data = inj_ctrl_word;
-        BD_REG_INJ_PERIOD: rd_data = {16'd0, inj_period_q};
-        BD_REG_INJ_SEED: rd_data = {16'd0, inj_seed_q};
+        BD_REG_INJ_PERIOD: rd_data = {{(WORD_W - BD_INJ_PERIOD_VALUE_W) {1'b0}}, inj_period_q};
+        BD_REG_INJ_SEED: rd_data = {{(WORD_W - BD_INJ_SEED_VALUE_W) {1'b0}}, inj_seed_q};
         BD_REG_DEG_WINDOW: rd_data = deg_window_q;
         BD_REG_DEG_THRESH: rd_data = deg_thresh_word;
         BD_REG_LLR_ACK: rd_data = llr_ack_word;
-        BD_REG_LLR_REPLAY: rd_data = {12'd0, llr_replay_q};
-        BD_REG_LLR_NACK: rd_data = {16'd0, llr_nack_q};
-        BD_REG_LLR_REFRESH: rd_data = {16'd0, llr_refresh_q};
-        BD_REG_CBF_DEADLINE: rd_data = {16'd0, cbf_deadline_q};
+        BD_REG_LLR_REPLAY: rd_data = {{(WORD_W - BD_LLR_REPLAY_TIMEOUT_W) {1'b0}}, llr_replay_q};
+        BD_REG_LLR_NACK: rd_data = {{(WORD_W - BD_LLR_NACK_RESEND_W) {1'b0}}, llr_nack_q};
+        BD_REG_LLR_REFRESH: rd_data = {{(WORD_W - BD_LLR_REFRESH_TIME_W) {1'b0}}, llr_refresh_q};
+        BD_REG_CBF_DEADLINE: rd_data = {{(WORD_W - BD_CBF_DEADLINE_TIME_W) {1'b0}}, cbf_deadline_q};
         BD_REG_TIME_INCR: rd_data = time_incr_q;
         BD_REG_TIME_LOAD0: rd_data = time_load0_q;
         BD_REG_TIME_LOAD1: rd_data = time_load1_q;
-        BD_REG_TIME_LOAD2: rd_data = {16'd0, time_load2_q};
+        BD_REG_TIME_LOAD2: rd_data = {{(WORD_W - BD_TIME_LOAD2_VALUE_W) {1'b0}}, time_load2_q};
         BD_REG_TIME_CMD: rd_data = {WORD_W{1'b0}};
         BD_REG_TIME_NOW0: begin
-          rd_data = time_value[31:0];
+          rd_data = time_value[WORD_W-1:0];
           rd_only = 1'b1;
         end
         BD_REG_TIME_NOW1: begin
-          rd_data = time_snap_q[31:0];
+          rd_data = time_snap_q[WORD_W-1:0];
           rd_only = 1'b1;
         end
         BD_REG_TIME_NOW2: begin
-          rd_data = {16'd0, time_snap_q[47:32]};
+          rd_data = {{(WORD_W - BD_TIME_NOW2_VALUE_W) {1'b0}}, time_snap_q[SNAP_W-1:WORD_W]};
           rd_only = 1'b1;
         end
         BD_REG_LANE_STATUS: begin
@@ -471,7 +534,7 @@ module bd_csr (
           rd_only = 1'b1;
         end
         BD_REG_LANE_MAP: begin
-          rd_data = {8'd0, map_s1};
+          rd_data = {{(WORD_W - BD_LANE_MAP_MAP_W) {1'b0}}, map_s1};
           rd_only = 1'b1;
         end
         BD_REG_LINK_STATUS: begin
@@ -534,11 +597,14 @@ module bd_csr (
   assign wr_buf = bd_csr_merge(rd_data, bd_csr_wdata_s1, bd_csr_wmask);
 
   // Clamp the marker period to 2..13 and the lock counts to at least 1
-  assign wr_mk_period_log2 =
-      (wr_buf[3:0] < BD_MK_PERIOD_LOG2_MIN) ? BD_MK_PERIOD_LOG2_MIN :
-      (wr_buf[3:0] > MK_LOG2_MAX) ? MK_LOG2_MAX : wr_buf[3:0];
-  assign wr_lock_good = (wr_buf[11:8] == 4'd0) ? LOCK_MIN : wr_buf[11:8];
-  assign wr_lock_bad = (wr_buf[15:12] == 4'd0) ? LOCK_MIN : wr_buf[15:12];
+  wire [  MK_W-1:0] wr_mk = wr_buf[BD_LANE_CFG_MK_PERIOD_LOG2_LSB+:MK_W];
+  wire [LOCK_W-1:0] wr_good = wr_buf[BD_LANE_CFG_LOCK_GOOD_LSB+:LOCK_W];
+  wire [LOCK_W-1:0] wr_bad = wr_buf[BD_LANE_CFG_LOCK_BAD_LSB+:LOCK_W];
+
+  assign wr_mk_period_log2 = (wr_mk < BD_MK_PERIOD_LOG2_MIN) ? BD_MK_PERIOD_LOG2_MIN :
+      (wr_mk > MK_LOG2_MAX) ? MK_LOG2_MAX : wr_mk;
+  assign wr_lock_good = (wr_good == {LOCK_W{1'b0}}) ? LOCK_MIN : wr_good;
+  assign wr_lock_bad = (wr_bad == {LOCK_W{1'b0}}) ? LOCK_MIN : wr_bad;
 
   assign irq_clear = (bd_csr_wr_en && (bd_csr_addr == BD_REG_IRQ_STATUS)) ?
       (bd_csr_wdata_s1[IRQ_W-1:0] & bd_csr_wmask[IRQ_W-1:0]) : {IRQ_W{1'b0}};
@@ -586,7 +652,7 @@ module bd_csr (
       irq_enable_q <= {IRQ_W{1'b0}};
     end else if (bd_csr_wr_en) begin
       case (bd_csr_addr)
-        BD_REG_SCRATCH:      scratch_q <= wr_buf;
+        BD_REG_SCRATCH: scratch_q <= wr_buf;
         BD_REG_CTRL: begin
           bypass_q     <= wr_buf[BD_CTRL_BYPASS_LSB];
           fault_en_q   <= wr_buf[BD_CTRL_FAULT_EN_LSB];
@@ -606,9 +672,9 @@ module bd_csr (
           inj_mode_q  <= wr_buf[BD_INJ_CTRL_MODE_LSB+:BD_INJ_CTRL_MODE_W];
           inj_lane_q  <= wr_buf[BD_INJ_CTRL_LANE_LSB+:BD_INJ_CTRL_LANE_W];
         end
-        BD_REG_INJ_PERIOD:   inj_period_q <= wr_buf[15:0];
-        BD_REG_INJ_SEED:     inj_seed_q <= wr_buf[15:0];
-        BD_REG_DEG_WINDOW:   deg_window_q <= wr_buf;
+        BD_REG_INJ_PERIOD: inj_period_q <= wr_buf[BD_INJ_PERIOD_VALUE_LSB+:BD_INJ_PERIOD_VALUE_W];
+        BD_REG_INJ_SEED: inj_seed_q <= wr_buf[BD_INJ_SEED_VALUE_LSB+:BD_INJ_SEED_VALUE_W];
+        BD_REG_DEG_WINDOW: deg_window_q <= wr_buf;
         BD_REG_DEG_THRESH: begin
           deg_set_q <= wr_buf[BD_DEG_THRESH_SET_LSB+:BD_DEG_THRESH_SET_W];
           deg_clr_q <= wr_buf[BD_DEG_THRESH_CLR_LSB+:BD_DEG_THRESH_CLR_W];
@@ -617,21 +683,23 @@ module bd_csr (
           llr_ack_frames_q <= wr_buf[BD_LLR_ACK_FRAMES_LSB+:BD_LLR_ACK_FRAMES_W];
           llr_ack_time_q   <= wr_buf[BD_LLR_ACK_TIME_LSB+:BD_LLR_ACK_TIME_W];
         end
-        BD_REG_LLR_REPLAY:   llr_replay_q <= wr_buf[19:0];
-        BD_REG_LLR_NACK:     llr_nack_q <= wr_buf[15:0];
-        BD_REG_LLR_REFRESH:  llr_refresh_q <= wr_buf[15:0];
-        BD_REG_CBF_DEADLINE: cbf_deadline_q <= wr_buf[15:0];
-        BD_REG_TIME_INCR:    time_incr_q <= wr_buf;
-        BD_REG_TIME_LOAD0:   time_load0_q <= wr_buf;
-        BD_REG_TIME_LOAD1:   time_load1_q <= wr_buf;
-        BD_REG_TIME_LOAD2:   time_load2_q <= wr_buf[15:0];
-        BD_REG_IRQ_ENABLE:   irq_enable_q <= wr_buf[IRQ_W-1:0];
+        BD_REG_LLR_REPLAY:
+        llr_replay_q <= wr_buf[BD_LLR_REPLAY_TIMEOUT_LSB+:BD_LLR_REPLAY_TIMEOUT_W];
+        BD_REG_LLR_NACK: llr_nack_q <= wr_buf[BD_LLR_NACK_RESEND_LSB+:BD_LLR_NACK_RESEND_W];
+        BD_REG_LLR_REFRESH: llr_refresh_q <= wr_buf[BD_LLR_REFRESH_TIME_LSB+:BD_LLR_REFRESH_TIME_W];
+        BD_REG_CBF_DEADLINE:
+        cbf_deadline_q <= wr_buf[BD_CBF_DEADLINE_TIME_LSB+:BD_CBF_DEADLINE_TIME_W];
+        BD_REG_TIME_INCR: time_incr_q <= wr_buf;
+        BD_REG_TIME_LOAD0: time_load0_q <= wr_buf;
+        BD_REG_TIME_LOAD1: time_load1_q <= wr_buf;
+        BD_REG_TIME_LOAD2: time_load2_q <= wr_buf[BD_TIME_LOAD2_VALUE_LSB+:BD_TIME_LOAD2_VALUE_W];
+        BD_REG_IRQ_ENABLE: irq_enable_q <= wr_buf[IRQ_W-1:0];
         default: begin
-          if (bd_csr_addr[11:5] == BD_REG_CBF_TX_BUF[11:5]) begin
-            cbf_tx_buf_q[bd_csr_addr[4:2]] <= wr_buf[BUF_W-1:0];
+          if (bd_csr_tx_buf_hit) begin
+            cbf_tx_buf_q[bd_csr_buf_idx] <= wr_buf[BD_CBF_TX_BUF_UNITS_LSB+:BUF_W];
           end
-          if (bd_csr_addr[11:5] == BD_REG_CBF_RX_BUF[11:5]) begin
-            cbf_rx_buf_q[bd_csr_addr[4:2]] <= wr_buf[BUF_W-1:0];
+          if (bd_csr_rx_buf_hit) begin
+            cbf_rx_buf_q[bd_csr_buf_idx] <= wr_buf[BD_CBF_RX_BUF_UNITS_LSB+:BUF_W];
           end
         end
       endcase
@@ -641,9 +709,9 @@ module bd_csr (
   // Snapshot the time on a low-word read
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      time_snap_q <= 48'd0;
+      time_snap_q <= {SNAP_W{1'b0}};
     end else if (bd_csr_rd_en && (bd_csr_addr == BD_REG_TIME_NOW0)) begin
-      time_snap_q <= time_value[79:32];
+      time_snap_q <= time_value[BD_TIME_W-1:WORD_W];
     end
   end
 

@@ -149,6 +149,8 @@ localparam [15:0] BD_CBF_DEADLINE_TIME_RESET = 16'h40;
 localparam [11:0] BD_REG_CBF_TX_BUF = 12'h080;
 localparam integer BD_REG_CBF_TX_BUF_NUM = 8;
 localparam integer BD_REG_CBF_TX_BUF_STRIDE = 4;
+localparam integer BD_REG_CBF_TX_BUF_IDX_LSB = 2;
+localparam integer BD_REG_CBF_TX_BUF_IDX_W = 3;
 localparam [31:0] BD_REG_CBF_TX_BUF_RESET = 32'h0000_0080;
 localparam integer BD_CBF_TX_BUF_UNITS_LSB = 0;
 localparam integer BD_CBF_TX_BUF_UNITS_W = 15;
@@ -158,6 +160,8 @@ localparam [14:0] BD_CBF_TX_BUF_UNITS_RESET = 15'h80;
 localparam [11:0] BD_REG_CBF_RX_BUF = 12'h0A0;
 localparam integer BD_REG_CBF_RX_BUF_NUM = 8;
 localparam integer BD_REG_CBF_RX_BUF_STRIDE = 4;
+localparam integer BD_REG_CBF_RX_BUF_IDX_LSB = 2;
+localparam integer BD_REG_CBF_RX_BUF_IDX_W = 3;
 localparam [31:0] BD_REG_CBF_RX_BUF_RESET = 32'h0000_0080;
 localparam integer BD_CBF_RX_BUF_UNITS_LSB = 0;
 localparam integer BD_CBF_RX_BUF_UNITS_W = 15;
@@ -367,21 +371,29 @@ localparam [0:0] BD_IRQ_PENDING_RETRY_TIMEOUT_RESET = 1'h0;
 localparam [11:0] BD_REG_TX_STAT = 12'h200;
 localparam integer BD_REG_TX_STAT_NUM = 14;
 localparam integer BD_REG_TX_STAT_STRIDE = 8;
+localparam integer BD_REG_TX_STAT_IDX_LSB = 3;
+localparam integer BD_REG_TX_STAT_IDX_W = 4;
 
 // RX_STAT (RO)
 localparam [11:0] BD_REG_RX_STAT = 12'h300;
 localparam integer BD_REG_RX_STAT_NUM = 14;
 localparam integer BD_REG_RX_STAT_STRIDE = 8;
+localparam integer BD_REG_RX_STAT_IDX_LSB = 3;
+localparam integer BD_REG_RX_STAT_IDX_W = 4;
 
 // RX_CNT (RO)
 localparam [11:0] BD_REG_RX_CNT = 12'h400;
 localparam integer BD_REG_RX_CNT_NUM = 39;
 localparam integer BD_REG_RX_CNT_STRIDE = 4;
+localparam integer BD_REG_RX_CNT_IDX_LSB = 2;
+localparam integer BD_REG_RX_CNT_IDX_W = 6;
 
 // EV_STAT (RO)
 localparam [11:0] BD_REG_EV_STAT = 12'h500;
 localparam integer BD_REG_EV_STAT_NUM = 23;
 localparam integer BD_REG_EV_STAT_STRIDE = 8;
+localparam integer BD_REG_EV_STAT_IDX_LSB = 3;
+localparam integer BD_REG_EV_STAT_IDX_W = 5;
 
 // Statistics counter indexes
 localparam integer BD_STAT_FRAMES_OK = 0;
