@@ -57,7 +57,6 @@ module bd_cbf_tx #(
   localparam integer HELD_W = BD_CBF_HELD_W;
   localparam integer SEGCNT_W = BD_CBF_SEGCNT_W;
   localparam integer UNITS_W = BD_CBF_UNITS_W;
-  localparam integer INDEX_W = BD_CBF_SEG_INDEX_W;
   localparam integer ENDS = 2;
   localparam integer FRAMES_MAX = 4;
   localparam integer OK_LEVELS = 5;
@@ -79,6 +78,7 @@ module bd_cbf_tx #(
   integer                    e;
   integer                    i;
   integer                    k;
+  integer                    j;
 
   // Per-class accounts
   reg     [       CNT_W-1:0] charged_q       [0:CLASSES-1];
@@ -152,114 +152,216 @@ module bd_cbf_tx #(
     end
   end
 
-  // Place every segment: in a frame or not, and a start or an end
+  // Place every segment side by side, because a walk of the eight segments
+  // does not fit behind the client bus input delay. A segment is in a frame
+  // when a start at or before it, or the carried frame, has no end mark in
+  // between.
   reg [  SEGS:0] open_before;
   reg [SEGS-1:0] in_frame;
   reg [SEGS-1:0] seg_start;
   reg [SEGS-1:0] seg_end;
+  reg            no_end;
   always @(*) begin
-    open_before[0] = frame_open_q;
+    for (s = 0; s <= SEGS; s = s + 1) begin
+      no_end = 1'b1;
+      open_before[s] = 1'b0;
+      for (j = s - 1; j >= 0; j = j - 1) begin
+        open_before[s] = open_before[s] | (tx_sop[j] & ~tx_eop[j] & no_end);
+        no_end = no_end & ~tx_eop[j];
+      end
+      open_before[s] = open_before[s] | (frame_open_q & no_end);
+    end
     for (s = 0; s < SEGS; s = s + 1) begin
-      in_frame[s] = open_before[s] | tx_sop[s];
+      in_frame[s]  = open_before[s] | tx_sop[s];
       seg_start[s] = tx_sop[s] & ~open_before[s];
-      seg_end[s] = in_frame[s] & tx_eop[s];
-      open_before[s+1] = in_frame[s] & ~tx_eop[s];
+      seg_end[s]   = in_frame[s] & tx_eop[s];
     end
   end
 
-  // Find the first two starts and the first two ends of the beat
-  reg first_valid;
-  reg second_valid;
-  reg [INDEX_W-1:0] first_index;
-  reg [INDEX_W-1:0] second_index;
-  reg [ENDS-1:0] end_found;
-  reg [ENDS*INDEX_W-1:0] end_index;
+  // Find the segments up to and before each segment
+  function automatic [SEGS-1:0] upto_mask;
+    input integer last;
+    integer m;
+    begin
+      for (m = 0; m < SEGS; m = m + 1) upto_mask[m] = (m <= last);
+    end
+  endfunction
+
+  // Tell whether exactly one mark is set
+  function automatic one_mark;
+    input [SEGS-1:0] marks;
+    integer m;
+    begin
+      one_mark = 1'b0;
+      for (m = 0; m < SEGS; m = m + 1) begin
+        one_mark = one_mark | (marks[m] & ~(|(marks & ~({{(SEGS - 1) {1'b0}}, 1'b1} << m))));
+      end
+    end
+  endfunction
+
+  // Rank the starts and the ends: first or second of the beat
+  reg [SEGS-1:0] first_at;
+  reg [SEGS-1:0] second_at;
+  reg [SEGS-1:0] end_first_at;
+  reg [SEGS-1:0] end_second_at;
+  reg [SEGS-1:0] first_upto;
+  reg [SEGS-1:0] second_upto;
+  reg [SEGS-1:0] starts_below;
+  reg [SEGS-1:0] ends_below;
   always @(*) begin
-    first_valid  = 1'b0;
-    second_valid = 1'b0;
-    first_index  = {INDEX_W{1'b0}};
-    second_index = {INDEX_W{1'b0}};
-    end_found    = {ENDS{1'b0}};
-    end_index    = {(ENDS * INDEX_W) {1'b0}};
-    for (s = SEGS - 1; s >= 0; s = s - 1) begin
-      if (seg_start[s]) begin
-        second_valid = first_valid;
-        second_index = first_index;
-        first_valid  = 1'b1;
-        first_index  = s[INDEX_W-1:0];
-      end
-      if (seg_end[s]) begin
-        end_found[1] = end_found[0];
-        end_index[INDEX_W+:INDEX_W] = end_index[0+:INDEX_W];
-        end_found[0] = 1'b1;
-        end_index[0+:INDEX_W] = s[INDEX_W-1:0];
-      end
+    for (s = 0; s < SEGS; s = s + 1) begin
+      starts_below     = seg_start & upto_mask(s - 1);
+      ends_below       = seg_end & upto_mask(s - 1);
+      first_at[s]      = seg_start[s] & ~(|starts_below);
+      second_at[s]     = seg_start[s] & one_mark(starts_below);
+      end_first_at[s]  = seg_end[s] & ~(|ends_below);
+      end_second_at[s] = seg_end[s] & one_mark(ends_below);
+    end
+    for (s = 0; s < SEGS; s = s + 1) begin
+      first_upto[s]  = |(first_at & upto_mask(s));
+      second_upto[s] = |(second_at & upto_mask(s));
     end
   end
 
-  // Gate the two starts. The second start of a class in the beat needs the
-  // balance for two frames.
-  wire [CLASS_W-1:0] first_class = tx_class[CLASS_W*first_index+:CLASS_W];
-  wire [CLASS_W-1:0] second_class = tx_class[CLASS_W*second_index+:CLASS_W];
-  wire first_gate = class_open_q[first_class] & held_one[first_class];
-  wire second_gate = class_open_q[second_class] &
-      (((second_class == first_class) & first_gate) ? held_two[second_class] :
-                                                       held_one[second_class]);
+  // Gate every segment as a start of one frame or of two of its class
+  reg [   SEGS-1:0] gate_one;
+  reg [   SEGS-1:0] gate_two;
+  reg [CLASS_W-1:0] class_here;
+  always @(*) begin
+    for (s = 0; s < SEGS; s = s + 1) begin
+      class_here  = tx_class[CLASS_W*s+:CLASS_W];
+      gate_one[s] = class_open_q[class_here] & held_one[class_here];
+      gate_two[s] = class_open_q[class_here] & held_two[class_here];
+    end
+  end
+
+  // Gate the two starts. A start that is the second of its class in the beat
+  // needs the balance for two frames, so a second start is gated once for each
+  // earlier segment that the first start can take.
+  reg               same_class;
+  reg               first_valid;
+  reg               second_valid;
+  reg               first_gate;
+  reg               second_gate;
+  reg [CLASS_W-1:0] first_class;
+  reg [CLASS_W-1:0] second_class;
+  reg [   SEGS-1:0] second_pair_ok;
+  always @(*) begin
+    first_valid  = |first_at;
+    second_valid = |second_at;
+    first_gate   = |(first_at & gate_one);
+    first_class  = {CLASS_W{1'b0}};
+    second_class = {CLASS_W{1'b0}};
+    for (s = 0; s < SEGS; s = s + 1) begin
+      first_class = first_class | ({CLASS_W{first_at[s]}} & tx_class[CLASS_W*s+:CLASS_W]);
+      second_class = second_class | ({CLASS_W{second_at[s]}} & tx_class[CLASS_W*s+:CLASS_W]);
+      second_pair_ok[s] = 1'b0;
+      for (j = 0; j < s; j = j + 1) begin
+        same_class = tx_class[CLASS_W*j+:CLASS_W] == tx_class[CLASS_W*s+:CLASS_W];
+        second_pair_ok[s] = second_pair_ok[s] |
+            (first_at[j] & ((same_class & gate_one[j]) ? gate_two[s] : gate_one[s]));
+      end
+    end
+    second_gate = |(second_at & second_pair_ok);
+  end
   wire first_charged = cfg_credit_en & first_valid & first_gate;
   wire second_charged = cfg_credit_en & second_valid & second_gate;
   wire first_drop = cfg_credit_en & first_valid & ~first_gate;
   wire second_drop = cfg_credit_en & second_valid & ~second_gate;
 
-  // Drop the segments of the frames that start against a low gate
+  // Drop the segments of the frames that start against a low gate. A start
+  // segment is decided from its own gate, which is ready before the gate of the
+  // whole beat.
   reg [SEGS-1:0] seg_drop;
+  reg [SEGS-1:0] start_keep;
   reg owner_second;
   reg owner_first;
   always @(*) begin
     for (s = 0; s < SEGS; s = s + 1) begin
-      owner_second = second_valid & (s[INDEX_W-1:0] >= second_index);
-      owner_first  = first_valid & (s[INDEX_W-1:0] >= first_index);
+      owner_second = second_upto[s];
+      owner_first  = first_upto[s];
       if (owner_second) seg_drop[s] = in_frame[s] & second_drop;
       else if (owner_first) seg_drop[s] = in_frame[s] & first_drop;
       else seg_drop[s] = in_frame[s] & frame_drop_q;
+      start_keep[s] = (first_at[s] & ~(cfg_credit_en & ~gate_one[s])) |
+          (second_at[s] & ~(cfg_credit_en & ~second_pair_ok[s])) |
+          (seg_start[s] & ~first_at[s] & ~second_at[s] & ~second_drop);
     end
   end
   wire [SEGS-1:0] beat_keep = in_frame & ~seg_drop;
-  wire [SEGS-1:0] beat_sop = seg_start & ~seg_drop;
+  wire [SEGS-1:0] beat_sop = start_keep;
   wire [EV_W-1:0] beat_drops = {1'b0, first_drop} + {1'b0, second_drop};
 
-  // Refund of each frame that ends in the beat. The FCS spills into a new
-  // segment when fewer than four bytes are left, and a padded frame stays
-  // within one unit.
+  // Refund of a frame that ends after a number of segments less one. The FCS
+  // spills into a new segment when fewer than four bytes are left, and a
+  // padded frame stays within one unit.
+  function automatic [UNITS_W-1:0] refund_of;
+    input [SEGCNT_W:0] segs;
+    input spill;
+    reg [ SEGCNT_W:0] line_segs;
+    reg [ SEGCNT_W:0] units_wide;
+    reg [UNITS_W-1:0] used_units;
+    begin
+      line_segs = segs + {{SEGCNT_W{1'b0}}, 1'b1} + {{SEGCNT_W{1'b0}}, spill};
+      units_wide = (line_segs + UNIT_ROUND) >> BD_CBF_UNIT_SEGS_LOG2;
+      used_units = (units_wide >= {{(SEGCNT_W + 1 - UNITS_W) {1'b0}}, BD_CBF_FRAME_UNITS}) ?
+          BD_CBF_FRAME_UNITS : units_wide[UNITS_W-1:0];
+      refund_of = BD_CBF_FRAME_UNITS - used_units;
+    end
+  endfunction
+
+  // Refund, class and charge of the frame that would end in every segment. The
+  // refunds of frames that start in the beat are constants, and those of the
+  // carried frame come from registers.
+  reg [SEGS*UNITS_W-1:0] seg_refund;
+  reg [SEGS*CLASS_W-1:0] seg_class;
+  reg [        SEGS-1:0] seg_charged;
+  reg [      SEGCNT_W:0] carried_segs;
+  reg                    seg_spill;
+  reg                    owner;
+  always @(*) begin
+    for (s = 0; s < SEGS; s = s + 1) begin
+      seg_spill = tx_empty[EMPTY_W*s+:EMPTY_W] < BD_CBF_FCS_BYTES;
+      carried_segs = {1'b0, frame_segs_q} + s[SEGCNT_W:0];
+      seg_refund[UNITS_W*s+:UNITS_W] = first_upto[s] ? {UNITS_W{1'b0}} :
+          (seg_spill ? refund_of(carried_segs, 1'b1) : refund_of(carried_segs, 1'b0));
+      for (j = 0; j <= s; j = j + 1) begin
+        owner = second_at[j] | (first_at[j] & ~second_upto[s]);
+        seg_refund[UNITS_W*s+:UNITS_W] = seg_refund[UNITS_W*s+:UNITS_W] |
+            ({UNITS_W{owner}} & refund_of(s[SEGCNT_W:0] - j[SEGCNT_W:0], seg_spill));
+      end
+      if (second_upto[s]) begin
+        seg_class[CLASS_W*s+:CLASS_W] = second_class;
+        seg_charged[s] = second_charged;
+      end else if (first_upto[s]) begin
+        seg_class[CLASS_W*s+:CLASS_W] = first_class;
+        seg_charged[s] = first_charged;
+      end else begin
+        seg_class[CLASS_W*s+:CLASS_W] = frame_class_q;
+        seg_charged[s] = frame_charged_q;
+      end
+    end
+  end
+
+  // Pick the first two ends of the beat
   reg [ENDS-1:0] beat_end_valid;
   reg [ENDS*CLASS_W-1:0] beat_end_class;
   reg [ENDS*UNITS_W-1:0] beat_end_refund;
-  reg [INDEX_W-1:0] end_at;
-  reg [SEGCNT_W:0] end_segs;
-  reg [SEGCNT_W:0] end_line_segs;
-  reg [SEGCNT_W:0] end_units_wide;
-  reg [UNITS_W-1:0] end_units;
   always @(*) begin
-    for (e = 0; e < ENDS; e = e + 1) begin
-      end_at = end_index[INDEX_W*e+:INDEX_W];
-      if (second_valid & (end_at >= second_index)) begin
-        beat_end_valid[e] = end_found[e] & second_charged;
-        beat_end_class[CLASS_W*e+:CLASS_W] = second_class;
-        end_segs = {{(SEGCNT_W + 1 - INDEX_W) {1'b0}}, end_at - second_index};
-      end else if (first_valid & (end_at >= first_index)) begin
-        beat_end_valid[e] = end_found[e] & first_charged;
-        beat_end_class[CLASS_W*e+:CLASS_W] = first_class;
-        end_segs = {{(SEGCNT_W + 1 - INDEX_W) {1'b0}}, end_at - first_index};
-      end else begin
-        beat_end_valid[e] = end_found[e] & frame_charged_q;
-        beat_end_class[CLASS_W*e+:CLASS_W] = frame_class_q;
-        end_segs = {1'b0, frame_segs_q} + {{(SEGCNT_W + 1 - INDEX_W) {1'b0}}, end_at};
-      end
-      end_line_segs = end_segs + {{SEGCNT_W{1'b0}}, 1'b1} +
-          {{SEGCNT_W{1'b0}}, (tx_empty[EMPTY_W*end_at+:EMPTY_W] < BD_CBF_FCS_BYTES)};
-      end_units_wide = (end_line_segs + UNIT_ROUND) >> BD_CBF_UNIT_SEGS_LOG2;
-      end_units = (end_units_wide >= {{(SEGCNT_W + 1 - UNITS_W) {1'b0}}, BD_CBF_FRAME_UNITS}) ?
-          BD_CBF_FRAME_UNITS : end_units_wide[UNITS_W-1:0];
-      beat_end_refund[UNITS_W*e+:UNITS_W] = BD_CBF_FRAME_UNITS - end_units;
+    beat_end_valid  = {ENDS{1'b0}};
+    beat_end_class  = {(ENDS * CLASS_W) {1'b0}};
+    beat_end_refund = {(ENDS * UNITS_W) {1'b0}};
+    for (s = 0; s < SEGS; s = s + 1) begin
+      beat_end_valid[0] = beat_end_valid[0] | (end_first_at[s] & seg_charged[s]);
+      beat_end_valid[1] = beat_end_valid[1] | (end_second_at[s] & seg_charged[s]);
+      beat_end_class = beat_end_class | {
+        {CLASS_W{end_second_at[s]}} & seg_class[CLASS_W*s+:CLASS_W],
+        {CLASS_W{end_first_at[s]}} & seg_class[CLASS_W*s+:CLASS_W]
+      };
+      beat_end_refund = beat_end_refund | {
+        {UNITS_W{end_second_at[s]}} & seg_refund[UNITS_W*s+:UNITS_W],
+        {UNITS_W{end_first_at[s]}} & seg_refund[UNITS_W*s+:UNITS_W]
+      };
     end
   end
 
@@ -269,18 +371,28 @@ module bd_cbf_tx #(
   reg [CLASS_W-1:0] frame_class_next;
   reg [SEGCNT_W:0] frame_segs_sum;
   reg [SEGCNT_W-1:0] frame_segs_next;
+  reg [SEGCNT_W-1:0] first_segs_left;
+  reg [SEGCNT_W-1:0] second_segs_left;
   always @(*) begin
-    frame_segs_sum = {1'b0, frame_segs_q} + SEGS[SEGCNT_W:0];
+    frame_segs_sum   = {1'b0, frame_segs_q} + SEGS[SEGCNT_W:0];
+    first_segs_left  = {SEGCNT_W{1'b0}};
+    second_segs_left = {SEGCNT_W{1'b0}};
+    for (s = 0; s < SEGS; s = s + 1) begin
+      first_segs_left = first_segs_left |
+          ({SEGCNT_W{first_at[s]}} & (SEGS[SEGCNT_W-1:0] - s[SEGCNT_W-1:0]));
+      second_segs_left = second_segs_left |
+          ({SEGCNT_W{second_at[s]}} & (SEGS[SEGCNT_W-1:0] - s[SEGCNT_W-1:0]));
+    end
     if (second_valid) begin
       frame_drop_next = second_drop;
       frame_charged_next = second_charged;
       frame_class_next = second_class;
-      frame_segs_next = SEGS[SEGCNT_W-1:0] - {{(SEGCNT_W - INDEX_W) {1'b0}}, second_index};
+      frame_segs_next = second_segs_left;
     end else if (first_valid) begin
       frame_drop_next = first_drop;
       frame_charged_next = first_charged;
       frame_class_next = first_class;
-      frame_segs_next = SEGS[SEGCNT_W-1:0] - {{(SEGCNT_W - INDEX_W) {1'b0}}, first_index};
+      frame_segs_next = first_segs_left;
     end else begin
       frame_drop_next = frame_drop_q;
       frame_charged_next = frame_charged_q;
