@@ -24,28 +24,50 @@ localparam integer BD_LLR_ACK_FRAMES_W = 8;
 localparam integer BD_LLR_TIMER_W = 16;
 localparam integer BD_LLR_TIMEOUT_W = 20;
 
+`ifndef BD_LLR_PROOF_SIZE
 // Replay buffer: beat pointers carry one wrap bit
 localparam integer BD_LLR_BUF_DEPTH = 1024;
 localparam integer BD_LLR_BUF_AW = 10;
 localparam integer BD_LLR_PTR_W = 11;
+`else
+// Proof size: four beats, eight table entries, a window of seven frames
+localparam integer BD_LLR_BUF_DEPTH = 4;
+localparam integer BD_LLR_BUF_AW = 2;
+localparam integer BD_LLR_PTR_W = 3;
+`endif
 
 // Replay buffer side band: flags, class, stamp request and tag, first sequence number
 localparam integer BD_LLR_SIDE_W = 228;
 localparam integer BD_LLR_RAM_W = 1252;
 
 // Sequence table: two banks on the low sequence bit, entry {beat pointer, segment}
+localparam integer BD_LLR_SEG_W = 3;
+`ifndef BD_LLR_PROOF_SIZE
 localparam integer BD_LLR_TAB_DEPTH = 1024;
 localparam integer BD_LLR_TAB_AW = 10;
-localparam integer BD_LLR_SEG_W = 3;
-localparam integer BD_LLR_TAB_W = 14;
+`else
+localparam integer BD_LLR_TAB_DEPTH = 4;
+localparam integer BD_LLR_TAB_AW = 2;
+`endif
+localparam integer BD_LLR_TAB_W = BD_LLR_PTR_W + BD_LLR_SEG_W;
 
 // Replay counts by sequence number modulo the window size
+`ifndef BD_LLR_PROOF_SIZE
 localparam integer BD_LLR_CNT_DEPTH = 2048;
 localparam integer BD_LLR_CNT_AW = 11;
+`else
+localparam integer BD_LLR_CNT_DEPTH = 8;
+localparam integer BD_LLR_CNT_AW = 3;
+`endif
 
 // Window: at most 2,047 frames outstanding, so tx_ready needs room for two starts
+`ifndef BD_LLR_PROOF_SIZE
 localparam [11:0] BD_LLR_WINDOW_MAX = 12'd2047;
 localparam [11:0] BD_LLR_WINDOW_READY = 12'd2045;
+`else
+localparam [11:0] BD_LLR_WINDOW_MAX = 12'd7;
+localparam [11:0] BD_LLR_WINDOW_READY = 12'd5;
+`endif
 localparam [11:0] BD_LLR_DUP_FIRST = 12'd2048;
 
 // ACK_CREDIT messages of one refresh, one per class
@@ -67,6 +89,9 @@ localparam integer BD_LLR_PL_CLASS = 16;
 localparam integer BD_LLR_PL_COUNT = 19;
 localparam integer BD_LLR_PL_EVENT = 16;
 localparam integer BD_LLR_PL_EPOCH = 4;
+
+// Loss-event numbers, as wide as the message field
+localparam integer BD_LLR_EVENT_W = 8;
 
 // Segments of a beat that belong to a frame, given the frame state before it
 function automatic [7:0] bd_llr_frame_segs;
@@ -102,9 +127,9 @@ endfunction
 
 // Loss-event number newer than another: 1 to 127 ahead, mod 256
 function automatic bd_llr_event_newer;
-  input [7:0] ahead;
+  input [BD_LLR_EVENT_W-1:0] ahead;
   begin
-    bd_llr_event_newer = (ahead != 8'd0) && !ahead[7];
+    bd_llr_event_newer = (ahead != {BD_LLR_EVENT_W{1'b0}}) && !ahead[BD_LLR_EVENT_W-1];
   end
 endfunction
 
