@@ -90,9 +90,10 @@ pnr:
 clean:
 	rm -rf $(BUILD)
 
-# Proofs: lane lock state machine, crossing pointers and retry mutant equivalence. CI runs
-# the retry proofs as the mutant rows that name them.
-FORMAL_TARGETS := formal-lane formal-cdc
+# Proofs: lane lock state machine, crossing pointers, retry order, window and replay, credit
+# balance, and retry mutant equivalence. CI runs the mutant equivalence proofs as the mutant
+# rows that name them.
+FORMAL_TARGETS := formal-lane formal-cdc formal-llr-rx formal-llr-tx
 
 .PHONY: formal formal-lane
 formal: $(FORMAL_TARGETS) formal-llr

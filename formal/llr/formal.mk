@@ -41,3 +41,22 @@ $(addprefix formal-llr-m,$(LLR_EQUIV_ROWS)): formal-llr-m%:
 	cd $(LLR_EQUIV)/m$* && sby -f equiv.sby > sby.log 2>&1; status=$$?; tail -n 3 sby.log; \
 	  if [ $$status -ne 0 ]; then echo "FAIL formal-llr-m$*: proof not complete"; exit 1; fi
 	@echo "PASS formal-llr-m$*: row $* is equivalent at the ports of bd_llr"
+
+# Retry order, window, buffer and replay proofs. Each runs its proof task, then its cover task to
+# show that the properties are not vacuous, and states the depth of the proof.
+LLR_PROOF := $(abspath $(BUILD))/formal
+LLR_PROOF_rx := bd_llr_rx with bd_llr_sess: frames delivered in order, never twice and never past E; E only moves forward
+LLR_PROOF_tx := bd_llr_tx with bd_llr_sess at proof size: window, buffer fill, tail and replay reads never overrun; \
+	replay starts at the NACKed number's beat and segment; the cumulative ACK only moves forward
+
+.PHONY: formal-llr-rx formal-llr-tx
+formal-llr-rx formal-llr-tx: formal-llr-%:
+	@mkdir -p $(LLR_PROOF)/llr_$*
+	@depth=$$(sed -n 's/^prove: depth //p' formal/llr/$*.sby); \
+	for task in prove cover; do \
+	  echo "formal-llr-$*: sby $*.sby $$task"; \
+	  (cd formal/llr && sby -f -d $(LLR_PROOF)/llr_$*/$$task $*.sby $$task) > $(LLR_PROOF)/llr_$*/$$task.log 2>&1; \
+	  status=$$?; grep -E 'summary: (engine|failed|Elapsed clock)|DONE' $(LLR_PROOF)/llr_$*/$$task.log | sed 's/^.*\] //'; \
+	  if [ $$status -ne 0 ]; then echo "FAIL formal-llr-$*: $$task did not pass"; exit 1; fi; \
+	done; \
+	echo "PASS formal-llr-$*: $(LLR_PROOF_$*), unbounded by k-induction at depth $$depth"
