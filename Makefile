@@ -93,7 +93,7 @@ clean:
 # Proofs: lane lock state machine, crossing pointers, retry order, window and replay, credit
 # balance, and retry mutant equivalence. CI runs the mutant equivalence proofs as the mutant
 # rows that name them.
-FORMAL_TARGETS := formal-lane formal-cdc formal-llr-rx formal-llr-tx
+FORMAL_TARGETS := formal-lane formal-cdc formal-llr-rx formal-llr-tx formal-cbf
 
 .PHONY: formal formal-lane
 formal: $(FORMAL_TARGETS) formal-llr

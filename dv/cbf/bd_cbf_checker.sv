@@ -22,6 +22,7 @@ module bd_cbf_tx_checker #(
     input logic [  SEGS*SEG_W-1:0] bd_cbf_tx_data,
     input logic [        SEGS-1:0] bd_cbf_tx_sop,
     input logic [        SEGS-1:0] bd_cbf_tx_eop,
+    input logic [SEGS*CLASS_W-1:0] bd_cbf_tx_class,
     input logic                    bd_llr_tx_init_done,
     input logic [       CNT_W-1:0] charged_q          [CLASSES],
     input logic [       CNT_W-1:0] released_q         [CLASSES],
@@ -50,7 +51,7 @@ module bd_cbf_tx_checker #(
     assign held_side   = held_q[c][CNT_W-1:0] + adjust_s2[c][CNT_W-1:0];
     assign buffer_side = CNT_W'(buf_q[c]) - (charged_q[c] - CNT_W'(refund_s2[c]) - released_q[c]);
 
-    a_held_plus_flight :
+    a_cbf_held_flight :
     assert property (@(posedge clk) disable iff (!rst_n) held_side == buffer_side);
 
     // A charge never takes the balance below zero. Charges of the beat taken
@@ -77,6 +78,41 @@ module bd_cbf_tx_checker #(
     a_balance_not_negative :
     assert property (@(posedge clk) disable iff (!rst_n)
         (cfg_credit_en && class_open_q[c] && !lowered) |-> (balance >= 0));
+  end
+
+  // Every start sent fits the balance of its class when its beat was taken, as proved by
+  // formal-cbf under the same label
+  logic taken_d;
+  logic credit_d;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_d  <= 1'b0;
+      credit_d <= 1'b0;
+    end else begin
+      taken_d  <= accept;
+      credit_d <= cfg_credit_en;
+    end
+  end
+
+  for (genvar c = 0; c < CLASSES; c++) begin : g_sent
+    logic signed [HELD_W-1:0] balance_d;
+    logic signed [HELD_W-1:0] sent_units;
+    logic        [       2:0] sent;
+
+    always_ff @(posedge clk) balance_d <= held_q[c] - pending_units[c];
+
+    always_comb begin
+      sent = 3'd0;
+      for (int s = 0; s < SEGS; s++) begin
+        if (bd_cbf_tx_sop[s] && bd_cbf_tx_class[CLASS_W*s+:CLASS_W] == CLASS_W'(c)) sent = sent + 3'd1;
+      end
+    end
+
+    assign sent_units = HELD_W'(FRAME_UNITS) * HELD_W'(sent);
+
+    a_cbf_start_credit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        taken_d && credit_d && bd_cbf_tx_valid |-> balance_d >= sent_units);
   end
 
   // No start of a gated or low class leaves the unit
