@@ -34,6 +34,14 @@ module bd_llr_checker (
     input logic tx_nack_early,
     input logic [7:0] tx_nack_event,
     input logic [1:0] tx_queue_count,
+    input logic tx_start,
+    input logic tx_steady_up,
+    input logic [10:0] tx_read_addr,
+    input logic tx_replay_table,
+    input logic tx_nack_ok,
+    input logic [4:0] tx_nack_newest,
+    input logic [59:0] tx_nack_seq,
+    input logic [2:0] tx_arrive_seg,
     // RX
     input logic bd_mrx_rx_valid,
     input logic [7:0] bd_mrx_rx_sop,
@@ -48,6 +56,8 @@ module bd_llr_checker (
     input logic bd_llr_rx_reset_mark,
     input logic rx_up,
     input logic rx_start,
+    input logic rx_restart,
+    input logic [11:0] rx_expected,
     // messages
     input logic bd_llr_msg_valid,
     input logic bd_llr_msg_nack,
@@ -58,15 +68,33 @@ module bd_llr_checker (
   localparam logic [11:0] WINDOW_MAX = 12'd2047;
   localparam logic [10:0] BUFFER_BEATS = 11'd1024;
 
-  // Start beat of every stored frame, kept apart from the design's own table
+  // Start beat and segment of every stored frame, kept apart from the design's own table
   logic [10:0] start_beat[2048];
+  logic [2:0] start_seg[2048];
   logic [11:0] next_first;
   logic first_seen;
+  logic [2:0] store_first;
+  logic [2:0] store_second;
+
+  always_comb begin
+    store_first  = 3'd0;
+    store_second = 3'd0;
+    for (int s = 7; s >= 0; s--) begin
+      if (tx_store_sop[s]) begin
+        store_second = store_first;
+        store_first  = 3'(s);
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (tx_store && tx_store_sop != 8'd0) begin
       start_beat[tx_seq_next[10:0]] <= tx_write_ptr;
-      if ($countones(tx_store_sop) == 2) start_beat[tx_seq_next[10:0]+11'd1] <= tx_write_ptr;
+      start_seg[tx_seq_next[10:0]]  <= store_first;
+      if ($countones(tx_store_sop) == 2) begin
+        start_beat[tx_seq_next[10:0]+11'd1] <= tx_write_ptr;
+        start_seg[tx_seq_next[10:0]+11'd1]  <= store_second;
+      end
     end
   end
 
@@ -286,5 +314,167 @@ module bd_llr_checker (
   // No transfer is offered to the client before the first cycle out of reset
   a_ready_reset :
   assert property (@(posedge clk) !rst_n |=> !bd_llr_tx_ready);
+
+  // Sender properties proved by formal-llr-tx, under the same labels. They hold while the send
+  // session is up, outside its first cycle.
+  logic [11:0] tx_used;
+  logic [10:0] tx_fill;
+  logic tx_steady;
+  logic [11:0] tx_picked;
+  logic [11:0] tx_replay_full;
+  logic tx_replay_first_d;
+  logic [2:0] tx_replay_seg_d;
+
+  assign tx_used   = tx_seq_next - tx_seq_acked;
+  assign tx_fill   = tx_write_ptr - tx_tail_ptr;
+  assign tx_steady = tx_steady_up && !tx_start;
+
+  always_comb begin
+    tx_picked = 12'd0;
+    for (int n = 4; n >= 0; n--) if (tx_nack_newest[n]) tx_picked = tx_nack_seq[12*n+:12];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_replay_full <= 12'd0;
+      tx_replay_first_d <= 1'b0;
+      tx_replay_seg_d <= 3'd0;
+    end else begin
+      if (tx_trigger) tx_replay_full <= tx_nack_ok ? tx_picked : tx_seq_acked;
+      tx_replay_first_d <= tx_replay_table && tx_read;
+      tx_replay_seg_d <= start_seg[tx_replay_full[10:0]];
+    end
+  end
+
+  a_tx_window :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_steady |-> tx_used <= WINDOW_MAX);
+
+  a_tx_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_fill <= BUFFER_BEATS);
+
+  a_tx_no_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_store |-> tx_fill < BUFFER_BEATS);
+
+  a_tx_tail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_steady && tx_used != 12'd0 |-> (start_beat[tx_seq_acked[10:0]] - tx_tail_ptr) < tx_fill);
+
+  a_tx_read_intact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_read |-> (tx_write_ptr - tx_read_addr - 11'd1) < BUFFER_BEATS);
+
+  a_tx_nack_number :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_nack_ok |-> tx_replay_seq == tx_picked[10:0] && (tx_picked - tx_seq_acked) < tx_used);
+
+  a_tx_replay_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_replay_table && tx_read |-> tx_read_addr == start_beat[tx_replay_full[10:0]]);
+
+  a_tx_replay_seg :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_replay_first_d |-> tx_arrive_seg == tx_replay_seg_d);
+
+  a_tx_ack_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$past(tx_session_start) |->
+      (tx_seq_acked - $past(tx_seq_acked)) <= ($past(tx_seq_next) - $past(tx_seq_acked)));
+
+  // Receive properties proved by formal-llr-rx, under the same labels. E is counted from the
+  // client bus: a delivered frame ended OK or ERROR with retry on, and not cut by a session
+  // change, takes the next number. Starts delivered in a session's first cycle are cut.
+  logic rxm_valid_d;
+  logic [7:0] rxm_sop_d;
+  logic rxm_retry_d;
+  logic rxm_up_d;
+  logic rxm_restart_d;
+  logic rxm_start_d;
+  logic [11:0] rxm_expected_d;
+  logic [11:0] rxm_model;
+  logic rxm_current;
+  logic [11:0] rxm_frame_seq;
+  logic rxm_first;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rxm_valid_d <= 1'b0;
+      rxm_sop_d <= 8'd0;
+      rxm_retry_d <= 1'b0;
+      rxm_up_d <= 1'b0;
+      rxm_restart_d <= 1'b0;
+      rxm_start_d <= 1'b0;
+      rxm_expected_d <= 12'd0;
+      rxm_first <= 1'b1;
+    end else begin
+      rxm_valid_d <= bd_mrx_rx_valid;
+      rxm_sop_d <= bd_mrx_rx_sop;
+      rxm_retry_d <= retry_on;
+      rxm_up_d <= rx_up;
+      rxm_restart_d <= rx_start || rx_restart;
+      rxm_start_d <= rx_start;
+      rxm_expected_d <= rx_expected;
+      rxm_first <= 1'b0;
+    end
+  end
+
+  logic rxm_numbered;
+  logic [11:0] rxm_walk;
+  logic rxm_walk_current;
+  logic [11:0] rxm_walk_seq;
+  logic rxm_start_ok;
+  logic rxm_end_ok;
+
+  assign rxm_numbered = rxm_retry_d && rxm_up_d && !rxm_start_d;
+
+  always_comb begin
+    rxm_walk = rxm_model;
+    rxm_walk_current = rxm_current;
+    rxm_walk_seq = rxm_frame_seq;
+    rxm_start_ok = 1'b1;
+    rxm_end_ok = 1'b1;
+    for (int s = 0; s < 8; s++) begin
+      if (rxm_valid_d && rxm_sop_d[s]) begin
+        rxm_walk_current = rxm_numbered && rx_valid && rx_sop[s];
+        rxm_walk_seq = seq_seen[12*s+:12];
+      end
+      if (rx_valid && !bd_llr_rx_reset_mark && rx_sop[s] && rxm_retry_d) begin
+        rxm_start_ok = rxm_start_ok && rxm_up_d && (rxm_start_d || seq_seen[12*s+:12] == rxm_walk);
+      end
+      if (rx_valid && !bd_llr_rx_reset_mark && rx_eop[s]) begin
+        if (rxm_walk_current && rxm_retry_d &&
+            (rx_status[3*s+:3] == 3'd0 || rx_status[3*s+:3] == 3'd5)) begin
+          rxm_end_ok = rxm_end_ok && (rxm_walk_seq == rxm_walk);
+          rxm_walk = rxm_walk + 12'd1;
+        end
+        rxm_walk_current = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rxm_model <= 12'd0;
+      rxm_current <= 1'b0;
+      rxm_frame_seq <= 12'd0;
+    end else begin
+      rxm_model <= rxm_start_d ? 12'd0 : rxm_walk;
+      rxm_current <= rxm_walk_current && !rxm_restart_d;
+      rxm_frame_seq <= rxm_walk_seq;
+    end
+  end
+
+  a_rx_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) rxm_start_ok);
+
+  a_rx_once :
+  assert property (@(posedge clk) disable iff (!rst_n) rxm_end_ok);
+
+  a_rx_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rxm_first && rxm_numbered |-> rxm_model == rxm_expected_d);
+
+  a_rx_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rxm_first && !rxm_start_d |-> (rx_expected - rxm_expected_d) <= 12'd2);
 
 endmodule
