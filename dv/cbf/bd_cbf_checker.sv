@@ -104,7 +104,8 @@ module bd_cbf_tx_checker #(
     always_comb begin
       sent = 3'd0;
       for (int s = 0; s < SEGS; s++) begin
-        if (bd_cbf_tx_sop[s] && bd_cbf_tx_class[CLASS_W*s+:CLASS_W] == CLASS_W'(c)) sent = sent + 3'd1;
+        if (bd_cbf_tx_sop[s] && bd_cbf_tx_class[CLASS_W*s+:CLASS_W] == CLASS_W'(c))
+          sent = sent + 3'd1;
       end
     end
 

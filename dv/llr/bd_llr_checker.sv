@@ -342,7 +342,7 @@ module bd_llr_checker (
     end else begin
       if (tx_trigger) tx_replay_full <= tx_nack_ok ? tx_picked : tx_seq_acked;
       tx_replay_first_d <= tx_replay_table && tx_read;
-      tx_replay_seg_d <= start_seg[tx_replay_full[10:0]];
+      tx_replay_seg_d   <= start_seg[tx_replay_full[10:0]];
     end
   end
 
@@ -376,9 +376,15 @@ module bd_llr_checker (
       tx_replay_first_d |-> tx_arrive_seg == tx_replay_seg_d);
 
   a_tx_ack_forward :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$past(tx_session_start) |->
-      (tx_seq_acked - $past(tx_seq_acked)) <= ($past(tx_seq_next) - $past(tx_seq_acked)));
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      tx_session_start
+  ) |-> (tx_seq_acked - $past(
+      tx_seq_acked
+  )) <= ($past(
+      tx_seq_next
+  ) - $past(
+      tx_seq_acked
+  )));
 
   // Receive properties proved by formal-llr-rx, under the same labels. E is counted from the
   // client bus: a delivered frame ended OK or ERROR with retry on, and not cut by a session
@@ -444,7 +450,7 @@ module bd_llr_checker (
         if (rxm_walk_current && rxm_retry_d &&
             (rx_status[3*s+:3] == 3'd0 || rx_status[3*s+:3] == 3'd5)) begin
           rxm_end_ok = rxm_end_ok && (rxm_walk_seq == rxm_walk);
-          rxm_walk = rxm_walk + 12'd1;
+          rxm_walk   = rxm_walk + 12'd1;
         end
         rxm_walk_current = 1'b0;
       end

@@ -7,20 +7,20 @@ module bd_cbf_tx_props #(
     parameter integer BUF_W   = 7,
     parameter integer MSGS    = 2
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       cfg_credit_en,
-    input logic [  CLASSES*BUF_W-1:0] cfg_cbf_tx_buf,
-    input logic                       tx_valid,
-    input logic [                7:0] tx_sop,
-    input logic [                7:0] tx_eop,
-    input logic [               31:0] tx_empty,
-    input logic [        8*CLASS_W-1:0] tx_class,
-    input logic [             MSGS-1:0] bd_mrx_msg_valid,
-    input logic [          MSGS*48-1:0] bd_mrx_msg,
-    input logic                       bd_llr_tx_ready,
-    input logic                       bd_llr_tx_session_up,
-    input logic                       bd_llr_tx_init_done
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     cfg_credit_en,
+    input logic [CLASSES*BUF_W-1:0] cfg_cbf_tx_buf,
+    input logic                     tx_valid,
+    input logic [              7:0] tx_sop,
+    input logic [              7:0] tx_eop,
+    input logic [             31:0] tx_empty,
+    input logic [    8*CLASS_W-1:0] tx_class,
+    input logic [         MSGS-1:0] bd_mrx_msg_valid,
+    input logic [      MSGS*48-1:0] bd_mrx_msg,
+    input logic                     bd_llr_tx_ready,
+    input logic                     bd_llr_tx_session_up,
+    input logic                     bd_llr_tx_init_done
 );
 
   `include "bd_cbf.vh"
@@ -100,9 +100,9 @@ module bd_cbf_tx_props #(
   logic [SEGS-1:0] walk_start;
 
   always @(*) begin
-    walk_open = client_open;
+    walk_open   = client_open;
     walk_starts = 2'd0;
-    walk_start = '0;
+    walk_start  = '0;
     for (int s = 0; s < SEGS; s++) begin
       if (tx_sop[s] && !walk_open) begin
         walk_start[s] = 1'b1;
@@ -132,10 +132,10 @@ module bd_cbf_tx_props #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_d <= 1'b0;
-      taken_d <= 1'b0;
+      taken_d  <= 1'b0;
     end else begin
       credit_d <= cfg_credit_en;
-      taken_d <= tx_valid && tx_ready;
+      taken_d  <= tx_valid && tx_ready;
     end
   end
 
@@ -152,7 +152,8 @@ module bd_cbf_tx_props #(
     for (int c = 0; c < CLASSES; c++) begin
       sent[c] = 3'd0;
       for (int s = 0; s < SEGS; s++) begin
-        if (bd_cbf_tx_sop[s] && class_d[CLASS_W*s+:CLASS_W] == c[CLASS_W-1:0]) sent[c] = sent[c] + 3'd1;
+        if (bd_cbf_tx_sop[s] && class_d[CLASS_W*s+:CLASS_W] == c[CLASS_W-1:0])
+          sent[c] = sent[c] + 3'd1;
       end
       covered[c] = (sent[c] == 3'd0) || ((sent[c] == 3'd1) && (balance_d[c] >= FRAME)) ||
           ((sent[c] == 3'd2) && (balance_d[c] >= FRAME + FRAME));
@@ -161,8 +162,8 @@ module bd_cbf_tx_props #(
 
   // Held plus in flight, with the terms still in the pipeline, equals the buffer
   logic [CLASSES-1:0] balanced;
-  logic [CNT_W-1:0] held_side;
-  logic [CNT_W-1:0] buffer_side;
+  logic [  CNT_W-1:0] held_side;
+  logic [  CNT_W-1:0] buffer_side;
 
   always @(*) begin
     for (int c = 0; c < CLASSES; c++) begin

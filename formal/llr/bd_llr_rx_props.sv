@@ -1,24 +1,24 @@
 // Retry receive order properties
 
 module bd_llr_rx_props (
-    input logic          clk,
-    input logic          rst_n,
-    input logic          retry_on,
-    input logic          link_ok,
-    input logic [  15:0] cfg_llr_nack_resend,
-    input logic          init_valid,
-    input logic [   7:0] init_epoch,
-    input logic          init_ack_valid,
-    input logic [   7:0] init_ack_epoch,
-    input logic          init_sent,
-    input logic          init_ack_sent,
-    input logic          bd_mrx_rx_valid,
-    input logic [   7:0] bd_mrx_rx_sop,
-    input logic [   7:0] bd_mrx_rx_eop,
-    input logic [  23:0] bd_mrx_rx_status,
-    input logic [  95:0] bd_mrx_rx_seq,
-    input logic [   1:0] bd_mrx_ts_valid,
-    input logic [   5:0] bd_mrx_ts_seg
+    input logic        clk,
+    input logic        rst_n,
+    input logic        retry_on,
+    input logic        link_ok,
+    input logic [15:0] cfg_llr_nack_resend,
+    input logic        init_valid,
+    input logic [ 7:0] init_epoch,
+    input logic        init_ack_valid,
+    input logic [ 7:0] init_ack_epoch,
+    input logic        init_sent,
+    input logic        init_ack_sent,
+    input logic        bd_mrx_rx_valid,
+    input logic [ 7:0] bd_mrx_rx_sop,
+    input logic [ 7:0] bd_mrx_rx_eop,
+    input logic [23:0] bd_mrx_rx_status,
+    input logic [95:0] bd_mrx_rx_seq,
+    input logic [ 1:0] bd_mrx_ts_valid,
+    input logic [ 5:0] bd_mrx_ts_seg
 );
 
   localparam logic [2:0] ST_OK = 3'd0;
@@ -155,7 +155,8 @@ module bd_llr_rx_props (
         in_segs_walk = in_segs_walk + 3'd1;
       end
       if (bd_mrx_rx_eop[s] && in_open_walk) begin
-        if ((in_status == ST_OK || in_status == ST_ERROR) && in_segs_walk != 3'd4) in_short_end = 1'b1;
+        if ((in_status == ST_OK || in_status == ST_ERROR) && in_segs_walk != 3'd4)
+          in_short_end = 1'b1;
         in_open_walk = 1'b0;
       end
     end
@@ -243,7 +244,7 @@ module bd_llr_rx_props (
       if (rx_valid && !reset_mark && rx_eop[s]) begin
         if (walk_current && retry_d && (status == ST_OK || status == ST_ERROR)) begin
           end_ok = end_ok && (walk_seq == walk);
-          walk = walk + 12'd1;
+          walk   = walk + 12'd1;
         end
         walk_current = 1'b0;
       end

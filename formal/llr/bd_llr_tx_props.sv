@@ -1,27 +1,27 @@
 // Retry transmit window, buffer and replay properties
 
 module bd_llr_tx_props (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         retry_on,
-    input logic         link_ok,
-    input logic [ 15:0] cfg_llr_nack_resend,
-    input logic [ 19:0] cfg_llr_replay_timeout,
-    input logic         init_valid,
-    input logic [  7:0] init_epoch,
-    input logic         init_ack_valid,
-    input logic [  7:0] init_ack_epoch,
-    input logic         init_sent,
-    input logic         init_ack_sent,
-    input logic         bd_cbf_tx_valid,
-    input logic [  7:0] bd_cbf_tx_sop,
-    input logic [  7:0] bd_cbf_tx_eop,
-    input logic         bd_mtx_tx_ready,
-    input logic [  4:0] nack_valid,
-    input logic [ 59:0] nack_seq,
-    input logic [ 39:0] nack_event,
-    input logic         ack_valid,
-    input logic [ 11:0] ack_seq
+    input logic        clk,
+    input logic        rst_n,
+    input logic        retry_on,
+    input logic        link_ok,
+    input logic [15:0] cfg_llr_nack_resend,
+    input logic [19:0] cfg_llr_replay_timeout,
+    input logic        init_valid,
+    input logic [ 7:0] init_epoch,
+    input logic        init_ack_valid,
+    input logic [ 7:0] init_ack_epoch,
+    input logic        init_sent,
+    input logic        init_ack_sent,
+    input logic        bd_cbf_tx_valid,
+    input logic [ 7:0] bd_cbf_tx_sop,
+    input logic [ 7:0] bd_cbf_tx_eop,
+    input logic        bd_mtx_tx_ready,
+    input logic [ 4:0] nack_valid,
+    input logic [59:0] nack_seq,
+    input logic [39:0] nack_event,
+    input logic        ack_valid,
+    input logic [11:0] ack_seq
 );
 
   `include "bd_defs.vh"
@@ -279,10 +279,10 @@ module bd_llr_tx_props (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       replay_first_d <= 1'b0;
-      replay_seg_d <= 3'd0;
+      replay_seg_d   <= 3'd0;
     end else begin
       replay_first_d <= u_tx.replay_table && u_tx.read_go;
-      replay_seg_d <= shadow_seg[replay_full[NUM_W-1:0]];
+      replay_seg_d   <= shadow_seg[replay_full[NUM_W-1:0]];
     end
   end
 
