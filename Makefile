@@ -91,8 +91,8 @@ clean:
 	rm -rf $(BUILD)
 
 # Proofs: lane lock state machine, crossing pointers, retry order, window and replay, credit
-# balance, and retry mutant equivalence. CI runs the mutant equivalence proofs as the mutant
-# rows that name them.
+# gate and balance, and retry mutant equivalence. CI runs the mutant equivalence proofs as the
+# mutant rows that name them.
 FORMAL_TARGETS := formal-lane formal-cdc formal-llr-rx formal-llr-tx formal-cbf
 
 .PHONY: formal formal-lane
