@@ -248,6 +248,7 @@ module tb_llr;
   int k_nack_stale = 0;
   int k_nack_damage = 0;
   bit k_nack_r6 = 0;
+  bit k_nack_lose_all = 0;
   int k_rx_poison = 0;
   int k_rx_fcs = 0;
   int k_rx_length = 0;
@@ -865,6 +866,7 @@ module tb_llr;
   int pr_ack_timer = 0;
   int pr_last_ack = 0;
   int pr_resend_timer = 0;
+  int n_nacks_lost = 0;
   logic [47:0] pr_last_nack;
   bit pr_have_nack = 0;
   int pr_delivered = 0;
@@ -901,7 +903,9 @@ module tb_llr;
     pr_resend_timer = 0;
     pr_nacks++;
     m = lm_nack(prx.expected, n);
-    if (k_nack_r6) begin
+    if (k_nack_lose_all) begin
+      n_nacks_lost++;
+    end else if (k_nack_r6) begin
       for (int i = 0; i < 32; i++) unit_push(m, k_corr_delay + i / 4, 0);
       unit_push(m, k_early_delay + 8, 1);
     end else begin

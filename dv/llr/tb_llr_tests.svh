@@ -471,6 +471,32 @@
         check(n_timeouts_model == 0, "timeout needed");
       end
 
+      // Every NACK copy and every resend of one loss event lost, so that only the no-progress timeout recovers
+      "nack_lost": begin
+        watchdog = 40000;
+        cfg_llr_replay_timeout = 20'd4000;
+        k_pr_resend = 900;
+        bring_up();
+        lose_plan.push_back(60 * 16);
+        k_nack_lose_all = 1;
+        fork
+          traffic(12000);
+          begin
+            while (n_timeouts_model == 0 && cyc < watchdog - 15000) @(posedge clk);
+            k_nack_lose_all = 0;
+            $display("progress cycle %0d: timeout replay due after %0d lost NACKs, %0d NACKs taken, %0d timeouts",
+                     cyc, n_nacks_lost, n_ev[1], n_ev[3]);
+            check(n_timeouts_model == 1, "one timeout replay due");
+            check(n_nacks_lost >= 3, $sformatf("the first NACK and at least two resends lost (%0d lost)",
+                                               n_nacks_lost));
+            check(n_ev[1] == 0, $sformatf("no NACK taken before the timeout (%0d)", n_ev[1]));
+          end
+        join
+        drain(10000);
+        check(n_ev[3] >= 1, $sformatf("%0d timeout events", n_ev[3]));
+        check(n_nacks_lost > 0 && pr_abs == sess_ids.size(), "every frame accepted once in order after the timeout");
+      end
+
       // Time-stamped frames replayed twice keep their replay count with the stamp (R5)
       "r5": begin
         watchdog = 30000;
