@@ -41,6 +41,7 @@ enum { ST_OK, ST_FCS, ST_LENGTH, ST_POISON, ST_RETRY, ST_ERROR };
 enum { DMG_RANDOM, DMG_BURST, DMG_PARITY, DMG_LANE, DMG_VALID, DMG_FIRST_BEAT, DMG_MSG_WORD };
 enum { ACT_ACCEPT, ACT_DUP, ACT_FUTURE, ACT_UNKNOWN };
 enum { MSG_ACK_CREDIT = 1, MSG_NACK, MSG_INIT, MSG_INIT_ACK };
+enum { FATE_NONE, FATE_LOST, FATE_POISON };
 
 #define TIME_INCR 0x25A5Aull
 
@@ -82,6 +83,11 @@ struct line_frame {
     int64_t client;
     int fresh;
     int64_t start_fs;
+    int64_t start_beat;
+    int64_t end_beat;
+    int64_t first_byte_beat;
+    int fate;
+    int fault_cut;
 };
 
 struct client_frame {
@@ -337,6 +343,37 @@ struct link {
     int64_t step_marker_found;
     int64_t lost_start_symbol;
     int64_t marker_ring[64];
+    int64_t last_end_cw;
+    int last_end_lat;
+    int64_t step_wrong;
+
+    // Bypass switch at a marker codeword: beats dropped going into bypass and the fate of the frames in them
+    int64_t word_beat;
+    int64_t frame_start_beat;
+    int64_t frame_first_byte_beat;
+    int frame_fate;
+    int switch_requested;
+    int restart_pending;
+    int tx_reset_wait;
+    int64_t restart_call;
+    int frame_stale;
+    int64_t stale_starts;
+    int fault_run;
+
+    // Frames cut by fault words, which take the receiver's link down with the frame open, and starts the retry
+    // receiver sees between the fault words and the next INIT
+    int line_down;
+    int64_t fault_cut_frames;
+    int64_t fault_cut_delivered;
+    int64_t fault_cut_error;
+    int64_t starts_while_down;
+    int64_t switch_marker;
+    int64_t switch_first_beat;
+    int64_t switch_predicted_lost;
+    int64_t switch_predicted_poison;
+    int64_t switch_lost;
+    int64_t switch_poisoned;
+    int64_t switch_count;
 
     // Delivered frames by status
     int64_t rx_status_count[8];
@@ -428,6 +465,8 @@ static void reset_link(struct link *lk)
         lk->lat_bucket[b].min = 1 << 30;
     lk->slot_last_beat = -1;
     lk->rate_slot_last_beat = -1;
+    lk->last_end_cw = -1;
+    lk->switch_marker = -1;
 }
 
 void bd_model_init(int seed)
@@ -486,6 +525,17 @@ void bd_model_bypass(int dir, int on)
         lk->step_old_max = -1;
         lk->step_new_max = -1;
         lk->step_marker_found = -1;
+        lk->step_wrong = 0;
+        lk->switch_marker = -1;
+        lk->switch_requested = 1;
+
+        // The last frame end before the change shows the old mode, because a jumbo frame may not end before the switch
+        if (lk->last_end_cw >= 0 && (lk->last_end_lat <= 24) == lk->bypass) {
+            lk->step_old_last = lk->last_end_cw;
+            lk->step_old_max = lk->last_end_lat;
+        }
+        printf("model dir %d: bypass %d requested, last frame end before it in codeword %lld at %d cycles\n", dir, on,
+               (long long)lk->last_end_cw, lk->last_end_lat);
     }
     lk->bypass = on;
 }
@@ -520,9 +570,9 @@ void bd_model_garble(int dir, int on)
 static void finish_frame(struct link *lk, int dir, int end);
 
 // The transmitter restarts: find the codeword boundary again and drop frames in its pipeline
-void bd_model_tx_restart(int dir)
+static void tx_cut(struct link *lk, int dir)
 {
-    struct link *lk = &links[dir];
+    lk->restart_pending = 0;
     if (lk->in_frame)
         finish_frame(lk, dir, END_CUT);
     lk->synced = 0;
@@ -533,6 +583,29 @@ void bd_model_tx_restart(int dir)
     lk->scr_valid = 0;
     lk->client_checked = lk->nclient;
     lk->tx_discard = 1;
+    lk->last_end_cw = -1;
+    lk->step_armed = 0;
+    lk->switch_marker = -1;
+    if (lk->retry) {
+        lk->tx_session_new = 1;
+        lk->session_search = 1;
+        lk->session_jump = 1;
+        lk->tx_epoch_valid = 0;
+        lk->rx_epoch_valid = 0;
+        lk->rx_known = 0;
+    }
+}
+
+// A core reset stops the TX stream, but its lanes can still finish the codeword in flight, so the model keeps
+// parsing until the first codeword that is not one. The sender's replay buffer and session are gone at once, so a
+// NACK that reaches it from now on owes no replay until its next INIT, and the partner's receiver forgets its epoch
+// at the drop.
+void bd_model_tx_restart(int dir)
+{
+    struct link *lk = &links[dir];
+    lk->restart_pending = 1;
+    lk->restart_call = lk->calls;
+    lk->tx_reset_wait = lk->retry;
 }
 
 // Lane bit history
@@ -881,6 +954,22 @@ static void finish_frame(struct link *lk, int dir, int end)
     lf->client = lk->frame_client;
     lf->fresh = lk->frame_fresh;
     lf->start_fs = lk->frame_start_fs;
+    lf->start_beat = lk->frame_start_beat;
+    lf->end_beat = lk->word_beat;
+    lf->first_byte_beat = lk->frame_first_byte_beat;
+    lf->fate = lk->frame_fate;
+    lf->fault_cut = 0;
+    if (lk->frame_stale) {
+        int64_t same = -1;
+        for (int64_t j = 0; j < lk->nclient && j < MAX_FRAMES && same < 0; j++) {
+            unsigned char want[FRAME_MAX + 64];
+            int bad_client;
+            int len = client_want(&lk->client[j], want, &bad_client);
+            if (len == lf->len && !memcmp(lf->bytes, want, (size_t)len))
+                same = j;
+        }
+        printf("model dir %d: that frame has %d bytes, the bytes of client frame %lld\n", dir, lf->len, (long long)same);
+    }
     check_tx_frame(lk, dir, lf);
 
     // Receiver advances on an accepted frame that ends in sequence
@@ -951,8 +1040,10 @@ static void frame_byte(struct link *lk, struct codeword *cw, unsigned char v, in
             cw->consumed++;
             lk->frame_flipped = 1;
         }
-    if (lk->frame_len == 0)
+    if (lk->frame_len == 0) {
         lk->frame_first_call = bit_call(lk, cw->index, bit);
+        lk->frame_first_byte_beat = 5 * cw->index + bit / 1028;
+    }
     if (lk->frame_len < FRAME_MAX + 32) {
         lk->frame_buf[lk->frame_len] = v;
         lk->frame_rx_buf[lk->frame_len] = rx;
@@ -1076,7 +1167,7 @@ static void nack_word(struct link *data, struct link *rev, struct codeword *cw, 
     n->first_fs = arrived;
     n->clean_fs = clean ? arrived : -1;
     n->first_hit = !clean;
-    n->want_replay = data->retry && seq != data->tx_next_new && !data->tx_session_new;
+    n->want_replay = data->retry && seq != data->tx_next_new && !data->tx_session_new && !data->tx_reset_wait;
     data->nack_first_hit += !clean;
 
     // Every uncorrectable pulse up to now is answered by this loss event
@@ -1132,7 +1223,9 @@ static void handle_msg(struct link *lk, int dir, struct codeword *cw, uint64_t w
         break;
     case MSG_INIT:
         lk->init_words++;
+        lk->line_down = 0;
         if (!lk->tx_epoch_valid || epoch != lk->tx_epoch) {
+            lk->tx_reset_wait = 0;
             lk->tx_epoch = epoch;
             lk->tx_epoch_valid = 1;
             lk->tx_inits++;
@@ -1175,8 +1268,20 @@ static void start_retry(struct link *lk, int dir, struct codeword *cw)
     lk->frame_client = -1;
     lk->frame_fresh = 1;
     lk->frame_action = ACT_ACCEPT;
+    lk->frame_stale = 0;
     if (!lk->retry)
         return;
+
+    // A START that leaves after a core reset and before the sender's next INIT belongs to no session
+    if (lk->tx_reset_wait && lk->frame_header_call / LANE_W >= lk->restart_call) {
+        lk->frame_fresh = 0;
+        lk->frame_action = ACT_UNKNOWN;
+        lk->frame_stale = 1;
+        lk->stale_starts++;
+        printf("model dir %d: START with sequence number %d in cycle %lld, after the core reset and before an INIT\n",
+               dir, seq, (long long)(lk->frame_header_call / LANE_W));
+        return;
+    }
     if (lk->tx_session_new && seq != 0) {
         snprintf(text, sizeof(text), "first frame of a session has sequence number %d", seq);
         parse_error(lk, dir, text);
@@ -1341,6 +1446,7 @@ static void parse_word(struct link *lk, int dir, struct codeword *cw, const uint
     char text[160];
     uint64_t word;
     lk->line_words++;
+    lk->word_beat = 5 * cw->index + bit / 1028;
     if (lk->in_frame && cw->uncorrectable) {
         if (!lk->frame_damaged) {
             lk->frame_cut_cw = cw->index;
@@ -1369,6 +1475,10 @@ static void parse_word(struct link *lk, int dir, struct codeword *cw, const uint
 
     if ((type == T_IDLE || type == T_MSG) && !lk->in_frame)
         lk->gap_idles++;
+    if (type != T_FAULT && lk->fault_run) {
+        printf("model dir %d: fault words end in cycle %lld\n", dir, (long long)bit_call(lk, cw->index, bit));
+        lk->fault_run = 0;
+    }
     if ((type == T_IDLE || type == T_MSG) && lk->in_frame)
         count_slot(lk, cw, type == T_MSG, bit, block_bit);
     switch (type) {
@@ -1405,6 +1515,10 @@ static void parse_word(struct link *lk, int dir, struct codeword *cw, const uint
         lk->garble_next = 0;
         lk->frame_first_cw = (int)cw->index;
         lk->frame_start_symbol = (int64_t)BD_RS_N * cw->index + bit / 10;
+        lk->frame_start_beat = lk->word_beat;
+        lk->starts_while_down += lk->line_down && lk->retry;
+        lk->frame_first_byte_beat = -1;
+        lk->frame_fate = FATE_NONE;
         lk->frame_first_call = -1;
         lk->frame_header_call = bit_position(lk, cw->index, block_bit - block_bit % 10);
         lk->frame_seq = (int)((word >> 8) & 0xFFF);
@@ -1428,8 +1542,23 @@ static void parse_word(struct link *lk, int dir, struct codeword *cw, const uint
         break;
     case T_FAULT:
         // A fault replaces the stream at once, so it can cut a frame
-        if (lk->in_frame)
+        lk->line_down = 1;
+        if (!lk->fault_run)
+            printf("model dir %d: fault words from cycle %lld\n", dir, (long long)bit_call(lk, cw->index, bit));
+
+        // Remote fault drops the link at the receiving port, whose sender then owes no replay until its next INIT
+        if (links[1 - dir].retry && !links[1 - dir].tx_reset_wait) {
+            links[1 - dir].tx_reset_wait = 1;
+            links[1 - dir].restart_call = links[1 - dir].calls;
+        }
+        lk->fault_run = 1;
+        if (lk->in_frame) {
             finish_frame(lk, dir, END_CUT);
+            if (lk->frames[(lk->nframes - 1) % MAX_FRAMES].len > 0) {
+                lk->frames[(lk->nframes - 1) % MAX_FRAMES].fault_cut = 1;
+                lk->fault_cut_frames++;
+            }
+        }
         break;
     default:
         if (type >= T_TERM0) {
@@ -1557,6 +1686,12 @@ static void complete_codeword(struct link *lk, int dir, int64_t k)
     }
 
     // Symbol errors injected by the transmitter itself
+    memcpy(truth, line, sizeof(line));
+    if (lk->restart_pending && bd_rs_syndromes(truth, syn) && bd_rs_decode(truth, NULL, 0) < 0) {
+        printf("model dir %d: TX stream stopped at codeword %lld after the restart\n", dir, (long long)k);
+        tx_cut(lk, dir);
+        return;
+    }
     memcpy(truth, line, sizeof(line));
     if (bd_rs_syndromes(truth, syn)) {
         int injected = bd_rs_decode(truth, NULL, 0);
@@ -1717,7 +1852,7 @@ void bd_model_step(int dir, long long now, const svBitVecVal *tx, svBitVecVal *r
     }
 
     // Judge every codeword whose last bit has passed
-    while (lk->base + CW_LANE_BITS * (lk->next_cw + 1) <= first + LANE_W) {
+    while (lk->synced && lk->base + CW_LANE_BITS * (lk->next_cw + 1) <= first + LANE_W) {
         complete_codeword(lk, dir, lk->next_cw);
         lk->next_cw++;
     }
@@ -1822,10 +1957,24 @@ static void add_sample(struct link *lk, int64_t k, int position, int flag_a, int
     // The FEC path alone holds a codeword for longer than the bypass limit of 24 cycles, so the latency tells the
     // mode that delivered the codeword. Only frame ends are taken, because any other byte can wait for the next
     // word of its frame across the gap of a switch.
+    if ((position == BD_RS_K || flag_b) && k > lk->last_end_cw) {
+        lk->last_end_cw = k;
+        lk->last_end_lat = lat;
+    }
+    if (position == BD_RS_K || flag_b)
+        trace((int)(lk - links), t, "frame end of codeword %lld after %d cycles", (long long)k, lat);
     if (lk->step_armed && (position == BD_RS_K || flag_b)) {
         int64_t old_last = lk->step_old_last;
         int64_t new_first = lk->step_new_first;
-        if ((lat <= 24) == lk->step_old_bypass) {
+        int old_mode = (lat <= 24) == lk->step_old_bypass;
+
+        // Codewords before the switch marker leave in the old mode and the marker codeword and later ones in the new
+        if (lk->switch_marker >= 0 && old_mode != (k < lk->switch_marker)) {
+            lk->step_wrong++;
+            printf("model: codeword %lld ends a frame after %d cycles, in the %s mode, with the switch at marker codeword %lld\n",
+                   (long long)k, lat, old_mode ? "old" : "new", (long long)lk->switch_marker);
+        }
+        if (old_mode) {
             if (k > lk->step_old_last)
                 lk->step_old_last = k;
             if (lat > lk->step_old_max)
@@ -1916,6 +2065,10 @@ static void delivered(struct link *lk, struct line_frame *lf, int len, int statu
     // status is matched to the next damaged line frame, which need not be the one it came from
     const unsigned char *bytes = lf->rx_bytes ? lf->rx_bytes : lf->bytes;
     lf->delivered = 1;
+    if (lf->fault_cut) {
+        lk->fault_cut_delivered++;
+        lk->fault_cut_error += status == ST_ERROR;
+    }
     if (len <= lf->len && !memcmp(bytes, lk->rx_buf, (size_t)len))
         measure_latency(lk, lk->rx_ptr, len, status, lf->cut_cw);
     record_rx_stamp(lk, lf);
@@ -1932,6 +2085,25 @@ static void check_rx_frame(struct link *lk, int dir, int status, int retry)
         const unsigned char *bytes = lf->rx_bytes ? lf->rx_bytes : lf->bytes;
         int want = expected_status(bytes, lf->len, lf->end);
         int same = lf->len == len && !memcmp(bytes, lk->rx_buf, (size_t)len) && lf->cls == lk->rx_cls;
+        if (lf->fate == FATE_LOST && !(status == ST_OK && same)) {
+            lk->switch_lost++;
+            lk->rx_lost++;
+            lk->rx_ptr++;
+            continue;
+        }
+        if (lf->fate == FATE_POISON) {
+            if (status == ST_POISON && len <= lf->len && !memcmp(bytes, lk->rx_buf, (size_t)len)) {
+                lk->switch_poisoned++;
+                lk->rx_bad_status++;
+            } else {
+                snprintf(text, sizeof(text), "line frame %d cut by a bypass switch delivered as %d bytes status %d, expected poisoned",
+                         lk->rx_ptr, len, status);
+                report(lk, dir, text);
+                lk->rx_errors++;
+            }
+            delivered(lk, lf, len, status);
+            return;
+        }
         if (lf->damaged || lf->garbled) {
             if (status == ST_OK && same && want == ST_OK && !lf->damaged) {
                 lk->rx_ok++;
@@ -1988,7 +2160,17 @@ static void check_rx_frame(struct link *lk, int dir, int status, int retry)
     }
 
     // A damaged frame can end poisoned before the transmitter has sent its last word
-    if (status != ST_OK && lk->in_frame && (lk->frame_damaged || lk->frame_garbled)) {
+    if (status != ST_OK && lk->in_frame && (lk->frame_damaged || lk->frame_garbled) &&
+        (lk->frame_fate != FATE_LOST || lk->frame_garbled)) {
+        if (lk->frame_fate == FATE_POISON &&
+            (status != ST_POISON || lk->rx_early > 0 || len > lk->frame_len ||
+             memcmp(lk->frame_flipped ? lk->frame_rx_buf : lk->frame_buf, lk->rx_buf, (size_t)len))) {
+            snprintf(text, sizeof(text), "line frame %d cut by a bypass switch delivered early as %d bytes status %d, expected poisoned",
+                     lk->nframes, len, status);
+            report(lk, dir, text);
+            lk->rx_errors++;
+        }
+        lk->switch_poisoned += lk->frame_fate == FATE_POISON && lk->rx_early == 0;
         if (lk->rx_early++ == 0) {
             lk->rx_bad_status++;
             if (len <= lk->frame_len &&
@@ -2246,7 +2428,10 @@ void bd_model_rx_seg(int dir, int sop, int eop, int status, int cls, int nbytes,
             trace(dir, now, "RX %d bytes status %d class %d, line frames %d to %d, last seq %d client %lld", lk->rx_len,
                   status, cls, before, lk->rx_ptr - 1, lf->seq, (long long)lf->client);
         } else {
+            int before = lk->rx_ptr;
             check_rx_frame(lk, dir, status, retry);
+            trace(dir, now, "RX %d bytes status %d class %d, line frames %d to %d", lk->rx_len, status, cls, before,
+                  lk->rx_ptr - 1);
         }
         lk->rx_stamp_valid = 0;
     }
@@ -2288,6 +2473,150 @@ static long long tx_stamp_spread(struct link *lk, int want_count)
             best = spread;
     }
     return want_count ? count : best;
+}
+
+
+// Receiver view of retry after a switch into bypass: the frames in the dropped beats never reach the receiver, and
+// the frame cut by the stand-in beat ends poisoned, so its expected number stops there and later frames are futures
+static void switch_retry_view(struct link *lk, int dir, int64_t first_index)
+{
+    struct line_frame *first = &lk->frames[first_index % MAX_FRAMES];
+    int expected;
+    if (first_index >= lk->nframes) {
+        if (lk->frame_action != ACT_ACCEPT || !lk->rx_known)
+            return;
+        lk->rx_expected = lk->frame_seq;
+        return;
+    }
+    if (first->action != ACT_ACCEPT || !lk->rx_known) {
+        lk->rx_known = 0;
+        return;
+    }
+    expected = first->seq;
+    for (int64_t i = first_index; i < lk->nframes; i++) {
+        struct line_frame *lf = &lk->frames[i % MAX_FRAMES];
+        if (lf->fate != FATE_NONE)
+            continue;
+        int d = (lf->seq - expected + SEQ_MOD) % SEQ_MOD;
+        lf->action = d == 0 ? ACT_ACCEPT : d < SEQ_HALF ? ACT_FUTURE : ACT_DUP;
+        const unsigned char *bytes = lf->rx_bytes ? lf->rx_bytes : lf->bytes;
+        int status = expected_status(bytes, lf->len, lf->end);
+        if (lf->action == ACT_ACCEPT && !lf->damaged && !lf->garbled && (status == ST_OK || status == ST_ERROR))
+            expected = (expected + 1) % SEQ_MOD;
+        trace(dir, lf->start_fs, "line frame %lld seq %d after the switch: %s (E %d)", (long long)i, lf->seq,
+              lf->action == ACT_ACCEPT ? "accept" : lf->action == ACT_FUTURE ? "future" : "dup", expected);
+    }
+    if (lk->in_frame && lk->frame_fate == FATE_NONE) {
+        int d = (lk->frame_seq - expected + SEQ_MOD) % SEQ_MOD;
+        lk->frame_action = d == 0 ? ACT_ACCEPT : d < SEQ_HALF ? ACT_FUTURE : ACT_DUP;
+    }
+    lk->rx_expected = expected;
+}
+
+// The first marker codeword that reached the decoder input after a bypass change, as the observer captured it with
+// the line mask removed. Going into bypass, every beat of an earlier codeword whose last symbol lies in the 32 line
+// cycles that end with the one carrying the marker's first symbol is dropped. A frame whose START lies in those
+// beats is lost, and the frame open before them ends poisoned. Stream positions are taken on the TX lanes, where
+// line cycle c carries lane bits 125c to 125c+124.
+long long bd_model_switch_marker(int dir, const svBitVecVal *word)
+{
+    struct link *lk = &links[dir];
+    uint16_t line[BD_RS_N];
+    int64_t found = -1;
+    char text[200];
+    for (int64_t i = lk->markers_seen > 64 ? lk->markers_seen - 64 : 0; i < lk->markers_seen && found < 0; i++) {
+        int64_t k = lk->marker_ring[i % 64];
+        if (k < 0 || k >= lk->next_cw || lk->calls - (lk->base + CW_LANE_BITS * k) / LANE_W > HIST - 8)
+            continue;
+        read_codeword(lk, k, line);
+        int same = 1;
+        for (int sym = 0; sym < BD_RS_N && same; sym++) {
+            uint16_t got = 0;
+            for (int b = 0; b < 10; b++) {
+                int at = 10 * sym + b;
+                got |= (uint16_t)(((word[at >> 5] >> (at & 31)) & 1u) << b);
+            }
+            same = got == (uint16_t)(line[sym] ^ (sym >= MASK_FIRST ? LINE_MASK : 0));
+        }
+        if (same)
+            found = k;
+    }
+    if (!lk->switch_requested) {
+        printf("model dir %d: marker codeword %lld reached the decoder input after a bypass change without a request\n",
+               dir, (long long)found);
+        return found;
+    }
+    lk->switch_requested = 0;
+    lk->switch_count++;
+    if (found < 0) {
+        snprintf(text, sizeof(text), "bypass switch marker codeword at the decoder input matches no recent marker codeword");
+        report(lk, dir, text);
+        lk->rx_errors++;
+        return -1;
+    }
+    lk->switch_marker = found;
+    lk->switch_first_beat = 5 * found;
+    lk->switch_predicted_lost = 0;
+    lk->switch_predicted_poison = 0;
+    if (!lk->bypass) {
+        printf("model dir %d: switch back to the FEC at marker codeword %lld, nothing dropped\n", dir, (long long)found);
+        return found;
+    }
+
+    // Dropped beats, by the cycle of their last symbol
+    int64_t stream0 = 4 * lk->lane_base[0] / 5;
+    int64_t marker_symbol = stream0 + (int64_t)BD_RS_N * found;
+    int64_t marker_cycle = marker_symbol / 100;
+    int64_t first_beat = 5 * found;
+    for (int64_t beat = 5 * found - 1; beat >= 5 * (found - 16) && beat >= 0; beat--) {
+        int64_t last = stream0 + (int64_t)BD_RS_N * (beat / 5) + (1028 * (beat % 5) + 1027) / 10;
+        if (last / 100 < marker_cycle - 31)
+            break;
+        first_beat = beat;
+    }
+    lk->switch_first_beat = first_beat;
+
+    // Fates of the frames not yet delivered and of the one in progress on the line
+    int64_t first_index = lk->nframes;
+    for (int64_t i = lk->rx_ptr; i <= lk->nframes; i++) {
+        int open = i == lk->nframes;
+        if (open && !lk->in_frame)
+            break;
+        struct line_frame *lf = &lk->frames[i % MAX_FRAMES];
+        int64_t start = open ? lk->frame_start_beat : lf->start_beat;
+        int64_t end = open ? INT64_MAX : lf->end_beat;
+        int64_t first_byte = open ? lk->frame_first_byte_beat : lf->first_byte_beat;
+        int fate = FATE_NONE;
+        if (open ? lk->frame_garbled : lf->garbled)
+            continue;
+        if (start >= first_beat && start < 5 * found)
+            fate = FATE_LOST;
+        else if (start < first_beat && end >= first_beat)
+            fate = first_byte >= 0 && first_byte < first_beat ? FATE_POISON : FATE_LOST;
+        if (fate == FATE_NONE)
+            continue;
+        if (i < first_index)
+            first_index = i;
+        lk->switch_predicted_lost += fate == FATE_LOST;
+        lk->switch_predicted_poison += fate == FATE_POISON;
+        printf("model dir %d: line frame %lld (START in beat %lld, %s) %s at the switch\n", dir, (long long)i,
+               (long long)start, open ? "still on the line" : "ended", fate == FATE_LOST ? "lost" : "poisoned");
+        if (open) {
+            lk->frame_fate = fate;
+            lk->frame_damaged = 1;
+            lk->frame_damage_bytes = fate == FATE_POISON ? 1 : 0;
+        } else {
+            lf->fate = fate;
+            lf->damaged = 1;
+            lf->damage_bytes = fate == FATE_POISON ? 1 : 0;
+        }
+    }
+    printf("model dir %d: switch into bypass at marker codeword %lld (stream symbol %lld, line cycle %lld), beats %lld to %lld dropped, %lld frames lost, %lld poisoned\n",
+           dir, (long long)found, (long long)marker_symbol, (long long)marker_cycle, (long long)first_beat,
+           (long long)(5 * found - 1), (long long)lk->switch_predicted_lost, (long long)lk->switch_predicted_poison);
+    if (lk->retry && first_index <= lk->nframes && (first_index < lk->nframes || lk->in_frame))
+        switch_retry_view(lk, dir, first_index);
+    return found;
 }
 
 // Results by index
@@ -2394,6 +2723,19 @@ long long bd_model_stat(int dir, int which)
     case 173: return lk->step_old_max;
     case 174: return lk->step_new_max;
     case 175: return lk->lost_start_symbol;
+    case 176: return lk->switch_marker;
+    case 177: return lk->step_wrong;
+    case 178: return lk->switch_predicted_lost;
+    case 179: return lk->switch_predicted_poison;
+    case 194: return lk->stale_starts;
+    case 195: return lk->last_end_cw;
+    case 196: return lk->last_end_lat;
+    case 190: return lk->fault_cut_frames;
+    case 191: return lk->fault_cut_delivered;
+    case 192: return lk->fault_cut_error;
+    case 193: return lk->starts_while_down;
+    case 188: return lk->switch_lost;
+    case 189: return lk->switch_poisoned;
     default:
         if (which >= 100 && which < 100 + STAT_BINS)
             return lk->tx_stat[which - 100];

@@ -75,6 +75,12 @@ module bd_top_observer #(
   int dec_ordinal_queue[$];
   bit paired_byp = 0;
 
+  // First marker codeword at the decoder input after a bypass change
+  bit switch_armed = 0;
+  bit switch_active = 0;
+  int switch_count = 0;
+  bit [5439:0] switch_word;
+
   // Port B's decoder reports as observer 1
   initial begin
     automatic string path = $sformatf("%m");
@@ -153,9 +159,32 @@ module bd_top_observer #(
 
   always @(posedge clk) begin
     cycles++;
-    if (cfg_bypass != last_bypass)
+    if (cfg_bypass != last_bypass) begin
       $display("observer %0d: bypass %0d at decoder cycle %0d, codeword %0d next", id, cfg_bypass, cycles, seq);
+      switch_armed = 1;
+      switch_active = 0;
+    end
     last_bypass = cfg_bypass;
+
+    // Hand the switch marker codeword to the model, which finds it on the line by its content
+    if (rst_n && bd_fsyn_raw_valid && (switch_armed || switch_active)) begin
+      for (int k = 0; k < SYMS; k++) begin
+        if (switch_armed && bd_fsyn_raw_cw_start && bd_fsyn_raw_cw_marker && k == int'(bd_fsyn_raw_cw_off)) begin
+          switch_armed = 0;
+          switch_active = 1;
+          switch_count = 0;
+        end
+        if (switch_active) begin
+          switch_word[10*switch_count+:10] = bd_fsyn_raw_sym[10*k+:10];
+          switch_count++;
+          if (switch_count == 544) begin
+            switch_active = 0;
+            $display("observer %0d: switch marker codeword reached the decoder input at decoder cycle %0d, model codeword %0d",
+                     id, cycles, bd_model_switch_marker(1 - id, switch_word));
+          end
+        end
+      end
+    end
 
     // A test that breaks the line on purpose can make the streams slip, so pairing starts again after it
     if (obs_quiet[id]) holdoff = 200;

@@ -41,6 +41,10 @@ package bd_top_pkg;
     input int dir,
     input int on
   );
+  import "DPI-C" function longint bd_model_switch_marker(
+    input int dir,
+    input bit [5439:0] word
+  );
   import "DPI-C" function void bd_model_latency_reset(input int dir);
   import "DPI-C" function void bd_model_garble(
     input int dir,

@@ -1,6 +1,8 @@
 // Top-level tests
 
   localparam string CASES = "dv/tests/cases";
+  localparam int RETRY_TIMEOUT = 3000;
+  localparam int RETRY_RESEND = 1500;
 
   // Allow loss in one direction while a test breaks its line on purpose
   function automatic void garble(input int dir, input bit on);
@@ -504,105 +506,188 @@
   localparam int STAT_STEP_OLD_MAX = 173;
   localparam int STAT_STEP_NEW_MAX = 174;
   localparam int STAT_LOST_START = 175;
+  localparam int STAT_SWITCH_MARKER = 176;
+  localparam int STAT_STEP_WRONG = 177;
+  localparam int STAT_SWITCH_PREDICT_LOST = 178;
+  localparam int STAT_SWITCH_PREDICT_POISON = 179;
   localparam int STAT_RX_STATUS = 180;
+  localparam int STAT_SWITCH_LOST = 188;
+  localparam int STAT_SWITCH_POISONED = 189;
+  localparam int STAT_FAULT_CUT = 190;
+  localparam int STAT_FAULT_CUT_DELIVERED = 191;
+  localparam int STAT_FAULT_CUT_ERROR = 192;
+  localparam int STAT_STARTS_WHILE_DOWN = 193;
+  localparam int STAT_STALE_STARTS = 194;
+  localparam int STAT_LAST_END_CW = 195;
+  localparam int STAT_LAST_END_LAT = 196;
 
-  // DR-04: B's receiver switched into bypass and back in jumbo traffic at every marker period from
-  // N = 4 to 2^max_period (8 unless given; periods 9 to 13 take 17,000 to 270,000 cycles each). From
-  // the second period on, the period changes through a reset of both ports, and B's first register
-  // access after that reset writes the bypass on.
-  task automatic test_bypass_switch();
-    bit up;
+  // Reset both ports between marker periods. B's first register access after the reset writes the bypass on. With
+  // retry the lanes stay dark until both ports are programmed, so that the link comes up with retry on.
+  task automatic switch_reset(input int p, input bit retry, input int buffers[8], output bit up);
     int took;
+    int period_cycles = int'(real'(1 << p) * 5.44);
+    garble(0, 1);
+    garble(1, 1);
+    if (retry) begin
+      u_chan_ab.cut = 1;
+      u_chan_ba.cut = 1;
+    end
+    #(period_a / 4.0);
+    a_core_n = 1'b0;
+    a_rx_n = 1'b0;
+    b_core_n = 1'b0;
+    b_rx_n = 1'b0;
+    bd_model_tx_restart(0);
+    bd_model_tx_restart(1);
+    if (retry) begin
+      bd_model_rx_reset(0);
+      bd_model_rx_reset(1);
+      bd_model_retry(0, 1);
+      bd_model_retry(1, 1);
+    end
+    cycles_a(20);
+    #(period_a / 4.0);
+    a_core_n = 1'b1;
+    a_rx_n = 1'b1;
+    b_core_n = 1'b1;
+    b_rx_n = 1'b1;
+    repeat (2) @(posedge regs_b.apb.vif.clk);
+    regs_b.apb.write(BD_REG_CTRL, BD_REG_CTRL_RESET | (32'd1 << BD_CTRL_BYPASS_LSB));
+    bd_model_bypass(0, 1);
+    regs_b.lane_cfg(p, 2);
+    regs_a.lane_cfg(p, 2);
+    if (retry) begin
+      fork
+        retry_regs(regs_a, 1, 0, buffers);
+        retry_regs(regs_b, 1, 0, buffers);
+      join
+      u_chan_ab.cut = 0;
+      u_chan_ba.cut = 0;
+    end
+    wait_link(20 * period_cycles + 20000, up, took);
+    check(up, $sformatf("link up at marker period %0d with B in bypass from reset", 1 << p));
+    if (!up) return;
+    cycles_a(period_cycles + 100);
+    garble(0, 0);
+    garble(1, 0);
+    if (retry) wait_session(5000, up);
+  endtask
+
+  // DR-04: B's receiver switched into bypass and back in jumbo traffic at every marker period from N = 4 to
+  // 2^max_period (8 unless given; periods 9 to 13 take 17,000 to 270,000 cycles each). From the second period on,
+  // the period changes through a reset of both ports. With retry off, exactly the frames whose START lies in the
+  // beats dropped going into bypass are lost, and the frame open before them ends poisoned. With retry on, every
+  // client frame arrives once and in order.
+  task automatic test_bypass_switch(input bit retry);
+    bit up;
     int max_log2;
     int switches = 0;
+    int buffers[8];
     longint status0[6];
     longint lost0;
+    longint switch_lost0;
+    longint switch_poisoned0;
+    longint replays0;
     longint lost_all = 0;
+    longint predicted_all = 0;
+    string mode = retry ? "retry on" : "retry off";
     if (!$value$plusargs("max_period=%d", max_log2)) max_log2 = 8;
-    start_short(up);
+    void'(equal_buffers(128, buffers));
+    if (retry) start_link(1, 0, 2, buffers, up);
+    else start_short(up);
     if (!up) return;
     watchdog_limit = 4000000;
     for (int p = 2; p <= max_log2; p++) begin
       int period_cycles = int'(real'(1 << p) * 5.44);
       if (p > 2) begin
-        garble(0, 1);
-        garble(1, 1);
-        #(period_a / 4.0);
-        a_core_n = 1'b0;
-        a_rx_n = 1'b0;
-        b_core_n = 1'b0;
-        b_rx_n = 1'b0;
-        bd_model_tx_restart(0);
-        bd_model_tx_restart(1);
-        cycles_a(20);
-        #(period_a / 4.0);
-        a_core_n = 1'b1;
-        a_rx_n = 1'b1;
-        b_core_n = 1'b1;
-        b_rx_n = 1'b1;
-        repeat (2) @(posedge regs_b.apb.vif.clk);
-        regs_b.apb.write(BD_REG_CTRL, BD_REG_CTRL_RESET | (32'd1 << BD_CTRL_BYPASS_LSB));
-        bd_model_bypass(0, 1);
-        regs_b.lane_cfg(p, 2);
-        regs_a.lane_cfg(p, 2);
-        wait_link(20 * period_cycles + 20000, up, took);
-        check(up, $sformatf("link up at marker period %0d with B in bypass from reset", 1 << p));
+        switch_reset(p, retry, buffers, up);
         if (!up) return;
-        cycles_a(period_cycles + 100);
-        garble(0, 0);
-        garble(1, 0);
       end
 
-      // Switch both ways, each with a jumbo frame in flight when the next marker codeword starts. The model lets
-      // the frames around the switch end badly or go missing, and the counts below hold them to what is specified.
-      // The observer keeps pairing through the switch.
+      // Switch both ways, each with a jumbo frame in flight when the next marker codeword starts. The observer
+      // captures the first marker codeword at B's decoder input after the change, and the model finds it on the
+      // line and works out the dropped beats from its stream position.
       for (int step = 0; step < 2; step++) begin
         bit on = p == 2 ? step == 0 : step == 1;
+        string what = $sformatf("N = %0d, bypass %s", 1 << p, on ? "on" : "off");
         int poisoned;
         int other_bad = 0;
         int lost;
+        longint marker;
         for (int st = 0; st < 6; st++) status0[st] = bd_model_stat(0, STAT_RX_STATUS + st);
         lost0 = bd_model_stat(0, STAT_RX_LOST);
+        switch_lost0 = bd_model_stat(0, STAT_SWITCH_LOST);
+        switch_poisoned0 = bd_model_stat(0, STAT_SWITCH_POISONED);
+        replays0 = bd_model_stat(0, STAT_LINE_REPLAYS);
         load(driver_a, "jumbo.pcap", (period_cycles + 700) / 600 + 1);
         cycles_a(300);
-        bd_model_garble(0, 1);
+
+        // Switch once a frame end has shown the old mode, so that the step is measured on both sides
+        for (int i = 0; i < 100 && (bd_model_stat(0, STAT_LAST_END_CW) < 0 ||
+                                    (bd_model_stat(0, STAT_LAST_END_LAT) <= 24) == on); i++)
+          cycles_a(10);
         regs_b.ctrl_bit(BD_CTRL_BYPASS_LSB, on);
         bd_model_bypass(0, on);
         cycles_a(period_cycles + 150);
-        bd_model_garble(0, 0);
         run_traffic(200000);
+        if (retry) settle(3 * RETRY_TIMEOUT);
         switches++;
+        marker = bd_model_stat(0, STAT_SWITCH_MARKER);
         poisoned = int'(bd_model_stat(0, STAT_RX_STATUS + int'(BD_ST_POISON)) - status0[BD_ST_POISON]);
         for (int st = 1; st < 6; st++)
-          if (st != int'(BD_ST_POISON)) other_bad += int'(bd_model_stat(0, STAT_RX_STATUS + st) - status0[st]);
+          if (st != int'(BD_ST_POISON) && st != int'(BD_ST_RETRY))
+            other_bad += int'(bd_model_stat(0, STAT_RX_STATUS + st) - status0[st]);
         lost = int'(bd_model_stat(0, STAT_RX_LOST) - lost0);
         lost_all += lost;
-        $display("[%0d] N = %0d, bypass %s: %0d frames poisoned, %0d with another bad status, %0d lost", cycle,
-                 1 << p, on ? "on" : "off", poisoned, other_bad, lost);
-        check(poisoned == (on ? 1 : 0) && other_bad == 0,
-              $sformatf("N = %0d, bypass %s: %s", 1 << p, on ? "on" : "off",
-                        on ? "exactly the frame in progress ends poisoned" : "no frame ends badly over the gap"));
-        check(lost == 0, $sformatf("N = %0d, bypass %s: no frame lost", 1 << p, on ? "on" : "off"));
+        $display("[%0d] %s: switch at marker codeword %0d, %0d frames predicted lost and %0d poisoned; %0d lost, %0d poisoned, %0d with another bad status, %0d RETRY ends, %0d replayed frames",
+                 cycle, what, marker, on ? bd_model_stat(0, STAT_SWITCH_PREDICT_LOST) : 0,
+                 on ? bd_model_stat(0, STAT_SWITCH_PREDICT_POISON) : 0, lost, poisoned, other_bad,
+                 bd_model_stat(0, STAT_RX_STATUS + int'(BD_ST_RETRY)) - status0[BD_ST_RETRY],
+                 bd_model_stat(0, STAT_LINE_REPLAYS) - replays0);
+        check(marker >= 0, {what, ": the switch marker codeword found on the line"});
+        if (retry) begin
+          check(bd_model_stat(0, STAT_ORDER_ERRORS) == 0 && bd_model_stat(0, STAT_CLIENT_MISSING) == 0 &&
+                    bd_model_stat(0, STAT_SKIPPED_AT_DROP) == 0,
+                $sformatf("%s: every client frame delivered once and in order (%0d missing, %0d out of order)", what,
+                          bd_model_stat(0, STAT_CLIENT_MISSING), bd_model_stat(0, STAT_ORDER_ERRORS)));
+          check(poisoned == 0 && other_bad == 0, {what, ": every frame cut at the switch ends with RETRY"});
+          if (on && bd_model_stat(0, STAT_SWITCH_PREDICT_LOST) + bd_model_stat(0, STAT_SWITCH_PREDICT_POISON) > 0)
+            check(bd_model_stat(0, STAT_LINE_REPLAYS) > replays0, {what, ": the frames cut at the switch replayed"});
+        end else if (on) begin
+          predicted_all += bd_model_stat(0, STAT_SWITCH_PREDICT_LOST);
+          check(lost == bd_model_stat(0, STAT_SWITCH_PREDICT_LOST) &&
+                    bd_model_stat(0, STAT_SWITCH_LOST) - switch_lost0 == lost,
+                $sformatf("%s: exactly the %0d frames whose START lay in the dropped beats lost (%0d lost, %0d of them in the dropped beats)",
+                          what, bd_model_stat(0, STAT_SWITCH_PREDICT_LOST), lost,
+                          bd_model_stat(0, STAT_SWITCH_LOST) - switch_lost0));
+          check(poisoned == bd_model_stat(0, STAT_SWITCH_PREDICT_POISON) &&
+                    bd_model_stat(0, STAT_SWITCH_POISONED) - switch_poisoned0 == poisoned && other_bad == 0,
+                $sformatf("%s: the frame open before the dropped beats ends poisoned (%0d poisoned, %0d predicted)",
+                          what, poisoned, bd_model_stat(0, STAT_SWITCH_PREDICT_POISON)));
+        end else begin
+          check(lost == 0 && poisoned == 0 && other_bad == 0, {what, ": nothing lost or poisoned over the gap"});
+        end
 
-        // Say where the START of a lost frame stood, in lines of 100 symbols before the marker codeword of the step
-        if (lost > 0 && bd_model_stat(0, STAT_STEP_MARKER) >= 0)
-          $display("[%0d] N = %0d, bypass %s: the last lost frame started %0d symbols (%0d lines) before marker codeword %0d",
-                   cycle, 1 << p, on ? "on" : "off",
-                   544 * bd_model_stat(0, STAT_STEP_MARKER) - bd_model_stat(0, STAT_LOST_START),
-                   (544 * bd_model_stat(0, STAT_STEP_MARKER) - bd_model_stat(0, STAT_LOST_START)) / 100,
-                   bd_model_stat(0, STAT_STEP_MARKER));
-        $display("[%0d] N = %0d, bypass %s: last %s frame end in codeword %0d (latency up to %0d), first %s frame end in codeword %0d (latency up to %0d)",
-                 cycle, 1 << p, on ? "on" : "off", on ? "FEC" : "bypass", bd_model_stat(0, STAT_STEP_OLD_LAST),
+        // Frame ends before the switch marker leave in the old mode and the rest in the new one
+        $display("[%0d] %s: last %s frame end in codeword %0d (latency up to %0d), first %s frame end in codeword %0d (latency up to %0d), %0d frame ends in the wrong mode",
+                 cycle, what, on ? "FEC" : "bypass", bd_model_stat(0, STAT_STEP_OLD_LAST),
                  bd_model_stat(0, STAT_STEP_OLD_MAX), on ? "bypass" : "FEC", bd_model_stat(0, STAT_STEP_NEW_FIRST),
-                 bd_model_stat(0, STAT_STEP_NEW_MAX));
-        check(bd_model_stat(0, STAT_STEP_MARKER) >= 0,
-              $sformatf("N = %0d, bypass %s: latency steps once, at marker codeword %0d", 1 << p, on ? "on" : "off",
-                        bd_model_stat(0, STAT_STEP_MARKER)));
+                 bd_model_stat(0, STAT_STEP_NEW_MAX), bd_model_stat(0, STAT_STEP_WRONG));
+        check(marker >= 0 && bd_model_stat(0, STAT_STEP_WRONG) == 0 && bd_model_stat(0, STAT_STEP_OLD_LAST) >= 0 &&
+                  bd_model_stat(0, STAT_STEP_OLD_LAST) < marker && bd_model_stat(0, STAT_STEP_NEW_FIRST) >= marker,
+              $sformatf("%s: latency steps at marker codeword %0d, by %0d cycles", what, marker,
+                        bd_model_stat(0, STAT_STEP_NEW_MAX) - bd_model_stat(0, STAT_STEP_OLD_MAX)));
       end
     end
-    finish_both(1, 0);
-    $display("[%0d] bypass switched %0d times, %0d frames lost at the switches", cycle, switches, lost_all);
-    check(lost_all == 0, "no frame lost over the switches");
+    if (retry) begin
+      finish_retry(1, 0, 1);
+    end else begin
+      finish_both(1, 0);
+      $display("[%0d] bypass switched %0d times, %0d frames lost at the switches, %0d predicted", cycle, switches,
+               lost_all, predicted_all);
+      check(lost_all == predicted_all && bd_model_stat(0, STAT_SWITCH_LOST) == lost_all,
+            "every frame lost at the switches had its START in dropped beats");
+    end
   endtask
 
   // DR-11: 15 errors in every codeword, markers included
@@ -674,7 +759,8 @@
       "reset_rx_a": test_reset(0, 0);
       "reset_core_b": test_reset(1, 1);
       "reset_rx_b": test_reset(1, 0);
-      "bypass_switch": test_bypass_switch();
+      "bypass_switch": test_bypass_switch(0);
+      "bypass_switch_retry": test_bypass_switch(1);
       "markers_15": test_markers_15();
       "timestamps": test_timestamps();
       default: check(0, {"known test name ", name});

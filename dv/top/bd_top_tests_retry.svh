@@ -1,7 +1,5 @@
 // Retry, credit and counter tests
 
-  localparam int RETRY_TIMEOUT = 3000;
-  localparam int RETRY_RESEND = 1500;
   localparam longint TIME_CYCLE = 64'h25A5A;
 
   bd_top_credit credit_ab;
@@ -650,6 +648,8 @@
     run_traffic(80000);
     settle(3 * RETRY_TIMEOUT);
     finish_retry(1, 1, 0);
+    $display("[%0d] %s: B sent %0d frames after the reset and before its next INIT", cycle, name,
+             bd_model_stat(1, STAT_STALE_STARTS));
     check(credit_ab.overflows == 0 && credit_ba.overflows == 0, "no receiver buffer overflowed over the reset");
     for (int i = 0; i < 40 && credit_ab.waiting() > 0; i++) cycles_a(100);
     cycles_a(3 * refresh_cycles);
@@ -797,12 +797,94 @@
     report_retry_latency(0);
   endtask
 
+  // RX DROP_LINK_DOWN: the B to A line goes dark while B receives a jumbo frame from A. A loses lock and sends fault
+  // words in place of its stream, which cut A's frame in progress and take B's link down with that frame open on B's
+  // client bus. The model marks the frames that fault words cut and sees how they are delivered.
+  task automatic test_link_down(input bit retry);
+    bit up;
+    int took;
+    int buffers[8];
+    bit lf, rf, deg, cdc;
+    longint drop0[2];
+    longint cut0[2];
+    longint cut_error0[2];
+    longint cut_delivered0[2];
+    longint starts0[2];
+    longint value;
+    string name = retry ? "retry on" : "retry off";
+    void'(equal_buffers(128, buffers));
+    if (retry) start_link(1, 0, 2, buffers, up);
+    else start_short(up);
+    if (!up) return;
+    stat_read(regs_b, 1, 12, drop0[0]);
+    stat_read(regs_a, 1, 12, drop0[1]);
+    for (int dir = 0; dir < 2; dir++) begin
+      cut0[dir] = bd_model_stat(dir, STAT_FAULT_CUT);
+      cut_delivered0[dir] = bd_model_stat(dir, STAT_FAULT_CUT_DELIVERED);
+      cut_error0[dir] = bd_model_stat(dir, STAT_FAULT_CUT_ERROR);
+      starts0[dir] = bd_model_stat(dir, STAT_STARTS_WHILE_DOWN);
+    end
+    load(driver_a, "jumbo.pcap", 8);
+    load(driver_b, "jumbo.pcap", 2);
+    cycles_a(300);
+    for (int i = 0; i < 400 && !monitor_b.in_frame; i++) cycles_a(1);
+    check(monitor_b.in_frame, $sformatf("%s: a frame open on B's client bus as the B to A line goes dark", name));
+
+    // Dark line for 300 codewords, about 1,600 cycles
+    $display("[%0d] %s: B to A line dark", cycle, name);
+    garble(0, 1);
+    garble(1, 1);
+    bd_model_stuck(1, 300);
+    rf = 0;
+    for (int i = 0; i < 60 && !rf; i++) begin
+      cycles_a(25);
+      regs_b.link_status(lf, rf, deg, cdc);
+    end
+    check(rf, $sformatf("%s: B receives remote fault while its own line is up", name));
+    regs_a.link_status(lf, rf, deg, cdc);
+    check(lf, $sformatf("%s: A raises local fault with its line dark", name));
+    wait_link(20000, up, took);
+    check(up, $sformatf("%s: link back up after the line returns", name));
+    cycles_a(400);
+    if (retry) wait_session(5000, up);
+    garble(0, 0);
+    garble(1, 0);
+    run_traffic(80000);
+    if (retry) begin
+      settle(3 * RETRY_TIMEOUT);
+      finish_retry(1, 1, 0);
+    end else begin
+      finish_both(1, 1);
+    end
+
+    // Predicted counts: with retry on every frame cut by the fault words counts once, as delivered with status 5 or
+    // as discarded, and so does every start between the fault words and the next INIT. With retry off a cut frame
+    // counts when the receive path gives it status 5.
+    for (int dir = 0; dir < 2; dir++) begin
+      string port = dir == 0 ? "B" : "A";
+      longint cut = bd_model_stat(dir, STAT_FAULT_CUT) - cut0[dir];
+      longint cut_delivered = bd_model_stat(dir, STAT_FAULT_CUT_DELIVERED) - cut_delivered0[dir];
+      longint cut_error = bd_model_stat(dir, STAT_FAULT_CUT_ERROR) - cut_error0[dir];
+      longint starts = bd_model_stat(dir, STAT_STARTS_WHILE_DOWN) - starts0[dir];
+      longint want = retry ? cut + starts : cut_error;
+      stat_read(dir == 0 ? regs_b : regs_a, 1, 12, value);
+      value -= drop0[dir];
+      $display("[%0d] %s: %0d frames to %s cut by fault words, %0d of them delivered, %0d with status 5, %0d starts between the fault words and the next INIT; RX DROP_LINK_DOWN %0d, expected %0d",
+               cycle, name, cut, port, cut_delivered, cut_error, starts, value, want);
+      if (retry) check(cut_error == cut_delivered, $sformatf("%s: every cut frame delivered to %s ends with status 5", name, port));
+      check(value == want, $sformatf("%s: %s RX DROP_LINK_DOWN %0d, model %0d", name, port, value, want));
+    end
+    check(bd_model_stat(0, STAT_FAULT_CUT) - cut0[0] > 0 && bd_model_stat(0, STAT_FAULT_CUT_DELIVERED) - cut_delivered0[0] > 0,
+          $sformatf("%s: A's frame in progress cut by its fault words and delivered in part to B", name));
+  endtask
+
   // Retry and credit tests by name; returns 0 for a name it does not know
   function automatic bit retry_test_known(input string name);
     case (name)
       "retry_uncorr", "dr01_nack_in_replay", "dr02_nack_errors", "nack_symbol", "lost_replay", "retry_stuck_zero",
           "retry_stamps", "poison_no_retry", "credit_rate_64", "credit_rate_mixed", "credit_rate_jumbo",
-          "credit_gated", "dr03_lost_update", "credit_reset_core", "credit_reset_rx", "counters":
+          "credit_gated", "dr03_lost_update", "credit_reset_core", "credit_reset_rx", "counters", "link_down",
+          "link_down_retry":
       return 1;
       default: return 0;
     endcase
@@ -826,6 +908,8 @@
       "credit_reset_core": test_credit_reset(1);
       "credit_reset_rx": test_credit_reset(0);
       "counters": test_counters();
+      "link_down": test_link_down(0);
+      "link_down_retry": test_link_down(1);
       default: check(0, {"known test name ", name});
     endcase
   endtask

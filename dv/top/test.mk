@@ -21,12 +21,12 @@ TOP_TESTS ?= throughput_64@period=4,window=8000 bringup@ppm=200 ppm@ppm=-200 res
 TOP_LONG_TESTS ?= throughput_64 throughput_jumbo throughput_mixed bypass_switch@max_period=13
 
 # Fixed-latency tests, each with its own target; those that fail are listed in dv/known_issues.txt
-TOP_KNOWN_TESTS ?= rx_latency bypass_latency bypass_switch timestamps
+TOP_KNOWN_TESTS ?= rx_latency bypass_latency bypass_switch bypass_switch_retry timestamps
 
 # Retry, credit and counter tests, one target each; they pass only with the retry and credit units in the port
 TOP_RETRY_TESTS ?= retry_uncorr dr01_nack_in_replay dr02_nack_errors nack_symbol lost_replay retry_stuck_zero \
 	retry_stamps credit_rate_64 credit_rate_mixed credit_rate_jumbo credit_gated dr03_lost_update \
-	credit_reset_core credit_reset_rx counters
+	credit_reset_core credit_reset_rx counters link_down link_down_retry
 
 # At N = 16 a period holds fewer IDLE words than a marker beat needs unless the frames are short, so the rate with
 # larger frames is decided at N = 1,024
