@@ -5,7 +5,10 @@ The architecture was reviewed before any RTL was written by reviewers who had no
 part in it and saw only the requirements and the plan. Each worked concrete cases
 through the plan and reported only faults shown by a failing case. A second
 review of the plan added the cases marked R. Every fault below was fixed in the
-plan, and the table names the test or run that covers it.
+plan, and the table names the test or run that covers it. The outcomes in the
+last column are from one run of the targets it names on this release. The
+top-level tests, ``make test-llr``, the unit test targets and the lane and
+crossing proofs of ``make formal`` each ran once. ``make model`` did not run.
 
 .. list-table::
    :header-rows: 1
@@ -23,7 +26,8 @@ plan, and the table names the test or run that covers it.
      - data loss
      - ABORT word for frames cut short by a replay; the receiver gives RETRY and
        does not advance. One NACK per loss event, acted on once.
-     - ``make model`` (message model); top-level ``dr01_nack_in_replay``
+     - ``make model`` (message model, not run); top-level
+       ``dr01_nack_in_replay`` (pass)
    * - DR-02
      - NACKs taken only from the raw stream fail their check in about 18% of
        codewords with 15 errors, and the replay waits for a resend timer.
@@ -31,6 +35,7 @@ plan, and the table names the test or run that covers it.
      - NACK also taken from the corrected stream; duplicates removed by the loss
        event number.
      - top-level ``dr02_nack_errors`` (replay latency measured), ``nack_symbol``
+       (both pass)
    * - DR-03
      - The last cumulative credit update or ACK of a quiet link is lost in an
        uncorrectable codeword, and the class stays gated or the sender replays
@@ -38,7 +43,7 @@ plan, and the table names the test or run that covers it.
      - deadlock
      - Cumulative ACK and every class's count repeated on a refresh timer in IDLE
        words.
-     - ``make model``; top-level ``dr03_lost_update``
+     - ``make model`` (not run); top-level ``dr03_lost_update`` (pass)
    * - DR-04
      - FEC bypass switched in traffic: beats overlap going to bypass, and a gap
        underflows the crossing going back.
@@ -48,64 +53,75 @@ plan, and the table names the test or run that covers it.
        stands in their place. A frame that starts in them is lost, which a step
        at full line rate cannot avoid. Going back, nothing is dropped and the
        crossing keeps the frame open over the gap.
-     - ``test-fcor`` (switch, chain-switch); top-level ``bypass_switch`` (fails, see the known issues)
+     - ``test-fcor`` (switch, chain-switch); top-level ``bypass_switch``
+       (exactly the frames whose START lies in the dropped beats lost) and
+       ``bypass_switch_retry`` (nothing lost with retry on); all pass
    * - DR-05
      - A core reset clears the receiver's counts while the client still holds
        frames, and INIT reports the full buffer free.
      - credit overflow
      - Per-class drained inputs; after a core reset INIT_ACK waits for them and
        earlier releases are ignored.
-     - ``make model``; top-level ``credit_reset_core`` (credit probe)
+     - ``make model`` (not run); top-level ``credit_reset_core`` (credit
+       probe, pass)
    * - DR-06
      - A key-equation solver of six engines at one iteration a cycle takes 30
        cycles and breaks the 56-cycle receive target.
      - missed requirement
      - Three engines of two chained iterations, 16 cycles.
      - ``test-fkes`` (latency 16 for every codeword); top-level ``rx_latency``
+       (both pass)
    * - DR-07
      - Reading each codeword's lines a fixed time after its own verdict needs two
        buffer reads in 17 of 136 cycles.
      - unbuildable
      - The codeword buffer is a constant delay; each line is read once and gets
        the corrections of both codewords it holds.
-     - ``test-fsyn`` and ``test-fcor`` (all 25 offsets, errors in both codewords of a shared line)
+     - ``test-fsyn`` and ``test-fcor`` (all 25 offsets, errors in both codewords
+       of a shared line; both pass)
    * - DR-08
      - Bypass mode that waits for each codeword's verdict takes 24 to 27 cycles.
      - missed requirement
      - Bypass streams; the verdict crosses separately and poisons the codeword's
        beats on the core side.
-     - ``test-fcor`` (bypass beats and verdicts); top-level ``bypass_latency`` (latency fails, see the known issues)
+     - ``test-fcor`` (bypass beats and verdicts); top-level ``bypass_latency``
+       (both pass)
    * - DR-09
      - Paying for markers only from idle words beyond the minimum gap gives
        399.990 Gb/s.
      - missed requirement
      - IDLE words inside gaps are deleted to pay for marker beats.
-     - ``test-mtx`` (rate64, rate9216, ratemix at N = 8,192); top-level ``throughput_64@period=4,window=8000`` (exact rate with the marker debt paid)
+     - ``test-mtx`` (rate64, rate9216, ratemix at N = 8,192); top-level
+       ``throughput_64@period=4,window=8000`` (exact rate with the marker debt
+       paid); both pass
    * - DR-10
      - A crossing FIFO in flip-flops under 4,096 bits holds only three full beats.
      - data loss
      - Four block-wide FIFOs sharing one Gray-coded pointer pair, five entries
        or more each.
-     - ``test-cdc``; ``make formal`` (crossing pointers at 2:3, 3:2, 3:4, 4:3)
+     - ``test-cdc`` (pass); ``make formal`` (crossing pointers at 2:3, 3:2,
+       3:4, 4:3; pass)
    * - DR-11
      - A codeword with correctable errors usually has an error in its marker
        symbols, and raw marker mismatches took the link down.
      - data loss
      - Tolerant match; lock lost only after four bad markers in a row.
-     - ``test-lane`` (lock by verdict); ``make formal`` (lock state machine); top-level ``markers_15``
+     - ``test-lane`` (lock by verdict); ``make formal`` (lock state machine,
+       pass); top-level ``markers_15``; ``test-lane`` and
+       ``markers_15`` pass
    * - DR-12
      - A crossing that keeps a fixed fill by deleting idle blocks overflows at
        minimum gap, where four aligned idle words never occur.
      - data loss
      - Read whenever the fill is at or above target; the empty write cycles
        absorb drift; idle blocks move only to re-centre.
-     - ``test-cdc`` (+-200 ppm)
+     - ``test-cdc`` (+-200 ppm, pass)
    * - DR-13
      - RX stamps vary by up to two cycles with the START word's position in its
        codeword.
      - missed requirement
      - The position is carried from destripe and the delay worked out from it.
-     - top-level ``timestamps``
+     - top-level ``timestamps`` (pass)
    * - R1
      - One lane carries all 15 errors of every codeword. The FEC corrects them,
        but the raw marker on that lane has about 13 bit errors, so four bad markers
@@ -113,7 +129,8 @@ plan, and the table names the test or run that covers it.
      - data loss
      - Once locked, a marker is judged after correction; it is bad only if the
        corrected marker is wrong or its codeword is uncorrectable.
-     - ``test-lane`` (lock by verdict); ``make formal``; top-level ``markers_15``
+     - ``test-lane`` (lock by verdict); ``make formal`` (pass);
+       top-level ``markers_15``; ``test-lane`` and ``markers_15`` pass
    * - R2
      - A core reset in the middle of a received frame leaves the client holding
        an open frame. Its drained input never rises, INIT_ACK is withheld and the
@@ -121,14 +138,17 @@ plan, and the table names the test or run that covers it.
      - deadlock
      - After a core reset the RX client bus first sends an end mark with error
        status; the drained inputs are sampled only after it.
-     - ``make model``; ``test-llr`` (``reset_rx``, ``m2``); ``test-cbf`` (``reset``); top-level ``credit_reset_core`` (fails, see the known issues)
+     - ``make model`` (not run); ``test-llr`` (``reset_rx``, ``m2``);
+       ``test-cbf`` (``reset``); top-level ``credit_reset_core``; all three
+       pass
    * - R3
      - The replayed copy of a lost frame is lost again. The receiver repeats the
        NACK with the old loss event number, which the sender ignores, and only the
        no-progress timeout recovers.
      - missed requirement
      - Every uncorrectable codeword and every timer resend opens a new loss event.
-     - ``make model``; ``test-llr`` (``r3``); top-level ``lost_replay`` (fails, see the known issues)
+     - ``make model`` (not run); ``test-llr`` (``r3``, and ``nack_lost`` where
+       only the timeout recovers); top-level ``lost_replay``; all pass
    * - R4
      - The lanes stick at zero for a few codewords in mid-frame. The all-zero word
        is a valid codeword, so nothing is poisoned, and the frame ends with an
@@ -136,15 +156,17 @@ plan, and the table names the test or run that covers it.
      - data loss
      - A fixed mask is XORed onto symbols 96 to 543 of every codeword; error
        words made by the receiver are poisoned.
-     - ``test-fenc``, ``test-fsyn`` (mask); ``test-pcs`` (receiver error words poisoned); top-level ``stuck_zero``
+     - ``test-fenc``, ``test-fsyn`` (mask); ``test-pcs`` (receiver error words
+       poisoned); top-level ``stuck_zero``; all pass
    * - R5
      - TX and RX stamps of a replayed frame belong to different transmissions.
      - wrong time stamps
      - A replay count in the START word is reported with both stamps.
-     - ``test-llr`` (``r5``); top-level ``retry_stamps`` (fails, see the known issues)
+     - ``test-llr`` (``r5``); top-level ``retry_stamps``; both pass
    * - R6
      - One symbol error in a NACK word sends the NACK through the corrected path,
        and the replay misses its 48-cycle limit.
      - missed requirement
      - The NACK is repeated in word 1 of 32 successive blocks.
-     - ``test-pcs`` (NACK copies, all-corrupted copies ignored); ``test-llr`` (``r6``); top-level ``nack_symbol`` (fails, see the known issues)
+     - ``test-pcs`` (NACK copies, all-corrupted copies ignored); ``test-llr``
+       (``r6``); top-level ``nack_symbol``; all pass

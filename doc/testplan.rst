@@ -139,11 +139,34 @@ A delivered frame with status OK must equal the next undamaged line frame. A
 damaged frame may be lost or delivered with poisoned status, never as OK. A
 damaged frame can end poisoned before the transmitter has sent its last word, so
 the model counts such a delivery against the frame still on the line, and a
-second part of the same frame is an error. While a test resets a domain, kills a
-line or switches the bypass, frames on the line may be lost or end with any bad
-status, but no frame may be delivered as OK with wrong bytes. A transmitter that
-loses its link replaces frames it has already accepted, so in that time the
-model also skips client frames that never reached the line.
+second part of the same frame is an error. While a test resets a domain or kills
+a line, frames on the line may be lost or end with any bad status, but no frame
+may be delivered as OK with wrong bytes. A transmitter that loses its link
+replaces frames it has already accepted, so in that time the model also skips
+client frames that never reached the line. A core reset stops the TX stream, but
+the lanes can still finish the codeword in flight, so the model reads on until
+the first word on the lanes that is not a codeword. A sender whose core was
+reset, or whose port receives fault words, owes no replay for a NACK until its
+next INIT, and a START it sends in that time belongs to no session.
+
+A bypass switch is predicted exactly. The observer passes the first marker
+codeword that reaches B's decoder input after the bypass bit changes to the
+model, which finds it on the line by its content. Going into bypass, the model
+drops every beat of an earlier codeword whose last symbol lies in the 32 line
+cycles that end with the one carrying the marker's first symbol, with line
+cycles counted on the TX lanes. A frame whose START lies in a dropped beat must
+be lost, the frame open before the dropped beats must end poisoned with only
+the bytes before them, and every other frame must arrive unchanged. With retry
+on, the model's receiver side does not see the dropped frames, so the frames
+after them are future frames until the replay. Every frame end must show the
+latency of the old mode (more than 24 cycles with the FEC) if its codeword lies
+before the switch marker, and that of the new mode otherwise.
+
+For RX DROP_LINK_DOWN the model marks every frame that fault words cut on the
+line and every START it sees between fault words and the next INIT. With retry
+on each such frame counts once, and a cut frame that reaches the client must
+end with status 5. With retry off a cut frame counts if it is delivered with
+status 5.
 
 Reedsolo check
 --------------
@@ -205,7 +228,9 @@ Cover points
    * - Each clock domain reset alone in traffic
      - ``reset_core_a``, ``reset_rx_a``, ``reset_core_b``, ``reset_rx_b``
    * - Bypass switched on and off in a frame
-     - ``bypass_switch``
+     - ``bypass_switch``, ``bypass_switch_retry``
+   * - Link taken down with a frame open on the client RX bus
+     - ``link_down``, ``link_down_retry``
    * - Duplicate, future frame, RETRY end, ABORT, rewind, sequence wrap
      - model counts in ``retry_uncorr`` and ``dr01_nack_in_replay``
    * - First NACK copy hit, all copies of a codeword hit, replayed copy lost again
@@ -308,7 +333,14 @@ until then.
      - B's receiver switched into bypass and back in jumbo traffic at N = 4 to
        256; from N = 8 on the period changes through a reset of both ports and
        B's first register access after it writes the bypass on (DR-04)
-     - At most one frame poisoned at each switch, none lost or corrupted
+     - Going into bypass exactly the frames whose START lies in the dropped
+       beats are lost and the frame open before them ends poisoned; going back
+       nothing is lost or poisoned; no other frame lost or damaged; the
+       latency steps at the switch marker codeword
+   * - ``bypass_switch_retry``
+     - As ``bypass_switch`` with retry on
+     - Every client frame delivered once and in order, the cut frames
+       replayed, the latency step as above
    * - ``markers_15``
      - 15 errors in every codeword including markers (DR-11)
      - Lock kept, every frame delivered, counters
@@ -467,6 +499,12 @@ port restarts its own counts at 0.
    * - ``credit_reset_rx``
      - B's RX reset alone in mid-traffic, as above
      - Link back, at most once across the drop, no overflow, credit probe exact
+   * - ``link_down``, ``link_down_retry``
+     - Retry off and on; the B-to-A line held at zero for 300 codewords while
+       a jumbo frame from A is open on B's client bus, so that A's fault words
+       cut A's next frame and take B's link down
+     - RX DROP_LINK_DOWN of both ports equals the model's count, a cut frame
+       ends with status 5 with retry on, link and sessions back
    * - ``counters``
      - Retry on, every ninth frame A to B with a client error, uncorrectable
        codewords A to B, 0 to 15 errors a codeword B to A
@@ -553,7 +591,8 @@ on a lock.
        register allows (N = 4 to 8,192) runs here, and ``make
        test-top-bypass_switch`` runs N = 4 to 256 in CI.
    * - ``make test-top-rx_latency``, ``make test-top-bypass_latency``,
-       ``make test-top-bypass_switch``, ``make test-top-timestamps``
+       ``make test-top-bypass_switch``, ``make test-top-bypass_switch_retry``,
+       ``make test-top-timestamps``
      - One test each
      - Run in CI and listed in ``dv/known_issues.txt``, so that a known failure
        does not hide the result of ``make test-top``.
@@ -651,13 +690,18 @@ build.
      - Bypass latency 24 cycles (limit 24), spread 0. Every frame over a
        detected error is poisoned, and the decoder verdicts agree with reedsolo
    * - ``bypass_switch``
-     - fail (known issue)
-     - 14 switches at N = 4 to 256. Every switch back to FEC poisons and loses
-       nothing. Every switch into bypass poisons exactly the frame in progress,
-       and 6 of the 7 lose one frame, which the test does not yet allow although
-       the Bypass switch section of the specification drops the lines left in
-       the codeword buffer. The latency-step check finds no frame end of the old
-       mode at 6 switches. Reedsolo agrees through the switches
+     - pass
+     - 14 switches at N = 4 to 256. Each switch into bypass dropped 29 or 30
+       beats, poisoned the frame open before them and lost exactly the frames
+       whose START lay in them (one at 3 of the 7 switches). Each switch back to
+       FEC lost and poisoned nothing. The latency stepped at the switch marker
+       codeword every time, by 24 to 34 cycles. Reedsolo agrees through the
+       switches
+   * - ``bypass_switch_retry``
+     - pass
+     - The same 14 switches with retry on. 272 frames delivered once and in
+       order, 7 RETRY ends, 6 future frames dropped, 15 frames replayed, and
+       the latency step as above
    * - ``timestamps``
      - pass
      - RX and TX stamp error 0 cycles over 128 frames each (limit 0)
@@ -672,7 +716,10 @@ In every passing test the reedsolo check agreed with the decoder on every
 codeword, with at most one codeword realigned.
 
 The retry, credit and counter rows are from one ``.ci/run`` of this release, each
-test through its own target.
+test through its own target. The ``bypass_switch``, ``bypass_switch_retry``,
+``credit_reset_core``, ``link_down`` and ``link_down_retry`` rows are from one
+later run of those five tests together, on the port with the RX DROP_LINK_DOWN
+counter.
 
 .. list-table::
    :header-rows: 1
@@ -722,13 +769,17 @@ test through its own target.
      - Class 3 gated 39,548 cycles, the other seven never. Lines 399.051 and
        399.094 Gb/s, short by the forced slot beats
    * - ``credit_reset_core``
-     - fail (known issue)
-     - End mark, rebased invariant and credit probe pass. One B to A frame
-       differs from the model, and 2 loss events after B's reset started no
-       replay
+     - pass
+     - End mark, rebased invariant and credit probe pass. The frame whose
+       codeword B's lanes finished after the reset is delivered whole, and the
+       loss events that reach B before its next INIT owe no replay
    * - ``credit_reset_rx``
      - pass
      - Link back, clients rebased, invariant held, reedsolo agrees
+   * - ``link_down``, ``link_down_retry``
+     - pass
+     - One frame from A cut by A's fault words in each, delivered to B with
+       status 5; RX DROP_LINK_DOWN 1 at B and 0 at A, as the model counts
    * - ``counters``
      - pass
      - Every TX and RX bank counter of both ports and the unit event counters
@@ -747,18 +798,10 @@ Known issues
    * - Test
      - Issue
    * - ``bypass_switch``
-     - A switch into bypass drops the lines left in the codeword buffer, so a
-       frame whose START lies in them is lost, as the specification now states.
-       The test still asks for no frame lost and finds no old-mode frame end at
-       some switches. Periods from N = 512 up run only in ``make
-       test-top-long``.
+     - Periods from N = 512 up run only in ``make test-top-long``.
    * - ``credit_rate_mixed``, ``credit_rate_jumbo``, ``credit_gated``
      - Messages that wait CBF_DEADLINE force slot beats inside frames, and the
        MAC does not pay their SLOT words back from later IDLE words.
-   * - ``credit_reset_core``
-     - The model ends the frame it is parsing at B's reset while the channel
-       still carries the rest, and counts loss events after the reset, whose
-       replay buffer is gone, as owing a replay.
    * - all tests at N = 16 and above
      - A receiver has no descrambler state until its first marker after lock,
        but local fault clears at alignment, so frames that arrive in between are
@@ -882,6 +925,12 @@ see every message, START, ABORT and due message.
    * - ``r3``
      - A frame and its replayed copy lost, both ways, timeout disabled
      - Second NACK replays at once (R3)
+   * - ``nack_lost``
+     - One frame lost, and the first NACK and every resend of its loss event
+       lost on both paths until the replay timeout of 4,000 cycles is due
+       (resend 900 cycles)
+     - The timeout alone recovers, no NACK taken before it, every frame
+       accepted once and in order after it
    * - ``r5``
      - Every frame stamped, frames poisoned on their first two transmissions
      - Replay count 2 on the accepted copy and its stamp (R5)
