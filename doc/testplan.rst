@@ -799,6 +799,10 @@ Known issues
      - Issue
    * - ``bypass_switch``
      - Periods from N = 512 up run only in ``make test-top-long``.
+   * - ``credit_reset_core``
+     - The test writes B's RETRY_EN only after B's link is back, so B sends
+       seven client frames with retry off, which A drops while its receive
+       session is down, and the test allows that loss.
    * - ``credit_rate_mixed``, ``credit_rate_jumbo``, ``credit_gated``
      - Messages that wait CBF_DEADLINE force slot beats inside frames, and the
        MAC does not pay their SLOT words back from later IDLE words.
