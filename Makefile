@@ -15,16 +15,29 @@ export OBJCACHE ?= $(shell command -v ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_SLOPPINESS ?= pch_defines,time_macros
 
-.PHONY: ci lint elab test mutants mutants-draw model synth pnr clean
+# Every test simulator is built with line, branch and user coverage, and each run writes its own
+# data file under $(COVERAGE_DATA), which make coverage merges and judges. The branch counters
+# keep Verilator from splitting some generated combinational chains, which it then reports as
+# UNOPTFLAT; that costs only speed, so the warning is off in these builds.
+COVERAGE_FLAGS := --coverage-line --coverage-user -Wno-UNOPTFLAT $(abspath dv/coverage/coverage.vlt)
+COVERAGE_DATA := $(abspath $(BUILD))/coverage
+cov_wrap = sh dv/coverage/wrap.sh $(1) $(COVERAGE_DATA)/$(2)
+
+# A two-core machine runs everything at JOBS=2, and its targets may wait longer for a core
+TOP_JOBS ?= $(JOBS)
+CI_TIMEOUT := $(if $(filter 1 2 3,$(JOBS)),7000,3600)
+
+.PHONY: ci lint elab test coverage mutants mutants-draw model synth pnr clean
 
 # Every CI target runs in one scheduler. The two-port testbench build and the top-level tests
 # are the critical path and run at normal priority, and everything else fills the idle cores
 # at a lower priority, longest first. The time-out is long because a niced target can wait
-# for cores while the top-level tests run.
+# for cores while the top-level tests run. Coverage starts when every test has finished.
 ci:
-	python3 scripts/run_tests.py --jobs $(JOBS) --timeout 3600 --critical top-sim --critical test-top \
-	  $(addprefix --hold ,$(CI_HOLDS) $(MUTANT_HOLDS)) top-sim $(CI_TOP_TARGETS) \
-	  elab $(CI_UNIT_TARGETS) lint $(FORMAL_TARGETS) $(addprefix mutant-,$(MUTANT_ROWS))
+	rm -rf $(COVERAGE_DATA)
+	python3 scripts/run_tests.py --jobs $(JOBS) --timeout $(CI_TIMEOUT) --critical top-sim --critical test-top \
+	  $(addprefix --hold ,$(CI_HOLDS) $(MUTANT_HOLDS) 'coverage=test-*') top-sim $(CI_TOP_TARGETS) \
+	  elab $(CI_UNIT_TARGETS) lint $(FORMAL_TARGETS) $(addprefix mutant-,$(MUTANT_ROWS)) coverage
 
 -include $(wildcard dv/*/test.mk formal/*/formal.mk)
 
@@ -49,7 +62,8 @@ elab:
 
 # Unit and top-level tests; known issues are listed in dv/known_issues.txt
 test:
-	python3 scripts/run_tests.py --jobs $(JOBS) --critical top-sim --critical test-top \
+	rm -rf $(COVERAGE_DATA)
+	python3 scripts/run_tests.py --jobs $(JOBS) --timeout $(CI_TIMEOUT) --critical top-sim --critical test-top \
 	  $(addprefix --hold ,$(CI_HOLDS)) top-sim $(CI_TOP_TARGETS) $(CI_UNIT_TARGETS)
 
 # Longest first, from the last CI run. The second target of a unit waits for its first, which
@@ -77,6 +91,11 @@ mutant-%:
 MUTANT_SHARE ?= 4
 mutants-draw:
 	python3 scripts/mutants.py draw $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS) --per-unit $(MUTANT_SHARE))
+
+# Merge the coverage data of the last make test or make ci and judge it against 90 %
+coverage:
+	python3 dv/coverage/report.py --data $(COVERAGE_DATA) --out $(COVERAGE_DATA)/report \
+	  --exclusions dv/coverage/exclusions.txt --known dv/known_issues.txt --units "$(UNITS)"
 
 model:
 	$(MAKE) -C model

@@ -2,6 +2,7 @@
 """Run make targets in parallel and summarize against the known-issues list."""
 import argparse
 import os
+import signal
 import subprocess
 import sys
 import threading
@@ -23,6 +24,7 @@ def load_known():
     return known
 
 
+# Reap the target ourselves to read the processor time of its whole process tree
 def run(target, build, timeout, niceness):
     log = os.path.join(build, "logs", target + ".log")
     os.makedirs(os.path.dirname(log), exist_ok=True)
@@ -31,11 +33,20 @@ def run(target, build, timeout, niceness):
     if niceness:
         command = ["nice", "-n", str(niceness)] + command
     with open(log, "w") as out:
-        try:
-            code = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT, timeout=timeout).returncode
-        except subprocess.TimeoutExpired:
-            code = "timeout"
-    return code, time.time() - start, log
+        proc = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT, start_new_session=True)
+        while True:
+            pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+            if pid:
+                code = os.waitstatus_to_exitcode(status)
+                break
+            if time.time() - start > timeout:
+                os.killpg(proc.pid, signal.SIGKILL)
+                pid, status, usage = os.wait4(proc.pid, 0)
+                code = "timeout"
+                break
+            time.sleep(0.5)
+        proc.returncode = code if code != "timeout" else -1
+    return code, time.time() - start, usage.ru_utime + usage.ru_stime, log
 
 
 # Run the critical path at normal priority and let the rest fill the idle cores
@@ -46,21 +57,27 @@ class Scheduler:
         self.build = os.environ.get("BUILD", "build")
         self.lock = threading.Condition()
         holds = dict(hold.split("=", 1) for hold in args.hold)
-        self.holds = {prefix: needed for prefix, needed in holds.items() if needed in args.targets}
+        self.holds = {prefix: needed for prefix, needed in holds.items()
+                      if needed in args.targets or needed.endswith("*")}
         self.done = {}
         self.queue = list(args.targets)
         self.running = {"critical": 0, "filler": 0}
         self.passed, self.failed, self.excused = [], [], []
+        self.times = []
         self.start = time.time()
 
     def pool(self, target):
         return "critical" if any(target.startswith(p) for p in self.args.critical) else "filler"
 
-    # A hold names a target exactly, or a prefix ending in *
+    # A hold names targets exactly, or by a prefix ending in *
+    def matches(self, target, name):
+        return target.startswith(name[:-1]) if name.endswith("*") else target == name
+
     def blocked(self, target):
         for name, needed in self.holds.items():
-            match = target.startswith(name[:-1]) if name.endswith("*") else target == name
-            if match and target != needed and needed not in self.done:
+            if not self.matches(target, name) or self.matches(target, needed):
+                continue
+            if any(self.matches(other, needed) and other not in self.done for other in self.args.targets):
                 return True
         return False
 
@@ -84,27 +101,29 @@ class Scheduler:
                 self.running[pool] += 1
                 print(f"test: {target} started at {time.time() - self.start:.0f} s", flush=True)
             niceness = 0 if pool == "critical" else self.args.nice
-            code, seconds, log = run(target, self.build, self.args.timeout, niceness)
+            code, seconds, cpu, log = run(target, self.build, self.args.timeout, niceness)
             with self.lock:
-                self.report(target, code, seconds, log)
+                self.times.append((target, seconds, cpu))
+                self.report(target, code, seconds, cpu, log)
                 self.done[target] = code
                 self.running[pool] -= 1
                 self.lock.notify_all()
 
-    def report(self, target, code, seconds, log):
+    def report(self, target, code, seconds, cpu, log):
         # Show the per-test summary lines of the target
         for line in open(log, errors="replace"):
             if any(key in line for key in ("PASS", "FAIL", "passed", "failed", "MEASURED", "KNOWN", "mutant ")):
                 print(f"  {target}: {line.rstrip()}")
         if code == 0:
             self.passed.append(target)
-            print(f"test: {target} passed in {seconds:.0f} s", flush=True)
+            print(f"test: {target} passed in {seconds:.0f} s, {cpu:.0f} s of processor time", flush=True)
         elif target in self.known:
             self.excused.append(target)
             print(f"test: {target} FAILED as a known issue ({self.known[target]}), log {log}", flush=True)
         else:
             self.failed.append(target)
-            print(f"test: {target} FAILED (exit {code}) in {seconds:.0f} s, log {log}", flush=True)
+            print(f"test: {target} FAILED (exit {code}) in {seconds:.0f} s, {cpu:.0f} s of processor time, "
+                  f"log {log}", flush=True)
 
     def run(self):
         jobs = self.args.jobs
@@ -117,6 +136,13 @@ class Scheduler:
         for thread in threads:
             thread.join()
         print(f"test: all targets done in {time.time() - self.start:.0f} s")
+        # Keep the times, which size CI on machines with fewer cores
+        with open(os.path.join(self.build, "logs", "times.txt"), "w") as out:
+            out.write("target wall_s cpu_s\n")
+            for target, seconds, cpu in sorted(self.times, key=lambda t: -t[2]):
+                out.write(f"{target} {seconds:.0f} {cpu:.0f}\n")
+        print(f"test: {sum(t[2] for t in self.times):.0f} s of processor time in all, "
+              f"times in {self.build}/logs/times.txt")
         print(f"{len(self.passed)} passed, {len(self.failed)} failed, {len(self.excused)} known issues")
         return 1 if self.failed else 0
 
@@ -130,7 +156,7 @@ def main():
                         help="targets with this prefix run at normal priority")
     parser.add_argument("--nice", type=int, default=10, help="niceness of the other targets")
     parser.add_argument("--hold", action="append", default=[],
-                        help="NAME=TARGET: start NAME (or every target that starts with NAME*) after TARGET")
+                        help="NAME=TARGET: start NAME after TARGET; either may be a prefix ending in *")
     args = parser.parse_args()
     sys.exit(Scheduler(args, load_known()).run())
 

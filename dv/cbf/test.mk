@@ -17,11 +17,12 @@ $(CBF_BIN): $(wildcard rtl/cbf/*.v rtl/cbf/cbf.f) rtl/include/bd_cbf.vh rtl/incl
 		$(CBF_CHECKER) $(CBF_TB) dv/cbf/test.mk
 	@mkdir -p $(CBF_OUT)
 	@echo "test-cbf: building with Verilator"
-	verilator --binary --timing --assert --x-initial unique --timescale 1ns/1ps \
+	verilator --binary --timing --assert --x-initial unique --timescale 1ns/1ps $(COVERAGE_FLAGS) \
 	  -Wno-fatal -Wno-lint -Wno-style -Irtl/include -f rtl/cbf/cbf.f $(CBF_CHECKER) $(CBF_TB) \
 	  --top-module tb_cbf --Mdir $(CBF_OUT)/obj -o tb_cbf -j 2 \
 	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" > $(CBF_OUT)/build.log 2>&1 \
 	  || { tail -40 $(CBF_OUT)/build.log; exit 1; }
+	@$(call cov_wrap,$(CBF_BIN),cbf)
 
 # Run each test:seed of $(1) from random initial state and count the results
 cbf_run = pass=0; fail=0; \

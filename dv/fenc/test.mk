@@ -6,7 +6,7 @@ FENC_SYMS := 100 20
 FENC_RTL := $(shell cat rtl/fenc/fenc.f)
 FENC_DV := dv/fenc/bd_fenc_checker.sv dv/fenc/bind_fenc.sv dv/fenc/tb_fenc.sv
 # The testbench runs for a few hundred cycles, so the C++ is built without optimization
-FENC_VERILATOR := verilator --binary --timing --assert --x-initial unique -Irtl/include -j 2 \
+FENC_VERILATOR = verilator --binary --timing --assert --x-initial unique $(COVERAGE_FLAGS) -Irtl/include -j 2 \
 	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 .PHONY: test-fenc
@@ -22,6 +22,7 @@ test-fenc:
 	  $(FENC_VERILATOR) $(FENC_RTL) $(FENC_DV) --top-module tb_fenc -GSYMS=$$syms \
 	    -Mdir $(FENC_OUT)/obj$$syms -o tb > $(FENC_OUT)/build$$syms.log 2>&1 \
 	    || { tail -30 $(FENC_OUT)/build$$syms.log; exit 1; }; \
+	  $(if $(value cov_wrap),$(call cov_wrap,$(FENC_OUT)/obj$$syms/tb,fenc-s$$syms);) \
 	  echo "test-fenc: SYMS=$$syms run"; \
 	  $(FENC_OUT)/obj$$syms/tb +verilator+rand+reset+2 +dir=$(FENC_OUT)/s$$syms > $(FENC_OUT)/run$$syms.log 2>&1; \
 	  status=$$?; cat $(FENC_OUT)/run$$syms.log; \

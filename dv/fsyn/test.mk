@@ -6,7 +6,7 @@ FSYN_SYMS := 100 20
 FSYN_RTL := $(shell cat rtl/fsyn/fsyn.f)
 FSYN_DV := dv/fsyn/bd_fsyn_checker.sv dv/fsyn/bind_fsyn.sv dv/fsyn/tb_fsyn.sv
 # The testbench runs for a few hundred cycles, so the C++ is built without optimization
-FSYN_VERILATOR := verilator --binary --timing --assert --x-initial unique -Irtl/include -j 0 \
+FSYN_VERILATOR = verilator --binary --timing --assert --x-initial unique $(COVERAGE_FLAGS) -Irtl/include -j 0 \
 	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 .PHONY: test-fsyn
@@ -22,6 +22,7 @@ test-fsyn:
 	  $(FSYN_VERILATOR) $(FSYN_RTL) $(FSYN_DV) --top-module tb_fsyn -GSYMS=$$syms \
 	    -Mdir $(FSYN_OUT)/obj$$syms -o tb > $(FSYN_OUT)/build$$syms.log 2>&1 \
 	    || { tail -30 $(FSYN_OUT)/build$$syms.log; exit 1; }; \
+	  $(if $(value cov_wrap),$(call cov_wrap,$(FSYN_OUT)/obj$$syms/tb,fsyn-s$$syms);) \
 	  echo "test-fsyn: SYMS=$$syms run"; \
 	  $(FSYN_OUT)/obj$$syms/tb +verilator+rand+reset+2 +dir=$(FSYN_OUT)/s$$syms > $(FSYN_OUT)/run$$syms.log 2>&1; \
 	  status=$$?; cat $(FSYN_OUT)/run$$syms.log; \

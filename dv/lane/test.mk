@@ -3,7 +3,7 @@
 BUILD ?= build
 LANE_BUILD := $(BUILD)/lane
 LANE_SEED ?= 1
-LANE_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
+LANE_VFLAGS = --binary --timing --assert --x-initial unique --x-assign unique $(COVERAGE_FLAGS) \
 	-Wno-fatal -Wno-lint -Wno-style -O2 --top-module tb_lane \
 	-Irtl/include -CFLAGS -O1 -j 2
 
@@ -14,6 +14,7 @@ $(LANE_BUILD)/Vtb_lane: rtl/lane/*.v rtl/include/bd_lane.vh rtl/include/bd_defs.
 	verilator $(LANE_VFLAGS) --Mdir $(LANE_BUILD) -f rtl/lane/lane.f \
 		dv/lane/bd_lane_checker.sv dv/lane/tb_lane.sv -o Vtb_lane > $(LANE_BUILD)/build.log 2>&1 \
 		|| (tail -40 $(LANE_BUILD)/build.log; exit 1)
+	@$(call cov_wrap,$@,lane)
 
 test-lane: $(LANE_BUILD)/Vtb_lane
 	@echo '$(LANE_BUILD)/Vtb_lane +verilator+rand+reset+2 +verilator+seed+$(LANE_SEED) +seed=$(LANE_SEED)'

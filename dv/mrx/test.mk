@@ -2,7 +2,7 @@
 
 BUILD ?= build
 VERILATOR ?= verilator
-MRX_SIM_FLAGS := --binary --timing --assert --x-initial unique --timescale 1ns/1ps \
+MRX_SIM_FLAGS = --binary --timing --assert --x-initial unique --timescale 1ns/1ps $(COVERAGE_FLAGS) \
 	-Irtl/include -O2 -j $(JOBS)
 MRX_RTL := $(shell cat rtl/mtx/mtx.f) $(filter-out $(shell cat rtl/mtx/mtx.f),$(shell cat rtl/mrx/mrx.f))
 
@@ -18,6 +18,7 @@ $(MRX_SIM): $(MRX_DEPS)
 	@echo "mrx: building testbench with mtx for loopback"
 	$(VERILATOR) $(MRX_SIM_FLAGS) $(MRX_RTL) dv/mtx/bd_mtx_checker.sv dv/mrx/bd_mrx_checker.sv dv/mrx/tb_mrx.sv \
 		--top-module tb_mrx -Mdir $(BUILD)/mrx/obj -o simv > $(BUILD)/mrx/build.log
+	@$(call cov_wrap,$@,mrx)
 
 # Build once when both targets start together
 mrx-sim:

@@ -2,7 +2,7 @@
 
 BUILD ?= build
 VERILATOR ?= verilator
-MTX_SIM_FLAGS := --binary --timing --assert --x-initial unique --timescale 1ns/1ps \
+MTX_SIM_FLAGS = --binary --timing --assert --x-initial unique --timescale 1ns/1ps $(COVERAGE_FLAGS) \
 	-Irtl/include -O2 -j 2
 
 .PHONY: test-mtx
@@ -11,5 +11,6 @@ test-mtx:
 	@echo "mtx: building testbench"
 	$(VERILATOR) $(MTX_SIM_FLAGS) -f rtl/mtx/mtx.f dv/mtx/bd_mtx_checker.sv dv/mtx/tb_mtx.sv \
 		--top-module tb_mtx -Mdir $(BUILD)/mtx/obj -o simv > $(BUILD)/mtx/build.log
+	@$(call cov_wrap,$(BUILD)/mtx/obj/simv,mtx)
 	@echo "mtx: running cases"
 	python3 -B dv/mtx/run_mtx.py $(BUILD)/mtx/obj/simv $(BUILD)/mtx

@@ -2,13 +2,14 @@
 
 BUILD ?= build
 PCS_BUILD := $(abspath $(BUILD))/pcs
-PCS_FLAGS := --binary --timing --assert --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+PCS_FLAGS = --binary --timing --assert --x-initial unique $(COVERAGE_FLAGS) -Wno-fatal -Wno-lint -Wno-style \
 	-Irtl/include -Idv/pcs --top-module tb_pcs -j 2 -CFLAGS -O0 --Mdir $(PCS_BUILD)
 
 .PHONY: test-pcs
 test-pcs:
 	@mkdir -p $(PCS_BUILD)
 	verilator $(PCS_FLAGS) -f rtl/pcs/pcs.f dv/pcs/bd_pcs_checker.sv dv/pcs/tb_pcs.sv
+	@$(call cov_wrap,$(PCS_BUILD)/Vtb_pcs,pcs)
 	@echo '$(PCS_BUILD)/Vtb_pcs +verilator+rand+reset+2 +verilator+seed+7'
 	@{ $(PCS_BUILD)/Vtb_pcs +verilator+rand+reset+2 +verilator+seed+7; echo $$? > $(PCS_BUILD)/run.status; } 2>&1 | tee $(PCS_BUILD)/run.log; \
 	status=$$(cat $(PCS_BUILD)/run.status); \

@@ -6,6 +6,7 @@ TOP_JOBS ?= $(shell nproc)
 TOP_OPT_FAST ?= -O1
 TOP_SV := dv/top/bd_top_if.sv dv/top/bd_top_pkg.sv dv/top/bd_top_channel.sv dv/top/bd_top_observer.sv \
 	dv/top/bd_top_bind.sv dv/top/bd_top_tb.sv
+TOP_COVER := dv/top/bd_top_cover.sv dv/fcor/bd_fcor_cover.sv dv/llr/bd_llr_cover.sv
 TOP_C := dv/model/bd_model.c dv/model/bd_rs.c dv/model/bd_obs.c
 TOP_DEPS := $(TOP_SV) $(TOP_C) dv/top/bd_top_regs.svh dv/top/bd_top_tests.svh dv/top/bd_top_tests_retry.svh \
 	dv/top/bd_top_credit.svh dv/top/bd_top.vlt \
@@ -46,13 +47,15 @@ TOP_RUN = python3 dv/scripts/bd_top_run.py --sim $(TOP_OUT)/Vbd_top_tb --jobs $(
 # Compile the C++ at -O1, which builds in less than half the time of -O2 and simulates as fast
 # Verilator generates the C++ first and exits, so its memory is free before the compile starts
 # The testbench files are lint-clean under -Wall; RTL warnings are left to the lint target, so they do not stop this build
-$(TOP_OUT)/Vbd_top_tb: $(TOP_DEPS)
+$(TOP_OUT)/Vbd_top_tb: $(TOP_DEPS) $(TOP_COVER)
 	mkdir -p $(TOP_OUT)
 	verilator --cc --exe --main --timing --assert --x-initial unique --timescale 1ps/1fs -Wall -Wno-fatal -j $(TOP_JOBS) \
+		$(COVERAGE_FLAGS) \
 		--top-module bd_top_tb -Mdir $(TOP_OUT)/obj -o ../Vbd_top_tb \
-		-Irtl/include -Idv/top dv/top/bd_top.vlt -f rtl/bd_port.f $(TOP_SV) $(abspath $(TOP_C)) \
+		-Irtl/include -Idv/top dv/top/bd_top.vlt -f rtl/bd_port.f $(TOP_SV) $(TOP_COVER) $(abspath $(TOP_C)) \
 		-CFLAGS "-I$(abspath dv/model)" -LDFLAGS "-lz -lpthread"
 	$(MAKE) -C $(TOP_OUT)/obj -f Vbd_top_tb.mk -j $(TOP_JOBS) OPT_FAST=$(TOP_OPT_FAST) OPT_SLOW=-O0 OPT_GLOBAL=-O1
+	@$(call cov_wrap,$@,top)
 
 # Build once when several top-level targets start together
 .PHONY: top-sim
