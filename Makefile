@@ -18,8 +18,11 @@ export CCACHE_SLOPPINESS ?= pch_defines,time_macros
 # Every test simulator is built with line, branch and user coverage, and each run writes its own
 # data file under $(COVERAGE_DATA), which make coverage merges and judges. The branch counters
 # keep Verilator from splitting some generated combinational chains, which it then reports as
-# UNOPTFLAT; that costs only speed, so the warning is off in these builds.
-COVERAGE_FLAGS := --coverage-line --coverage-user -Wno-UNOPTFLAT $(abspath dv/coverage/coverage.vlt)
+# UNOPTFLAT; that costs only speed, so the warning is off in these builds. The counters also
+# make gcc several times slower at -Os and -O2, so the unit builds compile at -O1. A run that
+# stops on a failed check still writes its data.
+COVERAGE_FLAGS := --coverage-line --coverage-user -Wno-UNOPTFLAT $(abspath dv/coverage/coverage.vlt) \
+	-CFLAGS -DVL_USER_STOP $(abspath dv/coverage/bd_cov_stop.cpp)
 COVERAGE_DATA := $(abspath $(BUILD))/coverage
 cov_wrap = sh dv/coverage/wrap.sh $(1) $(COVERAGE_DATA)/$(2)
 

@@ -183,39 +183,70 @@ count and fails when any codeword is unchecked or mismatched.
 Cover points
 ------------
 
+Each cover point is an SVA cover property or a covergroup in a bound checker:
+``dv/top/bd_top_cover.sv`` is bound into every ``bd_port``,
+``dv/fcor/bd_fcor_cover.sv`` into ``bd_fcor_forney`` and
+``dv/llr/bd_llr_cover.sv`` into ``bd_llr_tx``, so the last two also count in the
+``fcor`` and ``llr`` unit tests. Every test simulator is built with
+``--coverage-user``, and ``make coverage`` reads the counts from the merged
+coverage data of the last ``make test`` or ``make ci``. It fails on a point
+that was never hit unless ``dv/known_issues.txt`` lists it as
+``cover-<point>``. The model still counts the latency classes, losses and retry
+events that the tests check.
+
 .. list-table::
    :header-rows: 1
 
    * - Cover point
-     - Where it is counted
-   * - Codewords with 0, 1 to 15 errors and uncorrectable, each with a latency
-     - ``rx_latency``, latency classes in the model
-   * - All 25 codeword phases with a latency sample
-     - latency groups in the model
-   * - Errors only in parity symbols, only on one lane, bursts
-     - ``uncorrectable`` (bursts), ``rx_latency`` (random), damage modes
+     - Property or covergroup
+   * - Codewords with 0 to 15 located errors, uncorrectable codewords
+     - ``cg_codeword_errors`` (16 bins), ``cg_corrected`` (1 to 15 corrected
+       symbols), ``cp_uncorrectable``
+   * - All 25 codeword phases
+     - ``cg_codeword_phase``, the start position of each codeword in the
+       decoder line (0 to 96 in steps of 4)
+   * - 15 errors all in parity symbols, 15 errors all on one lane
+     - ``cp_parity_only_15`` (every Chien root at symbol 514 or later),
+       ``cp_one_lane_15``
    * - Marker codewords with 15 errors
-     - ``markers_15``
-   * - Late lane at 32 cycles of skew, skew of 34 cycles
-     - ``marker_max_skew``, ``bringup``, ``skew_over``
-   * - Two FCS-error ends in one RX cycle
-     - ``fcs_pair``, monitor count
-   * - Damaged frame lost, damaged frame delivered poisoned
-     - model counts ``lost`` and ``expected bad status``
+     - ``cp_marker_15_errors``
+   * - Late lane at 32 cycles of skew, skew past the limit
+     - ``cp_skew_max``, ``cp_skew_over``
+   * - A marker in the last cycle of a codeword at maximum skew
+     - ``cp_marker_last_cycle_max_skew``: a marker codeword starts in the line
+       that ends the codeword before it, with the skew register at 32
+   * - Two frames ending in one cycle, both with FCS errors
+     - ``cp_fcs_pair`` on the client bus
+   * - Damaged frame delivered poisoned
+     - ``cp_poisoned_delivered``
    * - Each clock domain reset alone in traffic
-     - ``reset_core_a``, ``reset_rx_a``, ``reset_core_b``, ``reset_rx_b``
-   * - Bypass switched on and off in a frame
-     - ``bypass_switch``
+     - ``cp_reset_core_alone``, ``cp_reset_rx_alone``
+   * - Bypass switched on and off under traffic
+     - ``cp_bypass_on_in_traffic``, ``cp_bypass_off_in_traffic``
    * - Duplicate, future frame, RETRY end, ABORT, rewind, sequence wrap
-     - model counts in ``retry_uncorr`` and ``dr01_nack_in_replay``
-   * - First NACK copy hit, all copies of a codeword hit, replayed copy lost again
-     - ``nack_symbol``, ``dr02_nack_errors``, ``lost_replay``
-   * - Credit or ACK word lost, class gated, class reopened by a refresh
-     - ``dr03_lost_update``, ``credit_gated``
+     - ``cp_duplicate``, ``cp_future``, ``cp_retry_end``, ``cp_abort``,
+       ``cp_rewind``, ``cp_sequence_wrap`` (a START numbered 0 after one
+       numbered 4,095)
+   * - NACK sent and taken, replayed copy lost again
+     - ``cp_nack_sent``, ``cp_nack_taken``, ``cp_replay_lost_again``
+   * - A NACK at sequence wrap with the replay buffer full
+     - ``cp_nack_wrap_full``: a NACK taken while the frames waiting for an ACK
+       straddle the wrap and the buffer or window has no room, with
+       ``cp_nack_wrapped``, ``cp_nack_buffer_full`` and
+       ``cp_nack_window_full`` for its parts
+   * - A credit update lost in an uncorrectable codeword
+     - ``cp_credit_lost_uncorrectable``: an ACK and credit message word in a
+       poisoned block at the MAC receiver input
+   * - Class gated, class reopened
+     - ``cp_class_gated``, ``cp_class_reopened``
    * - Core reset with a frame open and frames held by the client
-     - ``credit_reset_core``
+     - ``cp_core_reset_open``, ``cp_core_reset_held``,
+       ``cp_core_reset_open_held``
    * - Stamp pair of a replayed copy
-     - ``retry_stamps``
+     - ``cp_tx_stamp_replay``, ``cp_rx_stamp_replay``
+
+The first NACK copy hit and all copies of a codeword hit are counted by the
+model only, because no port of the receiver tells the copies apart.
 
 Tests
 -----

@@ -3,7 +3,7 @@
 BUILD ?= build
 CDC_BUILD := $(abspath $(BUILD))/cdc
 CDC_FLAGS = --binary --timing --assert --x-initial unique $(COVERAGE_FLAGS) -Wno-fatal -Wno-lint -Wno-style \
-	-Irtl/include -Idv/cdc --top-module tb_cdc -j $(JOBS) --timescale 1ps/1fs --Mdir $(CDC_BUILD)
+	-Irtl/include -Idv/cdc --top-module tb_cdc -j $(JOBS) -MAKEFLAGS OPT_FAST=-O1 --timescale 1ps/1fs --Mdir $(CDC_BUILD)
 
 .PHONY: test-cdc
 test-cdc:

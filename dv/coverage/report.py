@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 """Merge the Verilator coverage data of the test runs and judge it against the coverage figure."""
 import argparse
-import fnmatch
 import glob
 import os
 import re
@@ -16,29 +15,52 @@ def fail(message):
     sys.exit(1)
 
 
-# Read exclusions as path[:first[-last]] and a reason
+KINDS = ("model", "constant", "unused", "unreachable")
+
+
+# Find the lines of a function from its header to endfunction
+def function_lines(file, name):
+    lines = open(file).read().split("\n")
+    for start, text in enumerate(lines, 1):
+        if re.search(r"\bfunction\b.*\b" + re.escape(name) + r"\s*[;(]", text):
+            for end in range(start, len(lines) + 1):
+                if re.search(r"\bendfunction\b", lines[end - 1]):
+                    return start, end
+    return None
+
+
+# Read exclusions as path[:first[-last]] or path@function, a kind and a reason
 def load_exclusions(path):
     rules = []
     for number, line in enumerate(open(path), 1):
         line = line.strip()
         if not line or line.startswith("#"):
             continue
-        where, _, reason = line.partition(" ")
-        if len(reason.split()) < 4:
-            fail(f"{path}:{number}: an exclusion needs its reason")
-        match = re.fullmatch(r"([^:]+)(?::(\d+)(?:-(\d+))?)?", where)
-        if not match:
-            fail(f"{path}:{number}: cannot read '{where}'")
+        fields = line.split(None, 2)
+        if len(fields) < 3 or fields[1] not in KINDS or len(fields[2].split()) < 4:
+            fail(f"{path}:{number}: an exclusion needs a place, a kind ({', '.join(KINDS)}) and its reason")
+        where, kind, _ = fields
+        match = re.fullmatch(r"([^:@]+)(?::(\d+)(?:-(\d+))?|@(\w+))?", where)
+        if not match or not os.path.exists(match.group(1)):
+            fail(f"{path}:{number}: cannot find '{where}'")
         first = int(match.group(2)) if match.group(2) else None
         last = int(match.group(3)) if match.group(3) else first
-        rules.append({"glob": match.group(1), "first": first, "last": last, "text": line, "used": 0})
+        if match.group(4):
+            span = function_lines(match.group(1), match.group(4))
+            if not span:
+                fail(f"{path}:{number}: no function {match.group(4)} in {match.group(1)}")
+            first, last = span
+        rules.append({"file": match.group(1), "first": first, "last": last, "kind": kind, "text": line,
+                      "used": 0, "ran": 0})
     return rules
 
 
-def excluded(rules, file, line):
+# Code that is excluded as never run must indeed never have run
+def excluded(rules, file, line, count):
     for rule in rules:
-        if fnmatch.fnmatch(file, rule["glob"]) and (rule["first"] is None or rule["first"] <= line <= rule["last"]):
+        if file == rule["file"] and (rule["first"] is None or rule["first"] <= line <= rule["last"]):
             rule["used"] += 1
+            rule["ran"] += count > 0
             return True
     return False
 
@@ -144,13 +166,13 @@ def main():
             continue
         if kind == "branch":
             key = (file, int(point["l"]), point.get("n"), point.get("o"))
-            if excluded(rules, file, key[1]):
+            if excluded(rules, file, key[1], point["count"]):
                 excluded_branches.add(key)
             else:
                 branches[key] = branches.get(key, 0) + point["count"]
         for number in lines_of(point.get("S", point["l"])):
             key = (file, number)
-            if excluded(rules, file, number):
+            if excluded(rules, file, number, point["count"]):
                 excluded_lines.add(key)
             else:
                 lines[key] = max(lines.get(key, 0), point["count"])
@@ -181,7 +203,7 @@ def main():
     problems = 0
     excused = 0
     summary = ["unit          lines                branches"]
-    for name in units + ["common", "top", "whole port"]:
+    for name in units + ["common", "include", "top", "whole port"]:
         if name not in table:
             if name in units or name == "whole port":
                 print(f"coverage: FAIL {name}: no line or branch points in the data")
@@ -198,7 +220,7 @@ def main():
                 f"{branch_pct:6.2f} % ({hit_branches}/{all_branches})")
         summary.append(text)
         print(f"MEASURED coverage {text}")
-        if name in ("common", "top"):
+        if name in ("common", "include", "top"):
             continue
         if line_pct < FIGURE or branch_pct < FIGURE:
             issue = "coverage-" + name.replace("whole port", "port")
@@ -209,10 +231,13 @@ def main():
                 print(f"coverage: FAIL {name} under {FIGURE:.0f} % and not in the known issues as {issue}")
                 problems += 1
 
-    # Every exclusion must still match something
+    # Every exclusion must still match something, and only a model may run
     for rule in rules:
         if not rule["used"]:
             print(f"coverage: FAIL exclusion matches no point: {rule['text']}")
+            problems += 1
+        elif rule["ran"] and rule["kind"] != "model":
+            print(f"coverage: FAIL {rule['ran']} points excluded as {rule['kind']} ran: {rule['text']}")
             problems += 1
     print(f"coverage: {len(excluded_lines)} lines and {len(excluded_branches)} branches excluded "
           f"by {len(rules)} exclusions")

@@ -24,5 +24,5 @@ $(FKES_OUT)/obj/Vtb_fkes: $(FKES_SOURCES) rtl/include/bd_defs.vh rtl/include/bd_
 	@echo "test-fkes: building with Verilator"
 	verilator --binary --timing --assert --x-initial unique -Wall $(COVERAGE_FLAGS) -Irtl/include \
 	  --timescale 1ns/1ps --top-module tb_fkes -Mdir $(FKES_OUT)/obj --build-jobs 2 \
-	  -MAKEFLAGS OPT_FAST=-O2 $(FKES_SOURCES)
+	  -MAKEFLAGS OPT_FAST=-O1 $(FKES_SOURCES)
 	@$(call cov_wrap,$@,fkes)

@@ -6,7 +6,7 @@ FSYN_SYMS := 100 20
 FSYN_RTL := $(shell cat rtl/fsyn/fsyn.f)
 FSYN_DV := dv/fsyn/bd_fsyn_checker.sv dv/fsyn/bind_fsyn.sv dv/fsyn/tb_fsyn.sv
 # The testbench runs for a few hundred cycles, so the C++ is built without optimization
-FSYN_VERILATOR = verilator --binary --timing --assert --x-initial unique $(COVERAGE_FLAGS) -Irtl/include -j 0 \
+FSYN_VERILATOR = verilator --binary --timing --assert --x-initial unique $(COVERAGE_FLAGS) -Irtl/include -j 2 \
 	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 .PHONY: test-fsyn

@@ -16,7 +16,7 @@ $(LLR_OUT)/obj/Vtb_llr: $(LLR_DEPS) dv/llr/bd_llr_cover.sv
 	@echo "test-llr: building with Verilator"
 	verilator --binary --timing --assert --x-initial unique -Wno-fatal -Wno-lint -Wno-style $(COVERAGE_FLAGS) \
 	  -Irtl/include -Idv/llr --timescale 1ns/1ps --top-module tb_llr -Mdir $(LLR_OUT)/obj \
-	  --build-jobs 2 -MAKEFLAGS OPT_FAST=-O2 $(LLR_SOURCES) dv/llr/bd_llr_cover.sv > $(LLR_OUT)/build.log 2>&1 || \
+	  --build-jobs 2 -MAKEFLAGS OPT_FAST=-O1 $(LLR_SOURCES) dv/llr/bd_llr_cover.sv > $(LLR_OUT)/build.log 2>&1 || \
 	  { tail -40 $(LLR_OUT)/build.log; echo "FAIL test-llr: build failed"; echo '0 passed, 1 failed'; exit 1; }
 	@$(call cov_wrap,$@,llr)
 

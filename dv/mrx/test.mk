@@ -3,7 +3,7 @@
 BUILD ?= build
 VERILATOR ?= verilator
 MRX_SIM_FLAGS = --binary --timing --assert --x-initial unique --timescale 1ns/1ps $(COVERAGE_FLAGS) \
-	-Irtl/include -O2 -j $(JOBS)
+	-Irtl/include -O2 -j $(JOBS) -MAKEFLAGS OPT_FAST=-O1
 MRX_RTL := $(shell cat rtl/mtx/mtx.f) $(filter-out $(shell cat rtl/mtx/mtx.f),$(shell cat rtl/mrx/mrx.f))
 
 # The reset case has its own target, listed in dv/known_issues.txt

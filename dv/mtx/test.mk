@@ -3,7 +3,7 @@
 BUILD ?= build
 VERILATOR ?= verilator
 MTX_SIM_FLAGS = --binary --timing --assert --x-initial unique --timescale 1ns/1ps $(COVERAGE_FLAGS) \
-	-Irtl/include -O2 -j 2
+	-Irtl/include -O2 -j 2 -MAKEFLAGS OPT_FAST=-O1
 
 .PHONY: test-mtx
 test-mtx:

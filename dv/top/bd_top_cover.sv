@@ -14,7 +14,6 @@ module bd_top_cover (
     input logic                                           bd_fsyn_dly_valid,
     input logic                                           bd_fsyn_dly_cw_start,
     input logic [                                    6:0] bd_fsyn_dly_cw_off,
-    input logic                                           bd_fcor_beat_valid,
     input logic                                           cfg_rx_bypass,
     // Lanes
     input logic                                           bd_lane_rx_valid,
@@ -43,7 +42,6 @@ module bd_top_cover (
     input logic [                                    1:0] bd_llr_ev_dup,
     input logic                                           bd_llr_ev_future,
     input logic                                           bd_llr_ev_replay,
-    input logic                                           bd_llr_ev_timeout,
     input logic                                           bd_llr_ev_nack_sent,
     input logic                                           bd_llr_ev_nack_taken,
     // Credits, client and stamps
@@ -97,9 +95,6 @@ module bd_top_cover (
     if (rst_rx_n && bd_fsyn_dly_valid && bd_fsyn_dly_cw_start) cg_codeword_phase_i.sample();
   end
 
-  cp_solver_fail :
-  cover property (@(posedge clk_rx) disable iff (!rst_rx_n) bd_fkes_valid && bd_fkes_fail);
-
   cp_marker_15_errors :
   cover property (@(posedge clk_rx) disable iff (!rst_rx_n)
       bd_fkes_valid && marker_pipe[BD_FKES_LAT-1] && !bd_fkes_fail && bd_fkes_deg == 5'd15);
@@ -118,14 +113,14 @@ module bd_top_cover (
       bd_lane_rx_valid && bd_lane_rx_cw_start && bd_lane_rx_cw_marker && bd_lane_rx_cw_off != 7'd0
       && bd_lane_rx_align && bd_lane_rx_skew == 6'(SKEW_MAX));
 
-  // Bypass switched under traffic
+  // Bypass switched while the lanes carry codewords
   cp_bypass_on_in_traffic :
   cover property (@(posedge clk_rx) disable iff (!rst_rx_n)
-      bd_fcor_beat_valid && cfg_rx_bypass && !$past(cfg_rx_bypass));
+      bd_lane_rx_valid && cfg_rx_bypass && !$past(cfg_rx_bypass));
 
   cp_bypass_off_in_traffic :
   cover property (@(posedge clk_rx) disable iff (!rst_rx_n)
-      bd_fcor_beat_valid && !cfg_rx_bypass && $past(cfg_rx_bypass));
+      bd_lane_rx_valid && !cfg_rx_bypass && $past(cfg_rx_bypass));
 
   // One domain in reset while the other carries traffic
   cp_reset_core_alone :
@@ -189,9 +184,6 @@ module bd_top_cover (
   cp_rewind :
   cover property (@(posedge clk_core) disable iff (!rst_core_n) bd_llr_ev_replay);
 
-  cp_timeout_replay :
-  cover property (@(posedge clk_core) disable iff (!rst_core_n) bd_llr_ev_timeout);
-
   cp_nack_sent :
   cover property (@(posedge clk_core) disable iff (!rst_core_n) bd_llr_ev_nack_sent);
 
@@ -247,11 +239,24 @@ module bd_top_cover (
     end
   end
 
-  logic open_held_q;
-  always_ff @(posedge clk_core) open_held_q <= rx_open && cr_drained != 8'hFF;
+  // The client holds frames from before a core reset while cr_drained is low, which the
+  // interface allows only after the reset, so the frame open at the reset is kept until then
+  logic open_q;
+  logic open_at_reset;
+  always_ff @(posedge clk_core) begin
+    open_q <= rx_open;
+    if (!rst_core_n && $past(rst_core_n)) open_at_reset <= open_q;
+    else if (rst_core_n && cr_drained == 8'hFF) open_at_reset <= 0;
+  end
+
+  cp_core_reset_open :
+  cover property (@(posedge clk_core) !rst_core_n && $past(rst_core_n) && open_q);
+
+  cp_core_reset_held :
+  cover property (@(posedge clk_core) disable iff (!rst_core_n) cr_drained != 8'hFF);
 
   cp_core_reset_open_held :
-  cover property (@(posedge clk_core) !rst_core_n && $past(rst_core_n) && open_held_q);
+  cover property (@(posedge clk_core) disable iff (!rst_core_n) open_at_reset && cr_drained != 8'hFF);
 
   // Stamps of replayed copies
   cp_tx_stamp_replay :

@@ -71,8 +71,17 @@ priority:
 | `make lint` | Verilator `-Wall` and slang on the port, and Verilator on the 20-symbol layout builds |
 | `make elab` | Yosys reads the whole port and refuses latches, loops, undriven and multiply driven nets |
 | `make test` | unit testbenches (including `test-llr` and `test-cbf`) and the two-port top-level testbench, with random initial state; every `test-top-<name>` target runs one top-level test |
+| `make coverage` | merges the coverage data that the test runs wrote and judges line and branch coverage of the RTL, per unit and for the whole port, and the cover points; it runs last |
 | `make formal-lane`, `make formal-cdc` | SymbiYosys proofs of the lane lock state machine and the crossing pointers |
 | `make mutant-<row>` | each joined row of the mutant table `dv/mutants/mutants.tsv` (`make mutants` runs them all) |
+
+Every test simulator is built with Verilator line, branch and user coverage, so
+each test runs once and each run writes its own data file under
+`build/coverage/`. Run `make test` (or `make ci`) before `make coverage`. The
+exclusions are in `dv/coverage/exclusions.txt`, each with its kind and reason,
+and `make coverage` fails when one of them matches nothing or when code excluded
+as never run has run. It leaves the merged data, the lines and branches that no
+test reached (`gaps.txt`) and annotated sources in `build/coverage/report/`.
 
 On this 8-core machine one `.ci/run` of this release took 30 minutes, of which
 `make ci` took 1,801 s, while two synthesis runs used the spare cores at low
