@@ -119,7 +119,8 @@ class Scheduler:
             print(f"test: {target} passed in {seconds:.0f} s, {cpu:.0f} s of processor time", flush=True)
         elif target in self.known:
             self.excused.append(target)
-            print(f"test: {target} FAILED as a known issue ({self.known[target]}), log {log}", flush=True)
+            print(f"test: {target} FAILED as a known issue ({self.known[target]}) in {seconds:.0f} s, "
+                  f"{cpu:.0f} s of processor time, log {log}", flush=True)
         else:
             self.failed.append(target)
             print(f"test: {target} FAILED (exit {code}) in {seconds:.0f} s, {cpu:.0f} s of processor time, "

@@ -83,9 +83,21 @@ and `make coverage` fails when one of them matches nothing or when code excluded
 as never run has run. It leaves the merged data, the lines and branches that no
 test reached (`gaps.txt`) and annotated sources in `build/coverage/report/`.
 
-On this 8-core machine one `.ci/run` of this release took 30 minutes, of which
-`make ci` took 1,801 s, while two synthesis runs used the spare cores at low
-priority. The two-port testbench build takes about 11 minutes of that.
+`make ci JOBS=2` runs as a two-core machine would: two targets on the critical
+path, two more at low priority, every Verilator build and the top-level test
+runner at two jobs, and a per-target time-out of 7,000 s instead of 3,600 s.
+The scheduler prints the processor time of each target and writes all of them
+to `build/logs/times.txt`. Before coverage, one `.ci/run` took 30 minutes on
+this 8-core machine, of which `make ci` took 1,801 s. With coverage, neither a
+whole `make ci` nor a two-core run has been measured. From the per-target
+processor times of `make test`, `lint`, `elab`, the two proofs and five mutant
+rows on this machine, `make ci` needs about 6,400 s of processor time (top-level
+build 961 s, top-level tests about 900 s, unit tests 1,186 s, lint, elab and
+proofs about 310 s, the mutant rows about 2,700 s estimated from the five and
+the new retry and credit proofs not counted). That is at least 53 minutes on two
+cores and, with the critical path of about 20 minutes, an estimated 60 to 70
+minutes, within the 120-minute limit. On eight idle cores the same figures give
+20 to 30 minutes.
 
 Outside CI, `make model` runs the retry protocol models in rumur, `make synth`
 synthesizes the full port in the OpenROAD flow for ASAP7, and `make pnr` lays out
@@ -96,6 +108,40 @@ reedsolo and scapy, tshark, rumur, zlib, SymbiYosys with yices and bitwuzla, and
 ccache. `.ci/run` installs the packages.
 
 ## Measured results
+
+Coverage of the RTL from `make coverage` after one `make test` of this branch
+(the top-level targets `credit_reset_core`, `credit_reset_rx` and `counters`
+had not finished and are not in it). Verilator counts a line as a statement
+block and a branch as each arm of an `if`, `case` default or `?:`. The 25
+exclusions in `dv/coverage/exclusions.txt` remove 259 lines and 28 branches: the
+behavioural RAM model, 23 functions that only build localparam tables while the
+design elaborates, and one GF function that no module calls.
+
+| Unit | Lines | Branches |
+|---|---|---|
+| fenc | 100.00 % (223) | 98.94 % (94) |
+| fsyn | 100.00 % (102) | 100.00 % (44) |
+| fkes | 100.00 % (71) | 100.00 % (34) |
+| fcor | 100.00 % (470) | 100.00 % (98) |
+| lane | 98.82 % (510) | 93.89 % (180) |
+| pcs | 100.00 % (374) | 98.39 % (124) |
+| cdc | 100.00 % (202) | 97.22 % (72) |
+| mtx | 99.82 % (544) | 99.39 % (164) |
+| mrx | 100.00 % (487) | 100.00 % (126) |
+| csr | 100.00 % (454) | 100.00 % (90) |
+| llr | 99.57 % (460) | 99.34 % (152) |
+| cbf | 100.00 % (390) | 96.74 % (92) |
+| whole port | 99.80 % (4,432) | 98.38 % (1,300) |
+
+Of the 91 cover points and bins of the test plan's bound checkers, 87 were hit.
+The four others are listed in `dv/known_issues.txt`.
+
+Coverage costs little processor time once the builds compile at -O1: the 14 unit
+targets took 1,186 s instrumented against 1,157 s without coverage, with the
+compile cache off (`lane` 166 s against 90 s, `mtx` 99 s against 165 s at -Os).
+The instrumented two-port testbench build took 961 s of processor time (1,370 s
+at three jobs on a loaded machine). The build without coverage was not measured
+again.
 
 Figures are from simulation at 425 MHz, taken from one run of this release.
 Each names the make target that measured it.
