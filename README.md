@@ -90,13 +90,13 @@ The scheduler prints the processor time of each target and writes all of them
 to `build/logs/times.txt`. Before coverage, one `.ci/run` took 30 minutes on
 this 8-core machine, of which `make ci` took 1,801 s. With coverage, neither a
 whole `make ci` nor a two-core run has been measured. From the per-target
-processor times of `make test`, `lint`, `elab`, the two proofs and five mutant
-rows on this machine, `make ci` needs about 6,400 s of processor time (top-level
+processor times of `make test`, `lint`, `elab`, the two proofs and nine mutant
+rows on this machine, `make ci` needs about 6,600 s of processor time (top-level
 build 961 s, top-level tests about 900 s, unit tests 1,186 s, lint, elab and
-proofs about 310 s, the mutant rows about 2,700 s estimated from the five and
-the new retry and credit proofs not counted). That is at least 53 minutes on two
-cores and, with the critical path of about 20 minutes, an estimated 60 to 70
-minutes, within the 120-minute limit. On eight idle cores the same figures give
+proofs about 310 s, the mutant rows about 2,900 s estimated from the nine, of
+which one `fcor` row took 495 s, and the new retry and credit proofs not
+counted). That is at least 55 minutes on two cores and, with the critical path
+of about 20 minutes, an estimated 60 to 75 minutes, within the 120-minute limit. On eight idle cores the same figures give
 20 to 30 minutes.
 
 Outside CI, `make model` runs the retry protocol models in rumur, `make synth`
