@@ -110,8 +110,8 @@ ccache. `.ci/run` installs the packages.
 ## Measured results
 
 Coverage of the RTL from `make coverage` after one `make test` of this branch
-(the top-level targets `credit_reset_core`, `credit_reset_rx` and `counters`
-had not finished and are not in it). Verilator counts a line as a statement
+(the top-level targets `dr03_lost_update`, `credit_reset_core`,
+`credit_reset_rx` and `counters` had not run again and are not in it). Verilator counts a line as a statement
 block and a branch as each arm of an `if`, `case` default or `?:`. The 25
 exclusions in `dv/coverage/exclusions.txt` remove 259 lines and 28 branches: the
 behavioural RAM model, 23 functions that only build localparam tables while the
