@@ -2,45 +2,76 @@
 REPO := $(abspath ..)
 BUILD ?= $(REPO)/build/syn
 FLOW_HOME ?= /opt/orfs/flow
-UNITS ?= csr cdc mtx mrx pcs lane fenc fsyn fcor fkes
+UNITS ?= csr cdc mtx mrx pcs lane fenc fsyn fkes fcor cbf llr
 STAGE ?= finish
 
 # Sources of a file list, with the shared library added once
 sources = $(sort $(addprefix $(REPO)/,$(filter %.v,$(shell cat $(REPO)/rtl/$(1)))) \
   $(wildcard $(REPO)/rtl/common/*.v))
 
-flow = $(MAKE) -C $(BUILD)/$(1) -f $(FLOW_HOME)/Makefile FLOW_HOME=$(FLOW_HOME) \
-  DESIGN_CONFIG=$(REPO)/syn/config.mk REPO=$(REPO) WORK_HOME=$(BUILD)/$(1) UNIT=$(1)
+# A unit too large to route in about an hour is laid out by parts, one module of
+# it at a time (PART=bd_fkes_engine), from the same configuration and constraints.
+PART ?=
+home = $(BUILD)/$(1)$(if $(PART),-$(PART))
+flow = $(MAKE) -C $(call home,$(1)) -f $(FLOW_HOME)/Makefile FLOW_HOME=$(FLOW_HOME) \
+  DESIGN_CONFIG=$(REPO)/syn/config.mk REPO=$(REPO) WORK_HOME=$(call home,$(1)) UNIT=$(1) \
+  $(if $(PART),DESIGN_NAME=$(PART))
 
-.PHONY: synth synth-units pnr time
+.PHONY: synth synth-glue pnr pnr-report time
 
-# Synthesize the port at full width and time it after floorplan
-synth:
-	mkdir -p $(BUILD)/port
-	$(call flow,port) DESIGN_NAME=bd_port VERILOG_LIST="$(call sources,bd_port.f)" floorplan
+# Synthesize every unit at full size in a Yosys process of its own, then time the
+# port from the unit netlists in OpenSTA. A unit past the memory or time limit
+# fails, because the full-size port must fit one 24 GB machine.
+PORT_UNITS = fkes llr mtx lane fcor fsyn fenc csr cdc pcs mrx cbf
+SYNTH_KB ?= 16000000
+SYNTH_SECONDS ?= 3600
 
-# Synthesize the port with every unit kept as a module of its own and time the joined
-# netlist after synthesis. Technology mapping then runs one unit at a time, which keeps
-# the peak memory within a shared machine.
-PORT_UNITS = csr mtx pcs lane fenc fsyn fkes fcor cdc mrx cbf llr
+full_home = $(BUILD)/full/$(1)
+full_netlist = $(call full_home,$(1))/results/asap7/bd_$(1)/base/1_2_yosys.v
+full_flow = ulimit -v $(SYNTH_KB) && timeout $(SYNTH_SECONDS) \
+  $(MAKE) -C $(call full_home,$(1)) -f $(FLOW_HOME)/Makefile FLOW_HOME=$(FLOW_HOME) \
+  DESIGN_CONFIG=$(REPO)/syn/config.mk REPO=$(REPO) WORK_HOME=$(call full_home,$(1)) UNIT=$(1)
 
-# The front end names each unit bd_<unit>$bd_port.u_<unit>. The dollar sign passes a
-# make expansion, a shell echo, a bash command line and the export to Yosys in the
-# flow, so it is escaped once for each.
-KEEP_SEP = \\\$$$$\\\$$$$
+# Parameters the port gives its units
+# The crossing takes its widths and reset value from the port's register map, so
+# they are repeated here. The port timing run fails to link if a width differs.
+top_params_fenc = SYMS 100
+top_params_fsyn = SYMS 100
+top_params_fcor = SYMS 100
+top_params_cdc = STAT_W 49 CNT_N 39 CNT_EV_W 8 CFG_W 78 CFG_RESET 78'h085a0fa09c40000cf850
 
-synth-units:
-	mkdir -p $(BUILD)/port_units
-	$(call flow,port_units) DESIGN_NAME=bd_port VERILOG_LIST="$(call sources,bd_port.f)" \
-	  SYNTH_KEEP_MODULES='$(foreach unit,$(PORT_UNITS),bd_$(unit)$(KEEP_SEP)bd_port.u_$(unit))' synth-report
-	$(call flow,port_units) DESIGN_NAME=bd_port VERILOG_LIST="$(call sources,bd_port.f)" RUN_SCRIPT=$(REPO)/syn/report_units.tcl \
-	  RUN_LOG_NAME_STEM=1_units run
+synth: $(addprefix synth-,$(PORT_UNITS)) synth-glue
+	$(call synth_timing,port,bd_port,$(foreach unit,$(PORT_UNITS) port,$(call full_netlist,$(unit))))
 
-# Lay out each unit to route, or stop early with STAGE=floorplan
+synth-glue:
+	mkdir -p $(call full_home,port)
+	$(call full_flow,port) DESIGN_NAME=bd_port VERILOG_LIST="$(call sources,bd_port.f)" \
+	  SYNTH_BLACKBOXES="$(addprefix bd_,$(PORT_UNITS))" $(call full_netlist,port)
+
+synth-%:
+	mkdir -p $(call full_home,$*)
+	$(call full_flow,$*) VERILOG_LIST="$(call sources,$*/$*.f)" \
+	  VERILOG_TOP_PARAMS="$(top_params_$*)" $(call full_netlist,$*)
+	$(call synth_timing,$*,bd_$*,$(call full_netlist,$*))
+
+# Time netlists in OpenSTA alone, because OpenROAD would also build a layout database
+# of every cell
+synth_timing = $(call full_flow,$(1)) DESIGN_NAME=$(2) VERILOG_LIST= \
+  OPENROAD_EXE=$$(command -v sta) SYNTH_NETLISTS="$(3)" \
+  RUN_SCRIPT=$(REPO)/syn/report_synth.tcl RUN_LOG_NAME_STEM=synth_timing run
+
+# Lay out each unit to route and check its figures, or stop early with STAGE=floorplan
 pnr:
-	@$(foreach unit,$(UNITS),mkdir -p $(BUILD)/$(unit) && \
-	  echo "pnr $(unit) $(STAGE)" && \
-	  $(call flow,$(unit)) VERILOG_LIST="$(call sources,$(unit)/$(unit).f)" $(STAGE) &&) true
+	@$(foreach unit,$(UNITS),mkdir -p $(call home,$(unit)) && \
+	  echo "pnr $(unit) $(PART) $(STAGE)" && \
+	  $(call flow,$(unit)) VERILOG_LIST="$(call sources,$(unit)/$(unit).f)" $(STAGE) && \
+	  $(if $(filter finish,$(STAGE)),$(MAKE) pnr-report UNITS=$(unit) PART=$(PART) &&)) true
+
+# Report cells, slack at both corners, router violations and open nets of a finished unit
+pnr-report:
+	@$(foreach unit,$(UNITS),echo "pnr-report $(unit) $(PART)" && \
+	  $(call flow,$(unit)) VERILOG_LIST="$(call sources,$(unit)/$(unit).f)" \
+	  RUN_SCRIPT=$(REPO)/syn/report_unit.tcl RUN_LOG_NAME_STEM=6_unit run &&) true
 
 # Time each unit after synthesis
 time:

@@ -1,0 +1,143 @@
+# Timing of a unit or the port after synthesis
+
+# Read both corners
+define_corners {*}$::env(CORNERS)
+foreach corner $::env(CORNERS) {
+  foreach lib $::env(${corner}_LIB_FILES) {
+    read_liberty -corner $corner $lib
+  }
+}
+
+# Link the top from one netlist per unit and the port glue
+set top $::env(DESIGN_NAME)
+foreach netlist $::env(SYNTH_NETLISTS) {
+  puts "report_synth: reading $netlist"
+  read_verilog $netlist
+}
+sta::redirect_string_begin
+link_design $top
+set messages [sta::redirect_string_end]
+puts $messages
+if {[regexp -line {^.*(does not match|not found).*$} $messages line]} {
+  error "report_synth: the netlists do not fit together: $line"
+}
+read_sdc $::env(SDC_FILE)
+
+set report $::env(REPORTS_DIR)/synth_timing.rpt
+set out [open $report w]
+proc emit {line} {
+  global out
+  puts $line
+  puts $out $line
+}
+
+# Find the units
+# In the port each unit is an instance u_<unit>, and a unit run is one unit.
+set units {}
+if {$top eq "bd_port"} {
+  foreach inst [get_cells u_*] {
+    if {[regexp {^u_([a-z]+)$} [get_full_name $inst] -> unit]} {
+      lappend units $unit
+    }
+  }
+  set units [lsort $units]
+} else {
+  regexp {^bd_(.+)$} $top -> unit
+  set units [list $unit]
+}
+
+# Take cells and area from each synthesis report
+# The glue count includes one instance per unit, which is taken off.
+set total_cells 0
+set total_area 0.0
+foreach netlist $::env(SYNTH_NETLISTS) {
+  regexp {/bd_([a-z]+)/base/1_2_yosys.v$} $netlist -> name
+  set stat [string map {/results/ /reports/ 1_2_yosys.v synth_stat.txt} $netlist]
+  set file [open $stat]
+  set text [read $file]
+  close $file
+  if {![regexp -line {^\s+(\d+)\s+\S+\s+cells$} $text -> cells] ||
+      ![regexp -line {Chip area for module '\\bd_[a-z]+': ([0-9.]+)$} $text -> area]} {
+    error "report_synth: no cell count or area in $stat"
+  }
+  if {$name eq "port"} {
+    set cells [expr {$cells - [llength $units]}]
+  }
+  set total_cells [expr {$total_cells + $cells}]
+  set total_area [expr {$total_area + $area}]
+  emit [format "cells %-6s %9d area %10.1f um2" $name $cells $area]
+}
+emit [format "cells %-6s %9d area %10.1f um2" total $total_cells $total_area]
+
+# Sort register data and clock pins by unit
+foreach kind {data clock} {
+  foreach pin [all_registers -${kind}_pins] {
+    if {$top ne "bd_port"} {
+      lappend ${kind}_pins($unit) $pin
+    } elseif {[regexp {^u_([a-z]+)/} [get_full_name $pin] -> unit]} {
+      lappend ${kind}_pins($unit) $pin
+    }
+  }
+}
+
+# Worst setup slack by clock and corner
+# Each unit gets its worst path into its registers, and its worst path between its
+# own registers, which no port delay reaches.
+set clocks {}
+foreach clock [all_clocks] {
+  lappend clocks [get_name $clock]
+}
+if {[llength $clocks] == 0} {
+  error "report_synth: no clocks"
+}
+proc worst {corner clock args} {
+  set paths [find_timing_paths -path_delay max -corner $corner -group_path_count 1 \
+    -path_group $clock {*}$args]
+  if {[llength $paths] == 0} {
+    return {}
+  }
+  set path [lindex $paths 0]
+  return [list [expr {[$path slack] * 1e12}] [get_full_name [[$path vertex] pin]]]
+}
+foreach corner {WC BC} {
+  foreach clock $clocks {
+    set result [worst $corner $clock]
+    if {$result eq {}} {
+      error "report_synth: no $clock path at $corner"
+    }
+    emit [format "setup %-2s %-8s %-6s all %8.1f ps to %s" $corner $clock $top {*}$result]
+  }
+  foreach unit $units {
+    if {![info exists data_pins($unit)]} {
+      error "report_synth: unit $unit has no registers"
+    }
+    foreach clock $clocks {
+      set result [worst $corner $clock -to $data_pins($unit)]
+      if {$result ne {}} {
+        emit [format "setup %-2s %-8s %-6s in  %8.1f ps to %s" $corner $clock $unit {*}$result]
+      }
+      set result [worst $corner $clock -from $clock_pins($unit) -to $data_pins($unit)]
+      if {$result ne {}} {
+        emit [format "setup %-2s %-8s %-6s reg %8.1f ps to %s" $corner $clock $unit {*}$result]
+      }
+    }
+  }
+}
+close $out
+
+# Show the worst path leaving each unit at WC
+foreach unit $units {
+  if {$top eq "bd_port"} {
+    set outputs [get_pins -quiet -filter direction==output u_$unit/*]
+  } else {
+    set outputs [all_outputs]
+  }
+  if {[llength $outputs] == 0} {
+    error "report_synth: unit $unit has no outputs"
+  }
+  set out [open $report a]
+  puts $out "\nWorst path leaving $unit, WC"
+  close $out
+  report_checks -path_delay max -corner WC -through $outputs -fields {fanout} >> $report
+}
+puts "report_synth: wrote $report"

@@ -1,0 +1,86 @@
+# Layout figures of one unit
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+read_spef $::env(RESULTS_DIR)/6_final.spef
+set_propagated_clock [all_clocks]
+
+set report $::env(REPORTS_DIR)/6_unit.rpt
+set out [open $report w]
+set failures {}
+proc emit {line} {
+  global out
+  puts $line
+  puts $out $line
+}
+proc slurp {path} {
+  if {![file exists $path]} {
+    error "report_unit: missing $path"
+  }
+  set file [open $path]
+  set text [read $file]
+  close $file
+  return $text
+}
+
+# Read cells and area from the synthesis report
+set stat [slurp $::env(REPORTS_DIR)/synth_stat.txt]
+if {![regexp -line {^\s+(\d+)\s+\S+\s+cells$} $stat -> cells] ||
+    ![regexp -line {Chip area for module '\\[^']+': ([0-9.]+)$} $stat -> area]} {
+  error "report_unit: no cell count or area in synth_stat.txt"
+}
+emit [format "synthesis cells %d area %.1f um2" $cells $area]
+
+# Count the placed cells and their area, without fillers and tap cells
+set block [ord::get_db_block]
+set placed 0
+set placed_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {![$master isFiller] && [$master getType] ni {CORE_SPACER CORE_WELLTAP}} {
+    incr placed
+    set placed_area [expr {$placed_area + [$master getWidth] * [$master getHeight]}]
+  }
+}
+set dbu [$block getDefUnits]
+emit [format "layout cells %d area %.1f um2" $placed [expr {$placed_area / $dbu / $dbu}]]
+
+# Check setup and hold at both corners
+foreach corner {WC BC} {
+  foreach {check delay} {setup max hold min} {
+    set slack [sta::worst_slack -$delay -corner $corner]
+    emit [format "%s %s worst slack %.1f ps" $check $corner $slack]
+    if {$slack < 0} {
+      lappend failures "$check at $corner"
+    }
+  }
+}
+
+# Count the router violations in the final report
+set drc [regexp -all -line {^\s*violation type:} [slurp $::env(REPORTS_DIR)/5_route_drc.rpt]]
+emit "router drc violations $drc"
+if {$drc > 0} {
+  lappend failures "router violations"
+}
+
+# Find signal nets with more than one pin and no wire
+set open 0
+foreach net [$block getNets] {
+  if {[$net getSigType] in {POWER GROUND} || [$net isSpecial]} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] > 1 && [$net getWire] eq "NULL"} {
+    incr open
+  }
+}
+emit "unrouted nets $open"
+if {$open > 0} {
+  lappend failures "unrouted nets"
+}
+
+if {[llength $failures] > 0} {
+  emit "FAIL [join $failures {, }]"
+  close $out
+  exit 1
+}
+emit "PASS"
+close $out
