@@ -40,7 +40,12 @@ top_params_fsyn = SYMS 100
 top_params_fcor = SYMS 100
 top_params_cdc = STAT_W 49 CNT_N 39 CNT_EV_W 8 CFG_W 78 CFG_RESET 78'h085a0fa09c40000cf850
 
-synth: $(addprefix synth-,$(PORT_UNITS)) synth-glue
+# Go on past a failing unit so that one run shows every failure
+synth:
+	@failed=; for unit in $(PORT_UNITS) glue; do \
+	  echo "synth $$unit"; $(MAKE) synth-$$unit || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "synth failed:$$failed"; exit 1; fi
 	$(call synth_timing,port,bd_port,$(foreach unit,$(PORT_UNITS) port,$(call full_netlist,$(unit))))
 
 synth-glue:
