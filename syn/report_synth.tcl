@@ -10,8 +10,19 @@ foreach corner $::env(CORNERS) {
 
 # Link the top from one netlist per unit and the port glue
 set top $::env(DESIGN_NAME)
+# Drop the parameter values that the glue passes to its black boxes, because the
+# OpenSTA reader does not take them. Each unit netlist is built with them already.
 foreach netlist $::env(SYNTH_NETLISTS) {
   puts "report_synth: reading $netlist"
+  set file [open $netlist]
+  set text [read $file]
+  close $file
+  if {[regsub -all {#\((\s*\.\w+\([^()]*\),?)*\s*\)} $text {} text] > 0} {
+    set netlist [file join $::env(OBJECTS_DIR) [file tail $netlist]]
+    set file [open $netlist w]
+    puts -nonewline $file $text
+    close $file
+  }
   read_verilog $netlist
 }
 sta::redirect_string_begin
