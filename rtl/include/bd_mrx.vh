@@ -26,6 +26,15 @@ localparam integer BD_MRX_EV_MSG_W = 3;
 localparam integer BD_MRX_EV_BYTES_W = 15;
 localparam integer BD_MRX_EV_BINS_W = 14;
 
+// Word classes and half counts of one beat
+localparam integer BD_MRX_TYPE_W = 4;
+localparam integer BD_MRX_TERM_BYTES_W = 3;
+localparam integer BD_MRX_WORD_BYTES = 8;
+localparam integer BD_MRX_BYTES_W = 4;
+localparam integer BD_MRX_BEAT_HALVES_W = 5;
+localparam integer BD_MRX_SLOT_W = 5;
+localparam integer BD_MRX_VERDICT_FILL_W = 3;
+
 // Segments one beat can complete, and the segment buffer
 localparam integer BD_MRX_BEAT_SEGS = 9;
 localparam integer BD_MRX_FIFO_DEPTH = 64;

@@ -78,363 +78,499 @@ module bd_mrx_delin (
 
   localparam integer SW = BD_MRX_SE_W;
   localparam integer WORDS = BD_WORDS_PER_BEAT;
-  localparam integer SLOT_W = 5;
+  localparam integer BLOCKS = BD_BLOCKS_PER_BEAT;
+  localparam integer BLOCK_WORDS = WORDS / BLOCKS;
+  localparam integer HALF_W = BD_WORD_W;
+  localparam integer SEGS = BD_MRX_BEAT_SEGS;
+  localparam integer TYPE_W = BD_MRX_TYPE_W;
+  localparam integer BYTES_W = BD_MRX_BYTES_W;
+  localparam integer CNT_W = BD_MRX_BEAT_HALVES_W;
+  localparam integer SLOT_W = BD_MRX_SLOT_W;
+  localparam integer ST_W = BD_MRX_STATUS_W;
+  localparam integer AGE_W = BD_MRX_AGE_W;
+  localparam integer FILL_W = BD_MRX_VERDICT_FILL_W;
   localparam integer HC_W = BD_MRX_HALF_CNT_W;
-  localparam [HC_W-1:0] MAX_HALVES = BD_MRX_MAX_HALVES[HC_W-1:0];
+  localparam integer SEG_IDX_W = BD_MRX_COUNT_W;
+  localparam integer EMPTY_W = BD_MRX_EMPTY_W;
+  localparam integer TERM_W = BD_MRX_TERM_BYTES_W;
 
-  // Classify every word of the beat on its own
-  reg  [   WORDS-1:0] k_data;
-  reg  [   WORDS-1:0] k_start;
-  reg  [   WORDS-1:0] k_term;
-  reg  [   WORDS-1:0] k_end;
-  reg  [   WORDS-1:0] k_msg;
-  reg  [ 3*WORDS-1:0] k_status;
-  reg  [ 4*WORDS-1:0] k_bytes;
-  reg  [64*WORDS-1:0] k_half;
-  reg  [   3:0] cl_type;
+  // Carried half counts are exact below sixteen, which covers the minimum length
+  localparam integer LOW_W = CNT_W - 1;
+
+  // Frame fields as they sit in a segment entry, class lowest
+  localparam integer FIELD_W = BD_CLASS_W + BD_SEQ_W + BD_REPLAY_W;
+  localparam integer FA_W = FIELD_W + AGE_W;
+
+  localparam [HC_W-1:0] MAX_HALVES = BD_MRX_MAX_HALVES[HC_W-1:0];
+  localparam [BYTES_W-1:0] WORD_BYTES = BD_MRX_WORD_BYTES[BYTES_W-1:0];
+  localparam [CNT_W:0] MIN_HALVES = BD_MRX_MIN_HALVES[CNT_W:0];
+
   integer w;
   integer b;
+  integer s;
+  integer step;
+
+  // Classify every word of the beat on its own, with block poison applied
+  reg [        WORDS-1:0] k_start;
+  reg [        WORDS-1:0] k_end;
+  reg [        WORDS-1:0] k_half;
+  reg [        WORDS-1:0] k_msg;
+  reg [   ST_W*WORDS-1:0] k_status;
+  reg [BYTES_W*WORDS-1:0] k_bytes;
+  reg [ HALF_W*WORDS-1:0] k_data;
+  reg [ FA_W*WORDS-1:0] k_fields;
+  reg [       TYPE_W-1:0] word_type;
+  reg                     blocked;
 
   always @(*) begin
-    k_data   = {WORDS{1'b0}};
-    k_start  = {WORDS{1'b0}};
-    k_term   = {WORDS{1'b0}};
-    k_end    = {WORDS{1'b0}};
-    k_msg    = {WORDS{1'b0}};
-    k_status = {(3 * WORDS) {1'b0}};
-    k_bytes  = {(4 * WORDS) {1'b0}};
-    k_half   = bd_cdc_words;
-    cl_type  = 4'd0;
+    k_start   = {WORDS{1'b0}};
+    k_end     = {WORDS{1'b0}};
+    k_half    = {WORDS{1'b0}};
+    k_msg     = {WORDS{1'b0}};
+    k_status  = {(ST_W * WORDS) {1'b0}};
+    k_bytes   = {(BYTES_W * WORDS) {1'b0}};
+    k_data    = bd_cdc_words;
+    k_fields  = {(FA_W * WORDS) {1'b0}};
+    word_type = {TYPE_W{1'b0}};
+    blocked   = 1'b0;
     for (w = 0; w < WORDS; w = w + 1) begin
-      cl_type = bd_cdc_words[64*w+:4];
-      k_bytes[4*w+:4] = 4'd8;
-      k_status[3*w+:3] = BD_ST_ERROR;
+      word_type = bd_cdc_words[HALF_W*w+:TYPE_W];
+      blocked = bd_cdc_poison[w/BLOCK_WORDS];
+      k_bytes[BYTES_W*w+:BYTES_W] = WORD_BYTES;
+      k_status[ST_W*w+:ST_W] = blocked ? BD_ST_POISON : BD_ST_ERROR;
+      k_fields[FA_W*w+:FA_W] = {
+        bd_cdc_age[AGE_W*(w/BLOCK_WORDS)+:AGE_W],
+        bd_cdc_words[HALF_W*w+BD_ST_REPLAY_LSB+:BD_REPLAY_W],
+        bd_cdc_words[HALF_W*w+BD_ST_SEQ_LSB+:BD_SEQ_W],
+        bd_cdc_words[HALF_W*w+BD_ST_CLASS_LSB+:BD_CLASS_W]
+      };
       if (!bd_cdc_ctrl[w]) begin
-        k_data[w] = 1'b1;
-      end else if (cl_type == BD_T_START) begin
+        k_half[w] = 1'b1;
+      end else if (word_type == BD_T_START) begin
         // A start inside a frame cuts it short, so the open frame ends as truncated
         k_start[w] = 1'b1;
+        k_end[w]   = 1'b1;
+        if (!blocked) k_status[ST_W*w+:ST_W] = BD_ST_LENGTH;
+      end else if (word_type >= BD_T_TERM0) begin
         k_end[w] = 1'b1;
-        k_status[3*w+:3] = BD_ST_LENGTH;
-      end else if (cl_type >= BD_T_TERM0) begin
-        k_term[w] = 1'b1;
-        k_end[w] = 1'b1;
-        k_status[3*w+:3] = BD_ST_OK;
-        k_bytes[4*w+:4] = {1'b0, cl_type[2:0]};
-        k_half[64*w+:64] = {8'd0, bd_cdc_words[64*w+8+:56]};
-        for (b = 1; b < 8; b = b + 1) begin
-          if (b >= cl_type[2:0]) k_half[64*w+8*b+:8] = 8'd0;
+        k_half[w] = (word_type[TERM_W-1:0] != {TERM_W{1'b0}});
+        if (!blocked) k_status[ST_W*w+:ST_W] = BD_ST_OK;
+        k_bytes[BYTES_W*w+:BYTES_W] = {1'b0, word_type[TERM_W-1:0]};
+        k_data[HALF_W*w+:HALF_W] = {8'd0, bd_cdc_words[HALF_W*w+8+:HALF_W-8]};
+        for (b = 1; b < BD_MRX_WORD_BYTES; b = b + 1) begin
+          if (b >= word_type[TERM_W-1:0]) k_data[HALF_W*w+8*b+:8] = 8'd0;
         end
-      end else if (cl_type == BD_T_ABORT) begin
+      end else if (word_type == BD_T_ABORT) begin
         k_end[w] = 1'b1;
-        k_status[3*w+:3] = BD_ST_RETRY;
-      end else if (cl_type == BD_T_MSG) begin
+        if (!blocked) k_status[ST_W*w+:ST_W] = BD_ST_RETRY;
+      end else if (word_type == BD_T_MSG) begin
         k_msg[w] = 1'b1;
-      end else if ((cl_type != BD_T_IDLE) && (cl_type != BD_T_SLOT)) begin
+      end else if ((word_type != BD_T_IDLE) && (word_type != BD_T_SLOT)) begin
         k_end[w] = 1'b1;
       end
+
+      // Poison ends a frame and hides every other meaning of the word
+      k_start[w] = bd_cdc_valid & ~blocked & k_start[w];
+      k_end[w]   = bd_cdc_valid & (blocked | k_end[w]);
+      k_half[w]  = bd_cdc_valid & ~blocked & k_half[w];
+      k_msg[w]   = bd_cdc_valid & ~blocked & k_msg[w];
+    end
+  end
+
+  // Mark the first message of each block and count the others as dropped
+  reg [          WORDS-1:0] k_msg_first;
+  reg [BD_MRX_EV_MSG_W-1:0] k_msg_drop;
+  always @(*) begin
+    k_msg_first = {WORDS{1'b0}};
+    k_msg_drop  = {BD_MRX_EV_MSG_W{1'b0}};
+    for (w = 0; w < WORDS; w = w + 1) begin
+      k_msg_first[w] = k_msg[w];
+      for (b = (w / BLOCK_WORDS) * BLOCK_WORDS; b < w; b = b + 1) begin
+        if (k_msg[b]) k_msg_first[w] = 1'b0;
+      end
+      k_msg_drop = k_msg_drop + {{(BD_MRX_EV_MSG_W - 1) {1'b0}}, k_msg[w] & ~k_msg_first[w]};
     end
   end
 
   // Register the classes with the beat
-  reg                  valid_s1;
-  reg                  first_s1;
-  reg                  byp_s1;
-  reg  [          3:0] poison_s1;
-  reg  [         11:0] age_s1;
-  reg  [         79:0] time_s1;
-  reg  [   WORDS-1:0] data_s1;
-  reg  [   WORDS-1:0] start_s1;
-  reg  [   WORDS-1:0] term_s1;
-  reg  [   WORDS-1:0] end_s1;
-  reg  [   WORDS-1:0] msg_s1;
-  reg  [ 3*WORDS-1:0] status_s1;
-  reg  [ 4*WORDS-1:0] bytes_s1;
-  reg  [64*WORDS-1:0] half_s1;
+  reg                      valid_s1;
+  reg                      first_s1;
+  reg                      byp_s1;
+  reg [         WORDS-1:0] start_s1;
+  reg [         WORDS-1:0] end_s1;
+  reg [         WORDS-1:0] half_s1;
+  reg [         WORDS-1:0] msg_first_s1;
+  reg [BD_MRX_EV_MSG_W-1:0] msg_drop_s1;
+  reg [    ST_W*WORDS-1:0] status_s1;
+  reg [ BYTES_W*WORDS-1:0] bytes_s1;
+  reg [  HALF_W*WORDS-1:0] data_s1;
+  reg [    FA_W*WORDS-1:0] fields_s1;
+  reg [     BD_TIME_W-1:0] time_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s1  <= 1'b0;
-      first_s1  <= 1'b0;
-      byp_s1    <= 1'b0;
-      poison_s1 <= 4'd0;
-      data_s1   <= {WORDS{1'b0}};
-      start_s1  <= {WORDS{1'b0}};
-      term_s1   <= {WORDS{1'b0}};
-      end_s1    <= {WORDS{1'b0}};
-      msg_s1    <= {WORDS{1'b0}};
+      valid_s1     <= 1'b0;
+      first_s1     <= 1'b0;
+      byp_s1       <= 1'b0;
+      start_s1     <= {WORDS{1'b0}};
+      end_s1       <= {WORDS{1'b0}};
+      half_s1      <= {WORDS{1'b0}};
+      msg_first_s1 <= {WORDS{1'b0}};
+      msg_drop_s1  <= {BD_MRX_EV_MSG_W{1'b0}};
     end else begin
-      valid_s1  <= bd_cdc_valid;
-      first_s1  <= bd_cdc_first;
-      byp_s1    <= bd_cdc_byp;
-      poison_s1 <= bd_cdc_poison;
-      data_s1   <= k_data;
-      start_s1  <= k_start;
-      term_s1   <= k_term;
-      end_s1    <= k_end;
-      msg_s1    <= k_msg;
+      valid_s1     <= bd_cdc_valid;
+      first_s1     <= bd_cdc_first;
+      byp_s1       <= bd_cdc_byp;
+      start_s1     <= k_start;
+      end_s1       <= k_end;
+      half_s1      <= k_half;
+      msg_first_s1 <= k_msg_first;
+      msg_drop_s1  <= k_msg_drop;
     end
   end
 
   // Beat payload needs no reset
   always @(posedge clk) begin
-    age_s1    <= bd_cdc_age;
     time_s1   <= time_now;
     status_s1 <= k_status;
     bytes_s1  <= k_bytes;
-    half_s1   <= k_half;
+    data_s1   <= k_data;
+    fields_s1 <= k_fields;
   end
 
-  // Verdicts wait here for the first beat of their codeword
+  // Register each verdict as it arrives. It then waits here for the first beat of its codeword,
+  // which the bypass hold keeps at least two cycles behind it.
+  reg                           verdict_in_valid;
+  reg                           verdict_in_bad;
   reg  [BD_MRX_VERDICT_DEPTH-1:0] verdict_q;
-  reg  [                     2:0] verdict_fill;
+  reg  [              FILL_W-1:0] verdict_count;
   reg                             cw_bad;
   wire                            need = valid_s1 & byp_s1 & first_s1;
-  wire                            q_empty = (verdict_fill == 3'd0);
-  wire                            head_bad = q_empty ? bd_cdc_verdict_bad : verdict_q[0];
+  wire                            q_empty = (verdict_count == {FILL_W{1'b0}});
+  wire                            head_bad = q_empty ? verdict_in_bad : verdict_q[0];
   wire                            bad_now = need ? head_bad : cw_bad;
   wire                            q_pop = need & ~q_empty;
-  wire                            q_push = bd_cdc_verdict_valid & ~(need & q_empty);
-  wire [                     3:0] poisoned = poison_s1 | {4{byp_s1 & bad_now}};
+  wire                            q_push = verdict_in_valid & ~(need & q_empty);
 
   reg  [BD_MRX_VERDICT_DEPTH-1:0] verdict_shift;
-  reg  [                     2:0] verdict_fill_n;
+  reg  [              FILL_W-1:0] verdict_count_n;
   always @(*) begin
-    verdict_shift  = q_pop ? {1'b0, verdict_q[BD_MRX_VERDICT_DEPTH-1:1]} : verdict_q;
-    verdict_fill_n = verdict_fill - {2'd0, q_pop};
+    verdict_shift   = q_pop ? {1'b0, verdict_q[BD_MRX_VERDICT_DEPTH-1:1]} : verdict_q;
+    verdict_count_n = verdict_count - {{(FILL_W - 1) {1'b0}}, q_pop};
     if (q_push) begin
-      verdict_shift[verdict_fill_n[1:0]] = bd_cdc_verdict_bad;
-      verdict_fill_n = verdict_fill_n + 3'd1;
+      verdict_shift[verdict_count_n[FILL_W-2:0]] = verdict_in_bad;
+      verdict_count_n = verdict_count_n + {{(FILL_W - 1) {1'b0}}, 1'b1};
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      verdict_q    <= {BD_MRX_VERDICT_DEPTH{1'b0}};
-      verdict_fill <= 3'd0;
-      cw_bad       <= 1'b0;
+      verdict_in_valid <= 1'b0;
+      verdict_in_bad   <= 1'b0;
+      verdict_q        <= {BD_MRX_VERDICT_DEPTH{1'b0}};
+      verdict_count    <= {FILL_W{1'b0}};
+      cw_bad           <= 1'b0;
     end else begin
-      verdict_q    <= verdict_shift;
-      verdict_fill <= verdict_fill_n;
+      verdict_in_valid <= bd_cdc_verdict_valid;
+      verdict_in_bad   <= bd_cdc_verdict_bad;
+      verdict_q        <= verdict_shift;
+      verdict_count    <= verdict_count_n;
       if (need) cw_bad <= head_bad;
     end
   end
 
+  // A bad bypass codeword poisons every block of the beat
+  wire             kill = byp_s1 & bad_now;
+  wire [WORDS-1:0] ev_start = start_s1 & ~{WORDS{kill}};
+  wire [WORDS-1:0] ev_end = end_s1 | {WORDS{valid_s1 & kill}};
+  wire [WORDS-1:0] ev_half = half_s1 & ~{WORDS{kill}};
+
   // Frame state carried between beats
   reg               f_in;
   reg  [  HC_W-1:0] f_halves;
-  reg  [       2:0] f_class;
-  reg  [      11:0] f_seq;
-  reg  [       1:0] f_replay;
-  reg  [      79:0] f_time;
-  reg  [       2:0] f_age;
+  reg  [FIELD_W-1:0] f_fields;
+  reg  [BD_TIME_W-1:0] f_time;
+  reg  [ AGE_W-1:0] f_age;
   reg               f_byp;
   reg               pend;
   reg  [    SW-1:0] pend_seg;
   reg               tail_open;
 
-  // Apply poison, which ends a frame and hides every other meaning of the word
-  reg  [   WORDS-1:0] ev_start;
-  reg  [   WORDS-1:0] ev_end;
-  reg  [   WORDS-1:0] ev_half;
-  reg  [ 3*WORDS-1:0] ev_status;
+  // Run the prefixes over the words, inclusive of each word: an end seen and whether the last
+  // one was a start, a start seen, halves since the last start, and the last start's fields
+  reg  [       WORDS-1:0] p_end;
+  reg  [       WORDS-1:0] p_end_start;
+  reg  [       WORDS-1:0] p_start;
+  reg  [ CNT_W*WORDS-1:0] p_halves;
+  reg  [  FA_W*WORDS-1:0] p_fields;
   always @(*) begin
-    for (w = 0; w < WORDS; w = w + 1) begin
-      ev_start[w] = valid_s1 & ~poisoned[w/4] & start_s1[w];
-      ev_end[w] = valid_s1 & (poisoned[w/4] | end_s1[w]);
-      ev_half[w] = valid_s1 & ~poisoned[w/4] & (data_s1[w] | (term_s1[w] & (bytes_s1[4*w+:4] != 4'd0)));
-      ev_status[3*w+:3] = poisoned[w/4] ? BD_ST_POISON : status_s1[3*w+:3];
+    p_end       = ev_end;
+    p_end_start = ev_start;
+    p_start     = ev_start;
+    p_fields    = fields_s1;
+    for (w = 0; w < WORDS; w = w + 1) p_halves[CNT_W*w+:CNT_W] = {{(CNT_W - 1) {1'b0}}, ev_half[w]};
+    for (step = 1; step < WORDS; step = step * 2) begin
+      for (w = WORDS - 1; w >= step; w = w - 1) begin
+        if (!p_end[w]) p_end_start[w] = p_end_start[w-step];
+        p_end[w] = p_end[w] | p_end[w-step];
+        if (!p_start[w]) begin
+          p_halves[CNT_W*w+:CNT_W] = p_halves[CNT_W*w+:CNT_W] + p_halves[CNT_W*(w-step)+:CNT_W];
+          p_fields[FA_W*w+:FA_W] = p_fields[FA_W*(w-step)+:FA_W];
+        end
+        p_start[w] = p_start[w] | p_start[w-step];
+      end
     end
   end
 
-  // Run the narrow frame state over the words: in frame, halves since the frame start in this
-  // beat, whether a start was seen, and the next half slot. Wide fields are picked afterwards.
-  reg  [     WORDS:0] in_b;
-  reg  [     WORDS:0] car_b;
-  reg  [ 5*(WORDS+1)-1:0] fc_b;
-  reg  [SLOT_W*(WORDS+1)-1:0] slot_b;
-  reg  [   WORDS-1:0] half;
-  reg  [   WORDS-1:0] ends;
-  reg  [   WORDS-1:0] over;
-  reg  [   WORDS-1:0] here_w;
-  reg  [ HC_W*WORDS-1:0] hn_w;
-  reg  [  SLOT_W-1:0] after;
-  reg               over_seen;
+  // Room left before the maximum length, from the carried count alone
+  wire [HC_W:0] room = {1'b0, MAX_HALVES} - {1'b0, f_halves};
+  wire          room_none = room[HC_W];
+  wire          room_near = (room[HC_W-1:CNT_W] == {(HC_W - CNT_W) {1'b0}});
+  wire          f_big = (f_halves[HC_W-1:LOW_W] != {(HC_W - LOW_W) {1'b0}});
+
+  // Look one word back: the state in front of every word
+  wire [      WORDS-1:0] car = ~{p_start[WORDS-2:0], 1'b0};
+  wire [      WORDS-1:0] ended = {p_end[WORDS-2:0], 1'b0};
+  wire [      WORDS-1:0] ended_start = {p_end_start[WORDS-2:0], 1'b0};
+  wire [CNT_W*WORDS-1:0] prior = {p_halves[CNT_W*(WORDS-1)-1:0], {CNT_W{1'b0}}};
+  wire [ FA_W*WORDS-1:0] fields_before = {p_fields[FA_W*(WORDS-1)-1:0], {FA_W{1'b0}}};
+
+  // Find the word where a frame past the maximum gets its first byte over the limit
+  reg  [      WORDS-1:0] over_any;
+  reg  [      WORDS-1:0] over_before;
   always @(*) begin
-    in_b      = {(WORDS + 1) {1'b0}};
-    car_b     = {(WORDS + 1) {1'b0}};
-    fc_b      = {(5 * (WORDS + 1)) {1'b0}};
-    slot_b    = {(SLOT_W * (WORDS + 1)) {1'b0}};
-    half      = {WORDS{1'b0}};
-    ends      = {WORDS{1'b0}};
-    over      = {WORDS{1'b0}};
-    here_w    = {WORDS{1'b0}};
-    hn_w      = {(HC_W * WORDS) {1'b0}};
-    after     = {SLOT_W{1'b0}};
-    over_seen = 1'b0;
-    in_b[0]   = f_in;
-    car_b[0]  = 1'b1;
-    slot_b[0+:SLOT_W] = {{(SLOT_W - 1) {1'b0}}, pend};
     for (w = 0; w < WORDS; w = w + 1) begin
-      // Halves of this frame before the word
-      hn_w[HC_W*w+:HC_W] = car_b[w] ? f_halves + {{(HC_W - 5) {1'b0}}, fc_b[5*w+:5]} :
-          {{(HC_W - 5) {1'b0}}, fc_b[5*w+:5]};
-      half[w] = in_b[w] & ev_half[w];
-      // A frame past the maximum keeps its first byte over the limit and ends there
-      over[w] = half[w] & ~over_seen & (hn_w[HC_W*w+:HC_W] >= MAX_HALVES);
-      over_seen = over_seen | over[w];
-      ends[w] = in_b[w] & (ev_end[w] | over[w]);
-      here_w[w] = car_b[w] ? (pend | (fc_b[5*w+:5] != 5'd0) | half[w]) : 1'b1;
-      after = slot_b[SLOT_W*w+:SLOT_W] + {{(SLOT_W - 1) {1'b0}}, half[w]};
-      in_b[w+1] = ev_start[w] | (in_b[w] & ~ends[w]);
-      car_b[w+1] = car_b[w] & ~ev_start[w];
-      fc_b[5*(w+1)+:5] = ev_start[w] ? 5'd0 : fc_b[5*w+:5] + {4'd0, half[w]};
-      slot_b[SLOT_W*(w+1)+:SLOT_W] = ends[w] ? after + {{(SLOT_W - 1) {1'b0}}, after[0]} : after;
+      over_any[w] = f_in & ~ended[w] & ev_half[w] &
+          (room_none | (room_near & (prior[CNT_W*w+:CNT_W] >= room[CNT_W-1:0])));
     end
+    for (w = 0; w < WORDS; w = w + 1) over_before[w] = |(over_any & ~({WORDS{1'b1}} << w));
+  end
+
+  // Settle every word's frame state, length and status
+  reg [       WORDS-1:0] in_b;
+  reg [       WORDS-1:0] over;
+  reg [       WORDS-1:0] half;
+  reg [       WORDS-1:0] ends;
+  reg [       WORDS-1:0] sop;
+  reg [       WORDS-1:0] pad;
+  reg [       WORDS-1:0] here;
+  reg [       WORDS-1:0] empty_end;
+  reg [ CNT_W*WORDS-1:0] step_n;
+  reg [ ST_W*WORDS-1:0] status_end;
+  reg [BYTES_W*WORDS-1:0] hbytes;
+  reg [         LOW_W-1:0] carried_low;
+  reg [            CNT_W:0] total;
+  reg                      big;
+  always @(*) begin
+    total = {(CNT_W + 1) {1'b0}};
+    big = 1'b0;
+    carried_low = {LOW_W{1'b0}};
+    for (w = 0; w < WORDS; w = w + 1) begin
+      in_b[w] = ended[w] ? ended_start[w] : (f_in & ~over_before[w]);
+      over[w] = over_any[w] & ~over_before[w];
+      half[w] = in_b[w] & ev_half[w];
+      ends[w] = in_b[w] & (ev_end[w] | over[w]);
+      hbytes[BYTES_W*w+:BYTES_W] = over[w] ? {{(BYTES_W - 1) {1'b0}}, 1'b1} :
+          bytes_s1[BYTES_W*w+:BYTES_W];
+
+      // Halves of the frame up to and including this word, exact below sixteen
+      carried_low = car[w] ? f_halves[LOW_W-1:0] : {LOW_W{1'b0}};
+      big = car[w] & f_big;
+      total = {2'd0, carried_low} + {1'b0, prior[CNT_W*w+:CNT_W]} + {{CNT_W{1'b0}}, half[w]};
+      sop[w] = half[w] & ~big & (total == {{CNT_W{1'b0}}, 1'b1});
+
+      // A half slot is padded at every frame end that leaves a segment half full
+      pad[w] = ends[w] & ((car[w] & pend) ^ prior[CNT_W*w] ^ half[w]);
+      step_n[CNT_W*w+:CNT_W] = {{(CNT_W - 1) {1'b0}}, half[w]} + {{(CNT_W - 1) {1'b0}}, pad[w]};
+      here[w] = ~car[w] | pend | (prior[CNT_W*w+:CNT_W] != {CNT_W{1'b0}}) | half[w];
+
+      // Only the last half of a frame can be short of eight bytes
+      empty_end[w] = ends[w] & ~big & (total == {(CNT_W + 1) {1'b0}});
+      status_end[ST_W*w+:ST_W] = over[w] ? BD_ST_LENGTH : (kill ? BD_ST_POISON :
+          status_s1[ST_W*w+:ST_W]);
+      if ((status_end[ST_W*w+:ST_W] == BD_ST_OK) && !big && ((total < MIN_HALVES) ||
+          ((total == MIN_HALVES) && half[w] && (hbytes[BYTES_W*w+:BYTES_W] != WORD_BYTES))))
+        status_end[ST_W*w+:ST_W] = BD_ST_LENGTH;
+    end
+  end
+
+  // Number the frame starts and give the first two their stamps
+  reg [2*WORDS-1:0] p_sop;
+  always @(*) begin
+    for (w = 0; w < WORDS; w = w + 1) p_sop[2*w+:2] = {1'b0, sop[w]};
+    for (step = 1; step < WORDS; step = step * 2) begin
+      for (w = WORDS - 1; w >= step; w = w - 1) begin
+        if (p_sop[2*w+1] | p_sop[2*(w-step)+1] | (p_sop[2*w] & p_sop[2*(w-step)]))
+          p_sop[2*w+:2] = 2'd2;
+        else p_sop[2*w+:2] = p_sop[2*w+:2] | p_sop[2*(w-step)+:2];
+      end
+    end
+  end
+
+  wire [2*WORDS-1:0] sop_rank = {p_sop[2*(WORDS-1)-1:0], 2'b00};
+
+  // Sum the half slots in front of every word
+  reg [SLOT_W*WORDS-1:0] p_slot;
+  reg [SLOT_W*WORDS-1:0] slot;
+  wire [SLOT_W*WORDS-1:0] slot_before = {p_slot[SLOT_W*(WORDS-1)-1:0], {SLOT_W{1'b0}}};
+  reg [SLOT_W*WORDS-1:0] after;
+  reg [SEG_IDX_W*WORDS-1:0] last;
+  always @(*) begin
+    for (w = 0; w < WORDS; w = w + 1) p_slot[SLOT_W*w+:SLOT_W] = step_n[CNT_W*w+:CNT_W];
+    for (step = 1; step < WORDS; step = step * 2) begin
+      for (w = WORDS - 1; w >= step; w = w - 1)
+      p_slot[SLOT_W*w+:SLOT_W] = p_slot[SLOT_W*w+:SLOT_W] + p_slot[SLOT_W*(w-step)+:SLOT_W];
+    end
+    for (w = 0; w < WORDS; w = w + 1) begin
+      slot[SLOT_W*w+:SLOT_W] = {{(SLOT_W - 1) {1'b0}}, pend} + slot_before[SLOT_W*w+:SLOT_W];
+      after[SLOT_W*w+:SLOT_W] = slot[SLOT_W*w+:SLOT_W] + {{(SLOT_W - 1) {1'b0}}, half[w]};
+      last[SEG_IDX_W*w+:SEG_IDX_W] = after[SLOT_W*w+1+:SEG_IDX_W] -
+          {{(SEG_IDX_W - 1) {1'b0}}, ~after[SLOT_W*w]};
+    end
+  end
+
+  wire [SLOT_W-1:0] slot_end = {{(SLOT_W - 1) {1'b0}}, pend} + p_slot[SLOT_W*(WORDS-1)+:SLOT_W];
+
+  // Fields, time and age of the frame each word belongs to
+  reg [FA_W*WORDS-1:0] frame_fa;
+  always @(*) begin
+    for (w = 0; w < WORDS; w = w + 1)
+    frame_fa[FA_W*w+:FA_W] = car[w] ? {f_age, f_fields} : fields_before[FA_W*w+:FA_W];
   end
 
   // Place the halves and mark starts and ends
-  reg  [SW*BD_MRX_BEAT_SEGS-1:0] seg_c;
-  reg  [                    3:0] count_c;
-  reg                            patch_c;
-  reg  [                    2:0] patch_status_c;
-  reg  [                    1:0] sof_c;
-  reg  [                  159:0] sof_time_c;
-  reg  [                    5:0] sof_age_c;
-  reg  [                    1:0] sof_byp_c;
-  reg  [                    2:0] empty_c;
-  reg  [                    1:0] nsof;
-  reg  [                    2:0] fr_class;
-  reg  [                   11:0] fr_seq;
-  reg  [                    1:0] fr_replay;
-  reg  [                   79:0] fr_time;
-  reg  [                    2:0] fr_age;
-  reg                            fr_byp;
-  reg  [                    3:0] seg;
-  reg                            par;
-  reg  [                    3:0] last;
-  reg  [                    3:0] hbytes;
-  reg  [                   63:0] hdata;
-  reg  [                    2:0] status;
-  reg  [               HC_W-1:0] hn_total;
-  reg  [             SLOT_W-1:0] after_end;
+  reg [SW*SEGS-1:0] seg_c;
+  reg [      WORDS-1:0] at_low;
+  reg [      WORDS-1:0] at_high;
+  reg [      WORDS-1:0] at_end;
+  reg [ HALF_W-1:0] low_data;
+  reg [ HALF_W-1:0] high_data;
+  reg [TERM_W-1:0] low_left;
+  reg [TERM_W-1:0] high_left;
+  reg [FIELD_W-1:0] seg_fields;
+  reg [   ST_W-1:0] seg_status;
+  reg [ HALF_W-1:0] word_data;
+  reg [TERM_W-1:0] word_left;
+  reg [    SW-1:0] entry;
   always @(*) begin
-    seg_c          = {(SW * BD_MRX_BEAT_SEGS) {1'b0}};
-    count_c        = slot_b[SLOT_W*WORDS+1+:4];
+    seg_c = {(SW * SEGS) {1'b0}};
+    at_low = {WORDS{1'b0}};
+    at_high = {WORDS{1'b0}};
+    at_end = {WORDS{1'b0}};
+    for (s = 0; s < SEGS; s = s + 1) begin
+      low_data   = {HALF_W{1'b0}};
+      high_data  = {HALF_W{1'b0}};
+      low_left   = {TERM_W{1'b0}};
+      high_left  = {TERM_W{1'b0}};
+      seg_fields = {FIELD_W{1'b0}};
+      seg_status = {ST_W{1'b0}};
+      entry      = ((s == 0) && pend) ? pend_seg : {SW{1'b0}};
+      for (w = 0; w < WORDS; w = w + 1) begin
+        at_low[w] = half[w] & (slot[SLOT_W*w+:SLOT_W] == {s[SEG_IDX_W-1:0], 1'b0});
+        at_high[w] = half[w] & (slot[SLOT_W*w+:SLOT_W] == {s[SEG_IDX_W-1:0], 1'b1});
+        at_end[w] = ends[w] & ~empty_end[w] & here[w] &
+            (last[SEG_IDX_W*w+:SEG_IDX_W] == s[SEG_IDX_W-1:0]);
+        word_data = data_s1[HALF_W*w+:HALF_W];
+        if (over[w]) word_data[HALF_W-1:8] = {(HALF_W - 8) {1'b0}};
+        word_left = WORD_BYTES[TERM_W-1:0] - hbytes[BYTES_W*w+:TERM_W];
+        low_data = low_data | ({HALF_W{at_low[w]}} & word_data);
+        high_data = high_data | ({HALF_W{at_high[w]}} & word_data);
+        low_left = low_left | ({TERM_W{at_low[w]}} & word_left);
+        high_left = high_left | ({TERM_W{at_high[w]}} & word_left);
+        seg_fields = seg_fields |
+            ({FIELD_W{sop[w] & (at_low[w] | at_high[w])}} & frame_fa[FA_W*w+:FIELD_W]);
+        seg_status = seg_status | ({ST_W{at_end[w]}} & status_end[ST_W*w+:ST_W]);
+        if (sop[w] & (at_low[w] | at_high[w])) begin
+          entry[BD_MRX_SE_SOP] = 1'b1;
+          if (sop_rank[2*w+1] == 1'b0) entry[BD_MRX_SE_TS] = 1'b1;
+        end
+        if (at_end[w]) entry[BD_MRX_SE_EOP] = 1'b1;
+      end
+
+      // The high half sets the empty count of a full segment
+      entry[0+:HALF_W] = entry[0+:HALF_W] | low_data;
+      entry[HALF_W+:HALF_W] = entry[HALF_W+:HALF_W] | high_data;
+      if (|at_high) entry[BD_MRX_SE_EMPTY+:EMPTY_W] = {1'b0, high_left};
+      else if (|at_low) entry[BD_MRX_SE_EMPTY+:EMPTY_W] = {1'b1, low_left};
+      entry[BD_MRX_SE_CLASS+:FIELD_W] = entry[BD_MRX_SE_CLASS+:FIELD_W] | seg_fields;
+      entry[BD_MRX_SE_STATUS+:ST_W] = entry[BD_MRX_SE_STATUS+:ST_W] | seg_status;
+      seg_c[SW*s+:SW] = entry;
+    end
+  end
+
+  // Close a frame whose segments are all buffered with a patch, and count empty frames
+  reg                       patch_c;
+  reg [               ST_W-1:0] patch_status_c;
+  reg [BD_MRX_EV_MSG_W-1:0] empty_c;
+  always @(*) begin
     patch_c        = 1'b0;
     patch_status_c = BD_ST_OK;
-    sof_c          = 2'd0;
-    sof_time_c     = 160'd0;
-    sof_age_c      = 6'd0;
-    sof_byp_c      = 2'd0;
-    empty_c        = 3'd0;
-    nsof           = 2'd0;
-    fr_class       = f_class;
-    fr_seq         = f_seq;
-    fr_replay      = f_replay;
-    fr_time        = f_time;
-    fr_age         = f_age;
-    fr_byp         = f_byp;
-    seg            = 4'd0;
-    par            = 1'b0;
-    last           = 4'd0;
-    hbytes         = 4'd0;
-    hdata          = 64'd0;
-    status         = BD_ST_OK;
-    hn_total       = {HC_W{1'b0}};
-    after_end      = {SLOT_W{1'b0}};
-    if (pend) seg_c[0+:SW] = pend_seg;
+    empty_c        = {BD_MRX_EV_MSG_W{1'b0}};
     for (w = 0; w < WORDS; w = w + 1) begin
-      seg    = slot_b[SLOT_W*w+1+:4];
-      par    = slot_b[SLOT_W*w];
-      hbytes = over[w] ? 4'd1 : bytes_s1[4*w+:4];
-      hdata  = half_s1[64*w+:64];
-      if (over[w]) hdata[63:8] = 56'd0;
-
-      // Put the half in its slot, the first half of a frame with the frame fields
-      if (half[w]) begin
-        seg_c[SW*seg+64*par+:64] = hdata;
-        seg_c[SW*seg+BD_MRX_SE_EMPTY+:4] = par ? (4'd8 - hbytes) : (4'd0 - hbytes);
-        if (hn_w[HC_W*w+:HC_W] == {HC_W{1'b0}}) begin
-          seg_c[SW*seg+BD_MRX_SE_SOP] = 1'b1;
-          seg_c[SW*seg+BD_MRX_SE_CLASS+:3] = fr_class;
-          seg_c[SW*seg+BD_MRX_SE_SEQ+:12] = fr_seq;
-          seg_c[SW*seg+BD_MRX_SE_REPLAY+:2] = fr_replay;
-          if (nsof != 2'd2) begin
-            seg_c[SW*seg+BD_MRX_SE_TS] = 1'b1;
-            sof_c[nsof[0]] = 1'b1;
-            sof_time_c[80*nsof[0]+:80] = fr_time;
-            sof_age_c[3*nsof[0]+:3] = fr_age;
-            sof_byp_c[nsof[0]] = fr_byp;
-            nsof = nsof + 2'd1;
-          end
-        end
+      if (ends[w] & ~empty_end[w] & ~here[w]) begin
+        patch_c        = 1'b1;
+        patch_status_c = status_end[ST_W*w+:ST_W];
       end
+      empty_c = empty_c + {{(BD_MRX_EV_MSG_W - 1) {1'b0}}, empty_end[w]};
+    end
+  end
 
-      // Close the frame on the segment of its last half
-      if (ends[w]) begin
-        hn_total = hn_w[HC_W*w+:HC_W] + {{(HC_W - 1) {1'b0}}, half[w]};
-        status = over[w] ? BD_ST_LENGTH : ev_status[3*w+:3];
-        // Only the last half of a frame can be short of eight bytes
-        if ((status == BD_ST_OK) && ((hn_total < BD_MRX_MIN_HALVES) ||
-                                     ((hn_total == BD_MRX_MIN_HALVES) && half[w] &&
-                                      (hbytes != 4'd8))))
-          status = BD_ST_LENGTH;
-        after_end = slot_b[SLOT_W*w+:SLOT_W] + {{(SLOT_W - 1) {1'b0}}, half[w]};
-        last = after_end[0] ? after_end[SLOT_W-1:1] : after_end[SLOT_W-1:1] - 4'd1;
-        if (hn_total == {HC_W{1'b0}}) begin
-          empty_c = empty_c + 3'd1;
-        end else if (here_w[w]) begin
-          seg_c[SW*last+BD_MRX_SE_EOP] = 1'b1;
-          seg_c[SW*last+BD_MRX_SE_STATUS+:3] = status;
-        end else begin
-          patch_c = 1'b1;
-          patch_status_c = status;
-        end
+  // Take the stamps of the first two frame starts
+  reg [    BD_MRX_STAMPS-1:0] sof_c;
+  reg [BD_MRX_STAMPS*BD_TIME_W-1:0] sof_time_c;
+  reg [BD_MRX_STAMPS*AGE_W-1:0] sof_age_c;
+  reg [    BD_MRX_STAMPS-1:0] sof_byp_c;
+  reg [    BD_MRX_STAMPS-1:0] sof_car;
+  reg                          ranked;
+  always @(*) begin
+    sof_c      = {BD_MRX_STAMPS{1'b0}};
+    sof_time_c = {(BD_MRX_STAMPS * BD_TIME_W) {1'b0}};
+    sof_age_c  = {(BD_MRX_STAMPS * AGE_W) {1'b0}};
+    sof_byp_c  = {BD_MRX_STAMPS{1'b0}};
+    sof_car    = {BD_MRX_STAMPS{1'b0}};
+    ranked     = 1'b0;
+    for (s = 0; s < BD_MRX_STAMPS; s = s + 1) begin
+      for (w = 0; w < WORDS; w = w + 1) begin
+        ranked = sop[w] & (sop_rank[2*w+:2] == s[1:0]);
+        sof_c[s] = sof_c[s] | ranked;
+        sof_car[s] = sof_car[s] | (ranked & car[w]);
+        sof_age_c[AGE_W*s+:AGE_W] = sof_age_c[AGE_W*s+:AGE_W] |
+            ({AGE_W{ranked}} & frame_fa[FA_W*w+FIELD_W+:AGE_W]);
       end
-
-      // Take the fields of a new frame
-      if (ev_start[w]) begin
-        fr_class  = half_s1[64*w+BD_ST_CLASS_LSB+:3];
-        fr_seq    = half_s1[64*w+BD_ST_SEQ_LSB+:12];
-        fr_replay = half_s1[64*w+BD_ST_REPLAY_LSB+:2];
-        fr_time   = time_s1;
-        fr_age    = age_s1[3*(w/4)+:3];
-        fr_byp    = byp_s1;
+      if (sof_c[s]) begin
+        sof_time_c[BD_TIME_W*s+:BD_TIME_W] = sof_car[s] ? f_time : time_s1;
+        sof_byp_c[s] = sof_car[s] ? f_byp : byp_s1;
       end
     end
   end
 
-  // Take the first message of each block, and count the others as dropped. Messages leave from
-  // the classified beat without another register, so they keep the latency of one cycle.
+  // Leave messages from the classified beat without another register, so they keep the
+  // latency of one cycle
   always @(*) begin
-    bd_mrx_msg_valid   = 4'd0;
-    bd_mrx_msg         = 192'd0;
-    bd_mrx_ev_msg_drop = 3'd0;
+    bd_mrx_msg_valid   = {BLOCKS{1'b0}};
+    bd_mrx_msg         = {(BLOCKS * BD_MSG_W) {1'b0}};
+    bd_mrx_ev_msg_drop = kill ? {BD_MRX_EV_MSG_W{1'b0}} : msg_drop_s1;
     for (w = 0; w < WORDS; w = w + 1) begin
-      if (valid_s1 && !poisoned[w/4] && msg_s1[w]) begin
-        if (bd_mrx_msg_valid[w/4]) begin
-          bd_mrx_ev_msg_drop = bd_mrx_ev_msg_drop + 3'd1;
-        end else begin
-          bd_mrx_msg_valid[w/4] = 1'b1;
-          bd_mrx_msg[48*(w/4)+:48] = half_s1[64*w+8+:48];
-        end
+      if (msg_first_s1[w] && !kill) begin
+        bd_mrx_msg_valid[w/BLOCK_WORDS] = 1'b1;
+        bd_mrx_msg[BD_MSG_W*(w/BLOCK_WORDS)+:BD_MSG_W] = data_s1[HALF_W*w+8+:BD_MSG_W];
       end
     end
   end
 
   // Hand the segments to the buffer
-  wire [SLOT_W-1:0] slot_end = slot_b[SLOT_W*WORDS+:SLOT_W];
-  wire              in_end = in_b[WORDS];
-  wire              car_end = car_b[WORDS];
-  wire [       4:0] fc_end = fc_b[5*WORDS+:5];
-  wire              here_end = (car_end & pend) | (fc_end != 5'd0);
+  wire               in_end = ev_start[WORDS-1] | (in_b[WORDS-1] & ~ends[WORDS-1]);
+  wire               car_end = ~p_start[WORDS-1];
+  wire [  CNT_W-1:0] fc_end = p_halves[CNT_W*(WORDS-1)+:CNT_W];
+  wire               here_end = (car_end & pend) | (fc_end != {CNT_W{1'b0}});
+  wire               pend_next = in_end & slot_end[0];
+  wire [SEG_IDX_W-1:0] count_c = slot_end[SLOT_W-1:1];
   always @(*) begin
     bd_mrx_delin_seg          = seg_c;
     bd_mrx_delin_count        = count_c;
     bd_mrx_delin_patch        = patch_c;
     bd_mrx_delin_patch_status = patch_status_c;
-    if (count_c != 4'd0) bd_mrx_delin_tail_open = in_end & ~slot_end[0] & here_end;
+    if (count_c != {SEG_IDX_W{1'b0}}) bd_mrx_delin_tail_open = in_end & ~slot_end[0] & here_end;
     else bd_mrx_delin_tail_open = tail_open & ~patch_c;
   end
 
@@ -442,31 +578,29 @@ module bd_mrx_delin (
     if (!rst_n) begin
       f_in                     <= 1'b0;
       f_halves                 <= {HC_W{1'b0}};
-      f_class                  <= 3'd0;
-      f_seq                    <= 12'd0;
-      f_replay                 <= 2'd0;
-      f_time                   <= 80'd0;
-      f_age                    <= 3'd0;
+      f_fields                 <= {FIELD_W{1'b0}};
+      f_time                   <= {BD_TIME_W{1'b0}};
+      f_age                    <= {AGE_W{1'b0}};
       f_byp                    <= 1'b0;
       pend                     <= 1'b0;
       tail_open                <= 1'b0;
-      bd_mrx_delin_sof_s1      <= 2'd0;
-      bd_mrx_delin_sof_time_s1 <= 160'd0;
-      bd_mrx_delin_sof_age_s1  <= 6'd0;
-      bd_mrx_delin_sof_byp_s1  <= 2'd0;
-      bd_mrx_ev_empty_frame    <= 3'd0;
+      bd_mrx_delin_sof_s1      <= {BD_MRX_STAMPS{1'b0}};
+      bd_mrx_delin_sof_time_s1 <= {(BD_MRX_STAMPS * BD_TIME_W) {1'b0}};
+      bd_mrx_delin_sof_age_s1  <= {(BD_MRX_STAMPS * AGE_W) {1'b0}};
+      bd_mrx_delin_sof_byp_s1  <= {BD_MRX_STAMPS{1'b0}};
+      bd_mrx_ev_empty_frame    <= {BD_MRX_EV_MSG_W{1'b0}};
       bd_mrx_ev_verdict_bad    <= 1'b0;
     end else begin
       f_in                     <= in_end;
-      f_halves                 <= car_end ? f_halves + {{(HC_W - 5) {1'b0}}, fc_end} :
-          {{(HC_W - 5) {1'b0}}, fc_end};
-      f_class                  <= fr_class;
-      f_seq                    <= fr_seq;
-      f_replay                 <= fr_replay;
-      f_time                   <= fr_time;
-      f_age                    <= fr_age;
-      f_byp                    <= fr_byp;
-      pend                     <= in_end & slot_end[0];
+      f_halves                 <= car_end ? f_halves + {{(HC_W - CNT_W) {1'b0}}, fc_end} :
+          {{(HC_W - CNT_W) {1'b0}}, fc_end};
+      if (!car_end) begin
+        f_fields <= p_fields[FA_W*(WORDS-1)+:FIELD_W];
+        f_time   <= time_s1;
+        f_age    <= p_fields[FA_W*(WORDS-1)+FIELD_W+:AGE_W];
+        f_byp    <= byp_s1;
+      end
+      pend                     <= pend_next;
       tail_open                <= bd_mrx_delin_tail_open;
       bd_mrx_delin_sof_s1      <= sof_c;
       bd_mrx_delin_sof_time_s1 <= sof_time_c;
@@ -477,9 +611,18 @@ module bd_mrx_delin (
     end
   end
 
+  // Keep the half full segment of the open frame for the next beat
+  reg [SW-1:0] pend_seg_c;
+  always @(*) begin
+    pend_seg_c = {SW{1'b0}};
+    for (s = 0; s < SEGS; s = s + 1) begin
+      if (count_c == s[SEG_IDX_W-1:0]) pend_seg_c = seg_c[SW*s+:SW];
+    end
+  end
+
   // Payload registers need no reset
   always @(posedge clk) begin
-    if (in_end & slot_end[0]) pend_seg <= seg_c[SW*slot_end[SLOT_W-1:1]+:SW];
+    if (pend_next) pend_seg <= pend_seg_c;
   end
 
 endmodule
