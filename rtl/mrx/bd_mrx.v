@@ -108,7 +108,12 @@ module bd_mrx (
   localparam integer HOLD_DEPTH = BD_MRX_BYP_DELAY - 1;
   reg [HOLD_DEPTH-1:0] hold_valid;
   reg [BD_MRX_HOLD_W-1:0] hold_beat[0:HOLD_DEPTH-1];
-  reg [79:0] hold_time[0:HOLD_DEPTH-1];
+  reg [BD_TIME_W-1:0] hold_time[0:HOLD_DEPTH-1];
+  localparam integer AT_CTRL = BD_WORDS_W;
+  localparam integer AT_POISON = AT_CTRL + BD_WORDS_PER_BEAT;
+  localparam integer AT_FIRST = AT_POISON + BD_BLOCKS_PER_BEAT;
+  localparam integer AT_BYP = AT_FIRST + 1;
+  localparam integer AT_AGE = AT_BYP + 1;
   wire [BD_MRX_HOLD_W-1:0] in_beat = {
     bd_cdc_age, bd_cdc_byp, bd_cdc_first, bd_cdc_poison, bd_cdc_ctrl, bd_cdc_words
   };
@@ -116,7 +121,7 @@ module bd_mrx (
   wire hold_out = hold_valid[HOLD_DEPTH-1];
   wire [BD_MRX_HOLD_W-1:0] beat_s0 = hold_out ? hold_beat[HOLD_DEPTH-1] : in_beat;
   wire valid_s0 = hold_out | (bd_cdc_valid & ~hold_in);
-  wire [79:0] time_s0 = hold_out ? hold_time[HOLD_DEPTH-1] : time_now;
+  wire [BD_TIME_W-1:0] time_s0 = hold_out ? hold_time[HOLD_DEPTH-1] : time_now;
   integer h;
 
   always @(posedge clk or negedge rst_n) begin
@@ -136,25 +141,25 @@ module bd_mrx (
 
   // Delineation
   wire [BD_MRX_SE_W*BD_MRX_BEAT_SEGS-1:0] bd_mrx_delin_seg;
-  wire [                             3:0] bd_mrx_delin_count;
-  wire                                    bd_mrx_delin_patch;
-  wire [                             2:0] bd_mrx_delin_patch_status;
-  wire                                    bd_mrx_delin_tail_open;
-  wire [                             1:0] bd_mrx_delin_sof_s1;
-  wire [                           159:0] bd_mrx_delin_sof_time_s1;
-  wire [                             5:0] bd_mrx_delin_sof_age_s1;
-  wire [                             1:0] bd_mrx_delin_sof_byp_s1;
+  wire [BD_MRX_COUNT_W-1:0] bd_mrx_delin_count;
+  wire bd_mrx_delin_patch;
+  wire [BD_MRX_STATUS_W-1:0] bd_mrx_delin_patch_status;
+  wire bd_mrx_delin_tail_open;
+  wire [BD_MRX_STAMPS-1:0] bd_mrx_delin_sof_s1;
+  wire [BD_MRX_STAMPS*BD_TIME_W-1:0] bd_mrx_delin_sof_time_s1;
+  wire [BD_MRX_STAMPS*BD_MRX_AGE_W-1:0] bd_mrx_delin_sof_age_s1;
+  wire [BD_MRX_STAMPS-1:0] bd_mrx_delin_sof_byp_s1;
 
   bd_mrx_delin u_delin (
       .clk                      (clk),
       .rst_n                    (rst_n),
       .bd_cdc_valid             (valid_s0),
-      .bd_cdc_words             (beat_s0[1023:0]),
-      .bd_cdc_ctrl              (beat_s0[1039:1024]),
-      .bd_cdc_poison            (beat_s0[1043:1040]),
-      .bd_cdc_first             (beat_s0[1044]),
-      .bd_cdc_byp               (beat_s0[1045]),
-      .bd_cdc_age               (beat_s0[1057:1046]),
+      .bd_cdc_words             (beat_s0[0+:BD_WORDS_W]),
+      .bd_cdc_ctrl              (beat_s0[AT_CTRL+:BD_WORDS_PER_BEAT]),
+      .bd_cdc_poison            (beat_s0[AT_POISON+:BD_BLOCKS_PER_BEAT]),
+      .bd_cdc_first             (beat_s0[AT_FIRST]),
+      .bd_cdc_byp               (beat_s0[AT_BYP]),
+      .bd_cdc_age               (beat_s0[AT_AGE+:BD_BLOCKS_PER_BEAT*BD_MRX_AGE_W]),
       .bd_cdc_verdict_valid     (bd_cdc_verdict_valid),
       .bd_cdc_verdict_bad       (bd_cdc_verdict_bad),
       .bd_mrx_delin_seg         (bd_mrx_delin_seg),
@@ -192,8 +197,8 @@ module bd_mrx (
   );
 
   // Time stamps
-  wire [  1:0] bd_mrx_ts_pop;
-  wire [159:0] bd_mrx_ts_head;
+  wire [BD_MRX_STAMPS-1:0] bd_mrx_ts_pop;
+  wire [BD_MRX_STAMPS*BD_TIME_W-1:0] bd_mrx_ts_head;
 
   bd_mrx_ts u_ts (
       .clk                     (clk),

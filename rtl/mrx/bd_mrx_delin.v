@@ -105,22 +105,22 @@ module bd_mrx_delin (
   localparam [BYTES_W-1:0] WORD_BYTES = BD_MRX_WORD_BYTES[BYTES_W-1:0];
   localparam [CNT_W:0] MIN_HALVES = BD_MRX_MIN_HALVES[CNT_W:0];
 
-  integer w;
-  integer b;
-  integer s;
-  integer step;
+  integer                     w;
+  integer                     b;
+  integer                     s;
+  integer                     step;
 
   // Classify every word of the beat on its own, with block poison applied
-  reg [        WORDS-1:0] k_start;
-  reg [        WORDS-1:0] k_end;
-  reg [        WORDS-1:0] k_half;
-  reg [        WORDS-1:0] k_msg;
-  reg [   ST_W*WORDS-1:0] k_status;
-  reg [BYTES_W*WORDS-1:0] k_bytes;
-  reg [ HALF_W*WORDS-1:0] k_data;
-  reg [ FA_W*WORDS-1:0] k_fields;
-  reg [       TYPE_W-1:0] word_type;
-  reg                     blocked;
+  reg     [        WORDS-1:0] k_start;
+  reg     [        WORDS-1:0] k_end;
+  reg     [        WORDS-1:0] k_half;
+  reg     [        WORDS-1:0] k_msg;
+  reg     [   ST_W*WORDS-1:0] k_status;
+  reg     [BYTES_W*WORDS-1:0] k_bytes;
+  reg     [ HALF_W*WORDS-1:0] k_data;
+  reg     [   FA_W*WORDS-1:0] k_fields;
+  reg     [       TYPE_W-1:0] word_type;
+  reg                         blocked;
 
   always @(*) begin
     k_start   = {WORDS{1'b0}};
@@ -152,7 +152,7 @@ module bd_mrx_delin (
         k_end[w]   = 1'b1;
         if (!blocked) k_status[ST_W*w+:ST_W] = BD_ST_LENGTH;
       end else if (word_type >= BD_T_TERM0) begin
-        k_end[w] = 1'b1;
+        k_end[w]  = 1'b1;
         k_half[w] = (word_type[TERM_W-1:0] != {TERM_W{1'b0}});
         if (!blocked) k_status[ST_W*w+:ST_W] = BD_ST_OK;
         k_bytes[BYTES_W*w+:BYTES_W] = {1'b0, word_type[TERM_W-1:0]};
@@ -193,19 +193,19 @@ module bd_mrx_delin (
   end
 
   // Register the classes with the beat
-  reg                      valid_s1;
-  reg                      first_s1;
-  reg                      byp_s1;
-  reg [         WORDS-1:0] start_s1;
-  reg [         WORDS-1:0] end_s1;
-  reg [         WORDS-1:0] half_s1;
-  reg [         WORDS-1:0] msg_first_s1;
+  reg                       valid_s1;
+  reg                       first_s1;
+  reg                       byp_s1;
+  reg [          WORDS-1:0] start_s1;
+  reg [          WORDS-1:0] end_s1;
+  reg [          WORDS-1:0] half_s1;
+  reg [          WORDS-1:0] msg_first_s1;
   reg [BD_MRX_EV_MSG_W-1:0] msg_drop_s1;
-  reg [    ST_W*WORDS-1:0] status_s1;
-  reg [ BYTES_W*WORDS-1:0] bytes_s1;
-  reg [  HALF_W*WORDS-1:0] data_s1;
-  reg [    FA_W*WORDS-1:0] fields_s1;
-  reg [     BD_TIME_W-1:0] time_s1;
+  reg [     ST_W*WORDS-1:0] status_s1;
+  reg [  BYTES_W*WORDS-1:0] bytes_s1;
+  reg [   HALF_W*WORDS-1:0] data_s1;
+  reg [     FA_W*WORDS-1:0] fields_s1;
+  reg [      BD_TIME_W-1:0] time_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -238,95 +238,86 @@ module bd_mrx_delin (
     fields_s1 <= k_fields;
   end
 
-  // Register each verdict as it arrives. It then waits here for the first beat of its codeword,
-  // which the bypass hold keeps at least two cycles behind it.
-  reg                           verdict_in_valid;
-  reg                           verdict_in_bad;
+  // Verdicts wait here for the first beat of their codeword
   reg  [BD_MRX_VERDICT_DEPTH-1:0] verdict_q;
-  reg  [              FILL_W-1:0] verdict_count;
+  reg  [              FILL_W-1:0] verdict_fill;
   reg                             cw_bad;
   wire                            need = valid_s1 & byp_s1 & first_s1;
-  wire                            q_empty = (verdict_count == {FILL_W{1'b0}});
-  wire                            head_bad = q_empty ? verdict_in_bad : verdict_q[0];
+  wire                            q_empty = (verdict_fill == {FILL_W{1'b0}});
+  wire                            head_bad = q_empty ? bd_cdc_verdict_bad : verdict_q[0];
   wire                            bad_now = need ? head_bad : cw_bad;
   wire                            q_pop = need & ~q_empty;
-  wire                            q_push = verdict_in_valid & ~(need & q_empty);
+  wire                            q_push = bd_cdc_verdict_valid & ~(need & q_empty);
 
   reg  [BD_MRX_VERDICT_DEPTH-1:0] verdict_shift;
-  reg  [              FILL_W-1:0] verdict_count_n;
+  reg  [              FILL_W-1:0] verdict_fill_n;
   always @(*) begin
-    verdict_shift   = q_pop ? {1'b0, verdict_q[BD_MRX_VERDICT_DEPTH-1:1]} : verdict_q;
-    verdict_count_n = verdict_count - {{(FILL_W - 1) {1'b0}}, q_pop};
+    verdict_shift  = q_pop ? {1'b0, verdict_q[BD_MRX_VERDICT_DEPTH-1:1]} : verdict_q;
+    verdict_fill_n = verdict_fill - {{(FILL_W - 1) {1'b0}}, q_pop};
     if (q_push) begin
-      verdict_shift[verdict_count_n[FILL_W-2:0]] = verdict_in_bad;
-      verdict_count_n = verdict_count_n + {{(FILL_W - 1) {1'b0}}, 1'b1};
+      verdict_shift[verdict_fill_n[FILL_W-2:0]] = bd_cdc_verdict_bad;
+      verdict_fill_n = verdict_fill_n + {{(FILL_W - 1) {1'b0}}, 1'b1};
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      verdict_in_valid <= 1'b0;
-      verdict_in_bad   <= 1'b0;
-      verdict_q        <= {BD_MRX_VERDICT_DEPTH{1'b0}};
-      verdict_count    <= {FILL_W{1'b0}};
-      cw_bad           <= 1'b0;
+      verdict_q    <= {BD_MRX_VERDICT_DEPTH{1'b0}};
+      verdict_fill <= {FILL_W{1'b0}};
+      cw_bad       <= 1'b0;
     end else begin
-      verdict_in_valid <= bd_cdc_verdict_valid;
-      verdict_in_bad   <= bd_cdc_verdict_bad;
-      verdict_q        <= verdict_shift;
-      verdict_count    <= verdict_count_n;
+      verdict_q    <= verdict_shift;
+      verdict_fill <= verdict_fill_n;
       if (need) cw_bad <= head_bad;
     end
   end
 
-  // A bad bypass codeword poisons every block of the beat
-  wire             kill = byp_s1 & bad_now;
-  wire [WORDS-1:0] ev_start = start_s1 & ~{WORDS{kill}};
-  wire [WORDS-1:0] ev_end = end_s1 | {WORDS{valid_s1 & kill}};
-  wire [WORDS-1:0] ev_half = half_s1 & ~{WORDS{kill}};
+  // A bad bypass codeword poisons every block of the beat. The verdict can arrive in this very
+  // cycle, so the beat is delineated as if clean and the poisoned outcome is chosen at the end.
+  wire                   kill = valid_s1 & byp_s1 & bad_now;
 
   // Frame state carried between beats
-  reg               f_in;
-  reg  [  HC_W-1:0] f_halves;
-  reg  [FIELD_W-1:0] f_fields;
-  reg  [BD_TIME_W-1:0] f_time;
-  reg  [ AGE_W-1:0] f_age;
-  reg               f_byp;
-  reg               pend;
-  reg  [    SW-1:0] pend_seg;
-  reg               tail_open;
+  reg                    f_in;
+  reg  [       HC_W-1:0] f_halves;
+  reg  [    FIELD_W-1:0] f_fields;
+  reg  [  BD_TIME_W-1:0] f_time;
+  reg  [      AGE_W-1:0] f_age;
+  reg                    f_byp;
+  reg                    pend;
+  reg  [         SW-1:0] pend_seg;
+  reg                    tail_open;
 
   // Run the prefixes over the words, inclusive of each word: an end seen and whether the last
   // one was a start, a start seen, halves since the last start, and the last start's fields
-  reg  [       WORDS-1:0] p_end;
-  reg  [       WORDS-1:0] p_end_start;
-  reg  [       WORDS-1:0] p_start;
-  reg  [ CNT_W*WORDS-1:0] p_halves;
-  reg  [  FA_W*WORDS-1:0] p_fields;
+  reg  [      WORDS-1:0] p_end;
+  reg  [      WORDS-1:0] p_end_start;
+  reg  [      WORDS-1:0] p_start;
+  reg  [CNT_W*WORDS-1:0] p_halves;
+  reg  [ FA_W*WORDS-1:0] p_fields;
   always @(*) begin
-    p_end       = ev_end;
-    p_end_start = ev_start;
-    p_start     = ev_start;
+    p_end       = end_s1;
+    p_end_start = start_s1;
+    p_start     = start_s1;
     p_fields    = fields_s1;
-    for (w = 0; w < WORDS; w = w + 1) p_halves[CNT_W*w+:CNT_W] = {{(CNT_W - 1) {1'b0}}, ev_half[w]};
+    for (w = 0; w < WORDS; w = w + 1) p_halves[CNT_W*w+:CNT_W] = {{(CNT_W - 1) {1'b0}}, half_s1[w]};
     for (step = 1; step < WORDS; step = step * 2) begin
       for (w = WORDS - 1; w >= step; w = w - 1) begin
         if (!p_end[w]) p_end_start[w] = p_end_start[w-step];
         p_end[w] = p_end[w] | p_end[w-step];
         if (!p_start[w]) begin
           p_halves[CNT_W*w+:CNT_W] = p_halves[CNT_W*w+:CNT_W] + p_halves[CNT_W*(w-step)+:CNT_W];
-          p_fields[FA_W*w+:FA_W] = p_fields[FA_W*(w-step)+:FA_W];
+          p_fields[FA_W*w+:FA_W]   = p_fields[FA_W*(w-step)+:FA_W];
         end
         p_start[w] = p_start[w] | p_start[w-step];
       end
     end
   end
 
-  // Room left before the maximum length, from the carried count alone
-  wire [HC_W:0] room = {1'b0, MAX_HALVES} - {1'b0, f_halves};
-  wire          room_none = room[HC_W];
-  wire          room_near = (room[HC_W-1:CNT_W] == {(HC_W - CNT_W) {1'b0}});
-  wire          f_big = (f_halves[HC_W-1:LOW_W] != {(HC_W - LOW_W) {1'b0}});
+  // Work out the room left before the maximum length from the carried count alone
+  wire [         HC_W:0] room = {1'b0, MAX_HALVES} - {1'b0, f_halves};
+  wire                   room_none = room[HC_W];
+  wire                   room_near = (room[HC_W-1:CNT_W] == {(HC_W - CNT_W) {1'b0}});
+  wire                   f_big = (f_halves[HC_W-1:LOW_W] != {(HC_W - LOW_W) {1'b0}});
 
   // Look one word back: the state in front of every word
   wire [      WORDS-1:0] car = ~{p_start[WORDS-2:0], 1'b0};
@@ -340,27 +331,27 @@ module bd_mrx_delin (
   reg  [      WORDS-1:0] over_before;
   always @(*) begin
     for (w = 0; w < WORDS; w = w + 1) begin
-      over_any[w] = f_in & ~ended[w] & ev_half[w] &
+      over_any[w] = f_in & ~ended[w] & half_s1[w] &
           (room_none | (room_near & (prior[CNT_W*w+:CNT_W] >= room[CNT_W-1:0])));
     end
     for (w = 0; w < WORDS; w = w + 1) over_before[w] = |(over_any & ~({WORDS{1'b1}} << w));
   end
 
   // Settle every word's frame state, length and status
-  reg [       WORDS-1:0] in_b;
-  reg [       WORDS-1:0] over;
-  reg [       WORDS-1:0] half;
-  reg [       WORDS-1:0] ends;
-  reg [       WORDS-1:0] sop;
-  reg [       WORDS-1:0] pad;
-  reg [       WORDS-1:0] here;
-  reg [       WORDS-1:0] empty_end;
-  reg [ CNT_W*WORDS-1:0] step_n;
-  reg [ ST_W*WORDS-1:0] status_end;
+  reg [        WORDS-1:0] in_b;
+  reg [        WORDS-1:0] over;
+  reg [        WORDS-1:0] half;
+  reg [        WORDS-1:0] ends;
+  reg [        WORDS-1:0] sop;
+  reg [        WORDS-1:0] pad;
+  reg [        WORDS-1:0] here;
+  reg [        WORDS-1:0] empty_end;
+  reg [  CNT_W*WORDS-1:0] step_n;
+  reg [   ST_W*WORDS-1:0] status_end;
   reg [BYTES_W*WORDS-1:0] hbytes;
-  reg [         LOW_W-1:0] carried_low;
-  reg [            CNT_W:0] total;
-  reg                      big;
+  reg [        LOW_W-1:0] carried_low;
+  reg [          CNT_W:0] total;
+  reg                     big;
   always @(*) begin
     total = {(CNT_W + 1) {1'b0}};
     big = 1'b0;
@@ -368,8 +359,8 @@ module bd_mrx_delin (
     for (w = 0; w < WORDS; w = w + 1) begin
       in_b[w] = ended[w] ? ended_start[w] : (f_in & ~over_before[w]);
       over[w] = over_any[w] & ~over_before[w];
-      half[w] = in_b[w] & ev_half[w];
-      ends[w] = in_b[w] & (ev_end[w] | over[w]);
+      half[w] = in_b[w] & half_s1[w];
+      ends[w] = in_b[w] & (end_s1[w] | over[w]);
       hbytes[BYTES_W*w+:BYTES_W] = over[w] ? {{(BYTES_W - 1) {1'b0}}, 1'b1} :
           bytes_s1[BYTES_W*w+:BYTES_W];
 
@@ -384,10 +375,9 @@ module bd_mrx_delin (
       step_n[CNT_W*w+:CNT_W] = {{(CNT_W - 1) {1'b0}}, half[w]} + {{(CNT_W - 1) {1'b0}}, pad[w]};
       here[w] = ~car[w] | pend | (prior[CNT_W*w+:CNT_W] != {CNT_W{1'b0}}) | half[w];
 
-      // Only the last half of a frame can be short of eight bytes
+      // Check the length at the end, where only the last half can be short of eight bytes
       empty_end[w] = ends[w] & ~big & (total == {(CNT_W + 1) {1'b0}});
-      status_end[ST_W*w+:ST_W] = over[w] ? BD_ST_LENGTH : (kill ? BD_ST_POISON :
-          status_s1[ST_W*w+:ST_W]);
+      status_end[ST_W*w+:ST_W] = over[w] ? BD_ST_LENGTH : status_s1[ST_W*w+:ST_W];
       if ((status_end[ST_W*w+:ST_W] == BD_ST_OK) && !big && ((total < MIN_HALVES) ||
           ((total == MIN_HALVES) && half[w] && (hbytes[BYTES_W*w+:BYTES_W] != WORD_BYTES))))
         status_end[ST_W*w+:ST_W] = BD_ST_LENGTH;
@@ -431,7 +421,7 @@ module bd_mrx_delin (
 
   wire [SLOT_W-1:0] slot_end = {{(SLOT_W - 1) {1'b0}}, pend} + p_slot[SLOT_W*(WORDS-1)+:SLOT_W];
 
-  // Fields, time and age of the frame each word belongs to
+  // Pick the fields and age of the frame each word belongs to
   reg [FA_W*WORDS-1:0] frame_fa;
   always @(*) begin
     for (w = 0; w < WORDS; w = w + 1)
@@ -440,23 +430,23 @@ module bd_mrx_delin (
 
   // Place the halves and mark starts and ends
   reg [SW*SEGS-1:0] seg_c;
-  reg [      WORDS-1:0] at_low;
-  reg [      WORDS-1:0] at_high;
-  reg [      WORDS-1:0] at_end;
+  reg [  WORDS-1:0] at_low;
+  reg [  WORDS-1:0] at_high;
+  reg [  WORDS-1:0] at_end;
   reg [ HALF_W-1:0] low_data;
   reg [ HALF_W-1:0] high_data;
-  reg [TERM_W-1:0] low_left;
-  reg [TERM_W-1:0] high_left;
+  reg [ TERM_W-1:0] low_left;
+  reg [ TERM_W-1:0] high_left;
   reg [FIELD_W-1:0] seg_fields;
   reg [   ST_W-1:0] seg_status;
   reg [ HALF_W-1:0] word_data;
-  reg [TERM_W-1:0] word_left;
-  reg [    SW-1:0] entry;
+  reg [ TERM_W-1:0] word_left;
+  reg [     SW-1:0] entry;
   always @(*) begin
-    seg_c = {(SW * SEGS) {1'b0}};
-    at_low = {WORDS{1'b0}};
+    seg_c   = {(SW * SEGS) {1'b0}};
+    at_low  = {WORDS{1'b0}};
     at_high = {WORDS{1'b0}};
-    at_end = {WORDS{1'b0}};
+    at_end  = {WORDS{1'b0}};
     for (s = 0; s < SEGS; s = s + 1) begin
       low_data   = {HALF_W{1'b0}};
       high_data  = {HALF_W{1'b0}};
@@ -500,7 +490,7 @@ module bd_mrx_delin (
 
   // Close a frame whose segments are all buffered with a patch, and count empty frames
   reg                       patch_c;
-  reg [               ST_W-1:0] patch_status_c;
+  reg [           ST_W-1:0] patch_status_c;
   reg [BD_MRX_EV_MSG_W-1:0] empty_c;
   always @(*) begin
     patch_c        = 1'b0;
@@ -516,12 +506,12 @@ module bd_mrx_delin (
   end
 
   // Take the stamps of the first two frame starts
-  reg [    BD_MRX_STAMPS-1:0] sof_c;
+  reg [          BD_MRX_STAMPS-1:0] sof_c;
   reg [BD_MRX_STAMPS*BD_TIME_W-1:0] sof_time_c;
-  reg [BD_MRX_STAMPS*AGE_W-1:0] sof_age_c;
-  reg [    BD_MRX_STAMPS-1:0] sof_byp_c;
-  reg [    BD_MRX_STAMPS-1:0] sof_car;
-  reg                          ranked;
+  reg [    BD_MRX_STAMPS*AGE_W-1:0] sof_age_c;
+  reg [          BD_MRX_STAMPS-1:0] sof_byp_c;
+  reg [          BD_MRX_STAMPS-1:0] sof_car;
+  reg                               ranked;
   always @(*) begin
     sof_c      = {BD_MRX_STAMPS{1'b0}};
     sof_time_c = {(BD_MRX_STAMPS * BD_TIME_W) {1'b0}};
@@ -558,20 +548,36 @@ module bd_mrx_delin (
     end
   end
 
-  // Hand the segments to the buffer
-  wire               in_end = ev_start[WORDS-1] | (in_b[WORDS-1] & ~ends[WORDS-1]);
-  wire               car_end = ~p_start[WORDS-1];
-  wire [  CNT_W-1:0] fc_end = p_halves[CNT_W*(WORDS-1)+:CNT_W];
-  wire               here_end = (car_end & pend) | (fc_end != {CNT_W{1'b0}});
-  wire               pend_next = in_end & slot_end[0];
-  wire [SEG_IDX_W-1:0] count_c = slot_end[SLOT_W-1:1];
+  // End the open frame at the first word of a poisoned beat, in its buffered segment or by a
+  // patch, and place nothing else
+  wire          kill_empty = f_in & (f_halves == {HC_W{1'b0}});
+  wire          kill_eop = f_in & ~kill_empty & pend;
+  wire          kill_patch = f_in & ~kill_empty & ~pend;
+  reg  [SW-1:0] kill_seg;
   always @(*) begin
-    bd_mrx_delin_seg          = seg_c;
-    bd_mrx_delin_count        = count_c;
-    bd_mrx_delin_patch        = patch_c;
-    bd_mrx_delin_patch_status = patch_status_c;
-    if (count_c != {SEG_IDX_W{1'b0}}) bd_mrx_delin_tail_open = in_end & ~slot_end[0] & here_end;
-    else bd_mrx_delin_tail_open = tail_open & ~patch_c;
+    kill_seg = pend ? pend_seg : {SW{1'b0}};
+    if (kill_eop) begin
+      kill_seg[BD_MRX_SE_EOP] = 1'b1;
+      kill_seg[BD_MRX_SE_STATUS+:ST_W] = BD_ST_POISON;
+    end
+  end
+
+  // Hand the segments to the buffer
+  wire                 in_end = ~kill & (start_s1[WORDS-1] | (in_b[WORDS-1] & ~ends[WORDS-1]));
+  wire                 car_end = kill | ~p_start[WORDS-1];
+  wire [    CNT_W-1:0] fc_end = kill ? {CNT_W{1'b0}} : p_halves[CNT_W*(WORDS-1)+:CNT_W];
+  wire                 here_end = (car_end & pend) | (fc_end != {CNT_W{1'b0}});
+  wire                 pend_next = in_end & slot_end[0];
+  wire [SEG_IDX_W-1:0] count_c = slot_end[SLOT_W-1:1];
+  wire [SEG_IDX_W-1:0] count_out = kill ? {{(SEG_IDX_W - 1) {1'b0}}, pend & f_in} : count_c;
+  wire                 patch_out = kill ? kill_patch : patch_c;
+  always @(*) begin
+    bd_mrx_delin_seg          = kill ? {{(SW * (SEGS - 1)) {1'b0}}, kill_seg} : seg_c;
+    bd_mrx_delin_count        = count_out;
+    bd_mrx_delin_patch        = patch_out;
+    bd_mrx_delin_patch_status = kill ? (kill_patch ? BD_ST_POISON : BD_ST_OK) : patch_status_c;
+    if (count_out != {SEG_IDX_W{1'b0}}) bd_mrx_delin_tail_open = in_end & ~slot_end[0] & here_end;
+    else bd_mrx_delin_tail_open = tail_open & ~patch_out;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -591,7 +597,7 @@ module bd_mrx_delin (
       bd_mrx_ev_empty_frame    <= {BD_MRX_EV_MSG_W{1'b0}};
       bd_mrx_ev_verdict_bad    <= 1'b0;
     end else begin
-      f_in                     <= in_end;
+      f_in <= in_end;
       f_halves                 <= car_end ? f_halves + {{(HC_W - CNT_W) {1'b0}}, fc_end} :
           {{(HC_W - CNT_W) {1'b0}}, fc_end};
       if (!car_end) begin
@@ -602,11 +608,11 @@ module bd_mrx_delin (
       end
       pend                     <= pend_next;
       tail_open                <= bd_mrx_delin_tail_open;
-      bd_mrx_delin_sof_s1      <= sof_c;
-      bd_mrx_delin_sof_time_s1 <= sof_time_c;
-      bd_mrx_delin_sof_age_s1  <= sof_age_c;
-      bd_mrx_delin_sof_byp_s1  <= sof_byp_c;
-      bd_mrx_ev_empty_frame    <= empty_c;
+      bd_mrx_delin_sof_s1      <= kill ? {BD_MRX_STAMPS{1'b0}} : sof_c;
+      bd_mrx_delin_sof_time_s1 <= kill ? {(BD_MRX_STAMPS * BD_TIME_W) {1'b0}} : sof_time_c;
+      bd_mrx_delin_sof_age_s1  <= kill ? {(BD_MRX_STAMPS * AGE_W) {1'b0}} : sof_age_c;
+      bd_mrx_delin_sof_byp_s1  <= kill ? {BD_MRX_STAMPS{1'b0}} : sof_byp_c;
+      bd_mrx_ev_empty_frame    <= kill ? {{(BD_MRX_EV_MSG_W - 1) {1'b0}}, kill_empty} : empty_c;
       bd_mrx_ev_verdict_bad    <= need & head_bad;
     end
   end

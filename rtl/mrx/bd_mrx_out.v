@@ -75,24 +75,58 @@ module bd_mrx_out (
   output reg [BD_MRX_EV_W-1:0] bd_mrx_ev_oversize;
 
   localparam integer SW = BD_MRX_SE_W;
+  localparam integer SEGS = BD_MRX_SEGS;
+  localparam integer SEG_W = BD_MRX_SEG_W;
+  localparam integer SEG_BYTES = SEG_W / 8;
+  localparam integer SEG_SHIFT = 4;
+  localparam [BD_MRX_LEN_W-1:0] SEG_LEN = SEG_BYTES[BD_MRX_LEN_W-1:0];
+  localparam integer LEN_W = BD_MRX_LEN_W;
+  localparam integer CNT_W = BD_MRX_COUNT_W;
+  localparam integer ST_W = BD_MRX_STATUS_W;
+  localparam integer EV_BYTES_W = BD_MRX_EV_BYTES_W;
+  localparam integer BINS = BD_MRX_EV_BINS_W / BD_MRX_EV_W;
+
+  // Event kinds counted per beat
+  localparam integer K_FRAMES = 0;
+  localparam integer K_FCS = 1;
+  localparam integer K_LENGTH = 2;
+  localparam integer K_POISON = 3;
+  localparam integer K_RETRY = 4;
+  localparam integer K_ERROR = 5;
+  localparam integer K_UNDER = 6;
+  localparam integer K_OVER = 7;
+  localparam integer EV_KINDS = 8;
+
+  integer s;
+  integer k;
+  integer step;
+
+  // Count the set bits of a segment mask, at most two in a beat
+  function [BD_MRX_EV_W-1:0] ones;
+    input [SEGS-1:0] mask;
+    integer i;
+    begin
+      ones = {BD_MRX_EV_W{1'b0}};
+      for (i = 0; i < SEGS; i = i + 1) ones = ones + {{(BD_MRX_EV_W - 1) {1'b0}}, mask[i]};
+    end
+  endfunction
 
   // Invert the first four bytes of each frame for the CRC
-  reg [1023:0] crc_data;
-  reg [   7:0] crc_sop;
-  integer s;
+  reg [SEG_W*SEGS-1:0] crc_data;
+  reg [      SEGS-1:0] crc_sop;
   always @(*) begin
-    for (s = 0; s < BD_MRX_SEGS; s = s + 1) begin
-      crc_data[128*s+:128] = bd_mrx_fifo_seg_s2[SW*s+:128];
+    for (s = 0; s < SEGS; s = s + 1) begin
+      crc_data[SEG_W*s+:SEG_W] = bd_mrx_fifo_seg_s2[SW*s+:SEG_W];
       crc_sop[s] = bd_mrx_fifo_seg_s2[SW*s+BD_MRX_SE_SOP];
-      if (crc_sop[s]) crc_data[128*s+:32] = ~bd_mrx_fifo_seg_s2[SW*s+:32];
+      if (crc_sop[s]) crc_data[SEG_W*s+:32] = ~bd_mrx_fifo_seg_s2[SW*s+:32];
     end
   end
 
-  wire [255:0] crc_state;
+  wire [32*SEGS-1:0] crc_state;
 
   bd_crc32_beat #(
-      .SEGS     (BD_MRX_SEGS),
-      .SEG_BYTES(16)
+      .SEGS     (SEGS),
+      .SEG_BYTES(SEG_BYTES)
   ) u_crc (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -103,10 +137,10 @@ module bd_mrx_out (
   );
 
   // Residue after the zero fill of an end segment
-  wire [32*16-1:0] residue;
+  wire [32*SEG_BYTES-1:0] residue;
   genvar z;
   generate
-    for (z = 0; z < 16; z = z + 1) begin : g_residue
+    for (z = 0; z < SEG_BYTES; z = z + 1) begin : g_residue
       bd_crc32_shift #(
           .BYTES  (z),
           .INVERSE(0)
@@ -138,144 +172,222 @@ module bd_mrx_out (
     seg_s4 <= seg_s3;
   end
 
-  // Final status, stamps and events
-  reg [SW-1:0] entry;
-  reg [   7:0] sop_c;
-  reg [   7:0] eop_c;
-  reg [  31:0] empty_c;
-  reg [  23:0] class_c;
-  reg [  23:0] status_c;
-  reg [  95:0] seq_c;
-  reg [  15:0] replay_c;
-  reg [   2:0] status;
-  reg [   1:0] ts_c;
-  reg [   5:0] ts_seg_c;
-  reg [ 159:0] ts_time_c;
-  reg [   1:0] nts;
-  reg [BD_MRX_LEN_W-1:0] flen;
-  reg [BD_MRX_LEN_W-1:0] run_len;
-  reg [   2:0] bin;
-  reg [   1:0] frames_c;
-  reg [  14:0] bytes_c;
-  reg [  13:0] bins_c;
-  reg [   1:0] fcs_c;
-  reg [   1:0] length_c;
-  reg [   1:0] poison_c;
-  reg [   1:0] retry_c;
-  reg [   1:0] error_c;
-  reg [   1:0] under_c;
-  reg [   1:0] over_c;
-  reg [BD_MRX_LEN_W-1:0] frame_len;
-
+  // Count the segments of each frame in front of every segment, restarting at a start. The
+  // running length of a frame that began in an earlier beat is added in the next stage.
+  reg [      SEGS-1:0] p_sop;
+  reg [CNT_W*SEGS-1:0] p_count;
   always @(*) begin
-    sop_c     = 8'd0;
-    eop_c     = 8'd0;
-    empty_c   = 32'd0;
-    class_c   = 24'd0;
-    status_c  = 24'd0;
-    seq_c     = 96'd0;
-    replay_c  = 16'd0;
-    ts_c      = 2'd0;
-    ts_seg_c  = 6'd0;
-    ts_time_c = 160'd0;
-    nts       = 2'd0;
-    frames_c  = 2'd0;
-    bytes_c   = 15'd0;
-    bins_c    = 14'd0;
-    fcs_c     = 2'd0;
-    length_c  = 2'd0;
-    poison_c  = 2'd0;
-    retry_c   = 2'd0;
-    error_c   = 2'd0;
-    under_c   = 2'd0;
-    over_c    = 2'd0;
-    status    = BD_ST_OK;
-    bin       = 3'd0;
-    flen      = {BD_MRX_LEN_W{1'b0}};
-    run_len   = frame_len;
-    entry     = {SW{1'b0}};
-    for (s = 0; s < BD_MRX_SEGS; s = s + 1) begin
-      entry = seg_s4[SW*s+:SW];
-      if (valid_s4) begin
-        if (entry[BD_MRX_SE_SOP]) begin
-          sop_c[s] = 1'b1;
-          class_c[3*s+:3] = entry[BD_MRX_SE_CLASS+:3];
-          seq_c[12*s+:12] = entry[BD_MRX_SE_SEQ+:12];
-          replay_c[2*s+:2] = entry[BD_MRX_SE_REPLAY+:2];
-          run_len = {BD_MRX_LEN_W{1'b0}};
-          if (entry[BD_MRX_SE_TS]) begin
-            ts_c[nts[0]] = 1'b1;
-            ts_seg_c[3*nts[0]+:3] = s[2:0];
-            ts_time_c[80*nts[0]+:80] = bd_mrx_ts_head[80*nts[0]+:80];
-            nts = nts + 2'd1;
-          end
-        end
-        if (entry[BD_MRX_SE_EOP]) begin
-          eop_c[s] = 1'b1;
-          empty_c[4*s+:4] = entry[BD_MRX_SE_EMPTY+:4];
-          status = entry[BD_MRX_SE_STATUS+:3];
-          if ((status == BD_ST_OK) &&
-              (crc_state[32*s+:32] != residue[32*entry[BD_MRX_SE_EMPTY+:4]+:32]))
-            status = BD_ST_FCS;
-          status_c[3*s+:3] = status;
-          flen = run_len + 14'd16 - {10'd0, entry[BD_MRX_SE_EMPTY+:4]};
-
-          // Bin every frame by size except an aborted one and a runt or oversize frame
-          if (flen == 14'd64) bin = 3'd0;
-          else if (flen < 14'd128) bin = 3'd1;
-          else if (flen < 14'd256) bin = 3'd2;
-          else if (flen < 14'd512) bin = 3'd3;
-          else if (flen < 14'd1024) bin = 3'd4;
-          else if (flen < 14'd1519) bin = 3'd5;
-          else bin = 3'd6;
-          if ((status != BD_ST_RETRY) && (flen >= 14'd64) && (flen <= BD_FRAME_MAX[BD_MRX_LEN_W-1:0]))
-            bins_c[2*bin+:2] = bins_c[2*bin+:2] + 2'd1;
-
-          case (status)
-            BD_ST_OK: begin
-              frames_c = frames_c + 2'd1;
-              bytes_c  = bytes_c + {1'b0, flen};
-            end
-            BD_ST_FCS: fcs_c = fcs_c + 2'd1;
-            BD_ST_LENGTH: begin
-              length_c = length_c + 2'd1;
-              if (flen < BD_FRAME_MIN[BD_MRX_LEN_W-1:0]) under_c = under_c + 2'd1;
-              if (flen > BD_FRAME_MAX[BD_MRX_LEN_W-1:0]) over_c = over_c + 2'd1;
-            end
-            BD_ST_POISON: poison_c = poison_c + 2'd1;
-            BD_ST_RETRY: retry_c = retry_c + 2'd1;
-            default: error_c = error_c + 2'd1;
-          endcase
-        end else begin
-          run_len = run_len + 14'd16;
-        end
+    for (s = 0; s < SEGS; s = s + 1) begin
+      p_sop[s] = seg_s3[SW*s+BD_MRX_SE_SOP];
+      p_count[CNT_W*s+:CNT_W] = {{(CNT_W - 1) {1'b0}}, ~seg_s3[SW*s+BD_MRX_SE_EOP]};
+    end
+    for (step = 1; step < SEGS; step = step * 2) begin
+      for (s = SEGS - 1; s >= step; s = s - 1) begin
+        if (!p_sop[s])
+          p_count[CNT_W*s+:CNT_W] = p_count[CNT_W*s+:CNT_W] + p_count[CNT_W*(s-step)+:CNT_W];
+        p_sop[s] = p_sop[s] | p_sop[s-step];
       end
     end
-    bd_mrx_ts_pop = nts;
+  end
+
+  // Length of each end segment's frame within the beat, counted from its first byte
+  reg [LEN_W*SEGS-1:0] part_len;
+  reg [     CNT_W-1:0] count_before;
+  always @(*) begin
+    count_before = {CNT_W{1'b0}};
+    for (s = 0; s < SEGS; s = s + 1) begin
+      count_before = ((s == 0) || seg_s3[SW*s+BD_MRX_SE_SOP]) ? {CNT_W{1'b0}} :
+          p_count[CNT_W*(s-1)+:CNT_W];
+      part_len[LEN_W*s+:LEN_W] = {{(LEN_W - CNT_W - SEG_SHIFT) {1'b0}}, count_before,
+                                 {SEG_SHIFT{1'b0}}} + SEG_LEN -
+          {{(LEN_W - BD_MRX_EMPTY_W) {1'b0}}, seg_s3[SW*s+BD_MRX_SE_EMPTY+:BD_MRX_EMPTY_W]};
+    end
+  end
+
+  reg [     LEN_W-1:0] frame_len;
+  reg [LEN_W*SEGS-1:0] part_len_s4;
+  reg [      SEGS-1:0] open_s4;
+  reg [     CNT_W-1:0] count_end_s4;
+
+  always @(posedge clk) begin
+    part_len_s4  <= part_len;
+    open_s4      <= ~p_sop;
+    count_end_s4 <= p_count[CNT_W*(SEGS-1)+:CNT_W];
+  end
+
+  // Finish the lengths and the status of every end segment
+  reg [LEN_W*SEGS-1:0] flen_s;
+  reg [ ST_W*SEGS-1:0] status_s;
+  reg [      SEGS-1:0] eop_s;
+  reg [      ST_W-1:0] status;
+  reg [        SW-1:0] entry;
+  always @(*) begin
+    entry  = {SW{1'b0}};
+    status = BD_ST_OK;
+    for (s = 0; s < SEGS; s = s + 1) begin
+      entry = seg_s4[SW*s+:SW];
+      eop_s[s] = valid_s4 & entry[BD_MRX_SE_EOP];
+      flen_s[LEN_W*s+:LEN_W] = part_len_s4[LEN_W*s+:LEN_W] + (open_s4[s] ? frame_len :
+          {LEN_W{1'b0}});
+      status = entry[BD_MRX_SE_STATUS+:ST_W];
+      if ((status == BD_ST_OK) &&
+          (crc_state[32*s+:32] != residue[32*entry[BD_MRX_SE_EMPTY+:BD_MRX_EMPTY_W]+:32]))
+        status = BD_ST_FCS;
+      status_s[ST_W*s+:ST_W] = eop_s[s] ? status : BD_ST_OK;
+    end
+  end
+
+  wire [LEN_W-1:0] run_len = {{(LEN_W - CNT_W - SEG_SHIFT) {1'b0}}, count_end_s4,
+                              {SEG_SHIFT{1'b0}}} + (open_s4[SEGS-1] ? frame_len : {LEN_W{1'b0}});
+
+  // Bin every frame by size except an aborted one and a runt or oversize frame
+  reg [BINS*SEGS-1:0] in_bin;
+  reg [EV_KINDS*SEGS-1:0] kind;
+  reg [EV_BYTES_W*SEGS-1:0] ok_bytes;
+  reg [LEN_W-1:0] flen;
+  reg [2:0] bin;
+  always @(*) begin
+    in_bin = {(BINS * SEGS) {1'b0}};
+    kind = {(EV_KINDS * SEGS) {1'b0}};
+    ok_bytes = {(EV_BYTES_W * SEGS) {1'b0}};
+    flen = {LEN_W{1'b0}};
+    bin = 3'd0;
+    for (s = 0; s < SEGS; s = s + 1) begin
+      flen = flen_s[LEN_W*s+:LEN_W];
+      if (flen == 14'd64) bin = 3'd0;
+      else if (flen < 14'd128) bin = 3'd1;
+      else if (flen < 14'd256) bin = 3'd2;
+      else if (flen < 14'd512) bin = 3'd3;
+      else if (flen < 14'd1024) bin = 3'd4;
+      else if (flen < 14'd1519) bin = 3'd5;
+      else bin = 3'd6;
+      for (k = 0; k < BINS; k = k + 1) begin
+        in_bin[BINS*s+k] = eop_s[s] && (status_s[ST_W*s+:ST_W] != BD_ST_RETRY) &&
+            (flen >= 14'd64) && (flen <= BD_FRAME_MAX[LEN_W-1:0]) && (bin == k[2:0]);
+      end
+
+      // Sort the frame ends by status
+      if (eop_s[s]) begin
+        case (status_s[ST_W*s+:ST_W])
+          BD_ST_OK: begin
+            kind[EV_KINDS*s+K_FRAMES] = 1'b1;
+            ok_bytes[EV_BYTES_W*s+:EV_BYTES_W] = {1'b0, flen};
+          end
+          BD_ST_FCS: kind[EV_KINDS*s+K_FCS] = 1'b1;
+          BD_ST_LENGTH: begin
+            kind[EV_KINDS*s+K_LENGTH] = 1'b1;
+            kind[EV_KINDS*s+K_UNDER]  = (flen < BD_FRAME_MIN[LEN_W-1:0]);
+            kind[EV_KINDS*s+K_OVER]   = (flen > BD_FRAME_MAX[LEN_W-1:0]);
+          end
+          BD_ST_POISON: kind[EV_KINDS*s+K_POISON] = 1'b1;
+          BD_ST_RETRY: kind[EV_KINDS*s+K_RETRY] = 1'b1;
+          default: kind[EV_KINDS*s+K_ERROR] = 1'b1;
+        endcase
+      end
+    end
+  end
+
+  // Count the events of the beat
+  reg [BD_MRX_EV_W*BINS-1:0] bins_c;
+  reg [BD_MRX_EV_W*EV_KINDS-1:0] kinds_c;
+  reg [SEGS-1:0] column;
+  always @(*) begin
+    column = {SEGS{1'b0}};
+    for (k = 0; k < BINS; k = k + 1) begin
+      for (s = 0; s < SEGS; s = s + 1) column[s] = in_bin[BINS*s+k];
+      bins_c[BD_MRX_EV_W*k+:BD_MRX_EV_W] = ones(column);
+    end
+    for (k = 0; k < EV_KINDS; k = k + 1) begin
+      for (s = 0; s < SEGS; s = s + 1) column[s] = kind[EV_KINDS*s+k];
+      kinds_c[BD_MRX_EV_W*k+:BD_MRX_EV_W] = ones(column);
+    end
+  end
+
+  // Add the good bytes in a tree
+  reg [EV_BYTES_W*SEGS-1:0] sum;
+  always @(*) begin
+    sum = ok_bytes;
+    for (step = 1; step < SEGS; step = step * 2) begin
+      for (s = 0; s + step < SEGS; s = s + 2 * step)
+      sum[EV_BYTES_W*s+:EV_BYTES_W] = sum[EV_BYTES_W*s+:EV_BYTES_W] +
+          sum[EV_BYTES_W*(s+step)+:EV_BYTES_W];
+    end
+  end
+
+  // Client bus fields and stamps of the beat
+  reg [                            SW-1:0] bus_entry;
+  reg [                          SEGS-1:0] sop_c;
+  reg [                          SEGS-1:0] eop_c;
+  reg [           BD_MRX_EMPTY_W*SEGS-1:0] empty_c;
+  reg [               BD_CLASS_W*SEGS-1:0] class_c;
+  reg [                     ST_W*SEGS-1:0] status_c;
+  reg [                 BD_SEQ_W*SEGS-1:0] seq_c;
+  reg [              BD_REPLAY_W*SEGS-1:0] replay_c;
+  reg [                          SEGS-1:0] stamped;
+  reg [                          SEGS-1:0] stamped_before;
+  reg [                 BD_MRX_STAMPS-1:0] ts_c;
+  reg [BD_MRX_STAMPS*BD_MRX_SEG_IDX_W-1:0] ts_seg_c;
+  reg [       BD_MRX_STAMPS*BD_TIME_W-1:0] ts_time_c;
+  always @(*) begin
+    bus_entry = {SW{1'b0}};
+    for (s = 0; s < SEGS; s = s + 1) begin
+      bus_entry = seg_s4[SW*s+:SW];
+      sop_c[s] = valid_s4 & bus_entry[BD_MRX_SE_SOP];
+      eop_c[s] = eop_s[s];
+      stamped[s] = sop_c[s] & bus_entry[BD_MRX_SE_TS];
+      empty_c[BD_MRX_EMPTY_W*s+:BD_MRX_EMPTY_W] = eop_s[s] ?
+          bus_entry[BD_MRX_SE_EMPTY+:BD_MRX_EMPTY_W] : {BD_MRX_EMPTY_W{1'b0}};
+      class_c[BD_CLASS_W*s+:BD_CLASS_W] = sop_c[s] ? bus_entry[BD_MRX_SE_CLASS+:BD_CLASS_W] :
+          {BD_CLASS_W{1'b0}};
+      seq_c[BD_SEQ_W*s+:BD_SEQ_W] = sop_c[s] ? bus_entry[BD_MRX_SE_SEQ+:BD_SEQ_W] :
+          {BD_SEQ_W{1'b0}};
+      replay_c[BD_REPLAY_W*s+:BD_REPLAY_W] = sop_c[s] ?
+          bus_entry[BD_MRX_SE_REPLAY+:BD_REPLAY_W] : {BD_REPLAY_W{1'b0}};
+    end
+    status_c  = status_s;
+
+    // The fifo gives at most two starts a beat, each stamped in order
+    ts_c      = {BD_MRX_STAMPS{1'b0}};
+    ts_seg_c  = {(BD_MRX_STAMPS * BD_MRX_SEG_IDX_W) {1'b0}};
+    ts_time_c = {(BD_MRX_STAMPS * BD_TIME_W) {1'b0}};
+    for (s = 0; s < SEGS; s = s + 1) begin
+      stamped_before[s] = |(stamped & ~({SEGS{1'b1}} << s));
+      if (stamped[s] && !stamped_before[s]) begin
+        ts_c[0] = 1'b1;
+        ts_seg_c[0+:BD_MRX_SEG_IDX_W] = s[BD_MRX_SEG_IDX_W-1:0];
+      end
+      if (stamped[s] && stamped_before[s]) begin
+        ts_c[1] = 1'b1;
+        ts_seg_c[BD_MRX_SEG_IDX_W+:BD_MRX_SEG_IDX_W] = s[BD_MRX_SEG_IDX_W-1:0];
+      end
+    end
+    if (ts_c[0]) ts_time_c[0+:BD_TIME_W] = bd_mrx_ts_head[0+:BD_TIME_W];
+    if (ts_c[1]) ts_time_c[BD_TIME_W+:BD_TIME_W] = bd_mrx_ts_head[BD_TIME_W+:BD_TIME_W];
+    bd_mrx_ts_pop = {1'b0, ts_c[0]} + {1'b0, ts_c[1]};
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frame_len        <= {BD_MRX_LEN_W{1'b0}};
+      frame_len        <= {LEN_W{1'b0}};
       rx_valid         <= 1'b0;
-      rx_sop           <= 8'd0;
-      rx_eop           <= 8'd0;
-      rx_empty         <= 32'd0;
-      rx_class         <= 24'd0;
-      rx_status        <= 24'd0;
-      bd_mrx_rx_seq    <= 96'd0;
-      bd_mrx_rx_replay <= 16'd0;
-      rx_ts_valid      <= 2'd0;
-      rx_ts_seg        <= 6'd0;
-      rx_ts_time       <= 160'd0;
-      bd_mrx_ev_frames <= 2'd0;
-      bd_mrx_ev_bytes  <= 15'd0;
-      bd_mrx_ev_bins   <= 14'd0;
-      bd_mrx_ev_fcs    <= 2'd0;
-      bd_mrx_ev_length <= 2'd0;
-      bd_mrx_ev_poison <= 2'd0;
-      bd_mrx_ev_retry  <= 2'd0;
-      bd_mrx_ev_error  <= 2'd0;
+      rx_sop           <= {SEGS{1'b0}};
+      rx_eop           <= {SEGS{1'b0}};
+      rx_empty         <= {(BD_MRX_EMPTY_W * SEGS) {1'b0}};
+      rx_class         <= {(BD_CLASS_W * SEGS) {1'b0}};
+      rx_status        <= {(ST_W * SEGS) {1'b0}};
+      bd_mrx_rx_seq    <= {(BD_SEQ_W * SEGS) {1'b0}};
+      bd_mrx_rx_replay <= {(BD_REPLAY_W * SEGS) {1'b0}};
+      rx_ts_valid      <= {BD_MRX_STAMPS{1'b0}};
+      rx_ts_seg        <= {(BD_MRX_STAMPS * BD_MRX_SEG_IDX_W) {1'b0}};
+      rx_ts_time       <= {(BD_MRX_STAMPS * BD_TIME_W) {1'b0}};
+      bd_mrx_ev_frames <= {BD_MRX_EV_W{1'b0}};
+      bd_mrx_ev_bytes  <= {EV_BYTES_W{1'b0}};
+      bd_mrx_ev_bins   <= {BD_MRX_EV_BINS_W{1'b0}};
+      bd_mrx_ev_fcs    <= {BD_MRX_EV_W{1'b0}};
+      bd_mrx_ev_length <= {BD_MRX_EV_W{1'b0}};
+      bd_mrx_ev_poison <= {BD_MRX_EV_W{1'b0}};
+      bd_mrx_ev_retry  <= {BD_MRX_EV_W{1'b0}};
+      bd_mrx_ev_error  <= {BD_MRX_EV_W{1'b0}};
     end else begin
       if (valid_s4) frame_len <= run_len;
       rx_valid         <= valid_s4;
@@ -289,32 +401,31 @@ module bd_mrx_out (
       rx_ts_valid      <= ts_c;
       rx_ts_seg        <= ts_seg_c;
       rx_ts_time       <= ts_time_c;
-      bd_mrx_ev_frames <= frames_c;
-      bd_mrx_ev_bytes  <= bytes_c;
+      bd_mrx_ev_frames <= kinds_c[BD_MRX_EV_W*K_FRAMES+:BD_MRX_EV_W];
+      bd_mrx_ev_bytes  <= sum[0+:EV_BYTES_W];
       bd_mrx_ev_bins   <= bins_c;
-      bd_mrx_ev_fcs    <= fcs_c;
-      bd_mrx_ev_length <= length_c;
-      bd_mrx_ev_poison <= poison_c;
-      bd_mrx_ev_retry  <= retry_c;
-      bd_mrx_ev_error  <= error_c;
+      bd_mrx_ev_fcs    <= kinds_c[BD_MRX_EV_W*K_FCS+:BD_MRX_EV_W];
+      bd_mrx_ev_length <= kinds_c[BD_MRX_EV_W*K_LENGTH+:BD_MRX_EV_W];
+      bd_mrx_ev_poison <= kinds_c[BD_MRX_EV_W*K_POISON+:BD_MRX_EV_W];
+      bd_mrx_ev_retry  <= kinds_c[BD_MRX_EV_W*K_RETRY+:BD_MRX_EV_W];
+      bd_mrx_ev_error  <= kinds_c[BD_MRX_EV_W*K_ERROR+:BD_MRX_EV_W];
     end
   end
 
   // Split the length errors into undersize and oversize frames
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bd_mrx_ev_undersize <= 2'd0;
-      bd_mrx_ev_oversize  <= 2'd0;
+      bd_mrx_ev_undersize <= {BD_MRX_EV_W{1'b0}};
+      bd_mrx_ev_oversize  <= {BD_MRX_EV_W{1'b0}};
     end else begin
-      bd_mrx_ev_undersize <= under_c;
-      bd_mrx_ev_oversize  <= over_c;
+      bd_mrx_ev_undersize <= kinds_c[BD_MRX_EV_W*K_UNDER+:BD_MRX_EV_W];
+      bd_mrx_ev_oversize  <= kinds_c[BD_MRX_EV_W*K_OVER+:BD_MRX_EV_W];
     end
   end
 
   // Beat data needs no reset
-  integer k;
   always @(posedge clk) begin
-    for (k = 0; k < BD_MRX_SEGS; k = k + 1) rx_data[128*k+:128] <= seg_s4[SW*k+:128];
+    for (s = 0; s < SEGS; s = s + 1) rx_data[SEG_W*s+:SEG_W] <= seg_s4[SW*s+:SEG_W];
   end
 
 endmodule
