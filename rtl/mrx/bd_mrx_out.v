@@ -303,31 +303,37 @@ module bd_mrx_out (
     end
   end
 
-  // Add the good bytes in a tree
-  reg [EV_BYTES_W*SEGS-1:0] sum;
+  // Add the good bytes of the two frame ends that the fifo allows in a beat
+  reg [EV_BYTES_W-1:0] first_bytes;
+  reg [EV_BYTES_W-1:0] second_bytes;
+  reg                  ended_before;
   always @(*) begin
-    sum = ok_bytes;
-    for (step = 1; step < SEGS; step = step * 2) begin
-      for (s = 0; s + step < SEGS; s = s + 2 * step)
-      sum[EV_BYTES_W*s+:EV_BYTES_W] = sum[EV_BYTES_W*s+:EV_BYTES_W] +
-          sum[EV_BYTES_W*(s+step)+:EV_BYTES_W];
+    first_bytes  = {EV_BYTES_W{1'b0}};
+    second_bytes = {EV_BYTES_W{1'b0}};
+    ended_before = 1'b0;
+    for (s = 0; s < SEGS; s = s + 1) begin
+      ended_before = |(eop_s & ~({SEGS{1'b1}} << s));
+      if (!ended_before) first_bytes = first_bytes | ok_bytes[EV_BYTES_W*s+:EV_BYTES_W];
+      else second_bytes = second_bytes | ok_bytes[EV_BYTES_W*s+:EV_BYTES_W];
     end
   end
 
+  wire [                    EV_BYTES_W-1:0] good_bytes = first_bytes + second_bytes;
+
   // Client bus fields and stamps of the beat
-  reg [                            SW-1:0] bus_entry;
-  reg [                          SEGS-1:0] sop_c;
-  reg [                          SEGS-1:0] eop_c;
-  reg [           BD_MRX_EMPTY_W*SEGS-1:0] empty_c;
-  reg [               BD_CLASS_W*SEGS-1:0] class_c;
-  reg [                     ST_W*SEGS-1:0] status_c;
-  reg [                 BD_SEQ_W*SEGS-1:0] seq_c;
-  reg [              BD_REPLAY_W*SEGS-1:0] replay_c;
-  reg [                          SEGS-1:0] stamped;
-  reg [                          SEGS-1:0] stamped_before;
-  reg [                 BD_MRX_STAMPS-1:0] ts_c;
-  reg [BD_MRX_STAMPS*BD_MRX_SEG_IDX_W-1:0] ts_seg_c;
-  reg [       BD_MRX_STAMPS*BD_TIME_W-1:0] ts_time_c;
+  reg  [                            SW-1:0] bus_entry;
+  reg  [                          SEGS-1:0] sop_c;
+  reg  [                          SEGS-1:0] eop_c;
+  reg  [           BD_MRX_EMPTY_W*SEGS-1:0] empty_c;
+  reg  [               BD_CLASS_W*SEGS-1:0] class_c;
+  reg  [                     ST_W*SEGS-1:0] status_c;
+  reg  [                 BD_SEQ_W*SEGS-1:0] seq_c;
+  reg  [              BD_REPLAY_W*SEGS-1:0] replay_c;
+  reg  [                          SEGS-1:0] stamped;
+  reg  [                          SEGS-1:0] stamped_before;
+  reg  [                 BD_MRX_STAMPS-1:0] ts_c;
+  reg  [BD_MRX_STAMPS*BD_MRX_SEG_IDX_W-1:0] ts_seg_c;
+  reg  [       BD_MRX_STAMPS*BD_TIME_W-1:0] ts_time_c;
   always @(*) begin
     bus_entry = {SW{1'b0}};
     for (s = 0; s < SEGS; s = s + 1) begin
@@ -402,7 +408,7 @@ module bd_mrx_out (
       rx_ts_seg        <= ts_seg_c;
       rx_ts_time       <= ts_time_c;
       bd_mrx_ev_frames <= kinds_c[BD_MRX_EV_W*K_FRAMES+:BD_MRX_EV_W];
-      bd_mrx_ev_bytes  <= sum[0+:EV_BYTES_W];
+      bd_mrx_ev_bytes  <= good_bytes;
       bd_mrx_ev_bins   <= bins_c;
       bd_mrx_ev_fcs    <= kinds_c[BD_MRX_EV_W*K_FCS+:BD_MRX_EV_W];
       bd_mrx_ev_length <= kinds_c[BD_MRX_EV_W*K_LENGTH+:BD_MRX_EV_W];
