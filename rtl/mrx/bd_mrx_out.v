@@ -191,13 +191,13 @@ module bd_mrx_out (
   end
 
   // Length of each end segment's frame within the beat, counted from its first byte
-  reg [LEN_W*SEGS-1:0] part_len;
-  reg [     CNT_W-1:0] count_before;
+  wire [CNT_W*SEGS-1:0] count_prior = {p_count[CNT_W*(SEGS-1)-1:0], {CNT_W{1'b0}}};
+  reg  [LEN_W*SEGS-1:0] part_len;
+  reg  [     CNT_W-1:0] count_before;
   always @(*) begin
     count_before = {CNT_W{1'b0}};
     for (s = 0; s < SEGS; s = s + 1) begin
-      count_before = ((s == 0) || seg_s3[SW*s+BD_MRX_SE_SOP]) ? {CNT_W{1'b0}} :
-          p_count[CNT_W*(s-1)+:CNT_W];
+      count_before = seg_s3[SW*s+BD_MRX_SE_SOP] ? {CNT_W{1'b0}} : count_prior[CNT_W*s+:CNT_W];
       part_len[LEN_W*s+:LEN_W] = {{(LEN_W - CNT_W - SEG_SHIFT) {1'b0}}, count_before,
                                  {SEG_SHIFT{1'b0}}} + SEG_LEN -
           {{(LEN_W - BD_MRX_EMPTY_W) {1'b0}}, seg_s3[SW*s+BD_MRX_SE_EMPTY+:BD_MRX_EMPTY_W]};
