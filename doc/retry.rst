@@ -101,10 +101,12 @@ and the PCS places it in the next IDLE word. The PCS holds up to four messages
 other than NACK in order, and at most one of them is an ACK_CREDIT that asked
 for no slot. A further ACK_CREDIT waits in the retry unit, where its ACK and
 count stay current, because a queued word would carry them unchanged for as
-long as the frames leave no IDLE word. A message that the PCS cannot take yet
-waits in the retry unit, and once it has waited CBF_DEADLINE cycles it asks for
-a slot. The PCS takes such an ACK_CREDIT one cycle later, behind a queued one,
-and it takes any ACK_CREDIT while a slot beat is on its way.
+long as the frames leave no IDLE word. An ACK_CREDIT asks for a slot only when
+the credit unit marks its class urgent (see Credit flow control). An ACK never
+asks for a slot by itself, because the MAC leaves messages at least half of its
+IDLE words and the replay buffer covers the wait (Message budget in the line
+format specification). The PCS takes an urgent ACK_CREDIT one cycle later,
+behind a queued one, and it takes any ACK_CREDIT while a slot beat is on its way.
 Only one message is handed over a cycle, in this order: NACK, INIT_ACK, INIT,
 ACK_CREDIT. A NACK, INIT or INIT_ACK always asks for a slot.
 
@@ -270,30 +272,33 @@ CBF_RX_BUF.
 A class runs at full rate only while its buffer covers the round trip of a unit
 on top of what the gate needs. The round trip T runs from a start on your client
 bus through the TX path, the line and the partner's RX path to its client, then
-through the release, the wait of up to CBF_DEADLINE cycles for an IDLE word, and
-back over the line to the credit unit. For a class that sends R units a cycle,
-set CBF_TX_BUF to at least 288 + R x T. Of the 288 units, 216 keep
+through the release, the wait for an IDLE word that carries the class's count,
+and back over the line to the credit unit. For a class that sends R units a
+cycle, set CBF_TX_BUF to at least 288 + R x T. Of the 288 units, 216 keep
 ``tx_credit_ok`` high, because the flag is computed a beat ahead of the starts
 it covers, and 72 cover the maximum charges of the latest starts before their
-refunds land. Minimum frames spread over eight classes at 400 Gb/s give
-R = 0.175, and T is about 240 cycles with the reset CBF_DEADLINE of 64 and a
-client that releases within 8 cycles, so each class needs about 330 units.
+refunds land. The counts of changed classes go out in turn, one in each
+ACK_CREDIT, so the wait for a count is up to eight intervals between the IDLE
+words that the MAC leaves for messages. Minimum frames spread over eight classes
+at 400 Gb/s give R = 0.175, and with the testbench's short link T is about 240
+cycles, so each class needs about 330 units. The line format specification
+(Message budget) gives the wait for other frame sizes and a 2 us round trip.
 At 1.4 minimum frames a cycle your client must combine the frames of a class into
 one release, because the port takes one release a cycle.
 
-Messages ride IDLE words at no cost. A message that has waited CBF_DEADLINE
-cycles forces one slot beat, and that beat carries it together with the messages
-queued ahead of it or taken while the beat is on its way, up to three. The four
-SLOT words of the beat sit inside a frame and are not paid for with IDLE words,
-so every forced slot beat costs 32 bytes of MAC rate. Frames of 9,216 bytes at
-minimum gap leave half an IDLE word each, and none for the 32 frames after each
-marker beat, because the deficit idle count pays the marker's 16 words first.
-With such frames at full load a message waits longer than the reset CBF_DEADLINE
-of 64 cycles for most IDLE words, so the deadline is met by a slot beat about
-every 64 cycles, and the MAC rate falls short of 400 Gb/s by that cost. The full
-rate with long frames needs the slot words paid for like marker words, and a
-deadline longer than the interval between IDLE words that the markers leave
-free. Neither is implemented yet.
+The receiver sends counts in IDLE words and forces a slot beat only for a class
+whose credit at the partner may run out first. For each class it keeps S, the
+count it last handed to the retry unit, and it takes CBF_RX_BUF - (D - S) as the
+most credit the partner can hold. The class is low while that is under 288
+units, the credit that the partner's gate needs for full rate, and urgent once
+it is low and its changed count has waited CBF_DEADLINE cycles. A class with
+more credit left waits for an IDLE word however long that takes. When the count
+of a low class changes it is sent ahead of the other changed classes, low
+classes in turn among themselves, and the other changed classes follow in turn.
+
+Each forced slot beat adds its four SLOT words to the MAC's debt, which later
+IDLE words pay as they pay for marker beats, so a forced slot does not lower the
+long-run MAC rate. A NACK adds 32 words in this way.
 
 On accepting an INIT the receiver rebases each class: Rel becomes Rel - D and D
 becomes 0. The first count after INIT_ACK is then minus the space the client

@@ -244,10 +244,19 @@ The transmitter keeps an average gap of 12 bytes with a deficit idle count D
 floor(D/8) IDLE words and subtracts 8 for each. A frame therefore costs L + 20
 bytes on average, as on Ethernet.
 
-A marker beat takes the place of 16 words. The transmitter pays for it by
-deleting the next 16 IDLE words that the deficit idle count produces, never a
-TERM word, so the MAC rate stays at 400 Gb/s. The receiver accepts the shorter
-gaps.
+A marker beat takes the place of 16 words, and a slot beat adds four SLOT words.
+The transmitter keeps both as one debt in words (0 to 255, reset 0) and pays it
+by deleting IDLE words that the deficit idle count produces, never a TERM word,
+so the MAC rate stays at 400 Gb/s. The receiver accepts the shorter gaps.
+
+The debt shares the IDLE words with the messages. While no message waits, every
+IDLE word pays the debt until it is zero. While a message waits, the transmitter
+counts the IDLE words it produces and pays the debt with one in four of them
+while the debt is 16 words or less, and with one in two while it is more. The
+other IDLE words are left for the messages. A message waits when the PCS holds
+one other than a NACK or the retry unit offers one. The debt is incremented with
+the marker beat or slot beat that causes it, in the cycle in which the MAC forms
+that beat, and a debt that would pass 255 stays at 255.
 
 Messages
 --------
@@ -260,6 +269,109 @@ for slots: the MAC places a SLOT word at word 1 of every block (words 1, 5, 9 an
 The PCS fills slots with messages and turns unused ones into IDLE. A NACK is sent
 in word 1 of 32 successive blocks, so that 15 symbol errors in a codeword cannot
 hit every copy, and the receiver acts on the first good copy.
+
+Only a NACK, an INIT, an INIT_ACK and an ACK_CREDIT whose class is urgent ask
+for slots. A class is urgent when its credit at the partner may run out before
+an IDLE word carries its count, as the retry and credit protocol description
+defines. Every other ACK_CREDIT waits for an IDLE word, and the ACK and count it
+carries stay current while it waits. Each slot beat adds four words to the
+debt, so a forced slot costs no MAC rate once the debt is paid.
+
+Message budget
+--------------
+
+At minimum gap the deficit idle count leaves (4 + L mod 8)/8 IDLE words for a
+frame of L bytes, and the marker debt takes 16 of every 80N line words, which is
+(L + 20)/(40N) words a frame. What is left carries the messages and pays for
+forced slot beats. The messages that the limits need are set by two buffers, at
+a round trip of 2 us (850 cycles):
+
+* ACK. The replay buffer of 1,024 beats holds 1,114 cycles of traffic at full
+  rate, so an ACK must reach the sender at least every 264 cycles.
+* Credit. A class that sends R units a cycle into a buffer of B units can wait
+  W = (B - 288)/R - 850 cycles for its next count. With eight classes sent in
+  turn, that needs 8/W messages a cycle.
+
+Every ACK_CREDIT carries the ACK and one class's count, so the need a frame is
+the larger of the two. The table gives both at the reset configuration of the
+timers (LLR_ACK 16 frames and 128 cycles, LLR_REFRESH 1,024, CBF_DEADLINE 64),
+with all eight classes equally loaded and a buffer of 512 units each. The mixed
+traffic is the testbench's mixed frame file (mean 2,191 bytes, 18.80 cycles a
+frame). All figures are words a frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frames
+     - N
+     - IDLE
+     - Marker debt
+     - Left
+     - ACK need
+     - Credit need (W)
+     - Spare
+   * - 64 bytes
+     - 8,192
+     - 0.500
+     - 0.0003
+     - 0.500
+     - 0.003
+     - 0.013 (429 cycles)
+     - 0.487
+   * - 64 bytes
+     - 1,024
+     - 0.500
+     - 0.002
+     - 0.498
+     - 0.003
+     - 0.013 (429 cycles)
+     - 0.485
+   * - mixed
+     - 8,192
+     - 0.913
+     - 0.007
+     - 0.906
+     - 0.071
+     - 0.052 (2,921 cycles)
+     - 0.835
+   * - mixed
+     - 1,024
+     - 0.913
+     - 0.054
+     - 0.859
+     - 0.071
+     - 0.052 (2,921 cycles)
+     - 0.788
+   * - 9,216 bytes
+     - 8,192
+     - 0.500
+     - 0.028
+     - 0.472
+     - 0.297
+     - 0.205 (3,059 cycles)
+     - 0.175
+   * - 9,216 bytes
+     - 1,024
+     - 0.500
+     - 0.226
+     - 0.275
+     - 0.297
+     - 0.205 (3,059 cycles)
+     - -0.022
+
+While the debt is owed, the messages get three quarters of the IDLE words (half
+above 16 words), and the debt gets the rest. At N = 8,192 with 9,216-byte frames
+that is 0.375 words a frame for messages, above the 0.297 that the ACK needs,
+and 0.125 for the debt, above the 0.028 that the markers add. At N = 1,024 with
+9,216-byte frames the debt needs 0.226 of the 0.250 that it gets above 16 words,
+and the messages get less than the ACK of a 2 us round trip needs, so the
+sender's replay buffer can fill on such a link. N = 1,024 is a simulation
+setting, and the testbench's round trip is far shorter than 2 us.
+
+A forced slot beat adds four words of debt, which the spare above pays back in
+4/spare frames (23 frames of 9,216 bytes at N = 8,192). The MAC rate stays at
+400 Gb/s as long as the forced slot beats add less debt than the spare pays.
+A NACK forces eight slot beats, 32 words.
 
 Faults
 ------
