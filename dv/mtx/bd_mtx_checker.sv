@@ -18,7 +18,13 @@ module bd_mtx_checker (
     input logic [1:0] fire,
     input logic       link_ok,
     input logic       client_in_frame_next,
-    input logic [6:0] debt
+    input logic       mk_debt,
+    input logic       slot_debt,
+    input logic       msg_wait,
+    input logic [7:0] debt_mk,
+    input logic [7:0] debt_slot,
+    input logic [1:0] share,
+    input logic       slot_owed
 );
 
   // Exactly two cycles from request to beat
@@ -58,9 +64,24 @@ module bd_mtx_checker (
   a_fire_has_tag :
   assert property (@(posedge clk) disable iff (!rst_n) {5'd0, fire} <= tag_fill);
 
-  // Marker debt never passes its ceiling
-  a_debt_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) debt <= 7'd64);
+  // Debt grows only with a marker beat or a slot beat
+  a_mk_debt_source :
+  assert property (@(posedge clk) disable iff (!rst_n) (debt_mk > $past(debt_mk)) |-> $past(mk_debt));
+  a_slot_debt_source :
+  assert property (@(posedge clk) disable iff (!rst_n) (debt_slot > $past(debt_slot)) |-> $past(slot_debt));
+
+  // Slot debt is paid only once the marker debt is paid
+  a_marker_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (debt_slot < $past(debt_slot)) |-> (debt_mk == 8'd0 || $past(mk_debt)));
+
+  // Credit slots are held back exactly while 16 or more slot words are owed
+  a_slot_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_owed == (debt_slot >= 8'd16));
+
+  // The share count moves only while a message waits
+  a_share_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(msg_wait) |-> (share == $past(share)));
 
 endmodule
 
@@ -82,5 +103,11 @@ bind bd_mtx bd_mtx_checker u_checker (
     .fire                (bd_fenc_ts_fire),
     .link_ok             (u_in.link_ok),
     .client_in_frame_next(u_in.client_in_frame_next),
-    .debt                (u_group.debt)
+    .mk_debt             (bd_lane_mk_debt),
+    .slot_debt           (u_group.bd_mtx_slot_debt),
+    .msg_wait            (bd_pcs_msg_wait),
+    .debt_mk             (u_group.debt_mk),
+    .debt_slot           (u_group.debt_slot),
+    .share               (u_group.share),
+    .slot_owed           (bd_mtx_slot_owed)
 );

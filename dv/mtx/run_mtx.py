@@ -59,6 +59,12 @@ CASES = {
                     repeat=True),
     'rate64_n16': dict(count=4, sizes=sizes_uniform(60, 60), valid=100, mk=4, cycles=40000,
                        repeat=True),
+    'rate64_wait': dict(count=4, sizes=sizes_uniform(60, 60), valid=100, mk=4, cycles=40000,
+                        repeat=True, wait=100),
+    'rate9216_wait': dict(count=2, sizes=sizes_uniform(9212, 9212), valid=100, mk=10,
+                          cycles=100000, repeat=True, wait=100),
+    'rate64_slots': dict(count=4, sizes=sizes_uniform(60, 60), valid=100, mk=4, cycles=40000,
+                         repeat=True, wait=50, slot_mille=10),
     'abort_replay': dict(count=300, sizes=sizes_uniform(2000, 9212), err=0, ts=0, over=0,
                          valid=100, slot=0, gap=0, mk=13, cycles=200000, abort=True,
                          replay=True),
@@ -83,6 +89,7 @@ def run_case(name, cfg, simv, workdir, seed):
             fh.write(ref.beat_hex(b, retry=True) + '\n')
     args = [simv, '+stim=' + stim, '+out=' + log, '+beats=%d' % len(beats),
             '+valid_pct=%d' % cfg['valid'], '+slot_pct=%d' % cfg.get('slot', 0),
+            '+wait_pct=%d' % cfg.get('wait', 0), '+slot_per_mille=%d' % cfg.get('slot_mille', 0),
             '+mk_log2=%d' % cfg['mk'], '+max_cycles=%d' % cfg['cycles'],
             '+verilator+rand+reset+2', '+verilator+seed+%d' % (seed % 1000 + 1)]
     resume = 0
@@ -113,6 +120,7 @@ def run_case(name, cfg, simv, workdir, seed):
     reset_cycle = int(rec['R'][0][0]) if rec['R'] else None
     epoch_frames = [0]
     beat_list = []
+    slot_words = 0
     for b in rec['B']:
         cycle, slot, ctrl, mark, words = int(b[0]), int(b[1]), b[2], int(b[3], 16), b[4]
         if reset_cycle is not None and cycle > reset_cycle and len(epoch_frames) == 1:
@@ -122,6 +130,11 @@ def run_case(name, cfg, simv, workdir, seed):
         beat_list.append((cycle, ws, mark))
         for q, (w, c) in enumerate(ws):
             is_slot = c and (w & 0xF) == ref.T_SLOT
+            if slot and q % 4 == 1 and cfg.get('slot_mille'):
+                if not is_slot or w >> 4:
+                    errors.append('missing SLOT at cycle %d word %d' % (cycle, q))
+                slot_words += 1
+                continue
             if slot and q % 4 == 1:
                 if not is_slot or w >> 4:
                     errors.append('missing SLOT at cycle %d word %d' % (cycle, q))
@@ -294,12 +307,18 @@ def run_case(name, cfg, simv, workdir, seed):
             if gap > s // 8:
                 over += 1
         debts = len(rec['M'])
-        info += ' idles %d of %d, debt pulses %d' % (observed, expected_idles, debts)
+        info += ' idles %d of %d, debt pulses %d, slot words %d' % (observed, expected_idles, debts,
+                                                                    slot_words)
         if over:
             errors.append('%d gaps longer than the deficit idle count' % over)
+        # Every marker and slot word is paid back, except what the share level and the
+        # last beats leave owed at the end of the run
         paid = expected_idles - observed
-        if not (16 * (debts - 1) <= paid <= 16 * debts + 2):
-            errors.append('debt paid %d words for %d pulses' % (paid, debts))
+        owed = 16 * debts + slot_words
+        slack = 16 + (40 if cfg.get('wait') else 0) + (16 if slot_words else 0)
+        if not (owed - slack <= paid <= owed + 2):
+            errors.append('debt paid %d words for %d marker pulses and %d slot words' % (paid, debts,
+                                                                                       slot_words))
         if parser.inner_idles:
             errors.append('%d filler idles at minimum gap' % parser.inner_idles)
     return errors, '%d frames%s' % (len(got), info)

@@ -15,6 +15,8 @@ module tb_mtx;
   integer n_beats;
   integer valid_pct;
   integer slot_pct;
+  integer wait_pct;
+  integer slot_per_mille;
   integer mk_log2;
   integer max_cycles;
   integer reset_at;
@@ -32,6 +34,8 @@ module tb_mtx;
   reg bd_pcs_req;
   reg bd_pcs_slot_req;
   reg bd_lane_mk_debt;
+  reg bd_pcs_msg_wait;
+  wire slot_owed;
   reg link_up;
   reg [79:0] time_now;
   reg [31:0] time_incr;
@@ -77,6 +81,8 @@ module tb_mtx;
       .bd_pcs_req         (bd_pcs_req),
       .bd_pcs_slot_req    (bd_pcs_slot_req),
       .bd_lane_mk_debt    (bd_lane_mk_debt),
+      .bd_pcs_msg_wait    (bd_pcs_msg_wait),
+      .bd_mtx_slot_owed   (slot_owed),
       .link_up            (link_up),
       .bd_cdc_remote_fault(1'b0),
       .bd_llr_seq         (cur[1335:1240]),
@@ -124,6 +130,8 @@ module tb_mtx;
     if (!$value$plusargs("beats=%d", n_beats)) n_beats = 0;
     if (!$value$plusargs("valid_pct=%d", valid_pct)) valid_pct = 100;
     if (!$value$plusargs("slot_pct=%d", slot_pct)) slot_pct = 0;
+    if (!$value$plusargs("wait_pct=%d", wait_pct)) wait_pct = 0;
+    if (!$value$plusargs("slot_per_mille=%d", slot_per_mille)) slot_per_mille = 0;
     if (!$value$plusargs("mk_log2=%d", mk_log2)) mk_log2 = 13;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 200000;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = -1;
@@ -169,7 +177,10 @@ module tb_mtx;
     end
     sched <= (sched + 1) % 136;
     if (($urandom % 100) < slot_pct) bd_pcs_slot_req <= ~bd_pcs_slot_req;
+    else if (slot_per_mille != 0) bd_pcs_slot_req <= !bd_pcs_slot_req && (($urandom % 1000) < slot_per_mille);
     else if (slot_pct == 0) bd_pcs_slot_req <= 1'b0;
+    // Messages wait for IDLE words in runs of about 16 cycles
+    if (($urandom % 16) == 0) bd_pcs_msg_wait <= ($urandom % 100) < wait_pct;
     req_d1 <= bd_pcs_req;
     req_d2 <= req_d1;
     slot_d1 <= bd_pcs_slot_req;
@@ -271,6 +282,7 @@ module tb_mtx;
     bd_pcs_req = 1'b0;
     bd_pcs_slot_req = 1'b0;
     bd_lane_mk_debt = 1'b0;
+    bd_pcs_msg_wait = 1'b0;
     link_up = 1'b1;
     time_now = 80'h1234_0000_0000_0000_0000;
     time_incr = 32'h0002_5A5A;

@@ -69,10 +69,38 @@ localparam [1:0] BD_MTX_END_TERM = 2'd0;
 localparam [1:0] BD_MTX_END_ERROR = 2'd1;
 localparam [1:0] BD_MTX_END_ABORT = 2'd2;
 
-// Marker debt saturates here
-localparam integer BD_MTX_DEBT_W = 7;
-localparam [6:0] BD_MTX_DEBT_MAX = 7'd64;
-localparam [6:0] BD_MTX_DEBT_STEP = 7'd16;
+// Debt of marker and slot words, saturating
+localparam integer BD_MTX_DEBT_W = 8;
+localparam [7:0] BD_MTX_DEBT_MAX = 8'd255;
+localparam [7:0] BD_MTX_DEBT_STEP = 8'd16;
+localparam [7:0] BD_MTX_DEBT_SLOT = 8'd4;
+
+// Above this debt, one IDLE word in two pays it while a message waits, else one
+// in four
+localparam [7:0] BD_MTX_DEBT_SHARE = 8'd16;
+localparam integer BD_MTX_SHARE_W = 2;
+
+// From this slot debt on, a credit count no longer forces a slot beat
+localparam [7:0] BD_MTX_SLOT_OWED = 8'd16;
+
+// Start word payload from word bit 8: sequence, class, replay count, check
+localparam integer BD_MTX_START_BITS_W = 48;
+localparam integer BD_MTX_START_USED_W = 17;
+localparam integer BD_MTX_START_ZERO_W = 31;
+
+// Padded length with FCS, size bin edges and FCS positions
+localparam [13:0] BD_MTX_LEN_PAD = 14'd60;
+localparam [13:0] BD_MTX_LEN_FCS = 14'd4;
+localparam [13:0] BD_MTX_BIN_64 = 14'd64;
+localparam [13:0] BD_MTX_BIN_128 = 14'd128;
+localparam [13:0] BD_MTX_BIN_256 = 14'd256;
+localparam [13:0] BD_MTX_BIN_512 = 14'd512;
+localparam [13:0] BD_MTX_BIN_1024 = 14'd1024;
+localparam [13:0] BD_MTX_BIN_1519 = 14'd1519;
+localparam integer BD_MTX_FPOS_W = 6;
+localparam [5:0] BD_MTX_FPOS_PAD = 6'd60;
+localparam [4:0] BD_MTX_SEL_SEG = 5'd16;
+localparam [4:0] BD_MTX_SEL_PAD_LAST = 5'd4;
 
 // Time stamp queues
 localparam integer BD_MTX_TAG_DEPTH = 64;

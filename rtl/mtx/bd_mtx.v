@@ -16,6 +16,8 @@ module bd_mtx (
     bd_pcs_req,
     bd_pcs_slot_req,
     bd_lane_mk_debt,
+    bd_pcs_msg_wait,
+    bd_mtx_slot_owed,
     link_up,
     bd_cdc_remote_fault,
     bd_llr_seq,
@@ -69,6 +71,8 @@ module bd_mtx (
   input wire bd_pcs_req;
   input wire bd_pcs_slot_req;
   input wire bd_lane_mk_debt;
+  input wire bd_pcs_msg_wait;
+  output wire bd_mtx_slot_owed;
 
   // link state
   input wire link_up;
@@ -207,6 +211,7 @@ module bd_mtx (
   wire [ BD_MTX_FIXES*BD_MTX_FIX_BYTE_W-1:0] bd_mtx_group_fix_byte_s2;
   wire [                   BD_MTX_FIXES-1:0] bd_mtx_group_tag_push;
   wire [BD_MTX_FIXES*BD_MTX_TAG_ENTRY_W-1:0] bd_mtx_group_tag;
+  wire                                      bd_mtx_slot_debt;
 
   bd_mtx_group u_group (
       .clk                      (clk),
@@ -231,6 +236,9 @@ module bd_mtx (
       .bd_mtx_in_ev_drop_s1     (bd_mtx_in_ev_drop_s1),
       .bd_mtx_in_ev_abort_s1    (bd_mtx_in_ev_abort_s1),
       .bd_lane_mk_debt          (bd_lane_mk_debt),
+      .bd_mtx_slot_debt         (bd_mtx_slot_debt),
+      .bd_pcs_msg_wait          (bd_pcs_msg_wait),
+      .bd_mtx_slot_owed         (bd_mtx_slot_owed),
       .bd_mtx_group_bound       (bd_mtx_group_bound),
       .bd_mtx_group_valid_s2    (bd_mtx_group_valid_s2),
       .bd_mtx_group_data_s2     (bd_mtx_group_data_s2),
@@ -316,6 +324,7 @@ module bd_mtx (
       .bd_mtx_beat              (bd_mtx_beat),
       .bd_mtx_beat_ctrl         (bd_mtx_beat_ctrl),
       .bd_mtx_beat_mark         (bd_mtx_beat_mark),
+      .bd_mtx_slot_debt         (bd_mtx_slot_debt),
       .bd_mtx_ev_filler         (bd_mtx_ev_filler)
   );
 

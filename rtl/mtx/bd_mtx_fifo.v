@@ -17,6 +17,7 @@ module bd_mtx_fifo (
     bd_mtx_beat,
     bd_mtx_beat_ctrl,
     bd_mtx_beat_mark,
+    bd_mtx_slot_debt,
     bd_mtx_ev_filler
 );
 
@@ -56,6 +57,9 @@ module bd_mtx_fifo (
   output reg [BD_WORDS_W-1:0] bd_mtx_beat;
   output reg [WORDS-1:0] bd_mtx_beat_ctrl;
   output reg [BD_BLOCKS_PER_BEAT-1:0] bd_mtx_beat_mark;
+
+  // slot beat formed, owed back from later IDLE words
+  output reg bd_mtx_slot_debt;
   output reg [BD_MTX_FILLER_W-1:0] bd_mtx_ev_filler;
 
   // Words are held in flops, because the buffer writes up to a whole list
@@ -183,6 +187,7 @@ module bd_mtx_fifo (
       bd_mtx_beat_valid <= 1'b0;
       bd_mtx_beat_ctrl  <= {WORDS{1'b0}};
       bd_mtx_beat_mark  <= {BD_BLOCKS_PER_BEAT{1'b0}};
+      bd_mtx_slot_debt  <= 1'b0;
       bd_mtx_ev_filler  <= {BD_MTX_FILLER_W{1'b0}};
     end else begin
       req_s1            <= bd_pcs_req;
@@ -192,6 +197,7 @@ module bd_mtx_fifo (
       bd_mtx_beat_valid <= req_s1;
       bd_mtx_beat_ctrl  <= req_s1 ? ctrl_c : {WORDS{1'b0}};
       bd_mtx_beat_mark  <= req_s1 ? mark_c : {BD_BLOCKS_PER_BEAT{1'b0}};
+      bd_mtx_slot_debt  <= req_s1 && bd_pcs_slot_req;
       bd_mtx_ev_filler  <= req_s1 ? filler : {BD_MTX_FILLER_W{1'b0}};
     end
   end

@@ -23,7 +23,10 @@ module bd_mtx_group (
     bd_mtx_in_ev_drop_s1,
     bd_mtx_in_ev_abort_s1,
     bd_lane_mk_debt,
+    bd_mtx_slot_debt,
+    bd_pcs_msg_wait,
     bd_mtx_group_bound,
+    bd_mtx_slot_owed,
     bd_mtx_group_valid_s2,
     bd_mtx_group_data_s2,
     bd_mtx_group_first_s2,
@@ -83,11 +86,16 @@ module bd_mtx_group (
   input wire [SEGS-1:0] bd_mtx_in_ev_drop_s1;
   input wire [SEGS-1:0] bd_mtx_in_ev_abort_s1;
 
-  // marker debt
+  // marker and slot debt, and messages waiting for IDLE words
   input wire bd_lane_mk_debt;
+  input wire bd_mtx_slot_debt;
+  input wire bd_pcs_msg_wait;
 
   // most words the beat in this stage can take, for admission
   output wire [BD_MTX_OFF_W-1:0] bd_mtx_group_bound;
+
+  // slot debt high enough to hold back credit slots
+  output reg bd_mtx_slot_owed;
 
   // segment descriptors and list offsets
   output reg bd_mtx_group_valid_s2;
@@ -122,9 +130,11 @@ module bd_mtx_group (
   output reg [BD_MTX_EV_BINS_W-1:0] bd_mtx_ev_bins;
   output reg [BD_MTX_PAID_W-1:0] bd_mtx_ev_debt_paid;
 
-  // Deficit idle count and marker debt
+  // Deficit idle count, marker and slot debt, IDLE word share count
   reg [2:0] dic;
-  reg [BD_MTX_DEBT_W-1:0] debt;
+  reg [BD_MTX_DEBT_W-1:0] debt_mk;
+  reg [BD_MTX_DEBT_W-1:0] debt_slot;
+  reg [BD_MTX_SHARE_W-1:0] share;
 
   // Per-segment words and end fields, all segments side by side
   reg [SEGS-1:0] first_c;
@@ -132,7 +142,7 @@ module bd_mtx_group (
   reg [SEGS-1:0] term_c;
   reg [SEGS*BD_MTX_CNT_W-1:0] nd_c;
   reg [SEGS*3-1:0] nbytes_c;
-  reg [SEGS*6-1:0] fpos_c;
+  reg [SEGS*BD_MTX_FPOS_W-1:0] fpos_c;
   reg [SEGS*BD_MTX_TYPE_W-1:0] type_c;
   reg [SEGS*BD_MTX_START_W-1:0] start_c;
   reg [SEGS*BD_MTX_CNT_W-1:0] base_c;
@@ -140,7 +150,7 @@ module bd_mtx_group (
   reg [SEGS*BD_MTX_LEN_W-1:0] flen_c;
   reg [SEGS*BD_MTX_BINS-1:0] bin_c;
 
-  reg [47:0] start_bits;
+  reg [BD_MTX_START_BITS_W-1:0] start_bits;
   reg [1:0] kidx;
   reg [4:0] mbytes;
   reg [BD_MTX_LEN_W-1:0] flen;
@@ -156,24 +166,27 @@ module bd_mtx_group (
 
       // Start word fields
       start_bits = {
-        31'd0,
+        {BD_MTX_START_ZERO_W{1'b0}},
         bd_mtx_in_replay_s1[BD_REPLAY_W*s+:BD_REPLAY_W],
         bd_mtx_in_class_s1[BD_CLASS_W*s+:BD_CLASS_W],
         bd_mtx_in_seq_s1[BD_SEQ_W*s+:BD_SEQ_W]
       };
-      start_c[BD_MTX_START_W*s+:BD_MTX_START_W] = {bd_mtx_check(start_bits), start_bits[16:0]};
+      start_c[BD_MTX_START_W*s+:BD_MTX_START_W] = {
+        bd_mtx_check(start_bits), start_bits[BD_MTX_START_USED_W-1:0]
+      };
 
       // Tail words with room for pad and FCS
       if (bd_mtx_in_short_s1[s]) begin
         nd_c[BD_MTX_CNT_W*s+:BD_MTX_CNT_W] = 4'd8 - {1'b0, kidx, 1'b0};
         nbytes_c[3*s+:3] = 3'd0;
-        fpos_c[6*s+:6] = 6'd60 - {kidx, 4'd0};
-        sel_c[BD_MTX_FIX_SEL_W*s+:BD_MTX_FIX_SEL_W] = (kidx == 2'd3) ? 5'd4 : (5'd16 + {3'd0, kidx});
+        fpos_c[BD_MTX_FPOS_W*s+:BD_MTX_FPOS_W] = BD_MTX_FPOS_PAD - {kidx, 4'd0};
+        sel_c[BD_MTX_FIX_SEL_W*s+:BD_MTX_FIX_SEL_W] = (kidx == 2'd3) ? BD_MTX_SEL_PAD_LAST :
+            (BD_MTX_SEL_SEG + {3'd0, kidx});
       end else begin
         nd_c[BD_MTX_CNT_W*s+:BD_MTX_CNT_W] = {2'd0, mbytes[4:3]} + {3'd0, (mbytes[2:0] >= 3'd4)};
         nbytes_c[3*s+:3] = mbytes[2:0] + 3'd4;
-        fpos_c[6*s+:6] = {1'b0, mbytes};
-        sel_c[BD_MTX_FIX_SEL_W*s+:BD_MTX_FIX_SEL_W] = 5'd16 - mbytes;
+        fpos_c[BD_MTX_FPOS_W*s+:BD_MTX_FPOS_W] = {1'b0, mbytes};
+        sel_c[BD_MTX_FIX_SEL_W*s+:BD_MTX_FIX_SEL_W] = BD_MTX_SEL_SEG - mbytes;
       end
       if (!end_c[s]) nd_c[BD_MTX_CNT_W*s+:BD_MTX_CNT_W] = bd_mtx_in_use_s1[s] ? 4'd2 : 4'd0;
       if (!bd_mtx_in_valid_s1) nd_c[BD_MTX_CNT_W*s+:BD_MTX_CNT_W] = 4'd0;
@@ -192,17 +205,17 @@ module bd_mtx_group (
 
       // Padded length with FCS, and its size bin
       flen = bd_mtx_in_len_s1[BD_MTX_LEN_W*s+:BD_MTX_LEN_W];
-      if (flen < 14'd60) flen = 14'd60;
-      flen = flen + 14'd4;
+      if (flen < BD_MTX_LEN_PAD) flen = BD_MTX_LEN_PAD;
+      flen = flen + BD_MTX_LEN_FCS;
       flen_c[BD_MTX_LEN_W*s+:BD_MTX_LEN_W] = flen;
       bin_c[BD_MTX_BINS*s+:BD_MTX_BINS] = {
-        flen >= 14'd1519,
-        (flen >= 14'd1024) && (flen < 14'd1519),
-        (flen >= 14'd512) && (flen < 14'd1024),
-        (flen >= 14'd256) && (flen < 14'd512),
-        (flen >= 14'd128) && (flen < 14'd256),
-        (flen > 14'd64) && (flen < 14'd128),
-        flen == 14'd64
+        flen >= BD_MTX_BIN_1519,
+        (flen >= BD_MTX_BIN_1024) && (flen < BD_MTX_BIN_1519),
+        (flen >= BD_MTX_BIN_512) && (flen < BD_MTX_BIN_1024),
+        (flen >= BD_MTX_BIN_256) && (flen < BD_MTX_BIN_512),
+        (flen >= BD_MTX_BIN_128) && (flen < BD_MTX_BIN_256),
+        (flen > BD_MTX_BIN_64) && (flen < BD_MTX_BIN_128),
+        flen == BD_MTX_BIN_64
       };
     end
   end
@@ -222,7 +235,7 @@ module bd_mtx_group (
     short_end != {SEGS{1'b0}}
   };
   assign bd_mtx_group_bound = !bd_mtx_in_valid_s1 ? {BD_MTX_OFF_W{1'b0}} :
-      6'd16 + {5'd0, starts[0]} + {5'd0, starts[1]} + {4'd0, ends[0], ends[0]} +
+      BD_WORDS_PER_BEAT[BD_MTX_OFF_W-1:0] + {5'd0, starts[0]} + {5'd0, starts[1]} + {4'd0, ends[0], ends[0]} +
       {4'd0, ends[1], ends[1]} + {3'd0, shorts[0], shorts[0], 1'b0} + {3'd0, shorts[1], shorts[1], 1'b0};
 
   // Pick the two frame ends of the beat. The client bus carries at most two
@@ -259,26 +272,50 @@ module bd_mtx_group (
     end
   end
 
-  // Deficit idle count, less marker debt, first end then second
+  // Deficit idle count, first end then second
   wire [4:0] dsum_lo = {2'd0, dic} + 5'd4 + {2'd0, nbytes_lo};
-  wire [1:0] idles_lo_all = dsum_lo[4:3];
-  wire [1:0] paid_lo = has_lo ? ((debt >= {5'd0, idles_lo_all}) ? idles_lo_all : debt[1:0]) : 2'd0;
-  wire [1:0] idles_lo = has_lo ? (idles_lo_all - paid_lo) : 2'd0;
-  wire [BD_MTX_DEBT_W-1:0] debt_mid = debt - {5'd0, paid_lo};
+  wire [1:0] idles_lo_all = has_lo ? dsum_lo[4:3] : 2'd0;
   wire [2:0] dic_mid = has_lo ? dsum_lo[2:0] : dic;
-
   wire [4:0] dsum_hi = {2'd0, dic_mid} + 5'd4 + {2'd0, nbytes_hi};
-  wire [1:0] idles_hi_all = dsum_hi[4:3];
-  wire [1:0] paid_hi = has_hi ? ((debt_mid >= {5'd0, idles_hi_all}) ? idles_hi_all : debt_mid[1:0])
-                              : 2'd0;
-  wire [1:0] idles_hi = has_hi ? (idles_hi_all - paid_hi) : 2'd0;
-  wire [BD_MTX_DEBT_W-1:0] debt_end = debt_mid - {5'd0, paid_hi};
+  wire [1:0] idles_hi_all = has_hi ? dsum_hi[4:3] : 2'd0;
   wire [2:0] dic_n = has_hi ? dsum_hi[2:0] : dic_mid;
 
-  // Add a marker's debt, saturating
-  wire [BD_MTX_DEBT_W-1:0] debt_n = !bd_lane_mk_debt ? debt_end :
-      (debt_end > BD_MTX_DEBT_MAX - BD_MTX_DEBT_STEP) ? BD_MTX_DEBT_MAX :
-      debt_end + BD_MTX_DEBT_STEP;
+  // Share the IDLE words with waiting messages: one in two pays the debt above
+  // the share level, one in four below it, and all of them while nothing waits
+  wire [BD_MTX_DEBT_W:0] debt_all = {1'b0, debt_mk} + {1'b0, debt_slot};
+  wire share_half = debt_all > {1'b0, BD_MTX_DEBT_SHARE};
+  wire [BD_MTX_SHARE_W-1:0] share_lo1 = share + 1'b1;
+  wire [BD_MTX_SHARE_W-1:0] share_mid = share + idles_lo_all;
+  wire [BD_MTX_SHARE_W-1:0] share_hi1 = share_mid + 1'b1;
+  wire [BD_MTX_SHARE_W-1:0] share_n = bd_pcs_msg_wait ? (share_mid + idles_hi_all) : share;
+  wire pay_lo0 = share_half ? share[0] : (&share);
+  wire pay_lo1 = share_half ? share_lo1[0] : (&share_lo1);
+  wire pay_hi0 = share_half ? share_mid[0] : (&share_mid);
+  wire pay_hi1 = share_half ? share_hi1[0] : (&share_hi1);
+  wire [1:0] offer_lo = !bd_pcs_msg_wait ? idles_lo_all :
+      {1'b0, (idles_lo_all != 2'd0) && pay_lo0} + {1'b0, (idles_lo_all == 2'd2) && pay_lo1};
+  wire [1:0] offer_hi = !bd_pcs_msg_wait ? idles_hi_all :
+      {1'b0, (idles_hi_all != 2'd0) && pay_hi0} + {1'b0, (idles_hi_all == 2'd2) && pay_hi1};
+
+  // Pay the offered IDLE words up to the debt
+  wire [1:0] paid_lo = (debt_all >= {7'd0, offer_lo}) ? offer_lo : debt_all[1:0];
+  wire [BD_MTX_DEBT_W:0] debt_mid = debt_all - {7'd0, paid_lo};
+  wire [1:0] paid_hi = (debt_mid >= {7'd0, offer_hi}) ? offer_hi : debt_mid[1:0];
+  wire [1:0] idles_lo = idles_lo_all - paid_lo;
+  wire [1:0] idles_hi = idles_hi_all - paid_hi;
+
+  // Marker debt is paid first, then slot debt
+  wire [2:0] paid_beat = {1'b0, paid_lo} + {1'b0, paid_hi};
+  wire [2:0] paid_mk = (debt_mk >= {5'd0, paid_beat}) ? paid_beat : debt_mk[2:0];
+  wire [2:0] paid_slot = paid_beat - paid_mk;
+
+  // Add new debt, saturating
+  wire [BD_MTX_DEBT_W:0] mk_sum = {1'b0, debt_mk - {5'd0, paid_mk}} +
+      (bd_lane_mk_debt ? {1'b0, BD_MTX_DEBT_STEP} : {(BD_MTX_DEBT_W + 1) {1'b0}});
+  wire [BD_MTX_DEBT_W:0] slot_sum = {1'b0, debt_slot - {5'd0, paid_slot}} +
+      (bd_mtx_slot_debt ? {1'b0, BD_MTX_DEBT_SLOT} : {(BD_MTX_DEBT_W + 1) {1'b0}});
+  wire [BD_MTX_DEBT_W-1:0] debt_mk_n = mk_sum[BD_MTX_DEBT_W] ? BD_MTX_DEBT_MAX : mk_sum[BD_MTX_DEBT_W-1:0];
+  wire [BD_MTX_DEBT_W-1:0] debt_slot_n = slot_sum[BD_MTX_DEBT_W] ? BD_MTX_DEBT_MAX : slot_sum[BD_MTX_DEBT_W-1:0];
 
   // Prefix sum of the words before idles, as a three-level tree
   wire [BD_MTX_OFF_W-1:0] b[0:SEGS-1];
@@ -314,22 +351,22 @@ module bd_mtx_group (
 
   // FCS fix-ups for good ends
   wire [BD_MTX_FIXES-1:0] fix_valid_c = {has_hi & |(end_hi & term_c), |(end_lo & term_c)};
-  reg [5:0] fpos_lo;
-  reg [5:0] fpos_hi;
+  reg [BD_MTX_FPOS_W-1:0] fpos_lo;
+  reg [BD_MTX_FPOS_W-1:0] fpos_hi;
   reg [BD_MTX_FIX_SEL_W-1:0] sel_lo;
   reg [BD_MTX_FIX_SEL_W-1:0] sel_hi;
   reg first_lo;
   reg first_hi;
   always @(*) begin
-    fpos_lo  = 6'd0;
-    fpos_hi  = 6'd0;
+    fpos_lo  = {BD_MTX_FPOS_W{1'b0}};
+    fpos_hi  = {BD_MTX_FPOS_W{1'b0}};
     sel_lo   = {BD_MTX_FIX_SEL_W{1'b0}};
     sel_hi   = {BD_MTX_FIX_SEL_W{1'b0}};
     first_lo = 1'b0;
     first_hi = 1'b0;
     for (s = 0; s < SEGS; s = s + 1) begin
-      fpos_lo = fpos_lo | (fpos_c[6*s+:6] & {6{end_lo[s]}});
-      fpos_hi = fpos_hi | (fpos_c[6*s+:6] & {6{end_hi[s]}});
+      fpos_lo = fpos_lo | (fpos_c[BD_MTX_FPOS_W*s+:BD_MTX_FPOS_W] & {BD_MTX_FPOS_W{end_lo[s]}});
+      fpos_hi = fpos_hi | (fpos_c[BD_MTX_FPOS_W*s+:BD_MTX_FPOS_W] & {BD_MTX_FPOS_W{end_hi[s]}});
       sel_lo   = sel_lo | (sel_c[BD_MTX_FIX_SEL_W*s+:BD_MTX_FIX_SEL_W] & {BD_MTX_FIX_SEL_W{end_lo[s]}});
       sel_hi   = sel_hi | (sel_c[BD_MTX_FIX_SEL_W*s+:BD_MTX_FIX_SEL_W] & {BD_MTX_FIX_SEL_W{end_hi[s]}});
       first_lo = first_lo | (first_c[s] & end_lo[s]);
@@ -401,7 +438,10 @@ module bd_mtx_group (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dic                       <= 3'd0;
-      debt                      <= {BD_MTX_DEBT_W{1'b0}};
+      debt_mk                   <= {BD_MTX_DEBT_W{1'b0}};
+      debt_slot                 <= {BD_MTX_DEBT_W{1'b0}};
+      share                     <= {BD_MTX_SHARE_W{1'b0}};
+      bd_mtx_slot_owed          <= 1'b0;
       bd_mtx_group_valid_s2     <= 1'b0;
       bd_mtx_group_first_s2     <= {SEGS{1'b0}};
       bd_mtx_group_mark_s2      <= {SEGS{1'b0}};
@@ -426,7 +466,10 @@ module bd_mtx_group (
       bd_mtx_ev_debt_paid       <= {BD_MTX_PAID_W{1'b0}};
     end else begin
       dic <= dic_n;
-      debt <= debt_n;
+      debt_mk <= debt_mk_n;
+      debt_slot <= debt_slot_n;
+      share <= share_n;
+      bd_mtx_slot_owed <= debt_slot_n >= BD_MTX_SLOT_OWED;
       bd_mtx_group_valid_s2 <= bd_mtx_in_valid_s1;
       bd_mtx_group_first_s2 <= first_c;
       bd_mtx_group_mark_s2 <= ts_all;
@@ -450,7 +493,7 @@ module bd_mtx_group (
       bd_mtx_ev_drop <= drop_c;
       bd_mtx_ev_abort <= abort_c;
       bd_mtx_ev_bins <= bins_c;
-      bd_mtx_ev_debt_paid <= {3'd0, paid_lo} + {3'd0, paid_hi};
+      bd_mtx_ev_debt_paid <= {2'd0, paid_mk};
     end
   end
 
