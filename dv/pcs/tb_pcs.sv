@@ -28,12 +28,14 @@ module tb_pcs;
   logic          msg_valid;
   logic [  47:0] msg_data;
   logic          msg_urgent;
+  logic          slot_owed = 0;
   logic          msg_nack;
   logic          local_fault_in;
   logic          remote_fault_in;
   wire           bd_pcs_req;
   wire           bd_pcs_slot_req;
   wire           bd_pcs_msg_ready;
+  wire           bd_pcs_msg_wait;
   wire  [1027:0] bd_pcs_tx_beat;
   wire  [   3:0] bd_pcs_tx_beat_mark;
   wire  [   1:0] bd_pcs_ev_msg_sent;
@@ -81,12 +83,14 @@ module tb_pcs;
       .msg_data              (msg_data),
       .msg_urgent            (msg_urgent),
       .msg_nack              (msg_nack),
+      .bd_mtx_slot_owed      (slot_owed),
       .bd_cdc_local_fault    (local_fault_in),
       .bd_cdc_remote_fault   (remote_fault_in),
       .cfg_fault_en          (1'b1),
       .bd_pcs_req            (bd_pcs_req),
       .bd_pcs_slot_req       (bd_pcs_slot_req),
       .bd_pcs_msg_ready      (bd_pcs_msg_ready),
+      .bd_pcs_msg_wait       (bd_pcs_msg_wait),
       .bd_pcs_tx_beat        (bd_pcs_tx_beat),
       .bd_pcs_tx_beat_mark   (bd_pcs_tx_beat_mark),
       .bd_pcs_ev_msg_sent    (bd_pcs_ev_msg_sent),
@@ -307,6 +311,22 @@ module tb_pcs;
         msg_urgent <= $urandom_range(0, 3) == 0;
         msg_data <= {$urandom, 12'($urandom), nack ? 4'h2 : ($urandom_range(0, 1) ? 4'h1 : 4'h3 + 4'($urandom_range(0, 1)))};
       end
+    end
+  end
+
+  // Slot debt owed by the MAC, in runs
+  always @(posedge clk) if ($urandom_range(0, 31) == 0) slot_owed <= $urandom_range(0, 3) == 0;
+
+  // Messages wait for IDLE words while one is offered or still held
+  bit offered_d1 = 0;
+  int wait_checks = 0;
+  always @(posedge clk) begin
+    if (!rst_n) offered_d1 <= 0;
+    else begin
+      if (offered_d1) check(bd_pcs_msg_wait, "waiting message flagged to the MAC");
+      if (!offered_d1 && exp_msgs.size() == 0) check(!bd_pcs_msg_wait, "no waiting message flagged when none is held");
+      if (offered_d1 && bd_pcs_msg_wait) wait_checks++;
+      offered_d1 <= msg_valid && !msg_nack;
     end
   end
 
@@ -714,6 +734,7 @@ module tb_pcs;
     check(exp_nacks.size() == 0 && nack_copies == 0, "every NACK sent in 32 copies");
     check(slot_beats >= 8 * nacks_sent, "slot requested for every NACK");
     check(msgs_sent > 20 && nacks_sent > 5, "enough messages exercised");
+    check(wait_checks > 20, "waiting messages flagged");
     $display("%0d beats carried two or three queued messages", pair_beats);
     check(pair_beats > 0, "several queued messages placed in one beat");
     check(corrupted > 20, "corrupted beats exercised");

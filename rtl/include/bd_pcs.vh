@@ -6,8 +6,26 @@ localparam integer BD_PCS_SNOOP_LAT = 4;
 
 // Message queue and NACK repetition
 localparam integer BD_PCS_MSGQ_DEPTH = 4;
+localparam integer BD_PCS_MSGQ_PTR_W = 2;
+localparam integer BD_PCS_MSGQ_CNT_W = 3;
 localparam integer BD_PCS_NACK_SLOT_BEATS = 8;
+localparam integer BD_PCS_NACK_CNT_W = 6;
+localparam integer BD_PCS_NACK_PLACED_W = 3;
 localparam integer BD_PCS_FAULT_HOLD = 8;
+
+// Queue entries placed in one beat, fewer in the beat of a NACK's first copy
+localparam integer BD_PCS_PLACED_W = 2;
+localparam [1:0] BD_PCS_PLACE_MAX = 2'd3;
+localparam [1:0] BD_PCS_PLACE_NACK = 2'd2;
+
+// Control word and block fields
+localparam integer BD_PCS_TYPE_W = 4;
+localparam integer BD_PCS_FAULT_CODE_LSB = 8;
+localparam integer BD_PCS_FAULT_CODE_W = 8;
+localparam integer BD_PCS_KIND_LSB = 0;
+localparam integer BD_PCS_KIND_W = 4;
+localparam integer BD_PCS_BLOCK_WORDS = 4;
+localparam integer BD_PCS_BLOCK_DATA_W = 256;
 
 // Snoop schedule table layout
 localparam integer BD_PCS_SNOOP_SLOTS = 4;

@@ -1,26 +1,28 @@
 // PCS transmit path
 
 module bd_pcs_tx (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          bd_lane_req,
-    input  wire          bd_lane_req_reseed,
-    input  wire [1023:0] bd_mtx_beat,
-    input  wire [  15:0] bd_mtx_beat_ctrl,
-    input  wire [   3:0] bd_mtx_beat_mark,
-    input  wire          msg_valid,
-    input  wire [  47:0] msg_data,
-    input  wire          msg_urgent,
-    input  wire          msg_nack,
-    input  wire          bd_cdc_local_fault,
-    input  wire          bd_cdc_remote_fault,
-    input  wire          cfg_fault_en,
-    output reg           bd_pcs_req,
-    output reg           bd_pcs_slot_req,
-    output wire          bd_pcs_msg_ready,
-    output reg  [1027:0] bd_pcs_tx_beat,
-    output reg  [   3:0] bd_pcs_tx_beat_mark,
-    output reg  [   1:0] bd_pcs_ev_msg_sent
+    clk,
+    rst_n,
+    bd_lane_req,
+    bd_lane_req_reseed,
+    bd_mtx_beat,
+    bd_mtx_beat_ctrl,
+    bd_mtx_beat_mark,
+    msg_valid,
+    msg_data,
+    msg_urgent,
+    msg_nack,
+    bd_mtx_slot_owed,
+    bd_cdc_local_fault,
+    bd_cdc_remote_fault,
+    cfg_fault_en,
+    bd_pcs_req,
+    bd_pcs_slot_req,
+    bd_pcs_msg_ready,
+    bd_pcs_msg_wait,
+    bd_pcs_tx_beat,
+    bd_pcs_tx_beat_mark,
+    bd_pcs_ev_msg_sent
 );
 
   // Shared tables carry more constants than one unit uses
@@ -31,11 +33,51 @@ module bd_pcs_tx (
 
   localparam integer WORDS = BD_WORDS_PER_BEAT;
   localparam integer BLOCKS = BD_BLOCKS_PER_BEAT;
-  localparam integer QPTR_W = 2;
-  localparam integer QCNT_W = 3;
-  localparam integer NACK_CNT_W = 6;
-  localparam [63:0] IDLE_WORD = {60'd0, BD_T_IDLE};
-  localparam [63:0] FAULT_WORD = {48'd0, BD_FAULT_REMOTE, 4'h0, BD_T_FAULT};
+  localparam integer WORD_W = BD_WORD_W;
+  localparam integer QPTR_W = BD_PCS_MSGQ_PTR_W;
+  localparam integer QCNT_W = BD_PCS_MSGQ_CNT_W;
+  localparam integer NACK_CNT_W = BD_PCS_NACK_CNT_W;
+  localparam integer PLACED_W = BD_PCS_PLACED_W;
+  localparam [WORD_W-1:0] IDLE_WORD = {{(WORD_W - BD_PCS_TYPE_W) {1'b0}}, BD_T_IDLE};
+  localparam [WORD_W-1:0] FAULT_WORD = {
+    {(WORD_W - BD_PCS_FAULT_CODE_LSB - BD_PCS_FAULT_CODE_W) {1'b0}},
+    BD_FAULT_REMOTE,
+    {(BD_PCS_FAULT_CODE_LSB - BD_PCS_TYPE_W) {1'b0}},
+    BD_T_FAULT
+  };
+
+  input wire clk;
+  input wire rst_n;
+
+  // beat requests and MAC beats
+  input wire bd_lane_req;
+  input wire bd_lane_req_reseed;
+  input wire [BD_WORDS_W-1:0] bd_mtx_beat;
+  input wire [WORDS-1:0] bd_mtx_beat_ctrl;
+  input wire [BLOCKS-1:0] bd_mtx_beat_mark;
+
+  // messages from retry
+  input wire msg_valid;
+  input wire [BD_MSG_W-1:0] msg_data;
+  input wire msg_urgent;
+  input wire msg_nack;
+  input wire bd_mtx_slot_owed;
+
+  // fault state
+  input wire bd_cdc_local_fault;
+  input wire bd_cdc_remote_fault;
+  input wire cfg_fault_en;
+
+  // requests to the MAC, message handshake
+  output reg bd_pcs_req;
+  output reg bd_pcs_slot_req;
+  output wire bd_pcs_msg_ready;
+  output reg bd_pcs_msg_wait;
+
+  // coded beat to the lanes
+  output reg [BD_BEAT_W-1:0] bd_pcs_tx_beat;
+  output reg [BLOCKS-1:0] bd_pcs_tx_beat_mark;
+  output reg [PLACED_W-1:0] bd_pcs_ev_msg_sent;
 
   // Request pass-through and beat timing
   reg req_d1;
@@ -63,25 +105,29 @@ module bd_pcs_tx (
   end
 
   // Message queue
-  reg [63:0] queue_word[0:BD_PCS_MSGQ_DEPTH-1];
+  reg [WORD_W-1:0] queue_word[0:BD_PCS_MSGQ_DEPTH-1];
   reg [BD_PCS_MSGQ_DEPTH-1:0] queue_credit;
   reg [QPTR_W-1:0] queue_rd;
   reg [QPTR_W-1:0] queue_wr;
   reg [QCNT_W-1:0] queue_count;
   reg nack_pend_valid;
-  reg [63:0] nack_pend_word;
-  reg [63:0] nack_word;
+  reg [WORD_W-1:0] nack_pend_word;
+  reg [WORD_W-1:0] nack_word;
   reg [NACK_CNT_W-1:0] nack_left;
   reg urgent_wait;
 
   wire accept = msg_valid && bd_pcs_msg_ready;
-  wire [63:0] accept_word = bd_pcs_msg_word(msg_data);
+  wire [WORD_W-1:0] accept_word = bd_pcs_msg_word(msg_data);
   wire queue_full = (queue_count == BD_PCS_MSGQ_DEPTH[QCNT_W-1:0]);
-  wire [63:0] queue_head = queue_word[queue_rd];
-  wire [63:0] queue_second = queue_word[queue_rd+2'd1];
-  wire [63:0] queue_third = queue_word[queue_rd+2'd2];
+  wire [WORD_W-1:0] queue_head = queue_word[queue_rd];
+  wire [WORD_W-1:0] queue_second = queue_word[queue_rd+2'd1];
+  wire [WORD_W-1:0] queue_third = queue_word[queue_rd+2'd2];
   wire credit_queued = |queue_credit;
-  wire msg_credit = (msg_data[3:0] == BD_MSG_ACK_CREDIT);
+  wire msg_credit = (msg_data[BD_PCS_KIND_LSB+:BD_PCS_KIND_W] == BD_MSG_ACK_CREDIT);
+
+  // A credit count forces no slot while the MAC still owes slot words, so the
+  // slots it forces never outrun what the IDLE words pay back
+  wire slot_asked = msg_urgent && !(msg_credit && bd_mtx_slot_owed);
   wire nack_start = (nack_left == {NACK_CNT_W{1'b0}}) && nack_pend_valid;
 
   // A NACK never waits behind the queue, which can stay full for a long time
@@ -101,15 +147,15 @@ module bd_pcs_tx (
   wire fault_local = cfg_fault_en && bd_cdc_local_fault;
   wire fault_remote = cfg_fault_en && bd_cdc_remote_fault && !bd_cdc_local_fault;
 
-  reg [1023:0] fill_words;
-  reg [15:0] fill_ctrl;
-  reg [15:0] free;
-  reg [15:0] taken;
-  reg [2:0] nack_placed;
-  reg [1:0] msg_placed;
+  reg [BD_WORDS_W-1:0] fill_words;
+  reg [WORDS-1:0] fill_ctrl;
+  reg [WORDS-1:0] free;
+  reg [WORDS-1:0] taken;
+  reg [BD_PCS_NACK_PLACED_W-1:0] nack_placed;
+  reg [PLACED_W-1:0] msg_placed;
   wire nack_first = (nack_left == BD_NACK_COPIES[NACK_CNT_W-1:0]);
-  wire [1:0] place_max = nack_first ? 2'd2 : 2'd3;
-  reg [3:0] fill_type;
+  wire [PLACED_W-1:0] place_max = nack_first ? BD_PCS_PLACE_NACK : BD_PCS_PLACE_MAX;
+  reg [BD_PCS_TYPE_W-1:0] fill_type;
   integer w;
   integer q;
   integer k;
@@ -118,13 +164,13 @@ module bd_pcs_tx (
     fill_words = bd_mtx_beat;
     fill_ctrl = bd_mtx_beat_ctrl;
     q = 0;
-    taken = 16'd0;
+    taken = {WORDS{1'b0}};
     nack_placed = 3'd0;
     msg_placed = 2'd0;
 
     // Mark idle and slot words
     for (w = 0; w < WORDS; w = w + 1) begin
-      fill_type = bd_mtx_beat[64*w+:4];
+      fill_type = bd_mtx_beat[WORD_W*w+:BD_PCS_TYPE_W];
       free[w]   = bd_mtx_beat_ctrl[w] && (fill_type == BD_T_IDLE || fill_type == BD_T_SLOT);
     end
 
@@ -140,7 +186,7 @@ module bd_pcs_tx (
       for (q = 0; q < BLOCKS; q = q + 1) begin
         if (free[4*q+1] && ({3'd0, nack_placed} < nack_left)) begin
           taken[4*q+1] = 1'b1;
-          fill_words[64*(4*q+1)+:64] = nack_word;
+          fill_words[WORD_W*(4*q+1)+:WORD_W] = nack_word;
           nack_placed = nack_placed + 3'd1;
         end
       end
@@ -153,9 +199,9 @@ module bd_pcs_tx (
             (msg_placed != place_max)) begin
           taken[w] = 1'b1;
           case (msg_placed)
-            2'd0: fill_words[64*w+:64] = queue_head;
-            2'd1: fill_words[64*w+:64] = queue_second;
-            default: fill_words[64*w+:64] = queue_third;
+            2'd0: fill_words[WORD_W*w+:WORD_W] = queue_head;
+            2'd1: fill_words[WORD_W*w+:WORD_W] = queue_second;
+            default: fill_words[WORD_W*w+:WORD_W] = queue_third;
           endcase
           msg_placed = msg_placed + 2'd1;
         end
@@ -163,7 +209,7 @@ module bd_pcs_tx (
 
       // Turn unused slots into idles
       for (w = 0; w < WORDS; w = w + 1) begin
-        if (free[w] && !taken[w]) fill_words[64*w+:64] = IDLE_WORD;
+        if (free[w] && !taken[w]) fill_words[WORD_W*w+:WORD_W] = IDLE_WORD;
       end
     end
 
@@ -175,6 +221,8 @@ module bd_pcs_tx (
 
   // Update the queue and NACK state
   wire queue_push = accept && !msg_nack;
+  wire [QCNT_W-1:0] queue_count_next = queue_count + {{(QCNT_W - 1) {1'b0}}, queue_push} -
+      {{(QCNT_W - PLACED_W) {1'b0}}, msg_placed};
   wire [NACK_CNT_W-1:0] nack_left_next = nack_start ? BD_NACK_COPIES[NACK_CNT_W-1:0]
                                                     : nack_left - {3'd0, nack_placed};
 
@@ -182,7 +230,7 @@ module bd_pcs_tx (
   // formed now already covers four of the remaining NACK copies
   wire slot_formed = req_d1 && bd_pcs_slot_req;
   wire [NACK_CNT_W-1:0] slot_copies = slot_formed ? BLOCKS[NACK_CNT_W-1:0] : {NACK_CNT_W{1'b0}};
-  wire urgent_next = queue_push && msg_urgent && !bd_pcs_slot_req && !urgent_wait;
+  wire urgent_next = queue_push && slot_asked && !bd_pcs_slot_req && !urgent_wait;
 
   // Clear the credit marks of the entries placed
   reg [BD_PCS_MSGQ_DEPTH-1:0] credit_next;
@@ -206,12 +254,16 @@ module bd_pcs_tx (
       urgent_seen <= 1'b0;
       queue_credit <= {BD_PCS_MSGQ_DEPTH{1'b0}};
       bd_pcs_slot_req <= 1'b0;
+      bd_pcs_msg_wait <= 1'b0;
     end else begin
       if (queue_push) queue_wr <= queue_wr + 1'b1;
       queue_rd <= queue_rd + msg_placed;
-      queue_count <= queue_count + {2'd0, queue_push} - {1'b0, msg_placed};
+      queue_count <= queue_count_next;
+
+      // Tell the MAC to leave IDLE words for messages
+      bd_pcs_msg_wait <= (queue_count_next != {QCNT_W{1'b0}}) || (msg_valid && !msg_nack);
       queue_credit <= credit_next;
-      urgent_seen <= msg_valid && msg_urgent && !msg_nack && !accept;
+      urgent_seen <= msg_valid && slot_asked && !msg_nack && !accept;
 
       if (accept && msg_nack) nack_pend_valid <= 1'b1;
       else if (nack_start) nack_pend_valid <= 1'b0;
@@ -237,17 +289,17 @@ module bd_pcs_tx (
   // Register the filled beat
   reg          valid_s1;
   reg          reseed_s1;
-  reg [1023:0] words_s1;
-  reg [  15:0] ctrl_s1;
-  reg [   3:0] mark_s1;
+  reg [BD_WORDS_W-1:0] words_s1;
+  reg [     WORDS-1:0] ctrl_s1;
+  reg [    BLOCKS-1:0] mark_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s1 <= 1'b0;
       reseed_s1 <= 1'b0;
-      ctrl_s1 <= 16'd0;
-      mark_s1 <= 4'd0;
-      bd_pcs_ev_msg_sent <= 2'd0;
+      ctrl_s1 <= {WORDS{1'b0}};
+      mark_s1 <= {BLOCKS{1'b0}};
+      bd_pcs_ev_msg_sent <= {PLACED_W{1'b0}};
     end else begin
       valid_s1 <= req_d2;
       reseed_s1 <= reseed_d2;
@@ -262,25 +314,25 @@ module bd_pcs_tx (
   end
 
   // Encode the four blocks
-  wire [1027:0] plain_s1;
+  wire [BD_BEAT_W-1:0] plain_s1;
   genvar b;
 
   generate
     for (b = 0; b < BLOCKS; b = b + 1) begin : g_enc
       bd_pcs_enc u_enc (
-          .words(words_s1[256*b+:256]),
-          .ctrl (ctrl_s1[4*b+:4]),
+          .words(words_s1[BD_PCS_BLOCK_DATA_W*b+:BD_PCS_BLOCK_DATA_W]),
+          .ctrl (ctrl_s1[BD_PCS_BLOCK_WORDS*b+:BD_PCS_BLOCK_WORDS]),
           .block(plain_s1[BD_BLOCK_W*b+:BD_BLOCK_W])
       );
     end
   endgenerate
 
   // Scramble the block payloads
-  reg  [  57:0] scr_state;
-  wire [  57:0] scr_used = reseed_s1 ? BD_SCR_SEED : scr_state;
-  wire [1023:0] key;
-  wire [  57:0] scr_next;
-  reg  [1027:0] scrambled;
+  reg  [  BD_SCR_W-1:0] scr_state;
+  wire [  BD_SCR_W-1:0] scr_used = reseed_s1 ? BD_SCR_SEED : scr_state;
+  wire [BD_WORDS_W-1:0] key;
+  wire [  BD_SCR_W-1:0] scr_next;
+  reg  [ BD_BEAT_W-1:0] scrambled;
 
   bd_pcs_key u_key (
       .state     (scr_used),
@@ -291,14 +343,15 @@ module bd_pcs_tx (
   always @(*) begin
     scrambled = plain_s1;
     for (k = 0; k < BLOCKS; k = k + 1) begin
-      scrambled[BD_BLOCK_W*k+1+:256] = plain_s1[BD_BLOCK_W*k+1+:256] ^ key[256*k+:256];
+      scrambled[BD_BLOCK_W*k+1+:BD_PCS_BLOCK_DATA_W] = plain_s1[BD_BLOCK_W*k+1+:BD_PCS_BLOCK_DATA_W] ^
+          key[BD_PCS_BLOCK_DATA_W*k+:BD_PCS_BLOCK_DATA_W];
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scr_state <= BD_SCR_SEED;
-      bd_pcs_tx_beat_mark <= 4'd0;
+      bd_pcs_tx_beat_mark <= {BLOCKS{1'b0}};
     end else begin
       if (valid_s1) scr_state <= scr_next;
       bd_pcs_tx_beat_mark <= mark_s1;
