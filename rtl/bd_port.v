@@ -234,6 +234,8 @@ module bd_port (
   wire                                        bd_pcs_req;
   wire                                        bd_pcs_slot_req;
   wire                                        bd_pcs_msg_ready;
+  wire                                        bd_pcs_msg_wait;
+  wire                                        bd_mtx_slot_owed;
   wire [                       BD_BEAT_W-1:0] bd_pcs_tx_beat;
   wire [              BD_BLOCKS_PER_BEAT-1:0] bd_pcs_tx_beat_mark;
   wire [            BD_EVS_TX_MSG_SENT_W-1:0] bd_pcs_ev_msg_sent;
@@ -663,6 +665,8 @@ module bd_port (
       .bd_pcs_req         (bd_pcs_req),
       .bd_pcs_slot_req    (bd_pcs_slot_req),
       .bd_lane_mk_debt    (bd_lane_mk_debt),
+      .bd_pcs_msg_wait    (bd_pcs_msg_wait),
+      .bd_mtx_slot_owed   (bd_mtx_slot_owed),
       .link_up            (bd_cdc_link_up),
       .bd_cdc_remote_fault(bd_cdc_remote_fault),
       .bd_llr_seq         (bd_llr_seq),
@@ -706,12 +710,14 @@ module bd_port (
       .msg_data              (bd_llr_msg_data),
       .msg_urgent            (bd_llr_msg_urgent),
       .msg_nack              (bd_llr_msg_nack),
+      .bd_mtx_slot_owed      (bd_mtx_slot_owed),
       .bd_cdc_local_fault    (bd_cdc_local_fault),
       .bd_cdc_remote_fault   (bd_cdc_remote_fault),
       .cfg_fault_en          (cfg_fault_en),
       .bd_pcs_req            (bd_pcs_req),
       .bd_pcs_slot_req       (bd_pcs_slot_req),
       .bd_pcs_msg_ready      (bd_pcs_msg_ready),
+      .bd_pcs_msg_wait       (bd_pcs_msg_wait),
       .bd_pcs_tx_beat        (bd_pcs_tx_beat),
       .bd_pcs_tx_beat_mark   (bd_pcs_tx_beat_mark),
       .bd_pcs_ev_msg_sent    (bd_pcs_ev_msg_sent),
@@ -1073,7 +1079,6 @@ module bd_port (
       .cfg_llr_replay_timeout(cfg_llr_replay_timeout),
       .cfg_llr_nack_resend   (cfg_llr_nack_resend),
       .cfg_llr_refresh       (cfg_llr_refresh),
-      .cfg_cbf_deadline      (cfg_cbf_deadline),
       .link_up               (bd_cdc_link_up),
       .bd_cdc_remote_fault   (bd_cdc_remote_fault),
       .bd_cbf_tx_valid       (bd_cbf_tx_valid),

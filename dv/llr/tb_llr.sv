@@ -126,7 +126,6 @@ module tb_llr;
       .cfg_llr_replay_timeout(cfg_llr_replay_timeout),
       .cfg_llr_nack_resend   (cfg_llr_nack_resend),
       .cfg_llr_refresh       (cfg_llr_refresh),
-      .cfg_cbf_deadline      (cfg_cbf_deadline),
       .link_up               (link_up),
       .bd_cdc_remote_fault   (remote_fault),
       .bd_cbf_tx_valid       (tx_valid),
@@ -1733,8 +1732,8 @@ module tb_llr;
       if (m[3:0] != 4'(LM_KIND_ACK)) check(msg_urgent, $sformatf("message of kind %0d does not ask for a slot", m[3:0]));
       if (m[3:0] == 4'(LM_KIND_ACK) && cr_urgent && cr_urgent_prev)
         check(msg_urgent, "ACK_CREDIT with an urgent credit count not marked urgent");
-      if (m[3:0] == 4'(LM_KIND_ACK) && cyc - offer_start > int'(cfg_cbf_deadline) + 4)
-        check(msg_urgent, "ACK_CREDIT waited past the deadline without asking for a slot");
+      if (m[3:0] == 4'(LM_KIND_ACK) && msg_urgent)
+        check(cr_urgent, "ACK_CREDIT asked for a slot without an urgent credit count");
       if (m[3:0] == 4'(LM_KIND_NACK) && nack_lat_pending >= 0 && int'(m[23:16]) != last_n) begin
         if (cyc - nack_lat_pending > nack_lat_max) nack_lat_max = cyc - nack_lat_pending;
         nack_lat_pending = -1;

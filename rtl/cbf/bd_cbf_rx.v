@@ -69,6 +69,7 @@ module bd_cbf_rx #(
   reg     [     CLASSES-1:0] changed_q;
   reg     [     CLASSES-1:0] force_q;
   reg     [     CLASSES-1:0] urgent_q;
+  reg     [     CLASSES-1:0] low_q;
   reg     [     CLASSES-1:0] over_q;
   reg     [     CLASS_W-1:0] pointer_q;
 
@@ -225,22 +226,40 @@ module bd_cbf_rx #(
     end
   end
 
-  // Pick the candidate: the next changed class in turn, or the next class in
-  // turn for the retry unit's refresh when nothing changed
+  // Pick the candidate: the next changed low class in turn, else the next
+  // changed class in turn, or the next class in turn for the retry unit's
+  // refresh when nothing changed
   reg  [CLASS_W-1:0] pick_index;
   reg  [CLASS_W-1:0] pick_changed;
+  reg  [CLASS_W-1:0] pick_low;
   reg                any_changed;
+  reg                any_low;
   wire [CLASSES-1:0] offered = changed_q & ~({CLASSES{bd_cbf_hold_init_ack}} & force_q);
+  // The class sent last is left out of the low pick, so a low class whose count
+  // keeps changing still lets the others take their turn
+  wire [CLASS_W-1:0] last_sent = pointer_q - 1'b1;
+  reg  [CLASSES-1:0] offered_low;
+  always @(*) begin
+    offered_low = offered & low_q;
+    offered_low[last_sent] = 1'b0;
+  end
   always @(*) begin
     pick_changed = pointer_q;
+    pick_low     = pointer_q;
     any_changed  = 1'b0;
+    any_low      = 1'b0;
     for (k = 0; k < CLASSES; k = k + 1) begin
       pick_index = pointer_q + k[CLASS_W-1:0];
       if (offered[pick_index] & ~any_changed) begin
         pick_changed = pick_index;
         any_changed  = 1'b1;
       end
+      if (offered_low[pick_index] & ~any_low) begin
+        pick_low = pick_index;
+        any_low  = 1'b1;
+      end
     end
+    if (any_low) pick_changed = pick_low;
     bd_cbf_cr_class  = pick_changed;
     bd_cbf_cr_due    = any_changed;
     bd_cbf_cr_urgent = any_changed & urgent_q[pick_changed];
@@ -281,6 +300,20 @@ module bd_cbf_rx #(
     end
   end
 
+  // Mark a class low when the most credit the partner can hold, the buffer less
+  // the units delivered and not yet sent, is under what its gate needs for full
+  // rate. The flag lags the counts by a cycle, which the deadline covers.
+  reg [CNT_W-1:0] unsent;
+  reg [CNT_W-1:0] unsent_floor;
+  reg [CLASSES-1:0] low_now;
+  always @(*) begin
+    for (c = 0; c < CLASSES; c = c + 1) begin
+      unsent = delivered_q[c] - sent_q[c];
+      unsent_floor = {1'b0, unsent[CNT_W-2:0]} + BD_CBF_LOW_UNITS;
+      low_now[c] = unsent[CNT_W-1] | (unsent_floor > {1'b0, cfg_cbf_rx_buf[BUF_W*c+:BUF_W]});
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (c = 0; c < CLASSES; c = c + 1) begin
@@ -292,6 +325,7 @@ module bd_cbf_rx #(
       changed_q             <= {CLASSES{1'b0}};
       force_q               <= {CLASSES{1'b0}};
       urgent_q              <= {CLASSES{1'b0}};
+      low_q                 <= {CLASSES{1'b0}};
       over_q                <= {CLASSES{1'b0}};
       pointer_q             <= {CLASS_W{1'b0}};
       init_delay_q          <= {LAG{1'b0}};
@@ -304,10 +338,11 @@ module bd_cbf_rx #(
         released_q[c]  <= released_next[c];
         sent_q[c]      <= sent_next[c];
         age_q[c]       <= age_next[c];
-        urgent_q[c]    <= changed_next[c] & (age_next[c] >= cfg_cbf_deadline);
+        urgent_q[c]    <= changed_next[c] & low_q[c] & (age_next[c] >= cfg_cbf_deadline);
       end
       changed_q <= changed_next;
       force_q   <= force_next;
+      low_q     <= low_now;
 
       // Advance the turn past every class sent
       if (bd_llr_cr_sent) pointer_q <= bd_cbf_cr_class + 1'b1;

@@ -5,6 +5,10 @@ localparam [6:0] BD_CBF_FRAME_UNITS = 7'd36;
 localparam integer BD_CBF_UNIT_SEGS_LOG2 = 4;
 localparam [3:0] BD_CBF_FCS_BYTES = 4'd4;
 
+// Credit a class needs at the partner to run at full rate: the gate level
+// that keeps tx_credit_ok high plus the charges of the latest starts
+localparam [15:0] BD_CBF_LOW_UNITS = 16'd288;
+
 // Counter widths
 localparam integer BD_CBF_SEGCNT_W = 10;
 localparam integer BD_CBF_UNITS_W = 7;

@@ -9,7 +9,6 @@ module bd_llr (
     cfg_llr_replay_timeout,
     cfg_llr_nack_resend,
     cfg_llr_refresh,
-    cfg_cbf_deadline,
     link_up,
     bd_cdc_remote_fault,
     bd_cbf_tx_valid,
@@ -104,7 +103,6 @@ module bd_llr (
   input wire [BD_LLR_TIMEOUT_W-1:0] cfg_llr_replay_timeout;
   input wire [BD_LLR_TIMER_W-1:0] cfg_llr_nack_resend;
   input wire [BD_LLR_TIMER_W-1:0] cfg_llr_refresh;
-  input wire [BD_LLR_TIMER_W-1:0] cfg_cbf_deadline;
   input wire link_up;
   input wire bd_cdc_remote_fault;
 
@@ -411,7 +409,6 @@ module bd_llr (
       .cfg_llr_ack_time    (cfg_llr_ack_time),
       .cfg_llr_nack_resend (cfg_llr_nack_resend),
       .cfg_llr_refresh     (cfg_llr_refresh),
-      .cfg_cbf_deadline    (cfg_cbf_deadline),
       .expected            (expected),
       .advance             (advance),
       .ev_dup              (bd_llr_ev_dup),

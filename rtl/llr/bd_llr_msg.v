@@ -11,7 +11,6 @@ module bd_llr_msg (
     cfg_llr_ack_time,
     cfg_llr_nack_resend,
     cfg_llr_refresh,
-    cfg_cbf_deadline,
     expected,
     advance,
     ev_dup,
@@ -54,7 +53,6 @@ module bd_llr_msg (
   input wire [BD_LLR_TIMER_W-1:0] cfg_llr_ack_time;
   input wire [BD_LLR_TIMER_W-1:0] cfg_llr_nack_resend;
   input wire [BD_LLR_TIMER_W-1:0] cfg_llr_refresh;
-  input wire [BD_LLR_TIMER_W-1:0] cfg_cbf_deadline;
   input wire [BD_SEQ_W-1:0] expected;
   input wire [1:0] advance;
   input wire [1:0] ev_dup;
@@ -97,7 +95,6 @@ module bd_llr_msg (
   reg [BD_LLR_TIMER_W-1:0] ack_timer;
   reg [BD_LLR_TIMER_W-1:0] refresh_timer;
   reg [3:0] refresh_left;
-  reg [BD_LLR_TIMER_W-1:0] due_age;
   wire [BD_SEQ_W-1:0] unacked = expected - acked;
   wire unacked_any = (unacked != {BD_SEQ_W{1'b0}});
   wire ack_frames_hit = unacked_any && (unacked >= {4'd0, cfg_llr_ack_frames});
@@ -141,7 +138,8 @@ module bd_llr_msg (
       bd_llr_msg_data[BD_LLR_PL_SEQ+:BD_SEQ_W] = expected;
       bd_llr_msg_data[BD_LLR_PL_CLASS+:BD_CLASS_W] = bd_cbf_cr_class;
       bd_llr_msg_data[BD_LLR_PL_COUNT+:BD_MSG_COUNT_W] = bd_cbf_cr_count;
-      bd_llr_msg_urgent = bd_cbf_cr_urgent || (due_age >= cfg_cbf_deadline);
+      // Only a class whose credit may run out forces a slot
+      bd_llr_msg_urgent = bd_cbf_cr_urgent;
     end
   end
 
@@ -156,7 +154,6 @@ module bd_llr_msg (
       ack_timer <= {BD_LLR_TIMER_W{1'b0}};
       refresh_timer <= {BD_LLR_TIMER_W{1'b0}};
       refresh_left <= 4'd0;
-      due_age <= {BD_LLR_TIMER_W{1'b0}};
       ev_nack_sent <= 1'b0;
     end else begin
       ev_nack_sent <= nack_sent;
@@ -194,15 +191,13 @@ module bd_llr_msg (
         else ack_timer <= {BD_LLR_TIMER_W{1'b0}};
       end
 
-      // Refresh and deadline timers
+      // Refresh timer
       if (credit_sent || !refresh_on) refresh_timer <= {BD_LLR_TIMER_W{1'b0}};
       else if (!refresh_due) refresh_timer <= refresh_timer + 1'b1;
       if (!refresh_on) refresh_left <= 4'd0;
       else if (!refresh_due && (refresh_timer >= cfg_llr_refresh))
         refresh_left <= BD_LLR_REFRESH_MSGS;
       else if (credit_sent && refresh_due) refresh_left <= refresh_left - 1'b1;
-      if (credit_sent || !credit_want) due_age <= {BD_LLR_TIMER_W{1'b0}};
-      else if (due_age != {BD_LLR_TIMER_W{1'b1}}) due_age <= due_age + 1'b1;
     end
   end
 
