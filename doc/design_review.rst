@@ -148,3 +148,84 @@ plan, and the table names the test or run that covers it.
      - missed requirement
      - The NACK is repeated in word 1 of 32 successive blocks.
      - ``test-pcs`` (NACK copies, all-corrupted copies ignored); ``test-llr`` (``r6``); top-level ``nack_symbol`` (fails, see the known issues)
+
+Message scheduling
+------------------
+
+The change that lets ACK and credit messages wait for IDLE words, forces slots
+only for NACK, INIT, INIT_ACK and low credit classes, and pays slot words back
+from IDLE words was reviewed in the same way, from the requirements and the
+specification alone. The cases marked S are its findings. Tests named sched_
+come from that review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 10 30 16
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - 9,216-byte frames both ways on a 2 us round trip. IDLE words come every
+       157 cycles, and a queued ACK_CREDIT keeps the ACK it had when handed over,
+       so the ACK arrives up to 314 cycles late, 471 while debt is paid. The
+       sender's replay buffer (1,114 cycles) fills and ``tx_ready`` falls.
+     - missed requirement
+     - None in the RTL. Any IDLE word that pays debt opens a 314-cycle gap with
+       such frames, so only a larger replay buffer or forced ACK slots would
+       close it. The budget now gives the round trip that such frames support
+       at full rate (643 cycles) and the known issues list it.
+     - Message budget arithmetic; no run, because the channel model holds at
+       most 40 cycles
+   * - S2
+     - On a busy link the last count of a gated class with a small buffer is
+       lost. Its count never changes again, and the refresh never runs, because
+       ACK_CREDITs of the other classes restart its timer.
+     - deadlock of one class
+     - Not merged. A refresh round every LLR_REFRESH cycles, taken by the credit
+       unit in turn over all classes, is on the side branch credit-refresh. With
+       it ``test-llr`` (``rand4``) counts one future event less than its model,
+       in the retry receive path, so it waits for that case to be resolved.
+     - ``test-top-sched_lost_busy`` (known issue)
+   * - S3
+     - A low class's count is handed to the PCS without a slot when the queue
+       has room, and then waits a whole message interval in the queue, up to 250
+       cycles past CBF_DEADLINE.
+     - rate of a starved class
+     - None. The count waits at most one message interval once queued. The age
+       of a count is stated to run from its oldest change not yet handed over.
+     - ``test-top-sched_low_age`` (known issue)
+   * - S4
+     - A slow client holds one class below the low mark while 9,216-byte frames
+       run on the others. Each release forces a slot beat, about 2 words a frame,
+       more than the debt share pays, so the debt stays at 255 and the line loses
+       about 0.15 %.
+     - missed requirement
+     - Credit slots are held back while 16 or more slot words are owed, so they
+       never add debt faster than the IDLE words pay it.
+     - ``test-mtx`` (``a_slot_owed``, ``rate64_slots``); ``test-pcs``;
+       ``test-top-sched_slow_jumbo``
+   * - S5
+     - The refresh round rides IDLE words, so the last refresh message leaves up
+       to eight message intervals after the timer, against "within one refresh
+       period".
+     - wrong figure
+     - The retry and credit protocol description gives the repair time (1,256
+       cycles with 9,216-byte frames, 2,512 while debt is paid).
+     - ``test-top-sched_refresh_jumbo``
+   * - S6
+     - The interface description still says every changed count and every
+       retry message asks for a slot after CBF_DEADLINE.
+     - wrong documentation
+     - The interface description is changed by its owner. TX_DEBT_PAID still
+       counts marker words only, because marker and slot debt are kept apart.
+     - ``test-top-counters``
+   * - S7
+     - The budget paid slot debt from the whole spare, but while messages wait
+       the debt gets only its share, so a slot beat takes 41 frames of 9,216
+       bytes to repay, not 23, and 166 at N = 1,024.
+     - wrong figure
+     - Message budget corrected.
+     - Message budget arithmetic

@@ -126,7 +126,9 @@ as the frames leave no IDLE word.
 When LLR_REFRESH cycles pass without an ACK_CREDIT, the receiver sends eight
 ACK_CREDIT messages in IDLE words, one for each class, each with the current
 ACK. This repairs the loss of the last update of a quiet link and costs no
-throughput. The refresh runs while the receiver's session is up, and with retry
+throughput. The eight messages ride IDLE words, so the last of them leaves up to
+eight message intervals after the timer expires: 1,256 cycles with 9,216-byte
+frames in the other direction, and 2,512 while the MAC pays debt. The refresh runs while the receiver's session is up, and with retry
 off while the link is up, so credit counts are repaired in both modes.
 
 The sender takes an ACK a only if it lies between A and N. It frees every frame
@@ -292,13 +294,17 @@ count it last handed to the retry unit, and it takes CBF_RX_BUF - (D - S) as the
 most credit the partner can hold. The class is low while that is under 288
 units, the credit that the partner's gate needs for full rate, and urgent once
 it is low and its changed count has waited CBF_DEADLINE cycles. A class with
-more credit left waits for an IDLE word however long that takes. When the count
+more credit left waits for an IDLE word however long that takes. The age of a
+count runs from its oldest change not yet handed to the retry unit. When the count
 of a low class changes it is sent ahead of the other changed classes, low
-classes in turn among themselves, and the other changed classes follow in turn.
+classes in turn among themselves, except that the class sent last is not sent
+again ahead of the others. The other changed classes follow in turn.
 
-Each forced slot beat adds its four SLOT words to the MAC's debt, which later
-IDLE words pay as they pay for marker beats, so a forced slot does not lower the
-long-run MAC rate. A NACK adds 32 words in this way.
+Each forced slot beat adds its four SLOT words to the MAC's slot debt, which
+later IDLE words pay as they pay for marker beats, so a forced slot does not
+lower the long-run MAC rate. A NACK adds 32 words in this way. While 16 or more
+slot words are owed, the PCS takes an urgent ACK_CREDIT as one that asked for no
+slot, so a class whose client is slow cannot pin the debt.
 
 On accepting an INIT the receiver rebases each class: Rel becomes Rel - D and D
 becomes 0. The first count after INIT_ACK is then minus the space the client

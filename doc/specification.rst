@@ -245,14 +245,16 @@ floor(D/8) IDLE words and subtracts 8 for each. A frame therefore costs L + 20
 bytes on average, as on Ethernet.
 
 A marker beat takes the place of 16 words, and a slot beat adds four SLOT words.
-The transmitter keeps both as one debt in words (0 to 255, reset 0) and pays it
-by deleting IDLE words that the deficit idle count produces, never a TERM word,
-so the MAC rate stays at 400 Gb/s. The receiver accepts the shorter gaps.
+The transmitter keeps a marker debt and a slot debt in words (each 0 to 255,
+reset 0) and pays them by deleting IDLE words that the deficit idle count
+produces, never a TERM word, so the MAC rate stays at 400 Gb/s. The marker debt
+is paid first. The receiver accepts the shorter gaps.
 
 The debt shares the IDLE words with the messages. While no message waits, every
 IDLE word pays the debt until it is zero. While a message waits, the transmitter
 counts the IDLE words it produces and pays the debt with one in four of them
-while the debt is 16 words or less, and with one in two while it is more. The
+while the two debts together are 16 words or less, and with one in two while
+they are more. The
 other IDLE words are left for the messages. A message waits when the PCS holds
 one other than a NACK or the retry unit offers one. The debt is incremented with
 the marker beat or slot beat that causes it, in the cycle in which the MAC forms
@@ -274,8 +276,12 @@ Only a NACK, an INIT, an INIT_ACK and an ACK_CREDIT whose class is urgent ask
 for slots. A class is urgent when its credit at the partner may run out before
 an IDLE word carries its count, as the retry and credit protocol description
 defines. Every other ACK_CREDIT waits for an IDLE word, and the ACK and count it
-carries stay current while it waits. Each slot beat adds four words to the
-debt, so a forced slot costs no MAC rate once the debt is paid.
+carries stay current while it waits in the retry unit. Each slot beat adds four
+words to the slot debt, so a forced slot costs no MAC rate once the debt is
+paid. While the slot debt is 16 words or more, an urgent ACK_CREDIT asks for no
+slot and waits for an IDLE word like the others. The credit slots therefore never
+add debt faster than the IDLE words pay it back, and only NACK, INIT and
+INIT_ACK can raise the debt further.
 
 Message budget
 --------------
@@ -368,10 +374,23 @@ and the messages get less than the ACK of a 2 us round trip needs, so the
 sender's replay buffer can fill on such a link. N = 1,024 is a simulation
 setting, and the testbench's round trip is far shorter than 2 us.
 
-A forced slot beat adds four words of debt, which the spare above pays back in
-4/spare frames (23 frames of 9,216 bytes at N = 8,192). The MAC rate stays at
-400 Gb/s as long as the forced slot beats add less debt than the spare pays.
-A NACK forces eight slot beats, 32 words.
+While messages wait, which is nearly always under credit traffic, the debt is
+paid only from its share of the IDLE words: one in four (one in two above 16
+words) less what the markers take. A forced slot beat adds four words, which
+9,216-byte frames pay back in 41 frames at N = 8,192 (0.097 words a frame). At
+N = 1,024 the markers alone keep the debt above 16 words with such frames, and
+only 0.024 words a frame are left for slot debt, so a slot beat takes about 166
+frames to repay. The MAC rate stays at 400 Gb/s as long as the forced slot beats
+add less debt than the share pays. A NACK forces eight slot beats, 32 words.
+
+The ACK that the sender needs to free its replay buffer can be up to two message
+intervals old when it arrives, because a queued ACK_CREDIT keeps the ACK it had
+when the retry unit handed it over. With 9,216-byte frames the message interval
+is 157 cycles, and 314 while an IDLE word in four pays debt, so the ACK is up to
+471 cycles late. The replay buffer then covers a round trip of 643 cycles
+(1.5 us) with such frames at full rate, not the 2 us that it covers with
+shorter frames. Frames of up to 5,000 bytes keep the ACK within the 264
+cycles of the table.
 
 Faults
 ------
