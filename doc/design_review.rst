@@ -229,3 +229,29 @@ come from that review.
      - wrong figure
      - Message budget corrected.
      - Message budget arithmetic
+   * - S8
+     - A class with a small buffer is low in every cycle and has a new count
+       before each message IDLE word, so it goes first every time and the other
+       classes wait far longer than eight message intervals.
+     - rate of the other classes
+     - The class sent last is never sent ahead again, so one such class takes
+       at most every other IDLE word. Two or more such classes can still take
+       every IDLE word until the others turn low. The retry and credit protocol
+       description states both bounds, and the known issues list the second.
+     - ``test-top-credit_gated`` (one small class); no run with two
+   * - S9
+     - After a NACK, the 32 slot words owed keep credit slots off for about
+       5,600 cycles with 9,216-byte frames, so credit urgency is off when retry
+       is busy.
+     - rate of a starved class
+     - None. The hold cannot tell credit slot words from NACK slot words, and
+       without it a slow class pins the debt (S4). A class waits for IDLE words
+       in that time and nothing is lost. The specification states it.
+     - ``test-top-sched_nack_debt``
+   * - S10
+     - The 5,000-byte limit for the ACK figure holds only while the debt is 16
+       words or less. With one IDLE word in two to the debt it is about 3,800
+       bytes.
+     - wrong figure
+     - Message budget corrected.
+     - Message budget arithmetic

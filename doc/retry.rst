@@ -281,7 +281,10 @@ cycle, set CBF_TX_BUF to at least 288 + R x T. Of the 288 units, 216 keep
 it covers, and 72 cover the maximum charges of the latest starts before their
 refunds land. The counts of changed classes go out in turn, one in each
 ACK_CREDIT, so the wait for a count is up to eight intervals between the IDLE
-words that the MAC leaves for messages. Minimum frames spread over eight classes
+words that the MAC leaves for messages. A low class goes ahead of the others
+(below), which stretches that to fourteen intervals while one class is low
+throughout. While two or more classes are low throughout, they can take every
+IDLE word, and the other classes wait until they turn low themselves. Minimum frames spread over eight classes
 at 400 Gb/s give R = 0.175, and with the testbench's short link T is about 240
 cycles, so each class needs about 330 units. The line format specification
 (Message budget) gives the wait for other frame sizes and a 2 us round trip.

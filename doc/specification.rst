@@ -279,7 +279,8 @@ defines. Every other ACK_CREDIT waits for an IDLE word, and the ACK and count it
 carries stay current while it waits in the retry unit. Each slot beat adds four
 words to the slot debt, so a forced slot costs no MAC rate once the debt is
 paid. While the slot debt is 16 words or more, an urgent ACK_CREDIT asks for no
-slot and waits for an IDLE word like the others. The credit slots therefore never
+slot and waits for an IDLE word like the others. After a NACK this holds for as
+long as its 32 words take to repay, about 5,600 cycles with 9,216-byte frames. The credit slots therefore never
 add debt faster than the IDLE words pay it back, and only NACK, INIT and
 INIT_ACK can raise the debt further.
 
@@ -390,7 +391,8 @@ is 157 cycles, and 314 while an IDLE word in four pays debt, so the ACK is up to
 471 cycles late. The replay buffer then covers a round trip of 643 cycles
 (1.5 us) with such frames at full rate, not the 2 us that it covers with
 shorter frames. Frames of up to 5,000 bytes keep the ACK within the 264
-cycles of the table.
+cycles of the table while the debt is 16 words or less, and frames of up to
+3,800 bytes while it is more, as after a NACK.
 
 Faults
 ------
