@@ -118,7 +118,7 @@
     if (!up) return;
     sched_back_buffer(7, 512);
     driver = class_driver_a();
-    load(driver_b, "jumbo.pcap", 12);
+    load(driver_b, "jumbo.pcap", 20);
     sched_lose_last_count(driver, 7);
     sched_wait_open(7, 8000, opened);
     back_queued = driver_b.pending();
@@ -210,8 +210,8 @@
     sched_back_buffer(3, 512);
     credit_ab.release_delay[3] = 400;
     driver = class_driver_a();
-    sched_load(driver, "jumbo.pcap", 40, 8'hFF);
-    load(driver_b, "jumbo.pcap", 40);
+    sched_load(driver, "jumbo.pcap", 60, 8'hFF);
+    load(driver_b, "jumbo.pcap", 60);
     cycles_a(2000);
     measure_rate(period_log2, window);
     check(driver_b.pending() > 0 && sched_queued(driver, 8'hF7) > 0,
@@ -236,8 +236,8 @@
     void'(equal_buffers(512, buffers));
     start_link(1, 1, 4, buffers, up);
     if (!up) return;
-    load(driver_a, "jumbo.pcap", 10);
-    load(driver_b, "jumbo.pcap", 10);
+    load(driver_a, "jumbo.pcap", 16);
+    load(driver_b, "jumbo.pcap", 16);
     cycles_a(1500);
     pulses0 = bd_model_stat(0, STAT_PULSES);
     for (int round = 0; round < 3; round++) begin
@@ -264,8 +264,8 @@
     void'(equal_buffers(512, buffers));
     start_link(1, 1, 4, buffers, up);
     if (!up) return;
-    load(driver_a, "jumbo.pcap", 10);
-    load(driver_b, "jumbo.pcap", 10);
+    load(driver_a, "jumbo.pcap", 16);
+    load(driver_b, "jumbo.pcap", 16);
     cycles_a(1500);
     for (int round = 0; round < 3; round++) begin
       $display("[%0d] B to A codeword lost, then A to B", cycle);
