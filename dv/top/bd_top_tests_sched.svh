@@ -126,6 +126,7 @@
              opened, refresh_cycles, back_queued);
     check(back_queued > 0, "B sent 9,216-byte frames while class 7 waited");
     check(opened >= 0 && opened <= refresh_cycles + 200, "a refresh reopens the class within one refresh period");
+    driver_b.frames = driver_b.frames[0:driver_b.next_head];
 
     for (int i = 0; i < 400 && driver.class_pending() > 0; i++) cycles_a(100);
     check(driver.class_pending() == 0, "all four frames sent");
@@ -137,7 +138,8 @@
 
   // A low class's count must reach the line within CBF_DEADLINE and a slot beat while 9,216-byte frames leave B
   // few IDLE words. Class 3's buffer is below the 288 units of the low mark, so the class is low in every cycle, and
-  // each release is timed from its presentation until the line count covers it.
+  // each release is timed from its presentation until the line count covers it. The buffer still holds more than
+  // the 216 units that keep the gate open, so the class sends often enough to be timed.
   task automatic test_sched_low_age();
     bit up;
     int buffers[8];
@@ -150,18 +152,18 @@
     int samples = 0;
     watchdog_limit = 300000;
     void'(equal_buffers(512, buffers));
-    buffers[3] = 128;
+    buffers[3] = 250;
     start_link(1, 1, 4, buffers, up);
     if (!up) return;
     sched_back_buffer(3, 512);
     regs_b.apb.write(BD_REG_CBF_DEADLINE, 32'(SCHED_DEADLINE));
     driver = class_driver_a();
-    sched_load(driver, "jumbo.pcap", 20, 8'hFF);
-    load(driver_b, "jumbo.pcap", 20);
+    sched_load(driver, "jumbo.pcap", 28, 8'hFF);
+    load(driver_b, "jumbo.pcap", 28);
     cycles_a(1500);
 
     last = credit_ab.released[3];
-    stop = cycle + 10000;
+    stop = cycle + 15000;
     while (cycle < stop) begin
       @(posedge clk_a);
       if (credit_ab.released[3] != last) begin
@@ -183,6 +185,7 @@
     check(worst <= SCHED_DEADLINE + SCHED_SLOT_PATH,
           $sformatf("every count of low class 3 on the line within CBF_DEADLINE %0d plus %0d cycles (longest %0d)",
                     SCHED_DEADLINE, SCHED_SLOT_PATH, worst));
+    driver_b.frames = driver_b.frames[0:driver_b.next_head];
 
     for (int i = 0; i < 400 && driver.class_pending() > 0; i++) cycles_a(100);
     check(driver.class_pending() == 0, $sformatf("A client sent every frame (%0d left)", driver.class_pending()));
@@ -321,10 +324,71 @@
     report_retry_latency(0);
   endtask
 
+  // Every frame delivered at B must be acknowledged on B's line within the 264 cycles that the message budget
+  // leaves the ACK for the replay buffer at a 2 us round trip, with 9,216-byte frames both ways, N = 8,192 and the
+  // reset ACK timers. Without replays the line's frame count is A's next sequence number, which gives the ACK that
+  // B's line last carried.
+  task automatic test_sched_ack_age();
+    bit up;
+    int buffers[8];
+    int period_log2 = 13;
+    int window = 50000;
+    longint reached[$];
+    longint first;
+    longint acked;
+    longint worst = 0;
+    longint stop;
+    int samples = 0;
+    watchdog_limit = 600000;
+    void'($value$plusargs("period=%d", period_log2));
+    void'($value$plusargs("window=%d", window));
+    void'(equal_buffers(512, buffers));
+    start_link(1, 1, period_log2, buffers, up);
+    if (!up) return;
+    regs_b.apb.write(BD_REG_LLR_ACK, 32'h0080_0010);
+    load(driver_a, "jumbo.pcap", window / 600 + 8);
+    load(driver_b, "jumbo.pcap", window / 600 + 8);
+    cycles_a(2000);
+
+    first = bd_model_stat(0, STAT_DELIVERED);
+    stop = cycle + window;
+    while (cycle < stop) begin
+      longint delivered;
+      longint ack;
+      @(posedge clk_a);
+      delivered = bd_model_stat(0, STAT_DELIVERED);
+      while (first + reached.size() < delivered) reached.push_back(cycle);
+
+      // The ACK may run a frame or two ahead of the client bus
+      if (bd_model_stat(0, STAT_UNACKED) < 0) continue;
+      ack = (bd_model_stat(0, STAT_LINE_FRAMES) - bd_model_stat(0, STAT_UNACKED)) % 4096;
+      acked = delivered + 8 - ((delivered + 8 - ack) % 4096 + 4096) % 4096;
+      while (reached.size() > 0 && first < acked) begin
+        if (cycle - reached[0] > worst) worst = cycle - reached[0];
+        samples++;
+        first++;
+        void'(reached.pop_front());
+      end
+    end
+    if (reached.size() > 0 && cycle - reached[0] > worst) worst = cycle - reached[0];
+    $display("[%0d] %0d frames delivered at B and acknowledged on its line, longest wait %0d cycles, %0d ACK words seen",
+             cycle, samples, worst, bd_model_stat(0, STAT_ACKS));
+    check(bd_model_stat(0, STAT_LINE_REPLAYS) == 0 && bd_model_stat(0, STAT_UNACKED) >= 0,
+          "no replay, so the line's frame count gives A's next sequence number");
+    check(samples >= window / 100, $sformatf("at least %0d frames timed", window / 100));
+    measured("wait from a frame's delivery at B to its ACK on B's line", real'(worst), 264.0, 1, "cycles");
+    driver_a.frames = driver_a.frames[0:driver_a.next_head];
+    driver_b.frames = driver_b.frames[0:driver_b.next_head];
+    settle(3 * RETRY_TIMEOUT);
+    finish_retry(1, 1, 1);
+    check_credit(credit_ab);
+    check_credit(credit_ba);
+  endtask
+
   function automatic bit sched_test_known(input string name);
     case (name)
       "sched_lost_busy", "sched_refresh_jumbo", "sched_low_age", "sched_slow_jumbo", "sched_nack_burst",
-          "sched_nack_debt", "sched_wrap_full":
+          "sched_nack_debt", "sched_wrap_full", "sched_ack_age":
       return 1;
       default: return 0;
     endcase
@@ -339,6 +403,7 @@
       "sched_nack_burst": test_sched_nack_burst();
       "sched_nack_debt": test_sched_nack_debt();
       "sched_wrap_full": test_sched_wrap_full();
+      "sched_ack_age": test_sched_ack_age();
       default: check(0, {"known test name ", name});
     endcase
   endtask
