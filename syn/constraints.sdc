@@ -38,3 +38,21 @@ if {[llength $llr_ready] > 0} {
   set_input_delay -max [expr {0.1 * $period}] -clock [lindex $clocks 0] $llr_ready
   set_input_delay -min [expr {$io_min * $period}] -clock [lindex $clocks 0] $llr_ready
 }
+
+# Budget the buffer setting at the credit unit
+# cfg_cbf_tx_buf leaves a register in csr, and a change must act two cycles after
+# the write, so a cbf run gives it 10 % of the period outside the unit.
+set tx_buf [get_ports -quiet cfg_cbf_tx_buf*]
+if {[llength $tx_buf] > 0} {
+  set_input_delay -max [expr {0.1 * $period}] -clock [lindex $clocks 0] $tx_buf
+  set_input_delay -min [expr {$io_min * $period}] -clock [lindex $clocks 0] $tx_buf
+}
+
+# Budget the syndrome flags at the corrector
+# The flags leave registers in fsyn and reach the crossing's message FIFO through
+# two gates in fcor, so a fcor run gives them 10 % of the period outside the unit.
+set syn_flags [get_ports -quiet {bd_fsyn_syn_valid bd_fsyn_syn_nz}]
+if {[llength $syn_flags] > 0} {
+  set_input_delay -max [expr {0.1 * $period}] -clock [lindex $clocks 0] $syn_flags
+  set_input_delay -min [expr {$io_min * $period}] -clock [lindex $clocks 0] $syn_flags
+}
