@@ -66,6 +66,8 @@ module tb_mrx;
       .bd_pcs_req         (bd_pcs_req),
       .bd_pcs_slot_req    (bd_pcs_slot_req),
       .bd_lane_mk_debt    (bd_lane_mk_debt),
+      .bd_pcs_msg_wait    (1'b0),
+      .bd_mtx_slot_owed   (),
       .link_up            (1'b1),
       .bd_cdc_remote_fault(1'b0),
       .bd_llr_seq         (96'd0),
