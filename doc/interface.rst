@@ -416,9 +416,14 @@ release the same number of units once you have freed its space, in one release
 or several.
 
 The released count, mod 2^16, is what the port reports to the partner. A count
-that changes is sent in the next idle word, and after CBF_DEADLINE.TIME cycles
-it asks for a slot of its own. Classes that changed take turns. Every
-LLR_REFRESH.TIME cycles every class is sent again in idle words. When the
+that changes is sent in the next idle word that the MAC leaves for messages.
+A class is low while CBF_RX_BUF[c] less the units delivered since the count
+last handed over is under 288 units. Only the count of a low class that has
+waited CBF_DEADLINE.TIME cycles asks for a slot of its own, and low classes are
+sent ahead of the others. The other changed classes take turns. When
+LLR_REFRESH.TIME cycles pass without any ACK_CREDIT, every class is sent again
+in idle words (the retry and credit protocol description, ACK coalescing and
+refresh, gives the exact rule). When the
 receiver accepts an INIT with a new epoch, the released count of each class
 becomes the released count less the delivered count, and the delivered count
 becomes 0. Every class is then sent again.
@@ -984,8 +989,8 @@ zero).
      - CBF_DEADLINE
      - RW
      - 0x0000_0040
-     - TIME [15:0]: cycles a changed credit count may wait for an idle word
-       before it asks for a slot (reset 64).
+     - TIME [15:0]: cycles the changed count of a low credit class may wait
+       for an idle word before it asks for a slot (reset 64).
    * - 0x080 + 4c
      - CBF_TX_BUF[c]
      - RW
@@ -1092,8 +1097,8 @@ Every other address is unmapped. The status registers show the inputs of the
 cycle before the sample cycle (see `Interrupt`_), and their reset value is what
 they show while the RX domain reports nothing.
 
-``CBF_DEADLINE`` applies to every message of the retry unit, not only to credit
-counts.
+``CBF_DEADLINE`` applies only to the counts of low credit classes. ACK,
+NACK, INIT and INIT_ACK messages never wait for it.
 
 Register fields
 ~~~~~~~~~~~~~~~
