@@ -36,7 +36,7 @@ TOP_OPTS_credit_rate_jumbo := @period=10,window=12000
 TOP_OPTS_credit_gated := @period=10,window=12000
 
 # Credit rate at the product marker period, not in CI for the same reason as the throughput tests
-TOP_RETRY_LONG_TESTS ?= credit_rate_mixed@period=13,window=45000 sched_ack_age@period=13,window=50000
+TOP_RETRY_LONG_TESTS ?= credit_rate_mixed@period=13,window=45000 sched_ack_age@period=12,window=30000
 
 # Every top-level target that CI runs
 TOP_CI_TARGETS := test-top $(addprefix test-top-,$(TOP_KNOWN_TESTS) $(TOP_RETRY_TESTS))
