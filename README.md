@@ -41,12 +41,15 @@ APB4 ─> csr (registers, statistics, time counter, irq) reaches every unit
   taken only when its loss-event number is newer than the last one taken.
 - Credit flow control over eight classes in 256-byte units, with per-class
   gating of the client bus, cumulative counts and release from the client's
-  buffer. With credits on, 64-byte frames run at full rate, larger frames do
-  not yet (see known issues).
+  buffer. ACK and credit messages ride the IDLE words that the MAC leaves, a
+  slot inside a frame is forced only for a NACK, INIT, INIT_ACK or a class low
+  on credit, and every SLOT word forced inside a frame is paid back from later
+  IDLE words, as marker beats are.
 - APB4 registers with RMON-style statistics counted on the client buses (each
   TX frame once whatever its replays, each delivered RX frame by its status,
-  RETRY frames in a counter of their own), unit event counters including
-  crossing insertions and RX undersize and oversize, interrupts with mask and
+  RETRY frames in a counter of their own, frames lost to a link drop in RX
+  DROP_LINK_DOWN), unit event counters including crossing insertions and RX
+  undersize and oversize, interrupts with mask and
   write-one-to-clear, and a 64-bit nanosecond time counter.
   Two-step TX and RX time stamps with the replay count of the stamped copy.
 
@@ -71,9 +74,9 @@ priority:
 | `make lint` | Verilator `-Wall` and slang on the port, and Verilator on the 20-symbol layout builds |
 | `make elab` | Yosys reads the whole port and refuses latches, loops, undriven and multiply driven nets |
 | `make test` | unit testbenches (including `test-llr` and `test-cbf`) and the two-port top-level testbench, with random initial state; every `test-top-<name>` target runs one top-level test |
-| `make coverage` | merges the coverage data that the test runs wrote and judges line and branch coverage of the RTL, per unit and for the whole port, and the cover points; it runs last |
-| `make formal-lane`, `make formal-cdc` | SymbiYosys proofs of the lane lock state machine and the crossing pointers |
+| `make formal-lane`, `make formal-cdc`, `make formal-llr-rx`, `make formal-llr-tx`, `make formal-cbf` | SymbiYosys proofs of the lane lock state machine, the crossing pointers, the retry receiver and sender, and the credit sender |
 | `make mutant-<row>` | each joined row of the mutant table `dv/mutants/mutants.tsv` (`make mutants` runs them all) |
+| `make coverage` | merges the coverage data that the test runs wrote and judges line and branch coverage of the RTL, per unit and for the whole port, and the cover points; it runs last |
 
 Every test simulator is built with Verilator line, branch and user coverage, so
 each test runs once and each run writes its own data file under
@@ -87,21 +90,17 @@ test reached (`gaps.txt`) and annotated sources in `build/coverage/report/`.
 path, two more at low priority, every Verilator build and the top-level test
 runner at two jobs, and a per-target time-out of 7,000 s instead of 3,600 s.
 The scheduler prints the processor time of each target and writes all of them
-to `build/logs/times.txt`. Before coverage, one `.ci/run` took 30 minutes on
-this 8-core machine, of which `make ci` took 1,801 s. With coverage, neither a
-whole `make ci` nor a two-core run has been measured. From the per-target
-processor times of `make test`, `lint`, `elab`, the two proofs and nine mutant
-rows on this machine, `make ci` needs about 6,600 s of processor time (top-level
-build 961 s, top-level tests about 900 s, unit tests 1,186 s, lint, elab and
-proofs about 310 s, the mutant rows about 2,900 s estimated from the nine, of
-which one `fcor` row took 495 s, and the new retry and credit proofs not
-counted). That is at least 55 minutes on two cores and, with the critical path
-of about 20 minutes, an estimated 60 to 75 minutes, within the 120-minute limit. On eight idle cores the same figures give
-20 to 30 minutes.
+to `build/logs/times.txt`.
+
+One `.ci/run` of this release on a clean clone with an empty HOME took 26
+minutes on this 8-core machine, of which `make ci` took 1,554 s and 7,218 s of
+processor time, with a cold compile cache and while the two-core run below used
+two of the eight cores. TWO_CORE_SENTENCE
 
 Outside CI, `make model` runs the retry protocol models in rumur, `make synth`
-synthesizes the full port in the OpenROAD flow for ASAP7, and `make pnr` lays out
-each unit from one config and SDC, with the decoder units at 20 symbols a cycle.
+synthesizes every unit at full size and times the port from the unit netlists,
+and `make pnr` lays out each unit from one config and SDC, with the decoder units
+at 20 symbols a cycle (`syn/README.rst`).
 
 You need Verilator 5.052, slang, Yosys 0.69 with read_slang, Python 3 with
 reedsolo and scapy, tshark, rumur, zlib, SymbiYosys with yices and bitwuzla, and
@@ -109,13 +108,45 @@ ccache. `.ci/run` installs the packages.
 
 ## Measured results
 
-Coverage of the RTL from `make coverage` after one `make test` of this branch
-(the top-level targets `dr03_lost_update`, `credit_reset_core`,
-`credit_reset_rx` and `counters` had not run again and are not in it). Verilator counts a line as a statement
-block and a branch as each arm of an `if`, `case` default or `?:`. The 25
-exclusions in `dv/coverage/exclusions.txt` remove 259 lines and 28 branches: the
-behavioural RAM model, 23 functions that only build localparam tables while the
-design elaborates, and one GF function that no module calls.
+Figures are from simulation at 425 MHz, taken from one `make ci` run of this
+release. Each names the make target that measured it.
+
+| Figure | Specification | Measured | Target |
+|---|---|---|---|
+| RX latency with FEC, last codeword bit at the lanes to its last byte on the client bus | at most 56 cycles, identical for 0 to 15 errors and uncorrectable | at most 53 cycles; spread 0 for one codeword phase and byte position at equal clocks, 1 with a 200 ppm offset | `make test-top-rx_latency` |
+| RX latency in bypass | at most 24 cycles | at most 24 cycles, spread 0 | `make test-top-bypass_latency` |
+| RX and TX time stamps against the lane arrival and departure cycles | exact at equal clocks | 0 cycles of error for every frame | `make test-top-timestamps` |
+| TX latency, client to lanes | at most 24 cycles | at most 22 (A) and 19 (B) cycles; 16 to 24 under back-to-back minimum frames | `make test-top` (tx_latency, throughput_64) |
+| MAC rate at minimum gap, marker period 16, 64-byte frames | 400 Gb/s each way | exactly 400.000 Gb/s on both lines over 92 whole marker periods | `make test-top` (throughput_64) |
+| MAC rate with credits on over eight classes, 64-byte frames | 400 Gb/s each way | exactly 400.000 Gb/s on both lines; no class sent without credit, the credit invariant held every cycle | `make test-top-credit_rate_64` |
+| MAC rate with credits on, mixed and 9,216-byte frames, marker period 1,024 | 400 Gb/s each way | exactly 400.000 Gb/s on both lines for both, counted in line words over two whole marker periods | `make test-top-credit_rate_mixed`, `make test-top-credit_rate_jumbo` |
+| MAC rate with credits on, one class slow beside seven at full rate, 9,216-byte frames | 400 Gb/s each way | 400.000 Gb/s on both lines | `make test-top-sched_slow_jumbo` |
+| Credit gating, class 3 with an 80-unit buffer and a slow client | only class 3 gated, 400 Gb/s | only class 3 gated; A 400.000, B 399.971 Gb/s; missed, see known issues | `make test-top-credit_gated` |
+| MAC rate at the product marker period of 8,192 codewords | 400 Gb/s | 400.000 Gb/s with 64-byte, 9,216-byte and mixed frames, measured on the transmit and credit changes of this release before the other changes were merged | `make test-top-long` (throughput_64, throughput_jumbo, throughput_mixed) |
+| Retry delivery through uncorrectable codewords, lost ACKs and sequence wrap | every frame exactly once and in order | every frame once and in order, sequence numbers wrapped, 185 uncorrectable codewords A to B and 71 B to A | `make test-top-retry_uncorr` |
+| NACK latency, uncorrectable flag to NACK on the lanes | at most 40 cycles | 13 to 15 cycles, also in bursts of uncorrectable codewords and with slot debt owed | `make test-top-retry_uncorr`, `make test-top-sched_nack_burst`, `make test-top-sched_nack_debt` |
+| Replay latency, NACK at the lanes to replay on the lanes | at most 48 cycles | 31 to 35 cycles | `make test-top-retry_uncorr`, `make test-top-dr02_nack_errors`, `make test-top-sched_nack_burst` |
+| Bypass switch in traffic, 14 switches at marker periods 4 to 256 | latency step at the switch marker, losses only in the dropped lines | every frame end after the switch marker in the new mode; exactly the 3 frames whose START lay in the dropped lines lost and counted, none delivered as OK | `make test-top-bypass_switch` |
+| Bypass switch with retry on | nothing lost, repeated or reordered | every frame once and in order, 15 frames replayed over 14 switches | `make test-top-bypass_switch_retry` |
+| Link cut with a frame open on the client RX bus, retry off and on | RX DROP_LINK_DOWN as the model | 1 at B and 0 at A, as predicted | `make test-top-link_down`, `make test-top-link_down_retry` |
+| Core reset of the receiving end under credits | end mark, rebase, no replay owed | passes, 44 checks | `make test-top-credit_reset_core` |
+| Statistics of both ports after retry traffic with errors and replays | every counter as the model | every TX and RX bank counter and the unit event counters equal the C model | `make test-top-counters` |
+| Retry unit, timeout after every NACK of one loss event is lost | exactly once and in order | recovered by the timeout replay, every frame accepted once and in order | `make test-llr` (nack_lost) |
+| Retry unit, replay start after a NACK at its input | 4 cycles in the plan | 4 cycles without back-pressure from the MAC, 5 to 9 with it | `make test-llr` |
+| Retry window and replay buffer | 2,047 frames, 1,024 beats | 2,046 frames in 1,023 beats at sequence wrap; 1,024 beats full | `make test-llr` (wrap_full, window) |
+| Lock under 32 cycles of skew, lane reorder and +-200 ppm | lock | locked, skew register 32, lane map correct, no frame lost | `make test-top` (bringup, ppm) |
+| 15 errors in every codeword, markers included | lock kept, frames exact | lock kept, every frame exact | `make test-top` (markers_15) |
+| MAC rate of the transmitter alone with forced slot beats | 400 Gb/s | 400.008 Gb/s with 1,420 slot words paid back | `make test-mtx` |
+| Key-equation solver latency | fixed | 16 cycles for every codeword | `make test-fkes` |
+| Syndromes, Chien search and Forney | verdict by E + 26 | verdict at E + 25, every codeword | `make test-fcor` |
+| Clock crossing latency | constant within one cycle | 3.0 to 4.0 core cycles at +-200 ppm | `make test-cdc` |
+| Deskew | 32 cycles | 32 cycles from N = 16; 9 at N = 4 and 20 at N = 8 | `make test-lane`, `make test-lane-known` |
+
+Coverage of the RTL from `make coverage` after the same run. Verilator counts a
+line as a statement block and a branch as each arm of an `if`, `case` default or
+`?:`. The 25 exclusions in `dv/coverage/exclusions.txt` cover the behavioural RAM
+model, 23 functions that only build localparam tables while the design
+elaborates, and one GF function that no module calls.
 
 | Unit | Lines | Branches |
 |---|---|---|
@@ -124,86 +155,59 @@ design elaborates, and one GF function that no module calls.
 | fkes | 100.00 % (71) | 100.00 % (34) |
 | fcor | 100.00 % (470) | 100.00 % (98) |
 | lane | 98.82 % (510) | 93.89 % (180) |
-| pcs | 100.00 % (374) | 98.39 % (124) |
+| pcs | 100.00 % (376) | 98.39 % (124) |
 | cdc | 100.00 % (202) | 97.22 % (72) |
-| mtx | 99.82 % (544) | 99.39 % (164) |
-| mrx | 100.00 % (487) | 100.00 % (126) |
-| csr | 100.00 % (454) | 100.00 % (90) |
-| llr | 99.57 % (460) | 99.34 % (152) |
-| cbf | 100.00 % (390) | 96.74 % (92) |
-| whole port | 99.80 % (4,432) | 98.38 % (1,300) |
+| mtx | 99.82 % (562) | 99.43 % (176) |
+| mrx | 100.00 % (569) | 100.00 % (182) |
+| csr | 100.00 % (493) | 100.00 % (90) |
+| llr | 100.00 % (474) | 100.00 % (152) |
+| cbf | 100.00 % (456) | 96.88 % (96) |
+| whole port | 99.85 % (4,653) | 98.54 % (1,372) |
 
-Of the 91 cover points and bins of the test plan's bound checkers, 87 were hit.
-The four others are listed in `dv/known_issues.txt`.
+Of the 91 cover points and bins in the bound cover checkers, 90 were hit,
+including every corner case of the requirements. The other is listed in
+`dv/known_issues.txt`.
 
-Coverage costs little processor time once the builds compile at -O1: the 14 unit
-targets took 1,186 s instrumented against 1,157 s without coverage, with the
-compile cache off (`lane` 166 s against 90 s, `mtx` 99 s against 165 s at -Os).
-The instrumented two-port testbench build took 961 s of processor time (1,370 s
-at three jobs on a loaded machine). The build without coverage was not measured
-again.
+Proofs, from `make formal`:
 
-Figures are from simulation at 425 MHz, taken from one run of this release.
-Each names the make target that measured it.
-
-| Figure | Specification | Measured | Target |
+| Target | Module | Property | Depth |
 |---|---|---|---|
-| RX latency with FEC, last codeword bit at the lanes to its last byte on the client bus | at most 56 cycles, identical for 0 to 15 errors and uncorrectable | at most 53 cycles; spread 0 for one codeword phase and byte position at equal clocks, 1 with a 200 ppm offset | `make test-top-rx_latency` |
-| RX latency in bypass | at most 24 cycles | at most 24 cycles, spread 0; a detected error in the first beat poisons its frame | `make test-top-bypass_latency` |
-| RX and TX time stamps against the lane arrival and departure cycles | exact at equal clocks | 0 cycles of error for every frame | `make test-top-timestamps` |
-| TX latency, client to lanes | at most 24 cycles | 16 to 22 cycles; 16 to 24 under back-to-back minimum frames | `make test-top` (tx_latency, throughput_64) |
-| MAC rate at minimum gap, marker period 16, 64-byte frames | 400 Gb/s each way | exactly 400.000 Gb/s on both lines over 92 whole marker periods | `make test-top` (throughput_64) |
-| MAC rate with credits on, 64-byte frames over eight classes | 400 Gb/s each way | exactly 400.000 Gb/s on both lines; no class sent without credit, the credit invariant held every cycle | `make test-top-credit_rate_64` |
-| Retry delivery through uncorrectable codewords, lost ACKs and sequence wrap | every frame exactly once and in order | every frame once and in order, 4,736 frames A to B and 256 B to A, sequence numbers wrapped | `make test-top-retry_uncorr` |
-| NACK latency, uncorrectable flag to NACK on the lanes | at most 40 cycles | 13 to 15 cycles | `make test-top-retry_uncorr`, `make test-top-dr01_nack_in_replay`, `make test-top-nack_symbol` |
-| Replay latency, NACK at the lanes to replay on the lanes | at most 48 cycles | at most 35 cycles (33 in `nack_symbol`, 34 in `dr02_nack_errors`) | `make test-top-retry_uncorr`, `make test-top-dr02_nack_errors`, `make test-top-nack_symbol` |
-| Statistics of both ports after retry traffic with errors and replays | every counter as the model | every TX and RX bank counter (client side, replays counted once) and the unit event counters equal the C model, 143 checks | `make test-top-counters` |
-| MAC rate with credits on, mixed and jumbo frames, marker period 1,024 | 400 Gb/s each way | 399.077 (A) and 399.094 (B) Gb/s mixed, 399.347 Gb/s jumbo; missed, see known issues | `make test-top-credit_rate_mixed`, `make test-top-credit_rate_jumbo` |
-| Credit gating at the top level, class 3 with an 80-unit buffer and a slow client | only class 3 gated | class 3 gated 39,548 cycles, the other seven never; lines 399.051 and 399.094 Gb/s | `make test-top-credit_gated` |
-| Retry unit, replay start after a NACK at its input | 4 cycles in the plan | 4 cycles without back-pressure from the MAC, 5 to 9 with it | `make test-llr` |
-| Retry unit, NACK offered after the uncorrectable pulse | 2 cycles in the plan | 2 cycles | `make test-llr` |
-| Retry window and replay buffer | 2,047 frames, 1,024 beats | 2,046 frames in 1,023 beats at sequence wrap; 1,024 beats full | `make test-llr` (wrap_full, window) |
-| Credit gating, one class slow | other classes at full rate | seven classes carried 430.3 Gb/s of client bytes with no stall while class 0 was gated | `make test-cbf` (gated) |
-| Lock under 32 cycles of skew, lane reorder and +-200 ppm | lock | locked, skew register 32, lane map correct, no frame lost | `make test-top` (bringup, ppm) |
-| 15 errors in every codeword, markers included | lock kept, frames exact | lock kept, every frame exact | `make test-top` (markers_15) |
-| MAC rate of the transmitter alone, marker period 8,192 | 400 Gb/s | 400.000 (64 bytes), 400.008 (9,216 bytes), 399.999 (mixed) | `make test-mtx` |
-| Key-equation solver latency | fixed | 16 cycles for every codeword | `make test-fkes` |
-| Syndromes, Chien search and Forney | verdict by E + 26 | verdict at E + 25, every codeword | `make test-fcor` |
-| Clock crossing latency | constant within one cycle | 3.0 to 4.0 core cycles at +-200 ppm | `make test-cdc` |
-| Deskew | 32 cycles | 32 cycles from N = 16; 9 at N = 4 and 20 at N = 8 | `make test-lane`, `make test-lane-known` |
+| `formal-lane` | lane lock state machine | never drops lock on raw markers while aligned, drops it after exactly the configured number of bad post-FEC verdicts | k-induction, 12 |
+| `formal-cdc` | crossing pointers | nothing lost, duplicated or reordered at clock ratios 2:3, 3:2, 3:4 and 4:3 | bounded, 72 steps |
+| `formal-llr-rx` | retry receiver with its session | every delivered start carries the expected number E, nothing delivered twice or past E, E only moves forward | k-induction, 6 |
+| `formal-llr-tx` | retry sender at proof size (4-beat buffer, window of 7) | window, buffer fill and no-overwrite limits, tail behind the oldest frame, replay reads intact beats, replay starts at the NACKed frame and segment, cumulative ACK only forward | k-induction, 8 |
+| `formal-cbf` | credit sender, 2 classes, 8-bit counts | every start fits its class's balance | k-induction, 3 |
+| `formal-cbf` | same | credits held plus in flight equal the buffer, per class | bounded, 9 steps |
+| `formal-llr` | retry unit mutant rows 32 and 35 | equivalent to the product | k-induction against a miter |
 
-Unit timing after synthesis and floorplan at the slow corner (WC, 2,353 ps), from
-`make -C syn time UNITS=<unit>`: csr +414 ps (21,374 cells), cdc +171 ps (53,320),
-fenc at 20 symbols +542 ps (70,591), fsyn at 20 symbols +184 ps (20,082), pcs
-+149 ps (99,743, with the memory limit raised, before its table was split), mtx
--820 ps (251,354 cells, before its input stage and CRC were reworked). Timed after
-synthesis alone with `make -C syn pnr UNITS=<unit> STAGE=synth-report`: the
-reworked mtx input stage +221 ps, its CRC step +234 ps and merge +78 ps, each as a
-module of its own, and cbf -348 ps (21,175 cells) from the client start marks
-through its segment walk, with the retry ready budgeted at 10 % of the period
-because it leaves a register in llr. fcor at 100 symbols, timed after synthesis
-alone with `make -C syn pnr UNITS=fcor STAGE=synth-report VERILOG_TOP_PARAMS="SYMS
-100"`, has 359,915 cells and a worst slack of -630 ps on the unregistered
-bypass verdict path from `bd_fsyn_syn_valid` to `bd_fcor_byp_bad`, which must be
-timed at the port, and +1,103 ps from register to register. `syn/README.rst` has
-the details. llr after synthesis alone has 89,474 cells and -1,172 ps on an
-input-to-output path. The whole mtx again, lane, mrx, fkes, the full port and
-every layout to route were not completed (see known issues).
+Each proved property also runs as a concurrent assertion in the bound checkers
+of `test-llr`, `test-cbf` and the top-level tests. The retry protocol models
+pass in rumur (`make model`; 1,009,841 and 484,287 states), which were not run
+again for this release.
 
-Proofs, from `make formal`: the lane lock state machine never drops lock on raw
-markers while aligned and drops it after exactly the configured number of bad
-post-FEC verdicts (k-induction, depth 12); the crossing pointers lose, duplicate
-and reorder nothing at clock ratios 2:3, 3:2, 3:4 and 4:3 (bounded, 72 steps).
-`make formal-llr` proves retry unit mutant rows 32 and 35 equivalent to the
-product (k-induction against a miter; the miter of row 32 also compares the two
-timeout counts while the send session is up). The retry protocol models pass in
-rumur with the newer-than rule for loss-event numbers (`make model`; 1,009,841 and
-484,287 states).
+Mutants, from the mutant rows of `make ci`: the table has 37 rows of deliberate
+test bugs, all joined. Each is killed, waived as proved equivalent (two rows) or
+proved equivalent by its own target (rows 32 and 35). Rows 17, 25, 29 and 36 to
+39 follow lines that moved in this release.
 
-Mutants, from `make mutants` and the mutant rows of `make ci`: the table has 37
-rows of deliberate test bugs, all joined. Each is killed, waived as proved
-equivalent (two rows) or proved equivalent by its own target (rows 32 and 35).
-Row 11 left the table because the bypass switch rework removed its line.
+Synthesis and layout at 425 MHz in ASAP7 are in `syn/README.rst`. Figures
+measured before a unit's last rework were dropped. What was measured at the RTL
+of this release:
+
+| Unit | Result | Target |
+|---|---|---|
+| fkes, full size | 193,611 cells, 23,418 um2; -331 ps from `bd_fsyn_syn_valid` (input at 60 % of the period) into the engines, +963 ps between registers; 11.6 minutes and 0.8 GB in Yosys | `make -C syn synth-fkes` |
+| fsyn, 20 symbols | after global route +79.6 ps setup and +1.2 ps hold; detailed routing not finished | `make pnr UNITS=fsyn` |
+| mrx | peak Yosys memory 1.31 GB after the delineation rework (the earlier RTL was stopped at 17.8 GB); at that first rework step 332,114 cells and -836 ps from the `time_incr` input into the stamp multiply in `bd_mrx_ts`; the final mrx RTL was not timed | `make -C syn pnr UNITS=mrx STAGE=synth-report` |
+
+The retry unit no longer sees CBF_DEADLINE, so the -1,172 ps path from
+`cfg_cbf_deadline` to `bd_llr_msg_urgent` is gone. The `fcor` bypass verdict
+that missed by 630 ps in a unit run crosses only two gates of `fcor` between a
+register in `fsyn` and the message FIFO of `cdc`. Synthesized together outside
+the flow with a register in place of `fsyn`, that path arrives at 849 ps, with
+1,444 ps to spare, so the SDC gives those inputs 10 % of the period in a `fcor`
+run. The credit unit's segment walk is now computed per segment, and it has
+not been timed in the flow since.
 
 ## Known issues
 
@@ -212,17 +216,23 @@ which run in CI and are reported without failing it.
 
 | Issue | Reason or state |
 |---|---|
-| Credit rate with larger frames | At marker period 1,024 mixed frames reach 399.077 (A) and 399.094 (B) Gb/s (`make test-top-credit_rate_mixed`) and jumbo frames 399.347 Gb/s on both lines (`make test-top-credit_rate_jumbo`) against 400, with no class gated. The tests count the line, and the whole shortfall is the SLOT words of slot beats that CBF_DEADLINE forces inside frames. The MAC pays a marker beat back from later IDLE words but not a slot beat, and 9,216-byte frames leave only half an IDLE word each. The fix needs slot words paid like the marker debt, or a deadline rule that waits for IDLE words; `doc/retry.rst` (Credit flow control) states this as not built. |
-| `credit_gated` | Class 3 alone is gated and the seven other classes never are, but the lines reach 399.051 (A) and 399.094 (B) Gb/s, short by the same forced slot beats. |
-| `credit_reset_core` | The end mark, the rebased credit invariant and the credit probe pass after B's core reset. The model flags one B to A frame that left B's lanes whole before the reset, because it ends the frame it is parsing at the reset while the channel still carries the rest, and it counts two loss events after the reset, whose replay buffer is gone, as owing a replay. Both are read as model faults, the second not confirmed by the cycle of the events. |
-| Bypass switch (`make test-top-bypass_switch` fails) | A switch back to FEC poisons and loses nothing, a switch into bypass poisons exactly the frame in progress, and the reedsolo check passes through the switches. A switch into bypass must drop the 31 lines left in the codeword buffer, because the decoder already sends a beat in almost every cycle at full line rate, so a frame whose START lies in them is lost (`doc/specification.rst`, Bypass switch). The test still asks for no frame lost, and 6 of 7 switches into bypass lose one frame, some of them counted lost by the model after reaching the client poisoned. Its latency-step check fails at 6 switches where it finds no frame end of the old mode. Not traced. Retry on a bypass switch is not tested. |
+| `credit_gated` | Class 3 alone is gated and no class sends without credit, but B's line measures 399.971 Gb/s, 96 bytes short. They are exactly the 12 SLOT words of 3 slot beats forced for class 3 (buffer 80 units, low in every cycle) while 9,212-byte frames left no IDLE word within CBF_DEADLINE. The MAC pays those words back from later IDLE words, and the test's model counts SLOT words inside a frame as lost. Whether the model or the payback is short was not decided. A rule that forces no slot for a class whose buffer is under 288 units was tried and not run at the top level. |
+| Lost last count on a busy link (`sched_lost_busy`) | The refresh runs only after LLR_REFRESH cycles without any ACK_CREDIT, so while other classes send, a gated class whose last count was lost stays gated until their traffic ends. A refresh round every LLR_REFRESH cycles was tried and made one `test-llr` case count one event fewer than its model, so it is not in this release. This is a hang of one class under traffic. |
+| Low class waits (`sched_low_age`) | The count of a class that is low in every cycle can reach the line 2,329 cycles after its release with no slot beat forced, against CBF_DEADLINE plus 48 cycles. A low count handed to the PCS without a slot never asks for one later. |
+| Refresh time with 9,216-byte frames (`sched_refresh_jumbo`) | A lost count is repaired 2,133 cycles after the line is clean, within the refresh paragraph of `doc/retry.rst` but not within the one refresh period that its outcome M5 still states. |
+| Wrap with the window full (`sched_wrap_full`) | A fault of the test: it reads the receiver's delivered count instead of the sender's sequence numbers, and its lost codeword falls after the window has filled, so nothing is replayed. |
+| ACK delay on a 2 us link | With 9,216-byte frames both ways an ACK can reach the sender 471 cycles late, so the replay buffer covers a round trip of only 643 cycles at full rate instead of the 850 of 2 us. The channel model holds at most 40 cycles, so this is worked out in the specification's message budget and not measured (`sched_ack_age` in `make test-top-retry-long` measures up to 662 cycles at N = 4,096). |
+| Two or more classes low throughout | They can take every IDLE word between them, so the counts of the other classes wait until those turn low too. Not tested. |
+| `make test-top-retry-long` | `credit_rate_mixed` at N = 8,192 fails to bring the link up within the test's 150,000-cycle limit, which lock and the seeding marker need up to three marker periods (133,700 cycles) of. Not in CI. |
+| Retry receiver with short ERROR frames | One beat carrying four one-segment frames in sequence, each ending with ERROR status, advances E by 3 and counts the fourth as a duplicate, so only the replay timer recovers it. The receive walk compares each start with E, E + 1 and E + 2 only. Found on the retry receiver alone in Icarus; the receive proof assumes frames of at least four segments. |
+| Cover point `cp_core_reset_open_held` | No top-level test holds `cr_drained` low after a core reset that found a client frame open. |
 | `make test-lane-known` fails | 32 cycles of skew cannot be resolved at marker periods 4 and 8, because markers closer than twice the skew make the lane pairing ambiguous. The specification limits the range there. |
-| MAC rate at marker period 8,192 | Counted exactly over one whole marker period on the RTL before this release's retry, credit and statistics changes: 400.000 Gb/s with 64-byte frames, but 399.834 Gb/s with jumbo frames (2,176 bytes short) and 399.954 (A) and 399.944 (B) Gb/s with mixed frames, against 400 (`make test-top-long`, throughput_64, throughput_jumbo, throughput_mixed). Not traced, and not in CI. |
+| Full-port synthesis (`make synth`) | Each unit is synthesized at full size in its own Yosys process and the port is timed from the unit netlists, but only `fkes` has been synthesized this way. The other runs waited on a shared machine and were not started, so the port has no cell count, area or slack, and no netlist exists for the gate-level test and the reset check from X. |
+| Unit timing | `mtx`, `lane`, `llr`, `fcor` at 100 symbols, `cbf` and the final `mrx` have no post-synthesis slack from the RTL of this release. `mrx` missed by 836 ps at its first rework step, from the `time_incr` input into the stamp multiply, which needs a register stage or a written exception. `lane` is expected to be large: its marker search compares all 125 bit offsets of every lane each cycle, and its error injector evaluates its hit test twice per symbol. |
+| Layout (`make pnr`) | No unit has passed the layout check. Detailed routing of `fsyn` was stopped twice by the out-of-memory killer while the machine was full, and the third run did not finish. `fkes`, `cdc`, `fenc`, `pcs`, `llr`, `lane` and `mtx` must be laid out by parts (`PART=`), which has not been run. |
 | `mtx` seed sensitivity | Placing a new case in the middle of the `test-mtx` case list once gave the `ratemix` case a different seed, and it then reported two gaps longer than the deficit idle count. Not traced. |
-| Statistics gaps | RX DROP_LINK_DOWN is always zero, because frames that retry drops while its receive session is down have no event. Crossing insertions are counted in every core cycle without a beat between frames, parity gaps included, so only a bound is checked. The TX bank leaving out frames dropped at a low credit gate is not checked at the top level. |
-| Timing | The whole of `mtx` has not been timed again since its input stage and CRC were reworked, and `lane` and `fkes` have not been timed (a `lane` run was stopped after 70 minutes in ABC). `mrx` alone was stopped by the out-of-memory killer at 17.8 GB in technology mapping; its variable-index word placement in `bd_mrx_delin` is the suspect, as it is for most of the elaboration time. `llr` after synthesis alone has 89,474 cells and a worst slack of -1,172 ps on the path from `cfg_cbf_deadline` to `bd_llr_msg_urgent`, an input-to-output path given 60 % of the period at each end (`make -C syn pnr UNITS=llr STAGE=synth-report`); its register-to-register slack was not extracted. `cbf` misses by 348 ps from `tx_sop` through its segment walk and class gate into its output stage, which needs the per-segment rework that the `mtx` input stage got. `fcor` at 100 symbols misses by 630 ps on the unregistered bypass verdict path, which must be budgeted at the port as the retry ready is, and missed by 155 ps from `cfg_deg_window` into the alarm window before that input got a register stage, which has not been timed since. |
-| Full-port synthesis | Three runs at 100 symbols a cycle gave no cell count, area or slack. The first `make synth` was stopped by the kernel's out-of-memory killer after 53 minutes while other builds filled the machine. The second ran on a quiet machine, finished the coarse Yosys passes in 25.5 minutes at a 6.4 GB peak, and stopped at the flow's memory check on the retry TX queue (4 x 1,352 bits), whose entries are now registers; the limit was not raised. The third, `make -C syn synth-units`, keeps each unit as a module of its own and times the joined netlist in OpenSTA; it reached technology mapping after 48 minutes and was stopped there by the out-of-memory killer at an 18.6 GB peak on an otherwise quiet machine, so the full port needs one Yosys process per unit or a larger machine. The best figure reached is the register count per unit in `syn/README.rst`, at most 131,955 flip-flop bits. |
-| Layout | No unit has been routed clean (csr stopped in detailed route). |
-| Synthesis size | `fkes` is about 163,000 generic gates and the `fenc` parity matrix about 150,000 XOR2 at 100 symbols a cycle. |
+| Statistics gaps | Crossing insertions are counted in every core cycle without a beat between frames, parity gaps included, so only a bound is checked. The TX bank leaving out frames dropped at a low credit gate is not checked at the top level. With retry off, a frame cut by a link drop ends with the status the receive path gives, not forced to ERROR. |
+| Transmit lanes in a core reset | During a core reset of B its TX lanes keep repeating words from about 44 cycles earlier instead of stopping. The partner loses lock anyway. Not traced against the specification. |
+| Synthesis size | `fkes` is 193,611 cells at 100 symbols a cycle and the `fenc` parity matrix about 150,000 XOR2. |
 | Crossing reset hazard | If the run-flag and pointer synchronizers resolve a cycle apart after an RX reset, one garbage read is possible in silicon. Simulation cannot show it. |
-| Crossing proof depth | The pointer proof is bounded at 72 steps. An unbounded proof (abc pdr) did not finish in 15 minutes. |
+| Proof depths | The crossing pointer proof is bounded at 72 steps (an unbounded proof in abc pdr did not finish in 15 minutes), and the credit balance proof at 9 steps, because no solver closed its induction step. |
