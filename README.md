@@ -95,7 +95,12 @@ to `build/logs/times.txt`.
 One `.ci/run` of this release on a clean clone with an empty HOME took 26
 minutes on this 8-core machine, of which `make ci` took 1,554 s and 7,218 s of
 processor time, with a cold compile cache and while the two-core run below used
-two of the eight cores. TWO_CORE_SENTENCE
+two of the eight cores. A two-core `make ci JOBS=2`, bound to two of the
+eight cores, was started beside that `.ci/run` and stopped after 40 minutes
+with 47 of its 90 targets done. Its two-port testbench build alone took 2,074 s
+there, 26 minutes of it while the `.ci/run` shared the machine, so the two-core
+time has not been measured. From the processor time above, two cores need at
+least an hour.
 
 Outside CI, `make model` runs the retry protocol models in rumur, `make synth`
 synthesizes every unit at full size and times the port from the unit netlists,
