@@ -492,6 +492,7 @@ module bd_port (
   wire                                      bd_llr_msg_urgent;
   wire                                      bd_llr_msg_nack;
   wire                                      bd_llr_cr_sent;
+  wire                                      bd_llr_refresh;
   wire                                      bd_llr_tx_session_up;
   wire                                      bd_llr_tx_init_done;
   wire                                      bd_llr_rx_init;
@@ -1056,6 +1057,7 @@ module bd_port (
       .bd_mrx_msg_valid     (bd_mrx_msg_valid),
       .bd_mrx_msg           (bd_mrx_msg),
       .bd_llr_cr_sent       (bd_llr_cr_sent),
+      .bd_llr_refresh       (bd_llr_refresh),
       .bd_llr_tx_session_up (bd_llr_tx_session_up),
       .bd_llr_tx_init_done  (bd_llr_tx_init_done),
       .bd_llr_rx_init       (bd_llr_rx_init),
@@ -1144,6 +1146,7 @@ module bd_port (
       .bd_cbf_cr_class       (bd_cbf_cr_class),
       .bd_cbf_cr_count       (bd_cbf_cr_count),
       .bd_llr_cr_sent        (bd_llr_cr_sent),
+      .bd_llr_refresh        (bd_llr_refresh),
       .bd_cbf_hold_init_ack  (bd_cbf_hold_init_ack),
       .bd_llr_tx_session_up  (bd_llr_tx_session_up),
       .bd_llr_tx_init_done   (bd_llr_tx_init_done),

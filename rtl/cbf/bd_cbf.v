@@ -64,6 +64,7 @@ module bd_cbf #(
     input  wire [MSG_WORDS*MSG_W-1:0] bd_mrx_msg,
     // session events from retry
     input  wire                       bd_llr_cr_sent,
+    input  wire                       bd_llr_refresh,
     input  wire                       bd_llr_tx_session_up,
     input  wire                       bd_llr_tx_init_done,
     input  wire                       bd_llr_rx_init,
@@ -162,6 +163,7 @@ module bd_cbf #(
       .cr_release_units     (cr_release_units),
       .cr_drained           (cr_drained),
       .bd_llr_cr_sent       (bd_llr_cr_sent),
+      .bd_llr_refresh       (bd_llr_refresh),
       .bd_llr_rx_init       (bd_llr_rx_init),
       .bd_llr_rx_reset_mark (bd_llr_rx_reset_mark),
       .bd_cbf_cr_due        (bd_cbf_cr_due),

@@ -27,6 +27,7 @@ module bd_cbf_rx #(
     input  wire [      CLASSES-1:0] cr_drained,
     // session events from retry
     input  wire                     bd_llr_cr_sent,
+    input  wire                     bd_llr_refresh,
     input  wire                     bd_llr_rx_init,
     input  wire                     bd_llr_rx_reset_mark,
     // credit candidate for retry
@@ -227,8 +228,8 @@ module bd_cbf_rx #(
   end
 
   // Pick the candidate: the next changed low class in turn, else the next
-  // changed class in turn, or the next class in turn for the retry unit's
-  // refresh when nothing changed
+  // class in turn during a refresh round, else the next changed class in turn,
+  // or the next class in turn when nothing changed
   reg  [CLASS_W-1:0] pick_index;
   reg  [CLASS_W-1:0] pick_changed;
   reg  [CLASS_W-1:0] pick_low;
@@ -259,6 +260,9 @@ module bd_cbf_rx #(
         any_low  = 1'b1;
       end
     end
+    // A refresh round takes every class in turn, changed or not, so the count
+    // of a quiet class is repeated while the others keep changing
+    if (bd_llr_refresh) pick_changed = pointer_q;
     if (any_low) pick_changed = pick_low;
     bd_cbf_cr_class  = pick_changed;
     bd_cbf_cr_due    = any_changed;

@@ -72,6 +72,7 @@ module bd_llr (
     bd_cbf_cr_class,
     bd_cbf_cr_count,
     bd_llr_cr_sent,
+    bd_llr_refresh,
     bd_cbf_hold_init_ack,
     bd_llr_tx_session_up,
     bd_llr_tx_init_done,
@@ -181,6 +182,7 @@ module bd_llr (
   input wire [BD_CLASS_W-1:0] bd_cbf_cr_class;
   input wire [BD_MSG_COUNT_W-1:0] bd_cbf_cr_count;
   output wire bd_llr_cr_sent;
+  output wire bd_llr_refresh;
   input wire bd_cbf_hold_init_ack;
   output wire bd_llr_tx_session_up;
   output wire bd_llr_tx_init_done;
@@ -434,6 +436,7 @@ module bd_llr (
       .bd_llr_msg_nack     (bd_llr_msg_nack),
       .bd_pcs_msg_ready    (bd_pcs_msg_ready),
       .bd_llr_cr_sent      (bd_llr_cr_sent),
+      .bd_llr_refresh      (bd_llr_refresh),
       .init_sent           (init_sent),
       .init_ack_sent       (init_ack_sent),
       .ev_nack_sent        (bd_llr_ev_nack_sent)

@@ -32,6 +32,7 @@ module bd_llr_msg (
     bd_llr_msg_nack,
     bd_pcs_msg_ready,
     bd_llr_cr_sent,
+    bd_llr_refresh,
     init_sent,
     init_ack_sent,
     ev_nack_sent
@@ -74,6 +75,7 @@ module bd_llr_msg (
   output wire bd_llr_msg_nack;
   input wire bd_pcs_msg_ready;
   output wire bd_llr_cr_sent;
+  output wire bd_llr_refresh;
   output wire init_sent;
   output wire init_ack_sent;
   output reg ev_nack_sent;
@@ -100,7 +102,8 @@ module bd_llr_msg (
   wire ack_frames_hit = unacked_any && (unacked >= {4'd0, cfg_llr_ack_frames});
   wire ack_time_hit = unacked_any && (ack_timer >= cfg_llr_ack_time);
   // The refresh sends one ACK_CREDIT for each class, because the credit unit moves
-  // its candidate on to the next class with every one sent
+  // its candidate on to the next class with every one sent. A round starts every
+  // LLR_REFRESH cycles, busy or not, so a quiet class is repeated too.
   wire refresh_on = retry_on ? rx_up : link_session;
   wire refresh_due = refresh_on && (refresh_left != 4'd0);
   wire credit_want = (active && ack_due) || refresh_due || bd_cbf_cr_due;
@@ -117,6 +120,7 @@ module bd_llr_msg (
   assign bd_llr_msg_valid = pick_nack || pick_init_ack || pick_init || pick_credit;
   assign bd_llr_msg_nack = pick_nack;
   assign bd_llr_cr_sent = credit_sent;
+  assign bd_llr_refresh = refresh_due;
   assign init_sent = accept && pick_init;
   assign init_ack_sent = accept && pick_init_ack;
 
@@ -192,8 +196,8 @@ module bd_llr_msg (
       end
 
       // Refresh timer
-      if (credit_sent || !refresh_on) refresh_timer <= {BD_LLR_TIMER_W{1'b0}};
-      else if (!refresh_due) refresh_timer <= refresh_timer + 1'b1;
+      if (!refresh_on || refresh_due) refresh_timer <= {BD_LLR_TIMER_W{1'b0}};
+      else refresh_timer <= refresh_timer + 1'b1;
       if (!refresh_on) refresh_left <= 4'd0;
       else if (!refresh_due && (refresh_timer >= cfg_llr_refresh))
         refresh_left <= BD_LLR_REFRESH_MSGS;
