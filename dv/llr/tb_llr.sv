@@ -1302,7 +1302,11 @@ module tb_llr;
   rxexp_t rx_exp;
   bit mark_wanted = 0;
   int futures_before = 0;
+  int dups_before = 0;
   int n_future_cycles = 0;
+  int events_cycle = -1;
+  int events_futures = 0;
+  int events_dups = 0;
   int n_marks = 0;
   int e_hist_cyc[$];
   int e_hist_val[$];
@@ -1368,6 +1372,7 @@ module tb_llr;
       return e;
     end
     futures_before = rm.futures;
+    dups_before = rm.dups;
     for (int s = 0; s < 8; s++) begin
       if (in_sop[s]) begin
         seq = int'(in_seq[12*s+:12]);
@@ -1424,6 +1429,9 @@ module tb_llr;
       end
     end
     if (rm.futures != futures_before) n_future_cycles++;
+    events_cycle = cyc;
+    events_futures = int'(rm.futures != futures_before);
+    events_dups = rm.dups - dups_before;
     rm_drop_apply();
     if ($countones(e.eop) == 2) cov["rx_two_ends_delivered"]++;
     if (in_ts_valid == 2'b11 && e.nts == 1) cov["rx_stamp_moved_to_position_0"]++;
@@ -1871,6 +1879,14 @@ module tb_llr;
     // model took stops the unit from taking it
     foreach (take_cycles[i]) if (cyc - take_cycles[i] <= 1) n_nack_acted--;
     take_cycles.delete();
+
+    // The unit registers its duplicate and future events a cycle after the beat, so a core reset
+    // in the cycle of a beat clears them before they are seen
+    if (events_cycle == cyc) begin
+      n_future_cycles -= events_futures;
+      rm.dups -= events_dups;
+    end
+    events_cycle = -1;
     out_open = 0;
     dut_init_epoch = -1;
     init_epoch_prev = -1;
