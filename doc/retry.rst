@@ -123,13 +123,24 @@ carries the message that asked for it together with those around it.
 Note that messages other than NACK can still wait in a full queue for as long
 as the frames leave no IDLE word.
 
-When LLR_REFRESH cycles pass without an ACK_CREDIT, the receiver sends eight
-ACK_CREDIT messages in IDLE words, one for each class, each with the current
-ACK. This repairs the loss of the last update of a quiet link and costs no
-throughput. The eight messages ride IDLE words, so the last of them leaves up to
-eight message intervals after the timer expires: 1,256 cycles with 9,216-byte
-frames in the other direction, and 2,512 while the MAC pays debt. The refresh runs while the receiver's session is up, and with retry
-off while the link is up, so credit counts are repaired in both modes.
+The receiver starts a refresh round every LLR_REFRESH cycles, whether or not
+other messages are being sent. At the start of a round the credit unit offers
+every class once, as if its count had changed, and the retry unit sends at least
+eight ACK_CREDIT messages, each with the current ACK. Offered classes go out in
+the usual order, so a low class goes first and the others take their turn with
+the classes whose counts did change. A class sent during the round for any
+reason is not offered again in that round. The timer restarts when the retry
+unit has handed over the eighth message of the round.
+
+This repairs a lost last count of one class while other classes keep the link
+busy, as well as a lost last ACK, and it costs no MAC rate, because the round
+asks for no slot. The round rides IDLE words, so its last message leaves up to
+eight message intervals after the round starts: 1,256 cycles with 9,216-byte
+frames in the other direction, and 2,512 while the MAC pays debt. A low class,
+such as a gated class whose buffer is under 288 units, goes ahead of the others
+and leaves within two message intervals while no other class is low. The
+refresh runs while the receiver's session is up, and with retry off while the
+link is up, so credit counts are repaired in both modes.
 
 The sender takes an ACK a only if it lies between A and N. It frees every frame
 before a and sets A to a. A replay that is running when the ACK arrives is not
@@ -682,7 +693,8 @@ retry unit's testbench.
    * - M5
      - The first credit update after INIT is lost and nothing else changes. The
        class stays gated for ever (5 steps).
-     - Refresh of ACK and every class's count while nothing is due.
+     - A refresh round of ACK and every class's count every LLR_REFRESH
+       cycles, busy or not.
      - Bring the link up and poison the codeword with the first ACK_CREDIT. The
        class opens within one refresh period.
    * - M6

@@ -100,6 +100,7 @@ module tb_llr;
   logic [   2:0] cr_class;
   logic [  15:0] cr_count;
   wire           cr_sent;
+  wire           refresh;
   logic          hold_init_ack;
   wire           session_up;
   wire           init_done;
@@ -189,6 +190,7 @@ module tb_llr;
       .bd_cbf_cr_class       (cr_class),
       .bd_cbf_cr_count       (cr_count),
       .bd_llr_cr_sent        (cr_sent),
+      .bd_llr_refresh        (refresh),
       .bd_cbf_hold_init_ack  (hold_init_ack),
       .bd_llr_tx_session_up  (session_up),
       .bd_llr_tx_init_done   (init_done),
@@ -1026,6 +1028,10 @@ module tb_llr;
   int ack_timer = 0;
   int resend_timer = 0;
   int refresh_gap = 0;
+  int refresh_left = 0;
+  int refresh_wait = -1;
+  int refresh_first = 0;
+  int n_refresh_rounds = 0;
   int offer_start = 0;
   bit offering = 0;
   int nack_lat_max = -1;
@@ -1722,6 +1728,45 @@ module tb_llr;
     endcase
   endfunction
 
+  // Refresh rounds. A round of eight ACK_CREDITs starts LLR_REFRESH cycles after the last one ended,
+  // whatever else the unit sends, and the unit offers a message in every cycle of it. The first
+  // round of a session is only bounded, because the model sees the session start a cycle or two
+  // apart from the unit.
+  function automatic void refresh_cycle(bit credit_taken);
+    if (!rm_up) begin
+      refresh_left = 0;
+      refresh_wait = -1;
+      refresh_first = 0;
+      return;
+    end
+    if (refresh) begin
+      check(refresh_left == 0, "refresh round started inside another");
+      if (refresh_wait >= 0)
+        check(refresh_wait >= int'(cfg_llr_refresh) - 1 && refresh_wait <= int'(cfg_llr_refresh) + 1,
+              $sformatf("refresh round started %0d cycles after the last one ended (LLR_REFRESH %0d)",
+                        refresh_wait, cfg_llr_refresh));
+      if (cr_due) cov["refresh_round_with_count_due"]++;
+      if (refresh_gap < int'(cfg_llr_refresh)) cov["refresh_round_on_busy_link"]++;
+      refresh_left = 8;
+      refresh_wait = -1;
+      n_refresh_rounds++;
+      return;
+    end
+    if (refresh_left > 0) begin
+      check(msg_valid, $sformatf("no message offered with %0d refresh messages left", refresh_left));
+      if (credit_taken) refresh_left--;
+      if (refresh_left == 0) refresh_wait = 0;
+    end else if (refresh_wait >= 0) begin
+      refresh_wait++;
+      if (refresh_wait == int'(cfg_llr_refresh) + 2)
+        check(0, $sformatf("no refresh round %0d cycles after the last one ended", refresh_wait));
+    end else begin
+      refresh_first++;
+      if (refresh_first == int'(cfg_llr_refresh) + 16)
+        check(0, $sformatf("no refresh round %0d cycles after the session started", refresh_first));
+    end
+  endfunction
+
   function automatic void msg_cycle();
     logic [47:0] m = msg_data;
     bit stall = msg_valid && !pcs_ready;
@@ -1757,6 +1802,7 @@ module tb_llr;
       msg_take(m);
       offering = 0;
     end
+    refresh_cycle(take && m[3:0] == 4'(LM_KIND_ACK));
 
     // Due messages must leave; stalls and other messages do not count
     if (!stall && !take) begin
@@ -2247,6 +2293,7 @@ module tb_llr;
              n_rx_beats_checked);
     $display("progress: %s partner received %0d frames and sent %0d NACKs; partner sender made %0d starts and %0d replays; %0d RX stamps; %0d loss-event numbers skipped",
              test_name, pr_delivered, pr_nacks, ps_starts, ps_redirects, n_rx_ts, n_event_skips);
+    $display("progress: %s %0d refresh rounds", test_name, n_refresh_rounds);
     begin
       string line = "";
       if (n_window_max >= LM_WINDOW - 2) cov["window_full"]++;

@@ -68,6 +68,7 @@ module bd_cbf_rx #(
   reg     [       CNT_W-1:0] sent_q           [0:CLASSES-1];
   reg     [      TIME_W-1:0] age_q            [0:CLASSES-1];
   reg     [     CLASSES-1:0] changed_q;
+  reg     [     CLASSES-1:0] refresh_q;
   reg     [     CLASSES-1:0] force_q;
   reg     [     CLASSES-1:0] urgent_q;
   reg     [     CLASSES-1:0] low_q;
@@ -227,15 +228,16 @@ module bd_cbf_rx #(
     end
   end
 
-  // Pick the candidate: the next changed low class in turn, else the next
-  // class in turn during a refresh round, else the next changed class in turn,
-  // or the next class in turn when nothing changed
+  // Pick the candidate: the next offered low class in turn, else the next
+  // offered class in turn, or the next class in turn when nothing is offered.
+  // A refresh round offers every class once, as if its count had changed, so
+  // a quiet class is repeated in turn with the classes that keep changing.
   reg  [CLASS_W-1:0] pick_index;
   reg  [CLASS_W-1:0] pick_changed;
   reg  [CLASS_W-1:0] pick_low;
   reg                any_changed;
   reg                any_low;
-  wire [CLASSES-1:0] offered = changed_q & ~({CLASSES{bd_cbf_hold_init_ack}} & force_q);
+  wire [CLASSES-1:0] offered = (changed_q | refresh_q) & ~({CLASSES{bd_cbf_hold_init_ack}} & force_q);
   // The class sent last is left out of the low pick, so a low class whose count
   // keeps changing still lets the others take their turn
   wire [CLASS_W-1:0] last_sent = pointer_q - 1'b1;
@@ -260,9 +262,6 @@ module bd_cbf_rx #(
         any_low  = 1'b1;
       end
     end
-    // A refresh round takes every class in turn, changed or not, so the count
-    // of a quiet class is repeated while the others keep changing
-    if (bd_llr_refresh) pick_changed = pointer_q;
     if (any_low) pick_changed = pick_low;
     bd_cbf_cr_class  = pick_changed;
     bd_cbf_cr_due    = any_changed;
@@ -279,6 +278,7 @@ module bd_cbf_rx #(
   reg [CNT_W-1:0] sent_next[0:CLASSES-1];
   reg [CLASSES-1:0] force_next;
   reg [CLASSES-1:0] changed_next;
+  reg [CLASSES-1:0] refresh_next;
   reg [TIME_W-1:0] age_next[0:CLASSES-1];
   always @(*) begin
     for (c = 0; c < CLASSES; c = c + 1) begin
@@ -286,6 +286,7 @@ module bd_cbf_rx #(
       sent_next[c] = sent_now[c] ? released_q[c] : sent_q[c];
       force_next[c] = rebase | (force_q[c] & ~(sent_now[c] & ~bd_cbf_hold_init_ack));
       changed_next[c] = force_next[c] | (released_next[c] != sent_next[c]);
+      refresh_next[c] = bd_llr_refresh | (refresh_q[c] & ~sent_now[c]);
       if (changed_next[c] & changed_q[c] & ~sent_now[c]) begin
         age_next[c] = (age_q[c] == TIME_MAX) ? TIME_MAX : age_q[c] + 1'b1;
       end else begin
@@ -327,6 +328,7 @@ module bd_cbf_rx #(
         age_q[c]       <= {TIME_W{1'b0}};
       end
       changed_q             <= {CLASSES{1'b0}};
+      refresh_q             <= {CLASSES{1'b0}};
       force_q               <= {CLASSES{1'b0}};
       urgent_q              <= {CLASSES{1'b0}};
       low_q                 <= {CLASSES{1'b0}};
@@ -345,6 +347,7 @@ module bd_cbf_rx #(
         urgent_q[c]    <= changed_next[c] & low_q[c] & (age_next[c] >= cfg_cbf_deadline);
       end
       changed_q <= changed_next;
+      refresh_q <= refresh_next;
       force_q   <= force_next;
       low_q     <= low_now;
 

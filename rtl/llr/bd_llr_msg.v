@@ -101,11 +101,13 @@ module bd_llr_msg (
   wire unacked_any = (unacked != {BD_SEQ_W{1'b0}});
   wire ack_frames_hit = unacked_any && (unacked >= {4'd0, cfg_llr_ack_frames});
   wire ack_time_hit = unacked_any && (ack_timer >= cfg_llr_ack_time);
-  // The refresh sends one ACK_CREDIT for each class, because the credit unit moves
-  // its candidate on to the next class with every one sent. A round starts every
-  // LLR_REFRESH cycles, busy or not, so a quiet class is repeated too.
+  // A refresh round starts every LLR_REFRESH cycles, busy or not, and sends one
+  // ACK_CREDIT for each class. The credit unit offers every class once at the
+  // start of a round, so a class whose last count was lost is repeated even
+  // while the counts of other classes keep changing.
   wire refresh_on = retry_on ? rx_up : link_session;
   wire refresh_due = refresh_on && (refresh_left != 4'd0);
+  wire refresh_start = refresh_on && !refresh_due && (refresh_timer >= cfg_llr_refresh);
   wire credit_want = (active && ack_due) || refresh_due || bd_cbf_cr_due;
 
   // Pick one message: NACK, INIT_ACK, INIT, then ACK_CREDIT
@@ -120,7 +122,7 @@ module bd_llr_msg (
   assign bd_llr_msg_valid = pick_nack || pick_init_ack || pick_init || pick_credit;
   assign bd_llr_msg_nack = pick_nack;
   assign bd_llr_cr_sent = credit_sent;
-  assign bd_llr_refresh = refresh_due;
+  assign bd_llr_refresh = refresh_start;
   assign init_sent = accept && pick_init;
   assign init_ack_sent = accept && pick_init_ack;
 
@@ -199,8 +201,7 @@ module bd_llr_msg (
       if (!refresh_on || refresh_due) refresh_timer <= {BD_LLR_TIMER_W{1'b0}};
       else refresh_timer <= refresh_timer + 1'b1;
       if (!refresh_on) refresh_left <= 4'd0;
-      else if (!refresh_due && (refresh_timer >= cfg_llr_refresh))
-        refresh_left <= BD_LLR_REFRESH_MSGS;
+      else if (refresh_start) refresh_left <= BD_LLR_REFRESH_MSGS;
       else if (credit_sent && refresh_due) refresh_left <= refresh_left - 1'b1;
     end
   end
