@@ -33,6 +33,7 @@ module bd_cbf_rx #(
     // credit candidate for retry
     output reg                      bd_cbf_cr_due,
     output reg                      bd_cbf_cr_urgent,
+    output reg                      bd_cbf_cr_capable,
     output reg  [      CLASS_W-1:0] bd_cbf_cr_class,
     output reg  [        CNT_W-1:0] bd_cbf_cr_count,
     output reg                      bd_cbf_hold_init_ack,
@@ -72,6 +73,7 @@ module bd_cbf_rx #(
   reg     [     CLASSES-1:0] force_q;
   reg     [     CLASSES-1:0] urgent_q;
   reg     [     CLASSES-1:0] low_q;
+  reg     [     CLASSES-1:0] capable_q;
   reg     [     CLASSES-1:0] over_q;
   reg     [     CLASS_W-1:0] pointer_q;
 
@@ -266,6 +268,7 @@ module bd_cbf_rx #(
     bd_cbf_cr_class  = pick_changed;
     bd_cbf_cr_due    = any_changed;
     bd_cbf_cr_urgent = any_changed & urgent_q[pick_changed];
+    bd_cbf_cr_capable = capable_q[pick_changed];
     bd_cbf_cr_count  = released_q[pick_changed];
   end
 
@@ -311,8 +314,10 @@ module bd_cbf_rx #(
   reg [CNT_W-1:0] unsent;
   reg [CNT_W-1:0] unsent_floor;
   reg [CLASSES-1:0] low_now;
+  reg [CLASSES-1:0] capable_now;
   always @(*) begin
     for (c = 0; c < CLASSES; c = c + 1) begin
+      capable_now[c] = {1'b0, cfg_cbf_rx_buf[BUF_W*c+:BUF_W]} >= BD_CBF_LOW_UNITS;
       unsent = delivered_q[c] - sent_q[c];
       unsent_floor = {1'b0, unsent[CNT_W-2:0]} + BD_CBF_LOW_UNITS;
       low_now[c] = unsent[CNT_W-1] | (unsent_floor > {1'b0, cfg_cbf_rx_buf[BUF_W*c+:BUF_W]});
@@ -332,6 +337,7 @@ module bd_cbf_rx #(
       force_q               <= {CLASSES{1'b0}};
       urgent_q              <= {CLASSES{1'b0}};
       low_q                 <= {CLASSES{1'b0}};
+      capable_q             <= {CLASSES{1'b0}};
       over_q                <= {CLASSES{1'b0}};
       pointer_q             <= {CLASS_W{1'b0}};
       init_delay_q          <= {LAG{1'b0}};
@@ -350,6 +356,7 @@ module bd_cbf_rx #(
       refresh_q <= refresh_next;
       force_q   <= force_next;
       low_q     <= low_now;
+      capable_q <= capable_now;
 
       // Advance the turn past every class sent
       if (bd_llr_cr_sent) pointer_q <= bd_cbf_cr_class + 1'b1;
