@@ -206,11 +206,12 @@ come from that review.
        lost. Its count never changes again, and the refresh never runs, because
        ACK_CREDITs of the other classes restart its timer.
      - deadlock of one class
-     - Not merged. A refresh round every LLR_REFRESH cycles, taken by the credit
-       unit in turn over all classes, is on the side branch credit-refresh. With
-       it ``test-llr`` (``rand4``) counts one future event less than its model,
-       in the retry receive path, so it waits for that case to be resolved.
-     - ``test-top-sched_lost_busy`` (known issue)
+     - A refresh round starts every LLR_REFRESH cycles, busy or not. The credit
+       unit offers every class once in it, in turn with the changed classes and
+       behind the low ones, so a quiet class is repeated while the others keep
+       changing.
+     - ``test-llr`` (round timing in every case);
+       ``test-top-sched_lost_busy``
    * - S3
      - A low class's count is handed to the PCS without a slot when the queue
        has room, and then waits a whole message interval in the queue, up to 250
@@ -226,7 +227,9 @@ come from that review.
        about 0.15 %.
      - missed requirement
      - Credit slots are held back while 16 or more slot words are owed, so they
-       never add debt faster than the IDLE words pay it.
+       never add debt faster than the IDLE words pay it. A class whose buffer
+       is under 288 units never forces a slot, because it never runs at full
+       rate.
      - ``test-mtx`` (``a_slot_owed``, ``rate64_slots``); ``test-pcs``;
        ``test-top-sched_slow_jumbo``
    * - S5
@@ -234,9 +237,10 @@ come from that review.
        to eight message intervals after the timer, against "within one refresh
        period".
      - wrong figure
-     - The retry and credit protocol description gives the repair time (1,256
-       cycles with 9,216-byte frames, 2,512 while debt is paid).
-     - ``test-top-sched_refresh_jumbo``
+     - The retry and credit protocol description gives the repair time, nine
+       message intervals from the start of a round (1,413 cycles with
+       9,216-byte frames, 2,826 while debt is paid) and three for a low class.
+     - ``test-top-sched_refresh_jumbo`` (known issue)
    * - S6
      - The interface description still says every changed count and every
        retry message asks for a slot after CBF_DEADLINE.

@@ -125,22 +125,25 @@ as the frames leave no IDLE word.
 
 The receiver starts a refresh round every LLR_REFRESH cycles, whether or not
 other messages are being sent. At the start of a round the credit unit offers
-every class once, as if its count had changed, and the retry unit sends at least
-eight ACK_CREDIT messages, each with the current ACK. Offered classes go out in
-the usual order, so a low class goes first and the others take their turn with
-the classes whose counts did change. A class sent during the round for any
-reason is not offered again in that round. The timer restarts when the retry
-unit has handed over the eighth message of the round.
+every class once, as if its count had changed, and the retry unit offers
+ACK_CREDIT messages until it has handed over eight, each with the current ACK.
+Offered classes go out in the usual order, so a low class goes first and the
+others take their turn with the classes whose counts did change. A class sent
+during the round for any reason is not offered again in that round. A round
+that has not finished when the next one starts is started again, so on a link
+that leaves few IDLE words the refresh never pauses.
 
 This repairs a lost last count of one class while other classes keep the link
 busy, as well as a lost last ACK, and it costs no MAC rate, because the round
-asks for no slot. The round rides IDLE words, so its last message leaves up to
-eight message intervals after the round starts: 1,256 cycles with 9,216-byte
-frames in the other direction, and 2,512 while the MAC pays debt. A low class,
-such as a gated class whose buffer is under 288 units, goes ahead of the others
-and leaves within two message intervals while no other class is low. The
-refresh runs while the receiver's session is up, and with retry off while the
-link is up, so credit counts are repaired in both modes.
+asks for no slot. The round rides IDLE words, and an ACK_CREDIT already queued
+in the PCS leaves first, so every class is on the line within nine message
+intervals of the start of a round, or fifteen while one class is low
+throughout. With 9,216-byte frames in the other direction, nine intervals are
+1,413 cycles, and 2,826 while the MAC pays debt. A low class, such as a gated
+class whose buffer is under 288 units, goes ahead of the others and is on the
+line within three message intervals while no other class is low. The refresh
+runs while the receiver's session is up, and with retry off while the link is
+up, so credit counts are repaired in both modes.
 
 The sender takes an ACK a only if it lies between A and N. It frees every frame
 before a and sets A to a. A replay that is running when the ACK arrives is not
@@ -312,10 +315,10 @@ asks for a slot only if CBF_RX_BUF of its class is at least 288 units. A class
 with more credit left waits for an IDLE word however long that takes, and so
 does a class with a smaller buffer, because it never runs at full rate and a
 forced slot gains it nothing. The age of a count runs from its oldest change
-not yet handed to the retry unit. When the count
-of a low class changes it is sent ahead of the other changed classes, low
-classes in turn among themselves, except that the class sent last is not sent
-again ahead of the others. The other changed classes follow in turn.
+not yet handed to the retry unit. When the count of a low class changes it is
+sent ahead of the other changed classes, low classes in turn among themselves,
+except that the class sent last is not sent again ahead of the others. The other
+changed classes follow in turn.
 
 Each forced slot beat adds its four SLOT words to the MAC's slot debt, which
 later IDLE words pay as they pay for marker beats, so a forced slot does not

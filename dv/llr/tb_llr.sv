@@ -1731,10 +1731,10 @@ module tb_llr;
     endcase
   endfunction
 
-  // Refresh rounds. A round of eight ACK_CREDITs starts LLR_REFRESH cycles after the last one ended,
-  // whatever else the unit sends, and the unit offers a message in every cycle of it. The first
-  // round of a session is only bounded, because the model sees the session start a cycle or two
-  // apart from the unit.
+  // Refresh rounds. A round of eight ACK_CREDITs starts every LLR_REFRESH + 1 cycles, whatever else
+  // the unit sends, and the unit offers a message in every cycle of it. A start restarts a round that
+  // has not finished. The first round of a session is only bounded, because the model sees the
+  // session start a cycle or two apart from the unit.
   function automatic void refresh_cycle(bit credit_taken);
     if (!rm_up) begin
       refresh_left = 0;
@@ -1743,26 +1743,26 @@ module tb_llr;
       return;
     end
     if (refresh) begin
-      check(refresh_left == 0, "refresh round started inside another");
       if (refresh_wait >= 0)
-        check(refresh_wait >= int'(cfg_llr_refresh) - 1 && refresh_wait <= int'(cfg_llr_refresh) + 1,
-              $sformatf("refresh round started %0d cycles after the last one ended (LLR_REFRESH %0d)",
-                        refresh_wait, cfg_llr_refresh));
+        check(refresh_wait == int'(cfg_llr_refresh) + 1,
+              $sformatf("refresh round started %0d cycles after the last one (LLR_REFRESH %0d)", refresh_wait,
+                        cfg_llr_refresh));
+      if (refresh_left > 0) cov["refresh_round_restarted"]++;
       if (cr_due) cov["refresh_round_with_count_due"]++;
       if (refresh_gap < int'(cfg_llr_refresh)) cov["refresh_round_on_busy_link"]++;
       refresh_left = 8;
-      refresh_wait = -1;
+      refresh_wait = 1;
       n_refresh_rounds++;
       return;
     end
     if (refresh_left > 0) begin
       check(msg_valid, $sformatf("no message offered with %0d refresh messages left", refresh_left));
       if (credit_taken) refresh_left--;
-      if (refresh_left == 0) refresh_wait = 0;
-    end else if (refresh_wait >= 0) begin
+    end
+    if (refresh_wait >= 0) begin
       refresh_wait++;
-      if (refresh_wait == int'(cfg_llr_refresh) + 2)
-        check(0, $sformatf("no refresh round %0d cycles after the last one ended", refresh_wait));
+      if (refresh_wait == int'(cfg_llr_refresh) + 3)
+        check(0, $sformatf("no refresh round %0d cycles after the last one started", refresh_wait));
     end else begin
       refresh_first++;
       if (refresh_first == int'(cfg_llr_refresh) + 16)

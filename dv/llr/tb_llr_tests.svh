@@ -332,6 +332,24 @@
         check(cov["ack_credit_urgent"] > 0, "no ACK_CREDIT asked for a slot");
       end
 
+      // Refresh rounds that cannot finish before the next one starts, because the PCS takes few messages
+      "refresh_busy": begin
+        int rounds;
+        watchdog = 40000;
+        cfg_llr_refresh = 100;
+        k_pcs_ready_pct = 3;
+        k_pcs_wait = 300;
+        bring_up();
+        rounds = n_refresh_rounds;
+        traffic(12000);
+        check(n_refresh_rounds - rounds >= 12000 / 101 - 1,
+              $sformatf("%0d refresh rounds in 12,000 cycles of traffic at LLR_REFRESH 100", n_refresh_rounds - rounds));
+        k_pcs_ready_pct = 60;
+        k_pcs_wait = 40;
+        drain(8000);
+        check(cov["refresh_round_restarted"] > 0, "no refresh round started before the last one finished");
+      end
+
       // INIT_ACK held after a core reset until the credit unit releases it (M3)
       "m3": begin
         watchdog = 40000;

@@ -106,10 +106,11 @@ module bd_llr_msg (
   // A refresh round starts every LLR_REFRESH cycles, busy or not, and sends one
   // ACK_CREDIT for each class. The credit unit offers every class once at the
   // start of a round, so a class whose last count was lost is repeated even
-  // while the counts of other classes keep changing.
+  // while the counts of other classes keep changing. A round that has not
+  // finished when the next one starts is started again.
   wire refresh_on = retry_on ? rx_up : link_session;
   wire refresh_due = refresh_on && (refresh_left != 4'd0);
-  wire refresh_start = refresh_on && !refresh_due && (refresh_timer >= cfg_llr_refresh);
+  wire refresh_start = refresh_on && (refresh_timer >= cfg_llr_refresh);
   wire credit_want = (active && ack_due) || refresh_due || bd_cbf_cr_due;
 
   // Pick one message: NACK, INIT_ACK, INIT, then ACK_CREDIT
@@ -201,7 +202,7 @@ module bd_llr_msg (
       end
 
       // Refresh timer
-      if (!refresh_on || refresh_due) refresh_timer <= {BD_LLR_TIMER_W{1'b0}};
+      if (!refresh_on || refresh_start) refresh_timer <= {BD_LLR_TIMER_W{1'b0}};
       else refresh_timer <= refresh_timer + 1'b1;
       if (!refresh_on) refresh_left <= 4'd0;
       else if (refresh_start) refresh_left <= BD_LLR_REFRESH_MSGS;
