@@ -123,15 +123,16 @@ carries the message that asked for it together with those around it.
 Note that messages other than NACK can still wait in a full queue for as long
 as the frames leave no IDLE word.
 
-The receiver starts a refresh round every LLR_REFRESH cycles, whether or not
-other messages are being sent. At the start of a round the credit unit offers
-every class once, as if its count had changed, and the retry unit offers
-ACK_CREDIT messages until it has handed over eight, each with the current ACK.
-Offered classes go out in the usual order, so a low class goes first and the
-others take their turn with the classes whose counts did change. A class sent
-during the round for any reason is not offered again in that round. A round
-that has not finished when the next one starts is started again, so on a link
-that leaves few IDLE words the refresh never pauses.
+The receiver starts a refresh round LLR_REFRESH cycles after its session comes
+up and then every LLR_REFRESH + 1 cycles, whether or not other messages are
+being sent. At the start of a round the credit unit offers every class once, as
+if its count had changed, and the retry unit offers ACK_CREDIT messages until it
+has handed over eight, each with the current ACK. Offered classes go out in the
+usual order, so a low class goes first and the others take their turn with the
+classes whose counts did change. A class sent during the round for any reason
+is not offered again in that round. A round that has not finished when the next
+one starts is started again, so on a link that leaves few IDLE words the
+refresh never pauses.
 
 This repairs a lost last count of one class while other classes keep the link
 busy, as well as a lost last ACK, and it costs no MAC rate, because the round

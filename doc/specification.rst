@@ -384,8 +384,8 @@ only 0.024 words a frame are left for slot debt, so a slot beat takes about 166
 frames to repay. The MAC rate stays at 400 Gb/s as long as the forced slot beats
 add less debt than the share pays. A NACK forces eight slot beats, 32 words.
 
-The refresh round adds up to eight ACK_CREDIT messages every LLR_REFRESH cycles,
-on a busy link as on a quiet one. They never ask for a slot, so they cost no MAC
+The refresh round adds up to eight ACK_CREDIT messages every LLR_REFRESH + 1
+cycles, on a busy link as on a quiet one. They never ask for a slot, so they cost no MAC
 rate, and the classes they offer take their turn with the changed ones, so a
 changed count still waits at most eight message intervals. While a round waits
 for IDLE words the debt gets only its share, as it does for any waiting message.
