@@ -62,7 +62,11 @@ module bd_llr_checker (
     input logic bd_llr_msg_valid,
     input logic bd_llr_msg_nack,
     input logic [47:0] bd_llr_msg_data,
-    input logic bd_pcs_msg_ready
+    input logic bd_pcs_msg_ready,
+    // refresh round
+    input logic bd_llr_refresh,
+    input logic refresh_on,
+    input logic refresh_due
 );
 
   localparam logic [11:0] WINDOW_MAX = 12'd2047;
@@ -482,5 +486,12 @@ module bd_llr_checker (
   a_rx_forward :
   assert property (@(posedge clk) disable iff (!rst_n)
       !rxm_first && !rxm_start_d |-> (rx_expected - rxm_expected_d) <= 12'd2);
+
+  // Refresh round
+  a_refresh_offers :
+  assert property (@(posedge clk) disable iff (!rst_n) refresh_due |-> bd_llr_msg_valid);
+
+  a_refresh_round :
+  assert property (@(posedge clk) disable iff (!rst_n) bd_llr_refresh |=> refresh_due || !refresh_on);
 
 endmodule

@@ -57,5 +57,8 @@ bind bd_llr bd_llr_checker u_llr_checker (
     .bd_llr_msg_valid    (bd_llr_msg_valid),
     .bd_llr_msg_nack     (bd_llr_msg_nack),
     .bd_llr_msg_data     (bd_llr_msg_data),
-    .bd_pcs_msg_ready    (bd_pcs_msg_ready)
+    .bd_pcs_msg_ready    (bd_pcs_msg_ready),
+    .bd_llr_refresh      (bd_llr_refresh),
+    .refresh_on          (u_msg.refresh_on),
+    .refresh_due         (u_msg.refresh_due)
 );
