@@ -239,7 +239,8 @@ module bd_cbf_rx #(
   reg  [CLASS_W-1:0] pick_low;
   reg                any_changed;
   reg                any_low;
-  wire [CLASSES-1:0] offered = (changed_q | refresh_q) & ~({CLASSES{bd_cbf_hold_init_ack}} & force_q);
+  wire [CLASSES-1:0] held_back = {CLASSES{bd_cbf_hold_init_ack}} & force_q;
+  wire [CLASSES-1:0] offered = (changed_q | refresh_q) & ~held_back;
   // The class sent last is left out of the low pick, so a low class whose count
   // keeps changing still lets the others take their turn
   wire [CLASS_W-1:0] last_sent = pointer_q - 1'b1;
@@ -311,8 +312,8 @@ module bd_cbf_rx #(
   // Mark a class low when the most credit the partner can hold, the buffer less
   // the units delivered and not yet sent, is under what its gate needs for full
   // rate. The flag lags the counts by a cycle, which the deadline covers.
-  reg [CNT_W-1:0] unsent;
-  reg [CNT_W-1:0] unsent_floor;
+  reg [  CNT_W-1:0] unsent;
+  reg [  CNT_W-1:0] unsent_floor;
   reg [CLASSES-1:0] low_now;
   reg [CLASSES-1:0] capable_now;
   always @(*) begin
