@@ -211,7 +211,7 @@ come from that review.
        behind the low ones, so a quiet class is repeated while the others keep
        changing.
      - ``test-llr`` (round timing in every case);
-       ``test-top-sched_lost_busy``
+       ``test-top-sched_lost_busy`` (known issue, not run with the round)
    * - S3
      - A low class's count is handed to the PCS without a slot when the queue
        has room, and then waits a whole message interval in the queue, up to 250
