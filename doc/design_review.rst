@@ -177,7 +177,7 @@ Message scheduling
 The change that lets ACK and credit messages wait for IDLE words, forces slots
 only for NACK, INIT, INIT_ACK and low credit classes, and pays slot words back
 from IDLE words was reviewed in the same way, from the requirements and the
-specification alone. The cases marked S are its findings. Tests named sched_
+specification alone. The cases marked S are its findings. Tests named ``sched_``
 come from that review.
 
 .. list-table::
