@@ -25,6 +25,8 @@ localparam integer BD_MRX_EV_W = 2;
 localparam integer BD_MRX_EV_MSG_W = 3;
 localparam integer BD_MRX_EV_BYTES_W = 15;
 localparam integer BD_MRX_EV_BINS_W = 14;
+localparam integer BD_MRX_BIN_W = 3;
+localparam integer BD_MRX_CRC_W = 32;
 
 // Word classes and half counts of one beat
 localparam integer BD_MRX_TYPE_W = 4;
@@ -34,6 +36,8 @@ localparam integer BD_MRX_BYTES_W = 4;
 localparam integer BD_MRX_BEAT_HALVES_W = 5;
 localparam integer BD_MRX_SLOT_W = 5;
 localparam integer BD_MRX_VERDICT_FILL_W = 3;
+localparam integer BD_MRX_BYTE_W = 8;
+localparam integer BD_MRX_RANK_W = 2;
 
 // Segments one beat can complete, and the segment buffer
 localparam integer BD_MRX_BEAT_SEGS = 9;
@@ -54,6 +58,14 @@ localparam integer BD_MRX_HOLD_W = 1058;
 // Time stamp queue
 localparam integer BD_MRX_TS_DEPTH = 16;
 localparam integer BD_MRX_TS_AW = 4;
+
+// Stamp arithmetic: the delay in cycles, lane pins to this unit plus the block age, times the
+// increment, taken from the 80-bit time in two 40-bit halves
+localparam integer BD_MRX_LAT_W = 6;
+localparam integer BD_MRX_AGES = 8;
+localparam integer BD_MRX_DELAY_W = BD_MRX_INCR_W + BD_MRX_LAT_W;
+localparam integer BD_MRX_AGE_PROD_W = BD_MRX_INCR_W + BD_MRX_AGE_W;
+localparam integer BD_MRX_TS_HALF_W = 40;
 
 // CRC-32 residue of a good frame, zero initial state and first word inverted
 localparam [31:0] BD_MRX_RESIDUE = 32'hDEBB_20E3;

@@ -93,6 +93,11 @@ module bd_mrx_delin (
   localparam integer SEG_IDX_W = BD_MRX_COUNT_W;
   localparam integer EMPTY_W = BD_MRX_EMPTY_W;
   localparam integer TERM_W = BD_MRX_TERM_BYTES_W;
+  localparam integer BYTE_W = BD_MRX_BYTE_W;
+
+  // Rank of a frame start in its beat, saturating at two
+  localparam integer RANK_W = BD_MRX_RANK_W;
+  localparam [RANK_W-1:0] RANK_MANY = 2;
 
   // Carried half counts are exact below sixteen, which covers the minimum length
   localparam integer LOW_W = CNT_W - 1;
@@ -156,9 +161,9 @@ module bd_mrx_delin (
         k_half[w] = (word_type[TERM_W-1:0] != {TERM_W{1'b0}});
         if (!blocked) k_status[ST_W*w+:ST_W] = BD_ST_OK;
         k_bytes[BYTES_W*w+:BYTES_W] = {1'b0, word_type[TERM_W-1:0]};
-        k_data[HALF_W*w+:HALF_W] = {8'd0, bd_cdc_words[HALF_W*w+8+:HALF_W-8]};
+        k_data[HALF_W*w+:HALF_W] = {{BYTE_W{1'b0}}, bd_cdc_words[HALF_W*w+BYTE_W+:HALF_W-BYTE_W]};
         for (b = 1; b < BD_MRX_WORD_BYTES; b = b + 1) begin
-          if (b >= word_type[TERM_W-1:0]) k_data[HALF_W*w+8*b+:8] = 8'd0;
+          if (b >= word_type[TERM_W-1:0]) k_data[HALF_W*w+BYTE_W*b+:BYTE_W] = {BYTE_W{1'b0}};
         end
       end else if (word_type == BD_T_ABORT) begin
         k_end[w] = 1'b1;
@@ -367,7 +372,8 @@ module bd_mrx_delin (
       // Halves of the frame up to and including this word, exact below sixteen
       carried_low = car[w] ? f_halves[LOW_W-1:0] : {LOW_W{1'b0}};
       big = car[w] & f_big;
-      total = {2'd0, carried_low} + {1'b0, prior[CNT_W*w+:CNT_W]} + {{CNT_W{1'b0}}, half[w]};
+      total = {{(CNT_W + 1 - LOW_W) {1'b0}}, carried_low} + {1'b0, prior[CNT_W*w+:CNT_W]} +
+          {{CNT_W{1'b0}}, half[w]};
       sop[w] = half[w] & ~big & (total == {{CNT_W{1'b0}}, 1'b1});
 
       // A half slot is padded at every frame end that leaves a segment half full
@@ -385,19 +391,20 @@ module bd_mrx_delin (
   end
 
   // Number the frame starts and give the first two their stamps
-  reg [2*WORDS-1:0] p_sop;
+  reg [RANK_W*WORDS-1:0] p_sop;
   always @(*) begin
-    for (w = 0; w < WORDS; w = w + 1) p_sop[2*w+:2] = {1'b0, sop[w]};
+    for (w = 0; w < WORDS; w = w + 1) p_sop[RANK_W*w+:RANK_W] = {{(RANK_W - 1) {1'b0}}, sop[w]};
     for (step = 1; step < WORDS; step = step * 2) begin
       for (w = WORDS - 1; w >= step; w = w - 1) begin
-        if (p_sop[2*w+1] | p_sop[2*(w-step)+1] | (p_sop[2*w] & p_sop[2*(w-step)]))
-          p_sop[2*w+:2] = 2'd2;
-        else p_sop[2*w+:2] = p_sop[2*w+:2] | p_sop[2*(w-step)+:2];
+        if (p_sop[RANK_W*w+1] | p_sop[RANK_W*(w-step)+1] |
+            (p_sop[RANK_W*w] & p_sop[RANK_W*(w-step)]))
+          p_sop[RANK_W*w+:RANK_W] = RANK_MANY;
+        else p_sop[RANK_W*w+:RANK_W] = p_sop[RANK_W*w+:RANK_W] | p_sop[RANK_W*(w-step)+:RANK_W];
       end
     end
   end
 
-  wire [2*WORDS-1:0] sop_rank = {p_sop[2*(WORDS-1)-1:0], 2'b00};
+  wire [RANK_W*WORDS-1:0] sop_rank = {p_sop[RANK_W*(WORDS-1)-1:0], {RANK_W{1'b0}}};
 
   // Sum the half slots in front of every word
   reg [SLOT_W*WORDS-1:0] p_slot;
@@ -461,7 +468,7 @@ module bd_mrx_delin (
         at_end[w] = ends[w] & ~empty_end[w] & here[w] &
             (last[SEG_IDX_W*w+:SEG_IDX_W] == s[SEG_IDX_W-1:0]);
         word_data = data_s1[HALF_W*w+:HALF_W];
-        if (over[w]) word_data[HALF_W-1:8] = {(HALF_W - 8) {1'b0}};
+        if (over[w]) word_data[HALF_W-1:BYTE_W] = {(HALF_W - BYTE_W) {1'b0}};
         word_left = WORD_BYTES[TERM_W-1:0] - hbytes[BYTES_W*w+:TERM_W];
         low_data = low_data | ({HALF_W{at_low[w]}} & word_data);
         high_data = high_data | ({HALF_W{at_high[w]}} & word_data);
@@ -472,7 +479,7 @@ module bd_mrx_delin (
         seg_status = seg_status | ({ST_W{at_end[w]}} & status_end[ST_W*w+:ST_W]);
         if (sop[w] & (at_low[w] | at_high[w])) begin
           entry[BD_MRX_SE_SOP] = 1'b1;
-          if (sop_rank[2*w+1] == 1'b0) entry[BD_MRX_SE_TS] = 1'b1;
+          if (sop_rank[RANK_W*w+1] == 1'b0) entry[BD_MRX_SE_TS] = 1'b1;
         end
         if (at_end[w]) entry[BD_MRX_SE_EOP] = 1'b1;
       end
@@ -521,7 +528,7 @@ module bd_mrx_delin (
     ranked     = 1'b0;
     for (s = 0; s < BD_MRX_STAMPS; s = s + 1) begin
       for (w = 0; w < WORDS; w = w + 1) begin
-        ranked = sop[w] & (sop_rank[2*w+:2] == s[1:0]);
+        ranked = sop[w] & (sop_rank[RANK_W*w+:RANK_W] == s[RANK_W-1:0]);
         sof_c[s] = sof_c[s] | ranked;
         sof_car[s] = sof_car[s] | (ranked & car[w]);
         sof_age_c[AGE_W*s+:AGE_W] = sof_age_c[AGE_W*s+:AGE_W] |
@@ -543,7 +550,7 @@ module bd_mrx_delin (
     for (w = 0; w < WORDS; w = w + 1) begin
       if (msg_first_s1[w] && !kill) begin
         bd_mrx_msg_valid[w/BLOCK_WORDS] = 1'b1;
-        bd_mrx_msg[BD_MSG_W*(w/BLOCK_WORDS)+:BD_MSG_W] = data_s1[HALF_W*w+8+:BD_MSG_W];
+        bd_mrx_msg[BD_MSG_W*(w/BLOCK_WORDS)+:BD_MSG_W] = data_s1[HALF_W*w+BYTE_W+:BD_MSG_W];
       end
     end
   end

@@ -77,14 +77,16 @@ module bd_mrx_out (
   localparam integer SW = BD_MRX_SE_W;
   localparam integer SEGS = BD_MRX_SEGS;
   localparam integer SEG_W = BD_MRX_SEG_W;
-  localparam integer SEG_BYTES = SEG_W / 8;
-  localparam integer SEG_SHIFT = 4;
+  localparam integer SEG_BYTES = SEG_W / BD_MRX_BYTE_W;
+  localparam integer SEG_SHIFT = $clog2(SEG_BYTES);
+  localparam integer CRC_W = BD_MRX_CRC_W;
   localparam [BD_MRX_LEN_W-1:0] SEG_LEN = SEG_BYTES[BD_MRX_LEN_W-1:0];
   localparam integer LEN_W = BD_MRX_LEN_W;
   localparam integer CNT_W = BD_MRX_COUNT_W;
   localparam integer ST_W = BD_MRX_STATUS_W;
   localparam integer EV_BYTES_W = BD_MRX_EV_BYTES_W;
   localparam integer BINS = BD_MRX_EV_BINS_W / BD_MRX_EV_W;
+  localparam integer BIN_W = BD_MRX_BIN_W;
 
   // Event kinds counted per beat
   localparam integer K_FRAMES = 0;
@@ -118,11 +120,11 @@ module bd_mrx_out (
     for (s = 0; s < SEGS; s = s + 1) begin
       crc_data[SEG_W*s+:SEG_W] = bd_mrx_fifo_seg_s2[SW*s+:SEG_W];
       crc_sop[s] = bd_mrx_fifo_seg_s2[SW*s+BD_MRX_SE_SOP];
-      if (crc_sop[s]) crc_data[SEG_W*s+:32] = ~bd_mrx_fifo_seg_s2[SW*s+:32];
+      if (crc_sop[s]) crc_data[SEG_W*s+:CRC_W] = ~bd_mrx_fifo_seg_s2[SW*s+:CRC_W];
     end
   end
 
-  wire [32*SEGS-1:0] crc_state;
+  wire [CRC_W*SEGS-1:0] crc_state;
 
   bd_crc32_beat #(
       .SEGS     (SEGS),
@@ -137,7 +139,7 @@ module bd_mrx_out (
   );
 
   // Residue after the zero fill of an end segment
-  wire [32*SEG_BYTES-1:0] residue;
+  wire [CRC_W*SEG_BYTES-1:0] residue;
   genvar z;
   generate
     for (z = 0; z < SEG_BYTES; z = z + 1) begin : g_residue
@@ -146,7 +148,7 @@ module bd_mrx_out (
           .INVERSE(0)
       ) u_residue (
           .crc_in (BD_MRX_RESIDUE),
-          .crc_out(residue[32*z+:32])
+          .crc_out(residue[CRC_W*z+:CRC_W])
       );
     end
   endgenerate
@@ -231,7 +233,8 @@ module bd_mrx_out (
           {LEN_W{1'b0}});
       status = entry[BD_MRX_SE_STATUS+:ST_W];
       if ((status == BD_ST_OK) &&
-          (crc_state[32*s+:32] != residue[32*entry[BD_MRX_SE_EMPTY+:BD_MRX_EMPTY_W]+:32]))
+          (crc_state[CRC_W*s+:CRC_W] !=
+           residue[CRC_W*entry[BD_MRX_SE_EMPTY+:BD_MRX_EMPTY_W]+:CRC_W]))
         status = BD_ST_FCS;
       status_s[ST_W*s+:ST_W] = eop_s[s] ? status : BD_ST_OK;
     end
@@ -245,25 +248,26 @@ module bd_mrx_out (
   reg [EV_KINDS*SEGS-1:0] kind;
   reg [EV_BYTES_W*SEGS-1:0] ok_bytes;
   reg [LEN_W-1:0] flen;
-  reg [2:0] bin;
+  reg [BIN_W-1:0] bin;
   always @(*) begin
     in_bin = {(BINS * SEGS) {1'b0}};
     kind = {(EV_KINDS * SEGS) {1'b0}};
     ok_bytes = {(EV_BYTES_W * SEGS) {1'b0}};
     flen = {LEN_W{1'b0}};
-    bin = 3'd0;
+    bin = {BIN_W{1'b0}};
     for (s = 0; s < SEGS; s = s + 1) begin
       flen = flen_s[LEN_W*s+:LEN_W];
-      if (flen == 14'd64) bin = 3'd0;
-      else if (flen < 14'd128) bin = 3'd1;
-      else if (flen < 14'd256) bin = 3'd2;
-      else if (flen < 14'd512) bin = 3'd3;
-      else if (flen < 14'd1024) bin = 3'd4;
-      else if (flen < 14'd1519) bin = 3'd5;
-      else bin = 3'd6;
+      if (flen == BD_FRAME_MIN[LEN_W-1:0]) bin = 0;
+      else if (flen < 128) bin = 1;
+      else if (flen < 256) bin = 2;
+      else if (flen < 512) bin = 3;
+      else if (flen < 1024) bin = 4;
+      else if (flen < 1519) bin = 5;
+      else bin = 6;
       for (k = 0; k < BINS; k = k + 1) begin
         in_bin[BINS*s+k] = eop_s[s] && (status_s[ST_W*s+:ST_W] != BD_ST_RETRY) &&
-            (flen >= 14'd64) && (flen <= BD_FRAME_MAX[LEN_W-1:0]) && (bin == k[2:0]);
+            (flen >= BD_FRAME_MIN[LEN_W-1:0]) && (flen <= BD_FRAME_MAX[LEN_W-1:0]) &&
+            (bin == k[BIN_W-1:0]);
       end
 
       // Sort the frame ends by status
