@@ -311,9 +311,9 @@ The RX stamp is the time counter value of the core cycle in which the symbol
 holding the header bit of the block that contains the frame's START word arrived
 on ``lane_rx`` of the latest lane. It is exact when both clocks have the same
 frequency and a fixed phase. Otherwise it is within one core cycle. A write to
-``TIME_INCR`` in sample cycle t is used by the RX stamps given on ``rx_ts_time``
-from cycle t+8 on, and those stamps are exact only for frames whose START symbol
-arrived after cycle t.
+``TIME_INCR`` in sample cycle t reaches the RX stamps on ``rx_ts_time`` from cycle
+t+8 at the earliest, and a stamp given from then on is exact if the START symbol
+of its frame arrived after cycle t.
 
 Credit ports
 ------------
