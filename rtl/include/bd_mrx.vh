@@ -26,7 +26,6 @@ localparam integer BD_MRX_EV_MSG_W = 3;
 localparam integer BD_MRX_EV_BYTES_W = 15;
 localparam integer BD_MRX_EV_BINS_W = 14;
 localparam integer BD_MRX_BIN_W = 3;
-localparam integer BD_MRX_CRC_W = 32;
 
 // Word classes and half counts of one beat
 localparam integer BD_MRX_TYPE_W = 4;
@@ -59,8 +58,7 @@ localparam integer BD_MRX_HOLD_W = 1058;
 localparam integer BD_MRX_TS_DEPTH = 16;
 localparam integer BD_MRX_TS_AW = 4;
 
-// Stamp arithmetic: the delay in cycles, lane pins to this unit plus the block age, times the
-// increment, taken from the 80-bit time in two 40-bit halves
+// Stamp delay products and the halves of the time they are taken from
 localparam integer BD_MRX_LAT_W = 6;
 localparam integer BD_MRX_AGES = 8;
 localparam integer BD_MRX_DELAY_W = BD_MRX_INCR_W + BD_MRX_LAT_W;
@@ -68,4 +66,5 @@ localparam integer BD_MRX_AGE_PROD_W = BD_MRX_INCR_W + BD_MRX_AGE_W;
 localparam integer BD_MRX_TS_HALF_W = 40;
 
 // CRC-32 residue of a good frame, zero initial state and first word inverted
+localparam integer BD_MRX_CRC_W = 32;
 localparam [31:0] BD_MRX_RESIDUE = 32'hDEBB_20E3;
