@@ -1,0 +1,84 @@
+# Gate-level simulation of the synthesized netlists
+
+FLOW_HOME ?= /opt/orfs/flow
+GATE_NET ?= $(BUILD)/syn/full
+GATE_OUT := $(BUILD)/gate
+GATE_JOBS ?= 2
+GATE_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELL_MODELS = $(wildcard $(GATE_CELLS)/asap7sc7p5t_*_RVT_*.v) $(GATE_CELLS)/empty.v
+GATE_MEMORY ?= 16000000
+
+# Netlists in place of the RTL: port is the glue, and the default is the whole port
+GATE_UNITS ?= port $(UNITS)
+gate_module = $(if $(filter port,$(1)),bd_port,bd_$(1))
+gate_netlist = $(GATE_NET)/$(1)/results/asap7/$(call gate_module,$(1))/base/1_2_yosys.v
+
+# Outputs that must be known after reset
+GATE_CONTROL_port := tx_ready,tx_credit_ok,rx_valid,rx_sop,rx_eop,rx_status,rx_ts_valid,txts_valid,pready,pslverr,irq
+GATE_CONTROL_fkes := bd_fkes_valid,bd_fkes_fail
+GATE_CONTROL_llr := bd_llr_tx_ready,bd_llr_tx_valid,bd_llr_tx_sop,bd_llr_tx_eop,bd_llr_tx_err,bd_llr_replay,bd_llr_abort,\
+rx_valid,rx_sop,rx_eop,rx_status,rx_ts_valid,bd_llr_msg_valid,bd_llr_msg_urgent,bd_llr_msg_nack,bd_llr_cr_sent,\
+bd_llr_tx_session_up,bd_llr_tx_init_done,bd_llr_rx_init,bd_llr_rx_reset_mark,bd_llr_link_drop,bd_llr_ev_nack_sent,\
+bd_llr_ev_nack_taken,bd_llr_ev_replay,bd_llr_ev_timeout,bd_llr_ev_dup,bd_llr_ev_future,bd_llr_ev_init,\
+bd_llr_ev_link_drop,bd_llr_alarm_timeout
+GATE_RESET_CYCLES ?= 400
+
+# Top-level test on the netlist, at a short marker period
+GATE_TEST ?= throughput_64@period=4,window=2000
+
+.PHONY: gate-check gate-reset gate-test gate-sim
+
+# Refuse to start without every netlist
+gate-check:
+	@missing=0; for unit in $(GATE_UNITS); do \
+	  case $$unit in port) file=$(GATE_NET)/port/results/asap7/bd_port/base/1_2_yosys.v ;; \
+	    *) file=$(GATE_NET)/$$unit/results/asap7/bd_$$unit/base/1_2_yosys.v ;; esac; \
+	  if [ -s $$file ]; then echo "gate: $$unit netlist $$file"; \
+	  else echo "gate: $$unit netlist missing, expected $$file"; missing=1; fi; \
+	done; exit $$missing
+
+# Reset from X in Icarus with the ASAP7 cell models, the port or one unit (gate-reset-fkes)
+gate-reset: gate-reset-port
+
+gate-reset-%:
+	@test -n "$(GATE_CONTROL_$*)" || { echo "gate: no control outputs listed for $*"; exit 1; }
+	@$(MAKE) --no-print-directory gate-check GATE_UNITS="$(if $(filter port,$*),$(GATE_UNITS),$*)"
+	@mkdir -p $(GATE_OUT)/reset-$*
+	python3 dv/gate/reset_tb.py --netlist $(call gate_netlist,$*) --top $(call gate_module,$*) \
+	  --control $(GATE_CONTROL_$*) --cycles $(GATE_RESET_CYCLES) --out $(GATE_OUT)/reset-$*/tb.v
+	@echo "gate: compiling $* in Icarus"
+	@# Icarus skips the timing checks of the flip-flop models with a warning for each, which is dropped here
+	ulimit -v $(GATE_MEMORY) && iverilog -g2005 -o $(GATE_OUT)/reset-$*/sim -s bd_gate_reset_tb $(GATE_OUT)/reset-$*/tb.v \
+	  $(foreach unit,$(if $(filter port,$*),$(GATE_UNITS),$*),$(call gate_netlist,$(unit))) \
+	  dv/gate/bd_gate_macros.v $(GATE_CELL_MODELS) > $(GATE_OUT)/reset-$*/compile.log 2>&1; \
+	  status=$$?; grep -v 'sorry: ifnone with an edge-sensitive path' $(GATE_OUT)/reset-$*/compile.log; exit $$status
+	@echo "gate: running $* from X"
+	cd $(GATE_OUT)/reset-$* && ulimit -v $(GATE_MEMORY) && vvp -n sim
+
+# Plain-gate copy of a netlist for Verilator, which takes no UDP flip-flops
+$(GATE_OUT)/plain/%.v:
+	@mkdir -p $(GATE_OUT)/plain
+	@echo "gate: flattening the cells of $*"
+	ulimit -v $(GATE_MEMORY) && TMPDIR=/tmp GATE_IN=$(call gate_netlist,$*) GATE_TOP=$(call gate_module,$*) GATE_OUT=$@.tmp \
+	  yosys -q -l $(GATE_OUT)/plain/$*.log -c dv/gate/plain.tcl
+	mv $@.tmp $@
+
+# The testbench binds its observer to ports of bd_fcor only, and leaves out the cover modules, which read RTL names
+GATE_RTL = $(filter-out $(foreach unit,$(GATE_UNITS),$(if $(filter port,$(unit)),rtl/bd_port.v,rtl/$(unit)/%)),\
+	$(shell cat $(FLIST)))
+GATE_SV = $(filter-out dv/top/bd_top_bind.sv,$(TOP_SV)) dv/gate/bd_gate_bind.sv
+GATE_SIM := $(GATE_OUT)/sim/Vbd_gate_tb
+
+# C++ at -O0, because gcc takes far longer over the gate netlists at -O1 than the test runs
+gate-sim: gate-check $(foreach unit,$(GATE_UNITS),$(GATE_OUT)/plain/$(unit).v)
+	mkdir -p $(GATE_OUT)/sim
+	ulimit -v $(GATE_MEMORY) && verilator --cc --exe --main --timing --assert --x-initial unique --timescale 1ps/1fs \
+	  -Wno-fatal -Wno-lint -Wno-style -j $(GATE_JOBS) --top-module bd_top_tb -Mdir $(GATE_OUT)/sim/obj -o ../Vbd_gate_tb \
+	  -Irtl/include -Idv/top dv/top/bd_top.vlt $(GATE_RTL) \
+	  $(foreach unit,$(GATE_UNITS),$(GATE_OUT)/plain/$(unit).v) dv/gate/bd_gate_macros.v \
+	  $(GATE_SV) $(abspath $(TOP_C)) -CFLAGS "-I$(abspath dv/model)" -LDFLAGS "-lz -lpthread"
+	ulimit -v $(GATE_MEMORY) && $(MAKE) -C $(GATE_OUT)/sim/obj -f Vbd_gate_tb.mk -j $(GATE_JOBS) \
+	  OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+
+gate-test: gate-sim
+	python3 dv/scripts/bd_top_run.py --sim $(GATE_SIM) --jobs 1 --target $@ --out $(GATE_OUT)/test $(GATE_TEST)
