@@ -12,9 +12,14 @@ foreach macro {fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 fakeram7_6
   read_liberty -lib $lib_dir/$macro.lib
 }
 
-# Flatten the cells into the unit, and leave other units as instances
+# Read the netlist
 read_verilog $::env(GATE_IN)
 hierarchy -top $::env(GATE_TOP)
+
+# Drop the parameters that the glue gives its units, because their netlists have them built in
+setparam -unset SYMS -unset STAT_W -unset CNT_N -unset CNT_EV_W -unset CFG_W -unset CFG_RESET t:bd_*
+
+# Flatten the cells into the unit, and leave other units as instances
 flatten
 opt_clean -purge
 

@@ -14,13 +14,19 @@ gate_module = $(if $(filter port,$(1)),bd_port,bd_$(1))
 gate_netlist = $(GATE_NET)/$(1)/results/asap7/$(call gate_module,$(1))/base/1_2_yosys.v
 
 # Outputs that must be known after reset
-GATE_CONTROL_port := tx_ready,tx_credit_ok,rx_valid,rx_sop,rx_eop,rx_status,rx_ts_valid,txts_valid,pready,pslverr,irq
-GATE_CONTROL_fkes := bd_fkes_valid,bd_fkes_fail
-GATE_CONTROL_llr := bd_llr_tx_ready,bd_llr_tx_valid,bd_llr_tx_sop,bd_llr_tx_eop,bd_llr_tx_err,bd_llr_replay,bd_llr_abort,\
-rx_valid,rx_sop,rx_eop,rx_status,rx_ts_valid,bd_llr_msg_valid,bd_llr_msg_urgent,bd_llr_msg_nack,bd_llr_cr_sent,\
-bd_llr_tx_session_up,bd_llr_tx_init_done,bd_llr_rx_init,bd_llr_rx_reset_mark,bd_llr_link_drop,bd_llr_ev_nack_sent,\
-bd_llr_ev_nack_taken,bd_llr_ev_replay,bd_llr_ev_timeout,bd_llr_ev_dup,bd_llr_ev_future,bd_llr_ev_init,\
-bd_llr_ev_link_drop,bd_llr_alarm_timeout
+GATE_CONTROL_port := tx_ready tx_credit_ok rx_valid rx_sop rx_eop rx_status rx_ts_valid txts_valid pready pslverr irq
+GATE_CONTROL_fkes := bd_fkes_valid bd_fkes_fail
+GATE_CONTROL_llr := bd_llr_tx_ready bd_llr_tx_valid bd_llr_tx_sop bd_llr_tx_eop bd_llr_tx_err bd_llr_replay \
+  bd_llr_abort rx_valid rx_sop rx_eop rx_status rx_ts_valid bd_llr_msg_valid bd_llr_msg_urgent bd_llr_msg_nack \
+  bd_llr_cr_sent bd_llr_tx_session_up bd_llr_tx_init_done bd_llr_rx_init bd_llr_rx_reset_mark bd_llr_link_drop \
+  bd_llr_ev_nack_sent bd_llr_ev_nack_taken bd_llr_ev_replay bd_llr_ev_timeout bd_llr_ev_dup bd_llr_ev_future \
+  bd_llr_ev_init bd_llr_ev_link_drop bd_llr_alarm_timeout
+GATE_CONTROL_mtx := tx_ready bd_mtx_slot_owed bd_mtx_beat_valid bd_mtx_beat_ctrl bd_mtx_beat_mark txts_valid \
+  bd_mtx_ev_frames bd_mtx_ev_bytes bd_mtx_ev_bins bd_mtx_ev_err bd_mtx_ev_oversize bd_mtx_ev_drop bd_mtx_ev_abort \
+  bd_mtx_ev_debt_paid bd_mtx_ev_filler bd_mtx_ev_ts_lost
+gate_empty :=
+gate_comma := ,
+gate_list = $(subst $(gate_empty) $(gate_empty),$(gate_comma),$(strip $(1)))
 GATE_RESET_CYCLES ?= 400
 
 # Top-level test on the netlist, at a short marker period
@@ -41,11 +47,11 @@ gate-check:
 gate-reset: gate-reset-port
 
 gate-reset-%:
-	@test -n "$(GATE_CONTROL_$*)" || { echo "gate: no control outputs listed for $*"; exit 1; }
+	@test -n "$(strip $(GATE_CONTROL_$*))" || { echo "gate: no control outputs listed for $*"; exit 1; }
 	@$(MAKE) --no-print-directory gate-check GATE_UNITS="$(if $(filter port,$*),$(GATE_UNITS),$*)"
 	@mkdir -p $(GATE_OUT)/reset-$*
 	python3 dv/gate/reset_tb.py --netlist $(call gate_netlist,$*) --top $(call gate_module,$*) \
-	  --control $(GATE_CONTROL_$*) --cycles $(GATE_RESET_CYCLES) --out $(GATE_OUT)/reset-$*/tb.v
+	  --control $(call gate_list,$(GATE_CONTROL_$*)) --cycles $(GATE_RESET_CYCLES) --out $(GATE_OUT)/reset-$*/tb.v
 	@echo "gate: compiling $* in Icarus"
 	@# Icarus skips the timing checks of the flip-flop models with a warning for each, which is dropped here
 	ulimit -v $(GATE_MEMORY) && iverilog -g2005 -o $(GATE_OUT)/reset-$*/sim -s bd_gate_reset_tb $(GATE_OUT)/reset-$*/tb.v \

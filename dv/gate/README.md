@@ -1,0 +1,77 @@
+# Gate-level simulation
+
+`make synth` writes one netlist per unit and a glue netlist for `bd_port`, in
+which the units are black boxes. Together they are the port. The gate-level
+targets read them from `GATE_NET` (default `build/syn/full`), so you can point
+them at another synthesis folder:
+
+```
+make gate-reset GATE_NET=/path/to/build/syn/full
+```
+
+Every target first checks that each netlist it needs is present, and fails with
+the missing path if one is not.
+
+| Target | Simulator | What it checks |
+|---|---|---|
+| `make gate-reset` | Icarus | the port netlist leaves reset with every control output known |
+| `make gate-reset-<unit>` | Icarus | the same for one unit netlist (`fkes`, `llr`, `mtx`) |
+| `make gate-test` | Verilator | one top-level test (`GATE_TEST`) on the netlists in place of the RTL |
+
+None of them runs in `make ci`, because the netlists come from `make synth`.
+
+## Reset from X
+
+`dv/gate/reset_tb.py` writes a testbench from the top module's port list. The
+netlist runs with the ASAP7 cell models of the platform
+(`$FLOW_HOME/platforms/asap7/verilog/stdcell`, the RVT files and `empty.v`), so
+every flip-flop starts at X. Each clock gets its own period. The inputs are held
+at 0 and the active-low resets asserted for eight cycles of the slowest clock.
+After the resets are released, the outputs listed in `GATE_CONTROL_<unit>` are
+sampled at every rising edge of the first clock from cycle 16 to
+`GATE_RESET_CYCLES` (400). An unknown bit fails the target, and the output is
+printed. At the end, every output that still holds an unknown bit is printed,
+data outputs too, but only the control outputs decide the result.
+
+For the port, the control outputs are `tx_ready`, `tx_credit_ok`, `rx_valid`,
+`rx_sop`, `rx_eop`, `rx_status`, `rx_ts_valid`, `txts_valid`, `pready`, `pslverr`
+and `irq`.
+
+## RAM macros
+
+The platform has no usable simulation model of the RAM macros, so
+`dv/gate/bd_gate_macros.v` models each macro that the RAM wrappers can
+instantiate, with the pin names of its liberty file.
+
+| Macro | Kind | Behaviour |
+|---|---|---|
+| `fakeram7_64x256`, `fakeram7_128x64`, `fakeram7_256x256` | one port | read before write, output held while `ce_in` is low |
+| `fakeregfile_32x46`, `fakeregfile_64x64`, `fakeregfile_128x64` | one read and one write port | bits written where `wmask_in` is 1, output held while `ren_in` is low |
+
+An unknown enable or address makes the read data unknown, and a write at an
+unknown address makes every word unknown.
+
+## Top-level test on the netlist
+
+Verilator does not take the UDP flip-flops of the cell models, so
+`dv/gate/plain.tcl` has Yosys read the cell functions from the liberty files,
+flatten each netlist into plain gates and flip-flops, and fold the gates back
+with `abc`. The result has the same flip-flops and the same functions with about
+a third of the gates, which Verilator needs to stay within memory.
+
+`make gate-test` builds the two-port testbench of `dv/top` with these netlists
+in place of the RTL and runs `GATE_TEST` (default
+`throughput_64@period=4,window=2000`). The observer that sends decoded codewords
+to reedsolo is bound to ports of `bd_fcor` only (`dv/gate/bd_gate_bind.sv`),
+and the cover modules are left out, because they read RTL names. The retry tests
+also read `bd_cdc_uncorr` inside `bd_port`, so the glue netlist must keep that
+net name.
+
+`GATE_UNITS` chooses the netlists. It defaults to the glue (`port`) and every
+unit. With a list of units alone, for example `GATE_UNITS=fkes`, the RTL port
+runs with those unit netlists in its place, which helps to find the unit behind
+a gate-level failure.
+
+Every build step runs under `ulimit -v $(GATE_MEMORY)` (16,000,000 KB), and the
+C++ is compiled at `-O0`, because gcc takes far longer over the gate netlists at
+`-O1` than the short test runs.
