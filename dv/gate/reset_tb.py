@@ -99,12 +99,14 @@ def main():
     lines.append("    repeat (%d) @(posedge %s);" % (args.cycles, clocks[0]))
     lines.append("    #1;")
 
-    # Report every output that still holds an unknown bit, data outputs too
+    # Print the control outputs, and every data output that still holds an unknown bit
     lines.append("    $display(\"after %d cycles:\");" % args.cycles)
     for name, width in outputs:
-        kind = "control" if name in control else "data"
-        lines.append("    if (^%s === 1'bx) $display(\"  %s output %s has unknown bits: %%b\", %s);" %
-                     (name, kind, name, name))
+        if name in control:
+            lines.append("    $display(\"  control output %s = %%b\", %s);" % (name, name))
+        else:
+            lines.append("    if (^%s === 1'bx) $display(\"  data output %s has unknown bits: %%b\", %s);" %
+                         (name, name, name))
     lines += ["    if (bad_cycles > 0) begin",
               "      $display(\"FAIL: control outputs unknown in %0d cases\", bad_cycles);",
               "      $fatal(1);", "    end",

@@ -43,19 +43,27 @@ gate-check:
 	  else echo "gate: $$unit netlist missing, expected $$file"; missing=1; fi; \
 	done; exit $$missing
 
-# Reset from X in Icarus with the ASAP7 cell models, the port or one unit (gate-reset-fkes)
+# Reset from X in Icarus with the ASAP7 cell models, of the port or of one unit (gate-reset-fkes). Where
+# GATE_UNITS leaves out the glue, the RTL port runs with the listed unit netlists in place.
 gate-reset: gate-reset-port
+
+# Yosys gives the port list of the RTL port with numeric widths
+gate_rtl_port = $(and $(filter port,$(1)),$(if $(filter port,$(GATE_UNITS)),,rtl))
 
 gate-reset-%:
 	@test -n "$(strip $(GATE_CONTROL_$*))" || { echo "gate: no control outputs listed for $*"; exit 1; }
 	@$(MAKE) --no-print-directory gate-check GATE_UNITS="$(if $(filter port,$*),$(GATE_UNITS),$*)"
 	@mkdir -p $(GATE_OUT)/reset-$*
-	python3 dv/gate/reset_tb.py --netlist $(call gate_netlist,$*) --top $(call gate_module,$*) \
+	$(if $(call gate_rtl_port,$*),TMPDIR=/tmp yosys -q -p "read_verilog $(INC) rtl/bd_port.v; hierarchy -top bd_port; \
+	  blackbox bd_port; write_verilog -blackboxes $(GATE_OUT)/reset-$*/ports.v")
+	python3 dv/gate/reset_tb.py --top $(call gate_module,$*) \
+	  --netlist $(if $(call gate_rtl_port,$*),$(GATE_OUT)/reset-$*/ports.v,$(call gate_netlist,$*)) \
 	  --control $(call gate_list,$(GATE_CONTROL_$*)) --cycles $(GATE_RESET_CYCLES) --out $(GATE_OUT)/reset-$*/tb.v
 	@echo "gate: compiling $* in Icarus"
 	@# Icarus skips the timing checks of the flip-flop models with a warning for each, which is dropped here
 	ulimit -v $(GATE_MEMORY) && iverilog -g2005 -o $(GATE_OUT)/reset-$*/sim -s bd_gate_reset_tb $(GATE_OUT)/reset-$*/tb.v \
 	  $(foreach unit,$(if $(filter port,$*),$(GATE_UNITS),$*),$(call gate_netlist,$(unit))) \
+	  $(if $(filter port,$*),$(if $(filter port,$(GATE_UNITS)),,$(INC) $(GATE_RTL))) \
 	  dv/gate/bd_gate_macros.v $(GATE_CELL_MODELS) > $(GATE_OUT)/reset-$*/compile.log 2>&1; \
 	  status=$$?; grep -v 'sorry: ifnone with an edge-sensitive path' $(GATE_OUT)/reset-$*/compile.log; exit $$status
 	@echo "gate: running $* from X"
