@@ -19,6 +19,9 @@ hierarchy -top $::env(GATE_TOP)
 # Drop the parameters that the glue gives its units, because their netlists have them built in
 setparam -unset SYMS -unset STAT_W -unset CNT_N -unset CNT_EV_W -unset CFG_W -unset CFG_RESET t:bd_*
 
+# Keep the net that the retry tests read inside the port
+setattr -set keep 1 w:bd_cdc_uncorr
+
 # Flatten the cells into the unit, and leave other units as instances
 flatten
 opt_clean -purge

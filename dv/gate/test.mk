@@ -70,6 +70,7 @@ gate-reset-%:
 	cd $(GATE_OUT)/reset-$* && ulimit -v $(GATE_MEMORY) && vvp -n sim
 
 # Plain-gate copy of a netlist for Verilator, which takes no UDP flip-flops
+$(foreach unit,port $(UNITS),$(eval $(GATE_OUT)/plain/$(unit).v: $(call gate_netlist,$(unit))))
 $(GATE_OUT)/plain/%.v:
 	@mkdir -p $(GATE_OUT)/plain
 	@echo "gate: flattening the cells of $*"
