@@ -67,8 +67,10 @@ def main():
     lines.append("  // Clocks")
     for index, name in enumerate(clocks):
         half = 1176 + 7 * index
-        lines += ["  initial begin", "    %s = 1'b0;" % name, "    #%d;" % (300 * index),
-                  "    forever #%d %s = ~%s;" % (half, name, name), "  end", ""]
+        lines += ["  initial begin", "    %s = 1'b0;" % name]
+        if index > 0:
+            lines.append("    #%d;" % (300 * index))
+        lines += ["    forever #%d %s = ~%s;" % (half, name, name), "  end", ""]
 
     lines.append("  %s u_dut (" % args.top)
     connections = ["      .%s(%s)" % (name, name) for _, name, _ in ports]
