@@ -48,8 +48,10 @@ instantiate, with the pin names of its liberty file.
 | `fakeram7_64x256`, `fakeram7_128x64`, `fakeram7_256x256` | one port | read before write, output held while `ce_in` is low |
 | `fakeregfile_32x46`, `fakeregfile_64x64`, `fakeregfile_128x64` | one read and one write port | bits written where `wmask_in` is 1, output held while `ren_in` is low |
 
-An unknown enable or address makes the read data unknown, and a write at an
-unknown address makes every word unknown.
+The liberty files give the pins and their clocks but not what a read returns
+during a write or while the macro is disabled, so those two rules are choices of
+the models. An unknown enable or address makes the read data unknown, and a
+write at an unknown address makes every word unknown.
 
 ## Top-level test on the netlist
 
@@ -75,3 +77,37 @@ a gate-level failure.
 Every build step runs under `ulimit -v $(GATE_MEMORY)` (16,000,000 KB), and the
 C++ is compiled at `-O0`, because gcc takes far longer over the gate netlists at
 `-O1` than the short test runs.
+
+## Results
+
+These runs used the unit netlists of one `make synth` of this release. The glue
+netlist was not written within that run, so the whole port has not been
+simulated at gate level, and `make gate-test` has not been run. Memory is the
+peak resident size of the largest process. Other builds shared the machine
+during every run, so the times are longer than on an idle machine.
+
+| Target | Netlists | Cells | Time | Memory | Result |
+|---|---|---|---|---|---|
+| `make gate-reset-fkes` | `fkes` | 193,611 | 55 s | 1.9 GB | 2 control outputs known |
+| `make gate-reset-llr` | `llr` | 83,701 | 45 s | 0.9 GB | 30 control outputs known |
+| `make gate-reset-mtx` | `mtx` | 240,042 | 246 s | 2.5 GB | 16 control outputs known |
+| `make gate-reset GATE_UNITS="llr mtx"` | `llr`, `mtx`, RTL for the rest | 323,743 and RTL | 136 s | 3.6 GB | 11 port control outputs known |
+
+To see that the check can fail, the `llr` testbench was run once with its reset
+never asserted. Then `bd_llr_tx_ready`, `bd_llr_tx_valid`, `bd_llr_tx_sop`,
+`bd_llr_tx_eop`, `bd_llr_tx_err` and `bd_llr_replay` stayed unknown and the run
+failed.
+
+Icarus needs about 10 KB for each cell, so a port of 1.5 million cells would
+reach the 16,000,000 KB limit.
+
+The plain-gate step and the Verilator build were measured on `fkes` alone.
+
+| Step on `fkes` | Time | Memory | Size |
+|---|---|---|---|
+| `dv/gate/plain.tcl`, flattened | 82 s | 2.2 GB | 573,919 gates |
+| `dv/gate/plain.tcl`, folded with `abc` | 101 s of processor time | 2.3 GB | 179,632 gates |
+| Verilator on the folded gates | 210 s | 1.0 GB | 63 MB of C++ |
+| gcc at `-O0`, two jobs | 244 s | 0.9 GB | |
+| Verilator on the flattened gates, for comparison | 230 s | 3.0 GB | 161 MB of C++ |
+| gcc at `-O1`, three jobs, for comparison | 1,727 s | 0.5 GB | |
