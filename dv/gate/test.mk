@@ -47,8 +47,10 @@ gate-check:
 # GATE_UNITS leaves out the glue, the RTL port runs with the listed unit netlists in place.
 gate-reset: gate-reset-port
 
-# Yosys gives the port list of the RTL port with numeric widths
+# Yosys gives the port list of the RTL port with numeric widths, and a copy of the glue without the
+# parameters that it gives its units
 gate_rtl_port = $(and $(filter port,$(1)),$(if $(filter port,$(GATE_UNITS)),,rtl))
+gate_glue = $(and $(filter port,$(1)),$(filter port,$(GATE_UNITS)))
 
 gate-reset-%:
 	@test -n "$(strip $(GATE_CONTROL_$*))" || { echo "gate: no control outputs listed for $*"; exit 1; }
@@ -59,10 +61,13 @@ gate-reset-%:
 	python3 dv/gate/reset_tb.py --top $(call gate_module,$*) \
 	  --netlist $(if $(call gate_rtl_port,$*),$(GATE_OUT)/reset-$*/ports.v,$(call gate_netlist,$*)) \
 	  --control $(call gate_list,$(GATE_CONTROL_$*)) --cycles $(GATE_RESET_CYCLES) --out $(GATE_OUT)/reset-$*/tb.v
+	$(if $(call gate_glue,$*),TMPDIR=/tmp GATE_KEEP_CELLS=1 GATE_IN=$(call gate_netlist,port) GATE_TOP=bd_port \
+	  GATE_OUT=$(GATE_OUT)/reset-$*/glue.v yosys -q -c dv/gate/plain.tcl)
 	@echo "gate: compiling $* in Icarus"
 	@# Icarus skips the timing checks of the flip-flop models with a warning for each, which is dropped here
 	ulimit -v $(GATE_MEMORY) && iverilog -g2005 -o $(GATE_OUT)/reset-$*/sim -s bd_gate_reset_tb $(GATE_OUT)/reset-$*/tb.v \
-	  $(foreach unit,$(if $(filter port,$*),$(GATE_UNITS),$*),$(call gate_netlist,$(unit))) \
+	  $(foreach unit,$(if $(filter port,$*),$(GATE_UNITS),$*),\
+	    $(if $(filter port,$(unit)),$(GATE_OUT)/reset-$*/glue.v,$(call gate_netlist,$(unit)))) \
 	  $(if $(filter port,$*),$(if $(filter port,$(GATE_UNITS)),,$(INC) $(GATE_RTL))) \
 	  dv/gate/bd_gate_macros.v $(GATE_CELL_MODELS) > $(GATE_OUT)/reset-$*/compile.log 2>&1; \
 	  status=$$?; grep -v 'sorry: ifnone with an edge-sensitive path' $(GATE_OUT)/reset-$*/compile.log; exit $$status
@@ -82,18 +87,23 @@ $(GATE_OUT)/plain/%.v:
 GATE_RTL = $(filter-out $(foreach unit,$(GATE_UNITS),$(if $(filter port,$(unit)),rtl/bd_port.v,rtl/$(unit)/%)),\
 	$(shell cat $(FLIST)))
 GATE_SV = $(filter-out dv/top/bd_top_bind.sv,$(TOP_SV)) dv/gate/bd_gate_bind.sv
-GATE_SIM := $(GATE_OUT)/sim/Vbd_gate_tb
+GATE_SIM_DIR = $(GATE_OUT)/sim-$(subst $(gate_empty) $(gate_empty),-,$(strip $(GATE_UNITS)))
+GATE_SIM = $(GATE_SIM_DIR)/Vbd_gate_tb
+
+gate-sim: gate-check
+	@$(MAKE) --no-print-directory $(GATE_SIM)
 
 # C++ at -O0, because gcc takes far longer over the gate netlists at -O1 than the test runs
-gate-sim: gate-check $(foreach unit,$(GATE_UNITS),$(GATE_OUT)/plain/$(unit).v)
-	mkdir -p $(GATE_OUT)/sim
+$(GATE_SIM): $(foreach unit,$(GATE_UNITS),$(GATE_OUT)/plain/$(unit).v) dv/gate/bd_gate_macros.v dv/gate/bd_gate_bind.sv \
+	$(wildcard dv/top/* dv/model/* rtl/*.v rtl/*/*.v rtl/include/*.vh)
+	mkdir -p $(GATE_SIM_DIR)
 	ulimit -v $(GATE_MEMORY) && verilator --cc --exe --main --timing --assert --x-initial unique --timescale 1ps/1fs \
-	  -Wno-fatal -Wno-lint -Wno-style -j $(GATE_JOBS) --top-module bd_top_tb -Mdir $(GATE_OUT)/sim/obj -o ../Vbd_gate_tb \
+	  -Wno-fatal -Wno-lint -Wno-style -j $(GATE_JOBS) --top-module bd_top_tb -Mdir $(GATE_SIM_DIR)/obj -o ../Vbd_gate_tb \
 	  -Irtl/include -Idv/top dv/top/bd_top.vlt $(GATE_RTL) \
 	  $(foreach unit,$(GATE_UNITS),$(GATE_OUT)/plain/$(unit).v) dv/gate/bd_gate_macros.v \
 	  $(GATE_SV) $(abspath $(TOP_C)) -CFLAGS "-I$(abspath dv/model)" -LDFLAGS "-lz -lpthread"
-	ulimit -v $(GATE_MEMORY) && $(MAKE) -C $(GATE_OUT)/sim/obj -f Vbd_gate_tb.mk -j $(GATE_JOBS) \
+	ulimit -v $(GATE_MEMORY) && $(MAKE) -C $(GATE_SIM_DIR)/obj -f Vbd_gate_tb.mk -j $(GATE_JOBS) \
 	  OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 gate-test: gate-sim
-	python3 dv/scripts/bd_top_run.py --sim $(GATE_SIM) --jobs 1 --target $@ --out $(GATE_OUT)/test $(GATE_TEST)
+	python3 dv/scripts/bd_top_run.py --sim $(GATE_SIM) --jobs 1 --target $@ --out $(GATE_SIM_DIR)/test $(GATE_TEST)
