@@ -31,7 +31,14 @@ After the resets are released, the outputs listed in `GATE_CONTROL_<unit>` are
 sampled at every rising edge of the first clock from cycle 16 to
 `GATE_RESET_CYCLES` (400). An unknown bit fails the target, and the output is
 printed. At the end, every output that still holds an unknown bit is printed,
-data outputs too, but only the control outputs decide the result.
+data outputs too, but only the control outputs decide the result. The values of
+the control outputs are printed as well.
+
+The glue passes parameters to some units (`SYMS` to the decoder units, widths
+and a reset value to `cdc`), which their netlists have built in. Yosys copies
+the glue without them first (`dv/gate/plain.tcl` with `GATE_KEEP_CELLS=1`).
+With `GATE_UNITS` set to units alone, `make gate-reset` runs the RTL port with
+those unit netlists in its place.
 
 For the port, the control outputs are `tx_ready`, `tx_credit_ok`, `rx_valid`,
 `rx_sop`, `rx_eop`, `rx_status`, `rx_ts_valid`, `txts_valid`, `pready`, `pslverr`
@@ -72,7 +79,8 @@ net name.
 `GATE_UNITS` chooses the netlists. It defaults to the glue (`port`) and every
 unit. With a list of units alone, for example `GATE_UNITS=fkes`, the RTL port
 runs with those unit netlists in its place, which helps to find the unit behind
-a gate-level failure.
+a gate-level failure. Each set of netlists gets its own build folder
+(`build/gate/sim-fkes`), and the test logs are written below it.
 
 Every build step runs under `ulimit -v $(GATE_MEMORY)` (16,000,000 KB), and the
 C++ is compiled at `-O0`, because gcc takes far longer over the gate netlists at
