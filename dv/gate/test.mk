@@ -24,6 +24,10 @@ GATE_CONTROL_llr := bd_llr_tx_ready bd_llr_tx_valid bd_llr_tx_sop bd_llr_tx_eop 
 GATE_CONTROL_mtx := tx_ready bd_mtx_slot_owed bd_mtx_beat_valid bd_mtx_beat_ctrl bd_mtx_beat_mark txts_valid \
   bd_mtx_ev_frames bd_mtx_ev_bytes bd_mtx_ev_bins bd_mtx_ev_err bd_mtx_ev_oversize bd_mtx_ev_drop bd_mtx_ev_abort \
   bd_mtx_ev_debt_paid bd_mtx_ev_filler bd_mtx_ev_ts_lost
+GATE_CONTROL_lane := bd_lane_req bd_lane_req_reseed bd_lane_mk_debt bd_lane_tx_beat_valid bd_lane_tx_beat_marker \
+  bd_lane_tx_beat_mark bd_lane_ev_inj_sym bd_lane_rx_valid bd_lane_rx_cw_start bd_lane_rx_cw_off bd_lane_rx_cw_marker \
+  bd_lane_rx_late_shift bd_lane_rx_lock bd_lane_rx_align bd_lane_rx_skew_err bd_lane_ev_bad_mk bd_lane_ev_bip_err \
+  bd_lane_ev_prbs_err bd_lane_prbs_lock
 gate_empty :=
 gate_comma := ,
 gate_list = $(subst $(gate_empty) $(gate_empty),$(gate_comma),$(strip $(1)))

@@ -15,7 +15,7 @@ the missing path if one is not.
 | Target | Simulator | What it checks |
 |---|---|---|
 | `make gate-reset` | Icarus | the port netlist leaves reset with every control output known |
-| `make gate-reset-<unit>` | Icarus | the same for one unit netlist (`fkes`, `llr`, `mtx`) |
+| `make gate-reset-<unit>` | Icarus | the same for one unit netlist (`fkes`, `llr`, `mtx`, `lane`) |
 | `make gate-test` | Verilator | one top-level test (`GATE_TEST`) on the netlists in place of the RTL |
 
 None of them runs in `make ci`, because the netlists come from `make synth`.
