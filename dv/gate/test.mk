@@ -28,6 +28,8 @@ GATE_CONTROL_lane := bd_lane_req bd_lane_req_reseed bd_lane_mk_debt bd_lane_tx_b
   bd_lane_tx_beat_mark bd_lane_ev_inj_sym bd_lane_rx_valid bd_lane_rx_cw_start bd_lane_rx_cw_off bd_lane_rx_cw_marker \
   bd_lane_rx_late_shift bd_lane_rx_lock bd_lane_rx_align bd_lane_rx_skew_err bd_lane_ev_bad_mk bd_lane_ev_bip_err \
   bd_lane_ev_prbs_err bd_lane_prbs_lock
+GATE_CONTROL_cbf := tx_ready tx_credit_ok bd_cbf_tx_valid bd_cbf_tx_sop bd_cbf_tx_eop bd_cbf_tx_err bd_cbf_cr_due \
+  bd_cbf_cr_urgent bd_cbf_hold_init_ack bd_cbf_ev_drop bd_cbf_ev_overflow bd_cbf_alarm_overflow
 gate_empty :=
 gate_comma := ,
 gate_list = $(subst $(gate_empty) $(gate_empty),$(gate_comma),$(strip $(1)))

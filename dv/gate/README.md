@@ -15,7 +15,7 @@ the missing path if one is not.
 | Target | Simulator | What it checks |
 |---|---|---|
 | `make gate-reset` | Icarus | the port netlist leaves reset with every control output known |
-| `make gate-reset-<unit>` | Icarus | the same for one unit netlist (`fkes`, `llr`, `mtx`, `lane`) |
+| `make gate-reset-<unit>` | Icarus | the same for one unit netlist (`fkes`, `llr`, `mtx`, `lane`, `cbf`) |
 | `make gate-test` | Verilator | one top-level test (`GATE_TEST`) on the netlists in place of the RTL |
 
 None of them runs in `make ci`, because the netlists come from `make synth`.
@@ -88,9 +88,10 @@ C++ is compiled at `-O0`, because gcc takes far longer over the gate netlists at
 
 ## Results
 
-These runs used the unit netlists of one `make synth` of this release. The glue
-netlist was not written within that run, so the whole port has not been
-simulated at gate level, and `make gate-test` has not been run. Memory is the
+These runs used the unit netlists of one `make synth` of this release. That run
+had not reached the glue, and its `lane` synthesis stopped without a netlist, so
+the whole port has not been simulated at gate level, and `make gate-test` has not
+been run. The `lane` reset check has not run either. Memory is the
 peak resident size of the largest process. Other builds shared the machine
 during every run, so the times are longer than on an idle machine.
 
@@ -99,6 +100,7 @@ during every run, so the times are longer than on an idle machine.
 | `make gate-reset-fkes` | `fkes` | 193,611 | 55 s | 1.9 GB | 2 control outputs known |
 | `make gate-reset-llr` | `llr` | 83,701 | 45 s | 0.9 GB | 30 control outputs known |
 | `make gate-reset-mtx` | `mtx` | 240,042 | 246 s | 2.5 GB | 16 control outputs known |
+| `make gate-reset-cbf` | `cbf` | 22,795 | 5 s | 0.3 GB | 12 control outputs known |
 | `make gate-reset GATE_UNITS="llr mtx"` | `llr`, `mtx`, RTL for the rest | 323,743 and RTL | 136 s | 3.6 GB | 11 port control outputs known |
 
 To see that the check can fail, the `llr` testbench was run once with its reset
