@@ -102,6 +102,7 @@ during every run, so the times are longer than on an idle machine.
 | `make gate-reset-mtx` | `mtx` | 240,042 | 246 s | 2.5 GB | 16 control outputs known |
 | `make gate-reset-cbf` | `cbf` | 22,795 | 5 s | 0.3 GB | 12 control outputs known |
 | `make gate-reset GATE_UNITS="llr mtx"` | `llr`, `mtx`, RTL for the rest | 323,743 and RTL | 136 s | 3.6 GB | 11 port control outputs known |
+| `make gate-reset GATE_UNITS="fkes llr mtx cbf"` | `fkes`, `llr`, `mtx`, `cbf`, RTL for the rest | 540,149 and RTL | 113 s | 5.8 GB | 11 port control outputs known |
 
 To see that the check can fail, the `llr` testbench was run once with its reset
 never asserted. Then `bd_llr_tx_ready`, `bd_llr_tx_valid`, `bd_llr_tx_sop`,
