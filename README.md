@@ -94,13 +94,16 @@ to `build/logs/times.txt`.
 
 One `.ci/run` of this release on a clean clone with an empty HOME took 26
 minutes on this 8-core machine, of which `make ci` took 1,554 s and 7,218 s of
-processor time, with a cold compile cache and while the two-core run below used
-two of the eight cores. A two-core `make ci JOBS=2`, bound to two of the
-eight cores, was started beside that `.ci/run` and stopped after 40 minutes
-with 47 of its 90 targets done. Its two-port testbench build alone took 2,074 s
-there, 26 minutes of it while the `.ci/run` shared the machine, so the two-core
-time has not been measured. From the processor time above, two cores need at
-least an hour.
+processor time, with a cold compile cache and while another two-core run
+used two of the eight cores.
+
+`make ci JOBS=2` on a clean clone of the previous release, with an empty HOME
+and a cold compile cache, bound with `taskset` to two of the eight cores while
+other work used the other six, took 68 minutes 24 s (4,104 s) with 7,085 s user
+and 414 s system time (182 % of one core) and at most 3.6 GB resident: 84
+targets passed, none failed, and the 6 known issues ran as known. Its two-port
+testbench build took 2,069 s of that. The two-core time is under CI's limit of
+120 minutes and over the aim of 30 minutes, which only the 8-core run meets.
 
 Outside CI, `make model` runs the retry protocol models in rumur, `make synth`
 synthesizes every unit at full size and times the port from the unit netlists,
