@@ -423,13 +423,14 @@ that changes is sent in the next idle word that the MAC leaves for messages.
 A class is low while CBF_RX_BUF[c] less the units delivered since the count
 last handed over is under 288 units. Only the count of a low class that has
 waited CBF_DEADLINE.TIME cycles asks for a slot of its own, and low classes are
-sent ahead of the others. The other changed classes take turns. When
-LLR_REFRESH.TIME cycles pass without any ACK_CREDIT, every class is sent again
-in idle words (the retry and credit protocol description, ACK coalescing and
-refresh, gives the exact rule). When the
-receiver accepts an INIT with a new epoch, the released count of each class
-becomes the released count less the delivered count, and the delivered count
-becomes 0. Every class is then sent again.
+sent ahead of the others. The other changed classes take turns. A refresh
+round starts LLR_REFRESH.TIME cycles after the session comes up and then every
+LLR_REFRESH.TIME + 1 cycles, whether the link is busy or not. In each round
+every class is offered once, as if its count had changed, in idle words only
+(the retry and credit protocol description, ACK coalescing and refresh, gives
+the exact rule). When the receiver accepts an INIT with a new epoch, the
+released count of each class becomes the released count less the delivered
+count, and the delivered count becomes 0. Every class is then sent again.
 
 When the units delivered less the units released exceed CBF_RX_BUF[c], the
 credit overflow alarm is raised and counted once, and stays raised until the
