@@ -334,6 +334,8 @@ module tb_cbf;
   longint init_done_at;
   int held_before[CLASSES];
   bit held_waiting[CLASSES];
+  bit [CLASSES-1:0] unpromised;
+  bit [CLASSES-1:0] unpromised_next;
   int trace_class = -1;
   longint trace_from;
   bit drained_early;
@@ -1023,6 +1025,8 @@ module tb_cbf;
     if (tx_cur != null && tx_cur.start_seg < 0 && !tx_cur.fwd) drops_cut++;
     model.core_reset();
     tx_pending = 0;
+    unpromised = '0;
+    unpromised_next = '0;
     tx_cur = null;
     out_cur = null;
     out_prev_stall = 0;
@@ -1069,6 +1073,10 @@ module tb_cbf;
 
   // Client beat taken by cbf
   task automatic sample_tx_in();
+    // The flag counts a beat as two starts only if the flag was high for it, so a
+    // start taken against a low flag leaves the next beat of its class unpromised
+    unpromised = unpromised_next;
+    unpromised_next = '0;
     if (!(tx_valid && tx_ready)) begin
       if (tx_valid && bd_llr_tx_ready && a_up) stall_cycles++;
       return;
@@ -1090,7 +1098,8 @@ module tb_cbf;
         f = beat_start[s];
         frames_started++;
         held = model.held(f.cls);
-        f.fwd = !cfg_credit_en || tx_credit_ok[f.cls];
+        f.fwd = !cfg_credit_en || (tx_credit_ok[f.cls] && !unpromised[f.cls]);
+        if (cfg_credit_en && !tx_credit_ok[f.cls]) unpromised_next[f.cls] = 1;
         f.taken = now;
         // A start against a low gate must be dropped; if cbf forwards it, the output tells
         if (!f.fwd && cfg_credit_en && held >= MAX_UNITS) begin
