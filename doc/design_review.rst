@@ -210,8 +210,8 @@ come from that review.
        unit offers every class once in it, in turn with the changed classes and
        behind the low ones, so a quiet class is repeated while the others keep
        changing.
-     - ``test-llr`` (round timing in every case);
-       ``test-top-sched_lost_busy`` (known issue, not run with the round)
+     - ``test-llr`` (round timing in every case, pass);
+       ``test-top-sched_lost_busy`` (pass)
    * - S3
      - A low class's count is handed to the PCS without a slot when the queue
        has room, and then waits a whole message interval in the queue, up to 250
@@ -219,7 +219,8 @@ come from that review.
      - rate of a starved class
      - None. The count waits at most one message interval once queued. The age
        of a count is stated to run from its oldest change not yet handed over.
-     - ``test-top-sched_low_age`` (known issue)
+     - ``test-top-sched_low_age`` (known issue, its bound assumes a slot that
+       a class with a buffer under 288 units no longer asks for)
    * - S4
      - A slow client holds one class below the low mark while 9,216-byte frames
        run on the others. Each release forces a slot beat, about 2 words a frame,
@@ -231,7 +232,7 @@ come from that review.
        is under 288 units never forces a slot, because it never runs at full
        rate.
      - ``test-mtx`` (``a_slot_owed``, ``rate64_slots``); ``test-pcs``;
-       ``test-top-sched_slow_jumbo``
+       ``test-top-sched_slow_jumbo`` (pass)
    * - S5
      - The refresh round rides IDLE words, so the last refresh message leaves up
        to eight message intervals after the timer, against "within one refresh
@@ -240,7 +241,7 @@ come from that review.
      - The retry and credit protocol description gives the repair time, nine
        message intervals from the start of a round (1,413 cycles with
        9,216-byte frames, 2,826 while debt is paid) and three for a low class.
-     - ``test-top-sched_refresh_jumbo`` (known issue)
+     - ``test-top-sched_refresh_jumbo`` (pass)
    * - S6
      - The interface description still says every changed count and every
        retry message asks for a slot after CBF_DEADLINE.
@@ -264,7 +265,7 @@ come from that review.
        at most every other IDLE word. Two or more such classes can still take
        every IDLE word until the others turn low. The retry and credit protocol
        description states both bounds, and the known issues list the second.
-     - ``test-top-credit_gated`` (one small class); no run with two
+     - ``test-top-credit_gated`` (one small class, pass); no run with two
    * - S9
      - After a NACK, the 32 slot words owed keep credit slots off for about
        5,600 cycles with 9,216-byte frames, so credit urgency is off when retry
@@ -281,3 +282,12 @@ come from that review.
      - wrong figure
      - Message budget corrected.
      - Message budget arithmetic
+   * - S11
+     - One class is low throughout and the class after it changes between its
+       sends. Every send moved the turn past the class sent, so the low send put
+       the turn back on that class each time, and the two took every count while
+       the others waited, refresh rounds included.
+     - rate of the other classes
+     - A low class sent ahead of its turn leaves the turn where it was. The
+       change is not in this release, because the port has not run with it.
+     - ``test-cbf-turn`` (known issue)

@@ -319,7 +319,9 @@ forced slot gains it nothing. The age of a count runs from its oldest change
 not yet handed to the retry unit. When the count of a low class changes it is
 sent ahead of the other changed classes, low classes in turn among themselves,
 except that the class sent last is not sent again ahead of the others. The other
-changed classes follow in turn.
+changed classes follow in turn. A low class sent ahead of its turn leaves the turn
+where it was, so the class after it is not taken again each time and every class
+is sent within fifteen counts while one class is low throughout.
 
 Each forced slot beat adds its four SLOT words to the MAC's slot debt, which
 later IDLE words pay as they pay for marker beats, so a forced slot does not

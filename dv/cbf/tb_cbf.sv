@@ -78,6 +78,7 @@ module tb_cbf;
   logic bd_llr_tx_init_done = 1'b0;
   logic bd_llr_rx_init = 1'b0;
   logic bd_llr_rx_reset_mark = 1'b0;
+  logic bd_llr_refresh = 1'b0;
   logic bd_llr_link_drop = 1'b0;
 
   // Credit candidate and events
@@ -137,6 +138,7 @@ module tb_cbf;
       .bd_llr_rx_init       (bd_llr_rx_init),
       .bd_llr_rx_reset_mark (bd_llr_rx_reset_mark),
       .bd_llr_link_drop     (bd_llr_link_drop),
+      .bd_llr_refresh       (bd_llr_refresh),
       .bd_cbf_cr_due        (bd_cbf_cr_due),
       .bd_cbf_cr_urgent     (bd_cbf_cr_urgent),
       .bd_cbf_cr_class      (bd_cbf_cr_class),
@@ -330,6 +332,7 @@ module tb_cbf;
   bit drop_request;
   bit client_stop;
   bit rx_init_request;
+  bit refresh_request;
   int sent_class;
   longint init_done_at;
   int held_before[CLASSES];
@@ -526,6 +529,7 @@ module tb_cbf;
     bd_llr_rx_reset_mark = 0;
     bd_llr_link_drop = 0;
     bd_llr_cr_sent = 0;
+    bd_llr_refresh = 0;
 
     // Reset in progress
     if (reset_left > 0) begin
@@ -535,6 +539,10 @@ module tb_cbf;
       return;
     end
     rst_n = 1;
+
+    // Refresh round start, as the retry unit pulses it
+    bd_llr_refresh = refresh_request;
+    refresh_request = 0;
 
     drive_sessions();
     drive_partner_a();
@@ -1063,6 +1071,8 @@ module tb_cbf;
     if (bd_llr_link_drop || (hold_was && !model.hold()))
       for (int c = 0; c < CLASSES; c++) begin changed_opt[c] = 1; opt_time[c] = now; end
     hold_was = model.hold();
+    if (bd_llr_refresh)
+      for (int c = 0; c < CLASSES; c++) begin changed_opt[c] = 1; opt_time[c] = now; end
     if (bd_llr_rx_init) begin
       model.rx_init();
       rx_init_time = now;
@@ -1877,6 +1887,45 @@ module tb_cbf;
     finish_traffic();
   endtask
 
+  // A refresh round beside a low class whose count keeps changing. Classes 0 to 2
+  // change between sends and class 0 is low throughout, so it goes ahead of its
+  // turn every other send, and the turn must still reach every class.
+  task automatic test_turn();
+    int c;
+    int order[$];
+    bit seen[CLASSES];
+    defaults();
+    client_mode = 0;
+    rx_gen_pct = 0;
+    local_rel_auto = 0;
+    cr_min_gap = -1;
+    check_loop_b = 0;
+    set_buffers(512, 512, 512, 512);
+    set_buffer(0, 512, 100);
+    bring_up();
+    settle_counts();
+
+    // Deliver one-unit frames to release one at a time
+    for (int i = 0; i < 24; i++) for (c = 0; c < 3; c++) rx_push(c, 64, 0);
+    rx_wait();
+    settle_counts();
+
+    // Start a round and send one count every eight cycles
+    refresh_request = 1;
+    run(LAT);
+    for (int i = 0; i < 2 * CLASSES - 1; i++) begin
+      for (c = 0; c < 3; c++) release_now(c, 1);
+      send_count(c);
+      order.push_back(c);
+      seen[c] = 1;
+    end
+    $display("turn: classes sent in the refresh round %p", order);
+    for (c = 0; c < CLASSES; c++)
+      if (!seen[c]) fail($sformatf("class %0d not sent within %0d counts of the round start", c, 2 * CLASSES - 1));
+    settle_counts();
+    finish_traffic();
+  endtask
+
   // Credit off: nothing gated, dropped or charged, counts still offered
   task automatic test_nocredit(int cycles);
     defaults();
@@ -1945,6 +1994,7 @@ module tb_cbf;
       "rxcount": test_rxcount();
       "nocredit": test_nocredit(cycles / 2);
       "wrap": test_wrap();
+      "turn": test_turn();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     $display("%s: %0d frames started against a low gate with credit held were forwarded", test_name, low_gate_forwarded);
