@@ -123,13 +123,28 @@ carries the message that asked for it together with those around it.
 Note that messages other than NACK can still wait in a full queue for as long
 as the frames leave no IDLE word.
 
-When LLR_REFRESH cycles pass without an ACK_CREDIT, the receiver sends eight
-ACK_CREDIT messages in IDLE words, one for each class, each with the current
-ACK. This repairs the loss of the last update of a quiet link and costs no
-throughput. The eight messages ride IDLE words, so the last of them leaves up to
-eight message intervals after the timer expires: 1,256 cycles with 9,216-byte
-frames in the other direction, and 2,512 while the MAC pays debt. The refresh runs while the receiver's session is up, and with retry
-off while the link is up, so credit counts are repaired in both modes.
+The receiver starts a refresh round LLR_REFRESH cycles after its session comes
+up and then every LLR_REFRESH + 1 cycles, whether or not other messages are
+being sent. At the start of a round the credit unit offers every class once, as
+if its count had changed, and the retry unit offers ACK_CREDIT messages until it
+has handed over eight, each with the current ACK. Offered classes go out in the
+usual order, so a low class goes first and the others take their turn with the
+classes whose counts did change. A class sent during the round for any reason
+is not offered again in that round. A round that has not finished when the next
+one starts is started again, so on a link that leaves few IDLE words the
+refresh never pauses.
+
+This repairs a lost last count of one class while other classes keep the link
+busy, as well as a lost last ACK, and it costs no MAC rate, because the round
+asks for no slot. The round rides IDLE words, and an ACK_CREDIT already queued
+in the PCS leaves first, so every class is on the line within nine message
+intervals of the start of a round, or fifteen while one class is low
+throughout. With 9,216-byte frames in the other direction, nine intervals are
+1,413 cycles, and 2,826 while the MAC pays debt. A low class, such as a gated
+class whose buffer is under 288 units, goes ahead of the others and is on the
+line within three message intervals while no other class is low. The refresh
+runs while the receiver's session is up, and with retry off while the link is
+up, so credit counts are repaired in both modes.
 
 The sender takes an ACK a only if it lies between A and N. It frees every frame
 before a and sets A to a. A replay that is running when the ACK arrives is not
@@ -296,12 +311,17 @@ whose credit at the partner may run out first. For each class it keeps S, the
 count it last handed to the retry unit, and it takes CBF_RX_BUF - (D - S) as the
 most credit the partner can hold. The class is low while that is under 288
 units, the credit that the partner's gate needs for full rate, and urgent once
-it is low and its changed count has waited CBF_DEADLINE cycles. A class with
-more credit left waits for an IDLE word however long that takes. The age of a
-count runs from its oldest change not yet handed to the retry unit. When the count
-of a low class changes it is sent ahead of the other changed classes, low
-classes in turn among themselves, except that the class sent last is not sent
-again ahead of the others. The other changed classes follow in turn.
+it is low and its changed count has waited CBF_DEADLINE cycles. An urgent count
+asks for a slot only if CBF_RX_BUF of its class is at least 288 units. A class
+with more credit left waits for an IDLE word however long that takes, and so
+does a class with a smaller buffer, because it never runs at full rate and a
+forced slot gains it nothing. The age of a count runs from its oldest change
+not yet handed to the retry unit. When the count of a low class changes it is
+sent ahead of the other changed classes, low classes in turn among themselves,
+except that the class sent last is not sent again ahead of the others. The other
+changed classes follow in turn. A low class sent ahead of its turn leaves the turn
+where it was, so the class after it is not taken again each time and every class
+is sent within fifteen counts while one class is low throughout.
 
 Each forced slot beat adds its four SLOT words to the MAC's slot debt, which
 later IDLE words pay as they pay for marker beats, so a forced slot does not
@@ -682,7 +702,8 @@ retry unit's testbench.
    * - M5
      - The first credit update after INIT is lost and nothing else changes. The
        class stays gated for ever (5 steps).
-     - Refresh of ACK and every class's count while nothing is due.
+     - A refresh round of ACK and every class's count every LLR_REFRESH
+       cycles, busy or not.
      - Bring the link up and poison the codeword with the first ACK_CREDIT. The
        class opens within one refresh period.
    * - M6

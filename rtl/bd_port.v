@@ -492,6 +492,7 @@ module bd_port (
   wire                                      bd_llr_msg_urgent;
   wire                                      bd_llr_msg_nack;
   wire                                      bd_llr_cr_sent;
+  wire                                      bd_llr_refresh;
   wire                                      bd_llr_tx_session_up;
   wire                                      bd_llr_tx_init_done;
   wire                                      bd_llr_rx_init;
@@ -511,6 +512,7 @@ module bd_port (
   wire [                 BD_MTX_TAGS_W-1:0] bd_cbf_tx_ts_tag;
   wire                                      bd_cbf_cr_due;
   wire                                      bd_cbf_cr_urgent;
+  wire                                      bd_cbf_cr_capable;
   wire [                    BD_CLASS_W-1:0] bd_cbf_cr_class;
   wire [                BD_MSG_COUNT_W-1:0] bd_cbf_cr_count;
   wire                                      bd_cbf_hold_init_ack;
@@ -1056,6 +1058,7 @@ module bd_port (
       .bd_mrx_msg_valid     (bd_mrx_msg_valid),
       .bd_mrx_msg           (bd_mrx_msg),
       .bd_llr_cr_sent       (bd_llr_cr_sent),
+      .bd_llr_refresh       (bd_llr_refresh),
       .bd_llr_tx_session_up (bd_llr_tx_session_up),
       .bd_llr_tx_init_done  (bd_llr_tx_init_done),
       .bd_llr_rx_init       (bd_llr_rx_init),
@@ -1063,6 +1066,7 @@ module bd_port (
       .bd_llr_link_drop     (bd_llr_link_drop),
       .bd_cbf_cr_due        (bd_cbf_cr_due),
       .bd_cbf_cr_urgent     (bd_cbf_cr_urgent),
+      .bd_cbf_cr_capable    (bd_cbf_cr_capable),
       .bd_cbf_cr_class      (bd_cbf_cr_class),
       .bd_cbf_cr_count      (bd_cbf_cr_count),
       .bd_cbf_hold_init_ack (bd_cbf_hold_init_ack),
@@ -1141,9 +1145,11 @@ module bd_port (
       .bd_pcs_msg_ready      (bd_pcs_msg_ready),
       .bd_cbf_cr_due         (bd_cbf_cr_due),
       .bd_cbf_cr_urgent      (bd_cbf_cr_urgent),
+      .bd_cbf_cr_capable     (bd_cbf_cr_capable),
       .bd_cbf_cr_class       (bd_cbf_cr_class),
       .bd_cbf_cr_count       (bd_cbf_cr_count),
       .bd_llr_cr_sent        (bd_llr_cr_sent),
+      .bd_llr_refresh        (bd_llr_refresh),
       .bd_cbf_hold_init_ack  (bd_cbf_hold_init_ack),
       .bd_llr_tx_session_up  (bd_llr_tx_session_up),
       .bd_llr_tx_init_done   (bd_llr_tx_init_done),

@@ -97,9 +97,11 @@ module tb_llr;
   // Credit unit side
   logic          cr_due;
   logic          cr_urgent;
+  logic          cr_capable;
   logic [   2:0] cr_class;
   logic [  15:0] cr_count;
   wire           cr_sent;
+  wire           refresh;
   logic          hold_init_ack;
   wire           session_up;
   wire           init_done;
@@ -186,9 +188,11 @@ module tb_llr;
       .bd_pcs_msg_ready      (pcs_ready),
       .bd_cbf_cr_due         (cr_due),
       .bd_cbf_cr_urgent      (cr_urgent),
+      .bd_cbf_cr_capable     (cr_capable),
       .bd_cbf_cr_class       (cr_class),
       .bd_cbf_cr_count       (cr_count),
       .bd_llr_cr_sent        (cr_sent),
+      .bd_llr_refresh        (refresh),
       .bd_cbf_hold_init_ack  (hold_init_ack),
       .bd_llr_tx_session_up  (session_up),
       .bd_llr_tx_init_done   (init_done),
@@ -355,6 +359,7 @@ module tb_llr;
   logic          nx_pcs_ready;
   logic          nx_cr_due;
   logic          nx_cr_urgent;
+  logic          nx_cr_capable;
   logic [   2:0] nx_cr_class;
   logic [  15:0] nx_cr_count;
 
@@ -1026,6 +1031,10 @@ module tb_llr;
   int ack_timer = 0;
   int resend_timer = 0;
   int refresh_gap = 0;
+  int refresh_left = 0;
+  int refresh_wait = -1;
+  int refresh_first = 0;
+  int n_refresh_rounds = 0;
   int offer_start = 0;
   bit offering = 0;
   int nack_lat_max = -1;
@@ -1302,7 +1311,11 @@ module tb_llr;
   rxexp_t rx_exp;
   bit mark_wanted = 0;
   int futures_before = 0;
+  int dups_before = 0;
   int n_future_cycles = 0;
+  int events_cycle = -1;
+  int events_futures = 0;
+  int events_dups = 0;
   int n_marks = 0;
   int e_hist_cyc[$];
   int e_hist_val[$];
@@ -1368,6 +1381,7 @@ module tb_llr;
       return e;
     end
     futures_before = rm.futures;
+    dups_before = rm.dups;
     for (int s = 0; s < 8; s++) begin
       if (in_sop[s]) begin
         seq = int'(in_seq[12*s+:12]);
@@ -1424,6 +1438,9 @@ module tb_llr;
       end
     end
     if (rm.futures != futures_before) n_future_cycles++;
+    events_cycle = cyc;
+    events_futures = int'(rm.futures != futures_before);
+    events_dups = rm.dups - dups_before;
     rm_drop_apply();
     if ($countones(e.eop) == 2) cov["rx_two_ends_delivered"]++;
     if (in_ts_valid == 2'b11 && e.nts == 1) cov["rx_stamp_moved_to_position_0"]++;
@@ -1714,6 +1731,45 @@ module tb_llr;
     endcase
   endfunction
 
+  // Refresh rounds. A round of eight ACK_CREDITs starts every LLR_REFRESH + 1 cycles, whatever else
+  // the unit sends, and the unit offers a message in every cycle of it. A start restarts a round that
+  // has not finished. The first round of a session is only bounded, because the model sees the
+  // session start a cycle or two apart from the unit.
+  function automatic void refresh_cycle(bit credit_taken);
+    if (!rm_up) begin
+      refresh_left = 0;
+      refresh_wait = -1;
+      refresh_first = 0;
+      return;
+    end
+    if (refresh) begin
+      if (refresh_wait >= 0)
+        check(refresh_wait == int'(cfg_llr_refresh) + 1,
+              $sformatf("refresh round started %0d cycles after the last one (LLR_REFRESH %0d)", refresh_wait,
+                        cfg_llr_refresh));
+      if (refresh_left > 0) cov["refresh_round_restarted"]++;
+      if (cr_due) cov["refresh_round_with_count_due"]++;
+      if (refresh_gap < int'(cfg_llr_refresh)) cov["refresh_round_on_busy_link"]++;
+      refresh_left = 8;
+      refresh_wait = 1;
+      n_refresh_rounds++;
+      return;
+    end
+    if (refresh_left > 0) begin
+      check(msg_valid, $sformatf("no message offered with %0d refresh messages left", refresh_left));
+      if (credit_taken) refresh_left--;
+    end
+    if (refresh_wait >= 0) begin
+      refresh_wait++;
+      if (refresh_wait == int'(cfg_llr_refresh) + 3)
+        check(0, $sformatf("no refresh round %0d cycles after the last one started", refresh_wait));
+    end else begin
+      refresh_first++;
+      if (refresh_first == int'(cfg_llr_refresh) + 16)
+        check(0, $sformatf("no refresh round %0d cycles after the session started", refresh_first));
+    end
+  endfunction
+
   function automatic void msg_cycle();
     logic [47:0] m = msg_data;
     bit stall = msg_valid && !pcs_ready;
@@ -1734,10 +1790,11 @@ module tb_llr;
     if (msg_valid) begin
       check(msg_nack == (m[3:0] == 4'(LM_KIND_NACK)), "NACK flag does not match the message kind");
       if (m[3:0] != 4'(LM_KIND_ACK)) check(msg_urgent, $sformatf("message of kind %0d does not ask for a slot", m[3:0]));
-      if (m[3:0] == 4'(LM_KIND_ACK) && cr_urgent && cr_urgent_prev)
+      if (m[3:0] == 4'(LM_KIND_ACK) && cr_urgent && cr_capable && cr_urgent_prev)
         check(msg_urgent, "ACK_CREDIT with an urgent credit count not marked urgent");
       if (m[3:0] == 4'(LM_KIND_ACK) && msg_urgent)
-        check(cr_urgent, "ACK_CREDIT asked for a slot without an urgent credit count");
+        check(cr_urgent && cr_capable, "ACK_CREDIT asked for a slot without an urgent count of a class that can use one");
+      if (m[3:0] == 4'(LM_KIND_ACK) && cr_urgent && !cr_capable) cov["urgent_count_small_buffer"]++;
       if (m[3:0] == 4'(LM_KIND_NACK) && nack_lat_pending >= 0 && int'(m[23:16]) != last_n) begin
         if (cyc - nack_lat_pending > nack_lat_max) nack_lat_max = cyc - nack_lat_pending;
         nack_lat_pending = -1;
@@ -1749,6 +1806,7 @@ module tb_llr;
       msg_take(m);
       offering = 0;
     end
+    refresh_cycle(take && m[3:0] == 4'(LM_KIND_ACK));
 
     // Due messages must leave; stalls and other messages do not count
     if (!stall && !take) begin
@@ -1798,6 +1856,7 @@ module tb_llr;
     nx_cr_count = cr_count;
     nx_cr_due = cr_due;
     nx_cr_urgent = cr_urgent;
+    nx_cr_capable = cr_capable;
     if (cr_sent) n_cr_seen++;
     if (!in_reset && cfg_retry_en)
       check(n_cr_expected - n_cr_seen <= 1 && n_cr_expected - n_cr_seen >= 0, $sformatf(
@@ -1808,7 +1867,9 @@ module tb_llr;
       nx_cr_due = 0;
       nx_cr_urgent = 0;
     end else if (!cr_due && rm_up && chance(2)) begin
+      // One count in five comes from a class whose buffer is under the low mark
       nx_cr_due = 1;
+      nx_cr_capable = !chance(200);
       cr_due_since = cyc;
       oblig_add(OB_CR, 0, MSG_BUDGET, 1, "credit due");
     end else if (cr_due && cyc - cr_due_since >= int'(cfg_cbf_deadline)) nx_cr_urgent = 1;
@@ -1871,6 +1932,14 @@ module tb_llr;
     // model took stops the unit from taking it
     foreach (take_cycles[i]) if (cyc - take_cycles[i] <= 1) n_nack_acted--;
     take_cycles.delete();
+
+    // The unit registers its duplicate and future events a cycle after the beat, so a core reset
+    // in the cycle of a beat clears them before they are seen
+    if (events_cycle == cyc) begin
+      n_future_cycles -= events_futures;
+      rm.dups -= events_dups;
+    end
+    events_cycle = -1;
     out_open = 0;
     dut_init_epoch = -1;
     init_epoch_prev = -1;
@@ -2053,6 +2122,7 @@ module tb_llr;
     pcs_ready <= nx_pcs_ready;
     cr_due <= nx_cr_due;
     cr_urgent <= nx_cr_urgent;
+    cr_capable <= nx_cr_capable;
     cr_class <= nx_cr_class;
     cr_count <= nx_cr_count;
     hold_init_ack <= nx_hold;
@@ -2215,6 +2285,7 @@ module tb_llr;
     nx_pcs_ready = 1;
     nx_cr_due = 0;
     nx_cr_urgent = 0;
+    nx_cr_capable = 1;
     nx_cr_class = 0;
     nx_cr_count = 0;
     nx_hold = 0;
@@ -2231,6 +2302,7 @@ module tb_llr;
              n_rx_beats_checked);
     $display("progress: %s partner received %0d frames and sent %0d NACKs; partner sender made %0d starts and %0d replays; %0d RX stamps; %0d loss-event numbers skipped",
              test_name, pr_delivered, pr_nacks, ps_starts, ps_redirects, n_rx_ts, n_event_skips);
+    $display("progress: %s %0d refresh rounds", test_name, n_refresh_rounds);
     begin
       string line = "";
       if (n_window_max >= LM_WINDOW - 2) cov["window_full"]++;

@@ -64,6 +64,7 @@ module bd_cbf #(
     input  wire [MSG_WORDS*MSG_W-1:0] bd_mrx_msg,
     // session events from retry
     input  wire                       bd_llr_cr_sent,
+    input  wire                       bd_llr_refresh,
     input  wire                       bd_llr_tx_session_up,
     input  wire                       bd_llr_tx_init_done,
     input  wire                       bd_llr_rx_init,
@@ -72,6 +73,7 @@ module bd_cbf #(
     // credit candidate for retry
     output wire                       bd_cbf_cr_due,
     output wire                       bd_cbf_cr_urgent,
+    output wire                       bd_cbf_cr_capable,
     output wire [        CLASS_W-1:0] bd_cbf_cr_class,
     output wire [          CNT_W-1:0] bd_cbf_cr_count,
     output wire                       bd_cbf_hold_init_ack,
@@ -162,10 +164,12 @@ module bd_cbf #(
       .cr_release_units     (cr_release_units),
       .cr_drained           (cr_drained),
       .bd_llr_cr_sent       (bd_llr_cr_sent),
+      .bd_llr_refresh       (bd_llr_refresh),
       .bd_llr_rx_init       (bd_llr_rx_init),
       .bd_llr_rx_reset_mark (bd_llr_rx_reset_mark),
       .bd_cbf_cr_due        (bd_cbf_cr_due),
       .bd_cbf_cr_urgent     (bd_cbf_cr_urgent),
+      .bd_cbf_cr_capable    (bd_cbf_cr_capable),
       .bd_cbf_cr_class      (bd_cbf_cr_class),
       .bd_cbf_cr_count      (bd_cbf_cr_count),
       .bd_cbf_hold_init_ack (bd_cbf_hold_init_ack),

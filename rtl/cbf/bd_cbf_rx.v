@@ -27,11 +27,13 @@ module bd_cbf_rx #(
     input  wire [      CLASSES-1:0] cr_drained,
     // session events from retry
     input  wire                     bd_llr_cr_sent,
+    input  wire                     bd_llr_refresh,
     input  wire                     bd_llr_rx_init,
     input  wire                     bd_llr_rx_reset_mark,
     // credit candidate for retry
     output reg                      bd_cbf_cr_due,
     output reg                      bd_cbf_cr_urgent,
+    output reg                      bd_cbf_cr_capable,
     output reg  [      CLASS_W-1:0] bd_cbf_cr_class,
     output reg  [        CNT_W-1:0] bd_cbf_cr_count,
     output reg                      bd_cbf_hold_init_ack,
@@ -67,9 +69,11 @@ module bd_cbf_rx #(
   reg     [       CNT_W-1:0] sent_q           [0:CLASSES-1];
   reg     [      TIME_W-1:0] age_q            [0:CLASSES-1];
   reg     [     CLASSES-1:0] changed_q;
+  reg     [     CLASSES-1:0] refresh_q;
   reg     [     CLASSES-1:0] force_q;
   reg     [     CLASSES-1:0] urgent_q;
   reg     [     CLASSES-1:0] low_q;
+  reg     [     CLASSES-1:0] capable_q;
   reg     [     CLASSES-1:0] over_q;
   reg     [     CLASS_W-1:0] pointer_q;
 
@@ -226,15 +230,17 @@ module bd_cbf_rx #(
     end
   end
 
-  // Pick the candidate: the next changed low class in turn, else the next
-  // changed class in turn, or the next class in turn for the retry unit's
-  // refresh when nothing changed
+  // Pick the candidate: the next offered low class in turn, else the next
+  // offered class in turn, or the next class in turn when nothing is offered.
+  // A refresh round offers every class once, as if its count had changed, so
+  // a quiet class is repeated in turn with the classes that keep changing.
   reg  [CLASS_W-1:0] pick_index;
   reg  [CLASS_W-1:0] pick_changed;
   reg  [CLASS_W-1:0] pick_low;
   reg                any_changed;
   reg                any_low;
-  wire [CLASSES-1:0] offered = changed_q & ~({CLASSES{bd_cbf_hold_init_ack}} & force_q);
+  wire [CLASSES-1:0] held_back = {CLASSES{bd_cbf_hold_init_ack}} & force_q;
+  wire [CLASSES-1:0] offered = (changed_q | refresh_q) & ~held_back;
   // The class sent last is left out of the low pick, so a low class whose count
   // keeps changing still lets the others take their turn
   wire [CLASS_W-1:0] last_sent = pointer_q - 1'b1;
@@ -263,6 +269,7 @@ module bd_cbf_rx #(
     bd_cbf_cr_class  = pick_changed;
     bd_cbf_cr_due    = any_changed;
     bd_cbf_cr_urgent = any_changed & urgent_q[pick_changed];
+    bd_cbf_cr_capable = capable_q[pick_changed];
     bd_cbf_cr_count  = released_q[pick_changed];
   end
 
@@ -275,6 +282,7 @@ module bd_cbf_rx #(
   reg [CNT_W-1:0] sent_next[0:CLASSES-1];
   reg [CLASSES-1:0] force_next;
   reg [CLASSES-1:0] changed_next;
+  reg [CLASSES-1:0] refresh_next;
   reg [TIME_W-1:0] age_next[0:CLASSES-1];
   always @(*) begin
     for (c = 0; c < CLASSES; c = c + 1) begin
@@ -282,6 +290,7 @@ module bd_cbf_rx #(
       sent_next[c] = sent_now[c] ? released_q[c] : sent_q[c];
       force_next[c] = rebase | (force_q[c] & ~(sent_now[c] & ~bd_cbf_hold_init_ack));
       changed_next[c] = force_next[c] | (released_next[c] != sent_next[c]);
+      refresh_next[c] = bd_llr_refresh | (refresh_q[c] & ~sent_now[c]);
       if (changed_next[c] & changed_q[c] & ~sent_now[c]) begin
         age_next[c] = (age_q[c] == TIME_MAX) ? TIME_MAX : age_q[c] + 1'b1;
       end else begin
@@ -303,11 +312,13 @@ module bd_cbf_rx #(
   // Mark a class low when the most credit the partner can hold, the buffer less
   // the units delivered and not yet sent, is under what its gate needs for full
   // rate. The flag lags the counts by a cycle, which the deadline covers.
-  reg [CNT_W-1:0] unsent;
-  reg [CNT_W-1:0] unsent_floor;
+  reg [  CNT_W-1:0] unsent;
+  reg [  CNT_W-1:0] unsent_floor;
   reg [CLASSES-1:0] low_now;
+  reg [CLASSES-1:0] capable_now;
   always @(*) begin
     for (c = 0; c < CLASSES; c = c + 1) begin
+      capable_now[c] = {1'b0, cfg_cbf_rx_buf[BUF_W*c+:BUF_W]} >= BD_CBF_LOW_UNITS;
       unsent = delivered_q[c] - sent_q[c];
       unsent_floor = {1'b0, unsent[CNT_W-2:0]} + BD_CBF_LOW_UNITS;
       low_now[c] = unsent[CNT_W-1] | (unsent_floor > {1'b0, cfg_cbf_rx_buf[BUF_W*c+:BUF_W]});
@@ -323,9 +334,11 @@ module bd_cbf_rx #(
         age_q[c]       <= {TIME_W{1'b0}};
       end
       changed_q             <= {CLASSES{1'b0}};
+      refresh_q             <= {CLASSES{1'b0}};
       force_q               <= {CLASSES{1'b0}};
       urgent_q              <= {CLASSES{1'b0}};
       low_q                 <= {CLASSES{1'b0}};
+      capable_q             <= {CLASSES{1'b0}};
       over_q                <= {CLASSES{1'b0}};
       pointer_q             <= {CLASS_W{1'b0}};
       init_delay_q          <= {LAG{1'b0}};
@@ -341,8 +354,10 @@ module bd_cbf_rx #(
         urgent_q[c]    <= changed_next[c] & low_q[c] & (age_next[c] >= cfg_cbf_deadline);
       end
       changed_q <= changed_next;
+      refresh_q <= refresh_next;
       force_q   <= force_next;
       low_q     <= low_now;
+      capable_q <= capable_now;
 
       // Advance the turn past every class sent
       if (bd_llr_cr_sent) pointer_q <= bd_cbf_cr_class + 1'b1;

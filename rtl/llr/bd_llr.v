@@ -69,9 +69,11 @@ module bd_llr (
     bd_pcs_msg_ready,
     bd_cbf_cr_due,
     bd_cbf_cr_urgent,
+    bd_cbf_cr_capable,
     bd_cbf_cr_class,
     bd_cbf_cr_count,
     bd_llr_cr_sent,
+    bd_llr_refresh,
     bd_cbf_hold_init_ack,
     bd_llr_tx_session_up,
     bd_llr_tx_init_done,
@@ -178,9 +180,11 @@ module bd_llr (
   // Credit unit
   input wire bd_cbf_cr_due;
   input wire bd_cbf_cr_urgent;
+  input wire bd_cbf_cr_capable;
   input wire [BD_CLASS_W-1:0] bd_cbf_cr_class;
   input wire [BD_MSG_COUNT_W-1:0] bd_cbf_cr_count;
   output wire bd_llr_cr_sent;
+  output wire bd_llr_refresh;
   input wire bd_cbf_hold_init_ack;
   output wire bd_llr_tx_session_up;
   output wire bd_llr_tx_init_done;
@@ -426,6 +430,7 @@ module bd_llr (
       .bd_cbf_hold_init_ack(bd_cbf_hold_init_ack),
       .bd_cbf_cr_due       (bd_cbf_cr_due),
       .bd_cbf_cr_urgent    (bd_cbf_cr_urgent),
+      .bd_cbf_cr_capable   (bd_cbf_cr_capable),
       .bd_cbf_cr_class     (bd_cbf_cr_class),
       .bd_cbf_cr_count     (bd_cbf_cr_count),
       .bd_llr_msg_valid    (bd_llr_msg_valid),
@@ -434,6 +439,7 @@ module bd_llr (
       .bd_llr_msg_nack     (bd_llr_msg_nack),
       .bd_pcs_msg_ready    (bd_pcs_msg_ready),
       .bd_llr_cr_sent      (bd_llr_cr_sent),
+      .bd_llr_refresh      (bd_llr_refresh),
       .init_sent           (init_sent),
       .init_ack_sent       (init_ack_sent),
       .ev_nack_sent        (bd_llr_ev_nack_sent)

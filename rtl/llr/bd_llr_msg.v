@@ -24,6 +24,7 @@ module bd_llr_msg (
     bd_cbf_hold_init_ack,
     bd_cbf_cr_due,
     bd_cbf_cr_urgent,
+    bd_cbf_cr_capable,
     bd_cbf_cr_class,
     bd_cbf_cr_count,
     bd_llr_msg_valid,
@@ -32,6 +33,7 @@ module bd_llr_msg (
     bd_llr_msg_nack,
     bd_pcs_msg_ready,
     bd_llr_cr_sent,
+    bd_llr_refresh,
     init_sent,
     init_ack_sent,
     ev_nack_sent
@@ -66,6 +68,7 @@ module bd_llr_msg (
   input wire bd_cbf_hold_init_ack;
   input wire bd_cbf_cr_due;
   input wire bd_cbf_cr_urgent;
+  input wire bd_cbf_cr_capable;
   input wire [BD_CLASS_W-1:0] bd_cbf_cr_class;
   input wire [BD_MSG_COUNT_W-1:0] bd_cbf_cr_count;
   output wire bd_llr_msg_valid;
@@ -74,6 +77,7 @@ module bd_llr_msg (
   output wire bd_llr_msg_nack;
   input wire bd_pcs_msg_ready;
   output wire bd_llr_cr_sent;
+  output wire bd_llr_refresh;
   output wire init_sent;
   output wire init_ack_sent;
   output reg ev_nack_sent;
@@ -99,10 +103,14 @@ module bd_llr_msg (
   wire unacked_any = (unacked != {BD_SEQ_W{1'b0}});
   wire ack_frames_hit = unacked_any && (unacked >= {4'd0, cfg_llr_ack_frames});
   wire ack_time_hit = unacked_any && (ack_timer >= cfg_llr_ack_time);
-  // The refresh sends one ACK_CREDIT for each class, because the credit unit moves
-  // its candidate on to the next class with every one sent
+  // A refresh round starts every LLR_REFRESH cycles, busy or not, and sends one
+  // ACK_CREDIT for each class. The credit unit offers every class once at the
+  // start of a round, so a class whose last count was lost is repeated even
+  // while the counts of other classes keep changing. A round that has not
+  // finished when the next one starts is started again.
   wire refresh_on = retry_on ? rx_up : link_session;
   wire refresh_due = refresh_on && (refresh_left != 4'd0);
+  wire refresh_start = refresh_on && (refresh_timer >= cfg_llr_refresh);
   wire credit_want = (active && ack_due) || refresh_due || bd_cbf_cr_due;
 
   // Pick one message: NACK, INIT_ACK, INIT, then ACK_CREDIT
@@ -117,6 +125,7 @@ module bd_llr_msg (
   assign bd_llr_msg_valid = pick_nack || pick_init_ack || pick_init || pick_credit;
   assign bd_llr_msg_nack = pick_nack;
   assign bd_llr_cr_sent = credit_sent;
+  assign bd_llr_refresh = refresh_start;
   assign init_sent = accept && pick_init;
   assign init_ack_sent = accept && pick_init_ack;
 
@@ -138,8 +147,9 @@ module bd_llr_msg (
       bd_llr_msg_data[BD_LLR_PL_SEQ+:BD_SEQ_W] = expected;
       bd_llr_msg_data[BD_LLR_PL_CLASS+:BD_CLASS_W] = bd_cbf_cr_class;
       bd_llr_msg_data[BD_LLR_PL_COUNT+:BD_MSG_COUNT_W] = bd_cbf_cr_count;
-      // Only a class whose credit may run out forces a slot
-      bd_llr_msg_urgent = bd_cbf_cr_urgent;
+      // Only a class whose credit may run out forces a slot. A class whose buffer
+      // is under the low mark never runs at full rate, so a slot gains it nothing.
+      bd_llr_msg_urgent = bd_cbf_cr_urgent && bd_cbf_cr_capable;
     end
   end
 
@@ -192,11 +202,10 @@ module bd_llr_msg (
       end
 
       // Refresh timer
-      if (credit_sent || !refresh_on) refresh_timer <= {BD_LLR_TIMER_W{1'b0}};
-      else if (!refresh_due) refresh_timer <= refresh_timer + 1'b1;
+      if (!refresh_on || refresh_start) refresh_timer <= {BD_LLR_TIMER_W{1'b0}};
+      else refresh_timer <= refresh_timer + 1'b1;
       if (!refresh_on) refresh_left <= 4'd0;
-      else if (!refresh_due && (refresh_timer >= cfg_llr_refresh))
-        refresh_left <= BD_LLR_REFRESH_MSGS;
+      else if (refresh_start) refresh_left <= BD_LLR_REFRESH_MSGS;
       else if (credit_sent && refresh_due) refresh_left <= refresh_left - 1'b1;
     end
   end
