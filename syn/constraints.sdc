@@ -11,17 +11,33 @@ foreach name {clk clk_core clk_rx} {
 set clocks [all_clocks]
 set_clock_uncertainty 50 $clocks
 
+# Reference port delays to a register
+# Delays from the ideal clock edge launch every input at time zero after clock
+# tree synthesis, while the capturing register sees the whole insertion delay,
+# so hold repair buffered each input by that delay. In the port the register on
+# the other side of a port hangs on the same tree, so the delays start from the
+# clock pin of one register of the unit, which follows the tree at each corner.
+proc port_reference {clock} {
+  set pins [all_registers -edge_triggered -clock $clock -clock_pins]
+  if {[llength $pins] == 0} {
+    return {}
+  }
+  return [list -reference_pin [lindex $pins 0]]
+}
+
 # Constrain every port against every clock
 # A unit with two clocks does not say which domain a port belongs to, so each
 # port gets its delays against both, and the clock groups below leave only the
 # pair in the register's own domain timed.
 set inputs [delete_from_list [all_inputs] [get_ports -quiet {clk clk_core clk_rx}]]
 foreach clock $clocks {
-  set_input_delay -add_delay -max [expr {$io_max * $period}] -clock $clock $inputs
-  set_input_delay -add_delay -min [expr {$io_min * $period}] -clock $clock $inputs
-  set_output_delay -add_delay -max [expr {$io_max * $period}] -clock $clock [all_outputs]
-  set_output_delay -add_delay -min [expr {$io_min * $period}] -clock $clock [all_outputs]
+  set reference [port_reference $clock]
+  set_input_delay -add_delay -max [expr {$io_max * $period}] -clock $clock {*}$reference $inputs
+  set_input_delay -add_delay -min [expr {$io_min * $period}] -clock $clock {*}$reference $inputs
+  set_output_delay -add_delay -max [expr {$io_max * $period}] -clock $clock {*}$reference [all_outputs]
+  set_output_delay -add_delay -min [expr {$io_min * $period}] -clock $clock {*}$reference [all_outputs]
 }
+set reference [port_reference [lindex $clocks 0]]
 
 # Cut paths between the domains
 # Data crosses only through synchronizers and Gray-coded pointers.
@@ -35,8 +51,8 @@ if {[llength $clocks] > 1} {
 # The port run times the whole path.
 set llr_ready [get_ports -quiet bd_llr_tx_ready]
 if {[llength $llr_ready] > 0} {
-  set_input_delay -max [expr {0.1 * $period}] -clock [lindex $clocks 0] $llr_ready
-  set_input_delay -min [expr {$io_min * $period}] -clock [lindex $clocks 0] $llr_ready
+  set_input_delay -max [expr {0.1 * $period}] -clock [lindex $clocks 0] {*}$reference $llr_ready
+  set_input_delay -min [expr {$io_min * $period}] -clock [lindex $clocks 0] {*}$reference $llr_ready
 }
 
 # Budget the buffer setting at the credit unit
@@ -44,8 +60,8 @@ if {[llength $llr_ready] > 0} {
 # the write, so a cbf run gives it 10 % of the period outside the unit.
 set tx_buf [get_ports -quiet cfg_cbf_tx_buf*]
 if {[llength $tx_buf] > 0} {
-  set_input_delay -max [expr {0.1 * $period}] -clock [lindex $clocks 0] $tx_buf
-  set_input_delay -min [expr {$io_min * $period}] -clock [lindex $clocks 0] $tx_buf
+  set_input_delay -max [expr {0.1 * $period}] -clock [lindex $clocks 0] {*}$reference $tx_buf
+  set_input_delay -min [expr {$io_min * $period}] -clock [lindex $clocks 0] {*}$reference $tx_buf
 }
 
 # Budget the syndrome flags at the corrector
@@ -53,6 +69,6 @@ if {[llength $tx_buf] > 0} {
 # two gates in fcor, so a fcor run gives them 10 % of the period outside the unit.
 set syn_flags [get_ports -quiet {bd_fsyn_syn_valid bd_fsyn_syn_nz}]
 if {[llength $syn_flags] > 0} {
-  set_input_delay -max [expr {0.1 * $period}] -clock [lindex $clocks 0] $syn_flags
-  set_input_delay -min [expr {$io_min * $period}] -clock [lindex $clocks 0] $syn_flags
+  set_input_delay -max [expr {0.1 * $period}] -clock [lindex $clocks 0] {*}$reference $syn_flags
+  set_input_delay -min [expr {$io_min * $period}] -clock [lindex $clocks 0] {*}$reference $syn_flags
 }

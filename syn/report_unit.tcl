@@ -1,10 +1,31 @@
 # Layout figures of one unit
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
-read_spef $::env(RESULTS_DIR)/6_final.spef
+
+# Load the finished layout, or the global route with STAGE=grt
+# A global route keeps only its guides in the results, so the routing is run
+# again on the saved database to get its parasitics back.
+set stage finish
+if {[info exists ::env(STAGE)] && $::env(STAGE) ne ""} {
+  set stage $::env(STAGE)
+}
+if {$stage eq "finish"} {
+  load_design 6_final.odb 6_final.sdc
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+  set report $::env(REPORTS_DIR)/6_unit.rpt
+} elseif {$stage eq "grt"} {
+  load_design 5_1_grt.odb 5_1_grt.sdc
+  set route_args {}
+  if {[info exists ::env(GLOBAL_ROUTE_ARGS)]} {
+    set route_args $::env(GLOBAL_ROUTE_ARGS)
+  }
+  global_route {*}$route_args
+  estimate_parasitics -global_routing
+  set report $::env(REPORTS_DIR)/5_unit.rpt
+} else {
+  error "report_unit: no report for stage $stage"
+}
 set_propagated_clock [all_clocks]
 
-set report $::env(REPORTS_DIR)/6_unit.rpt
 set out [open $report w]
 set failures {}
 proc emit {line} {
@@ -53,6 +74,18 @@ foreach corner {WC BC} {
       lappend failures "$check at $corner"
     }
   }
+}
+
+# Stop after the timing for a global route, which has no wiring to check
+if {$stage eq "grt"} {
+  if {[llength $failures] > 0} {
+    emit "FAIL [join $failures {, }]"
+    close $out
+    exit 1
+  }
+  emit "PASS on timing after global route"
+  close $out
+  exit
 }
 
 # Count the router violations in the final report
