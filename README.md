@@ -129,7 +129,9 @@ release. Each names the make target that measured it.
 | MAC rate with credits on over eight classes, 64-byte frames | 400 Gb/s each way | exactly 400.000 Gb/s on both lines; no class sent without credit, the credit invariant held every cycle | `make test-top-credit_rate_64` |
 | MAC rate with credits on, mixed and 9,216-byte frames, marker period 1,024 | 400 Gb/s each way | exactly 400.000 Gb/s on both lines for both, counted in line words over two whole marker periods | `make test-top-credit_rate_mixed`, `make test-top-credit_rate_jumbo` |
 | MAC rate with credits on, one class slow beside seven at full rate, 9,216-byte frames | 400 Gb/s each way | 400.000 Gb/s on both lines | `make test-top-sched_slow_jumbo` |
-| Credit gating, class 3 with an 80-unit buffer and a slow client | only class 3 gated, 400 Gb/s | only class 3 gated; A 400.000, B 399.971 Gb/s; missed, see known issues | `make test-top-credit_gated` |
+| Credit gating, class 3 with an 80-unit buffer and a slow client | only class 3 gated, 400 Gb/s | only class 3 gated; 400.000 Gb/s on both lines | `make test-top-credit_gated` |
+| Lost last credit count of a gated class, other classes busy | open again within one refresh period | open 187 cycles after the line is clean, against the test's limit of 1,000 | `make test-top-sched_lost_busy` |
+| Lost credit count with 9,216-byte frames in the other direction | open again within one refresh period | open 385 cycles after the line is clean, against the test's limit of 600 | `make test-top-sched_refresh_jumbo` |
 | MAC rate at the product marker period of 8,192 codewords | 400 Gb/s | 400.000 Gb/s with 64-byte, 9,216-byte and mixed frames, measured on the transmit and credit changes of this release before the other changes were merged | `make test-top-long` (throughput_64, throughput_jumbo, throughput_mixed) |
 | Retry delivery through uncorrectable codewords, lost ACKs and sequence wrap | every frame exactly once and in order | every frame once and in order, sequence numbers wrapped, 185 uncorrectable codewords A to B and 71 B to A | `make test-top-retry_uncorr` |
 | NACK latency, uncorrectable flag to NACK on the lanes | at most 40 cycles | 13 to 15 cycles, also in bursts of uncorrectable codewords and with slot debt owed | `make test-top-retry_uncorr`, `make test-top-sched_nack_burst`, `make test-top-sched_nack_debt` |
@@ -224,10 +226,8 @@ which run in CI and are reported without failing it.
 
 | Issue | Reason or state |
 |---|---|
-| `credit_gated` | Class 3 alone is gated and no class sends without credit, but B's line measures 399.971 Gb/s, 96 bytes short. They are exactly the 12 SLOT words of 3 slot beats forced for class 3 (buffer 80 units, low in every cycle) while 9,212-byte frames left no IDLE word within CBF_DEADLINE. The MAC pays those words back from later IDLE words, and the test's model counts SLOT words inside a frame as lost. Whether the model or the payback is short was not decided. A rule that forces no slot for a class whose buffer is under 288 units was tried and not run at the top level. |
-| Lost last count on a busy link (`sched_lost_busy`) | The refresh runs only after LLR_REFRESH cycles without any ACK_CREDIT, so while other classes send, a gated class whose last count was lost stays gated until their traffic ends. A refresh round every LLR_REFRESH cycles was tried and made one `test-llr` case count one event fewer than its model, so it is not in this release. This is a hang of one class under traffic. |
-| Low class waits (`sched_low_age`) | The count of a class that is low in every cycle can reach the line 2,329 cycles after its release with no slot beat forced, against CBF_DEADLINE plus 48 cycles. A low count handed to the PCS without a slot never asks for one later. |
-| Refresh time with 9,216-byte frames (`sched_refresh_jumbo`) | A lost count is repaired 2,133 cycles after the line is clean, within the refresh paragraph of `doc/retry.rst` but not within the one refresh period that its outcome M5 still states. |
+| Low class waits (`sched_low_age`) | The test times the counts of class 3, whose 250-unit buffer keeps it low in every cycle, against CBF_DEADLINE plus 48 cycles, as if each count forced a slot beat. A class whose buffer is under 288 units never forces a slot, so the bound no longer applies, and the test must be rewritten for a low class whose buffer reaches 288 units. Its counts reached B's line up to 2,329 cycles after the release. That is more than the three message intervals a low class waits while no other class is low, but other classes were low at times in the same run. Not traced. |
+| Credit turn after a low class (`test-cbf-turn`) | Every count sent moves the credit turn past its class, also when a low class goes ahead of its turn. With one class low throughout and the class after it changing between sends, those two take every count and the other classes wait, refresh rounds included. In the unit test, a refresh round sends only classes 0 and 1 in its first 15 counts. A fix that leaves the turn in place passes the credit and retry unit tests, but it is not in this release because the port has not run with it. |
 | Wrap with the window full (`sched_wrap_full`) | A fault of the test: it reads the receiver's delivered count instead of the sender's sequence numbers, and its lost codeword falls after the window has filled, so nothing is replayed. |
 | ACK delay on a 2 us link | With 9,216-byte frames both ways an ACK can reach the sender 471 cycles late, so the replay buffer covers a round trip of only 643 cycles at full rate instead of the 850 of 2 us. The channel model holds at most 40 cycles, so this is worked out in the specification's message budget and not measured (`sched_ack_age` in `make test-top-retry-long` measures up to 662 cycles at N = 4,096). |
 | Two or more classes low throughout | They can take every IDLE word between them, so the counts of the other classes wait until those turn low too. Not tested. |
