@@ -40,6 +40,7 @@ module bd_lane_inject (
   localparam [SYM_W-1:0] CW_LAST = 10'd543;
   localparam [SYM_W-1:0] PARITY_FIRST = 10'd514;
   localparam integer PARAM_W = 1 + 5 + 4 + 1 + 9 + 5;
+  localparam integer KEY_W = PARAM_W + 10 + 6 + 6;
 
   // Register codeword framing from fenc
   reg                        cw_start_s1;
@@ -89,10 +90,36 @@ module bd_lane_inject (
     else if (cw_start_s1) param_cur <= param_new;
   end
 
+  // Derive the window bounds of a parameter set
+  function automatic [KEY_W-1:0] make_key;
+    input [PARAM_W-1:0] param;
+    input [BD_LANE_INJ_COUNT_W-1:0] count;
+    reg enable;
+    reg [4:0] xor_key;
+    reg [3:0] seg_key;
+    reg odd_pick;
+    reg [8:0] burst_start;
+    reg [4:0] rot;
+    reg [9:0] burst_end;
+    reg [5:0] rot_end;
+    reg [5:0] wrap_end;
+    begin
+      {enable, xor_key, seg_key, odd_pick, burst_start, rot} = param;
+      burst_end = {1'b0, burst_start} + {5'd0, count};
+      rot_end = {1'b0, rot} + {1'b0, count};
+      wrap_end = (rot_end >= 6'd30) ? (rot_end - 6'd30) : 6'd0;
+      make_key = {
+        enable, xor_key, seg_key, odd_pick, burst_start, burst_end, rot, rot_end, wrap_end
+      };
+    end
+  endfunction
+
   // Decide whether codeword symbol s is hit
+  // A parity symbol p is hit when (p - rot) mod 30 is below the count, which is
+  // tested as a window of p from rot, wrapping past parity symbol 29.
   function automatic hit_symbol;
     input [BD_LANE_CW_SYM_W-1:0] s;
-    input [PARAM_W-1:0] param;
+    input [KEY_W-1:0] key;
     input [BD_LANE_INJ_MODE_W-1:0] mode;
     input [BD_LANE_INJ_COUNT_W-1:0] count;
     input [BD_LANE_ID_W-1:0] lane;
@@ -101,17 +128,18 @@ module bd_lane_inject (
     reg [3:0] seg_key;
     reg odd_pick;
     reg [8:0] burst_start;
+    reg [9:0] burst_end;
     reg [4:0] rot;
+    reg [5:0] rot_end;
+    reg [5:0] wrap_end;
     reg [5:0] seg;
     reg [6:0] lane_sym;
-    reg [9:0] par_index;
-    reg [9:0] par_rot;
+    reg [4:0] par_index;
     begin
-      {enable, xor_key, seg_key, odd_pick, burst_start, rot} = param;
+      {enable, xor_key, seg_key, odd_pick, burst_start, burst_end, rot, rot_end, wrap_end} = key;
       seg = s[9:4];
       lane_sym = s[9:3];
-      par_index = s - PARITY_FIRST;
-      par_rot = (par_index >= {5'd0, rot}) ? (par_index - {5'd0, rot}) : (par_index + 10'd30 - {5'd0, rot});
+      par_index = s[4:0] - PARITY_FIRST[4:0];
       hit_symbol = 1'b0;
       if (enable && (s <= CW_LAST)) begin
         case (mode)
@@ -120,31 +148,33 @@ module bd_lane_inject (
           BD_INJ_LANE:
           hit_symbol = (s[2:0] == lane) && (lane_sym[0] == odd_pick) &&
               ((lane_sym[6:1] ^ {1'b0, xor_key}) < {1'b0, count});
-          BD_INJ_PARITY: hit_symbol = (s >= PARITY_FIRST) && (par_rot < {5'd0, count});
-          default:
-          hit_symbol = (s >= {1'b0, burst_start}) && (s < ({1'b0, burst_start} + {5'd0, count}));
+          BD_INJ_PARITY:
+          hit_symbol = (s >= PARITY_FIRST) &&
+              ((par_index >= rot) ? ({1'b0, par_index} < rot_end) : ({1'b0, par_index} < wrap_end));
+          default: hit_symbol = (s >= {1'b0, burst_start}) && (s < burst_end);
         endcase
       end
     end
   endfunction
 
-  // Build the error pattern of the line
+  // Pick each symbol's codeword, then test it once
+  wire    [       KEY_W-1:0] key_new = make_key(param_new, cfg_inj_count);
+  wire    [       KEY_W-1:0] key_cur = make_key(param_cur, cfg_inj_count);
+  wire    [       SYM_W-1:0] base_new = 10'd0 - {3'd0, cw_off_s1};
   reg     [BD_LINE_SYMS-1:0] hit_s1;
   reg     [   BD_LINE_W-1:0] pattern_s1;
   reg     [  2*BD_SYM_W-1:0] value_dbl;
+  reg                        take_new;
+  reg     [       SYM_W-1:0] symbol;
   integer                    k;
   integer                    n;
   always @(*) begin
     value_dbl = {2{(lfsr[31:22] == 10'd0) ? 10'h001 : lfsr[31:22]}};
     for (k = 0; k < BD_LINE_SYMS; k = k + 1) begin
-      if (cw_start_s1 && (k >= cw_off_s1))
-        hit_s1[k] = hit_symbol(
-          k[9:0] - {3'd0, cw_off_s1}, param_new, cfg_inj_mode, cfg_inj_count, cfg_inj_lane
-        );
-      else
-        hit_s1[k] = hit_symbol(
-          line_pos + k[9:0], param_cur, cfg_inj_mode, cfg_inj_count, cfg_inj_lane
-        );
+      take_new = cw_start_s1 && (k >= cw_off_s1);
+      symbol = (take_new ? base_new : line_pos) + k[9:0];
+      hit_s1[k] = hit_symbol(symbol, take_new ? key_new : key_cur, cfg_inj_mode, cfg_inj_count,
+                             cfg_inj_lane);
       pattern_s1[10*k+:10] = hit_s1[k] ? value_dbl[(k%10)+:10] : 10'd0;
     end
   end
