@@ -37,10 +37,6 @@ localparam integer BD_MK_BIP_LSB = 72;
 localparam integer BD_MK_NBIP_LSB = 80;
 localparam integer BD_MK_FIXED2_LSB = 88;
 
-// Marker search
-localparam integer BD_LANE_POP_GROUPS = 4;
-localparam integer BD_LANE_POP_W = 3;
-
 // Deskew
 localparam integer BD_LANE_FIFO_DEPTH = 32;
 localparam integer BD_LANE_AGE_W = 6;

@@ -194,11 +194,13 @@ module bd_lane (
       wire [124:0] hit_s4;
       wire         any_hit_s4;
       wire [  6:0] first_off_s4;
+      wire [  6:0] watch_off;
 
       bd_lane_rx_align u_align (
           .clk         (clk_rx),
           .rst_n       (rst_rx_n),
           .lane_word   (lane_rx[BD_LANE_W*lane+:BD_LANE_W]),
+          .watch_off   (watch_off),
           .word_s1     (word_s1),
           .window_s4   (window_s4),
           .hit_s4      (hit_s4),
@@ -220,6 +222,7 @@ module bd_lane (
           .verdict_valid        (bd_fcor_mk_valid),
           .verdict_good         (bd_fcor_mk_good[bd_lane_rx_map[3*lane+:3]]),
           .force_relock         (force_relock),
+          .watch_off            (watch_off),
           .lock                 (bd_lane_rx_lock[lane]),
           .lane_id              (bd_lane_rx_map[3*lane+:3]),
           .mk_evt               (mk_evt[lane]),

@@ -1,9 +1,10 @@
-// Lane RX marker search over all bit offsets
+// Lane RX marker search
 
 module bd_lane_rx_align (
     clk,
     rst_n,
     lane_word,
+    watch_off,
     word_s1,
     window_s4,
     hit_s4,
@@ -20,31 +21,54 @@ module bd_lane_rx_align (
   input wire clk;
   input wire rst_n;
   input wire [BD_LANE_W-1:0] lane_word;
+  input wire [BD_LANE_OFF_W-1:0] watch_off;
   output reg [BD_LANE_W-1:0] word_s1;
   output wire [2 * BD_LANE_W-1:0] window_s4;
   output reg [BD_LANE_W-1:0] hit_s4;
   output reg any_hit_s4;
   output reg [BD_LANE_OFF_W-1:0] first_off_s4;
 
-  localparam integer GROUP_W = 16;
-  localparam [2:0] POP_SAT = 3'd5;
+  localparam integer FIXED_W = 64;
+  localparam integer PIECE_W = 13;
+  localparam integer LAST_W = FIXED_W - 4 * PIECE_W;
+  localparam integer MISS_W = 7;
 
-  // Count the ones of a 16-bit group, saturated above the tolerance
-  function automatic [2:0] pop_group;
-    input [GROUP_W-1:0] bits;
-    reg [4:0] total;
+  // Count the bits of the fixed field that differ at one offset
+  function automatic [MISS_W-1:0] fixed_misses;
+    input [FIXED_W-1:0] field;
+    reg [FIXED_W-1:0] diff;
     integer b;
     begin
-      total = 5'd0;
-      for (b = 0; b < GROUP_W; b = b + 1) total = total + {4'd0, bits[b]};
-      pop_group = (total > {2'd0, POP_SAT}) ? POP_SAT : total[2:0];
+      diff = field ^ BD_MK_FIXED;
+      fixed_misses = {MISS_W{1'b0}};
+      for (b = 0; b < FIXED_W; b = b + 1) fixed_misses = fixed_misses + {6'd0, diff[b]};
+    end
+  endfunction
+
+  // Find a fixed-field piece without errors
+  function automatic piece_exact;
+    input [FIXED_W-1:0] field;
+    integer q;
+    begin
+      piece_exact = (field[4*PIECE_W+:LAST_W] == BD_MK_FIXED[4*PIECE_W+:LAST_W]);
+      for (q = 0; q < 4 * PIECE_W; q = q + PIECE_W) begin
+        if (field[q+:PIECE_W] == BD_MK_FIXED[q+:PIECE_W]) piece_exact = 1'b1;
+      end
+    end
+  endfunction
+
+  // Accept the lane number and its inverted copy
+  function automatic lane_ok;
+    input [7:0] field;
+    begin
+      lane_ok = (field[3:0] == ~field[7:4]) && !field[3];
     end
   endfunction
 
   // Keep the last words
-  reg [124:0] word_s2;
-  reg [124:0] word_s3;
-  reg [124:0] word_s4;
+  reg [BD_LANE_W-1:0] word_s2;
+  reg [BD_LANE_W-1:0] word_s3;
+  reg [BD_LANE_W-1:0] word_s4;
   always @(posedge clk) begin
     word_s1 <= lane_word;
     word_s2 <= word_s1;
@@ -53,51 +77,79 @@ module bd_lane_rx_align (
   end
 
   assign window_s4 = {word_s3, word_s4};
-  wire [195:0] window_s2 = {word_s1[70:0], word_s2};
+  wire [2*BD_LANE_W-1:0] window_s2 = {word_s1, word_s2};
+  wire [2*BD_LANE_W-1:0] window_s3 = {word_s2, word_s3};
 
-  // Compare the fixed field at every offset of the older word, then sum
-  // the saturated group counts in the next stage
-  localparam integer POP_ALL_W = BD_LANE_POP_GROUPS * BD_LANE_POP_W;
-  wire [BD_LANE_W-1:0] hit_s3;
-
-  genvar o;
-  generate
-    for (o = 0; o < BD_LANE_W; o = o + 1) begin : g_offset
-      wire [63:0] diff = window_s2[o+:64] ^ BD_MK_FIXED;
-      wire [7:0] lane_field = window_s2[o+BD_MK_LANE_LSB+:8];
-      wire [POP_ALL_W-1:0] pop_s2 = {
-        pop_group(diff[48+:GROUP_W]),
-        pop_group(diff[32+:GROUP_W]),
-        pop_group(diff[16+:GROUP_W]),
-        pop_group(diff[0+:GROUP_W])
-      };
-      wire lane_ok_s2 = (lane_field[3:0] == ~lane_field[7:4]) && !lane_field[3];
-
-      reg [POP_ALL_W-1:0] pop_s3;
-      reg lane_ok_s3;
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          pop_s3 <= {POP_ALL_W{1'b1}};
-          lane_ok_s3 <= 1'b0;
-        end else begin
-          pop_s3 <= pop_s2;
-          lane_ok_s3 <= lane_ok_s2;
-        end
-      end
-
-      wire [4:0] mismatch = {2'd0, pop_s3[0+:3]} + {2'd0, pop_s3[3+:3]} +
-          {2'd0, pop_s3[6+:3]} + {2'd0, pop_s3[9+:3]};
-      assign hit_s3[o] = (mismatch <= BD_MK_TOL[4:0]) && lane_ok_s3;
+  // Screen every offset for a marker candidate
+  // With at most BD_MK_TOL errors in the fixed field, one of its five disjoint
+  // pieces is exact, so an offset without an exact piece cannot match.
+  reg [BD_LANE_W-1:0] candidate_s2;
+  integer o;
+  always @(*) begin
+    for (o = 0; o < BD_LANE_W; o = o + 1) begin
+      candidate_s2[o] = piece_exact(window_s2[o+:FIXED_W]) &&
+          lane_ok(window_s2[o+BD_MK_LANE_LSB+:8]);
     end
-  endgenerate
+  end
 
-  // Encode the earliest hit
-  reg [6:0] first_off_s3;
+  reg [BD_LANE_W-1:0] candidate_s3;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) candidate_s3 <= {BD_LANE_W{1'b0}};
+    else candidate_s3 <= candidate_s2;
+  end
+
+  // Pick the two earliest candidates
+  // Only these two get the full count. A marker behind two false candidates in
+  // the same word is missed, and the lane locks on a later marker.
+  reg [BD_LANE_W-1:0] seen_one;
+  reg [BD_LANE_W-1:0] seen_two;
+  reg [BD_LANE_OFF_W-1:0] first_cand;
+  reg [BD_LANE_OFF_W-1:0] second_cand;
+  reg first_valid;
+  reg second_valid;
   integer i;
   always @(*) begin
-    first_off_s3 = 7'd0;
-    for (i = BD_LANE_W - 1; i >= 0; i = i - 1) begin
-      if (hit_s3[i]) first_off_s3 = i[6:0];
+    seen_one[0] = 1'b0;
+    seen_two[0] = 1'b0;
+    for (i = 1; i < BD_LANE_W; i = i + 1) begin
+      seen_one[i] = seen_one[i-1] || candidate_s3[i-1];
+      seen_two[i] = seen_two[i-1] || (seen_one[i-1] && candidate_s3[i-1]);
+    end
+    first_cand   = {BD_LANE_OFF_W{1'b0}};
+    second_cand  = {BD_LANE_OFF_W{1'b0}};
+    first_valid  = 1'b0;
+    second_valid = 1'b0;
+    for (i = 0; i < BD_LANE_W; i = i + 1) begin
+      if (candidate_s3[i] && !seen_one[i]) begin
+        first_cand  = first_cand | i[BD_LANE_OFF_W-1:0];
+        first_valid = 1'b1;
+      end
+      if (candidate_s3[i] && seen_one[i] && !seen_two[i]) begin
+        second_cand  = second_cand | i[BD_LANE_OFF_W-1:0];
+        second_valid = 1'b1;
+      end
+    end
+  end
+
+  // Count the errors at both candidates and at the watched offset
+  wire [7:0] first_base = {1'b0, first_cand};
+  wire [7:0] second_base = {1'b0, second_cand};
+  wire [7:0] watch_base = {1'b0, watch_off};
+  wire [MISS_W-1:0] first_misses = fixed_misses(window_s3[first_base+:FIXED_W]);
+  wire [MISS_W-1:0] second_misses = fixed_misses(window_s3[second_base+:FIXED_W]);
+  wire [MISS_W-1:0] watch_misses = fixed_misses(window_s3[watch_base+:FIXED_W]);
+  wire first_hit = first_valid && (first_misses <= BD_MK_TOL[MISS_W-1:0]);
+  wire second_hit = second_valid && (second_misses <= BD_MK_TOL[MISS_W-1:0]);
+  wire watch_hit = (watch_misses <= BD_MK_TOL[MISS_W-1:0]) && lane_ok(
+      window_s3[watch_base+8'd64+:8]
+  );
+
+  // Report the earliest hit and the watched one
+  reg [BD_LANE_W-1:0] hit_s3;
+  integer h;
+  always @(*) begin
+    for (h = 0; h < BD_LANE_W; h = h + 1) begin
+      hit_s3[h] = watch_hit && (watch_off == h[BD_LANE_OFF_W-1:0]);
     end
   end
 
@@ -105,11 +157,11 @@ module bd_lane_rx_align (
     if (!rst_n) begin
       hit_s4 <= {BD_LANE_W{1'b0}};
       any_hit_s4 <= 1'b0;
-      first_off_s4 <= 7'd0;
+      first_off_s4 <= {BD_LANE_OFF_W{1'b0}};
     end else begin
       hit_s4 <= hit_s3;
-      any_hit_s4 <= |hit_s3;
-      first_off_s4 <= first_off_s3;
+      any_hit_s4 <= first_hit || second_hit;
+      first_off_s4 <= first_hit ? first_cand : (second_hit ? second_cand : {BD_LANE_OFF_W{1'b0}});
     end
   end
 

@@ -14,6 +14,7 @@ module bd_lane_rx_lock (
     verdict_valid,
     verdict_good,
     force_relock,
+    watch_off,
     lock,
     lane_id,
     mk_evt,
@@ -41,6 +42,7 @@ module bd_lane_rx_lock (
   input wire verdict_valid;
   input wire verdict_good;
   input wire force_relock;
+  output wire [BD_LANE_OFF_W-1:0] watch_off;
   output wire lock;
   output reg [BD_LANE_ID_W-1:0] lane_id;
   output wire mk_evt;
@@ -72,6 +74,9 @@ module bd_lane_rx_lock (
   wire [7:0] expect_bip_field = window_s4[expect_base+8'd72+:8];
   wire raw_good = hit_s4[expect_off] && (expect_lane == lane_id);
   wire [2:0] first_lane = window_s4[first_base+8'd64+:3];
+
+  // Tell the search which offset the next word is judged at
+  assign watch_off = expect_here ? (expect_off + step[6:0]) : (expect_off - WORD_BITS[6:0]);
 
   wire start_search = (state == BD_LOCK_SEARCH) && any_hit_s4;
   wire locked = (state == BD_LOCK_LOCKED);
