@@ -178,9 +178,16 @@ module tb_lane;
     return cache_beat[slot];
   endfunction
 
+  // Line filled with the tail of the fixed field and a valid lane number, which makes a marker
+  // candidate every 20 bits of every lane
+  bit flood = 0;
+  localparam logic [19:0] FLOOD_WORD = {4'hD, 4'h2, MK_FIXED[63:52]};
+
   function automatic logic [9:0] cw_symbol(longint j, int s);
     logic [9:0] v;
-    if (s < MSG) begin
+    if (flood && !(cw_is_marker[j] && s < 96)) begin
+      v = ((s / 8) % 2 == 0) ? FLOOD_WORD[9:0] : FLOOD_WORD[19:10];
+    end else if (s < MSG) begin
       for (int bit_i = 0; bit_i < 10; bit_i++) begin
         int m = 10 * s + bit_i;
         int b = m / 1028;
@@ -704,6 +711,39 @@ module tb_lane;
     finish_test();
   endtask
 
+  // Relock at the second marker on a line full of marker candidates
+  // After an RX reset each lane must lock at its second marker, which arrives within two
+  // marker periods, and the lanes are paired at the next one. They align within three periods,
+  // the skew and the pipeline. The markers move 5 bits a period at N = 16, so 30 resets place
+  // them across the whole word.
+  task automatic test_flood();
+    int period = 680 * 16 / LW + 1;
+    int limit = 3 * period + 4 + 24;
+    int slowest = 0;
+    begin_test("relock_fragment_flood", 40000);
+    setup_channel(4, 1, 1);
+    flood = 1;
+    start_link(4, 2, 4);
+    wait_align(4000);
+    if (!rx_align) fail("no alignment");
+    for (int r = 0; r < 30; r++) begin
+      wait_cycles($urandom_range(1, period));
+      rst_rx_n <= 1'b0;
+      wait_cycles(3);
+      rst_rx_n <= 1'b1;
+      test_cycles = 0;
+      wait_align(4000);
+      if (!rx_align) fail("no alignment after RX reset");
+      else if (align_cycle > limit) begin
+        fail($sformatf("aligned %0d cycles after RX reset, limit %0d", align_cycle, limit));
+      end
+      slowest = (align_cycle > slowest) ? int'(align_cycle) : slowest;
+    end
+    $display("  slowest alignment %0d cycles after RX reset, limit %0d", slowest, limit);
+    flood = 0;
+    finish_test();
+  endtask
+
   // Line latency through TX, a two-cycle channel without skew, and RX
   task automatic test_latency(int skew_bits);
     begin_test($sformatf("latency_skew_%0d_bits", skew_bits), 20000);
@@ -953,6 +993,7 @@ module tb_lane;
     if ($test$plusargs("known")) begin
       test_lock("lock_n4_skew32_ambiguous", 2, 32, 2000, 0);
       test_lock("lock_n8_skew32_ambiguous", 3, 32, 2000, 0);
+      test_flood();
       $display("%0d passed, %0d failed", passed, failed);
       if (failed != 0) $fatal(1, "lane known-issue tests failed");
       $finish;
