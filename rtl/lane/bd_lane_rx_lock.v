@@ -76,7 +76,9 @@ module bd_lane_rx_lock (
   wire [2:0] first_lane = window_s4[first_base+8'd64+:3];
 
   // Tell the search which offset the next word is judged at
-  assign watch_off = expect_here ? (expect_off + step[6:0]) : (expect_off - WORD_BITS[6:0]);
+  // The period is not added after an expected marker, because markers are at least
+  // 2,720 bits apart and the word that follows one is never judged.
+  assign watch_off = expect_off - WORD_BITS[6:0];
 
   wire start_search = (state == BD_LOCK_SEARCH) && any_hit_s4;
   wire locked = (state == BD_LOCK_LOCKED);
