@@ -183,6 +183,47 @@ module tb_lane;
   bit flood = 0;
   localparam logic [19:0] FLOOD_WORD = {4'hD, 4'h2, MK_FIXED[63:52]};
 
+  // Line with a false marker in most 80-bit slots of every lane share past the marker. Each
+  // slot holds one of four kinds: exact with a valid lane number, within the error limit,
+  // beyond it, or exact with a broken lane number. The start in the slot is even in one
+  // marker period and odd in the next, so no two false markers are a marker distance apart.
+  bit mk_flood = 0;
+  int mk_flood_cw = 16;
+  longint mk_flood_count[4];
+
+  function automatic logic [31:0] flood_hash(longint j, int l, int slot);
+    logic [63:0] x = 64'(j) * 64'h9E37_79B9_7F4A_7C15 ^ 64'(l * 32'h85EB_CA6B) ^
+        64'(slot * 32'hC2B2_AE35);
+    x = x ^ (x >> 29);
+    x = x * 64'hBF58_476D_1CE4_E5B9;
+    x = x ^ (x >> 32);
+    return x[31:0];
+  endfunction
+
+  function automatic logic [71:0] false_marker(logic [31:0] h);
+    logic [63:0] fixed = MK_FIXED;
+    logic [2:0] id = h[10:8];
+    int errors = 0;
+    logic [7:0] lane_field = {~{1'b0, id}, {1'b0, id}};
+    case (h[1:0])
+      2'd1: errors = 1 + int'(h[12:11]);
+      2'd2: errors = 5 + int'(h[12:11]);
+      2'd3: lane_field[4] = ~lane_field[4];
+      default: errors = 0;
+    endcase
+    for (int k = 0; k < errors; k++) fixed[(int'(h[18:13])+9*k)%64] ^= 1'b1;
+    return {lane_field, fixed};
+  endfunction
+
+  // Kind of the false marker at a slot, or -1 for none
+  function automatic int flood_slot(longint j, int l, int slot, output int start,
+                                    output logic [71:0] word);
+    logic [31:0] h = flood_hash(j, l, slot);
+    start = 120 + 80 * slot + 2 * int'(h[5:4]) + int'((j / mk_flood_cw) % 2);
+    word  = false_marker(h);
+    return (h[7:6] == 2'd0) ? -1 : int'(h[1:0]);
+  endfunction
+
   function automatic logic [9:0] cw_symbol(longint j, int s);
     logic [9:0] v;
     if (flood && !(cw_is_marker[j] && s < 96)) begin
@@ -196,6 +237,20 @@ module tb_lane;
       end
     end else begin
       v = 10'(j * 37 + s * 11) ^ 10'(j >> 4);
+    end
+    // Overlay the false markers on the lane bits of this symbol
+    if (mk_flood && s >= 96) begin
+      int l = s % 8;
+      int t0 = 10 * (s / 8);
+      for (int bit_i = 0; bit_i < 10; bit_i++) begin
+        int t = t0 + bit_i;
+        int slot = (t - 120) / 80;
+        int start;
+        logic [71:0] word;
+        int kind = flood_slot(j, l, slot, start, word);
+        if (kind >= 0 && t >= start && t < start + 72) v[bit_i] = word[t-start];
+        if (kind >= 0 && t == start) mk_flood_count[kind]++;
+      end
     end
     return v;
   endfunction
@@ -744,6 +799,83 @@ module tb_lane;
     finish_test();
   endtask
 
+  // Lock among false markers
+  // After every RX reset each lane must lock at its second true marker, as if the false
+  // markers were absent, and the lanes align within three marker periods, the skew and the
+  // pipeline. A lane that locks on a false marker shows a wrong lane number, loses lock,
+  // counts bad markers or misplaces the data. The resets fall at random phases of the period.
+  task automatic test_marker_flood(int resets);
+    int period = 680 * 16 / LW + 1;
+    int skew = 8;
+    int limit = 3 * period + skew + 4 + 24;
+    int slowest = 0;
+    int late = 0;
+    int never = 0;
+    logic [7:0] lock_seen = 8'h00;
+    begin_test("lock_marker_flood", (resets + 1) * 46 * period);
+    setup_channel(skew, 1, 1);
+    mk_flood = 1;
+    mk_flood_cw = 16;
+    for (int k = 0; k < 4; k++) mk_flood_count[k] = 0;
+    flood_bad_mk = 0;
+    start_link(4, 2, 4);
+    for (int r = 0; r <= resets; r++) begin
+      if (r > 0) begin
+        check_on = 0;
+        wait_cycles($urandom_range(1, period));
+        rst_rx_n <= 1'b0;
+        wait_cycles(3);
+        rst_rx_n <= 1'b1;
+        anchored = 0;
+        lock_seen = 8'h00;
+        test_cycles = 0;
+      end
+      for (int n = 0; n < 40 * period && !rx_align; n++) begin
+        wait_cycles(1);
+        flood_watch(lock_seen);
+      end
+      align_cycle = test_cycles;
+      if (!rx_align) begin
+        never++;
+        continue;
+      end
+      if (align_cycle > limit) late++;
+      slowest  = (align_cycle > slowest) ? int'(align_cycle) : slowest;
+      check_on = 1;
+      for (int n = 0; n < 4 * period; n++) begin
+        wait_cycles(1);
+        flood_watch(lock_seen);
+      end
+      if (!anchored) fail("RX stream never matched the TX stream");
+      if (!rx_align) fail("alignment lost");
+    end
+    $display("  false markers sent: %0d exact, %0d within the limit, %0d beyond it, %0d bad lane",
+             mk_flood_count[0], mk_flood_count[1], mk_flood_count[2], mk_flood_count[3]);
+    $display(
+        "  %0d of %0d starts aligned within %0d cycles, %0d later (slowest %0d), %0d not within %0d",
+        resets + 1 - late - never, resets + 1, limit, late, slowest, never, 40 * period);
+    if (late + never != 0)
+      fail($sformatf(
+           "%0d of %0d starts not aligned within %0d cycles", late + never, resets + 1, limit));
+    if (flood_bad_mk != 0) fail($sformatf("%0d bad markers counted", flood_bad_mk));
+    mk_flood = 0;
+    check_on = 0;
+    finish_test();
+  endtask
+
+  // Report a wrong lane number at lock, any lock loss and every bad marker
+  int flood_bad_mk = 0;
+
+  function automatic void flood_watch(ref logic [7:0] lock_seen);
+    flood_bad_mk += $countones(ev_bad_mk);
+    for (int p = 0; p < LANES; p++) begin
+      if (rx_lock[p] && !lock_seen[p] && rx_map[3*p+:3] != 3'(perm[p]))
+        fail($sformatf("lane %0d locked as lane %0d, wired to %0d", p, rx_map[3*p+:3], perm[p]));
+      if (lock_seen[p] && !rx_lock[p]) fail($sformatf("lane %0d lost lock", p));
+    end
+    lock_seen = rx_lock;
+  endfunction
+
   // Line latency through TX, a two-cycle channel without skew, and RX
   task automatic test_latency(int skew_bits);
     begin_test($sformatf("latency_skew_%0d_bits", skew_bits), 20000);
@@ -994,6 +1126,7 @@ module tb_lane;
       test_lock("lock_n4_skew32_ambiguous", 2, 32, 2000, 0);
       test_lock("lock_n8_skew32_ambiguous", 3, 32, 2000, 0);
       test_flood();
+      test_marker_flood(30);
       $display("%0d passed, %0d failed", passed, failed);
       if (failed != 0) $fatal(1, "lane known-issue tests failed");
       $finish;
