@@ -234,7 +234,7 @@ which run in CI and are reported without failing it.
 | `make test-top-retry-long` | `credit_rate_mixed` at N = 8,192 fails to bring the link up within the test's 150,000-cycle limit, which lock and the seeding marker need up to three marker periods (133,700 cycles) of. Not in CI. |
 | Retry receiver with short ERROR frames | One beat carrying four one-segment frames in sequence, each ending with ERROR status, advances E by 3 and counts the fourth as a duplicate, so only the replay timer recovers it. The receive walk compares each start with E, E + 1 and E + 2 only. Found on the retry receiver alone in Icarus; the receive proof assumes frames of at least four segments. |
 | Cover point `cp_core_reset_open_held` | No top-level test holds `cr_drained` low after a core reset that found a client frame open. |
-| `make test-lane-known` fails | 32 cycles of skew cannot be resolved at marker periods 4 and 8, because markers closer than twice the skew make the lane pairing ambiguous. The specification limits the range there. |
+| `make test-lane-known` fails | 32 cycles of skew cannot be resolved at marker periods 4 and 8, because markers closer than twice the skew make the lane pairing ambiguous. The specification limits the range there. On a line full of marker candidates the lanes relock late or not at all. `lock_marker_flood` aligns within three marker periods in 1 of 31 starts and not within 40 periods in 26, and `relock_fragment_flood` takes up to 868 cycles against 292. The search follows one hit at a time for a whole marker period and gives the full error count to only the two earliest candidates of a word. No lane has locked on a false marker. The four cases share one target, so a new failure among them would not show. |
 | Full-port synthesis (`make synth`) | Each unit is synthesized at full size in its own Yosys process and the port is timed from the unit netlists, but only `fkes` has been synthesized this way. The other runs waited on a shared machine and were not started, so the port has no cell count, area or slack, and no netlist exists for the gate-level test and the reset check from X. |
 | Unit timing | `mtx`, `lane`, `llr`, `fcor` at 100 symbols, `cbf` and the final `mrx` have no post-synthesis slack from the RTL of this release. `mrx` missed by 836 ps at its first rework step, from the `time_incr` input into the stamp multiply, which needs a register stage or a written exception. `lane` is expected to be large: its marker search compares all 125 bit offsets of every lane each cycle, and its error injector evaluates its hit test twice per symbol. |
 | Layout (`make pnr`) | No unit has passed the layout check. Detailed routing of `fsyn` was stopped twice by the out-of-memory killer while the machine was full, and the third run did not finish. `fkes`, `cdc`, `fenc`, `pcs`, `llr`, `lane` and `mtx` must be laid out by parts (`PART=`), which has not been run. |
