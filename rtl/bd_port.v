@@ -373,30 +373,38 @@ module bd_port (
 
   // RX event counts in the order of the RX counter registers
   localparam integer RX_EV_W = BD_RXCNT_INC_W;
+  localparam integer RX_FLAG_PAD = RX_EV_W - 1;
   wire [BD_RXCNT_NUM*RX_EV_W-1:0] rx_events;
   wire [BD_RXCNT_NUM*BD_RXCNT_W-1:0] bd_cdc_rxcnt;
 
   genvar lane;
   generate
     for (lane = 0; lane < BD_LANES; lane = lane + 1) begin : g_rx_events
-      assign rx_events[(BD_RXCNT_BAD_MK+lane)*RX_EV_W+:RX_EV_W] = {7'd0, bd_lane_ev_bad_mk[lane]};
-      assign rx_events[(BD_RXCNT_BIP_ERR+lane)*RX_EV_W+:RX_EV_W] = {7'd0, bd_lane_ev_bip_err[lane]};
+      assign rx_events[(BD_RXCNT_BAD_MK+lane)*RX_EV_W+:RX_EV_W] = {{RX_FLAG_PAD{1'b0}}, bd_lane_ev_bad_mk[lane]};
+      assign rx_events[(BD_RXCNT_BIP_ERR+lane)*RX_EV_W+:RX_EV_W] = {{RX_FLAG_PAD{1'b0}}, bd_lane_ev_bip_err[lane]};
       assign rx_events[(BD_RXCNT_PRBS_ERR+lane)*RX_EV_W+:RX_EV_W] = bd_lane_ev_prbs_err[lane*BD_LANE_PRBS_EV_W+:BD_LANE_PRBS_EV_W];
       assign rx_events[(BD_RXCNT_LANE_SYM+lane)*RX_EV_W+:RX_EV_W] = {
-        3'd0, bd_fcor_ev_lane_sym[lane*BD_RXCNT_LANE_SYM_INC_W+:BD_RXCNT_LANE_SYM_INC_W]
+        {(RX_EV_W - BD_RXCNT_LANE_SYM_INC_W) {1'b0}},
+        bd_fcor_ev_lane_sym[lane*BD_RXCNT_LANE_SYM_INC_W+:BD_RXCNT_LANE_SYM_INC_W]
       };
     end
   endgenerate
 
-  assign rx_events[BD_RXCNT_CORR_CW*RX_EV_W+:RX_EV_W] = {7'd0, bd_fcor_ev_corr_cw};
-  assign rx_events[BD_RXCNT_UNCORR_CW*RX_EV_W+:RX_EV_W] = {7'd0, bd_fcor_ev_uncorr_cw};
-  assign rx_events[BD_RXCNT_CORR_SYM*RX_EV_W+:RX_EV_W] = {3'd0, bd_fcor_ev_corr_sym};
-  assign rx_events[BD_RXCNT_INVALID_BLOCK*RX_EV_W+:RX_EV_W] = {5'd0, bd_pcs_ev_bad_block};
-  assign rx_events[BD_RXCNT_MSG_DROP*RX_EV_W+:RX_EV_W] = {3'd0, bd_pcs_ev_msg_drop};
-  assign rx_events[BD_RXCNT_MK_CW*RX_EV_W+:RX_EV_W] = {
-    7'd0, bd_fsyn_syn_valid & bd_fsyn_syn_marker
+  assign rx_events[BD_RXCNT_CORR_CW*RX_EV_W+:RX_EV_W] = {{RX_FLAG_PAD{1'b0}}, bd_fcor_ev_corr_cw};
+  assign rx_events[BD_RXCNT_UNCORR_CW*RX_EV_W+:RX_EV_W] = {{RX_FLAG_PAD{1'b0}}, bd_fcor_ev_uncorr_cw};
+  assign rx_events[BD_RXCNT_CORR_SYM*RX_EV_W+:RX_EV_W] = {
+    {(RX_EV_W - BD_RXCNT_CORR_SYM_INC_W) {1'b0}}, bd_fcor_ev_corr_sym
   };
-  assign rx_events[BD_RXCNT_CDC_DELETE*RX_EV_W+:RX_EV_W] = {7'd0, bd_cdc_ev_delete};
+  assign rx_events[BD_RXCNT_INVALID_BLOCK*RX_EV_W+:RX_EV_W] = {
+    {(RX_EV_W - BD_RXCNT_INVALID_BLOCK_INC_W) {1'b0}}, bd_pcs_ev_bad_block
+  };
+  assign rx_events[BD_RXCNT_MSG_DROP*RX_EV_W+:RX_EV_W] = {
+    {(RX_EV_W - BD_RXCNT_MSG_DROP_INC_W) {1'b0}}, bd_pcs_ev_msg_drop
+  };
+  assign rx_events[BD_RXCNT_MK_CW*RX_EV_W+:RX_EV_W] = {
+    {RX_FLAG_PAD{1'b0}}, bd_fsyn_syn_valid & bd_fsyn_syn_marker
+  };
+  assign rx_events[BD_RXCNT_CDC_DELETE*RX_EV_W+:RX_EV_W] = {{RX_FLAG_PAD{1'b0}}, bd_cdc_ev_delete};
 
   // MAC statistics events
   wire [          BD_MTX_EV_W-1:0] bd_mtx_ev_frames;

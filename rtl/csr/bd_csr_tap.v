@@ -24,6 +24,7 @@ module bd_csr_tap #(
 
   localparam integer SEGS = 8;
   localparam integer EMPTY_W = 4;
+  localparam integer ENDS_W = 2;
   localparam integer STATUS_W = 3;
   localparam integer NSEG_W = 4;
   localparam integer LEN_W = 14;
@@ -36,8 +37,19 @@ module bd_csr_tap #(
   localparam [LEN_W-1:0] FRAME_MIN = BD_FRAME_MIN[LEN_W-1:0];
   localparam [LEN_W-1:0] FRAME_MAX = BD_FRAME_MAX[LEN_W-1:0];
   localparam [LEN_W-1:0] CLIENT_MAX = BD_CLIENT_MAX[LEN_W-1:0];
-  localparam [LEN_W-1:0] PADDED = BD_FRAME_MIN[LEN_W-1:0] - 14'd4;
-  localparam [LEN_W-1:0] FCS_BYTES = 14'd4;
+  localparam [LEN_W-1:0] FCS_BYTES = 4;
+  localparam [LEN_W-1:0] PADDED = FRAME_MIN - FCS_BYTES;
+  localparam integer SEG_PAD = SUM_W - NSEG_W - EMPTY_W;
+
+  // Size bin edges
+  localparam [LEN_W-1:0] BIN_128 = 128;
+  localparam [LEN_W-1:0] BIN_256 = 256;
+  localparam [LEN_W-1:0] BIN_512 = 512;
+  localparam [LEN_W-1:0] BIN_1024 = 1024;
+  localparam [LEN_W-1:0] BIN_1519 = 1519;
+
+  localparam [ENDS_W-1:0] ENDS_NONE = 0;
+  localparam [ENDS_W-1:0] ENDS_ONE = 1;
 
   input wire clk;
   input wire rst_n;
@@ -89,7 +101,7 @@ module bd_csr_tap #(
   reg [    SEGS-1:0] part_first;
   reg [    SEGS-1:0] part_second;
   reg [    SEGS-1:0] part_tail;
-  reg [         1:0] ends_seen;
+  reg [  ENDS_W-1:0] ends_seen;
   reg                first_end;
   reg                second_end;
   reg                first_fresh;
@@ -105,7 +117,7 @@ module bd_csr_tap #(
     part_first = {SEGS{1'b0}};
     part_second = {SEGS{1'b0}};
     part_tail = {SEGS{1'b0}};
-    ends_seen = 2'd0;
+    ends_seen = ENDS_NONE;
     first_end = 1'b0;
     second_end = 1'b0;
     first_fresh = 1'b0;
@@ -117,14 +129,14 @@ module bd_csr_tap #(
     for (s = 0; s < SEGS; s = s + 1) begin
       if (sop_s1[s]) begin
         cur = 1'b1;
-        if (ends_seen == 2'd0) first_fresh = 1'b1;
+        if (ends_seen == ENDS_NONE) first_fresh = 1'b1;
         tail_fresh = 1'b1;
       end
       occ[s] = cur;
-      if (ends_seen == 2'd0) part_first[s] = occ[s];
-      else if (ends_seen == 2'd1) part_second[s] = occ[s];
+      if (ends_seen == ENDS_NONE) part_first[s] = occ[s];
+      else if (ends_seen == ENDS_ONE) part_second[s] = occ[s];
       if (eop_s1[s] && cur) begin
-        if (ends_seen == 2'd0) begin
+        if (ends_seen == ENDS_NONE) begin
           first_end = 1'b1;
           first_empty = empty_s1[EMPTY_W*s+:EMPTY_W];
           first_status = status_s1[STATUS_W*s+:STATUS_W];
@@ -133,7 +145,7 @@ module bd_csr_tap #(
           second_empty = empty_s1[EMPTY_W*s+:EMPTY_W];
           second_status = status_s1[STATUS_W*s+:STATUS_W];
         end
-        ends_seen = ends_seen + 2'd1;
+        ends_seen = ends_seen + 1'b1;
         part_tail = {SEGS{1'b0}};
         tail_fresh = 1'b0;
         cur = 1'b0;
@@ -198,7 +210,7 @@ module bd_csr_tap #(
       open_s2          <= cur;
       end_s2           <= {second_end, first_end};
       first_fresh_s2   <= first_fresh;
-      tail_keep_s2     <= !tail_fresh && (ends_seen == 2'd0);
+      tail_keep_s2     <= !tail_fresh && (ends_seen == ENDS_NONE);
       first_segs_s2    <= count_segs(part_first);
       second_segs_s2   <= count_segs(part_second);
       tail_segs_s2     <= count_segs(part_tail);
@@ -212,11 +224,11 @@ module bd_csr_tap #(
   // Add up the lengths, carrying the open frame across beats
   wire [LEN_W-1:0] first_base = first_fresh_s2 ? {LEN_W{1'b0}} : carry_q;
   wire [LEN_W-1:0] tail_base = tail_keep_s2 ? carry_q : {LEN_W{1'b0}};
-  wire [SUM_W-1:0] first_sum = {1'b0, first_base} + {7'd0, first_segs_s2, 4'd0} -
+  wire [SUM_W-1:0] first_sum = {1'b0, first_base} + {{SEG_PAD{1'b0}}, first_segs_s2, {EMPTY_W{1'b0}}} -
       {{(SUM_W - EMPTY_W) {1'b0}}, first_empty_s2};
-  wire [SUM_W-1:0] second_sum = {7'd0, second_segs_s2, 4'd0} -
+  wire [SUM_W-1:0] second_sum = {{SEG_PAD{1'b0}}, second_segs_s2, {EMPTY_W{1'b0}}} -
       {{(SUM_W - EMPTY_W) {1'b0}}, second_empty_s2};
-  wire [SUM_W-1:0] tail_sum = {1'b0, tail_base} + {7'd0, tail_segs_s2, 4'd0};
+  wire [SUM_W-1:0] tail_sum = {1'b0, tail_base} + {{SEG_PAD{1'b0}}, tail_segs_s2, {EMPTY_W{1'b0}}};
 
   reg [ENDS-1:0] end_s3;
   reg [LEN_W-1:0] len_first_s3;
@@ -303,11 +315,11 @@ module bd_csr_tap #(
       endcase
       if ((status != BD_ST_RETRY) && (len >= FRAME_MIN) && (len <= FRAME_MAX)) begin
         if (len == FRAME_MIN) hit[BD_STAT_BIN_64] = 1'b1;
-        else if (len < 14'd128) hit[BD_STAT_BIN_65_127] = 1'b1;
-        else if (len < 14'd256) hit[BD_STAT_BIN_128_255] = 1'b1;
-        else if (len < 14'd512) hit[BD_STAT_BIN_256_511] = 1'b1;
-        else if (len < 14'd1024) hit[BD_STAT_BIN_512_1023] = 1'b1;
-        else if (len < 14'd1519) hit[BD_STAT_BIN_1024_1518] = 1'b1;
+        else if (len < BIN_128) hit[BD_STAT_BIN_65_127] = 1'b1;
+        else if (len < BIN_256) hit[BD_STAT_BIN_128_255] = 1'b1;
+        else if (len < BIN_512) hit[BD_STAT_BIN_256_511] = 1'b1;
+        else if (len < BIN_1024) hit[BD_STAT_BIN_512_1023] = 1'b1;
+        else if (len < BIN_1519) hit[BD_STAT_BIN_1024_1518] = 1'b1;
         else hit[BD_STAT_BIN_1519_MAX] = 1'b1;
       end
       classify = hit;

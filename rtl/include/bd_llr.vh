@@ -77,6 +77,14 @@ localparam [3:0] BD_LLR_REFRESH_MSGS = 4'd8;
 localparam integer BD_LLR_QUEUE_DEPTH = 3;
 localparam integer BD_LLR_QCNT_W = 2;
 
+// Frame starts of one beat, at most two, and their count
+localparam integer BD_LLR_STARTS = 2;
+localparam integer BD_LLR_START_CNT_W = 2;
+
+// Per-segment fields of the client bus
+localparam integer BD_LLR_EMPTY_W = 4;
+localparam integer BD_LLR_STATUS_W = 3;
+
 // Sender session states
 localparam [1:0] BD_LLR_TX_DOWN = 2'd0;
 localparam [1:0] BD_LLR_TX_WAIT = 2'd1;
@@ -91,18 +99,18 @@ localparam integer BD_LLR_PL_EVENT = 16;
 localparam integer BD_LLR_PL_EPOCH = 4;
 
 // Loss-event numbers, as wide as the message field
-localparam integer BD_LLR_EVENT_W = 8;
+localparam integer BD_LLR_EVENT_W = BD_MSG_EVENT_W;
 
 // Segments of a beat that belong to a frame, given the frame state before it
-function automatic [7:0] bd_llr_frame_segs;
+function automatic [BD_LLR_SEGS-1:0] bd_llr_frame_segs;
   input open_in;
-  input [7:0] sop;
-  input [7:0] eop;
+  input [BD_LLR_SEGS-1:0] sop;
+  input [BD_LLR_SEGS-1:0] eop;
   reg open;
   integer s;
   begin
     open = open_in;
-    for (s = 0; s < 8; s = s + 1) begin
+    for (s = 0; s < BD_LLR_SEGS; s = s + 1) begin
       if (sop[s]) open = 1'b1;
       bd_llr_frame_segs[s] = open;
       if (eop[s]) open = 1'b0;
@@ -113,12 +121,12 @@ endfunction
 // Frame state after a beat
 function automatic bd_llr_open_after;
   input open_in;
-  input [7:0] sop;
-  input [7:0] eop;
+  input [BD_LLR_SEGS-1:0] sop;
+  input [BD_LLR_SEGS-1:0] eop;
   integer s;
   begin
     bd_llr_open_after = open_in;
-    for (s = 0; s < 8; s = s + 1) begin
+    for (s = 0; s < BD_LLR_SEGS; s = s + 1) begin
       if (sop[s]) bd_llr_open_after = 1'b1;
       if (eop[s]) bd_llr_open_after = 1'b0;
     end
@@ -135,19 +143,19 @@ endfunction
 
 // Sequence numbers of the starts of a beat: the first start takes base and the
 // second base + 1, since a beat holds at most two starts
-function automatic [95:0] bd_llr_seq_expand;
-  input [7:0] sop;
-  input [11:0] base;
-  reg [11:0] base_next;
+function automatic [BD_LLR_SEQ_BUS_W-1:0] bd_llr_seq_expand;
+  input [BD_LLR_SEGS-1:0] sop;
+  input [BD_SEQ_W-1:0] base;
+  reg [BD_SEQ_W-1:0] base_next;
   reg second;
   integer s;
   begin
-    base_next = base + 12'd1;
+    base_next = base + 1'b1;
     second = 1'b0;
-    bd_llr_seq_expand = 96'd0;
-    for (s = 0; s < 8; s = s + 1) begin
+    bd_llr_seq_expand = {BD_LLR_SEQ_BUS_W{1'b0}};
+    for (s = 0; s < BD_LLR_SEGS; s = s + 1) begin
       if (sop[s]) begin
-        bd_llr_seq_expand[12*s+:12] = second ? base_next : base;
+        bd_llr_seq_expand[BD_SEQ_W*s+:BD_SEQ_W] = second ? base_next : base;
         second = 1'b1;
       end
     end

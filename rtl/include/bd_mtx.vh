@@ -30,6 +30,21 @@ localparam integer BD_MTX_START_W = 25;
 localparam integer BD_MTX_TYPE_W = 4;
 localparam integer BD_MTX_IDLE_W = 2;
 localparam integer BD_MTX_SEG_IDX_W = 3;
+localparam integer BD_MTX_SEG_WORDS = 2;
+localparam integer BD_MTX_WORD_BYTES = 8;
+localparam integer BD_MTX_WORD_BYTE_W = 3;
+
+// Block words and the slot word of each block in a slot beat
+localparam integer BD_MTX_BLOCK_WORDS = 4;
+localparam integer BD_MTX_BLOCK_WORDS_LOG2 = 2;
+localparam integer BD_MTX_SLOT_WORD = 1;
+
+// Words of a short frame from its last segment through the pad
+localparam integer BD_MTX_SHORT_WORDS = 8;
+
+// Deficit idle count and its sum over one frame end
+localparam integer BD_MTX_DIC_W = 3;
+localparam integer BD_MTX_DIC_SUM_W = 5;
 
 // Segment and byte of the pad length and of the longest client frame
 localparam [9:0] BD_MTX_SHORT_SEGS = 10'd3;
@@ -79,6 +94,9 @@ localparam [7:0] BD_MTX_DEBT_SLOT = 8'd4;
 // in four
 localparam [7:0] BD_MTX_DEBT_SHARE = 8'd16;
 localparam integer BD_MTX_SHARE_W = 2;
+
+// IDLE words paid in one beat, over both frame ends
+localparam integer BD_MTX_PAID_BEAT_W = 3;
 
 // From this slot debt on, a credit count no longer forces a slot beat
 localparam [7:0] BD_MTX_SLOT_OWED = 8'd16;

@@ -27,6 +27,12 @@ localparam integer BD_PCS_KIND_W = 4;
 localparam integer BD_PCS_BLOCK_WORDS = 4;
 localparam integer BD_PCS_BLOCK_DATA_W = 256;
 
+// Word of each block that carries a NACK copy
+localparam integer BD_PCS_NACK_WORD = 1;
+
+// Messages dropped in one block
+localparam integer BD_PCS_DROP_W = 3;
+
 // Snoop schedule table layout
 localparam integer BD_PCS_SNOOP_SLOTS = 4;
 localparam integer BD_PCS_SNOOP_PHASES = 136;

@@ -47,6 +47,8 @@ module bd_llr_rx (
   // verilator lint_on UNUSEDPARAM
 
   localparam integer SEG_W = BD_WORDS_W / BD_LLR_SEGS;
+  localparam [BD_SEQ_W-1:0] SEQ_ONE = 1;
+  localparam [BD_SEQ_W-1:0] SEQ_TWO = 2;
 
   input wire clk;
   input wire rst_n;
@@ -80,8 +82,8 @@ module bd_llr_rx (
   output reg [BD_LLR_TS_REPLAY_BUS_W-1:0] rx_ts_replay;
   output reg reset_mark;
   output reg [BD_SEQ_W-1:0] expected;
-  output reg [1:0] advance;
-  output reg [1:0] ev_dup;
+  output reg [BD_LLR_START_CNT_W-1:0] advance;
+  output reg [BD_LLR_START_CNT_W-1:0] ev_dup;
   output reg ev_future;
   output reg ev_corrupt;
   output reg [BD_LLR_SEG_W:0] ev_link_drop;
@@ -95,8 +97,8 @@ module bd_llr_rx (
   reg mark_pending;
 
   // Compare every segment's number with E, E + 1 and E + 2 ahead of the walk
-  wire [BD_SEQ_W-1:0] expected_1 = expected + 12'd1;
-  wire [BD_SEQ_W-1:0] expected_2 = expected + 12'd2;
+  wire [BD_SEQ_W-1:0] expected_1 = expected + SEQ_ONE;
+  wire [BD_SEQ_W-1:0] expected_2 = expected + SEQ_TWO;
   reg [BD_LLR_SEGS-1:0] match[0:2];
   reg [BD_LLR_SEGS-1:0] future[0:2];
   reg [BD_SEQ_W-1:0] distance;
@@ -120,14 +122,14 @@ module bd_llr_rx (
   reg cut_n;
   reg lost_n;
   reg [BD_LLR_SEGS-1:0] lost_seg;
-  reg [1:0] adv_n;
-  reg [1:0] dup_n;
+  reg [BD_LLR_START_CNT_W-1:0] adv_n;
+  reg [BD_LLR_START_CNT_W-1:0] dup_n;
   reg future_n;
   reg corrupt_n;
   reg [BD_LLR_SEGS-1:0] deliver;
   reg [BD_LLR_STATUS_BUS_W-1:0] status_n;
-  reg [2:0] status_in;
-  reg [2:0] status_out;
+  reg [BD_LLR_STATUS_W-1:0] status_in;
+  reg [BD_LLR_STATUS_W-1:0] status_out;
 
   always @(*) begin
     open_n = open;
@@ -135,14 +137,14 @@ module bd_llr_rx (
     cut_n = cut;
     lost_n = lost;
     lost_seg = {BD_LLR_SEGS{1'b0}};
-    adv_n = 2'd0;
-    dup_n = 2'd0;
+    adv_n = {BD_LLR_START_CNT_W{1'b0}};
+    dup_n = {BD_LLR_START_CNT_W{1'b0}};
     future_n = 1'b0;
     corrupt_n = 1'b0;
     deliver = {BD_LLR_SEGS{1'b0}};
     status_n = bd_mrx_rx_status;
-    status_in = 3'd0;
-    status_out = 3'd0;
+    status_in = {BD_LLR_STATUS_W{1'b0}};
+    status_out = {BD_LLR_STATUS_W{1'b0}};
     for (s = 0; s < BD_LLR_SEGS; s = s + 1) begin
       if (bd_mrx_rx_valid) begin
         // Accept, drop as future or drop as duplicate at the start
@@ -162,26 +164,26 @@ module bd_llr_rx (
             future_n = 1'b1;
           end else begin
             keep_n = 1'b0;
-            dup_n  = dup_n + 2'd1;
+            dup_n  = dup_n + 1'b1;
           end
         end
         deliver[s] = open_n && keep_n;
 
         // An accepted end advances E unless it asks for a retry
         if (bd_mrx_rx_eop[s] && open_n) begin
-          status_in  = bd_mrx_rx_status[3*s+:3];
+          status_in  = bd_mrx_rx_status[BD_LLR_STATUS_W*s+:BD_LLR_STATUS_W];
           status_out = status_in;
           if (keep_n && retry_on) begin
             if (cut_n) begin
               status_out = BD_ST_ERROR;
             end else if (status_in == BD_ST_OK || status_in == BD_ST_ERROR) begin
-              adv_n = adv_n + 2'd1;
+              adv_n = adv_n + 1'b1;
             end else begin
               status_out = BD_ST_RETRY;
               corrupt_n  = corrupt_n || (status_in != BD_ST_RETRY);
             end
           end
-          status_n[3*s+:3] = status_out;
+          status_n[BD_LLR_STATUS_W*s+:BD_LLR_STATUS_W] = status_out;
           if (keep_n && lost_n && (status_out == BD_ST_ERROR)) lost_seg[s] = 1'b1;
           open_n = 1'b0;
         end
@@ -226,9 +228,12 @@ module bd_llr_rx (
   always @(*) begin
     for (s = 0; s < BD_LLR_SEGS; s = s + 1) begin
       data_n[SEG_W*s+:SEG_W] = deliver[s] ? bd_mrx_rx_data[SEG_W*s+:SEG_W] : {SEG_W{1'b0}};
-      empty_n[4*s+:4] = deliver[s] ? bd_mrx_rx_empty[4*s+:4] : 4'd0;
-      class_n[3*s+:3] = deliver[s] ? bd_mrx_rx_class[3*s+:3] : 3'd0;
-      status_kept[3*s+:3] = deliver[s] ? status_n[3*s+:3] : 3'd0;
+      empty_n[BD_LLR_EMPTY_W*s+:BD_LLR_EMPTY_W] = deliver[s] ?
+          bd_mrx_rx_empty[BD_LLR_EMPTY_W*s+:BD_LLR_EMPTY_W] : {BD_LLR_EMPTY_W{1'b0}};
+      class_n[BD_CLASS_W*s+:BD_CLASS_W] = deliver[s] ?
+          bd_mrx_rx_class[BD_CLASS_W*s+:BD_CLASS_W] : {BD_CLASS_W{1'b0}};
+      status_kept[BD_LLR_STATUS_W*s+:BD_LLR_STATUS_W] = deliver[s] ?
+          status_n[BD_LLR_STATUS_W*s+:BD_LLR_STATUS_W] : {BD_LLR_STATUS_W{1'b0}};
     end
   end
 
@@ -261,8 +266,8 @@ module bd_llr_rx (
       ev_link_drop <= {(BD_LLR_SEG_W + 1) {1'b0}};
       mark_pending <= 1'b1;
       expected <= {BD_SEQ_W{1'b0}};
-      advance <= 2'd0;
-      ev_dup <= 2'd0;
+      advance <= {BD_LLR_START_CNT_W{1'b0}};
+      ev_dup <= {BD_LLR_START_CNT_W{1'b0}};
       ev_future <= 1'b0;
       ev_corrupt <= 1'b0;
       reset_mark <= 1'b0;
@@ -280,8 +285,9 @@ module bd_llr_rx (
       lost <= lost_n || ((session_drop || session_start || link_fall) && open_n && keep_n);
       link_seen <= link_ok;
       ev_link_drop <= count_lost(lost_seg);
-      expected <= session_start ? {BD_SEQ_W{1'b0}} : expected + {10'd0, adv_n};
-      advance <= session_start ? 2'd0 : adv_n;
+      expected <= session_start ? {BD_SEQ_W{1'b0}} : expected +
+          {{(BD_SEQ_W - BD_LLR_START_CNT_W) {1'b0}}, adv_n};
+      advance <= session_start ? {BD_LLR_START_CNT_W{1'b0}} : adv_n;
       ev_dup <= dup_n;
       ev_future <= future_n;
       ev_corrupt <= corrupt_n;

@@ -51,6 +51,9 @@ module bd_llr_tx (
   localparam integer NACKS = BD_LLR_MSGS + 1;
   localparam integer Q_W = BD_WORDS_W + 3 * BD_LLR_SEGS + BD_LLR_EMPTY_BUS_W + BD_LLR_CLASS_BUS_W
       + BD_LLR_SEGS + BD_LLR_TAG_BUS_W + BD_LLR_SEQ_BUS_W + BD_LLR_REPLAY_BUS_W;
+  localparam [BD_LLR_START_CNT_W-1:0] STARTS_NONE = 0;
+  localparam [BD_LLR_START_CNT_W-1:0] STARTS_BOTH = BD_LLR_STARTS[BD_LLR_START_CNT_W-1:0];
+  localparam [BD_LLR_QCNT_W:0] QUEUE_LAST = BD_LLR_QUEUE_DEPTH[BD_LLR_QCNT_W:0] - 1'b1;
 
   input wire clk;
   input wire rst_n;
@@ -134,13 +137,13 @@ module bd_llr_tx (
 
   // Number the starts of the beat
   reg [BD_LLR_SEG_W-1:0] start_seg[0:1];
-  reg [1:0] start_count;
+  reg [BD_LLR_START_CNT_W-1:0] start_count;
   integer s;
 
   always @(*) begin
     start_seg[0] = {BD_LLR_SEG_W{1'b0}};
     start_seg[1] = {BD_LLR_SEG_W{1'b0}};
-    start_count  = 2'd0;
+    start_count  = STARTS_NONE;
     for (s = BD_LLR_SEGS - 1; s >= 0; s = s - 1) begin
       if (bd_cbf_tx_sop[s]) begin
         start_seg[1] = start_seg[0];
@@ -148,7 +151,7 @@ module bd_llr_tx (
       end
     end
     for (s = 0; s < BD_LLR_SEGS; s = s + 1) begin
-      if (bd_cbf_tx_sop[s] && start_count != 2'd2) start_count = start_count + 2'd1;
+      if (bd_cbf_tx_sop[s] && start_count != STARTS_BOTH) start_count = start_count + 1'b1;
     end
   end
 
@@ -157,7 +160,7 @@ module bd_llr_tx (
                         : accept ? (client_drop && !drop_seen) : client_drop;
   wire store_live = take_live && retry_on;
   wire [BD_LLR_CNT_AW-1:0] seq_next_1 = seq_next[BD_LLR_CNT_AW-1:0] + 1'b1;
-  wire [BD_SEQ_W-1:0] seq_after = take_live ? seq_next + {10'd0, start_count} : seq_next;
+  wire [BD_SEQ_W-1:0] seq_after = take_live ? seq_next + {{(BD_SEQ_W - BD_LLR_START_CNT_W) {1'b0}}, start_count} : seq_next;
   wire [BD_LLR_SEQ_BUS_W-1:0] live_seq = bd_llr_seq_expand(bd_cbf_tx_sop, seq_next);
   wire [BD_LLR_PTR_W-1:0] write_ptr_after = write_ptr + {{(BD_LLR_PTR_W - 1) {1'b0}}, store_live};
 
@@ -214,7 +217,7 @@ module bd_llr_tx (
       end
     end
     nack_take = nack_take && live;
-    nack_ok = nack_ok && live;
+    nack_ok   = nack_ok && live;
   end
 
   // Replay from A when nothing is acknowledged for the timeout
@@ -228,10 +231,10 @@ module bd_llr_tx (
   wire ack_move = live && ack_valid && (ack_offset != {BD_SEQ_W{1'b0}}) && (ack_offset <= window_used);
 
   // Sequence table, one bank per low sequence bit
-  reg [1:0] table_wr_en;
+  reg [BD_LLR_STARTS-1:0] table_wr_en;
   reg [BD_LLR_TAB_AW-1:0] table_wr_addr[0:1];
   reg [BD_LLR_TAB_W-1:0] table_wr_data[0:1];
-  reg [1:0] table_rd_en;
+  reg [BD_LLR_STARTS-1:0] table_rd_en;
   reg [BD_LLR_TAB_AW-1:0] table_rd_addr[0:1];
   wire [BD_LLR_TAB_W-1:0] table_rd_data[0:1];
   integer b;
@@ -246,14 +249,14 @@ module bd_llr_tx (
   wire tail_go = tail_pending && !(trigger && (replay_seq[0] == seq_acked[0]));
 
   always @(*) begin
-    for (b = 0; b < 2; b = b + 1) begin
+    for (b = 0; b < BD_LLR_STARTS; b = b + 1) begin
       // Two starts of one beat take consecutive numbers, so they fall in different banks
       if (seq_next[0] == b[0]) begin
-        table_wr_en[b]   = store_live && (start_count != 2'd0);
+        table_wr_en[b]   = store_live && (start_count != STARTS_NONE);
         table_wr_addr[b] = seq_next[1+:BD_LLR_TAB_AW];
         table_wr_data[b] = {write_ptr, start_seg[0]};
       end else begin
-        table_wr_en[b]   = store_live && (start_count == 2'd2);
+        table_wr_en[b]   = store_live && (start_count == STARTS_BOTH);
         table_wr_addr[b] = seq_next_1[1+:BD_LLR_TAB_AW];
         table_wr_data[b] = {write_ptr, start_seg[1]};
       end
@@ -300,9 +303,9 @@ module bd_llr_tx (
   wire [BD_LLR_PTR_W-1:0] replay_first = replay_entry[BD_LLR_SEG_W+:BD_LLR_PTR_W];
   wire arrive_push = arrive && !trigger && live;
   wire live_push = take_live && !trigger;
-  wire [2:0] queue_after = {1'b0, queue_count} - {2'd0, take} + {2'd0, arrive_push}
-      + {2'd0, live_push};
-  wire read_room = (queue_after <= 3'd2);
+  wire [BD_LLR_QCNT_W:0] queue_after = {1'b0, queue_count} - {{BD_LLR_QCNT_W{1'b0}}, take} +
+      {{BD_LLR_QCNT_W{1'b0}}, arrive_push} + {{BD_LLR_QCNT_W{1'b0}}, live_push};
+  wire read_room = (queue_after <= QUEUE_LAST);
   wire read_go = live && !trigger && (replay_table || (replay_run && read_room));
   wire [BD_LLR_PTR_W-1:0] read_addr = replay_table ? replay_first : read_ptr;
   wire [BD_LLR_PTR_W-1:0] read_addr_1 = read_addr + {{(BD_LLR_PTR_W - 1) {1'b0}}, 1'b1};
@@ -392,12 +395,12 @@ module bd_llr_tx (
   wire [BD_LLR_SEQ_BUS_W-1:0] head_seq = head[Q_W-BD_LLR_REPLAY_BUS_W-BD_LLR_SEQ_BUS_W+:BD_LLR_SEQ_BUS_W];
   wire [BD_LLR_REPLAY_BUS_W-1:0] head_replay = head[Q_W-BD_LLR_REPLAY_BUS_W+:BD_LLR_REPLAY_BUS_W];
   reg [BD_LLR_SEG_W-1:0] head_start_seg[0:1];
-  reg [1:0] head_start_count;
+  reg [BD_LLR_START_CNT_W-1:0] head_start_count;
 
   always @(*) begin
     head_start_seg[0] = {BD_LLR_SEG_W{1'b0}};
     head_start_seg[1] = {BD_LLR_SEG_W{1'b0}};
-    head_start_count  = 2'd0;
+    head_start_count  = STARTS_NONE;
     for (s = BD_LLR_SEGS - 1; s >= 0; s = s - 1) begin
       if (head_sop[s]) begin
         head_start_seg[1] = head_start_seg[0];
@@ -405,7 +408,8 @@ module bd_llr_tx (
       end
     end
     for (s = 0; s < BD_LLR_SEGS; s = s + 1) begin
-      if (head_sop[s] && head_start_count != 2'd2) head_start_count = head_start_count + 2'd1;
+      if (head_sop[s] && head_start_count != STARTS_BOTH)
+        head_start_count = head_start_count + 1'b1;
     end
   end
 
@@ -417,11 +421,16 @@ module bd_llr_tx (
 
   bd_llr_cnt u_count (
       .clk(clk),
-      .clear_en({store_live && (start_count == 2'd2), store_live && (start_count != 2'd0)}),
+      .clear_en({
+        store_live && (start_count == STARTS_BOTH), store_live && (start_count != STARTS_NONE)
+      }),
       .clear_index({seq_next_1, seq_next[0+:BD_LLR_CNT_AW]}),
-      .set_en({count_set && (head_start_count == 2'd2), count_set && (head_start_count != 2'd0)}),
+      .set_en({
+        count_set && (head_start_count == STARTS_BOTH),
+        count_set && (head_start_count != STARTS_NONE)
+      }),
       .set_index({head_seq_1, head_seq_0}),
-      .set_value({head_replay_1 + 2'd1, head_replay_0 + 2'd1}),
+      .set_value({head_replay_1 + 1'b1, head_replay_0 + 1'b1}),
       .read_index({rp_seq_1, rp_seq_0}),
       .read_value(rp_count)
   );
@@ -491,11 +500,11 @@ module bd_llr_tx (
   wire [BD_LLR_PTR_W-1:0] buffer_after = write_ptr_after - tail_ptr;
   wire window_room = (window_after <= BD_LLR_WINDOW_READY);
   wire buffer_room = (buffer_after < BD_LLR_BUF_DEPTH[BD_LLR_PTR_W-1:0]);
-  wire queue_room = ({1'b0, queue_after} + {3'd0, read_go} <= 4'd2);
+  wire queue_room = ({1'b0, queue_after} + {{(BD_LLR_QCNT_W + 1) {1'b0}}, read_go} <= {1'b0, QUEUE_LAST});
   reg ready_next;
 
   always @(*) begin
-    if (!retry_on) ready_next = (queue_after <= 3'd2) && (link_ok || client_open_next);
+    if (!retry_on) ready_next = (queue_after <= QUEUE_LAST) && (link_ok || client_open_next);
     else if (!session_up || session_drop) ready_next = 1'b0;
     else
       ready_next = !trigger && !replay_table && !run_next && window_room && buffer_room && queue_room;

@@ -18,6 +18,7 @@ module bd_llr_txq #(
 
   // Shared constants: each unit uses only some of them
   // verilator lint_off UNUSEDPARAM
+  `include "bd_defs.vh"
   `include "bd_llr.vh"
   // verilator lint_on UNUSEDPARAM
 

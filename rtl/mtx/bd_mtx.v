@@ -331,9 +331,12 @@ module bd_mtx (
   // Admit a beat only when its worst case fits behind the words in flight.
   // The beat in the count stage enters with a bound on its words, so that no
   // count logic sits in front of the admission decision.
-  wire [8:0] in_flight = {1'b0, bd_mtx_fifo_fill} + {3'd0, bd_mtx_group_bound} +
-                         {3'd0, bd_mtx_group_total_s2} + {3'd0, bd_mtx_merge_count_s3};
-  assign bd_mtx_space_ok = ({23'd0, in_flight} <= BD_MTX_FIFO_DEPTH - BD_MTX_LIST_MAX);
+  localparam integer FLIGHT_W = BD_MTX_FIFO_AW + 2;
+  localparam integer FLIGHT_PAD = FLIGHT_W - BD_MTX_OFF_W;
+  localparam integer SPACE = BD_MTX_FIFO_DEPTH - BD_MTX_LIST_MAX;
+  wire [FLIGHT_W-1:0] in_flight = {1'b0, bd_mtx_fifo_fill} + {{FLIGHT_PAD{1'b0}}, bd_mtx_group_bound} +
+                         {{FLIGHT_PAD{1'b0}}, bd_mtx_group_total_s2} + {{FLIGHT_PAD{1'b0}}, bd_mtx_merge_count_s3};
+  assign bd_mtx_space_ok = (in_flight <= SPACE[FLIGHT_W-1:0]);
 
   // Time stamps
   bd_mtx_ts u_ts (

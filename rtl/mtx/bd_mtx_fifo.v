@@ -32,6 +32,17 @@ module bd_mtx_fifo (
   localparam integer IW = BD_MTX_IW;
   localparam integer LIST = BD_MTX_LIST_MAX;
   localparam integer WORDS = BD_WORDS_PER_BEAT;
+  localparam integer INDEX_W = BD_MTX_OFF_W - 1;
+  localparam integer FILL_PAD = AW + 1 - INDEX_W;
+  localparam integer PATCH_W = 2 * BD_WORD_W;
+  localparam integer BODY_W = BD_WORD_W - 2 * BD_MTX_TYPE_W;
+  localparam integer SLOT_DATA = WORDS - BD_BLOCKS_PER_BEAT;
+  localparam [INDEX_W-1:0] NEED_FULL = WORDS[INDEX_W-1:0];
+  localparam [INDEX_W-1:0] NEED_SLOT = SLOT_DATA[INDEX_W-1:0];
+  localparam integer SLOT_LEAD = BD_MTX_BLOCK_WORDS - 1 - BD_MTX_SLOT_WORD;
+  localparam [INDEX_W-1:0] SLOT_ROUND = SLOT_LEAD[INDEX_W-1:0];
+  localparam [BD_WORD_W-1:0] SLOT_WORD = {{(BD_WORD_W - BD_MTX_TYPE_W) {1'b0}}, BD_T_SLOT};
+  localparam [BD_WORD_W-1:0] IDLE_WORD = {{(BD_WORD_W - BD_MTX_TYPE_W) {1'b0}}, BD_T_IDLE};
 
   input wire clk;
   input wire rst_n;
@@ -75,21 +86,21 @@ module bd_mtx_fifo (
   // Patch the FCS bytes into the list. The CRC finishes beside the merge, so
   // its bytes arrive one stage after the words they belong to.
   reg [IW*LIST-1:0] patched;
-  reg [127:0] fcs_wide;
+  reg [PATCH_W-1:0] fcs_wide;
   reg [BD_MTX_OFF_W-1:0] at;
   integer f;
   integer p;
   always @(*) begin
     patched = bd_mtx_merge_word_s3;
     for (f = 0; f < BD_MTX_FIXES; f = f + 1) begin
-      fcs_wide = {96'd0, bd_mtx_merge_fcs_s3[BD_MTX_FCS_W*f+:BD_MTX_FCS_W]} <<
+      fcs_wide = {{(PATCH_W - BD_MTX_FCS_W) {1'b0}}, bd_mtx_merge_fcs_s3[BD_MTX_FCS_W*f+:BD_MTX_FCS_W]} <<
           (8 * bd_mtx_merge_fix_byte_s3[BD_MTX_FIX_BYTE_W*f+:BD_MTX_FIX_BYTE_W]);
       at = bd_mtx_merge_fix_word_s3[BD_MTX_OFF_W*f+:BD_MTX_OFF_W];
       for (p = 0; p < LIST; p = p + 1) begin
         if (bd_mtx_merge_fix_valid_s3[f] && (at == p[BD_MTX_OFF_W-1:0]))
-          patched[IW*p+:64] = patched[IW*p+:64] ^ fcs_wide[63:0];
+          patched[IW*p+:BD_WORD_W] = patched[IW*p+:BD_WORD_W] ^ fcs_wide[BD_WORD_W-1:0];
         if (bd_mtx_merge_fix_valid_s3[f] && (at + 1'b1 == p[BD_MTX_OFF_W-1:0]))
-          patched[IW*p+:64] = patched[IW*p+:64] ^ fcs_wide[127:64];
+          patched[IW*p+:BD_WORD_W] = patched[IW*p+:BD_WORD_W] ^ fcs_wide[PATCH_W-1:BD_WORD_W];
       end
     end
   end
@@ -137,10 +148,10 @@ module bd_mtx_fifo (
   reg [BD_WORDS_W-1:0] beat_c;
   reg [WORDS-1:0] ctrl_c;
   reg [BD_BLOCKS_PER_BEAT-1:0] mark_c;
-  reg [4:0] taken;
+  reg [INDEX_W-1:0] taken;
   reg [BD_MTX_FILLER_W-1:0] filler;
-  reg [4:0] index;
-  reg [4:0] need;
+  reg [INDEX_W-1:0] index;
+  reg [INDEX_W-1:0] need;
   integer q;
 
   // Word q takes buffer word q, less the slots ahead of it, so every
@@ -150,27 +161,30 @@ module bd_mtx_fifo (
     ctrl_c = {WORDS{1'b0}};
     mark_c = {BD_BLOCKS_PER_BEAT{1'b0}};
     filler = {BD_MTX_FILLER_W{1'b0}};
-    index  = 5'd0;
+    index  = {INDEX_W{1'b0}};
     pick   = {IW{1'b0}};
-    need   = bd_pcs_slot_req ? 5'd12 : 5'd16;
-    taken  = ({3'd0, need} <= fill) ? need : fill[4:0];
+    need   = bd_pcs_slot_req ? NEED_SLOT : NEED_FULL;
+    taken  = ({{FILL_PAD{1'b0}}, need} <= fill) ? need : fill[INDEX_W-1:0];
     for (q = 0; q < WORDS; q = q + 1) begin
-      index = bd_pcs_slot_req ? (q[4:0] - ((q[4:0] + 5'd2) >> 2)) : q[4:0];
-      if (bd_pcs_slot_req && (q % 4 == 1)) begin
-        beat_c[BD_WORD_W*q+:BD_WORD_W] = {60'd0, BD_T_SLOT};
+      index = bd_pcs_slot_req ? q[INDEX_W-1:0] - ((q[INDEX_W-1:0] + SLOT_ROUND) >> BD_MTX_BLOCK_WORDS_LOG2) :
+          q[INDEX_W-1:0];
+      if (bd_pcs_slot_req && (q % BD_MTX_BLOCK_WORDS == BD_MTX_SLOT_WORD)) begin
+        beat_c[BD_WORD_W*q+:BD_WORD_W] = SLOT_WORD;
         ctrl_c[q] = 1'b1;
-      end else if ({3'd0, index} < fill) begin
+      end else if ({{FILL_PAD{1'b0}}, index} < fill) begin
         pick = front[IW*index+:IW];
         if (pick[BD_MTX_IW_CTRL])
-          beat_c[BD_WORD_W*q+:BD_WORD_W] = {pick[55:0], 4'd0, pick[BD_MTX_IW_TYPE+:4]};
-        else beat_c[BD_WORD_W*q+:BD_WORD_W] = pick[63:0];
+          beat_c[BD_WORD_W*q+:BD_WORD_W] = {
+            pick[BODY_W-1:0], {BD_MTX_TYPE_W{1'b0}}, pick[BD_MTX_IW_TYPE+:BD_MTX_TYPE_W]
+          };
+        else beat_c[BD_WORD_W*q+:BD_WORD_W] = pick[BD_WORD_W-1:0];
         ctrl_c[q] = pick[BD_MTX_IW_CTRL];
-        if (pick[BD_MTX_IW_TS]) mark_c[q/4] = 1'b1;
+        if (pick[BD_MTX_IW_TS]) mark_c[q/BD_MTX_BLOCK_WORDS] = 1'b1;
       end else begin
         // Fill an empty buffer with idle words, which the receiver drops
-        beat_c[BD_WORD_W*q+:BD_WORD_W] = {60'd0, BD_T_IDLE};
+        beat_c[BD_WORD_W*q+:BD_WORD_W] = IDLE_WORD;
         ctrl_c[q] = 1'b1;
-        filler = filler + 5'd1;
+        filler = filler + 1'b1;
       end
     end
   end
@@ -190,15 +204,16 @@ module bd_mtx_fifo (
       bd_mtx_slot_debt  <= 1'b0;
       bd_mtx_ev_filler  <= {BD_MTX_FILLER_W{1'b0}};
     end else begin
-      req_s1            <= bd_pcs_req;
-      wr_ptr            <= wr_ptr + {1'b0, pushed};
-      rd_ptr            <= rd_ptr + {1'b0, popped};
-      fill              <= fill + {2'd0, pushed} - {2'd0, popped};
+      req_s1 <= bd_pcs_req;
+      wr_ptr <= wr_ptr + {1'b0, pushed};
+      rd_ptr <= rd_ptr + {1'b0, popped};
+      fill              <= fill + {{(AW + 1 - BD_MTX_OFF_W) {1'b0}}, pushed} -
+          {{(AW + 1 - BD_MTX_OFF_W) {1'b0}}, popped};
       bd_mtx_beat_valid <= req_s1;
-      bd_mtx_beat_ctrl  <= req_s1 ? ctrl_c : {WORDS{1'b0}};
-      bd_mtx_beat_mark  <= req_s1 ? mark_c : {BD_BLOCKS_PER_BEAT{1'b0}};
-      bd_mtx_slot_debt  <= req_s1 && bd_pcs_slot_req;
-      bd_mtx_ev_filler  <= req_s1 ? filler : {BD_MTX_FILLER_W{1'b0}};
+      bd_mtx_beat_ctrl <= req_s1 ? ctrl_c : {WORDS{1'b0}};
+      bd_mtx_beat_mark <= req_s1 ? mark_c : {BD_BLOCKS_PER_BEAT{1'b0}};
+      bd_mtx_slot_debt <= req_s1 && bd_pcs_slot_req;
+      bd_mtx_ev_filler <= req_s1 ? filler : {BD_MTX_FILLER_W{1'b0}};
     end
   end
 

@@ -61,6 +61,28 @@ module bd_mtx_group (
   // verilator lint_on UNUSEDPARAM
 
   localparam integer SEGS = BD_MTX_SEGS;
+  localparam integer NB_W = BD_MTX_WORD_BYTE_W;
+  localparam [BD_MTX_CNT_W-1:0] SEG_WORDS = BD_MTX_SEG_WORDS[BD_MTX_CNT_W-1:0];
+  localparam [BD_MTX_CNT_W-1:0] SHORT_WORDS = BD_MTX_SHORT_WORDS[BD_MTX_CNT_W-1:0];
+  localparam [NB_W-1:0] FCS_REST = BD_MTX_FCS_BYTES[NB_W-1:0];
+  localparam [BD_MTX_DIC_SUM_W-1:0] DIC_BASE = BD_DIC_BASE[BD_MTX_DIC_SUM_W-1:0];
+  localparam [BD_MTX_IDLE_W-1:0] IDLE_PAIR = 2;
+
+  // Zero extensions
+  localparam integer DEBT_PAD = BD_MTX_DEBT_W + 1 - BD_MTX_IDLE_W;
+  localparam integer DIC_PAD = BD_MTX_DIC_SUM_W - BD_MTX_DIC_W;
+  localparam integer IDLE_PAD = BD_MTX_IDLE_W - 1;
+  localparam integer BEAT_PAD = BD_MTX_PAID_BEAT_W - BD_MTX_IDLE_W;
+  localparam integer MARK_PAD = BD_MTX_DEBT_W - BD_MTX_PAID_BEAT_W;
+  localparam integer OFF_PAD = BD_MTX_OFF_W - BD_MTX_IDLE_W;
+  localparam integer EV_PAD = BD_MTX_EV_W - 1;
+  localparam integer FIX_PAD = BD_MTX_OFF_W - BD_MTX_FPOS_W + BD_MTX_FIX_BYTE_W;
+
+  // Words a beat can add for each frame edge: a start word, an end word and
+  // two idles, and six pad words for a short frame
+  localparam [BD_MTX_OFF_W-1:0] BOUND_START = 1;
+  localparam [BD_MTX_OFF_W-1:0] BOUND_END = 3;
+  localparam [BD_MTX_OFF_W-1:0] BOUND_SHORT = 6;
 
   input wire clk;
   input wire rst_n;
@@ -131,7 +153,7 @@ module bd_mtx_group (
   output reg [BD_MTX_PAID_W-1:0] bd_mtx_ev_debt_paid;
 
   // Deficit idle count, marker and slot debt, IDLE word share count
-  reg [2:0] dic;
+  reg [BD_MTX_DIC_W-1:0] dic;
   reg [BD_MTX_DEBT_W-1:0] debt_mk;
   reg [BD_MTX_DEBT_W-1:0] debt_slot;
   reg [BD_MTX_SHARE_W-1:0] share;
@@ -141,7 +163,7 @@ module bd_mtx_group (
   reg [SEGS-1:0] end_c;
   reg [SEGS-1:0] term_c;
   reg [SEGS*BD_MTX_CNT_W-1:0] nd_c;
-  reg [SEGS*3-1:0] nbytes_c;
+  reg [SEGS*NB_W-1:0] nbytes_c;
   reg [SEGS*BD_MTX_FPOS_W-1:0] fpos_c;
   reg [SEGS*BD_MTX_TYPE_W-1:0] type_c;
   reg [SEGS*BD_MTX_START_W-1:0] start_c;
@@ -151,8 +173,10 @@ module bd_mtx_group (
   reg [SEGS*BD_MTX_BINS-1:0] bin_c;
 
   reg [BD_MTX_START_BITS_W-1:0] start_bits;
-  reg [1:0] kidx;
-  reg [4:0] mbytes;
+  reg [BD_MTX_K_W-1:0] kidx;
+  reg [BD_MTX_BYTES_W-1:0] mbytes;
+  reg [BD_MTX_BYTES_W-NB_W-1:0] whole_words;
+  reg [NB_W-1:0] rest_bytes;
   reg [BD_MTX_LEN_W-1:0] flen;
   integer s;
 
@@ -162,6 +186,8 @@ module bd_mtx_group (
     for (s = 0; s < SEGS; s = s + 1) begin
       kidx = bd_mtx_in_k_s1[BD_MTX_K_W*s+:BD_MTX_K_W];
       mbytes = bd_mtx_in_bytes_s1[BD_MTX_BYTES_W*s+:BD_MTX_BYTES_W];
+      whole_words = mbytes[BD_MTX_BYTES_W-1:NB_W];
+      rest_bytes = mbytes[NB_W-1:0];
       term_c[s] = end_c[s] & (bd_mtx_in_kind_s1[BD_MTX_KIND_W*s+:BD_MTX_KIND_W] == BD_MTX_END_TERM);
 
       // Start word fields
@@ -177,31 +203,40 @@ module bd_mtx_group (
 
       // Tail words with room for pad and FCS
       if (bd_mtx_in_short_s1[s]) begin
-        nd_c[BD_MTX_CNT_W*s+:BD_MTX_CNT_W] = 4'd8 - {1'b0, kidx, 1'b0};
-        nbytes_c[3*s+:3] = 3'd0;
-        fpos_c[BD_MTX_FPOS_W*s+:BD_MTX_FPOS_W] = BD_MTX_FPOS_PAD - {kidx, 4'd0};
-        sel_c[BD_MTX_FIX_SEL_W*s+:BD_MTX_FIX_SEL_W] = (kidx == 2'd3) ? BD_MTX_SEL_PAD_LAST :
-            (BD_MTX_SEL_SEG + {3'd0, kidx});
+        nd_c[BD_MTX_CNT_W*s+:BD_MTX_CNT_W] = SHORT_WORDS -
+            SEG_WORDS * {{(BD_MTX_CNT_W - BD_MTX_K_W) {1'b0}}, kidx};
+        nbytes_c[NB_W*s+:NB_W] = {NB_W{1'b0}};
+        fpos_c[BD_MTX_FPOS_W*s+:BD_MTX_FPOS_W] = BD_MTX_FPOS_PAD -
+            BD_MTX_SEG_BYTES[BD_MTX_FPOS_W-1:0] * {{(BD_MTX_FPOS_W - BD_MTX_K_W) {1'b0}}, kidx};
+        sel_c[BD_MTX_FIX_SEL_W*s+:BD_MTX_FIX_SEL_W] = (kidx == {BD_MTX_K_W{1'b1}}) ?
+            BD_MTX_SEL_PAD_LAST : (BD_MTX_SEL_SEG + {{(BD_MTX_FIX_SEL_W - BD_MTX_K_W) {1'b0}}, kidx});
       end else begin
-        nd_c[BD_MTX_CNT_W*s+:BD_MTX_CNT_W] = {2'd0, mbytes[4:3]} + {3'd0, (mbytes[2:0] >= 3'd4)};
-        nbytes_c[3*s+:3] = mbytes[2:0] + 3'd4;
-        fpos_c[BD_MTX_FPOS_W*s+:BD_MTX_FPOS_W] = {1'b0, mbytes};
+        nd_c[BD_MTX_CNT_W*s+:BD_MTX_CNT_W] =
+            {{(BD_MTX_CNT_W - BD_MTX_BYTES_W + NB_W) {1'b0}}, whole_words} +
+            {{(BD_MTX_CNT_W - 1) {1'b0}}, rest_bytes >= FCS_REST};
+        nbytes_c[NB_W*s+:NB_W] = rest_bytes + FCS_REST;
+        fpos_c[BD_MTX_FPOS_W*s+:BD_MTX_FPOS_W] = {
+          {(BD_MTX_FPOS_W - BD_MTX_BYTES_W) {1'b0}}, mbytes
+        };
         sel_c[BD_MTX_FIX_SEL_W*s+:BD_MTX_FIX_SEL_W] = BD_MTX_SEL_SEG - mbytes;
       end
-      if (!end_c[s]) nd_c[BD_MTX_CNT_W*s+:BD_MTX_CNT_W] = bd_mtx_in_use_s1[s] ? 4'd2 : 4'd0;
-      if (!bd_mtx_in_valid_s1) nd_c[BD_MTX_CNT_W*s+:BD_MTX_CNT_W] = 4'd0;
+      if (!end_c[s]) begin
+        nd_c[BD_MTX_CNT_W*s+:BD_MTX_CNT_W] = bd_mtx_in_use_s1[s] ? SEG_WORDS : {BD_MTX_CNT_W{1'b0}};
+      end
+      if (!bd_mtx_in_valid_s1) nd_c[BD_MTX_CNT_W*s+:BD_MTX_CNT_W] = {BD_MTX_CNT_W{1'b0}};
 
       // End word type
       case (bd_mtx_in_kind_s1[BD_MTX_KIND_W*s+:BD_MTX_KIND_W])
         BD_MTX_END_TERM:
-        type_c[BD_MTX_TYPE_W*s+:BD_MTX_TYPE_W] = BD_T_TERM0 + {1'b0, nbytes_c[3*s+:3]};
+        type_c[BD_MTX_TYPE_W*s+:BD_MTX_TYPE_W] = BD_T_TERM0 +
+            {{(BD_MTX_TYPE_W - NB_W) {1'b0}}, nbytes_c[NB_W*s+:NB_W]};
         BD_MTX_END_ABORT: type_c[BD_MTX_TYPE_W*s+:BD_MTX_TYPE_W] = BD_T_ABORT;
         default: type_c[BD_MTX_TYPE_W*s+:BD_MTX_TYPE_W] = BD_T_ERROR;
       endcase
 
       // Words before any idle
       base_c[BD_MTX_CNT_W*s+:BD_MTX_CNT_W] = nd_c[BD_MTX_CNT_W*s+:BD_MTX_CNT_W] +
-          {3'd0, first_c[s]} + {3'd0, end_c[s]};
+          {{(BD_MTX_CNT_W - 1) {1'b0}}, first_c[s]} + {{(BD_MTX_CNT_W - 1) {1'b0}}, end_c[s]};
 
       // Padded length with FCS, and its size bin
       flen = bd_mtx_in_len_s1[BD_MTX_LEN_W*s+:BD_MTX_LEN_W];
@@ -220,9 +255,8 @@ module bd_mtx_group (
     end
   end
 
-  // Bound the words of the beat without counting them: two words a segment,
-  // plus a start word, an end word and two idles for each frame edge, plus
-  // six pad words for each short frame. A beat has at most two of each edge.
+  // Bound the words of the beat without counting them: two words a segment
+  // plus the edge words. A beat has at most two of each edge.
   wire [SEGS-1:0] short_end = end_c & bd_mtx_in_short_s1;
   wire [1:0] starts = {
     (first_c & (first_c - {{(SEGS - 1) {1'b0}}, 1'b1})) != {SEGS{1'b0}}, first_c != {SEGS{1'b0}}
@@ -235,8 +269,10 @@ module bd_mtx_group (
     short_end != {SEGS{1'b0}}
   };
   assign bd_mtx_group_bound = !bd_mtx_in_valid_s1 ? {BD_MTX_OFF_W{1'b0}} :
-      BD_WORDS_PER_BEAT[BD_MTX_OFF_W-1:0] + {5'd0, starts[0]} + {5'd0, starts[1]} + {4'd0, ends[0], ends[0]} +
-      {4'd0, ends[1], ends[1]} + {3'd0, shorts[0], shorts[0], 1'b0} + {3'd0, shorts[1], shorts[1], 1'b0};
+      BD_WORDS_PER_BEAT[BD_MTX_OFF_W-1:0] +
+      (BOUND_START & {BD_MTX_OFF_W{starts[0]}}) + (BOUND_START & {BD_MTX_OFF_W{starts[1]}}) +
+      (BOUND_END & {BD_MTX_OFF_W{ends[0]}}) + (BOUND_END & {BD_MTX_OFF_W{ends[1]}}) +
+      (BOUND_SHORT & {BD_MTX_OFF_W{shorts[0]}}) + (BOUND_SHORT & {BD_MTX_OFF_W{shorts[1]}});
 
   // Pick the two frame ends of the beat. The client bus carries at most two
   // ends a beat, and a cut frame ends in place of its own end mark, so the
@@ -246,20 +282,20 @@ module bd_mtx_group (
   wire has_lo = |end_lo;
   wire has_hi = |end_hi;
 
-  reg [2:0] nbytes_lo;
-  reg [2:0] nbytes_hi;
+  reg [NB_W-1:0] nbytes_lo;
+  reg [NB_W-1:0] nbytes_hi;
   reg [BD_MTX_SEG_IDX_W-1:0] seg_lo;
   reg [BD_MTX_SEG_IDX_W-1:0] seg_hi;
   reg [SEGS-1:0] below_lo;
   reg [SEGS-1:0] below_hi;
   always @(*) begin
-    nbytes_lo = 3'd0;
-    nbytes_hi = 3'd0;
+    nbytes_lo = {NB_W{1'b0}};
+    nbytes_hi = {NB_W{1'b0}};
     seg_lo    = {BD_MTX_SEG_IDX_W{1'b0}};
     seg_hi    = {BD_MTX_SEG_IDX_W{1'b0}};
     for (s = 0; s < SEGS; s = s + 1) begin
-      nbytes_lo = nbytes_lo | (nbytes_c[3*s+:3] & {3{end_lo[s]}});
-      nbytes_hi = nbytes_hi | (nbytes_c[3*s+:3] & {3{end_hi[s]}});
+      nbytes_lo = nbytes_lo | (nbytes_c[NB_W*s+:NB_W] & {NB_W{end_lo[s]}});
+      nbytes_hi = nbytes_hi | (nbytes_c[NB_W*s+:NB_W] & {NB_W{end_hi[s]}});
       seg_lo    = seg_lo | (s[BD_MTX_SEG_IDX_W-1:0] & {BD_MTX_SEG_IDX_W{end_lo[s]}});
       seg_hi    = seg_hi | (s[BD_MTX_SEG_IDX_W-1:0] & {BD_MTX_SEG_IDX_W{end_hi[s]}});
     end
@@ -273,12 +309,14 @@ module bd_mtx_group (
   end
 
   // Deficit idle count, first end then second
-  wire [4:0] dsum_lo = {2'd0, dic} + 5'd4 + {2'd0, nbytes_lo};
-  wire [1:0] idles_lo_all = has_lo ? dsum_lo[4:3] : 2'd0;
-  wire [2:0] dic_mid = has_lo ? dsum_lo[2:0] : dic;
-  wire [4:0] dsum_hi = {2'd0, dic_mid} + 5'd4 + {2'd0, nbytes_hi};
-  wire [1:0] idles_hi_all = has_hi ? dsum_hi[4:3] : 2'd0;
-  wire [2:0] dic_n = has_hi ? dsum_hi[2:0] : dic_mid;
+  wire [BD_MTX_DIC_SUM_W-1:0] dsum_lo = {{DIC_PAD{1'b0}}, dic} + DIC_BASE + {{DIC_PAD{1'b0}}, nbytes_lo};
+  wire [BD_MTX_IDLE_W-1:0] idles_lo_all = has_lo ? dsum_lo[BD_MTX_DIC_SUM_W-1:BD_MTX_DIC_W] :
+      {BD_MTX_IDLE_W{1'b0}};
+  wire [BD_MTX_DIC_W-1:0] dic_mid = has_lo ? dsum_lo[BD_MTX_DIC_W-1:0] : dic;
+  wire [BD_MTX_DIC_SUM_W-1:0] dsum_hi = {{DIC_PAD{1'b0}}, dic_mid} + DIC_BASE + {{DIC_PAD{1'b0}}, nbytes_hi};
+  wire [BD_MTX_IDLE_W-1:0] idles_hi_all = has_hi ? dsum_hi[BD_MTX_DIC_SUM_W-1:BD_MTX_DIC_W] :
+      {BD_MTX_IDLE_W{1'b0}};
+  wire [BD_MTX_DIC_W-1:0] dic_n = has_hi ? dsum_hi[BD_MTX_DIC_W-1:0] : dic_mid;
 
   // Share the IDLE words with waiting messages: one in two pays the debt above
   // the share level, one in four below it, and all of them while nothing waits
@@ -292,27 +330,32 @@ module bd_mtx_group (
   wire pay_lo1 = share_half ? share_lo1[0] : (&share_lo1);
   wire pay_hi0 = share_half ? share_mid[0] : (&share_mid);
   wire pay_hi1 = share_half ? share_hi1[0] : (&share_hi1);
-  wire [1:0] offer_lo = !bd_pcs_msg_wait ? idles_lo_all :
-      {1'b0, (idles_lo_all != 2'd0) && pay_lo0} + {1'b0, (idles_lo_all == 2'd2) && pay_lo1};
-  wire [1:0] offer_hi = !bd_pcs_msg_wait ? idles_hi_all :
-      {1'b0, (idles_hi_all != 2'd0) && pay_hi0} + {1'b0, (idles_hi_all == 2'd2) && pay_hi1};
+  wire [BD_MTX_IDLE_W-1:0] offer_lo = !bd_pcs_msg_wait ? idles_lo_all :
+      {{IDLE_PAD{1'b0}}, (idles_lo_all != {BD_MTX_IDLE_W{1'b0}}) && pay_lo0} +
+      {{IDLE_PAD{1'b0}}, (idles_lo_all == IDLE_PAIR) && pay_lo1};
+  wire [BD_MTX_IDLE_W-1:0] offer_hi = !bd_pcs_msg_wait ? idles_hi_all :
+      {{IDLE_PAD{1'b0}}, (idles_hi_all != {BD_MTX_IDLE_W{1'b0}}) && pay_hi0} +
+      {{IDLE_PAD{1'b0}}, (idles_hi_all == IDLE_PAIR) && pay_hi1};
 
   // Pay the offered IDLE words up to the debt
-  wire [1:0] paid_lo = (debt_all >= {7'd0, offer_lo}) ? offer_lo : debt_all[1:0];
-  wire [BD_MTX_DEBT_W:0] debt_mid = debt_all - {7'd0, paid_lo};
-  wire [1:0] paid_hi = (debt_mid >= {7'd0, offer_hi}) ? offer_hi : debt_mid[1:0];
-  wire [1:0] idles_lo = idles_lo_all - paid_lo;
-  wire [1:0] idles_hi = idles_hi_all - paid_hi;
+  wire [BD_MTX_IDLE_W-1:0] paid_lo = (debt_all >= {{DEBT_PAD{1'b0}}, offer_lo}) ? offer_lo :
+      debt_all[BD_MTX_IDLE_W-1:0];
+  wire [BD_MTX_DEBT_W:0] debt_mid = debt_all - {{DEBT_PAD{1'b0}}, paid_lo};
+  wire [BD_MTX_IDLE_W-1:0] paid_hi = (debt_mid >= {{DEBT_PAD{1'b0}}, offer_hi}) ? offer_hi :
+      debt_mid[BD_MTX_IDLE_W-1:0];
+  wire [BD_MTX_IDLE_W-1:0] idles_lo = idles_lo_all - paid_lo;
+  wire [BD_MTX_IDLE_W-1:0] idles_hi = idles_hi_all - paid_hi;
 
   // Marker debt is paid first, then slot debt
-  wire [2:0] paid_beat = {1'b0, paid_lo} + {1'b0, paid_hi};
-  wire [2:0] paid_mk = (debt_mk >= {5'd0, paid_beat}) ? paid_beat : debt_mk[2:0];
-  wire [2:0] paid_slot = paid_beat - paid_mk;
+  wire [BD_MTX_PAID_BEAT_W-1:0] paid_beat = {{BEAT_PAD{1'b0}}, paid_lo} + {{BEAT_PAD{1'b0}}, paid_hi};
+  wire [BD_MTX_PAID_BEAT_W-1:0] paid_mk = (debt_mk >= {{MARK_PAD{1'b0}}, paid_beat}) ? paid_beat :
+      debt_mk[BD_MTX_PAID_BEAT_W-1:0];
+  wire [BD_MTX_PAID_BEAT_W-1:0] paid_slot = paid_beat - paid_mk;
 
   // Add new debt, saturating
-  wire [BD_MTX_DEBT_W:0] mk_sum = {1'b0, debt_mk - {5'd0, paid_mk}} +
+  wire [BD_MTX_DEBT_W:0] mk_sum = {1'b0, debt_mk - {{MARK_PAD{1'b0}}, paid_mk}} +
       (bd_lane_mk_debt ? {1'b0, BD_MTX_DEBT_STEP} : {(BD_MTX_DEBT_W + 1) {1'b0}});
-  wire [BD_MTX_DEBT_W:0] slot_sum = {1'b0, debt_slot - {5'd0, paid_slot}} +
+  wire [BD_MTX_DEBT_W:0] slot_sum = {1'b0, debt_slot - {{MARK_PAD{1'b0}}, paid_slot}} +
       (bd_mtx_slot_debt ? {1'b0, BD_MTX_DEBT_SLOT} : {(BD_MTX_DEBT_W + 1) {1'b0}});
   wire [BD_MTX_DEBT_W-1:0] debt_mk_n = mk_sum[BD_MTX_DEBT_W] ? BD_MTX_DEBT_MAX : mk_sum[BD_MTX_DEBT_W-1:0];
   wire [BD_MTX_DEBT_W-1:0] debt_slot_n = slot_sum[BD_MTX_DEBT_W] ? BD_MTX_DEBT_MAX : slot_sum[BD_MTX_DEBT_W-1:0];
@@ -322,7 +365,7 @@ module bd_mtx_group (
   genvar g;
   generate
     for (g = 0; g < SEGS; g = g + 1) begin : g_base
-      assign b[g] = {2'd0, base_c[BD_MTX_CNT_W*g+:BD_MTX_CNT_W]};
+      assign b[g] = {{(BD_MTX_OFF_W - BD_MTX_CNT_W) {1'b0}}, base_c[BD_MTX_CNT_W*g+:BD_MTX_CNT_W]};
     end
   endgenerate
   wire [BD_MTX_OFF_W-1:0] p01 = b[0] + b[1];
@@ -343,11 +386,11 @@ module bd_mtx_group (
   always @(*) begin
     for (s = 0; s < SEGS; s = s + 1) begin
       off_c[BD_MTX_OFF_W*s+:BD_MTX_OFF_W] = prefix[BD_MTX_OFF_W*s+:BD_MTX_OFF_W] +
-          ({4'd0, idles_lo} & {BD_MTX_OFF_W{below_lo[s]}}) +
-          ({4'd0, idles_hi} & {BD_MTX_OFF_W{below_hi[s]}});
+          ({{OFF_PAD{1'b0}}, idles_lo} & {BD_MTX_OFF_W{below_lo[s]}}) +
+          ({{OFF_PAD{1'b0}}, idles_hi} & {BD_MTX_OFF_W{below_hi[s]}});
     end
   end
-  wire [BD_MTX_OFF_W-1:0] total_c = total_base + {4'd0, idles_lo} + {4'd0, idles_hi};
+  wire [BD_MTX_OFF_W-1:0] total_c = total_base + {{OFF_PAD{1'b0}}, idles_lo} + {{OFF_PAD{1'b0}}, idles_hi};
 
   // FCS fix-ups for good ends
   wire [BD_MTX_FIXES-1:0] fix_valid_c = {has_hi & |(end_hi & term_c), |(end_lo & term_c)};
@@ -424,20 +467,21 @@ module bd_mtx_group (
     for (s = 0; s < SEGS; s = s + 1) begin
       flen_lo  = flen_lo | (flen_c[BD_MTX_LEN_W*s+:BD_MTX_LEN_W] & {BD_MTX_LEN_W{end_lo[s] & term_c[s]}});
       flen_hi  = flen_hi | (flen_c[BD_MTX_LEN_W*s+:BD_MTX_LEN_W] & {BD_MTX_LEN_W{end_hi[s] & term_c[s]}});
-      frames_c = frames_c + {1'b0, term_c[s]};
-      err_c = err_c + {1'b0, end_c[s] & bd_mtx_in_ev_err_s1[s]};
-      over_c = over_c + {1'b0, end_c[s] & bd_mtx_in_ev_over_s1[s]};
-      abort_c = abort_c + {1'b0, end_c[s] & bd_mtx_in_ev_abort_s1[s]};
-      drop_c = drop_c + {1'b0, bd_mtx_in_valid_s1 & bd_mtx_in_ev_drop_s1[s]};
+      frames_c = frames_c + {{EV_PAD{1'b0}}, term_c[s]};
+      err_c = err_c + {{EV_PAD{1'b0}}, end_c[s] & bd_mtx_in_ev_err_s1[s]};
+      over_c = over_c + {{EV_PAD{1'b0}}, end_c[s] & bd_mtx_in_ev_over_s1[s]};
+      abort_c = abort_c + {{EV_PAD{1'b0}}, end_c[s] & bd_mtx_in_ev_abort_s1[s]};
+      drop_c = drop_c + {{EV_PAD{1'b0}}, bd_mtx_in_valid_s1 & bd_mtx_in_ev_drop_s1[s]};
       for (bin = 0; bin < BD_MTX_BINS; bin = bin + 1) begin
-        bins_c[2*bin+:2] = bins_c[2*bin+:2] + {1'b0, binned_c[s] & bin_c[BD_MTX_BINS*s+bin]};
+        bins_c[BD_MTX_EV_W*bin+:BD_MTX_EV_W] = bins_c[BD_MTX_EV_W*bin+:BD_MTX_EV_W] +
+            {{EV_PAD{1'b0}}, binned_c[s] & bin_c[BD_MTX_BINS*s+bin]};
       end
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dic                       <= 3'd0;
+      dic                       <= {BD_MTX_DIC_W{1'b0}};
       debt_mk                   <= {BD_MTX_DEBT_W{1'b0}};
       debt_slot                 <= {BD_MTX_DEBT_W{1'b0}};
       share                     <= {BD_MTX_SHARE_W{1'b0}};
@@ -481,19 +525,21 @@ module bd_mtx_group (
       bd_mtx_group_fix_seg_s2 <= {seg_hi, seg_lo};
       bd_mtx_group_fix_sel_s2 <= {sel_hi, sel_lo};
       bd_mtx_group_fix_word_s2 <= {
-        {5'd0, first_hi} + {3'd0, fpos_hi[5:3]}, {5'd0, first_lo} + {3'd0, fpos_lo[5:3]}
+        {{(BD_MTX_OFF_W - 1) {1'b0}}, first_hi} + {{FIX_PAD{1'b0}}, fpos_hi[BD_MTX_FPOS_W-1:BD_MTX_FIX_BYTE_W]},
+        {{(BD_MTX_OFF_W - 1) {1'b0}}, first_lo} + {{FIX_PAD{1'b0}}, fpos_lo[BD_MTX_FPOS_W-1:BD_MTX_FIX_BYTE_W]}
       };
-      bd_mtx_group_fix_byte_s2 <= {fpos_hi[2:0], fpos_lo[2:0]};
+      bd_mtx_group_fix_byte_s2 <= {fpos_hi[BD_MTX_FIX_BYTE_W-1:0], fpos_lo[BD_MTX_FIX_BYTE_W-1:0]};
       bd_mtx_group_tag_push <= {|ts_hi, |ts_lo};
       bd_mtx_group_tag <= {tag_hi, tag_lo};
       bd_mtx_ev_frames <= frames_c;
-      bd_mtx_ev_bytes <= {1'b0, flen_lo} + {1'b0, flen_hi};
+      bd_mtx_ev_bytes <= {{(BD_MTX_EV_BYTES_W - BD_MTX_LEN_W) {1'b0}}, flen_lo} +
+          {{(BD_MTX_EV_BYTES_W - BD_MTX_LEN_W) {1'b0}}, flen_hi};
       bd_mtx_ev_err <= err_c;
       bd_mtx_ev_oversize <= over_c;
       bd_mtx_ev_drop <= drop_c;
       bd_mtx_ev_abort <= abort_c;
       bd_mtx_ev_bins <= bins_c;
-      bd_mtx_ev_debt_paid <= {2'd0, paid_mk};
+      bd_mtx_ev_debt_paid <= {{(BD_MTX_PAID_W - BD_MTX_PAID_BEAT_W) {1'b0}}, paid_mk};
     end
   end
 

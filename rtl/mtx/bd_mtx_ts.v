@@ -46,6 +46,12 @@ module bd_mtx_ts (
   localparam integer HALF_W = BD_MTX_TIME_W / 2;
   localparam integer OFFSET_W = BD_MTX_INCR_W + 2;
   localparam integer REPORT_W = BD_MTX_TIME_W + ENTRY_W;
+  localparam integer LAT_W = OFFSET_W - BD_MTX_INCR_W;
+  localparam [LAT_W-1:0] LANE_LAT = BD_LANE_TX_LAT[LAT_W-1:0];
+  localparam [BD_MTX_FIRE_W-1:0] FIRE_NONE = 0;
+  localparam [BD_MTX_FIRE_W-1:0] FIRE_MAX = BD_MTX_FIXES[BD_MTX_FIRE_W-1:0];
+  localparam integer ROOM = BD_MTX_TXTS_DEPTH - BD_MTX_FIXES;
+  localparam [BD_MTX_TXTS_AW:0] REPORT_ROOM = ROOM[BD_MTX_TXTS_AW:0];
 
   // Tag queue
   reg [ENTRY_W-1:0] tag_mem[0:BD_MTX_TAG_DEPTH-1];
@@ -54,7 +60,7 @@ module bd_mtx_ts (
   reg [BD_MTX_TAG_AW:0] tag_fill;
 
   wire [BD_MTX_FIRE_W-1:0] tag_in = bd_mtx_group_tag_push[0] + bd_mtx_group_tag_push[1];
-  wire [BD_MTX_FIRE_W-1:0] fire_ok = ({1'b0, tag_fill} >= {6'd0, bd_fenc_ts_fire}) ? bd_fenc_ts_fire
+  wire [BD_MTX_FIRE_W-1:0] fire_ok = (tag_fill >= {{(BD_MTX_TAG_AW + 1 - BD_MTX_FIRE_W) {1'b0}}, bd_fenc_ts_fire}) ? bd_fenc_ts_fire
                                                                      : tag_fill[BD_MTX_FIRE_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
@@ -80,7 +86,7 @@ module bd_mtx_ts (
   reg [OFFSET_W-1:0] offset;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) offset <= {OFFSET_W{1'b0}};
-    else offset <= BD_LANE_TX_LAT[1:0] * {2'd0, time_incr};
+    else offset <= LANE_LAT * {{LAT_W{1'b0}}, time_incr};
   end
 
   // Capture the fire time, then add in two halves
@@ -126,10 +132,10 @@ module bd_mtx_ts (
   reg [BD_MTX_TXTS_AW-1:0] rep_wr;
   reg [BD_MTX_TXTS_AW-1:0] rep_rd;
   reg [BD_MTX_TXTS_AW:0] rep_fill;
-  wire [BD_MTX_FIRE_W-1:0] rep_in = (fire_s3 > 2'd2) ? 2'd2 : fire_s3;
-  wire room = ({27'd0, rep_fill} <= BD_MTX_TXTS_DEPTH - 2);
-  wire [BD_MTX_FIRE_W-1:0] rep_push = room ? rep_in : 2'd0;
-  wire rep_pop = (rep_fill != 0);
+  wire [BD_MTX_FIRE_W-1:0] rep_in = (fire_s3 > FIRE_MAX) ? FIRE_MAX : fire_s3;
+  wire room = (rep_fill <= REPORT_ROOM);
+  wire [BD_MTX_FIRE_W-1:0] rep_push = room ? rep_in : FIRE_NONE;
+  wire rep_pop = (rep_fill != {(BD_MTX_TXTS_AW + 1) {1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -147,7 +153,7 @@ module bd_mtx_ts (
       rep_fill          <= rep_fill + {{(BD_MTX_TXTS_AW - 1) {1'b0}}, rep_push}
                            - {{BD_MTX_TXTS_AW{1'b0}}, rep_pop};
       txts_valid <= rep_pop;
-      bd_mtx_ev_ts_lost <= ~room & (rep_in != 2'd0);
+      bd_mtx_ev_ts_lost <= ~room & (rep_in != FIRE_NONE);
       if (rep_pop) begin
         {txts_time, txts_replay, txts_tag} <= rep_mem[rep_rd];
       end
@@ -156,8 +162,8 @@ module bd_mtx_ts (
 
   // Report storage needs no reset
   always @(posedge clk) begin
-    if (rep_push != 2'd0) rep_mem[rep_wr] <= {time_s3, tags_s3[0+:ENTRY_W]};
-    if (rep_push == 2'd2) rep_mem[rep_wr+1'b1] <= {time_s3, tags_s3[ENTRY_W+:ENTRY_W]};
+    if (rep_push != FIRE_NONE) rep_mem[rep_wr] <= {time_s3, tags_s3[0+:ENTRY_W]};
+    if (rep_push == FIRE_MAX) rep_mem[rep_wr+1'b1] <= {time_s3, tags_s3[ENTRY_W+:ENTRY_W]};
   end
 
 endmodule

@@ -1,46 +1,83 @@
 // PCS receive path
 
 module bd_pcs_rx (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire [1027:0] bd_fcor_beat,
-    input  wire          bd_fcor_beat_valid,
-    input  wire          bd_fcor_beat_poison,
-    input  wire          bd_fcor_beat_first,
-    input  wire          bd_fcor_beat_reseed,
-    input  wire          bd_fcor_beat_byp,
-    input  wire [  11:0] bd_fcor_beat_age,
-    input  wire          bd_lane_rx_align,
-    output reg  [1023:0] bd_pcs_rx_words,
-    output reg  [  15:0] bd_pcs_rx_ctrl,
-    output reg  [   3:0] bd_pcs_rx_poison,
-    output reg           bd_pcs_rx_valid,
-    output reg           bd_pcs_rx_first,
-    output reg           bd_pcs_rx_byp,
-    output reg  [  11:0] bd_pcs_rx_age,
-    output reg           bd_pcs_rx_local_fault,
-    output reg           bd_pcs_rx_remote_fault,
-    output reg  [   2:0] bd_pcs_ev_bad_block,
-    output reg  [   4:0] bd_pcs_ev_msg_drop
+    clk,
+    rst_n,
+    bd_fcor_beat,
+    bd_fcor_beat_valid,
+    bd_fcor_beat_poison,
+    bd_fcor_beat_first,
+    bd_fcor_beat_reseed,
+    bd_fcor_beat_byp,
+    bd_fcor_beat_age,
+    bd_lane_rx_align,
+    bd_pcs_rx_words,
+    bd_pcs_rx_ctrl,
+    bd_pcs_rx_poison,
+    bd_pcs_rx_valid,
+    bd_pcs_rx_first,
+    bd_pcs_rx_byp,
+    bd_pcs_rx_age,
+    bd_pcs_rx_local_fault,
+    bd_pcs_rx_remote_fault,
+    bd_pcs_ev_bad_block,
+    bd_pcs_ev_msg_drop
 );
 
   // Shared tables carry more constants than one unit uses
   /* verilator lint_off UNUSEDPARAM */
   `include "bd_defs.vh"
+  `include "bd_mrx.vh"
   `include "bd_pcs.vh"
+  `include "bd_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer BLOCKS = BD_BLOCKS_PER_BEAT;
+  localparam integer WORDS = BD_WORDS_PER_BEAT;
+  localparam integer DATA_W = BD_PCS_BLOCK_DATA_W;
+  localparam integer BLOCK_WORDS = BD_PCS_BLOCK_WORDS;
+  localparam integer AGE_W = BLOCKS * BD_MRX_AGE_W;
+  localparam integer DROP_W = BD_PCS_DROP_W;
+  localparam integer BAD_W = BD_RXCNT_INVALID_BLOCK_INC_W;
+  localparam integer DROPS_W = BD_RXCNT_MSG_DROP_INC_W;
   localparam integer HOLD_W = 4;
-  localparam [63:0] ERROR_WORD = {60'd0, BD_T_ERROR};
+  localparam [BD_WORD_W-1:0] ERROR_WORD = {{(BD_WORD_W - BD_PCS_TYPE_W) {1'b0}}, BD_T_ERROR};
+
+  input wire clk;
+  input wire rst_n;
+
+  // corrected beat
+  input wire [BD_BEAT_W-1:0] bd_fcor_beat;
+  input wire bd_fcor_beat_valid;
+  input wire bd_fcor_beat_poison;
+  input wire bd_fcor_beat_first;
+  input wire bd_fcor_beat_reseed;
+  input wire bd_fcor_beat_byp;
+  input wire [AGE_W-1:0] bd_fcor_beat_age;
+  input wire bd_lane_rx_align;
+
+  // decoded beat
+  output reg [BD_WORDS_W-1:0] bd_pcs_rx_words;
+  output reg [WORDS-1:0] bd_pcs_rx_ctrl;
+  output reg [BLOCKS-1:0] bd_pcs_rx_poison;
+  output reg bd_pcs_rx_valid;
+  output reg bd_pcs_rx_first;
+  output reg bd_pcs_rx_byp;
+  output reg [AGE_W-1:0] bd_pcs_rx_age;
+
+  // fault state and events
+  output reg bd_pcs_rx_local_fault;
+  output reg bd_pcs_rx_remote_fault;
+  output reg [BAD_W-1:0] bd_pcs_ev_bad_block;
+  output reg [DROPS_W-1:0] bd_pcs_ev_msg_drop;
 
   // Track scrambler lock
   reg scr_ok;
-  reg [57:0] scr_state;
+  reg [BD_SCR_W-1:0] scr_state;
   wire known = bd_lane_rx_align && (scr_ok || bd_fcor_beat_reseed);
-  wire [57:0] scr_used = bd_fcor_beat_reseed ? BD_SCR_SEED : scr_state;
-  wire [1023:0] key;
-  wire [57:0] scr_next;
+  wire [BD_SCR_W-1:0] scr_used = bd_fcor_beat_reseed ? BD_SCR_SEED : scr_state;
+  wire [BD_WORDS_W-1:0] key;
+  wire [BD_SCR_W-1:0] scr_next;
 
   bd_pcs_key u_key (
       .state     (scr_used),
@@ -60,23 +97,23 @@ module bd_pcs_rx (
   end
 
   // Descramble the block payloads
-  reg [1027:0] plain;
+  reg [BD_BEAT_W-1:0] plain;
   integer q;
 
   always @(*) begin
     plain = bd_fcor_beat;
     for (q = 0; q < BLOCKS; q = q + 1) begin
-      plain[BD_BLOCK_W*q+1+:256] = bd_fcor_beat[BD_BLOCK_W*q+1+:256] ^ key[256*q+:256];
+      plain[BD_BLOCK_W*q+1+:DATA_W] = bd_fcor_beat[BD_BLOCK_W*q+1+:DATA_W] ^ key[DATA_W*q+:DATA_W];
     end
   end
 
-  reg [1027:0] beat_s1;
+  reg [BD_BEAT_W-1:0] beat_s1;
   reg valid_s1;
   reg known_s1;
   reg poison_s1;
   reg first_s1;
   reg byp_s1;
-  reg [11:0] age_s1;
+  reg [AGE_W-1:0] age_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -85,7 +122,7 @@ module bd_pcs_rx (
       poison_s1 <= 1'b0;
       first_s1 <= 1'b0;
       byp_s1 <= 1'b0;
-      age_s1 <= 12'd0;
+      age_s1 <= {AGE_W{1'b0}};
     end else begin
       valid_s1 <= bd_fcor_beat_valid;
       known_s1 <= known;
@@ -101,44 +138,53 @@ module bd_pcs_rx (
   end
 
   // Decode the four blocks
-  wire [1023:0] dec_words;
-  wire [  15:0] dec_ctrl;
-  wire [   3:0] dec_bad;
-  wire [  11:0] dec_drop;
-  wire [  15:0] dec_fault;
+  wire [BD_WORDS_W-1:0] dec_words;
+  wire [WORDS-1:0] dec_ctrl;
+  wire [BLOCKS-1:0] dec_bad;
+  wire [BLOCKS*DROP_W-1:0] dec_drop;
+  wire [WORDS-1:0] dec_fault;
   genvar b;
 
   generate
     for (b = 0; b < BLOCKS; b = b + 1) begin : g_dec
       bd_pcs_dec u_dec (
           .block       (beat_s1[BD_BLOCK_W*b+:BD_BLOCK_W]),
-          .words       (dec_words[256*b+:256]),
-          .ctrl        (dec_ctrl[4*b+:4]),
+          .words       (dec_words[DATA_W*b+:DATA_W]),
+          .ctrl        (dec_ctrl[BLOCK_WORDS*b+:BLOCK_WORDS]),
           .bad         (dec_bad[b]),
-          .drop        (dec_drop[3*b+:3]),
-          .fault_remote(dec_fault[4*b+:4])
+          .drop        (dec_drop[DROP_W*b+:DROP_W]),
+          .fault_remote(dec_fault[BLOCK_WORDS*b+:BLOCK_WORDS])
       );
     end
   endgenerate
 
   // Count bad blocks and dropped messages
-  wire [2:0] bad_count = {2'd0, dec_bad[0]} + {2'd0, dec_bad[1]} + {2'd0, dec_bad[2]}
-      + {2'd0, dec_bad[3]};
-  wire [4:0] drop_count = {2'd0, dec_drop[2:0]} + {2'd0, dec_drop[5:3]} + {2'd0, dec_drop[8:6]}
-      + {2'd0, dec_drop[11:9]};
-  wire fault_seen = valid_s1 && known_s1 && !poison_s1 && (dec_fault != 16'd0);
+  reg [BAD_W-1:0] bad_count;
+  reg [DROPS_W-1:0] drop_count;
+  integer c;
+
+  always @(*) begin
+    bad_count  = {BAD_W{1'b0}};
+    drop_count = {DROPS_W{1'b0}};
+    for (c = 0; c < BLOCKS; c = c + 1) begin
+      bad_count  = bad_count + {{(BAD_W - 1) {1'b0}}, dec_bad[c]};
+      drop_count = drop_count + {{(DROPS_W - DROP_W) {1'b0}}, dec_drop[DROP_W*c+:DROP_W]};
+    end
+  end
+
+  wire fault_seen = valid_s1 && known_s1 && !poison_s1 && (dec_fault != {WORDS{1'b0}});
 
   // Register the decoded beat
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bd_pcs_rx_ctrl <= 16'd0;
-      bd_pcs_rx_poison <= 4'd0;
+      bd_pcs_rx_ctrl <= {WORDS{1'b0}};
+      bd_pcs_rx_poison <= {BLOCKS{1'b0}};
       bd_pcs_rx_valid <= 1'b0;
       bd_pcs_rx_first <= 1'b0;
       bd_pcs_rx_byp <= 1'b0;
-      bd_pcs_rx_age <= 12'd0;
-      bd_pcs_ev_bad_block <= 3'd0;
-      bd_pcs_ev_msg_drop <= 5'd0;
+      bd_pcs_rx_age <= {AGE_W{1'b0}};
+      bd_pcs_ev_bad_block <= {BAD_W{1'b0}};
+      bd_pcs_ev_msg_drop <= {DROPS_W{1'b0}};
     end else begin
       bd_pcs_rx_valid <= valid_s1;
       bd_pcs_rx_first <= first_s1;
@@ -148,16 +194,16 @@ module bd_pcs_rx (
         bd_pcs_rx_ctrl   <= dec_ctrl;
         bd_pcs_rx_poison <= dec_bad | {BLOCKS{poison_s1}};
       end else begin
-        bd_pcs_rx_ctrl   <= 16'hFFFF;
-        bd_pcs_rx_poison <= 4'hF;
+        bd_pcs_rx_ctrl   <= {WORDS{1'b1}};
+        bd_pcs_rx_poison <= {BLOCKS{1'b1}};
       end
-      bd_pcs_ev_bad_block <= (valid_s1 && known_s1 && !poison_s1) ? bad_count : 3'd0;
-      bd_pcs_ev_msg_drop  <= (valid_s1 && known_s1 && !poison_s1) ? drop_count : 5'd0;
+      bd_pcs_ev_bad_block <= (valid_s1 && known_s1 && !poison_s1) ? bad_count : {BAD_W{1'b0}};
+      bd_pcs_ev_msg_drop  <= (valid_s1 && known_s1 && !poison_s1) ? drop_count : {DROPS_W{1'b0}};
     end
   end
 
   always @(posedge clk) begin
-    bd_pcs_rx_words <= known_s1 ? dec_words : {BD_WORDS_PER_BEAT{ERROR_WORD}};
+    bd_pcs_rx_words <= known_s1 ? dec_words : {WORDS{ERROR_WORD}};
   end
 
   // Hold remote fault for a few beats after the last fault word

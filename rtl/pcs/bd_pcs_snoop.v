@@ -28,8 +28,10 @@ module bd_pcs_snoop (
   localparam integer MK_DATA_FIRST = 4;
   localparam integer MK_DATA_BLOCKS = 16;
   localparam integer AGE_W = 7;
-  localparam [9:0] CW_SYMS = 10'd544;
-  localparam [9:0] LINE_SYMS = 10'd100;
+  localparam integer POS_W = BD_SYM_W;
+  localparam integer OFF_W = 7;
+  localparam [POS_W-1:0] CW_SYMS = BD_CW_SYMS[POS_W-1:0];
+  localparam [POS_W-1:0] LINE_SYMS = BD_LINE_SYMS[POS_W-1:0];
   localparam [BD_PCS_SNOOP_PHASES*BD_PCS_SNOOP_ENTRY_W-1:0] TABLE = bd_pcs_snoop_table(0);
   localparam [58*58-1:0] BLOCK_ADVANCE = bd_scr_state_masks(256);
   localparam [256*58-1:0] KEY_MASKS = bd_scr_key_masks(0);
@@ -49,14 +51,15 @@ module bd_pcs_snoop (
   // Track the codeword phase of the line
   reg marker_cur;
   reg base_ok;
-  reg [9:0] base;
-  wire [9:0] off = {3'd0, bd_fsyn_raw_cw_off};
+  reg [POS_W-1:0] base;
+  wire [POS_W-1:0] off = {{(POS_W - OFF_W) {1'b0}}, bd_fsyn_raw_cw_off};
   // Codeword starts fall on multiples of four symbols, so bits 1:0 stay zero
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [9:0] base_now = !bd_fsyn_raw_cw_start ? base : (off == 10'd0) ? 10'd0 : CW_SYMS - off;
+  wire [POS_W-1:0] base_now = !bd_fsyn_raw_cw_start ? base :
+      (off == {POS_W{1'b0}}) ? {POS_W{1'b0}} : CW_SYMS - off;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [9:0] base_step = base + LINE_SYMS;
-  wire [7:0] phase = base_now[9:2];
+  wire [POS_W-1:0] base_step = base + LINE_SYMS;
+  wire [POS_W-3:0] phase = base_now[POS_W-1:2];
   wire line_ok = bd_fsyn_raw_valid && bd_lane_rx_align && (base_ok || bd_fsyn_raw_cw_start);
 
   // Look up each entry bit in its own column of the table. A column is a
@@ -85,7 +88,7 @@ module bd_pcs_snoop (
     if (!rst_n) begin
       marker_cur <= 1'b0;
       base_ok <= 1'b0;
-      base <= 10'd0;
+      base <= {POS_W{1'b0}};
     end else begin
       if (!bd_lane_rx_align) base_ok <= 1'b0;
       else if (bd_fsyn_raw_valid && bd_fsyn_raw_cw_start) base_ok <= 1'b1;

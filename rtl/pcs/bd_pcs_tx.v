@@ -38,6 +38,12 @@ module bd_pcs_tx (
   localparam integer QCNT_W = BD_PCS_MSGQ_CNT_W;
   localparam integer NACK_CNT_W = BD_PCS_NACK_CNT_W;
   localparam integer PLACED_W = BD_PCS_PLACED_W;
+  localparam integer NACK_PLACED_W = BD_PCS_NACK_PLACED_W;
+  localparam [QPTR_W-1:0] QUEUE_SECOND = 1;
+  localparam [QPTR_W-1:0] QUEUE_THIRD = 2;
+  localparam [PLACED_W-1:0] PLACED_NONE = 0;
+  localparam [PLACED_W-1:0] PLACED_ONE = 1;
+  localparam [PLACED_W-1:0] PLACED_TWO = 2;
   localparam [WORD_W-1:0] IDLE_WORD = {{(WORD_W - BD_PCS_TYPE_W) {1'b0}}, BD_T_IDLE};
   localparam [WORD_W-1:0] FAULT_WORD = {
     {(WORD_W - BD_PCS_FAULT_CODE_LSB - BD_PCS_FAULT_CODE_W) {1'b0}},
@@ -120,8 +126,8 @@ module bd_pcs_tx (
   wire [WORD_W-1:0] accept_word = bd_pcs_msg_word(msg_data);
   wire queue_full = (queue_count == BD_PCS_MSGQ_DEPTH[QCNT_W-1:0]);
   wire [WORD_W-1:0] queue_head = queue_word[queue_rd];
-  wire [WORD_W-1:0] queue_second = queue_word[queue_rd+2'd1];
-  wire [WORD_W-1:0] queue_third = queue_word[queue_rd+2'd2];
+  wire [WORD_W-1:0] queue_second = queue_word[queue_rd+QUEUE_SECOND];
+  wire [WORD_W-1:0] queue_third = queue_word[queue_rd+QUEUE_THIRD];
   wire credit_queued = |queue_credit;
   wire msg_credit = (msg_data[BD_PCS_KIND_LSB+:BD_PCS_KIND_W] == BD_MSG_ACK_CREDIT);
 
@@ -151,7 +157,7 @@ module bd_pcs_tx (
   reg [WORDS-1:0] fill_ctrl;
   reg [WORDS-1:0] free;
   reg [WORDS-1:0] taken;
-  reg [BD_PCS_NACK_PLACED_W-1:0] nack_placed;
+  reg [NACK_PLACED_W-1:0] nack_placed;
   reg [PLACED_W-1:0] msg_placed;
   wire nack_first = (nack_left == BD_NACK_COPIES[NACK_CNT_W-1:0]);
   wire [PLACED_W-1:0] place_max = nack_first ? BD_PCS_PLACE_NACK : BD_PCS_PLACE_MAX;
@@ -165,8 +171,8 @@ module bd_pcs_tx (
     fill_ctrl = bd_mtx_beat_ctrl;
     q = 0;
     taken = {WORDS{1'b0}};
-    nack_placed = 3'd0;
-    msg_placed = 2'd0;
+    nack_placed = {NACK_PLACED_W{1'b0}};
+    msg_placed = {PLACED_W{1'b0}};
 
     // Mark idle and slot words
     for (w = 0; w < WORDS; w = w + 1) begin
@@ -184,10 +190,11 @@ module bd_pcs_tx (
 
       // Copy the NACK into word 1 of each block
       for (q = 0; q < BLOCKS; q = q + 1) begin
-        if (free[4*q+1] && ({3'd0, nack_placed} < nack_left)) begin
-          taken[4*q+1] = 1'b1;
-          fill_words[WORD_W*(4*q+1)+:WORD_W] = nack_word;
-          nack_placed = nack_placed + 3'd1;
+        if (free[BD_PCS_BLOCK_WORDS*q+BD_PCS_NACK_WORD] &&
+            ({{(NACK_CNT_W - NACK_PLACED_W) {1'b0}}, nack_placed} < nack_left)) begin
+          taken[BD_PCS_BLOCK_WORDS*q+BD_PCS_NACK_WORD] = 1'b1;
+          fill_words[WORD_W*(BD_PCS_BLOCK_WORDS*q+BD_PCS_NACK_WORD)+:WORD_W] = nack_word;
+          nack_placed = nack_placed + 1'b1;
         end
       end
 
@@ -195,15 +202,15 @@ module bd_pcs_tx (
       // two go in a beat that starts a NACK, so the message event fits its
       // two bits.
       for (w = 0; w < WORDS; w = w + 1) begin
-        if (free[w] && !taken[w] && ({1'b0, msg_placed} < queue_count) &&
+        if (free[w] && !taken[w] && ({{(QCNT_W - PLACED_W) {1'b0}}, msg_placed} < queue_count) &&
             (msg_placed != place_max)) begin
           taken[w] = 1'b1;
           case (msg_placed)
-            2'd0: fill_words[WORD_W*w+:WORD_W] = queue_head;
-            2'd1: fill_words[WORD_W*w+:WORD_W] = queue_second;
+            PLACED_NONE: fill_words[WORD_W*w+:WORD_W] = queue_head;
+            PLACED_ONE: fill_words[WORD_W*w+:WORD_W] = queue_second;
             default: fill_words[WORD_W*w+:WORD_W] = queue_third;
           endcase
-          msg_placed = msg_placed + 2'd1;
+          msg_placed = msg_placed + 1'b1;
         end
       end
 
@@ -214,8 +221,8 @@ module bd_pcs_tx (
     end
 
     if (!req_d2) begin
-      nack_placed = 3'd0;
-      msg_placed  = 2'd0;
+      nack_placed = {NACK_PLACED_W{1'b0}};
+      msg_placed  = {PLACED_W{1'b0}};
     end
   end
 
@@ -224,7 +231,7 @@ module bd_pcs_tx (
   wire [QCNT_W-1:0] queue_count_next = queue_count + {{(QCNT_W - 1) {1'b0}}, queue_push} -
       {{(QCNT_W - PLACED_W) {1'b0}}, msg_placed};
   wire [NACK_CNT_W-1:0] nack_left_next = nack_start ? BD_NACK_COPIES[NACK_CNT_W-1:0]
-                                                    : nack_left - {3'd0, nack_placed};
+                                                    : nack_left - {{(NACK_CNT_W - NACK_PLACED_W) {1'b0}}, nack_placed};
 
   // The MAC forms the beat one cycle before the fill sees it, so a slot beat
   // formed now already covers four of the remaining NACK copies
@@ -236,9 +243,9 @@ module bd_pcs_tx (
   reg [BD_PCS_MSGQ_DEPTH-1:0] credit_next;
   always @(*) begin
     credit_next = queue_credit;
-    if (msg_placed != 2'd0) credit_next[queue_rd] = 1'b0;
-    if (msg_placed > 2'd1) credit_next[queue_rd+2'd1] = 1'b0;
-    if (msg_placed > 2'd2) credit_next[queue_rd+2'd2] = 1'b0;
+    if (msg_placed != PLACED_NONE) credit_next[queue_rd] = 1'b0;
+    if (msg_placed > PLACED_ONE) credit_next[queue_rd+QUEUE_SECOND] = 1'b0;
+    if (msg_placed > PLACED_TWO) credit_next[queue_rd+QUEUE_THIRD] = 1'b0;
     if (queue_push) credit_next[queue_wr] = msg_credit;
   end
 
@@ -287,8 +294,8 @@ module bd_pcs_tx (
   end
 
   // Register the filled beat
-  reg          valid_s1;
-  reg          reseed_s1;
+  reg                  valid_s1;
+  reg                  reseed_s1;
   reg [BD_WORDS_W-1:0] words_s1;
   reg [     WORDS-1:0] ctrl_s1;
   reg [    BLOCKS-1:0] mark_s1;
@@ -305,7 +312,8 @@ module bd_pcs_tx (
       reseed_s1 <= reseed_d2;
       ctrl_s1 <= fill_ctrl;
       mark_s1 <= bd_mtx_beat_mark;
-      bd_pcs_ev_msg_sent <= msg_placed + {1'b0, nack_placed != 3'd0 && nack_first};
+      bd_pcs_ev_msg_sent <= msg_placed +
+          {{(PLACED_W - 1) {1'b0}}, nack_placed != {NACK_PLACED_W{1'b0}} && nack_first};
     end
   end
 
