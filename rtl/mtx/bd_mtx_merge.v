@@ -36,6 +36,9 @@ module bd_mtx_merge (
 
   localparam integer SEGS = BD_MTX_SEGS;
   localparam integer FIXED = 19;
+  localparam integer CHECK_W = BD_MTX_START_W - BD_MTX_START_USED_W;
+  localparam [BD_MTX_CNT_W-1:0] ND_ONE = 1;
+  localparam [BD_MTX_OFF_W-1:0] REST_ONE = 1;
 
   input wire clk;
   input wire rst_n;
@@ -134,15 +137,15 @@ module bd_mtx_merge (
   reg [BD_MTX_OFF_W-1:0] base;
   reg [BD_MTX_OFF_W-1:0] index;
   reg [BD_MTX_OFF_W-1:0] rest;
-  reg [127:0] data;
+  reg [BD_MTX_SEG_W-1:0] data;
   reg [BD_MTX_START_W-1:0] start;
   reg [BD_MTX_CNT_W-1:0] nd;
   reg [BD_MTX_TYPE_W-1:0] end_type;
   reg first;
   reg mark;
   reg last;
-  reg [63:0] word;
-  reg [63:0] tail;
+  reg [BD_WORD_W-1:0] word;
+  reg [BD_WORD_W-1:0] tail;
   integer p;
   integer s;
   always @(*) begin
@@ -150,10 +153,10 @@ module bd_mtx_merge (
     for (p = 0; p < BD_MTX_LIST_MAX; p = p + 1) begin
       // Select the segment
       for (s = 0; s < SEGS; s = s + 1) begin
-        hit[s] = ({26'd0, range_lo[s]} <= p) && ({26'd0, range_hi[s]} > p);
+        hit[s] = (range_lo[s] <= p[BD_MTX_OFF_W-1:0]) && (range_hi[s] > p[BD_MTX_OFF_W-1:0]);
       end
       base     = {BD_MTX_OFF_W{1'b0}};
-      data     = 128'd0;
+      data     = {BD_MTX_SEG_W{1'b0}};
       start    = {BD_MTX_START_W{1'b0}};
       nd       = {BD_MTX_CNT_W{1'b0}};
       end_type = {BD_MTX_TYPE_W{1'b0}};
@@ -175,17 +178,24 @@ module bd_mtx_merge (
 
       // Decode the word at this index of the segment
       index = p[BD_MTX_OFF_W-1:0] - base;
-      rest  = index - {5'd0, first};
-      tail  = (nd == 4'd0) ? data[63:0] : ((nd == 4'd1) ? data[127:64] : 64'd0);
-      word  = 64'd0;
+      rest = index - {{(BD_MTX_OFF_W - 1) {1'b0}}, first};
+      tail  = (nd == {BD_MTX_CNT_W{1'b0}}) ? data[BD_WORD_W-1:0] :
+          ((nd == ND_ONE) ? data[BD_MTX_SEG_W-1:BD_WORD_W] : {BD_WORD_W{1'b0}});
+      word = {BD_WORD_W{1'b0}};
       if (first && (index == {BD_MTX_OFF_W{1'b0}})) begin
-        word = {8'd0, start[BD_MTX_START_W-1-:8], 31'd0, start[BD_MTX_START_W-9:0]};
+        word = {
+          {(BD_WORD_W - BD_MTX_START_BITS_W - CHECK_W) {1'b0}},
+          start[BD_MTX_START_W-1-:CHECK_W],
+          {BD_MTX_START_ZERO_W{1'b0}},
+          start[BD_MTX_START_USED_W-1:0]
+        };
         list_c[BD_MTX_IW*p+:BD_MTX_IW] = {mark, BD_T_START, 1'b1, word};
-      end else if (rest < {2'd0, nd}) begin
-        word = (rest == 6'd0) ? data[63:0] : ((rest == 6'd1) ? data[127:64] : 64'd0);
-        list_c[BD_MTX_IW*p+:BD_MTX_IW] = {1'b0, 4'd0, 1'b0, word};
-      end else if (last && (rest == {2'd0, nd})) begin
-        word = end_type[3] ? tail : 64'd0;
+      end else if (rest < {{(BD_MTX_OFF_W - BD_MTX_CNT_W) {1'b0}}, nd}) begin
+        word = (rest == {BD_MTX_OFF_W{1'b0}}) ? data[BD_WORD_W-1:0] :
+            ((rest == REST_ONE) ? data[BD_MTX_SEG_W-1:BD_WORD_W] : {BD_WORD_W{1'b0}});
+        list_c[BD_MTX_IW*p+:BD_MTX_IW] = {1'b0, {BD_MTX_TYPE_W{1'b0}}, 1'b0, word};
+      end else if (last && (rest == {{(BD_MTX_OFF_W - BD_MTX_CNT_W) {1'b0}}, nd})) begin
+        word = end_type[BD_MTX_TYPE_W-1] ? tail : {BD_WORD_W{1'b0}};
         list_c[BD_MTX_IW*p+:BD_MTX_IW] = {1'b0, end_type, 1'b1, word};
       end else if (hit != {SEGS{1'b0}}) begin
         list_c[BD_MTX_IW*p+:BD_MTX_IW] = {1'b0, BD_T_IDLE, 1'b1, word};
