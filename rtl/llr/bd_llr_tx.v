@@ -495,11 +495,23 @@ module bd_llr_tx (
   // Frame open toward the MAC, closed by ABORT on a replay or a drop
   wire line_open_taken = take ? bd_llr_open_after(line_open, head_sop, head_eop) : line_open;
 
-  // Limits for the next cycle
-  wire [BD_SEQ_W-1:0] window_after = seq_after - seq_acked;
-  wire [BD_LLR_PTR_W-1:0] buffer_after = write_ptr_after - tail_ptr;
-  wire window_room = (window_after <= BD_LLR_WINDOW_READY);
-  wire buffer_room = (buffer_after < BD_LLR_BUF_DEPTH[BD_LLR_PTR_W-1:0]);
+  // Limits for the next cycle. The window and the buffer fill are compared for
+  // every number of new starts from the registers alone, so that only a select
+  // follows the client beat. Neither sum can wrap, because the window stays
+  // within BD_LLR_WINDOW_MAX and the fill within the buffer depth.
+  wire [BD_LLR_PTR_W-1:0] buffer_used = write_ptr - tail_ptr;
+  reg [BD_LLR_STARTS:0] window_fits;
+  integer c;
+
+  always @(*) begin
+    for (c = 0; c <= BD_LLR_STARTS; c = c + 1) begin
+      window_fits[c] = (window_used <= BD_LLR_WINDOW_READY - c[BD_SEQ_W-1:0]);
+    end
+  end
+
+  wire window_room = take_live ? window_fits[start_count] : window_fits[0];
+  wire buffer_room = store_live ? (buffer_used < BD_LLR_BUF_DEPTH[BD_LLR_PTR_W-1:0] - 1'b1) :
+      (buffer_used < BD_LLR_BUF_DEPTH[BD_LLR_PTR_W-1:0]);
   wire queue_room = ({1'b0, queue_after} + {{(BD_LLR_QCNT_W + 1) {1'b0}}, read_go} <= {1'b0, QUEUE_LAST});
   reg ready_next;
 
