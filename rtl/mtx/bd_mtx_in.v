@@ -187,64 +187,69 @@ module bd_mtx_in (
   end
 
   // Frame state
-  reg     [BD_MTX_SEG_CNT_W-1:0] f_cnt;
-  reg                            f_drop;
-  reg                            f_err;
+  reg     [          BD_MTX_SEG_CNT_W-1:0] f_cnt;
+  reg                                      f_drop;
+  reg                                      f_err;
 
-  reg     [BD_MTX_SEG_CNT_W-1:0] cnt_n;
-  reg                            in_n;
-  reg                            drop_n;
-  reg                            err_n;
-  reg     [                 4:0] seg_bytes;
-  reg     [    BD_MTX_LEN_W-1:0] total;
-  reg     [                 7:0] use_c;
-  reg     [                 7:0] sop_c;
-  reg     [                 7:0] end_c;
-  reg     [                15:0] kind_c;
-  reg     [                39:0] bytes_c;
-  reg     [                 7:0] short_c;
-  reg     [                15:0] k_c;
-  reg     [               111:0] len_c;
-  reg     [                 7:0] ev_err_c;
-  reg     [                 7:0] ev_over_c;
-  reg     [                 7:0] ev_drop_c;
-  reg     [                 7:0] ev_abort_c;
-  reg     [              1023:0] data_c;
-  integer                        s;
-  integer                        b;
+  reg     [          BD_MTX_SEG_CNT_W-1:0] cnt_n;
+  reg                                      in_n;
+  reg                                      drop_n;
+  reg                                      err_n;
+  reg     [            BD_MTX_BYTES_W-1:0] seg_bytes;
+  reg     [              BD_MTX_LEN_W-1:0] total;
+  reg     [               BD_MTX_SEGS-1:0] use_c;
+  reg     [               BD_MTX_SEGS-1:0] sop_c;
+  reg     [               BD_MTX_SEGS-1:0] end_c;
+  reg     [ BD_MTX_SEGS*BD_MTX_KIND_W-1:0] kind_c;
+  reg     [BD_MTX_SEGS*BD_MTX_BYTES_W-1:0] bytes_c;
+  reg     [               BD_MTX_SEGS-1:0] short_c;
+  reg     [    BD_MTX_SEGS*BD_MTX_K_W-1:0] k_c;
+  reg     [             BD_MTX_LENS_W-1:0] len_c;
+  reg     [               BD_MTX_SEGS-1:0] ev_err_c;
+  reg     [               BD_MTX_SEGS-1:0] ev_over_c;
+  reg     [               BD_MTX_SEGS-1:0] ev_drop_c;
+  reg     [               BD_MTX_SEGS-1:0] ev_abort_c;
+  reg     [                        1023:0] data_c;
+  integer                                  s;
+  integer                                  b;
 
   // Segment states, computed side by side because a walk of the eight
   // segments does not fit behind the client bus input delay. An end mark
   // always leaves the next segment idle, so the state entering a segment
   // follows from the last end mark before it, any start after that, the link
   // and the oversize marks of a carried frame.
-  reg     [       BD_MTX_SEGS:0] in_at;
-  reg     [       BD_MTX_SEGS:0] drop_at;
-  reg     [     BD_MTX_SEGS-1:0] start;
-  reg     [     BD_MTX_SEGS-1:0] over;
-  reg     [   BD_MTX_SEGS*5-1:0] seg_bytes_c;
-  reg     [BD_MTX_SEG_CNT_W-1:0] carried_k;
-  reg     [BD_MTX_SEG_CNT_W-1:0] k;
-  reg     [BD_MTX_SEG_CNT_W-1:0] last_start;
-  reg                            drop_init;
-  reg                            end_seen;
-  reg                            start_seen;
-  reg                            over_seen;
-  reg                            carried;
-  reg                            err_acc;
-  integer                        j;
+  reg     [                 BD_MTX_SEGS:0] in_at;
+  reg     [                 BD_MTX_SEGS:0] drop_at;
+  reg     [               BD_MTX_SEGS-1:0] start;
+  reg     [               BD_MTX_SEGS-1:0] over;
+  reg     [BD_MTX_SEGS*BD_MTX_BYTES_W-1:0] seg_bytes_c;
+  reg     [          BD_MTX_SEG_CNT_W-1:0] carried_k;
+  reg     [          BD_MTX_SEG_CNT_W-1:0] k;
+  reg     [          BD_MTX_SEG_CNT_W-1:0] last_start;
+  reg                                      drop_init;
+  reg                                      end_seen;
+  reg                                      start_seen;
+  reg                                      over_seen;
+  reg                                      carried;
+  reg                                      err_acc;
+  integer                                  j;
 
   localparam [BD_MTX_SEG_CNT_W-1:0] SEGS_CNT = BD_MTX_SEGS[BD_MTX_SEG_CNT_W-1:0];
+  localparam [BD_MTX_BYTES_W-1:0] FULL_BYTES = BD_MTX_SEG_BYTES[BD_MTX_BYTES_W-1:0];
+  localparam integer EMPTY_W = BD_MTX_EMPTY_W / BD_MTX_SEGS;
+  localparam integer SEG_SHIFT = BD_MTX_BYTES_W - 1;
 
   always @(*) begin
     drop_init = f_drop & ~(abort_due & ~abort_ahead);
 
     // Find the byte count and oversize mark of every segment
     for (s = 0; s < BD_MTX_SEGS; s = s + 1) begin
-      seg_bytes_c[5*s+:5] = sel_eop[s] ? (5'd16 - {1'b0, sel_empty[4*s+:4]}) : 5'd16;
+      seg_bytes_c[BD_MTX_BYTES_W*s+:BD_MTX_BYTES_W] = sel_eop[s] ?
+          (FULL_BYTES - {{(BD_MTX_BYTES_W - EMPTY_W) {1'b0}}, sel_empty[EMPTY_W*s+:EMPTY_W]}) : FULL_BYTES;
       carried_k = f_cnt + s[BD_MTX_SEG_CNT_W-1:0];
       over[s] = (carried_k > BD_MTX_MAX_SEGS) ||
-                ((carried_k == BD_MTX_MAX_SEGS) && (seg_bytes_c[5*s+:5] > BD_MTX_MAX_BYTES));
+                ((carried_k == BD_MTX_MAX_SEGS) &&
+                 (seg_bytes_c[BD_MTX_BYTES_W*s+:BD_MTX_BYTES_W] > BD_MTX_MAX_BYTES));
     end
 
     // Find the state entering every segment
@@ -276,19 +281,19 @@ module bd_mtx_in (
 
   // Describe every segment
   always @(*) begin
-    use_c      = 8'd0;
-    sop_c      = 8'd0;
-    end_c      = 8'd0;
-    kind_c     = 16'd0;
-    bytes_c    = 40'd0;
-    short_c    = 8'd0;
-    k_c        = 16'd0;
-    len_c      = 112'd0;
-    ev_err_c   = 8'd0;
-    ev_over_c  = 8'd0;
-    ev_drop_c  = 8'd0;
-    ev_abort_c = 8'd0;
-    seg_bytes  = 5'd16;
+    use_c      = {BD_MTX_SEGS{1'b0}};
+    sop_c      = {BD_MTX_SEGS{1'b0}};
+    end_c      = {BD_MTX_SEGS{1'b0}};
+    kind_c     = {(BD_MTX_SEGS * BD_MTX_KIND_W) {1'b0}};
+    bytes_c    = {(BD_MTX_SEGS * BD_MTX_BYTES_W) {1'b0}};
+    short_c    = {BD_MTX_SEGS{1'b0}};
+    k_c        = {(BD_MTX_SEGS * BD_MTX_K_W) {1'b0}};
+    len_c      = {BD_MTX_LENS_W{1'b0}};
+    ev_err_c   = {BD_MTX_SEGS{1'b0}};
+    ev_over_c  = {BD_MTX_SEGS{1'b0}};
+    ev_drop_c  = {BD_MTX_SEGS{1'b0}};
+    ev_abort_c = {BD_MTX_SEGS{1'b0}};
+    seg_bytes  = FULL_BYTES;
     total      = {BD_MTX_LEN_W{1'b0}};
     k          = f_cnt;
     carried    = 1'b1;
@@ -319,12 +324,12 @@ module bd_mtx_in (
       if (sel_valid && (in_at[s] || start[s])) begin
         sop_c[s] = start[s];
         use_c[s] = 1'b1;
-        total = {k, 4'd0} + {{(BD_MTX_LEN_W - 5) {1'b0}}, seg_bytes};
-        k_c[2*s+:2] = k[1:0];
+        total = {k, {SEG_SHIFT{1'b0}}} + {{(BD_MTX_LEN_W - BD_MTX_BYTES_W) {1'b0}}, seg_bytes};
+        k_c[BD_MTX_K_W*s+:BD_MTX_K_W] = k[BD_MTX_K_W-1:0];
         short_c[s] = (k < BD_MTX_SHORT_SEGS) || ((k == BD_MTX_SHORT_SEGS) &&
                                                  (seg_bytes < BD_MTX_SHORT_BYTES));
         len_c[BD_MTX_LEN_W*s+:BD_MTX_LEN_W] = total;
-        bytes_c[5*s+:5] = seg_bytes;
+        bytes_c[BD_MTX_BYTES_W*s+:BD_MTX_BYTES_W] = seg_bytes;
         if (in_at[s] && !link_ok) begin
           end_c[s] = 1'b1;
           kind_c[2*s+:2] = BD_MTX_END_ERROR;
@@ -357,10 +362,10 @@ module bd_mtx_in (
     if (abort_go) begin
       use_c[0] = 1'b1;
       end_c[0] = 1'b1;
-      kind_c[1:0] = BD_MTX_END_ABORT;
-      bytes_c[4:0] = 5'd0;
-      k_c[1:0] = f_cnt[1:0];
-      len_c[BD_MTX_LEN_W-1:0] = {f_cnt, 4'd0};
+      kind_c[BD_MTX_KIND_W-1:0] = BD_MTX_END_ABORT;
+      bytes_c[BD_MTX_BYTES_W-1:0] = {BD_MTX_BYTES_W{1'b0}};
+      k_c[BD_MTX_K_W-1:0] = f_cnt[BD_MTX_K_W-1:0];
+      len_c[BD_MTX_LEN_W-1:0] = {f_cnt, {SEG_SHIFT{1'b0}}};
       ev_abort_c[0] = 1'b1;
       in_n = 1'b0;
       drop_n = 1'b0;
@@ -372,7 +377,8 @@ module bd_mtx_in (
     data_c = abort_go ? {BD_MTX_DATA_W{1'b0}} : sel_data;
     for (s = 0; s < BD_MTX_SEGS; s = s + 1) begin
       for (b = 0; b < BD_MTX_SEG_BYTES; b = b + 1) begin
-        if (end_c[s] && (b >= bytes_c[5*s+:5])) data_c[8*(BD_MTX_SEG_BYTES*s+b)+:8] = 8'd0;
+        if (end_c[s] && (b >= bytes_c[BD_MTX_BYTES_W*s+:BD_MTX_BYTES_W]))
+          data_c[8*(BD_MTX_SEG_BYTES*s+b)+:8] = 8'd0;
       end
     end
   end
@@ -399,23 +405,23 @@ module bd_mtx_in (
       f_abort               <= 1'b0;
       abort_wait            <= 1'b0;
       bd_mtx_in_valid_s1    <= 1'b0;
-      bd_mtx_in_use_s1      <= 8'd0;
-      bd_mtx_in_sop_s1      <= 8'd0;
-      bd_mtx_in_end_s1      <= 8'd0;
-      bd_mtx_in_kind_s1     <= 16'd0;
-      bd_mtx_in_bytes_s1    <= 40'd0;
-      bd_mtx_in_short_s1    <= 8'd0;
-      bd_mtx_in_k_s1        <= 16'd0;
-      bd_mtx_in_len_s1      <= 112'd0;
-      bd_mtx_in_class_s1    <= 24'd0;
-      bd_mtx_in_seq_s1      <= 96'd0;
-      bd_mtx_in_replay_s1   <= 16'd0;
-      bd_mtx_in_ts_s1       <= 8'd0;
-      bd_mtx_in_tag_s1      <= 128'd0;
-      bd_mtx_in_ev_err_s1   <= 8'd0;
-      bd_mtx_in_ev_over_s1  <= 8'd0;
-      bd_mtx_in_ev_drop_s1  <= 8'd0;
-      bd_mtx_in_ev_abort_s1 <= 8'd0;
+      bd_mtx_in_use_s1      <= {BD_MTX_SEGS{1'b0}};
+      bd_mtx_in_sop_s1      <= {BD_MTX_SEGS{1'b0}};
+      bd_mtx_in_end_s1      <= {BD_MTX_SEGS{1'b0}};
+      bd_mtx_in_kind_s1     <= {(BD_MTX_SEGS * BD_MTX_KIND_W) {1'b0}};
+      bd_mtx_in_bytes_s1    <= {(BD_MTX_SEGS * BD_MTX_BYTES_W) {1'b0}};
+      bd_mtx_in_short_s1    <= {BD_MTX_SEGS{1'b0}};
+      bd_mtx_in_k_s1        <= {(BD_MTX_SEGS * BD_MTX_K_W) {1'b0}};
+      bd_mtx_in_len_s1      <= {BD_MTX_LENS_W{1'b0}};
+      bd_mtx_in_class_s1    <= {BD_MTX_CLASSES_W{1'b0}};
+      bd_mtx_in_seq_s1      <= {BD_MTX_SEQS_W{1'b0}};
+      bd_mtx_in_replay_s1   <= {BD_MTX_REPLAYS_W{1'b0}};
+      bd_mtx_in_ts_s1       <= {BD_MTX_SEGS{1'b0}};
+      bd_mtx_in_tag_s1      <= {BD_MTX_TAGS_W{1'b0}};
+      bd_mtx_in_ev_err_s1   <= {BD_MTX_SEGS{1'b0}};
+      bd_mtx_in_ev_over_s1  <= {BD_MTX_SEGS{1'b0}};
+      bd_mtx_in_ev_drop_s1  <= {BD_MTX_SEGS{1'b0}};
+      bd_mtx_in_ev_abort_s1 <= {BD_MTX_SEGS{1'b0}};
     end else begin
       f_cnt                 <= cnt_n;
       f_in                  <= in_n;
