@@ -1,59 +1,100 @@
 // Beat crossing FIFO
 
 module bd_cdc_data (
-    input  wire          clk_rx,
-    input  wire          rst_rx_n,
-    input  wire          wr_run,
-    input  wire [1023:0] bd_pcs_rx_words,
-    input  wire [  15:0] bd_pcs_rx_ctrl,
-    input  wire [   3:0] bd_pcs_rx_poison,
-    input  wire          bd_pcs_rx_valid,
-    input  wire          bd_pcs_rx_first,
-    input  wire          bd_pcs_rx_byp,
-    input  wire [  11:0] bd_pcs_rx_age,
-    output reg           ovf_rx,
-    output reg           bd_cdc_ev_delete,
-    input  wire          clk_core,
-    input  wire          rst_core_n,
-    input  wire          rd_run,
-    output reg  [1023:0] bd_cdc_words,
-    output reg  [  15:0] bd_cdc_ctrl,
-    output reg  [   3:0] bd_cdc_poison,
-    output reg           bd_cdc_valid,
-    output reg           bd_cdc_first,
-    output reg           bd_cdc_byp,
-    output reg  [  11:0] bd_cdc_age,
-    output reg           bd_cdc_unf,
-    output reg           bd_cdc_ev_insert
+    clk_rx,
+    rst_rx_n,
+    wr_run,
+    bd_pcs_rx_words,
+    bd_pcs_rx_ctrl,
+    bd_pcs_rx_poison,
+    bd_pcs_rx_valid,
+    bd_pcs_rx_first,
+    bd_pcs_rx_byp,
+    bd_pcs_rx_age,
+    ovf_rx,
+    bd_cdc_ev_delete,
+    clk_core,
+    rst_core_n,
+    rd_run,
+    bd_cdc_words,
+    bd_cdc_ctrl,
+    bd_cdc_poison,
+    bd_cdc_valid,
+    bd_cdc_first,
+    bd_cdc_byp,
+    bd_cdc_age,
+    bd_cdc_unf,
+    bd_cdc_ev_insert
 );
 
   // Shared tables carry more constants than one unit uses
   /* verilator lint_off UNUSEDPARAM */
   `include "bd_defs.vh"
   `include "bd_cdc.vh"
+  `include "bd_mrx.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer AW = BD_CDC_AW;
   localparam integer BLOCKS = BD_BLOCKS_PER_BEAT;
   localparam integer WORDS = BD_WORDS_PER_BEAT;
-  localparam integer BLK_W = 256 + 4 + 1 + 3;
+  localparam integer TYPE_W = 4;
+  localparam integer DATA_W = BD_WORDS_W / BLOCKS;
+  localparam integer CTRL_W = WORDS / BLOCKS;
+  localparam integer AGE_W = BD_MRX_AGE_W;
+  localparam integer BLK_W = DATA_W + CTRL_W + 1 + AGE_W;
   localparam integer SIDE_W = 3;
   localparam integer STALL_W = BD_CDC_STALL_W;
-  localparam [63:0] IDLE_WORD = {60'd0, BD_T_IDLE};
-  localparam [63:0] ERROR_WORD = {60'd0, BD_T_ERROR};
+  localparam [BD_WORD_W-1:0] IDLE_WORD = {{(BD_WORD_W - TYPE_W) {1'b0}}, BD_T_IDLE};
+  localparam [BD_WORD_W-1:0] ERROR_WORD = {{(BD_WORD_W - TYPE_W) {1'b0}}, BD_T_ERROR};
+
+  // Frame delimiters of a beat
+  localparam [1:0] DELIM_NONE = 2'b00;
+  localparam [1:0] DELIM_START = 2'b01;
+  localparam [1:0] DELIM_END = 2'b10;
+
+  input wire clk_rx;
+  input wire rst_rx_n;
+  input wire wr_run;
+
+  // decoded beat in the recovered clock
+  input wire [BD_WORDS_W-1:0] bd_pcs_rx_words;
+  input wire [WORDS-1:0] bd_pcs_rx_ctrl;
+  input wire [BLOCKS-1:0] bd_pcs_rx_poison;
+  input wire bd_pcs_rx_valid;
+  input wire bd_pcs_rx_first;
+  input wire bd_pcs_rx_byp;
+  input wire [BLOCKS*AGE_W-1:0] bd_pcs_rx_age;
+  output reg ovf_rx;
+  output reg bd_cdc_ev_delete;
+
+  // beat in the core clock
+  input wire clk_core;
+  input wire rst_core_n;
+  input wire rd_run;
+  output reg [BD_WORDS_W-1:0] bd_cdc_words;
+  output reg [WORDS-1:0] bd_cdc_ctrl;
+  output reg [BLOCKS-1:0] bd_cdc_poison;
+  output reg bd_cdc_valid;
+  output reg bd_cdc_first;
+  output reg bd_cdc_byp;
+  output reg [BLOCKS*AGE_W-1:0] bd_cdc_age;
+  output reg bd_cdc_unf;
+  output reg bd_cdc_ev_insert;
 
   // Find the last frame delimiter of a beat
   function automatic [1:0] delimit;
-    input [1023:0] words;
-    input [15:0] ctrl;
+    input [BD_WORDS_W-1:0] words;
+    input [WORDS-1:0] ctrl;
+    reg [TYPE_W-1:0] kind;
     integer w;
     begin
-      delimit = 2'b00;
+      delimit = DELIM_NONE;
       for (w = 0; w < WORDS; w = w + 1) begin
+        kind = words[BD_WORD_W*w+:TYPE_W];
         if (ctrl[w]) begin
-          if (words[64*w+:4] == BD_T_START) delimit = 2'b01;
-          else if (words[64*w+:4] == BD_T_ERROR || words[64*w+:4] == BD_T_ABORT || words[64*w+3])
-            delimit = 2'b10;
+          if (kind == BD_T_START) delimit = DELIM_START;
+          else if (kind == BD_T_ERROR || kind == BD_T_ABORT || kind >= BD_T_TERM0)
+            delimit = DELIM_END;
         end
       end
     end
@@ -91,10 +132,10 @@ module bd_cdc_data (
   integer w;
 
   always @(*) begin
-    in_idle = (bd_pcs_rx_ctrl == 16'hFFFF) && (bd_pcs_rx_poison == 4'd0) && !bd_pcs_rx_first
+    in_idle = (bd_pcs_rx_ctrl == {WORDS{1'b1}}) && (bd_pcs_rx_poison == {BLOCKS{1'b0}}) && !bd_pcs_rx_first
         && !bd_pcs_rx_byp;
     for (w = 0; w < WORDS; w = w + 1) begin
-      if (bd_pcs_rx_words[64*w+:64] != IDLE_WORD) in_idle = 1'b0;
+      if (bd_pcs_rx_words[BD_WORD_W*w+:BD_WORD_W] != IDLE_WORD) in_idle = 1'b0;
     end
   end
 
@@ -142,10 +183,10 @@ module bd_cdc_data (
     input integer q;
     begin
       pack_block = {
-        bd_pcs_rx_age[3*q+:3],
+        bd_pcs_rx_age[AGE_W*q+:AGE_W],
         bd_pcs_rx_poison[q],
-        bd_pcs_rx_ctrl[4*q+:4],
-        bd_pcs_rx_words[256*q+:256]
+        bd_pcs_rx_ctrl[CTRL_W*q+:CTRL_W],
+        bd_pcs_rx_words[DATA_W*q+:DATA_W]
       };
     end
   endfunction
@@ -163,18 +204,18 @@ module bd_cdc_data (
   // Unpack the head beat
   wire [BLK_W*BLOCKS-1:0] head = {mem3[rd_addr], mem2[rd_addr], mem1[rd_addr], mem0[rd_addr]};
   wire [SIDE_W-1:0] head_side = side[rd_addr];
-  reg [1023:0] head_words;
-  reg [15:0] head_ctrl;
-  reg [3:0] head_poison;
-  reg [11:0] head_age;
+  reg [BD_WORDS_W-1:0] head_words;
+  reg [WORDS-1:0] head_ctrl;
+  reg [BLOCKS-1:0] head_poison;
+  reg [BLOCKS*AGE_W-1:0] head_age;
   integer q;
 
   always @(*) begin
     for (q = 0; q < BLOCKS; q = q + 1) begin
-      head_words[256*q+:256] = head[BLK_W*q+:256];
-      head_ctrl[4*q+:4] = head[BLK_W*q+256+:4];
-      head_poison[q] = head[BLK_W*q+260];
-      head_age[3*q+:3] = head[BLK_W*q+261+:3];
+      head_words[DATA_W*q+:DATA_W] = head[BLK_W*q+:DATA_W];
+      head_ctrl[CTRL_W*q+:CTRL_W] = head[BLK_W*q+DATA_W+:CTRL_W];
+      head_poison[q] = head[BLK_W*q+DATA_W+CTRL_W];
+      head_age[AGE_W*q+:AGE_W] = head[BLK_W*q+DATA_W+CTRL_W+1+:AGE_W];
     end
   end
 
@@ -199,11 +240,11 @@ module bd_cdc_data (
       mark_done <= 1'b0;
       stall <= {STALL_W{1'b0}};
       bd_cdc_valid <= 1'b0;
-      bd_cdc_ctrl <= 16'd0;
-      bd_cdc_poison <= 4'd0;
+      bd_cdc_ctrl <= {WORDS{1'b0}};
+      bd_cdc_poison <= {BLOCKS{1'b0}};
       bd_cdc_first <= 1'b0;
       bd_cdc_byp <= 1'b0;
-      bd_cdc_age <= 12'd0;
+      bd_cdc_age <= {(BLOCKS * AGE_W) {1'b0}};
       bd_cdc_unf <= 1'b0;
       bd_cdc_ev_insert <= 1'b0;
     end else begin
@@ -221,11 +262,11 @@ module bd_cdc_data (
       if (do_stall) bd_cdc_unf <= 1'b1;
       if (do_error) begin
         in_frame <= 1'b0;
-        bd_cdc_ctrl <= 16'hFFFF;
-        bd_cdc_poison <= 4'hF;
+        bd_cdc_ctrl <= {WORDS{1'b1}};
+        bd_cdc_poison <= {BLOCKS{1'b1}};
         bd_cdc_first <= 1'b0;
         bd_cdc_byp <= 1'b0;
-        bd_cdc_age <= 12'd0;
+        bd_cdc_age <= {(BLOCKS * AGE_W) {1'b0}};
       end else if (do_pass) begin
         if (head_delim[0]) in_frame <= 1'b1;
         else if (head_delim[1]) in_frame <= 1'b0;
