@@ -60,6 +60,12 @@ module bd_cbf_tx #(
   localparam integer ENDS = 2;
   localparam integer FRAMES_MAX = 4;
   localparam integer OK_LEVELS = 5;
+  localparam integer COUNT_W = 2;
+  localparam integer OK_W = 3;
+  localparam [COUNT_W-1:0] COUNT_NONE = 0;
+  localparam [COUNT_W-1:0] COUNT_ONE = 1;
+  localparam [OK_W-1:0] OK_NONE = 0;
+  localparam [OK_W-1:0] OK_TWO = ENDS[OK_W-1:0];
   localparam integer MSG_LAG = BD_CBF_MSG_LAG;
   localparam [HELD_W-1:0] ONE_FRAME = {{(HELD_W - UNITS_W) {1'b0}}, BD_CBF_FRAME_UNITS};
   localparam [HELD_W-1:0] TWO_FRAMES = {ONE_FRAME[HELD_W-2:0], 1'b0};
@@ -73,44 +79,44 @@ module bd_cbf_tx #(
   localparam integer MSG_CLASS = BD_MSG_CLASS_LSB - BD_MSG_KIND_LSB;
   localparam integer MSG_COUNT = BD_MSG_COUNT_LSB - BD_MSG_KIND_LSB;
 
-  integer                    s;
-  integer                    c;
-  integer                    e;
-  integer                    i;
-  integer                    k;
-  integer                    j;
+  integer                       s;
+  integer                       c;
+  integer                       e;
+  integer                       i;
+  integer                       k;
+  integer                       j;
 
   // Per-class accounts
-  reg     [       CNT_W-1:0] charged_q       [0:CLASSES-1];
-  reg     [       CNT_W-1:0] released_q      [0:CLASSES-1];
-  reg     [       BUF_W-1:0] buf_q           [0:CLASSES-1];
-  reg     [      HELD_W-1:0] held_q          [0:CLASSES-1];
-  reg     [     CLASSES-1:0] class_open_q;
+  reg     [          CNT_W-1:0] charged_q       [0:CLASSES-1];
+  reg     [          CNT_W-1:0] released_q      [0:CLASSES-1];
+  reg     [          BUF_W-1:0] buf_q           [0:CLASSES-1];
+  reg     [         HELD_W-1:0] held_q          [0:CLASSES-1];
+  reg     [        CLASSES-1:0] class_open_q;
 
   // Update pipeline
-  reg     [     CLASSES-1:0] update_valid_s1;
-  reg     [       CNT_W-1:0] update_count_s1 [0:CLASSES-1];
-  reg     [        ENDS-1:0] end_valid_s1;
-  reg     [ENDS*CLASS_W-1:0] end_class_s1;
-  reg     [ENDS*UNITS_W-1:0] end_refund_s1;
-  reg     [      HELD_W-1:0] adjust_s2       [0:CLASSES-1];
-  reg     [     UNITS_W-1:0] refund_s2       [0:CLASSES-1];
-  reg     [     CLASSES-1:0] open_s2;
-  reg     [   CLASSES*2-1:0] charges_s1;
-  reg                        held_s1;
-  reg     [   CLASSES*2-1:0] starts_s1;
-  reg     [     CLASSES-1:0] ok_s1;
+  reg     [        CLASSES-1:0] update_valid_s1;
+  reg     [          CNT_W-1:0] update_count_s1 [0:CLASSES-1];
+  reg     [           ENDS-1:0] end_valid_s1;
+  reg     [   ENDS*CLASS_W-1:0] end_class_s1;
+  reg     [   ENDS*UNITS_W-1:0] end_refund_s1;
+  reg     [         HELD_W-1:0] adjust_s2       [0:CLASSES-1];
+  reg     [        UNITS_W-1:0] refund_s2       [0:CLASSES-1];
+  reg     [        CLASSES-1:0] open_s2;
+  reg     [CLASSES*COUNT_W-1:0] charges_s1;
+  reg                           held_s1;
+  reg     [CLASSES*COUNT_W-1:0] starts_s1;
+  reg     [        CLASSES-1:0] ok_s1;
 
   // Frame in progress on the client bus
-  reg                        frame_open_q;
-  reg                        frame_drop_q;
-  reg                        frame_charged_q;
-  reg     [     CLASS_W-1:0] frame_class_q;
-  reg     [    SEGCNT_W-1:0] frame_segs_q;
+  reg                           frame_open_q;
+  reg                           frame_drop_q;
+  reg                           frame_charged_q;
+  reg     [        CLASS_W-1:0] frame_class_q;
+  reg     [       SEGCNT_W-1:0] frame_segs_q;
 
   // Ready passes through once out of reset, and the beat is taken into the
   // output stage
-  reg                        running_q;
+  reg                           running_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) running_q <= 1'b0;
     else running_q <= 1'b1;
@@ -132,13 +138,13 @@ module bd_cbf_tx #(
         frames_level   = ONE_FRAME * k[HELD_W-1:0];
         held_frames[k] = ~held_q[c][HELD_W-1] & (held_q[c] >= frames_level);
       end
-      case (charges_s1[2*c+:2])
-        2'd0: begin
+      case (charges_s1[COUNT_W*c+:COUNT_W])
+        COUNT_NONE: begin
           pending_units[c] = {HELD_W{1'b0}};
           held_one[c] = held_frames[1];
           held_two[c] = held_frames[2];
         end
-        2'd1: begin
+        COUNT_ONE: begin
           pending_units[c] = ONE_FRAME;
           held_one[c] = held_frames[2];
           held_two[c] = held_frames[3];
@@ -402,13 +408,13 @@ module bd_cbf_tx #(
   end
 
   // Starts per class: charged ones, and all of them for the credit flag
-  reg [CLASSES*2-1:0] beat_charges;
-  reg [CLASSES*2-1:0] beat_starts;
+  reg [CLASSES*COUNT_W-1:0] beat_charges;
+  reg [CLASSES*COUNT_W-1:0] beat_starts;
   always @(*) begin
     for (c = 0; c < CLASSES; c = c + 1) begin
-      beat_charges[2*c+:2] = {1'b0, first_charged & (first_class == c[CLASS_W-1:0])} +
+      beat_charges[COUNT_W*c+:COUNT_W] = {1'b0, first_charged & (first_class == c[CLASS_W-1:0])} +
           {1'b0, second_charged & (second_class == c[CLASS_W-1:0])};
-      beat_starts[2*c+:2] = {1'b0, first_valid & (first_class == c[CLASS_W-1:0])} +
+      beat_starts[COUNT_W*c+:COUNT_W] = {1'b0, first_valid & (first_class == c[CLASS_W-1:0])} +
           {1'b0, second_valid & (second_class == c[CLASS_W-1:0])};
     end
   end
@@ -518,7 +524,7 @@ module bd_cbf_tx #(
   reg [HELD_W-1:0] ok_base;
   reg [HELD_W-1:0] ok_level;
   reg [OK_LEVELS-1:0] ok_fits;
-  reg [2:0] ok_frames;
+  reg [OK_W-1:0] ok_frames;
   reg [CLASSES-1:0] ok_next;
   always @(*) begin
     for (c = 0; c < CLASSES; c = c + 1) begin
@@ -527,8 +533,8 @@ module bd_cbf_tx #(
         ok_level   = TWO_FRAMES + ONE_FRAME * k[HELD_W-1:0];
         ok_fits[k] = ~ok_base[HELD_W-1] & (ok_base >= ok_level);
       end
-      ok_frames = (held_s1 ? {1'b0, starts_s1[2*c+:2]} : (ok_s1[c] ? 3'd2 : 3'd0)) +
-          (tx_credit_ok[c] ? 3'd2 : 3'd0);
+      ok_frames = (held_s1 ? {1'b0, starts_s1[COUNT_W*c+:COUNT_W]} : (ok_s1[c] ? OK_TWO : OK_NONE)) +
+          (tx_credit_ok[c] ? OK_TWO : OK_NONE);
       ok_next[c] = ~cfg_credit_en |
           (~bd_llr_tx_init_done & (class_open_q[c] | open_s2[c]) & ok_fits[ok_frames]);
     end
