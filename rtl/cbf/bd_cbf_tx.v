@@ -278,23 +278,24 @@ module bd_cbf_tx #(
   // Drop the segments of the frames that start against a low gate. A start
   // segment is decided from its own gate, which is ready before the gate of the
   // whole beat.
-  reg [SEGS-1:0] seg_drop;
+  reg [SEGS-1:0] owner_drop;
   reg [SEGS-1:0] start_keep;
-  reg owner_second;
-  reg owner_first;
   always @(*) begin
     for (s = 0; s < SEGS; s = s + 1) begin
-      owner_second = second_upto[s];
-      owner_first  = first_upto[s];
-      if (owner_second) seg_drop[s] = in_frame[s] & second_drop;
-      else if (owner_first) seg_drop[s] = in_frame[s] & first_drop;
-      else seg_drop[s] = in_frame[s] & frame_drop_q;
+      owner_drop[s] = (second_upto[s] & second_drop) |
+          (first_upto[s] & ~second_upto[s] & first_drop) | (~first_upto[s] & frame_drop_q);
       start_keep[s] = (first_at[s] & ~(cfg_credit_en & ~gate_one[s])) |
           (second_at[s] & ~(cfg_credit_en & ~second_pair_ok[s])) |
           (seg_start[s] & ~first_at[s] & ~second_at[s] & ~second_drop);
     end
   end
-  wire [SEGS-1:0] beat_keep = in_frame & ~seg_drop;
+  wire [SEGS-1:0] end_keep = seg_end & ~owner_drop;
+
+  // Drop the whole beat when each frame in it is dropped. The carried frame
+  // holds segment 0 whenever it is open, so the beat decision takes the three
+  // frame flags and never waits for the segment masks.
+  wire beat_dropped = (frame_open_q | first_valid) & (~frame_open_q | frame_drop_q) &
+      (~first_valid | first_drop) & (~second_valid | second_drop);
   wire [SEGS-1:0] beat_sop = start_keep;
   wire [EV_W-1:0] beat_drops = {1'b0, first_drop} + {1'b0, second_drop};
 
@@ -645,10 +646,10 @@ module bd_cbf_tx #(
       bd_cbf_tx_err    <= {SEGS{1'b0}};
       bd_cbf_tx_ts_req <= {SEGS{1'b0}};
     end else if (bd_llr_tx_ready) begin
-      bd_cbf_tx_valid  <= accept & ((|beat_keep) | ~(|seg_drop));
+      bd_cbf_tx_valid  <= accept & ~beat_dropped;
       bd_cbf_tx_sop    <= accept ? beat_sop : {SEGS{1'b0}};
-      bd_cbf_tx_eop    <= accept ? (seg_end & beat_keep) : {SEGS{1'b0}};
-      bd_cbf_tx_err    <= accept ? (tx_err & seg_end & beat_keep) : {SEGS{1'b0}};
+      bd_cbf_tx_eop    <= accept ? end_keep : {SEGS{1'b0}};
+      bd_cbf_tx_err    <= accept ? (tx_err & end_keep) : {SEGS{1'b0}};
       bd_cbf_tx_ts_req <= accept ? (tx_ts_req & beat_sop) : {SEGS{1'b0}};
     end
   end
