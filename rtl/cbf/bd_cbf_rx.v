@@ -229,11 +229,7 @@ module bd_cbf_rx #(
   // Pick the candidate: the next changed low class in turn, else the next
   // changed class in turn, or the next class in turn for the retry unit's
   // refresh when nothing changed
-  reg  [CLASS_W-1:0] pick_index;
   reg  [CLASS_W-1:0] pick_changed;
-  reg  [CLASS_W-1:0] pick_low;
-  reg                any_changed;
-  reg                any_low;
   wire [CLASSES-1:0] offered = changed_q & ~({CLASSES{bd_cbf_hold_init_ack}} & force_q);
   // The class sent last is left out of the low pick, so a low class whose count
   // keeps changing still lets the others take their turn
@@ -243,27 +239,45 @@ module bd_cbf_rx #(
     offered_low = offered & low_q;
     offered_low[last_sent] = 1'b0;
   end
-  always @(*) begin
-    pick_changed = pointer_q;
-    pick_low     = pointer_q;
-    any_changed  = 1'b0;
-    any_low      = 1'b0;
-    for (k = 0; k < CLASSES; k = k + 1) begin
-      pick_index = pointer_q + k[CLASS_W-1:0];
-      if (offered[pick_index] & ~any_changed) begin
-        pick_changed = pick_index;
-        any_changed  = 1'b1;
-      end
-      if (offered_low[pick_index] & ~any_low) begin
-        pick_low = pick_index;
-        any_low  = 1'b1;
+
+  // First request in turn: at or after the pointer, else from class 0
+  function automatic [CLASSES-1:0] first_in_turn;
+    input [CLASSES-1:0] request;
+    input [CLASSES-1:0] from_pointer;
+    reg [CLASSES-1:0] pool;
+    reg seen;
+    integer i;
+    begin
+      pool = ((request & from_pointer) != {CLASSES{1'b0}}) ? (request & from_pointer) : request;
+      seen = 1'b0;
+      for (i = 0; i < CLASSES; i = i + 1) begin
+        first_in_turn[i] = pool[i] & ~seen;
+        seen = seen | pool[i];
       end
     end
-    if (any_low) pick_changed = pick_low;
+  endfunction
+
+  // Grant one class as a one-hot mask. The count is then an AND-OR of the
+  // registers instead of a select by the encoded class, which keeps the path to
+  // bd_cbf_cr_count within the output budget.
+  wire [CLASSES-1:0] turn = {{(CLASSES - 1) {1'b0}}, 1'b1} << pointer_q;
+  wire [CLASSES-1:0] from_pointer = {CLASSES{1'b1}} << pointer_q;
+  wire any_changed = |offered;
+  wire any_low = |offered_low;
+  wire [CLASSES-1:0] grant_changed = first_in_turn(offered, from_pointer);
+  wire [CLASSES-1:0] grant_low = first_in_turn(offered_low, from_pointer);
+  wire [CLASSES-1:0] grant = any_low ? grant_low : (any_changed ? grant_changed : turn);
+
+  always @(*) begin
+    pick_changed    = {CLASS_W{1'b0}};
+    bd_cbf_cr_count = {CNT_W{1'b0}};
+    for (k = 0; k < CLASSES; k = k + 1) begin
+      pick_changed    = pick_changed | ({CLASS_W{grant[k]}} & k[CLASS_W-1:0]);
+      bd_cbf_cr_count = bd_cbf_cr_count | ({CNT_W{grant[k]}} & released_q[k]);
+    end
     bd_cbf_cr_class  = pick_changed;
     bd_cbf_cr_due    = any_changed;
-    bd_cbf_cr_urgent = any_changed & urgent_q[pick_changed];
-    bd_cbf_cr_count  = released_q[pick_changed];
+    bd_cbf_cr_urgent = any_changed & (|(grant & urgent_q));
   end
 
   // Next state of the candidate flags. A count forced by a rebase is offered
