@@ -396,6 +396,7 @@ struct link {
 };
 
 static struct link links[2];
+static void check_tx_time(int dir, int64_t index);
 static uint64_t rng_state = 0x9E3779B97F4A7C15ull;
 
 static uint32_t rng(void)
@@ -866,6 +867,7 @@ static void check_tx_frame(struct link *lk, int dir, struct line_frame *lf)
     int index = lk->client_checked++;
     struct client_frame *cf = &lk->client[index % MAX_FRAMES];
     cf->header_call = lf->header_call;
+    check_tx_time(dir, index);
 
     // TX latency to the first frame byte on the lanes
     if (lk->tx_period > 0 && lf->first_call >= 0 && lk->calls - lf->first_call < HIST) {
@@ -2045,10 +2047,13 @@ void bd_model_latency_reset(int dir)
 }
 
 // RX stamp less the arrival cycle, in stamp units
+static void check_rx_time(struct link *lk, struct line_frame *lf);
+
 static void record_rx_stamp(struct link *lk, struct line_frame *lf)
 {
     if (!lk->rx_stamp_valid || lf->header_call < 0)
         return;
+    check_rx_time(lk, lf);
     for (int last = 0; last < 2; last++) {
         int64_t value = lk->rx_stamp - (int64_t)TIME_INCR * arrival_call(lk, lf->header_call + 9 * last);
         if (!lk->stamp_rx_count || value < lk->stamp_rx_min[last])
@@ -2343,14 +2348,60 @@ static void check_rx_retry(struct link *lk, int dir, int status)
 }
 
 
+// Time counter of each port as the testbench models it, one entry per core cycle
+#define TIME_RING 65536
+#define TIME_EVENTS 256
+#define TIME_NEAR 64
+
+struct time_track {
+    int64_t fs[TIME_RING];
+    uint64_t low[TIME_RING];
+    uint16_t high[TIME_RING];
+    int64_t cycles;
+    int64_t event_cycle[TIME_EVENTS];
+    int event_load[TIME_EVENTS];
+    uint32_t event_old[TIME_EVENTS];
+    uint32_t event_new[TIME_EVENTS];
+    int events;
+};
+
+// Exact stamp checks of one direction, for the first-bit and the last-bit reading of the header symbol
+struct stamp_check {
+    uint16_t tx_high[MAX_FRAMES];
+    char tx_done[MAX_FRAMES];
+    int64_t tx_count;
+    int64_t tx_bad[2];
+    int64_t tx_near;
+    int64_t rx_count;
+    int64_t rx_bad[2];
+    int64_t rx_early;
+    int64_t rx_near;
+    int64_t rx_load[2];
+    int64_t rx_load_bad[2];
+    int64_t rx_straddle;
+    int64_t rx_straddle_bad;
+    int64_t k_min;
+    int64_t k_max;
+    int64_t unmapped;
+    int reports;
+};
+
+static struct time_track time_ports[2];
+static struct stamp_check stamp_checks[2];
+static int time_checking;
+static uint16_t rx_stamp_high[2];
+static int64_t rx_stamp_fs[2];
+
 // The receiving port was reset in a frame
 void bd_model_rx_abort(int dir)
 {
     links[dir].rx_active = 0;
 }
 
-void bd_model_rx_stamp(int dir, long long stamp)
+void bd_model_rx_stamp(int dir, long long stamp, int high, long long now)
 {
+    rx_stamp_high[dir] = (uint16_t)high;
+    rx_stamp_fs[dir] = now;
     links[dir].rx_stamp = stamp;
     links[dir].rx_stamp_valid = 2;
     links[dir].rx_stamp_replay = -1;
@@ -2370,13 +2421,237 @@ void bd_model_tx_stamp_copy(int dir, int tag, int replay, long long stamp)
     lk->tx_stamp_copy_valid[tag][replay & 3] = 1;
 }
 
-void bd_model_tx_stamp(int dir, int tag, long long stamp)
+void bd_model_tx_stamp(int dir, int tag, long long stamp, int high)
 {
     struct link *lk = &links[dir];
     if (tag < 0 || tag >= MAX_FRAMES)
         return;
     lk->tx_stamps[tag] = stamp;
     lk->tx_stamp_valid[tag] = 1;
+    stamp_checks[dir].tx_high[tag] = (uint16_t)high;
+    check_tx_time(dir, tag);
+}
+
+// Time counter value of the cycle ending at one clock edge of a port
+void bd_model_time(int port, long long now, long long low, int high)
+{
+    struct time_track *tt = &time_ports[port & 1];
+    int64_t i = tt->cycles % TIME_RING;
+    tt->fs[i] = now;
+    tt->low[i] = (uint64_t)low;
+    tt->high[i] = (uint16_t)high;
+    tt->cycles++;
+}
+
+// A TIME_INCR write or a load in the sample cycle that ends at this edge
+void bd_model_time_event(int port, long long now, int load, int old_incr, int new_incr)
+{
+    struct time_track *tt = &time_ports[port & 1];
+    if (tt->events >= TIME_EVENTS || tt->cycles == 0 || tt->fs[(tt->cycles - 1) % TIME_RING] != now)
+        return;
+    tt->event_cycle[tt->events] = tt->cycles - 1;
+    tt->event_load[tt->events] = load;
+    tt->event_old[tt->events] = (uint32_t)old_incr;
+    tt->event_new[tt->events] = (uint32_t)new_incr;
+    tt->events++;
+}
+
+void bd_model_time_check(int on)
+{
+    time_checking = on;
+    for (int d = 0; d < 2; d++) {
+        memset(&stamp_checks[d], 0, sizeof(stamp_checks[d]));
+        stamp_checks[d].k_min = INT64_MAX;
+        stamp_checks[d].k_max = INT64_MIN;
+    }
+}
+
+// Cycle whose ending edge is nearest to a time, extrapolated past the last edge; -1 when out of the ring
+static int64_t time_cycle(int port, int64_t fs)
+{
+    struct time_track *tt = &time_ports[port];
+    int64_t period = links[port].tx_period;
+    if (tt->cycles == 0 || period <= 0)
+        return -1;
+    int64_t last = tt->cycles - 1;
+    int64_t first = tt->cycles > TIME_RING ? tt->cycles - TIME_RING : 0;
+    int64_t last_fs = tt->fs[last % TIME_RING];
+    if (fs >= last_fs)
+        return last + (fs - last_fs + period / 2) / period;
+    if (fs < tt->fs[first % TIME_RING] - period / 2)
+        return -1;
+    int64_t lo = first, hi = last;
+    while (hi - lo > 1) {
+        int64_t mid = (lo + hi) / 2;
+        if (tt->fs[mid % TIME_RING] <= fs)
+            lo = mid;
+        else
+            hi = mid;
+    }
+    return fs - tt->fs[lo % TIME_RING] <= tt->fs[hi % TIME_RING] - fs ? lo : hi;
+}
+
+static int time_value(int port, int64_t cycle, unsigned __int128 *value)
+{
+    struct time_track *tt = &time_ports[port];
+    if (cycle < 0 || cycle >= tt->cycles || tt->cycles - cycle > TIME_RING)
+        return 0;
+    *value = (unsigned __int128)tt->high[cycle % TIME_RING] << 64 | tt->low[cycle % TIME_RING];
+    return 1;
+}
+
+// Stamp less expected value, as a signed 80-bit difference
+static int64_t time_error(unsigned __int128 stamp, unsigned __int128 expected)
+{
+    unsigned __int128 mask = ((unsigned __int128)1 << 80) - 1;
+    unsigned __int128 diff = (stamp - expected) & mask;
+    int negative = (int)(diff >> 79);
+    unsigned __int128 size = negative ? mask + 1 - diff : diff;
+
+    // Saturate, because a difference past 2^63 fails every check anyway
+    int64_t bounded = size > (unsigned __int128)INT64_MAX ? INT64_MAX : (int64_t)size;
+    return negative ? -bounded : bounded;
+}
+
+static void stamp_report(int dir, const char *format, ...)
+{
+    struct stamp_check *sc = &stamp_checks[dir];
+    if (sc->reports++ >= MAX_REPORTS)
+        return;
+    va_list args;
+    va_start(args, format);
+    printf("model dir %d: ", dir);
+    vprintf(format, args);
+    printf("\n");
+    va_end(args);
+}
+
+// Whether a cycle lies in the first TIME_NEAR cycles after a write or load on a port
+static int near_event(int port, int64_t cycle)
+{
+    struct time_track *tt = &time_ports[port];
+    for (int i = 0; i < tt->events; i++)
+        if (cycle > tt->event_cycle[i] && cycle <= tt->event_cycle[i] + TIME_NEAR)
+            return 1;
+    return 0;
+}
+
+// The TX stamp is the counter of the cycle in which the header symbol is on the sending port's lanes
+static void check_tx_time(int dir, int64_t index)
+{
+    struct link *lk = &links[dir];
+    struct stamp_check *sc = &stamp_checks[dir];
+    if (!time_checking || lk->retry || index < 0 || index >= MAX_FRAMES || index >= lk->nclient ||
+        sc->tx_done[index] || !lk->tx_stamp_valid[index] || lk->client[index].header_call < 0)
+        return;
+    sc->tx_done[index] = 1;
+    sc->tx_count++;
+    unsigned __int128 stamp = (unsigned __int128)sc->tx_high[index] << 64 | (uint64_t)lk->tx_stamps[index];
+    int near = 0;
+    for (int last = 0; last < 2; last++) {
+        int64_t call = (lk->client[index].header_call + 9 * last) / LANE_W;
+        unsigned __int128 expected;
+        int64_t cycle = lk->calls - call < HIST ? time_cycle(dir, lk->call_time[call % HIST]) : -1;
+        if (!time_value(dir, cycle, &expected)) {
+            sc->unmapped++;
+            sc->tx_bad[last]++;
+            continue;
+        }
+        near |= near_event(dir, cycle);
+        if (stamp != expected) {
+            sc->tx_bad[last]++;
+            stamp_report(dir, "TX stamp of frame %lld, %s bit of the header symbol in cycle %lld: expected %04x_%016llx, "
+                         "seen %04x_%016llx, error %lld", (long long)index, last ? "last" : "first", (long long)cycle,
+                         (unsigned)(expected >> 64), (unsigned long long)expected, (unsigned)(stamp >> 64),
+                         (unsigned long long)stamp, (long long)time_error(stamp, expected));
+        }
+    }
+    sc->tx_near += near;
+}
+
+// The RX stamp is the counter of the receiving port's cycle in which the header symbol arrived on the latest lane.
+// A stamp given from cycle t+8 of a TIME_INCR write in cycle t, for a frame that arrived in or before cycle t, has no
+// exact value; it must differ from the exact value by k times the change of increment, with |k| at most the cycles
+// from arrival to the stamp.
+static void check_rx_time(struct link *lk, struct line_frame *lf)
+{
+    int dir = (int)(lk - links);
+    int port = 1 - dir;
+    struct stamp_check *sc = &stamp_checks[dir];
+    struct time_track *tt = &time_ports[port];
+    if (!time_checking || lk->retry)
+        return;
+    sc->rx_count++;
+    unsigned __int128 stamp = (unsigned __int128)rx_stamp_high[dir] << 64 | (uint64_t)lk->rx_stamp;
+    int64_t given = time_cycle(port, rx_stamp_fs[dir]);
+    int straddle_seen = 0, straddle_ok = 0, early = 0, near = 0;
+    int64_t straddle_k = 0;
+    for (int last = 0; last < 2; last++) {
+        int64_t pos = lf->header_call + 9 * last;
+        int64_t call = pos / LANE_W;
+        unsigned __int128 expected;
+        int64_t arrived = -1;
+        if (lk->calls - call < HIST)
+            arrived = time_cycle(port, lk->call_time[call % HIST] + (arrival_call(lk, pos) - call) * lk->tx_period);
+        if (given < 0 || !time_value(port, arrived, &expected)) {
+            sc->unmapped++;
+            sc->rx_bad[last]++;
+            continue;
+        }
+
+        // Find the TIME_INCR write whose exception applies, and any load between arrival and stamp
+        int straddle = -1, across_load = 0;
+        for (int i = 0; i < tt->events; i++) {
+            int64_t t = tt->event_cycle[i];
+            if (tt->event_load[i]) {
+                across_load |= arrived <= t && given > t;
+                continue;
+            }
+            if (arrived <= t && given >= t + 8)
+                straddle = i;
+            else if (arrived <= t && given > t)
+                early = 1;
+            else if (arrived > t && given <= t + 200)
+                near = 1;
+        }
+        int64_t error = time_error(stamp, expected);
+        if (straddle >= 0) {
+            int64_t delta = (int64_t)tt->event_old[straddle] - (int64_t)tt->event_new[straddle];
+            int64_t span = given - arrived;
+            straddle_seen = 1;
+            if (error == 0 || (delta != 0 && error % delta == 0 && error / delta <= span && -(error / delta) <= span)) {
+                if (!straddle_ok)
+                    straddle_k = delta ? error / delta : 0;
+                straddle_ok = 1;
+            } else {
+                stamp_report(dir, "RX stamp of line frame %d across the TIME_INCR write in cycle %lld, %s bit arrived in "
+                             "cycle %lld, given in cycle %lld: error %lld is not k x %lld with |k| <= %lld",
+                             (int)(lf - lk->frames), (long long)tt->event_cycle[straddle], last ? "last" : "first",
+                             (long long)arrived, (long long)given, (long long)error, (long long)delta, (long long)span);
+            }
+            continue;
+        }
+        sc->rx_load[last] += across_load;
+        if (stamp != expected) {
+            sc->rx_bad[last]++;
+            sc->rx_load_bad[last] += across_load;
+            stamp_report(dir, "RX stamp of line frame %d, %s bit arrived in cycle %lld, given in cycle %lld%s: expected "
+                         "%04x_%016llx, seen %04x_%016llx, error %lld", (int)(lf - lk->frames), last ? "last" : "first",
+                         (long long)arrived, (long long)given, across_load ? " across a load" : "",
+                         (unsigned)(expected >> 64), (unsigned long long)expected, (unsigned)(stamp >> 64),
+                         (unsigned long long)stamp, (long long)error);
+        }
+    }
+    sc->rx_early += early;
+    sc->rx_near += near;
+    if (straddle_seen) {
+        sc->rx_straddle++;
+        sc->rx_straddle_bad += !straddle_ok;
+        if (straddle_ok && straddle_k < sc->k_min)
+            sc->k_min = straddle_k;
+        if (straddle_ok && straddle_k > sc->k_max)
+            sc->k_max = straddle_k;
+    }
 }
 
 void bd_model_rx_seg(int dir, int sop, int eop, int status, int cls, int nbytes, const svBitVecVal *data, long long now,
@@ -2734,6 +3009,29 @@ long long bd_model_stat(int dir, int which)
     case 191: return lk->fault_cut_delivered;
     case 192: return lk->fault_cut_error;
     case 193: return lk->starts_while_down;
+    case 200: return stamp_checks[dir].tx_count;
+    case 201: return stamp_checks[dir].tx_bad[0] < stamp_checks[dir].tx_bad[1] ? stamp_checks[dir].tx_bad[0]
+                                                                               : stamp_checks[dir].tx_bad[1];
+    case 202: return stamp_checks[dir].tx_near;
+    case 203: return stamp_checks[dir].rx_count;
+    case 204: return stamp_checks[dir].rx_bad[0] < stamp_checks[dir].rx_bad[1] ? stamp_checks[dir].rx_bad[0]
+                                                                               : stamp_checks[dir].rx_bad[1];
+    case 205: return stamp_checks[dir].rx_early;
+    case 206: return stamp_checks[dir].rx_near;
+    case 207: return stamp_checks[dir].rx_straddle;
+    case 208: return stamp_checks[dir].rx_straddle_bad;
+    case 209: return stamp_checks[dir].k_min;
+    case 210: return stamp_checks[dir].k_max;
+    case 211: {
+        int r = stamp_checks[dir].rx_bad[1] < stamp_checks[dir].rx_bad[0];
+        return stamp_checks[dir].rx_load[r];
+    }
+    case 212: {
+        int r = stamp_checks[dir].rx_bad[1] < stamp_checks[dir].rx_bad[0];
+        return stamp_checks[dir].rx_load_bad[r];
+    }
+    case 213: return stamp_checks[dir].unmapped;
+    case 214: return time_ports[dir].events;
     case 188: return lk->switch_lost;
     case 189: return lk->switch_poisoned;
     default:

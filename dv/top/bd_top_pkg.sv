@@ -81,13 +81,32 @@ package bd_top_pkg;
   import "DPI-C" function void bd_model_rx_abort(input int dir);
   import "DPI-C" function void bd_model_rx_stamp(
     input int dir,
-    input longint stamp
+    input longint stamp,
+    input int high,
+    input longint now
   );
   import "DPI-C" function void bd_model_tx_stamp(
     input int dir,
     input int tag,
-    input longint stamp
+    input longint stamp,
+    input int high
   );
+
+  // Time counter of each port, for exact stamp checks
+  import "DPI-C" function void bd_model_time(
+    input int port,
+    input longint now,
+    input longint low,
+    input int high
+  );
+  import "DPI-C" function void bd_model_time_event(
+    input int port,
+    input longint now,
+    input int load,
+    input int old_incr,
+    input int new_incr
+  );
+  import "DPI-C" function void bd_model_time_check(input int on);
   import "DPI-C" function int bd_model_pcap_write(
     input int dir,
     input string path
@@ -179,6 +198,21 @@ package bd_top_pkg;
   localparam int STAT_STAMP_TX_COUNT = 45;
   localparam int STAT_STAMP_TX_SPREAD = 46;
   localparam int STAT_GARBLED = 47;
+  localparam int STAT_TIME_TX_COUNT = 200;
+  localparam int STAT_TIME_TX_BAD = 201;
+  localparam int STAT_TIME_TX_NEAR = 202;
+  localparam int STAT_TIME_RX_COUNT = 203;
+  localparam int STAT_TIME_RX_BAD = 204;
+  localparam int STAT_TIME_RX_EARLY = 205;
+  localparam int STAT_TIME_RX_NEAR = 206;
+  localparam int STAT_TIME_RX_STRADDLE = 207;
+  localparam int STAT_TIME_RX_STRADDLE_BAD = 208;
+  localparam int STAT_TIME_K_MIN = 209;
+  localparam int STAT_TIME_K_MAX = 210;
+  localparam int STAT_TIME_RX_LOAD = 211;
+  localparam int STAT_TIME_RX_LOAD_BAD = 212;
+  localparam int STAT_TIME_UNMAPPED = 213;
+  localparam int STAT_TIME_EVENTS = 214;
 
   // Channel damage modes
   localparam int DMG_RANDOM = 0;
@@ -413,7 +447,7 @@ package bd_top_pkg;
           continue;
         end
         if (vif.txts_valid) begin
-          bd_model_tx_stamp(1 - dir, int'(vif.txts_tag), longint'(vif.txts_time[63:0]));
+          bd_model_tx_stamp(1 - dir, int'(vif.txts_tag), longint'(vif.txts_time[63:0]), int'(vif.txts_time[79:64]));
           bd_model_tx_stamp_copy(1 - dir, int'(vif.txts_tag), int'(vif.txts_replay), longint'(vif.txts_time[63:0]));
         end
 
@@ -440,7 +474,8 @@ package bd_top_pkg;
         if (vif.rx_sop[s]) begin
           in_frame = 1;
           if (stamp_index < 2 && vif.rx_ts_valid[stamp_index] && int'(vif.rx_ts_seg[3*stamp_index+:3]) == s) begin
-            bd_model_rx_stamp(dir, longint'(vif.rx_ts_time[80*stamp_index+:64]));
+            bd_model_rx_stamp(dir, longint'(vif.rx_ts_time[80*stamp_index+:64]),
+                              int'(vif.rx_ts_time[80*stamp_index+64+:16]), now_fs());
             bd_model_rx_stamp_replay(dir, int'(vif.rx_ts_replay[2*stamp_index+:2]));
             stamps++;
             stamp_index++;
@@ -464,6 +499,98 @@ package bd_top_pkg;
       end
       if (fcs_ends >= 2) fcs_pairs++;
       if (sops > 2 || eops > 2) rule_errors++;
+    endfunction
+  endclass
+
+  // Time counter of one port, kept from its reset and APB bus as the specification defines it
+  class bd_top_time;
+    virtual bd_top_if vif;
+    int port;
+    logic [79:0] now;
+    logic [31:0] incr;
+    logic [79:0] load_value;
+    logic [79:0] snapshot;
+    bit [1:0] sync;
+    bit setup;
+    int writes;
+    int loads;
+
+    function new(virtual bd_top_if vif, int port);
+      this.vif = vif;
+      this.port = port;
+      clear();
+    endfunction
+
+    function void clear();
+      now = '0;
+      incr = BD_REG_TIME_INCR_RESET;
+      load_value = '0;
+      setup = 0;
+    endfunction
+
+    task run();
+      forever begin
+        @(posedge vif.clk);
+        step();
+      end
+    endtask
+
+    // Bytes whose strobe is low keep their value
+    function logic [31:0] merge(input logic [31:0] old_value);
+      logic [31:0] value = old_value;
+      for (int b = 0; b < 4; b++) if (vif.pstrb[b]) value[8*b+:8] = vif.pwdata[8*b+:8];
+      return value;
+    endfunction
+
+    // One edge: report the value of the cycle that it ends, then take that cycle's transfer
+    function void step();
+      bit in_reset;
+      bit sample;
+      logic [79:0] next;
+      logic [31:0] next_incr;
+      bd_model_time(port, now_fs(), longint'(now[63:0]), int'(now[79:64]));
+
+      // Follow the two-stage reset synchronizer, released on the second edge after the input rises
+      if (!vif.rst_n) begin
+        sync = 2'b00;
+        clear();
+        return;
+      end
+      in_reset = !sync[1];
+      sync = {sync[0], 1'b1};
+      if (in_reset) begin
+        clear();
+        setup = vif.psel && !vif.penable;
+        return;
+      end
+
+      // The first access cycle is the sample cycle
+      sample = vif.psel && vif.penable && setup;
+      setup = vif.psel && !vif.penable;
+      next = now + 80'(incr);
+      next_incr = incr;
+      if (sample && vif.pwrite) begin
+        case (vif.paddr)
+          BD_REG_TIME_INCR: begin
+            next_incr = merge(incr);
+            bd_model_time_event(port, now_fs(), 0, int'(incr), int'(next_incr));
+            writes++;
+          end
+          BD_REG_TIME_LOAD0: load_value[31:0] = merge(load_value[31:0]);
+          BD_REG_TIME_LOAD1: load_value[63:32] = merge(load_value[63:32]);
+          BD_REG_TIME_LOAD2: load_value[79:64] = 16'(merge(32'(load_value[79:64])));
+          BD_REG_TIME_CMD:
+          if (vif.pstrb[0] && vif.pwdata[BD_TIME_CMD_LOAD_LSB]) begin
+            next = load_value;
+            bd_model_time_event(port, now_fs(), 1, int'(incr), int'(incr));
+            loads++;
+          end
+          default: ;
+        endcase
+      end
+      if (sample && !vif.pwrite && vif.paddr == BD_REG_TIME_NOW0) snapshot = now;
+      now = next;
+      incr = next_incr;
     endfunction
   endclass
 

@@ -162,6 +162,8 @@ module bd_top_tb;
   bd_top_apb apb_b;
   bd_top_regs regs_a;
   bd_top_regs regs_b;
+  bd_top_time time_a;
+  bd_top_time time_b;
 
   string test_name;
   string out_dir;
@@ -409,6 +411,7 @@ module bd_top_tb;
 `include "bd_top_tests.svh"
 `include "bd_top_tests_retry.svh"
 `include "bd_top_tests_sched.svh"
+`include "bd_top_tests_time.svh"
 
   initial begin
     int port;
@@ -457,6 +460,8 @@ module bd_top_tb;
     apb_b = new(b_if);
     regs_a = new(apb_a);
     regs_b = new(apb_b);
+    time_a = new(a_if, 0);
+    time_b = new(b_if, 1);
     write_pcap(0);
     write_pcap(1);
 
@@ -465,6 +470,8 @@ module bd_top_tb;
       driver_b.run();
       monitor_a.run();
       monitor_b.run();
+      time_a.run();
+      time_b.run();
     join_none
 
     $display("[0] test %s, seed %0d, B clock %0.4f ps against A %0.4f ps", test_name, seed, period_b, period_a);

@@ -763,6 +763,7 @@
       "bypass_switch_retry": test_bypass_switch(1);
       "markers_15": test_markers_15();
       "timestamps": test_timestamps();
+      "timestamps_incr": test_timestamps_incr();
       default: check(0, {"known test name ", name});
     endcase
   endtask

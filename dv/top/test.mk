@@ -8,7 +8,7 @@ TOP_SV := dv/top/bd_top_if.sv dv/top/bd_top_pkg.sv dv/top/bd_top_channel.sv dv/t
 	dv/top/bd_top_bind.sv dv/top/bd_top_tb.sv
 TOP_COVER := dv/top/bd_top_cover.sv dv/fcor/bd_fcor_cover.sv dv/llr/bd_llr_cover.sv
 TOP_C := dv/model/bd_model.c dv/model/bd_rs.c dv/model/bd_obs.c
-TOP_DEPS := $(TOP_SV) $(TOP_C) dv/top/bd_top_regs.svh dv/top/bd_top_tests.svh dv/top/bd_top_tests_retry.svh dv/top/bd_top_tests_sched.svh \
+TOP_DEPS := $(TOP_SV) $(TOP_C) dv/top/bd_top_regs.svh dv/top/bd_top_tests.svh dv/top/bd_top_tests_retry.svh dv/top/bd_top_tests_sched.svh dv/top/bd_top_tests_time.svh \
 	dv/top/bd_top_credit.svh dv/top/bd_top.vlt \
 	$(wildcard rtl/*.f rtl/*/*.f rtl/*.v rtl/*/*.v rtl/include/*.vh)
 
@@ -39,11 +39,14 @@ TOP_OPTS_credit_gated := @period=10,window=12000
 # Credit rate at the product marker period, not in CI for the same reason as the throughput tests
 TOP_RETRY_LONG_TESTS ?= credit_rate_mixed@period=13,window=45000 sched_ack_age@period=12,window=30000
 
+# Stamps while the time counter is reprogrammed, a target of its own outside CI
+TOP_STAMP_TESTS ?= timestamps_incr
+
 # Every top-level target that CI runs
 TOP_CI_TARGETS := test-top $(addprefix test-top-,$(TOP_KNOWN_TESTS) $(TOP_RETRY_TESTS))
 
 
-TOP_RUN = python3 dv/scripts/bd_top_run.py --sim $(TOP_OUT)/Vbd_top_tb --jobs $(TOP_JOBS)
+TOP_RUN = python3 dv/scripts/bd_top_run.py --sim $(TOP_OUT)/Vbd_top_tb --jobs $(TOP_JOBS) $(if $(SEED),--seed $(SEED))
 
 # Compile the C++ at -O1, which builds in less than half the time of -O2 and simulates as fast
 # Verilator generates the C++ first and exits, so its memory is free before the compile starts
@@ -70,10 +73,10 @@ test-top: top-sim
 test-top-long: top-sim
 	$(TOP_RUN) --target $@ --out $(TOP_OUT)/$@ $(if $(TEST),$(TEST),$(TOP_LONG_TESTS))
 
-$(addprefix test-top-,$(TOP_KNOWN_TESTS) $(TOP_RETRY_TESTS)): test-top-%: top-sim
+$(addprefix test-top-,$(TOP_KNOWN_TESTS) $(TOP_RETRY_TESTS) $(TOP_STAMP_TESTS)): test-top-%: top-sim
 	$(TOP_RUN) --target $@ --out $(TOP_OUT)/$@ $*$(TOP_OPTS_$*)
 
 test-top-retry-long: top-sim
 	$(TOP_RUN) --target $@ --out $(TOP_OUT)/$@ $(TOP_RETRY_LONG_TESTS)
 
-.PHONY: test-top test-top-long test-top-retry-long $(addprefix test-top-,$(TOP_KNOWN_TESTS) $(TOP_RETRY_TESTS))
+.PHONY: test-top test-top-long test-top-retry-long $(addprefix test-top-,$(TOP_KNOWN_TESTS) $(TOP_RETRY_TESTS) $(TOP_STAMP_TESTS))
