@@ -2536,6 +2536,31 @@ static int near_event(int port, int64_t cycle)
     return 0;
 }
 
+// First cycle whose ending edge comes after a time, extrapolated past the last edge; -1 when out of the ring
+static int64_t time_cycle_after(int port, int64_t fs)
+{
+    struct time_track *tt = &time_ports[port];
+    int64_t period = links[port].tx_period;
+    if (tt->cycles == 0 || period <= 0)
+        return -1;
+    int64_t last = tt->cycles - 1;
+    int64_t first = tt->cycles > TIME_RING ? tt->cycles - TIME_RING : 0;
+    int64_t last_fs = tt->fs[last % TIME_RING];
+    if (fs >= last_fs)
+        return last + (fs - last_fs) / period + 1;
+    if (fs < tt->fs[first % TIME_RING])
+        return -1;
+    int64_t lo = first, hi = last;
+    while (hi - lo > 1) {
+        int64_t mid = (lo + hi) / 2;
+        if (tt->fs[mid % TIME_RING] <= fs)
+            lo = mid;
+        else
+            hi = mid;
+    }
+    return hi;
+}
+
 // The TX stamp is the counter of the cycle in which the header symbol is on the sending port's lanes
 static void check_tx_time(int dir, int64_t index)
 {
@@ -2547,29 +2572,34 @@ static void check_tx_time(int dir, int64_t index)
     sc->tx_done[index] = 1;
     sc->tx_count++;
     unsigned __int128 stamp = (unsigned __int128)sc->tx_high[index] << 64 | (uint64_t)lk->tx_stamps[index];
+    unsigned __int128 expected[2];
+    int64_t cycle[2];
+    int bad[2];
     int near = 0;
     for (int last = 0; last < 2; last++) {
         int64_t call = (lk->client[index].header_call + 9 * last) / LANE_W;
-        unsigned __int128 expected;
-        int64_t cycle = lk->calls - call < HIST ? time_cycle(dir, lk->call_time[call % HIST]) : -1;
-        if (!time_value(dir, cycle, &expected)) {
+        cycle[last] = lk->calls - call < HIST ? time_cycle(dir, lk->call_time[call % HIST]) : -1;
+        if (!time_value(dir, cycle[last], &expected[last])) {
             sc->unmapped++;
             sc->tx_bad[last]++;
-            continue;
+            return;
         }
-        near |= near_event(dir, cycle);
-        if (stamp != expected) {
-            sc->tx_bad[last]++;
-            stamp_report(dir, "TX stamp of frame %lld, %s bit of the header symbol in cycle %lld: expected %04x_%016llx, "
-                         "seen %04x_%016llx, error %lld", (long long)index, last ? "last" : "first", (long long)cycle,
-                         (unsigned)(expected >> 64), (unsigned long long)expected, (unsigned)(stamp >> 64),
-                         (unsigned long long)stamp, (long long)time_error(stamp, expected));
-        }
+        near |= near_event(dir, cycle[last]);
+        bad[last] = stamp != expected[last];
+        sc->tx_bad[last] += bad[last];
     }
     sc->tx_near += near;
+
+    // Report a stamp that no reading of the header symbol explains
+    if (bad[0] && bad[1])
+        stamp_report(dir, "TX stamp of frame %lld, header symbol in cycles %lld and %lld: expected %04x_%016llx, seen "
+                     "%04x_%016llx, error %lld", (long long)index, (long long)cycle[0], (long long)cycle[1],
+                     (unsigned)(expected[0] >> 64), (unsigned long long)expected[0], (unsigned)(stamp >> 64),
+                     (unsigned long long)stamp, (long long)time_error(stamp, expected[0]));
 }
 
-// The RX stamp is the counter of the receiving port's cycle in which the header symbol arrived on the latest lane.
+// The RX stamp is the counter of the receiving port's cycle in which the header symbol arrived on the latest lane,
+// which is the core cycle that holds the RX clock edge that puts its lane word on lane_rx.
 // A stamp given from cycle t+8 of a TIME_INCR write in cycle t, for a frame that arrived in or before cycle t, has no
 // exact value; it must differ from the exact value by k times the change of increment, with |k| at most the cycles
 // from arrival to the stamp.
@@ -2584,73 +2614,94 @@ static void check_rx_time(struct link *lk, struct line_frame *lf)
     sc->rx_count++;
     unsigned __int128 stamp = (unsigned __int128)rx_stamp_high[dir] << 64 | (uint64_t)lk->rx_stamp;
     int64_t given = time_cycle(port, rx_stamp_fs[dir]);
-    int straddle_seen = 0, straddle_ok = 0, early = 0, near = 0;
-    int64_t straddle_k = 0;
+    unsigned __int128 expected[2];
+    int64_t arrived[2];
+    int64_t error[2];
+    int straddle[2];
+    int across_load[2];
+    int early = 0, near = 0;
     for (int last = 0; last < 2; last++) {
         int64_t pos = lf->header_call + 9 * last;
         int64_t call = pos / LANE_W;
-        unsigned __int128 expected;
-        int64_t arrived = -1;
+        arrived[last] = -1;
         if (lk->calls - call < HIST)
-            arrived = time_cycle(port, lk->call_time[call % HIST] + (arrival_call(lk, pos) - call) * lk->tx_period);
-        if (given < 0 || !time_value(port, arrived, &expected)) {
+            arrived[last] =
+                time_cycle_after(port, lk->call_time[call % HIST] + (arrival_call(lk, pos) - 1 - call) * lk->tx_period);
+        if (given < 0 || !time_value(port, arrived[last], &expected[last])) {
             sc->unmapped++;
             sc->rx_bad[last]++;
-            continue;
+            return;
         }
+        error[last] = time_error(stamp, expected[last]);
 
         // Find the TIME_INCR write whose exception applies, and any load between arrival and stamp
-        int straddle = -1, across_load = 0;
+        straddle[last] = -1;
+        across_load[last] = 0;
         for (int i = 0; i < tt->events; i++) {
             int64_t t = tt->event_cycle[i];
-            if (tt->event_load[i]) {
-                across_load |= arrived <= t && given > t;
-                continue;
-            }
-            if (arrived <= t && given >= t + 8)
-                straddle = i;
-            else if (arrived <= t && given > t)
+            if (tt->event_load[i])
+                across_load[last] |= arrived[last] <= t && given > t;
+            else if (arrived[last] <= t && given >= t + 8)
+                straddle[last] = i;
+            else if (arrived[last] <= t && given > t)
                 early = 1;
-            else if (arrived > t && given <= t + 200)
+            else if (arrived[last] > t && given <= t + 200)
                 near = 1;
-        }
-        int64_t error = time_error(stamp, expected);
-        if (straddle >= 0) {
-            int64_t delta = (int64_t)tt->event_old[straddle] - (int64_t)tt->event_new[straddle];
-            int64_t span = given - arrived;
-            straddle_seen = 1;
-            if (error == 0 || (delta != 0 && error % delta == 0 && error / delta <= span && -(error / delta) <= span)) {
-                if (!straddle_ok)
-                    straddle_k = delta ? error / delta : 0;
-                straddle_ok = 1;
-            } else {
-                stamp_report(dir, "RX stamp of line frame %d across the TIME_INCR write in cycle %lld, %s bit arrived in "
-                             "cycle %lld, given in cycle %lld: error %lld is not k x %lld with |k| <= %lld",
-                             (int)(lf - lk->frames), (long long)tt->event_cycle[straddle], last ? "last" : "first",
-                             (long long)arrived, (long long)given, (long long)error, (long long)delta, (long long)span);
-            }
-            continue;
-        }
-        sc->rx_load[last] += across_load;
-        if (stamp != expected) {
-            sc->rx_bad[last]++;
-            sc->rx_load_bad[last] += across_load;
-            stamp_report(dir, "RX stamp of line frame %d, %s bit arrived in cycle %lld, given in cycle %lld%s: expected "
-                         "%04x_%016llx, seen %04x_%016llx, error %lld", (int)(lf - lk->frames), last ? "last" : "first",
-                         (long long)arrived, (long long)given, across_load ? " across a load" : "",
-                         (unsigned)(expected >> 64), (unsigned long long)expected, (unsigned)(stamp >> 64),
-                         (unsigned long long)stamp, (long long)error);
         }
     }
     sc->rx_early += early;
     sc->rx_near += near;
-    if (straddle_seen) {
-        sc->rx_straddle++;
-        sc->rx_straddle_bad += !straddle_ok;
-        if (straddle_ok && straddle_k < sc->k_min)
-            sc->k_min = straddle_k;
-        if (straddle_ok && straddle_k > sc->k_max)
-            sc->k_max = straddle_k;
+
+    // Exact readings
+    int exact_bad[2] = {0, 0};
+    for (int last = 0; last < 2; last++) {
+        if (straddle[last] >= 0)
+            continue;
+        exact_bad[last] = error[last] != 0;
+        sc->rx_bad[last] += exact_bad[last];
+        sc->rx_load[last] += across_load[last];
+        sc->rx_load_bad[last] += across_load[last] && exact_bad[last];
+    }
+    if (straddle[0] < 0 && straddle[1] < 0 && exact_bad[0] && exact_bad[1])
+        stamp_report(dir, "RX stamp of line frame %d, header symbol arrived in cycles %lld and %lld, given in cycle "
+                     "%lld%s: expected %04x_%016llx, seen %04x_%016llx, error %lld", (int)(lf - lk->frames),
+                     (long long)arrived[0], (long long)arrived[1], (long long)given,
+                     across_load[0] || across_load[1] ? " across a load" : "", (unsigned)(expected[0] >> 64),
+                     (unsigned long long)expected[0], (unsigned)(stamp >> 64), (unsigned long long)stamp,
+                     (long long)error[0]);
+
+    // Readings that fall under the write exception
+    if (straddle[0] < 0 && straddle[1] < 0)
+        return;
+    int ok = 0;
+    int64_t k = 0;
+    for (int last = 0; last < 2 && !ok; last++) {
+        if (straddle[last] < 0)
+            continue;
+        int i = straddle[last];
+        int64_t delta = (int64_t)tt->event_old[i] - (int64_t)tt->event_new[i];
+        int64_t span = given - arrived[last];
+        if (error[last] == 0) {
+            ok = 1;
+            k = 0;
+        } else if (delta != 0 && error[last] % delta == 0 && error[last] / delta <= span && -(error[last] / delta) <= span) {
+            ok = 1;
+            k = error[last] / delta;
+        }
+    }
+    sc->rx_straddle++;
+    sc->rx_straddle_bad += !ok;
+    if (ok && k < sc->k_min)
+        sc->k_min = k;
+    if (ok && k > sc->k_max)
+        sc->k_max = k;
+    if (!ok) {
+        int last = straddle[0] >= 0 ? 0 : 1;
+        stamp_report(dir, "RX stamp of line frame %d across the TIME_INCR write in cycle %lld (0x%08x to 0x%08x), "
+                     "arrived in cycle %lld, given in cycle %lld: error %lld is no multiple k of the change with |k| "
+                     "<= %lld", (int)(lf - lk->frames), (long long)tt->event_cycle[straddle[last]],
+                     tt->event_old[straddle[last]], tt->event_new[straddle[last]], (long long)arrived[last],
+                     (long long)given, (long long)error[last], (long long)(given - arrived[last]));
     }
 }
 

@@ -33,7 +33,10 @@
   // stamped. TX stamps and RX stamps must equal the counter model exactly, except an RX stamp given from cycle t+8
   // of a write in cycle t for a frame that arrived in or before cycle t. The specification gives such a stamp no
   // value, so it is only held to differ from the exact one by k times the change of increment, with |k| at most the
-  // cycles from arrival to the stamp, which covers any mix of the old and new increment over that path.
+  // cycles from arrival to the stamp, which covers any mix of the old and new increment over that path. A load has no
+  // such exception, so a stamp across a load must be exact. The RX arrival cycle is the core cycle that holds the RX
+  // clock edge putting the header symbol's lane word on lane_rx, and either the first or the last bit of that symbol
+  // may decide, the same one for every frame.
   task automatic test_timestamps_incr();
     bit up;
     int steps = 12;
