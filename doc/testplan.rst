@@ -378,6 +378,12 @@ until then.
    * - ``timestamps``
      - Every frame stamped, frames at all codeword phases (DR-13)
      - RX and TX stamps exact to the cycle at equal clocks
+   * - ``timestamps_incr``
+     - TIME_INCR written five times and the counter loaded once on each port
+       while frames flow both ways
+     - TIME_NOW and every TX stamp exact against the counter model, RX stamps
+       exact from t+8 for frames that arrived after the write, and within k
+       changes of increment for the others
 
 The throughput and credit rate tests decide the rate on the TX lanes of both
 ports, where the model counts whole frames between marker codewords. Each frame

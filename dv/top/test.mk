@@ -22,7 +22,7 @@ TOP_TESTS ?= throughput_64@period=4,window=8000 bringup@ppm=200 ppm@ppm=-200 res
 TOP_LONG_TESTS ?= throughput_64 throughput_jumbo throughput_mixed bypass_switch@max_period=13
 
 # Fixed-latency tests, each with its own target; those that fail are listed in dv/known_issues.txt
-TOP_KNOWN_TESTS ?= rx_latency bypass_latency bypass_switch bypass_switch_retry timestamps
+TOP_KNOWN_TESTS ?= rx_latency bypass_latency bypass_switch bypass_switch_retry timestamps timestamps_incr
 
 # Retry, credit and counter tests, one target each; they pass only with the retry and credit units in the port
 TOP_RETRY_TESTS ?= retry_uncorr dr01_nack_in_replay dr02_nack_errors nack_symbol lost_replay retry_stuck_zero \
@@ -38,9 +38,6 @@ TOP_OPTS_credit_gated := @period=10,window=12000
 
 # Credit rate at the product marker period, not in CI for the same reason as the throughput tests
 TOP_RETRY_LONG_TESTS ?= credit_rate_mixed@period=13,window=45000 sched_ack_age@period=12,window=30000
-
-# Stamps while the time counter is reprogrammed, a target of its own outside CI
-TOP_STAMP_TESTS ?= timestamps_incr
 
 # Every top-level target that CI runs
 TOP_CI_TARGETS := test-top $(addprefix test-top-,$(TOP_KNOWN_TESTS) $(TOP_RETRY_TESTS))
@@ -73,10 +70,10 @@ test-top: top-sim
 test-top-long: top-sim
 	$(TOP_RUN) --target $@ --out $(TOP_OUT)/$@ $(if $(TEST),$(TEST),$(TOP_LONG_TESTS))
 
-$(addprefix test-top-,$(TOP_KNOWN_TESTS) $(TOP_RETRY_TESTS) $(TOP_STAMP_TESTS)): test-top-%: top-sim
+$(addprefix test-top-,$(TOP_KNOWN_TESTS) $(TOP_RETRY_TESTS)): test-top-%: top-sim
 	$(TOP_RUN) --target $@ --out $(TOP_OUT)/$@ $*$(TOP_OPTS_$*)
 
 test-top-retry-long: top-sim
 	$(TOP_RUN) --target $@ --out $(TOP_OUT)/$@ $(TOP_RETRY_LONG_TESTS)
 
-.PHONY: test-top test-top-long test-top-retry-long $(addprefix test-top-,$(TOP_KNOWN_TESTS) $(TOP_RETRY_TESTS) $(TOP_STAMP_TESTS))
+.PHONY: test-top test-top-long test-top-retry-long $(addprefix test-top-,$(TOP_KNOWN_TESTS) $(TOP_RETRY_TESTS))

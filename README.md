@@ -243,5 +243,6 @@ which run in CI and are reported without failing it.
 | Transmit lanes in a core reset | During a core reset of B its TX lanes keep repeating words from about 44 cycles earlier instead of stopping. The partner loses lock anyway. Not traced against the specification. |
 | Synthesis size | `fkes` is 193,611 cells at 100 symbols a cycle and the `fenc` parity matrix about 150,000 XOR2. |
 | Configuration inputs through `llr` | `cfg_retry_en` reaches `bd_llr_cr_sent`, the session outputs and `bd_llr_msg_valid` inside `llr` without a register, which misses by 1,059 ps when `llr` is timed alone, and the refresh start sent to `cbf` is a compare of `cfg_llr_refresh` with the refresh timer. A register at the `llr` input passed every unit and top-level test, but it hides the reset value of the receive session flag, so mutant row 34 survives, and the register waits for an equivalence proof of that row. `bd_pcs_msg_ready`, `bd_cbf_cr_due`, `bd_cbf_cr_count`, `bd_cbf_cr_class`, `bd_cbf_cr_urgent` and `bd_cbf_hold_init_ack` also reach `llr` outputs without a register, so they need the port timing or budgets of their own. |
+| Stamps while the counter is reprogrammed (`timestamps_incr`) | TX stamps of frames that leave within a few cycles after a load or a TIME_INCR write carry the old counter or the old increment, against the rule that a TX stamp is the counter of its departure cycle. RX stamps of frames that arrived before a load and are stamped after it give the loaded value counted back to the arrival cycle, and the specification states no rule for that case. TIME_NOW and every other stamp are exact in three seeds. |
 | Crossing reset hazard | If the run-flag and pointer synchronizers resolve a cycle apart after an RX reset, one garbage read is possible in silicon. Simulation cannot show it. |
 | Proof depths | The crossing pointer proof is bounded at 72 steps (an unbounded proof in abc pdr did not finish in 15 minutes), and the credit balance proof at 9 steps, because no solver closed its induction step. |
