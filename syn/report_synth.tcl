@@ -91,9 +91,23 @@ foreach kind {data clock} {
   }
 }
 
+# Outputs of a unit
+proc unit_outputs {unit} {
+  global top
+  if {$top eq "bd_port"} {
+    set outputs [get_pins -quiet -filter direction==output u_$unit/*]
+  } else {
+    set outputs [all_outputs]
+  }
+  if {[llength $outputs] == 0} {
+    error "report_synth: unit $unit has no outputs"
+  }
+  return $outputs
+}
+
 # Worst setup slack by clock and corner
-# Each unit gets its worst path into its registers, and its worst path between its
-# own registers, which no port delay reaches.
+# Each unit gets its worst path into its registers, its worst path between its own
+# registers, which no port delay reaches, and its worst path leaving it.
 set clocks {}
 foreach clock [all_clocks] {
   lappend clocks [get_name $clock]
@@ -108,47 +122,73 @@ proc worst {corner clock args} {
     return {}
   }
   set path [lindex $paths 0]
-  return [list [expr {[$path slack] * 1e12}] [get_full_name [[$path vertex] pin]]]
+  set slack [expr {[$path slack] * 1e12}]
+  set start [get_full_name [get_property $path startpoint]]
+  set end [get_full_name [get_property $path endpoint]]
+  return [list $slack $start $end]
 }
+set failing {}
 foreach corner {WC BC} {
   foreach clock $clocks {
     set result [worst $corner $clock]
     if {$result eq {}} {
       error "report_synth: no $clock path at $corner"
     }
-    emit [format "setup %-2s %-8s %-6s all %8.1f ps to %s" $corner $clock $top {*}$result]
+    emit [format "setup %-2s %-8s %-6s all %8.1f ps from %s to %s" \
+      $corner $clock $top {*}$result]
   }
   foreach unit $units {
-    if {![info exists data_pins($unit)]} {
+    if {![info exists data_pins($unit)] || ![info exists clock_pins($unit)]} {
       error "report_synth: unit $unit has no registers"
     }
+    foreach kind {in reg out} {
+      set found($kind) 0
+    }
     foreach clock $clocks {
-      set result [worst $corner $clock -to $data_pins($unit)]
-      if {$result ne {}} {
-        emit [format "setup %-2s %-8s %-6s in  %8.1f ps to %s" $corner $clock $unit {*}$result]
+      set filters [list \
+        in [list -to $data_pins($unit)] \
+        reg [list -from $clock_pins($unit) -to $data_pins($unit)] \
+        out [list -through [unit_outputs $unit]]]
+      foreach {kind filter} $filters {
+        set result [worst $corner $clock {*}$filter]
+        if {$result eq {}} {
+          continue
+        }
+        emit [format "setup %-2s %-8s %-6s %-3s %8.1f ps from %s to %s" \
+          $corner $clock $unit $kind {*}$result]
+        set found($kind) 1
+
+        # Keep a failing path at WC to print in full below
+        if {$corner eq "WC" && [lindex $result 0] < 0} {
+          lappend failing [list $unit $kind $clock $filter]
+        }
       }
-      set result [worst $corner $clock -from $clock_pins($unit) -to $data_pins($unit)]
-      if {$result ne {}} {
-        emit [format "setup %-2s %-8s %-6s reg %8.1f ps to %s" $corner $clock $unit {*}$result]
+    }
+
+    # Fail a unit that has no figure of a kind at this corner
+    foreach kind {in reg out} {
+      if {!$found($kind)} {
+        error "report_synth: unit $unit has no $kind path at $corner"
       }
     }
   }
 }
 close $out
 
-# Show the worst path leaving each unit at WC
+# Print each failing path at WC, and the worst path leaving each unit
+foreach path $failing {
+  lassign $path unit kind clock filter
+  set out [open $report a]
+  puts $out "\nFailing $kind path of $unit, $clock, WC"
+  close $out
+  report_checks -path_delay max -corner WC -path_group $clock {*}$filter \
+    -fields {fanout} >> $report
+}
 foreach unit $units {
-  if {$top eq "bd_port"} {
-    set outputs [get_pins -quiet -filter direction==output u_$unit/*]
-  } else {
-    set outputs [all_outputs]
-  }
-  if {[llength $outputs] == 0} {
-    error "report_synth: unit $unit has no outputs"
-  }
   set out [open $report a]
   puts $out "\nWorst path leaving $unit, WC"
   close $out
-  report_checks -path_delay max -corner WC -through $outputs -fields {fanout} >> $report
+  report_checks -path_delay max -corner WC -through [unit_outputs $unit] \
+    -fields {fanout} >> $report
 }
 puts "report_synth: wrote $report"
