@@ -17,7 +17,7 @@ flow = $(MAKE) -C $(call home,$(1)) -f $(FLOW_HOME)/Makefile FLOW_HOME=$(FLOW_HO
   DESIGN_CONFIG=$(REPO)/syn/config.mk REPO=$(REPO) WORK_HOME=$(call home,$(1)) UNIT=$(1) \
   $(if $(PART),DESIGN_NAME=$(PART))
 
-.PHONY: synth synth-glue pnr pnr-report time
+.PHONY: synth synth-glue synth-port pnr pnr-report time
 
 # Synthesize every unit at full size in a Yosys process of its own, then time the
 # port from the unit netlists in OpenSTA. A unit past the memory or time limit
@@ -46,6 +46,10 @@ synth:
 	  echo "synth $$unit"; $(MAKE) synth-$$unit || failed="$$failed $$unit"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "synth failed:$$failed"; exit 1; fi
+	$(MAKE) synth-port
+
+# Time the port again from the netlists in place, after one unit was synthesized anew
+synth-port:
 	$(call synth_timing,port,bd_port,$(foreach unit,$(PORT_UNITS) port,$(call full_netlist,$(unit))))
 
 synth-glue:
