@@ -35,10 +35,12 @@ full_flow = ulimit -v $(SYNTH_KB) && timeout $(SYNTH_SECONDS) \
 # Parameters the port gives its units
 # The crossing takes its widths and reset value from the port's register map, so
 # they are repeated here. The port timing run fails to link if a width differs.
+# The quote of the reset value is escaped for the two shells that the flow passes
+# it through, because one bare quote ends the flow's own quoting.
 top_params_fenc = SYMS 100
 top_params_fsyn = SYMS 100
 top_params_fcor = SYMS 100
-top_params_cdc = STAT_W 49 CNT_N 39 CNT_EV_W 8 CFG_W 78 CFG_RESET 78'h085a0fa09c40000cf850
+top_params_cdc = STAT_W 49 CNT_N 39 CNT_EV_W 8 CFG_W 78 CFG_RESET 78\'\''h085a0fa09c40000cf850
 
 # Go on past a failing unit so that one run shows every failure
 synth:
@@ -49,8 +51,11 @@ synth:
 	$(MAKE) synth-port
 
 # Time the port again from the netlists in place, after one unit was synthesized anew
+# A unit named in SYNTH_MISSING_UNITS is left out and kept as a black box, so that
+# the port can be timed before every netlist exists. Paths to and from it are not timed.
+SYNTH_MISSING_UNITS ?=
 synth-port:
-	$(call synth_timing,port,bd_port,$(foreach unit,$(PORT_UNITS) port,$(call full_netlist,$(unit))))
+	$(call synth_timing,port,bd_port,$(foreach unit,$(filter-out $(SYNTH_MISSING_UNITS),$(PORT_UNITS)) port,$(call full_netlist,$(unit))))
 
 synth-glue:
 	mkdir -p $(call full_home,port)

@@ -29,8 +29,19 @@ sta::redirect_string_begin
 link_design $top
 set messages [sta::redirect_string_end]
 puts $messages
-if {[regexp -line {^.*(does not match|not found).*$} $messages line]} {
-  error "report_synth: the netlists do not fit together: $line"
+
+# Keep a unit left out on purpose as a black box, and fail on any other gap
+set missing {}
+if {[info exists ::env(SYNTH_MISSING_UNITS)]} {
+  set missing $::env(SYNTH_MISSING_UNITS)
+}
+foreach line [split $messages "\n"] {
+  if {[regexp {module bd_([a-z]+) not found} $line -> unit] && [lsearch -exact $missing $unit] >= 0} {
+    continue
+  }
+  if {[regexp {does not match|not found} $line]} {
+    error "report_synth: the netlists do not fit together: $line"
+  }
 }
 read_sdc $::env(SDC_FILE)
 
@@ -47,7 +58,8 @@ proc emit {line} {
 set units {}
 if {$top eq "bd_port"} {
   foreach inst [get_cells u_*] {
-    if {[regexp {^u_([a-z]+)$} [get_full_name $inst] -> unit]} {
+    if {[regexp {^u_([a-z]+)$} [get_full_name $inst] -> unit] &&
+        [lsearch -exact $missing $unit] < 0} {
       lappend units $unit
     }
   }
@@ -79,6 +91,9 @@ foreach netlist $::env(SYNTH_NETLISTS) {
   emit [format "cells %-6s %9d area %10.1f um2" $name $cells $area]
 }
 emit [format "cells %-6s %9d area %10.1f um2" total $total_cells $total_area]
+foreach unit $missing {
+  emit [format "black box %s, not timed" $unit]
+}
 
 # Sort register data and clock pins by unit
 foreach kind {data clock} {
@@ -166,10 +181,17 @@ foreach corner {WC BC} {
     }
 
     # Fail a unit that has no figure of a kind at this corner
+    # With black boxes in the port, the outputs of a unit can all end at them.
     foreach kind {in reg out} {
-      if {!$found($kind)} {
-        error "report_synth: unit $unit has no $kind path at $corner"
+      if {$found($kind)} {
+        continue
       }
+      if {$kind eq "out" && [llength $missing] > 0} {
+        emit [format "setup %-2s %-8s %-6s %-3s none, every output ends at a black box" \
+          $corner all $unit $kind]
+        continue
+      }
+      error "report_synth: unit $unit has no $kind path at $corner"
     }
   }
 }
