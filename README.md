@@ -200,24 +200,29 @@ test bugs, all joined. Each is killed, waived as proved equivalent (two rows) or
 proved equivalent by its own target (rows 32 and 35). Rows 17, 25, 29 and 36 to
 39 follow lines that moved in this release.
 
-Synthesis and layout at 425 MHz in ASAP7 are in `syn/README.rst`. Figures
-measured before a unit's last rework were dropped. What was measured at the RTL
-of this release:
+Synthesis and layout at 425 MHz in ASAP7 are in `syn/README.rst`, with the
+commit of the RTL behind each figure. Slack is the worst setup slack at WC in
+picoseconds, and a unit timed alone has every input and output at 60 % of the
+period, so a path from a register of another unit has about 1.3 ns more in the
+port.
 
-| Unit | Result | Target |
+| Unit or run | Result | Target |
 |---|---|---|
-| fkes, full size | 193,611 cells, 23,418 um2; -331 ps from `bd_fsyn_syn_valid` (input at 60 % of the period) into the engines, +963 ps between registers; 11.6 minutes and 0.8 GB in Yosys | `make -C syn synth-fkes` |
-| fsyn, 20 symbols | after global route +79.6 ps setup and +1.2 ps hold; detailed routing not finished | `make pnr UNITS=fsyn` |
-| mrx | peak Yosys memory 1.31 GB after the delineation rework (the earlier RTL was stopped at 17.8 GB); at that first rework step 332,114 cells and -836 ps from the `time_incr` input into the stamp multiply in `bd_mrx_ts`; the final mrx RTL was not timed | `make -C syn pnr UNITS=mrx STAGE=synth-report` |
+| csr, cdc, fenc, fsyn, full size | 32,059, 65,556, 130,511 and 101,958 cells, no failing path at either corner | `make -C syn synth-<unit>` |
+| pcs, full size | 102,703 cells; -841 ps from `bd_mtx_beat` (a register in `mtx`) into the message slot logic and -697 ps from `msg_data` through gates to `bd_pcs_msg_ready`, which passes in the port | `make -C syn synth-pcs` |
+| fcor, full size | 367,799 cells, 46,317 um2, 31.8 minutes and 1.71 GB in Yosys; -78 ps from `bd_fsyn_dly_cw_start`, +1,086 ps in the port | `make -C syn synth-fcor` |
+| fkes, full size | 193,611 cells; -322 ps from `bd_fsyn_syn` (a register in `fsyn`) through two engine steps, +963 ps between registers | `make -C syn synth-fkes` |
+| mtx, full size | 240,042 cells; -120 ps from `time_incr` (a register in `csr`) into the stamp offset multiply, +887 ps between registers | `make -C syn synth-mtx` |
+| llr, after its timing rework and before the credit refresh round was merged | 82,830 cells; -681 ps from `bd_mrx_rx_seq` (a register in `mrx`), +546 ps between registers, -977 ps from `cfg_retry_en` to `bd_llr_cr_sent` | `make -C syn synth-llr` |
+| cbf, at the same point | 22,532 cells; -144 ps from the client input `tx_sop` to `bd_cbf_tx_ts_req`, +777 ps between registers, outputs +16 ps | `make -C syn synth-cbf` |
+| Port from the netlists of csr, cdc, pcs, fenc, fsyn and fcor, of llr and cbf before their timing rework, and of the glue | 909,522 cells, 181,048 um2; -208 ps on `clk_core` from the client input `tx_eop` in `cbf`, +634 ps on `clk_rx`; `fkes`, `mtx`, `lane` and `mrx` were black boxes | `make -C syn synth-port SYNTH_MISSING_UNITS="fkes mtx lane mrx"` |
+| csr layout, port delays from the ideal clock | every net routed, no router violation; setup +297.5 ps (WC) and +602.7 ps (BC), hold +51.5 ps (WC) and -6.0 ps (BC), so the check fails | `make pnr UNITS=csr` |
+| cbf layout to global routing | setup -107.8 ps (WC) and +407.6 ps (BC), hold +55.4 ps and +0.6 ps, every failing path at a port | `make -C syn pnr-report UNITS=cbf STAGE=grt` |
 
-The retry unit no longer sees CBF_DEADLINE, so the -1,172 ps path from
-`cfg_cbf_deadline` to `bd_llr_msg_urgent` is gone. The `fcor` bypass verdict
-that missed by 630 ps in a unit run crosses only two gates of `fcor` between a
-register in `fsyn` and the message FIFO of `cdc`. Synthesized together outside
-the flow with a register in place of `fsyn`, that path arrives at 849 ps, with
-1,444 ps to spare, so the SDC gives those inputs 10 % of the period in a `fcor`
-run. The credit unit's segment walk is now computed per segment, and it has
-not been timed in the flow since.
+The gate-level reset check from X passed on the `fkes`, `llr`, `mtx` and `cbf`
+netlists alone and with those four in the RTL port (`make gate-reset-<unit>`,
+`dv/gate/README.md`). Those netlists came from the RTL before the timing rework
+of `llr` and `cbf`.
 
 ## Known issues
 
@@ -235,14 +240,14 @@ which run in CI and are reported without failing it.
 | Retry receiver with short ERROR frames | One beat carrying four one-segment frames in sequence, each ending with ERROR status, advances E by 3 and counts the fourth as a duplicate, so only the replay timer recovers it. The receive walk compares each start with E, E + 1 and E + 2 only. Found on the retry receiver alone in Icarus; the receive proof assumes frames of at least four segments. |
 | Cover point `cp_core_reset_open_held` | No top-level test holds `cr_drained` low after a core reset that found a client frame open. |
 | `make test-lane-known` fails | 32 cycles of skew cannot be resolved at marker periods 4 and 8, because markers closer than twice the skew make the lane pairing ambiguous. The specification limits the range there. On a line full of marker candidates the lanes relock late or not at all. `lock_marker_flood` aligns within three marker periods in 1 of 31 starts and not within 40 periods in 26, and `relock_fragment_flood` takes up to 868 cycles against 292. The search follows one hit at a time for a whole marker period and gives the full error count to only the two earliest candidates of a word. No lane has locked on a false marker. The four cases share one target, so a new failure among them would not show. |
-| Full-port synthesis (`make synth`) | Each unit is synthesized at full size in its own Yosys process and the port is timed from the unit netlists, but only `fkes` has been synthesized this way. The other runs waited on a shared machine and were not started, so the port has no cell count, area or slack, and no netlist exists for the gate-level test and the reset check from X. |
-| Unit timing | `mtx`, `lane`, `llr`, `fcor` at 100 symbols, `cbf` and the final `mrx` have no post-synthesis slack from the RTL of this release. `mrx` missed by 836 ps at its first rework step, from the `time_incr` input into the stamp multiply, which needs a register stage or a written exception. `lane` is expected to be large: its marker search compares all 125 bit offsets of every lane each cycle, and its error injector evaluates its hit test twice per symbol. |
-| Layout (`make pnr`) | No unit has passed the layout check. Detailed routing of `fsyn` was stopped twice by the out-of-memory killer while the machine was full, and the third run did not finish. `fkes`, `cdc`, `fenc`, `pcs`, `llr`, `lane` and `mtx` must be laid out by parts (`PART=`), which has not been run. |
+| Full-port synthesis (`make synth`) | Every unit but `lane` and `mrx` has been synthesized at full size. The port was timed with `fkes`, `mtx`, `lane` and `mrx` as black boxes, so paths to and from them were not checked, and no full-port netlist exists for the gate-level test and the port reset check from X. `lane` was stopped by the out-of-memory killer at 7.15 GB and `mrx` passed the one-hour limit in abc in earlier runs on a loaded machine, and neither was run again while a layout held the machine. |
+| Unit timing | Timed alone, `pcs` (-841 ps), `fcor` (-78 ps), `fkes` (-322 ps), `mtx` (-120 ps), `llr` (-681 ps) and `cbf` (-144 ps) fail at WC on paths into the unit. In the port only the `cbf` path from the client input `tx_eop` failed (-208 ps, before the rework that brought the unit run to -144 ps), because a client input keeps its 60 % budget there. The `pcs` path from `mtx` and the `fkes` and `mtx` paths have not been timed in the port. `lane` and `mrx` have no slack from this release. |
+| Layout (`make pnr`) | No unit has passed the layout check. `csr` routed with no violation and fails hold at BC by 6.0 ps on register paths of the statistics counters, with the port delays taken from the ideal clock edge. A third `csr` run with the port delays taken from a register clock pin and a 20 ps hold repair margin did not finish within this release. `cbf` reaches global routing with no hold violation and fails setup at WC by 107.8 ps on port paths only. `fsyn` was stopped by the out-of-memory killer in detailed routing. The other units were not laid out, and `fkes`, `cdc`, `fenc`, `pcs`, `llr`, `lane` and `mtx` must be laid out by parts (`PART=`). A detailed route of about 40,000 cells needs 13 GB. |
 | `mtx` seed sensitivity | Placing a new case in the middle of the `test-mtx` case list once gave the `ratemix` case a different seed, and it then reported two gaps longer than the deficit idle count. Not traced. |
 | Statistics gaps | Crossing insertions are counted in every core cycle without a beat between frames, parity gaps included, so only a bound is checked. The TX bank leaving out frames dropped at a low credit gate is not checked at the top level. With retry off, a frame cut by a link drop ends with the status the receive path gives, not forced to ERROR. |
 | Transmit lanes in a core reset | During a core reset of B its TX lanes keep repeating words from about 44 cycles earlier instead of stopping. The partner loses lock anyway. Not traced against the specification. |
-| Synthesis size | `fkes` is 193,611 cells at 100 symbols a cycle and the `fenc` parity matrix about 150,000 XOR2. |
-| Configuration inputs through `llr` | `cfg_retry_en` reaches `bd_llr_cr_sent`, the session outputs and `bd_llr_msg_valid` inside `llr` without a register, which misses by 1,059 ps when `llr` is timed alone, and the refresh start sent to `cbf` is a compare of `cfg_llr_refresh` with the refresh timer. A register at the `llr` input passed every unit and top-level test, but it hides the reset value of the receive session flag, so mutant row 34 survives, and the register waits for an equivalence proof of that row. `bd_pcs_msg_ready`, `bd_cbf_cr_due`, `bd_cbf_cr_count`, `bd_cbf_cr_class`, `bd_cbf_cr_urgent` and `bd_cbf_hold_init_ack` also reach `llr` outputs without a register, so they need the port timing or budgets of their own. |
+| Synthesis size | At 100 symbols a cycle `fcor` is 367,799 cells, `mtx` 240,042, `fkes` 193,611 and `fenc` 130,511. `fcor` took 31.8 minutes and 1.71 GB in Yosys. |
+| Configuration inputs through `llr` | `cfg_retry_en` reaches `bd_llr_cr_sent`, the session outputs and `bd_llr_msg_valid` inside `llr` without a register, which misses by 977 ps when `llr` is timed alone (`make -C syn synth-llr`), and the refresh start sent to `cbf` is a compare of `cfg_llr_refresh` with the refresh timer. A register at the `llr` input passed every unit and top-level test, but it hides the reset value of the receive session flag, so mutant row 34 survives, and the register waits for an equivalence proof of that row. `bd_pcs_msg_ready`, `bd_cbf_cr_due`, `bd_cbf_cr_count`, `bd_cbf_cr_class`, `bd_cbf_cr_urgent` and `bd_cbf_hold_init_ack` also reach `llr` outputs without a register, so they need the port timing or budgets of their own. |
 | Stamps while the counter is reprogrammed (`timestamps_incr`) | TX stamps of frames that leave within a few cycles after a load or a TIME_INCR write carry the old counter or the old increment, against the rule that a TX stamp is the counter of its departure cycle. RX stamps of frames that arrived before a load and are stamped after it give the loaded value counted back to the arrival cycle, and the specification states no rule for that case. TIME_NOW and every other stamp are exact in three seeds. |
 | Crossing reset hazard | If the run-flag and pointer synchronizers resolve a cycle apart after an RX reset, one garbage read is possible in silicon. Simulation cannot show it. |
 | Proof depths | The crossing pointer proof is bounded at 72 steps (an unbounded proof in abc pdr did not finish in 15 minutes), and the credit balance proof at 9 steps, because no solver closed its induction step. |
