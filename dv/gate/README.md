@@ -88,7 +88,9 @@ C++ is compiled at `-O0`, because gcc takes far longer over the gate netlists at
 
 ## Results
 
-These runs used the unit netlists of one `make synth` of this release. That run
+These runs used the unit netlists of one `make synth` of the RTL before the
+timing rework of `llr` and `cbf` and the credit refresh round, so those two
+netlists are older than the RTL of this release. That run
 had not reached the glue, and its `lane` synthesis stopped without a netlist, so
 the whole port has not been simulated at gate level, and `make gate-test` has not
 been run. The `lane` reset check has not run either. Memory is the
