@@ -32,8 +32,3 @@ export PLACE_DENSITY ?= 0.55
 
 # Decoder units are laid out at 20 symbols a cycle
 export VERILOG_TOP_PARAMS ?= $(if $(filter fenc fsyn fcor,$(UNIT)),SYMS 20,)
-
-# Repair hold with a margin
-# Hold is repaired on estimated wires before detailed routing, and routed wires
-# left csr register paths up to 6 ps short at BC, so repair aims 20 ps past zero.
-export HOLD_SLACK_MARGIN ?= 20

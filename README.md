@@ -242,7 +242,7 @@ which run in CI and are reported without failing it.
 | `make test-lane-known` fails | 32 cycles of skew cannot be resolved at marker periods 4 and 8, because markers closer than twice the skew make the lane pairing ambiguous. The specification limits the range there. On a line full of marker candidates the lanes relock late or not at all. `lock_marker_flood` aligns within three marker periods in 1 of 31 starts and not within 40 periods in 26, and `relock_fragment_flood` takes up to 868 cycles against 292. The search follows one hit at a time for a whole marker period and gives the full error count to only the two earliest candidates of a word. No lane has locked on a false marker. The four cases share one target, so a new failure among them would not show. |
 | Full-port synthesis (`make synth`) | Every unit but `lane` and `mrx` has been synthesized at full size. The port was timed with `fkes`, `mtx`, `lane` and `mrx` as black boxes, so paths to and from them were not checked, and no full-port netlist exists for the gate-level test and the port reset check from X. `lane` was stopped by the out-of-memory killer at 7.15 GB and `mrx` passed the one-hour limit in abc in earlier runs on a loaded machine, and neither was run again while a layout held the machine. |
 | Unit timing | Timed alone, `pcs` (-841 ps), `fcor` (-78 ps), `fkes` (-322 ps), `mtx` (-120 ps), `llr` (-681 ps) and `cbf` (-144 ps) fail at WC on paths into the unit. In the port only the `cbf` path from the client input `tx_eop` failed (-208 ps, before the rework that brought the unit run to -144 ps), because a client input keeps its 60 % budget there. The `pcs` path from `mtx` and the `fkes` and `mtx` paths have not been timed in the port. `lane` and `mrx` have no slack from this release. |
-| Layout (`make pnr`) | No unit has passed the layout check. `csr` routed with no violation and fails hold at BC by 6.0 ps on register paths of the statistics counters, with the port delays taken from the ideal clock edge. A third `csr` run with the port delays taken from a register clock pin and a 20 ps hold repair margin did not finish within this release. `cbf` reaches global routing with no hold violation and fails setup at WC by 107.8 ps on port paths only. `fsyn` was stopped by the out-of-memory killer in detailed routing. The other units were not laid out, and `fkes`, `cdc`, `fenc`, `pcs`, `llr`, `lane` and `mtx` must be laid out by parts (`PART=`). A detailed route of about 40,000 cells needs 13 GB. |
+| Layout (`make pnr`) | No unit has passed the layout check. `csr` routed with no violation and fails hold at BC by 6.0 ps on register paths of the statistics counters, with the port delays taken from the ideal clock edge. A third `csr` run with the port delays taken from a register clock pin and a 20 ps hold repair margin stopped in clock tree synthesis, where hold repair reached the flow's buffer limit, so the margin was taken out again. `cbf` reaches global routing with no hold violation and fails setup at WC by 107.8 ps on port paths only. `fsyn` was stopped by the out-of-memory killer in detailed routing. The other units were not laid out, and `fkes`, `cdc`, `fenc`, `pcs`, `llr`, `lane` and `mtx` must be laid out by parts (`PART=`). A detailed route of about 40,000 cells needs 13 GB. |
 | `mtx` seed sensitivity | Placing a new case in the middle of the `test-mtx` case list once gave the `ratemix` case a different seed, and it then reported two gaps longer than the deficit idle count. Not traced. |
 | Statistics gaps | Crossing insertions are counted in every core cycle without a beat between frames, parity gaps included, so only a bound is checked. The TX bank leaving out frames dropped at a low credit gate is not checked at the top level. With retry off, a frame cut by a link drop ends with the status the receive path gives, not forced to ERROR. |
 | Transmit lanes in a core reset | During a core reset of B its TX lanes keep repeating words from about 44 cycles earlier instead of stopping. The partner loses lock anyway. Not traced against the specification. |
