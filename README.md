@@ -92,10 +92,10 @@ runner at two jobs, and a per-target time-out of 7,000 s instead of 3,600 s.
 The scheduler prints the processor time of each target and writes all of them
 to `build/logs/times.txt`.
 
-One `.ci/run` of this release on a clean clone with an empty HOME took 26
-minutes on this 8-core machine, of which `make ci` took 1,554 s and 7,218 s of
-processor time, with a cold compile cache and while another two-core run
-used two of the eight cores.
+One `.ci/run` of this release on a clean clone with an empty HOME took 24
+minutes (1,445 s) on this 8-core machine, of which `make ci` took 1,436 s and
+7,899 s of processor time, with a cold compile cache and while other builds used
+part of the machine. It passed 87 targets with 5 known issues.
 
 `make ci JOBS=2` on a clean clone of the previous release, with an empty HOME
 and a cold compile cache, bound with `taskset` to two of the eight cores while
@@ -164,15 +164,15 @@ elaborates, and one GF function that no module calls.
 | fsyn | 100.00 % (102) | 100.00 % (44) |
 | fkes | 100.00 % (71) | 100.00 % (34) |
 | fcor | 100.00 % (470) | 100.00 % (98) |
-| lane | 98.82 % (510) | 93.89 % (180) |
-| pcs | 100.00 % (376) | 98.39 % (124) |
-| cdc | 100.00 % (202) | 97.22 % (72) |
-| mtx | 99.82 % (562) | 99.43 % (176) |
-| mrx | 100.00 % (569) | 100.00 % (182) |
+| lane | 98.91 % (551) | 94.02 % (184) |
+| pcs | 100.00 % (385) | 98.39 % (124) |
+| cdc | 100.00 % (204) | 97.22 % (72) |
+| mtx | 99.83 % (594) | 99.43 % (176) |
+| mrx | 100.00 % (577) | 100.00 % (184) |
 | csr | 100.00 % (493) | 100.00 % (90) |
-| llr | 100.00 % (474) | 100.00 % (152) |
-| cbf | 100.00 % (456) | 96.88 % (96) |
-| whole port | 99.85 % (4,653) | 98.54 % (1,372) |
+| llr | 100.00 % (484) | 100.00 % (156) |
+| cbf | 100.00 % (462) | 96.88 % (96) |
+| whole port | 99.85 % (4,761) | 98.55 % (1,382) |
 
 Of the 91 cover points and bins in the bound cover checkers, 90 were hit,
 including every corner case of the requirements. The other is listed in
@@ -197,8 +197,8 @@ again for this release.
 
 Mutants, from the mutant rows of `make ci`: the table has 37 rows of deliberate
 test bugs, all joined. Each is killed, waived as proved equivalent (two rows) or
-proved equivalent by its own target (rows 32 and 35). Rows 17, 25, 29 and 36 to
-39 follow lines that moved in this release.
+proved equivalent by its own target (rows 32 and 35). Rows 16 to 18, 23 to 26,
+32, 33 and 35 to 39 follow lines that moved in this release.
 
 Synthesis and layout at 425 MHz in ASAP7 are in `syn/README.rst`, with the
 commit of the RTL behind each figure. Slack is the worst setup slack at WC in
