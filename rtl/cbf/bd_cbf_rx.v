@@ -76,6 +76,7 @@ module bd_cbf_rx #(
   reg     [     CLASSES-1:0] capable_q;
   reg     [     CLASSES-1:0] over_q;
   reg     [     CLASS_W-1:0] pointer_q;
+  reg     [     CLASS_W-1:0] last_q;
 
   // Frame end and release pipeline
   reg     [        ENDS-1:0] end_valid_s1;
@@ -239,11 +240,10 @@ module bd_cbf_rx #(
   wire [CLASSES-1:0] offered = (changed_q | refresh_q) & ~held_back;
   // The class sent last is left out of the low pick, so a low class whose count
   // keeps changing still lets the others take their turn
-  wire [CLASS_W-1:0] last_sent = pointer_q - 1'b1;
   reg  [CLASSES-1:0] offered_low;
   always @(*) begin
     offered_low = offered & low_q;
-    offered_low[last_sent] = 1'b0;
+    offered_low[last_q] = 1'b0;
   end
 
   // First request in turn: at or after the pointer, else from class 0
@@ -273,6 +273,7 @@ module bd_cbf_rx #(
   wire [CLASSES-1:0] grant_changed = first_in_turn(offered, from_pointer);
   wire [CLASSES-1:0] grant_low = first_in_turn(offered_low, from_pointer);
   wire [CLASSES-1:0] grant = any_low ? grant_low : (any_changed ? grant_changed : turn);
+  wire in_turn = ~any_low | (grant_low == grant_changed);
 
   always @(*) begin
     pick_changed    = {CLASS_W{1'b0}};
@@ -355,6 +356,7 @@ module bd_cbf_rx #(
       capable_q             <= {CLASSES{1'b0}};
       over_q                <= {CLASSES{1'b0}};
       pointer_q             <= {CLASS_W{1'b0}};
+      last_q                <= {CLASS_W{1'b1}};
       init_delay_q          <= {LAG{1'b0}};
       bd_cbf_hold_init_ack  <= 1'b1;
       bd_cbf_ev_overflow    <= 1'b0;
@@ -373,8 +375,11 @@ module bd_cbf_rx #(
       low_q     <= low_now;
       capable_q <= capable_now;
 
-      // Advance the turn past every class sent
-      if (bd_llr_cr_sent) pointer_q <= bd_cbf_cr_class + 1'b1;
+      // Advance the turn past a class sent in turn. A low class sent ahead of its
+      // turn leaves the turn where it was, or the class after it would be taken
+      // again every time and the classes beyond it would wait.
+      if (bd_llr_cr_sent) last_q <= bd_cbf_cr_class;
+      if (bd_llr_cr_sent && in_turn) pointer_q <= bd_cbf_cr_class + 1'b1;
 
       init_delay_q          <= {init_delay_q[LAG-2:0], bd_llr_rx_init};
       bd_cbf_hold_init_ack  <= hold_next;
