@@ -288,6 +288,5 @@ come from that review.
        the turn back on that class each time, and the two took every count while
        the others waited, refresh rounds included.
      - rate of the other classes
-     - A low class sent ahead of its turn leaves the turn where it was. The
-       change is not in this release, because the port has not run with it.
-     - ``test-cbf-turn`` (known issue)
+     - A low class sent ahead of its turn leaves the turn where it was.
+     - ``test-cbf`` (turn)

@@ -232,7 +232,6 @@ which run in CI and are reported without failing it.
 | Issue | Reason or state |
 |---|---|
 | Low class waits (`sched_low_age`) | The test times the counts of class 3, whose 250-unit buffer keeps it low in every cycle, against CBF_DEADLINE plus 48 cycles, as if each count forced a slot beat. A class whose buffer is under 288 units never forces a slot, so the bound no longer applies, and the test must be rewritten for a low class whose buffer reaches 288 units. Its counts reached B's line up to 2,329 cycles after the release. That is more than the three message intervals a low class waits while no other class is low, but other classes were low at times in the same run. Not traced. |
-| Credit turn after a low class (`test-cbf-turn`) | Every count sent moves the credit turn past its class, also when a low class goes ahead of its turn. With one class low throughout and the class after it changing between sends, those two take every count and the other classes wait, refresh rounds included. In the unit test, a refresh round sends only classes 0 and 1 in its first 15 counts. A fix that leaves the turn in place passes the credit and retry unit tests, but it is not in this release because the port has not run with it. |
 | Wrap with the window full (`sched_wrap_full`) | A fault of the test: it reads the receiver's delivered count instead of the sender's sequence numbers, and its lost codeword falls after the window has filled, so nothing is replayed. |
 | ACK delay on a 2 us link | With 9,216-byte frames both ways an ACK can reach the sender 471 cycles late, so the replay buffer covers a round trip of only 643 cycles at full rate instead of the 850 of 2 us. The channel model holds at most 40 cycles, so this is worked out in the specification's message budget and not measured (`sched_ack_age` in `make test-top-retry-long` measures up to 662 cycles at N = 4,096). |
 | Two or more classes low throughout | They can take every IDLE word between them, so the counts of the other classes wait until those turn low too. Not tested. |
