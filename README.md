@@ -92,7 +92,8 @@ runner at two jobs, and a per-target time-out of 7,000 s instead of 3,600 s.
 The scheduler prints the processor time of each target and writes all of them
 to `build/logs/times.txt`.
 
-One `.ci/run` of this release on a clean clone with an empty HOME took 24
+One `.ci/run` of this release, before the credit turn fix was merged, on a
+clean clone with an empty HOME took 24
 minutes (1,445 s) on this 8-core machine, of which `make ci` took 1,436 s and
 7,899 s of processor time, with a cold compile cache and while other builds used
 part of the machine. It passed 87 targets with 5 known issues.
@@ -231,7 +232,7 @@ which run in CI and are reported without failing it.
 
 | Issue | Reason or state |
 |---|---|
-| Low class waits (`sched_low_age`) | The test times the counts of class 3, whose 250-unit buffer keeps it low in every cycle, against CBF_DEADLINE plus 48 cycles, as if each count forced a slot beat. A class whose buffer is under 288 units never forces a slot, so the bound no longer applies, and the test must be rewritten for a low class whose buffer reaches 288 units. Its counts reached B's line up to 2,329 cycles after the release. That is more than the three message intervals a low class waits while no other class is low, but other classes were low at times in the same run. Not traced. |
+| Low class waits (`sched_low_age`) | The test times the counts of class 3, whose 250-unit buffer keeps it low in every cycle, against CBF_DEADLINE plus 48 cycles, as if each count forced a slot beat. A class whose buffer is under 288 units never forces a slot, so the bound no longer applies, and the test must be rewritten for a low class whose buffer reaches 288 units. Its counts reached B's line up to 1,138 cycles after the release (2,329 before the credit turn fix). That is more than the three message intervals a low class waits while no other class is low, but other classes were low at times in the same run. Not traced. |
 | Wrap with the window full (`sched_wrap_full`) | A fault of the test: it reads the receiver's delivered count instead of the sender's sequence numbers, and its lost codeword falls after the window has filled, so nothing is replayed. |
 | ACK delay on a 2 us link | With 9,216-byte frames both ways an ACK can reach the sender 471 cycles late, so the replay buffer covers a round trip of only 643 cycles at full rate instead of the 850 of 2 us. The channel model holds at most 40 cycles, so this is worked out in the specification's message budget and not measured (`sched_ack_age` in `make test-top-retry-long` measures up to 662 cycles at N = 4,096). |
 | Two or more classes low throughout | They can take every IDLE word between them, so the counts of the other classes wait until those turn low too. Not tested. |
