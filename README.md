@@ -93,10 +93,11 @@ The scheduler prints the processor time of each target and writes all of them
 to `build/logs/times.txt`.
 
 One `.ci/run` of this release, before the credit turn fix was merged, on a
-clean clone with an empty HOME took 24
-minutes (1,445 s) on this 8-core machine, of which `make ci` took 1,436 s and
-7,899 s of processor time, with a cold compile cache and while other builds used
-part of the machine. It passed 87 targets with 5 known issues.
+clean clone with an empty HOME took 24 minutes (1,445 s) on this 8-core
+machine, of which `make ci` took 1,436 s and 7,899 s of processor time, with a
+cold compile cache and while other builds used part of the machine. It passed
+87 targets with 5 known issues. The fix moved the credit turn case from the
+known issues into `test-cbf`.
 
 `make ci JOBS=2` on a clean clone of the previous release, with an empty HOME
 and a cold compile cache, bound with `taskset` to two of the eight cores while
