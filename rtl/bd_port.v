@@ -685,7 +685,6 @@ module bd_port (
       .bd_llr_replay      (bd_llr_replay),
       .bd_llr_abort       (bd_llr_abort),
       .time_now           (time_now),
-      .time_incr          (time_incr),
       .bd_fenc_ts_fire    (bd_fenc_ts_fire),
       .bd_mtx_beat_valid  (bd_mtx_beat_valid),
       .bd_mtx_beat        (bd_mtx_beat),

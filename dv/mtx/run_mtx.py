@@ -68,6 +68,8 @@ CASES = {
     'abort_replay': dict(count=300, sizes=sizes_uniform(2000, 9212), err=0, ts=0, over=0,
                          valid=100, slot=0, gap=0, mk=13, cycles=200000, abort=True,
                          replay=True),
+    'timechange': dict(count=900, sizes=sizes_mixed, err=0, ts=60, over=0, valid=80, slot=2,
+                       gap=10, mk=6, cycles=400000, time_events=150),
 }
 
 
@@ -108,6 +110,8 @@ def run_case(name, cfg, simv, workdir, seed):
         args += ['+abort_at=3000']
     if cfg.get('replay'):
         args += ['+abort_replay=1']
+    if cfg.get('time_events'):
+        args += ['+time_events=%d' % cfg['time_events']]
     errors, rec = bd_case_runner.simulate(args, log, ref.parse_log)
     if rec is None:
         return errors, 'stopped early'
@@ -231,24 +235,35 @@ def run_case(name, cfg, simv, workdir, seed):
         if len(errors) > 20:
             break
 
-    # Time stamps: tags in order, time of the fire plus the lane delay
+    # Time stamps: tags in order, the counter of the cycle in which the START leaves the lanes
+    ts_info = ''
     if not (cfg.get('reset') or cfg.get('down') or cfg.get('repeat') or cfg.get('abort')):
         ts_frames = [f for f in frames if f.ts]
+        counter = TimeCounter(rec)
         exp_ts = []
         fi = 0
+        near = 0
         for fire in rec['F']:
             cycle, count, tnow = int(fire[0]), int(fire[1]), int(fire[2], 16)
+            leave, changed = counter.advance(cycle, tnow, LANE_TX_LAT)
+            near += count if changed else 0
             for _ in range(count):
                 if fi < len(ts_frames):
-                    exp_ts.append((ts_frames[fi].tag, tnow + LANE_TX_LAT * INCR,
-                                   ts_frames[fi].replay))
+                    exp_ts.append((ts_frames[fi].tag, leave, ts_frames[fi].replay))
                 fi += 1
+        if cfg.get('time_events'):
+            ts_info = ' %d stamps across a counter change' % near
+            if near == 0:
+                errors.append('no stamp crossed a load or an increment change')
         got_ts = [(int(t[1], 16), int(t[2], 16), int(t[3])) for t in rec['T']]
         if fi != len(ts_frames):
             errors.append('%d fires for %d stamped frames' % (fi, len(ts_frames)))
         if got_ts != exp_ts:
-            errors.append('TX stamps differ: %d got, %d expected, first %s vs %s' %
-                          (len(got_ts), len(exp_ts), got_ts[:1], exp_ts[:1]))
+            first = next((i for i, (g, e) in enumerate(zip(got_ts, exp_ts)) if g != e),
+                         min(len(got_ts), len(exp_ts)))
+            errors.append('TX stamps differ: %d got, %d expected, first at stamp %d: %s vs %s' %
+                          (len(got_ts), len(exp_ts), first, got_ts[first:first + 1],
+                           exp_ts[first:first + 1]))
 
     # Statistics events
     if not (cfg.get('reset') or cfg.get('down') or cfg.get('repeat') or cfg.get('abort')):
@@ -275,7 +290,7 @@ def run_case(name, cfg, simv, workdir, seed):
         for g, f in pairs:
             if f.beat in acc:
                 lat.append(g['cycle'] - acc[f.beat])
-    info = ''
+    info = ts_info
     if lat:
         info += ' START latency min %d max %d' % (min(lat), max(lat))
         if min(lat) < ref_lat_floor():
@@ -322,6 +337,35 @@ def run_case(name, cfg, simv, workdir, seed):
         if parser.inner_idles:
             errors.append('%d filler idles at minimum gap' % parser.inner_idles)
     return errors, '%d frames%s' % (len(got), info)
+
+
+class TimeCounter:
+    """Counter of the testbench: T(c+1) = T(c) + I(c), or the loaded value after a load in cycle c."""
+
+    def __init__(self, rec):
+        self.loads = {int(r[0]): int(r[1], 16) for r in rec['L']}
+        self.steps = sorted((int(r[0]), int(r[1], 16)) for r in rec['I'])
+
+    def incr(self, cycle):
+        # A change logged in cycle c applies from cycle c + 1
+        value = INCR
+        for at, step in self.steps:
+            if at >= cycle:
+                break
+            value = step
+        return value
+
+    def advance(self, cycle, value, count):
+        """Counter value count cycles after cycle, and whether a load or an increment change fell in between."""
+        changed = False
+        for c in range(cycle, cycle + count):
+            if c in self.loads:
+                value = self.loads[c]
+                changed = True
+            else:
+                value = (value + self.incr(c)) % (1 << 80)
+            changed |= self.incr(c + 1) != self.incr(c)
+        return value, changed
 
 
 def size_bins(lengths):

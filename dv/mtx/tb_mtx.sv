@@ -23,6 +23,7 @@ module tb_mtx;
   integer resume_beat;
   integer down_from;
   integer down_to;
+  integer time_events;
   integer fd;
   integer cycle;
   integer bi;
@@ -39,6 +40,7 @@ module tb_mtx;
   reg link_up;
   reg [79:0] time_now;
   reg [31:0] time_incr;
+  reg [95:0] time_draw;
   reg [1:0] bd_fenc_ts_fire;
   reg llr_abort;
   integer abort_at;
@@ -89,7 +91,6 @@ module tb_mtx;
       .bd_llr_replay      (cur[1351:1336]),
       .bd_llr_abort       (llr_abort),
       .time_now           (time_now),
-      .time_incr          (time_incr),
       .bd_fenc_ts_fire    (bd_fenc_ts_fire),
       .bd_mtx_beat_valid  (bd_mtx_beat_valid),
       .bd_mtx_beat        (bd_mtx_beat),
@@ -141,6 +142,7 @@ module tb_mtx;
     if (!$value$plusargs("repeat=%d", repeat_on)) repeat_on = 0;
     if (!$value$plusargs("abort_at=%d", abort_at)) abort_at = -1;
     if (!$value$plusargs("abort_replay=%d", abort_replay)) abort_replay = 0;
+    if (!$value$plusargs("time_events=%d", time_events)) time_events = 0;
     drain = 3000;
     $readmemh(file_name, beats, 0, n_beats - 1);
     if (!$value$plusargs("out=%s", file_name)) $fatal(1, "no +out");
@@ -189,6 +191,19 @@ module tb_mtx;
     if (cycle == abort_at) $fwrite(fd, "C %0d\n", cycle);
     time_now <= time_now + {48'd0, time_incr};
     cycle <= cycle + 1;
+
+    // Load the counter or change its increment at random, as software may
+    if (time_events != 0 && ($urandom % 1000) < time_events) begin
+      if ($urandom % 2 == 0) begin
+        time_draw = {$urandom, $urandom, $urandom};
+        time_now <= time_draw[79:0];
+        $fwrite(fd, "L %0d %020h\n", cycle, time_draw[79:0]);
+      end else begin
+        time_draw = {64'd0, $urandom};
+        time_incr <= time_draw[31:0];
+        $fwrite(fd, "I %0d %08h\n", cycle, time_draw[31:0]);
+      end
+    end
     if (repeat_on != 0 && cycle == max_cycles) begin
       $fwrite(fd, "E %0d\n", cycle);
       $fclose(fd);

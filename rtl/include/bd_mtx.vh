@@ -17,7 +17,6 @@ localparam integer BD_MTX_TAGS_W = 128;
 localparam integer BD_MTX_SEQS_W = 96;
 localparam integer BD_MTX_REPLAYS_W = 16;
 localparam integer BD_MTX_TIME_W = 80;
-localparam integer BD_MTX_INCR_W = 32;
 localparam integer BD_MTX_LENS_W = 112;
 
 // Segment fields inside the unit

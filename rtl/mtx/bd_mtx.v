@@ -24,7 +24,6 @@ module bd_mtx (
     bd_llr_replay,
     bd_llr_abort,
     time_now,
-    time_incr,
     bd_fenc_ts_fire,
     bd_mtx_beat_valid,
     bd_mtx_beat,
@@ -85,7 +84,6 @@ module bd_mtx (
 
   // time
   input wire [BD_MTX_TIME_W-1:0] time_now;
-  input wire [BD_MTX_INCR_W-1:0] time_incr;
   input wire [BD_MTX_FIRE_W-1:0] bd_fenc_ts_fire;
 
   // beat out
@@ -346,7 +344,6 @@ module bd_mtx (
       .bd_mtx_group_tag     (bd_mtx_group_tag),
       .bd_fenc_ts_fire      (bd_fenc_ts_fire),
       .time_now             (time_now),
-      .time_incr            (time_incr),
       .txts_valid           (txts_valid),
       .txts_tag             (txts_tag),
       .txts_time            (txts_time),

@@ -7,7 +7,6 @@ module bd_mtx_ts (
     bd_mtx_group_tag,
     bd_fenc_ts_fire,
     time_now,
-    time_incr,
     txts_valid,
     txts_tag,
     txts_time,
@@ -32,7 +31,6 @@ module bd_mtx_ts (
   // fires from the encoder
   input wire [BD_MTX_FIRE_W-1:0] bd_fenc_ts_fire;
   input wire [BD_MTX_TIME_W-1:0] time_now;
-  input wire [BD_MTX_INCR_W-1:0] time_incr;
 
   // report
   output reg txts_valid;
@@ -43,11 +41,8 @@ module bd_mtx_ts (
 
   localparam integer ENTRY_W = BD_MTX_TAG_ENTRY_W;
   localparam integer TAGS_W = BD_MTX_FIXES * ENTRY_W;
-  localparam integer HALF_W = BD_MTX_TIME_W / 2;
-  localparam integer OFFSET_W = BD_MTX_INCR_W + 2;
   localparam integer REPORT_W = BD_MTX_TIME_W + ENTRY_W;
-  localparam integer LAT_W = OFFSET_W - BD_MTX_INCR_W;
-  localparam [LAT_W-1:0] LANE_LAT = BD_LANE_TX_LAT[LAT_W-1:0];
+  localparam integer LANE_LAT = BD_LANE_TX_LAT;
   localparam [BD_MTX_FIRE_W-1:0] FIRE_NONE = 0;
   localparam [BD_MTX_FIRE_W-1:0] FIRE_MAX = BD_MTX_FIXES[BD_MTX_FIRE_W-1:0];
   localparam integer ROOM = BD_MTX_TXTS_DEPTH - BD_MTX_FIXES;
@@ -82,57 +77,38 @@ module bd_mtx_ts (
     if (bd_mtx_group_tag_push[1]) tag_mem[tag_wr+1'b1] <= bd_mtx_group_tag[ENTRY_W+:ENTRY_W];
   end
 
-  // Offset to the lane pins
-  reg [OFFSET_W-1:0] offset;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) offset <= {OFFSET_W{1'b0}};
-    else offset <= LANE_LAT * {{LAT_W{1'b0}}, time_incr};
-  end
-
-  // Capture the fire time, then add in two halves
-  reg [BD_MTX_FIRE_W-1:0] fire_s1;
-  reg [TAGS_W-1:0] tags_s1;
-  reg [BD_MTX_TIME_W-1:0] time_s1;
-  reg [BD_MTX_FIRE_W-1:0] fire_s2;
-  reg [TAGS_W-1:0] tags_s2;
-  reg [HALF_W:0] low_s2;
-  reg [HALF_W-1:0] high_s2;
-  reg [BD_MTX_FIRE_W-1:0] fire_s3;
-  reg [TAGS_W-1:0] tags_s3;
-  reg [BD_MTX_TIME_W-1:0] time_s3;
+  // Delay each fire to the cycle in which its START symbol leaves the lanes, and take the
+  // counter there. A stamp worked out ahead from an offset would miss a load or an increment
+  // write that falls in between.
+  reg [BD_MTX_FIRE_W-1:0] fire_delay[0:LANE_LAT-1];
+  reg [TAGS_W-1:0] tags_delay[0:LANE_LAT-1];
+  integer d;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fire_s1 <= {BD_MTX_FIRE_W{1'b0}};
-      tags_s1 <= {TAGS_W{1'b0}};
-      time_s1 <= {BD_MTX_TIME_W{1'b0}};
-      fire_s2 <= {BD_MTX_FIRE_W{1'b0}};
-      tags_s2 <= {TAGS_W{1'b0}};
-      low_s2  <= {(HALF_W + 1) {1'b0}};
-      high_s2 <= {HALF_W{1'b0}};
-      fire_s3 <= {BD_MTX_FIRE_W{1'b0}};
-      tags_s3 <= {TAGS_W{1'b0}};
-      time_s3 <= {BD_MTX_TIME_W{1'b0}};
+      for (d = 0; d < LANE_LAT; d = d + 1) begin
+        fire_delay[d] <= {BD_MTX_FIRE_W{1'b0}};
+        tags_delay[d] <= {TAGS_W{1'b0}};
+      end
     end else begin
-      fire_s1 <= fire_ok;
-      tags_s1 <= {tag_mem[tag_rd+1'b1], tag_mem[tag_rd]};
-      time_s1 <= time_now;
-      fire_s2 <= fire_s1;
-      tags_s2 <= tags_s1;
-      low_s2  <= {1'b0, time_s1[HALF_W-1:0]} + {{(HALF_W + 1 - OFFSET_W) {1'b0}}, offset};
-      high_s2 <= time_s1[BD_MTX_TIME_W-1:HALF_W];
-      fire_s3 <= fire_s2;
-      tags_s3 <= tags_s2;
-      time_s3 <= {high_s2 + {{(HALF_W - 1) {1'b0}}, low_s2[HALF_W]}, low_s2[HALF_W-1:0]};
+      fire_delay[0] <= fire_ok;
+      tags_delay[0] <= {tag_mem[tag_rd+1'b1], tag_mem[tag_rd]};
+      for (d = 1; d < LANE_LAT; d = d + 1) begin
+        fire_delay[d] <= fire_delay[d-1];
+        tags_delay[d] <= tags_delay[d-1];
+      end
     end
   end
+
+  wire [BD_MTX_FIRE_W-1:0] fire_out = fire_delay[LANE_LAT-1];
+  wire [TAGS_W-1:0] tags_out = tags_delay[LANE_LAT-1];
 
   // Report queue, one stamp a cycle
   reg [REPORT_W-1:0] rep_mem[0:BD_MTX_TXTS_DEPTH-1];
   reg [BD_MTX_TXTS_AW-1:0] rep_wr;
   reg [BD_MTX_TXTS_AW-1:0] rep_rd;
   reg [BD_MTX_TXTS_AW:0] rep_fill;
-  wire [BD_MTX_FIRE_W-1:0] rep_in = (fire_s3 > FIRE_MAX) ? FIRE_MAX : fire_s3;
+  wire [BD_MTX_FIRE_W-1:0] rep_in = (fire_out > FIRE_MAX) ? FIRE_MAX : fire_out;
   wire room = (rep_fill <= REPORT_ROOM);
   wire [BD_MTX_FIRE_W-1:0] rep_push = room ? rep_in : FIRE_NONE;
   wire rep_pop = (rep_fill != {(BD_MTX_TXTS_AW + 1) {1'b0}});
@@ -162,8 +138,8 @@ module bd_mtx_ts (
 
   // Report storage needs no reset
   always @(posedge clk) begin
-    if (rep_push != FIRE_NONE) rep_mem[rep_wr] <= {time_s3, tags_s3[0+:ENTRY_W]};
-    if (rep_push == FIRE_MAX) rep_mem[rep_wr+1'b1] <= {time_s3, tags_s3[ENTRY_W+:ENTRY_W]};
+    if (rep_push != FIRE_NONE) rep_mem[rep_wr] <= {time_now, tags_out[0+:ENTRY_W]};
+    if (rep_push == FIRE_MAX) rep_mem[rep_wr+1'b1] <= {time_now, tags_out[ENTRY_W+:ENTRY_W]};
   end
 
 endmodule
