@@ -897,6 +897,15 @@ To load the counter, write the new value to ``TIME_LOAD0`` (bits [31:0]),
 T(t+1) is the loaded value, and the increment of cycle t is lost. A write to
 ``TIME_INCR`` in sample cycle t changes I from cycle t+1 on, like any register.
 
+The RX stamp is worked out from the counter of a later cycle less the path
+delay, so a load can reach the stamps of frames that are already on their way.
+If you load the value L in sample cycle t, the RX stamp of a frame whose START
+symbol arrived in or before cycle t is either exact or larger than the exact
+value by the step of the load, L - T(t) - I(t) modulo 2^80. Only a stamp given
+on ``rx_ts_time`` after cycle t can be larger. RX stamps of frames that arrive
+after cycle t are exact. The TX stamp is taken in the departure cycle itself,
+so it is exact across a load or a ``TIME_INCR`` write.
+
 To read the counter, read ``TIME_NOW0`` first. It returns bits [31:0] in its
 sample cycle and takes a snapshot of bits [79:32] at the same instant.
 ``TIME_NOW1`` and ``TIME_NOW2`` return that snapshot.

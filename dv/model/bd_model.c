@@ -2378,6 +2378,7 @@ struct stamp_check {
     int64_t rx_near;
     int64_t rx_load[2];
     int64_t rx_load_bad[2];
+    int64_t rx_load_step[2];
     int64_t rx_straddle;
     int64_t rx_straddle_bad;
     int64_t k_min;
@@ -2598,11 +2599,24 @@ static void check_tx_time(int dir, int64_t index)
                      (unsigned long long)stamp, (long long)time_error(stamp, expected[0]));
 }
 
+// Step of a load in cycle t: L - T(t) - I(t) modulo 2^80, with the loaded value L = T(t+1)
+static int load_step(int port, int event, unsigned __int128 *step)
+{
+    struct time_track *tt = &time_ports[port];
+    unsigned __int128 before, after;
+    int64_t t = tt->event_cycle[event];
+    if (!time_value(port, t, &before) || !time_value(port, t + 1, &after))
+        return 0;
+    *step = (after - before - tt->event_old[event]) & (((unsigned __int128)1 << 80) - 1);
+    return 1;
+}
+
 // The RX stamp is the counter of the receiving port's cycle in which the header symbol arrived on the latest lane,
 // which is the core cycle that holds the RX clock edge that puts its lane word on lane_rx.
 // A stamp given from cycle t+8 of a TIME_INCR write in cycle t, for a frame that arrived in or before cycle t, has no
 // exact value; it must differ from the exact value by k times the change of increment, with |k| at most the cycles
-// from arrival to the stamp.
+// from arrival to the stamp. A stamp given after a load in cycle t, for a frame that arrived in or before cycle t, is
+// either exact or larger by the step of the load.
 static void check_rx_time(struct link *lk, struct line_frame *lf)
 {
     int dir = (int)(lk - links);
@@ -2619,6 +2633,7 @@ static void check_rx_time(struct link *lk, struct line_frame *lf)
     int64_t error[2];
     int straddle[2];
     int across_load[2];
+    int load_shifted[2];
     int early = 0, near = 0;
     for (int last = 0; last < 2; last++) {
         int64_t pos = lf->header_call + 9 * last;
@@ -2637,11 +2652,18 @@ static void check_rx_time(struct link *lk, struct line_frame *lf)
         // Find the TIME_INCR write whose exception applies, and any load between arrival and stamp
         straddle[last] = -1;
         across_load[last] = 0;
+        load_shifted[last] = 0;
         for (int i = 0; i < tt->events; i++) {
             int64_t t = tt->event_cycle[i];
-            if (tt->event_load[i])
-                across_load[last] |= arrived[last] <= t && given > t;
-            else if (arrived[last] <= t && given >= t + 8)
+            unsigned __int128 step;
+            if (tt->event_load[i]) {
+                if (arrived[last] <= t && given > t) {
+                    across_load[last] = 1;
+                    if (load_step(port, i, &step))
+                        load_shifted[last] |=
+                            ((stamp - expected[last] - step) & (((unsigned __int128)1 << 80) - 1)) == 0;
+                }
+            } else if (arrived[last] <= t && given >= t + 8)
                 straddle[last] = i;
             else if (arrived[last] <= t && given > t)
                 early = 1;
@@ -2657,7 +2679,8 @@ static void check_rx_time(struct link *lk, struct line_frame *lf)
     for (int last = 0; last < 2; last++) {
         if (straddle[last] >= 0)
             continue;
-        exact_bad[last] = error[last] != 0;
+        exact_bad[last] = error[last] != 0 && !load_shifted[last];
+        sc->rx_load_step[last] += error[last] != 0 && load_shifted[last];
         sc->rx_bad[last] += exact_bad[last];
         sc->rx_load[last] += across_load[last];
         sc->rx_load_bad[last] += across_load[last] && exact_bad[last];
@@ -3083,6 +3106,10 @@ long long bd_model_stat(int dir, int which)
     }
     case 213: return stamp_checks[dir].unmapped;
     case 214: return time_ports[dir].events;
+    case 215: {
+        int r = stamp_checks[dir].rx_bad[1] < stamp_checks[dir].rx_bad[0];
+        return stamp_checks[dir].rx_load_step[r];
+    }
     case 188: return lk->switch_lost;
     case 189: return lk->switch_poisoned;
     default:

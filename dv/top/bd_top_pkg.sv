@@ -213,6 +213,7 @@ package bd_top_pkg;
   localparam int STAT_TIME_RX_LOAD_BAD = 212;
   localparam int STAT_TIME_UNMAPPED = 213;
   localparam int STAT_TIME_EVENTS = 214;
+  localparam int STAT_TIME_RX_LOAD_STEP = 215;
 
   // Channel damage modes
   localparam int DMG_RANDOM = 0;

@@ -33,8 +33,9 @@
   // stamped. TX stamps and RX stamps must equal the counter model exactly, except an RX stamp given from cycle t+8
   // of a write in cycle t for a frame that arrived in or before cycle t. The specification gives such a stamp no
   // value, so it is only held to differ from the exact one by k times the change of increment, with |k| at most the
-  // cycles from arrival to the stamp, which covers any mix of the old and new increment over that path. A load has no
-  // such exception, so a stamp across a load must be exact. The RX arrival cycle is the core cycle that holds the RX
+  // cycles from arrival to the stamp, which covers any mix of the old and new increment over that path. An RX stamp
+  // given after a load in cycle t, for a frame that arrived in or before cycle t, may instead be counted back from the
+  // loaded value, so it must be exact or larger by the step of the load. The RX arrival cycle is the core cycle that holds the RX
   // clock edge putting the header symbol's lane word on lane_rx, and either the first or the last bit of that symbol
   // may decide, the same one for every frame.
   task automatic test_timestamps_incr();
@@ -105,11 +106,11 @@
     for (int dir = 0; dir < 2; dir++) begin
       string name = dir == 0 ? "A to B" : "B to A";
       longint frames = bd_model_stat(dir, STAT_CLIENT_FRAMES);
-      $display("[%0d] %s: %0d TX stamps (%0d within %0d cycles after a change), %0d RX stamps (%0d given within 8 cycles of a write, %0d arrived after a write and given within 200 cycles of it, %0d across a load, %0d across a write with k from %0d to %0d)",
+      $display("[%0d] %s: %0d TX stamps (%0d within %0d cycles after a change), %0d RX stamps (%0d given within 8 cycles of a write, %0d arrived after a write and given within 200 cycles of it, %0d across a load, %0d of them larger by its step, %0d across a write with k from %0d to %0d)",
                cycle, name, bd_model_stat(dir, STAT_TIME_TX_COUNT), bd_model_stat(dir, STAT_TIME_TX_NEAR), 64,
                bd_model_stat(dir, STAT_TIME_RX_COUNT), bd_model_stat(dir, STAT_TIME_RX_EARLY),
                bd_model_stat(dir, STAT_TIME_RX_NEAR), bd_model_stat(dir, STAT_TIME_RX_LOAD),
-               bd_model_stat(dir, STAT_TIME_RX_STRADDLE), bd_model_stat(dir, STAT_TIME_K_MIN),
+               bd_model_stat(dir, STAT_TIME_RX_LOAD_STEP), bd_model_stat(dir, STAT_TIME_RX_STRADDLE), bd_model_stat(dir, STAT_TIME_K_MIN),
                bd_model_stat(dir, STAT_TIME_K_MAX));
       check(bd_model_stat(dir, STAT_TIME_EVENTS) == 6,
             $sformatf("%s: sending port's model took 5 writes and 1 load (%0d)", name,
@@ -128,7 +129,7 @@
             $sformatf("%s: every TX stamp equals the counter of its departure cycle (%0d differ)", name,
                       bd_model_stat(dir, STAT_TIME_TX_BAD)));
       check(bd_model_stat(dir, STAT_TIME_RX_BAD) == 0,
-            $sformatf("%s: every RX stamp outside the write exception equals the counter of its arrival cycle (%0d differ, %0d of them across a load)",
+            $sformatf("%s: every RX stamp outside the write and load exceptions equals the counter of its arrival cycle (%0d differ, %0d of them across a load)",
                       name, bd_model_stat(dir, STAT_TIME_RX_BAD), bd_model_stat(dir, STAT_TIME_RX_LOAD_BAD)));
       check(bd_model_stat(dir, STAT_TIME_RX_STRADDLE_BAD) == 0,
             $sformatf("%s: RX stamps across a write off by k changes of increment, |k| within their path (%0d not)",
