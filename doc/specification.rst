@@ -512,5 +512,7 @@ symbol holding the header bit of the block that contains its START word leaves o
 the TX lanes. The RX stamp is the time counter value of the core cycle in which
 that symbol arrived on the RX lanes, taken on the latest lane after deskew. The
 RX stamp is exact when both clocks are equal and in fixed phase. Otherwise the
-clock crossing makes it uncertain by one core cycle, and no other tolerance
-applies.
+clock crossing makes it uncertain by one core cycle. The time counter section
+of the interface description gives the two cases in which the counter is
+reprogrammed while a frame is on its way (a ``TIME_INCR`` write and a load), and
+no other tolerance applies.
