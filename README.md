@@ -126,6 +126,7 @@ release. Each names the make target that measured it.
 | RX latency with FEC, last codeword bit at the lanes to its last byte on the client bus | at most 56 cycles, identical for 0 to 15 errors and uncorrectable | at most 53 cycles; spread 0 for one codeword phase and byte position at equal clocks, 1 with a 200 ppm offset | `make test-top-rx_latency` |
 | RX latency in bypass | at most 24 cycles | at most 24 cycles, spread 0 | `make test-top-bypass_latency` |
 | RX and TX time stamps against the lane arrival and departure cycles | exact at equal clocks | 0 cycles of error for every frame | `make test-top-timestamps` |
+| Time stamps while `TIME_INCR` is written and the counter loaded in traffic | exact, with the interface description's rules for RX stamps across a change | every TX stamp exact; RX stamps exact under the `TIME_INCR` rule, and exact or larger by the step across a load, at seeds 1 to 3 | `make test-top-timestamps_incr` |
 | TX latency, client to lanes | at most 24 cycles | at most 22 (A) and 19 (B) cycles; 16 to 24 under back-to-back minimum frames | `make test-top` (tx_latency, throughput_64) |
 | MAC rate at minimum gap, marker period 16, 64-byte frames | 400 Gb/s each way | exactly 400.000 Gb/s on both lines over 92 whole marker periods | `make test-top` (throughput_64) |
 | MAC rate with credits on over eight classes, 64-byte frames | 400 Gb/s each way | exactly 400.000 Gb/s on both lines; no class sent without credit, the credit invariant held every cycle | `make test-top-credit_rate_64` |
@@ -249,6 +250,6 @@ which run in CI and are reported without failing it.
 | Transmit lanes in a core reset | During a core reset of B its TX lanes keep repeating words from about 44 cycles earlier instead of stopping. The partner loses lock anyway. Not traced against the specification. |
 | Synthesis size | At 100 symbols a cycle `fcor` is 367,799 cells, `mtx` 240,042, `fkes` 193,611 and `fenc` 130,511. `fcor` took 31.8 minutes and 1.71 GB in Yosys. |
 | Configuration inputs through `llr` | `cfg_retry_en` reaches `bd_llr_cr_sent`, the session outputs and `bd_llr_msg_valid` inside `llr` without a register, which misses by 977 ps when `llr` is timed alone (`make -C syn synth-llr`), and the refresh start sent to `cbf` is a compare of `cfg_llr_refresh` with the refresh timer. A register at the `llr` input passed every unit and top-level test, but it hides the reset value of the receive session flag, so mutant row 34 survives, and the register waits for an equivalence proof of that row. `bd_pcs_msg_ready`, `bd_cbf_cr_due`, `bd_cbf_cr_count`, `bd_cbf_cr_class`, `bd_cbf_cr_urgent` and `bd_cbf_hold_init_ack` also reach `llr` outputs without a register, so they need the port timing or budgets of their own. |
-| Stamps while the counter is reprogrammed (`timestamps_incr`) | TX stamps of frames that leave within a few cycles after a load or a TIME_INCR write carry the old counter or the old increment, against the rule that a TX stamp is the counter of its departure cycle. RX stamps of frames that arrived before a load and are stamped after it give the loaded value counted back to the arrival cycle, and the specification states no rule for that case. TIME_NOW and every other stamp are exact in three seeds. |
+| RX stamps across a counter load (`timestamps_incr`) | The RX stamp is counted back from the counter of a later cycle, so a frame that arrived before a load and is stamped after it can carry the loaded time base, larger than the counter of its arrival cycle by the step of the load. This is stated as a rule in the time counter section of `doc/interface.rst` and checked by `timestamps_incr`, but it is a weaker promise than a stamp exact to the cycle. TX stamps are taken in the departure cycle and are exact across loads and `TIME_INCR` writes at seeds 1 to 3. |
 | Crossing reset hazard | If the run-flag and pointer synchronizers resolve a cycle apart after an RX reset, one garbage read is possible in silicon. Simulation cannot show it. |
 | Proof depths | The crossing pointer proof is bounded at 72 steps (an unbounded proof in abc pdr did not finish in 15 minutes), and the credit balance proof at 9 steps, because no solver closed its induction step. |
