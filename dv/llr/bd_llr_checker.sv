@@ -485,7 +485,7 @@ module bd_llr_checker (
 
   a_rx_forward :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !rxm_first && !rxm_start_d |-> (rx_expected - rxm_expected_d) <= 12'd2);
+      !rxm_first && !rxm_start_d |-> (rx_expected - rxm_expected_d) <= 12'd8);
 
   // Refresh round
   a_refresh_offers :

@@ -81,6 +81,118 @@
     k_back_loss = 100;
   endtask
 
+  // Short partner frames, built a beat at a time in place of the partner sender's beats
+  int short_rewinds = 0;
+  int short_skips = 0;
+  bit [5:0] short_statuses = '0;
+  int short_stamps = 0;
+  int short_dups_capped = 0;
+
+  function automatic void short_clear();
+    nx_in_valid = 0;
+    nx_in_data = '0;
+    nx_in_sop = '0;
+    nx_in_eop = '0;
+    nx_in_empty = '0;
+    nx_in_class = '0;
+    nx_in_status = '0;
+    nx_in_seq = '0;
+    nx_in_replay = '0;
+    nx_in_ts_valid = '0;
+    nx_in_ts_seg = '0;
+    nx_in_ts_time = '0;
+    short_stamps = 0;
+  endfunction
+
+  // Add a partner frame of len bytes with the FCS
+  function automatic int short_frame(int len, bit err);
+    frame_t f;
+    int id = ps_next_id++;
+    f.len = len;
+    f.cls = $urandom_range(0, 7);
+    f.err = err;
+    f.ts = chance(300);
+    f.tag = 0;
+    frames[id] = f;
+    ps_ids.push_back(id);
+    pst.next_new = ps_ids.size();
+    return id;
+  endfunction
+
+  // Place partner frame abs from segment s with the given end status, and return the segment after it
+  function automatic int short_send(int abs, int s, int status);
+    int id = ps_ids[abs];
+    int n = nsegs(frames[id].len);
+    int last = s + n - 1;
+    if (!ps_rc.exists(abs)) ps_rc[abs] = 0;
+    ps_rc[abs]++;
+    ps_starts++;
+    nx_in_sop[s] = 1;
+    nx_in_seq[12*s+:12] = 12'(abs);
+    nx_in_replay[2*s+:2] = 2'(ps_rc[abs] - 1);
+    nx_in_class[3*s+:3] = 3'(frames[id].cls);
+    if (frames[id].ts && short_stamps < 2) begin
+      nx_in_ts_valid[short_stamps] = 1;
+      nx_in_ts_seg[3*short_stamps+:3] = 3'(s);
+      nx_in_ts_time[80*short_stamps+:80] = {$urandom, $urandom, 16'($urandom)};
+      short_stamps++;
+    end
+    for (int k = 0; k < n; k++) nx_in_data[128*(s+k)+:128] = seg_data(id, k);
+    nx_in_eop[last] = 1;
+    nx_in_empty[4*last+:4] = 4'(16 * n - frames[id].len);
+    nx_in_status[3*last+:3] = 3'(status);
+    short_statuses[status] = 1;
+    return last + 1;
+  endfunction
+
+  // One beat of whole frames of one to three segments, most of one, from the partner's pointer,
+  // which a NACK or the partner's timeout also moves
+  function automatic void short_beat(int max_starts);
+    int s = 0;
+    int starts = 0;
+    int abs;
+    int len;
+    int r;
+    int status;
+    short_clear();
+    while (s < 8 && starts < max_starts) begin
+      if (chance(120)) begin
+        s++;
+        continue;
+      end
+
+      // Repeat or skip a few numbers now and then, inside the window
+      r = $urandom_range(0, 999);
+      if (r < 20 && ps_p > pst.acked) begin
+        ps_p = ps_p - $urandom_range(1, (ps_p - pst.acked) < 4 ? ps_p - pst.acked : 4);
+        short_rewinds++;
+      end else if (r < 25) begin
+        ps_p = ps_p + $urandom_range(1, 2);
+        short_skips++;
+      end
+      if (ps_p - pst.acked >= k_ps_window) break;
+      while (ps_p >= ps_ids.size()) begin
+        r = $urandom_range(0, 99);
+        len = r < 70 ? $urandom_range(1, 16) : r < 90 ? $urandom_range(17, 32) : $urandom_range(33, 48);
+        void'(short_frame(len, chance(400)));
+      end
+      abs = ps_p;
+      if (s + nsegs(frames[ps_ids[abs]].len) > 8) break;
+
+      // Line status: poisoned, FCS, length, ended by ABORT, or the frame's own
+      r = $urandom_range(0, 999);
+      if (r < 10) status = LM_ST_POISON;
+      else if (r < 15) status = LM_ST_FCS;
+      else if (r < 20) status = LM_ST_LENGTH;
+      else if (r < 25) status = LM_ST_RETRY;
+      else status = frames[ps_ids[abs]].err ? LM_ST_ERROR : LM_ST_OK;
+      s = short_send(abs, s, status);
+      ps_p++;
+      starts++;
+    end
+    nx_in_valid = (starts > 0) || chance(20);
+  endfunction
+
   task automatic run_test(string name);
     int seed;
     int first_seqs[2] = '{5, 2048};
@@ -564,6 +676,65 @@
         remote_fault = 0;
         traffic(4000);
         drain(4000);
+      end
+
+      // One beat of four one-segment frames 0 to 3, each ended by ERROR, taken with E = 0
+      "short_error_frames": begin
+        watchdog = 30000;
+        faults_off();
+        bring_up();
+        k_rx_pct = 0;
+        wait_cycles(20);
+        @(posedge clk);
+        #(PERIOD / 8);
+        short_clear();
+        for (int i = 0; i < 4; i++) begin
+          void'(short_frame(16 - i, 1));
+          void'(short_send(i, i, LM_ST_ERROR));
+        end
+        ps_p = 4;
+        nx_in_valid = 1;
+        $display("progress cycle %0d: frames 0 to 3 of one segment each, ended by ERROR, in one beat", cyc);
+        wait_cycles(3);
+        check(rm.expected == 4, $sformatf("model E is %0d after the beat, not 4", rm.expected));
+        check(dut.u_rx.expected == 12'd4, $sformatf("E is %0d after the beat, expected 4", dut.u_rx.expected));
+        k_rx_pct = 92;
+        drain(8000);
+        check(ps_timeouts == 0, $sformatf("%0d partner replays after a timeout", ps_timeouts));
+      end
+
+      // Beats of frames of one to three segments with mixed status, lost, repeated and skipped
+      // numbers: at most two starts a beat, or a start in any segment
+      "short_mix", "short_flood": begin
+        watchdog = 80000;
+        faults_off();
+        bring_up();
+        k_rx_pct = 0;
+        $display("progress cycle %0d: short frames, at most %0d starts a beat", cyc, name == "short_mix" ? 2 : 8);
+
+        // Count the model's duplicates as the two-bit event port can carry them
+        fork
+          forever begin
+            @(posedge clk);
+            #(PERIOD / 8);
+            if (events_cycle == cyc) short_dups_capped += events_dups > 3 ? 3 : events_dups;
+          end
+        join_none
+        repeat (6000) begin
+          @(posedge clk);
+          #(PERIOD / 8);
+          if (chance(700)) short_beat(name == "short_mix" ? 2 : 8);
+        end
+        $display("progress cycle %0d: %0d short frames, %0d starts, %0d rewinds, %0d skips, %0d replays by NACK or timeout",
+                 cyc, ps_ids.size(), ps_starts, short_rewinds, short_skips, ps_redirects);
+        k_rx_pct = 92;
+        drain(30000);
+        check(short_rewinds > 0 && short_skips > 0, "no repeated or skipped numbers sent");
+        check(rm.dups > 0 && rm.futures > 0, "no duplicate or future start seen");
+        check(short_statuses == 6'b111111, $sformatf("line statuses sent %06b, not all six", short_statuses));
+        $display("progress cycle %0d: %0d duplicate events, %0d in the model, %0d with at most three a beat", cyc,
+                 n_ev[4], rm.dups, short_dups_capped);
+        check(n_ev[4] == short_dups_capped, "duplicate events differ from the model's count capped at three a beat");
       end
 
       default: begin

@@ -133,49 +133,9 @@ module bd_llr_rx_props (
     else first <= 1'b0;
   end
 
-  // A frame that ends OK or ERROR spans at least four segments: the MAC marks a runt with a
-  // length error, and the sender pads a frame that it ends with an error word
-  logic in_open;
-  logic [2:0] in_segs;
-  logic in_open_walk;
-  logic [2:0] in_segs_walk;
-  logic in_short_end;
-  logic [2:0] in_status;
-
-  always @(*) begin
-    in_open_walk = in_open;
-    in_segs_walk = in_segs;
-    in_short_end = 1'b0;
-    for (int s = 0; s < 8; s++) begin
-      in_status = bd_mrx_rx_status[3*s+:3];
-      if (bd_mrx_rx_sop[s]) begin
-        in_open_walk = 1'b1;
-        in_segs_walk = 3'd1;
-      end else if (in_open_walk && in_segs_walk != 3'd4) begin
-        in_segs_walk = in_segs_walk + 3'd1;
-      end
-      if (bd_mrx_rx_eop[s] && in_open_walk) begin
-        if ((in_status == ST_OK || in_status == ST_ERROR) && in_segs_walk != 3'd4)
-          in_short_end = 1'b1;
-        in_open_walk = 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_open <= 1'b0;
-      in_segs <= 3'd0;
-    end else if (bd_mrx_rx_valid) begin
-      in_open <= in_open_walk;
-      in_segs <= in_segs_walk;
-    end
-  end
-
   always @(*) begin
     if (!started) assume (!rst_n);
     if (first) assume (!bd_mrx_rx_valid);
-    if (bd_mrx_rx_valid) assume (!in_short_end);
   end
 
   // Keep what the receiver saw with the beat now on the client bus
@@ -271,11 +231,12 @@ module bd_llr_rx_props (
       a_rx_in_order : assert (start_ok);
       a_rx_once : assert (end_ok);
       a_rx_expected : assert (first || !numbered || (model == expected_d));
-      a_rx_forward : assert (first || model_start || ((expected - expected_d) <= 12'd2));
+      a_rx_forward : assert (first || model_start || ((expected - expected_d) <= 12'd8));
       a_rx_frame_open : assert (first || !frame_current || current_d);
       a_rx_frame_numbered : assert (first || !current_d || !numbered || frame_current);
       a_rx_frame_seq : assert (!frame_current || (frame_seq == model));
       c_rx_two_accepted : cover (retry_d && (walk == model + 12'd2));
+      c_rx_eight_accepted : cover (retry_d && (walk == model + 12'd8));
     end
   end
 

@@ -47,8 +47,6 @@ module bd_llr_rx (
   // verilator lint_on UNUSEDPARAM
 
   localparam integer SEG_W = BD_WORDS_W / BD_LLR_SEGS;
-  localparam [BD_SEQ_W-1:0] SEQ_ONE = 1;
-  localparam [BD_SEQ_W-1:0] SEQ_TWO = 2;
 
   input wire clk;
   input wire rst_n;
@@ -96,34 +94,51 @@ module bd_llr_rx (
   reg link_seen;
   reg mark_pending;
 
-  // Compare every segment's number with E, E + 1 and E + 2 ahead of the walk
-  wire [BD_SEQ_W-1:0] expected_1 = expected + SEQ_ONE;
-  wire [BD_SEQ_W-1:0] expected_2 = expected + SEQ_TWO;
-  reg [BD_LLR_SEGS-1:0] match[0:2];
-  reg [BD_LLR_SEGS-1:0] future[0:2];
+  // Compare every start with E + v for each count v of ends accepted before it in the beat. A
+  // beat of one-segment frames can accept eight, so the walk below only selects among these flags.
+  localparam integer COUNTS = BD_LLR_SEGS + 1;
+  localparam integer COUNT_W = BD_LLR_SEG_W + 1;
+  reg [BD_SEQ_W*COUNTS-1:0] expected_plus;
+  reg [COUNTS*BD_LLR_SEGS-1:0] match;
+  reg [COUNTS*BD_LLR_SEGS-1:0] future;
+  reg [BD_SEQ_W-1:0] seq;
   reg [BD_SEQ_W-1:0] distance;
+  reg [3:0] distance_low;
+  reg near;
+  reg wrap;
   integer s;
-  integer k;
+  integer v;
 
   always @(*) begin
+    for (v = 0; v < COUNTS; v = v + 1) begin
+      expected_plus[BD_SEQ_W*v+:BD_SEQ_W] = expected + v[BD_SEQ_W-1:0];
+    end
     for (s = 0; s < BD_LLR_SEGS; s = s + 1) begin
-      for (k = 0; k < 3; k = k + 1) begin
-        distance = bd_mrx_rx_seq[BD_SEQ_W*s+:BD_SEQ_W] - ((k == 0) ? expected :
-                                                          (k == 1) ? expected_1 : expected_2);
-        match[k][s] = (distance == {BD_SEQ_W{1'b0}});
-        future[k][s] = (distance != {BD_SEQ_W{1'b0}}) && (distance < BD_LLR_DUP_FIRST);
+      seq = bd_mrx_rx_seq[BD_SEQ_W*s+:BD_SEQ_W];
+      distance = seq - expected;
+      distance_low = distance[3:0];
+      near = (distance[BD_SEQ_W-1:4] == {(BD_SEQ_W - 4) {1'b0}});
+      wrap = distance[BD_SEQ_W-1] && (distance[BD_SEQ_W-2:4] == {(BD_SEQ_W - 5) {1'b0}});
+      for (v = 0; v < COUNTS; v = v + 1) begin
+        // Future is 1 to 2,047 ahead of E + v, which for v below 16 splits on the top bit
+        match[COUNTS*s+v] = (seq == expected_plus[BD_SEQ_W*v+:BD_SEQ_W]);
+        future[COUNTS*s+v] = (!distance[BD_SEQ_W-1] && !(near && (distance_low <= v[3:0]))) ||
+            (wrap && (distance_low < v[3:0]));
       end
     end
   end
 
-  // Walk the segments in order
+  // Walk the segments in order. The count of accepted ends is a thermometer code, so an end
+  // moves it through one gate a bit, and the frame's match flags pick the count it needs.
   reg open_n;
   reg keep_n;
   reg cut_n;
   reg lost_n;
   reg [BD_LLR_SEGS-1:0] lost_seg;
-  reg [BD_LLR_START_CNT_W-1:0] adv_n;
-  reg [BD_LLR_START_CNT_W-1:0] dup_n;
+  reg [COUNTS-1:0] reached;
+  reg [COUNTS-1:0] count_now;
+  reg [COUNTS-2:0] frame_match;
+  reg [BD_LLR_SEGS-1:0] dup_seg;
   reg future_n;
   reg corrupt_n;
   reg [BD_LLR_SEGS-1:0] deliver;
@@ -137,8 +152,10 @@ module bd_llr_rx (
     cut_n = cut;
     lost_n = lost;
     lost_seg = {BD_LLR_SEGS{1'b0}};
-    adv_n = {BD_LLR_START_CNT_W{1'b0}};
-    dup_n = {BD_LLR_START_CNT_W{1'b0}};
+    reached = {{(COUNTS - 1) {1'b0}}, 1'b1};
+    count_now = {COUNTS{1'b0}};
+    frame_match = {{(COUNTS - 2) {1'b0}}, keep && !cut && retry_on};
+    dup_seg = {BD_LLR_SEGS{1'b0}};
     future_n = 1'b0;
     corrupt_n = 1'b0;
     deliver = {BD_LLR_SEGS{1'b0}};
@@ -150,21 +167,23 @@ module bd_llr_rx (
         // Accept, drop as future or drop as duplicate at the start
         if (bd_mrx_rx_sop[s]) begin
           open_n = 1'b1;
-          cut_n  = 1'b0;
+          cut_n = 1'b0;
           lost_n = 1'b0;
+          count_now = reached & ~(reached >> 1);
+          frame_match = match[COUNTS*s+:COUNTS-1] & {(COUNTS - 1) {retry_on && session_up}};
           if (!retry_on) begin
             keep_n = 1'b1;
           end else if (!session_up) begin
             keep_n = 1'b0;
             lost_seg[s] = 1'b1;
-          end else if (match[adv_n][s]) begin
+          end else if ((count_now & match[COUNTS*s+:COUNTS]) != {COUNTS{1'b0}}) begin
             keep_n = 1'b1;
-          end else if (future[adv_n][s]) begin
+          end else if ((count_now & future[COUNTS*s+:COUNTS]) != {COUNTS{1'b0}}) begin
             keep_n   = 1'b0;
             future_n = 1'b1;
           end else begin
             keep_n = 1'b0;
-            dup_n  = dup_n + 1'b1;
+            dup_seg[s] = 1'b1;
           end
         end
         deliver[s] = open_n && keep_n;
@@ -173,12 +192,13 @@ module bd_llr_rx (
         if (bd_mrx_rx_eop[s] && open_n) begin
           status_in  = bd_mrx_rx_status[BD_LLR_STATUS_W*s+:BD_LLR_STATUS_W];
           status_out = status_in;
+          if (status_in == BD_ST_OK || status_in == BD_ST_ERROR) begin
+            reached = reached | {reached[COUNTS-2:0] & frame_match, 1'b0};
+          end
           if (keep_n && retry_on) begin
             if (cut_n) begin
               status_out = BD_ST_ERROR;
-            end else if (status_in == BD_ST_OK || status_in == BD_ST_ERROR) begin
-              adv_n = adv_n + 1'b1;
-            end else begin
+            end else if (status_in != BD_ST_OK && status_in != BD_ST_ERROR) begin
               status_out = BD_ST_RETRY;
               corrupt_n  = corrupt_n || (status_in != BD_ST_RETRY);
             end
@@ -190,6 +210,34 @@ module bd_llr_rx (
       end
     end
   end
+
+  // Select the next E and count the accepted ends and the duplicates. The event ports carry two
+  // bits, enough for the MAC's two starts a beat, so a larger count saturates and stays nonzero.
+  reg [BD_SEQ_W-1:0] expected_next;
+  reg [  COUNTS-1:0] count_end;
+  reg [ COUNT_W-1:0] accepted_count;
+  reg [ COUNT_W-1:0] dup_count;
+
+  always @(*) begin
+    count_end = reached & ~(reached >> 1);
+    expected_next = {BD_SEQ_W{1'b0}};
+    accepted_count = {COUNT_W{1'b0}};
+    for (v = 0; v < COUNTS; v = v + 1) begin
+      expected_next = expected_next |
+          ({BD_SEQ_W{count_end[v]}} & expected_plus[BD_SEQ_W*v+:BD_SEQ_W]);
+      accepted_count = accepted_count | ({COUNT_W{count_end[v]}} & v[COUNT_W-1:0]);
+    end
+    dup_count = {COUNT_W{1'b0}};
+    for (s = 0; s < BD_LLR_SEGS; s = s + 1) begin
+      dup_count = dup_count + {{(COUNT_W - 1) {1'b0}}, dup_seg[s]};
+    end
+  end
+
+  localparam [COUNT_W-1:0] START_CNT_MAX = (1 << BD_LLR_START_CNT_W) - 1;
+  wire [BD_LLR_START_CNT_W-1:0] advance_n = (accepted_count > START_CNT_MAX) ?
+      {BD_LLR_START_CNT_W{1'b1}} : accepted_count[BD_LLR_START_CNT_W-1:0];
+  wire [BD_LLR_START_CNT_W-1:0] dup_n = (dup_count > START_CNT_MAX) ?
+      {BD_LLR_START_CNT_W{1'b1}} : dup_count[BD_LLR_START_CNT_W-1:0];
 
   // Keep the stamps of delivered starts, moved to the front
   reg [BD_LLR_STAMPS-1:0] ts_valid_n;
@@ -285,9 +333,8 @@ module bd_llr_rx (
       lost <= lost_n || ((session_drop || session_start || link_fall) && open_n && keep_n);
       link_seen <= link_ok;
       ev_link_drop <= count_lost(lost_seg);
-      expected <= session_start ? {BD_SEQ_W{1'b0}} : expected +
-          {{(BD_SEQ_W - BD_LLR_START_CNT_W) {1'b0}}, adv_n};
-      advance <= session_start ? {BD_LLR_START_CNT_W{1'b0}} : adv_n;
+      expected <= session_start ? {BD_SEQ_W{1'b0}} : expected_next;
+      advance <= session_start ? {BD_LLR_START_CNT_W{1'b0}} : advance_n;
       ev_dup <= dup_n;
       ev_future <= future_n;
       ev_corrupt <= corrupt_n;
