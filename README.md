@@ -187,7 +187,7 @@ Proofs, from `make formal`:
 |---|---|---|---|
 | `formal-lane` | lane lock state machine | never drops lock on raw markers while aligned, drops it after exactly the configured number of bad post-FEC verdicts | k-induction, 12 |
 | `formal-cdc` | crossing pointers | nothing lost, duplicated or reordered at clock ratios 2:3, 3:2, 3:4 and 4:3 | bounded, 72 steps |
-| `formal-llr-rx` | retry receiver with its session | every delivered start carries the expected number E, nothing delivered twice or past E, E only moves forward | k-induction, 6 |
+| `formal-llr-rx` | retry receiver with its session, frames of any length and any number of starts a beat | every delivered start carries the expected number E, nothing delivered twice or past E, E only moves forward, by at most eight a beat | k-induction, 6 |
 | `formal-llr-tx` | retry sender at proof size (4-beat buffer, window of 7) | window, buffer fill and no-overwrite limits, tail behind the oldest frame, replay reads intact beats, replay starts at the NACKed frame and segment, cumulative ACK only forward | k-induction, 8 |
 | `formal-cbf` | credit sender, 2 classes, 8-bit counts | every start fits its class's balance | k-induction, 3 |
 | `formal-cbf` | same | credits held plus in flight equal the buffer, per class | bounded, 9 steps |
@@ -239,7 +239,7 @@ which run in CI and are reported without failing it.
 | ACK delay on a 2 us link | With 9,216-byte frames both ways an ACK can reach the sender 471 cycles late, so the replay buffer covers a round trip of only 643 cycles at full rate instead of the 850 of 2 us. The channel model holds at most 40 cycles, so this is worked out in the specification's message budget and not measured (`sched_ack_age` in `make test-top-retry-long` measures up to 662 cycles at N = 4,096). |
 | Two or more classes low throughout | They can take every IDLE word between them, so the counts of the other classes wait until those turn low too. Not tested. |
 | `make test-top-retry-long` | `credit_rate_mixed` at N = 8,192 fails to bring the link up within the test's 150,000-cycle limit, which lock and the seeding marker need up to three marker periods (133,700 cycles) of. Not in CI. |
-| Retry receiver with short ERROR frames | One beat carrying four one-segment frames in sequence, each ending with ERROR status, advances E by 3 and counts the fourth as a duplicate, so only the replay timer recovers it. The receive walk compares each start with E, E + 1 and E + 2 only. Found on the retry receiver alone in Icarus; the receive proof assumes frames of at least four segments. |
+| Duplicate count past two starts a beat (`test-llr` case `short_flood`) | The retry receiver takes a frame start in every segment of a beat, so beats of one-segment frames are delivered once and in order, although the MAC gives at most two starts a beat. The duplicate event ports of the retry unit and the statistics block keep the two bits that two starts need, so more than three duplicates in one beat count as three (154 counted against 189 in the model at the default seed). The MAC never gives such a beat. |
 | Cover point `cp_core_reset_open_held` | No top-level test holds `cr_drained` low after a core reset that found a client frame open. |
 | `make test-lane-known` fails | 32 cycles of skew cannot be resolved at marker periods 4 and 8, because markers closer than twice the skew make the lane pairing ambiguous. The specification limits the range there. On a line full of marker candidates the lanes relock late or not at all. `lock_marker_flood` aligns within three marker periods in 1 of 31 starts and not within 40 periods in 26, and `relock_fragment_flood` takes up to 868 cycles against 292. The search follows one hit at a time for a whole marker period and gives the full error count to only the two earliest candidates of a word. No lane has locked on a false marker. The four cases share one target, so a new failure among them would not show. |
 | Full-port synthesis (`make synth`) | Every unit but `lane` and `mrx` has been synthesized at full size. The port was timed with `fkes`, `mtx`, `lane` and `mrx` as black boxes, so paths to and from them were not checked, and no full-port netlist exists for the gate-level test and the port reset check from X. `lane` was stopped by the out-of-memory killer at 7.15 GB and `mrx` passed the one-hour limit in abc in earlier runs on a loaded machine, and neither was run again while a layout held the machine. |
