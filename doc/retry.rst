@@ -86,6 +86,11 @@ ERROR is in sequence, so it is acknowledged and delivered with error status,
 never retried. A frame that ends poisoned, with an FCS or length error, or with
 ABORT is delivered with RETRY status and E does not advance.
 
+The receiver compares every START of a beat at once, each with E plus the number
+of frames accepted and ended earlier in the same beat, so a beat of one-segment
+frames can advance E by up to eight. The MAC gives at most two starts a beat,
+and the duplicate event count of a beat saturates at three.
+
 ACK coalescing and refresh
 --------------------------
 
