@@ -393,6 +393,12 @@ struct link {
     int64_t stamp_pair_min;
     int64_t stamp_pair_max;
     int64_t stamp_replayed;
+
+    // Credit gate decisions for the next client starts, and the frames dropped whole by them
+    int gate_drop[16];
+    int gate_head;
+    int gate_tail;
+    int64_t gate_drops;
 };
 
 static struct link links[2];
@@ -1860,6 +1866,19 @@ void bd_model_step(int dir, long long now, const svBitVecVal *tx, svBitVecVal *r
     }
 }
 
+// A frame that starts against a low credit gate never reaches the retry unit, so it is neither sent nor counted
+// in the TX bank. The testbench gives one decision for each start, in bus order, before the start's segments.
+void bd_model_tx_gate(int dir, int drop)
+{
+    struct link *lk = &links[dir];
+    if (lk->gate_tail - lk->gate_head >= 16) {
+        report(lk, dir, "credit gate decisions overflow");
+        lk->tx_errors++;
+        return;
+    }
+    lk->gate_drop[lk->gate_tail++ % 16] = drop;
+}
+
 // Client TX segments in bus order
 void bd_model_tx_seg(int dir, int sop, int eop, int err, int cls, int nbytes, const svBitVecVal *data, long long now)
 {
@@ -1870,6 +1889,10 @@ void bd_model_tx_seg(int dir, int sop, int eop, int err, int cls, int nbytes, co
         lk->tx_err = 0;
         lk->tx_time = now;
         lk->tx_discard = 0;
+        if (lk->gate_head < lk->gate_tail && lk->gate_drop[lk->gate_head++ % 16]) {
+            lk->tx_discard = 1;
+            lk->gate_drops++;
+        }
     }
     if (lk->tx_discard)
         return;
@@ -3034,6 +3057,8 @@ long long bd_model_stat(int dir, int which)
     case 94: return lk->init_words;
     case 95: return lk->rate_owed_start - lk->rate_owed_end;
     case 96: return lk->owed;
+    case 97: return lk->gate_drops;
+    case 98: return lk->gate_tail - lk->gate_head;
     case 160: return lk->slot_words;
     case 161: return lk->slot_msgs;
     case 162: return lk->slot_beats;

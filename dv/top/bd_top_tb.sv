@@ -412,6 +412,7 @@ module bd_top_tb;
 `include "bd_top_tests_retry.svh"
 `include "bd_top_tests_sched.svh"
 `include "bd_top_tests_time.svh"
+`include "bd_top_tests_reset.svh"
 
   initial begin
     int port;
@@ -479,6 +480,7 @@ module bd_top_tb;
     bd_model_clocks(1, longint'(period_b * 1000.0), longint'(period_a * 1000.0));
     if (retry_test_known(test_name)) run_retry_test(test_name);
     else if (sched_test_known(test_name)) run_sched_test(test_name);
+    else if (reset_test_known(test_name)) run_reset_test(test_name);
     else run_test(test_name);
     check(apb_a.errors == 0 && apb_b.errors == 0,
           $sformatf("register accesses completed (%0d errors)", apb_a.errors + apb_b.errors));

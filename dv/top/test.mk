@@ -8,7 +8,7 @@ TOP_SV := dv/top/bd_top_if.sv dv/top/bd_top_pkg.sv dv/top/bd_top_channel.sv dv/t
 	dv/top/bd_top_bind.sv dv/top/bd_top_tb.sv
 TOP_COVER := dv/top/bd_top_cover.sv dv/fcor/bd_fcor_cover.sv dv/llr/bd_llr_cover.sv
 TOP_C := dv/model/bd_model.c dv/model/bd_rs.c dv/model/bd_obs.c
-TOP_DEPS := $(TOP_SV) $(TOP_C) dv/top/bd_top_regs.svh dv/top/bd_top_tests.svh dv/top/bd_top_tests_retry.svh dv/top/bd_top_tests_sched.svh dv/top/bd_top_tests_time.svh \
+TOP_DEPS := $(TOP_SV) $(TOP_C) dv/top/bd_top_regs.svh dv/top/bd_top_tests.svh dv/top/bd_top_tests_retry.svh dv/top/bd_top_tests_sched.svh dv/top/bd_top_tests_time.svh dv/top/bd_top_tests_reset.svh \
 	dv/top/bd_top_credit.svh dv/top/bd_top.vlt \
 	$(wildcard rtl/*.f rtl/*/*.f rtl/*.v rtl/*/*.v rtl/include/*.vh)
 
@@ -28,7 +28,8 @@ TOP_KNOWN_TESTS ?= rx_latency bypass_latency bypass_switch bypass_switch_retry t
 TOP_RETRY_TESTS ?= retry_uncorr dr01_nack_in_replay dr02_nack_errors nack_symbol lost_replay retry_stuck_zero \
 	retry_stamps credit_rate_64 credit_rate_mixed credit_rate_jumbo credit_gated dr03_lost_update \
 	credit_reset_core credit_reset_rx counters link_down link_down_retry sched_lost_busy sched_refresh_jumbo \
-	sched_low_age sched_slow_jumbo sched_nack_burst sched_nack_debt sched_wrap_full
+	sched_low_age sched_slow_jumbo sched_nack_burst sched_nack_debt sched_wrap_full reset_open_held \
+	credit_gate_stats reset_core_lanes
 
 # At N = 16 a period holds fewer IDLE words than a marker beat needs unless the frames are short, so the rate with
 # larger frames is decided at N = 1,024
