@@ -144,6 +144,7 @@ release. Each names the make target that measured it.
 | Link cut with a frame open on the client RX bus, retry off and on | RX DROP_LINK_DOWN as the model | 1 at B and 0 at A, as predicted | `make test-top-link_down`, `make test-top-link_down_retry` |
 | Core reset of the receiving end under credits | end mark, rebase, no replay owed | passes, 44 checks | `make test-top-credit_reset_core` |
 | Statistics of both ports after retry traffic with errors and replays | every counter as the model | every TX and RX bank counter and the unit event counters equal the C model | `make test-top-counters` |
+| Frames dropped at a low credit gate, client ignoring `tx_credit_ok` | dropped and counted, left out of the TX bank | 16 of 256 class 3 frames dropped as an independent predictor of the gate rule gives; CBF_DROP 16, TX bank 240 frames | `make test-top-credit_gate_stats` |
 | Retry unit, timeout after every NACK of one loss event is lost | exactly once and in order | recovered by the timeout replay, every frame accepted once and in order | `make test-llr` (nack_lost) |
 | Retry unit, replay start after a NACK at its input | 4 cycles in the plan | 4 cycles without back-pressure from the MAC, 5 to 9 with it | `make test-llr` |
 | Retry window and replay buffer | 2,047 frames, 1,024 beats | 2,046 frames in 1,023 beats at sequence wrap; 1,024 beats full | `make test-llr` (wrap_full, window) |
@@ -240,14 +241,14 @@ which run in CI and are reported without failing it.
 | Two or more classes low throughout | They can take every IDLE word between them, so the counts of the other classes wait until those turn low too. Not tested. |
 | `make test-top-retry-long` | `credit_rate_mixed` at N = 8,192 fails to bring the link up within the test's 150,000-cycle limit, which lock and the seeding marker need up to three marker periods (133,700 cycles) of. Not in CI. |
 | Duplicate count past two starts a beat (`test-llr` case `short_flood`) | The retry receiver takes a frame start in every segment of a beat, so beats of one-segment frames are delivered once and in order, although the MAC gives at most two starts a beat. The duplicate event ports of the retry unit and the statistics block keep the two bits that two starts need, so more than three duplicates in one beat count as three (154 counted against 189 in the model at the default seed). The MAC never gives such a beat. |
-| Cover point `cp_core_reset_open_held` | No top-level test holds `cr_drained` low after a core reset that found a client frame open. |
+| End mark after a core reset (`reset_open_held`) | After a core reset that found a client frame open, the end mark comes first, alone and with status 5, but in the second cycle out of reset, where the retry and credit protocol specification puts it in the first. Every other check of the case passes at seeds 1 to 3. Not traced in the RTL. |
 | `make test-lane-known` fails | 32 cycles of skew cannot be resolved at marker periods 4 and 8, because markers closer than twice the skew make the lane pairing ambiguous. The specification limits the range there. On a line full of marker candidates the lanes relock late or not at all. `lock_marker_flood` aligns within three marker periods in 1 of 31 starts and not within 40 periods in 26, and `relock_fragment_flood` takes up to 868 cycles against 292. The search follows one hit at a time for a whole marker period and gives the full error count to only the two earliest candidates of a word. No lane has locked on a false marker. The four cases share one target, so a new failure among them would not show. |
 | Full-port synthesis (`make synth`) | Every unit but `lane` and `mrx` has been synthesized at full size. The port was timed with `fkes`, `mtx`, `lane` and `mrx` as black boxes, so paths to and from them were not checked, and no full-port netlist exists for the gate-level test and the port reset check from X. `lane` was stopped by the out-of-memory killer at 7.15 GB and `mrx` passed the one-hour limit in abc in earlier runs on a loaded machine, and neither was run again while a layout held the machine. |
 | Unit timing | Timed alone, `pcs` (-841 ps), `fcor` (-78 ps), `fkes` (-322 ps), `mtx` (-120 ps), `llr` (-681 ps) and `cbf` (-144 ps) fail at WC on paths into the unit. In the port only the `cbf` path from the client input `tx_eop` failed (-208 ps, before the rework that brought the unit run to -144 ps), because a client input keeps its 60 % budget there. The `pcs` path from `mtx` and the `fkes` and `mtx` paths have not been timed in the port. `lane` and `mrx` have no slack from this release. |
 | Layout (`make pnr`) | No unit has passed the layout check. `csr` routed with no violation and fails hold at BC by 6.0 ps on register paths of the statistics counters, with the port delays taken from the ideal clock edge. A third `csr` run with the port delays taken from a register clock pin and a 20 ps hold repair margin stopped in clock tree synthesis, where hold repair reached the flow's buffer limit, so the margin was taken out again. `cbf` reaches global routing with no hold violation and fails setup at WC by 107.8 ps on port paths only. `fsyn` was stopped by the out-of-memory killer in detailed routing. The other units were not laid out, and `fkes`, `cdc`, `fenc`, `pcs`, `llr`, `lane` and `mtx` must be laid out by parts (`PART=`). A detailed route of about 40,000 cells needs 13 GB. |
 | `mtx` seed sensitivity | Placing a new case in the middle of the `test-mtx` case list once gave the `ratemix` case a different seed, and it then reported two gaps longer than the deficit idle count. Not traced. |
-| Statistics gaps | Crossing insertions are counted in every core cycle without a beat between frames, parity gaps included, so only a bound is checked. The TX bank leaving out frames dropped at a low credit gate is not checked at the top level. With retry off, a frame cut by a link drop ends with the status the receive path gives, not forced to ERROR. |
-| Transmit lanes in a core reset | During a core reset of B its TX lanes keep repeating words from about 44 cycles earlier instead of stopping. The partner loses lock anyway. Not traced against the specification. |
+| Statistics gaps | Crossing insertions are counted in every core cycle without a beat between frames, parity gaps included, so only a bound is checked. With retry off, a frame cut by a link drop ends with the status the receive path gives, not forced to ERROR. |
+| Transmit lanes in a core reset | The specification does not say what the lanes carry while the TX stream is stopped. `make test-top-reset_core_lanes` checks what it does state (the partner loses lock, relocks afterwards, and the first two markers carry a BIP of zero) and passes. In that test the lanes were all zero from the fourth cycle of the reset, and the repetition of words from about 44 cycles earlier seen in an earlier run was not reproduced. |
 | Synthesis size | At 100 symbols a cycle `fcor` is 367,799 cells, `mtx` 240,042, `fkes` 193,611 and `fenc` 130,511. `fcor` took 31.8 minutes and 1.71 GB in Yosys. |
 | Configuration inputs through `llr` | `cfg_retry_en` reaches `bd_llr_cr_sent`, the session outputs and `bd_llr_msg_valid` inside `llr` without a register, which misses by 977 ps when `llr` is timed alone (`make -C syn synth-llr`), and the refresh start sent to `cbf` is a compare of `cfg_llr_refresh` with the refresh timer. A register at the `llr` input passed every unit and top-level test, but it hides the reset value of the receive session flag, so mutant row 34 survives, and the register waits for an equivalence proof of that row. `bd_pcs_msg_ready`, `bd_cbf_cr_due`, `bd_cbf_cr_count`, `bd_cbf_cr_class`, `bd_cbf_cr_urgent` and `bd_cbf_hold_init_ack` also reach `llr` outputs without a register, so they need the port timing or budgets of their own. |
 | RX stamps across a counter load (`timestamps_incr`) | The RX stamp is counted back from the counter of a later cycle, so a frame that arrived before a load and is stamped after it can carry the loaded time base, larger than the counter of its arrival cycle by the step of the load. This is stated as a rule in the time counter section of `doc/interface.rst` and checked by `timestamps_incr`, but it is a weaker promise than a stamp exact to the cycle. TX stamps are taken in the departure cycle and are exact across loads and `TIME_INCR` writes at seeds 1 to 3. |
