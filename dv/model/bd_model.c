@@ -333,6 +333,14 @@ struct link {
     int64_t rate_slot_off_word1;
     int64_t rate_gap_extra;
 
+    // Marker and slot debt as the line shows them, each held to 0 to 255, with the marker debt paid first
+    int marker_debt;
+    int slot_debt;
+
+    // Sequence wraps of new frames and of replays
+    int64_t seq_wraps;
+    int64_t replay_wraps;
+
     // Latency step of the last bypass switch, by codeword, and the marker codewords sent since
     int step_armed;
     int step_old_bypass;
@@ -1267,6 +1275,8 @@ static void start_retry(struct link *lk, int dir, struct codeword *cw)
 {
     char text[160];
     int seq = lk->frame_seq;
+    int previous = lk->last_start_seq;
+    int first = lk->tx_session_new;
     lk->frame_client = -1;
     lk->frame_fresh = 1;
     lk->frame_action = ACT_ACCEPT;
@@ -1292,6 +1302,10 @@ static void start_retry(struct link *lk, int dir, struct codeword *cw)
         lk->rewinds++;
     lk->last_start_seq = seq;
     lk->frame_fresh = lk->tx_session_new || seq == lk->tx_next_new;
+    if (lk->frame_fresh && !first && seq == 0)
+        lk->seq_wraps++;
+    if (!lk->frame_fresh && !first && seq == 0 && previous == SEQ_MOD - 1)
+        lk->replay_wraps++;
     if (lk->frame_fresh) {
         lk->frame_client = lk->client_next++;
         lk->seq_client[seq] = lk->frame_client;
@@ -1418,6 +1432,23 @@ void bd_model_uncorr(int dir, long long now)
     lk->pulse_total++;
 }
 
+// IDLE words missing from a gap pay the marker debt first and then the slot debt. Words above the deficit idle
+// count in a gap are SLOT words of a beat formed in the gap.
+static void pay_debt(struct link *lk)
+{
+    if (lk->gap_expected < 0)
+        return;
+    int64_t missing = lk->gap_expected - lk->gap_idles;
+    if (missing < 0) {
+        lk->slot_debt = lk->slot_debt - missing > 255 ? 255 : (int)(lk->slot_debt - missing);
+        return;
+    }
+    int marker = missing < lk->marker_debt ? (int)missing : lk->marker_debt;
+    lk->marker_debt -= marker;
+    missing -= marker;
+    lk->slot_debt = missing >= lk->slot_debt ? 0 : (int)(lk->slot_debt - missing);
+}
+
 // Inside a frame an IDLE or MSG word at word 1 of a block stands in a SLOT, and one elsewhere is counted apart.
 // Beats are counted once each.
 static void count_slot(struct link *lk, struct codeword *cw, int msg, int bit, int block_bit)
@@ -1426,6 +1457,8 @@ static void count_slot(struct link *lk, struct codeword *cw, int msg, int bit, i
     int in_window = lk->rate_state == 3 || lk->rate_state == 4;
     int off_word1 = (bit - block_bit - 1) / 64 != 1;
     lk->slot_words++;
+    if (lk->slot_debt < 255)
+        lk->slot_debt++;
     lk->slot_msgs += msg;
     lk->slot_off_word1 += off_word1;
     if (beat != lk->slot_last_beat)
@@ -1531,6 +1564,7 @@ static void parse_word(struct link *lk, int dir, struct codeword *cw, const uint
         // IDLE words missing from the gap paid marker debt, and extra ones cost rate
         if (lk->gap_expected > lk->gap_idles)
             lk->owed -= lk->gap_expected - lk->gap_idles;
+        pay_debt(lk);
         if (lk->gap_expected >= 0 && lk->gap_idles > lk->gap_expected && (lk->rate_state == 3 || lk->rate_state == 4))
             lk->rate_gap_extra += lk->gap_idles - lk->gap_expected;
         lk->gap_expected = -1;
@@ -1619,6 +1653,7 @@ static void parse_codeword(struct link *lk, int dir, struct codeword *cw, uint16
         lk->scr_valid = 1;
         lk->line_words += 16;
         lk->owed += 16;
+        lk->marker_debt = lk->marker_debt > 255 - 16 ? 255 : lk->marker_debt + 16;
         lk->marker_ring[lk->markers_seen % 64] = cw->index;
         lk->markers_seen++;
         rate_marker(lk);
@@ -3034,6 +3069,10 @@ long long bd_model_stat(int dir, int which)
     case 94: return lk->init_words;
     case 95: return lk->rate_owed_start - lk->rate_owed_end;
     case 96: return lk->owed;
+    case 97: return lk->slot_debt;
+    case 98: return lk->tx_next_new;
+    case 99: return lk->seq_wraps;
+    case 169: return lk->replay_wraps;
     case 160: return lk->slot_words;
     case 161: return lk->slot_msgs;
     case 162: return lk->slot_beats;

@@ -2,9 +2,24 @@
 
   localparam int SCHED_DEADLINE = 64;
 
-  // Path from a message handed to the PCS to the model's view of the line, as the NACK limit allows, with room for
-  // the credit unit's own cycles
-  localparam int SCHED_SLOT_PATH = 48;
+  // Model statistics of the scheduling cases
+  localparam int STAT_SLOT_DEBT = 97;
+  localparam int STAT_NEXT_SEQ = 98;
+  localparam int STAT_SEQ_WRAPS = 99;
+  localparam int STAT_REPLAY_WRAPS = 169;
+
+  // Cycles that the test adds to every count wait: the release is driven after an edge and taken at the next, the
+  // test reads the line count an edge after the model takes it, and the model decodes a word only once the last
+  // symbol of its codeword (5.44 cycles) is on the lanes
+  localparam int SCHED_SEEN = 2 + 6;
+
+  // Frame of jumbo.pcap on the line, FCS included
+  localparam int SCHED_JUMBO_BYTES = 9216;
+
+  // Waits of class c releases, each with the highest slot debt of B's line seen around it
+  longint sched_waits[$];
+  int sched_debts[$];
+  longint sched_owed_min;
 
   // Queue copies of a pcap file on a class driver, rotating over the classes of a mask
   task automatic sched_load(input bd_top_class_driver driver, input string file, input int copies,
@@ -36,6 +51,51 @@
     for (int c = 0; c < 8; c++) if (classes[c]) n += driver.queues[c].size();
     return n;
   endfunction
+
+  // Time every release of class c of B's client until the count on B's line covers it. The slot debt of each sample
+  // is the highest that the model saw on B's line from 32 cycles before the release until the count arrived, because
+  // the model sees slot words and payments later than the MAC counts them. A count still on its way at the end is a
+  // sample of the time it has waited so far.
+  task automatic sched_time_releases(input int c, input int span);
+    longint last = credit_ab.released[c];
+    longint stop = cycle + span;
+    longint due[$];
+    int value[$];
+    int debt_open[$];
+    int history[$];
+    while (cycle < stop) begin
+      int debt;
+      @(posedge clk_a);
+      debt = int'(bd_model_stat(1, STAT_SLOT_DEBT));
+      if (bd_model_stat(1, STAT_OWED) < sched_owed_min) sched_owed_min = bd_model_stat(1, STAT_OWED);
+      history.push_back(debt);
+      if (history.size() > 32) void'(history.pop_front());
+      foreach (debt_open[i]) if (debt > debt_open[i]) debt_open[i] = debt;
+
+      // Start a sample at each release
+      if (credit_ab.released[c] != last) begin
+        int prior = 0;
+        last = credit_ab.released[c];
+        foreach (history[i]) if (history[i] > prior) prior = history[i];
+        due.push_back(cycle);
+        value.push_back(int'(last & 16'hFFFF));
+        debt_open.push_back(prior);
+      end
+
+      // Close the samples that the line count covers
+      while (due.size() > 0 && credit_ab.diff16(credit_ab.line_count(c), value[0]) >= 0) begin
+        sched_waits.push_back(cycle - due[0]);
+        sched_debts.push_back(debt_open[0]);
+        void'(due.pop_front());
+        void'(value.pop_front());
+        void'(debt_open.pop_front());
+      end
+    end
+    foreach (due[i]) begin
+      sched_waits.push_back(cycle - due[i]);
+      sched_debts.push_back(debt_open[i]);
+    end
+  endtask
 
   // Cycles from the line being clean again until class c of A opens, or -1
   task automatic sched_wait_open(input int c, input int limit, output longint opened);
@@ -136,58 +196,164 @@
     check_credit(credit_ba);
   endtask
 
-  // A low class's count must reach the line within CBF_DEADLINE and a slot beat while 9,216-byte frames leave B
-  // few IDLE words. Class 3's buffer is below the 288 units of the low mark, so the class is low in every cycle, and
-  // each release is timed from its presentation until the line count covers it. The buffer still holds more than
-  // the 216 units that keep the gate open, so the class sends often enough to be timed.
+  // Message interval of B's line when it sends 9,216-byte frames at marker period 2^period_log2 and its debt takes
+  // one IDLE word in two while messages wait. Four frames then leave one IDLE word for messages. A marker beat
+  // takes one of every 5N beats, and 125 beats leave in 136 cycles.
+  function automatic int sched_interval(input int period_log2);
+    real words = 4.0 * real'(SCHED_JUMBO_BYTES + 20) / 8.0 - 1.0;
+    real beats = 5.0 * real'(1 << period_log2);
+    real per_cycle = 16.0 * (beats - 1.0) / beats * 125.0 / 136.0;
+    return int'($ceil(words / per_cycle));
+  endfunction
+
+  // A low class whose buffer reaches 288 units asks for a slot once its count has waited CBF_DEADLINE in the retry
+  // unit, which it does while the PCS already holds an ACK_CREDIT that asked for none. B acknowledges every frame at
+  // once, so that ACK is queued when the client releases the frame 8 cycles later. Class 3 alone carries A's
+  // traffic, one 9,216-byte frame every SCHED_URGENT_SPACING cycles, into a buffer of 320 units, so the class is low
+  // from each delivery until its count is handed over (320 less 36 units is under 288) and no other class is ever
+  // low. B sends 9,216-byte frames at N = 1,024 with the refresh stretched to 20,000 cycles, so few messages wait and
+  // the IDLE words pay the slot debt between frames.
+  //
+  // An IDLE word that takes the queued ACK_CREDIT just before the deadline lets the count into the PCS without a
+  // slot, where it waits up to one message interval for the next, so the bound is CBF_DEADLINE, one interval at the
+  // one-in-two debt share, a cycle for the hand-over, the 24 cycles that the TX path may take to the lanes and the
+  // test's own cycles. A count that found the queued ACK_CREDIT and no slot would wait two intervals. Only counts
+  // that found the model's slot debt under 12 words are timed, leaving room for one slot beat that the MAC has
+  // counted and the line does not show yet, because from 16 words an urgent count asks for no slot.
+  localparam int SCHED_URGENT_PERIOD_LOG2 = 10;
+  localparam int SCHED_URGENT_BUFFER = 320;
+  localparam int SCHED_URGENT_FRAMES = 28;
+  localparam int SCHED_URGENT_SPACING = 1800;
+  localparam int SCHED_DEBT_FREE = 12;
+
   task automatic test_sched_low_age();
     bit up;
     int buffers[8];
     bd_top_class_driver driver;
-    longint due[$];
-    int value[$];
-    longint last;
+    int count;
+    int timed = 0;
+    int late = 0;
+    int skipped = 0;
+    int interval = sched_interval(SCHED_URGENT_PERIOD_LOG2);
+    int bound = SCHED_DEADLINE + interval + 1 + 24 + SCHED_SEEN;
     longint worst = 0;
-    longint stop;
-    int samples = 0;
+    longint slots0;
+    watchdog_limit = 300000;
+    refresh_cycles = 20000;
+    void'(equal_buffers(512, buffers));
+    buffers[3] = SCHED_URGENT_BUFFER;
+    start_link(1, 1, SCHED_URGENT_PERIOD_LOG2, buffers, up);
+    if (!up) return;
+    sched_back_buffer(3, 512);
+    regs_b.apb.write(BD_REG_CBF_DEADLINE, 32'(SCHED_DEADLINE));
+    regs_b.apb.write(BD_REG_LLR_ACK, 32'(1) << BD_LLR_ACK_FRAMES_LSB | 32'(64) << BD_LLR_ACK_TIME_LSB);
+    driver = class_driver_a();
+    count = bd_pcap_load({CASES, "/jumbo.pcap"});
+    load(driver_b, "jumbo.pcap", (SCHED_URGENT_FRAMES * SCHED_URGENT_SPACING) / 500 + 8);
+    cycles_a(1500);
+
+    // Send one class 3 frame at a time and time its release
+    slots0 = bd_model_stat(1, STAT_SLOT_BEATS);
+    sched_waits.delete();
+    sched_debts.delete();
+    sched_owed_min = bd_model_stat(1, STAT_OWED);
+    for (int n = 0; n < SCHED_URGENT_FRAMES; n++) begin
+      bd_top_frame f = new();
+      f.bytes = new[bd_pcap_len(n % count)];
+      foreach (f.bytes[k]) f.bytes[k] = 8'(bd_pcap_byte(n % count, k));
+      f.cls = 3;
+      driver.add_class(f);
+      sched_time_releases(3, SCHED_URGENT_SPACING);
+    end
+    $display("[%0d] class 3: %0d frames sent, B's line formed %0d slot beats", cycle, driver.class_sent[3],
+             bd_model_stat(1, STAT_SLOT_BEATS) - slots0);
+
+    // Judge the counts that found the slot debt low
+    foreach (sched_waits[i]) begin
+      if (sched_debts[i] >= SCHED_DEBT_FREE) begin
+        skipped++;
+        continue;
+      end
+      timed++;
+      if (sched_waits[i] > SCHED_DEADLINE) late++;
+      if (sched_waits[i] > worst) worst = sched_waits[i];
+    end
+    $display("[%0d] class 3: %0d releases, %0d timed with B's slot debt under %0d words, %0d of them past CBF_DEADLINE, longest %0d cycles; %0d left out for debt",
+             cycle, sched_waits.size(), timed, SCHED_DEBT_FREE, late, worst, skipped);
+    foreach (sched_waits[i])
+      if (sched_debts[i] >= SCHED_DEBT_FREE || sched_waits[i] > SCHED_DEADLINE)
+        $display("[%0d] class 3 release %0d: %0d cycles, slot debt up to %0d words", cycle, i, sched_waits[i],
+                 sched_debts[i]);
+    check(sched_waits.size() >= SCHED_URGENT_FRAMES - 2, "a release of class 3 for nearly every frame");
+    check(timed >= SCHED_URGENT_FRAMES / 2, $sformatf("at least %0d counts timed with the slot debt low (%0d)",
+                                                      SCHED_URGENT_FRAMES / 2, timed));
+    check(late >= 4, $sformatf("at least four timed counts waited past CBF_DEADLINE (%0d)", late));
+    check(bd_model_stat(1, STAT_SLOT_BEATS) - slots0 >= 4,
+          "B's line formed slot beats, which only urgent class 3 counts ask for in this case");
+    check(worst <= bound,
+          $sformatf("every timed count of low class 3 on the line within CBF_DEADLINE %0d, one message interval of %0d cycles and %0d (longest %0d)",
+                    SCHED_DEADLINE, interval, bound - SCHED_DEADLINE - interval, worst));
+    driver_b.frames = driver_b.frames[0:driver_b.next_head];
+
+    for (int i = 0; i < 100 && driver.class_pending() > 0; i++) cycles_a(100);
+    check(driver.class_pending() == 0, $sformatf("A client sent every frame (%0d left)", driver.class_pending()));
+    settle(3 * RETRY_TIMEOUT);
+    finish_retry(1, 1, 1);
+    check_credit(credit_ab);
+    check_credit(credit_ba);
+  endtask
+
+  // A class whose buffer is under 288 units is low in every cycle and never asks for a slot. While no other class is
+  // low its count is on the line within three message intervals. Class 3 alone carries A's traffic, so the other
+  // classes deliver nothing and cannot turn low. B sends 9,216-byte frames at N = 16, where the markers alone need
+  // more IDLE words than such frames leave, so the debt stays above 16 words and takes one IDLE word in two while
+  // messages wait. The bound adds the 24 cycles that the TX path may take to the lanes and the test's own cycles.
+  localparam int SCHED_SMALL_BUFFER = 250;
+  localparam int SCHED_SMALL_PERIOD_LOG2 = 4;
+
+  task automatic test_sched_low_small();
+    bit up;
+    int buffers[8];
+    bd_top_class_driver driver;
+    int interval = sched_interval(SCHED_SMALL_PERIOD_LOG2);
+    int bound = 3 * interval + 24 + SCHED_SEEN;
+    longint worst = 0;
+    longint slots0;
+    longint others = 0;
     watchdog_limit = 300000;
     void'(equal_buffers(512, buffers));
-    buffers[3] = 250;
-    start_link(1, 1, 4, buffers, up);
+    buffers[3] = SCHED_SMALL_BUFFER;
+    start_link(1, 1, SCHED_SMALL_PERIOD_LOG2, buffers, up);
     if (!up) return;
     sched_back_buffer(3, 512);
     regs_b.apb.write(BD_REG_CBF_DEADLINE, 32'(SCHED_DEADLINE));
     driver = class_driver_a();
-    sched_load(driver, "jumbo.pcap", 28, 8'hFF);
-    load(driver_b, "jumbo.pcap", 28);
+    sched_load(driver, "jumbo.pcap", 8, 8'h08);
+    load(driver_b, "jumbo.pcap", 40);
     cycles_a(1500);
 
-    last = credit_ab.released[3];
-    stop = cycle + 15000;
-    while (cycle < stop) begin
-      @(posedge clk_a);
-      if (credit_ab.released[3] != last) begin
-        last = credit_ab.released[3];
-        due.push_back(cycle);
-        value.push_back(int'(last & 16'hFFFF));
-      end
-      while (due.size() > 0 && credit_ab.diff16(credit_ab.line_count(3), value[0]) >= 0) begin
-        if (cycle - due[0] > worst) worst = cycle - due[0];
-        samples++;
-        void'(due.pop_front());
-        void'(value.pop_front());
-      end
-    end
-    if (due.size() > 0 && cycle - due[0] > worst) worst = cycle - due[0];
-    $display("[%0d] class 3: %0d releases timed, longest from release to count on B's line %0d cycles, %0d slot beats on B's line",
-             cycle, samples, worst, bd_model_stat(1, STAT_SLOT_BEATS));
-    check(samples >= 10, "at least ten class 3 releases timed");
-    check(worst <= SCHED_DEADLINE + SCHED_SLOT_PATH,
-          $sformatf("every count of low class 3 on the line within CBF_DEADLINE %0d plus %0d cycles (longest %0d)",
-                    SCHED_DEADLINE, SCHED_SLOT_PATH, worst));
+    // Time class 3 over the window
+    slots0 = bd_model_stat(1, STAT_SLOT_BEATS);
+    sched_owed_min = bd_model_stat(1, STAT_OWED);
+    sched_waits.delete();
+    sched_debts.delete();
+    sched_time_releases(3, 15000);
+    foreach (sched_waits[i]) if (sched_waits[i] > worst) worst = sched_waits[i];
+    for (int c = 0; c < 8; c++) if (c != 3) others += credit_ab.delivered[c];
+    $display("[%0d] class 3: %0d releases timed, longest from release to count on B's line %0d cycles, message interval %0d cycles, %0d slot beats on B's line, B's line owed at least %0d debt words",
+             cycle, sched_waits.size(), worst, interval, bd_model_stat(1, STAT_SLOT_BEATS) - slots0, sched_owed_min);
+    check(sched_waits.size() >= 10, "at least ten class 3 releases timed");
+    check(others == 0, "no other class delivered a frame, so none turned low");
+    check(sched_owed_min > 16, "B's line owed more than 16 debt words throughout");
+    check(driver_b.pending() > 0, "B still had frames queued at the end of the window");
+    check(bd_model_stat(1, STAT_SLOT_BEATS) == slots0, "class 3 forced no slot beat on B's line");
+    check(worst <= bound,
+          $sformatf("every count of low class 3 on the line within three message intervals of %0d cycles plus %0d (longest %0d)",
+                    interval, bound - 3 * interval, worst));
     driver_b.frames = driver_b.frames[0:driver_b.next_head];
+    for (int c = 0; c < 8; c++) if (driver.queues[c].size() > 2) driver.queues[c] = driver.queues[c][0:1];
 
-    for (int i = 0; i < 400 && driver.class_pending() > 0; i++) cycles_a(100);
+    for (int i = 0; i < 100 && driver.class_pending() > 0; i++) cycles_a(100);
     check(driver.class_pending() == 0, $sformatf("A client sent every frame (%0d left)", driver.class_pending()));
     settle(3 * RETRY_TIMEOUT);
     finish_retry(1, 1, 1);
@@ -285,16 +451,24 @@
     check_credit(credit_ba);
   endtask
 
-  // A NACK at sequence wrap with the replay buffer full. Every ACK to A is lost for 1,800 cycles as A's sequence
-  // numbers wrap, which fills A's window, and a codeword of A lost near the end draws a NACK that B sends again
-  // every 200 cycles until one arrives.
+  // A NACK at sequence wrap with the replay buffer full. Every ACK to A is lost from the moment B's line last carried
+  // ACK 2,196, so A's window of 2,047 frames ends past the wrap, about 200 numbers after it. A codeword of A's is lost
+  // while frames numbered within 24 of the wrap leave, a little before the window fills, and B sends its NACK again
+  // every 200 cycles until one arrives after the line is clean. Minimum frames fill the 1,024-beat replay buffer at
+  // the same frame as the window.
+  localparam int SCHED_WRAP_ACK = 4096 - 1900;
+  localparam int SCHED_WRAP_LEAD = 24;
+
   task automatic test_sched_wrap_full();
     bit up;
     int buffers[8];
     longint start;
-    longint delivered0;
+    longint next;
     longint unacked;
+    longint frozen;
     longint most = 0;
+    longint lost_at = -1;
+    longint lost_unacked = -1;
     watchdog_limit = 600000;
     void'(equal_buffers(512, buffers));
     start_link(1, 0, 10, buffers, up);
@@ -302,24 +476,54 @@
     regs_b.apb.write(BD_REG_LLR_NACK, 32'd200);
     load(driver_a, "min64.pcap", 16);
     load(driver_b, "jumbo.pcap", 40);
-    for (int i = 0; i < 20000 && bd_model_stat(0, STAT_DELIVERED) < 4096 - 1800; i++) cycles_a(1);
-    delivered0 = bd_model_stat(0, STAT_DELIVERED);
-    $display("[%0d] %0d frames delivered A to B, losing every ACK to A", cycle, delivered0);
+
+    // Wait for the ACK on B's line to reach the start of the window
+    for (int i = 0; i < 20000; i++) begin
+      cycles_a(1);
+      unacked = bd_model_stat(0, STAT_UNACKED);
+      next = bd_model_stat(0, STAT_NEXT_SEQ);
+      if (unacked >= 0 && bd_model_stat(0, STAT_DELIVERED) < 4096 && (next - unacked + 4096) % 4096 >= SCHED_WRAP_ACK)
+        break;
+    end
+    $display("[%0d] %0d frames delivered A to B, ACK %0d on B's line, losing every ACK to A", cycle,
+             bd_model_stat(0, STAT_DELIVERED), (next - unacked + 4096) % 4096);
     bd_model_damage(1, DMG_RANDOM, 20, 24, 1, 0);
     start = cycle;
+
+    // ACKs already past the damage still count, so read the last one once the line has passed it
+    cycles_a(100);
+    frozen = (bd_model_stat(0, STAT_NEXT_SEQ) - bd_model_stat(0, STAT_UNACKED) + 4096) % 4096;
+    $display("[%0d] last ACK to A %0d, so A's window ends at %0d", cycle, frozen, (frozen + 2047) % 4096);
+    check(frozen >= SCHED_WRAP_ACK && frozen + 2047 >= 4096 + 2 * SCHED_WRAP_LEAD,
+          "A's window ends past the sequence wrap");
+
+    // Lose a codeword as the frames next to the wrap leave
     while (cycle - start < 1800) begin
-      cycles_a(10);
+      cycles_a(1);
       unacked = bd_model_stat(0, STAT_UNACKED);
       if (unacked > most) most = unacked;
-      if (cycle - start >= 1300 && cycle - start < 1310) uncorrectable_once(0);
+      next = bd_model_stat(0, STAT_NEXT_SEQ);
+      if (lost_at < 0 && next >= 4096 - SCHED_WRAP_LEAD) begin
+        lost_at = next;
+        lost_unacked = unacked;
+        uncorrectable_once(0);
+      end
     end
     bd_model_damage(1, DMG_RANDOM, 0, 0, 1, 0);
-    $display("[%0d] return line clean, %0d frames delivered, at most %0d unacknowledged on the line", cycle,
-             bd_model_stat(0, STAT_DELIVERED), most);
-    check(delivered0 < 4096 && bd_model_stat(0, STAT_DELIVERED) > 4096, "A's sequence numbers wrapped while ACKs were lost");
-    check(most >= 2000, $sformatf("A's window filled (%0d of 2,047 frames unacknowledged)", most));
+    $display("[%0d] return line clean, codeword lost at next sequence number %0d with %0d frames unacknowledged, at most %0d unacknowledged",
+             cycle, lost_at, lost_unacked, most);
+    check(lost_at >= 0, "a codeword of A lost next to the sequence wrap");
+    check(most >= 2040 && most <= 2047, $sformatf("A's window filled to its limit of 2,047 frames (%0d)", most));
+
+    // Let the replay run, then trim B's queue so that the settle can end
+    cycles_a(2000);
+    driver_b.frames = driver_b.frames[0:driver_b.next_head];
     settle(3 * RETRY_TIMEOUT);
     finish_retry(1, 1, 1);
+    $display("[%0d] A to B: %0d sequence wraps of new frames, %0d replays across the wrap", cycle,
+             bd_model_stat(0, STAT_SEQ_WRAPS), bd_model_stat(0, STAT_REPLAY_WRAPS));
+    check(bd_model_stat(0, STAT_SEQ_WRAPS) >= 1, "A's sequence numbers wrapped");
+    check(bd_model_stat(0, STAT_REPLAY_WRAPS) >= 1, "A's replay ran across the wrap");
     check(bd_model_stat(0, STAT_LINE_REPLAYS) > 0, "A to B replayed");
     report_retry_latency(0);
   endtask
@@ -387,8 +591,8 @@
 
   function automatic bit sched_test_known(input string name);
     case (name)
-      "sched_lost_busy", "sched_refresh_jumbo", "sched_low_age", "sched_slow_jumbo", "sched_nack_burst",
-          "sched_nack_debt", "sched_wrap_full", "sched_ack_age":
+      "sched_lost_busy", "sched_refresh_jumbo", "sched_low_age", "sched_low_small", "sched_slow_jumbo",
+          "sched_nack_burst", "sched_nack_debt", "sched_wrap_full", "sched_ack_age":
       return 1;
       default: return 0;
     endcase
@@ -399,6 +603,7 @@
       "sched_lost_busy": test_sched_lost_busy();
       "sched_refresh_jumbo": test_sched_refresh_jumbo();
       "sched_low_age": test_sched_low_age();
+      "sched_low_small": test_sched_low_small();
       "sched_slow_jumbo": test_sched_slow_jumbo();
       "sched_nack_burst": test_sched_nack_burst();
       "sched_nack_debt": test_sched_nack_debt();

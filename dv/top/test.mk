@@ -28,7 +28,7 @@ TOP_KNOWN_TESTS ?= rx_latency bypass_latency bypass_switch bypass_switch_retry t
 TOP_RETRY_TESTS ?= retry_uncorr dr01_nack_in_replay dr02_nack_errors nack_symbol lost_replay retry_stuck_zero \
 	retry_stamps credit_rate_64 credit_rate_mixed credit_rate_jumbo credit_gated dr03_lost_update \
 	credit_reset_core credit_reset_rx counters link_down link_down_retry sched_lost_busy sched_refresh_jumbo \
-	sched_low_age sched_slow_jumbo sched_nack_burst sched_nack_debt sched_wrap_full
+	sched_low_age sched_low_small sched_slow_jumbo sched_nack_burst sched_nack_debt sched_wrap_full
 
 # At N = 16 a period holds fewer IDLE words than a marker beat needs unless the frames are short, so the rate with
 # larger frames is decided at N = 1,024
