@@ -5,8 +5,8 @@
     input int drop
   );
 
-  localparam int STAT_GATE_DROPS = 97;
-  localparam int STAT_GATE_QUEUED = 98;
+  localparam int STAT_GATE_DROPS = 197;
+  localparam int STAT_GATE_QUEUED = 198;
   localparam int STAT_DROP_LINK_DOWN = 12;
   localparam int EV_CBF_DROP = 18;
   localparam longint MARKER_FIXED = 64'hA5F0_3C96_E14B_7D28;

@@ -135,6 +135,8 @@ release. Each names the make target that measured it.
 | Credit gating, class 3 with an 80-unit buffer and a slow client | only class 3 gated, 400 Gb/s | only class 3 gated; 400.000 Gb/s on both lines | `make test-top-credit_gated` |
 | Lost last credit count of a gated class, other classes busy | open again within one refresh period | open 187 cycles after the line is clean, against the test's limit of 1,000 | `make test-top-sched_lost_busy` |
 | Lost credit count with 9,216-byte frames in the other direction | open again within one refresh period | open 385 cycles after the line is clean, against the test's limit of 600 | `make test-top-sched_refresh_jumbo` |
+| Counts of a low class under 288 units, no other class low, 9,216-byte frames the other way | within three message intervals, no slot beat | at most 912 cycles against 986, no slot beat | `make test-top-sched_low_small` |
+| Retry with the window full across a sequence wrap and a lost codeword | every frame once and in order | 2,046 frames in the window at the wrap, the replay crossed the wrap, every frame once and in order; NACK 14 cycles, replay 33 cycles | `make test-top-sched_wrap_full` |
 | MAC rate at the product marker period of 8,192 codewords | 400 Gb/s | 400.000 Gb/s with 64-byte, 9,216-byte and mixed frames, measured on the transmit and credit changes of this release before the other changes were merged | `make test-top-long` (throughput_64, throughput_jumbo, throughput_mixed) |
 | Retry delivery through uncorrectable codewords, lost ACKs and sequence wrap | every frame exactly once and in order | every frame once and in order, sequence numbers wrapped, 185 uncorrectable codewords A to B and 71 B to A | `make test-top-retry_uncorr` |
 | NACK latency, uncorrectable flag to NACK on the lanes | at most 40 cycles | 13 to 15 cycles, also in bursts of uncorrectable codewords and with slot debt owed | `make test-top-retry_uncorr`, `make test-top-sched_nack_burst`, `make test-top-sched_nack_debt` |
@@ -235,8 +237,7 @@ which run in CI and are reported without failing it.
 
 | Issue | Reason or state |
 |---|---|
-| Low class waits (`sched_low_age`) | The test times the counts of class 3, whose 250-unit buffer keeps it low in every cycle, against CBF_DEADLINE plus 48 cycles, as if each count forced a slot beat. A class whose buffer is under 288 units never forces a slot, so the bound no longer applies, and the test must be rewritten for a low class whose buffer reaches 288 units. Its counts reached B's line up to 1,138 cycles after the release (2,329 before the credit turn fix). That is more than the three message intervals a low class waits while no other class is low, but other classes were low at times in the same run. Not traced. |
-| Wrap with the window full (`sched_wrap_full`) | A fault of the test: it reads the receiver's delivered count instead of the sender's sequence numbers, and its lost codeword falls after the window has filled, so nothing is replayed. |
+| Low class waits (`sched_low_age`) | A fault of the test. The case gives class 3 a 320-unit buffer and times its counts against CBF_DEADLINE plus one message interval (412 cycles), but only while the slot debt that its model reads off the line is under 12 words, and that model counts the IDLE words of long gaps as slot words, so every count was left out and the case fails its sample-count checks. On the line, B formed 4 slot beats in 28 frames. Counts with a slot beat arrived in 81 to 85 cycles, and the others waited up to 636 cycles while 16 or more slot words were owed. |
 | ACK delay on a 2 us link | With 9,216-byte frames both ways an ACK can reach the sender 471 cycles late, so the replay buffer covers a round trip of only 643 cycles at full rate instead of the 850 of 2 us. The channel model holds at most 40 cycles, so this is worked out in the specification's message budget and not measured (`sched_ack_age` in `make test-top-retry-long` measures up to 662 cycles at N = 4,096). |
 | Two or more classes low throughout | They can take every IDLE word between them, so the counts of the other classes wait until those turn low too. Not tested. |
 | `make test-top-retry-long` | `credit_rate_mixed` at N = 8,192 fails to bring the link up within the test's 150,000-cycle limit, which lock and the seeding marker need up to three marker periods (133,700 cycles) of. Not in CI. |
