@@ -29,6 +29,7 @@ rtl/lane/bd_lane_tx_sched.v
 rtl/lane/bd_lane_inject.v
 rtl/lane/bd_lane_tx_stripe.v
 rtl/lane/bd_lane_rx_align.v
+rtl/lane/bd_lane_rx_track.v
 rtl/lane/bd_lane_rx_lock.v
 rtl/lane/bd_lane_rx_deskew.v
 rtl/lane/bd_lane_rx_fifo.v

@@ -1110,6 +1110,8 @@ module tb_lane;
     finish_test();
   endtask
 
+  string case_name;
+
   initial begin
     for (int p = 0; p < LANES; p++) begin
       perm[p] = p;
@@ -1121,14 +1123,21 @@ module tb_lane;
       void'($urandom(s));
     end
 
-    // Run the known-issue cases alone so they can be reported apart
-    if ($test$plusargs("known")) begin
-      test_lock("lock_n4_skew32_ambiguous", 2, 32, 2000, 0);
-      test_lock("lock_n8_skew32_ambiguous", 3, 32, 2000, 0);
-      test_flood();
-      test_marker_flood(30);
+    // Run one named case alone, so that each is reported on its own
+    if ($value$plusargs("case=%s", case_name)) begin
+      $display("running case %s alone", case_name);
+      case (case_name)
+        "lock_n4_skew32_ambiguous": test_lock(case_name, 2, 32, 2000, 0);
+        "lock_n8_skew32_ambiguous": test_lock(case_name, 3, 32, 2000, 0);
+        "relock_fragment_flood": test_flood();
+        "lock_marker_flood": test_marker_flood(30);
+        default: begin
+          $display("  FAIL unknown case %s", case_name);
+          failed++;
+        end
+      endcase
       $display("%0d passed, %0d failed", passed, failed);
-      if (failed != 0) $fatal(1, "lane known-issue tests failed");
+      if (failed != 0) $fatal(1, "lane case %s failed", case_name);
       $finish;
     end
 

@@ -7,7 +7,7 @@ LANE_VFLAGS = --binary --timing --assert --x-initial unique --x-assign unique $(
 	-Wno-fatal -Wno-lint -Wno-style -O2 --top-module tb_lane \
 	-Irtl/include -CFLAGS -O1 -j 2
 
-.PHONY: test-lane test-lane-known lint-lane
+.PHONY: test-lane lint-lane
 
 $(LANE_BUILD)/Vtb_lane: rtl/lane/*.v rtl/include/bd_lane.vh rtl/include/bd_defs.vh dv/lane/*.sv rtl/lane/lane.f
 	@mkdir -p $(LANE_BUILD)
@@ -26,8 +26,12 @@ test-lane: $(LANE_BUILD)/Vtb_lane
 	fi; \
 	exit $$status
 
-test-lane-known: $(LANE_BUILD)/Vtb_lane
-	$(LANE_BUILD)/Vtb_lane +verilator+rand+reset+2 +verilator+seed+$(LANE_SEED) +seed=$(LANE_SEED) +known
+# Cases that run alone, each under its own target (make test-lane-lock_marker_flood)
+LANE_CASES := lock_n4_skew32_ambiguous lock_n8_skew32_ambiguous relock_fragment_flood lock_marker_flood
+.PHONY: $(addprefix test-lane-,$(LANE_CASES))
+
+$(addprefix test-lane-,$(LANE_CASES)): test-lane-%: $(LANE_BUILD)/Vtb_lane
+	$(LANE_BUILD)/Vtb_lane +verilator+rand+reset+2 +verilator+seed+$(LANE_SEED) +seed=$(LANE_SEED) +case=$*
 
 lint-lane:
 	verilator --lint-only -Wall -Irtl/include -f rtl/lane/lane.f --top-module bd_lane

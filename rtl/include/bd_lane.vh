@@ -45,10 +45,11 @@ localparam [5:0] BD_LANE_SKEW_WIN_P8 = 6'd20;
 localparam [5:0] BD_LANE_SKEW_WIN_MAX = 6'd32;
 localparam [1:0] BD_LANE_GATHER_TRIES = 2'd3;
 
-// Lock states
+// Lock states and candidate list
 localparam [1:0] BD_LOCK_SEARCH = 2'd0;
-localparam [1:0] BD_LOCK_CONFIRM = 2'd1;
 localparam [1:0] BD_LOCK_LOCKED = 2'd2;
+localparam integer BD_LANE_TRACKS = 64;
+localparam integer BD_LANE_TRACK_W = 6;
 
 // Deskew states
 localparam [1:0] BD_DSK_WAIT = 2'd0;

@@ -192,20 +192,24 @@ module bd_lane (
       wire [124:0] word_s1;
       wire [249:0] window_s4;
       wire [124:0] hit_s4;
-      wire         any_hit_s4;
+      wire         first_hit_s4;
       wire [  6:0] first_off_s4;
+      wire         second_hit_s4;
+      wire [  6:0] second_off_s4;
       wire [  6:0] watch_off;
 
       bd_lane_rx_align u_align (
-          .clk         (clk_rx),
-          .rst_n       (rst_rx_n),
-          .lane_word   (lane_rx[BD_LANE_W*lane+:BD_LANE_W]),
-          .watch_off   (watch_off),
-          .word_s1     (word_s1),
-          .window_s4   (window_s4),
-          .hit_s4      (hit_s4),
-          .any_hit_s4  (any_hit_s4),
-          .first_off_s4(first_off_s4)
+          .clk          (clk_rx),
+          .rst_n        (rst_rx_n),
+          .lane_word    (lane_rx[BD_LANE_W*lane+:BD_LANE_W]),
+          .watch_off    (watch_off),
+          .word_s1      (word_s1),
+          .window_s4    (window_s4),
+          .hit_s4       (hit_s4),
+          .first_hit_s4 (first_hit_s4),
+          .first_off_s4 (first_off_s4),
+          .second_hit_s4(second_hit_s4),
+          .second_off_s4(second_off_s4)
       );
 
       bd_lane_rx_lock u_lock (
@@ -213,8 +217,10 @@ module bd_lane (
           .rst_n                (rst_rx_n),
           .window_s4            (window_s4),
           .hit_s4               (hit_s4),
-          .any_hit_s4           (any_hit_s4),
+          .first_hit_s4         (first_hit_s4),
           .first_off_s4         (first_off_s4),
+          .second_hit_s4        (second_hit_s4),
+          .second_off_s4        (second_off_s4),
           .cfg_rx_mk_period_log2(cfg_rx_mk_period_log2),
           .cfg_lock_good        (cfg_lock_good),
           .cfg_lock_bad         (cfg_lock_bad),

@@ -8,8 +8,10 @@ module bd_lane_rx_align (
     word_s1,
     window_s4,
     hit_s4,
-    any_hit_s4,
-    first_off_s4
+    first_hit_s4,
+    first_off_s4,
+    second_hit_s4,
+    second_off_s4
 );
 
   // Each module uses a few of the shared constants
@@ -25,13 +27,16 @@ module bd_lane_rx_align (
   output reg [BD_LANE_W-1:0] word_s1;
   output wire [2 * BD_LANE_W-1:0] window_s4;
   output reg [BD_LANE_W-1:0] hit_s4;
-  output reg any_hit_s4;
+  output reg first_hit_s4;
   output reg [BD_LANE_OFF_W-1:0] first_off_s4;
+  output reg second_hit_s4;
+  output reg [BD_LANE_OFF_W-1:0] second_off_s4;
 
   localparam integer FIXED_W = 64;
-  localparam integer PIECE_W = 13;
-  localparam integer LAST_W = FIXED_W - 4 * PIECE_W;
+  localparam integer PIECE_W = 8;
+  localparam integer PIECES = FIXED_W / PIECE_W;
   localparam integer MISS_W = 7;
+  localparam integer NEED_EXACT = PIECES - BD_MK_TOL;
 
   // Count the bits of the fixed field that differ at one offset
   function automatic [MISS_W-1:0] fixed_misses;
@@ -45,14 +50,14 @@ module bd_lane_rx_align (
     end
   endfunction
 
-  // Find a fixed-field piece without errors
-  function automatic piece_exact;
+  // Count the fixed-field bytes without errors
+  function automatic [3:0] exact_pieces;
     input [FIXED_W-1:0] field;
     integer q;
     begin
-      piece_exact = (field[4*PIECE_W+:LAST_W] == BD_MK_FIXED[4*PIECE_W+:LAST_W]);
-      for (q = 0; q < 4 * PIECE_W; q = q + PIECE_W) begin
-        if (field[q+:PIECE_W] == BD_MK_FIXED[q+:PIECE_W]) piece_exact = 1'b1;
+      exact_pieces = 4'd0;
+      for (q = 0; q < FIXED_W; q = q + PIECE_W) begin
+        exact_pieces = exact_pieces + {3'd0, field[q+:PIECE_W] == BD_MK_FIXED[q+:PIECE_W]};
       end
     end
   endfunction
@@ -81,13 +86,14 @@ module bd_lane_rx_align (
   wire [2*BD_LANE_W-1:0] window_s3 = {word_s2, word_s3};
 
   // Screen every offset for a marker candidate
-  // With at most BD_MK_TOL errors in the fixed field, one of its five disjoint
-  // pieces is exact, so an offset without an exact piece cannot match.
+  // At most BD_MK_TOL errors leave at least four of the eight bytes of the fixed
+  // field exact. Asking for four, not one, keeps a line of pattern fragments from
+  // filling the two counting ports below.
   reg [BD_LANE_W-1:0] candidate_s2;
   integer o;
   always @(*) begin
     for (o = 0; o < BD_LANE_W; o = o + 1) begin
-      candidate_s2[o] = piece_exact(window_s2[o+:FIXED_W]) &&
+      candidate_s2[o] = (exact_pieces(window_s2[o+:FIXED_W]) >= NEED_EXACT[3:0]) &&
           lane_ok(window_s2[o+BD_MK_LANE_LSB+:8]);
     end
   end
@@ -99,8 +105,8 @@ module bd_lane_rx_align (
   end
 
   // Pick the two earliest candidates
-  // Only these two get the full count. A marker behind two false candidates in
-  // the same word is missed, and the lane locks on a later marker.
+  // Only these two get the full count, so a marker is missed only when the line
+  // puts two screened offsets ahead of it in the same word.
   reg [BD_LANE_W-1:0] seen_one;
   reg [BD_LANE_W-1:0] seen_two;
   reg [BD_LANE_OFF_W-1:0] first_cand;
@@ -144,7 +150,7 @@ module bd_lane_rx_align (
       window_s3[watch_base+8'd64+:8]
   );
 
-  // Report the earliest hit and the watched one
+  // Report both hits and the watched one
   reg [BD_LANE_W-1:0] hit_s3;
   integer h;
   always @(*) begin
@@ -156,12 +162,16 @@ module bd_lane_rx_align (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hit_s4 <= {BD_LANE_W{1'b0}};
-      any_hit_s4 <= 1'b0;
+      first_hit_s4 <= 1'b0;
       first_off_s4 <= {BD_LANE_OFF_W{1'b0}};
+      second_hit_s4 <= 1'b0;
+      second_off_s4 <= {BD_LANE_OFF_W{1'b0}};
     end else begin
       hit_s4 <= hit_s3;
-      any_hit_s4 <= first_hit || second_hit;
-      first_off_s4 <= first_hit ? first_cand : (second_hit ? second_cand : {BD_LANE_OFF_W{1'b0}});
+      first_hit_s4 <= first_hit;
+      first_off_s4 <= first_cand;
+      second_hit_s4 <= second_hit;
+      second_off_s4 <= second_cand;
     end
   end
 

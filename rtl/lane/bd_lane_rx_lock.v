@@ -5,8 +5,10 @@ module bd_lane_rx_lock (
     rst_n,
     window_s4,
     hit_s4,
-    any_hit_s4,
+    first_hit_s4,
     first_off_s4,
+    second_hit_s4,
+    second_off_s4,
     cfg_rx_mk_period_log2,
     cfg_lock_good,
     cfg_lock_bad,
@@ -33,8 +35,10 @@ module bd_lane_rx_lock (
   input wire rst_n;
   input wire [2 * BD_LANE_W-1:0] window_s4;
   input wire [BD_LANE_W-1:0] hit_s4;
-  input wire any_hit_s4;
+  input wire first_hit_s4;
   input wire [BD_LANE_OFF_W-1:0] first_off_s4;
+  input wire second_hit_s4;
+  input wire [BD_LANE_OFF_W-1:0] second_off_s4;
   input wire [BD_LANE_PERIOD_LOG2_W-1:0] cfg_rx_mk_period_log2;
   input wire [BD_LANE_LOCK_CNT_W-1:0] cfg_lock_good;
   input wire [BD_LANE_LOCK_CNT_W-1:0] cfg_lock_bad;
@@ -52,16 +56,16 @@ module bd_lane_rx_lock (
 
   localparam [BD_LANE_DIST_W-1:0] WORD_BITS = 23'd125;
 
-  // Marker distance in lane bits, less one word
+  // Marker distance in lane bits
   wire [3:0] period_log2 = (cfg_rx_mk_period_log2 < BD_MK_PERIOD_LOG2_MIN) ? BD_MK_PERIOD_LOG2_MIN :
       (cfg_rx_mk_period_log2 > 4'd13) ? 4'd13 : cfg_rx_mk_period_log2;
-  wire [BD_LANE_DIST_W-1:0] step = (BD_LANE_CW_BITS[BD_LANE_DIST_W-1:0] << period_log2) - WORD_BITS;
+  wire [BD_LANE_DIST_W-1:0] period = BD_LANE_CW_BITS[BD_LANE_DIST_W-1:0] << period_log2;
+  wire [BD_LANE_DIST_W-1:0] step = period - WORD_BITS;
   wire [3:0] need_good = (cfg_lock_good == 4'd0) ? 4'd1 : cfg_lock_good;
   wire [3:0] need_bad = (cfg_lock_bad == 4'd0) ? 4'd1 : cfg_lock_bad;
 
   reg [1:0] state;
   reg [BD_LANE_DIST_W-1:0] remain;
-  reg [3:0] good_count;
   reg [3:0] bad_count;
   reg aligned_d;
 
@@ -69,18 +73,41 @@ module bd_lane_rx_lock (
   wire expect_here = (state != BD_LOCK_SEARCH) && (remain < WORD_BITS);
   wire [6:0] expect_off = remain[6:0];
   wire [7:0] expect_base = {1'b0, expect_off};
-  wire [7:0] first_base = {1'b0, first_off_s4};
   wire [2:0] expect_lane = window_s4[expect_base+8'd64+:3];
   wire [7:0] expect_bip_field = window_s4[expect_base+8'd72+:8];
   wire raw_good = hit_s4[expect_off] && (expect_lane == lane_id);
+
+  // Follow every hit to the next marker position
+  wire [7:0] first_base = {1'b0, first_off_s4};
+  wire [7:0] second_base = {1'b0, second_off_s4};
   wire [2:0] first_lane = window_s4[first_base+8'd64+:3];
+  wire [2:0] second_lane = window_s4[second_base+8'd64+:3];
+  wire searching = (state == BD_LOCK_SEARCH);
+  wire found;
+  wire [BD_LANE_OFF_W-1:0] found_off;
+  wire [BD_LANE_ID_W-1:0] found_lane;
+  bd_lane_rx_track u_track (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (!searching || force_relock),
+      .period     (period),
+      .need_good  (need_good),
+      .first_hit  (first_hit_s4),
+      .first_off  (first_off_s4),
+      .first_lane (first_lane),
+      .second_hit (second_hit_s4),
+      .second_off (second_off_s4),
+      .second_lane(second_lane),
+      .found      (found),
+      .found_off  (found_off),
+      .found_lane (found_lane)
+  );
 
   // Tell the search which offset the next word is judged at
   // The period is not added after an expected marker, because markers are at least
   // 2,720 bits apart and the word that follows one is never judged.
   assign watch_off = expect_off - WORD_BITS[6:0];
 
-  wire start_search = (state == BD_LOCK_SEARCH) && any_hit_s4;
   wire locked = (state == BD_LOCK_LOCKED);
 
   // Judge markers by the raw match until the lanes are aligned, then by the
@@ -102,32 +129,19 @@ module bd_lane_rx_lock (
     if (!rst_n) begin
       state <= BD_LOCK_SEARCH;
       remain <= {BD_LANE_DIST_W{1'b0}};
-      good_count <= 4'd0;
       bad_count <= 4'd0;
       lane_id <= 3'd0;
     end else if (force_relock) begin
       state <= BD_LOCK_SEARCH;
-      good_count <= 4'd0;
       bad_count <= 4'd0;
     end else begin
       case (state)
         BD_LOCK_SEARCH: begin
-          if (any_hit_s4) begin
-            lane_id <= first_lane;
-            remain <= {{(BD_LANE_DIST_W - 7) {1'b0}}, first_off_s4} + step;
-            good_count <= 4'd1;
+          if (found) begin
+            lane_id <= found_lane;
+            remain <= {{(BD_LANE_DIST_W - 7) {1'b0}}, found_off} + step;
             bad_count <= 4'd0;
-            state <= (need_good <= 4'd1) ? BD_LOCK_LOCKED : BD_LOCK_CONFIRM;
-          end
-        end
-        BD_LOCK_CONFIRM: begin
-          if (expect_here) begin
-            remain <= remain + step;
-            if (!raw_good) state <= BD_LOCK_SEARCH;
-            else if (good_count + 4'd1 >= need_good) state <= BD_LOCK_LOCKED;
-            good_count <= good_count + 4'd1;
-          end else begin
-            remain <= remain - WORD_BITS;
+            state <= BD_LOCK_LOCKED;
           end
         end
         default: begin
@@ -148,14 +162,14 @@ module bd_lane_rx_lock (
   end
 
   // Check BIP at every expected marker
-  wire bip_mark = start_search || (expect_here && (state != BD_LOCK_SEARCH));
-  wire [6:0] bip_pos = start_search ? first_off_s4 : expect_off;
+  wire bip_mark = found || (expect_here && locked);
+  wire [6:0] bip_pos = found ? found_off : expect_off;
   wire [7:0] bip_done;
   wire bip_done_valid;
   bd_lane_bip u_bip (
       .clk           (clk),
       .rst_n         (rst_n),
-      .clear         ((state == BD_LOCK_SEARCH) && !any_hit_s4),
+      .clear         (searching && !found),
       .word          (window_s4[124:0]),
       .mark          (bip_mark),
       .mark_pos      (bip_pos),

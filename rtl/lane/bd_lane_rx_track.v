@@ -1,0 +1,139 @@
+// Lane RX marker candidate tracker
+
+module bd_lane_rx_track (
+    clk,
+    rst_n,
+    clear,
+    period,
+    need_good,
+    first_hit,
+    first_off,
+    first_lane,
+    second_hit,
+    second_off,
+    second_lane,
+    found,
+    found_off,
+    found_lane
+);
+
+  // Each module uses a few of the shared constants
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bd_defs.vh"
+  `include "bd_lane.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  parameter integer DEPTH = BD_LANE_TRACKS;
+  parameter integer DEPTH_W = BD_LANE_TRACK_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+  input wire [BD_LANE_DIST_W-1:0] period;
+  input wire [BD_LANE_LOCK_CNT_W-1:0] need_good;
+  input wire first_hit;
+  input wire [BD_LANE_OFF_W-1:0] first_off;
+  input wire [BD_LANE_ID_W-1:0] first_lane;
+  input wire second_hit;
+  input wire [BD_LANE_OFF_W-1:0] second_off;
+  input wire [BD_LANE_ID_W-1:0] second_lane;
+  output wire found;
+  output wire [BD_LANE_OFF_W-1:0] found_off;
+  output wire [BD_LANE_ID_W-1:0] found_lane;
+
+  localparam [BD_LANE_DIST_W-1:0] WORD_BITS = 23'd125;
+  localparam [DEPTH_W:0] DEPTH_COUNT = DEPTH[DEPTH_W:0];
+
+  // Candidates in order of their next marker position
+  reg [BD_LANE_DIST_W-1:0] due_mem[0:DEPTH-1];
+  reg [BD_LANE_ID_W-1:0] lane_mem[0:DEPTH-1];
+  reg [BD_LANE_LOCK_CNT_W-1:0] count_mem[0:DEPTH-1];
+  reg [DEPTH_W-1:0] read_ptr;
+  reg [DEPTH_W-1:0] write_ptr;
+  reg [DEPTH_W:0] fill;
+
+  // Count line bits at the start of each word
+  // The count wraps at 2^23, which is more than the longest marker distance, so
+  // distances taken modulo 2^23 stay exact.
+  reg [BD_LANE_DIST_W-1:0] base;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) base <= {BD_LANE_DIST_W{1'b0}};
+    else base <= base + WORD_BITS;
+  end
+
+  // Read the two oldest candidates
+  wire [DEPTH_W-1:0] read_next = read_ptr + {{(DEPTH_W - 1) {1'b0}}, 1'b1};
+  wire [BD_LANE_DIST_W-1:0] head_dist = due_mem[read_ptr] - base;
+  wire [BD_LANE_DIST_W-1:0] next_dist = due_mem[read_next] - base;
+  wire [BD_LANE_ID_W-1:0] head_lane = lane_mem[read_ptr];
+  wire [BD_LANE_ID_W-1:0] next_lane = lane_mem[read_next];
+  wire [BD_LANE_LOCK_CNT_W-1:0] head_count = count_mem[read_ptr];
+  wire [BD_LANE_LOCK_CNT_W-1:0] next_count = count_mem[read_next];
+
+  // Take out candidates whose position is in this word or already passed
+  wire head_valid = (fill != {(DEPTH_W + 1) {1'b0}});
+  wire next_valid = (fill > {{DEPTH_W{1'b0}}, 1'b1});
+  wire head_here = head_valid && (head_dist < WORD_BITS);
+  wire next_here = next_valid && (next_dist < WORD_BITS);
+  wire head_pop = head_here || (head_valid && (head_dist > period));
+  wire next_pop = head_pop && (next_here || (next_valid && (next_dist > period)));
+
+  // Continue a candidate when a hit lands on its position with its lane number
+  wire first_on_head = head_here && (head_dist[6:0] == first_off) && (head_lane == first_lane);
+  wire first_on_next = next_here && (next_dist[6:0] == first_off) && (next_lane == first_lane);
+  wire second_on_head = head_here && (head_dist[6:0] == second_off) && (head_lane == second_lane);
+  wire second_on_next = next_here && (next_dist[6:0] == second_off) && (next_lane == second_lane);
+  wire [BD_LANE_LOCK_CNT_W-1:0] first_count = first_on_head ? head_count + 4'd1 :
+      first_on_next ? next_count + 4'd1 : 4'd1;
+  wire [BD_LANE_LOCK_CNT_W-1:0] second_count = second_on_head ? head_count + 4'd1 :
+      second_on_next ? next_count + 4'd1 : 4'd1;
+
+  // Report the first candidate that reaches the lock count
+  wire first_done = first_hit && (first_count >= need_good);
+  wire second_done = second_hit && (second_count >= need_good);
+  assign found = !clear && (first_done || second_done);
+  assign found_off = first_done ? first_off : second_off;
+  assign found_lane = first_done ? first_lane : second_lane;
+
+  // Store new hits while there is room
+  // A hit that finds the list full is dropped. Its own marker is then found
+  // again one marker period later, unless the list is still full.
+  wire [DEPTH_W:0] pops = {{DEPTH_W{1'b0}}, head_pop} + {{DEPTH_W{1'b0}}, next_pop};
+  wire [DEPTH_W:0] room = DEPTH_COUNT - fill + pops;
+  wire first_push = first_hit && (room != {(DEPTH_W + 1) {1'b0}});
+  wire second_push = second_hit && (room > {{DEPTH_W{1'b0}}, first_push});
+  wire [DEPTH_W-1:0] second_ptr = write_ptr + {{(DEPTH_W - 1) {1'b0}}, first_push};
+  wire [BD_LANE_DIST_W-1:0] ahead = base + period;
+  wire [DEPTH_W:0] pushes = {{DEPTH_W{1'b0}}, first_push} + {{DEPTH_W{1'b0}}, second_push};
+
+  always @(posedge clk) begin
+    if (first_push) begin
+      due_mem[write_ptr]   <= ahead + {{(BD_LANE_DIST_W - BD_LANE_OFF_W) {1'b0}}, first_off};
+      lane_mem[write_ptr]  <= first_lane;
+      count_mem[write_ptr] <= first_count;
+    end
+    if (second_push) begin
+      due_mem[second_ptr]   <= ahead + {{(BD_LANE_DIST_W - BD_LANE_OFF_W) {1'b0}}, second_off};
+      lane_mem[second_ptr]  <= second_lane;
+      count_mem[second_ptr] <= second_count;
+    end
+  end
+
+  // Move the pointers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_ptr <= {DEPTH_W{1'b0}};
+      write_ptr <= {DEPTH_W{1'b0}};
+      fill <= {(DEPTH_W + 1) {1'b0}};
+    end else if (clear) begin
+      read_ptr <= {DEPTH_W{1'b0}};
+      write_ptr <= {DEPTH_W{1'b0}};
+      fill <= {(DEPTH_W + 1) {1'b0}};
+    end else begin
+      read_ptr <= read_ptr + pops[DEPTH_W-1:0];
+      write_ptr <= write_ptr + pushes[DEPTH_W-1:0];
+      fill <= fill - pops + pushes;
+    end
+  end
+
+endmodule
