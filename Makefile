@@ -113,7 +113,7 @@ pnr:
 clean:
 	rm -rf $(BUILD)
 
-# Proofs: lane lock state machine, crossing pointers, retry order, window and replay, credit
+# Proofs: lane lock state machine and candidate tracker, crossing pointers, retry order, window and replay, credit
 # gate and balance, and retry mutant equivalence. CI runs the mutant equivalence proofs as the
 # mutant rows that name them.
 FORMAL_TARGETS := formal-lane formal-cdc formal-llr-rx formal-llr-tx formal-cbf
@@ -125,3 +125,5 @@ formal-lane:
 	@mkdir -p $(BUILD)/formal/lane
 	@echo "proving the lane lock state machine"
 	cd formal/lane && sby -f --prefix $(abspath $(BUILD))/formal/lane/lock lock.sby
+	@echo "proving the lane marker candidate tracker"
+	cd formal/lane && sby -f --prefix $(abspath $(BUILD))/formal/lane/track track.sby

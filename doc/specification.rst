@@ -130,13 +130,18 @@ Each lane searches all 125 bit offsets of its stream in parallel for the 64-bit
 fixed pattern and accepts a match with at most four bit errors. A marker is good
 when the pattern matches and the lane number agrees with its inverted copy. A lane
 locks after the number of good markers in the lock-good register (reset 2), each
-exactly 680N lane bits after the previous one. Once every lane is locked the lanes
-are reordered by their lane numbers and deskewed against the latest lane, up to 32
-cycles. A larger skew is reported and the lanes relock. Because a marker carries
-no index, the skew must stay under half the marker distance for the lanes to be
-paired without ambiguity. The full 32 cycles are available from N = 16 upward.
-At N = 4 the range is 9 cycles and at N = 8 it is 20 cycles, which matters only
-for the short marker periods that simulation uses.
+exactly 680N lane bits after the previous one. While it searches, a lane follows
+every good marker it finds to the position 680N bits on, up to 64 positions at a
+time, so false markers delay lock only when more than 64 of them fall within one
+marker distance. The receiver judges in full only the first two offsets of a lane
+word at which at least four of the eight bytes of the fixed pattern are exact, so
+a marker behind two such offsets in the same word is missed. Once every lane is
+locked the lanes are reordered by their lane numbers and deskewed against the
+latest lane, up to 32 cycles. A larger skew is reported and the lanes relock.
+Because a marker carries no index, the skew must stay under half the marker
+distance for the lanes to be paired without ambiguity. The full 32 cycles are
+available from N = 16 upward. At N = 4 the range is 9 cycles and at N = 8 it is
+20 cycles, which matters only for the short marker periods that simulation uses.
 
 Once a lane is locked its markers are judged after correction, not on the raw
 line. For each marker codeword the FEC compares every lane's corrected marker with

@@ -128,3 +128,91 @@ bind bd_lane_rx_lock bd_lane_lock_checker u_lock_checker (
     .bad_count    (bad_count),
     .need_bad     (need_bad)
 );
+
+// Marker candidate tracker assertions, the same properties as the formal proof
+module bd_lane_track_checker #(
+    parameter integer DEPTH   = 64,
+    parameter integer DEPTH_W = 6
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               clear,
+    input logic [       22:0] period,
+    input logic [        3:0] need_good,
+    input logic               first_hit,
+    input logic [        6:0] first_off,
+    input logic [        2:0] first_lane,
+    input logic               second_hit,
+    input logic [        6:0] second_off,
+    input logic [        2:0] second_lane,
+    input logic               found,
+    input logic [        6:0] found_off,
+    input logic [        2:0] found_lane,
+    input logic [  DEPTH_W:0] fill,
+    input logic [DEPTH_W-1:0] read_ptr,
+    input logic [DEPTH_W-1:0] write_ptr
+);
+
+  // Record the hits since the last clear by line position
+  longint position = 0;
+  logic [2:0] hit_lane[longint];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      position <= 0;
+      hit_lane.delete();
+    end else begin
+      position <= position + 125;
+      if (clear) hit_lane.delete();
+      else begin
+        if (first_hit) hit_lane[position+first_off] = first_lane;
+        if (second_hit) hit_lane[position+second_off] = second_lane;
+        if (hit_lane.num() > 4 * DEPTH) begin
+          longint oldest;
+          void'(hit_lane.first(oldest));
+          hit_lane.delete(oldest);
+        end
+      end
+    end
+  end
+
+  function automatic bit seen_before(longint at, logic [2:0] lane);
+    return hit_lane.exists(at) && (hit_lane[at] == lane);
+  endfunction
+
+  a_found_at_hit :
+  assert property (@(posedge clk) disable iff (!rst_n) found |->
+      (first_hit && (found_off == first_off) && (found_lane == first_lane)) ||
+      (second_hit && (found_off == second_off) && (found_lane == second_lane)));
+  a_found_seen :
+  assert property (@(posedge clk) disable iff (!rst_n) found && (need_good >= 4'd2) |-> seen_before(
+      position + found_off - period, found_lane
+  ));
+  a_fill_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) fill <= (DEPTH_W + 1)'(DEPTH));
+  a_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n) write_ptr == read_ptr + fill[DEPTH_W-1:0]);
+
+endmodule
+
+bind bd_lane_rx_track bd_lane_track_checker #(
+    .DEPTH  (DEPTH),
+    .DEPTH_W(DEPTH_W)
+) u_track_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .clear      (clear),
+    .period     (period),
+    .need_good  (need_good),
+    .first_hit  (first_hit),
+    .first_off  (first_off),
+    .first_lane (first_lane),
+    .second_hit (second_hit),
+    .second_off (second_off),
+    .second_lane(second_lane),
+    .found      (found),
+    .found_off  (found_off),
+    .found_lane (found_lane),
+    .fill       (fill),
+    .read_ptr   (read_ptr),
+    .write_ptr  (write_ptr)
+);

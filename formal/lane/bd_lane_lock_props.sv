@@ -5,8 +5,10 @@ module bd_lane_lock_props (
     input logic         rst_n,
     input logic [249:0] window_s4,
     input logic [124:0] hit_s4,
-    input logic         any_hit_s4,
+    input logic         first_hit_s4,
     input logic [  6:0] first_off_s4,
+    input logic         second_hit_s4,
+    input logic [  6:0] second_off_s4,
     input logic [  3:0] cfg_rx_mk_period_log2,
     input logic [  3:0] cfg_lock_good,
     input logic [  3:0] cfg_lock_bad,
@@ -28,8 +30,10 @@ module bd_lane_lock_props (
       .rst_n                (rst_n),
       .window_s4            (window_s4),
       .hit_s4               (hit_s4),
-      .any_hit_s4           (any_hit_s4),
+      .first_hit_s4         (first_hit_s4),
       .first_off_s4         (first_off_s4),
+      .second_hit_s4        (second_hit_s4),
+      .second_off_s4        (second_off_s4),
       .cfg_rx_mk_period_log2(cfg_rx_mk_period_log2),
       .cfg_lock_good        (cfg_lock_good),
       .cfg_lock_bad         (cfg_lock_bad),
@@ -89,7 +93,7 @@ module bd_lane_lock_props (
       a_bad_only_verdict :
       assert (!(ev_bad_mk && group_aligned) || (verdict_valid && !verdict_good));
       a_run_match : assert (!(lock && prev_aligned) || (run == u_lock.bad_count));
-      a_state_legal : assert (u_lock.state != 2'd3);
+      a_state_legal : assert ((u_lock.state == 2'd0) || (u_lock.state == 2'd2));
       a_count_below : assert (!lock || (u_lock.bad_count < need_bad));
       a_count_idle : assert (lock || (u_lock.bad_count == 4'd0));
       a_run_zero : assert ((prev_lock && prev_rst_n) || (run == 4'd0));

@@ -1,0 +1,116 @@
+// Marker candidate tracker properties
+
+module bd_lane_track_props (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        clear,
+    input logic [22:0] period,
+    input logic [22:0] target,
+    input logic [ 2:0] target_lane,
+    input logic [ 3:0] need_good,
+    input logic        first_hit,
+    input logic [ 6:0] first_off,
+    input logic [ 2:0] first_lane,
+    input logic        second_hit,
+    input logic [ 6:0] second_off,
+    input logic [ 2:0] second_lane
+);
+
+  localparam integer DEPTH = 4;
+
+  logic       found;
+  logic [6:0] found_off;
+  logic [2:0] found_lane;
+
+  bd_lane_rx_track #(
+      .DEPTH  (DEPTH),
+      .DEPTH_W(2)
+  ) u_track (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (clear),
+      .period     (period),
+      .need_good  (need_good),
+      .first_hit  (first_hit),
+      .first_off  (first_off),
+      .first_lane (first_lane),
+      .second_hit (second_hit),
+      .second_off (second_off),
+      .second_lane(second_lane),
+      .found      (found),
+      .found_off  (found_off),
+      .found_lane (found_lane)
+  );
+
+  // Hold configuration and the watched position and lane number, all chosen freely
+  // Any marker distance from two words up to the longest is allowed, so the covers
+  // are reached in a few cycles.
+  logic        started = 1'b0;
+  logic [22:0] period_cfg;
+  logic [ 3:0] good_cfg;
+  logic [22:0] target_cfg;
+  logic [ 2:0] lane_cfg;
+  always @(posedge clk) begin
+    started    <= 1'b1;
+    period_cfg <= period;
+    good_cfg   <= need_good;
+    target_cfg <= target;
+    lane_cfg   <= target_lane;
+  end
+
+  // Hits arrive in offset order, as the search reports them
+  always @(*) begin
+    if (!started) assume (!rst_n);
+    if (started) assume (period == period_cfg);
+    if (started) assume (need_good == good_cfg);
+    if (started) assume (target == target_cfg);
+    if (started) assume (target_lane == lane_cfg);
+    assume ((period >= 23'd250) && (period <= 23'd5570560));
+    assume (need_good >= 4'd2);
+    assume (first_off < 7'd125);
+    assume (second_off < 7'd125);
+    assume (!second_hit || (first_hit && (second_off > first_off)));
+  end
+
+  // Remember a hit at the watched position since the last clear
+  wire first_on_target = first_hit && (u_track.base + {16'd0, first_off} == target) &&
+      (first_lane == target_lane);
+  wire second_on_target = second_hit && (u_track.base + {16'd0, second_off} == target) &&
+      (second_lane == target_lane);
+  logic seen;
+  always @(posedge clk) begin
+    if (!rst_n || clear) seen <= 1'b0;
+    else if (first_on_target || second_on_target) seen <= 1'b1;
+  end
+
+  // List entries waiting for the watched position one period on
+  logic [DEPTH-1:0] entry_live;
+  logic [DEPTH-1:0] entry_on_target;
+  integer k;
+  always @(*) begin
+    for (k = 0; k < DEPTH; k = k + 1) begin
+      entry_live[k] = ((2'(k) - u_track.read_ptr) < u_track.fill[1:0]) || (u_track.fill == 3'd4);
+      entry_on_target[k] = (u_track.due_mem[k] == target + period) &&
+          (u_track.lane_mem[k] == target_lane);
+    end
+  end
+
+  // Lock is reported only at a hit, and never for a position whose lane number was
+  // not seen exactly one marker period earlier
+  wire found_on_target = found && (u_track.base + {16'd0, found_off} == target + period) &&
+      (found_lane == target_lane);
+  always @(posedge clk) begin
+    if (started && rst_n) begin
+      a_found_at_hit :
+      assert (!found || (first_hit && (found_off == first_off) && (found_lane == first_lane)) ||
+              (second_hit && (found_off == second_off) && (found_lane == second_lane)));
+      a_found_seen : assert (!found_on_target || seen);
+      a_fill_bound : assert (u_track.fill <= 3'd4);
+      a_pointers : assert (u_track.write_ptr == u_track.read_ptr + u_track.fill[1:0]);
+      a_entries_seen : assert (((entry_live & entry_on_target) == 4'd0) || seen);
+      c_found : cover (found && (need_good == 4'd2));
+      c_found_three : cover (found && (need_good == 4'd3));
+    end
+  end
+
+endmodule
