@@ -85,17 +85,19 @@ bind bd_lane bd_lane_checker u_lane_checker (
 
 // Lock state machine assertions, the same properties as the formal proof
 module bd_lane_lock_checker (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       lock,
-    input logic       ev_bad_mk,
-    input logic       group_aligned,
-    input logic       aligned_d,
-    input logic       verdict_valid,
-    input logic       verdict_good,
-    input logic       force_relock,
-    input logic [3:0] bad_count,
-    input logic [3:0] need_bad
+    input logic        clk,
+    input logic        rst_n,
+    input logic        lock,
+    input logic        ev_bad_mk,
+    input logic        group_aligned,
+    input logic        aligned_d,
+    input logic        verdict_valid,
+    input logic        verdict_good,
+    input logic        force_relock,
+    input logic [ 3:0] bad_count,
+    input logic [ 3:0] need_bad,
+    input logic [22:0] period,
+    input logic [22:0] period_split
 );
 
   a_bad_only_verdict :
@@ -112,6 +114,9 @@ module bd_lane_lock_checker (
   ));
   a_count_below :
   assert property (@(posedge clk) disable iff (!rst_n) lock |-> bad_count < need_bad);
+  a_period_split :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      125 * int'(period_split[22:7]) + int'(period_split[6:0]) == int'(period));
 
 endmodule
 
@@ -126,7 +131,9 @@ bind bd_lane_rx_lock bd_lane_lock_checker u_lock_checker (
     .verdict_good (verdict_good),
     .force_relock (force_relock),
     .bad_count    (bad_count),
-    .need_bad     (need_bad)
+    .need_bad     (need_bad),
+    .period       (period),
+    .period_split (period_split)
 );
 
 // Marker candidate tracker assertions, the same properties as the formal proof
@@ -137,7 +144,8 @@ module bd_lane_track_checker #(
     input logic               clk,
     input logic               rst_n,
     input logic               clear,
-    input logic [       22:0] period,
+    input logic [       15:0] period_words,
+    input logic [        6:0] period_rest,
     input logic [        3:0] need_good,
     input logic               first_hit,
     input logic [        6:0] first_off,
@@ -185,7 +193,7 @@ module bd_lane_track_checker #(
       (second_hit && (found_off == second_off) && (found_lane == second_lane)));
   a_found_seen :
   assert property (@(posedge clk) disable iff (!rst_n) found && (need_good >= 4'd2) |-> seen_before(
-      position + found_off - period, found_lane
+      position + found_off - 125 * longint'(period_words) - longint'(period_rest), found_lane
   ));
   a_fill_bound :
   assert property (@(posedge clk) disable iff (!rst_n) fill <= (DEPTH_W + 1)'(DEPTH));
@@ -198,21 +206,22 @@ bind bd_lane_rx_track bd_lane_track_checker #(
     .DEPTH  (DEPTH),
     .DEPTH_W(DEPTH_W)
 ) u_track_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .clear      (clear),
-    .period     (period),
-    .need_good  (need_good),
-    .first_hit  (first_hit),
-    .first_off  (first_off),
-    .first_lane (first_lane),
-    .second_hit (second_hit),
-    .second_off (second_off),
-    .second_lane(second_lane),
-    .found      (found),
-    .found_off  (found_off),
-    .found_lane (found_lane),
-    .fill       (fill),
-    .read_ptr   (read_ptr),
-    .write_ptr  (write_ptr)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .clear       (clear),
+    .period_words(period_words),
+    .period_rest (period_rest),
+    .need_good   (need_good),
+    .first_hit   (first_hit),
+    .first_off   (first_off),
+    .first_lane  (first_lane),
+    .second_hit  (second_hit),
+    .second_off  (second_off),
+    .second_lane (second_lane),
+    .found       (found),
+    .found_off   (found_off),
+    .found_lane  (found_lane),
+    .fill        (fill),
+    .read_ptr    (read_ptr),
+    .write_ptr   (write_ptr)
 );

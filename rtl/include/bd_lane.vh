@@ -50,6 +50,7 @@ localparam [1:0] BD_LOCK_SEARCH = 2'd0;
 localparam [1:0] BD_LOCK_LOCKED = 2'd2;
 localparam integer BD_LANE_TRACKS = 64;
 localparam integer BD_LANE_TRACK_W = 6;
+localparam integer BD_LANE_WORD_CNT_W = 16;
 
 // Deskew states
 localparam [1:0] BD_DSK_WAIT = 2'd0;

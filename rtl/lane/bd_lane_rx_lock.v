@@ -61,6 +61,26 @@ module bd_lane_rx_lock (
       (cfg_rx_mk_period_log2 > 4'd13) ? 4'd13 : cfg_rx_mk_period_log2;
   wire [BD_LANE_DIST_W-1:0] period = BD_LANE_CW_BITS[BD_LANE_DIST_W-1:0] << period_log2;
   wire [BD_LANE_DIST_W-1:0] step = period - WORD_BITS;
+
+  // Split the marker distance into whole words and the bits left over
+  reg [BD_LANE_WORD_CNT_W+BD_LANE_OFF_W-1:0] period_split;
+  always @(*) begin
+    case (period_log2)
+      4'd2: period_split = {16'd21, 7'd95};
+      4'd3: period_split = {16'd43, 7'd65};
+      4'd4: period_split = {16'd87, 7'd5};
+      4'd5: period_split = {16'd174, 7'd10};
+      4'd6: period_split = {16'd348, 7'd20};
+      4'd7: period_split = {16'd696, 7'd40};
+      4'd8: period_split = {16'd1392, 7'd80};
+      4'd9: period_split = {16'd2785, 7'd35};
+      4'd10: period_split = {16'd5570, 7'd70};
+      4'd11: period_split = {16'd11141, 7'd15};
+      4'd12: period_split = {16'd22282, 7'd30};
+      default: period_split = {16'd44564, 7'd60};
+    endcase
+  end
+
   wire [3:0] need_good = (cfg_lock_good == 4'd0) ? 4'd1 : cfg_lock_good;
   wire [3:0] need_bad = (cfg_lock_bad == 4'd0) ? 4'd1 : cfg_lock_bad;
 
@@ -83,24 +103,27 @@ module bd_lane_rx_lock (
   wire [2:0] first_lane = window_s4[first_base+8'd64+:3];
   wire [2:0] second_lane = window_s4[second_base+8'd64+:3];
   wire searching = (state == BD_LOCK_SEARCH);
+  wire [BD_LANE_DIST_W-1:0] first_remain = {{(BD_LANE_DIST_W - 7) {1'b0}}, first_off_s4} + step;
+  wire [BD_LANE_DIST_W-1:0] second_remain = {{(BD_LANE_DIST_W - 7) {1'b0}}, second_off_s4} + step;
   wire found;
   wire [BD_LANE_OFF_W-1:0] found_off;
   wire [BD_LANE_ID_W-1:0] found_lane;
   bd_lane_rx_track u_track (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear      (!searching || force_relock),
-      .period     (period),
-      .need_good  (need_good),
-      .first_hit  (first_hit_s4),
-      .first_off  (first_off_s4),
-      .first_lane (first_lane),
-      .second_hit (second_hit_s4),
-      .second_off (second_off_s4),
-      .second_lane(second_lane),
-      .found      (found),
-      .found_off  (found_off),
-      .found_lane (found_lane)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (!searching || force_relock),
+      .period_words(period_split[BD_LANE_OFF_W+:BD_LANE_WORD_CNT_W]),
+      .period_rest (period_split[BD_LANE_OFF_W-1:0]),
+      .need_good   (need_good),
+      .first_hit   (first_hit_s4),
+      .first_off   (first_off_s4),
+      .first_lane  (first_lane),
+      .second_hit  (second_hit_s4),
+      .second_off  (second_off_s4),
+      .second_lane (second_lane),
+      .found       (found),
+      .found_off   (found_off),
+      .found_lane  (found_lane)
   );
 
   // Tell the search which offset the next word is judged at
@@ -139,7 +162,7 @@ module bd_lane_rx_lock (
         BD_LOCK_SEARCH: begin
           if (found) begin
             lane_id <= found_lane;
-            remain <= {{(BD_LANE_DIST_W - 7) {1'b0}}, found_off} + step;
+            remain <= (found_off == first_off_s4) ? first_remain : second_remain;
             bad_count <= 4'd0;
             state <= BD_LOCK_LOCKED;
           end

@@ -4,7 +4,8 @@ module bd_lane_rx_track (
     clk,
     rst_n,
     clear,
-    period,
+    period_words,
+    period_rest,
     need_good,
     first_hit,
     first_off,
@@ -29,7 +30,8 @@ module bd_lane_rx_track (
   input wire clk;
   input wire rst_n;
   input wire clear;
-  input wire [BD_LANE_DIST_W-1:0] period;
+  input wire [BD_LANE_WORD_CNT_W-1:0] period_words;
+  input wire [BD_LANE_OFF_W-1:0] period_rest;
   input wire [BD_LANE_LOCK_CNT_W-1:0] need_good;
   input wire first_hit;
   input wire [BD_LANE_OFF_W-1:0] first_off;
@@ -41,30 +43,33 @@ module bd_lane_rx_track (
   output wire [BD_LANE_OFF_W-1:0] found_off;
   output wire [BD_LANE_ID_W-1:0] found_lane;
 
-  localparam [BD_LANE_DIST_W-1:0] WORD_BITS = 23'd125;
+  localparam [7:0] WORD_BITS = 8'd125;
   localparam [DEPTH_W:0] DEPTH_COUNT = DEPTH[DEPTH_W:0];
 
-  // Candidates in order of their next marker position
-  reg [BD_LANE_DIST_W-1:0] due_mem[0:DEPTH-1];
+  // Candidates in order of their next marker position, kept as word and offset
+  reg [BD_LANE_WORD_CNT_W-1:0] due_word_mem[0:DEPTH-1];
+  reg [BD_LANE_OFF_W-1:0] due_off_mem[0:DEPTH-1];
   reg [BD_LANE_ID_W-1:0] lane_mem[0:DEPTH-1];
   reg [BD_LANE_LOCK_CNT_W-1:0] count_mem[0:DEPTH-1];
   reg [DEPTH_W-1:0] read_ptr;
   reg [DEPTH_W-1:0] write_ptr;
   reg [DEPTH_W:0] fill;
 
-  // Count line bits at the start of each word
-  // The count wraps at 2^23, which is more than the longest marker distance, so
-  // distances taken modulo 2^23 stay exact.
-  reg [BD_LANE_DIST_W-1:0] base;
+  // Count words
+  // The count wraps at 2^16, which is more than the longest marker distance in
+  // words, so distances taken modulo 2^16 stay exact.
+  reg [BD_LANE_WORD_CNT_W-1:0] word;
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) base <= {BD_LANE_DIST_W{1'b0}};
-    else base <= base + WORD_BITS;
+    if (!rst_n) word <= {BD_LANE_WORD_CNT_W{1'b0}};
+    else word <= word + {{(BD_LANE_WORD_CNT_W - 1) {1'b0}}, 1'b1};
   end
 
   // Read the two oldest candidates
   wire [DEPTH_W-1:0] read_next = read_ptr + {{(DEPTH_W - 1) {1'b0}}, 1'b1};
-  wire [BD_LANE_DIST_W-1:0] head_dist = due_mem[read_ptr] - base;
-  wire [BD_LANE_DIST_W-1:0] next_dist = due_mem[read_next] - base;
+  wire [BD_LANE_WORD_CNT_W-1:0] head_dist = due_word_mem[read_ptr] - word;
+  wire [BD_LANE_WORD_CNT_W-1:0] next_dist = due_word_mem[read_next] - word;
+  wire [BD_LANE_OFF_W-1:0] head_off = due_off_mem[read_ptr];
+  wire [BD_LANE_OFF_W-1:0] next_off = due_off_mem[read_next];
   wire [BD_LANE_ID_W-1:0] head_lane = lane_mem[read_ptr];
   wire [BD_LANE_ID_W-1:0] next_lane = lane_mem[read_next];
   wire [BD_LANE_LOCK_CNT_W-1:0] head_count = count_mem[read_ptr];
@@ -73,16 +78,16 @@ module bd_lane_rx_track (
   // Take out candidates whose position is in this word or already passed
   wire head_valid = (fill != {(DEPTH_W + 1) {1'b0}});
   wire next_valid = (fill > {{DEPTH_W{1'b0}}, 1'b1});
-  wire head_here = head_valid && (head_dist < WORD_BITS);
-  wire next_here = next_valid && (next_dist < WORD_BITS);
-  wire head_pop = head_here || (head_valid && (head_dist > period));
-  wire next_pop = head_pop && (next_here || (next_valid && (next_dist > period)));
+  wire head_here = head_valid && (due_word_mem[read_ptr] == word);
+  wire next_here = next_valid && (due_word_mem[read_next] == word);
+  wire head_pop = head_here || (head_valid && (head_dist > period_words));
+  wire next_pop = head_pop && (next_here || (next_valid && (next_dist > period_words)));
 
   // Continue a candidate when a hit lands on its position with its lane number
-  wire first_on_head = head_here && (head_dist[6:0] == first_off) && (head_lane == first_lane);
-  wire first_on_next = next_here && (next_dist[6:0] == first_off) && (next_lane == first_lane);
-  wire second_on_head = head_here && (head_dist[6:0] == second_off) && (head_lane == second_lane);
-  wire second_on_next = next_here && (next_dist[6:0] == second_off) && (next_lane == second_lane);
+  wire first_on_head = head_here && (head_off == first_off) && (head_lane == first_lane);
+  wire first_on_next = next_here && (next_off == first_off) && (next_lane == first_lane);
+  wire second_on_head = head_here && (head_off == second_off) && (head_lane == second_lane);
+  wire second_on_next = next_here && (next_off == second_off) && (next_lane == second_lane);
   wire [BD_LANE_LOCK_CNT_W-1:0] first_count = first_on_head ? head_count + 4'd1 :
       first_on_next ? next_count + 4'd1 : 4'd1;
   wire [BD_LANE_LOCK_CNT_W-1:0] second_count = second_on_head ? head_count + 4'd1 :
@@ -103,18 +108,30 @@ module bd_lane_rx_track (
   wire first_push = first_hit && (room != {(DEPTH_W + 1) {1'b0}});
   wire second_push = second_hit && (room > {{DEPTH_W{1'b0}}, first_push});
   wire [DEPTH_W-1:0] second_ptr = write_ptr + {{(DEPTH_W - 1) {1'b0}}, first_push};
-  wire [BD_LANE_DIST_W-1:0] ahead = base + period;
+
+  // Place each hit one marker distance on
+  wire [7:0] first_sum = {1'b0, first_off} + {1'b0, period_rest};
+  wire [7:0] second_sum = {1'b0, second_off} + {1'b0, period_rest};
+  wire first_carry = (first_sum >= WORD_BITS);
+  wire second_carry = (second_sum >= WORD_BITS);
+  wire [6:0] first_due_off = first_carry ? first_sum[6:0] - WORD_BITS[6:0] : first_sum[6:0];
+  wire [6:0] second_due_off = second_carry ? second_sum[6:0] - WORD_BITS[6:0] : second_sum[6:0];
+  wire [BD_LANE_WORD_CNT_W-1:0] ahead = word + period_words;
+  wire [BD_LANE_WORD_CNT_W-1:0] first_due_word = ahead + {{(BD_LANE_WORD_CNT_W - 1) {1'b0}}, first_carry};
+  wire [BD_LANE_WORD_CNT_W-1:0] second_due_word = ahead + {{(BD_LANE_WORD_CNT_W - 1) {1'b0}}, second_carry};
   wire [DEPTH_W:0] pushes = {{DEPTH_W{1'b0}}, first_push} + {{DEPTH_W{1'b0}}, second_push};
 
   always @(posedge clk) begin
     if (first_push) begin
-      due_mem[write_ptr]   <= ahead + {{(BD_LANE_DIST_W - BD_LANE_OFF_W) {1'b0}}, first_off};
-      lane_mem[write_ptr]  <= first_lane;
+      due_word_mem[write_ptr] <= first_due_word;
+      due_off_mem[write_ptr] <= first_due_off;
+      lane_mem[write_ptr] <= first_lane;
       count_mem[write_ptr] <= first_count;
     end
     if (second_push) begin
-      due_mem[second_ptr]   <= ahead + {{(BD_LANE_DIST_W - BD_LANE_OFF_W) {1'b0}}, second_off};
-      lane_mem[second_ptr]  <= second_lane;
+      due_word_mem[second_ptr] <= second_due_word;
+      due_off_mem[second_ptr] <= second_due_off;
+      lane_mem[second_ptr] <= second_lane;
       count_mem[second_ptr] <= second_count;
     end
   end
