@@ -80,7 +80,7 @@ module bd_lane_track_props (
     assume (need_good >= 4'd2);
     assume (first_off < 7'd125);
     assume (second_off < 7'd125);
-    assume (!second_hit || (first_hit && (second_off > first_off)));
+    assume (!second_hit || (second_off > first_off));
   end
 
   // Count words from reset, and place the watched position one marker distance on
