@@ -133,9 +133,10 @@ locks after the number of good markers in the lock-good register (reset 2), each
 exactly 680N lane bits after the previous one. While it searches, a lane follows
 every good marker it finds to the position 680N bits on, up to 64 positions at a
 time, so false markers delay lock only when more than 64 of them fall within one
-marker distance. The receiver judges in full only the first two offsets of a lane
-word at which at least four of the eight bytes of the fixed pattern are exact, so
-a marker behind two such offsets in the same word is missed. Once every lane is
+marker distance. The fixed pattern is cut into six pieces (bits 0 to 10, 11 to 21,
+22 to 32, 33 to 43, 44 to 53 and 54 to 63), and the receiver judges in full only
+the first two offsets of a lane word at which at least two pieces are exact, so a
+marker behind two such offsets in the same word is missed. Once every lane is
 locked the lanes are reordered by their lane numbers and deskewed against the
 latest lane, up to 32 cycles. A larger skew is reported and the lanes relock.
 Because a marker carries no index, the skew must stay under half the marker

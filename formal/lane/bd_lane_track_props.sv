@@ -109,12 +109,14 @@ module bd_lane_track_props (
   // List entries waiting for the watched position one period on
   logic [DEPTH-1:0] entry_live;
   logic [DEPTH-1:0] entry_on_target;
+  logic [29:0] entry;
   integer k;
   always @(*) begin
     for (k = 0; k < DEPTH; k = k + 1) begin
       entry_live[k] = ((2'(k) - u_track.read_ptr) < u_track.fill[1:0]) || (u_track.fill == 3'd4);
-      entry_on_target[k] = (u_track.due_word_mem[k] == later_word) &&
-          (u_track.due_off_mem[k] == later_off) && (u_track.lane_mem[k] == target_lane);
+      entry = k[0] ? u_track.odd_mem[k/2] : u_track.even_mem[k/2];
+      entry_on_target[k] = (entry[29:14] == later_word) && (entry[13:7] == later_off) &&
+          (entry[6:4] == target_lane);
     end
   end
 

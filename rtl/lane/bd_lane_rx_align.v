@@ -33,10 +33,9 @@ module bd_lane_rx_align (
   output reg [BD_LANE_OFF_W-1:0] second_off_s4;
 
   localparam integer FIXED_W = 64;
-  localparam integer PIECE_W = 8;
-  localparam integer PIECES = FIXED_W / PIECE_W;
+  localparam integer PIECE_W = 11;
+  localparam integer LAST_W = 10;
   localparam integer MISS_W = 7;
-  localparam integer NEED_EXACT = PIECES - BD_MK_TOL;
 
   // Count the bits of the fixed field that differ at one offset
   function automatic [MISS_W-1:0] fixed_misses;
@@ -50,14 +49,21 @@ module bd_lane_rx_align (
     end
   endfunction
 
-  // Count the fixed-field bytes without errors
-  function automatic [3:0] exact_pieces;
+  // Find two fixed-field pieces without errors
+  // The six pieces are four of 11 bits and two of 10 bits.
+  function automatic two_exact;
     input [FIXED_W-1:0] field;
+    reg one;
+    reg exact;
     integer q;
     begin
-      exact_pieces = 4'd0;
-      for (q = 0; q < FIXED_W; q = q + PIECE_W) begin
-        exact_pieces = exact_pieces + {3'd0, field[q+:PIECE_W] == BD_MK_FIXED[q+:PIECE_W]};
+      one = 1'b0;
+      two_exact = 1'b0;
+      for (q = 0; q < 6; q = q + 1) begin
+        if (q < 4) exact = (field[q*PIECE_W+:PIECE_W] == BD_MK_FIXED[q*PIECE_W+:PIECE_W]);
+        else exact = (field[44+(q-4)*LAST_W+:LAST_W] == BD_MK_FIXED[44+(q-4)*LAST_W+:LAST_W]);
+        two_exact = two_exact || (one && exact);
+        one = one || exact;
       end
     end
   endfunction
@@ -86,15 +92,14 @@ module bd_lane_rx_align (
   wire [2*BD_LANE_W-1:0] window_s3 = {word_s2, word_s3};
 
   // Screen every offset for a marker candidate
-  // At most BD_MK_TOL errors leave at least four of the eight bytes of the fixed
-  // field exact. Asking for four, not one, keeps a line of pattern fragments from
+  // At most BD_MK_TOL errors leave at least two of the six pieces of the fixed
+  // field exact. Asking for two, not one, keeps a line of pattern fragments from
   // filling the two counting ports below.
   reg [BD_LANE_W-1:0] candidate_s2;
   integer o;
   always @(*) begin
     for (o = 0; o < BD_LANE_W; o = o + 1) begin
-      candidate_s2[o] = (exact_pieces(window_s2[o+:FIXED_W]) >= NEED_EXACT[3:0]) &&
-          lane_ok(window_s2[o+BD_MK_LANE_LSB+:8]);
+      candidate_s2[o] = two_exact(window_s2[o+:FIXED_W]) && lane_ok(window_s2[o+BD_MK_LANE_LSB+:8]);
     end
   end
 

@@ -45,12 +45,18 @@ module bd_lane_rx_track (
 
   localparam [7:0] WORD_BITS = 8'd125;
   localparam [DEPTH_W:0] DEPTH_COUNT = DEPTH[DEPTH_W:0];
+  localparam integer HALF = DEPTH / 2;
+  localparam integer COUNT_LSB = 0;
+  localparam integer LANE_LSB = COUNT_LSB + BD_LANE_LOCK_CNT_W;
+  localparam integer OFF_LSB = LANE_LSB + BD_LANE_ID_W;
+  localparam integer WORD_LSB = OFF_LSB + BD_LANE_OFF_W;
+  localparam integer ENTRY_W = WORD_LSB + BD_LANE_WORD_CNT_W;
 
   // Candidates in order of their next marker position, kept as word and offset
-  reg [BD_LANE_WORD_CNT_W-1:0] due_word_mem[0:DEPTH-1];
-  reg [BD_LANE_OFF_W-1:0] due_off_mem[0:DEPTH-1];
-  reg [BD_LANE_ID_W-1:0] lane_mem[0:DEPTH-1];
-  reg [BD_LANE_LOCK_CNT_W-1:0] count_mem[0:DEPTH-1];
+  // Entries alternate between two banks, so the two oldest are always in different
+  // banks and each bank needs one read port and one write port.
+  reg [ENTRY_W-1:0] even_mem[0:HALF-1];
+  reg [ENTRY_W-1:0] odd_mem[0:HALF-1];
   reg [DEPTH_W-1:0] read_ptr;
   reg [DEPTH_W-1:0] write_ptr;
   reg [DEPTH_W:0] fill;
@@ -65,21 +71,28 @@ module bd_lane_rx_track (
   end
 
   // Read the two oldest candidates
-  wire [DEPTH_W-1:0] read_next = read_ptr + {{(DEPTH_W - 1) {1'b0}}, 1'b1};
-  wire [BD_LANE_WORD_CNT_W-1:0] head_dist = due_word_mem[read_ptr] - word;
-  wire [BD_LANE_WORD_CNT_W-1:0] next_dist = due_word_mem[read_next] - word;
-  wire [BD_LANE_OFF_W-1:0] head_off = due_off_mem[read_ptr];
-  wire [BD_LANE_OFF_W-1:0] next_off = due_off_mem[read_next];
-  wire [BD_LANE_ID_W-1:0] head_lane = lane_mem[read_ptr];
-  wire [BD_LANE_ID_W-1:0] next_lane = lane_mem[read_next];
-  wire [BD_LANE_LOCK_CNT_W-1:0] head_count = count_mem[read_ptr];
-  wire [BD_LANE_LOCK_CNT_W-1:0] next_count = count_mem[read_next];
+  wire [DEPTH_W-2:0] read_half = read_ptr[DEPTH_W-1:1];
+  wire [DEPTH_W-2:0] even_read = read_half + {{(DEPTH_W - 2) {1'b0}}, read_ptr[0]};
+  wire [ENTRY_W-1:0] even_entry = even_mem[even_read];
+  wire [ENTRY_W-1:0] odd_entry = odd_mem[read_half];
+  wire [ENTRY_W-1:0] head = read_ptr[0] ? odd_entry : even_entry;
+  wire [ENTRY_W-1:0] next = read_ptr[0] ? even_entry : odd_entry;
+  wire [BD_LANE_WORD_CNT_W-1:0] head_word = head[WORD_LSB+:BD_LANE_WORD_CNT_W];
+  wire [BD_LANE_WORD_CNT_W-1:0] next_word = next[WORD_LSB+:BD_LANE_WORD_CNT_W];
+  wire [BD_LANE_WORD_CNT_W-1:0] head_dist = head_word - word;
+  wire [BD_LANE_WORD_CNT_W-1:0] next_dist = next_word - word;
+  wire [BD_LANE_OFF_W-1:0] head_off = head[OFF_LSB+:BD_LANE_OFF_W];
+  wire [BD_LANE_OFF_W-1:0] next_off = next[OFF_LSB+:BD_LANE_OFF_W];
+  wire [BD_LANE_ID_W-1:0] head_lane = head[LANE_LSB+:BD_LANE_ID_W];
+  wire [BD_LANE_ID_W-1:0] next_lane = next[LANE_LSB+:BD_LANE_ID_W];
+  wire [BD_LANE_LOCK_CNT_W-1:0] head_count = head[COUNT_LSB+:BD_LANE_LOCK_CNT_W];
+  wire [BD_LANE_LOCK_CNT_W-1:0] next_count = next[COUNT_LSB+:BD_LANE_LOCK_CNT_W];
 
   // Take out candidates whose position is in this word or already passed
   wire head_valid = (fill != {(DEPTH_W + 1) {1'b0}});
   wire next_valid = (fill > {{DEPTH_W{1'b0}}, 1'b1});
-  wire head_here = head_valid && (due_word_mem[read_ptr] == word);
-  wire next_here = next_valid && (due_word_mem[read_next] == word);
+  wire head_here = head_valid && (head_word == word);
+  wire next_here = next_valid && (next_word == word);
   wire head_pop = head_here || (head_valid && (head_dist > period_words));
   wire next_pop = head_pop && (next_here || (next_valid && (next_dist > period_words)));
 
@@ -121,19 +134,19 @@ module bd_lane_rx_track (
   wire [BD_LANE_WORD_CNT_W-1:0] second_due_word = ahead + {{(BD_LANE_WORD_CNT_W - 1) {1'b0}}, second_carry};
   wire [DEPTH_W:0] pushes = {{DEPTH_W{1'b0}}, first_push} + {{DEPTH_W{1'b0}}, second_push};
 
+  // Send each push to the bank of its slot
+  wire [ENTRY_W-1:0] first_entry = {first_due_word, first_due_off, first_lane, first_count};
+  wire [ENTRY_W-1:0] second_entry = {second_due_word, second_due_off, second_lane, second_count};
+  wire first_to_even = first_push && !write_ptr[0];
+  wire first_to_odd = first_push && write_ptr[0];
+  wire even_write = first_to_even || (second_push && !second_ptr[0]);
+  wire odd_write = first_to_odd || (second_push && second_ptr[0]);
+  wire [DEPTH_W-2:0] even_slot = first_to_even ? write_ptr[DEPTH_W-1:1] : second_ptr[DEPTH_W-1:1];
+  wire [DEPTH_W-2:0] odd_slot = first_to_odd ? write_ptr[DEPTH_W-1:1] : second_ptr[DEPTH_W-1:1];
+
   always @(posedge clk) begin
-    if (first_push) begin
-      due_word_mem[write_ptr] <= first_due_word;
-      due_off_mem[write_ptr] <= first_due_off;
-      lane_mem[write_ptr] <= first_lane;
-      count_mem[write_ptr] <= first_count;
-    end
-    if (second_push) begin
-      due_word_mem[second_ptr] <= second_due_word;
-      due_off_mem[second_ptr] <= second_due_off;
-      lane_mem[second_ptr] <= second_lane;
-      count_mem[second_ptr] <= second_count;
-    end
+    if (even_write) even_mem[even_slot] <= first_to_even ? first_entry : second_entry;
+    if (odd_write) odd_mem[odd_slot] <= first_to_odd ? first_entry : second_entry;
   end
 
   // Move the pointers
