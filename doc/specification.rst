@@ -120,8 +120,8 @@ positions p with (p - p0) mod 8 = b, for p from the first bit of marker k-2 (p0)
 up to the bit before the first bit of marker k-1. The interval lags by one marker
 because the marker group is built before its codeword is encoded. The BIP is taken
 on the transmitted lane bits before symbol error injection. The first two markers
-after a TX reset carry a BIP of zero, and the receiver checks no BIP until it has
-seen two markers since lock.
+after a TX reset carry a BIP of zero. The receiver checks the BIP from the third
+marker after lock on, the first whose whole interval it has accumulated.
 
 Lock
 ----

@@ -185,17 +185,19 @@ module bd_lane_rx_lock (
   end
 
   // Check BIP at every expected marker
-  wire bip_mark = found || (expect_here && locked);
-  wire [6:0] bip_pos = found ? found_off : expect_off;
+  // The count starts at the first marker after lock, not at the lock marker, to
+  // keep the candidate list out of the BIP timing path. The first check is then
+  // at the third marker after lock.
+  wire bip_mark = expect_here && locked;
   wire [7:0] bip_done;
   wire bip_done_valid;
   bd_lane_bip u_bip (
       .clk           (clk),
       .rst_n         (rst_n),
-      .clear         (searching && !found),
+      .clear         (searching),
       .word          (window_s4[124:0]),
       .mark          (bip_mark),
-      .mark_pos      (bip_pos),
+      .mark_pos      (expect_off),
       .bip_done      (bip_done),
       .bip_done_valid(bip_done_valid)
   );
