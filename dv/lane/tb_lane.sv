@@ -278,7 +278,8 @@ module tb_lane;
   longint         bip_last            [LANES];
   int             bip_ref_checked = 0;
 
-  // Error scheduling per marker, used by the BIP test
+  // Error scheduling per marker, used by the BIP tests
+  bit             bip_every = 0;
   int             bip_err_lane = -1;
   int             bip_err_plan = 0;
   int             bip_expected = 0;
@@ -323,6 +324,7 @@ module tb_lane;
                    "TX BIP lane %0d marker field %02x, reference %02x", l, field, bip_done[l]));
           end
         end
+        if (bip_every) err_at[l][x+period_bits/2] = 1;
         if (bip_err_lane == l && bip_err_plan > 0) begin
           longint e = x + period_bits / 2 + $urandom_range(0, 7);
           case (bip_err_plan % 3)
@@ -982,6 +984,56 @@ module tb_lane;
     finish_test();
   endtask
 
+  // First BIP check at the third marker after lock
+  // One bit error in every marker interval of every lane makes every checked marker
+  // report a BIP error, so the first report shows where checking starts.
+  task automatic test_bip_start();
+    int markers[LANES];
+    int first_err[LANES];
+    int errors[LANES];
+    logic [7:0] was_locked = 8'h00;
+    begin_test("bip_first_check", 40000);
+    setup_channel(4, 0, 1);
+    bip_every = 1;
+    start_link(4, 2, 4);
+    for (int p = 0; p < LANES; p++) begin
+      markers[p] = 0;
+      first_err[p] = -1;
+      errors[p] = 0;
+    end
+    for (int n = 0; n < 87 * 9; n++) begin
+      wait_cycles(1);
+      for (int p = 0; p < LANES; p++) begin
+        if (rx_lock[p] && !was_locked[p]) markers[p] = 0;
+        if (rx_lock[p] && u_dut.mk_evt[p]) begin
+          markers[p]++;
+          if (ev_bip_err[p]) begin
+            errors[p]++;
+            if (first_err[p] < 0) first_err[p] = markers[p];
+          end
+        end
+        if (!rx_lock[p] && was_locked[p]) fail($sformatf("lane %0d lost lock", p));
+      end
+      was_locked = rx_lock;
+    end
+    bip_every = 0;
+    for (int p = 0; p < LANES; p++) begin
+      $display("  lane %0d: %0d markers after lock, first BIP error at marker %0d, %0d errors", p,
+               markers[p], first_err[p], errors[p]);
+      if (markers[p] < 5)
+        fail($sformatf("lane %0d saw only %0d markers after lock", p, markers[p]));
+      else if (first_err[p] != 3 || errors[p] != markers[p] - 2)
+        fail($sformatf(
+             "lane %0d: BIP checked from marker %0d, %0d of %0d markers",
+             p,
+             first_err[p],
+             errors[p],
+             markers[p]
+             ));
+    end
+    finish_test();
+  endtask
+
   // PRBS31 bit errors counted exactly
   task automatic test_prbs();
     int injected = 0;
@@ -1148,6 +1200,7 @@ module tb_lane;
     test_lock("lock_n16_skew32", 4, 32, 6000, 1);
     test_verdict();
     test_bip();
+    test_bip_start();
     test_prbs();
     test_skew_err();
     test_reset();
