@@ -8,8 +8,10 @@ module bd_lane_rx_align (
     word_s1,
     window_s4,
     hit_s4,
-    any_hit_s4,
-    first_off_s4
+    first_hit_s4,
+    first_off_s4,
+    second_hit_s4,
+    second_off_s4
 );
 
   // Each module uses a few of the shared constants
@@ -25,12 +27,14 @@ module bd_lane_rx_align (
   output reg [BD_LANE_W-1:0] word_s1;
   output wire [2 * BD_LANE_W-1:0] window_s4;
   output reg [BD_LANE_W-1:0] hit_s4;
-  output reg any_hit_s4;
+  output reg first_hit_s4;
   output reg [BD_LANE_OFF_W-1:0] first_off_s4;
+  output reg second_hit_s4;
+  output reg [BD_LANE_OFF_W-1:0] second_off_s4;
 
   localparam integer FIXED_W = 64;
-  localparam integer PIECE_W = 13;
-  localparam integer LAST_W = FIXED_W - 4 * PIECE_W;
+  localparam integer PIECE_W = 11;
+  localparam integer LAST_W = 10;
   localparam integer MISS_W = 7;
 
   // Count the bits of the fixed field that differ at one offset
@@ -45,14 +49,21 @@ module bd_lane_rx_align (
     end
   endfunction
 
-  // Find a fixed-field piece without errors
-  function automatic piece_exact;
+  // Find two fixed-field pieces without errors
+  // The six pieces are four of 11 bits and two of 10 bits.
+  function automatic two_exact;
     input [FIXED_W-1:0] field;
+    reg one;
+    reg exact;
     integer q;
     begin
-      piece_exact = (field[4*PIECE_W+:LAST_W] == BD_MK_FIXED[4*PIECE_W+:LAST_W]);
-      for (q = 0; q < 4 * PIECE_W; q = q + PIECE_W) begin
-        if (field[q+:PIECE_W] == BD_MK_FIXED[q+:PIECE_W]) piece_exact = 1'b1;
+      one = 1'b0;
+      two_exact = 1'b0;
+      for (q = 0; q < 6; q = q + 1) begin
+        if (q < 4) exact = (field[q*PIECE_W+:PIECE_W] == BD_MK_FIXED[q*PIECE_W+:PIECE_W]);
+        else exact = (field[44+(q-4)*LAST_W+:LAST_W] == BD_MK_FIXED[44+(q-4)*LAST_W+:LAST_W]);
+        two_exact = two_exact || (one && exact);
+        one = one || exact;
       end
     end
   endfunction
@@ -81,14 +92,14 @@ module bd_lane_rx_align (
   wire [2*BD_LANE_W-1:0] window_s3 = {word_s2, word_s3};
 
   // Screen every offset for a marker candidate
-  // With at most BD_MK_TOL errors in the fixed field, one of its five disjoint
-  // pieces is exact, so an offset without an exact piece cannot match.
+  // At most BD_MK_TOL errors leave at least two of the six pieces of the fixed
+  // field exact. Asking for two, not one, keeps a line of pattern fragments from
+  // filling the two counting ports below.
   reg [BD_LANE_W-1:0] candidate_s2;
   integer o;
   always @(*) begin
     for (o = 0; o < BD_LANE_W; o = o + 1) begin
-      candidate_s2[o] = piece_exact(window_s2[o+:FIXED_W]) &&
-          lane_ok(window_s2[o+BD_MK_LANE_LSB+:8]);
+      candidate_s2[o] = two_exact(window_s2[o+:FIXED_W]) && lane_ok(window_s2[o+BD_MK_LANE_LSB+:8]);
     end
   end
 
@@ -99,8 +110,8 @@ module bd_lane_rx_align (
   end
 
   // Pick the two earliest candidates
-  // Only these two get the full count. A marker behind two false candidates in
-  // the same word is missed, and the lane locks on a later marker.
+  // Only these two get the full count, so a marker is missed only when the line
+  // puts two screened offsets ahead of it in the same word.
   reg [BD_LANE_W-1:0] seen_one;
   reg [BD_LANE_W-1:0] seen_two;
   reg [BD_LANE_OFF_W-1:0] first_cand;
@@ -144,7 +155,7 @@ module bd_lane_rx_align (
       window_s3[watch_base+8'd64+:8]
   );
 
-  // Report the earliest hit and the watched one
+  // Report both hits and the watched one
   reg [BD_LANE_W-1:0] hit_s3;
   integer h;
   always @(*) begin
@@ -156,12 +167,16 @@ module bd_lane_rx_align (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hit_s4 <= {BD_LANE_W{1'b0}};
-      any_hit_s4 <= 1'b0;
+      first_hit_s4 <= 1'b0;
       first_off_s4 <= {BD_LANE_OFF_W{1'b0}};
+      second_hit_s4 <= 1'b0;
+      second_off_s4 <= {BD_LANE_OFF_W{1'b0}};
     end else begin
       hit_s4 <= hit_s3;
-      any_hit_s4 <= first_hit || second_hit;
-      first_off_s4 <= first_hit ? first_cand : (second_hit ? second_cand : {BD_LANE_OFF_W{1'b0}});
+      first_hit_s4 <= first_hit;
+      first_off_s4 <= first_cand;
+      second_hit_s4 <= second_hit;
+      second_off_s4 <= second_cand;
     end
   end
 
