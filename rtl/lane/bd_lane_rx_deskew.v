@@ -63,7 +63,6 @@ module bd_lane_rx_deskew (
   reg [BD_LANES*7-1:0] evt_shift;
   reg [7:0] start_bit;
   integer lane;
-  integer i;
   integer j;
   integer k;
   always @(*) begin
@@ -74,33 +73,35 @@ module bd_lane_rx_deskew (
     end
   end
 
-  // Find the spread of the last markers
-  reg [BD_LANE_AGE_W-1:0] age_min;
-  reg [BD_LANE_AGE_W-1:0] age_max;
-  always @(*) begin
-    age_min = AGE_MAX;
-    age_max = {BD_LANE_AGE_W{1'b0}};
-    for (i = 0; i < BD_LANES; i = i + 1) begin
-      if (age[BD_LANE_AGE_W*i+:BD_LANE_AGE_W] < age_min)
-        age_min = age[BD_LANE_AGE_W*i+:BD_LANE_AGE_W];
-      if (age[BD_LANE_AGE_W*i+:BD_LANE_AGE_W] > age_max)
-        age_max = age[BD_LANE_AGE_W*i+:BD_LANE_AGE_W];
-    end
-  end
-  wire [BD_LANE_AGE_W-1:0] spread = age_max - age_min;
-
-  // Find the bit shift of the latest lane
+  // Find the spread of the last markers and the bit shift of the latest lane
   // Shifts run from 1 to 125 and a word of delay is worth 125 bits, so the latest lane is the
-  // undelayed lane with the largest shift.
-  reg [6:0] late_shift_next;
-  integer m;
+  // undelayed lane with the largest shift. The lanes are reduced in a pairwise tree, because a
+  // scan over the lanes was the longest path of the unit. Node n combines nodes 2n+1 and 2n+2,
+  // and the lanes are the leaves.
+  localparam integer NODES = 2 * BD_LANES - 1;
+  reg [BD_LANE_AGE_W-1:0] node_min[0:NODES-1];
+  reg [BD_LANE_AGE_W-1:0] node_max[0:NODES-1];
+  reg [BD_LANE_OFF_W-1:0] node_shift[0:NODES-1];
+  integer n;
   always @(*) begin
-    late_shift_next = 7'd0;
-    for (m = 0; m < BD_LANES; m = m + 1) begin
-      if (age[BD_LANE_AGE_W*m+:BD_LANE_AGE_W] == age_min && shift_cand[7*m+:7] > late_shift_next)
-        late_shift_next = shift_cand[7*m+:7];
+    for (n = 0; n < BD_LANES; n = n + 1) begin
+      node_min[BD_LANES-1+n] = age[BD_LANE_AGE_W*n+:BD_LANE_AGE_W];
+      node_max[BD_LANES-1+n] = age[BD_LANE_AGE_W*n+:BD_LANE_AGE_W];
+      node_shift[BD_LANES-1+n] = shift_cand[BD_LANE_OFF_W*n+:BD_LANE_OFF_W];
+    end
+    for (n = BD_LANES - 2; n >= 0; n = n - 1) begin
+      node_min[n] = (node_min[2*n+2] < node_min[2*n+1]) ? node_min[2*n+2] : node_min[2*n+1];
+      node_max[n] = (node_max[2*n+2] > node_max[2*n+1]) ? node_max[2*n+2] : node_max[2*n+1];
+      if (node_min[2*n+1] < node_min[2*n+2]) node_shift[n] = node_shift[2*n+1];
+      else if (node_min[2*n+2] < node_min[2*n+1]) node_shift[n] = node_shift[2*n+2];
+      else if (node_shift[2*n+2] > node_shift[2*n+1]) node_shift[n] = node_shift[2*n+2];
+      else node_shift[n] = node_shift[2*n+1];
     end
   end
+  wire [BD_LANE_AGE_W-1:0] age_min = node_min[0];
+  wire [BD_LANE_AGE_W-1:0] age_max = node_max[0];
+  wire [BD_LANE_AGE_W-1:0] spread = age_max - age_min;
+  wire [BD_LANE_OFF_W-1:0] late_shift_next = node_shift[0];
 
   // Check that the lane numbers form a permutation
   reg [BD_LANES-1:0] id_seen;

@@ -55,10 +55,16 @@ module bd_lane_tx_sched (
     end
   end
 
-  // Clamp the marker period to its legal range
+  // Clamp the marker period to its legal range and register its mask
+  // The register keeps the configuration input off the request output. The first codeword
+  // after reset is a marker whatever the mask, so the reset value is never used.
   wire [3:0] period_log2 = (cfg_mk_period_log2 < BD_MK_PERIOD_LOG2_MIN) ? BD_MK_PERIOD_LOG2_MIN :
       (cfg_mk_period_log2 > 4'd13) ? 4'd13 : cfg_mk_period_log2;
-  wire [CW_COUNT_W-1:0] period_mask = ({{(CW_COUNT_W - 1) {1'b0}}, 1'b1} << period_log2) - 1'b1;
+  reg [CW_COUNT_W-1:0] period_mask;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) period_mask <= {CW_COUNT_W{1'b1}};
+    else period_mask <= ({{(CW_COUNT_W - 1) {1'b0}}, 1'b1} << period_log2) - 1'b1;
+  end
 
   // Count codewords and beats
   reg [CW_COUNT_W-1:0] cw_count;
