@@ -84,7 +84,9 @@ def main():
         lines += ["      if (^%s === 1'bx) begin" % name,
                   "        if (bad_cycles < 40) $display(\"[%%0d] %s is %%b\", cycle, %s);" % (name, name),
                   "        bad_cycles = bad_cycles + 1;", "      end"]
-    lines += ["    end", "    cycle = cycle + 1;", "  end", ""]
+    lines += ["    end",
+              "    if (cycle > 0 && cycle % 100 == 0) $display(\"[%0d] %0d unknown control samples\", cycle, bad_cycles);",
+              "    cycle = cycle + 1;", "  end", ""]
 
     lines += ["  initial begin", "    cycle = -1000;", "    bad_cycles = 0;"]
     lines.append("    // Hold the inputs idle and the resets asserted for eight cycles of the slowest clock")

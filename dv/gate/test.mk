@@ -11,7 +11,14 @@ GATE_MEMORY ?= 16000000
 # Netlists in place of the RTL: port is the glue, and the default is the whole port
 GATE_UNITS ?= port $(UNITS)
 gate_module = $(if $(filter port,$(1)),bd_port,bd_$(1))
-gate_netlist = $(GATE_NET)/$(1)/results/asap7/$(call gate_module,$(1))/base/1_2_yosys.v
+gate_netlist = $(or $(GATE_NET_$(1)),$(GATE_NET))/$(1)/results/asap7/$(call gate_module,$(1))/base/1_2_yosys.v
+
+# Parameters that the port gives its units, which a unit netlist has built in
+GATE_PARAMS_fenc := SYMS
+GATE_PARAMS_fsyn := SYMS
+GATE_PARAMS_fcor := SYMS
+GATE_PARAMS_cdc := STAT_W CNT_N CNT_EV_W CFG_W CFG_RESET
+gate_keep_params = $(foreach unit,$(UNITS),bd_$(unit)=$(call gate_list,$(GATE_PARAMS_$(unit))))
 
 # Outputs that must be known after reset
 GATE_CONTROL_port := tx_ready tx_credit_ok rx_valid rx_sop rx_eop rx_status rx_ts_valid txts_valid pready pslverr irq
@@ -30,6 +37,24 @@ GATE_CONTROL_lane := bd_lane_req bd_lane_req_reseed bd_lane_mk_debt bd_lane_tx_b
   bd_lane_ev_prbs_err bd_lane_prbs_lock
 GATE_CONTROL_cbf := tx_ready tx_credit_ok bd_cbf_tx_valid bd_cbf_tx_sop bd_cbf_tx_eop bd_cbf_tx_err bd_cbf_cr_due \
   bd_cbf_cr_urgent bd_cbf_hold_init_ack bd_cbf_ev_drop bd_cbf_ev_overflow bd_cbf_alarm_overflow
+GATE_CONTROL_csr := pready pslverr irq cfg_bypass cfg_fault_en cfg_prbs_tx_en cfg_prbs_rx_en cfg_retry_en \
+  cfg_credit_en cfg_mk_period_log2 cfg_lock_good cfg_lock_bad cfg_inj_en cfg_inj_mode
+GATE_CONTROL_cdc := bd_cdc_cfg_rx bd_cdc_valid bd_cdc_first bd_cdc_byp bd_cdc_verdict_valid bd_cdc_verdict_bad \
+  bd_cdc_nack_valid bd_cdc_uncorr bd_cdc_status bd_cdc_local_fault bd_cdc_remote_fault bd_cdc_link_up \
+  bd_cdc_rxcnt_fresh bd_cdc_ovf bd_cdc_unf bd_cdc_msg_ovf bd_cdc_ev_delete bd_cdc_ev_insert
+GATE_CONTROL_pcs := bd_pcs_req bd_pcs_slot_req bd_pcs_msg_ready bd_pcs_msg_wait bd_pcs_tx_beat_mark \
+  bd_pcs_ev_msg_sent bd_pcs_rx_valid bd_pcs_rx_first bd_pcs_rx_byp bd_pcs_rx_local_fault bd_pcs_rx_remote_fault \
+  bd_pcs_snoop_valid bd_pcs_ev_bad_block bd_pcs_ev_msg_drop
+GATE_CONTROL_fenc := bd_fenc_req bd_fenc_req_first bd_fenc_cw_start bd_fenc_cw_marker bd_fenc_ts_fire
+GATE_CONTROL_fsyn := bd_fsyn_syn_valid bd_fsyn_syn_marker bd_fsyn_raw_valid bd_fsyn_raw_cw_start \
+  bd_fsyn_raw_cw_marker bd_fsyn_dly_valid bd_fsyn_dly_cw_start bd_fsyn_dly_cw_marker
+GATE_CONTROL_fcor := bd_fcor_beat_valid bd_fcor_beat_poison bd_fcor_beat_first bd_fcor_beat_reseed \
+  bd_fcor_beat_byp bd_fcor_mk_valid bd_fcor_uncorr bd_fcor_byp_valid bd_fcor_byp_bad bd_fcor_ev_corr_cw \
+  bd_fcor_ev_uncorr_cw bd_fcor_ev_corr_sym bd_fcor_ev_lane_sym bd_fcor_deg_alarm
+GATE_CONTROL_mrx := rx_valid rx_sop rx_eop rx_status rx_ts_valid bd_mrx_msg_valid bd_mrx_ev_frames \
+  bd_mrx_ev_bytes bd_mrx_ev_bins bd_mrx_ev_fcs bd_mrx_ev_length bd_mrx_ev_poison bd_mrx_ev_retry \
+  bd_mrx_ev_error bd_mrx_ev_undersize bd_mrx_ev_oversize bd_mrx_ev_msg_drop bd_mrx_ev_empty_frame \
+  bd_mrx_ev_verdict_bad bd_mrx_ev_overflow
 gate_empty :=
 gate_comma := ,
 gate_list = $(subst $(gate_empty) $(gate_empty),$(gate_comma),$(strip $(1)))
@@ -42,21 +67,23 @@ GATE_TEST ?= throughput_64@period=4,window=2000
 
 # Refuse to start without every netlist
 gate-check:
-	@missing=0; for unit in $(GATE_UNITS); do \
-	  case $$unit in port) file=$(GATE_NET)/port/results/asap7/bd_port/base/1_2_yosys.v ;; \
-	    *) file=$(GATE_NET)/$$unit/results/asap7/bd_$$unit/base/1_2_yosys.v ;; esac; \
+	@missing=0; for pair in $(foreach unit,$(GATE_UNITS),$(unit):$(call gate_netlist,$(unit))); do \
+	  unit=$${pair%%:*}; file=$${pair#*:}; \
 	  if [ -s $$file ]; then echo "gate: $$unit netlist $$file"; \
 	  else echo "gate: $$unit netlist missing, expected $$file"; missing=1; fi; \
 	done; exit $$missing
 
-# Reset from X in Icarus with the ASAP7 cell models, of the port or of one unit (gate-reset-fkes). Where
-# GATE_UNITS leaves out the glue, the RTL port runs with the listed unit netlists in place.
+# Reset from X in Icarus with the ASAP7 cell models, of the port or of one unit (gate-reset-fkes). In the
+# port, a unit that GATE_UNITS leaves out runs as RTL, and without port in the list the glue does too.
 gate-reset: gate-reset-port
 
-# Yosys gives the port list of the RTL port with numeric widths, and a copy of the glue without the
-# parameters that it gives its units
+# Yosys gives the port list of the RTL port with numeric widths
 gate_rtl_port = $(and $(filter port,$(1)),$(if $(filter port,$(GATE_UNITS)),,rtl))
-gate_glue = $(and $(filter port,$(1)),$(filter port,$(GATE_UNITS)))
+
+# In the port, the glue passes each unit only the parameters that its RTL declares, and a unit netlist
+# declares them as well and ignores them
+gate_port_netlist = $(if $(filter port,$(1)),$(GATE_OUT)/reset-port/glue.v,$(if $(GATE_PARAMS_$(1)),$(GATE_OUT)/reset-port/$(1).v,$(call gate_netlist,$(1))))
+gate_port_params = $(if $(filter port,$(1)),--keep --names $(gate_keep_params),$(if $(GATE_PARAMS_$(1)),--top bd_$(1) --names $(GATE_PARAMS_$(1))))
 
 gate-reset-%:
 	@test -n "$(strip $(GATE_CONTROL_$*))" || { echo "gate: no control outputs listed for $*"; exit 1; }
@@ -67,26 +94,28 @@ gate-reset-%:
 	python3 dv/gate/reset_tb.py --top $(call gate_module,$*) \
 	  --netlist $(if $(call gate_rtl_port,$*),$(GATE_OUT)/reset-$*/ports.v,$(call gate_netlist,$*)) \
 	  --control $(call gate_list,$(GATE_CONTROL_$*)) --cycles $(GATE_RESET_CYCLES) --out $(GATE_OUT)/reset-$*/tb.v
-	$(if $(call gate_glue,$*),TMPDIR=/tmp GATE_KEEP_CELLS=1 GATE_IN=$(call gate_netlist,port) GATE_TOP=bd_port \
-	  GATE_OUT=$(GATE_OUT)/reset-$*/glue.v yosys -q -c dv/gate/plain.tcl)
+	$(if $(filter port,$*),$(foreach unit,$(GATE_UNITS),$(if $(call gate_port_params,$(unit)),\
+	  python3 dv/gate/params.py --netlist $(call gate_netlist,$(unit)) --out $(call gate_port_netlist,$(unit)) \
+	  $(call gate_port_params,$(unit)) &&)) true)
 	@echo "gate: compiling $* in Icarus"
 	@# Icarus skips the timing checks of the flip-flop models with a warning for each, which is dropped here
 	ulimit -v $(GATE_MEMORY) && iverilog -g2005 -o $(GATE_OUT)/reset-$*/sim -s bd_gate_reset_tb $(GATE_OUT)/reset-$*/tb.v \
-	  $(foreach unit,$(if $(filter port,$*),$(GATE_UNITS),$*),\
-	    $(if $(filter port,$(unit)),$(GATE_OUT)/reset-$*/glue.v,$(call gate_netlist,$(unit)))) \
-	  $(if $(filter port,$*),$(if $(filter port,$(GATE_UNITS)),,$(INC) $(GATE_RTL))) \
+	  $(if $(filter port,$*),$(foreach unit,$(GATE_UNITS),$(call gate_port_netlist,$(unit))) $(INC) $(GATE_RTL),\
+	    $(call gate_netlist,$*)) \
 	  dv/gate/bd_gate_macros.v $(GATE_CELL_MODELS) > $(GATE_OUT)/reset-$*/compile.log 2>&1; \
 	  status=$$?; grep -v 'sorry: ifnone with an edge-sensitive path' $(GATE_OUT)/reset-$*/compile.log; exit $$status
 	@echo "gate: running $* from X"
-	cd $(GATE_OUT)/reset-$* && ulimit -v $(GATE_MEMORY) && vvp -n sim
+	cd $(GATE_OUT)/reset-$* && ulimit -v $(GATE_MEMORY) && stdbuf -oL vvp -n sim
 
 # Plain-gate copy of a netlist for Verilator, which takes no UDP flip-flops
 $(foreach unit,port $(UNITS),$(eval $(GATE_OUT)/plain/$(unit).v: $(call gate_netlist,$(unit))))
 $(GATE_OUT)/plain/%.v:
 	@mkdir -p $(GATE_OUT)/plain
+	$(if $(filter port,$*),python3 dv/gate/params.py --netlist $(call gate_netlist,$*) --out $@.in $(call gate_port_params,$*))
 	@echo "gate: flattening the cells of $*"
-	ulimit -v $(GATE_MEMORY) && TMPDIR=/tmp GATE_IN=$(call gate_netlist,$*) GATE_TOP=$(call gate_module,$*) GATE_OUT=$@.tmp \
-	  yosys -q -l $(GATE_OUT)/plain/$*.log -c dv/gate/plain.tcl
+	ulimit -v $(GATE_MEMORY) && TMPDIR=/tmp GATE_IN=$(if $(filter port,$*),$@.in,$(call gate_netlist,$*)) \
+	  GATE_TOP=$(call gate_module,$*) GATE_OUT=$@.tmp yosys -q -l $(GATE_OUT)/plain/$*.log -c dv/gate/plain.tcl
+	rm -f $@.in
 	mv $@.tmp $@
 
 # The testbench binds its observer to ports of bd_fcor only, and leaves out the cover modules, which read RTL names
@@ -99,12 +128,13 @@ GATE_SIM = $(GATE_SIM_DIR)/Vbd_gate_tb
 gate-sim: gate-check
 	@$(MAKE) --no-print-directory $(GATE_SIM)
 
-# C++ at -O0, because gcc takes far longer over the gate netlists at -O1 than the test runs
+# C++ at -O0, because gcc takes far longer over the gate netlists at -O1 than the test runs. The RTL port
+# still passes its parameters to a unit netlist, which has them built in, so the unknown parameter is waived.
 $(GATE_SIM): $(foreach unit,$(GATE_UNITS),$(GATE_OUT)/plain/$(unit).v) dv/gate/bd_gate_macros.v dv/gate/bd_gate_bind.sv \
 	$(wildcard dv/top/* dv/model/* rtl/*.v rtl/*/*.v rtl/include/*.vh)
 	mkdir -p $(GATE_SIM_DIR)
 	ulimit -v $(GATE_MEMORY) && verilator --cc --exe --main --timing --assert --x-initial unique --timescale 1ps/1fs \
-	  -Wno-fatal -Wno-lint -Wno-style -j $(GATE_JOBS) --top-module bd_top_tb -Mdir $(GATE_SIM_DIR)/obj -o ../Vbd_gate_tb \
+	  -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND -j $(GATE_JOBS) --top-module bd_top_tb -Mdir $(GATE_SIM_DIR)/obj -o ../Vbd_gate_tb \
 	  -Irtl/include -Idv/top dv/top/bd_top.vlt $(GATE_RTL) \
 	  $(foreach unit,$(GATE_UNITS),$(GATE_OUT)/plain/$(unit).v) dv/gate/bd_gate_macros.v \
 	  $(GATE_SV) $(abspath $(TOP_C)) -CFLAGS "-I$(abspath dv/model)" -LDFLAGS "-lz -lpthread"

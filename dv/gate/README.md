@@ -9,13 +9,15 @@ them at another synthesis folder:
 make gate-reset GATE_NET=/path/to/build/syn/full
 ```
 
+`GATE_NET_<unit>` takes one unit from another folder, for example a unit whose
+RTL has not changed since an older synthesis run (`GATE_NET_fcor=/other/full`).
 Every target first checks that each netlist it needs is present, and fails with
 the missing path if one is not.
 
 | Target | Simulator | What it checks |
 |---|---|---|
 | `make gate-reset` | Icarus | the port netlist leaves reset with every control output known |
-| `make gate-reset-<unit>` | Icarus | the same for one unit netlist (`fkes`, `llr`, `mtx`, `lane`, `cbf`) |
+| `make gate-reset-<unit>` | Icarus | the same for one unit netlist (every unit has its own list of control outputs) |
 | `make gate-test` | Verilator | one top-level test (`GATE_TEST`) on the netlists in place of the RTL |
 
 None of them runs in `make ci`, because the netlists come from `make synth`.
@@ -34,11 +36,14 @@ printed. At the end, every output that still holds an unknown bit is printed,
 data outputs too, but only the control outputs decide the result. The values of
 the control outputs are printed as well.
 
-The glue passes parameters to some units (`SYMS` to the decoder units, widths
-and a reset value to `cdc`), which their netlists have built in. Yosys copies
-the glue without them first (`dv/gate/plain.tcl` with `GATE_KEEP_CELLS=1`).
-With `GATE_UNITS` set to units alone, `make gate-reset` runs the RTL port with
-those unit netlists in its place.
+`GATE_UNITS` chooses the netlists of the port (default `port` and every unit).
+A unit left out of the list runs as RTL, and without `port` in the list the RTL
+port holds the unit netlists. The port passes parameters to some units (`SYMS`
+to `fenc`, `fsyn` and `fcor`, widths and a reset value to `cdc`), which their
+netlists have built in. The glue netlist also passes every localparam of a unit
+as a parameter, which a simulator refuses. So `dv/gate/params.py` copies the
+glue with only the parameters listed in `GATE_PARAMS_<unit>`, and copies each
+unit netlist that has such parameters with them declared and unused.
 
 For the port, the control outputs are `tx_ready`, `tx_credit_ok`, `rx_valid`,
 `rx_sop`, `rx_eop`, `rx_status`, `rx_ts_valid`, `txts_valid`, `pready`, `pslverr`
@@ -76,11 +81,12 @@ and the cover modules are left out, because they read RTL names. The retry tests
 also read `bd_cdc_uncorr` inside `bd_port`, so the glue netlist must keep that
 net name.
 
-`GATE_UNITS` chooses the netlists. It defaults to the glue (`port`) and every
-unit. With a list of units alone, for example `GATE_UNITS=fkes`, the RTL port
-runs with those unit netlists in its place, which helps to find the unit behind
-a gate-level failure. Each set of netlists gets its own build folder
-(`build/gate/sim-fkes`), and the test logs are written below it.
+`GATE_UNITS` chooses the netlists here as for the reset check, and each set of
+netlists gets its own build folder (`build/gate/sim-fenc-fsyn`), with the test
+logs below it. A set of a few units helps to find the unit behind a gate-level
+failure. Both ports of the testbench hold the same netlists. Verilator compiles
+a module that is too large to inline once for all its instances, so the second
+port costs little more to build than the first.
 
 Every build step runs under `ulimit -v $(GATE_MEMORY)` (16,000,000 KB), and the
 C++ is compiled at `-O0`, because gcc takes far longer over the gate netlists at
