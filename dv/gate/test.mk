@@ -138,7 +138,7 @@ $(GATE_SIM): $(foreach unit,$(GATE_UNITS),$(GATE_OUT)/plain/$(unit).v) dv/gate/b
 	  -Irtl/include -Idv/top dv/top/bd_top.vlt $(GATE_RTL) \
 	  $(foreach unit,$(GATE_UNITS),$(GATE_OUT)/plain/$(unit).v) dv/gate/bd_gate_macros.v \
 	  $(GATE_SV) $(abspath $(TOP_C)) -CFLAGS "-I$(abspath dv/model)" -LDFLAGS "-lz -lpthread"
-	ulimit -v $(GATE_MEMORY) && $(MAKE) -C $(GATE_SIM_DIR)/obj -f Vbd_gate_tb.mk -j $(GATE_JOBS) \
+	ulimit -v $(GATE_MEMORY) && $(MAKE) -C $(GATE_SIM_DIR)/obj -f Vbd_top_tb.mk -j $(GATE_JOBS) \
 	  OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 gate-test: gate-sim

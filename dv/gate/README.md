@@ -94,39 +94,60 @@ C++ is compiled at `-O0`, because gcc takes far longer over the gate netlists at
 
 ## Results
 
-These runs used the unit netlists of one `make synth` of the RTL before the
-timing rework of `llr` and `cbf` and the credit refresh round, so those two
-netlists are older than the RTL of this release. That run
-had not reached the glue, and its `lane` synthesis stopped without a netlist, so
-the whole port has not been simulated at gate level, and `make gate-test` has not
-been run. The `lane` reset check has not run either. Memory is the
-peak resident size of the largest process. Other builds shared the machine
-during every run, so the times are longer than on an idle machine.
+The netlists below are those of the RTL of this release. The glue and `cbf`,
+`csr`, `cdc`, `pcs`, `llr` and `fkes` come from unit targets of `make synth`
+run on it. The `fenc`, `fsyn` and `fcor` netlists come from an earlier
+`make synth` run, and the RTL of those three units and of the files they
+include has not changed since. No netlist of `mtx`, `mrx` or `lane` existed in
+time for these runs, so those three units ran as RTL in every port run and
+have not been simulated at gate level. The whole port has therefore not run as
+netlists, in Icarus or in Verilator.
+
+Memory is the peak resident size of the largest process, which for Icarus is
+the compile. Other builds shared the machine during every run, with a load of
+about 20 on eight cores, so the times are several times longer than on an idle
+machine. Cells are the instances in the netlist, RAM macros included.
 
 | Target | Netlists | Cells | Time | Memory | Result |
 |---|---|---|---|---|---|
-| `make gate-reset-fkes` | `fkes` | 193,611 | 55 s | 1.9 GB | 2 control outputs known |
-| `make gate-reset-llr` | `llr` | 83,701 | 45 s | 0.9 GB | 30 control outputs known |
-| `make gate-reset-mtx` | `mtx` | 240,042 | 246 s | 2.5 GB | 16 control outputs known |
-| `make gate-reset-cbf` | `cbf` | 22,795 | 5 s | 0.3 GB | 12 control outputs known |
-| `make gate-reset GATE_UNITS="llr mtx"` | `llr`, `mtx`, RTL for the rest | 323,743 and RTL | 136 s | 3.6 GB | 11 port control outputs known |
-| `make gate-reset GATE_UNITS="fkes llr mtx cbf"` | `fkes`, `llr`, `mtx`, `cbf`, RTL for the rest | 540,149 and RTL | 113 s | 5.8 GB | 11 port control outputs known |
+| `make gate-reset-fenc` | `fenc` | 130,511 | 235 s | 1.5 GB | 5 control outputs known |
+| `make gate-reset-fsyn` | `fsyn` | 101,958 | 55 s | 1.2 GB | 8 control outputs known |
+| `make gate-reset-fkes` | `fkes` | 193,611 | 103 s | 1.9 GB | 2 control outputs known |
+| `make gate-reset-fcor` | `fcor` | 367,799 | 213 s | 3.9 GB | 14 control outputs known |
+| `make gate-reset-pcs` | `pcs` | 101,942 | 61 s | 1.0 GB | 14 control outputs known |
+| `make gate-reset-cdc` | `cdc` | 65,365 | 97 s | 0.8 GB | 18 control outputs known |
+| `make gate-reset-csr` | `csr` | 32,059 | 89 s | 0.5 GB | 14 control outputs known |
+| `make gate-reset-llr` | `llr` | 81,476 | 39 s | 0.9 GB | 30 control outputs known |
+| `make gate-reset-cbf` | `cbf` | 22,370 | 39 s | 0.3 GB | 12 control outputs known |
+| `make gate-reset GATE_UNITS=port` | glue, RTL units | 2,459 and RTL | 86 s | 0.3 GB | 11 port control outputs known |
+| `make gate-reset GATE_UNITS="port fenc fsyn fcor"` | glue, `fenc`, `fsyn`, `fcor`, RTL for the rest | 602,727 and RTL | 1,543 s | 6.7 GB | 11 port control outputs known |
+| `make gate-reset GATE_UNITS="port cbf csr cdc pcs llr"` | glue, `cbf`, `csr`, `cdc`, `pcs`, `llr`, RTL for the rest | 305,671 and RTL | 292 s | 3.6 GB | 11 port control outputs known |
+| `make gate-reset GATE_UNITS="port fkes cbf csr cdc pcs llr"` | glue, `fkes`, `cbf`, `csr`, `cdc`, `pcs`, `llr`, RTL for the rest | 499,282 and RTL | 330 s | 5.5 GB | 11 port control outputs known |
 
-To see that the check can fail, the `llr` testbench was run once with its reset
-never asserted. Then `bd_llr_tx_ready`, `bd_llr_tx_valid`, `bd_llr_tx_sop`,
-`bd_llr_tx_eop`, `bd_llr_tx_err` and `bd_llr_replay` stayed unknown and the run
-failed.
+The port runs with the encoder take far longer than the others, because the TX
+path sends idle words from reset on and the encoder's gates then switch in
+every cycle.
 
-Icarus needs about 10 KB for each cell, so a port of 1.5 million cells would
-reach the 16,000,000 KB limit.
+The Icarus compile needs about 11 KB for each cell, so the whole port of about
+1.5 million cells would need about 17 GB, more than the 16,000,000 KB limit and
+more than the machine had free. That is why the port runs above take the unit
+netlists in groups.
 
-The plain-gate step and the Verilator build were measured on `fkes` alone.
+To see that the check can fail, a copy of the `cbf` testbench was run once with
+its reset never asserted. Then `bd_cbf_tx_valid`, `bd_cbf_tx_sop`,
+`bd_cbf_tx_eop`, `bd_cbf_tx_err`, `bd_cbf_cr_due` and other control outputs
+stayed unknown, and the run failed.
 
-| Step on `fkes` | Time | Memory | Size |
+The plain-gate step of each netlist, which `make gate-test` needs:
+
+| Netlist | Time | Memory | Gates after `abc` |
 |---|---|---|---|
-| `dv/gate/plain.tcl`, flattened | 82 s | 2.2 GB | 573,919 gates |
-| `dv/gate/plain.tcl`, folded with `abc` | 101 s of processor time | 2.3 GB | 179,632 gates |
-| Verilator on the folded gates | 210 s | 1.0 GB | 63 MB of C++ |
-| gcc at `-O0`, two jobs | 244 s | 0.9 GB | |
-| Verilator on the flattened gates, for comparison | 230 s | 3.0 GB | 161 MB of C++ |
-| gcc at `-O1`, three jobs, for comparison | 1,727 s | 0.5 GB | |
+| glue | 6 s | 0.1 GB | 2,678 |
+| `fenc` | 462 s | 1.8 GB | 119,969 |
+| `fsyn` | 329 s | 1.4 GB | 92,047 |
+| `pcs` | 144 s | 1.2 GB | 80,028 |
+| `cdc` | 56 s | 0.8 GB | 59,222 |
+| `csr` | 36 s | 0.5 GB | 36,258 |
+| `cbf` | 19 s | 0.3 GB | 25,920 |
+
+GATETEST_RESULTS
