@@ -130,11 +130,13 @@ gate-sim: gate-check
 
 # C++ at -O0, because gcc takes far longer over the gate netlists at -O1 than the test runs. The RTL port
 # still passes its parameters to a unit netlist, which has them built in, so the unknown parameter is waived.
+# Verilator would join the C++ files into one group per build job, and one gcc process then needs several
+# GB, so every file is compiled on its own.
 $(GATE_SIM): $(foreach unit,$(GATE_UNITS),$(GATE_OUT)/plain/$(unit).v) dv/gate/bd_gate_macros.v dv/gate/bd_gate_bind.sv \
 	$(wildcard dv/top/* dv/model/* rtl/*.v rtl/*/*.v rtl/include/*.vh)
 	mkdir -p $(GATE_SIM_DIR)
 	ulimit -v $(GATE_MEMORY) && verilator --cc --exe --main --timing --assert --x-initial unique --timescale 1ps/1fs \
-	  -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND -j $(GATE_JOBS) --top-module bd_top_tb -Mdir $(GATE_SIM_DIR)/obj -o ../Vbd_gate_tb \
+	  -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND -j $(GATE_JOBS) --output-groups 0 --top-module bd_top_tb -Mdir $(GATE_SIM_DIR)/obj -o ../Vbd_gate_tb \
 	  -Irtl/include -Idv/top dv/top/bd_top.vlt $(GATE_RTL) \
 	  $(foreach unit,$(GATE_UNITS),$(GATE_OUT)/plain/$(unit).v) dv/gate/bd_gate_macros.v \
 	  $(GATE_SV) $(abspath $(TOP_C)) -CFLAGS "-I$(abspath dv/model)" -LDFLAGS "-lz -lpthread"

@@ -84,8 +84,8 @@ net name.
 `GATE_UNITS` chooses the netlists here as for the reset check, and each set of
 netlists gets its own build folder (`build/gate/sim-fenc-fsyn`), with the test
 logs below it. A set of a few units helps to find the unit behind a gate-level
-failure. Both ports of the testbench hold the same netlists. Verilator compiles
-a module that is too large to inline once for all its instances, so the second
+failure. Both ports of the testbench hold the same netlists. Verilator inlines
+the units into one `bd_port` class that both instances share, so the second
 port costs little more to build than the first.
 
 Every build step runs under `ulimit -v $(GATE_MEMORY)` (16,000,000 KB), and the
@@ -150,4 +150,10 @@ The plain-gate step of each netlist, which `make gate-test` needs:
 | `csr` | 36 s | 0.5 GB | 36,258 |
 | `cbf` | 19 s | 0.3 GB | 25,920 |
 
-GATETEST_RESULTS
+`make gate-test` has been started once, with the glue, `fenc` and `fsyn` as
+netlists and RTL for the rest (`GATE_UNITS="port fenc fsyn"`), and has not run
+its test. Verilator took 779 s and 3.1 GB and wrote 255 MB of C++ in 282 files,
+which it joined into one group per build job. The compile of the first group
+held 6.2 GB in one gcc process after 14 minutes and was stopped. The build now
+compiles every file on its own (`--output-groups 0`), which has not been run
+yet. Until it has, no top-level test has run on any netlist.
