@@ -138,13 +138,16 @@ its reset never asserted. Then `bd_cbf_tx_valid`, `bd_cbf_tx_sop`,
 `bd_cbf_tx_eop`, `bd_cbf_tx_err`, `bd_cbf_cr_due` and other control outputs
 stayed unknown, and the run failed.
 
-The plain-gate step of each netlist, which `make gate-test` needs:
+The table below gives the plain-gate step of each netlist, which `make gate-test`
+needs. The `fcor` step was stopped unfinished and has no figures.
 
 | Netlist | Time | Memory | Gates after `abc` |
 |---|---|---|---|
 | glue | 6 s | 0.1 GB | 2,678 |
 | `fenc` | 462 s | 1.8 GB | 119,969 |
 | `fsyn` | 329 s | 1.4 GB | 92,047 |
+| `fkes` | 390 s | 2.4 GB | 179,632 |
+| `llr` | 148 s | 1.1 GB | 99,191 |
 | `pcs` | 144 s | 1.2 GB | 80,028 |
 | `cdc` | 56 s | 0.8 GB | 59,222 |
 | `csr` | 36 s | 0.5 GB | 36,258 |
