@@ -96,12 +96,12 @@ C++ is compiled at `-O0`, because gcc takes far longer over the gate netlists at
 
 The netlists below are those of the RTL of this release. The glue and `cbf`,
 `csr`, `cdc`, `pcs`, `llr` and `fkes` come from unit targets of `make synth`
-run on it. The `fenc`, `fsyn` and `fcor` netlists come from an earlier
-`make synth` run, and the RTL of those three units and of the files they
-include has not changed since. No netlist of `mtx`, `mrx` or `lane` existed in
-time for these runs, so those three units ran as RTL in every port run and
-have not been simulated at gate level. The whole port has therefore not run as
-netlists, in Icarus or in Verilator.
+run on it, and so does `mtx`. The `fenc`, `fsyn` and `fcor` netlists come from
+an earlier `make synth` run, and the RTL of those three units and of the files
+they include has not changed since. The `mrx` and `lane` syntheses were stopped
+before they wrote a netlist, so those two units ran as RTL in every port run
+and have not been simulated at gate level. The whole port has therefore not run
+as netlists, in Icarus or in Verilator.
 
 Memory is the peak resident size of the largest process, which for Icarus is
 the compile. Other builds shared the machine during every run, with a load of
@@ -110,6 +110,7 @@ machine. Cells are the instances in the netlist, RAM macros included.
 
 | Target | Netlists | Cells | Time | Memory | Result |
 |---|---|---|---|---|---|
+| `make gate-reset-mtx` | `mtx` | 238,189 | 85 s | 2.5 GB | 16 control outputs known |
 | `make gate-reset-fenc` | `fenc` | 130,511 | 235 s | 1.5 GB | 5 control outputs known |
 | `make gate-reset-fsyn` | `fsyn` | 101,958 | 55 s | 1.2 GB | 8 control outputs known |
 | `make gate-reset-fkes` | `fkes` | 193,611 | 103 s | 1.9 GB | 2 control outputs known |
@@ -153,10 +154,14 @@ needs. The `fcor` step was stopped unfinished and has no figures.
 | `csr` | 36 s | 0.5 GB | 36,258 |
 | `cbf` | 19 s | 0.3 GB | 25,920 |
 
-`make gate-test` has been started once, with the glue, `fenc` and `fsyn` as
-netlists and RTL for the rest (`GATE_UNITS="port fenc fsyn"`), and has not run
-its test. Verilator took 779 s and 3.1 GB and wrote 255 MB of C++ in 282 files,
-which it joined into one group per build job. The compile of the first group
-held 6.2 GB in one gcc process after 14 minutes and was stopped. The build now
-compiles every file on its own (`--output-groups 0`), which has not been run
-yet. Until it has, no top-level test has run on any netlist.
+`make gate-test` has been started with the glue, `fenc` and `fsyn` as netlists
+and RTL for the rest (`GATE_UNITS="port fenc fsyn"`), and has not run its test.
+Verilator took 779 s and 3.1 GB and wrote 255 MB of C++ in 282 files, which it
+joined into one group per build job. The compile of the first group held
+6.2 GB in one gcc process after 14 minutes and was stopped. The build now
+compiles every file on its own (`--output-groups 0`). The same C++ was then
+compiled that way, with the groups split in the build folder by hand. Most files
+took a few seconds each, but one of them (`Vbd_top_tb_bd_port__3.cpp`) took
+eight minutes, and after nine minutes 8 of the 280 files were done, so that
+compile was stopped too. Until a build completes, no top-level test has run on
+any netlist.
