@@ -160,8 +160,8 @@ Verilator took 779 s and 3.1 GB and wrote 255 MB of C++ in 282 files, which it
 joined into one group per build job. The compile of the first group held
 6.2 GB in one gcc process after 14 minutes and was stopped. The build now
 compiles every file on its own (`--output-groups 0`). The same C++ was then
-compiled that way, with the groups split in the build folder by hand. Most files
-took a few seconds each, but one of them (`Vbd_top_tb_bd_port__3.cpp`) took
-eight minutes, and after nine minutes 8 of the 280 files were done, so that
-compile was stopped too. Until a build completes, no top-level test has run on
+compiled that way, with the groups split in the build folder by hand. The first
+files took seconds each, but the fourth `bd_port` file (`Vbd_top_tb_bd_port__3.cpp`)
+took eight minutes, and after nine minutes 8 of about 280 files were done, so
+that compile was stopped too. Until a build completes, no top-level test has run on
 any netlist.
