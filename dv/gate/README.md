@@ -34,7 +34,8 @@ sampled at every rising edge of the first clock from cycle 16 to
 `GATE_RESET_CYCLES` (400). An unknown bit fails the target, and the output is
 printed. At the end, every output that still holds an unknown bit is printed,
 data outputs too, but only the control outputs decide the result. The values of
-the control outputs are printed as well.
+the control outputs are printed as well, and the count of unknown samples is
+printed every 100 cycles while the run goes on.
 
 `GATE_UNITS` chooses the netlists of the port (default `port` and every unit).
 A unit left out of the list runs as RTL, and without `port` in the list the RTL
@@ -53,7 +54,9 @@ and `irq`.
 
 The platform has no usable simulation model of the RAM macros, so
 `dv/gate/bd_gate_macros.v` models each macro that the RAM wrappers can
-instantiate, with the pin names of its liberty file.
+instantiate, with the pin names of its liberty file. Each macro module holds
+only its pins and sizes and passes them to one of two shared bodies
+(`bd_gate_ram_1p` and `bd_gate_ram_1r1w`).
 
 | Macro | Kind | Behaviour |
 |---|---|---|
