@@ -97,9 +97,11 @@ C++ is compiled at `-O0`, because gcc takes far longer over the gate netlists at
 
 ## Results
 
-The netlists below are those of the RTL of this release. The glue and `cbf`,
-`csr`, `cdc`, `pcs`, `llr` and `fkes` come from unit targets of `make synth`
-run on it, and so does `mtx`. The `fenc`, `fsyn` and `fcor` netlists come from
+The glue and the `cbf`, `csr`, `cdc`, `pcs`, `llr`, `fkes` and `mtx` netlists
+below come from unit targets of `make synth` on the RTL as it stood before the
+retry receiver came to take every frame start of a beat and the TX stamp came
+to be taken in the departure cycle. Those later changes to `llr`, `mtx` and the
+port are not in the netlists. The `fenc`, `fsyn` and `fcor` netlists come from
 an earlier `make synth` run, and the RTL of those three units and of the files
 they include has not changed since. The `mrx` and `lane` syntheses were stopped
 before they wrote a netlist, so those two units ran as RTL in every port run
