@@ -129,10 +129,12 @@ machine. Cells are the instances in the netlist, RAM macros included.
 | `make gate-reset GATE_UNITS="port fenc fsyn fcor"` | glue, `fenc`, `fsyn`, `fcor`, RTL for the rest | 602,727 and RTL | 1,543 s | 6.7 GB | 11 port control outputs known |
 | `make gate-reset GATE_UNITS="port cbf csr cdc pcs llr"` | glue, `cbf`, `csr`, `cdc`, `pcs`, `llr`, RTL for the rest | 305,671 and RTL | 292 s | 3.6 GB | 11 port control outputs known |
 | `make gate-reset GATE_UNITS="port fkes cbf csr cdc pcs llr"` | glue, `fkes`, `cbf`, `csr`, `cdc`, `pcs`, `llr`, RTL for the rest | 499,282 and RTL | 330 s | 5.5 GB | 11 port control outputs known |
+| `make gate-reset GATE_UNITS="port mtx cbf csr cdc pcs llr"` | glue, `mtx`, `cbf`, `csr`, `cdc`, `pcs`, `llr`, RTL for the rest | 543,860 and RTL | 330 s | 6.1 GB | 11 port control outputs known |
 
 The port runs with the encoder take far longer than the others, because the TX
 path sends idle words from reset on and the encoder's gates then switch in
-every cycle.
+every cycle. A first run of the last set was ended by the kernel, short of
+memory, after 300 cycles, and the run in the table is its repeat.
 
 The Icarus compile needs about 11 KB for each cell, so the whole port of about
 1.5 million cells would need about 17 GB, more than the 16,000,000 KB limit and
