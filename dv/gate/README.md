@@ -136,9 +136,9 @@ path sends idle words from reset on and the encoder's gates then switch in
 every cycle. A first run of the last set was ended by the kernel, short of
 memory, after 300 cycles, and the run in the table is its repeat.
 
-The Icarus compile needs about 11 KB for each cell, so the whole port of about
-1.5 million cells would need about 17 GB, more than the 16,000,000 KB limit and
-more than the machine had free. That is why the port runs above take the unit
+The Icarus compile needs about 11 KB for each cell. The netlists above hold
+1.34 million cells without `mrx` and `lane`, so the whole port would need more
+than 15 GB, about the 16,000,000 KB limit and more than the machine had free. That is why the port runs above take the unit
 netlists in groups.
 
 To see that the check can fail, a copy of the `cbf` testbench was run once with
