@@ -9,13 +9,15 @@ them at another synthesis folder:
 make gate-reset GATE_NET=/path/to/build/syn/full
 ```
 
+`GATE_NET_<unit>` takes one unit from another folder, for example a unit whose
+RTL has not changed since an older synthesis run (`GATE_NET_fcor=/other/full`).
 Every target first checks that each netlist it needs is present, and fails with
 the missing path if one is not.
 
 | Target | Simulator | What it checks |
 |---|---|---|
 | `make gate-reset` | Icarus | the port netlist leaves reset with every control output known |
-| `make gate-reset-<unit>` | Icarus | the same for one unit netlist (`fkes`, `llr`, `mtx`, `lane`, `cbf`) |
+| `make gate-reset-<unit>` | Icarus | the same for one unit netlist (every unit has its own list of control outputs) |
 | `make gate-test` | Verilator | one top-level test (`GATE_TEST`) on the netlists in place of the RTL |
 
 None of them runs in `make ci`, because the netlists come from `make synth`.
@@ -32,13 +34,17 @@ sampled at every rising edge of the first clock from cycle 16 to
 `GATE_RESET_CYCLES` (400). An unknown bit fails the target, and the output is
 printed. At the end, every output that still holds an unknown bit is printed,
 data outputs too, but only the control outputs decide the result. The values of
-the control outputs are printed as well.
+the control outputs are printed as well, and the count of unknown samples is
+printed every 100 cycles while the run goes on.
 
-The glue passes parameters to some units (`SYMS` to the decoder units, widths
-and a reset value to `cdc`), which their netlists have built in. Yosys copies
-the glue without them first (`dv/gate/plain.tcl` with `GATE_KEEP_CELLS=1`).
-With `GATE_UNITS` set to units alone, `make gate-reset` runs the RTL port with
-those unit netlists in its place.
+`GATE_UNITS` chooses the netlists of the port (default `port` and every unit).
+A unit left out of the list runs as RTL, and without `port` in the list the RTL
+port holds the unit netlists. The port passes parameters to some units (`SYMS`
+to `fenc`, `fsyn` and `fcor`, widths and a reset value to `cdc`), which their
+netlists have built in. The glue netlist also passes every localparam of a unit
+as a parameter, which a simulator refuses. So `dv/gate/params.py` copies the
+glue with only the parameters listed in `GATE_PARAMS_<unit>`, and copies each
+unit netlist that has such parameters with them declared and unused.
 
 For the port, the control outputs are `tx_ready`, `tx_credit_ok`, `rx_valid`,
 `rx_sop`, `rx_eop`, `rx_status`, `rx_ts_valid`, `txts_valid`, `pready`, `pslverr`
@@ -48,7 +54,9 @@ and `irq`.
 
 The platform has no usable simulation model of the RAM macros, so
 `dv/gate/bd_gate_macros.v` models each macro that the RAM wrappers can
-instantiate, with the pin names of its liberty file.
+instantiate, with the pin names of its liberty file. Each macro module holds
+only its pins and sizes and passes them to one of two shared bodies
+(`bd_gate_ram_1p` and `bd_gate_ram_1r1w`).
 
 | Macro | Kind | Behaviour |
 |---|---|---|
@@ -76,11 +84,12 @@ and the cover modules are left out, because they read RTL names. The retry tests
 also read `bd_cdc_uncorr` inside `bd_port`, so the glue netlist must keep that
 net name.
 
-`GATE_UNITS` chooses the netlists. It defaults to the glue (`port`) and every
-unit. With a list of units alone, for example `GATE_UNITS=fkes`, the RTL port
-runs with those unit netlists in its place, which helps to find the unit behind
-a gate-level failure. Each set of netlists gets its own build folder
-(`build/gate/sim-fkes`), and the test logs are written below it.
+`GATE_UNITS` chooses the netlists here as for the reset check, and each set of
+netlists gets its own build folder (`build/gate/sim-fenc-fsyn`), with the test
+logs below it. A set of a few units helps to find the unit behind a gate-level
+failure. Both ports of the testbench hold the same netlists. Verilator inlines
+the units into one `bd_port` class that both instances share, so the second
+port costs little more to build than the first.
 
 Every build step runs under `ulimit -v $(GATE_MEMORY)` (16,000,000 KB), and the
 C++ is compiled at `-O0`, because gcc takes far longer over the gate netlists at
@@ -88,39 +97,78 @@ C++ is compiled at `-O0`, because gcc takes far longer over the gate netlists at
 
 ## Results
 
-These runs used the unit netlists of one `make synth` of the RTL before the
-timing rework of `llr` and `cbf` and the credit refresh round, so those two
-netlists are older than the RTL of this release. That run
-had not reached the glue, and its `lane` synthesis stopped without a netlist, so
-the whole port has not been simulated at gate level, and `make gate-test` has not
-been run. The `lane` reset check has not run either. Memory is the
-peak resident size of the largest process. Other builds shared the machine
-during every run, so the times are longer than on an idle machine.
+The glue and the `cbf`, `csr`, `cdc`, `pcs`, `llr`, `fkes` and `mtx` netlists
+below come from unit targets of `make synth` on the RTL as it stood before the
+retry receiver came to take every frame start of a beat and the TX stamp came
+to be taken in the departure cycle. Those later changes to `llr`, `mtx` and the
+port are not in the netlists. The `fenc`, `fsyn` and `fcor` netlists come from
+an earlier `make synth` run, and the RTL of those three units and of the files
+they include has not changed since. The `mrx` and `lane` syntheses were stopped
+before they wrote a netlist, so those two units ran as RTL in every port run
+and have not been simulated at gate level. The whole port has therefore not run
+as netlists, in Icarus or in Verilator.
+
+Memory is the peak resident size of the largest process, which for Icarus is
+the compile. Other builds shared the machine during every run, with a load of
+about 20 on eight cores, so the times are several times longer than on an idle
+machine. Cells are the instances in the netlist, RAM macros included.
 
 | Target | Netlists | Cells | Time | Memory | Result |
 |---|---|---|---|---|---|
-| `make gate-reset-fkes` | `fkes` | 193,611 | 55 s | 1.9 GB | 2 control outputs known |
-| `make gate-reset-llr` | `llr` | 83,701 | 45 s | 0.9 GB | 30 control outputs known |
-| `make gate-reset-mtx` | `mtx` | 240,042 | 246 s | 2.5 GB | 16 control outputs known |
-| `make gate-reset-cbf` | `cbf` | 22,795 | 5 s | 0.3 GB | 12 control outputs known |
-| `make gate-reset GATE_UNITS="llr mtx"` | `llr`, `mtx`, RTL for the rest | 323,743 and RTL | 136 s | 3.6 GB | 11 port control outputs known |
-| `make gate-reset GATE_UNITS="fkes llr mtx cbf"` | `fkes`, `llr`, `mtx`, `cbf`, RTL for the rest | 540,149 and RTL | 113 s | 5.8 GB | 11 port control outputs known |
+| `make gate-reset-mtx` | `mtx` | 238,189 | 85 s | 2.5 GB | 16 control outputs known |
+| `make gate-reset-fenc` | `fenc` | 130,511 | 235 s | 1.5 GB | 5 control outputs known |
+| `make gate-reset-fsyn` | `fsyn` | 101,958 | 55 s | 1.2 GB | 8 control outputs known |
+| `make gate-reset-fkes` | `fkes` | 193,611 | 103 s | 1.9 GB | 2 control outputs known |
+| `make gate-reset-fcor` | `fcor` | 367,799 | 213 s | 3.9 GB | 14 control outputs known |
+| `make gate-reset-pcs` | `pcs` | 101,942 | 61 s | 1.0 GB | 14 control outputs known |
+| `make gate-reset-cdc` | `cdc` | 65,365 | 97 s | 0.8 GB | 18 control outputs known |
+| `make gate-reset-csr` | `csr` | 32,059 | 89 s | 0.5 GB | 14 control outputs known |
+| `make gate-reset-llr` | `llr` | 81,476 | 39 s | 0.9 GB | 30 control outputs known |
+| `make gate-reset-cbf` | `cbf` | 22,370 | 39 s | 0.3 GB | 12 control outputs known |
+| `make gate-reset GATE_UNITS=port` | glue, RTL units | 2,459 and RTL | 86 s | 0.3 GB | 11 port control outputs known |
+| `make gate-reset GATE_UNITS="port fenc fsyn fcor"` | glue, `fenc`, `fsyn`, `fcor`, RTL for the rest | 602,727 and RTL | 1,543 s | 6.7 GB | 11 port control outputs known |
+| `make gate-reset GATE_UNITS="port cbf csr cdc pcs llr"` | glue, `cbf`, `csr`, `cdc`, `pcs`, `llr`, RTL for the rest | 305,671 and RTL | 292 s | 3.6 GB | 11 port control outputs known |
+| `make gate-reset GATE_UNITS="port fkes cbf csr cdc pcs llr"` | glue, `fkes`, `cbf`, `csr`, `cdc`, `pcs`, `llr`, RTL for the rest | 499,282 and RTL | 330 s | 5.5 GB | 11 port control outputs known |
+| `make gate-reset GATE_UNITS="port mtx cbf csr cdc pcs llr"` | glue, `mtx`, `cbf`, `csr`, `cdc`, `pcs`, `llr`, RTL for the rest | 543,860 and RTL | 330 s | 6.1 GB | 11 port control outputs known |
 
-To see that the check can fail, the `llr` testbench was run once with its reset
-never asserted. Then `bd_llr_tx_ready`, `bd_llr_tx_valid`, `bd_llr_tx_sop`,
-`bd_llr_tx_eop`, `bd_llr_tx_err` and `bd_llr_replay` stayed unknown and the run
-failed.
+The port runs with the encoder take far longer than the others, because the TX
+path sends idle words from reset on and the encoder's gates then switch in
+every cycle. A first run of the last set was ended by the kernel, short of
+memory, after 300 cycles, and the run in the table is its repeat.
 
-Icarus needs about 10 KB for each cell, so a port of 1.5 million cells would
-reach the 16,000,000 KB limit.
+The Icarus compile needs about 11 KB for each cell. The netlists above hold
+1.34 million cells without `mrx` and `lane`, so the whole port would need more
+than 15 GB, about the 16,000,000 KB limit and more than the machine had free. That is why the port runs above take the unit
+netlists in groups.
 
-The plain-gate step and the Verilator build were measured on `fkes` alone.
+To see that the check can fail, a copy of the `cbf` testbench was run once with
+its reset never asserted. Then `bd_cbf_tx_valid`, `bd_cbf_tx_sop`,
+`bd_cbf_tx_eop`, `bd_cbf_tx_err`, `bd_cbf_cr_due` and other control outputs
+stayed unknown, and the run failed.
 
-| Step on `fkes` | Time | Memory | Size |
+The table below gives the plain-gate step of each netlist, which `make gate-test`
+needs. The `fcor` step was stopped unfinished and has no figures.
+
+| Netlist | Time | Memory | Gates after `abc` |
 |---|---|---|---|
-| `dv/gate/plain.tcl`, flattened | 82 s | 2.2 GB | 573,919 gates |
-| `dv/gate/plain.tcl`, folded with `abc` | 101 s of processor time | 2.3 GB | 179,632 gates |
-| Verilator on the folded gates | 210 s | 1.0 GB | 63 MB of C++ |
-| gcc at `-O0`, two jobs | 244 s | 0.9 GB | |
-| Verilator on the flattened gates, for comparison | 230 s | 3.0 GB | 161 MB of C++ |
-| gcc at `-O1`, three jobs, for comparison | 1,727 s | 0.5 GB | |
+| glue | 6 s | 0.1 GB | 2,678 |
+| `fenc` | 462 s | 1.8 GB | 119,969 |
+| `fsyn` | 329 s | 1.4 GB | 92,047 |
+| `fkes` | 390 s | 2.4 GB | 179,632 |
+| `llr` | 148 s | 1.1 GB | 99,191 |
+| `pcs` | 144 s | 1.2 GB | 80,028 |
+| `cdc` | 56 s | 0.8 GB | 59,222 |
+| `csr` | 36 s | 0.5 GB | 36,258 |
+| `cbf` | 19 s | 0.3 GB | 25,920 |
+
+`make gate-test` has been started with the glue, `fenc` and `fsyn` as netlists
+and RTL for the rest (`GATE_UNITS="port fenc fsyn"`), and has not run its test.
+Verilator took 779 s and 3.1 GB and wrote 255 MB of C++ in 282 files, which it
+joined into one group per build job. The compile of the first group held
+6.2 GB in one gcc process after 14 minutes and was stopped. The build now
+compiles every file on its own (`--output-groups 0`). The same C++ was then
+compiled that way, with the groups split in the build folder by hand. The first
+files took seconds each, but the fourth `bd_port` file (`Vbd_top_tb_bd_port__3.cpp`)
+took eight minutes, and after nine minutes 8 of about 280 files were done, so
+that compile was stopped too. Until a build completes, no top-level test has run on
+any netlist.
