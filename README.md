@@ -156,7 +156,8 @@ release. Each names the make target that measured it.
 | Key-equation solver latency | fixed | 16 cycles for every codeword | `make test-fkes` |
 | Syndromes, Chien search and Forney | verdict by E + 26 | verdict at E + 25, every codeword | `make test-fcor` |
 | Clock crossing latency | constant within one cycle | 3.0 to 4.0 core cycles at +-200 ppm | `make test-cdc` |
-| Deskew | 32 cycles | 32 cycles from N = 16; 9 at N = 4 and 20 at N = 8 | `make test-lane`, `make test-lane-known` |
+| Deskew | 32 cycles | 32 cycles from N = 16; 9 at N = 4 and 20 at N = 8 | `make test-lane`, `make test-lane-lock_n4_skew32_ambiguous`, `make test-lane-lock_n8_skew32_ambiguous` |
+| Lock among false markers | every lane locks and the lanes align, never on a false marker | 31 of 31 starts aligned within 300 cycles (slowest 272) with false markers in most slots; relock after an RX reset in at most 268 cycles against 292; no lane locked on a false marker, at seeds 1 to 9 | `make test-lane-lock_marker_flood`, `make test-lane-relock_fragment_flood` |
 
 Coverage of the RTL from `make coverage` after the same run. Verilator counts a
 line as a statement block and a branch as each arm of an `if`, `case` default or
@@ -189,6 +190,7 @@ Proofs, from `make formal`:
 | Target | Module | Property | Depth |
 |---|---|---|---|
 | `formal-lane` | lane lock state machine | never drops lock on raw markers while aligned, drops it after exactly the configured number of bad post-FEC verdicts | k-induction, 12 |
+| `formal-lane` | lane marker candidate list, 4 entries, any marker distance | reports lock only at a hit whose lane number was seen exactly one marker distance earlier | k-induction, 8 |
 | `formal-cdc` | crossing pointers | nothing lost, duplicated or reordered at clock ratios 2:3, 3:2, 3:4 and 4:3 | bounded, 72 steps |
 | `formal-llr-rx` | retry receiver with its session, frames of any length and any number of starts a beat | every delivered start carries the expected number E, nothing delivered twice or past E, E only moves forward, by at most eight a beat | k-induction, 6 |
 | `formal-llr-tx` | retry sender at proof size (4-beat buffer, window of 7) | window, buffer fill and no-overwrite limits, tail behind the oldest frame, replay reads intact beats, replay starts at the NACKed frame and segment, cumulative ACK only forward | k-induction, 8 |
@@ -243,7 +245,8 @@ which run in CI and are reported without failing it.
 | `make test-top-retry-long` | `credit_rate_mixed` at N = 8,192 fails to bring the link up within the test's 150,000-cycle limit, which lock and the seeding marker need up to three marker periods (133,700 cycles) of. Not in CI. |
 | Duplicate count past two starts a beat (`test-llr` case `short_flood`) | The retry receiver takes a frame start in every segment of a beat, so beats of one-segment frames are delivered once and in order, although the MAC gives at most two starts a beat. The duplicate event ports of the retry unit and the statistics block keep the two bits that two starts need, so more than three duplicates in one beat count as three (154 counted against 189 in the model at the default seed). The MAC never gives such a beat. |
 | End mark after a core reset (`reset_open_held`) | After a core reset that found a client frame open, the end mark comes first, alone and with status 5, but in the second cycle out of reset, where the retry and credit protocol specification puts it in the first. Every other check of the case passes at seeds 1 to 3. Not traced in the RTL. |
-| `make test-lane-known` fails | 32 cycles of skew cannot be resolved at marker periods 4 and 8, because markers closer than twice the skew make the lane pairing ambiguous. The specification limits the range there. On a line full of marker candidates the lanes relock late or not at all. `lock_marker_flood` aligns within three marker periods in 1 of 31 starts and not within 40 periods in 26, and `relock_fragment_flood` takes up to 868 cycles against 292. The search follows one hit at a time for a whole marker period and gives the full error count to only the two earliest candidates of a word. No lane has locked on a false marker. The four cases share one target, so a new failure among them would not show. |
+| `make test-lane-lock_n4_skew32_ambiguous` and `make test-lane-lock_n8_skew32_ambiguous` fail | 32 cycles of skew cannot be resolved at marker periods 4 and 8, because markers closer than twice the skew make the lane pairing ambiguous. The specification limits the range there. |
+| Lane search limits | A lane follows at most 64 candidate positions, and only the first two offsets of a lane word that pass the six-piece screen get the full error count. A line with more than 64 false good markers in one marker distance, or with two offsets ahead of the marker that pass the screen, can still delay lock. In `lock_marker_flood` at seed 1 one lane's list was full for 19 cycles and dropped 6 of 2,059 hits, and every start still aligned in time. |
 | Full-port synthesis (`make synth`) | Every unit but `lane` and `mrx` has been synthesized at full size. The port was timed with `fkes`, `mtx`, `lane` and `mrx` as black boxes, so paths to and from them were not checked, and no full-port netlist exists for the gate-level test and the port reset check from X. `lane` was stopped by the out-of-memory killer at 7.15 GB and `mrx` passed the one-hour limit in abc in earlier runs on a loaded machine, and neither was run again while a layout held the machine. |
 | Unit timing | Timed alone, `pcs` (-841 ps), `fcor` (-78 ps), `fkes` (-322 ps), `mtx` (-120 ps), `llr` (-681 ps) and `cbf` (-144 ps) fail at WC on paths into the unit. In the port only the `cbf` path from the client input `tx_eop` failed (-208 ps, before the rework that brought the unit run to -144 ps), because a client input keeps its 60 % budget there. The `pcs` path from `mtx` and the `fkes` and `mtx` paths have not been timed in the port. `lane` and `mrx` have no slack from this release. |
 | Layout (`make pnr`) | No unit has passed the layout check. `csr` routed with no violation and fails hold at BC by 6.0 ps on register paths of the statistics counters, with the port delays taken from the ideal clock edge. A third `csr` run with the port delays taken from a register clock pin and a 20 ps hold repair margin stopped in clock tree synthesis, where hold repair reached the flow's buffer limit, so the margin was taken out again. `cbf` reaches global routing with no hold violation and fails setup at WC by 107.8 ps on port paths only. `fsyn` was stopped by the out-of-memory killer in detailed routing. The other units were not laid out, and `fkes`, `cdc`, `fenc`, `pcs`, `llr`, `lane` and `mtx` must be laid out by parts (`PART=`). A detailed route of about 40,000 cells needs 13 GB. |
