@@ -1,14 +1,15 @@
 # Retry mutant equivalence proofs
 
 LLR_EQUIV := $(abspath $(BUILD))/formal/llr
-LLR_EQUIV_ROWS := 32 35
+LLR_EQUIV_ROWS := 32 34 35
 # Rows whose proof has passed
-LLR_EQUIV_PROVED := 32 35
+LLR_EQUIV_PROVED := 32 34 35
 LLR_EQUIV_FREE := free_ram_1p.v free_ram_1r1w.v free_llr_cnt.v
 LLR_EQUIV_SKIP := bd_ram_model|bd_ram_1p|bd_ram_1r1w|bd_llr_cnt
 
 # Register whose reset value each row changes; it is the only register left unpaired
 LLR_EQUIV_REG_32 := u_tx.timeout_count
+LLR_EQUIV_REG_34 := u_sess.rx_up
 LLR_EQUIV_REG_35 := u_tx.arrive
 
 # The timeout counts of row 32 differ after reset until the first cycle with the session down,
@@ -16,6 +17,12 @@ LLR_EQUIV_REG_35 := u_tx.arrive
 # into both copies shows the count only then, and the miter compares the probes.
 LLR_EQUIV_PROBE_32 := timeout_probe.sv
 LLR_EQUIV_PAIR_32 := u_tx.u_timeout_probe.live_count
+
+# The receive session flags of row 34 differ in the first cycle after reset, while the registered
+# mode is still off, and the flag is read only with the mode on. The probe shows the flag only
+# then, which closes the induction in the same way.
+LLR_EQUIV_PROBE_34 := rx_up_probe.sv
+LLR_EQUIV_PAIR_34 := u_sess.u_rx_up_probe.live_rx_up
 
 # List the unit's sources from a tree, with the RAMs and the count table left free, and a row's probe
 llr_equiv_list = { grep -vE '$(LLR_EQUIV_SKIP)' $(1)/rtl/llr/llr.f | sed 's|^|$(1)/|'; \

@@ -205,9 +205,9 @@ module bd_llr (
 
   localparam integer NACKS = BD_LLR_MSGS + 1;
 
-  // Register the link state and the received messages. The mode comes straight
-  // from its register, so a port held in reset never starts in the wrong mode.
-  wire retry_on = cfg_retry_en;
+  // Register the mode, the link state and the received messages. The mode
+  // resets to off, which is also the reset value of its control bit.
+  reg retry_on;
   reg link_ok;
   reg uncorr;
   reg [NACKS-1:0] msg_valid;
@@ -215,10 +215,12 @@ module bd_llr (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      retry_on <= 1'b0;
       link_ok <= 1'b0;
       uncorr <= 1'b0;
       msg_valid <= {NACKS{1'b0}};
     end else begin
+      retry_on <= cfg_retry_en;
       link_ok <= link_up && !bd_cdc_remote_fault;
       uncorr <= bd_cdc_uncorr;
       msg_valid <= {bd_mrx_msg_valid, bd_cdc_nack_valid};

@@ -98,6 +98,7 @@ module bd_llr_msg (
   reg ack_due;
   reg [BD_LLR_TIMER_W-1:0] ack_timer;
   reg [BD_LLR_TIMER_W-1:0] refresh_timer;
+  reg refresh_hit;
   reg [3:0] refresh_left;
   wire [BD_SEQ_W-1:0] unacked = expected - acked;
   wire unacked_any = (unacked != {BD_SEQ_W{1'b0}});
@@ -107,10 +108,14 @@ module bd_llr_msg (
   // ACK_CREDIT for each class. The credit unit offers every class once at the
   // start of a round, so a class whose last count was lost is repeated even
   // while the counts of other classes keep changing. A round that has not
-  // finished when the next one starts is started again.
+  // finished when the next one starts is started again. The compare with the
+  // round length is made a cycle ahead, on the next timer value, and only the
+  // session flag follows it.
   wire refresh_on = retry_on ? rx_up : link_session;
   wire refresh_due = refresh_on && (refresh_left != 4'd0);
-  wire refresh_start = refresh_on && (refresh_timer >= cfg_llr_refresh);
+  wire refresh_start = refresh_on && refresh_hit;
+  wire [BD_LLR_TIMER_W-1:0] refresh_timer_next =
+      (!refresh_on || refresh_start) ? {BD_LLR_TIMER_W{1'b0}} : refresh_timer + 1'b1;
   wire credit_want = (active && ack_due) || refresh_due || bd_cbf_cr_due;
 
   // Pick one message: NACK, INIT_ACK, INIT, then ACK_CREDIT
@@ -163,6 +168,7 @@ module bd_llr_msg (
       ack_due <= 1'b0;
       ack_timer <= {BD_LLR_TIMER_W{1'b0}};
       refresh_timer <= {BD_LLR_TIMER_W{1'b0}};
+      refresh_hit <= 1'b0;
       refresh_left <= 4'd0;
       ev_nack_sent <= 1'b0;
     end else begin
@@ -202,8 +208,8 @@ module bd_llr_msg (
       end
 
       // Refresh timer
-      if (!refresh_on || refresh_start) refresh_timer <= {BD_LLR_TIMER_W{1'b0}};
-      else refresh_timer <= refresh_timer + 1'b1;
+      refresh_timer <= refresh_timer_next;
+      refresh_hit <= (refresh_timer_next >= cfg_llr_refresh);
       if (!refresh_on) refresh_left <= 4'd0;
       else if (refresh_start) refresh_left <= BD_LLR_REFRESH_MSGS;
       else if (credit_sent && refresh_due) refresh_left <= refresh_left - 1'b1;
