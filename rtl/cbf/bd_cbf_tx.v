@@ -33,12 +33,12 @@ module bd_cbf_tx #(
     output reg                        bd_cbf_tx_valid,
     input  wire                       bd_llr_tx_ready,
     output reg  [     SEGS*SEG_W-1:0] bd_cbf_tx_data,
-    output reg  [           SEGS-1:0] bd_cbf_tx_sop,
-    output reg  [           SEGS-1:0] bd_cbf_tx_eop,
-    output reg  [           SEGS-1:0] bd_cbf_tx_err,
+    output wire [           SEGS-1:0] bd_cbf_tx_sop,
+    output wire [           SEGS-1:0] bd_cbf_tx_eop,
+    output wire [           SEGS-1:0] bd_cbf_tx_err,
     output reg  [   SEGS*EMPTY_W-1:0] bd_cbf_tx_empty,
     output reg  [   SEGS*CLASS_W-1:0] bd_cbf_tx_class,
-    output reg  [           SEGS-1:0] bd_cbf_tx_ts_req,
+    output wire [           SEGS-1:0] bd_cbf_tx_ts_req,
     output reg  [     SEGS*TAG_W-1:0] bd_cbf_tx_ts_tag,
     // released counts from the partner
     input  wire [      MSG_WORDS-1:0] bd_mrx_msg_valid,
@@ -275,28 +275,27 @@ module bd_cbf_tx #(
   wire first_drop = cfg_credit_en & first_valid & ~first_gate;
   wire second_drop = cfg_credit_en & second_valid & ~second_gate;
 
-  // Drop the segments of the frames that start against a low gate. A start
-  // segment is decided from its own gate, which is ready before the gate of the
-  // whole beat.
+  // Drop the segments of the frames that start against a low gate. A first or
+  // second start is decided from its own gate, which is ready before the gate
+  // of the whole beat. A further start follows the second one.
   reg [SEGS-1:0] owner_drop;
   reg [SEGS-1:0] start_keep;
+  reg [SEGS-1:0] start_late;
   always @(*) begin
     for (s = 0; s < SEGS; s = s + 1) begin
       owner_drop[s] = (second_upto[s] & second_drop) |
           (first_upto[s] & ~second_upto[s] & first_drop) | (~first_upto[s] & frame_drop_q);
       start_keep[s] = (first_at[s] & ~(cfg_credit_en & ~gate_one[s])) |
-          (second_at[s] & ~(cfg_credit_en & ~second_pair_ok[s])) |
-          (seg_start[s] & ~first_at[s] & ~second_at[s] & ~second_drop);
+          (second_at[s] & ~(cfg_credit_en & ~second_pair_ok[s]));
+      start_late[s] = seg_start[s] & ~first_at[s] & ~second_at[s];
     end
   end
-  wire [SEGS-1:0] end_keep = seg_end & ~owner_drop;
 
-  // Drop the whole beat when each frame in it is dropped. The carried frame
-  // holds segment 0 whenever it is open, so the beat decision takes the three
-  // frame flags and never waits for the segment masks.
-  wire beat_dropped = (frame_open_q | first_valid) & (~frame_open_q | frame_drop_q) &
-      (~first_valid | first_drop) & (~second_valid | second_drop);
-  wire [SEGS-1:0] beat_sop = start_keep;
+  // Keep the beat when the carried frame or a start passes its gate, or when
+  // it holds no frame. This is taken from the start ranks and the segment
+  // gates, so that it does not wait for the drop flags.
+  wire beat_kept = (~frame_open_q & ~first_valid) | (frame_open_q & ~frame_drop_q) |
+      (~cfg_credit_en & first_valid) | (|(first_at & gate_one)) | (|(second_at & second_pair_ok));
   wire [EV_W-1:0] beat_drops = {1'b0, first_drop} + {1'b0, second_drop};
 
   // Refund of a frame that ends after a number of segments less one. The FCS
@@ -637,22 +636,43 @@ module bd_cbf_tx #(
     end
   end
 
-  // Output stage, held while retry is not ready
+  // Output stage, held while retry is not ready. The marks are registered
+  // with the segment drops and masked behind the register, because the client
+  // bus input leaves too little of the cycle to mask them in front of it.
+  reg [SEGS-1:0] start_keep_q;
+  reg [SEGS-1:0] start_late_q;
+  reg [SEGS-1:0] seg_end_q;
+  reg [SEGS-1:0] owner_drop_q;
+  reg            second_drop_q;
+  reg [SEGS-1:0] err_q;
+  reg [SEGS-1:0] ts_req_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bd_cbf_tx_valid  <= 1'b0;
-      bd_cbf_tx_sop    <= {SEGS{1'b0}};
-      bd_cbf_tx_eop    <= {SEGS{1'b0}};
-      bd_cbf_tx_err    <= {SEGS{1'b0}};
-      bd_cbf_tx_ts_req <= {SEGS{1'b0}};
+      start_keep_q     <= {SEGS{1'b0}};
+      start_late_q     <= {SEGS{1'b0}};
+      seg_end_q        <= {SEGS{1'b0}};
+      owner_drop_q     <= {SEGS{1'b0}};
+      second_drop_q    <= 1'b0;
+      err_q            <= {SEGS{1'b0}};
+      ts_req_q         <= {SEGS{1'b0}};
     end else if (bd_llr_tx_ready) begin
-      bd_cbf_tx_valid  <= accept & ~beat_dropped;
-      bd_cbf_tx_sop    <= accept ? beat_sop : {SEGS{1'b0}};
-      bd_cbf_tx_eop    <= accept ? end_keep : {SEGS{1'b0}};
-      bd_cbf_tx_err    <= accept ? (tx_err & end_keep) : {SEGS{1'b0}};
-      bd_cbf_tx_ts_req <= accept ? (tx_ts_req & beat_sop) : {SEGS{1'b0}};
+      bd_cbf_tx_valid  <= accept & beat_kept;
+      start_keep_q     <= accept ? start_keep : {SEGS{1'b0}};
+      start_late_q     <= accept ? start_late : {SEGS{1'b0}};
+      seg_end_q        <= accept ? seg_end : {SEGS{1'b0}};
+      owner_drop_q     <= owner_drop;
+      second_drop_q    <= second_drop;
+      err_q            <= tx_err;
+      ts_req_q         <= tx_ts_req;
     end
   end
+
+  // Finish the marks
+  assign bd_cbf_tx_sop    = start_keep_q | (start_late_q & {SEGS{~second_drop_q}});
+  assign bd_cbf_tx_eop    = seg_end_q & ~owner_drop_q;
+  assign bd_cbf_tx_err    = err_q & bd_cbf_tx_eop;
+  assign bd_cbf_tx_ts_req = ts_req_q & bd_cbf_tx_sop;
 
   // Beat data needs no reset
   always @(posedge clk) begin
