@@ -311,8 +311,8 @@ whose credit at the partner may run out first. For each class it keeps S, the
 count it last handed to the retry unit, and it takes CBF_RX_BUF - (D - S) as the
 most credit the partner can hold. The class is low while that is under 288
 units, the credit that the partner's gate needs for full rate, and urgent once
-it is low and its changed count has waited CBF_DEADLINE cycles. An urgent count
-asks for a slot only if CBF_RX_BUF of its class is at least 288 units. A class
+it is low, its changed count has waited CBF_DEADLINE cycles and CBF_RX_BUF of
+its class is at least 288 units. Every urgent count asks for a slot. A class
 with more credit left waits for an IDLE word however long that takes, and so
 does a class with a smaller buffer, because it never runs at full rate and a
 forced slot gains it nothing. The age of a count runs from its oldest change

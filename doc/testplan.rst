@@ -980,7 +980,8 @@ see every message, START, ABORT and due message.
      - One replay per NACK (R6)
    * - ``deadline``
      - The PCS takes 3 % of offers, CBF_DEADLINE 24 cycles
-     - ACK_CREDIT asks for a slot after the deadline
+     - ACK_CREDIT asks for a slot after the deadline, and a late count of a
+       class with a small buffer goes out without one
    * - ``retry_off``
      - Retry off, poisoned and FCS-error frames, link down and remote fault in
        traffic
@@ -1031,6 +1032,9 @@ when it is not zero.
      - A frame delivered with RETRY status in a beat with a stamp
    * - ``ack_credit_urgent``, ``ack_across_wrap``
      - ACK_CREDIT asking for a slot, and an ACK that wraps past 0
+   * - ``late_count_small_buffer``
+     - ACK_CREDIT with a count past its deadline from a class whose buffer is
+       under the low mark, which the credit unit never makes urgent
    * - ``init_same_epoch``, ``rx_init_new_epoch``
      - INIT answered again, INIT with a new epoch
    * - ``window_full``, ``buffer_full``
@@ -1159,7 +1163,8 @@ and ends with a ``PASS`` or ``FAIL`` line. The main loop prints progress every
      - 1
      - Frames of every status and of lengths around the unit, counted through an
        INIT rebase, round robin over changed classes, refresh rotation, the
-       deadline and the overflow at one unit above the buffer.
+       deadline, a class with a 20-unit buffer that never turns urgent, and the
+       overflow at one unit above the buffer.
    * - ``reset``
      - 1, 2
      - Four core resets in random traffic, each with a received frame open and

@@ -520,7 +520,6 @@ module bd_port (
   wire [                 BD_MTX_TAGS_W-1:0] bd_cbf_tx_ts_tag;
   wire                                      bd_cbf_cr_due;
   wire                                      bd_cbf_cr_urgent;
-  wire                                      bd_cbf_cr_capable;
   wire [                    BD_CLASS_W-1:0] bd_cbf_cr_class;
   wire [                BD_MSG_COUNT_W-1:0] bd_cbf_cr_count;
   wire                                      bd_cbf_hold_init_ack;
@@ -1074,7 +1073,6 @@ module bd_port (
       .bd_llr_link_drop     (bd_llr_link_drop),
       .bd_cbf_cr_due        (bd_cbf_cr_due),
       .bd_cbf_cr_urgent     (bd_cbf_cr_urgent),
-      .bd_cbf_cr_capable    (bd_cbf_cr_capable),
       .bd_cbf_cr_class      (bd_cbf_cr_class),
       .bd_cbf_cr_count      (bd_cbf_cr_count),
       .bd_cbf_hold_init_ack (bd_cbf_hold_init_ack),
@@ -1153,7 +1151,6 @@ module bd_port (
       .bd_pcs_msg_ready      (bd_pcs_msg_ready),
       .bd_cbf_cr_due         (bd_cbf_cr_due),
       .bd_cbf_cr_urgent      (bd_cbf_cr_urgent),
-      .bd_cbf_cr_capable     (bd_cbf_cr_capable),
       .bd_cbf_cr_class       (bd_cbf_cr_class),
       .bd_cbf_cr_count       (bd_cbf_cr_count),
       .bd_llr_cr_sent        (bd_llr_cr_sent),

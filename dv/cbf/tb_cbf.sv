@@ -14,6 +14,7 @@ module tb_cbf;
 
   // Cycles cbf may take to act on a message, release, refund or drained input
   localparam int LAT = 8;
+  localparam int LOW_UNITS = 288;
 
   // Credit at which a class must be open: two starts fit in one beat
   localparam int LIVE_UNITS = 2 * MAX_UNITS;
@@ -1336,6 +1337,8 @@ module tb_cbf;
       fail($sformatf("candidate class %0d count %04h, released count is %04h", c, bd_cbf_cr_count,
                      model.rel[c]));
     if (bd_cbf_cr_urgent && !bd_cbf_cr_due) fail("cr_urgent without cr_due");
+    if (bd_cbf_cr_urgent && model.rx_buf[c] < LOW_UNITS)
+      fail($sformatf("urgent count of class %0d, whose buffer of %0d units is under the low mark", c, model.rx_buf[c]));
     for (int k = 0; k < CLASSES; k++)
       if (changed_req[k] && now - changed_time[k] > LAT && now - last_sent > LAT && now - rx_init_time > 2 * LAT
           && !bd_cbf_cr_due)
@@ -1857,7 +1860,7 @@ module tb_cbf;
     $display("rxcount: refresh rotation checked");
 
     // A count waits for its deadline, then becomes urgent
-    c = rand_range(0, CLASSES - 1);
+    c = (ov + rand_range(1, CLASSES - 1)) % CLASSES;
     release_now(c, 3);
     t0 = int'(now);
     t1 = -1;
@@ -1870,6 +1873,20 @@ module tb_cbf;
       fail($sformatf("urgent after %0d cycles, deadline %0d", t1 - t0, cfg_cbf_deadline));
     settle_counts();
     if (bd_cbf_cr_urgent) fail("urgent stays high after the count was sent");
+
+    // A class whose buffer is under the low mark is low throughout, and its count never turns urgent
+    rx_push(ov, 256, 0);
+    rx_wait();
+    release_now(ov, 1);
+    t0 = int'(now);
+    for (int i = 0; i < 400; i++) begin
+      step();
+      if (bd_cbf_cr_urgent) fail($sformatf("count of class %0d urgent with a buffer of %0d units", ov, rx_buf(ov)));
+    end
+    if (!bd_cbf_cr_due || int'(bd_cbf_cr_class) != ov) fail($sformatf("count of class %0d is not the candidate", ov));
+    $display("rxcount: class %0d with a buffer of %0d units not urgent %0d cycles after its release (deadline %0d)",
+             ov, rx_buf(ov), int'(now) - t0, cfg_cbf_deadline);
+    settle_counts();
 
     // Overflow when the occupancy first exceeds the buffer
     for (int i = 0; i < 20; i++) rx_push(ov, 256, 0);

@@ -97,7 +97,7 @@ module tb_llr;
   // Credit unit side
   logic          cr_due;
   logic          cr_urgent;
-  logic          cr_capable;
+  logic          cr_small;
   logic [   2:0] cr_class;
   logic [  15:0] cr_count;
   wire           cr_sent;
@@ -188,7 +188,6 @@ module tb_llr;
       .bd_pcs_msg_ready      (pcs_ready),
       .bd_cbf_cr_due         (cr_due),
       .bd_cbf_cr_urgent      (cr_urgent),
-      .bd_cbf_cr_capable     (cr_capable),
       .bd_cbf_cr_class       (cr_class),
       .bd_cbf_cr_count       (cr_count),
       .bd_llr_cr_sent        (cr_sent),
@@ -359,7 +358,7 @@ module tb_llr;
   logic          nx_pcs_ready;
   logic          nx_cr_due;
   logic          nx_cr_urgent;
-  logic          nx_cr_capable;
+  logic          nx_cr_small;
   logic [   2:0] nx_cr_class;
   logic [  15:0] nx_cr_count;
 
@@ -1790,11 +1789,12 @@ module tb_llr;
     if (msg_valid) begin
       check(msg_nack == (m[3:0] == 4'(LM_KIND_NACK)), "NACK flag does not match the message kind");
       if (m[3:0] != 4'(LM_KIND_ACK)) check(msg_urgent, $sformatf("message of kind %0d does not ask for a slot", m[3:0]));
-      if (m[3:0] == 4'(LM_KIND_ACK) && cr_urgent && cr_capable && cr_urgent_prev)
+      if (m[3:0] == 4'(LM_KIND_ACK) && cr_urgent && cr_urgent_prev)
         check(msg_urgent, "ACK_CREDIT with an urgent credit count not marked urgent");
       if (m[3:0] == 4'(LM_KIND_ACK) && msg_urgent)
-        check(cr_urgent && cr_capable, "ACK_CREDIT asked for a slot without an urgent count of a class that can use one");
-      if (m[3:0] == 4'(LM_KIND_ACK) && cr_urgent && !cr_capable) cov["urgent_count_small_buffer"]++;
+        check(cr_urgent, "ACK_CREDIT asked for a slot without an urgent credit count");
+      if (m[3:0] == 4'(LM_KIND_ACK) && cr_small && cr_due && cyc - cr_due_since > int'(cfg_cbf_deadline))
+        cov["late_count_small_buffer"]++;
       if (m[3:0] == 4'(LM_KIND_NACK) && nack_lat_pending >= 0 && int'(m[23:16]) != last_n) begin
         if (cyc - nack_lat_pending > nack_lat_max) nack_lat_max = cyc - nack_lat_pending;
         nack_lat_pending = -1;
@@ -1856,7 +1856,7 @@ module tb_llr;
     nx_cr_count = cr_count;
     nx_cr_due = cr_due;
     nx_cr_urgent = cr_urgent;
-    nx_cr_capable = cr_capable;
+    nx_cr_small = cr_small;
     if (cr_sent) n_cr_seen++;
     if (!in_reset && cfg_retry_en)
       check(n_cr_expected - n_cr_seen <= 1 && n_cr_expected - n_cr_seen >= 0, $sformatf(
@@ -1867,12 +1867,13 @@ module tb_llr;
       nx_cr_due = 0;
       nx_cr_urgent = 0;
     end else if (!cr_due && rm_up && chance(2)) begin
-      // One count in five comes from a class whose buffer is under the low mark
+      // One count in five comes from a class whose buffer is under the low mark,
+      // which the credit unit never makes urgent
       nx_cr_due = 1;
-      nx_cr_capable = !chance(200);
+      nx_cr_small = chance(200);
       cr_due_since = cyc;
       oblig_add(OB_CR, 0, MSG_BUDGET, 1, "credit due");
-    end else if (cr_due && cyc - cr_due_since >= int'(cfg_cbf_deadline)) nx_cr_urgent = 1;
+    end else if (cr_due && !cr_small && cyc - cr_due_since >= int'(cfg_cbf_deadline)) nx_cr_urgent = 1;
     if (in_reset) begin
       nx_cr_due = 0;
       nx_cr_urgent = 0;
@@ -2122,7 +2123,7 @@ module tb_llr;
     pcs_ready <= nx_pcs_ready;
     cr_due <= nx_cr_due;
     cr_urgent <= nx_cr_urgent;
-    cr_capable <= nx_cr_capable;
+    cr_small <= nx_cr_small;
     cr_class <= nx_cr_class;
     cr_count <= nx_cr_count;
     hold_init_ack <= nx_hold;
@@ -2285,7 +2286,7 @@ module tb_llr;
     nx_pcs_ready = 1;
     nx_cr_due = 0;
     nx_cr_urgent = 0;
-    nx_cr_capable = 1;
+    nx_cr_small = 0;
     nx_cr_class = 0;
     nx_cr_count = 0;
     nx_hold = 0;

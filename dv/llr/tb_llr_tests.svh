@@ -330,6 +330,7 @@
         k_pcs_wait = 40;
         drain(8000);
         check(cov["ack_credit_urgent"] > 0, "no ACK_CREDIT asked for a slot");
+        check(cov["late_count_small_buffer"] > 0, "no late count of a class with a small buffer was sent");
       end
 
       // Refresh rounds that cannot finish before the next one starts, because the PCS takes few messages

@@ -73,7 +73,6 @@ module bd_cbf #(
     // credit candidate for retry
     output wire                       bd_cbf_cr_due,
     output wire                       bd_cbf_cr_urgent,
-    output wire                       bd_cbf_cr_capable,
     output wire [        CLASS_W-1:0] bd_cbf_cr_class,
     output wire [          CNT_W-1:0] bd_cbf_cr_count,
     output wire                       bd_cbf_hold_init_ack,
@@ -169,7 +168,6 @@ module bd_cbf #(
       .bd_llr_rx_reset_mark (bd_llr_rx_reset_mark),
       .bd_cbf_cr_due        (bd_cbf_cr_due),
       .bd_cbf_cr_urgent     (bd_cbf_cr_urgent),
-      .bd_cbf_cr_capable    (bd_cbf_cr_capable),
       .bd_cbf_cr_class      (bd_cbf_cr_class),
       .bd_cbf_cr_count      (bd_cbf_cr_count),
       .bd_cbf_hold_init_ack (bd_cbf_hold_init_ack),

@@ -33,7 +33,6 @@ module bd_cbf_rx #(
     // credit candidate for retry
     output reg                      bd_cbf_cr_due,
     output reg                      bd_cbf_cr_urgent,
-    output reg                      bd_cbf_cr_capable,
     output reg  [      CLASS_W-1:0] bd_cbf_cr_class,
     output reg  [        CNT_W-1:0] bd_cbf_cr_count,
     output reg                      bd_cbf_hold_init_ack,
@@ -285,7 +284,6 @@ module bd_cbf_rx #(
     bd_cbf_cr_class  = pick_changed;
     bd_cbf_cr_due    = any_changed;
     bd_cbf_cr_urgent = any_changed & (|(grant & urgent_q));
-    bd_cbf_cr_capable = |(grant & capable_q);
   end
 
   // Next state of the candidate flags. A count forced by a rebase is offered
@@ -326,7 +324,9 @@ module bd_cbf_rx #(
 
   // Mark a class low when the most credit the partner can hold, the buffer less
   // the units delivered and not yet sent, is under what its gate needs for full
-  // rate. The flag lags the counts by a cycle, which the deadline covers.
+  // rate. The flag lags the counts by a cycle, which the deadline covers. A
+  // class whose whole buffer is under that mark never runs at full rate, so a
+  // forced slot gains it nothing and its count is never made urgent.
   reg [  CNT_W-1:0] unsent;
   reg [  CNT_W-1:0] unsent_floor;
   reg [CLASSES-1:0] low_now;
@@ -367,7 +367,7 @@ module bd_cbf_rx #(
         released_q[c]  <= released_next[c];
         sent_q[c]      <= sent_next[c];
         age_q[c]       <= age_next[c];
-        urgent_q[c]    <= changed_next[c] & low_q[c] & (age_next[c] >= cfg_cbf_deadline);
+        urgent_q[c]    <= changed_next[c] & low_q[c] & capable_q[c] & (age_next[c] >= cfg_cbf_deadline);
       end
       changed_q <= changed_next;
       refresh_q <= refresh_next;

@@ -69,7 +69,6 @@ module bd_llr (
     bd_pcs_msg_ready,
     bd_cbf_cr_due,
     bd_cbf_cr_urgent,
-    bd_cbf_cr_capable,
     bd_cbf_cr_class,
     bd_cbf_cr_count,
     bd_llr_cr_sent,
@@ -180,7 +179,6 @@ module bd_llr (
   // Credit unit
   input wire bd_cbf_cr_due;
   input wire bd_cbf_cr_urgent;
-  input wire bd_cbf_cr_capable;
   input wire [BD_CLASS_W-1:0] bd_cbf_cr_class;
   input wire [BD_MSG_COUNT_W-1:0] bd_cbf_cr_count;
   output wire bd_llr_cr_sent;
@@ -432,7 +430,6 @@ module bd_llr (
       .bd_cbf_hold_init_ack(bd_cbf_hold_init_ack),
       .bd_cbf_cr_due       (bd_cbf_cr_due),
       .bd_cbf_cr_urgent    (bd_cbf_cr_urgent),
-      .bd_cbf_cr_capable   (bd_cbf_cr_capable),
       .bd_cbf_cr_class     (bd_cbf_cr_class),
       .bd_cbf_cr_count     (bd_cbf_cr_count),
       .bd_llr_msg_valid    (bd_llr_msg_valid),

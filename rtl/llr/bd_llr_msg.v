@@ -24,7 +24,6 @@ module bd_llr_msg (
     bd_cbf_hold_init_ack,
     bd_cbf_cr_due,
     bd_cbf_cr_urgent,
-    bd_cbf_cr_capable,
     bd_cbf_cr_class,
     bd_cbf_cr_count,
     bd_llr_msg_valid,
@@ -68,7 +67,6 @@ module bd_llr_msg (
   input wire bd_cbf_hold_init_ack;
   input wire bd_cbf_cr_due;
   input wire bd_cbf_cr_urgent;
-  input wire bd_cbf_cr_capable;
   input wire [BD_CLASS_W-1:0] bd_cbf_cr_class;
   input wire [BD_MSG_COUNT_W-1:0] bd_cbf_cr_count;
   output wire bd_llr_msg_valid;
@@ -152,9 +150,8 @@ module bd_llr_msg (
       bd_llr_msg_data[BD_LLR_PL_SEQ+:BD_SEQ_W] = expected;
       bd_llr_msg_data[BD_LLR_PL_CLASS+:BD_CLASS_W] = bd_cbf_cr_class;
       bd_llr_msg_data[BD_LLR_PL_COUNT+:BD_MSG_COUNT_W] = bd_cbf_cr_count;
-      // Only a class whose credit may run out forces a slot. A class whose buffer
-      // is under the low mark never runs at full rate, so a slot gains it nothing.
-      bd_llr_msg_urgent = bd_cbf_cr_urgent && bd_cbf_cr_capable;
+      // Only a class whose credit may run out forces a slot
+      bd_llr_msg_urgent = bd_cbf_cr_urgent;
     end
   end
 
