@@ -297,6 +297,7 @@ module bd_cbf_rx #(
   reg [CLASSES-1:0] changed_next;
   reg [CLASSES-1:0] refresh_next;
   reg [TIME_W-1:0] age_next[0:CLASSES-1];
+  reg [CLASSES-1:0] late_next;
   always @(*) begin
     for (c = 0; c < CLASSES; c = c + 1) begin
       sent_now[c] = bd_llr_cr_sent & (bd_cbf_cr_class == c[CLASS_W-1:0]);
@@ -309,7 +310,15 @@ module bd_cbf_rx #(
       end else begin
         age_next[c] = {TIME_W{1'b0}};
       end
+      late_next[c] = age_next[c] >= cfg_cbf_deadline;
     end
+  end
+
+  // Register the buffer sizes, because the compares below take most of a cycle
+  reg [CLASSES*BUF_W-1:0] rx_buf_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rx_buf_q <= {(CLASSES * BUF_W) {1'b0}};
+    else rx_buf_q <= cfg_cbf_rx_buf;
   end
 
   // Occupancy against the buffer
@@ -318,7 +327,7 @@ module bd_cbf_rx #(
   always @(*) begin
     for (c = 0; c < CLASSES; c = c + 1) begin
       occupancy   = delivered_q[c] - released_q[c];
-      over_now[c] = ~occupancy[CNT_W-1] & (occupancy[CNT_W-2:0] > cfg_cbf_rx_buf[BUF_W*c+:BUF_W]);
+      over_now[c] = ~occupancy[CNT_W-1] & (occupancy[CNT_W-2:0] > rx_buf_q[BUF_W*c+:BUF_W]);
     end
   end
 
@@ -333,10 +342,10 @@ module bd_cbf_rx #(
   reg [CLASSES-1:0] capable_now;
   always @(*) begin
     for (c = 0; c < CLASSES; c = c + 1) begin
-      capable_now[c] = {1'b0, cfg_cbf_rx_buf[BUF_W*c+:BUF_W]} >= BD_CBF_LOW_UNITS;
+      capable_now[c] = {1'b0, rx_buf_q[BUF_W*c+:BUF_W]} >= BD_CBF_LOW_UNITS;
       unsent = delivered_q[c] - sent_q[c];
       unsent_floor = {1'b0, unsent[CNT_W-2:0]} + BD_CBF_LOW_UNITS;
-      low_now[c] = unsent[CNT_W-1] | (unsent_floor > {1'b0, cfg_cbf_rx_buf[BUF_W*c+:BUF_W]});
+      low_now[c] = unsent[CNT_W-1] | (unsent_floor > {1'b0, rx_buf_q[BUF_W*c+:BUF_W]});
     end
   end
 
@@ -367,7 +376,7 @@ module bd_cbf_rx #(
         released_q[c]  <= released_next[c];
         sent_q[c]      <= sent_next[c];
         age_q[c]       <= age_next[c];
-        urgent_q[c]    <= changed_next[c] & low_q[c] & capable_q[c] & (age_next[c] >= cfg_cbf_deadline);
+        urgent_q[c]    <= changed_next[c] & low_q[c] & capable_q[c] & late_next[c];
       end
       changed_q <= changed_next;
       refresh_q <= refresh_next;

@@ -206,7 +206,7 @@ module bd_llr_msg (
 
       // Refresh timer
       refresh_timer <= refresh_timer_next;
-      refresh_hit <= (refresh_timer_next >= cfg_llr_refresh);
+      refresh_hit   <= (refresh_timer_next >= cfg_llr_refresh);
       if (!refresh_on) refresh_left <= 4'd0;
       else if (refresh_start) refresh_left <= BD_LLR_REFRESH_MSGS;
       else if (credit_sent && refresh_due) refresh_left <= refresh_left - 1'b1;
