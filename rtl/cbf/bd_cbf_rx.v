@@ -286,6 +286,20 @@ module bd_cbf_rx #(
     bd_cbf_cr_urgent = any_changed & (|(grant & urgent_q));
   end
 
+  // Register the buffer sizes and the deadline, because the compares with them
+  // take most of a cycle
+  reg [CLASSES*BUF_W-1:0] rx_buf_q;
+  reg [       TIME_W-1:0] deadline_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_buf_q   <= {(CLASSES * BUF_W) {1'b0}};
+      deadline_q <= {TIME_W{1'b0}};
+    end else begin
+      rx_buf_q   <= cfg_cbf_rx_buf;
+      deadline_q <= cfg_cbf_deadline;
+    end
+  end
+
   // Next state of the candidate flags. A count forced by a rebase is offered
   // only once INIT_ACK is no longer held, because the partner ignores counts
   // until then.
@@ -310,16 +324,10 @@ module bd_cbf_rx #(
       end else begin
         age_next[c] = {TIME_W{1'b0}};
       end
-      late_next[c] = age_next[c] >= cfg_cbf_deadline;
+      late_next[c] = age_next[c] >= deadline_q;
     end
   end
 
-  // Register the buffer sizes, because the compares below take most of a cycle
-  reg [CLASSES*BUF_W-1:0] rx_buf_q;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rx_buf_q <= {(CLASSES * BUF_W) {1'b0}};
-    else rx_buf_q <= cfg_cbf_rx_buf;
-  end
 
   // Occupancy against the buffer
   reg [  CNT_W-1:0] occupancy;
