@@ -87,27 +87,20 @@ module bd_cbf_tx #(
   integer                       j;
 
   // Per-class accounts
-  reg     [          CNT_W-1:0] charged_q         [0:CLASSES-1];
-  reg     [          CNT_W-1:0] released_q        [0:CLASSES-1];
-  reg     [          BUF_W-1:0] buf_q             [0:CLASSES-1];
-  reg     [         HELD_W-1:0] held_q            [0:CLASSES-1];
+  reg     [          CNT_W-1:0] charged_q       [0:CLASSES-1];
+  reg     [          CNT_W-1:0] released_q      [0:CLASSES-1];
+  reg     [          BUF_W-1:0] buf_q           [0:CLASSES-1];
+  reg     [         HELD_W-1:0] held_q          [0:CLASSES-1];
   reg     [        CLASSES-1:0] class_open_q;
 
   // Update pipeline
   reg     [        CLASSES-1:0] update_valid_s1;
-  reg     [          CNT_W-1:0] update_count_s1   [0:CLASSES-1];
+  reg     [          CNT_W-1:0] update_count_s1 [0:CLASSES-1];
   reg     [           ENDS-1:0] end_valid_s1;
-  reg     [           SEGS-1:0] end_first_q;
-  reg     [           SEGS-1:0] end_second_q;
-  reg     [           SEGS-1:0] first_upto_q;
-  reg     [           SEGS-1:0] second_upto_q;
-  reg                           first_charged_q;
-  reg                           second_charged_q;
-  reg                           carried_charged_q;
   reg     [   ENDS*CLASS_W-1:0] end_class_s1;
   reg     [   ENDS*UNITS_W-1:0] end_refund_s1;
-  reg     [         HELD_W-1:0] adjust_s2         [0:CLASSES-1];
-  reg     [        UNITS_W-1:0] refund_s2         [0:CLASSES-1];
+  reg     [         HELD_W-1:0] adjust_s2       [0:CLASSES-1];
+  reg     [        UNITS_W-1:0] refund_s2       [0:CLASSES-1];
   reg     [        CLASSES-1:0] open_s2;
   reg     [CLASSES*COUNT_W-1:0] charges_s1;
   reg                           held_s1;
@@ -328,6 +321,7 @@ module bd_cbf_tx #(
   // carried frame come from registers.
   reg [SEGS*UNITS_W-1:0] seg_refund;
   reg [SEGS*CLASS_W-1:0] seg_class;
+  reg [        SEGS-1:0] seg_charged;
   reg [      SEGCNT_W:0] carried_segs;
   reg                    seg_spill;
   reg                    owner;
@@ -342,19 +336,30 @@ module bd_cbf_tx #(
         seg_refund[UNITS_W*s+:UNITS_W] = seg_refund[UNITS_W*s+:UNITS_W] |
             ({UNITS_W{owner}} & refund_of(s[SEGCNT_W:0] - j[SEGCNT_W:0], seg_spill));
       end
-      if (second_upto[s]) seg_class[CLASS_W*s+:CLASS_W] = second_class;
-      else if (first_upto[s]) seg_class[CLASS_W*s+:CLASS_W] = first_class;
-      else seg_class[CLASS_W*s+:CLASS_W] = frame_class_q;
+      if (second_upto[s]) begin
+        seg_class[CLASS_W*s+:CLASS_W] = second_class;
+        seg_charged[s] = second_charged;
+      end else if (first_upto[s]) begin
+        seg_class[CLASS_W*s+:CLASS_W] = first_class;
+        seg_charged[s] = first_charged;
+      end else begin
+        seg_class[CLASS_W*s+:CLASS_W] = frame_class_q;
+        seg_charged[s] = frame_charged_q;
+      end
     end
   end
 
-  // Pick the class and refund of the first two ends of the beat
+  // Pick the first two ends of the beat
+  reg [ENDS-1:0] beat_end_valid;
   reg [ENDS*CLASS_W-1:0] beat_end_class;
   reg [ENDS*UNITS_W-1:0] beat_end_refund;
   always @(*) begin
+    beat_end_valid  = {ENDS{1'b0}};
     beat_end_class  = {(ENDS * CLASS_W) {1'b0}};
     beat_end_refund = {(ENDS * UNITS_W) {1'b0}};
     for (s = 0; s < SEGS; s = s + 1) begin
+      beat_end_valid[0] = beat_end_valid[0] | (end_first_at[s] & seg_charged[s]);
+      beat_end_valid[1] = beat_end_valid[1] | (end_second_at[s] & seg_charged[s]);
       beat_end_class = beat_end_class | {
         {CLASS_W{end_second_at[s]}} & seg_class[CLASS_W*s+:CLASS_W],
         {CLASS_W{end_first_at[s]}} & seg_class[CLASS_W*s+:CLASS_W]
@@ -471,20 +476,6 @@ module bd_cbf_tx #(
     else if (bd_llr_tx_session_up) msg_update = delay_update[MSG_LAG-1];
     else msg_update = {CLASSES{1'b0}};
     for (c = 0; c < CLASSES; c = c + 1) msg_count[c] = delay_count[MSG_LAG-1][c];
-  end
-
-  // Tell which of the ends taken last cycle belong to charged frames. The ends
-  // are registered with the charge of each frame and matched behind the
-  // register, because the charge is known late in the cycle of the beat.
-  reg [SEGS-1:0] seg_charged_s1;
-  always @(*) begin
-    for (s = 0; s < SEGS; s = s + 1) begin
-      if (second_upto_q[s]) seg_charged_s1[s] = second_charged_q;
-      else if (first_upto_q[s]) seg_charged_s1[s] = first_charged_q;
-      else seg_charged_s1[s] = carried_charged_q;
-    end
-    end_valid_s1[0] = |(end_first_q & seg_charged_s1);
-    end_valid_s1[1] = |(end_second_q & seg_charged_s1);
   end
 
   // Sum the refunds of the frames that ended, per class
@@ -619,21 +610,15 @@ module bd_cbf_tx #(
   // Frame state and ends
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frame_open_q      <= 1'b0;
-      frame_drop_q      <= 1'b0;
-      frame_charged_q   <= 1'b0;
-      frame_class_q     <= {CLASS_W{1'b0}};
-      frame_segs_q      <= {SEGCNT_W{1'b0}};
-      end_first_q       <= {SEGS{1'b0}};
-      end_second_q      <= {SEGS{1'b0}};
-      first_upto_q      <= {SEGS{1'b0}};
-      second_upto_q     <= {SEGS{1'b0}};
-      first_charged_q   <= 1'b0;
-      second_charged_q  <= 1'b0;
-      carried_charged_q <= 1'b0;
-      end_class_s1      <= {(ENDS * CLASS_W) {1'b0}};
-      end_refund_s1     <= {(ENDS * UNITS_W) {1'b0}};
-      bd_cbf_ev_drop    <= {EV_W{1'b0}};
+      frame_open_q    <= 1'b0;
+      frame_drop_q    <= 1'b0;
+      frame_charged_q <= 1'b0;
+      frame_class_q   <= {CLASS_W{1'b0}};
+      frame_segs_q    <= {SEGCNT_W{1'b0}};
+      end_valid_s1    <= {ENDS{1'b0}};
+      end_class_s1    <= {(ENDS * CLASS_W) {1'b0}};
+      end_refund_s1   <= {(ENDS * UNITS_W) {1'b0}};
+      bd_cbf_ev_drop  <= {EV_W{1'b0}};
     end else begin
       if (accept) begin
         frame_open_q    <= open_before[SEGS];
@@ -644,13 +629,7 @@ module bd_cbf_tx #(
       end else if (bd_llr_tx_init_done) begin
         frame_charged_q <= 1'b0;
       end
-      end_first_q    <= (accept & ~bd_llr_tx_init_done) ? end_first_at : {SEGS{1'b0}};
-      end_second_q   <= (accept & ~bd_llr_tx_init_done) ? end_second_at : {SEGS{1'b0}};
-      first_upto_q   <= first_upto;
-      second_upto_q  <= second_upto;
-      first_charged_q <= first_charged;
-      second_charged_q <= second_charged;
-      carried_charged_q <= frame_charged_q;
+      end_valid_s1   <= (accept & ~bd_llr_tx_init_done) ? beat_end_valid : {ENDS{1'b0}};
       end_class_s1   <= beat_end_class;
       end_refund_s1  <= beat_end_refund;
       bd_cbf_ev_drop <= accept ? beat_drops : {EV_W{1'b0}};
