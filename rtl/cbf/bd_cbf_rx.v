@@ -33,7 +33,6 @@ module bd_cbf_rx #(
     // credit candidate for retry
     output reg                      bd_cbf_cr_due,
     output reg                      bd_cbf_cr_urgent,
-    output reg                      bd_cbf_cr_capable,
     output reg  [      CLASS_W-1:0] bd_cbf_cr_class,
     output reg  [        CNT_W-1:0] bd_cbf_cr_count,
     output reg                      bd_cbf_hold_init_ack,
@@ -285,7 +284,20 @@ module bd_cbf_rx #(
     bd_cbf_cr_class  = pick_changed;
     bd_cbf_cr_due    = any_changed;
     bd_cbf_cr_urgent = any_changed & (|(grant & urgent_q));
-    bd_cbf_cr_capable = |(grant & capable_q);
+  end
+
+  // Register the buffer sizes and the deadline, because the compares with them
+  // take most of a cycle
+  reg [CLASSES*BUF_W-1:0] rx_buf_q;
+  reg [       TIME_W-1:0] deadline_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_buf_q   <= {(CLASSES * BUF_W) {1'b0}};
+      deadline_q <= {TIME_W{1'b0}};
+    end else begin
+      rx_buf_q   <= cfg_cbf_rx_buf;
+      deadline_q <= cfg_cbf_deadline;
+    end
   end
 
   // Next state of the candidate flags. A count forced by a rebase is offered
@@ -299,6 +311,7 @@ module bd_cbf_rx #(
   reg [CLASSES-1:0] changed_next;
   reg [CLASSES-1:0] refresh_next;
   reg [TIME_W-1:0] age_next[0:CLASSES-1];
+  reg [CLASSES-1:0] late_next;
   always @(*) begin
     for (c = 0; c < CLASSES; c = c + 1) begin
       sent_now[c] = bd_llr_cr_sent & (bd_cbf_cr_class == c[CLASS_W-1:0]);
@@ -311,8 +324,10 @@ module bd_cbf_rx #(
       end else begin
         age_next[c] = {TIME_W{1'b0}};
       end
+      late_next[c] = age_next[c] >= deadline_q;
     end
   end
+
 
   // Occupancy against the buffer
   reg [  CNT_W-1:0] occupancy;
@@ -320,23 +335,25 @@ module bd_cbf_rx #(
   always @(*) begin
     for (c = 0; c < CLASSES; c = c + 1) begin
       occupancy   = delivered_q[c] - released_q[c];
-      over_now[c] = ~occupancy[CNT_W-1] & (occupancy[CNT_W-2:0] > cfg_cbf_rx_buf[BUF_W*c+:BUF_W]);
+      over_now[c] = ~occupancy[CNT_W-1] & (occupancy[CNT_W-2:0] > rx_buf_q[BUF_W*c+:BUF_W]);
     end
   end
 
   // Mark a class low when the most credit the partner can hold, the buffer less
   // the units delivered and not yet sent, is under what its gate needs for full
-  // rate. The flag lags the counts by a cycle, which the deadline covers.
+  // rate. The flag lags the counts by a cycle, which the deadline covers. A
+  // class whose whole buffer is under that mark never runs at full rate, so a
+  // forced slot gains it nothing and its count is never made urgent.
   reg [  CNT_W-1:0] unsent;
   reg [  CNT_W-1:0] unsent_floor;
   reg [CLASSES-1:0] low_now;
   reg [CLASSES-1:0] capable_now;
   always @(*) begin
     for (c = 0; c < CLASSES; c = c + 1) begin
-      capable_now[c] = {1'b0, cfg_cbf_rx_buf[BUF_W*c+:BUF_W]} >= BD_CBF_LOW_UNITS;
+      capable_now[c] = {1'b0, rx_buf_q[BUF_W*c+:BUF_W]} >= BD_CBF_LOW_UNITS;
       unsent = delivered_q[c] - sent_q[c];
       unsent_floor = {1'b0, unsent[CNT_W-2:0]} + BD_CBF_LOW_UNITS;
-      low_now[c] = unsent[CNT_W-1] | (unsent_floor > {1'b0, cfg_cbf_rx_buf[BUF_W*c+:BUF_W]});
+      low_now[c] = unsent[CNT_W-1] | (unsent_floor > {1'b0, rx_buf_q[BUF_W*c+:BUF_W]});
     end
   end
 
@@ -367,7 +384,7 @@ module bd_cbf_rx #(
         released_q[c]  <= released_next[c];
         sent_q[c]      <= sent_next[c];
         age_q[c]       <= age_next[c];
-        urgent_q[c]    <= changed_next[c] & low_q[c] & (age_next[c] >= cfg_cbf_deadline);
+        urgent_q[c]    <= changed_next[c] & low_q[c] & capable_q[c] & late_next[c];
       end
       changed_q <= changed_next;
       refresh_q <= refresh_next;

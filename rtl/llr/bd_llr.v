@@ -69,7 +69,6 @@ module bd_llr (
     bd_pcs_msg_ready,
     bd_cbf_cr_due,
     bd_cbf_cr_urgent,
-    bd_cbf_cr_capable,
     bd_cbf_cr_class,
     bd_cbf_cr_count,
     bd_llr_cr_sent,
@@ -180,7 +179,6 @@ module bd_llr (
   // Credit unit
   input wire bd_cbf_cr_due;
   input wire bd_cbf_cr_urgent;
-  input wire bd_cbf_cr_capable;
   input wire [BD_CLASS_W-1:0] bd_cbf_cr_class;
   input wire [BD_MSG_COUNT_W-1:0] bd_cbf_cr_count;
   output wire bd_llr_cr_sent;
@@ -205,9 +203,9 @@ module bd_llr (
 
   localparam integer NACKS = BD_LLR_MSGS + 1;
 
-  // Register the link state and the received messages. The mode comes straight
-  // from its register, so a port held in reset never starts in the wrong mode.
-  wire retry_on = cfg_retry_en;
+  // Register the mode, the link state and the received messages. The mode
+  // resets to off, which is also the reset value of its control bit.
+  reg retry_on;
   reg link_ok;
   reg uncorr;
   reg [NACKS-1:0] msg_valid;
@@ -215,10 +213,12 @@ module bd_llr (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      retry_on <= 1'b0;
       link_ok <= 1'b0;
       uncorr <= 1'b0;
       msg_valid <= {NACKS{1'b0}};
     end else begin
+      retry_on <= cfg_retry_en;
       link_ok <= link_up && !bd_cdc_remote_fault;
       uncorr <= bd_cdc_uncorr;
       msg_valid <= {bd_mrx_msg_valid, bd_cdc_nack_valid};
@@ -430,7 +430,6 @@ module bd_llr (
       .bd_cbf_hold_init_ack(bd_cbf_hold_init_ack),
       .bd_cbf_cr_due       (bd_cbf_cr_due),
       .bd_cbf_cr_urgent    (bd_cbf_cr_urgent),
-      .bd_cbf_cr_capable   (bd_cbf_cr_capable),
       .bd_cbf_cr_class     (bd_cbf_cr_class),
       .bd_cbf_cr_count     (bd_cbf_cr_count),
       .bd_llr_msg_valid    (bd_llr_msg_valid),

@@ -24,7 +24,6 @@ module bd_llr_msg (
     bd_cbf_hold_init_ack,
     bd_cbf_cr_due,
     bd_cbf_cr_urgent,
-    bd_cbf_cr_capable,
     bd_cbf_cr_class,
     bd_cbf_cr_count,
     bd_llr_msg_valid,
@@ -68,7 +67,6 @@ module bd_llr_msg (
   input wire bd_cbf_hold_init_ack;
   input wire bd_cbf_cr_due;
   input wire bd_cbf_cr_urgent;
-  input wire bd_cbf_cr_capable;
   input wire [BD_CLASS_W-1:0] bd_cbf_cr_class;
   input wire [BD_MSG_COUNT_W-1:0] bd_cbf_cr_count;
   output wire bd_llr_msg_valid;
@@ -98,6 +96,7 @@ module bd_llr_msg (
   reg ack_due;
   reg [BD_LLR_TIMER_W-1:0] ack_timer;
   reg [BD_LLR_TIMER_W-1:0] refresh_timer;
+  reg refresh_hit;
   reg [3:0] refresh_left;
   wire [BD_SEQ_W-1:0] unacked = expected - acked;
   wire unacked_any = (unacked != {BD_SEQ_W{1'b0}});
@@ -107,10 +106,14 @@ module bd_llr_msg (
   // ACK_CREDIT for each class. The credit unit offers every class once at the
   // start of a round, so a class whose last count was lost is repeated even
   // while the counts of other classes keep changing. A round that has not
-  // finished when the next one starts is started again.
+  // finished when the next one starts is started again. The compare with the
+  // round length is made a cycle ahead, on the next timer value, and only the
+  // session flag follows it.
   wire refresh_on = retry_on ? rx_up : link_session;
   wire refresh_due = refresh_on && (refresh_left != 4'd0);
-  wire refresh_start = refresh_on && (refresh_timer >= cfg_llr_refresh);
+  wire refresh_start = refresh_on && refresh_hit;
+  wire [BD_LLR_TIMER_W-1:0] refresh_timer_next =
+      (!refresh_on || refresh_start) ? {BD_LLR_TIMER_W{1'b0}} : refresh_timer + 1'b1;
   wire credit_want = (active && ack_due) || refresh_due || bd_cbf_cr_due;
 
   // Pick one message: NACK, INIT_ACK, INIT, then ACK_CREDIT
@@ -147,9 +150,8 @@ module bd_llr_msg (
       bd_llr_msg_data[BD_LLR_PL_SEQ+:BD_SEQ_W] = expected;
       bd_llr_msg_data[BD_LLR_PL_CLASS+:BD_CLASS_W] = bd_cbf_cr_class;
       bd_llr_msg_data[BD_LLR_PL_COUNT+:BD_MSG_COUNT_W] = bd_cbf_cr_count;
-      // Only a class whose credit may run out forces a slot. A class whose buffer
-      // is under the low mark never runs at full rate, so a slot gains it nothing.
-      bd_llr_msg_urgent = bd_cbf_cr_urgent && bd_cbf_cr_capable;
+      // Only a class whose credit may run out forces a slot
+      bd_llr_msg_urgent = bd_cbf_cr_urgent;
     end
   end
 
@@ -163,6 +165,7 @@ module bd_llr_msg (
       ack_due <= 1'b0;
       ack_timer <= {BD_LLR_TIMER_W{1'b0}};
       refresh_timer <= {BD_LLR_TIMER_W{1'b0}};
+      refresh_hit <= 1'b0;
       refresh_left <= 4'd0;
       ev_nack_sent <= 1'b0;
     end else begin
@@ -202,8 +205,8 @@ module bd_llr_msg (
       end
 
       // Refresh timer
-      if (!refresh_on || refresh_start) refresh_timer <= {BD_LLR_TIMER_W{1'b0}};
-      else refresh_timer <= refresh_timer + 1'b1;
+      refresh_timer <= refresh_timer_next;
+      refresh_hit   <= (refresh_timer_next >= cfg_llr_refresh);
       if (!refresh_on) refresh_left <= 4'd0;
       else if (refresh_start) refresh_left <= BD_LLR_REFRESH_MSGS;
       else if (credit_sent && refresh_due) refresh_left <= refresh_left - 1'b1;
