@@ -196,7 +196,7 @@ Proofs, from `make formal`:
 | `formal-llr-tx` | retry sender at proof size (4-beat buffer, window of 7) | window, buffer fill and no-overwrite limits, tail behind the oldest frame, replay reads intact beats, replay starts at the NACKed frame and segment, cumulative ACK only forward | k-induction, 8 |
 | `formal-cbf` | credit sender, 2 classes, 8-bit counts | every start fits its class's balance | k-induction, 3 |
 | `formal-cbf` | same | credits held plus in flight equal the buffer, per class | bounded, 9 steps |
-| `formal-llr` | retry unit mutant rows 32 and 35 | equivalent to the product | k-induction against a miter |
+| `formal-llr` | retry unit mutant rows 32, 34 and 35 | equivalent to the product | k-induction against a miter |
 
 Each proved property also runs as a concurrent assertion in the bound checkers
 of `test-llr`, `test-cbf` and the top-level tests. The retry protocol models
@@ -205,8 +205,10 @@ again for this release.
 
 Mutants, from the mutant rows of `make ci`: the table has 37 rows of deliberate
 test bugs, all joined. Each is killed, waived as proved equivalent (two rows) or
-proved equivalent by its own target (rows 32 and 35). Rows 16 to 18, 23 to 26,
-32, 33 and 35 to 39 follow lines that moved in this release.
+proved equivalent by its own target (rows 32, 34 and 35). Row 34 became
+equivalent when the retry mode input of `llr` was registered, because the
+receive session flag that it changes is read only with retry on. Rows 24 and 36
+to 39 follow lines that moved in this release.
 
 Synthesis and layout at 425 MHz in ASAP7 are in `syn/README.rst`, with the
 commit of the RTL behind each figure. Slack is the worst setup slack at WC in
