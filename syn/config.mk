@@ -15,6 +15,9 @@ export ADDER_MAP_FILE =
 # Slow corner for setup, fast corner for hold
 export CORNER = WC
 export CORNERS = WC BC
+
+# Repair hold with margin, because detailed routing adds hold violations at BC
+export HOLD_SLACK_MARGIN ?= 10
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
