@@ -74,7 +74,6 @@ module tb_mrx;
       .bd_llr_replay      (16'd0),
       .bd_llr_abort       (1'b0),
       .time_now           (time_now),
-      .time_incr          (time_incr),
       .bd_fenc_ts_fire    (2'd0),
       .bd_mtx_beat_valid  (bd_mtx_beat_valid),
       .bd_mtx_beat        (bd_mtx_beat),

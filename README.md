@@ -92,12 +92,13 @@ runner at two jobs, and a per-target time-out of 7,000 s instead of 3,600 s.
 The scheduler prints the processor time of each target and writes all of them
 to `build/logs/times.txt`.
 
-One `.ci/run` of this release, before the credit turn fix was merged, on a
-clean clone with an empty HOME took 24 minutes (1,445 s) on this 8-core
-machine, of which `make ci` took 1,436 s and 7,899 s of processor time, with a
-cold compile cache and while other builds used part of the machine. It passed
-87 targets with 5 known issues. The fix moved the credit turn case from the
-known issues into `test-cbf`.
+One `.ci/run` of this release on a clean clone with an empty HOME took 26
+minutes 17 s on this 8-core machine, with 7,355 s of processor time, while a
+port timing run used part of the machine. 89 targets passed and 4 ran as known
+issues. Five targets failed because the MAC loopback testbench still
+connected the stamp increment port that this release removed from `mtx`
+(`test-mrx`, `test-mrx-reset` and mutant rows 25, 26 and 31). The testbench
+was fixed after the run, and those five targets were run again on their own.
 
 `make ci JOBS=2` on a clean clone of the previous release, with an empty HOME
 and a cold compile cache, bound with `taskset` to two of the eight cores while
@@ -171,19 +172,19 @@ elaborates, and one GF function that no module calls.
 | fsyn | 100.00 % (102) | 100.00 % (44) |
 | fkes | 100.00 % (71) | 100.00 % (34) |
 | fcor | 100.00 % (470) | 100.00 % (98) |
-| lane | 98.91 % (551) | 94.02 % (184) |
+| lane | 98.49 % (596) | 95.67 % (208) |
 | pcs | 100.00 % (385) | 98.39 % (124) |
 | cdc | 100.00 % (204) | 97.22 % (72) |
-| mtx | 99.83 % (594) | 99.43 % (176) |
-| mrx | 100.00 % (577) | 100.00 % (184) |
+| mtx | 99.83 % (579) | 99.43 % (174) |
+| mrx | 99.31 % (577) | 99.46 % (184) |
 | csr | 100.00 % (493) | 100.00 % (90) |
-| llr | 100.00 % (484) | 100.00 % (156) |
-| cbf | 100.00 % (462) | 96.88 % (96) |
-| whole port | 99.85 % (4,761) | 98.55 % (1,382) |
+| llr | 100.00 % (511) | 100.00 % (164) |
+| cbf | 100.00 % (477) | 96.94 % (98) |
+| whole port | 99.71 % (4,833) | 98.66 % (1,414) |
 
-Of the 91 cover points and bins in the bound cover checkers, 90 were hit,
-including every corner case of the requirements. The other is listed in
-`dv/known_issues.txt`.
+In that run `test-mrx` did not build (see below), so the `mrx` figures lack
+its data. All 91 cover points and bins in the bound cover checkers were hit,
+including every corner case of the requirements.
 
 Proofs, from `make formal`:
 
@@ -211,28 +212,20 @@ receive session flag that it changes is read only with retry on. Rows 24 and 36
 to 39 follow lines that moved in this release.
 
 Synthesis and layout at 425 MHz in ASAP7 are in `syn/README.rst`, with the
-commit of the RTL behind each figure. Slack is the worst setup slack at WC in
-picoseconds, and a unit timed alone has every input and output at 60 % of the
-period, so a path from a register of another unit has about 1.3 ns more in the
-port.
+commit of the RTL behind each figure. Slack is the worst setup slack in
+picoseconds. Every unit was synthesized at full size from the RTL of this
+release, and the whole port was timed from the unit netlists.
 
 | Unit or run | Result | Target |
 |---|---|---|
-| csr, cdc, fenc, fsyn, full size | 32,059, 65,556, 130,511 and 101,958 cells, no failing path at either corner | `make -C syn synth-<unit>` |
-| pcs, full size | 102,703 cells; -841 ps from `bd_mtx_beat` (a register in `mtx`) into the message slot logic and -697 ps from `msg_data` through gates to `bd_pcs_msg_ready`, which passes in the port | `make -C syn synth-pcs` |
-| fcor, full size | 367,799 cells, 46,317 um2, 31.8 minutes and 1.71 GB in Yosys; -78 ps from `bd_fsyn_dly_cw_start`, +1,086 ps in the port | `make -C syn synth-fcor` |
-| fkes, full size | 193,611 cells; -322 ps from `bd_fsyn_syn` (a register in `fsyn`) through two engine steps, +963 ps between registers | `make -C syn synth-fkes` |
-| mtx, full size | 240,042 cells; -120 ps from `time_incr` (a register in `csr`) into the stamp offset multiply, +887 ps between registers | `make -C syn synth-mtx` |
-| llr, after its timing rework and before the credit refresh round was merged | 82,830 cells; -681 ps from `bd_mrx_rx_seq` (a register in `mrx`), +546 ps between registers, -977 ps from `cfg_retry_en` to `bd_llr_cr_sent` | `make -C syn synth-llr` |
-| cbf, at the same point | 22,532 cells; -144 ps from the client input `tx_sop` to `bd_cbf_tx_ts_req`, +777 ps between registers, outputs +16 ps | `make -C syn synth-cbf` |
-| Port from the netlists of csr, cdc, pcs, fenc, fsyn and fcor, of llr and cbf before their timing rework, and of the glue | 909,522 cells, 181,048 um2; -208 ps on `clk_core` from the client input `tx_eop` in `cbf`, +634 ps on `clk_rx`; `fkes`, `mtx`, `lane` and `mrx` were black boxes | `make -C syn synth-port SYNTH_MISSING_UNITS="fkes mtx lane mrx"` |
-| csr layout, port delays from the ideal clock | every net routed, no router violation; setup +297.5 ps (WC) and +602.7 ps (BC), hold +51.5 ps (WC) and -6.0 ps (BC), so the check fails | `make pnr UNITS=csr` |
-| cbf layout to global routing | setup -107.8 ps (WC) and +407.6 ps (BC), hold +55.4 ps and +0.6 ps, every failing path at a port | `make -C syn pnr-report UNITS=cbf STAGE=grt` |
+| Every unit at full size | fits the machine; largest peak 2.41 GB (`lane`, 528,389 cells), longest `mrx` with about an hour of processor time in abc; unit figures in `syn/README.rst` | `make -C syn synth-<unit>` |
+| Whole port from the twelve unit netlists and the glue | 2,184,497 cells, 339,095 um2; WC -83.4 ps on `clk_core` and +222.7 ps on `clk_rx`, BC +421.5 and +884.9 ps; the one failing path runs from the client input `tx_sop` into the credit state of `cbf` | `make -C syn synth-port` |
+| csr layout | passes: every net routed, no router violation, setup +51.4 ps (WC) and +485.9 ps (BC), hold +49.6 ps (WC) and +1.6 ps (BC), 46,654 cells | `make pnr UNITS=csr` |
+| cbf layout to global routing, before its timing rework | setup -107.8 ps (WC) and +407.6 ps (BC), hold +55.4 ps and +0.6 ps, every failing path at a port | `make -C syn pnr-report UNITS=cbf STAGE=grt` |
+| Reset from X at gate level in Icarus | every control output known from cycle 16 to 400 for ten unit netlists alone and for the glue with four groups of them; `lane` and `mrx` not run | `make gate-reset`, `make gate-reset-<unit>` (`dv/gate/README.md`) |
 
-The gate-level reset check from X passed on the `fkes`, `llr`, `mtx` and `cbf`
-netlists alone and with those four in the RTL port (`make gate-reset-<unit>`,
-`dv/gate/README.md`). Those netlists came from the RTL before the timing rework
-of `llr` and `cbf`.
+The gate-level netlists came from the RTL before this release's changes to
+`llr`, `cbf`, `mtx` and the glue.
 
 ## Known issues
 
@@ -249,14 +242,15 @@ which run in CI and are reported without failing it.
 | End mark after a core reset (`reset_open_held`) | After a core reset that found a client frame open, the end mark comes first, alone and with status 5, but in the second cycle out of reset, where the retry and credit protocol specification puts it in the first. Every other check of the case passes at seeds 1 to 3. Not traced in the RTL. |
 | `make test-lane-lock_n4_skew32_ambiguous` and `make test-lane-lock_n8_skew32_ambiguous` fail | 32 cycles of skew cannot be resolved at marker periods 4 and 8, because markers closer than twice the skew make the lane pairing ambiguous. The specification limits the range there. |
 | Lane search limits | A lane follows at most 64 candidate positions, and only the first two offsets of a lane word that pass the six-piece screen get the full error count. A line with more than 64 false good markers in one marker distance, or with two offsets ahead of the marker that pass the screen, can still delay lock. In `lock_marker_flood` at seed 1 one lane's list was full for 19 cycles and dropped 6 of 2,059 hits, and every start still aligned in time. |
-| Full-port synthesis (`make synth`) | Every unit but `lane` and `mrx` has been synthesized at full size. The port was timed with `fkes`, `mtx`, `lane` and `mrx` as black boxes, so paths to and from them were not checked, and no full-port netlist exists for the gate-level test and the port reset check from X. `lane` was stopped by the out-of-memory killer at 7.15 GB and `mrx` passed the one-hour limit in abc in earlier runs on a loaded machine, and neither was run again while a layout held the machine. |
-| Unit timing | Timed alone, `pcs` (-841 ps), `fcor` (-78 ps), `fkes` (-322 ps), `mtx` (-120 ps), `llr` (-681 ps) and `cbf` (-144 ps) fail at WC on paths into the unit. In the port only the `cbf` path from the client input `tx_eop` failed (-208 ps, before the rework that brought the unit run to -144 ps), because a client input keeps its 60 % budget there. The `pcs` path from `mtx` and the `fkes` and `mtx` paths have not been timed in the port. `lane` and `mrx` have no slack from this release. |
-| Layout (`make pnr`) | No unit has passed the layout check. `csr` routed with no violation and fails hold at BC by 6.0 ps on register paths of the statistics counters, with the port delays taken from the ideal clock edge. A third `csr` run with the port delays taken from a register clock pin and a 20 ps hold repair margin stopped in clock tree synthesis, where hold repair reached the flow's buffer limit, so the margin was taken out again. `cbf` reaches global routing with no hold violation and fails setup at WC by 107.8 ps on port paths only. `fsyn` was stopped by the out-of-memory killer in detailed routing. The other units were not laid out, and `fkes`, `cdc`, `fenc`, `pcs`, `llr`, `lane` and `mtx` must be laid out by parts (`PART=`). A detailed route of about 40,000 cells needs 13 GB. |
+| Port timing (`make synth`) | The whole port fails setup at WC by 83.4 ps on the `cbf` path from the client input `tx_sop` through the charge and refund choice of a beat into `u_tx.end_valid_s1`. A client input keeps 60 % of the period outside the port, and the marks were already moved behind a register in this release (from -144 ps). Two further attempts, a parallel form of the segment chains (-235 ps) and the TX frame ends matched behind the register (130 to 230 ps worse), were taken out again. Closing it needs the gate decision itself behind the register while the charge still lands in the next cycle. |
+| Unit timing and synthesis time | Timed alone, `pcs`, `fcor`, `fkes`, `mrx`, `lane` and `llr` fail on paths that start or end at another unit (`syn/README.rst`), and every one of them passes in the port. `mrx` needs about an hour of processor time in abc, so `make synth` passes its one-hour wall-time limit on a loaded machine. In this release the `lane` and `mrx` runs were let run past the limit by hand and the port report past its own, on a machine shared with layout and test builds. |
+| Layout (`make pnr`) | Only `csr` has been laid out to the end, and it passes. `cbf` was laid out to global routing before its timing rework and failed setup at WC by 107.8 ps on port paths. `fsyn` was stopped by the out-of-memory killer in detailed routing in an earlier run. The other units were not laid out, and `fkes` is too large to route as a part within the hour a part may take. A detailed route of about 45,000 cells needs 13 GB. |
 | `mtx` seed sensitivity | Placing a new case in the middle of the `test-mtx` case list once gave the `ratemix` case a different seed, and it then reported two gaps longer than the deficit idle count. Not traced. |
 | Statistics gaps | Crossing insertions are counted in every core cycle without a beat between frames, parity gaps included, so only a bound is checked. With retry off, a frame cut by a link drop ends with the status the receive path gives, not forced to ERROR. |
 | Transmit lanes in a core reset | The specification does not say what the lanes carry while the TX stream is stopped. `make test-top-reset_core_lanes` checks what it does state (the partner loses lock, relocks afterwards, and the first two markers carry a BIP of zero) and passes. In that test the lanes were all zero from the fourth cycle of the reset, and the repetition of words from about 44 cycles earlier seen in an earlier run was not reproduced. |
-| Synthesis size | At 100 symbols a cycle `fcor` is 367,799 cells, `mtx` 240,042, `fkes` 193,611 and `fenc` 130,511. `fcor` took 31.8 minutes and 1.71 GB in Yosys. |
-| Configuration inputs through `llr` | `cfg_retry_en` reaches `bd_llr_cr_sent`, the session outputs and `bd_llr_msg_valid` inside `llr` without a register, which misses by 977 ps when `llr` is timed alone (`make -C syn synth-llr`), and the refresh start sent to `cbf` is a compare of `cfg_llr_refresh` with the refresh timer. A register at the `llr` input passed every unit and top-level test, but it hides the reset value of the receive session flag, so mutant row 34 survives, and the register waits for an equivalence proof of that row. `bd_pcs_msg_ready`, `bd_cbf_cr_due`, `bd_cbf_cr_count`, `bd_cbf_cr_class`, `bd_cbf_cr_urgent` and `bd_cbf_hold_init_ack` also reach `llr` outputs without a register, so they need the port timing or budgets of their own. |
+| Synthesis size | At 100 symbols a cycle `lane` is 528,389 cells, `fcor` 367,799, `mrx` 309,558, `mtx` 237,493 and `fkes` 193,611. The marker candidate list of this release added 118,714 cells to `lane`. |
+| Inputs through `llr` | `cfg_retry_en`, `cfg_llr_refresh` and `cfg_cbf_deadline` now end at registers. `bd_pcs_msg_ready`, `bd_cbf_cr_due`, `bd_cbf_cr_count`, `bd_cbf_cr_class`, `bd_cbf_cr_urgent` and `bd_cbf_hold_init_ack` still reach `llr` outputs through gates, -792 ps with `llr` timed alone, and they pass in the port. |
+| Gate-level top-level test | `make gate-test` has not completed. The C++ compile of the gate netlists ran past an hour, so no top-level test has run on a netlist. The whole port has not run from X as one netlist either, because Icarus would need more than 15 GB for it, so it was run in groups. |
 | RX stamps across a counter load (`timestamps_incr`) | The RX stamp is counted back from the counter of a later cycle, so a frame that arrived before a load and is stamped after it can carry the loaded time base, larger than the counter of its arrival cycle by the step of the load. This is stated as a rule in the time counter section of `doc/interface.rst` and checked by `timestamps_incr`, but it is a weaker promise than a stamp exact to the cycle. TX stamps are taken in the departure cycle and are exact across loads and `TIME_INCR` writes at seeds 1 to 3. |
 | Crossing reset hazard | If the run-flag and pointer synchronizers resolve a cycle apart after an RX reset, one garbage read is possible in silicon. Simulation cannot show it. |
 | Proof depths | The crossing pointer proof is bounded at 72 steps (an unbounded proof in abc pdr did not finish in 15 minutes), and the credit balance proof at 9 steps, because no solver closed its induction step. |
