@@ -138,7 +138,7 @@ release. Each names the make target that measured it.
 | Lost credit count with 9,216-byte frames in the other direction | open again within one refresh period | open 385 cycles after the line is clean, against the test's limit of 600 | `make test-top-sched_refresh_jumbo` |
 | Counts of a low class under 288 units, no other class low, 9,216-byte frames the other way | within three message intervals, no slot beat | at most 912 cycles against 986, no slot beat | `make test-top-sched_low_small` |
 | Retry with the window full across a sequence wrap and a lost codeword | every frame once and in order | 2,046 frames in the window at the wrap, the replay crossed the wrap, every frame once and in order; NACK 14 cycles, replay 33 cycles | `make test-top-sched_wrap_full` |
-| MAC rate at the product marker period of 8,192 codewords | 400 Gb/s | 400.000 Gb/s with 64-byte, 9,216-byte and mixed frames, measured in an earlier release and not run again for this one, which is not in CI | `make test-top-long` (throughput_64, throughput_jumbo, throughput_mixed) |
+| MAC rate at the product marker period of 8,192 codewords | 400 Gb/s | 400.000 Gb/s with 64-byte, 9,216-byte and mixed frames, measured in an earlier release; the target is not in CI and was not run for this one | `make test-top-long` (throughput_64, throughput_jumbo, throughput_mixed) |
 | Retry delivery through uncorrectable codewords, lost ACKs and sequence wrap | every frame exactly once and in order | every frame once and in order, sequence numbers wrapped, 185 uncorrectable codewords A to B and 71 B to A | `make test-top-retry_uncorr` |
 | NACK latency, uncorrectable flag to NACK on the lanes | at most 40 cycles | 13 to 15 cycles, also in bursts of uncorrectable codewords and with slot debt owed | `make test-top-retry_uncorr`, `make test-top-sched_nack_burst`, `make test-top-sched_nack_debt` |
 | Replay latency, NACK at the lanes to replay on the lanes | at most 48 cycles | 31 to 35 cycles | `make test-top-retry_uncorr`, `make test-top-dr02_nack_errors`, `make test-top-sched_nack_burst` |
