@@ -93,12 +93,9 @@ The scheduler prints the processor time of each target and writes all of them
 to `build/logs/times.txt`.
 
 One `.ci/run` of this release on a clean clone with an empty HOME took 26
-minutes 17 s on this 8-core machine, with 7,355 s of processor time, while a
-port timing run used part of the machine. 89 targets passed and 4 ran as known
-issues. Five targets failed because the MAC loopback testbench still
-connected the stamp increment port that this release removed from `mtx`
-(`test-mrx`, `test-mrx-reset` and mutant rows 25, 26 and 31). The testbench
-was fixed after the run, and those five targets were run again on their own.
+minutes 52 s on this 8-core machine, with 8,018 s of processor time, while a
+port timing run used part of the machine. 94 targets passed, none failed, and
+4 ran as known issues.
 
 `make ci JOBS=2` on a clean clone of the previous release, with an empty HOME
 and a cold compile cache, bound with `taskset` to two of the eight cores while
@@ -176,14 +173,13 @@ elaborates, and one GF function that no module calls.
 | pcs | 100.00 % (385) | 98.39 % (124) |
 | cdc | 100.00 % (204) | 97.22 % (72) |
 | mtx | 99.83 % (579) | 99.43 % (174) |
-| mrx | 99.31 % (577) | 99.46 % (184) |
+| mrx | 100.00 % (577) | 100.00 % (184) |
 | csr | 100.00 % (493) | 100.00 % (90) |
 | llr | 100.00 % (511) | 100.00 % (164) |
 | cbf | 100.00 % (477) | 96.94 % (98) |
-| whole port | 99.71 % (4,833) | 98.66 % (1,414) |
+| whole port | 99.79 % (4,833) | 98.73 % (1,414) |
 
-In that run `test-mrx` did not build (see below), so the `mrx` figures lack
-its data. All 91 cover points and bins in the bound cover checkers were hit,
+All 91 cover points and bins in the bound cover checkers were hit,
 including every corner case of the requirements.
 
 Proofs, from `make formal`:
