@@ -328,7 +328,6 @@ module bd_cbf_rx #(
     end
   end
 
-
   // Occupancy against the buffer
   reg [  CNT_W-1:0] occupancy;
   reg [CLASSES-1:0] over_now;

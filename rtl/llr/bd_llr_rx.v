@@ -227,10 +227,7 @@ module bd_llr_rx (
           ({BD_SEQ_W{count_end[v]}} & expected_plus[BD_SEQ_W*v+:BD_SEQ_W]);
       accepted_count = accepted_count | ({COUNT_W{count_end[v]}} & v[COUNT_W-1:0]);
     end
-    dup_count = {COUNT_W{1'b0}};
-    for (s = 0; s < BD_LLR_SEGS; s = s + 1) begin
-      dup_count = dup_count + {{(COUNT_W - 1) {1'b0}}, dup_seg[s]};
-    end
+    dup_count = count_segs(dup_seg);
   end
 
   localparam [COUNT_W-1:0] START_CNT_MAX = (1 << BD_LLR_START_CNT_W) - 1;
@@ -285,14 +282,14 @@ module bd_llr_rx (
     end
   end
 
-  // Count the frames lost to the link
-  function automatic [BD_LLR_SEG_W:0] count_lost;
+  // Count the marked segments of a beat
+  function automatic [BD_LLR_SEG_W:0] count_segs;
     input [BD_LLR_SEGS-1:0] segs;
     integer j;
     begin
-      count_lost = {(BD_LLR_SEG_W + 1) {1'b0}};
+      count_segs = {(BD_LLR_SEG_W + 1) {1'b0}};
       for (j = 0; j < BD_LLR_SEGS; j = j + 1) begin
-        count_lost = count_lost + {{BD_LLR_SEG_W{1'b0}}, segs[j]};
+        count_segs = count_segs + {{BD_LLR_SEG_W{1'b0}}, segs[j]};
       end
     end
   endfunction
@@ -332,7 +329,7 @@ module bd_llr_rx (
       cut <= cut_n || ((session_drop || session_start) && open_n && keep_n);
       lost <= lost_n || ((session_drop || session_start || link_fall) && open_n && keep_n);
       link_seen <= link_ok;
-      ev_link_drop <= count_lost(lost_seg);
+      ev_link_drop <= count_segs(lost_seg);
       expected <= session_start ? {BD_SEQ_W{1'b0}} : expected_next;
       advance <= session_start ? {BD_LLR_START_CNT_W{1'b0}} : advance_n;
       ev_dup <= dup_n;
