@@ -422,8 +422,11 @@ The released count, mod 2^16, is what the port reports to the partner. A count
 that changes is sent in the next idle word that the MAC leaves for messages.
 A class is low while CBF_RX_BUF[c] less the units delivered since the count
 last handed over is under 288 units. Only the count of a low class that has
-waited CBF_DEADLINE.TIME cycles asks for a slot of its own, and low classes are
-sent ahead of the others. The other changed classes take turns. A refresh
+waited CBF_DEADLINE.TIME cycles, and whose CBF_RX_BUF[c] is at least 288 units,
+asks for a slot of its own. A class with a smaller buffer never runs at full
+rate, so its count waits for an idle word. While 16 or more slot words are
+owed to the MAC, an urgent count waits for an idle word as well. Low classes
+are sent ahead of the others. The other changed classes take turns. A refresh
 round starts LLR_REFRESH.TIME cycles after the session comes up and then every
 LLR_REFRESH.TIME + 1 cycles, whether the link is busy or not. In each round
 every class is offered once, as if its count had changed, in idle words only
