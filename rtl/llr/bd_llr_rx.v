@@ -67,18 +67,18 @@ module bd_llr_rx (
   input wire [BD_LLR_STAMPS-1:0] bd_mrx_ts_valid;
   input wire [BD_LLR_TS_SEG_BUS_W-1:0] bd_mrx_ts_seg;
   input wire [BD_LLR_TS_TIME_BUS_W-1:0] bd_mrx_ts_time;
-  output reg rx_valid;
+  output wire rx_valid;
   output reg [BD_WORDS_W-1:0] rx_data;
   output reg [BD_LLR_SEGS-1:0] rx_sop;
-  output reg [BD_LLR_SEGS-1:0] rx_eop;
+  output wire [BD_LLR_SEGS-1:0] rx_eop;
   output reg [BD_LLR_EMPTY_BUS_W-1:0] rx_empty;
   output reg [BD_LLR_CLASS_BUS_W-1:0] rx_class;
-  output reg [BD_LLR_STATUS_BUS_W-1:0] rx_status;
+  output wire [BD_LLR_STATUS_BUS_W-1:0] rx_status;
   output reg [BD_LLR_STAMPS-1:0] rx_ts_valid;
   output reg [BD_LLR_TS_SEG_BUS_W-1:0] rx_ts_seg;
   output reg [BD_LLR_TS_TIME_BUS_W-1:0] rx_ts_time;
   output reg [BD_LLR_TS_REPLAY_BUS_W-1:0] rx_ts_replay;
-  output reg reset_mark;
+  output wire reset_mark;
   output reg [BD_SEQ_W-1:0] expected;
   output reg [BD_LLR_START_CNT_W-1:0] advance;
   output reg [BD_LLR_START_CNT_W-1:0] ev_dup;
@@ -297,9 +297,12 @@ module bd_llr_rx (
   // Note a link fall for retry off, where no session drop reaches this unit
   wire link_fall = link_seen && !link_ok;
 
-  // The MAC leaves reset with nothing to deliver, so the mark takes the first cycle
-  wire show_mark = mark_pending;
   wire any_deliver = (deliver != {BD_LLR_SEGS{1'b0}});
+
+  // Registered client beat
+  reg beat_valid;
+  reg [BD_LLR_SEGS-1:0] beat_eop;
+  reg [BD_LLR_STATUS_BUS_W-1:0] beat_status;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -315,11 +318,10 @@ module bd_llr_rx (
       ev_dup <= {BD_LLR_START_CNT_W{1'b0}};
       ev_future <= 1'b0;
       ev_corrupt <= 1'b0;
-      reset_mark <= 1'b0;
-      rx_valid <= 1'b0;
+      beat_valid <= 1'b0;
       rx_sop <= {BD_LLR_SEGS{1'b0}};
-      rx_eop <= {BD_LLR_SEGS{1'b0}};
-      rx_status <= {BD_LLR_STATUS_BUS_W{1'b0}};
+      beat_eop <= {BD_LLR_SEGS{1'b0}};
+      beat_status <= {BD_LLR_STATUS_BUS_W{1'b0}};
       rx_ts_valid <= {BD_LLR_STAMPS{1'b0}};
     end else begin
       open <= open_n;
@@ -336,20 +338,20 @@ module bd_llr_rx (
       ev_future <= future_n;
       ev_corrupt <= corrupt_n;
 
-      // Present the post-reset end mark once, ahead of any beat
-      reset_mark <= show_mark;
-      if (show_mark) mark_pending <= 1'b0;
-      if (show_mark) begin
-        rx_valid <= 1'b1;
+      // Leave the beat after the mark empty. The MAC leaves reset together with this unit and
+      // has nothing to deliver in the cycle of the mark.
+      mark_pending <= 1'b0;
+      if (mark_pending) begin
+        beat_valid <= 1'b0;
         rx_sop <= {BD_LLR_SEGS{1'b0}};
-        rx_eop <= {{(BD_LLR_SEGS - 1) {1'b0}}, 1'b1};
-        rx_status <= {{(BD_LLR_STATUS_BUS_W - 3) {1'b0}}, BD_ST_ERROR};
+        beat_eop <= {BD_LLR_SEGS{1'b0}};
+        beat_status <= {BD_LLR_STATUS_BUS_W{1'b0}};
         rx_ts_valid <= {BD_LLR_STAMPS{1'b0}};
       end else begin
-        rx_valid <= bd_mrx_rx_valid && any_deliver;
+        beat_valid <= bd_mrx_rx_valid && any_deliver;
         rx_sop <= bd_mrx_rx_sop & deliver;
-        rx_eop <= bd_mrx_rx_eop & deliver;
-        rx_status <= status_kept;
+        beat_eop <= bd_mrx_rx_eop & deliver;
+        beat_status <= status_kept;
         rx_ts_valid <= ts_valid_n;
       end
     end
@@ -357,12 +359,23 @@ module bd_llr_rx (
 
   // Bus data needs no reset
   always @(posedge clk) begin
-    rx_data <= show_mark ? {BD_WORDS_W{1'b0}} : data_n;
-    rx_empty <= show_mark ? {BD_LLR_EMPTY_BUS_W{1'b0}} : empty_n;
-    rx_class <= show_mark ? {BD_LLR_CLASS_BUS_W{1'b0}} : class_n;
+    rx_data <= mark_pending ? {BD_WORDS_W{1'b0}} : data_n;
+    rx_empty <= mark_pending ? {BD_LLR_EMPTY_BUS_W{1'b0}} : empty_n;
+    rx_class <= mark_pending ? {BD_LLR_CLASS_BUS_W{1'b0}} : class_n;
     rx_ts_seg <= ts_seg_n;
     rx_ts_time <= ts_time_n;
     rx_ts_replay <= ts_replay_n;
   end
+
+  // Add the end mark in the first cycle out of reset
+  // The beat registers leave reset only at the next edge, so the mark is taken from the released
+  // reset itself and ORed onto their reset values. This is the one path from rst_n to the bus.
+  wire show_mark = mark_pending && rst_n;
+
+  assign reset_mark = show_mark;
+  assign rx_valid = beat_valid || show_mark;
+  assign rx_eop = beat_eop | {{(BD_LLR_SEGS - 1) {1'b0}}, show_mark};
+  assign rx_status = beat_status |
+      ({BD_LLR_STATUS_BUS_W{show_mark}} & {{(BD_LLR_STATUS_BUS_W - 3) {1'b0}}, BD_ST_ERROR});
 
 endmodule
