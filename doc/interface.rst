@@ -1421,8 +1421,8 @@ Outputs for RX-domain units go through the configuration crossing.
    * - ``bd_llr_ev_nack_sent``, ``bd_llr_ev_nack_taken``, ``bd_llr_ev_replay``,
        ``bd_llr_ev_timeout``, ``bd_llr_ev_dup``, ``bd_llr_ev_future``,
        ``bd_llr_ev_init``
-     - 1, 1, 1, 1, 2, 1, 1
-     - Counts for EV_STAT 11 to 17.
+     - 1, 1, 1, 1, 4, 1, 1
+     - Counts for EV_STAT 11 to 17. The duplicate count is 0 to 8.
    * - ``bd_cbf_ev_drop``, ``bd_cbf_ev_overflow``
      - 2, 1
      - Counts for EV_STAT 18 and 19.

@@ -89,7 +89,8 @@ ABORT is delivered with RETRY status and E does not advance.
 The receiver compares every START of a beat at once, each with E plus the number
 of frames accepted and ended earlier in the same beat, so a beat of one-segment
 frames can advance E by up to eight. The MAC gives at most two starts a beat,
-and the duplicate event count of a beat saturates at three.
+and the duplicate event count of a beat still counts every duplicate start, up to
+eight.
 
 ACK coalescing and refresh
 --------------------------
@@ -483,7 +484,7 @@ the cycle.
      - A replay starts after LLR_REPLAY.TIMEOUT without a NACK in the same cycle.
        The retry timeout alarm is raised with it.
    * - Duplicate
-     - A start is dropped as a duplicate (up to two a cycle).
+     - A start is dropped as a duplicate (up to eight a cycle).
    * - Future
      - At least one start in the beat is dropped as a future frame.
    * - INIT

@@ -58,7 +58,7 @@ module tb_csr;
   logic st_cbf_ovf = 1'b0;
 
   // Unit event inputs, in the order of the event counters, with their widths
-  localparam int EV_WIDTH[EVS] = '{2, 5, 5, 1, 2, 5, 2, 3, 3, 1, 1, 1, 1, 1, 1, 2, 1, 1, 2, 1, 1, 2, 2};
+  localparam int EV_WIDTH[EVS] = '{2, 5, 5, 1, 2, 5, 2, 3, 3, 1, 1, 1, 1, 1, 1, 4, 1, 1, 2, 1, 1, 2, 2};
   logic [4:0] unit_ev[EVS];
   initial for (int i = 0; i < EVS; i++) unit_ev[i] = '0;
 
@@ -130,7 +130,7 @@ module tb_csr;
       .bd_llr_ev_nack_taken  (unit_ev[12][0:0]),
       .bd_llr_ev_replay      (unit_ev[13][0:0]),
       .bd_llr_ev_timeout     (unit_ev[14][0:0]),
-      .bd_llr_ev_dup         (unit_ev[15][1:0]),
+      .bd_llr_ev_dup         (unit_ev[15][3:0]),
       .bd_llr_ev_future      (unit_ev[16][0:0]),
       .bd_llr_ev_init        (unit_ev[17][0:0]),
       .bd_cbf_ev_drop        (unit_ev[18][1:0]),

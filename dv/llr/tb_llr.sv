@@ -114,7 +114,7 @@ module tb_llr;
   wire           ev_nack_taken;
   wire           ev_replay;
   wire           ev_timeout;
-  wire  [   1:0] ev_dup;
+  wire  [   3:0] ev_dup;
   wire           ev_future;
   wire           ev_init;
   wire           alarm_timeout;

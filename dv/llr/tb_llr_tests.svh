@@ -86,7 +86,7 @@
   int short_skips = 0;
   bit [5:0] short_statuses = '0;
   int short_stamps = 0;
-  int short_dups_capped = 0;
+  int short_dups_beat_max = 0;
 
   function automatic void short_clear();
     nx_in_valid = 0;
@@ -713,12 +713,12 @@
         k_rx_pct = 0;
         $display("progress cycle %0d: short frames, at most %0d starts a beat", cyc, name == "short_mix" ? 2 : 8);
 
-        // Count the model's duplicates as the two-bit event port can carry them
+        // Note the most duplicates the model finds in one beat
         fork
           forever begin
             @(posedge clk);
             #(PERIOD / 8);
-            if (events_cycle == cyc) short_dups_capped += events_dups > 3 ? 3 : events_dups;
+            if (events_cycle == cyc && events_dups > short_dups_beat_max) short_dups_beat_max = events_dups;
           end
         join_none
         repeat (6000) begin
@@ -733,9 +733,10 @@
         check(short_rewinds > 0 && short_skips > 0, "no repeated or skipped numbers sent");
         check(rm.dups > 0 && rm.futures > 0, "no duplicate or future start seen");
         check(short_statuses == 6'b111111, $sformatf("line statuses sent %06b, not all six", short_statuses));
-        $display("progress cycle %0d: %0d duplicate events, %0d in the model, %0d with at most three a beat", cyc,
-                 n_ev[4], rm.dups, short_dups_capped);
-        check(n_ev[4] == short_dups_capped, "duplicate events differ from the model's count capped at three a beat");
+        $display("progress cycle %0d: %0d duplicate events, %0d in the model, at most %0d in one beat", cyc, n_ev[4],
+                 rm.dups, short_dups_beat_max);
+        check(n_ev[4] == rm.dups, "duplicate events differ from the model's count");
+        if (name == "short_flood") check(short_dups_beat_max > 3, "no beat with more than three duplicates");
       end
 
       default: begin

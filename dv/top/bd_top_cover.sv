@@ -39,7 +39,7 @@ module bd_top_cover (
     input logic [                                    7:0] bd_llr_tx_sop,
     input logic [                                   95:0] bd_llr_seq,
     input logic                                           bd_llr_abort,
-    input logic [                                    1:0] bd_llr_ev_dup,
+    input logic [                                    3:0] bd_llr_ev_dup,
     input logic                                           bd_llr_ev_future,
     input logic                                           bd_llr_ev_replay,
     input logic                                           bd_llr_ev_nack_sent,
@@ -170,7 +170,7 @@ module bd_top_cover (
 
   // Retry events
   cp_duplicate :
-  cover property (@(posedge clk_core) disable iff (!rst_core_n) bd_llr_ev_dup != 2'd0);
+  cover property (@(posedge clk_core) disable iff (!rst_core_n) bd_llr_ev_dup != 4'd0);
 
   cp_future :
   cover property (@(posedge clk_core) disable iff (!rst_core_n) bd_llr_ev_future);

@@ -81,7 +81,7 @@ module bd_llr_rx_props (
   logic reset_mark;
   logic [11:0] expected;
   logic [1:0] advance;
-  logic [1:0] ev_dup;
+  logic [3:0] ev_dup;
   logic ev_future;
   logic ev_corrupt;
 

@@ -195,7 +195,7 @@ module bd_llr (
   output wire bd_llr_ev_nack_taken;
   output wire bd_llr_ev_replay;
   output wire bd_llr_ev_timeout;
-  output wire [1:0] bd_llr_ev_dup;
+  output wire [BD_LLR_SEG_W:0] bd_llr_ev_dup;
   output wire bd_llr_ev_future;
   output wire bd_llr_ev_init;
   output wire [BD_LLR_SEG_W:0] bd_llr_ev_link_drop;

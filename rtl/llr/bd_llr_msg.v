@@ -56,7 +56,7 @@ module bd_llr_msg (
   input wire [BD_LLR_TIMER_W-1:0] cfg_llr_refresh;
   input wire [BD_SEQ_W-1:0] expected;
   input wire [1:0] advance;
-  input wire [1:0] ev_dup;
+  input wire [BD_LLR_SEG_W:0] ev_dup;
   input wire ev_future;
   input wire ev_corrupt;
   input wire uncorr;
@@ -196,10 +196,10 @@ module bd_llr_msg (
         ack_timer <= {BD_LLR_TIMER_W{1'b0}};
       end else if (credit_sent) begin
         acked <= expected;
-        ack_due <= (ev_dup != 2'd0);
+        ack_due <= (ev_dup != {(BD_LLR_SEG_W + 1) {1'b0}});
         ack_timer <= {BD_LLR_TIMER_W{1'b0}};
       end else begin
-        ack_due <= ack_due || ack_frames_hit || ack_time_hit || (ev_dup != 2'd0);
+        ack_due <= ack_due || ack_frames_hit || ack_time_hit || (ev_dup != {(BD_LLR_SEG_W + 1) {1'b0}});
         if (unacked_any) ack_timer <= ack_timer + 1'b1;
         else ack_timer <= {BD_LLR_TIMER_W{1'b0}};
       end

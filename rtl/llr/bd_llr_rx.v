@@ -81,7 +81,7 @@ module bd_llr_rx (
   output reg reset_mark;
   output reg [BD_SEQ_W-1:0] expected;
   output reg [BD_LLR_START_CNT_W-1:0] advance;
-  output reg [BD_LLR_START_CNT_W-1:0] ev_dup;
+  output reg [BD_LLR_SEG_W:0] ev_dup;
   output reg ev_future;
   output reg ev_corrupt;
   output reg [BD_LLR_SEG_W:0] ev_link_drop;
@@ -211,12 +211,11 @@ module bd_llr_rx (
     end
   end
 
-  // Select the next E and count the accepted ends and the duplicates. The event ports carry two
-  // bits, enough for the MAC's two starts a beat, so a larger count saturates and stays nonzero.
+  // Select the next E and count the accepted ends. The advance port carries two bits, so a
+  // larger count saturates and stays nonzero.
   reg [BD_SEQ_W-1:0] expected_next;
   reg [  COUNTS-1:0] count_end;
   reg [ COUNT_W-1:0] accepted_count;
-  reg [ COUNT_W-1:0] dup_count;
 
   always @(*) begin
     count_end = reached & ~(reached >> 1);
@@ -227,14 +226,11 @@ module bd_llr_rx (
           ({BD_SEQ_W{count_end[v]}} & expected_plus[BD_SEQ_W*v+:BD_SEQ_W]);
       accepted_count = accepted_count | ({COUNT_W{count_end[v]}} & v[COUNT_W-1:0]);
     end
-    dup_count = count_segs(dup_seg);
   end
 
   localparam [COUNT_W-1:0] START_CNT_MAX = (1 << BD_LLR_START_CNT_W) - 1;
   wire [BD_LLR_START_CNT_W-1:0] advance_n = (accepted_count > START_CNT_MAX) ?
       {BD_LLR_START_CNT_W{1'b1}} : accepted_count[BD_LLR_START_CNT_W-1:0];
-  wire [BD_LLR_START_CNT_W-1:0] dup_n = (dup_count > START_CNT_MAX) ?
-      {BD_LLR_START_CNT_W{1'b1}} : dup_count[BD_LLR_START_CNT_W-1:0];
 
   // Keep the stamps of delivered starts, moved to the front
   reg [BD_LLR_STAMPS-1:0] ts_valid_n;
@@ -312,7 +308,7 @@ module bd_llr_rx (
       mark_pending <= 1'b1;
       expected <= {BD_SEQ_W{1'b0}};
       advance <= {BD_LLR_START_CNT_W{1'b0}};
-      ev_dup <= {BD_LLR_START_CNT_W{1'b0}};
+      ev_dup <= {(BD_LLR_SEG_W + 1) {1'b0}};
       ev_future <= 1'b0;
       ev_corrupt <= 1'b0;
       reset_mark <= 1'b0;
@@ -332,7 +328,7 @@ module bd_llr_rx (
       ev_link_drop <= count_segs(lost_seg);
       expected <= session_start ? {BD_SEQ_W{1'b0}} : expected_next;
       advance <= session_start ? {BD_LLR_START_CNT_W{1'b0}} : advance_n;
-      ev_dup <= dup_n;
+      ev_dup <= count_segs(dup_seg);
       ev_future <= future_n;
       ev_corrupt <= corrupt_n;
 
