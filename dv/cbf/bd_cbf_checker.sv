@@ -31,7 +31,10 @@ module bd_cbf_tx_checker #(
     input logic [      HELD_W-1:0] adjust_s2          [CLASSES],
     input logic [     UNITS_W-1:0] refund_s2          [CLASSES],
     input logic [      HELD_W-1:0] pending_units      [CLASSES],
-    input logic [   CLASSES*2-1:0] beat_charges,
+    input logic                    first_charged,
+    input logic                    second_charged,
+    input logic [     CLASS_W-1:0] first_class,
+    input logic [     CLASS_W-1:0] second_class,
     input logic                    accept,
     input logic [     CLASSES-1:0] class_open_q
 );
@@ -57,7 +60,8 @@ module bd_cbf_tx_checker #(
     // A charge never takes the balance below zero. Charges of the beat taken
     // last cycle are still pending.
     assign balance = held_q[c] - pending_units[c];
-    assign charge  = HELD_W'(FRAME_UNITS) * HELD_W'(beat_charges[2*c+:2]);
+    assign charge  = HELD_W'(FRAME_UNITS) * (HELD_W'(first_charged && first_class == c) +
+        HELD_W'(second_charged && second_class == c));
 
     a_charge_covered :
     assert property (@(posedge clk) disable iff (!rst_n) accept |-> (balance >= charge));

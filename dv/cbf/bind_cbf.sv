@@ -22,7 +22,10 @@ bind bd_cbf_tx bd_cbf_tx_checker u_checker (
     .adjust_s2          (adjust_s2),
     .refund_s2          (refund_s2),
     .pending_units      (pending_units),
-    .beat_charges       (beat_charges),
+    .first_charged      (first_charged),
+    .second_charged     (second_charged),
+    .first_class        (first_class),
+    .second_class       (second_class),
     .accept             (accept),
     .class_open_q       (class_open_q)
 );

@@ -96,16 +96,25 @@ module bd_cbf_tx #(
   // Update pipeline
   reg     [        CLASSES-1:0] update_valid_s1;
   reg     [          CNT_W-1:0] update_count_s1 [0:CLASSES-1];
-  reg     [           ENDS-1:0] end_valid_s1;
-  reg     [   ENDS*CLASS_W-1:0] end_class_s1;
   reg     [   ENDS*UNITS_W-1:0] end_refund_s1;
   reg     [         HELD_W-1:0] adjust_s2       [0:CLASSES-1];
   reg     [        UNITS_W-1:0] refund_s2       [0:CLASSES-1];
   reg     [        CLASSES-1:0] open_s2;
-  reg     [CLASSES*COUNT_W-1:0] charges_s1;
   reg                           held_s1;
-  reg     [CLASSES*COUNT_W-1:0] starts_s1;
   reg     [        CLASSES-1:0] ok_s1;
+
+  // Starts and ends of the beat taken last cycle
+  reg                           first_valid_s1;
+  reg                           second_valid_s1;
+  reg     [        CLASS_W-1:0] first_class_s1;
+  reg     [        CLASS_W-1:0] second_class_s1;
+  reg     [        CLASS_W-1:0] carried_class_s1;
+  reg                           first_charged_s1;
+  reg                           second_charged_s1;
+  reg                           carried_charged_s1;
+  reg     [           ENDS-1:0] end_first_s1;
+  reg     [           ENDS-1:0] end_second_s1;
+  reg     [           ENDS-1:0] end_carried_s1;
 
   // Frame in progress on the client bus
   reg                           frame_open_q;
@@ -124,6 +133,34 @@ module bd_cbf_tx #(
 
   assign tx_ready = bd_llr_tx_ready & running_q;
   wire accept = tx_valid & tx_ready;
+
+  // Count the starts of last cycle's beat per class: charged ones, and all of
+  // them for the credit flag
+  reg [CLASSES*COUNT_W-1:0] charges_s1;
+  reg [CLASSES*COUNT_W-1:0] starts_s1;
+  always @(*) begin
+    for (c = 0; c < CLASSES; c = c + 1) begin
+      charges_s1[COUNT_W*c+:COUNT_W] =
+          {1'b0, first_charged_s1 & (first_class_s1 == c[CLASS_W-1:0])} +
+          {1'b0, second_charged_s1 & (second_class_s1 == c[CLASS_W-1:0])};
+      starts_s1[COUNT_W*c+:COUNT_W] =
+          {1'b0, first_valid_s1 & (first_class_s1 == c[CLASS_W-1:0])} +
+          {1'b0, second_valid_s1 & (second_class_s1 == c[CLASS_W-1:0])};
+    end
+  end
+
+  // Take the ends of last cycle's beat from their owners
+  reg [ENDS-1:0] end_valid_s1;
+  reg [ENDS*CLASS_W-1:0] end_class_s1;
+  always @(*) begin
+    for (e = 0; e < ENDS; e = e + 1) begin
+      end_valid_s1[e] = (end_second_s1[e] & second_charged_s1) |
+          (end_first_s1[e] & first_charged_s1) | (end_carried_s1[e] & carried_charged_s1);
+      end_class_s1[CLASS_W*e+:CLASS_W] = ({CLASS_W{end_second_s1[e]}} & second_class_s1) |
+          ({CLASS_W{end_first_s1[e]}} & first_class_s1) |
+          ({CLASS_W{end_carried_s1[e]}} & carried_class_s1);
+    end
+  end
 
   // Charges of the beat taken last cycle reach the balance one cycle late, so
   // the gate compares the balance with one to four frames and picks by them
@@ -275,16 +312,13 @@ module bd_cbf_tx #(
   wire first_drop = cfg_credit_en & first_valid & ~first_gate;
   wire second_drop = cfg_credit_en & second_valid & ~second_gate;
 
-  // Drop the segments of the frames that start against a low gate. A first or
-  // second start is decided from its own gate, which is ready before the gate
-  // of the whole beat. A further start follows the second one.
-  reg [SEGS-1:0] owner_drop;
+  // Keep the starts that pass their gate. A first or second start is decided
+  // from its own gate, which is ready before the gate of the whole beat. A
+  // further start follows the second one.
   reg [SEGS-1:0] start_keep;
   reg [SEGS-1:0] start_late;
   always @(*) begin
     for (s = 0; s < SEGS; s = s + 1) begin
-      owner_drop[s] = (second_upto[s] & second_drop) |
-          (first_upto[s] & ~second_upto[s] & first_drop) | (~first_upto[s] & frame_drop_q);
       start_keep[s] = (first_at[s] & ~(cfg_credit_en & ~gate_one[s])) |
           (second_at[s] & ~(cfg_credit_en & ~second_pair_ok[s]));
       start_late[s] = seg_start[s] & ~first_at[s] & ~second_at[s];
@@ -316,12 +350,10 @@ module bd_cbf_tx #(
     end
   endfunction
 
-  // Refund, class and charge of the frame that would end in every segment. The
-  // refunds of frames that start in the beat are constants, and those of the
-  // carried frame come from registers.
+  // Refund of the frame that would end in every segment. The refunds of frames
+  // that start in the beat are constants, and those of the carried frame come
+  // from registers.
   reg [SEGS*UNITS_W-1:0] seg_refund;
-  reg [SEGS*CLASS_W-1:0] seg_class;
-  reg [        SEGS-1:0] seg_charged;
   reg [      SEGCNT_W:0] carried_segs;
   reg                    seg_spill;
   reg                    owner;
@@ -336,34 +368,29 @@ module bd_cbf_tx #(
         seg_refund[UNITS_W*s+:UNITS_W] = seg_refund[UNITS_W*s+:UNITS_W] |
             ({UNITS_W{owner}} & refund_of(s[SEGCNT_W:0] - j[SEGCNT_W:0], seg_spill));
       end
-      if (second_upto[s]) begin
-        seg_class[CLASS_W*s+:CLASS_W] = second_class;
-        seg_charged[s] = second_charged;
-      end else if (first_upto[s]) begin
-        seg_class[CLASS_W*s+:CLASS_W] = first_class;
-        seg_charged[s] = first_charged;
-      end else begin
-        seg_class[CLASS_W*s+:CLASS_W] = frame_class_q;
-        seg_charged[s] = frame_charged_q;
-      end
     end
   end
 
-  // Pick the first two ends of the beat
-  reg [ENDS-1:0] beat_end_valid;
-  reg [ENDS*CLASS_W-1:0] beat_end_class;
+  // Pick the first two ends of the beat and the frame that owns each: the
+  // second start, the first start or the carried frame. The class and charge
+  // of an end are taken from its owner behind the register, because the gates
+  // of the starts settle too late to be routed through the ends in front of it.
+  reg [ENDS-1:0] beat_end_first;
+  reg [ENDS-1:0] beat_end_second;
+  reg [ENDS-1:0] beat_end_carried;
   reg [ENDS*UNITS_W-1:0] beat_end_refund;
   always @(*) begin
-    beat_end_valid  = {ENDS{1'b0}};
-    beat_end_class  = {(ENDS * CLASS_W) {1'b0}};
-    beat_end_refund = {(ENDS * UNITS_W) {1'b0}};
+    beat_end_first   = {ENDS{1'b0}};
+    beat_end_second  = {ENDS{1'b0}};
+    beat_end_carried = {ENDS{1'b0}};
+    beat_end_refund  = {(ENDS * UNITS_W) {1'b0}};
     for (s = 0; s < SEGS; s = s + 1) begin
-      beat_end_valid[0] = beat_end_valid[0] | (end_first_at[s] & seg_charged[s]);
-      beat_end_valid[1] = beat_end_valid[1] | (end_second_at[s] & seg_charged[s]);
-      beat_end_class = beat_end_class | {
-        {CLASS_W{end_second_at[s]}} & seg_class[CLASS_W*s+:CLASS_W],
-        {CLASS_W{end_first_at[s]}} & seg_class[CLASS_W*s+:CLASS_W]
-      };
+      beat_end_second = beat_end_second |
+          ({end_second_at[s], end_first_at[s]} & {ENDS{second_upto[s]}});
+      beat_end_first = beat_end_first |
+          ({end_second_at[s], end_first_at[s]} & {ENDS{first_upto[s] & ~second_upto[s]}});
+      beat_end_carried = beat_end_carried |
+          ({end_second_at[s], end_first_at[s]} & {ENDS{~first_upto[s]}});
       beat_end_refund = beat_end_refund | {
         {UNITS_W{end_second_at[s]}} & seg_refund[UNITS_W*s+:UNITS_W],
         {UNITS_W{end_first_at[s]}} & seg_refund[UNITS_W*s+:UNITS_W]
@@ -404,18 +431,6 @@ module bd_cbf_tx #(
       frame_charged_next = frame_charged_q;
       frame_class_next = frame_class_q;
       frame_segs_next = frame_segs_sum[SEGCNT_W] ? SEGCNT_MAX : frame_segs_sum[SEGCNT_W-1:0];
-    end
-  end
-
-  // Starts per class: charged ones, and all of them for the credit flag
-  reg [CLASSES*COUNT_W-1:0] beat_charges;
-  reg [CLASSES*COUNT_W-1:0] beat_starts;
-  always @(*) begin
-    for (c = 0; c < CLASSES; c = c + 1) begin
-      beat_charges[COUNT_W*c+:COUNT_W] = {1'b0, first_charged & (first_class == c[CLASS_W-1:0])} +
-          {1'b0, second_charged & (second_class == c[CLASS_W-1:0])};
-      beat_starts[COUNT_W*c+:COUNT_W] = {1'b0, first_valid & (first_class == c[CLASS_W-1:0])} +
-          {1'b0, second_valid & (second_class == c[CLASS_W-1:0])};
     end
   end
 
@@ -543,13 +558,19 @@ module bd_cbf_tx #(
   // Beat held on the bus and the flag of the last cycle
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_s1   <= 1'b0;
-      starts_s1 <= {(CLASSES * 2) {1'b0}};
-      ok_s1     <= {CLASSES{1'b0}};
+      held_s1         <= 1'b0;
+      ok_s1           <= {CLASSES{1'b0}};
+      first_valid_s1  <= 1'b0;
+      second_valid_s1 <= 1'b0;
+      first_class_s1  <= {CLASS_W{1'b0}};
+      second_class_s1 <= {CLASS_W{1'b0}};
     end else begin
-      held_s1   <= tx_valid & ~tx_ready;
-      starts_s1 <= beat_starts;
-      ok_s1     <= tx_credit_ok;
+      held_s1         <= tx_valid & ~tx_ready;
+      ok_s1           <= tx_credit_ok;
+      first_valid_s1  <= first_valid;
+      second_valid_s1 <= second_valid;
+      first_class_s1  <= first_class;
+      second_class_s1 <= second_class;
     end
   end
 
@@ -568,7 +589,6 @@ module bd_cbf_tx #(
       class_open_q    <= {CLASSES{1'b0}};
       update_valid_s1 <= {CLASSES{1'b0}};
       open_s2         <= {CLASSES{1'b0}};
-      charges_s1      <= {(CLASSES * 2) {1'b0}};
       tx_credit_ok    <= {CLASSES{1'b0}};
     end else begin
       for (c = 0; c < CLASSES; c = c + 1) begin
@@ -590,7 +610,6 @@ module bd_cbf_tx #(
         class_open_q    <= {CLASSES{1'b0}};
         update_valid_s1 <= msg_update;
         open_s2         <= {CLASSES{1'b0}};
-        charges_s1      <= {(CLASSES * 2) {1'b0}};
       end else begin
         for (c = 0; c < CLASSES; c = c + 1) begin
           charged_q[c] <= charged_q[c] + pending_units[c][CNT_W-1:0] -
@@ -602,7 +621,6 @@ module bd_cbf_tx #(
         class_open_q    <= class_open_q | open_s2;
         update_valid_s1 <= msg_update;
         open_s2         <= update_valid_s1;
-        charges_s1      <= accept ? beat_charges : {(CLASSES * 2) {1'b0}};
       end
     end
   end
@@ -615,9 +633,14 @@ module bd_cbf_tx #(
       frame_charged_q <= 1'b0;
       frame_class_q   <= {CLASS_W{1'b0}};
       frame_segs_q    <= {SEGCNT_W{1'b0}};
-      end_valid_s1    <= {ENDS{1'b0}};
-      end_class_s1    <= {(ENDS * CLASS_W) {1'b0}};
+      end_first_s1    <= {ENDS{1'b0}};
+      end_second_s1   <= {ENDS{1'b0}};
+      end_carried_s1  <= {ENDS{1'b0}};
+      carried_class_s1 <= {CLASS_W{1'b0}};
       end_refund_s1   <= {(ENDS * UNITS_W) {1'b0}};
+      first_charged_s1 <= 1'b0;
+      second_charged_s1 <= 1'b0;
+      carried_charged_s1 <= 1'b0;
       bd_cbf_ev_drop  <= {EV_W{1'b0}};
     end else begin
       if (accept) begin
@@ -629,21 +652,32 @@ module bd_cbf_tx #(
       end else if (bd_llr_tx_init_done) begin
         frame_charged_q <= 1'b0;
       end
-      end_valid_s1   <= (accept & ~bd_llr_tx_init_done) ? beat_end_valid : {ENDS{1'b0}};
-      end_class_s1   <= beat_end_class;
+      end_first_s1   <= beat_end_first;
+      end_second_s1  <= beat_end_second;
+      end_carried_s1 <= beat_end_carried;
+      carried_class_s1 <= frame_class_q;
       end_refund_s1  <= beat_end_refund;
       bd_cbf_ev_drop <= accept ? beat_drops : {EV_W{1'b0}};
+
+      // Charge only a beat that is taken outside a session start
+      first_charged_s1 <= accept & ~bd_llr_tx_init_done & first_charged;
+      second_charged_s1 <= accept & ~bd_llr_tx_init_done & second_charged;
+      carried_charged_s1 <= accept & ~bd_llr_tx_init_done & frame_charged_q;
     end
   end
 
   // Output stage, held while retry is not ready. The marks are registered
-  // with the segment drops and masked behind the register, because the client
-  // bus input leaves too little of the cycle to mask them in front of it.
+  // with the start ranks and the drops, and masked behind the register,
+  // because the client bus input leaves too little of the cycle to mask them
+  // in front of it.
   reg [SEGS-1:0] start_keep_q;
   reg [SEGS-1:0] start_late_q;
   reg [SEGS-1:0] seg_end_q;
-  reg [SEGS-1:0] owner_drop_q;
+  reg [SEGS-1:0] first_upto_q;
+  reg [SEGS-1:0] second_upto_q;
+  reg            first_drop_q;
   reg            second_drop_q;
+  reg            carried_drop_q;
   reg [SEGS-1:0] err_q;
   reg [SEGS-1:0] ts_req_q;
   always @(posedge clk or negedge rst_n) begin
@@ -652,8 +686,11 @@ module bd_cbf_tx #(
       start_keep_q    <= {SEGS{1'b0}};
       start_late_q    <= {SEGS{1'b0}};
       seg_end_q       <= {SEGS{1'b0}};
-      owner_drop_q    <= {SEGS{1'b0}};
+      first_upto_q    <= {SEGS{1'b0}};
+      second_upto_q   <= {SEGS{1'b0}};
+      first_drop_q    <= 1'b0;
       second_drop_q   <= 1'b0;
+      carried_drop_q  <= 1'b0;
       err_q           <= {SEGS{1'b0}};
       ts_req_q        <= {SEGS{1'b0}};
     end else if (bd_llr_tx_ready) begin
@@ -661,16 +698,28 @@ module bd_cbf_tx #(
       start_keep_q    <= accept ? start_keep : {SEGS{1'b0}};
       start_late_q    <= accept ? start_late : {SEGS{1'b0}};
       seg_end_q       <= accept ? seg_end : {SEGS{1'b0}};
-      owner_drop_q    <= owner_drop;
+      first_upto_q    <= first_upto;
+      second_upto_q   <= second_upto;
+      first_drop_q    <= first_drop;
       second_drop_q   <= second_drop;
+      carried_drop_q  <= frame_drop_q;
       err_q           <= tx_err;
       ts_req_q        <= tx_ts_req;
     end
   end
 
+  // Drop the segments of the frames that start against a low gate
+  reg [SEGS-1:0] owner_drop;
+  always @(*) begin
+    for (s = 0; s < SEGS; s = s + 1) begin
+      owner_drop[s] = (second_upto_q[s] & second_drop_q) |
+          (first_upto_q[s] & ~second_upto_q[s] & first_drop_q) | (~first_upto_q[s] & carried_drop_q);
+    end
+  end
+
   // Finish the marks
   assign bd_cbf_tx_sop    = start_keep_q | (start_late_q & {SEGS{~second_drop_q}});
-  assign bd_cbf_tx_eop    = seg_end_q & ~owner_drop_q;
+  assign bd_cbf_tx_eop    = seg_end_q & ~owner_drop;
   assign bd_cbf_tx_err    = err_q & bd_cbf_tx_eop;
   assign bd_cbf_tx_ts_req = ts_req_q & bd_cbf_tx_sop;
 
