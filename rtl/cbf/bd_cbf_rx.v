@@ -311,7 +311,6 @@ module bd_cbf_rx #(
   reg [CLASSES-1:0] changed_next;
   reg [CLASSES-1:0] refresh_next;
   reg [TIME_W-1:0] age_next[0:CLASSES-1];
-  reg [CLASSES-1:0] late_next;
   always @(*) begin
     for (c = 0; c < CLASSES; c = c + 1) begin
       sent_now[c] = bd_llr_cr_sent & (bd_cbf_cr_class == c[CLASS_W-1:0]);
@@ -324,7 +323,31 @@ module bd_cbf_rx #(
       end else begin
         age_next[c] = {TIME_W{1'b0}};
       end
-      late_next[c] = age_next[c] >= deadline_q;
+    end
+  end
+
+  // Urgency for a class that is sent now and for one that is not. Both are
+  // worked out ahead of bd_llr_cr_sent, which arrives late in the cycle and
+  // picks one at the last gate.
+  reg [CLASSES-1:0] urgent_if_sent;
+  reg [CLASSES-1:0] urgent_if_idle;
+  reg [CLASSES-1:0] urgent_on_send;
+  reg               idle_changed;
+  reg [ TIME_W-1:0] idle_age;
+  always @(*) begin
+    for (c = 0; c < CLASSES; c = c + 1) begin
+      urgent_if_sent[c] = (rebase | (force_q[c] & bd_cbf_hold_init_ack) |
+          (released_next[c] != released_q[c])) & low_q[c] & capable_q[c] &
+          (deadline_q == {TIME_W{1'b0}});
+      idle_changed = rebase | force_q[c] | (released_next[c] != sent_q[c]);
+      if (idle_changed & changed_q[c]) begin
+        idle_age = (age_q[c] == TIME_MAX) ? TIME_MAX : age_q[c] + 1'b1;
+      end else begin
+        idle_age = {TIME_W{1'b0}};
+      end
+      urgent_if_idle[c] = idle_changed & low_q[c] & capable_q[c] & (idle_age >= deadline_q);
+      urgent_on_send[c] = (bd_cbf_cr_class == c[CLASS_W-1:0]) ? urgent_if_sent[c] :
+          urgent_if_idle[c];
     end
   end
 
@@ -383,7 +406,7 @@ module bd_cbf_rx #(
         released_q[c]  <= released_next[c];
         sent_q[c]      <= sent_next[c];
         age_q[c]       <= age_next[c];
-        urgent_q[c]    <= changed_next[c] & low_q[c] & capable_q[c] & late_next[c];
+        urgent_q[c]    <= bd_llr_cr_sent ? urgent_on_send[c] : urgent_if_idle[c];
       end
       changed_q <= changed_next;
       refresh_q <= refresh_next;

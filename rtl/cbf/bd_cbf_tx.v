@@ -628,20 +628,20 @@ module bd_cbf_tx #(
   // Frame state and ends
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frame_open_q    <= 1'b0;
-      frame_drop_q    <= 1'b0;
-      frame_charged_q <= 1'b0;
-      frame_class_q   <= {CLASS_W{1'b0}};
-      frame_segs_q    <= {SEGCNT_W{1'b0}};
-      end_first_s1    <= {ENDS{1'b0}};
-      end_second_s1   <= {ENDS{1'b0}};
-      end_carried_s1  <= {ENDS{1'b0}};
-      carried_class_s1 <= {CLASS_W{1'b0}};
-      end_refund_s1   <= {(ENDS * UNITS_W) {1'b0}};
-      first_charged_s1 <= 1'b0;
-      second_charged_s1 <= 1'b0;
+      frame_open_q       <= 1'b0;
+      frame_drop_q       <= 1'b0;
+      frame_charged_q    <= 1'b0;
+      frame_class_q      <= {CLASS_W{1'b0}};
+      frame_segs_q       <= {SEGCNT_W{1'b0}};
+      end_first_s1       <= {ENDS{1'b0}};
+      end_second_s1      <= {ENDS{1'b0}};
+      end_carried_s1     <= {ENDS{1'b0}};
+      carried_class_s1   <= {CLASS_W{1'b0}};
+      end_refund_s1      <= {(ENDS * UNITS_W) {1'b0}};
+      first_charged_s1   <= 1'b0;
+      second_charged_s1  <= 1'b0;
       carried_charged_s1 <= 1'b0;
-      bd_cbf_ev_drop  <= {EV_W{1'b0}};
+      bd_cbf_ev_drop     <= {EV_W{1'b0}};
     end else begin
       if (accept) begin
         frame_open_q    <= open_before[SEGS];
@@ -652,16 +652,16 @@ module bd_cbf_tx #(
       end else if (bd_llr_tx_init_done) begin
         frame_charged_q <= 1'b0;
       end
-      end_first_s1   <= beat_end_first;
-      end_second_s1  <= beat_end_second;
-      end_carried_s1 <= beat_end_carried;
+      end_first_s1     <= beat_end_first;
+      end_second_s1    <= beat_end_second;
+      end_carried_s1   <= beat_end_carried;
       carried_class_s1 <= frame_class_q;
-      end_refund_s1  <= beat_end_refund;
-      bd_cbf_ev_drop <= accept ? beat_drops : {EV_W{1'b0}};
+      end_refund_s1    <= beat_end_refund;
+      bd_cbf_ev_drop   <= accept ? beat_drops : {EV_W{1'b0}};
 
       // Charge only a beat that is taken outside a session start
-      first_charged_s1 <= accept & ~bd_llr_tx_init_done & first_charged;
-      second_charged_s1 <= accept & ~bd_llr_tx_init_done & second_charged;
+      first_charged_s1   <= accept & ~bd_llr_tx_init_done & first_charged;
+      second_charged_s1  <= accept & ~bd_llr_tx_init_done & second_charged;
       carried_charged_s1 <= accept & ~bd_llr_tx_init_done & frame_charged_q;
     end
   end
@@ -713,7 +713,8 @@ module bd_cbf_tx #(
   always @(*) begin
     for (s = 0; s < SEGS; s = s + 1) begin
       owner_drop[s] = (second_upto_q[s] & second_drop_q) |
-          (first_upto_q[s] & ~second_upto_q[s] & first_drop_q) | (~first_upto_q[s] & carried_drop_q);
+          (first_upto_q[s] & ~second_upto_q[s] & first_drop_q) |
+          (~first_upto_q[s] & carried_drop_q);
     end
   end
 
