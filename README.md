@@ -234,8 +234,6 @@ which run in CI and are reported without failing it.
 | ACK delay on a 2 us link | With 9,216-byte frames both ways an ACK can reach the sender 471 cycles late, so the replay buffer covers a round trip of only 643 cycles at full rate instead of the 850 of 2 us. The channel model holds at most 40 cycles, so this is worked out in the specification's message budget and not measured (`sched_ack_age` in `make test-top-retry-long` measures up to 662 cycles at N = 4,096). |
 | Two or more classes low throughout | They can take every IDLE word between them, so the counts of the other classes wait until those turn low too. Not tested. |
 | `make test-top-retry-long` | `credit_rate_mixed` at N = 8,192 fails to bring the link up within the test's 150,000-cycle limit, which lock and the seeding marker need up to three marker periods (133,700 cycles) of. Not in CI. |
-| Duplicate count past two starts a beat (`test-llr` case `short_flood`) | The retry receiver takes a frame start in every segment of a beat, so beats of one-segment frames are delivered once and in order, although the MAC gives at most two starts a beat. The duplicate event ports of the retry unit and the statistics block keep the two bits that two starts need, so more than three duplicates in one beat count as three (154 counted against 189 in the model at the default seed). The MAC never gives such a beat. |
-| End mark after a core reset (`reset_open_held`) | After a core reset that found a client frame open, the end mark comes first, alone and with status 5, but in the second cycle out of reset, where the retry and credit protocol specification puts it in the first. Every other check of the case passes at seeds 1 to 3. Not traced in the RTL. |
 | `make test-lane-lock_n4_skew32_ambiguous` and `make test-lane-lock_n8_skew32_ambiguous` fail | 32 cycles of skew cannot be resolved at marker periods 4 and 8, because markers closer than twice the skew make the lane pairing ambiguous. The specification limits the range there. |
 | Lane search limits | A lane follows at most 64 candidate positions, and only the first two offsets of a lane word that pass the six-piece screen get the full error count. A line with more than 64 false good markers in one marker distance, or with two offsets ahead of the marker that pass the screen, can still delay lock. In `lock_marker_flood` at seed 1 one lane's list was full for 19 cycles and dropped 6 of 2,059 hits, and every start still aligned in time. |
 | Port timing (`make synth`) | The whole port fails setup at WC by 83.4 ps on the `cbf` path from the client input `tx_sop` through the charge and refund choice of a beat into `u_tx.end_valid_s1`. A client input keeps 60 % of the period outside the port, and the marks were already moved behind a register in this release (from -144 ps). Two further attempts, a parallel form of the segment chains (-235 ps) and the TX frame ends matched behind the register (130 to 230 ps worse), were taken out again. Closing it needs the gate decision itself behind the register while the charge still lands in the next cycle. |
