@@ -333,9 +333,18 @@ struct link {
     int64_t rate_slot_off_word1;
     int64_t rate_gap_extra;
 
-    // Marker and slot debt as the line shows them, each held to 0 to 255, with the marker debt paid first
+    // Marker and slot debt as the line shows them, each held to 0 to 255, with the marker debt paid first. The
+    // slot debt takes four words for each slot beat, and the gap words of the gap in progress that stand in the
+    // slots of such a beat are kept apart from the words of the deficit idle count.
     int marker_debt;
     int slot_debt;
+    int64_t debt_beat;
+    int64_t gap_slot_words;
+    int64_t gap_open_beat;
+    int gap_open_words;
+    int64_t debt_open_beat;
+    int debt_open_words;
+    int64_t debt_open_missing;
 
     // Sequence wraps of new frames and of replays
     int64_t seq_wraps;
@@ -480,6 +489,9 @@ static void reset_link(struct link *lk)
         lk->lat_bucket[b].min = 1 << 30;
     lk->slot_last_beat = -1;
     lk->rate_slot_last_beat = -1;
+    lk->debt_beat = -1;
+    lk->gap_open_beat = -1;
+    lk->debt_open_beat = -1;
     lk->last_end_cw = -1;
     lk->switch_marker = -1;
 }
@@ -1005,6 +1017,9 @@ static void finish_frame(struct link *lk, int dir, int end)
     // Deficit idle count of the line format specification, and the IDLE words it asks for after this frame
     lk->gap_expected = -1;
     lk->gap_idles = 0;
+    lk->gap_slot_words = 0;
+    lk->gap_open_beat = -1;
+    lk->gap_open_words = 0;
     if (end == END_TERM || end == END_ERROR) {
         lk->gap_expected = (lk->dic + 4 + lf->len % 8) / 8;
         lk->dic = (lk->dic + 4 + lf->len % 8) % 8;
@@ -1438,21 +1453,76 @@ void bd_model_uncorr(int dir, long long now)
     lk->pulse_total++;
 }
 
-// IDLE words missing from a gap pay the marker debt first and then the slot debt. Words above the deficit idle
-// count in a gap are SLOT words of a beat formed in the gap.
+// Pay words of debt, the marker debt first
+static void pay_words(struct link *lk, int64_t words)
+{
+    if (words <= 0)
+        return;
+    int marker = words < lk->marker_debt ? (int)words : lk->marker_debt;
+    lk->marker_debt -= marker;
+    words -= marker;
+    lk->slot_debt = words >= lk->slot_debt ? 0 : (int)(lk->slot_debt - words);
+}
+
+static void add_slot_debt(struct link *lk, int words)
+{
+    lk->slot_debt = lk->slot_debt + words > 255 ? 255 : lk->slot_debt + words;
+}
+
+// A slot beat adds its four SLOT words once. A gap word at word 1 of this beat that the last gap counted as a
+// deficit idle word was one of them, so the gap kept one word fewer and paid that much more.
+static void slot_beat_debt(struct link *lk, int64_t beat)
+{
+    if (beat == lk->debt_beat)
+        return;
+    lk->debt_beat = beat;
+    add_slot_debt(lk, 4);
+    if (beat != lk->debt_open_beat)
+        return;
+    int64_t before = lk->debt_open_missing > 0 ? lk->debt_open_missing : 0;
+    int64_t after = lk->debt_open_missing + lk->debt_open_words;
+    pay_words(lk, (after > 0 ? after : 0) - before);
+    lk->debt_open_beat = -1;
+}
+
+// IDLE words missing from a gap of the deficit idle count pay the debt. Words beyond the count stand in slots or
+// fill an idle line, so they add no debt and pay none.
 static void pay_debt(struct link *lk)
 {
     if (lk->gap_expected < 0)
         return;
-    int64_t missing = lk->gap_expected - lk->gap_idles;
-    if (missing < 0) {
-        lk->slot_debt = lk->slot_debt - missing > 255 ? 255 : (int)(lk->slot_debt - missing);
+    int64_t missing = lk->gap_expected - (lk->gap_idles - lk->gap_slot_words);
+    lk->debt_open_beat = -1;
+    if (lk->gap_open_beat == lk->word_beat && lk->gap_open_words > 0) {
+        lk->debt_open_beat = lk->gap_open_beat;
+        lk->debt_open_words = lk->gap_open_words;
+        lk->debt_open_missing = missing;
+    }
+    pay_words(lk, missing);
+}
+
+// Sort a gap word at word 1 of a block. It stands in a slot if its beat is a known slot beat or if it carries a
+// NACK copy. A NACK, INIT or INIT_ACK in a gap asked for a slot beat that an idle line may hide, so each INIT and
+// INIT_ACK adds the four words of one such beat.
+static void gap_word(struct link *lk, struct codeword *cw, uint64_t word, int type, int bit, int block_bit)
+{
+    int kind = type == T_MSG ? (int)((word >> 8) & 15) : 0;
+    int64_t beat = 5 * cw->index + block_bit / 1028;
+    if (kind == MSG_INIT || kind == MSG_INIT_ACK)
+        add_slot_debt(lk, 4);
+    if ((bit - block_bit - 1) / 64 != 1)
+        return;
+    if (kind == MSG_NACK)
+        slot_beat_debt(lk, beat);
+    if (beat == lk->debt_beat) {
+        lk->gap_slot_words++;
         return;
     }
-    int marker = missing < lk->marker_debt ? (int)missing : lk->marker_debt;
-    lk->marker_debt -= marker;
-    missing -= marker;
-    lk->slot_debt = missing >= lk->slot_debt ? 0 : (int)(lk->slot_debt - missing);
+    if (beat != lk->gap_open_beat) {
+        lk->gap_open_beat = beat;
+        lk->gap_open_words = 0;
+    }
+    lk->gap_open_words++;
 }
 
 // Inside a frame an IDLE or MSG word at word 1 of a block stands in a SLOT, and one elsewhere is counted apart.
@@ -1463,8 +1533,7 @@ static void count_slot(struct link *lk, struct codeword *cw, int msg, int bit, i
     int in_window = lk->rate_state == 3 || lk->rate_state == 4;
     int off_word1 = (bit - block_bit - 1) / 64 != 1;
     lk->slot_words++;
-    if (lk->slot_debt < 255)
-        lk->slot_debt++;
+    slot_beat_debt(lk, beat);
     lk->slot_msgs += msg;
     lk->slot_off_word1 += off_word1;
     if (beat != lk->slot_last_beat)
@@ -1514,8 +1583,10 @@ static void parse_word(struct link *lk, int dir, struct codeword *cw, const uint
     if (!first_ctrl && msg_field(msg, bit + 4, 4))
         parse_error(lk, dir, "control word with nonzero reserved bits");
 
-    if ((type == T_IDLE || type == T_MSG) && !lk->in_frame)
+    if ((type == T_IDLE || type == T_MSG) && !lk->in_frame) {
         lk->gap_idles++;
+        gap_word(lk, cw, word, type, bit, block_bit);
+    }
     if (type != T_FAULT && lk->fault_run) {
         printf("model dir %d: fault words end in cycle %lld\n", dir, (long long)bit_call(lk, cw->index, bit));
         lk->fault_run = 0;

@@ -214,17 +214,22 @@
   // low. B sends 9,216-byte frames at N = 1,024 with the refresh stretched to 20,000 cycles, so few messages wait and
   // the IDLE words pay the slot debt between frames.
   //
+  // The INIT exchange leaves slot debt on B's line, and from 16 words an urgent count asks for no slot, so the case
+  // lets B's frames pay that debt before the first class 3 frame. B's frames must last until the end, because a slot
+  // beat on an idle line looks like any other IDLE words and the model could not count it.
+  //
   // An IDLE word that takes the queued ACK_CREDIT just before the deadline lets the count into the PCS without a
   // slot, where it waits up to one message interval for the next, so the bound is CBF_DEADLINE, one interval at the
   // one-in-two debt share, a cycle for the hand-over, the 24 cycles that the TX path may take to the lanes and the
   // test's own cycles. A count that found the queued ACK_CREDIT and no slot would wait two intervals. Only counts
   // that found the model's slot debt under 12 words are timed, leaving room for one slot beat that the MAC has
-  // counted and the line does not show yet, because from 16 words an urgent count asks for no slot.
+  // counted and the line does not show yet.
   localparam int SCHED_URGENT_PERIOD_LOG2 = 10;
   localparam int SCHED_URGENT_BUFFER = 320;
   localparam int SCHED_URGENT_FRAMES = 28;
   localparam int SCHED_URGENT_SPACING = 1800;
   localparam int SCHED_DEBT_FREE = 12;
+  localparam int SCHED_DEBT_WAIT = 40000;
 
   task automatic test_sched_low_age();
     bit up;
@@ -238,7 +243,10 @@
     int bound = SCHED_DEADLINE + interval + 1 + 24 + SCHED_SEEN;
     longint worst = 0;
     longint slots0;
-    watchdog_limit = 300000;
+    longint debt_start;
+    longint paid_at;
+    int back_queued;
+    watchdog_limit = 350000;
     refresh_cycles = 20000;
     void'(equal_buffers(512, buffers));
     buffers[3] = SCHED_URGENT_BUFFER;
@@ -249,8 +257,20 @@
     regs_b.apb.write(BD_REG_LLR_ACK, 32'(1) << BD_LLR_ACK_FRAMES_LSB | 32'(64) << BD_LLR_ACK_TIME_LSB);
     driver = class_driver_a();
     count = bd_pcap_load({CASES, "/jumbo.pcap"});
-    load(driver_b, "jumbo.pcap", (SCHED_URGENT_FRAMES * SCHED_URGENT_SPACING) / 500 + 8);
+    load(driver_b, "jumbo.pcap", (SCHED_DEBT_WAIT + SCHED_URGENT_FRAMES * SCHED_URGENT_SPACING) / 500 + 8);
     cycles_a(1500);
+
+    // Wait for B's frames to pay the slot debt
+    debt_start = bd_model_stat(1, STAT_SLOT_DEBT);
+    paid_at = -1;
+    for (int i = 0; i < SCHED_DEBT_WAIT / 100 && paid_at < 0; i++) begin
+      if (bd_model_stat(1, STAT_SLOT_DEBT) == 0) paid_at = 100 * i;
+      else cycles_a(100);
+    end
+    $display("[%0d] B's slot debt %0d words after the INIT exchange, paid after %0d cycles", cycle, debt_start,
+             paid_at);
+    check(paid_at >= 0, $sformatf("B's frames paid its slot debt within %0d cycles (%0d words left)",
+                                  SCHED_DEBT_WAIT, bd_model_stat(1, STAT_SLOT_DEBT)));
 
     // Send one class 3 frame at a time and time its release
     slots0 = bd_model_stat(1, STAT_SLOT_BEATS);
@@ -265,8 +285,10 @@
       driver.add_class(f);
       sched_time_releases(3, SCHED_URGENT_SPACING);
     end
-    $display("[%0d] class 3: %0d frames sent, B's line formed %0d slot beats", cycle, driver.class_sent[3],
-             bd_model_stat(1, STAT_SLOT_BEATS) - slots0);
+    back_queued = driver_b.pending();
+    $display("[%0d] class 3: %0d frames sent, B's line formed %0d slot beats, B still had %0d frames queued", cycle,
+             driver.class_sent[3], bd_model_stat(1, STAT_SLOT_BEATS) - slots0, back_queued);
+    check(back_queued > 0, "B sent 9,216-byte frames throughout, so every slot beat stood in a frame");
 
     // Judge the counts that found the slot debt low
     foreach (sched_waits[i]) begin
@@ -281,9 +303,8 @@
     $display("[%0d] class 3: %0d releases, %0d timed with B's slot debt under %0d words, %0d of them past CBF_DEADLINE, longest %0d cycles; %0d left out for debt",
              cycle, sched_waits.size(), timed, SCHED_DEBT_FREE, late, worst, skipped);
     foreach (sched_waits[i])
-      if (sched_debts[i] >= SCHED_DEBT_FREE || sched_waits[i] > SCHED_DEADLINE)
-        $display("[%0d] class 3 release %0d: %0d cycles, slot debt up to %0d words", cycle, i, sched_waits[i],
-                 sched_debts[i]);
+      $display("[%0d] class 3 release %0d: %0d cycles, slot debt up to %0d words%s", cycle, i, sched_waits[i],
+               sched_debts[i], sched_debts[i] >= SCHED_DEBT_FREE ? ", not timed" : "");
     check(sched_waits.size() >= SCHED_URGENT_FRAMES - 2, "a release of class 3 for nearly every frame");
     check(timed >= SCHED_URGENT_FRAMES / 2, $sformatf("at least %0d counts timed with the slot debt low (%0d)",
                                                       SCHED_URGENT_FRAMES / 2, timed));
