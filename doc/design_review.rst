@@ -219,8 +219,8 @@ come from that review.
      - rate of a starved class
      - None. The count waits at most one message interval once queued. The age
        of a count is stated to run from its oldest change not yet handed over.
-     - ``test-top-sched_low_age`` (known issue, its bound assumes a slot that
-       a class with a buffer under 288 units no longer asks for)
+     - ``test-top-sched_low_age`` (pass, with a 320-unit buffer and the slot
+       debt paid before the counts are timed)
    * - S4
      - A slow client holds one class below the low mark while 9,216-byte frames
        run on the others. Each release forces a slot beat, about 2 words a frame,
