@@ -144,7 +144,7 @@ release. Each names the make target that measured it.
 | Bypass switch with retry on | nothing lost, repeated or reordered | every frame once and in order, 15 frames replayed over 14 switches | `make test-top-bypass_switch_retry` |
 | Link cut with a frame open on the client RX bus, retry off and on | RX DROP_LINK_DOWN as the model | 1 at B and 0 at A, as predicted | `make test-top-link_down`, `make test-top-link_down_retry` |
 | Core reset of the receiving end under credits | end mark, rebase, no replay owed | passes, 44 checks | `make test-top-credit_reset_core` |
-| Core reset with a client frame open and `cr_drained` held low | end mark alone with status 5 in the first cycle out of reset | at the first edge after release, alone, status 5, zero data, at seeds 1 to 3 | `make test-top-reset_open_held` |
+| Core reset with a client frame open and `cr_drained` held low | end mark alone with status 5 in the first cycle out of reset | in the first cycle out of reset, alone, status 5, zero data, at seeds 1 to 3 | `make test-top-reset_open_held` |
 | Statistics of both ports after retry traffic with errors and replays | every counter as the model | every TX and RX bank counter and the unit event counters equal the C model | `make test-top-counters` |
 | Frames dropped at a low credit gate, client ignoring `tx_credit_ok` | dropped and counted, left out of the TX bank | 16 of 256 class 3 frames dropped as an independent predictor of the gate rule gives; CBF_DROP 16, TX bank 240 frames | `make test-top-credit_gate_stats` |
 | Retry unit, timeout after every NACK of one loss event is lost | exactly once and in order | recovered by the timeout replay, every frame accepted once and in order | `make test-llr` (nack_lost) |
