@@ -32,6 +32,8 @@ def main():
     parser.add_argument("--top", required=True)
     parser.add_argument("--control", required=True, help="comma-separated control outputs")
     parser.add_argument("--cycles", type=int, default=400)
+    parser.add_argument("--stimulus", type=int, default=0, help="cycles of random inputs after the check")
+    parser.add_argument("--trace", default="trace.txt", help="file for the outputs of every random cycle")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
@@ -61,7 +63,7 @@ def main():
         lines.append("  reg [%d:0] %s;" % (width - 1, name))
     for name, width in outputs:
         lines.append("  wire [%d:0] %s;" % (width - 1, name))
-    lines += ["  integer cycle;", "  integer bad_cycles;", ""]
+    lines += ["  integer cycle;", "  integer bad_cycles;", "  integer trace;", "  integer seed;", ""]
 
     # Give each clock its own period, so that their edges drift apart
     lines.append("  // Clocks")
@@ -79,7 +81,7 @@ def main():
 
     lines.append("  // Count unknown bits of the control outputs at every edge after reset")
     lines.append("  always @(posedge %s) begin" % clocks[0])
-    lines.append("    if (cycle >= 16) begin")
+    lines.append("    if (cycle >= 16 && cycle <= %d) begin" % args.cycles)
     for name in control:
         lines += ["      if (^%s === 1'bx) begin" % name,
                   "        if (bad_cycles < 40) $display(\"[%%0d] %s is %%b\", cycle, %s);" % (name, name),
@@ -88,7 +90,15 @@ def main():
               "    if (cycle > 0 && cycle % 100 == 0) $display(\"[%0d] %0d unknown control samples\", cycle, bad_cycles);",
               "    cycle = cycle + 1;", "  end", ""]
 
+    # Trace every output just after each falling edge from the start, when asked to
+    if args.stimulus:
+        lines += ["  always @(negedge %s) begin" % clocks[0], "    #1;",
+                  "    $fdisplay(trace, \"%%0d %s\", cycle, %s);" %
+                  (" ".join("%b" for _ in outputs), ", ".join(name for name, _ in outputs)), "  end", ""]
+
     lines += ["  initial begin", "    cycle = -1000;", "    bad_cycles = 0;"]
+    if args.stimulus:
+        lines += ["    seed = 1;", "    trace = $fopen(\"%s\", \"w\");" % args.trace]
     lines.append("    // Hold the inputs idle and the resets asserted for eight cycles of the slowest clock")
     for name, width in inputs:
         lines.append("    %s = %d'd0;" % (name, width))
@@ -111,6 +121,15 @@ def main():
         else:
             lines.append("    if (^%s === 1'bx) $display(\"  data output %s has unknown bits: %%b\", %s);" %
                          (name, name, name))
+
+    # Drive random inputs and trace every output, to compare two sets of cell models
+    if args.stimulus:
+        lines += ["    $display(\"driving random inputs for %d cycles\");" % args.stimulus,
+                  "    repeat (%d) begin" % args.stimulus, "      @(negedge %s);" % clocks[0]]
+        for name, width in inputs:
+            words = ", ".join(["$random(seed)"] * ((width + 31) // 32))
+            lines.append("      %s = {%s};" % (name, words))
+        lines += ["    end", "    @(posedge %s);" % clocks[0], "    $fclose(trace);"]
     lines += ["    if (bad_cycles > 0) begin",
               "      $display(\"FAIL: control outputs unknown in %0d cases\", bad_cycles);",
               "      $fatal(1);", "    end",

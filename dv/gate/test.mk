@@ -5,7 +5,16 @@ GATE_NET ?= $(BUILD)/syn/full
 GATE_OUT := $(BUILD)/gate
 GATE_JOBS ?= 2
 GATE_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GATE_CELL_MODELS = $(wildcard $(GATE_CELLS)/asap7sc7p5t_*_RVT_*.v) $(GATE_CELLS)/empty.v
+GATE_PLATFORM_MODELS = $(wildcard $(GATE_CELLS)/asap7sc7p5t_*_RVT_*.v) $(GATE_CELLS)/empty.v
+GATE_LIBERTY = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_TT_nldm_*.lib*)
+GATE_LIGHT := $(GATE_OUT)/light
+
+# Cell models for Icarus: light (primitives from the liberty functions, put in place of the cell
+# instances) or platform (the flow's own cell modules)
+GATE_MODELS ?= light
+GATE_CELL_MODELS = $(if $(filter platform,$(GATE_MODELS)),$(GATE_PLATFORM_MODELS),$(GATE_LIGHT)/primitives.v)
+gate_source = $(if $(filter platform,$(GATE_MODELS)),$(call gate_netlist,$(1)),$(GATE_LIGHT)/$(1).v)
+GATE_RESET_DIR = $(GATE_OUT)/reset-$(GATE_MODELS)-$*
 GATE_MEMORY ?= 16000000
 
 # Netlists in place of the RTL: port is the glue, and the default is the whole port
@@ -60,10 +69,26 @@ gate_comma := ,
 gate_list = $(subst $(gate_empty) $(gate_empty),$(gate_comma),$(strip $(1)))
 GATE_RESET_CYCLES ?= 400
 
+# Random input cycles after the reset check, which gate-compare runs with each set of cell models
+GATE_STIMULUS ?= 0
+GATE_COMPARE_CYCLES ?= 2000
+
 # Top-level test on the netlist, at a short marker period
 GATE_TEST ?= throughput_64@period=4,window=2000
 
 .PHONY: gate-check gate-reset gate-test gate-sim
+
+# Light primitives, and each netlist with its cells replaced by them
+$(GATE_LIGHT)/primitives.v: dv/gate/light_cells.py
+	@test -n "$(GATE_LIBERTY)" || { echo "gate: no ASAP7 liberty files under $(FLOW_HOME)"; exit 1; }
+	@mkdir -p $(dir $@)
+	python3 dv/gate/light_cells.py --primitives $@ $(GATE_LIBERTY)
+
+$(foreach unit,port $(UNITS),$(eval $(GATE_LIGHT)/$(unit).v: $(call gate_netlist,$(unit)) dv/gate/light_cells.py))
+$(GATE_LIGHT)/%.v:
+	@mkdir -p $(dir $@)
+	python3 dv/gate/light_cells.py --netlist $(call gate_netlist,$*) --out $@.tmp $(GATE_LIBERTY)
+	mv $@.tmp $@
 
 # Refuse to start without every netlist
 gate-check:
@@ -82,30 +107,47 @@ gate_rtl_port = $(and $(filter port,$(1)),$(if $(filter port,$(GATE_UNITS)),,rtl
 
 # In the port, the glue passes each unit only the parameters that its RTL declares, and a unit netlist
 # declares them as well and ignores them
-gate_port_netlist = $(if $(filter port,$(1)),$(GATE_OUT)/reset-port/glue.v,$(if $(GATE_PARAMS_$(1)),$(GATE_OUT)/reset-port/$(1).v,$(call gate_netlist,$(1))))
+gate_port_netlist = $(if $(filter port,$(1)),$(GATE_OUT)/reset-$(GATE_MODELS)-port/glue.v,$(if $(GATE_PARAMS_$(1)),$(GATE_OUT)/reset-$(GATE_MODELS)-port/$(1).v,$(call gate_source,$(1))))
 gate_port_params = $(if $(filter port,$(1)),--keep --names $(gate_keep_params),$(if $(GATE_PARAMS_$(1)),--top bd_$(1) --names $(GATE_PARAMS_$(1))))
 
 gate-reset-%:
 	@test -n "$(strip $(GATE_CONTROL_$*))" || { echo "gate: no control outputs listed for $*"; exit 1; }
 	@$(MAKE) --no-print-directory gate-check GATE_UNITS="$(if $(filter port,$*),$(GATE_UNITS),$*)"
-	@mkdir -p $(GATE_OUT)/reset-$*
+	$(if $(filter platform,$(GATE_MODELS)),,@$(MAKE) --no-print-directory $(GATE_LIGHT)/primitives.v \
+	  $(foreach unit,$(if $(filter port,$*),$(GATE_UNITS),$*),$(GATE_LIGHT)/$(unit).v))
+	@mkdir -p $(GATE_RESET_DIR)
 	$(if $(call gate_rtl_port,$*),TMPDIR=/tmp yosys -q -p "read_verilog $(INC) rtl/bd_port.v; hierarchy -top bd_port; \
-	  blackbox bd_port; write_verilog -blackboxes $(GATE_OUT)/reset-$*/ports.v")
+	  blackbox bd_port; write_verilog -blackboxes $(GATE_RESET_DIR)/ports.v")
 	python3 dv/gate/reset_tb.py --top $(call gate_module,$*) \
-	  --netlist $(if $(call gate_rtl_port,$*),$(GATE_OUT)/reset-$*/ports.v,$(call gate_netlist,$*)) \
-	  --control $(call gate_list,$(GATE_CONTROL_$*)) --cycles $(GATE_RESET_CYCLES) --out $(GATE_OUT)/reset-$*/tb.v
+	  --netlist $(if $(call gate_rtl_port,$*),$(GATE_RESET_DIR)/ports.v,$(call gate_netlist,$*)) \
+	  --control $(call gate_list,$(GATE_CONTROL_$*)) --cycles $(GATE_RESET_CYCLES) --stimulus $(GATE_STIMULUS) \
+	  --out $(GATE_RESET_DIR)/tb.v
 	$(if $(filter port,$*),$(foreach unit,$(GATE_UNITS),$(if $(call gate_port_params,$(unit)),\
-	  python3 dv/gate/params.py --netlist $(call gate_netlist,$(unit)) --out $(call gate_port_netlist,$(unit)) \
+	  python3 dv/gate/params.py --netlist $(call gate_source,$(unit)) --out $(call gate_port_netlist,$(unit)) \
 	  $(call gate_port_params,$(unit)) &&)) true)
 	@echo "gate: compiling $* in Icarus"
 	@# Icarus skips the timing checks of the flip-flop models with a warning for each, which is dropped here
-	ulimit -v $(GATE_MEMORY) && iverilog -g2005 -o $(GATE_OUT)/reset-$*/sim -s bd_gate_reset_tb $(GATE_OUT)/reset-$*/tb.v \
+	ulimit -v $(GATE_MEMORY) && iverilog -g2005 -o $(GATE_RESET_DIR)/sim -s bd_gate_reset_tb $(GATE_RESET_DIR)/tb.v \
 	  $(if $(filter port,$*),$(foreach unit,$(GATE_UNITS),$(call gate_port_netlist,$(unit))) $(INC) $(GATE_RTL),\
-	    $(call gate_netlist,$*)) \
-	  dv/gate/bd_gate_macros.v $(GATE_CELL_MODELS) > $(GATE_OUT)/reset-$*/compile.log 2>&1; \
-	  status=$$?; grep -v 'sorry: ifnone with an edge-sensitive path' $(GATE_OUT)/reset-$*/compile.log; exit $$status
+	    $(call gate_source,$*)) \
+	  dv/gate/bd_gate_macros.v $(GATE_CELL_MODELS) > $(GATE_RESET_DIR)/compile.log 2>&1; \
+	  status=$$?; grep -v 'sorry: ifnone with an edge-sensitive path' $(GATE_RESET_DIR)/compile.log; exit $$status
 	@echo "gate: running $* from X"
-	cd $(GATE_OUT)/reset-$* && ulimit -v $(GATE_MEMORY) && stdbuf -oL vvp -n sim
+	cd $(GATE_RESET_DIR) && ulimit -v $(GATE_MEMORY) && stdbuf -oL vvp -n sim
+
+# Reset check and random run of one unit with both sets of cell models, whose output traces must agree
+# from the first reset cycle on
+gate-compare-%:
+	$(MAKE) --no-print-directory gate-reset-$* GATE_MODELS=platform GATE_STIMULUS=$(GATE_COMPARE_CYCLES)
+	$(MAKE) --no-print-directory gate-reset-$* GATE_MODELS=light GATE_STIMULUS=$(GATE_COMPARE_CYCLES)
+	@for models in platform light; do \
+	  lines=$$(wc -l < $(GATE_OUT)/reset-$$models-$*/trace.txt); \
+	  unknown=$$(grep -c x $(GATE_OUT)/reset-$$models-$*/trace.txt); \
+	  echo "gate: $$models models traced $$lines cycles, $$unknown of them with an unknown output bit"; \
+	  test $$lines -gt $(GATE_COMPARE_CYCLES) || { echo "gate: $$models trace is short"; exit 1; }; \
+	done
+	cmp $(GATE_OUT)/reset-platform-$*/trace.txt $(GATE_OUT)/reset-light-$*/trace.txt
+	@echo "gate: $* outputs agree in every cycle from reset to the end of $(GATE_COMPARE_CYCLES) random cycles"
 
 # Plain-gate copy of a netlist for Verilator, which takes no UDP flip-flops
 $(foreach unit,port $(UNITS),$(eval $(GATE_OUT)/plain/$(unit).v: $(call gate_netlist,$(unit))))
