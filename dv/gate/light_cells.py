@@ -166,15 +166,65 @@ def library(paths):
                 skipped.append(name)
                 continue
             try:
-                models[name] = sequential(name, cell) if cell["ff"] else combinational(name, cell)
+                models[name] = (sequential(name, cell) if cell["ff"] else combinational(name, cell)) + (cell,)
             except ValueError as error:
                 print("light_cells: %s has no primitive: %s" % (name, error))
                 skipped.append(name)
     return models, skipped
 
 
-def rewrite(netlist, out, models):
-    """Cell instances as primitive instances, whose ports go by position."""
+def verilog(text, connections):
+    """Liberty function as a Verilog expression over the connected nets."""
+    text = text.replace("!", "~").replace("*", "&").replace("+", "|")
+    return re.sub(r"\b([A-Za-z_]\w*)\b", lambda match: "(%s )" % connections[match.group(0)]
+                  if match.group(0) in connections else match.group(0), text)
+
+
+def assignments(instance, cell, connections):
+    """Two-state form of one cell for Verilator: an assignment, or a register and its always block."""
+    output = cell["outputs"][0]
+    if not cell["ff"]:
+        function = cell["functions"][output].strip()
+        value = "1'b%s" % function if function in ("0", "1") else verilog(function, connections)
+        return "  assign %s = %s;\n" % (connections[output] + " ", value)
+
+    ff = cell["ff"]
+    state = "\\%s.%s " % (instance.lstrip("\\").strip(), ff["vars"][0])
+    clock = re.fullmatch(r"(!?)\s*(\w+)", ff["clocked_on"].strip())
+    events = ["%s %s " % ("negedge" if clock.group(1) else "posedge", connections[clock.group(2)])]
+    branches = []
+    order = ("preset", "clear") if ff.get("clear_preset_var1") == "H" else ("clear", "preset")
+    for kind in order:
+        if kind not in ff:
+            continue
+        level = re.fullmatch(r"(!?)\s*(\w+)", ff[kind].strip())
+        net = connections[level.group(2)]
+        active = "0" if level.group(1) else "1"
+
+        # A pin tied to a constant needs no event, and is either always or never active
+        constant = re.fullmatch(r"1'[bh]([01])", net.replace(" ", ""))
+        if constant:
+            if constant.group(1) == active:
+                sys.exit("light_cells: %s is held in %s" % (instance, kind))
+            continue
+        events.append("%s %s " % ("negedge" if active == "0" else "posedge", net))
+        branches.append(("%s(%s )" % ("~" if active == "0" else "", net), "1'b0" if kind == "clear" else "1'b1"))
+    branches.append((None, verilog(ff["next_state"], connections)))
+    lines = ["  reg %s;" % state, "  always @(%s)" % " or ".join(events)]
+    for index, (condition, value) in enumerate(branches):
+        keyword = "if" if index == 0 else "else if"
+        if condition is None:
+            keyword = "else" if index else ""
+            lines.append("    %s %s <= %s;" % (keyword, state, value))
+        else:
+            lines.append("    %s (%s) %s <= %s;" % (keyword, condition, state, value))
+    lines.append("  assign %s = %s;" % (connections[output] + " ", verilog(cell["functions"][output],
+                                                                             {ff["vars"][0]: state})))
+    return "\n".join(lines) + "\n"
+
+
+def rewrite(netlist, out, models, plain=False):
+    """Cell instances as primitive instances, whose ports go by position, or in two-state form."""
     counts = {"cells": 0, "kept": 0}
     start = time.time()
     with open(netlist) as source, open(out, "w") as result:
@@ -199,11 +249,16 @@ def rewrite(netlist, out, models):
                 if not pin:
                     sys.exit("light_cells: cannot read %r in %s" % (body, head.group(2)))
                 connections[pin.group(1)] = pin.group(2).strip()
-            _text, ports, constant = models[head.group(1)]
+            _text, ports, constant, cell = models[head.group(1)]
             missing = [port for port in ports[1:] if not connections.get(port)]
             if missing:
                 sys.exit("light_cells: %s leaves input %s open" % (head.group(2).strip(), " ".join(missing)))
             if not connections.get(ports[0]):
+                continue
+
+            if plain:
+                result.write(assignments(head.group(2).strip(), cell, connections))
+                counts["cells"] += 1
                 continue
 
             # Give a tie cell as an assignment
@@ -228,6 +283,7 @@ def main():
     parser.add_argument("--primitives", help="file for the primitive library")
     parser.add_argument("--netlist", help="netlist to rewrite with the primitives")
     parser.add_argument("--out", help="rewritten netlist")
+    parser.add_argument("--plain", action="store_true", help="two-state assignments for Verilator")
     parser.add_argument("liberty", nargs="+")
     args = parser.parse_args()
     if bool(args.netlist) != bool(args.out) or not (args.primitives or args.netlist):
@@ -244,7 +300,7 @@ def main():
         print("light_cells: %d primitives written to %s, %d cells without one (%s)" %
               (len(models), args.primitives, len(skipped), " ".join(sorted(skipped))))
     if args.netlist:
-        rewrite(args.netlist, args.out, models)
+        rewrite(args.netlist, args.out, models, args.plain)
 
 
 if __name__ == "__main__":

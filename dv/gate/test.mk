@@ -149,14 +149,15 @@ gate-compare-%:
 	cmp $(GATE_OUT)/reset-platform-$*/trace.txt $(GATE_OUT)/reset-light-$*/trace.txt
 	@echo "gate: $* outputs agree in every cycle from reset to the end of $(GATE_COMPARE_CYCLES) random cycles"
 
-# Plain-gate copy of a netlist for Verilator, which takes no UDP flip-flops
-$(foreach unit,port $(UNITS),$(eval $(GATE_OUT)/plain/$(unit).v: $(call gate_netlist,$(unit))))
+# Two-state copy of a netlist for Verilator, which takes no UDP: an assignment for each gate and an always
+# block for each flip-flop, from the same liberty functions
+$(foreach unit,port $(UNITS),$(eval $(GATE_OUT)/plain/$(unit).v: $(call gate_netlist,$(unit)) dv/gate/light_cells.py))
 $(GATE_OUT)/plain/%.v:
 	@mkdir -p $(GATE_OUT)/plain
 	$(if $(filter port,$*),python3 dv/gate/params.py --netlist $(call gate_netlist,$*) --out $@.in $(call gate_port_params,$*))
-	@echo "gate: flattening the cells of $*"
-	ulimit -v $(GATE_MEMORY) && TMPDIR=/tmp GATE_IN=$(if $(filter port,$*),$@.in,$(call gate_netlist,$*)) \
-	  GATE_TOP=$(call gate_module,$*) GATE_OUT=$@.tmp yosys -q -l $(GATE_OUT)/plain/$*.log -c dv/gate/plain.tcl
+	@echo "gate: writing the cells of $* as assignments"
+	python3 dv/gate/light_cells.py --plain --netlist $(if $(filter port,$*),$@.in,$(call gate_netlist,$*)) \
+	  --out $@.tmp $(GATE_LIBERTY)
 	rm -f $@.in
 	mv $@.tmp $@
 
@@ -166,24 +167,27 @@ GATE_RTL = $(filter-out $(foreach unit,$(GATE_UNITS),$(if $(filter port,$(unit))
 GATE_SV = $(filter-out dv/top/bd_top_bind.sv,$(TOP_SV)) dv/gate/bd_gate_bind.sv
 GATE_SIM_DIR = $(GATE_OUT)/sim-$(subst $(gate_empty) $(gate_empty),-,$(strip $(GATE_UNITS)))
 GATE_SIM = $(GATE_SIM_DIR)/Vbd_gate_tb
+GATE_SPLIT ?= 3000
 
 gate-sim: gate-check
 	@$(MAKE) --no-print-directory $(GATE_SIM)
 
-# C++ at -O0, because gcc takes far longer over the gate netlists at -O1 than the test runs. The RTL port
-# still passes its parameters to a unit netlist, which has them built in, so the unknown parameter is waived.
-# Verilator would join the C++ files into one group per build job, and one gcc process then needs several
-# GB, so every file is compiled on its own.
+# C++ at -O0 and without debug information, because gcc takes far longer over the gate netlists at -O1
+# than the test runs. The RTL port still passes its parameters to a unit netlist, which has them built
+# in, so the unknown parameter is waived. Verilator would join the C++ files into one group per build job
+# and write functions of many thousand lines, and one gcc process then needs several GB, so the
+# functions and files are split small and every file is compiled on its own.
 $(GATE_SIM): $(foreach unit,$(GATE_UNITS),$(GATE_OUT)/plain/$(unit).v) dv/gate/bd_gate_macros.v dv/gate/bd_gate_bind.sv \
 	$(wildcard dv/top/* dv/model/* rtl/*.v rtl/*/*.v rtl/include/*.vh)
 	mkdir -p $(GATE_SIM_DIR)
 	ulimit -v $(GATE_MEMORY) && verilator --cc --exe --main --timing --assert --x-initial unique --timescale 1ps/1fs \
-	  -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND -j $(GATE_JOBS) --output-groups 0 --top-module bd_top_tb -Mdir $(GATE_SIM_DIR)/obj -o ../Vbd_gate_tb \
+	  -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND -j $(GATE_JOBS) --output-groups 0 \
+	  --output-split $(GATE_SPLIT) --output-split-cfuncs $(GATE_SPLIT) --output-split-ctrace $(GATE_SPLIT) --top-module bd_top_tb -Mdir $(GATE_SIM_DIR)/obj -o ../Vbd_gate_tb \
 	  -Irtl/include -Idv/top dv/top/bd_top.vlt $(GATE_RTL) \
 	  $(foreach unit,$(GATE_UNITS),$(GATE_OUT)/plain/$(unit).v) dv/gate/bd_gate_macros.v \
 	  $(GATE_SV) $(abspath $(TOP_C)) -CFLAGS "-I$(abspath dv/model)" -LDFLAGS "-lz -lpthread"
 	ulimit -v $(GATE_MEMORY) && $(MAKE) -C $(GATE_SIM_DIR)/obj -f Vbd_top_tb.mk -j $(GATE_JOBS) \
-	  OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+	  OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL="-O0 -g0"
 
 gate-test: gate-sim
 	python3 dv/scripts/bd_top_run.py --sim $(GATE_SIM) --jobs 1 --target $@ --out $(GATE_SIM_DIR)/test $(GATE_TEST)
