@@ -18,24 +18,65 @@ the missing path if one is not.
 |---|---|---|
 | `make gate-reset` | Icarus | the port netlist leaves reset with every control output known |
 | `make gate-reset-<unit>` | Icarus | the same for one unit netlist (every unit has its own list of control outputs) |
+| `make gate-compare-<unit>` | Icarus | the light cell primitives and the platform cell models give the same outputs on one unit |
 | `make gate-test` | Verilator | one top-level test (`GATE_TEST`) on the netlists in place of the RTL |
 
 None of them runs in `make ci`, because the netlists come from `make synth`.
 
+## Cell models
+
+By default the Icarus targets run the netlists with light cell primitives
+(`GATE_MODELS=light`). `dv/gate/light_cells.py` reads the function of every
+cell from the ASAP7 liberty files (RVT, typical corner) and writes one
+user-defined primitive for each cell into `build/gate/light/primitives.v`. It
+then copies each netlist with every cell instance replaced by an instance of
+its primitive, whose ports go by position. Tie cells become assignments, and
+the source attributes of the netlist are dropped.
+
+| Cell kind | Behaviour of the primitive |
+|---|---|
+| gate | output known wherever the cell function gives the same value for every value of the unknown inputs |
+| flip-flop | clear and preset are levels that win over the clock, and both together give the liberty `clear_preset_var1` value |
+| flip-flop | an unknown clear or preset makes the state unknown, unless every value of it gives the same state |
+| flip-flop | the next state is taken on the active clock edge, and on an edge to or from X only where it equals the state |
+
+`GATE_MODELS=platform` runs the ASAP7 cell models of the flow instead
+(`$FLOW_HOME/platforms/asap7/verilog/stdcell`, the RVT files and `empty.v`).
+They cost about 13 KB of Icarus compile memory for each cell, which puts the
+whole port beyond the machine. The light primitives cost about 2.7 KB.
+
+The compile memory was measured on the `cbf` netlist (22,964 cells) in four
+forms. A cell module costs about the same whatever its body. Icarus keeps one
+scope and one net for each port of each instance, and its compile time grows
+faster than the number of `always` blocks, so only the primitive form helps.
+
+| Form | Compile time | Compile memory |
+|---|---|---|
+| platform cell modules | 4.9 s | 311 MB |
+| light cell modules, one assignment or `always` block each | 3.5 s | 303 MB |
+| cells written as assignments and `always` blocks in the netlist module | 94 s | 206 MB |
+| cell primitives in the netlist module | 1.9 s | 90 MB (79 MB without the source attributes) |
+
+`make gate-compare-<unit>` runs the reset check of one unit with each set of
+models and then drives random inputs for `GATE_COMPARE_CYCLES` (2,000) cycles
+of the first clock. Every output is written to a trace just after each falling
+edge of that clock, from the first reset cycle to the end, and the two traces
+must be equal byte for byte. Delete `build/gate/light` after you point
+`GATE_NET` at an older synthesis folder, because the copies are only remade
+when a netlist is newer than its copy.
+
 ## Reset from X
 
-`dv/gate/reset_tb.py` writes a testbench from the top module's port list. The
-netlist runs with the ASAP7 cell models of the platform
-(`$FLOW_HOME/platforms/asap7/verilog/stdcell`, the RVT files and `empty.v`), so
-every flip-flop starts at X. Each clock gets its own period. The inputs are held
-at 0 and the active-low resets asserted for eight cycles of the slowest clock.
-After the resets are released, the outputs listed in `GATE_CONTROL_<unit>` are
-sampled at every rising edge of the first clock from cycle 16 to
-`GATE_RESET_CYCLES` (400). An unknown bit fails the target, and the output is
-printed. At the end, every output that still holds an unknown bit is printed,
-data outputs too, but only the control outputs decide the result. The values of
-the control outputs are printed as well, and the count of unknown samples is
-printed every 100 cycles while the run goes on.
+`dv/gate/reset_tb.py` writes a testbench from the top module's port list. Every
+flip-flop of the netlist starts at X. Each clock gets its own period. The
+inputs are held at 0 and the active-low resets asserted for eight cycles of the
+slowest clock. After the resets are released, the outputs listed in
+`GATE_CONTROL_<unit>` are sampled at every rising edge of the first clock from
+cycle 16 to `GATE_RESET_CYCLES` (400). An unknown bit fails the target, and the
+output is printed. At the end, every output that still holds an unknown bit is
+printed, data outputs too, but only the control outputs decide the result. The
+values of the control outputs are printed as well, and the count of unknown
+samples is printed every 100 cycles while the run goes on.
 
 `GATE_UNITS` chooses the netlists of the port (default `port` and every unit).
 A unit left out of the list runs as RTL, and without `port` in the list the RTL
@@ -50,13 +91,19 @@ For the port, the control outputs are `tx_ready`, `tx_credit_ok`, `rx_valid`,
 `rx_sop`, `rx_eop`, `rx_status`, `rx_ts_valid`, `txts_valid`, `pready`, `pslverr`
 and `irq`.
 
+To see that the check can fail, a copy of the `cbf` testbench was run once
+with its reset never asserted, with the platform models and again with the
+light primitives. Both times `bd_cbf_tx_valid`, `bd_cbf_tx_sop`,
+`bd_cbf_cr_due` and other control outputs stayed unknown, and the run failed.
+
 ## RAM macros
 
 The platform has no usable simulation model of the RAM macros, so
 `dv/gate/bd_gate_macros.v` models each macro that the RAM wrappers can
 instantiate, with the pin names of its liberty file. Each macro module holds
 only its pins and sizes and passes them to one of two shared bodies
-(`bd_gate_ram_1p` and `bd_gate_ram_1r1w`).
+(`bd_gate_ram_1p` and `bd_gate_ram_1r1w`). The light netlists keep the macro
+instances as they are.
 
 | Macro | Kind | Behaviour |
 |---|---|---|
@@ -70,11 +117,12 @@ write at an unknown address makes every word unknown.
 
 ## Top-level test on the netlist
 
-Verilator does not take the UDP flip-flops of the cell models, so
-`dv/gate/plain.tcl` has Yosys read the cell functions from the liberty files,
-flatten each netlist into plain gates and flip-flops, and fold the gates back
-with `abc`. The result has the same flip-flops and the same functions with about
-a third of the gates, which Verilator needs to stay within memory.
+Verilator takes no user-defined primitives, so `light_cells.py --plain` writes
+a two-state copy of each netlist into `build/gate/plain`. Every gate becomes a
+continuous assignment of its liberty function, and every flip-flop a register
+with one `always` block, whose clear and preset are asynchronous as in the
+liberty file. No Yosys step is needed, and a copy of the whole port takes a few
+minutes.
 
 `make gate-test` builds the two-port testbench of `dv/top` with these netlists
 in place of the RTL and runs `GATE_TEST` (default
@@ -85,90 +133,74 @@ also read `bd_cdc_uncorr` inside `bd_port`, so the glue netlist must keep that
 net name.
 
 `GATE_UNITS` chooses the netlists here as for the reset check, and each set of
-netlists gets its own build folder (`build/gate/sim-fenc-fsyn`), with the test
-logs below it. A set of a few units helps to find the unit behind a gate-level
-failure. Both ports of the testbench hold the same netlists. Verilator inlines
-the units into one `bd_port` class that both instances share, so the second
-port costs little more to build than the first.
+netlists gets its own build folder (`build/gate/sim-port-cbf-csr`), with the
+test logs below it. A set of a few units helps to find the unit behind a
+gate-level failure. Both ports of the testbench hold the same netlists.
+Verilator inlines the units into one `bd_port` class that both instances share,
+so the second port costs little more to build than the first.
 
-Every build step runs under `ulimit -v $(GATE_MEMORY)` (16,000,000 KB), and the
-C++ is compiled at `-O0`, because gcc takes far longer over the gate netlists at
-`-O1` than the short test runs.
+Verilator writes the gates of a netlist into a few functions of many thousand
+lines, and gcc then needs several GB and many minutes for one file. So the
+build splits functions and files at `GATE_SPLIT` (3,000) statements and
+compiles every file on its own (`--output-groups 0`), at `-O0` and without
+debug information, with `GATE_JOBS` (2) jobs. Every build step runs under
+`ulimit -v $(GATE_MEMORY)` (16,000,000 KB), for example:
+
+```
+make gate-test GATE_UNITS="port cbf csr" GATE_JOBS=3
+```
 
 ## Results
 
-The glue and the `cbf`, `csr`, `cdc`, `pcs`, `llr`, `fkes` and `mtx` netlists
-below come from unit targets of `make synth` on the RTL as it stood before the
-retry receiver came to take every frame start of a beat and the TX stamp came
-to be taken in the departure cycle. Those later changes to `llr`, `mtx` and the
-port are not in the netlists. The `fenc`, `fsyn` and `fcor` netlists come from
-an earlier `make synth` run, and the RTL of those three units and of the files
-they include has not changed since. The `mrx` and `lane` syntheses were stopped
-before they wrote a netlist, so those two units ran as RTL in every port run
-and have not been simulated at gate level. The whole port has therefore not run
-as netlists, in Icarus or in Verilator.
+The netlists below come from `make synth` on the RTL of this release. The RTL
+changed after that run only where the retry receiver came to count duplicate
+segments with the function that already counted lost frames, and where a blank
+line was removed from the credit receiver, neither of which changes the logic.
 
 Memory is the peak resident size of the largest process, which for Icarus is
-the compile. Other builds shared the machine during every run, with a load of
-about 20 on eight cores, so the times are several times longer than on an idle
-machine. Cells are the instances in the netlist, RAM macros included.
+the compile, and time is the wall time of the whole target, including the light
+copy of each netlist that was not yet made. Other builds and a layout run shared
+the machine during every run, with a load of about 15 on eight cores, so the
+times are longer than on an idle machine. Cells are the standard cells of the
+netlist, without the RAM macros.
 
 | Target | Netlists | Cells | Time | Memory | Result |
 |---|---|---|---|---|---|
-| `make gate-reset-mtx` | `mtx` | 238,189 | 85 s | 2.5 GB | 16 control outputs known |
-| `make gate-reset-fenc` | `fenc` | 130,511 | 235 s | 1.5 GB | 5 control outputs known |
-| `make gate-reset-fsyn` | `fsyn` | 101,958 | 55 s | 1.2 GB | 8 control outputs known |
-| `make gate-reset-fkes` | `fkes` | 193,611 | 103 s | 1.9 GB | 2 control outputs known |
-| `make gate-reset-fcor` | `fcor` | 367,799 | 213 s | 3.9 GB | 14 control outputs known |
-| `make gate-reset-pcs` | `pcs` | 101,942 | 61 s | 1.0 GB | 14 control outputs known |
-| `make gate-reset-cdc` | `cdc` | 65,365 | 97 s | 0.8 GB | 18 control outputs known |
-| `make gate-reset-csr` | `csr` | 32,059 | 89 s | 0.5 GB | 14 control outputs known |
-| `make gate-reset-llr` | `llr` | 81,476 | 39 s | 0.9 GB | 30 control outputs known |
-| `make gate-reset-cbf` | `cbf` | 22,370 | 39 s | 0.3 GB | 12 control outputs known |
-| `make gate-reset GATE_UNITS=port` | glue, RTL units | 2,459 and RTL | 86 s | 0.3 GB | 11 port control outputs known |
-| `make gate-reset GATE_UNITS="port fenc fsyn fcor"` | glue, `fenc`, `fsyn`, `fcor`, RTL for the rest | 602,727 and RTL | 1,543 s | 6.7 GB | 11 port control outputs known |
-| `make gate-reset GATE_UNITS="port cbf csr cdc pcs llr"` | glue, `cbf`, `csr`, `cdc`, `pcs`, `llr`, RTL for the rest | 305,671 and RTL | 292 s | 3.6 GB | 11 port control outputs known |
-| `make gate-reset GATE_UNITS="port fkes cbf csr cdc pcs llr"` | glue, `fkes`, `cbf`, `csr`, `cdc`, `pcs`, `llr`, RTL for the rest | 499,282 and RTL | 330 s | 5.5 GB | 11 port control outputs known |
-| `make gate-reset GATE_UNITS="port mtx cbf csr cdc pcs llr"` | glue, `mtx`, `cbf`, `csr`, `cdc`, `pcs`, `llr`, RTL for the rest | 543,860 and RTL | 330 s | 6.1 GB | 11 port control outputs known |
+| `make gate-reset` | glue and every unit | 2,184,438 and 58 RAM macros | 618 s | 5.9 GB | 11 port control outputs known |
+| `make gate-reset-lane` | `lane` | 528,389 | 146 s | 1.4 GB | 19 control outputs known |
+| `make gate-reset-fcor` | `fcor` | 367,799 | 45 s | 1.0 GB | 14 control outputs known |
+| `make gate-reset-mrx` | `mrx` | 309,558 | 38 s | 0.8 GB | 20 control outputs known |
+| `make gate-reset-mtx` | `mtx` | 237,493 | 40 s | 0.6 GB | 16 control outputs known |
+| `make gate-reset-fkes` | `fkes` | 193,611 | 22 s | 0.5 GB | 2 control outputs known |
+| `make gate-reset-fenc` | `fenc` | 130,511 | 31 s | 0.4 GB | 5 control outputs known |
+| `make gate-reset-pcs` | `pcs` | 101,942 | 15 s | 0.3 GB | 14 control outputs known |
+| `make gate-reset-fsyn` | `fsyn` | 101,936 and 22 RAM macros | 17 s | 0.3 GB | 8 control outputs known |
+| `make gate-reset-llr` | `llr` | 90,376 and 36 RAM macros | 17 s | 0.3 GB | 30 control outputs known |
+| `make gate-reset-cdc` | `cdc` | 65,365 | 17 s | 0.2 GB | 18 control outputs known |
+| `make gate-reset-csr` | `csr` | 32,059 | 15 s | 0.1 GB | 14 control outputs known |
+| `make gate-reset-cbf` | `cbf` | 22,964 | 19 s | 0.1 GB | 12 control outputs known |
 
-The port runs with the encoder take far longer than the others, because the TX
-path sends idle words from reset on and the encoder's gates then switch in
-every cycle. A first run of the last set was ended by the kernel, short of
-memory, after 300 cycles, and the run in the table is its repeat.
+All of these ran with the light primitives. After the port leaves reset,
+`tx_ready` is 0 because the port has no partner and its link stays down, and
+`pslverr` is 1 while no APB transfer is selected.
 
-The Icarus compile needs about 11 KB for each cell. The netlists above hold
-1.34 million cells without `mrx` and `lane`, so the whole port would need more
-than 15 GB, about the 16,000,000 KB limit and more than the machine had free. That is why the port runs above take the unit
-netlists in groups.
+The model comparison ran on three units.
 
-To see that the check can fail, a copy of the `cbf` testbench was run once with
-its reset never asserted. Then `bd_cbf_tx_valid`, `bd_cbf_tx_sop`,
-`bd_cbf_tx_eop`, `bd_cbf_tx_err`, `bd_cbf_cr_due` and other control outputs
-stayed unknown, and the run failed.
+| Target | Cells | Time | Memory | Result |
+|---|---|---|---|---|
+| `make gate-compare-cbf` | 22,964 | 142 s | 0.3 GB | traces equal over 2,407 cycles, 408 of them with unknown data output bits |
+| `make gate-compare-csr` | 32,059 | 200 s | 0.5 GB | traces equal over 2,407 cycles, none with an unknown bit |
+| `make gate-compare-llr` | 90,376 and 36 RAM macros | 654 s | 1.0 GB | traces equal over 2,407 cycles, none with an unknown bit |
 
-The table below gives the plain-gate step of each netlist, which `make gate-test`
-needs. The `fcor` step was stopped unfinished and has no figures.
+`make gate-test` ran `throughput_64@period=4,window=2000` with the netlists of
+the sets below in both ports and RTL for every other unit. The build time is
+the Verilator step and then the C++ compile with three jobs.
 
-| Netlist | Time | Memory | Gates after `abc` |
-|---|---|---|---|
-| glue | 6 s | 0.1 GB | 2,678 |
-| `fenc` | 462 s | 1.8 GB | 119,969 |
-| `fsyn` | 329 s | 1.4 GB | 92,047 |
-| `fkes` | 390 s | 2.4 GB | 179,632 |
-| `llr` | 148 s | 1.1 GB | 99,191 |
-| `pcs` | 144 s | 1.2 GB | 80,028 |
-| `cdc` | 56 s | 0.8 GB | 59,222 |
-| `csr` | 36 s | 0.5 GB | 36,258 |
-| `cbf` | 19 s | 0.3 GB | 25,920 |
+| Netlists | Cells | Verilator | C++ compile | Test run | Result |
+|---|---|---|---|---|---|
+| glue, `cbf`, `csr` | 57,459 | 501 s, 2.0 GB, 990 files | about 15 minutes | 130 s, 0.4 GB | 25 checks passed, 400.000 Gb/s on each TX line, pcap clean |
 
-`make gate-test` has been started with the glue, `fenc` and `fsyn` as netlists
-and RTL for the rest (`GATE_UNITS="port fenc fsyn"`), and has not run its test.
-Verilator took 779 s and 3.1 GB and wrote 255 MB of C++ in 282 files, which it
-joined into one group per build job. The compile of the first group held
-6.2 GB in one gcc process after 14 minutes and was stopped. The build now
-compiles every file on its own (`--output-groups 0`). The same C++ was then
-compiled that way, with the groups split in the build folder by hand. The first
-files took seconds each, but the fourth `bd_port` file (`Vbd_top_tb_bd_port__3.cpp`)
-took eight minutes, and after nine minutes 8 of about 280 files were done, so
-that compile was stopped too. Until a build completes, no top-level test has run on
-any netlist.
+The whole port has not run in `make gate-test`. The Verilator step took 501 s
+for the RTL of ten units and three small netlists, and a lint of the `cbf`
+netlist alone took 19 s for its 22,964 cells, so the whole port would take
+Verilator well over an hour and gcc longer.
