@@ -38,7 +38,11 @@ the source attributes of the netlist are dropped.
 | gate | output known wherever the cell function gives the same value for every value of the unknown inputs |
 | flip-flop | clear and preset are levels that win over the clock, and both together give the liberty `clear_preset_var1` value |
 | flip-flop | an unknown clear or preset makes the state unknown, unless every value of it gives the same state |
-| flip-flop | the next state is taken on the active clock edge, and on an edge to or from X only where it equals the state |
+| flip-flop | the next state is taken on the active clock edge, and on a clock change from 0 to X or from X to 1 only where it equals the state |
+| flip-flop | a clock change from 1, to X or to 0, keeps the state |
+
+A gate primitive is exact for one cell, so it can be less pessimistic than the
+platform model of the same cell, but never more optimistic than the cell.
 
 `GATE_MODELS=platform` runs the ASAP7 cell models of the flow instead
 (`$FLOW_HOME/platforms/asap7/verilog/stdcell`, the RVT files and `empty.v`).
@@ -46,8 +50,8 @@ They cost about 13 KB of Icarus compile memory for each cell, which puts the
 whole port beyond the machine. The light primitives cost about 2.7 KB.
 
 The compile memory was measured on the `cbf` netlist (22,964 cells) in four
-forms. A cell module costs about the same whatever its body. Icarus keeps one
-scope and one net for each port of each instance, and its compile time grows
+forms. A cell module costs about the same whatever its body, because most of
+the memory goes to the instance and its ports. The compile time of Icarus grows
 faster than the number of `always` blocks, so only the primitive form helps.
 
 | Form | Compile time | Compile memory |
@@ -61,8 +65,10 @@ faster than the number of `always` blocks, so only the primitive form helps.
 models and then drives random inputs for `GATE_COMPARE_CYCLES` (2,000) cycles
 of the first clock. Every output is written to a trace just after each falling
 edge of that clock, from the first reset cycle to the end, and the two traces
-must be equal byte for byte. Delete `build/gate/light` after you point
-`GATE_NET` at an older synthesis folder, because the copies are only remade
+must be equal byte for byte.
+
+Delete `build/gate/light` and `build/gate/plain` after you point `GATE_NET` at
+an older synthesis folder, because the copies of the netlists are only remade
 when a netlist is newer than its copy.
 
 ## Reset from X
