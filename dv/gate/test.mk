@@ -98,7 +98,7 @@ gate-check:
 	  else echo "gate: $$unit netlist missing, expected $$file"; missing=1; fi; \
 	done; exit $$missing
 
-# Reset from X in Icarus with the ASAP7 cell models, of the port or of one unit (gate-reset-fkes). In the
+# Reset from X in Icarus with the GATE_MODELS cells, of the port or of one unit (gate-reset-fkes). In the
 # port, a unit that GATE_UNITS leaves out runs as RTL, and without port in the list the glue does too.
 gate-reset: gate-reset-port
 
