@@ -205,8 +205,9 @@ the Verilator step and then the C++ compile with three jobs.
 | Netlists | Cells | Verilator | C++ compile | Test run | Result |
 |---|---|---|---|---|---|
 | glue, `cbf`, `csr` | 57,459 | 501 s, 2.0 GB, 990 files | about 15 minutes | 130 s, 0.4 GB | 25 checks passed, 400.000 Gb/s on each TX line, pcap clean |
+| glue, `cbf`, `csr`, `cdc`, `pcs`, `llr` | 315,142 and 36 RAM macros | 741 s, 4.7 GB, 2,001 files | about 8 minutes | 77 s, 0.5 GB | 25 checks passed, 400.000 Gb/s on each TX line, pcap clean |
 
 The whole port has not run in `make gate-test`. The Verilator step took 501 s
-for the RTL of ten units and three small netlists, and a lint of the `cbf`
-netlist alone took 19 s for its 22,964 cells, so the whole port would take
-Verilator well over an hour and gcc longer.
+for the RTL of ten units and three small netlists and 741 s with 315,142 cells,
+so the whole port of 2.18 million cells would take Verilator more than an hour
+and well over the memory that the machine had free.
