@@ -210,4 +210,7 @@ the Verilator step and then the C++ compile with three jobs.
 The whole port has not run in `make gate-test`. The Verilator step took 501 s
 for the RTL of ten units and three small netlists and 741 s with 315,142 cells,
 so the whole port of 2.18 million cells would take Verilator more than an hour
-and well over the memory that the machine had free.
+and well over the memory that the machine had free. A build with `fenc` and
+`fsyn` added to the second set (547,589 cells) was stopped in its Verilator
+step at 7.8 GB after four minutes, to leave memory for the other jobs on the
+machine.
