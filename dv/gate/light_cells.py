@@ -274,8 +274,9 @@ def rewrite(netlist, out, models, plain=False):
             counts["cells"] += 1
             if counts["cells"] % 250000 == 0:
                 print("light_cells: %d cells of %s so far" % (counts["cells"], netlist), flush=True)
-    print("light_cells: %s: %d cells as primitives, %d other instances kept, %.0f s" %
-          (netlist, counts["cells"], counts["kept"], time.time() - start))
+    print("light_cells: %s: %d cells %s, %d other instances kept, %.0f s" %
+          (netlist, counts["cells"], "as assignments" if plain else "as primitives", counts["kept"],
+           time.time() - start))
 
 
 def main():
