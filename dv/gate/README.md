@@ -186,9 +186,9 @@ netlist, without the RAM macros.
 | `make gate-reset-csr` | `csr` | 32,059 | 15 s | 0.1 GB | 14 control outputs known |
 | `make gate-reset-cbf` | `cbf` | 22,964 | 19 s | 0.1 GB | 12 control outputs known |
 
-All of these ran with the light primitives. After the port leaves reset,
-`tx_ready` is 0 because the port has no partner and its link stays down, and
-`pslverr` is 1 while no APB transfer is selected.
+All of these ran with the light primitives, and the port run with
+`GATE_MEMORY=8000000`. At the end of the port run `tx_ready` is 0 and `pslverr`
+is 1, with no partner on the lanes and no APB transfer selected.
 
 The model comparison ran on three units.
 
