@@ -207,6 +207,12 @@ the Verilator step and then the C++ compile with three jobs.
 | glue, `cbf`, `csr` | 57,459 | 501 s, 2.0 GB, 990 files | about 15 minutes | 130 s, 0.4 GB | 25 checks passed, 400.000 Gb/s on each TX line, pcap clean |
 | glue, `cbf`, `csr`, `cdc`, `pcs`, `llr` | 315,142 and 36 RAM macros | 741 s, 4.7 GB, 2,001 files | about 8 minutes | 77 s, 0.5 GB | 25 checks passed, 400.000 Gb/s on each TX line, pcap clean |
 
+To see that the test reads the netlists, the first set was built once more in
+a scratch folder from a copy of the two-state `cbf` netlist, in which the
+inverter that drives `bd_cbf_tx_valid` was made a buffer. That build took
+8 minutes on an idle machine (Verilator 190 s). Its run failed 6 of its checks,
+among them the line frames against the client frames and the frames delivered.
+
 The whole port has not run in `make gate-test`. The Verilator step took 501 s
 for the RTL of ten units and three small netlists and 741 s with 315,142 cells,
 so the whole port of 2.18 million cells would take Verilator more than an hour
