@@ -200,12 +200,14 @@ The model comparison ran on three units.
 
 `make gate-test` ran `throughput_64@period=4,window=2000` with the netlists of
 the sets below in both ports and RTL for every other unit. The build time is
-the Verilator step and then the C++ compile with three jobs.
+the Verilator step and then the C++ compile with three jobs unless the table
+says otherwise. The last build ran on a nearly idle machine.
 
 | Netlists | Cells | Verilator | C++ compile | Test run | Result |
 |---|---|---|---|---|---|
 | glue, `cbf`, `csr` | 57,459 | 501 s, 2.0 GB, 990 files | about 15 minutes | 130 s, 0.4 GB | 25 checks passed, 400.000 Gb/s on each TX line, pcap clean |
 | glue, `cbf`, `csr`, `cdc`, `pcs`, `llr` | 315,142 and 36 RAM macros | 741 s, 4.7 GB, 2,001 files | about 8 minutes | 77 s, 0.5 GB | 25 checks passed, 400.000 Gb/s on each TX line, pcap clean |
+| glue, `fcor` | 370,235 | 480 s, 5.3 GB, 2,614 files | about 10 minutes, four jobs | 57 s, 0.5 GB | 25 checks passed, 400.000 Gb/s on each TX line, 1,802 codewords agree with reedsolo, pcap clean |
 
 To see that the test reads the netlists, the first set was built once more in
 a scratch folder from a copy of the two-state `cbf` netlist, in which the
