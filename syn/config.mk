@@ -17,7 +17,9 @@ export CORNER = WC
 export CORNERS = WC BC
 
 # Repair hold with margin, because detailed routing adds hold violations at BC
-export HOLD_SLACK_MARGIN ?= 10
+# fsyn gets 20 ps, because its detailed route took more than 10 ps of hold from
+# a write address pin of a codeword buffer macro.
+export HOLD_SLACK_MARGIN ?= $(if $(filter fsyn,$(UNIT)),20,10)
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
