@@ -124,18 +124,26 @@ module bd_port (
 
   // Reset synchronizers
   wire rst_core_sync_n;
+  wire rst_core_first;
   wire rst_rx_sync_n;
+
+  // No RX-domain logic acts in the first cycle out of its reset
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire rst_rx_first;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   bd_sync_reset u_rst_core (
       .clk      (clk_core),
       .rst_in_n (rst_core_n),
-      .rst_out_n(rst_core_sync_n)
+      .rst_out_n(rst_core_sync_n),
+      .first_out(rst_core_first)
   );
 
   bd_sync_reset u_rst_rx (
       .clk      (clk_rx),
       .rst_in_n (rst_rx_n),
-      .rst_out_n(rst_rx_sync_n)
+      .rst_out_n(rst_rx_sync_n),
+      .first_out(rst_rx_first)
   );
 
   // Core-domain configuration from the register block
@@ -1084,6 +1092,7 @@ module bd_port (
   bd_llr u_llr (
       .clk                   (clk_core),
       .rst_n                 (rst_core_sync_n),
+      .rst_first             (rst_core_first),
       .cfg_retry_en          (cfg_retry_en),
       .cfg_llr_ack_frames    (cfg_llr_ack_frames),
       .cfg_llr_ack_time      (cfg_llr_ack_time),

@@ -17,6 +17,15 @@ module tb_llr;
   logic rst_n = 0;
   always #(PERIOD / 2) clk = ~clk;
 
+  // Flag the first cycle out of reset as the port's reset synchronizer does
+  logic rst_seen;
+  wire  rst_first = rst_n && !rst_seen;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rst_seen <= 1'b0;
+    else rst_seen <= 1'b1;
+  end
+
   // Configuration
   logic          cfg_retry_en;
   logic [   7:0] cfg_llr_ack_frames;
@@ -122,6 +131,7 @@ module tb_llr;
   bd_llr dut (
       .clk                   (clk),
       .rst_n                 (rst_n),
+      .rst_first             (rst_first),
       .cfg_retry_en          (cfg_retry_en),
       .cfg_llr_ack_frames    (cfg_llr_ack_frames),
       .cfg_llr_ack_time      (cfg_llr_ack_time),

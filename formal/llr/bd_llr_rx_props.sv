@@ -85,9 +85,12 @@ module bd_llr_rx_props (
   logic ev_future;
   logic ev_corrupt;
 
+  logic rst_first;
+
   bd_llr_rx u_rx (
       .clk             (clk),
       .rst_n           (rst_n),
+      .rst_first       (rst_first),
       .retry_on        (retry_on),
       .session_up      (rx_up),
       .session_start   (rx_start),
@@ -132,6 +135,9 @@ module bd_llr_rx_props (
     if (!rst_n) first <= 1'b1;
     else first <= 1'b0;
   end
+
+  // Flag the first cycle out of reset as the port's reset synchronizer does
+  assign rst_first = first && rst_n;
 
   always @(*) begin
     if (!started) assume (!rst_n);

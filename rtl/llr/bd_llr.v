@@ -3,6 +3,7 @@
 module bd_llr (
     clk,
     rst_n,
+    rst_first,
     cfg_retry_en,
     cfg_llr_ack_frames,
     cfg_llr_ack_time,
@@ -99,6 +100,7 @@ module bd_llr (
   // Clock, reset and configuration
   input wire clk;
   input wire rst_n;
+  input wire rst_first;
   input wire cfg_retry_en;
   input wire [BD_LLR_ACK_FRAMES_W-1:0] cfg_llr_ack_frames;
   input wire [BD_LLR_TIMER_W-1:0] cfg_llr_ack_time;
@@ -366,6 +368,7 @@ module bd_llr (
   bd_llr_rx u_rx (
       .clk             (clk),
       .rst_n           (rst_n),
+      .rst_first       (rst_first),
       .retry_on        (retry_on),
       .link_ok         (link_ok),
       .session_up      (rx_up),

@@ -3,6 +3,7 @@
 module bd_llr_rx (
     clk,
     rst_n,
+    rst_first,
     retry_on,
     link_ok,
     session_up,
@@ -50,6 +51,7 @@ module bd_llr_rx (
 
   input wire clk;
   input wire rst_n;
+  input wire rst_first;
   input wire retry_on;
   input wire link_ok;
   input wire session_up;
@@ -364,9 +366,10 @@ module bd_llr_rx (
   end
 
   // Add the end mark in the first cycle out of reset
-  // The beat registers leave reset only at the next edge, so the mark is taken from the released
-  // reset itself and ORed onto their reset values. This is the one path from rst_n to the bus.
-  wire show_mark = mark_pending && rst_n;
+  // The beat registers leave reset only at the next edge, so the mark is ORed onto their reset
+  // values. It takes the first-cycle flag of the reset synchronizer, a register, because the
+  // released reset net itself would put the whole reset tree in front of the client bus.
+  wire show_mark = mark_pending && rst_first;
 
   assign reset_mark = show_mark;
   assign rx_valid = beat_valid || show_mark;
