@@ -72,3 +72,13 @@ if {[llength $syn_flags] > 0} {
   set_input_delay -max [expr {0.1 * $period}] -clock [lindex $clocks 0] {*}$reference $syn_flags
   set_input_delay -min [expr {$io_min * $period}] -clock [lindex $clocks 0] {*}$reference $syn_flags
 }
+
+# Budget the first-cycle flag at the retry unit
+# rst_first leaves a register of the core reset synchronizer in the glue and
+# reaches the client RX bus through two gates in llr, so an llr run gives it
+# 10 % of the period outside the unit.
+set rst_first [get_ports -quiet rst_first]
+if {[llength $rst_first] > 0} {
+  set_input_delay -max [expr {0.1 * $period}] -clock [lindex $clocks 0] {*}$reference $rst_first
+  set_input_delay -min [expr {$io_min * $period}] -clock [lindex $clocks 0] {*}$reference $rst_first
+}
