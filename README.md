@@ -218,12 +218,15 @@ release, and the whole port was timed from the unit netlists.
 |---|---|---|
 | Every unit at full size | fits the machine; largest peak 2.41 GB (`lane`, 528,389 cells), longest `mrx` with about an hour of processor time in abc; unit figures in `syn/README.rst` | `make -C syn synth-<unit>` |
 | Whole port from the twelve unit netlists and the glue | 2,184,497 cells, 339,095 um2; WC -83.4 ps on `clk_core` and +222.7 ps on `clk_rx`, BC +421.5 and +884.9 ps; the one failing path runs from the client input `tx_sop` into the credit state of `cbf` | `make -C syn synth-port` |
-| csr layout | passes: every net routed, no router violation, setup +51.4 ps (WC) and +485.9 ps (BC), hold +49.6 ps (WC) and +1.6 ps (BC), 46,654 cells | `make pnr UNITS=csr` |
-| cbf layout to global routing, before its timing rework | setup -107.8 ps (WC) and +407.6 ps (BC), hold +55.4 ps and +0.6 ps, every failing path at a port | `make -C syn pnr-report UNITS=cbf STAGE=grt` |
-| Reset from X at gate level in Icarus | every control output known from cycle 16 to 400 for ten unit netlists alone and for the glue with four groups of them; `lane` and `mrx` not run | `make gate-reset`, `make gate-reset-<unit>` (`dv/gate/README.md`) |
+| csr layout, from the RTL before the duplicate event of `llr` was widened to 4 bits | passes: every net routed, no router violation, setup +51.4 ps (WC) and +485.9 ps (BC), hold +49.6 ps (WC) and +1.6 ps (BC), 46,654 cells | `make pnr UNITS=csr` |
+| cbf layout, from the RTL before this release's rework of its input paths | fails setup at WC: -24.8 ps (WC) and +451.6 ps (BC) on four input paths that the rework changed, hold +53.8 ps (WC) and +3.0 ps (BC), every net routed, no router violation, 29,714 cells | `make pnr UNITS=cbf` |
+| fsyn layout at 20 symbols | fails hold at BC by 1.2 ps on one address pin of a codeword buffer macro; setup +30.7 ps (WC) and +468.2 ps (BC), hold +51.0 ps (WC), every net routed, no router violation, 21,978 cells | `make pnr UNITS=fsyn` |
+| Reset from X at gate level in Icarus | every control output known from cycle 16 to 400 for the whole port as netlists (2,184,438 cells and 58 RAM macros, with light cell primitives written from the liberty files, 618 s, 5.9 GB) and for each of the twelve unit netlists alone | `make gate-reset`, `make gate-reset-<unit>` (`dv/gate/README.md`) |
+| Top-level test on netlists | `throughput_64` at marker period 4 passes (25 checks, 400.000 Gb/s each way) with the glue and the `cbf`, `csr`, `cdc`, `pcs` and `llr` netlists, and with the glue and the `fcor` netlist, RTL for the other units | `make gate-test GATE_UNITS="port cbf csr cdc pcs llr"`, `make gate-test GATE_UNITS="port fcor"` |
 
-The gate-level netlists came from the RTL before this release's changes to
-`llr`, `cbf`, `mtx` and the glue.
+The gate-level runs took the unit netlists and the glue from `make synth` on
+the RTL at the start of this release. The later changes to `llr`, `cbf`, `csr`
+and the glue in this release are not in those netlists.
 
 ## Known issues
 
