@@ -217,7 +217,7 @@ release, and the whole port was timed from the unit netlists.
 | Unit or run | Result | Target |
 |---|---|---|
 | Every unit at full size | fits the machine; largest peak 2.41 GB (`lane`, 528,389 cells), longest `mrx` with about an hour of processor time in abc; unit figures in `syn/README.rst` | `make -C syn synth-<unit>` |
-| Whole port from the twelve unit netlists and the glue | 2,184,497 cells, 339,095 um2; WC -83.4 ps on `clk_core` and +222.7 ps on `clk_rx`, BC +421.5 and +884.9 ps; the one failing path runs from the client input `tx_sop` into the credit state of `cbf` | `make -C syn synth-port` |
+| Whole port from the twelve unit netlists and the glue | 2,180,913 cells, 338,852 um2; setup +58.5 ps on `clk_core` and +222.7 ps on `clk_rx` at WC, +480.2 and +884.9 ps at BC; no failing path | `make -C syn synth-port` |
 | csr layout, from the RTL before the duplicate event of `llr` was widened to 4 bits | passes: every net routed, no router violation, setup +51.4 ps (WC) and +485.9 ps (BC), hold +49.6 ps (WC) and +1.6 ps (BC), 46,654 cells | `make pnr UNITS=csr` |
 | cbf layout, from the RTL before this release's rework of its input paths | fails setup at WC by 24.8 ps on four input paths, all changed by that rework; setup +451.6 ps at BC, hold +53.8 ps (WC) and +3.0 ps (BC), every net routed, no router violation, 29,714 cells | `make pnr UNITS=cbf` |
 | fsyn layout at 20 symbols, hold margin 20 ps | passes: every net routed, no router violation, setup +45.7 ps (WC) and +476.3 ps (BC), hold +51.6 ps (WC) and +9.4 ps (BC), 22,590 cells; the first layout, with the 10 ps margin of the other units, failed hold at BC by 1.2 ps on one address pin of a codeword buffer macro | `make pnr UNITS=fsyn` |
@@ -240,7 +240,6 @@ which run in CI and are reported without failing it.
 | `make test-top-retry-long` | `credit_rate_mixed` at N = 8,192 fails to bring the link up within the test's 150,000-cycle limit, which lock and the seeding marker need up to three marker periods (133,700 cycles) of. Not in CI. |
 | `make test-lane-lock_n4_skew32_ambiguous` and `make test-lane-lock_n8_skew32_ambiguous` fail | 32 cycles of skew cannot be resolved at marker periods 4 and 8, because markers closer than twice the skew make the lane pairing ambiguous. The specification limits the range there. |
 | Lane search limits | A lane follows at most 64 candidate positions, and only the first two offsets of a lane word that pass the six-piece screen get the full error count. A line with more than 64 false good markers in one marker distance, or with two offsets ahead of the marker that pass the screen, can still delay lock. In `lock_marker_flood` at seed 1 one lane's list was full for 19 cycles and dropped 6 of 2,059 hits, and every start still aligned in time. |
-| Port timing (`make synth`) | The whole port fails setup at WC by 83.4 ps on the `cbf` path from the client input `tx_sop` through the charge and refund choice of a beat into `u_tx.end_valid_s1`. A client input keeps 60 % of the period outside the port, and the marks were already moved behind a register in this release (from -144 ps). Two further attempts, a parallel form of the segment chains (-235 ps) and the TX frame ends matched behind the register (130 to 230 ps worse), were taken out again. Closing it needs the gate decision itself behind the register while the charge still lands in the next cycle. |
 | Unit timing and synthesis time | Timed alone, `pcs`, `fcor`, `fkes`, `mrx`, `lane` and `llr` fail on paths that start or end at another unit (`syn/README.rst`), and every one of them passes in the port. `mrx` needs about an hour of processor time in abc, so `make synth` passes its one-hour wall-time limit on a loaded machine. In this release the `lane` and `mrx` runs were let run past the limit by hand and the port report past its own, on a machine shared with layout and test builds. |
 | Layout (`make pnr`) | `csr` (from the RTL before the duplicate event was widened) and `fsyn` at 20 symbols pass, laid out whole. `cbf` was laid out whole from the RTL before this release's rework of its input paths and failed setup at WC by 24.8 ps on four of those paths; the reworked `cbf` has not been laid out. `fenc` (70,591 cells at 20 symbols), `fcor` (289,126) and `cdc` (51,627 with its default parameters) are past 40,000 cells at layout size, and no set of their modules stays under that size (`syn/README.rst`), so they need a smaller size. `fkes`, `pcs`, `llr`, `lane`, `mtx` and `mrx` were not laid out. A detailed route of 20,000 to 45,000 cells needs 10.5 to 13 GB, so one layout runs at a time. |
 | `mtx` seed sensitivity | Placing a new case in the middle of the `test-mtx` case list once gave the `ratemix` case a different seed, and it then reported two gaps longer than the deficit idle count. Not traced. |

@@ -158,10 +158,13 @@ make gate-test GATE_UNITS="port cbf csr" GATE_JOBS=3
 
 ## Results
 
-The netlists below come from `make synth` on the RTL of this release. The RTL
-changed after that run only where the retry receiver came to count duplicate
-segments with the function that already counted lost frames, and where a blank
-line was removed from the credit receiver, neither of which changes the logic.
+The netlists below come from `make synth` on the RTL at the start of this
+release. Later in the release `cbf` was reworked for timing, `llr` came to
+count every duplicate start of a beat and to take the end mark after a core
+reset from a first-cycle flag of the glue's reset synchronizer, and the
+duplicate event that `csr` counts was widened. Those four netlists were made
+again (`make -C syn synth-cbf`, `synth-llr`, `synth-csr` and `synth-glue`), and
+the runs that used the new ones are named as such below.
 
 Memory is the peak resident size of the largest process, which for Icarus is
 the compile, and time is the wall time of the whole target, including the light
@@ -173,6 +176,7 @@ netlist, without the RAM macros.
 | Target | Netlists | Cells | Time | Memory | Result |
 |---|---|---|---|---|---|
 | `make gate-reset` | glue and every unit | 2,184,438 and 58 RAM macros | 618 s | 5.9 GB | 11 port control outputs known |
+| `make gate-reset` | glue and every unit, with the new `cbf`, `llr`, `csr` and glue | 2,180,855 and 58 RAM macros | 328 s | 5.9 GB | 11 port control outputs known |
 | `make gate-reset-lane` | `lane` | 528,389 | 146 s | 1.4 GB | 19 control outputs known |
 | `make gate-reset-fcor` | `fcor` | 367,799 | 45 s | 1.0 GB | 14 control outputs known |
 | `make gate-reset-mrx` | `mrx` | 309,558 | 38 s | 0.8 GB | 20 control outputs known |
