@@ -460,7 +460,9 @@ In the first cycle after a core reset the RX client bus carries an end mark:
 your client may still hold open from before the reset, and a client with no open
 frame ignores it. Segments that belong to no frame started since the reset (the
 tail of a frame in flight across the reset) are not delivered, with retry on or
-off.
+off. The retry unit forms the mark from its ``rst_first`` input, which a register
+of the port's core reset synchronizer holds high for exactly that cycle, so no
+path runs from the reset net to the client bus.
 
 Event counts
 ------------

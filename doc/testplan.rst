@@ -898,7 +898,8 @@ line every 10,000 cycles, and ends with ``PASS llr <test>`` or ``FAIL llr
 line with the counts of the cover points below. Each core reset is asserted and
 released a quarter cycle after a clock edge, and the first cycle after it carries
 a client beat, the partner's INIT and, in the reset tests, the tail of a frame
-that was in flight across the reset.
+that was in flight across the reset. The testbench holds ``rst_first`` high from
+the release to the next edge, as the port's reset synchronizer does.
 
 You run every test with ``make test-llr`` and one with ``make
 test-llr-<test>``. The tests use seed 3, and ``rand<N>`` uses seed N. Add
