@@ -92,10 +92,10 @@ runner at two jobs, and a per-target time-out of 7,000 s instead of 3,600 s.
 The scheduler prints the processor time of each target and writes all of them
 to `build/logs/times.txt`.
 
-One `.ci/run` of this release on a clean clone with an empty HOME took 26
-minutes 52 s on this 8-core machine, with 8,018 s of processor time, while a
-port timing run used part of the machine. 94 targets passed, none failed, and
-4 ran as known issues.
+One `.ci/run` of this release on a clean clone with an empty HOME took 17
+minutes 10 s on this 8-core machine, with 4,786 s of processor time and at
+most 2.8 GB resident in one process, while a port timing run and a gate-level build used part
+of the machine. 96 targets passed, none failed, and 2 ran as known issues.
 
 `make ci JOBS=2` on a clean clone of the previous release, with an empty HOME
 and a cold compile cache, bound with `taskset` to two of the eight cores while
@@ -177,9 +177,9 @@ elaborates, and one GF function that no module calls.
 | mtx | 99.83 % (579) | 99.43 % (174) |
 | mrx | 100.00 % (577) | 100.00 % (184) |
 | csr | 100.00 % (493) | 100.00 % (90) |
-| llr | 100.00 % (511) | 100.00 % (164) |
-| cbf | 100.00 % (477) | 96.94 % (98) |
-| whole port | 99.79 % (4,833) | 98.73 % (1,414) |
+| llr | 100.00 % (504) | 100.00 % (160) |
+| cbf | 100.00 % (509) | 96.08 % (102) |
+| whole port | 99.79 % (4,862) | 98.66 % (1,414) |
 
 All 91 cover points and bins in the bound cover checkers were hit,
 including every corner case of the requirements.
