@@ -221,12 +221,13 @@ release, and the whole port was timed from the unit netlists.
 | csr layout, from the RTL before the duplicate event of `llr` was widened to 4 bits | passes: every net routed, no router violation, setup +51.4 ps (WC) and +485.9 ps (BC), hold +49.6 ps (WC) and +1.6 ps (BC), 46,654 cells | `make pnr UNITS=csr` |
 | cbf layout, from the RTL before this release's rework of its input paths | fails setup at WC by 24.8 ps on four input paths, all changed by that rework; setup +451.6 ps at BC, hold +53.8 ps (WC) and +3.0 ps (BC), every net routed, no router violation, 29,714 cells | `make pnr UNITS=cbf` |
 | fsyn layout at 20 symbols, hold margin 20 ps | passes: every net routed, no router violation, setup +45.7 ps (WC) and +476.3 ps (BC), hold +51.6 ps (WC) and +9.4 ps (BC), 22,590 cells; the first layout, with the 10 ps margin of the other units, failed hold at BC by 1.2 ps on one address pin of a codeword buffer macro | `make pnr UNITS=fsyn` |
-| Reset from X at gate level in Icarus | every control output known from cycle 16 to 400 for the whole port as netlists (2,184,438 cells and 58 RAM macros, with light cell primitives written from the liberty files, 618 s, 5.9 GB) and for each of the twelve unit netlists alone | `make gate-reset`, `make gate-reset-<unit>` (`dv/gate/README.md`) |
-| Top-level test on netlists | `throughput_64` at marker period 4 passes (25 checks, 400.000 Gb/s each way) with the glue and the `cbf`, `csr`, `cdc`, `pcs` and `llr` netlists, and with the glue and the `fcor` netlist, RTL for the other units | `make gate-test GATE_UNITS="port cbf csr cdc pcs llr"`, `make gate-test GATE_UNITS="port fcor"` |
+| Reset from X at gate level in Icarus | every control output known from cycle 16 to 400 for the whole port as netlists of this release (2,180,855 cells and 58 RAM macros, with light cell primitives written from the liberty files, 328 s, 5.9 GB), and for each of the twelve unit netlists alone | `make gate-reset`, `make gate-reset-<unit>` (`dv/gate/README.md`) |
+| Top-level test on netlists | `throughput_64` at marker period 4 passes (25 checks, 400.000 Gb/s each way) with the glue and the `cbf`, `csr`, `cdc`, `pcs` and `llr` netlists of this release, and with the glue and the `fcor` netlist, RTL for the other units | `make gate-test GATE_UNITS="port cbf csr cdc pcs llr"`, `make gate-test GATE_UNITS="port fcor"` |
 
-The gate-level runs took the unit netlists and the glue from `make synth` on
-the RTL at the start of this release. The later changes to `llr`, `cbf`, `csr`
-and the glue in this release are not in those netlists.
+The unit runs of `make gate-reset-<unit>` and the `fcor` run of `make gate-test`
+took the netlists made at the start of this release. The whole-port reset check
+and the `make gate-test` run with `cbf`, `csr`, `cdc`, `pcs` and `llr` took the
+netlists of the final RTL.
 
 ## Known issues
 
@@ -247,7 +248,7 @@ which run in CI and are reported without failing it.
 | Transmit lanes in a core reset | The specification does not say what the lanes carry while the TX stream is stopped. `make test-top-reset_core_lanes` checks what it does state (the partner loses lock, relocks afterwards, and the first two markers carry a BIP of zero) and passes. In that test the lanes were all zero from the fourth cycle of the reset, and the repetition of words from about 44 cycles earlier seen in an earlier run was not reproduced. |
 | Synthesis size | At 100 symbols a cycle `lane` is 528,389 cells, `fcor` 367,799, `mrx` 309,558, `mtx` 237,493 and `fkes` 193,611. The marker candidate list of this release added 118,714 cells to `lane`. |
 | Inputs through `llr` | `cfg_retry_en`, `cfg_llr_refresh` and `cfg_cbf_deadline` now end at registers. `bd_pcs_msg_ready`, `bd_cbf_cr_due`, `bd_cbf_cr_count`, `bd_cbf_cr_class`, `bd_cbf_cr_urgent` and `bd_cbf_hold_init_ack` still reach `llr` outputs through gates, -792 ps with `llr` timed alone, and they pass in the port. |
-| Gate-level top-level test | `make gate-test` has not completed. The C++ compile of the gate netlists ran past an hour, so no top-level test has run on a netlist. The whole port has not run from X as one netlist either, because Icarus would need more than 15 GB for it, so it was run in groups. |
+| Gate-level top-level test | `make gate-test` has passed only with some units as netlists (the glue with `cbf`, `csr`, `cdc`, `pcs` and `llr`, and the glue with `fcor`) and RTL for the rest. The whole port has not run a top-level test as netlists, because its Verilator step would need far more memory than the machine leaves beside other jobs, and more than an hour (1,027 s and 4.6 GB for the Verilator step of 311,558 cells). The reset check from X passes on the whole port as netlists. |
 | RX stamps across a counter load (`timestamps_incr`) | The RX stamp is counted back from the counter of a later cycle, so a frame that arrived before a load and is stamped after it can carry the loaded time base, larger than the counter of its arrival cycle by the step of the load. This is stated as a rule in the time counter section of `doc/interface.rst` and checked by `timestamps_incr`, but it is a weaker promise than a stamp exact to the cycle. TX stamps are taken in the departure cycle and are exact across loads and `TIME_INCR` writes at seeds 1 to 3. |
 | Crossing reset hazard | If the run-flag and pointer synchronizers resolve a cycle apart after an RX reset, one garbage read is possible in silicon. Simulation cannot show it. |
 | Proof depths | The crossing pointer proof is bounded at 72 steps (an unbounded proof in abc pdr did not finish in 15 minutes), and the credit balance proof at 9 steps, because no solver closed its induction step. |

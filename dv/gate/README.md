@@ -211,6 +211,7 @@ says otherwise. The last build ran on a nearly idle machine.
 |---|---|---|---|---|---|
 | glue, `cbf`, `csr` | 57,459 | 501 s, 2.0 GB, 990 files | about 15 minutes | 130 s, 0.4 GB | 25 checks passed, 400.000 Gb/s on each TX line, pcap clean |
 | glue, `cbf`, `csr`, `cdc`, `pcs`, `llr` | 315,142 and 36 RAM macros | 741 s, 4.7 GB, 2,001 files | about 8 minutes | 77 s, 0.5 GB | 25 checks passed, 400.000 Gb/s on each TX line, pcap clean |
+| glue, `cbf`, `csr`, `cdc`, `pcs`, `llr`, netlists of this release | 311,558 and 36 RAM macros | 1,027 s, 4.6 GB | about 7 minutes, four jobs | 76 s | 25 checks passed, 400.000 Gb/s on each TX line, pcap clean |
 | glue, `fcor` | 370,235 | 480 s, 5.3 GB, 2,614 files | about 10 minutes, four jobs | 57 s, 0.5 GB | 25 checks passed, 400.000 Gb/s on each TX line, 1,802 codewords agree with reedsolo, pcap clean |
 
 To see that the test reads the netlists, the first set was built once more in
