@@ -65,6 +65,18 @@ at the clock crossing until the core domain leaves reset. After the core domain
 leaves reset the TX restarts, the partner relocks, and frames are received again
 from the first frame that starts after the crossing has restarted.
 
+Every bit of ``lane_tx`` is zero while the core domain is in reset. The lanes are
+cleared as soon as ``rst_core_n`` is asserted, without waiting for an edge of
+``clk_core``. Number the rising edges of ``clk_core`` from 1, starting with the
+first edge after ``rst_core_n`` goes high. ``lane_tx`` is still all zero after
+edges 1 to 15. After edge 16 it carries the first line of the first codeword,
+which is a marker codeword whose marker group starts at bit 0 of every lane word
+(see the alignment markers section of the line format specification), and
+codewords follow without a gap from then on. No lane word from before the reset
+is sent again. These counts hold while ``CTRL.PRBS_TX_EN`` is 0, its reset value.
+If you set it, the lanes carry PRBS31 instead, whether or not the first codeword
+has left.
+
 **RX reset alone.** Lane lock and alignment are lost, so the link goes down. A
 frame in progress on the RX client bus is ended with status 5 (error). Local fault is raised (``LINK_STATUS.LOCAL_FAULT``) and,
 with ``CTRL.FAULT_EN`` set, the TX sends remote fault words to the partner until

@@ -135,6 +135,9 @@ module tb_lane;
   // Fenc and pcs stand-ins
 
   bit              stream_on = 0;
+  bit              junk_fill = 0;
+  bit              quiet_check = 0;
+  longint          first_start = -1;
   longint          line_index = 0;
   longint          req_cw = 0;
   int              req_beat = 0;
@@ -253,6 +256,13 @@ module tb_lane;
       end
     end
     return v;
+  endfunction
+
+  // Stand-in for stale words left in the encoder output
+  function automatic logic [999:0] junk_line();
+    logic [1023:0] v;
+    for (int w = 0; w < 32; w++) v[32*w+:32] = $urandom;
+    return v[999:0];
   endfunction
 
   function automatic void fail(string msg);
@@ -507,6 +517,17 @@ module tb_lane;
       $fatal(1, "lane watchdog");
     end
 
+    // Expect zero lanes until the first codeword line has passed the stripe stages
+    if (quiet_check) begin
+      if (first_start < 0 || cycle <= first_start + 3) begin
+        if (lane_tx != '0) fail("lane word sent before the first codeword after the TX reset");
+      end else begin
+        if (lane_tx[63:0] != MK_FIXED) fail("first lane word after the TX reset is not a marker");
+        $display("  first codeword reached the lanes 3 cycles after its first line");
+        quiet_check = 0;
+      end
+    end
+
     // Sample TX instance outputs of the last cycle
     if (rst_tx_n && stream_on) begin
       if (lane_mk_debt) debt_count++;
@@ -587,6 +608,7 @@ module tb_lane;
         tx_hist[i%HIST] = line[10*k+:10];
         tx_time[i%HIST] = cycle;
         if (s == 0) begin
+          if (quiet_check && first_start < 0) first_start = cycle;
           fenc_cw_start <= 1'b1;
           fenc_cw_off <= 7'(k);
           fenc_cw_marker <= cw_is_marker[j];
@@ -594,7 +616,7 @@ module tb_lane;
       end
       fenc_sym <= line;
     end else begin
-      fenc_sym <= '0;
+      fenc_sym <= junk_fill ? junk_line() : '0;
     end
     if (stream_on) line_index++;
 
@@ -1091,10 +1113,15 @@ module tb_lane;
     wait_align(20000);
     if (!rx_align) fail("no alignment after RX reset");
     check_data(800);
-    // TX side alone: the stream restarts and the RX relocks on it
+    // TX side alone: the lanes go quiet, the stream restarts and the RX relocks on it
     check_on = 0;
+    junk_fill = 1;
+    first_start = -1;
     rst_tx_n <= 1'b0;
     stream_on = 0;
+    #0.5;
+    if (lane_tx != '0) fail("lanes not cleared as the TX reset is asserted");
+    quiet_check = 1;
     wait_cycles(3);
     req_q.delete();
     req_time_q.delete();
@@ -1111,6 +1138,9 @@ module tb_lane;
     stream_on = 1;
     anchored = 0;
     wait_cycles(200);
+    junk_fill = 0;
+    if (quiet_check) fail("first codeword never reached the lanes after the TX reset");
+    quiet_check = 0;
     wait_align(20000);
     if (!rx_align) fail("no alignment after TX reset");
     check_data(800);

@@ -134,6 +134,16 @@ module bd_lane_tx_stripe (
     end
   end
 
+  // Send nothing before the first codeword
+  // The line registers above carry no reset, so whatever they hold from before a reset is
+  // kept off the lanes until the first codeword start reaches the output stage.
+  reg run_s2;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) run_s2 <= 1'b0;
+    else if (cw_start_s1) run_s2 <= 1'b1;
+  end
+  wire send_s2 = run_s2 || cfg_prbs_tx_en;
+
   // Per lane BIP, PRBS31 and output
   genvar lane;
   generate
@@ -176,9 +186,13 @@ module bd_lane_tx_stripe (
         else prbs_hist <= prbs_hist_next;
       end
 
-      always @(posedge clk) begin
-        lane_tx[BD_LANE_W*lane+:BD_LANE_W] <= (cfg_prbs_tx_en ? prbs_word :
-            data_word[BD_LANE_W*lane+:BD_LANE_W]) ^ inj_word[BD_LANE_W*lane+:BD_LANE_W];
+      // Clear the lane at once on reset
+      wire [BD_LANE_W-1:0] payload = cfg_prbs_tx_en ? prbs_word : data_word[BD_LANE_W*lane+:BD_LANE_W];
+      wire [BD_LANE_W-1:0] lane_word = send_s2 ? payload ^ inj_word[BD_LANE_W*lane+:BD_LANE_W] :
+          {BD_LANE_W{1'b0}};
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) lane_tx[BD_LANE_W*lane+:BD_LANE_W] <= {BD_LANE_W{1'b0}};
+        else lane_tx[BD_LANE_W*lane+:BD_LANE_W] <= lane_word;
       end
     end
   endgenerate
