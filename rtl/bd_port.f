@@ -4,6 +4,9 @@ rtl/csr/bd_csr_time.v
 rtl/csr/bd_csr_stat.v
 rtl/csr/bd_csr_tap.v
 rtl/csr/bd_csr_irq.v
+rtl/csr/bd_csr_apb.v
+rtl/csr/bd_csr_ctrl.v
+rtl/csr/bd_csr_counters.v
 rtl/csr/bd_csr.v
 rtl/common/bd_crc32_data.v
 rtl/common/bd_crc32_shift.v
@@ -63,6 +66,8 @@ rtl/cdc/bd_cdc_msg.v
 rtl/cdc/bd_cdc_rxcnt.v
 rtl/cdc/bd_cdc_cfg.v
 rtl/cdc/bd_cdc.v
+rtl/mrx/bd_mrx_delin_word.v
+rtl/mrx/bd_mrx_delin_verdict.v
 rtl/mrx/bd_mrx_delin.v
 rtl/mrx/bd_mrx_fifo.v
 rtl/mrx/bd_mrx_ts.v

@@ -10,7 +10,7 @@ module bd_csr_checker (
     input wire [31:0] prdata,
     input wire        irq,
     input wire [ 9:0] irq_status,
-    input wire [ 9:0] irq_enable_q,
+    input wire [ 9:0] irq_enable,
     input wire [ 9:0] irq_clear,
     input wire [79:0] time_now,
     input wire [31:0] time_incr,
@@ -38,7 +38,7 @@ module bd_csr_checker (
 
   // The interrupt line follows the enabled status bits
   a_irq_level :
-  assert property (disable iff (!rst_n) irq == |(irq_status & irq_enable_q));
+  assert property (disable iff (!rst_n) irq == |(irq_status & irq_enable));
 
   // A status bit stays set until a written one clears it
   a_irq_sticky :

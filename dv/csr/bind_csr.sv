@@ -10,7 +10,7 @@ bind bd_csr bd_csr_checker u_checker (
     .prdata      (prdata),
     .irq         (irq),
     .irq_status  (irq_status),
-    .irq_enable_q(irq_enable_q),
+    .irq_enable  (irq_enable),
     .irq_clear   (irq_clear),
     .time_now    (time_now),
     .time_incr   (time_incr),

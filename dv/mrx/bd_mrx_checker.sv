@@ -67,7 +67,7 @@ bind bd_mrx bd_mrx_checker u_checker (
     .bd_cdc_first        (bd_cdc_first),
     .bd_cdc_byp          (bd_cdc_byp),
     .bd_cdc_verdict_valid(bd_cdc_verdict_valid),
-    .verdict_fill        (u_delin.verdict_fill),
+    .verdict_fill        (u_delin.u_verdict.verdict_fill),
     .delin_count         (bd_mrx_delin_count),
     .fifo_fill           (u_fifo.fill),
     .overflow            (bd_mrx_ev_overflow),

@@ -198,172 +198,146 @@ module bd_csr (
 
   localparam integer WORD_W = BD_APB_DATA_W;
   localparam integer ADDR_W = BD_APB_ADDR_W;
-  localparam integer BYTE_W = $clog2(BD_APB_STRB_W);
-  localparam integer WADDR_W = ADDR_W - BYTE_W;
   localparam integer IRQ_W = BD_IRQ_W;
-  localparam integer MK_W = BD_LANE_CFG_MK_PERIOD_LOG2_W;
-  localparam integer LOCK_W = BD_LANE_CFG_LOCK_GOOD_W;
   localparam integer SNAP_W = BD_TIME_W - WORD_W;
 
-  // The reset marker period is the product one, which is also the longest
-  localparam [MK_W-1:0] MK_LOG2_MAX = BD_LANE_CFG_MK_PERIOD_LOG2_RESET;
-  localparam [LOCK_W-1:0] LOCK_MIN = 1;
+  // Take the access from the bus
+  wire              bd_csr_req_s1;
+  wire              bd_csr_write_s1;
+  wire [ADDR_W-1:0] bd_csr_addr;
+  wire [WORD_W-1:0] bd_csr_wdata_s1;
+  wire [WORD_W-1:0] bd_csr_wmask;
+  wire              bd_csr_err;
+  wire              bd_csr_wr_en;
+  wire              bd_csr_rd_en;
+  reg  [WORD_W-1:0] rd_data;
 
-  // Ignore the byte offset and the protection level
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [BYTE_W-1:0] unused_addr = paddr[BYTE_W-1:0];
-  wire [BD_APB_PROT_W-1:0] unused_prot = pprot;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Merge a write under the byte strobes
-  function automatic [WORD_W-1:0] bd_csr_merge;
-    input [WORD_W-1:0] current;
-    input [WORD_W-1:0] data;
-    input [WORD_W-1:0] mask;
-    begin
-      bd_csr_merge = (current & ~mask) | (data & mask);
-    end
-  endfunction
-
-  // Capture the setup phase
-  reg                      bd_csr_req_s1;
-  reg                      bd_csr_write_s1;
-  reg  [      WADDR_W-1:0] bd_csr_waddr_s1;
-  reg  [       WORD_W-1:0] bd_csr_wdata_s1;
-  reg  [BD_APB_STRB_W-1:0] bd_csr_strb_s1;
-  wire                     bd_csr_setup;
-
-  assign bd_csr_setup = psel & ~penable;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bd_csr_req_s1   <= 1'b0;
-      bd_csr_write_s1 <= 1'b0;
-      bd_csr_waddr_s1 <= {WADDR_W{1'b0}};
-      bd_csr_wdata_s1 <= {WORD_W{1'b0}};
-      bd_csr_strb_s1  <= {BD_APB_STRB_W{1'b0}};
-    end else begin
-      bd_csr_req_s1 <= bd_csr_setup;
-      if (bd_csr_setup) begin
-        bd_csr_write_s1 <= pwrite;
-        bd_csr_waddr_s1 <= paddr[ADDR_W-1:BYTE_W];
-        bd_csr_wdata_s1 <= pwdata;
-        bd_csr_strb_s1  <= pstrb;
-      end
-    end
-  end
-
-  wire    [ADDR_W-1:0] bd_csr_addr;
-  reg     [WORD_W-1:0] bd_csr_wmask;
-  integer              b;
-
-  assign bd_csr_addr = {bd_csr_waddr_s1, {BYTE_W{1'b0}}};
-
-  always @(*) begin
-    for (b = 0; b < BD_APB_STRB_W; b = b + 1) begin
-      bd_csr_wmask[8*b+:8] = {8{bd_csr_strb_s1[b]}};
-    end
-  end
-
-  // Decode the counter regions. The three statistics banks share the index
-  // of the widest bank, and a bank is hit only below its own count.
-  localparam integer STAT_LSB = BD_REG_TX_STAT_IDX_LSB;
-  localparam integer STAT_IDX_W = BD_REG_EV_STAT_IDX_W;
-  localparam integer STAT_BLOCK = STAT_LSB + BD_REG_TX_STAT_IDX_W;
-  localparam integer EVS_BLOCK = BD_REG_EV_STAT_IDX_LSB + BD_REG_EV_STAT_IDX_W;
-  localparam integer RXCNT_LSB = BD_REG_RX_CNT_IDX_LSB;
-  localparam integer RXCNT_IDX_W = BD_REG_RX_CNT_IDX_W;
-  localparam integer RXCNT_BLOCK = RXCNT_LSB + RXCNT_IDX_W;
-  localparam integer BUF_LSB = BD_REG_CBF_TX_BUF_IDX_LSB;
-  localparam integer BUF_IDX_W = BD_REG_CBF_TX_BUF_IDX_W;
-  localparam integer BUF_BLOCK = BUF_LSB + BUF_IDX_W;
-  localparam integer STAT_LAST_I = BD_STAT_NUM - 1;
-  localparam [STAT_IDX_W-1:0] STAT_LAST = STAT_LAST_I[STAT_IDX_W-1:0];
-  localparam [RXCNT_IDX_W:0] RXCNT_END = BD_RXCNT_NUM[RXCNT_IDX_W:0];
-  localparam integer EVS_LAST_I = BD_EVS_NUM - 1;
-  localparam [STAT_IDX_W-1:0] EVS_LAST = EVS_LAST_I[STAT_IDX_W-1:0];
-
-  wire                   bd_csr_tx_stat_hit;
-  wire                   bd_csr_rx_stat_hit;
-  wire                   bd_csr_rxcnt_hit;
-  wire                   bd_csr_evs_hit;
-  wire [ STAT_IDX_W-1:0] bd_csr_stat_idx;
-  wire [RXCNT_IDX_W-1:0] bd_csr_rxcnt_idx;
-  wire                   bd_csr_stat_hi;
-  wire                   bd_csr_tx_buf_hit;
-  wire                   bd_csr_rx_buf_hit;
-  wire [  BUF_IDX_W-1:0] bd_csr_buf_idx;
-
-  assign bd_csr_stat_idx = bd_csr_addr[STAT_LSB+:STAT_IDX_W];
-  assign bd_csr_stat_hi = bd_csr_addr[STAT_LSB-1];
-  assign bd_csr_rxcnt_idx = bd_csr_addr[RXCNT_LSB+:RXCNT_IDX_W];
-  assign bd_csr_buf_idx = bd_csr_addr[BUF_LSB+:BUF_IDX_W];
-  assign bd_csr_tx_stat_hit =
-      (bd_csr_addr[ADDR_W-1:STAT_BLOCK] == BD_REG_TX_STAT[ADDR_W-1:STAT_BLOCK]) &&
-      (bd_csr_stat_idx <= STAT_LAST);
-  assign bd_csr_rx_stat_hit =
-      (bd_csr_addr[ADDR_W-1:STAT_BLOCK] == BD_REG_RX_STAT[ADDR_W-1:STAT_BLOCK]) &&
-      (bd_csr_stat_idx <= STAT_LAST);
-  assign bd_csr_rxcnt_hit =
-      (bd_csr_addr[ADDR_W-1:RXCNT_BLOCK] == BD_REG_RX_CNT[ADDR_W-1:RXCNT_BLOCK]) &&
-      ({1'b0, bd_csr_rxcnt_idx} < RXCNT_END);
-  assign bd_csr_evs_hit =
-      (bd_csr_addr[ADDR_W-1:EVS_BLOCK] == BD_REG_EV_STAT[ADDR_W-1:EVS_BLOCK]) &&
-      (bd_csr_stat_idx <= EVS_LAST);
-  assign bd_csr_tx_buf_hit =
-      bd_csr_addr[ADDR_W-1:BUF_BLOCK] == BD_REG_CBF_TX_BUF[ADDR_W-1:BUF_BLOCK];
-  assign bd_csr_rx_buf_hit =
-      bd_csr_addr[ADDR_W-1:BUF_BLOCK] == BD_REG_CBF_RX_BUF[ADDR_W-1:BUF_BLOCK];
+  bd_csr_apb u_apb (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .psel           (psel),
+      .penable        (penable),
+      .pwrite         (pwrite),
+      .paddr          (paddr),
+      .pwdata         (pwdata),
+      .pstrb          (pstrb),
+      .pprot          (pprot),
+      .prdata         (prdata),
+      .pready         (pready),
+      .pslverr        (pslverr),
+      .bd_csr_req_s1  (bd_csr_req_s1),
+      .bd_csr_write_s1(bd_csr_write_s1),
+      .bd_csr_addr    (bd_csr_addr),
+      .bd_csr_wdata_s1(bd_csr_wdata_s1),
+      .bd_csr_wmask   (bd_csr_wmask),
+      .bd_csr_err     (bd_csr_err),
+      .bd_csr_rd_en   (bd_csr_rd_en),
+      .bd_csr_rd_data (rd_data)
+  );
 
   // Hold the control registers
-  reg [                      WORD_W-1:0] scratch_q;
-  reg                                    bypass_q;
-  reg                                    fault_en_q;
-  reg                                    prbs_tx_en_q;
-  reg                                    prbs_rx_en_q;
-  reg                                    retry_en_q;
-  reg                                    credit_en_q;
-  reg [BD_LANE_CFG_MK_PERIOD_LOG2_W-1:0] mk_period_log2_q;
-  reg [     BD_LANE_CFG_LOCK_GOOD_W-1:0] lock_good_q;
-  reg [      BD_LANE_CFG_LOCK_BAD_W-1:0] lock_bad_q;
-  reg                                    inj_en_q;
-  reg [         BD_INJ_CTRL_COUNT_W-1:0] inj_count_q;
-  reg [          BD_INJ_CTRL_MODE_W-1:0] inj_mode_q;
-  reg [          BD_INJ_CTRL_LANE_W-1:0] inj_lane_q;
-  reg [       BD_INJ_PERIOD_VALUE_W-1:0] inj_period_q;
-  reg [         BD_INJ_SEED_VALUE_W-1:0] inj_seed_q;
-  reg [       BD_DEG_WINDOW_VALUE_W-1:0] deg_window_q;
-  reg [         BD_DEG_THRESH_SET_W-1:0] deg_set_q;
-  reg [         BD_DEG_THRESH_CLR_W-1:0] deg_clr_q;
-  reg [         BD_LLR_ACK_FRAMES_W-1:0] llr_ack_frames_q;
-  reg [           BD_LLR_ACK_TIME_W-1:0] llr_ack_time_q;
-  reg [     BD_LLR_REPLAY_TIMEOUT_W-1:0] llr_replay_q;
-  reg [        BD_LLR_NACK_RESEND_W-1:0] llr_nack_q;
-  reg [       BD_LLR_REFRESH_TIME_W-1:0] llr_refresh_q;
-  reg [      BD_CBF_DEADLINE_TIME_W-1:0] cbf_deadline_q;
-  reg [                       BUF_W-1:0] cbf_tx_buf_q       [0:CLASSES-1];
-  reg [                       BUF_W-1:0] cbf_rx_buf_q       [0:CLASSES-1];
-  reg [        BD_TIME_INCR_VALUE_W-1:0] time_incr_q;
-  reg [       BD_TIME_LOAD0_VALUE_W-1:0] time_load0_q;
-  reg [       BD_TIME_LOAD1_VALUE_W-1:0] time_load1_q;
-  reg [       BD_TIME_LOAD2_VALUE_W-1:0] time_load2_q;
-  reg [                      SNAP_W-1:0] time_snap_q;
-  reg [                       IRQ_W-1:0] irq_enable_q;
+  wire                 bd_csr_ctrl_hit;
+  wire [   WORD_W-1:0] bd_csr_ctrl_rdata;
+  wire [BD_TIME_W-1:0] time_load_value;
+  wire [    IRQ_W-1:0] irq_enable;
+
+  bd_csr_ctrl u_ctrl (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .bd_csr_addr           (bd_csr_addr),
+      .bd_csr_wr_en          (bd_csr_wr_en),
+      .bd_csr_wdata_s1       (bd_csr_wdata_s1),
+      .bd_csr_wmask          (bd_csr_wmask),
+      .bd_csr_ctrl_hit       (bd_csr_ctrl_hit),
+      .bd_csr_ctrl_rdata     (bd_csr_ctrl_rdata),
+      .cfg_bypass            (cfg_bypass),
+      .cfg_fault_en          (cfg_fault_en),
+      .cfg_prbs_tx_en        (cfg_prbs_tx_en),
+      .cfg_prbs_rx_en        (cfg_prbs_rx_en),
+      .cfg_retry_en          (cfg_retry_en),
+      .cfg_credit_en         (cfg_credit_en),
+      .cfg_mk_period_log2    (cfg_mk_period_log2),
+      .cfg_lock_good         (cfg_lock_good),
+      .cfg_lock_bad          (cfg_lock_bad),
+      .cfg_inj_en            (cfg_inj_en),
+      .cfg_inj_count         (cfg_inj_count),
+      .cfg_inj_mode          (cfg_inj_mode),
+      .cfg_inj_lane          (cfg_inj_lane),
+      .cfg_inj_period        (cfg_inj_period),
+      .cfg_inj_seed          (cfg_inj_seed),
+      .cfg_deg_window        (cfg_deg_window),
+      .cfg_deg_set           (cfg_deg_set),
+      .cfg_deg_clr           (cfg_deg_clr),
+      .cfg_llr_ack_frames    (cfg_llr_ack_frames),
+      .cfg_llr_ack_time      (cfg_llr_ack_time),
+      .cfg_llr_replay_timeout(cfg_llr_replay_timeout),
+      .cfg_llr_nack_resend   (cfg_llr_nack_resend),
+      .cfg_llr_refresh       (cfg_llr_refresh),
+      .cfg_cbf_deadline      (cfg_cbf_deadline),
+      .cfg_cbf_tx_buf        (cfg_cbf_tx_buf),
+      .cfg_cbf_rx_buf        (cfg_cbf_rx_buf),
+      .time_incr             (time_incr),
+      .time_load_value       (time_load_value),
+      .irq_enable            (irq_enable)
+  );
+
+  // Count the statistics
+  wire              bd_csr_cnt_hit;
+  wire [WORD_W-1:0] bd_csr_cnt_rdata;
+
+  bd_csr_counters u_counters (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .bd_csr_addr          (bd_csr_addr),
+      .bd_csr_rd_en         (bd_csr_rd_en),
+      .bd_csr_cnt_hit       (bd_csr_cnt_hit),
+      .bd_csr_cnt_rdata     (bd_csr_cnt_rdata),
+      .bd_cdc_rx_counters   (bd_cdc_rx_counters),
+      .bd_csr_tx_frame      (bd_csr_tx_frame),
+      .bd_csr_tx_bytes      (bd_csr_tx_bytes),
+      .bd_mtx_ev_drop       (bd_mtx_ev_drop),
+      .bd_csr_rx_frame      (bd_csr_rx_frame),
+      .bd_csr_rx_bytes      (bd_csr_rx_bytes),
+      .bd_csr_rx_retry      (bd_csr_rx_retry),
+      .bd_llr_ev_link_drop  (bd_llr_ev_link_drop),
+      .bd_mtx_ev_abort      (bd_mtx_ev_abort),
+      .bd_mtx_ev_debt_paid  (bd_mtx_ev_debt_paid),
+      .bd_mtx_ev_filler     (bd_mtx_ev_filler),
+      .bd_mtx_ev_ts_lost    (bd_mtx_ev_ts_lost),
+      .bd_pcs_ev_msg_sent   (bd_pcs_ev_msg_sent),
+      .bd_lane_ev_inj_sym   (bd_lane_ev_inj_sym),
+      .bd_mrx_ev_msg_drop   (bd_mrx_ev_msg_drop),
+      .bd_mrx_ev_empty_frame(bd_mrx_ev_empty_frame),
+      .bd_mrx_ev_verdict_bad(bd_mrx_ev_verdict_bad),
+      .bd_mrx_ev_overflow   (bd_mrx_ev_overflow),
+      .bd_llr_ev_nack_sent  (bd_llr_ev_nack_sent),
+      .bd_llr_ev_nack_taken (bd_llr_ev_nack_taken),
+      .bd_llr_ev_replay     (bd_llr_ev_replay),
+      .bd_llr_ev_timeout    (bd_llr_ev_timeout),
+      .bd_llr_ev_dup        (bd_llr_ev_dup),
+      .bd_llr_ev_future     (bd_llr_ev_future),
+      .bd_llr_ev_init       (bd_llr_ev_init),
+      .bd_cbf_ev_drop       (bd_cbf_ev_drop),
+      .bd_cbf_ev_overflow   (bd_cbf_ev_overflow),
+      .bd_cdc_ev_insert     (bd_cdc_ev_insert),
+      .bd_mrx_ev_undersize  (bd_mrx_ev_undersize),
+      .bd_mrx_ev_oversize   (bd_mrx_ev_oversize)
+  );
 
   // Register the status inputs
-  reg [       BD_LANE_STATUS_LOCK_W-1:0] lock_s1;
-  reg                                    align_s1;
-  reg [       BD_LANE_STATUS_SKEW_W-1:0] skew_s1;
-  reg                                    skew_err_s1;
-  reg [           BD_LANE_MAP_MAP_W-1:0] map_s1;
-  reg [  BD_LANE_STATUS_PRBS_LOCK_W-1:0] prbs_lock_s1;
-  reg                                    local_fault_s1;
-  reg                                    remote_fault_s1;
-  reg                                    deg_alarm_s1;
-  reg                                    uncorr_s1;
-  reg                                    cdc_err_s1;
-  reg                                    retry_timeout_s1;
-  reg                                    credit_overflow_s1;
+  reg [     BD_LANE_STATUS_LOCK_W-1:0] lock_s1;
+  reg                                  align_s1;
+  reg [     BD_LANE_STATUS_SKEW_W-1:0] skew_s1;
+  reg                                  skew_err_s1;
+  reg [         BD_LANE_MAP_MAP_W-1:0] map_s1;
+  reg [BD_LANE_STATUS_PRBS_LOCK_W-1:0] prbs_lock_s1;
+  reg                                  local_fault_s1;
+  reg                                  remote_fault_s1;
+  reg                                  deg_alarm_s1;
+  reg                                  uncorr_s1;
+  reg                                  cdc_err_s1;
+  reg                                  retry_timeout_s1;
+  reg                                  credit_overflow_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -397,45 +371,14 @@ module bd_csr (
     end
   end
 
-  // Build word views of the registers
-  reg  [   WORD_W-1:0] ctrl_word;
-  reg  [   WORD_W-1:0] lane_cfg_word;
-  reg  [   WORD_W-1:0] inj_ctrl_word;
-  reg  [   WORD_W-1:0] deg_thresh_word;
-  reg  [   WORD_W-1:0] llr_ack_word;
+  // Build word views of the status registers
   reg  [   WORD_W-1:0] lane_status_word;
   reg  [   WORD_W-1:0] link_status_word;
   wire [    IRQ_W-1:0] irq_status;
   wire [BD_TIME_W-1:0] time_value;
+  reg  [   SNAP_W-1:0] time_snap_q;
 
   always @(*) begin
-    ctrl_word = {WORD_W{1'b0}};
-    ctrl_word[BD_CTRL_BYPASS_LSB] = bypass_q;
-    ctrl_word[BD_CTRL_FAULT_EN_LSB] = fault_en_q;
-    ctrl_word[BD_CTRL_PRBS_TX_EN_LSB] = prbs_tx_en_q;
-    ctrl_word[BD_CTRL_PRBS_RX_EN_LSB] = prbs_rx_en_q;
-    ctrl_word[BD_CTRL_RETRY_EN_LSB] = retry_en_q;
-    ctrl_word[BD_CTRL_CREDIT_EN_LSB] = credit_en_q;
-
-    lane_cfg_word = {WORD_W{1'b0}};
-    lane_cfg_word[BD_LANE_CFG_MK_PERIOD_LOG2_LSB+:MK_W] = mk_period_log2_q;
-    lane_cfg_word[BD_LANE_CFG_LOCK_GOOD_LSB+:BD_LANE_CFG_LOCK_GOOD_W] = lock_good_q;
-    lane_cfg_word[BD_LANE_CFG_LOCK_BAD_LSB+:BD_LANE_CFG_LOCK_BAD_W] = lock_bad_q;
-
-    inj_ctrl_word = {WORD_W{1'b0}};
-    inj_ctrl_word[BD_INJ_CTRL_EN_LSB] = inj_en_q;
-    inj_ctrl_word[BD_INJ_CTRL_COUNT_LSB+:BD_INJ_CTRL_COUNT_W] = inj_count_q;
-    inj_ctrl_word[BD_INJ_CTRL_MODE_LSB+:BD_INJ_CTRL_MODE_W] = inj_mode_q;
-    inj_ctrl_word[BD_INJ_CTRL_LANE_LSB+:BD_INJ_CTRL_LANE_W] = inj_lane_q;
-
-    deg_thresh_word = {WORD_W{1'b0}};
-    deg_thresh_word[BD_DEG_THRESH_SET_LSB+:BD_DEG_THRESH_SET_W] = deg_set_q;
-    deg_thresh_word[BD_DEG_THRESH_CLR_LSB+:BD_DEG_THRESH_CLR_W] = deg_clr_q;
-
-    llr_ack_word = {WORD_W{1'b0}};
-    llr_ack_word[BD_LLR_ACK_FRAMES_LSB+:BD_LLR_ACK_FRAMES_W] = llr_ack_frames_q;
-    llr_ack_word[BD_LLR_ACK_TIME_LSB+:BD_LLR_ACK_TIME_W] = llr_ack_time_q;
-
     lane_status_word = {WORD_W{1'b0}};
     lane_status_word[BD_LANE_STATUS_LOCK_LSB+:BD_LANE_STATUS_LOCK_W] = lock_s1;
     lane_status_word[BD_LANE_STATUS_PRBS_LOCK_LSB+:BD_LANE_STATUS_PRBS_LOCK_W] = prbs_lock_s1;
@@ -450,45 +393,19 @@ module bd_csr (
     link_status_word[BD_LINK_STATUS_CDC_ERR_LSB] = cdc_err_s1;
   end
 
-  // Connect the counter banks
-  wire [BD_STAT_NUM*WORD_W-1:0] tx_stat_low;
-  wire [BD_STAT_NUM*WORD_W-1:0] tx_stat_high;
-  wire [BD_STAT_NUM*WORD_W-1:0] rx_stat_low;
-  wire [BD_STAT_NUM*WORD_W-1:0] rx_stat_high;
-  wire [       BD_STAT_NUM-1:0] tx_snap_req;
-  wire [       BD_STAT_NUM-1:0] rx_snap_req;
-  wire [ BD_EVS_NUM*WORD_W-1:0] evs_low;
-  wire [ BD_EVS_NUM*WORD_W-1:0] evs_high;
-  wire [        BD_EVS_NUM-1:0] evs_snap_req;
-
   // Select the read data
-  reg  [            WORD_W-1:0] rd_data;
-  reg                           rd_mapped;
-  reg                           rd_only;
+  reg rd_mapped;
+  reg rd_only;
 
   always @(*) begin
     rd_data   = {WORD_W{1'b0}};
     rd_mapped = 1'b1;
     rd_only   = 1'b0;
-    if (bd_csr_tx_stat_hit) begin
+    if (bd_csr_cnt_hit) begin
       rd_only = 1'b1;
-      rd_data = bd_csr_stat_hi ? tx_stat_high[bd_csr_stat_idx*WORD_W+:WORD_W] :
-          tx_stat_low[bd_csr_stat_idx*WORD_W+:WORD_W];
-    end else if (bd_csr_rx_stat_hit) begin
-      rd_only = 1'b1;
-      rd_data = bd_csr_stat_hi ? rx_stat_high[bd_csr_stat_idx*WORD_W+:WORD_W] :
-          rx_stat_low[bd_csr_stat_idx*WORD_W+:WORD_W];
-    end else if (bd_csr_evs_hit) begin
-      rd_only = 1'b1;
-      rd_data = bd_csr_stat_hi ? evs_high[bd_csr_stat_idx*WORD_W+:WORD_W] : evs_low[bd_csr_stat_idx*WORD_W+:WORD_W];
-    end else if (bd_csr_rxcnt_hit) begin
-      rd_only = 1'b1;
-      rd_data = bd_cdc_rx_counters[bd_csr_rxcnt_idx*BD_RXCNT_W+:BD_RXCNT_W];
-    end else if (bd_csr_tx_buf_hit || bd_csr_rx_buf_hit) begin
-      rd_data = {
-        {(WORD_W - BUF_W) {1'b0}},
-        bd_csr_rx_buf_hit ? cbf_rx_buf_q[bd_csr_buf_idx] : cbf_tx_buf_q[bd_csr_buf_idx]
-      };
+      rd_data = bd_csr_cnt_rdata;
+    end else if (bd_csr_ctrl_hit) begin
+      rd_data = bd_csr_ctrl_rdata;
     end else begin
       case (bd_csr_addr)
         BD_REG_ID: begin
@@ -499,24 +416,6 @@ module bd_csr (
           rd_data = BD_REG_VERSION_RESET;
           rd_only = 1'b1;
         end
-        BD_REG_SCRATCH: rd_data = scratch_q;
-        BD_REG_CTRL: rd_data = ctrl_word;
-        BD_REG_LANE_CFG: rd_data = lane_cfg_word;
-        BD_REG_INJ_CTRL: rd_data = inj_ctrl_word;
-        BD_REG_INJ_PERIOD: rd_data = {{(WORD_W - BD_INJ_PERIOD_VALUE_W) {1'b0}}, inj_period_q};
-        BD_REG_INJ_SEED: rd_data = {{(WORD_W - BD_INJ_SEED_VALUE_W) {1'b0}}, inj_seed_q};
-        BD_REG_DEG_WINDOW: rd_data = deg_window_q;
-        BD_REG_DEG_THRESH: rd_data = deg_thresh_word;
-        BD_REG_LLR_ACK: rd_data = llr_ack_word;
-        BD_REG_LLR_REPLAY: rd_data = {{(WORD_W - BD_LLR_REPLAY_TIMEOUT_W) {1'b0}}, llr_replay_q};
-        BD_REG_LLR_NACK: rd_data = {{(WORD_W - BD_LLR_NACK_RESEND_W) {1'b0}}, llr_nack_q};
-        BD_REG_LLR_REFRESH: rd_data = {{(WORD_W - BD_LLR_REFRESH_TIME_W) {1'b0}}, llr_refresh_q};
-        BD_REG_CBF_DEADLINE: rd_data = {{(WORD_W - BD_CBF_DEADLINE_TIME_W) {1'b0}}, cbf_deadline_q};
-        BD_REG_TIME_INCR: rd_data = time_incr_q;
-        BD_REG_TIME_LOAD0: rd_data = time_load0_q;
-        BD_REG_TIME_LOAD1: rd_data = time_load1_q;
-        BD_REG_TIME_LOAD2: rd_data = {{(WORD_W - BD_TIME_LOAD2_VALUE_W) {1'b0}}, time_load2_q};
-        BD_REG_TIME_CMD: rd_data = {WORD_W{1'b0}};
         BD_REG_TIME_NOW0: begin
           rd_data = time_value[WORD_W-1:0];
           rd_only = 1'b1;
@@ -542,9 +441,8 @@ module bd_csr (
           rd_only = 1'b1;
         end
         BD_REG_IRQ_STATUS: rd_data = {{(WORD_W - IRQ_W) {1'b0}}, irq_status};
-        BD_REG_IRQ_ENABLE: rd_data = {{(WORD_W - IRQ_W) {1'b0}}, irq_enable_q};
         BD_REG_IRQ_PENDING: begin
-          rd_data = {{(WORD_W - IRQ_W) {1'b0}}, irq_status & irq_enable_q};
+          rd_data = {{(WORD_W - IRQ_W) {1'b0}}, irq_status & irq_enable};
           rd_only = 1'b1;
         end
         default: rd_mapped = 1'b0;
@@ -553,158 +451,18 @@ module bd_csr (
   end
 
   // Check the access
-  wire bd_csr_err;
-  wire bd_csr_wr_en;
-  wire bd_csr_rd_en;
-
   assign bd_csr_err   = ~rd_mapped | (bd_csr_write_s1 & rd_only);
   assign bd_csr_wr_en = bd_csr_req_s1 & bd_csr_write_s1 & ~bd_csr_err;
   assign bd_csr_rd_en = bd_csr_req_s1 & ~bd_csr_write_s1 & ~bd_csr_err;
 
-  // Answer one cycle after the decode. Reset drives pready and pslverr high,
-  // so an access that overlaps reset ends at once with an error.
-  reg              bd_csr_ready_q;
-  reg              bd_csr_slverr_q;
-  reg [WORD_W-1:0] bd_csr_rdata_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bd_csr_ready_q  <= 1'b1;
-      bd_csr_slverr_q <= 1'b1;
-      bd_csr_rdata_q  <= {WORD_W{1'b0}};
-    end else begin
-      bd_csr_ready_q <= bd_csr_req_s1;
-      if (bd_csr_req_s1) begin
-        bd_csr_slverr_q <= bd_csr_err;
-        bd_csr_rdata_q  <= bd_csr_rd_en ? rd_data : {WORD_W{1'b0}};
-      end
-    end
-  end
-
-  assign pready  = bd_csr_ready_q;
-  assign pslverr = bd_csr_slverr_q;
-  assign prdata  = bd_csr_rdata_q;
-
-  // Form the write data
-  wire [                      WORD_W-1:0] wr_buf;
-  wire [                       IRQ_W-1:0] irq_clear;
-  wire                                    time_load;
-  wire [BD_LANE_CFG_MK_PERIOD_LOG2_W-1:0] wr_mk_period_log2;
-  wire [     BD_LANE_CFG_LOCK_GOOD_W-1:0] wr_lock_good;
-  wire [      BD_LANE_CFG_LOCK_BAD_W-1:0] wr_lock_bad;
-
-  // Merge into the read view of the addressed register
-  assign wr_buf = bd_csr_merge(rd_data, bd_csr_wdata_s1, bd_csr_wmask);
-
-  // Clamp the marker period to 2..13 and the lock counts to at least 1
-  wire [  MK_W-1:0] wr_mk = wr_buf[BD_LANE_CFG_MK_PERIOD_LOG2_LSB+:MK_W];
-  wire [LOCK_W-1:0] wr_good = wr_buf[BD_LANE_CFG_LOCK_GOOD_LSB+:LOCK_W];
-  wire [LOCK_W-1:0] wr_bad = wr_buf[BD_LANE_CFG_LOCK_BAD_LSB+:LOCK_W];
-
-  assign wr_mk_period_log2 = (wr_mk < BD_MK_PERIOD_LOG2_MIN) ? BD_MK_PERIOD_LOG2_MIN :
-      (wr_mk > MK_LOG2_MAX) ? MK_LOG2_MAX : wr_mk;
-  assign wr_lock_good = (wr_good == {LOCK_W{1'b0}}) ? LOCK_MIN : wr_good;
-  assign wr_lock_bad = (wr_bad == {LOCK_W{1'b0}}) ? LOCK_MIN : wr_bad;
+  // Decode the commands
+  wire [IRQ_W-1:0] irq_clear;
+  wire             time_load;
 
   assign irq_clear = (bd_csr_wr_en && (bd_csr_addr == BD_REG_IRQ_STATUS)) ?
       (bd_csr_wdata_s1[IRQ_W-1:0] & bd_csr_wmask[IRQ_W-1:0]) : {IRQ_W{1'b0}};
   assign time_load = bd_csr_wr_en && (bd_csr_addr == BD_REG_TIME_CMD) &&
-                     bd_csr_strb_s1[0] && bd_csr_wdata_s1[BD_TIME_CMD_LOAD_LSB];
-
-  // Write the control registers
-  integer c;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scratch_q        <= BD_SCRATCH_VALUE_RESET;
-      bypass_q         <= BD_CTRL_BYPASS_RESET;
-      fault_en_q       <= BD_CTRL_FAULT_EN_RESET;
-      prbs_tx_en_q     <= BD_CTRL_PRBS_TX_EN_RESET;
-      prbs_rx_en_q     <= BD_CTRL_PRBS_RX_EN_RESET;
-      retry_en_q       <= BD_CTRL_RETRY_EN_RESET;
-      credit_en_q      <= BD_CTRL_CREDIT_EN_RESET;
-      mk_period_log2_q <= BD_LANE_CFG_MK_PERIOD_LOG2_RESET;
-      lock_good_q      <= BD_LANE_CFG_LOCK_GOOD_RESET;
-      lock_bad_q       <= BD_LANE_CFG_LOCK_BAD_RESET;
-      inj_en_q         <= BD_INJ_CTRL_EN_RESET;
-      inj_count_q      <= BD_INJ_CTRL_COUNT_RESET;
-      inj_mode_q       <= BD_INJ_CTRL_MODE_RESET;
-      inj_lane_q       <= BD_INJ_CTRL_LANE_RESET;
-      inj_period_q     <= BD_INJ_PERIOD_VALUE_RESET;
-      inj_seed_q       <= BD_INJ_SEED_VALUE_RESET;
-      deg_window_q     <= BD_DEG_WINDOW_VALUE_RESET;
-      deg_set_q        <= BD_DEG_THRESH_SET_RESET;
-      deg_clr_q        <= BD_DEG_THRESH_CLR_RESET;
-      llr_ack_frames_q <= BD_LLR_ACK_FRAMES_RESET;
-      llr_ack_time_q   <= BD_LLR_ACK_TIME_RESET;
-      llr_replay_q     <= BD_LLR_REPLAY_TIMEOUT_RESET;
-      llr_nack_q       <= BD_LLR_NACK_RESEND_RESET;
-      llr_refresh_q    <= BD_LLR_REFRESH_TIME_RESET;
-      cbf_deadline_q   <= BD_CBF_DEADLINE_TIME_RESET;
-      for (c = 0; c < CLASSES; c = c + 1) begin
-        cbf_tx_buf_q[c] <= BD_CBF_TX_BUF_UNITS_RESET;
-        cbf_rx_buf_q[c] <= BD_CBF_RX_BUF_UNITS_RESET;
-      end
-      time_incr_q  <= BD_TIME_INCR_VALUE_RESET;
-      time_load0_q <= BD_TIME_LOAD0_VALUE_RESET;
-      time_load1_q <= BD_TIME_LOAD1_VALUE_RESET;
-      time_load2_q <= BD_TIME_LOAD2_VALUE_RESET;
-      irq_enable_q <= {IRQ_W{1'b0}};
-    end else if (bd_csr_wr_en) begin
-      case (bd_csr_addr)
-        BD_REG_SCRATCH: scratch_q <= wr_buf;
-        BD_REG_CTRL: begin
-          bypass_q     <= wr_buf[BD_CTRL_BYPASS_LSB];
-          fault_en_q   <= wr_buf[BD_CTRL_FAULT_EN_LSB];
-          prbs_tx_en_q <= wr_buf[BD_CTRL_PRBS_TX_EN_LSB];
-          prbs_rx_en_q <= wr_buf[BD_CTRL_PRBS_RX_EN_LSB];
-          retry_en_q   <= wr_buf[BD_CTRL_RETRY_EN_LSB];
-          credit_en_q  <= wr_buf[BD_CTRL_CREDIT_EN_LSB];
-        end
-        BD_REG_LANE_CFG: begin
-          mk_period_log2_q <= wr_mk_period_log2;
-          lock_good_q      <= wr_lock_good;
-          lock_bad_q       <= wr_lock_bad;
-        end
-        BD_REG_INJ_CTRL: begin
-          inj_en_q    <= wr_buf[BD_INJ_CTRL_EN_LSB];
-          inj_count_q <= wr_buf[BD_INJ_CTRL_COUNT_LSB+:BD_INJ_CTRL_COUNT_W];
-          inj_mode_q  <= wr_buf[BD_INJ_CTRL_MODE_LSB+:BD_INJ_CTRL_MODE_W];
-          inj_lane_q  <= wr_buf[BD_INJ_CTRL_LANE_LSB+:BD_INJ_CTRL_LANE_W];
-        end
-        BD_REG_INJ_PERIOD: inj_period_q <= wr_buf[BD_INJ_PERIOD_VALUE_LSB+:BD_INJ_PERIOD_VALUE_W];
-        BD_REG_INJ_SEED: inj_seed_q <= wr_buf[BD_INJ_SEED_VALUE_LSB+:BD_INJ_SEED_VALUE_W];
-        BD_REG_DEG_WINDOW: deg_window_q <= wr_buf;
-        BD_REG_DEG_THRESH: begin
-          deg_set_q <= wr_buf[BD_DEG_THRESH_SET_LSB+:BD_DEG_THRESH_SET_W];
-          deg_clr_q <= wr_buf[BD_DEG_THRESH_CLR_LSB+:BD_DEG_THRESH_CLR_W];
-        end
-        BD_REG_LLR_ACK: begin
-          llr_ack_frames_q <= wr_buf[BD_LLR_ACK_FRAMES_LSB+:BD_LLR_ACK_FRAMES_W];
-          llr_ack_time_q   <= wr_buf[BD_LLR_ACK_TIME_LSB+:BD_LLR_ACK_TIME_W];
-        end
-        BD_REG_LLR_REPLAY:
-        llr_replay_q <= wr_buf[BD_LLR_REPLAY_TIMEOUT_LSB+:BD_LLR_REPLAY_TIMEOUT_W];
-        BD_REG_LLR_NACK: llr_nack_q <= wr_buf[BD_LLR_NACK_RESEND_LSB+:BD_LLR_NACK_RESEND_W];
-        BD_REG_LLR_REFRESH: llr_refresh_q <= wr_buf[BD_LLR_REFRESH_TIME_LSB+:BD_LLR_REFRESH_TIME_W];
-        BD_REG_CBF_DEADLINE:
-        cbf_deadline_q <= wr_buf[BD_CBF_DEADLINE_TIME_LSB+:BD_CBF_DEADLINE_TIME_W];
-        BD_REG_TIME_INCR: time_incr_q <= wr_buf;
-        BD_REG_TIME_LOAD0: time_load0_q <= wr_buf;
-        BD_REG_TIME_LOAD1: time_load1_q <= wr_buf;
-        BD_REG_TIME_LOAD2: time_load2_q <= wr_buf[BD_TIME_LOAD2_VALUE_LSB+:BD_TIME_LOAD2_VALUE_W];
-        BD_REG_IRQ_ENABLE: irq_enable_q <= wr_buf[IRQ_W-1:0];
-        default: begin
-          if (bd_csr_tx_buf_hit) begin
-            cbf_tx_buf_q[bd_csr_buf_idx] <= wr_buf[BD_CBF_TX_BUF_UNITS_LSB+:BUF_W];
-          end
-          if (bd_csr_rx_buf_hit) begin
-            cbf_rx_buf_q[bd_csr_buf_idx] <= wr_buf[BD_CBF_RX_BUF_UNITS_LSB+:BUF_W];
-          end
-        end
-      endcase
-    end
-  end
+                     bd_csr_wmask[BD_TIME_CMD_LOAD_LSB] && bd_csr_wdata_s1[BD_TIME_CMD_LOAD_LSB];
 
   // Snapshot the time on a low-word read
   always @(posedge clk or negedge rst_n) begin
@@ -719,120 +477,13 @@ module bd_csr (
   bd_csr_time u_time (
       .clk            (clk),
       .rst_n          (rst_n),
-      .incr           (time_incr_q),
+      .incr           (time_incr),
       .load           (time_load),
-      .load_value     ({time_load2_q, time_load1_q, time_load0_q}),
+      .load_value     (time_load_value),
       .bd_csr_time_now(time_value)
   );
 
-  // Count the frame statistics
-  wire [BD_STAT_NUM*BD_EV_BYTES_W-1:0] tx_inc;
-  wire [BD_STAT_NUM*BD_EV_BYTES_W-1:0] rx_inc;
-  wire [    BD_EV_NUM*BD_EV_CNT_W-1:0] tx_frame;
-
-  assign tx_frame = {bd_mtx_ev_drop, bd_csr_tx_frame};
-
-  genvar s;
-  generate
-    for (s = 0; s < BD_EV_NUM; s = s + 1) begin : g_ev
-      assign tx_inc[s*BD_EV_BYTES_W+:BD_EV_BYTES_W] = {
-        {(BD_EV_BYTES_W - BD_EV_CNT_W) {1'b0}}, tx_frame[s*BD_EV_CNT_W+:BD_EV_CNT_W]
-      };
-    end
-    for (s = 0; s < BD_STAT_DROP_LINK_DOWN; s = s + 1) begin : g_rx_ev
-      assign rx_inc[s*BD_EV_BYTES_W+:BD_EV_BYTES_W] = {
-        {(BD_EV_BYTES_W - BD_EV_CNT_W) {1'b0}}, bd_csr_rx_frame[s*BD_EV_CNT_W+:BD_EV_CNT_W]
-      };
-    end
-  endgenerate
-
-  assign tx_inc[BD_STAT_BYTES_OK*BD_EV_BYTES_W+:BD_EV_BYTES_W] = bd_csr_tx_bytes;
-  assign rx_inc[BD_STAT_DROP_LINK_DOWN*BD_EV_BYTES_W+:BD_EV_BYTES_W] = {
-    {(BD_EV_BYTES_W - BD_EV_LINK_DROP_W) {1'b0}}, bd_llr_ev_link_drop
-  };
-  assign rx_inc[BD_STAT_BYTES_OK*BD_EV_BYTES_W+:BD_EV_BYTES_W] = bd_csr_rx_bytes;
-
-  generate
-    for (s = 0; s < BD_STAT_NUM; s = s + 1) begin : g_snap
-      assign tx_snap_req[s] = bd_csr_rd_en && bd_csr_tx_stat_hit && !bd_csr_stat_hi &&
-                              (bd_csr_stat_idx == s);
-      assign rx_snap_req[s] = bd_csr_rd_en && bd_csr_rx_stat_hit && !bd_csr_stat_hi &&
-                              (bd_csr_stat_idx == s);
-    end
-  endgenerate
-
-  bd_csr_stat #(
-      .NUM  (BD_STAT_NUM),
-      .INC_W(BD_EV_BYTES_W)
-  ) u_tx_stat (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .inc             (tx_inc),
-      .snap_req        (tx_snap_req),
-      .bd_csr_stat_low (tx_stat_low),
-      .bd_csr_stat_high(tx_stat_high)
-  );
-
-  bd_csr_stat #(
-      .NUM  (BD_STAT_NUM),
-      .INC_W(BD_EV_BYTES_W)
-  ) u_rx_stat (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .inc             (rx_inc),
-      .snap_req        (rx_snap_req),
-      .bd_csr_stat_low (rx_stat_low),
-      .bd_csr_stat_high(rx_stat_high)
-  );
-
-  // Count the unit events, each widened to the bank increment
-  reg [BD_EVS_NUM*BD_EVS_INC_W-1:0] evs_inc;
-
-  always @(*) begin
-    evs_inc = {(BD_EVS_NUM * BD_EVS_INC_W) {1'b0}};
-    evs_inc[BD_EVS_TX_ABORT*BD_EVS_INC_W+:BD_EVS_TX_ABORT_W] = bd_mtx_ev_abort;
-    evs_inc[BD_EVS_TX_DEBT_PAID*BD_EVS_INC_W+:BD_EVS_TX_DEBT_PAID_W] = bd_mtx_ev_debt_paid;
-    evs_inc[BD_EVS_TX_FILLER*BD_EVS_INC_W+:BD_EVS_TX_FILLER_W] = bd_mtx_ev_filler;
-    evs_inc[BD_EVS_TX_TS_LOST*BD_EVS_INC_W+:BD_EVS_TX_TS_LOST_W] = bd_mtx_ev_ts_lost;
-    evs_inc[BD_EVS_TX_MSG_SENT*BD_EVS_INC_W+:BD_EVS_TX_MSG_SENT_W] = bd_pcs_ev_msg_sent;
-    evs_inc[BD_EVS_TX_INJ_SYM*BD_EVS_INC_W+:BD_EVS_TX_INJ_SYM_W] = bd_lane_ev_inj_sym;
-    evs_inc[BD_EVS_RX_RETRY*BD_EVS_INC_W+:BD_EVS_RX_RETRY_W] = bd_csr_rx_retry;
-    evs_inc[BD_EVS_RX_MSG_DROP*BD_EVS_INC_W+:BD_EVS_RX_MSG_DROP_W] = bd_mrx_ev_msg_drop;
-    evs_inc[BD_EVS_RX_EMPTY_FRAME*BD_EVS_INC_W+:BD_EVS_RX_EMPTY_FRAME_W] = bd_mrx_ev_empty_frame;
-    evs_inc[BD_EVS_RX_VERDICT_BAD*BD_EVS_INC_W+:BD_EVS_RX_VERDICT_BAD_W] = bd_mrx_ev_verdict_bad;
-    evs_inc[BD_EVS_RX_OVERFLOW*BD_EVS_INC_W+:BD_EVS_RX_OVERFLOW_W] = bd_mrx_ev_overflow;
-    evs_inc[BD_EVS_LLR_NACK_SENT*BD_EVS_INC_W+:BD_EVS_LLR_NACK_SENT_W] = bd_llr_ev_nack_sent;
-    evs_inc[BD_EVS_LLR_NACK_TAKEN*BD_EVS_INC_W+:BD_EVS_LLR_NACK_TAKEN_W] = bd_llr_ev_nack_taken;
-    evs_inc[BD_EVS_LLR_REPLAY*BD_EVS_INC_W+:BD_EVS_LLR_REPLAY_W] = bd_llr_ev_replay;
-    evs_inc[BD_EVS_LLR_TIMEOUT*BD_EVS_INC_W+:BD_EVS_LLR_TIMEOUT_W] = bd_llr_ev_timeout;
-    evs_inc[BD_EVS_LLR_DUP*BD_EVS_INC_W+:BD_EVS_LLR_DUP_W] = bd_llr_ev_dup;
-    evs_inc[BD_EVS_LLR_FUTURE*BD_EVS_INC_W+:BD_EVS_LLR_FUTURE_W] = bd_llr_ev_future;
-    evs_inc[BD_EVS_LLR_INIT*BD_EVS_INC_W+:BD_EVS_LLR_INIT_W] = bd_llr_ev_init;
-    evs_inc[BD_EVS_CBF_DROP*BD_EVS_INC_W+:BD_EVS_CBF_DROP_W] = bd_cbf_ev_drop;
-    evs_inc[BD_EVS_CBF_OVERFLOW*BD_EVS_INC_W+:BD_EVS_CBF_OVERFLOW_W] = bd_cbf_ev_overflow;
-    evs_inc[BD_EVS_CDC_INSERT*BD_EVS_INC_W+:BD_EVS_CDC_INSERT_W] = bd_cdc_ev_insert;
-    evs_inc[BD_EVS_RX_UNDERSIZE*BD_EVS_INC_W+:BD_EVS_RX_UNDERSIZE_W] = bd_mrx_ev_undersize;
-    evs_inc[BD_EVS_RX_OVERSIZE*BD_EVS_INC_W+:BD_EVS_RX_OVERSIZE_W] = bd_mrx_ev_oversize;
-  end
-
-  generate
-    for (s = 0; s < BD_EVS_NUM; s = s + 1) begin : g_evs_snap
-      assign evs_snap_req[s] = bd_csr_rd_en && bd_csr_evs_hit && !bd_csr_stat_hi &&
-                               (bd_csr_stat_idx == s);
-    end
-  endgenerate
-
-  bd_csr_stat #(
-      .NUM  (BD_EVS_NUM),
-      .INC_W(BD_EVS_INC_W)
-  ) u_evs (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .inc             (evs_inc),
-      .snap_req        (evs_snap_req),
-      .bd_csr_stat_low (evs_low),
-      .bd_csr_stat_high(evs_high)
-  );
+  assign time_now = time_value;
 
   // Collect the interrupts
   bd_csr_irq u_irq (
@@ -849,44 +500,9 @@ module bd_csr (
       .credit_overflow  (credit_overflow_s1),
       .retry_timeout    (retry_timeout_s1),
       .clear            (irq_clear),
-      .enable           (irq_enable_q),
+      .enable           (irq_enable),
       .bd_csr_irq_status(irq_status),
       .bd_csr_irq       (irq)
   );
-
-  // Drive the configuration outputs
-  assign cfg_bypass             = bypass_q;
-  assign cfg_fault_en           = fault_en_q;
-  assign cfg_prbs_tx_en         = prbs_tx_en_q;
-  assign cfg_prbs_rx_en         = prbs_rx_en_q;
-  assign cfg_retry_en           = retry_en_q;
-  assign cfg_credit_en          = credit_en_q;
-  assign cfg_mk_period_log2     = mk_period_log2_q;
-  assign cfg_lock_good          = lock_good_q;
-  assign cfg_lock_bad           = lock_bad_q;
-  assign cfg_inj_en             = inj_en_q;
-  assign cfg_inj_count          = inj_count_q;
-  assign cfg_inj_mode           = inj_mode_q;
-  assign cfg_inj_lane           = inj_lane_q;
-  assign cfg_inj_period         = inj_period_q;
-  assign cfg_inj_seed           = inj_seed_q;
-  assign cfg_deg_window         = deg_window_q;
-  assign cfg_deg_set            = deg_set_q;
-  assign cfg_deg_clr            = deg_clr_q;
-  assign cfg_llr_ack_frames     = llr_ack_frames_q;
-  assign cfg_llr_ack_time       = llr_ack_time_q;
-  assign cfg_llr_replay_timeout = llr_replay_q;
-  assign cfg_llr_nack_resend    = llr_nack_q;
-  assign cfg_llr_refresh        = llr_refresh_q;
-  assign cfg_cbf_deadline       = cbf_deadline_q;
-  assign time_now               = time_value;
-  assign time_incr              = time_incr_q;
-
-  generate
-    for (s = 0; s < CLASSES; s = s + 1) begin : g_buf
-      assign cfg_cbf_tx_buf[s*BUF_W+:BUF_W] = cbf_tx_buf_q[s];
-      assign cfg_cbf_rx_buf[s*BUF_W+:BUF_W] = cbf_rx_buf_q[s];
-    end
-  endgenerate
 
 endmodule

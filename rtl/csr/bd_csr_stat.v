@@ -4,15 +4,27 @@ module bd_csr_stat #(
     parameter integer NUM   = 14,
     parameter integer INC_W = 16
 ) (
-    input  wire                 clk,
-    input  wire                 rst_n,
-    input  wire [NUM*INC_W-1:0] inc,
-    input  wire [      NUM-1:0] snap_req,
-    output wire [   NUM*32-1:0] bd_csr_stat_low,
-    output wire [   NUM*32-1:0] bd_csr_stat_high
+    clk,
+    rst_n,
+    inc,
+    snap_req,
+    bd_csr_stat_low,
+    bd_csr_stat_high
 );
 
-  localparam integer CNT_W = 32;
+  // Include the map constants, most of them unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bd_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire [NUM*INC_W-1:0] inc;
+  input wire [NUM-1:0] snap_req;
+  output wire [NUM*BD_APB_DATA_W-1:0] bd_csr_stat_low;
+  output wire [NUM*BD_APB_DATA_W-1:0] bd_csr_stat_high;
+
+  localparam integer CNT_W = BD_APB_DATA_W;
 
   genvar i;
   generate

@@ -1,16 +1,29 @@
 // Time counter
 
 module bd_csr_time (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire [31:0] incr,
-    input  wire        load,
-    input  wire [79:0] load_value,
-    output wire [79:0] bd_csr_time_now
+    clk,
+    rst_n,
+    incr,
+    load,
+    load_value,
+    bd_csr_time_now
 );
 
-  localparam integer LOW_W = 32;
-  localparam integer HIGH_W = 48;
+  // Include the map constants, most of them unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bd_defs.vh"
+  `include "bd_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire [BD_TIME_INCR_VALUE_W-1:0] incr;
+  input wire load;
+  input wire [BD_TIME_W-1:0] load_value;
+  output wire [BD_TIME_W-1:0] bd_csr_time_now;
+
+  localparam integer LOW_W = BD_TIME_INCR_VALUE_W;
+  localparam integer HIGH_W = BD_TIME_W - LOW_W;
 
   reg  [ LOW_W-1:0] low_q;
   reg  [HIGH_W-1:0] high_q;
@@ -20,7 +33,7 @@ module bd_csr_time (
 
   // Add the increment to the low word
   assign sum = {1'b0, low_q} + {1'b0, incr};
-  assign load_high = load_value[79:LOW_W];
+  assign load_high = load_value[BD_TIME_W-1:LOW_W];
 
   // Keep the high word plus one ready so the carry only selects
   always @(posedge clk or negedge rst_n) begin

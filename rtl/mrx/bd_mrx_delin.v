@@ -82,13 +82,11 @@ module bd_mrx_delin (
   localparam integer BLOCK_WORDS = WORDS / BLOCKS;
   localparam integer HALF_W = BD_WORD_W;
   localparam integer SEGS = BD_MRX_BEAT_SEGS;
-  localparam integer TYPE_W = BD_MRX_TYPE_W;
   localparam integer BYTES_W = BD_MRX_BYTES_W;
   localparam integer CNT_W = BD_MRX_BEAT_HALVES_W;
   localparam integer SLOT_W = BD_MRX_SLOT_W;
   localparam integer ST_W = BD_MRX_STATUS_W;
   localparam integer AGE_W = BD_MRX_AGE_W;
-  localparam integer FILL_W = BD_MRX_VERDICT_FILL_W;
   localparam integer HC_W = BD_MRX_HALF_CNT_W;
   localparam integer SEG_IDX_W = BD_MRX_COUNT_W;
   localparam integer EMPTY_W = BD_MRX_EMPTY_W;
@@ -110,172 +108,65 @@ module bd_mrx_delin (
   localparam [BYTES_W-1:0] WORD_BYTES = BD_MRX_WORD_BYTES[BYTES_W-1:0];
   localparam [CNT_W:0] MIN_HALVES = BD_MRX_MIN_HALVES[CNT_W:0];
 
-  integer                     w;
-  integer                     b;
-  integer                     s;
-  integer                     step;
+  integer                       w;
+  integer                       s;
+  integer                       step;
 
-  // Classify every word of the beat on its own, with block poison applied
-  reg     [        WORDS-1:0] k_start;
-  reg     [        WORDS-1:0] k_end;
-  reg     [        WORDS-1:0] k_half;
-  reg     [        WORDS-1:0] k_msg;
-  reg     [   ST_W*WORDS-1:0] k_status;
-  reg     [BYTES_W*WORDS-1:0] k_bytes;
-  reg     [ HALF_W*WORDS-1:0] k_data;
-  reg     [   FA_W*WORDS-1:0] k_fields;
-  reg     [       TYPE_W-1:0] word_type;
-  reg                         blocked;
+  // Classify every word of the beat
+  wire                          valid_s1;
+  wire                          first_s1;
+  wire                          byp_s1;
+  wire    [          WORDS-1:0] start_s1;
+  wire    [          WORDS-1:0] end_s1;
+  wire    [          WORDS-1:0] half_s1;
+  wire    [          WORDS-1:0] msg_first_s1;
+  wire    [BD_MRX_EV_MSG_W-1:0] msg_drop_s1;
+  wire    [     ST_W*WORDS-1:0] status_s1;
+  wire    [  BYTES_W*WORDS-1:0] bytes_s1;
+  wire    [   HALF_W*WORDS-1:0] data_s1;
+  wire    [     FA_W*WORDS-1:0] fields_s1;
+  wire    [      BD_TIME_W-1:0] time_s1;
 
-  always @(*) begin
-    k_start   = {WORDS{1'b0}};
-    k_end     = {WORDS{1'b0}};
-    k_half    = {WORDS{1'b0}};
-    k_msg     = {WORDS{1'b0}};
-    k_status  = {(ST_W * WORDS) {1'b0}};
-    k_bytes   = {(BYTES_W * WORDS) {1'b0}};
-    k_data    = bd_cdc_words;
-    k_fields  = {(FA_W * WORDS) {1'b0}};
-    word_type = {TYPE_W{1'b0}};
-    blocked   = 1'b0;
-    for (w = 0; w < WORDS; w = w + 1) begin
-      word_type = bd_cdc_words[HALF_W*w+:TYPE_W];
-      blocked = bd_cdc_poison[w/BLOCK_WORDS];
-      k_bytes[BYTES_W*w+:BYTES_W] = WORD_BYTES;
-      k_status[ST_W*w+:ST_W] = blocked ? BD_ST_POISON : BD_ST_ERROR;
-      k_fields[FA_W*w+:FA_W] = {
-        bd_cdc_age[AGE_W*(w/BLOCK_WORDS)+:AGE_W],
-        bd_cdc_words[HALF_W*w+BD_ST_REPLAY_LSB+:BD_REPLAY_W],
-        bd_cdc_words[HALF_W*w+BD_ST_SEQ_LSB+:BD_SEQ_W],
-        bd_cdc_words[HALF_W*w+BD_ST_CLASS_LSB+:BD_CLASS_W]
-      };
-      if (!bd_cdc_ctrl[w]) begin
-        k_half[w] = 1'b1;
-      end else if (word_type == BD_T_START) begin
-        // A start inside a frame cuts it short, so the open frame ends as truncated
-        k_start[w] = 1'b1;
-        k_end[w]   = 1'b1;
-        if (!blocked) k_status[ST_W*w+:ST_W] = BD_ST_LENGTH;
-      end else if (word_type >= BD_T_TERM0) begin
-        k_end[w]  = 1'b1;
-        k_half[w] = (word_type[TERM_W-1:0] != {TERM_W{1'b0}});
-        if (!blocked) k_status[ST_W*w+:ST_W] = BD_ST_OK;
-        k_bytes[BYTES_W*w+:BYTES_W] = {1'b0, word_type[TERM_W-1:0]};
-        k_data[HALF_W*w+:HALF_W] = {{BYTE_W{1'b0}}, bd_cdc_words[HALF_W*w+BYTE_W+:HALF_W-BYTE_W]};
-        for (b = 1; b < BD_MRX_WORD_BYTES; b = b + 1) begin
-          if (b >= word_type[TERM_W-1:0]) k_data[HALF_W*w+BYTE_W*b+:BYTE_W] = {BYTE_W{1'b0}};
-        end
-      end else if (word_type == BD_T_ABORT) begin
-        k_end[w] = 1'b1;
-        if (!blocked) k_status[ST_W*w+:ST_W] = BD_ST_RETRY;
-      end else if (word_type == BD_T_MSG) begin
-        k_msg[w] = 1'b1;
-      end else if ((word_type != BD_T_IDLE) && (word_type != BD_T_SLOT)) begin
-        k_end[w] = 1'b1;
-      end
+  bd_mrx_delin_word u_word (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .bd_cdc_valid            (bd_cdc_valid),
+      .bd_cdc_words            (bd_cdc_words),
+      .bd_cdc_ctrl             (bd_cdc_ctrl),
+      .bd_cdc_poison           (bd_cdc_poison),
+      .bd_cdc_first            (bd_cdc_first),
+      .bd_cdc_byp              (bd_cdc_byp),
+      .bd_cdc_age              (bd_cdc_age),
+      .time_now                (time_now),
+      .bd_mrx_word_valid_s1    (valid_s1),
+      .bd_mrx_word_first_s1    (first_s1),
+      .bd_mrx_word_byp_s1      (byp_s1),
+      .bd_mrx_word_start_s1    (start_s1),
+      .bd_mrx_word_end_s1      (end_s1),
+      .bd_mrx_word_half_s1     (half_s1),
+      .bd_mrx_word_msg_first_s1(msg_first_s1),
+      .bd_mrx_word_msg_drop_s1 (msg_drop_s1),
+      .bd_mrx_word_status_s1   (status_s1),
+      .bd_mrx_word_bytes_s1    (bytes_s1),
+      .bd_mrx_word_data_s1     (data_s1),
+      .bd_mrx_word_fields_s1   (fields_s1),
+      .bd_mrx_word_time_s1     (time_s1)
+  );
 
-      // Poison ends a frame and hides every other meaning of the word
-      k_start[w] = bd_cdc_valid & ~blocked & k_start[w];
-      k_end[w]   = bd_cdc_valid & (blocked | k_end[w]);
-      k_half[w]  = bd_cdc_valid & ~blocked & k_half[w];
-      k_msg[w]   = bd_cdc_valid & ~blocked & k_msg[w];
-    end
-  end
+  // Verdicts wait for the first beat of their codeword
+  wire need = valid_s1 & byp_s1 & first_s1;
+  wire head_bad;
+  wire bad_now;
 
-  // Mark the first message of each block and count the others as dropped
-  reg [          WORDS-1:0] k_msg_first;
-  reg [BD_MRX_EV_MSG_W-1:0] k_msg_drop;
-  always @(*) begin
-    k_msg_first = {WORDS{1'b0}};
-    k_msg_drop  = {BD_MRX_EV_MSG_W{1'b0}};
-    for (w = 0; w < WORDS; w = w + 1) begin
-      k_msg_first[w] = k_msg[w];
-      for (b = (w / BLOCK_WORDS) * BLOCK_WORDS; b < w; b = b + 1) begin
-        if (k_msg[b]) k_msg_first[w] = 1'b0;
-      end
-      k_msg_drop = k_msg_drop + {{(BD_MRX_EV_MSG_W - 1) {1'b0}}, k_msg[w] & ~k_msg_first[w]};
-    end
-  end
-
-  // Register the classes with the beat
-  reg                       valid_s1;
-  reg                       first_s1;
-  reg                       byp_s1;
-  reg [          WORDS-1:0] start_s1;
-  reg [          WORDS-1:0] end_s1;
-  reg [          WORDS-1:0] half_s1;
-  reg [          WORDS-1:0] msg_first_s1;
-  reg [BD_MRX_EV_MSG_W-1:0] msg_drop_s1;
-  reg [     ST_W*WORDS-1:0] status_s1;
-  reg [  BYTES_W*WORDS-1:0] bytes_s1;
-  reg [   HALF_W*WORDS-1:0] data_s1;
-  reg [     FA_W*WORDS-1:0] fields_s1;
-  reg [      BD_TIME_W-1:0] time_s1;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s1     <= 1'b0;
-      first_s1     <= 1'b0;
-      byp_s1       <= 1'b0;
-      start_s1     <= {WORDS{1'b0}};
-      end_s1       <= {WORDS{1'b0}};
-      half_s1      <= {WORDS{1'b0}};
-      msg_first_s1 <= {WORDS{1'b0}};
-      msg_drop_s1  <= {BD_MRX_EV_MSG_W{1'b0}};
-    end else begin
-      valid_s1     <= bd_cdc_valid;
-      first_s1     <= bd_cdc_first;
-      byp_s1       <= bd_cdc_byp;
-      start_s1     <= k_start;
-      end_s1       <= k_end;
-      half_s1      <= k_half;
-      msg_first_s1 <= k_msg_first;
-      msg_drop_s1  <= k_msg_drop;
-    end
-  end
-
-  // Beat payload needs no reset
-  always @(posedge clk) begin
-    time_s1   <= time_now;
-    status_s1 <= k_status;
-    bytes_s1  <= k_bytes;
-    data_s1   <= k_data;
-    fields_s1 <= k_fields;
-  end
-
-  // Verdicts wait here for the first beat of their codeword
-  reg  [BD_MRX_VERDICT_DEPTH-1:0] verdict_q;
-  reg  [              FILL_W-1:0] verdict_fill;
-  reg                             cw_bad;
-  wire                            need = valid_s1 & byp_s1 & first_s1;
-  wire                            q_empty = (verdict_fill == {FILL_W{1'b0}});
-  wire                            head_bad = q_empty ? bd_cdc_verdict_bad : verdict_q[0];
-  wire                            bad_now = need ? head_bad : cw_bad;
-  wire                            q_pop = need & ~q_empty;
-  wire                            q_push = bd_cdc_verdict_valid & ~(need & q_empty);
-
-  reg  [BD_MRX_VERDICT_DEPTH-1:0] verdict_shift;
-  reg  [              FILL_W-1:0] verdict_fill_n;
-  always @(*) begin
-    verdict_shift  = q_pop ? {1'b0, verdict_q[BD_MRX_VERDICT_DEPTH-1:1]} : verdict_q;
-    verdict_fill_n = verdict_fill - {{(FILL_W - 1) {1'b0}}, q_pop};
-    if (q_push) begin
-      verdict_shift[verdict_fill_n[FILL_W-2:0]] = bd_cdc_verdict_bad;
-      verdict_fill_n = verdict_fill_n + {{(FILL_W - 1) {1'b0}}, 1'b1};
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      verdict_q    <= {BD_MRX_VERDICT_DEPTH{1'b0}};
-      verdict_fill <= {FILL_W{1'b0}};
-      cw_bad       <= 1'b0;
-    end else begin
-      verdict_q    <= verdict_shift;
-      verdict_fill <= verdict_fill_n;
-      if (need) cw_bad <= head_bad;
-    end
-  end
+  bd_mrx_delin_verdict u_verdict (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .bd_cdc_verdict_valid   (bd_cdc_verdict_valid),
+      .bd_cdc_verdict_bad     (bd_cdc_verdict_bad),
+      .bd_mrx_verdict_need    (need),
+      .bd_mrx_verdict_head_bad(head_bad),
+      .bd_mrx_verdict_bad_now (bad_now)
+  );
 
   // A bad bypass codeword poisons every block of the beat. The verdict can arrive in this very
   // cycle, so the beat is delineated as if clean and the poisoned outcome is chosen at the end.
