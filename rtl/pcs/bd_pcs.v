@@ -1,57 +1,117 @@
 // PCS block coding
 
 module bd_pcs (
-    input  wire          clk_core,
-    input  wire          rst_core_n,
-    input  wire          clk_rx,
-    input  wire          rst_rx_n,
-    input  wire          bd_lane_req,
-    input  wire          bd_lane_req_reseed,
-    input  wire [1023:0] bd_mtx_beat,
-    input  wire [  15:0] bd_mtx_beat_ctrl,
-    input  wire [   3:0] bd_mtx_beat_mark,
-    input  wire          msg_valid,
-    input  wire [  47:0] msg_data,
-    input  wire          msg_urgent,
-    input  wire          msg_nack,
-    input  wire          bd_mtx_slot_owed,
-    input  wire          bd_cdc_local_fault,
-    input  wire          bd_cdc_remote_fault,
-    input  wire          cfg_fault_en,
-    output wire          bd_pcs_req,
-    output wire          bd_pcs_slot_req,
-    output wire          bd_pcs_msg_ready,
-    output wire          bd_pcs_msg_wait,
-    output wire [1027:0] bd_pcs_tx_beat,
-    output wire [   3:0] bd_pcs_tx_beat_mark,
-    output wire [   1:0] bd_pcs_ev_msg_sent,
-    input  wire [1027:0] bd_fcor_beat,
-    input  wire          bd_fcor_beat_valid,
-    input  wire          bd_fcor_beat_poison,
-    input  wire          bd_fcor_beat_first,
-    input  wire          bd_fcor_beat_reseed,
-    input  wire          bd_fcor_beat_byp,
-    input  wire [  11:0] bd_fcor_beat_age,
-    input  wire [ 999:0] bd_fsyn_raw_sym,
-    input  wire          bd_fsyn_raw_valid,
-    input  wire          bd_fsyn_raw_cw_start,
-    input  wire [   6:0] bd_fsyn_raw_cw_off,
-    input  wire          bd_lane_rx_cw_marker,
-    input  wire          bd_lane_rx_align,
-    output wire [1023:0] bd_pcs_rx_words,
-    output wire [  15:0] bd_pcs_rx_ctrl,
-    output wire [   3:0] bd_pcs_rx_poison,
-    output wire          bd_pcs_rx_valid,
-    output wire          bd_pcs_rx_first,
-    output wire          bd_pcs_rx_byp,
-    output wire [  11:0] bd_pcs_rx_age,
-    output wire          bd_pcs_rx_local_fault,
-    output wire          bd_pcs_rx_remote_fault,
-    output wire          bd_pcs_snoop_valid,
-    output wire [  47:0] bd_pcs_snoop_msg,
-    output wire [   2:0] bd_pcs_ev_bad_block,
-    output wire [   4:0] bd_pcs_ev_msg_drop
+    clk_core,
+    rst_core_n,
+    clk_rx,
+    rst_rx_n,
+    bd_lane_req,
+    bd_lane_req_reseed,
+    bd_mtx_beat,
+    bd_mtx_beat_ctrl,
+    bd_mtx_beat_mark,
+    msg_valid,
+    msg_data,
+    msg_urgent,
+    msg_nack,
+    bd_mtx_slot_owed,
+    bd_cdc_local_fault,
+    bd_cdc_remote_fault,
+    cfg_fault_en,
+    bd_pcs_req,
+    bd_pcs_slot_req,
+    bd_pcs_msg_ready,
+    bd_pcs_msg_wait,
+    bd_pcs_tx_beat,
+    bd_pcs_tx_beat_mark,
+    bd_pcs_ev_msg_sent,
+    bd_fcor_beat,
+    bd_fcor_beat_valid,
+    bd_fcor_beat_poison,
+    bd_fcor_beat_first,
+    bd_fcor_beat_reseed,
+    bd_fcor_beat_byp,
+    bd_fcor_beat_age,
+    bd_fsyn_raw_sym,
+    bd_fsyn_raw_valid,
+    bd_fsyn_raw_cw_start,
+    bd_fsyn_raw_cw_off,
+    bd_lane_rx_cw_marker,
+    bd_lane_rx_align,
+    bd_pcs_rx_words,
+    bd_pcs_rx_ctrl,
+    bd_pcs_rx_poison,
+    bd_pcs_rx_valid,
+    bd_pcs_rx_first,
+    bd_pcs_rx_byp,
+    bd_pcs_rx_age,
+    bd_pcs_rx_local_fault,
+    bd_pcs_rx_remote_fault,
+    bd_pcs_snoop_valid,
+    bd_pcs_snoop_msg,
+    bd_pcs_ev_bad_block,
+    bd_pcs_ev_msg_drop
 );
+
+  // Shared tables carry more constants than one unit uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bd_defs.vh"
+  `include "bd_lane.vh"
+  `include "bd_mrx.vh"
+  `include "bd_pcs.vh"
+  `include "bd_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk_core;
+  input wire rst_core_n;
+  input wire clk_rx;
+  input wire rst_rx_n;
+  input wire bd_lane_req;
+  input wire bd_lane_req_reseed;
+  input wire [BD_WORDS_W-1:0] bd_mtx_beat;
+  input wire [BD_WORDS_PER_BEAT-1:0] bd_mtx_beat_ctrl;
+  input wire [BD_BLOCKS_PER_BEAT-1:0] bd_mtx_beat_mark;
+  input wire msg_valid;
+  input wire [BD_MSG_W-1:0] msg_data;
+  input wire msg_urgent;
+  input wire msg_nack;
+  input wire bd_mtx_slot_owed;
+  input wire bd_cdc_local_fault;
+  input wire bd_cdc_remote_fault;
+  input wire cfg_fault_en;
+  output wire bd_pcs_req;
+  output wire bd_pcs_slot_req;
+  output wire bd_pcs_msg_ready;
+  output wire bd_pcs_msg_wait;
+  output wire [BD_BEAT_W-1:0] bd_pcs_tx_beat;
+  output wire [BD_BLOCKS_PER_BEAT-1:0] bd_pcs_tx_beat_mark;
+  output wire [BD_PCS_PLACED_W-1:0] bd_pcs_ev_msg_sent;
+  input wire [BD_BEAT_W-1:0] bd_fcor_beat;
+  input wire bd_fcor_beat_valid;
+  input wire bd_fcor_beat_poison;
+  input wire bd_fcor_beat_first;
+  input wire bd_fcor_beat_reseed;
+  input wire bd_fcor_beat_byp;
+  input wire [BD_BLOCKS_PER_BEAT * BD_MRX_AGE_W-1:0] bd_fcor_beat_age;
+  input wire [BD_LINE_W-1:0] bd_fsyn_raw_sym;
+  input wire bd_fsyn_raw_valid;
+  input wire bd_fsyn_raw_cw_start;
+  input wire [BD_LANE_CW_OFF_W-1:0] bd_fsyn_raw_cw_off;
+  input wire bd_lane_rx_cw_marker;
+  input wire bd_lane_rx_align;
+  output wire [BD_WORDS_W-1:0] bd_pcs_rx_words;
+  output wire [BD_WORDS_PER_BEAT-1:0] bd_pcs_rx_ctrl;
+  output wire [BD_BLOCKS_PER_BEAT-1:0] bd_pcs_rx_poison;
+  output wire bd_pcs_rx_valid;
+  output wire bd_pcs_rx_first;
+  output wire bd_pcs_rx_byp;
+  output wire [BD_BLOCKS_PER_BEAT * BD_MRX_AGE_W-1:0] bd_pcs_rx_age;
+  output wire bd_pcs_rx_local_fault;
+  output wire bd_pcs_rx_remote_fault;
+  output wire bd_pcs_snoop_valid;
+  output wire [BD_MSG_W-1:0] bd_pcs_snoop_msg;
+  output wire [BD_RXCNT_INVALID_BLOCK_INC_W-1:0] bd_pcs_ev_bad_block;
+  output wire [BD_RXCNT_MSG_DROP_INC_W-1:0] bd_pcs_ev_msg_drop;
 
   // Transmit on the core clock
   bd_pcs_tx u_tx (

@@ -1,12 +1,12 @@
 // Block decoder
 
 module bd_pcs_dec (
-    input  wire [256:0] block,
-    output reg  [255:0] words,
-    output reg  [  3:0] ctrl,
-    output reg          bad,
-    output reg  [  2:0] drop,
-    output reg  [  3:0] fault_remote
+    block,
+    words,
+    ctrl,
+    bad,
+    drop,
+    fault_remote
 );
 
   // Shared tables carry more constants than one unit uses
@@ -14,6 +14,13 @@ module bd_pcs_dec (
   `include "bd_defs.vh"
   `include "bd_pcs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire [BD_BLOCK_W-1:0] block;
+  output reg [BD_PCS_BLOCK_DATA_W-1:0] words;
+  output reg [BD_PCS_BLOCK_WORDS-1:0] ctrl;
+  output reg bad;
+  output reg [BD_PCS_DROP_W-1:0] drop;
+  output reg [BD_PCS_BLOCK_WORDS-1:0] fault_remote;
 
   localparam integer WORDS = 4;
   localparam [63:0] ERROR_WORD = {60'd0, BD_T_ERROR};

@@ -1,15 +1,20 @@
 // Block encoder
 
 module bd_pcs_enc (
-    input  wire [255:0] words,
-    input  wire [  3:0] ctrl,
-    output reg  [256:0] block
+    words,
+    ctrl,
+    block
 );
 
   // Shared tables carry more constants than one unit uses
   /* verilator lint_off UNUSEDPARAM */
   `include "bd_defs.vh"
+  `include "bd_pcs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire [BD_PCS_BLOCK_DATA_W-1:0] words;
+  input wire [BD_PCS_BLOCK_WORDS-1:0] ctrl;
+  output reg [BD_BLOCK_W-1:0] block;
 
   localparam integer WORDS = 4;
 

@@ -1,9 +1,9 @@
 // Beat keystream
 
 module bd_pcs_key (
-    input  wire [  57:0] state,
-    output wire [1023:0] key,
-    output wire [  57:0] state_next
+    state,
+    key,
+    state_next
 );
 
   // Shared tables carry more constants than one unit uses
@@ -11,6 +11,10 @@ module bd_pcs_key (
   `include "bd_defs.vh"
   `include "bd_pcs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire [BD_SCR_W-1:0] state;
+  output wire [BD_WORDS_W-1:0] key;
+  output wire [BD_SCR_W-1:0] state_next;
 
   localparam [58*58-1:0] BEAT_ADVANCE = bd_scr_state_masks(1024);
 

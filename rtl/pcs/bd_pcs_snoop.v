@@ -1,23 +1,35 @@
 // Early NACK snoop
 
 module bd_pcs_snoop (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire [999:0] bd_fsyn_raw_sym,
-    input  wire         bd_fsyn_raw_valid,
-    input  wire         bd_fsyn_raw_cw_start,
-    input  wire [  6:0] bd_fsyn_raw_cw_off,
-    input  wire         bd_lane_rx_cw_marker,
-    input  wire         bd_lane_rx_align,
-    output reg          bd_pcs_snoop_valid,
-    output reg  [ 47:0] bd_pcs_snoop_msg
+    clk,
+    rst_n,
+    bd_fsyn_raw_sym,
+    bd_fsyn_raw_valid,
+    bd_fsyn_raw_cw_start,
+    bd_fsyn_raw_cw_off,
+    bd_lane_rx_cw_marker,
+    bd_lane_rx_align,
+    bd_pcs_snoop_valid,
+    bd_pcs_snoop_msg
 );
 
   // Shared tables carry more constants than one unit uses
   /* verilator lint_off UNUSEDPARAM */
   `include "bd_defs.vh"
   `include "bd_pcs.vh"
+  `include "bd_lane.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire [BD_LINE_W-1:0] bd_fsyn_raw_sym;
+  input wire bd_fsyn_raw_valid;
+  input wire bd_fsyn_raw_cw_start;
+  input wire [BD_LANE_CW_OFF_W-1:0] bd_fsyn_raw_cw_off;
+  input wire bd_lane_rx_cw_marker;
+  input wire bd_lane_rx_align;
+  output reg bd_pcs_snoop_valid;
+  output reg [BD_MSG_W-1:0] bd_pcs_snoop_msg;
 
   localparam integer SLOTS = BD_PCS_SNOOP_SLOTS;
   localparam integer SLOT_W = BD_PCS_SNOOP_SLOT_W;
