@@ -70,10 +70,15 @@ CASES = {
                          replay=True),
     'timechange': dict(count=900, sizes=sizes_mixed, err=0, ts=60, over=0, valid=80, slot=2,
                        gap=10, mk=6, cycles=400000, time_events=150),
+    # Mixed sizes on a seed whose runs of short frames drained the word buffer into
+    # filler words while the admission still counted the words read in the same cycle
+    'ratemix_short_runs': dict(count=300, sizes=sizes_mixed, valid=100, mk=13,
+                               cycles=100000, repeat=True, seed=1010),
 }
 
 
 def run_case(name, cfg, simv, workdir, seed):
+    seed = cfg.get('seed', seed)
     rng = random.Random(seed)
     frames = ref.random_frames(rng, cfg['count'], cfg['sizes'], cfg.get('err', 0),
                                cfg.get('ts', 0), cfg.get('over', 0))

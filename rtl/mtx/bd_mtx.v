@@ -209,7 +209,7 @@ module bd_mtx (
   wire [ BD_MTX_FIXES*BD_MTX_FIX_BYTE_W-1:0] bd_mtx_group_fix_byte_s2;
   wire [                   BD_MTX_FIXES-1:0] bd_mtx_group_tag_push;
   wire [BD_MTX_FIXES*BD_MTX_TAG_ENTRY_W-1:0] bd_mtx_group_tag;
-  wire                                      bd_mtx_slot_debt;
+  wire                                       bd_mtx_slot_debt;
 
   bd_mtx_group u_group (
       .clk                      (clk),
@@ -304,6 +304,7 @@ module bd_mtx (
 
   // Word buffer and beats
   wire [BD_MTX_FIFO_AW+1-1:0] bd_mtx_fifo_fill;
+  wire [    BD_MTX_OFF_W-1:0] bd_mtx_fifo_popped;
 
   bd_mtx_fifo u_fifo (
       .clk                      (clk),
@@ -318,6 +319,7 @@ module bd_mtx (
       .bd_pcs_req               (bd_pcs_req),
       .bd_pcs_slot_req          (bd_pcs_slot_req),
       .bd_mtx_fifo_fill         (bd_mtx_fifo_fill),
+      .bd_mtx_fifo_popped       (bd_mtx_fifo_popped),
       .bd_mtx_beat_valid        (bd_mtx_beat_valid),
       .bd_mtx_beat              (bd_mtx_beat),
       .bd_mtx_beat_ctrl         (bd_mtx_beat_ctrl),
@@ -328,12 +330,16 @@ module bd_mtx (
 
   // Admit a beat only when its worst case fits behind the words in flight.
   // The beat in the count stage enters with a bound on its words, so that no
-  // count logic sits in front of the admission decision.
+  // count logic sits in front of the admission decision. The words that the
+  // line takes in this cycle are left out, because they are gone before the
+  // beat reaches the buffer. Counting them too held the client back with the
+  // buffer half empty, so runs of short frames drained it into filler words.
   localparam integer FLIGHT_W = BD_MTX_FIFO_AW + 2;
   localparam integer FLIGHT_PAD = FLIGHT_W - BD_MTX_OFF_W;
   localparam integer SPACE = BD_MTX_FIFO_DEPTH - BD_MTX_LIST_MAX;
   wire [FLIGHT_W-1:0] in_flight = {1'b0, bd_mtx_fifo_fill} + {{FLIGHT_PAD{1'b0}}, bd_mtx_group_bound} +
-                         {{FLIGHT_PAD{1'b0}}, bd_mtx_group_total_s2} + {{FLIGHT_PAD{1'b0}}, bd_mtx_merge_count_s3};
+                         {{FLIGHT_PAD{1'b0}}, bd_mtx_group_total_s2} + {{FLIGHT_PAD{1'b0}}, bd_mtx_merge_count_s3} -
+                         {{FLIGHT_PAD{1'b0}}, bd_mtx_fifo_popped};
   assign bd_mtx_space_ok = (in_flight <= SPACE[FLIGHT_W-1:0]);
 
   // Time stamps

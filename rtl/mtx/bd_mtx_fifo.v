@@ -13,6 +13,7 @@ module bd_mtx_fifo (
     bd_pcs_req,
     bd_pcs_slot_req,
     bd_mtx_fifo_fill,
+    bd_mtx_fifo_popped,
     bd_mtx_beat_valid,
     bd_mtx_beat,
     bd_mtx_beat_ctrl,
@@ -62,6 +63,7 @@ module bd_mtx_fifo (
 
   // fill for admission
   output wire [AW:0] bd_mtx_fifo_fill;
+  output wire [BD_MTX_OFF_W-1:0] bd_mtx_fifo_popped;
 
   // beat out
   output reg bd_mtx_beat_valid;
@@ -190,6 +192,7 @@ module bd_mtx_fifo (
   end
 
   wire [BD_MTX_OFF_W-1:0] popped = req_s1 ? {1'b0, taken} : {BD_MTX_OFF_W{1'b0}};
+  assign bd_mtx_fifo_popped = popped;
   wire [BD_MTX_OFF_W-1:0] pushed = bd_mtx_merge_valid_s3 ? bd_mtx_merge_count_s3 : {BD_MTX_OFF_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
