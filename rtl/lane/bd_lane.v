@@ -125,7 +125,7 @@ module bd_lane (
   input wire cfg_prbs_rx_en;
 
   // TX schedule and marker beats
-  wire [63:0] tx_bip;
+  wire [BD_LANES*BD_LANE_BIP_W-1:0] tx_bip;
   bd_lane_tx_sched u_tx_sched (
       .clk                   (clk_core),
       .rst_n                 (rst_core_n),
@@ -145,7 +145,7 @@ module bd_lane (
   );
 
   // TX error pattern
-  wire [999:0] inj_s2;
+  wire [BD_LINE_W-1:0] inj_s2;
   bd_lane_inject u_inject (
       .clk               (clk_core),
       .rst_n             (rst_core_n),
@@ -176,27 +176,27 @@ module bd_lane (
   );
 
   // RX per lane search, lock, delay and PRBS check
-  wire [  7:0] mk_evt;
-  wire [ 55:0] mk_off;
-  wire [ 47:0] delay;
-  wire [ 55:0] shift;
-  wire [999:0] aligned_s2;
-  wire         force_relock;
-  wire [ 23:0] inverse_map;
-  wire         frame_init;
-  wire         frame_age;
+  wire [               BD_LANES-1:0] mk_evt;
+  wire [ BD_LANES*BD_LANE_OFF_W-1:0] mk_off;
+  wire [BD_LANES*BD_LANE_SKEW_W-1:0] delay;
+  wire [ BD_LANES*BD_LANE_OFF_W-1:0] shift;
+  wire [              BD_LINE_W-1:0] aligned_s2;
+  wire                               force_relock;
+  wire [  BD_LANES*BD_LANE_ID_W-1:0] inverse_map;
+  wire                               frame_init;
+  wire                               frame_age;
 
   genvar lane;
   generate
     for (lane = 0; lane < BD_LANES; lane = lane + 1) begin : g_rx
-      wire [124:0] word_s1;
-      wire [249:0] window_s4;
-      wire [124:0] hit_s4;
-      wire         first_hit_s4;
-      wire [  6:0] first_off_s4;
-      wire         second_hit_s4;
-      wire [  6:0] second_off_s4;
-      wire [  6:0] watch_off;
+      wire [    BD_LANE_W-1:0] word_s1;
+      wire [  2*BD_LANE_W-1:0] window_s4;
+      wire [    BD_LANE_W-1:0] hit_s4;
+      wire                     first_hit_s4;
+      wire [BD_LANE_OFF_W-1:0] first_off_s4;
+      wire                     second_hit_s4;
+      wire [BD_LANE_OFF_W-1:0] second_off_s4;
+      wire [BD_LANE_OFF_W-1:0] watch_off;
 
       bd_lane_rx_align u_align (
           .clk          (clk_rx),
@@ -226,13 +226,13 @@ module bd_lane (
           .cfg_lock_bad         (cfg_lock_bad),
           .group_aligned        (bd_lane_rx_align),
           .verdict_valid        (bd_fcor_mk_valid),
-          .verdict_good         (bd_fcor_mk_good[bd_lane_rx_map[3*lane+:3]]),
+          .verdict_good         (bd_fcor_mk_good[bd_lane_rx_map[BD_LANE_ID_W*lane+:BD_LANE_ID_W]]),
           .force_relock         (force_relock),
           .watch_off            (watch_off),
           .lock                 (bd_lane_rx_lock[lane]),
-          .lane_id              (bd_lane_rx_map[3*lane+:3]),
+          .lane_id              (bd_lane_rx_map[BD_LANE_ID_W*lane+:BD_LANE_ID_W]),
           .mk_evt               (mk_evt[lane]),
-          .mk_off               (mk_off[7*lane+:7]),
+          .mk_off               (mk_off[BD_LANE_OFF_W*lane+:BD_LANE_OFF_W]),
           .ev_bad_mk            (bd_lane_ev_bad_mk[lane]),
           .ev_bip_err           (bd_lane_ev_bip_err[lane])
       );
@@ -241,8 +241,8 @@ module bd_lane (
           .clk       (clk_rx),
           .rst_n     (rst_rx_n),
           .word_s1   (word_s1),
-          .delay     (delay[6*lane+:6]),
-          .shift     (shift[7*lane+:7]),
+          .delay     (delay[BD_LANE_SKEW_W*lane+:BD_LANE_SKEW_W]),
+          .shift     (shift[BD_LANE_OFF_W*lane+:BD_LANE_OFF_W]),
           .aligned_s2(aligned_s2[BD_LANE_W*lane+:BD_LANE_W])
       );
 
@@ -251,7 +251,7 @@ module bd_lane (
           .rst_n      (rst_rx_n),
           .enable     (cfg_prbs_rx_en),
           .word_s1    (word_s1),
-          .error_count(bd_lane_ev_prbs_err[8*lane+:8]),
+          .error_count(bd_lane_ev_prbs_err[BD_LANE_PRBS_EV_W*lane+:BD_LANE_PRBS_EV_W]),
           .prbs_lock  (bd_lane_prbs_lock[lane])
       );
     end
