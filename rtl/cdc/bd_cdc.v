@@ -1,70 +1,132 @@
 // Clock crossing
 
-module bd_cdc #(
-    parameter integer             STAT_W    = 8,
-    parameter integer             CNT_N     = 4,
-    parameter integer             CNT_EV_W  = 8,
-    parameter integer             CFG_W     = 8,
-    parameter         [CFG_W-1:0] CFG_RESET = {CFG_W{1'b0}}
-) (
-    input  wire                      clk_rx,
-    input  wire                      rst_rx_n,
-    input  wire [            1023:0] bd_pcs_rx_words,
-    input  wire [              15:0] bd_pcs_rx_ctrl,
-    input  wire [               3:0] bd_pcs_rx_poison,
-    input  wire                      bd_pcs_rx_valid,
-    input  wire                      bd_pcs_rx_first,
-    input  wire                      bd_pcs_rx_byp,
-    input  wire [              11:0] bd_pcs_rx_age,
-    input  wire                      bd_pcs_rx_local_fault,
-    input  wire                      bd_pcs_rx_remote_fault,
-    input  wire                      bd_pcs_snoop_valid,
-    input  wire [              47:0] bd_pcs_snoop_msg,
-    input  wire                      bd_fcor_uncorr,
-    input  wire                      bd_fcor_byp_valid,
-    input  wire                      bd_fcor_byp_bad,
-    input  wire [        STAT_W-1:0] rx_status,
-    input  wire [CNT_N*CNT_EV_W-1:0] rx_events,
-    output wire [         CFG_W-1:0] bd_cdc_cfg_rx,
-    input  wire                      clk_core,
-    input  wire                      rst_core_n,
-    input  wire [         CFG_W-1:0] cfg_rx_core,
-    output wire [            1023:0] bd_cdc_words,
-    output wire [              15:0] bd_cdc_ctrl,
-    output wire [               3:0] bd_cdc_poison,
-    output wire                      bd_cdc_valid,
-    output wire                      bd_cdc_first,
-    output wire                      bd_cdc_byp,
-    output wire [              11:0] bd_cdc_age,
-    output wire                      bd_cdc_verdict_valid,
-    output wire                      bd_cdc_verdict_bad,
-    output wire                      bd_cdc_nack_valid,
-    output wire [              47:0] bd_cdc_nack_msg,
-    output wire                      bd_cdc_uncorr,
-    output wire [        STAT_W-1:0] bd_cdc_status,
-    output wire                      bd_cdc_local_fault,
-    output wire                      bd_cdc_remote_fault,
-    output wire                      bd_cdc_link_up,
-    output wire [      CNT_N*32-1:0] bd_cdc_rxcnt,
-    output wire                      bd_cdc_rxcnt_fresh,
-    output wire                      bd_cdc_ovf,
-    output wire                      bd_cdc_unf,
-    output wire                      bd_cdc_msg_ovf,
-    output wire                      bd_cdc_ev_delete,
-    output wire                      bd_cdc_ev_insert
+module bd_cdc (
+    clk_rx,
+    rst_rx_n,
+    bd_pcs_rx_words,
+    bd_pcs_rx_ctrl,
+    bd_pcs_rx_poison,
+    bd_pcs_rx_valid,
+    bd_pcs_rx_first,
+    bd_pcs_rx_byp,
+    bd_pcs_rx_age,
+    bd_pcs_rx_local_fault,
+    bd_pcs_rx_remote_fault,
+    bd_pcs_snoop_valid,
+    bd_pcs_snoop_msg,
+    bd_fcor_uncorr,
+    bd_fcor_byp_valid,
+    bd_fcor_byp_bad,
+    rx_status,
+    rx_events,
+    bd_cdc_cfg_rx,
+    clk_core,
+    rst_core_n,
+    cfg_rx_core,
+    bd_cdc_words,
+    bd_cdc_ctrl,
+    bd_cdc_poison,
+    bd_cdc_valid,
+    bd_cdc_first,
+    bd_cdc_byp,
+    bd_cdc_age,
+    bd_cdc_verdict_valid,
+    bd_cdc_verdict_bad,
+    bd_cdc_nack_valid,
+    bd_cdc_nack_msg,
+    bd_cdc_uncorr,
+    bd_cdc_status,
+    bd_cdc_local_fault,
+    bd_cdc_remote_fault,
+    bd_cdc_link_up,
+    bd_cdc_rxcnt,
+    bd_cdc_rxcnt_fresh,
+    bd_cdc_ovf,
+    bd_cdc_unf,
+    bd_cdc_msg_ovf,
+    bd_cdc_ev_delete,
+    bd_cdc_ev_insert
 );
 
-  // Run handshake
+  parameter integer STAT_W = 8;
+  parameter integer CNT_N = 4;
+  parameter integer CNT_EV_W = 8;
+  parameter integer CFG_W = 8;
+  parameter [CFG_W-1:0] CFG_RESET = {CFG_W{1'b0}};
+
+  // Shared tables carry more constants than one unit uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bd_defs.vh"
+  `include "bd_cdc.vh"
+  `include "bd_mrx.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer AGE_W = BD_BLOCKS_PER_BEAT * BD_MRX_AGE_W;
+
+  // receive domain
+  input wire clk_rx;
+  input wire rst_rx_n;
+  input wire [BD_WORDS_W-1:0] bd_pcs_rx_words;
+  input wire [BD_WORDS_PER_BEAT-1:0] bd_pcs_rx_ctrl;
+  input wire [BD_BLOCKS_PER_BEAT-1:0] bd_pcs_rx_poison;
+  input wire bd_pcs_rx_valid;
+  input wire bd_pcs_rx_first;
+  input wire bd_pcs_rx_byp;
+  input wire [AGE_W-1:0] bd_pcs_rx_age;
+  input wire bd_pcs_rx_local_fault;
+  input wire bd_pcs_rx_remote_fault;
+  input wire bd_pcs_snoop_valid;
+  input wire [BD_MSG_W-1:0] bd_pcs_snoop_msg;
+  input wire bd_fcor_uncorr;
+  input wire bd_fcor_byp_valid;
+  input wire bd_fcor_byp_bad;
+  input wire [STAT_W-1:0] rx_status;
+  input wire [CNT_N*CNT_EV_W-1:0] rx_events;
+  output wire [CFG_W-1:0] bd_cdc_cfg_rx;
+
+  // core domain
+  input wire clk_core;
+  input wire rst_core_n;
+  input wire [CFG_W-1:0] cfg_rx_core;
+  output wire [BD_WORDS_W-1:0] bd_cdc_words;
+  output wire [BD_WORDS_PER_BEAT-1:0] bd_cdc_ctrl;
+  output wire [BD_BLOCKS_PER_BEAT-1:0] bd_cdc_poison;
+  output wire bd_cdc_valid;
+  output wire bd_cdc_first;
+  output wire bd_cdc_byp;
+  output wire [AGE_W-1:0] bd_cdc_age;
+  output wire bd_cdc_verdict_valid;
+  output wire bd_cdc_verdict_bad;
+  output wire bd_cdc_nack_valid;
+  output wire [BD_MSG_W-1:0] bd_cdc_nack_msg;
+  output wire bd_cdc_uncorr;
+  output wire [STAT_W-1:0] bd_cdc_status;
+  output wire bd_cdc_local_fault;
+  output wire bd_cdc_remote_fault;
+  output wire bd_cdc_link_up;
+  output wire [CNT_N*BD_CDC_CNT_W-1:0] bd_cdc_rxcnt;
+  output wire bd_cdc_rxcnt_fresh;
+  output wire bd_cdc_ovf;
+  output wire bd_cdc_unf;
+  output wire bd_cdc_msg_ovf;
+  output wire bd_cdc_ev_delete;
+  output wire bd_cdc_ev_insert;
+
+  // Crossing reset and run handshake
+  wire rst_core_cross_n;
+  wire rst_rx_cross_n;
   wire wr_run;
   wire rd_run;
 
   bd_cdc_link u_link (
-      .clk_core  (clk_core),
-      .rst_core_n(rst_core_n),
-      .clk_rx    (clk_rx),
-      .rst_rx_n  (rst_rx_n),
-      .wr_run    (wr_run),
-      .rd_run    (rd_run)
+      .clk_core        (clk_core),
+      .rst_core_n      (rst_core_n),
+      .clk_rx          (clk_rx),
+      .rst_rx_n        (rst_rx_n),
+      .rst_core_cross_n(rst_core_cross_n),
+      .rst_rx_cross_n  (rst_rx_cross_n),
+      .wr_run          (wr_run),
+      .rd_run          (rd_run)
   );
 
   // Beat crossing
@@ -73,6 +135,7 @@ module bd_cdc #(
   bd_cdc_data u_data (
       .clk_rx          (clk_rx),
       .rst_rx_n        (rst_rx_n),
+      .rst_rx_cross_n  (rst_rx_cross_n),
       .wr_run          (wr_run),
       .bd_pcs_rx_words (bd_pcs_rx_words),
       .bd_pcs_rx_ctrl  (bd_pcs_rx_ctrl),
@@ -85,6 +148,7 @@ module bd_cdc #(
       .bd_cdc_ev_delete(bd_cdc_ev_delete),
       .clk_core        (clk_core),
       .rst_core_n      (rst_core_n),
+      .rst_core_cross_n(rst_core_cross_n),
       .rd_run          (rd_run),
       .bd_cdc_words    (bd_cdc_words),
       .bd_cdc_ctrl     (bd_cdc_ctrl),
@@ -103,6 +167,7 @@ module bd_cdc #(
   bd_cdc_msg u_msg (
       .clk_rx              (clk_rx),
       .rst_rx_n            (rst_rx_n),
+      .rst_rx_cross_n      (rst_rx_cross_n),
       .wr_run              (wr_run),
       .bd_pcs_snoop_valid  (bd_pcs_snoop_valid),
       .bd_pcs_snoop_msg    (bd_pcs_snoop_msg),
@@ -112,6 +177,7 @@ module bd_cdc #(
       .msg_ovf_rx          (msg_ovf_rx),
       .clk_core            (clk_core),
       .rst_core_n          (rst_core_n),
+      .rst_core_cross_n    (rst_core_cross_n),
       .rd_run              (rd_run),
       .bd_cdc_nack_valid   (bd_cdc_nack_valid),
       .bd_cdc_nack_msg     (bd_cdc_nack_msg),
@@ -120,7 +186,7 @@ module bd_cdc #(
       .bd_cdc_verdict_bad  (bd_cdc_verdict_bad)
   );
 
-  // Status levels and sticky errors
+  // Status levels and sticky errors, cleared at once by a reset of either domain
   wire local_core;
   wire remote_core;
   genvar i;
@@ -129,7 +195,7 @@ module bd_cdc #(
     for (i = 0; i < STAT_W; i = i + 1) begin : g_status
       bd_sync_bit u_sync (
           .clk  (clk_core),
-          .rst_n(rst_core_n),
+          .rst_n(rst_core_cross_n),
           .d    (rx_status[i]),
           .q    (bd_cdc_status[i])
       );
@@ -138,28 +204,28 @@ module bd_cdc #(
 
   bd_sync_bit u_local_sync (
       .clk  (clk_core),
-      .rst_n(rst_core_n),
+      .rst_n(rst_core_cross_n),
       .d    (bd_pcs_rx_local_fault),
       .q    (local_core)
   );
 
   bd_sync_bit u_remote_sync (
       .clk  (clk_core),
-      .rst_n(rst_core_n),
+      .rst_n(rst_core_cross_n),
       .d    (bd_pcs_rx_remote_fault),
       .q    (remote_core)
   );
 
   bd_sync_bit u_ovf_sync (
       .clk  (clk_core),
-      .rst_n(rst_core_n),
+      .rst_n(rst_core_cross_n),
       .d    (ovf_rx),
       .q    (bd_cdc_ovf)
   );
 
   bd_sync_bit u_msg_ovf_sync (
       .clk  (clk_core),
-      .rst_n(rst_core_n),
+      .rst_n(rst_core_cross_n),
       .d    (msg_ovf_rx),
       .q    (bd_cdc_msg_ovf)
   );
@@ -177,7 +243,7 @@ module bd_cdc #(
       .rst_rx_n          (rst_rx_n),
       .rx_events         (rx_events),
       .clk_core          (clk_core),
-      .rst_core_n        (rst_core_n),
+      .rst_core_cross_n  (rst_core_cross_n),
       .bd_cdc_rxcnt_snap (bd_cdc_rxcnt),
       .bd_cdc_rxcnt_fresh(bd_cdc_rxcnt_fresh)
   );
@@ -187,12 +253,12 @@ module bd_cdc #(
       .W    (CFG_W),
       .RESET(CFG_RESET)
   ) u_cfg (
-      .clk_core     (clk_core),
-      .rst_core_n   (rst_core_n),
-      .cfg_core     (cfg_rx_core),
-      .clk_rx       (clk_rx),
-      .rst_rx_n     (rst_rx_n),
-      .bd_cdc_cfg_rx(bd_cdc_cfg_rx)
+      .clk_core      (clk_core),
+      .rst_core_n    (rst_core_n),
+      .cfg_core      (cfg_rx_core),
+      .clk_rx        (clk_rx),
+      .rst_rx_cross_n(rst_rx_cross_n),
+      .bd_cdc_cfg_rx (bd_cdc_cfg_rx)
   );
 
 endmodule

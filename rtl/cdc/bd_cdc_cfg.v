@@ -8,7 +8,7 @@ module bd_cdc_cfg #(
     input  wire         rst_core_n,
     input  wire [W-1:0] cfg_core,
     input  wire         clk_rx,
-    input  wire         rst_rx_n,
+    input  wire         rst_rx_cross_n,
     output reg  [W-1:0] bd_cdc_cfg_rx
 );
 
@@ -17,20 +17,20 @@ module bd_cdc_cfg #(
   `include "bd_cdc.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer CNT_W = 4;
+  localparam integer SETTLE_W = 4;
 
   // Hold a copy while it crosses
   reg [W-1:0] hold;
   reg req;
-  reg [CNT_W-1:0] settle;
+  reg [SETTLE_W-1:0] settle;
   wire ack_core;
-  wire core_settled = (settle == BD_CDC_SETTLE[CNT_W-1:0]);
+  wire core_settled = (settle == BD_CDC_SETTLE[SETTLE_W-1:0]);
 
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
       hold <= RESET;
       req <= 1'b0;
-      settle <= {CNT_W{1'b0}};
+      settle <= {SETTLE_W{1'b0}};
     end else begin
       if (!core_settled) settle <= settle + 1'b1;
       if (core_settled && ack_core == req) begin
@@ -40,12 +40,13 @@ module bd_cdc_cfg #(
     end
   end
 
-  // Copy on the receive side
+  // Copy on the receive side. A core reset returns this copy to its reset value
+  // at once, because it clears the held value while a copy may be in progress.
   wire req_rx;
   reg  seen;
 
-  always @(posedge clk_rx or negedge rst_rx_n) begin
-    if (!rst_rx_n) begin
+  always @(posedge clk_rx or negedge rst_rx_cross_n) begin
+    if (!rst_rx_cross_n) begin
       seen <= 1'b0;
       bd_cdc_cfg_rx <= RESET;
     end else if (req_rx != seen) begin
@@ -56,7 +57,7 @@ module bd_cdc_cfg #(
 
   bd_sync_bit u_req_sync (
       .clk  (clk_rx),
-      .rst_n(rst_rx_n),
+      .rst_n(rst_rx_cross_n),
       .d    (req),
       .q    (req_rx)
   );

@@ -3,6 +3,7 @@
 module bd_cdc_data (
     clk_rx,
     rst_rx_n,
+    rst_rx_cross_n,
     wr_run,
     bd_pcs_rx_words,
     bd_pcs_rx_ctrl,
@@ -15,6 +16,7 @@ module bd_cdc_data (
     bd_cdc_ev_delete,
     clk_core,
     rst_core_n,
+    rst_core_cross_n,
     rd_run,
     bd_cdc_words,
     bd_cdc_ctrl,
@@ -54,6 +56,7 @@ module bd_cdc_data (
 
   input wire clk_rx;
   input wire rst_rx_n;
+  input wire rst_rx_cross_n;
   input wire wr_run;
 
   // decoded beat in the recovered clock
@@ -70,6 +73,7 @@ module bd_cdc_data (
   // beat in the core clock
   input wire clk_core;
   input wire rst_core_n;
+  input wire rst_core_cross_n;
   input wire rd_run;
   output reg [BD_WORDS_W-1:0] bd_cdc_words;
   output reg [WORDS-1:0] bd_cdc_ctrl;
@@ -113,15 +117,13 @@ module bd_cdc_data (
       .AW(AW)
   ) u_ptr (
       .wr_clk  (clk_rx),
-      .wr_rst_n(rst_rx_n),
-      .wr_clear(!wr_run),
+      .wr_rst_n(rst_rx_cross_n),
       .wr_inc  (wr_en),
       .wr_addr (wr_addr),
       .wr_full (wr_full),
       .wr_level(wr_level),
       .rd_clk  (clk_core),
-      .rd_rst_n(rst_core_n),
-      .rd_clear(!rd_run),
+      .rd_rst_n(rst_core_cross_n),
       .rd_inc  (rd_pop),
       .rd_addr (rd_addr),
       .rd_fill (rd_fill)

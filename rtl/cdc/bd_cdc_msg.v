@@ -3,6 +3,7 @@
 module bd_cdc_msg (
     clk_rx,
     rst_rx_n,
+    rst_rx_cross_n,
     wr_run,
     bd_pcs_snoop_valid,
     bd_pcs_snoop_msg,
@@ -12,6 +13,7 @@ module bd_cdc_msg (
     msg_ovf_rx,
     clk_core,
     rst_core_n,
+    rst_core_cross_n,
     rd_run,
     bd_cdc_nack_valid,
     bd_cdc_nack_msg,
@@ -37,6 +39,7 @@ module bd_cdc_msg (
 
   input wire clk_rx;
   input wire rst_rx_n;
+  input wire rst_rx_cross_n;
   input wire wr_run;
 
   // events in the recovered clock
@@ -50,6 +53,7 @@ module bd_cdc_msg (
   // events in the core clock
   input wire clk_core;
   input wire rst_core_n;
+  input wire rst_core_cross_n;
   input wire rd_run;
   output reg bd_cdc_nack_valid;
   output reg [BD_MSG_W-1:0] bd_cdc_nack_msg;
@@ -75,15 +79,13 @@ module bd_cdc_msg (
       .AW(AW)
   ) u_ptr (
       .wr_clk  (clk_rx),
-      .wr_rst_n(rst_rx_n),
-      .wr_clear(!wr_run),
+      .wr_rst_n(rst_rx_cross_n),
       .wr_inc  (wr_en),
       .wr_addr (wr_addr),
       .wr_full (wr_full),
       .wr_level(wr_level),
       .rd_clk  (clk_core),
-      .rd_rst_n(rst_core_n),
-      .rd_clear(!rd_run),
+      .rd_rst_n(rst_core_cross_n),
       .rd_inc  (rd_pop),
       .rd_addr (rd_addr),
       .rd_fill (rd_fill)

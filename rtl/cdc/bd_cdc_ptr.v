@@ -5,14 +5,12 @@ module bd_cdc_ptr #(
 ) (
     input  wire          wr_clk,
     input  wire          wr_rst_n,
-    input  wire          wr_clear,
     input  wire          wr_inc,
     output wire [AW-1:0] wr_addr,
     output wire          wr_full,
     output wire [  AW:0] wr_level,
     input  wire          rd_clk,
     input  wire          rd_rst_n,
-    input  wire          rd_clear,
     input  wire          rd_inc,
     output wire [AW-1:0] rd_addr,
     output wire [  AW:0] rd_fill
@@ -40,9 +38,6 @@ module bd_cdc_ptr #(
     if (!wr_rst_n) begin
       wr_bin  <= {PW{1'b0}};
       wr_gray <= {PW{1'b0}};
-    end else if (wr_clear) begin
-      wr_bin  <= {PW{1'b0}};
-      wr_gray <= {PW{1'b0}};
     end else if (wr_inc) begin
       wr_bin  <= wr_bin_next;
       wr_gray <= wr_bin_next ^ (wr_bin_next >> 1);
@@ -63,9 +58,6 @@ module bd_cdc_ptr #(
 
   always @(posedge rd_clk or negedge rd_rst_n) begin
     if (!rd_rst_n) begin
-      rd_bin  <= {PW{1'b0}};
-      rd_gray <= {PW{1'b0}};
-    end else if (rd_clear) begin
       rd_bin  <= {PW{1'b0}};
       rd_gray <= {PW{1'b0}};
     end else if (rd_inc) begin

@@ -1,54 +1,63 @@
 // Receive event counters
 
-module bd_cdc_rxcnt #(
-    parameter integer N = 4,
-    parameter integer EV_W = 8
-) (
-    input  wire              clk_rx,
-    input  wire              rst_rx_n,
-    input  wire [N*EV_W-1:0] rx_events,
-    input  wire              clk_core,
-    input  wire              rst_core_n,
-    output reg  [  N*32-1:0] bd_cdc_rxcnt_snap,
-    output reg               bd_cdc_rxcnt_fresh
+module bd_cdc_rxcnt (
+    clk_rx,
+    rst_rx_n,
+    rx_events,
+    clk_core,
+    rst_core_cross_n,
+    bd_cdc_rxcnt_snap,
+    bd_cdc_rxcnt_fresh
 );
+
+  parameter integer N = 4;
+  parameter integer EV_W = 8;
 
   // Shared tables carry more constants than one unit uses
   /* verilator lint_off UNUSEDPARAM */
   `include "bd_cdc.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer CNT_W = 4;
+  localparam integer CNT_W = BD_CDC_CNT_W;
+  localparam integer SETTLE_W = 4;
+
+  input wire clk_rx;
+  input wire rst_rx_n;
+  input wire [N*EV_W-1:0] rx_events;
+  input wire clk_core;
+  input wire rst_core_cross_n;
+  output reg [N*CNT_W-1:0] bd_cdc_rxcnt_snap;
+  output reg bd_cdc_rxcnt_fresh;
 
   // Count events
   reg [N*EV_W-1:0] events_s1;
-  reg [N*32-1:0] count;
+  reg [N*CNT_W-1:0] count;
   integer i;
 
   always @(posedge clk_rx or negedge rst_rx_n) begin
     if (!rst_rx_n) begin
       events_s1 <= {N * EV_W{1'b0}};
-      count <= {N * 32{1'b0}};
+      count <= {N * CNT_W{1'b0}};
     end else begin
       events_s1 <= rx_events;
       for (i = 0; i < N; i = i + 1) begin
-        count[32*i+:32] <= count[32*i+:32] + {{(32 - EV_W) {1'b0}}, events_s1[EV_W*i+:EV_W]};
+        count[CNT_W*i+:CNT_W] <= count[CNT_W*i+:CNT_W] + {{(CNT_W - EV_W) {1'b0}}, events_s1[EV_W*i+:EV_W]};
       end
     end
   end
 
   // Take a new snapshot once the last one was acknowledged
-  reg [N*32-1:0] snap;
+  reg [N*CNT_W-1:0] snap;
   reg req;
-  reg [CNT_W-1:0] settle;
+  reg [SETTLE_W-1:0] settle;
   wire ack_rx;
-  wire rx_settled = (settle == BD_CDC_SETTLE[CNT_W-1:0]);
+  wire rx_settled = (settle == BD_CDC_SETTLE[SETTLE_W-1:0]);
 
   always @(posedge clk_rx or negedge rst_rx_n) begin
     if (!rst_rx_n) begin
-      snap <= {N * 32{1'b0}};
+      snap <= {N * CNT_W{1'b0}};
       req <= 1'b0;
-      settle <= {CNT_W{1'b0}};
+      settle <= {SETTLE_W{1'b0}};
     end else begin
       if (!rx_settled) settle <= settle + 1'b1;
       if (rx_settled && ack_rx == req) begin
@@ -58,14 +67,15 @@ module bd_cdc_rxcnt #(
     end
   end
 
-  // Copy the snapshot on the core side
+  // Copy the snapshot on the core side. An RX reset clears this side too, because
+  // it clears the snapshot while a copy may be in progress.
   wire req_core;
   reg  seen;
 
-  always @(posedge clk_core or negedge rst_core_n) begin
-    if (!rst_core_n) begin
+  always @(posedge clk_core or negedge rst_core_cross_n) begin
+    if (!rst_core_cross_n) begin
       seen <= 1'b0;
-      bd_cdc_rxcnt_snap <= {N * 32{1'b0}};
+      bd_cdc_rxcnt_snap <= {N * CNT_W{1'b0}};
       bd_cdc_rxcnt_fresh <= 1'b0;
     end else begin
       bd_cdc_rxcnt_fresh <= (req_core != seen);
@@ -78,7 +88,7 @@ module bd_cdc_rxcnt #(
 
   bd_sync_bit u_req_sync (
       .clk  (clk_core),
-      .rst_n(rst_core_n),
+      .rst_n(rst_core_cross_n),
       .d    (req),
       .q    (req_core)
   );

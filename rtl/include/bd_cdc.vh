@@ -11,7 +11,10 @@ localparam integer BD_CDC_HIGH = 6;
 localparam integer BD_CDC_STALL_LIMIT = 48;
 localparam integer BD_CDC_STALL_W = 6;
 
-// Run handshake and snapshot settle time in cycles
+// Receive counter width on the core side
+localparam integer BD_CDC_CNT_W = 32;
+
+// Snapshot settle time in cycles
 localparam integer BD_CDC_SETTLE = 8;
 
 // Published latency, pcs receive beat to core beat, nominal and within one cycle
