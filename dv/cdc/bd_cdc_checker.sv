@@ -5,13 +5,11 @@ module bd_cdc_ptr_checker #(
 ) (
     input logic          wr_clk,
     input logic          wr_rst_n,
-    input logic          wr_clear,
     input logic          wr_inc,
     input logic          wr_full,
     input logic [AW:0]   wr_gray,
     input logic          rd_clk,
     input logic          rd_rst_n,
-    input logic          rd_clear,
     input logic          rd_inc,
     input logic [AW:0]   rd_fill,
     input logic [AW:0]   rd_gray,
@@ -23,22 +21,21 @@ module bd_cdc_ptr_checker #(
   logic [AW:0] used;
   assign used = wr_bin - rd_bin;
 
-  // Properties also proved by the formal harness
-  a_used_depth : assert property (@(posedge rd_clk)
-      disable iff (!wr_rst_n || !rd_rst_n || wr_clear || rd_clear) used <= (1 << AW));
-  a_rd_behind : assert property (@(posedge rd_clk)
-      disable iff (!wr_rst_n || !rd_rst_n || wr_clear || rd_clear) rd_fill <= used);
-  a_wr_ahead : assert property (@(posedge wr_clk)
-      disable iff (!wr_rst_n || !rd_rst_n || wr_clear || rd_clear) wr_level >= used);
+  // Occupancy within depth and seen conservatively on both sides
+  a_used_depth : assert property (@(posedge rd_clk) disable iff (!wr_rst_n || !rd_rst_n)
+      used <= (1 << AW));
+  a_rd_behind : assert property (@(posedge rd_clk) disable iff (!wr_rst_n || !rd_rst_n)
+      rd_fill <= used);
+  a_wr_ahead : assert property (@(posedge wr_clk) disable iff (!wr_rst_n || !rd_rst_n)
+      wr_level >= used);
 
   // Write side: empty out of reset
-  // Checked on the first edge after reset, which the clear-qualified level checks above skip.
   a_wr_empty_out_of_reset : assert property (@(posedge wr_clk)
       $rose(wr_rst_n) |-> wr_level == '0 && !wr_full);
 
   // Write side: one Gray bit a step, never past full
   a_wr_gray_step : assert property (@(posedge wr_clk) disable iff (!wr_rst_n)
-      !$past(wr_clear) && !wr_clear |-> $countones(wr_gray ^ $past(wr_gray)) <= 1);
+      $countones(wr_gray ^ $past(wr_gray)) <= 1);
   a_wr_no_overrun : assert property (@(posedge wr_clk) disable iff (!wr_rst_n) wr_inc |-> !wr_full);
 
   // Read side: empty out of reset
@@ -46,11 +43,66 @@ module bd_cdc_ptr_checker #(
 
   // Read side: one Gray bit a step, never past empty, fill within depth
   a_rd_gray_step : assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
-      !$past(rd_clear) && !rd_clear |-> $countones(rd_gray ^ $past(rd_gray)) <= 1);
+      $countones(rd_gray ^ $past(rd_gray)) <= 1);
   a_rd_no_underrun : assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
       rd_inc |-> rd_fill != '0);
-  a_rd_fill_range : assert property (@(posedge rd_clk) disable iff (!rd_rst_n || rd_clear)
+  a_rd_fill_range : assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
       rd_fill <= (1 << AW));
+
+endmodule
+
+// Crossing FIFO entries against the two domain resets
+module bd_cdc_fifo_checker #(
+    parameter int AW = 3
+) (
+    input logic          clk_rx,
+    input logic          rst_rx_n,
+    input logic          wr_run,
+    input logic          wr_en,
+    input logic [AW-1:0] wr_addr,
+    input logic [  AW:0] wr_level,
+    input logic          clk_core,
+    input logic          rst_core_n,
+    input logic          rd_pop,
+    input logic [AW-1:0] rd_addr
+);
+
+  localparam int DEPTH = 1 << AW;
+
+  // Count writes and reads since the last reset of either domain
+  logic any_rst_n;
+  int unsigned wr_count;
+  int unsigned rd_count;
+  int unsigned used;
+
+  assign any_rst_n = rst_rx_n && rst_core_n;
+  assign used = wr_count - rd_count;
+
+  always_ff @(posedge clk_rx or negedge any_rst_n) begin
+    if (!any_rst_n) wr_count <= 0;
+    else if (wr_en) wr_count <= wr_count + 1;
+  end
+
+  always_ff @(posedge clk_core or negedge any_rst_n) begin
+    if (!any_rst_n) rd_count <= 0;
+    else if (rd_pop) rd_count <= rd_count + 1;
+  end
+
+  // Both pointers follow the counts since the last reset of either domain
+  a_wr_addr_follows : assert property (@(posedge clk_rx) disable iff (!rst_rx_n)
+      wr_addr == AW'(wr_count));
+  a_rd_addr_follows : assert property (@(posedge clk_core) disable iff (!rst_core_n)
+      rd_addr == AW'(rd_count));
+
+  // Read only an entry written since that reset, and never write over one not yet read
+  a_read_written : assert property (@(posedge clk_core) disable iff (!rst_core_n)
+      rd_pop |-> used != 0 && used <= DEPTH);
+  a_no_overwrite : assert property (@(posedge clk_rx) disable iff (!rst_rx_n)
+      wr_en |-> used < DEPTH);
+
+  // Stopped writes leave both pointers at zero
+  a_idle_empty : assert property (@(posedge clk_rx) disable iff (!rst_rx_n)
+      !wr_run |-> wr_addr == '0 && wr_level == '0);
 
 endmodule
 
@@ -86,20 +138,35 @@ endmodule
 module bd_cdc_link_checker (
     input logic clk_core,
     input logic rst_core_n,
-    input logic rd_run,
-    input logic wr_run_core,
-    input logic [1:0] core_state,
-    input logic core_up
+    input logic rst_core_cross_n,
+    input logic clk_rx,
+    input logic rst_rx_n,
+    input logic rst_rx_cross_n,
+    input logic rd_ready,
+    input logic wr_run,
+    input logic rd_run
 );
 
-  // Run only while the write side runs and the request is up
-  a_run_needs_up : assert property (@(posedge clk_core) disable iff (!rst_core_n)
-      rd_run |-> core_up && wr_run_core);
-  a_run_drops : assert property (@(posedge clk_core) disable iff (!rst_core_n)
-      core_state == 2'd3 && !wr_run_core |=> core_state == 2'd0);
+  // A reset of either domain holds both sides stopped
+  a_core_stops_rx : assert property (@(posedge clk_rx) !rst_core_n |-> !rst_rx_cross_n && !wr_run);
+  a_rx_stops_core : assert property (@(posedge clk_core) !rst_rx_n |-> !rst_core_cross_n && !rd_run);
+
+  // Write only after the read side is ready, read only after the write side runs
+  a_write_after_ready : assert property (@(posedge clk_rx) disable iff (!rst_rx_cross_n)
+      wr_run |-> rd_ready);
+  a_run_needs_write : assert property (@(posedge clk_core) disable iff (!rst_core_cross_n)
+      rd_run |-> rd_ready && wr_run);
+
+  // Once running, each side runs until the next reset
+  a_wr_run_holds : assert property (@(posedge clk_rx) disable iff (!rst_rx_cross_n)
+      wr_run |=> wr_run);
+  a_rd_run_holds : assert property (@(posedge clk_core) disable iff (!rst_core_cross_n)
+      rd_run |=> rd_run);
 
 endmodule
 
 bind bd_cdc_ptr bd_cdc_ptr_checker #(.AW(AW)) u_ptr_checker (.*);
+bind bd_cdc_data bd_cdc_fifo_checker #(.AW(AW)) u_fifo_checker (.*);
+bind bd_cdc_msg bd_cdc_fifo_checker #(.AW(AW)) u_fifo_checker (.*);
 bind bd_cdc_data bd_cdc_data_checker u_data_checker (.*);
 bind bd_cdc_link bd_cdc_link_checker u_link_checker (.*);

@@ -139,6 +139,23 @@ module tb_cdc;
     end
   endtask
 
+  // Reset bookkeeping: the crossing drops what is offered in the first three RX cycles
+  // after a reset ends and takes everything from the seventh
+  localparam int DROP_CYCLES = 3;
+  localparam int TAKE_CYCLES = 7;
+  realtime release_at = 0;
+  bit out_in_frame = 0;
+  int err_expected = 0;
+  int phase_resets = 0;
+
+  always @(posedge rst_rx_n) release_at = $realtime;
+  always @(posedge rst_core_n) release_at = $realtime;
+
+  // An output seen at a core edge left the crossing at the edge before, so judge it
+  // by the reset release known then
+  realtime release_before = 0;
+  always @(posedge clk_core) release_before <= release_at;
+
   // Phase controls
   bit traffic = 0;
   bit stopping = 0;
@@ -263,6 +280,17 @@ module tb_cdc;
   realtime lat_max = 0;
   int lat_samples = 0;
 
+  // Frame state after a beat, from its last delimiter
+  function automatic bit frame_after(bit in_frame, bit [1023:0] words, bit [15:0] ctrl);
+    for (int w = 0; w < 16; w++) begin
+      if (ctrl[w]) begin
+        if (words[64*w+:4] == 2) in_frame = 1;
+        else if (words[64*w+:4] == 3 || words[64*w+:4] == 4 || words[64*w+3]) in_frame = 0;
+      end
+    end
+    return in_frame;
+  endfunction
+
   function automatic bit beat_match(beat_t b);
     return b.words == c_words && b.ctrl == c_ctrl && b.poison == c_poison && b.first == c_first &&
         b.byp == c_byp && b.age == c_age;
@@ -292,6 +320,7 @@ module tb_cdc;
       for (int w = 0; w < 16; w++) if (c_words[64*w+:64] != 64'h3) is_err = 0;
       if (is_err) begin
         err_beats++;
+        out_in_frame = 0;
         if ($test$plusargs("msgdebug")) $display("%0t error beat", $realtime);
         gap_ok = 1;
       end else begin
@@ -301,6 +330,9 @@ module tb_cdc;
           if (beat_match(exp_q[0])) begin
             automatic realtime lat = $realtime - exp_q[0].t_in;
             done = 1;
+            check(exp_q[0].t_in > release_before + DROP_CYCLES * rx_period,
+                  $sformatf("beat age %0d was offered after the last reset ended and its first %0d cycles",
+                            c_age, DROP_CYCLES));
             if (synced && got > 50) begin
               if (lat < lat_min) lat_min = lat;
               if (lat > lat_max) lat_max = lat;
@@ -311,6 +343,10 @@ module tb_cdc;
             deletes_seen++;
             void'(exp_q.pop_front());
           end else if (!synced || gap_ok) begin
+            if (!synced && !gap_ok)
+              check(exp_q[0].t_in < release_before + TAKE_CYCLES * rx_period,
+                    $sformatf("beat offered %.1f cycles after the reset ended was dropped",
+                              (exp_q[0].t_in - release_before) / rx_period));
             skipped++;
             void'(exp_q.pop_front());
           end else begin
@@ -322,6 +358,7 @@ module tb_cdc;
         check(done, "delivered beat was sent");
         synced = 1;
         gap_ok = 0;
+        out_in_frame = frame_after(out_in_frame, c_words, c_ctrl);
       end
     end
   end
@@ -333,6 +370,7 @@ module tb_cdc;
     bit unc;
     bit bv;
     bit bb;
+    realtime t_in;
   } msg_t;
   msg_t msg_q[$];
   int msgs_sent = 0;
@@ -347,6 +385,7 @@ module tb_cdc;
       m.unc = uncorr;
       m.bv = byp_valid;
       m.bb = byp_valid && byp_bad;
+      m.t_in = $realtime;
       msg_q.push_back(m);
       msgs_sent++;
       if ($test$plusargs("msgdebug")) $display("%0t send n%0d u%0d v%0d", $realtime, m.nack, m.unc, m.bv);
@@ -368,8 +407,11 @@ module tb_cdc;
       while (!done && msg_q.size() > 0) begin
         automatic msg_t m = msg_q.pop_front();
         if (m.nack == c_nack_valid && (!m.nack || m.msg == c_nack_msg) && m.unc == c_uncorr &&
-            m.bv == c_verdict_valid && m.bb == c_verdict_bad)
+            m.bv == c_verdict_valid && m.bb == c_verdict_bad) begin
           done = 1;
+          check(m.t_in > release_before + DROP_CYCLES * rx_period,
+                "message was offered after the last reset ended and its first cycles");
+        end
         else check(!msg_synced, $sformatf("message lost or reordered (sent nack %0d unc %0d bv %0d, got %0d %0d %0d)", m.nack, m.unc, m.bv, c_nack_valid, c_uncorr, c_verdict_valid));
       end
       check(done, "delivered message was sent");
@@ -415,7 +457,9 @@ module tb_cdc;
   realtime stat_changed = 0;
   realtime cfg_changed = 0;
   realtime rx_released = 0;
+  realtime core_released = 0;
   always @(posedge rst_rx_n) rx_released = $realtime;
+  always @(posedge rst_core_n) core_released = $realtime;
 
   always @(posedge clk_rx) begin
     if ($urandom_range(0, 59) == 0) begin
@@ -424,16 +468,14 @@ module tb_cdc;
     end
     rx_local <= !traffic;
     rx_remote <= 0;
-    if (rst_rx_n && $realtime - cfg_changed > 30 * core_period && $realtime - rx_released > 30 * core_period)
+    if (rst_rx_n && rst_core_n && $realtime - cfg_changed > 30 * core_period &&
+        $realtime - rx_released > 30 * core_period && $realtime - core_released > 30 * core_period)
       check(cfg_rx == cfg_core, "configuration reaches the receive side");
   end
 
-  realtime core_released = 0;
-  always @(posedge rst_core_n) core_released = $realtime;
-
   always @(posedge clk_core) begin
-    if (rst_core_n && $realtime - stat_changed > 4 * core_period + 2 * rx_period &&
-        $realtime - core_released > 4 * core_period)
+    if (rst_core_n && rst_rx_n && $realtime - stat_changed > 4 * core_period + 2 * rx_period &&
+        $realtime - core_released > 4 * core_period && $realtime - rx_released > 6 * core_period)
       check(c_status == rx_status, "status level crosses");
   end
 
@@ -492,8 +534,80 @@ module tb_cdc;
     lat_max = 0;
     lat_samples = 0;
     got = 0;
+    phase_resets = 0;
     $display("phase %s: rx %.2f ps, core %.2f ps", name, rxp, corep);
     if ($test$plusargs("msgdebug")) $display("%0t phase start", $realtime);
+  endtask
+
+  // Reset one domain at the current time for a number of its own cycles
+  task automatic reset_one(bit core, int cycles);
+    bit is_error = c_ctrl == 16'hFFFF && c_poison == 4'hF && c_age == 0 && c_words[63:0] == 64'h3;
+    bit frame_open = c_valid ? !is_error && frame_after(out_in_frame, c_words, c_ctrl) : out_in_frame;
+
+    // Assert the reset, taking the frame state from the beat on the output now
+    phase_resets++;
+    if (core) rst_core_n = 0;
+    else rst_rx_n = 0;
+
+    // Check what a reset changes at once
+    #1;
+    if (core) begin
+      check(!c_valid && !c_link_up, "core reset clears the beat output at once");
+      check(cfg_rx == CFG_RESET, "core reset returns the receive configuration to its reset value at once");
+      out_in_frame = 0;
+    end else begin
+      check(!c_link_up && c_local && c_status == 0, "receive reset drops the link and status at once");
+      check(c_rxcnt == 0 && !c_ovf && !c_msg_ovf, "receive reset clears the counter copies at once");
+      if (frame_open) err_expected++;
+    end
+
+    // Release on a falling edge of the reset clock
+    if (core) begin
+      repeat (cycles) @(posedge clk_core);
+      @(negedge clk_core) rst_core_n = 1;
+    end else begin
+      repeat (cycles) @(posedge clk_rx);
+      @(negedge clk_rx) rst_rx_n = 1;
+    end
+
+    // Write the configuration in the first core cycle after a core reset, and
+    // match the output afresh, because the beat registered before the reset has left
+    if (core) set_cfg(8'($urandom));
+    synced = 0;
+    msg_synced = 0;
+  endtask
+
+  // Reset at many points of the traffic: inside a frame, between frames, in a parity
+  // gap, after an insertion, and in a stall inside a frame
+  task automatic reset_sweep(int mode, int count);
+    string where[5] = '{"inside a frame", "between frames", "in a parity gap", "after an insertion",
+                        "in a stall inside a frame"};
+    for (int k = 0; k < count; k++) begin
+      bit core = (mode == 2) ? bit'(k % 2) : bit'(mode);
+      int cycles = $urandom_range(1, 12);
+      run_core($urandom_range(120, 400));
+      case (k % 5)
+        0: wait (model_in_frame);
+        1: wait (!model_in_frame);
+        2: @(posedge clk_rx iff !rx_valid);
+        3: begin
+          int waited = 0;
+          while (!c_ev_insert && waited < 500) begin
+            @(posedge clk_core);
+            waited++;
+          end
+        end
+        default: begin
+          wait (model_in_frame);
+          hole = 1;
+          run_core($urandom_range(2, 20));
+        end
+      endcase
+      #(real'($urandom_range(0, 2352)));
+      $display("  reset %0d: %s %s at %0t for %0d cycles", k, core ? "core" : "rx", where[k%5], $realtime, cycles);
+      reset_one(core, cycles);
+      hole = 0;
+    end
   endtask
 
   task automatic end_phase(bit clean);
@@ -511,7 +625,8 @@ module tb_cdc;
     $display("  %0d insertions reported", inserts_dut);
     check(insert_clashes == 0, $sformatf("%0d insertions reported in a cycle with a beat", insert_clashes));
     check(rst_core_n && rst_rx_n ? left <= 1 : 1, "at most one beat waits below the target");
-    if (clean || idle_rich)
+    // A reset drops deleted and kept beats alike, so deletions are matched only without one
+    if ((clean || idle_rich) && phase_resets == 0)
       check(deletes_seen == deletes_dut, $sformatf("deletions seen %0d, reported %0d", deletes_seen, deletes_dut));
     for (int i = 0; i < CNT_N; i++)
       check(longint'(c_rxcnt[32*i+:32]) == (model_cnt[i] & 32'hFFFF_FFFF), "final counter snapshot exact");
@@ -646,6 +761,41 @@ module tb_cdc;
     check(err_beats == 1, "frame in progress ended with an error on receive reset");
     check(!c_ovf && !c_unf, "no overflow after receive reset");
     check(inserts_total > 0, "idle insertions reported between frames");
+
+    // Receive resets alone at many phases
+    start_phase("rx reset sweep", 2353.2, 2353.0);
+    traffic = 1;
+    cnt_on = 1;
+    err_expected = 0;
+    reset_sweep(0, 25);
+    run_core(2000);
+    end_phase(0);
+    $display("  %0d error beats expected for frames open at the reset", err_expected);
+    check(err_beats == err_expected, "each frame open at a receive reset ended with one error beat");
+    check(!c_ovf && !c_unf && !c_msg_ovf, "no crossing errors over receive resets");
+
+    // Core resets alone at many phases
+    start_phase("core reset sweep", 2353.0, 2353.2);
+    traffic = 1;
+    cnt_on = 1;
+    err_expected = 0;
+    reset_sweep(1, 25);
+    run_core(2000);
+    end_phase(0);
+    check(err_beats == 0, "a core reset ends no frame with an error beat");
+    check(!c_ovf && !c_unf && !c_msg_ovf, "no crossing errors over core resets");
+
+    // Resets of either domain with the FIFO near its high mark
+    start_phase("mixed reset sweep, slow read", 2353.0, 2353.0 * 1.12);
+    traffic = 1;
+    cnt_on = 1;
+    idle_rich = 1;
+    err_expected = 0;
+    reset_sweep(2, 20);
+    run_core(2000);
+    end_phase(0);
+    idle_rich = 0;
+    check(err_beats == err_expected, "each frame open at a receive reset ended with one error beat");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);

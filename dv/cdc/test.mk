@@ -8,7 +8,7 @@ CDC_FLAGS = --binary --timing --assert --x-initial unique $(COVERAGE_FLAGS) -Wno
 .PHONY: test-cdc
 test-cdc:
 	@mkdir -p $(CDC_BUILD)
-	verilator $(CDC_FLAGS) rtl/common/bd_sync_bit.v -f rtl/cdc/cdc.f dv/cdc/bd_cdc_checker.sv dv/cdc/tb_cdc.sv
+	verilator $(CDC_FLAGS) rtl/common/bd_sync_bit.v rtl/common/bd_sync_reset.v -f rtl/cdc/cdc.f dv/cdc/bd_cdc_checker.sv dv/cdc/tb_cdc.sv
 	@$(call cov_wrap,$(CDC_BUILD)/Vtb_cdc,cdc)
 	@echo '$(CDC_BUILD)/Vtb_cdc +verilator+rand+reset+2 +verilator+seed+11'
 	@{ $(CDC_BUILD)/Vtb_cdc +verilator+rand+reset+2 +verilator+seed+11; echo $$? > $(CDC_BUILD)/run.status; } 2>&1 | tee $(CDC_BUILD)/run.log; \
