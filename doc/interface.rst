@@ -60,16 +60,25 @@ transfer is answered with an error (see `APB4 port`_).
 
 **Core reset alone.** Every register returns to its reset value and every
 statistics counter and the time counter return to zero. The TX stream stops, so
-the link partner loses lock. The RX domain keeps running, but its data is dropped
-at the clock crossing until the core domain leaves reset. After the core domain
-leaves reset the TX restarts, the partner relocks, and frames are received again
-from the first frame that starts after the crossing has restarted.
+the link partner loses lock. The RX domain keeps running, but the clock crossing
+stops both of its sides at once and drops the beats and messages in flight, and
+the RX domain works with the reset values of the configuration until the core
+domain leaves reset. The crossing then restarts from empty. Beats offered to it in
+the first three RX cycles after the core domain leaves reset are dropped, and
+every beat from the seventh RX cycle on is taken, so frames are received again
+from the first frame that starts after the restart. The TX restarts and the
+partner relocks.
 
-**RX reset alone.** Lane lock and alignment are lost, so the link goes down. A
-frame in progress on the RX client bus is ended with status 5 (error). Local fault is raised (``LINK_STATUS.LOCAL_FAULT``) and,
-with ``CTRL.FAULT_EN`` set, the TX sends remote fault words to the partner until
-the lanes are aligned again. The registers keep their values. The RX counters
-(``RX_CNT``) are kept in the RX domain and restart from zero.
+**RX reset alone.** Lane lock and alignment are lost, so the link goes down. The
+clock crossing stops both of its sides at once and drops the beats and messages in
+flight. A frame in progress on the RX client bus is ended with status 5 (error).
+Local fault is raised (``LINK_STATUS.LOCAL_FAULT``) at once and, with
+``CTRL.FAULT_EN`` set, the TX sends remote fault words to the partner until the
+lanes are aligned again. The registers keep their values. The RX counters
+(``RX_CNT``) are kept in the RX domain and restart from zero. The crossing
+restarts from empty after the RX reset ends, with the same rule as after a core
+reset: beats of the first three RX cycles are dropped and every beat from the
+seventh RX cycle on is taken.
 
 Lane buses
 ----------

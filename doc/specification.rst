@@ -510,6 +510,63 @@ A bypass bit written in the first cycle after a reset takes effect at the first
 marker codeword after lock. Nothing is dropped there, because no beat is decoded
 before that codeword seeds the scrambler.
 
+Clock crossing
+--------------
+
+The RX beats cross from ``clk_rx`` to ``clk_core`` through a FIFO of eight beats
+with Gray-coded pointers, and NACKs, uncorrectable flags and bypass verdicts cross
+in order through a message FIFO of eight entries with the same pointer pair. The
+read side takes a beat whenever the FIFO holds one. While the write side sees six
+or more beats in the FIFO, it deletes idle beats between frames. Status levels
+cross through two-flop synchronizers, the RX counters through a request and
+acknowledge snapshot, and the RX-domain configuration the same way in the other
+direction.
+
+Each domain also carries the reset of the other domain, through a reset
+synchronizer that asserts at once and releases on the second rising edge of its
+own clock. The crossing logic of each side is reset by either reset, so a reset of
+one domain stops both sides of the crossing at once, before the other side can
+see a pointer move. The table gives what each reset does to the crossing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Part
+     - RX reset
+     - Core reset
+   * - Beat and message FIFOs
+     - Both pointers return to zero and both sides stop at once. Beats and
+       messages in flight are dropped.
+     - Same as for an RX reset.
+   * - Frame open on the core side
+     - Ended with an error beat.
+     - Cleared with the core domain. No error beat.
+   * - Status levels, faults and crossing errors
+     - Read as zero at once, with local fault raised, and follow the RX domain
+       again after the crossing restarts.
+     - Cleared with the core domain, and follow the RX domain two core cycles
+       after the reset ends.
+   * - RX counter copy
+     - Zero at once. The next snapshot carries the counts from zero.
+     - Zero, then the next snapshot of the running RX counts.
+   * - RX-domain configuration
+     - Reset value until the next copy from the core domain.
+     - Reset value at once. The core-domain value arrives after the reset ends.
+
+After a reset the read side leaves reset first and raises a ready flag. The write
+side starts when it sees that flag through a synchronizer, and the read side runs
+when it sees the write side running. Both sides therefore restart from equal,
+empty pointers, and no entry written before the reset can be read. Beats and
+messages offered in the first three RX cycles after the later reset ends are
+dropped, and every one offered from the seventh RX cycle on is taken. A frame cut
+by the restart reaches the MAC without its START word and is not delivered.
+
+Note that a pointer cleared by a reset needs two clock edges to pass a
+synchronizer. The two assertion paths of each reset, into its own domain and into
+the reset synchronizer of the other domain, must therefore arrive within one clock
+cycle of each other.
+
 Time stamps
 -----------
 
