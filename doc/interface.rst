@@ -867,12 +867,12 @@ each once:
 - A frame that is open on the client RX bus (its first segment delivered, its
   last not yet) when the link goes down or, with retry on, when the receive
   session ends. It counts in the cycle in which its last segment is on the
-  client RX bus, if that segment carries status 5. With retry on, the port gives
-  it status 5. With retry off, it keeps the status of the receive path, which is
-  5 when the loss cut the frame short (the clock crossing ends a frame that it
-  cannot finish with an ERROR word) and can be another when the last word of the
-  frame had already crossed. Because the frame is delivered, it is also counted
-  in CLIENT_ERR and, at 64 to 9,216 bytes, in a size bin.
+  client RX bus. The port gives that segment status 5 with retry on or off,
+  whatever ended the frame on the line, so a frame cut by a link drop is never
+  delivered as OK. The end is the frame's own end or the ERROR word with which
+  the clock crossing ends a frame that it cannot finish, so the frame is never
+  left open. Because the frame is delivered, it is also counted in CLIENT_ERR
+  and, at 64 to 9,216 bytes, in a size bin.
 - With retry on, a frame that reaches the retry receiver while the receive
   session is down. It is discarded whole and never appears on the client RX bus.
   It counts in the cycle in which its first segment would have been on the client

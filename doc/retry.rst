@@ -100,18 +100,22 @@ cycles with unacknowledged accepted frames, and whenever a duplicate arrives, so
 a replay caused by a lost last ACK is acknowledged again. A credit count becomes
 due when the client releases space in its class. Every message of kind
 ACK_CREDIT carries both the ACK and one class's count, and classes that changed
-are sent round robin.
+are sent in the order given under Credit flow control.
 
 The retry unit hands a due message to the PCS as soon as the PCS can take it,
 and the PCS places it in the next IDLE word. The PCS holds up to four messages
 other than NACK in order, and at most one of them is an ACK_CREDIT that asked
-for no slot. A further ACK_CREDIT waits in the retry unit, where its ACK and
-count stay current, because a queued word would carry them unchanged for as
-long as the frames leave no IDLE word. An ACK_CREDIT asks for a slot only when
-the credit unit marks its class urgent (see Credit flow control). An ACK never
-asks for a slot by itself, because the MAC leaves messages at least half of its
-IDLE words and the replay buffer covers the wait (Message budget in the line
-format specification). The PCS takes an urgent ACK_CREDIT one cycle later,
+for no slot. A further ACK_CREDIT waits in the retry unit, where its count
+stays current. The ACK on the line is the newest: while an ACK_CREDIT waits in
+the PCS, the PCS rewrites its ACK field and check in every cycle from the retry
+unit's E, so the word carries the E of at most two cycles before the cycle in
+which it is placed. A frame accepted while an ACK_CREDIT waits is therefore
+acknowledged by that word, and an ACK is never older than the wait for one
+IDLE word. An ACK_CREDIT asks for a slot only when the credit unit marks its
+class urgent (see Credit flow control). An ACK never asks for a slot by itself,
+because the slot beats it would need cost more IDLE words than the MAC has
+(Message budget in the line format specification gives the bound on the ACK
+delay and this arithmetic). The PCS takes an urgent ACK_CREDIT one cycle later,
 behind a queued one, and it takes any ACK_CREDIT while a slot beat is on its way.
 Only one message is handed over a cycle, in this order: NACK, INIT_ACK, INIT,
 ACK_CREDIT. A NACK, INIT or INIT_ACK always asks for a slot.
@@ -143,12 +147,12 @@ refresh never pauses.
 This repairs a lost last count of one class while other classes keep the link
 busy, as well as a lost last ACK, and it costs no MAC rate, because the round
 asks for no slot. The round rides IDLE words, and an ACK_CREDIT already queued
-in the PCS leaves first, so every class is on the line within nine message
-intervals of the start of a round, or fifteen while one class is low
-throughout. With 9,216-byte frames in the other direction, nine intervals are
-1,413 cycles, and 2,826 while the MAC pays debt. A low class, such as a gated
-class whose buffer is under 288 units, goes ahead of the others and is on the
-line within three message intervals while no other class is low. The refresh
+in the PCS leaves first, so every class is on the line within 9 message gaps of
+the start of a round while no class is low and within 17 while some are
+(Message budget in the line format specification gives the gap in cycles). A
+low class, such as a gated class whose buffer is under 288 units, goes ahead
+of its turn and is on the line within three message gaps while no other class
+is low. The refresh
 runs while the receiver's session is up, and with retry off while the link is
 up, so credit counts are repaired in both modes.
 
@@ -265,7 +269,7 @@ acknowledged are discarded and never sent after the new INIT, so retry delivers
 at most once across a drop. A frame that the sender has open toward the MAC is
 ended with ABORT. A frame open on the RX client bus is delivered to its end and
 ends with status 5 (error), whatever ended it on the line, and counts as
-delivered for credit.
+delivered for credit. The same holds with retry off (see Retry off).
 
 Credit flow control
 -------------------
@@ -300,12 +304,10 @@ and back over the line to the credit unit. For a class that sends R units a
 cycle, set CBF_TX_BUF to at least 288 + R x T. Of the 288 units, 216 keep
 ``tx_credit_ok`` high, because the flag is computed a beat ahead of the starts
 it covers, and 72 cover the maximum charges of the latest starts before their
-refunds land. The counts of changed classes go out in turn, one in each
-ACK_CREDIT, so the wait for a count is up to eight intervals between the IDLE
-words that the MAC leaves for messages. A low class goes ahead of the others
-(below), which stretches that to fourteen intervals while one class is low
-throughout. While two or more classes are low throughout, they can take every
-IDLE word, and the other classes wait until they turn low themselves. Minimum frames spread over eight classes
+refunds land. The wait for an IDLE word that carries the count is part of T,
+and the line format specification (Message budget) bounds it at 9 message gaps
+while no class is low and 17 while some are, whatever the other classes do.
+Minimum frames spread over eight classes
 at 400 Gb/s give R = 0.175, and with the testbench's short link T is about 240
 cycles, so each class needs about 330 units. The line format specification
 (Message budget) gives the wait for other frame sizes and a 2 us round trip.
@@ -322,12 +324,19 @@ its class is at least 288 units. Every urgent count asks for a slot. A class
 with more credit left waits for an IDLE word however long that takes, and so
 does a class with a smaller buffer, because it never runs at full rate and a
 forced slot gains it nothing. The age of a count runs from its oldest change
-not yet handed to the retry unit. When the count of a low class changes it is
-sent ahead of the other changed classes, low classes in turn among themselves,
-except that the class sent last is not sent again ahead of the others. The other
-changed classes follow in turn. A low class sent ahead of its turn leaves the turn
-where it was, so the class after it is not taken again each time and every class
-is sent within fifteen counts while one class is low throughout.
+not yet handed to the retry unit.
+
+The credit unit offers one class at a time, in one of two ways. It keeps a
+turn over all eight classes and a second turn over the low ones. A hand-over in
+turn takes the first offered class at or after the turn and moves the turn past
+it. A hand-over ahead of turn takes the first offered low class at or after the
+low turn and moves only the low turn. A hand-over is made ahead of turn only
+when a low class is offered and the hand-over before it was in turn, and a low
+class that is also the next in turn counts as in turn. Every offered class is
+therefore handed over within 8 hand-overs in turn, which is within 16 in all,
+however many classes stay low, and a low class within 2k hand-overs while k
+classes are low. With no class low every hand-over is in turn, and every class
+is handed over within 8.
 
 Each forced slot beat adds its four SLOT words to the MAC's slot debt, which
 later IDLE words pay as they pay for marker beats, so a forced slot does not
@@ -499,7 +508,9 @@ With ``CTRL.RETRY_EN`` clear, which is the reset value, the TX side still number
 every frame but keeps nothing for replay. ``tx_ready`` then follows the MAC: it is
 low while the output queue is full, and while the link is down or remote fault is
 received, except to let the client finish a frame it has started. The RX side delivers every frame with the MAC's status, and no
-NACK, ACK or INIT is sent. The session signals toward the credit unit follow the
+NACK, ACK or INIT is sent. A frame open on the RX client bus when the link goes
+down still ends with status 5 (error), whatever ended it on the line, exactly
+as with retry on, so it is never delivered as OK. The session signals toward the credit unit follow the
 link: the session is up while the link is up, and it starts when the link comes
 up. ACK_CREDIT messages still carry the credit counts, when the credit unit asks
 and on the refresh timer. Changing ``CTRL.RETRY_EN`` in traffic drops the session

@@ -293,118 +293,162 @@ INIT_ACK can raise the debt further.
 Message budget
 --------------
 
-At minimum gap the deficit idle count leaves (4 + L mod 8)/8 IDLE words for a
-frame of L bytes, and the marker debt takes 16 of every 80N line words, which is
-(L + 20)/(40N) words a frame. What is left carries the messages and pays for
-forced slot beats. The messages that the limits need are set by two buffers, at
-a round trip of 2 us (850 cycles):
-
-* ACK. The replay buffer of 1,024 beats holds 1,114 cycles of traffic at full
-  rate, so an ACK must reach the sender at least every 264 cycles.
-* Credit. A class that sends R units a cycle into a buffer of B units can wait
-  W = (B - 288)/R - 850 cycles for its next count. With eight classes sent in
-  turn, that needs 8/W messages a cycle.
-
-Every ACK_CREDIT carries the ACK and one class's count, so the need a frame is
-the larger of the two. The table gives both at the reset configuration of the
-timers (LLR_ACK 16 frames and 128 cycles, LLR_REFRESH 1,024, CBF_DEADLINE 64),
-with all eight classes equally loaded and a buffer of 512 units each. The mixed
-traffic is the testbench's mixed frame file (mean 2,191 bytes, 18.80 cycles a
-frame). All figures are words a frame.
+Messages travel in the IDLE words that the deficit idle count leaves and that
+the debt does not take. At minimum gap a frame of L bytes lasts
+F = (L + 20)/117.65 cycles and leaves (4 + L mod 8)/8 IDLE words. With
+L mod 8 below 4 two IDLE words can be two frames apart, and with L mod 8 of 4
+or more they are at most one frame apart. While a message waits the debt takes
+one IDLE word in four, or one in two above 16 words, and never two in a row, so
+the longest wait for an IDLE word that carries a message is the message gap G:
 
 .. list-table::
    :header-rows: 1
 
-   * - Frames
-     - N
-     - IDLE
-     - Marker debt
-     - Left
-     - ACK need
-     - Credit need (W)
-     - Spare
+   * - Frames leaving the port that sends the message
+     - G
+   * - L mod 8 below 4
+     - 4F
+   * - L mod 8 of 4 or more
+     - 2F
    * - 64 bytes
-     - 8,192
-     - 0.500
-     - 0.0003
-     - 0.500
-     - 0.003
-     - 0.013 (429 cycles)
-     - 0.487
+     - 3 cycles
+   * - 9,216 bytes
+     - 314 cycles
+
+A port that sends no frames leaves an IDLE word in every cycle, and G is then 1.
+
+ACK
+~~~
+
+The replay buffer holds 1,024 beats, which is 1,114 cycles of traffic at full
+rate. The round trip R runs from the cycle in which the first beat of a frame
+is written into the replay buffer to the cycle in which the sender takes the
+ACK that covers it, less the ACK delay X at the receiver. R contains the frame
+itself, the TX path, the line both ways and the RX path of the frame and of
+the ACK. X runs from the cycle in which the last segment of the frame is on the
+receiver's client RX bus to the first cycle in which a word that carries an ACK
+covering the frame leaves the receiver's lanes. The sender is never held by a
+full replay buffer while R + X is at most 1,114 cycles, so a 2 us round trip
+(R = 850 cycles) leaves X at most 264 cycles.
+
+An ACK_CREDIT word carries the receiver's E of the cycle in which the PCS
+places it, as described in the retry and credit protocol description. The
+retry unit hands an ACK_CREDIT over when an ACK is due and whenever a credit
+count is offered, and the PCS keeps it until an IDLE word comes. The ACK is
+therefore never older than the wait for one IDLE word, and
+
+  X <= LLR_ACK.TIME + G + 20 cycles
+
+where the 20 cycles cover the retry unit, the PCS and the TX path to the lanes.
+The LLR_ACK.TIME term counts only while no ACK_CREDIT waits in the PCS. Under
+credit traffic one nearly always waits, and X is then at most G + 20.
+
+The table gives X and the round trip that the replay buffer covers at full
+rate in both directions, for LLR_ACK.TIME of 0 and 128 (its reset value).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frames both ways
+     - G
+     - X, TIME 0
+     - R covered, TIME 0
+     - X, TIME 128
+     - R covered, TIME 128
    * - 64 bytes
-     - 1,024
-     - 0.500
-     - 0.002
-     - 0.498
-     - 0.003
-     - 0.013 (429 cycles)
-     - 0.485
-   * - mixed
-     - 8,192
-     - 0.913
-     - 0.007
-     - 0.906
-     - 0.071
-     - 0.052 (2,921 cycles)
-     - 0.835
-   * - mixed
-     - 1,024
-     - 0.913
-     - 0.054
-     - 0.859
-     - 0.071
-     - 0.052 (2,921 cycles)
-     - 0.788
+     - 3
+     - 23
+     - 1,091
+     - 151
+     - 963
+   * - 2,191 bytes (L mod 8 = 7)
+     - 38
+     - 58
+     - 1,056
+     - 186
+     - 928
+   * - 7,155 bytes (L mod 8 = 3)
+     - 244
+     - 264
+     - 850
+     - 392
+     - 722
    * - 9,216 bytes
-     - 8,192
-     - 0.500
-     - 0.028
-     - 0.472
-     - 0.297
-     - 0.205 (3,059 cycles)
-     - 0.175
+     - 314
+     - 334
+     - 780
+     - 462
+     - 652
+
+With LLR_ACK.TIME at 0 the replay buffer covers a 2 us round trip for every
+frame length with L mod 8 of 4 or more and for every length up to 7,155 bytes.
+Between 7,156 and 9,216 bytes with L mod 8 below 4 it covers 780 to 850
+cycles, 1.84 us at 9,216 bytes. There the ACK needs every IDLE word, because
+two IDLE words in a row are already 157 cycles apart, and any IDLE word that
+pays debt doubles the gap to 314 cycles. At N = 8,192 the markers alone take
+one IDLE word in 18 with such frames.
+
+An ACK that has grown old could ask for a slot, but that cannot close this
+gap. A slot beat adds four words of debt, and only IDLE words pay the debt, so
+every old ACK would cost four more IDLE words, each of which makes another old
+ACK. The debt would grow until it saturates and the MAC rate falls. An ACK
+therefore never asks for a slot.
+
+Credit counts
+~~~~~~~~~~~~~
+
+A class that sends R_c units a cycle into a buffer of B units runs at full rate
+while B is at least 288 + R_c (T + W), where T is the credit round trip and W the
+wait for its count. The retry unit hands over one ACK_CREDIT for each IDLE word
+that carries a message, and each carries one class's count. Low classes go
+ahead of their turn at most every second hand-over (the retry and credit
+protocol description gives the order), so a changed count is handed over
+within 16 hand-overs, whatever the other classes do. With the ACK_CREDIT
+already waiting in the PCS ahead of it, the count is on the lanes within
+
+  W <= 17 max(G, 3) + 24 cycles
+
+from the cycle in which the release that changed it is on the release port. The
+hand-over of one ACK_CREDIT after the last one left takes 3 cycles, and the 24
+cycles cover the release pipeline and the TX path. While no class is low, a
+changed count is handed over within 8 hand-overs and W is at most
+9 max(G, 3) + 24 cycles. A low class is handed over within 2k hand-overs while
+k classes are low.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frames leaving the port that sends the counts
+     - W, no class low
+     - W, any classes low
+   * - 64 bytes
+     - 51
+     - 75
+   * - 2,191 bytes (L mod 8 = 7)
+     - 366
+     - 670
    * - 9,216 bytes
-     - 1,024
-     - 0.500
-     - 0.226
-     - 0.275
-     - 0.297
-     - 0.205 (3,059 cycles)
-     - -0.022
+     - 2,850
+     - 5,362
 
-While the debt is owed, the messages get three quarters of the IDLE words (half
-above 16 words), and the debt gets the rest. At N = 8,192 with 9,216-byte frames
-that is 0.375 words a frame for messages, above the 0.297 that the ACK needs,
-and 0.125 for the debt, above the 0.028 that the markers add. At N = 1,024 with
-9,216-byte frames the debt needs 0.226 of the 0.250 that it gets above 16 words,
-and the messages get less than the ACK of a 2 us round trip needs, so the
-sender's replay buffer can fill on such a link. N = 1,024 is a simulation
-setting, and the testbench's round trip is far shorter than 2 us.
+With three classes low throughout and five at full rate, every class is thus
+sent within 17 message gaps, and the low classes within 6. A count that asked
+for a slot, as the count of a low class whose credit may run out does, leaves
+sooner, and a refresh round adds offers but does not change the bound, because
+the classes it offers take their turn with the changed ones.
 
-While messages wait, which is nearly always under credit traffic, the debt is
-paid only from its share of the IDLE words: one in four (one in two above 16
-words) less what the markers take. A forced slot beat adds four words, which
-9,216-byte frames pay back in 41 frames at N = 8,192 (0.097 words a frame). At
-N = 1,024 the markers alone keep the debt above 16 words with such frames, and
-only 0.024 words a frame are left for slot debt, so a slot beat takes about 166
-frames to repay. The MAC rate stays at 400 Gb/s as long as the forced slot beats
-add less debt than the share pays. A NACK forces eight slot beats, 32 words.
+Debt
+~~~~
 
-The refresh round adds up to eight ACK_CREDIT messages every LLR_REFRESH + 1
-cycles, on a busy link as on a quiet one. They never ask for a slot, so they cost no MAC
-rate, and the classes they offer take their turn with the changed ones, so a
-changed count still waits at most eight message intervals. While a round waits
-for IDLE words the debt gets only its share, as it does for any waiting message.
-
-The ACK that the sender needs to free its replay buffer can be up to two message
-intervals old when it arrives, because a queued ACK_CREDIT keeps the ACK it had
-when the retry unit handed it over. With 9,216-byte frames the message interval
-is 157 cycles, and 314 while an IDLE word in four pays debt, so the ACK is up to
-471 cycles late. The replay buffer then covers a round trip of 643 cycles
-(1.5 us) with such frames at full rate, not the 2 us that it covers with
-shorter frames. Frames of up to 5,000 bytes keep the ACK within the 264
-cycles of the table while the debt is 16 words or less, and frames of up to
-3,800 bytes while it is more, as after a NACK.
+A forced slot beat adds four words, which 9,216-byte frames pay back in 41
+frames at N = 8,192 (0.097 words a frame while the debt is 16 words or less).
+A NACK forces eight slot beats, 32 words, and the debt then stays above 16
+words for about 5,600 cycles with such frames. The MAC rate stays at 400 Gb/s
+as long as the forced slot beats add less debt than the IDLE words pay. Only
+NACK, INIT, INIT_ACK and the count of a low class force slots, and a count
+forces none while 16 or more slot words are owed. At N = 1,024 the markers
+alone keep the debt above 16 words with 9,216-byte frames, and the figures
+above hold only at the product marker period.
 
 Faults
 ------
