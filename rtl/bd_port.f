@@ -76,6 +76,8 @@ rtl/llr/bd_llr_rx.v
 rtl/llr/bd_llr_sess.v
 rtl/llr/bd_llr_msg.v
 rtl/llr/bd_llr.v
+rtl/cbf/bd_cbf_tx_msg.v
+rtl/cbf/bd_cbf_tx_out.v
 rtl/cbf/bd_cbf_tx.v
 rtl/cbf/bd_cbf_rx.v
 rtl/cbf/bd_cbf.v

@@ -30,16 +30,16 @@ module bd_cbf_tx #(
     input  wire [     SEGS*TAG_W-1:0] tx_ts_tag,
     output reg  [        CLASSES-1:0] tx_credit_ok,
     // TX bus to retry
-    output reg                        bd_cbf_tx_valid,
+    output wire                       bd_cbf_tx_valid,
     input  wire                       bd_llr_tx_ready,
-    output reg  [     SEGS*SEG_W-1:0] bd_cbf_tx_data,
+    output wire [     SEGS*SEG_W-1:0] bd_cbf_tx_data,
     output wire [           SEGS-1:0] bd_cbf_tx_sop,
     output wire [           SEGS-1:0] bd_cbf_tx_eop,
     output wire [           SEGS-1:0] bd_cbf_tx_err,
-    output reg  [   SEGS*EMPTY_W-1:0] bd_cbf_tx_empty,
-    output reg  [   SEGS*CLASS_W-1:0] bd_cbf_tx_class,
+    output wire [   SEGS*EMPTY_W-1:0] bd_cbf_tx_empty,
+    output wire [   SEGS*CLASS_W-1:0] bd_cbf_tx_class,
     output wire [           SEGS-1:0] bd_cbf_tx_ts_req,
-    output reg  [     SEGS*TAG_W-1:0] bd_cbf_tx_ts_tag,
+    output wire [     SEGS*TAG_W-1:0] bd_cbf_tx_ts_tag,
     // released counts from the partner
     input  wire [      MSG_WORDS-1:0] bd_mrx_msg_valid,
     input  wire [MSG_WORDS*MSG_W-1:0] bd_mrx_msg,
@@ -66,7 +66,6 @@ module bd_cbf_tx #(
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
   localparam [OK_W-1:0] OK_NONE = 0;
   localparam [OK_W-1:0] OK_TWO = ENDS[OK_W-1:0];
-  localparam integer MSG_LAG = BD_CBF_MSG_LAG;
   localparam [HELD_W-1:0] ONE_FRAME = {{(HELD_W - UNITS_W) {1'b0}}, BD_CBF_FRAME_UNITS};
   localparam [HELD_W-1:0] TWO_FRAMES = {ONE_FRAME[HELD_W-2:0], 1'b0};
   localparam [SEGCNT_W-1:0] SEGCNT_MAX = {SEGCNT_W{1'b1}};
@@ -74,15 +73,9 @@ module bd_cbf_tx #(
     {(SEGCNT_W + 1 - BD_CBF_UNIT_SEGS_LOG2) {1'b0}}, {BD_CBF_UNIT_SEGS_LOG2{1'b1}}
   };
 
-  // Message field offsets within a message (payload bit 8 is message bit 0)
-  localparam integer MSG_KIND = 0;
-  localparam integer MSG_CLASS = BD_MSG_CLASS_LSB - BD_MSG_KIND_LSB;
-  localparam integer MSG_COUNT = BD_MSG_COUNT_LSB - BD_MSG_KIND_LSB;
-
   integer                       s;
   integer                       c;
   integer                       e;
-  integer                       i;
   integer                       k;
   integer                       j;
 
@@ -434,64 +427,26 @@ module bd_cbf_tx #(
     end
   end
 
-  // Take the last count of each class from the messages of a cycle, and note
-  // the counts that follow an INIT_ACK in the same beat
-  reg [CLASSES-1:0] beat_update;
-  reg [CLASSES-1:0] beat_after_ack;
-  reg [  CNT_W-1:0] beat_count     [0:CLASSES-1];
-  reg [CLASS_W-1:0] msg_class;
-  reg               msg_ack_seen;
-  always @(*) begin
-    beat_update    = {CLASSES{1'b0}};
-    beat_after_ack = {CLASSES{1'b0}};
-    msg_ack_seen   = 1'b0;
-    for (c = 0; c < CLASSES; c = c + 1) beat_count[c] = {CNT_W{1'b0}};
-    for (i = 0; i < MSG_WORDS; i = i + 1) begin
-      msg_class = bd_mrx_msg[MSG_W*i+MSG_CLASS+:CLASS_W];
-      if (bd_mrx_msg_valid[i] & (bd_mrx_msg[MSG_W*i+MSG_KIND+:4] == BD_MSG_ACK_CREDIT)) begin
-        beat_update[msg_class]    = 1'b1;
-        beat_after_ack[msg_class] = msg_ack_seen;
-        beat_count[msg_class]     = bd_mrx_msg[MSG_W*i+MSG_COUNT+:CNT_W];
-      end
-      if (bd_mrx_msg_valid[i] & (bd_mrx_msg[MSG_W*i+MSG_KIND+:4] == BD_MSG_INIT_ACK)) begin
-        msg_ack_seen = 1'b1;
-      end
-    end
-  end
+  // Released counts from the partner's messages
+  wire [        CLASSES-1:0] msg_update;
+  wire [  CLASSES*CNT_W-1:0] msg_counts;
 
-  // Delay the counts to the cycle in which retry decides the session on the
-  // same messages. Counts are taken while the session is up, and in the cycle
-  // the session starts only those after the INIT_ACK.
-  reg [CLASSES-1:0] delay_update   [0:MSG_LAG-1];
-  reg [CLASSES-1:0] delay_after_ack[0:MSG_LAG-1];
-  reg [  CNT_W-1:0] delay_count    [0:MSG_LAG-1] [0:CLASSES-1];
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (i = 0; i < MSG_LAG; i = i + 1) begin
-        delay_update[i]    <= {CLASSES{1'b0}};
-        delay_after_ack[i] <= {CLASSES{1'b0}};
-        for (c = 0; c < CLASSES; c = c + 1) delay_count[i][c] <= {CNT_W{1'b0}};
-      end
-    end else begin
-      delay_update[0]    <= beat_update;
-      delay_after_ack[0] <= beat_after_ack;
-      for (c = 0; c < CLASSES; c = c + 1) delay_count[0][c] <= beat_count[c];
-      for (i = 1; i < MSG_LAG; i = i + 1) begin
-        delay_update[i]    <= delay_update[i-1];
-        delay_after_ack[i] <= delay_after_ack[i-1];
-        for (c = 0; c < CLASSES; c = c + 1) delay_count[i][c] <= delay_count[i-1][c];
-      end
-    end
-  end
-
-  reg [CLASSES-1:0] msg_update;
-  reg [  CNT_W-1:0] msg_count  [0:CLASSES-1];
-  always @(*) begin
-    if (bd_llr_tx_init_done) msg_update = delay_update[MSG_LAG-1] & delay_after_ack[MSG_LAG-1];
-    else if (bd_llr_tx_session_up) msg_update = delay_update[MSG_LAG-1];
-    else msg_update = {CLASSES{1'b0}};
-    for (c = 0; c < CLASSES; c = c + 1) msg_count[c] = delay_count[MSG_LAG-1][c];
-  end
+  bd_cbf_tx_msg #(
+      .CLASSES  (CLASSES),
+      .CLASS_W  (CLASS_W),
+      .CNT_W    (CNT_W),
+      .MSG_WORDS(MSG_WORDS),
+      .MSG_W    (MSG_W)
+  ) u_msg (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .bd_mrx_msg_valid    (bd_mrx_msg_valid),
+      .bd_mrx_msg          (bd_mrx_msg),
+      .bd_llr_tx_session_up(bd_llr_tx_session_up),
+      .bd_llr_tx_init_done (bd_llr_tx_init_done),
+      .msg_update          (msg_update),
+      .msg_counts          (msg_counts)
+  );
 
   // Sum the refunds of the frames that ended, per class
   reg [UNITS_W-1:0] refund_s1[0:CLASSES-1];
@@ -594,7 +549,7 @@ module bd_cbf_tx #(
       for (c = 0; c < CLASSES; c = c + 1) begin
         released_q[c] <= released_next[c];
         buf_q[c]      <= cfg_cbf_tx_buf[BUF_W*c+:BUF_W];
-        if (msg_update[c]) update_count_s1[c] <= msg_count[c];
+        if (msg_update[c]) update_count_s1[c] <= msg_counts[CNT_W*c+:CNT_W];
       end
       tx_credit_ok <= ok_next;
 
@@ -666,72 +621,42 @@ module bd_cbf_tx #(
     end
   end
 
-  // Output stage, held while retry is not ready. The marks are registered
-  // with the start ranks and the drops, and masked behind the register,
-  // because the client bus input leaves too little of the cycle to mask them
-  // in front of it.
-  reg [SEGS-1:0] start_keep_q;
-  reg [SEGS-1:0] start_late_q;
-  reg [SEGS-1:0] seg_end_q;
-  reg [SEGS-1:0] first_upto_q;
-  reg [SEGS-1:0] second_upto_q;
-  reg            first_drop_q;
-  reg            second_drop_q;
-  reg            carried_drop_q;
-  reg [SEGS-1:0] err_q;
-  reg [SEGS-1:0] ts_req_q;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bd_cbf_tx_valid <= 1'b0;
-      start_keep_q    <= {SEGS{1'b0}};
-      start_late_q    <= {SEGS{1'b0}};
-      seg_end_q       <= {SEGS{1'b0}};
-      first_upto_q    <= {SEGS{1'b0}};
-      second_upto_q   <= {SEGS{1'b0}};
-      first_drop_q    <= 1'b0;
-      second_drop_q   <= 1'b0;
-      carried_drop_q  <= 1'b0;
-      err_q           <= {SEGS{1'b0}};
-      ts_req_q        <= {SEGS{1'b0}};
-    end else if (bd_llr_tx_ready) begin
-      bd_cbf_tx_valid <= accept & beat_kept;
-      start_keep_q    <= accept ? start_keep : {SEGS{1'b0}};
-      start_late_q    <= accept ? start_late : {SEGS{1'b0}};
-      seg_end_q       <= accept ? seg_end : {SEGS{1'b0}};
-      first_upto_q    <= first_upto;
-      second_upto_q   <= second_upto;
-      first_drop_q    <= first_drop;
-      second_drop_q   <= second_drop;
-      carried_drop_q  <= frame_drop_q;
-      err_q           <= tx_err;
-      ts_req_q        <= tx_ts_req;
-    end
-  end
-
-  // Drop the segments of the frames that start against a low gate
-  reg [SEGS-1:0] owner_drop;
-  always @(*) begin
-    for (s = 0; s < SEGS; s = s + 1) begin
-      owner_drop[s] = (second_upto_q[s] & second_drop_q) |
-          (first_upto_q[s] & ~second_upto_q[s] & first_drop_q) |
-          (~first_upto_q[s] & carried_drop_q);
-    end
-  end
-
-  // Finish the marks
-  assign bd_cbf_tx_sop    = start_keep_q | (start_late_q & {SEGS{~second_drop_q}});
-  assign bd_cbf_tx_eop    = seg_end_q & ~owner_drop;
-  assign bd_cbf_tx_err    = err_q & bd_cbf_tx_eop;
-  assign bd_cbf_tx_ts_req = ts_req_q & bd_cbf_tx_sop;
-
-  // Beat data needs no reset
-  always @(posedge clk) begin
-    if (accept) begin
-      bd_cbf_tx_data   <= tx_data;
-      bd_cbf_tx_empty  <= tx_empty;
-      bd_cbf_tx_class  <= tx_class;
-      bd_cbf_tx_ts_tag <= tx_ts_tag;
-    end
-  end
+  // Output stage toward retry
+  bd_cbf_tx_out #(
+      .SEGS   (SEGS),
+      .SEG_W  (SEG_W),
+      .EMPTY_W(EMPTY_W),
+      .CLASS_W(CLASS_W),
+      .TAG_W  (TAG_W)
+  ) u_out (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .accept          (accept),
+      .beat_kept       (beat_kept),
+      .start_keep      (start_keep),
+      .start_late      (start_late),
+      .seg_end         (seg_end),
+      .first_upto      (first_upto),
+      .second_upto     (second_upto),
+      .first_drop      (first_drop),
+      .second_drop     (second_drop),
+      .carried_drop    (frame_drop_q),
+      .tx_data         (tx_data),
+      .tx_err          (tx_err),
+      .tx_empty        (tx_empty),
+      .tx_class        (tx_class),
+      .tx_ts_req       (tx_ts_req),
+      .tx_ts_tag       (tx_ts_tag),
+      .bd_cbf_tx_valid (bd_cbf_tx_valid),
+      .bd_llr_tx_ready (bd_llr_tx_ready),
+      .bd_cbf_tx_data  (bd_cbf_tx_data),
+      .bd_cbf_tx_sop   (bd_cbf_tx_sop),
+      .bd_cbf_tx_eop   (bd_cbf_tx_eop),
+      .bd_cbf_tx_err   (bd_cbf_tx_err),
+      .bd_cbf_tx_empty (bd_cbf_tx_empty),
+      .bd_cbf_tx_class (bd_cbf_tx_class),
+      .bd_cbf_tx_ts_req(bd_cbf_tx_ts_req),
+      .bd_cbf_tx_ts_tag(bd_cbf_tx_ts_tag)
+  );
 
 endmodule
