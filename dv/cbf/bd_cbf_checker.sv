@@ -177,6 +177,7 @@ module bd_cbf_rx_checker #(
     input logic [      CLASSES-1:0] cr_drained,
     input logic                     bd_llr_rx_reset_mark,
     input logic                     bd_llr_cr_sent,
+    input logic [      CLASS_W-1:0] bd_llr_cr_sent_class,
     input logic                     bd_cbf_cr_due,
     input logic                     bd_cbf_cr_urgent,
     input logic [      CLASS_W-1:0] bd_cbf_cr_class,
@@ -232,9 +233,23 @@ module bd_cbf_rx_checker #(
   a_turn_moves :
   assert property (@(posedge clk) disable iff (!rst_n) (bd_llr_cr_sent && ($countones(
       offered
-  ) > 1) && offered[bd_cbf_cr_class]) |=> (bd_cbf_cr_class != $past(
-      bd_cbf_cr_class
+  ) > 1) && offered[bd_llr_cr_sent_class]) |=> (bd_cbf_cr_class != $past(
+      bd_llr_cr_sent_class
   )));
+
+  // An offered class is sent before 17 counts of other classes, however many
+  // classes stay low
+  for (genvar c = 0; c < CLASSES; c++) begin : g_wait
+    logic [4:0] others;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) others <= '0;
+      else if (!offered[c] || (bd_llr_cr_sent && bd_llr_cr_sent_class == c)) others <= '0;
+      else if (bd_llr_cr_sent && others != 5'd31) others <= others + 5'd1;
+    end
+
+    a_offered_sent :
+    assert property (@(posedge clk) disable iff (!rst_n) others <= 5'd16);
+  end
 
   // Rebase clears every delivered count
   for (genvar c = 0; c < CLASSES; c++) begin : g_class

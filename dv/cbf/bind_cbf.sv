@@ -39,6 +39,7 @@ bind bd_cbf_rx bd_cbf_rx_checker u_checker (
     .cr_drained           (cr_drained),
     .bd_llr_rx_reset_mark (bd_llr_rx_reset_mark),
     .bd_llr_cr_sent       (bd_llr_cr_sent),
+    .bd_llr_cr_sent_class (bd_llr_cr_sent_class),
     .bd_cbf_cr_due        (bd_cbf_cr_due),
     .bd_cbf_cr_urgent     (bd_cbf_cr_urgent),
     .bd_cbf_cr_class      (bd_cbf_cr_class),

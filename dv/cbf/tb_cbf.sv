@@ -75,6 +75,9 @@ module tb_cbf;
   logic [SLOTS-1:0] bd_mrx_msg_valid = '0;
   logic [SLOTS*48-1:0] bd_mrx_msg = '0;
   logic bd_llr_cr_sent = 1'b0;
+  logic [2:0] bd_llr_cr_sent_class = '0;
+  logic [15:0] bd_llr_cr_sent_count = '0;
+  logic bd_llr_cr_sent_ahead = 1'b0;
   logic bd_llr_tx_session_up = 1'b0;
   logic bd_llr_tx_init_done = 1'b0;
   logic bd_llr_rx_init = 1'b0;
@@ -87,6 +90,7 @@ module tb_cbf;
   wire bd_cbf_cr_urgent;
   wire [2:0] bd_cbf_cr_class;
   wire [15:0] bd_cbf_cr_count;
+  wire bd_cbf_cr_ahead;
   wire bd_cbf_hold_init_ack;
   wire [1:0] bd_cbf_ev_drop;
   wire bd_cbf_ev_overflow;
@@ -134,6 +138,9 @@ module tb_cbf;
       .bd_mrx_msg_valid     (bd_mrx_msg_valid),
       .bd_mrx_msg           (bd_mrx_msg),
       .bd_llr_cr_sent       (bd_llr_cr_sent),
+      .bd_llr_cr_sent_class (bd_llr_cr_sent_class),
+      .bd_llr_cr_sent_count (bd_llr_cr_sent_count),
+      .bd_llr_cr_sent_ahead (bd_llr_cr_sent_ahead),
       .bd_llr_tx_session_up (bd_llr_tx_session_up),
       .bd_llr_tx_init_done  (bd_llr_tx_init_done),
       .bd_llr_rx_init       (bd_llr_rx_init),
@@ -144,6 +151,7 @@ module tb_cbf;
       .bd_cbf_cr_urgent     (bd_cbf_cr_urgent),
       .bd_cbf_cr_class      (bd_cbf_cr_class),
       .bd_cbf_cr_count      (bd_cbf_cr_count),
+      .bd_cbf_cr_ahead      (bd_cbf_cr_ahead),
       .bd_cbf_hold_init_ack (bd_cbf_hold_init_ack),
       .bd_cbf_ev_drop       (bd_cbf_ev_drop),
       .bd_cbf_ev_overflow   (bd_cbf_ev_overflow),
@@ -353,6 +361,11 @@ module tb_cbf;
   int low_gate_forwarded;
   logic [CLASSES-1:0] ok_hist[4];
   bit cr_force;
+  bit pick_pending = 0;
+  longint pick_at;
+  logic [2:0] pick_class;
+  logic [15:0] pick_count;
+  logic pick_ahead;
   bit remote_hold;
   int local_slow_class = -1;
   int local_slow_delay;
@@ -536,6 +549,7 @@ module tb_cbf;
     if (reset_left > 0) begin
       rst_n = 0;
       reset_left--;
+      pick_pending = 0;
       drive_idle();
       return;
     end
@@ -887,26 +901,42 @@ module tb_cbf;
     end
   endtask
 
-  // Retry unit sends the candidate on idle words, slots and refreshes
+  // Retry unit sends the candidate on idle words, slots and refreshes. Its
+  // offer is registered, so a count taken from the candidate now is reported
+  // two cycles later with its class, value and turn, and no count is taken in
+  // the cycle of a report.
   task automatic drive_cr_sent();
     bit send;
     send = 0;
-    if (cr_force) begin
-      cr_force = 0;
-      bd_llr_cr_sent = 1;
-      last_sent = now;
+    if (pick_pending) begin
+      if (now >= pick_at) begin
+        pick_pending = 0;
+        bd_llr_cr_sent = 1;
+        bd_llr_cr_sent_class = pick_class;
+        bd_llr_cr_sent_count = pick_count;
+        bd_llr_cr_sent_ahead = pick_ahead;
+      end
       return;
     end
-    if (cr_min_gap < 0) return;
-    if (now - last_sent < cr_min_gap) return;
-    if (bd_cbf_cr_urgent) send = chance(60);
-    else if (bd_cbf_cr_due) send = chance(slot_pct);
-    else if (now >= refresh_at) begin
+    if (cr_force) begin
+      cr_force = 0;
       send = 1;
-      refresh_at = now + cr_refresh;
+    end else begin
+      if (cr_min_gap < 0) return;
+      if (now - last_sent < cr_min_gap) return;
+      if (bd_cbf_cr_urgent) send = chance(60);
+      else if (bd_cbf_cr_due) send = chance(slot_pct);
+      else if (now >= refresh_at) begin
+        send = 1;
+        refresh_at = now + cr_refresh;
+      end
     end
     if (send) begin
-      bd_llr_cr_sent = 1;
+      pick_pending = 1;
+      pick_at = now + 2;
+      pick_class = bd_cbf_cr_class;
+      pick_count = bd_cbf_cr_count;
+      pick_ahead = bd_cbf_cr_ahead;
       last_sent = now;
     end
   endtask
@@ -1349,8 +1379,9 @@ module tb_cbf;
                      model.drained_seen[c] ? "" : " (its releases are ignored until drained)"));
     if (!bd_llr_cr_sent) return;
     counts_sent++;
+    c = int'(bd_llr_cr_sent_class);
     sent_class = c;
-    if (changed_req[c] && bd_cbf_cr_count == model.rel[c]) begin
+    if (changed_req[c] && bd_llr_cr_sent_count == model.rel[c]) begin
       changed_req[c] = 0;
       cleared_time[c] = now;
     end
@@ -1362,7 +1393,7 @@ module tb_cbf;
     if (!chance(loss_pct)) begin
       count_t k;
       k.cls = c;
-      k.count = bd_cbf_cr_count;
+      k.count = bd_llr_cr_sent_count;
       k.init_ack = 0;
       k.due = now + rand_range(link_min, link_max) / 4 + 1;
       if (ret_pipe.size() > 0 && ret_pipe[$].due > k.due) k.due = ret_pipe[$].due;
@@ -1762,9 +1793,11 @@ module tb_cbf;
 
   // Pulse cr_sent and return the class it carried
   task automatic send_count(output int c);
+    int sent_before;
+    sent_before = counts_sent;
     cr_force = 1;
-    step();
-    step();
+    for (int i = 0; i < 8 && counts_sent == sent_before; i++) step();
+    if (counts_sent == sent_before) fail("no count sent");
     c = sent_class;
     run(5);
   endtask
@@ -1943,6 +1976,61 @@ module tb_cbf;
     finish_traffic();
   endtask
 
+  // Three classes low throughout beside five that keep changing. Every class
+  // changes before each send, so each must be sent within 16 counts and a low
+  // class within 6, however the low classes go ahead of their turn.
+  task automatic test_lowmany();
+    int c;
+    int since_sent[CLASSES];
+    int worst_low;
+    int worst_other;
+    bit is_low[CLASSES];
+    defaults();
+    client_mode = 0;
+    rx_gen_pct = 0;
+    local_rel_auto = 0;
+    cr_min_gap = -1;
+    check_loop_b = 0;
+    set_buffers(512, 512, 512, 512);
+    for (c = 0; c < CLASSES; c++) is_low[c] = 0;
+    for (int k = 0; k < 3; k++) begin
+      c = (3 * k + rand_range(0, 2)) % CLASSES;
+      is_low[c] = 1;
+      set_buffer(c, 512, 100);
+    end
+    bring_up();
+    settle_counts();
+
+    // Deliver one-unit frames in every class to release one at a time
+    for (int i = 0; i < 48; i++) for (c = 0; c < CLASSES; c++) rx_push(c, 64, 0);
+    rx_wait();
+    settle_counts();
+    $display("lowmany: low classes %p", is_low);
+
+    // Change every class before each send and count the sends between two of a class
+    for (c = 0; c < CLASSES; c++) since_sent[c] = 0;
+    worst_low = 0;
+    worst_other = 0;
+    for (int i = 0; i < 44; i++) begin
+      for (c = 0; c < CLASSES; c++) release_now(c, 1);
+      run(LAT);
+      send_count(c);
+      for (int k = 0; k < CLASSES; k++) since_sent[k]++;
+      if (is_low[c] && since_sent[c] > worst_low) worst_low = since_sent[c];
+      if (!is_low[c] && since_sent[c] > worst_other) worst_other = since_sent[c];
+      since_sent[c] = 0;
+      for (int k = 0; k < CLASSES; k++) begin
+        if (is_low[k] && since_sent[k] >= 6) fail($sformatf("low class %0d not sent for %0d counts", k, since_sent[k]));
+        if (since_sent[k] >= 16) fail($sformatf("class %0d not sent for %0d counts", k, since_sent[k]));
+      end
+    end
+    $display("MEASURED lowmany: longest wait %0d counts for a low class (limit 6), %0d for the others (limit 16)",
+             worst_low, worst_other);
+    if (worst_low == 0 || worst_other == 0) fail("some class was never sent");
+    settle_counts();
+    finish_traffic();
+  endtask
+
   // Credit off: nothing gated, dropped or charged, counts still offered
   task automatic test_nocredit(int cycles);
     defaults();
@@ -2012,6 +2100,7 @@ module tb_cbf;
       "nocredit": test_nocredit(cycles / 2);
       "wrap": test_wrap();
       "turn": test_turn();
+      "lowmany": test_lowmany();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     $display("%s: %0d frames started against a low gate with credit held were forwarded", test_name, low_gate_forwarded);

@@ -64,6 +64,9 @@ module bd_cbf #(
     input  wire [MSG_WORDS*MSG_W-1:0] bd_mrx_msg,
     // session events from retry
     input  wire                       bd_llr_cr_sent,
+    input  wire [        CLASS_W-1:0] bd_llr_cr_sent_class,
+    input  wire [          CNT_W-1:0] bd_llr_cr_sent_count,
+    input  wire                       bd_llr_cr_sent_ahead,
     input  wire                       bd_llr_refresh,
     input  wire                       bd_llr_tx_session_up,
     input  wire                       bd_llr_tx_init_done,
@@ -75,6 +78,7 @@ module bd_cbf #(
     output wire                       bd_cbf_cr_urgent,
     output wire [        CLASS_W-1:0] bd_cbf_cr_class,
     output wire [          CNT_W-1:0] bd_cbf_cr_count,
+    output wire                       bd_cbf_cr_ahead,
     output wire                       bd_cbf_hold_init_ack,
     // events
     output wire [           EV_W-1:0] bd_cbf_ev_drop,
@@ -163,6 +167,9 @@ module bd_cbf #(
       .cr_release_units     (cr_release_units),
       .cr_drained           (cr_drained),
       .bd_llr_cr_sent       (bd_llr_cr_sent),
+      .bd_llr_cr_sent_class (bd_llr_cr_sent_class),
+      .bd_llr_cr_sent_count (bd_llr_cr_sent_count),
+      .bd_llr_cr_sent_ahead (bd_llr_cr_sent_ahead),
       .bd_llr_refresh       (bd_llr_refresh),
       .bd_llr_rx_init       (bd_llr_rx_init),
       .bd_llr_rx_reset_mark (bd_llr_rx_reset_mark),
@@ -170,6 +177,7 @@ module bd_cbf #(
       .bd_cbf_cr_urgent     (bd_cbf_cr_urgent),
       .bd_cbf_cr_class      (bd_cbf_cr_class),
       .bd_cbf_cr_count      (bd_cbf_cr_count),
+      .bd_cbf_cr_ahead      (bd_cbf_cr_ahead),
       .bd_cbf_hold_init_ack (bd_cbf_hold_init_ack),
       .bd_cbf_ev_overflow   (bd_cbf_ev_overflow),
       .bd_cbf_alarm_overflow(bd_cbf_alarm_overflow)

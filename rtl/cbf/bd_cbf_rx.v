@@ -27,6 +27,9 @@ module bd_cbf_rx #(
     input  wire [      CLASSES-1:0] cr_drained,
     // session events from retry
     input  wire                     bd_llr_cr_sent,
+    input  wire [      CLASS_W-1:0] bd_llr_cr_sent_class,
+    input  wire [        CNT_W-1:0] bd_llr_cr_sent_count,
+    input  wire                     bd_llr_cr_sent_ahead,
     input  wire                     bd_llr_refresh,
     input  wire                     bd_llr_rx_init,
     input  wire                     bd_llr_rx_reset_mark,
@@ -35,6 +38,7 @@ module bd_cbf_rx #(
     output reg                      bd_cbf_cr_urgent,
     output reg  [      CLASS_W-1:0] bd_cbf_cr_class,
     output reg  [        CNT_W-1:0] bd_cbf_cr_count,
+    output wire                     bd_cbf_cr_ahead,
     output reg                      bd_cbf_hold_init_ack,
     output reg                      bd_cbf_ev_overflow,
     output reg                      bd_cbf_alarm_overflow
@@ -75,7 +79,9 @@ module bd_cbf_rx #(
   reg     [     CLASSES-1:0] capable_q;
   reg     [     CLASSES-1:0] over_q;
   reg     [     CLASS_W-1:0] pointer_q;
+  reg     [     CLASS_W-1:0] low_pointer_q;
   reg     [     CLASS_W-1:0] last_q;
+  reg                        ahead_q;
 
   // Frame end and release pipeline
   reg     [        ENDS-1:0] end_valid_s1;
@@ -230,15 +236,15 @@ module bd_cbf_rx #(
     end
   end
 
-  // Pick the candidate: the next offered low class in turn, else the next
-  // offered class in turn, or the next class in turn when nothing is offered.
-  // A refresh round offers every class once, as if its count had changed, so
-  // a quiet class is repeated in turn with the classes that keep changing.
+  // Pick the candidate: the next offered class in turn, or the next class in
+  // turn when nothing is offered. A refresh round offers every class once, as
+  // if its count had changed, so a quiet class is repeated in turn with the
+  // classes that keep changing.
   reg  [CLASS_W-1:0] pick_changed;
   wire [CLASSES-1:0] held_back = {CLASSES{bd_cbf_hold_init_ack}} & force_q;
   wire [CLASSES-1:0] offered = (changed_q | refresh_q) & ~held_back;
-  // The class sent last is left out of the low pick, so a low class whose count
-  // keeps changing still lets the others take their turn
+  // The class sent last is left out of the low pick, so a low class whose
+  // count keeps changing is not sent twice in a row
   reg  [CLASSES-1:0] offered_low;
   always @(*) begin
     offered_low = offered & low_q;
@@ -265,14 +271,21 @@ module bd_cbf_rx #(
   // Grant one class as a one-hot mask. The count is then an AND-OR of the
   // registers instead of a select by the encoded class, which keeps the path to
   // bd_cbf_cr_count within the output budget.
+  // A low class goes ahead of its turn only when the hand-over before was in
+  // turn, so every offered class is reached within eight hand-overs in turn
+  // however many classes stay low. The low classes keep a turn of their own.
   wire [CLASSES-1:0] turn = {{(CLASSES - 1) {1'b0}}, 1'b1} << pointer_q;
   wire [CLASSES-1:0] from_pointer = {CLASSES{1'b1}} << pointer_q;
+  wire [CLASSES-1:0] from_low_pointer = {CLASSES{1'b1}} << low_pointer_q;
   wire any_changed = |offered;
   wire any_low = |offered_low;
   wire [CLASSES-1:0] grant_changed = first_in_turn(offered, from_pointer);
-  wire [CLASSES-1:0] grant_low = first_in_turn(offered_low, from_pointer);
-  wire [CLASSES-1:0] grant = any_low ? grant_low : (any_changed ? grant_changed : turn);
-  wire in_turn = ~any_low | (grant_low == grant_changed);
+  wire [CLASSES-1:0] grant_low = first_in_turn(offered_low, from_low_pointer);
+  wire [CLASSES-1:0] grant = (ahead_q & any_low) ? grant_low : (any_changed ? grant_changed : turn);
+
+  // Tell the turn apart off the count path: the two picks name the same
+  // class when the low class is also next in turn
+  assign bd_cbf_cr_ahead = ahead_q & any_low & (grant_low != grant_changed);
 
   always @(*) begin
     pick_changed    = {CLASS_W{1'b0}};
@@ -300,9 +313,11 @@ module bd_cbf_rx #(
     end
   end
 
-  // Next state of the candidate flags. A count forced by a rebase is offered
-  // only once INIT_ACK is no longer held, because the partner ignores counts
-  // until then.
+  // Next state of the candidate flags. The retry unit reports a count it
+  // handed over a cycle late, with its class and value, because its offer is
+  // registered and the candidate may have moved meanwhile. A count forced by a
+  // rebase is offered only once INIT_ACK is no longer held, because the
+  // partner ignores counts until then.
   wire drain_hold = ~(&drained_seen_q);
   wire hold_next = drain_hold | bd_llr_rx_init | (|init_delay_q);
   reg [CLASSES-1:0] sent_now;
@@ -313,8 +328,8 @@ module bd_cbf_rx #(
   reg [TIME_W-1:0] age_next[0:CLASSES-1];
   always @(*) begin
     for (c = 0; c < CLASSES; c = c + 1) begin
-      sent_now[c] = bd_llr_cr_sent & (bd_cbf_cr_class == c[CLASS_W-1:0]);
-      sent_next[c] = sent_now[c] ? released_q[c] : sent_q[c];
+      sent_now[c] = bd_llr_cr_sent & (bd_llr_cr_sent_class == c[CLASS_W-1:0]);
+      sent_next[c] = sent_now[c] ? bd_llr_cr_sent_count : sent_q[c];
       force_next[c] = rebase | (force_q[c] & ~(sent_now[c] & ~bd_cbf_hold_init_ack));
       changed_next[c] = force_next[c] | (released_next[c] != sent_next[c]);
       refresh_next[c] = bd_llr_refresh | (refresh_q[c] & ~sent_now[c]);
@@ -337,7 +352,7 @@ module bd_cbf_rx #(
   always @(*) begin
     for (c = 0; c < CLASSES; c = c + 1) begin
       urgent_if_sent[c] = (rebase | (force_q[c] & bd_cbf_hold_init_ack) |
-          (released_next[c] != released_q[c])) & low_q[c] & capable_q[c] &
+          (released_next[c] != bd_llr_cr_sent_count)) & low_q[c] & capable_q[c] &
           (deadline_q == {TIME_W{1'b0}});
       idle_changed = rebase | force_q[c] | (released_next[c] != sent_q[c]);
       if (idle_changed & changed_q[c]) begin
@@ -346,7 +361,7 @@ module bd_cbf_rx #(
         idle_age = {TIME_W{1'b0}};
       end
       urgent_if_idle[c] = idle_changed & low_q[c] & capable_q[c] & (idle_age >= deadline_q);
-      urgent_on_send[c] = (bd_cbf_cr_class == c[CLASS_W-1:0]) ? urgent_if_sent[c] :
+      urgent_on_send[c] = (bd_llr_cr_sent_class == c[CLASS_W-1:0]) ? urgent_if_sent[c] :
           urgent_if_idle[c];
     end
   end
@@ -395,7 +410,9 @@ module bd_cbf_rx #(
       capable_q             <= {CLASSES{1'b0}};
       over_q                <= {CLASSES{1'b0}};
       pointer_q             <= {CLASS_W{1'b0}};
+      low_pointer_q         <= {CLASS_W{1'b0}};
       last_q                <= {CLASS_W{1'b1}};
+      ahead_q               <= 1'b0;
       init_delay_q          <= {LAG{1'b0}};
       bd_cbf_hold_init_ack  <= 1'b1;
       bd_cbf_ev_overflow    <= 1'b0;
@@ -414,11 +431,13 @@ module bd_cbf_rx #(
       low_q     <= low_now;
       capable_q <= capable_now;
 
-      // Advance the turn past a class sent in turn. A low class sent ahead of its
-      // turn leaves the turn where it was, or the class after it would be taken
-      // again every time and the classes beyond it would wait.
-      if (bd_llr_cr_sent) last_q <= bd_cbf_cr_class;
-      if (bd_llr_cr_sent && in_turn) pointer_q <= bd_cbf_cr_class + 1'b1;
+      // Advance the turn that the hand-over took
+      if (bd_llr_cr_sent) begin
+        last_q  <= bd_llr_cr_sent_class;
+        ahead_q <= ~bd_llr_cr_sent_ahead;
+        if (bd_llr_cr_sent_ahead) low_pointer_q <= bd_llr_cr_sent_class + 1'b1;
+        else pointer_q <= bd_llr_cr_sent_class + 1'b1;
+      end
 
       init_delay_q          <= {init_delay_q[LAG-2:0], bd_llr_rx_init};
       bd_cbf_hold_init_ack  <= hold_next;
