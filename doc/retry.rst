@@ -118,7 +118,12 @@ because the slot beats it would need cost more IDLE words than the MAC has
 delay and this arithmetic). The PCS takes an urgent ACK_CREDIT one cycle later,
 behind a queued one, and it takes any ACK_CREDIT while a slot beat is on its way.
 Only one message is handed over a cycle, in this order: NACK, INIT_ACK, INIT,
-ACK_CREDIT. A NACK, INIT or INIT_ACK always asks for a slot.
+ACK_CREDIT. A NACK, INIT or INIT_ACK always asks for a slot. The retry unit
+offers each message from a register, rebuilt in every cycle from its own state
+and the credit unit's candidate, and offers nothing in the cycle after the PCS
+takes one. It reports an ACK_CREDIT taken to the credit unit a cycle later with
+its class, count and turn (``bd_llr_cr_sent``), and offers no count in that
+cycle, so one count follows another after three cycles at the earliest.
 
 The PCS takes a NACK even while its queue is full, because back-to-back frames
 can leave no IDLE word for a long time. A NACK waits only for the copies of the
@@ -331,8 +336,9 @@ turn over all eight classes and a second turn over the low ones. A hand-over in
 turn takes the first offered class at or after the turn and moves the turn past
 it. A hand-over ahead of turn takes the first offered low class at or after the
 low turn and moves only the low turn. A hand-over is made ahead of turn only
-when a low class is offered and the hand-over before it was in turn, and a low
-class that is also the next in turn counts as in turn. Every offered class is
+when a low class is offered and the hand-over before it was in turn. It never
+takes the class sent last, and a low class that is also the next in turn counts
+as in turn. Every offered class is
 therefore handed over within 8 hand-overs in turn, which is within 16 in all,
 however many classes stay low, and a low class within 2k hand-overs while k
 classes are low. With no class low every hand-over is in turn, and every class

@@ -508,6 +508,9 @@ module bd_port (
   wire                                      bd_llr_msg_urgent;
   wire                                      bd_llr_msg_nack;
   wire                                      bd_llr_cr_sent;
+  wire [                    BD_CLASS_W-1:0] bd_llr_cr_sent_class;
+  wire [                BD_MSG_COUNT_W-1:0] bd_llr_cr_sent_count;
+  wire                                      bd_llr_cr_sent_ahead;
   wire                                      bd_llr_refresh;
   wire                                      bd_llr_tx_session_up;
   wire                                      bd_llr_tx_init_done;
@@ -530,6 +533,7 @@ module bd_port (
   wire                                      bd_cbf_cr_urgent;
   wire [                    BD_CLASS_W-1:0] bd_cbf_cr_class;
   wire [                BD_MSG_COUNT_W-1:0] bd_cbf_cr_count;
+  wire                                      bd_cbf_cr_ahead;
   wire                                      bd_cbf_hold_init_ack;
   wire [             BD_EVS_CBF_DROP_W-1:0] bd_cbf_ev_drop;
   wire                                      bd_cbf_ev_overflow;
@@ -1072,6 +1076,9 @@ module bd_port (
       .bd_mrx_msg_valid     (bd_mrx_msg_valid),
       .bd_mrx_msg           (bd_mrx_msg),
       .bd_llr_cr_sent       (bd_llr_cr_sent),
+      .bd_llr_cr_sent_class (bd_llr_cr_sent_class),
+      .bd_llr_cr_sent_count (bd_llr_cr_sent_count),
+      .bd_llr_cr_sent_ahead (bd_llr_cr_sent_ahead),
       .bd_llr_refresh       (bd_llr_refresh),
       .bd_llr_tx_session_up (bd_llr_tx_session_up),
       .bd_llr_tx_init_done  (bd_llr_tx_init_done),
@@ -1082,6 +1089,7 @@ module bd_port (
       .bd_cbf_cr_urgent     (bd_cbf_cr_urgent),
       .bd_cbf_cr_class      (bd_cbf_cr_class),
       .bd_cbf_cr_count      (bd_cbf_cr_count),
+      .bd_cbf_cr_ahead      (bd_cbf_cr_ahead),
       .bd_cbf_hold_init_ack (bd_cbf_hold_init_ack),
       .bd_cbf_ev_drop       (bd_cbf_ev_drop),
       .bd_cbf_ev_overflow   (bd_cbf_ev_overflow),
@@ -1161,7 +1169,11 @@ module bd_port (
       .bd_cbf_cr_urgent      (bd_cbf_cr_urgent),
       .bd_cbf_cr_class       (bd_cbf_cr_class),
       .bd_cbf_cr_count       (bd_cbf_cr_count),
+      .bd_cbf_cr_ahead       (bd_cbf_cr_ahead),
       .bd_llr_cr_sent        (bd_llr_cr_sent),
+      .bd_llr_cr_sent_class  (bd_llr_cr_sent_class),
+      .bd_llr_cr_sent_count  (bd_llr_cr_sent_count),
+      .bd_llr_cr_sent_ahead  (bd_llr_cr_sent_ahead),
       .bd_llr_refresh        (bd_llr_refresh),
       .bd_cbf_hold_init_ack  (bd_cbf_hold_init_ack),
       .bd_llr_tx_session_up  (bd_llr_tx_session_up),

@@ -82,3 +82,13 @@ if {[llength $rst_first] > 0} {
   set_input_delay -max [expr {0.1 * $period}] -clock [lindex $clocks 0] {*}$reference $rst_first
   set_input_delay -min [expr {$io_min * $period}] -clock [lindex $clocks 0] {*}$reference $rst_first
 }
+
+# Budget the sent report at the credit unit
+# bd_llr_cr_sent and its class, count and turn leave registers in llr and pick
+# the urgency and the turn of a class in cbf, so a cbf run gives them 10 % of the
+# period outside the unit. The port run times the whole path.
+set cr_sent [get_ports -quiet bd_llr_cr_sent*]
+if {[llength $cr_sent] > 0} {
+  set_input_delay -max [expr {0.1 * $period}] -clock [lindex $clocks 0] {*}$reference $cr_sent
+  set_input_delay -min [expr {$io_min * $period}] -clock [lindex $clocks 0] {*}$reference $cr_sent
+}

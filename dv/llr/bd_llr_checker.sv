@@ -4,6 +4,7 @@ module bd_llr_checker (
     input logic clk,
     input logic rst_n,
     input logic retry_on,
+    input logic rx_cut_open,
     // client TX handshake
     input logic bd_cbf_tx_valid,
     input logic bd_llr_tx_ready,
@@ -63,6 +64,7 @@ module bd_llr_checker (
     input logic bd_llr_msg_nack,
     input logic [47:0] bd_llr_msg_data,
     input logic bd_pcs_msg_ready,
+    input logic cr_sent,
     // refresh round
     input logic bd_llr_refresh,
     input logic refresh_on,
@@ -266,13 +268,17 @@ module bd_llr_checker (
       bd_mrx_rx_sop
   ) : 8'd0));
 
+  // except that a frame open when the link fell ends with error status
   for (genvar s = 0; s < 8; s++) begin : g_pass
+    wire first_end = (rx_eop & ((8'd1 << s) - 8'd1)) == 8'd0;
     a_rx_pass_status :
     assert property (@(posedge clk) disable iff (!rst_n) !retry_on && $past(
         !retry_on
-    ) && rx_valid && rx_eop[s] && !bd_llr_rx_reset_mark |-> rx_status[3*s+:3] == $past(
+    ) && rx_valid && rx_eop[s] && !bd_llr_rx_reset_mark |-> rx_status[3*s+:3] == (($past(
+        rx_cut_open
+    ) && first_end) ? 3'd5 : $past(
         bd_mrx_rx_status[3*s+:3]
-    ));
+    )));
   end
 
   logic [11:0] expect_seq;
@@ -487,9 +493,11 @@ module bd_llr_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       !rxm_first && !rxm_start_d |-> (rx_expected - rxm_expected_d) <= 12'd8);
 
-  // Refresh round
+  // Refresh round: the offer is registered, and nothing is offered in the cycle after a take or
+  // while the credit unit takes the count sent last
   a_refresh_offers :
-  assert property (@(posedge clk) disable iff (!rst_n) refresh_due |-> bd_llr_msg_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refresh_due && !(bd_llr_msg_valid && bd_pcs_msg_ready) && !cr_sent |=> bd_llr_msg_valid);
 
   a_refresh_round :
   assert property (@(posedge clk) disable iff (!rst_n) bd_llr_refresh |=> refresh_due || !refresh_on);

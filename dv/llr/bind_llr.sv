@@ -4,6 +4,7 @@ bind bd_llr bd_llr_checker u_llr_checker (
     .clk                 (clk),
     .rst_n               (rst_n),
     .retry_on            (retry_on),
+    .rx_cut_open         (u_rx.open && u_rx.keep && u_rx.cut),
     .bd_cbf_tx_valid     (bd_cbf_tx_valid),
     .bd_llr_tx_ready     (bd_llr_tx_ready),
     .bd_llr_tx_valid     (bd_llr_tx_valid),
@@ -58,6 +59,7 @@ bind bd_llr bd_llr_checker u_llr_checker (
     .bd_llr_msg_nack     (bd_llr_msg_nack),
     .bd_llr_msg_data     (bd_llr_msg_data),
     .bd_pcs_msg_ready    (bd_pcs_msg_ready),
+    .cr_sent             (bd_llr_cr_sent),
     .bd_llr_refresh      (bd_llr_refresh),
     .refresh_on          (u_msg.refresh_on),
     .refresh_due         (u_msg.refresh_due)

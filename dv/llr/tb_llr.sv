@@ -109,7 +109,11 @@ module tb_llr;
   logic          cr_small;
   logic [   2:0] cr_class;
   logic [  15:0] cr_count;
+  logic          cr_ahead;
   wire           cr_sent;
+  wire  [   2:0] cr_sent_class;
+  wire  [  15:0] cr_sent_count;
+  wire           cr_sent_ahead;
   wire           refresh;
   logic          hold_init_ack;
   wire           session_up;
@@ -200,7 +204,11 @@ module tb_llr;
       .bd_cbf_cr_urgent      (cr_urgent),
       .bd_cbf_cr_class       (cr_class),
       .bd_cbf_cr_count       (cr_count),
+      .bd_cbf_cr_ahead       (cr_ahead),
       .bd_llr_cr_sent        (cr_sent),
+      .bd_llr_cr_sent_class  (cr_sent_class),
+      .bd_llr_cr_sent_count  (cr_sent_count),
+      .bd_llr_cr_sent_ahead  (cr_sent_ahead),
       .bd_llr_refresh        (refresh),
       .bd_cbf_hold_init_ack  (hold_init_ack),
       .bd_llr_tx_session_up  (session_up),
@@ -371,6 +379,7 @@ module tb_llr;
   logic          nx_cr_small;
   logic [   2:0] nx_cr_class;
   logic [  15:0] nx_cr_count;
+  logic          nx_cr_ahead;
 
   // Link and reset state seen by the models
   bit in_reset = 0;
@@ -1057,6 +1066,17 @@ module tb_llr;
   int init_wait = 0;
   int init_since = 0;
   bit cr_urgent_prev = 0;
+
+  // The unit offers from a register, so its offer carries the candidate of the cycle before, and it
+  // offers nothing in the cycle after a take and, after a count, in the cycle of the sent report
+  logic [2:0] cr_class_prev = 0;
+  logic [15:0] cr_count_prev = 0;
+  bit cr_ahead_prev = 0;
+  int offer_quiet = 0;
+  bit sent_pending = 0;
+  logic [2:0] sent_class_exp;
+  logic [15:0] sent_count_exp;
+  bit sent_ahead_exp;
   int n_rx_init_expected = 0;
   int n_rx_init_seen = 0;
   int n_link_drop_seen = 0;
@@ -1304,6 +1324,7 @@ module tb_llr;
   bit rm_cut = 0;
   bit rm_drop_next = 0;
   bit crx_cut = 0;
+  int n_cut_ended = 0;
   typedef struct {
     logic [7:0] sop;
     logic [7:0] eop;
@@ -1427,7 +1448,7 @@ module tb_llr;
             e.eop[s] = 1;
             e.empty[4*s+:4] = in_empty[4*s+:4];
             st = int'(in_status[3*s+:3]);
-            if (cfg_retry_en && rm_cut) st = LM_ST_ERROR;
+            if (rm_cut) st = LM_ST_ERROR;
             else if (cfg_retry_en) begin
               st = rm.finish(st, nack_due, advanced);
               if (advanced) begin
@@ -1535,7 +1556,17 @@ module tb_llr;
       end
       if (!crx_open) continue;
       if (!cfg_retry_en || crx_abs >= ps_ids.size()) begin
-        if (rx_eop[s]) crx_open = 0;
+        if (rx_eop[s]) begin
+          // With retry off a frame open well before the link fell still ends with error status
+          if (!cfg_retry_en && crx_cut && cyc - link_down_at > 4) begin
+            check(int'(rx_status[3*s+:3]) == LM_ST_ERROR, $sformatf(
+                  "client RX frame open at the link drop of cycle %0d ended with status %0d", link_down_at,
+                  rx_status[3*s+:3]));
+            n_cut_ended++;
+          end
+          crx_open = 0;
+          crx_cut  = 0;
+        end
         continue;
       end
       id = ps_ids[crx_abs];
@@ -1680,8 +1711,9 @@ module tb_llr;
         if (v < last_ack_sent && v < 100 && last_ack_sent > 3900) cov["ack_across_wrap"]++;
         check(e_recent(v, offer_start - 4), $sformatf("ACK %0d is not a recent expected number (E %0d)", v,
                                                      rm.expected));
-        check(int'(m[18:16]) == int'(cr_class) && int'(m[34:19]) == int'(cr_count),
+        check(int'(m[18:16]) == int'(cr_class_prev) && int'(m[34:19]) == int'(cr_count_prev),
               "credit half of ACK_CREDIT is not the credit unit's candidate");
+
         n_cr_expected++;
         last_ack_sent = v;
         ack_timer = 0;
@@ -1765,7 +1797,8 @@ module tb_llr;
       return;
     end
     if (refresh_left > 0) begin
-      check(msg_valid, $sformatf("no message offered with %0d refresh messages left", refresh_left));
+      if (offer_quiet == 0)
+        check(msg_valid, $sformatf("no message offered with %0d refresh messages left", refresh_left));
       if (credit_taken) refresh_left--;
     end
     if (refresh_wait >= 0) begin
@@ -1783,6 +1816,14 @@ module tb_llr;
     logic [47:0] m = msg_data;
     bit stall = msg_valid && !pcs_ready;
     bit take = msg_valid && pcs_ready;
+
+    // Every ACK_CREDIT taken is reported to the credit unit a cycle later, in either mode
+    if (take && !in_reset && m[3:0] == 4'(LM_KIND_ACK)) begin
+      sent_pending = 1;
+      sent_class_exp = m[18:16];
+      sent_count_exp = m[34:19];
+      sent_ahead_exp = cr_ahead_prev;
+    end
     if (in_reset) begin
       check(!msg_valid, "message offered during reset");
       offering = 0;
@@ -1799,10 +1840,10 @@ module tb_llr;
     if (msg_valid) begin
       check(msg_nack == (m[3:0] == 4'(LM_KIND_NACK)), "NACK flag does not match the message kind");
       if (m[3:0] != 4'(LM_KIND_ACK)) check(msg_urgent, $sformatf("message of kind %0d does not ask for a slot", m[3:0]));
-      if (m[3:0] == 4'(LM_KIND_ACK) && cr_urgent && cr_urgent_prev)
+      if (m[3:0] == 4'(LM_KIND_ACK) && cr_urgent_prev)
         check(msg_urgent, "ACK_CREDIT with an urgent credit count not marked urgent");
       if (m[3:0] == 4'(LM_KIND_ACK) && msg_urgent)
-        check(cr_urgent, "ACK_CREDIT asked for a slot without an urgent credit count");
+        check(cr_urgent_prev, "ACK_CREDIT asked for a slot without an urgent credit count");
       if (m[3:0] == 4'(LM_KIND_ACK) && cr_small && cr_due && cyc - cr_due_since > int'(cfg_cbf_deadline))
         cov["late_count_small_buffer"]++;
       if (m[3:0] == 4'(LM_KIND_NACK) && nack_lat_pending >= 0 && int'(m[23:16]) != last_n) begin
@@ -1818,8 +1859,8 @@ module tb_llr;
     end
     refresh_cycle(take && m[3:0] == 4'(LM_KIND_ACK));
 
-    // Due messages must leave; stalls and other messages do not count
-    if (!stall && !take) begin
+    // Due messages must leave; stalls, other messages and the quiet cycles after a take do not count
+    if (!stall && !take && offer_quiet == 0) begin
       for (int i = 0; i < obl.size(); i++) begin
         if (obl[i].kind == OB_INIT_ACK && hold_init_ack) continue;
         obl[i].age++;
@@ -1859,6 +1900,16 @@ module tb_llr;
     end else init_wait = 0;
   endfunction
 
+  // Candidate and take of this cycle, for the offer of the next
+  function automatic void offer_track();
+    cr_class_prev = cr_class;
+    cr_count_prev = cr_count;
+    cr_ahead_prev = cr_ahead;
+    if (offer_quiet > 0) offer_quiet--;
+    if ((msg_valid && pcs_ready) || refresh) offer_quiet = 2;
+    if (in_reset) sent_pending = 0;
+  endfunction
+
   // Credit unit: candidate moves on after each sent count
   int cr_due_since = 0;
   function automatic void cbf_cycle();
@@ -1868,6 +1919,14 @@ module tb_llr;
     nx_cr_urgent = cr_urgent;
     nx_cr_small = cr_small;
     if (cr_sent) n_cr_seen++;
+    if (cr_sent) begin
+      check(sent_pending && cr_sent_class == sent_class_exp && cr_sent_count == sent_count_exp &&
+            cr_sent_ahead == sent_ahead_exp, $sformatf(
+            "sent report class %0d count %04h turn %0d does not match the ACK_CREDIT taken", cr_sent_class,
+            cr_sent_count, cr_sent_ahead));
+      sent_pending = 0;
+    end
+    nx_cr_ahead = $urandom_range(0, 1);
     if (!in_reset && cfg_retry_en)
       check(n_cr_expected - n_cr_seen <= 1 && n_cr_expected - n_cr_seen >= 0, $sformatf(
             "credit sent pulses %0d for %0d ACK_CREDIT messages", n_cr_seen, n_cr_expected));
@@ -1876,7 +1935,7 @@ module tb_llr;
       nx_cr_count = 16'($urandom);
       nx_cr_due = 0;
       nx_cr_urgent = 0;
-    end else if (!cr_due && rm_up && chance(2)) begin
+    end else if (!cr_due && !sent_pending && rm_up && chance(2)) begin
       // One count in five comes from a class whose buffer is under the low mark,
       // which the credit unit never makes urgent
       nx_cr_due = 1;
@@ -2034,6 +2093,7 @@ module tb_llr;
     rx_compare();
     rx_exp = rx_predict();
     msg_cycle();
+    offer_track();
 
     // Session state against the model
     if (cfg_retry_en && !in_reset) begin
@@ -2136,6 +2196,7 @@ module tb_llr;
     cr_small <= nx_cr_small;
     cr_class <= nx_cr_class;
     cr_count <= nx_cr_count;
+    cr_ahead <= nx_cr_ahead;
     hold_init_ack <= nx_hold;
   end
 

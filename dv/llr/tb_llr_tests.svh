@@ -666,17 +666,28 @@
         k_rx_fcs = 10;
         bring_up();
         traffic(6000);
-        $display("progress cycle %0d: link down", cyc);
+
+        // Drop the link and then raise remote fault, each in the middle of a 9,216-byte frame
+        k_rx_size_mode = 2;
+        wait_cycles(300);
+        for (int i = 0; i < 3000 && !crx_open; i++) @(posedge clk);
+        $display("progress cycle %0d: link down with a client frame %0s", cyc, crx_open ? "open" : "closed");
         #(PERIOD / 4) link_up = 0;
         wait_cycles(300);
         link_up = 1;
-        traffic(4000);
-        $display("progress cycle %0d: remote fault", cyc);
+        ps_up = 1;
+        traffic(2000);
+        for (int i = 0; i < 3000 && !crx_open; i++) @(posedge clk);
+        $display("progress cycle %0d: remote fault with a client frame %0s", cyc, crx_open ? "open" : "closed");
         #(PERIOD / 4) remote_fault = 1;
         wait_cycles(200);
         remote_fault = 0;
+        ps_up = 1;
+        k_rx_size_mode = 0;
         traffic(4000);
         drain(4000);
+        $display("MEASURED retry_off: %0d of 2 frames open at a link drop ended with error status", n_cut_ended);
+        check(n_cut_ended == 2, "a frame open on the client RX bus at a link drop was not checked");
       end
 
       // One beat of four one-segment frames 0 to 3, each ended by ERROR, taken with E = 0

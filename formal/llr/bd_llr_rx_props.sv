@@ -92,6 +92,7 @@ module bd_llr_rx_props (
       .rst_n           (rst_n),
       .rst_first       (rst_first),
       .retry_on        (retry_on),
+      .link_ok         (link_ok),
       .session_up      (rx_up),
       .session_start   (rx_start),
       .session_drop    (drop && retry_on),
@@ -147,6 +148,7 @@ module bd_llr_rx_props (
   // Keep what the receiver saw with the beat now on the client bus
   logic [95:0] seq_d;
   logic valid_d;
+  logic link_d;
   logic [7:0] sop_d;
   logic current_d;
   logic retry_d;
@@ -171,7 +173,7 @@ module bd_llr_rx_props (
       current_d <= u_rx.open && u_rx.keep && !u_rx.cut;
       retry_d <= retry_on;
       up_d <= rx_up;
-      restart_d <= rx_start || (drop && retry_on);
+      restart_d <= rx_start || (drop && retry_on) || (link_d && !link_ok && !retry_on);
       expected_d <= expected;
     end
   end
@@ -231,6 +233,50 @@ module bd_llr_rx_props (
     end
   end
 
+  // With retry off a frame still open on the client bus after the beat in which the link fell
+  // ends with error status, whatever the MAC gave it
+  logic fall_d;
+  logic client_open;
+  logic cut_pending;
+  logic walk_open;
+  logic walk_pending;
+  logic cut_ok;
+
+  always @(*) begin
+    walk_open = client_open;
+    walk_pending = cut_pending;
+    cut_ok = 1'b1;
+    for (int s = 0; s < 8; s++) begin
+      if (valid_d && sop_d[s]) begin
+        walk_open = rx_valid && rx_sop[s];
+        walk_pending = 1'b0;
+      end
+      if (rx_valid && !reset_mark && rx_eop[s] && walk_open) begin
+        if (walk_pending) cut_ok = cut_ok && (rx_status[3*s+:3] == ST_ERROR);
+        walk_open = 1'b0;
+        walk_pending = 1'b0;
+      end
+    end
+  end
+
+  logic cut_open_d;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_d <= 1'b0;
+      fall_d <= 1'b0;
+      client_open <= 1'b0;
+      cut_pending <= 1'b0;
+      cut_open_d <= 1'b0;
+    end else begin
+      link_d <= link_ok;
+      fall_d <= link_d && !link_ok && !retry_on;
+      client_open <= walk_open;
+      cut_pending <= !retry_on && (walk_pending || (fall_d && walk_open));
+      cut_open_d <= u_rx.cut && u_rx.open && u_rx.keep;
+    end
+  end
+
   // Delivered in order, never twice and never past the expected number; E never moves back
   always @(posedge clk) begin
     if (started && rst_n) begin
@@ -241,6 +287,10 @@ module bd_llr_rx_props (
       a_rx_frame_open : assert (first || !frame_current || current_d);
       a_rx_frame_numbered : assert (first || !current_d || !numbered || frame_current);
       a_rx_frame_seq : assert (!frame_current || (frame_seq == model));
+      a_rx_open_track : assert (first || (walk_open == (u_rx.open && u_rx.keep)));
+      a_rx_cut_track : assert (first || !cut_pending || cut_open_d);
+      a_rx_cut_error : assert (first || retry_on || retry_d || cut_ok);
+      c_rx_cut_end : cover (cut_pending && !retry_on && rx_valid && (rx_eop != 8'd0));
       c_rx_two_accepted : cover (retry_d && (walk == model + 12'd2));
       c_rx_eight_accepted : cover (retry_d && (walk == model + 12'd8));
     end

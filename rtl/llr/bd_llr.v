@@ -72,7 +72,11 @@ module bd_llr (
     bd_cbf_cr_urgent,
     bd_cbf_cr_class,
     bd_cbf_cr_count,
+    bd_cbf_cr_ahead,
     bd_llr_cr_sent,
+    bd_llr_cr_sent_class,
+    bd_llr_cr_sent_count,
+    bd_llr_cr_sent_ahead,
     bd_llr_refresh,
     bd_cbf_hold_init_ack,
     bd_llr_tx_session_up,
@@ -183,7 +187,11 @@ module bd_llr (
   input wire bd_cbf_cr_urgent;
   input wire [BD_CLASS_W-1:0] bd_cbf_cr_class;
   input wire [BD_MSG_COUNT_W-1:0] bd_cbf_cr_count;
+  input wire bd_cbf_cr_ahead;
   output wire bd_llr_cr_sent;
+  output wire [BD_CLASS_W-1:0] bd_llr_cr_sent_class;
+  output wire [BD_MSG_COUNT_W-1:0] bd_llr_cr_sent_count;
+  output wire bd_llr_cr_sent_ahead;
   output wire bd_llr_refresh;
   input wire bd_cbf_hold_init_ack;
   output wire bd_llr_tx_session_up;
@@ -435,19 +443,23 @@ module bd_llr (
       .bd_cbf_cr_urgent    (bd_cbf_cr_urgent),
       .bd_cbf_cr_class     (bd_cbf_cr_class),
       .bd_cbf_cr_count     (bd_cbf_cr_count),
+      .bd_cbf_cr_ahead     (bd_cbf_cr_ahead),
       .bd_llr_msg_valid    (bd_llr_msg_valid),
       .bd_llr_msg_data     (bd_llr_msg_data),
       .bd_llr_msg_urgent   (bd_llr_msg_urgent),
       .bd_llr_msg_nack     (bd_llr_msg_nack),
       .bd_pcs_msg_ready    (bd_pcs_msg_ready),
       .bd_llr_cr_sent      (bd_llr_cr_sent),
+      .bd_llr_cr_sent_class(bd_llr_cr_sent_class),
+      .bd_llr_cr_sent_count(bd_llr_cr_sent_count),
+      .bd_llr_cr_sent_ahead(bd_llr_cr_sent_ahead),
       .bd_llr_refresh      (bd_llr_refresh),
       .init_sent           (init_sent),
       .init_ack_sent       (init_ack_sent),
-      .ev_nack_sent        (bd_llr_ev_nack_sent)
+      .ev_nack_sent        (bd_llr_ev_nack_sent),
+      .ev_init_sent        (bd_llr_ev_init)
   );
 
-  assign bd_llr_ev_init = init_sent;
   assign bd_llr_alarm_timeout = bd_llr_ev_timeout;
 
 endmodule

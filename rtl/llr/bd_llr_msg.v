@@ -26,16 +26,21 @@ module bd_llr_msg (
     bd_cbf_cr_urgent,
     bd_cbf_cr_class,
     bd_cbf_cr_count,
+    bd_cbf_cr_ahead,
     bd_llr_msg_valid,
     bd_llr_msg_data,
     bd_llr_msg_urgent,
     bd_llr_msg_nack,
     bd_pcs_msg_ready,
     bd_llr_cr_sent,
+    bd_llr_cr_sent_class,
+    bd_llr_cr_sent_count,
+    bd_llr_cr_sent_ahead,
     bd_llr_refresh,
     init_sent,
     init_ack_sent,
-    ev_nack_sent
+    ev_nack_sent,
+    ev_init_sent
 );
 
   // Shared constants: each unit uses only some of them
@@ -69,16 +74,21 @@ module bd_llr_msg (
   input wire bd_cbf_cr_urgent;
   input wire [BD_CLASS_W-1:0] bd_cbf_cr_class;
   input wire [BD_MSG_COUNT_W-1:0] bd_cbf_cr_count;
-  output wire bd_llr_msg_valid;
+  input wire bd_cbf_cr_ahead;
+  output reg bd_llr_msg_valid;
   output reg [BD_MSG_W-1:0] bd_llr_msg_data;
   output reg bd_llr_msg_urgent;
-  output wire bd_llr_msg_nack;
+  output reg bd_llr_msg_nack;
   input wire bd_pcs_msg_ready;
-  output wire bd_llr_cr_sent;
+  output reg bd_llr_cr_sent;
+  output reg [BD_CLASS_W-1:0] bd_llr_cr_sent_class;
+  output reg [BD_MSG_COUNT_W-1:0] bd_llr_cr_sent_count;
+  output reg bd_llr_cr_sent_ahead;
   output wire bd_llr_refresh;
   output wire init_sent;
   output wire init_ack_sent;
   output reg ev_nack_sent;
+  output reg ev_init_sent;
 
   wire active = retry_on && rx_up;
 
@@ -116,43 +126,90 @@ module bd_llr_msg (
       (!refresh_on || refresh_start) ? {BD_LLR_TIMER_W{1'b0}} : refresh_timer + 1'b1;
   wire credit_want = (active && ack_due) || refresh_due || bd_cbf_cr_due;
 
-  // Pick one message: NACK, INIT_ACK, INIT, then ACK_CREDIT
+  // Pick one message: NACK, INIT_ACK, INIT, then ACK_CREDIT. The offer is
+  // registered, so the PCS ready and the credit unit's candidate reach no
+  // output through gates. A count is not picked while the credit unit takes
+  // the last one, because its candidate moves on only a cycle later.
   wire pick_nack = nack_due;
   wire pick_init_ack = !pick_nack && init_ack_due && !bd_cbf_hold_init_ack;
   wire pick_init = !pick_nack && !pick_init_ack && init_due;
-  wire pick_credit = !pick_nack && !pick_init_ack && !pick_init && credit_want;
-  wire accept = bd_llr_msg_valid && bd_pcs_msg_ready;
-  wire credit_sent = accept && pick_credit;
-  wire nack_sent = accept && pick_nack;
+  wire pick_credit = !pick_nack && !pick_init_ack && !pick_init && credit_want && !bd_llr_cr_sent;
+  wire pick_any = pick_nack || pick_init_ack || pick_init || pick_credit;
 
-  assign bd_llr_msg_valid = pick_nack || pick_init_ack || pick_init || pick_credit;
-  assign bd_llr_msg_nack = pick_nack;
-  assign bd_llr_cr_sent = credit_sent;
+  reg offer_init_ack;
+  reg offer_init;
+  reg offer_credit;
+  reg offer_ahead;
+  wire accept = bd_llr_msg_valid && bd_pcs_msg_ready;
+  wire credit_sent = accept && offer_credit;
+  wire nack_sent = accept && bd_llr_msg_nack;
+  wire [BD_MSG_EVENT_W-1:0] offer_event = bd_llr_msg_data[BD_LLR_PL_EVENT+:BD_MSG_EVENT_W];
+  wire [BD_SEQ_W-1:0] offer_ack = bd_llr_msg_data[BD_LLR_PL_SEQ+:BD_SEQ_W];
+
   assign bd_llr_refresh = refresh_start;
-  assign init_sent = accept && pick_init;
-  assign init_ack_sent = accept && pick_init_ack;
+  assign init_sent = accept && offer_init;
+  assign init_ack_sent = accept && offer_init_ack;
+
+  // Build the next offer
+  reg [BD_MSG_W-1:0] pick_data;
+  reg pick_urgent;
 
   always @(*) begin
-    bd_llr_msg_data   = {BD_MSG_W{1'b0}};
-    bd_llr_msg_urgent = 1'b1;
+    pick_data   = {BD_MSG_W{1'b0}};
+    pick_urgent = 1'b1;
     if (pick_nack) begin
-      bd_llr_msg_data[BD_LLR_PL_KIND+:4] = BD_MSG_NACK;
-      bd_llr_msg_data[BD_LLR_PL_SEQ+:BD_SEQ_W] = expected;
-      bd_llr_msg_data[BD_LLR_PL_EVENT+:BD_MSG_EVENT_W] = event_number;
+      pick_data[BD_LLR_PL_KIND+:4] = BD_MSG_NACK;
+      pick_data[BD_LLR_PL_SEQ+:BD_SEQ_W] = expected;
+      pick_data[BD_LLR_PL_EVENT+:BD_MSG_EVENT_W] = event_number;
     end else if (pick_init_ack) begin
-      bd_llr_msg_data[BD_LLR_PL_KIND+:4] = BD_MSG_INIT_ACK;
-      bd_llr_msg_data[BD_LLR_PL_EPOCH+:BD_MSG_EPOCH_W] = rx_epoch;
+      pick_data[BD_LLR_PL_KIND+:4] = BD_MSG_INIT_ACK;
+      pick_data[BD_LLR_PL_EPOCH+:BD_MSG_EPOCH_W] = rx_epoch;
     end else if (pick_init) begin
-      bd_llr_msg_data[BD_LLR_PL_KIND+:4] = BD_MSG_INIT;
-      bd_llr_msg_data[BD_LLR_PL_EPOCH+:BD_MSG_EPOCH_W] = tx_epoch;
+      pick_data[BD_LLR_PL_KIND+:4] = BD_MSG_INIT;
+      pick_data[BD_LLR_PL_EPOCH+:BD_MSG_EPOCH_W] = tx_epoch;
     end else begin
-      bd_llr_msg_data[BD_LLR_PL_KIND+:4] = BD_MSG_ACK_CREDIT;
-      bd_llr_msg_data[BD_LLR_PL_SEQ+:BD_SEQ_W] = expected;
-      bd_llr_msg_data[BD_LLR_PL_CLASS+:BD_CLASS_W] = bd_cbf_cr_class;
-      bd_llr_msg_data[BD_LLR_PL_COUNT+:BD_MSG_COUNT_W] = bd_cbf_cr_count;
+      pick_data[BD_LLR_PL_KIND+:4] = BD_MSG_ACK_CREDIT;
+      pick_data[BD_LLR_PL_SEQ+:BD_SEQ_W] = expected;
+      pick_data[BD_LLR_PL_CLASS+:BD_CLASS_W] = bd_cbf_cr_class;
+      pick_data[BD_LLR_PL_COUNT+:BD_MSG_COUNT_W] = bd_cbf_cr_count;
       // Only a class whose credit may run out forces a slot
-      bd_llr_msg_urgent = bd_cbf_cr_urgent;
+      pick_urgent = bd_cbf_cr_urgent;
     end
+  end
+
+  // Offer it from a register. The cycle after a message is taken offers
+  // nothing, so nothing is offered twice before the state behind it moves.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bd_llr_msg_valid <= 1'b0;
+      bd_llr_msg_nack <= 1'b0;
+      bd_llr_msg_urgent <= 1'b0;
+      offer_init_ack <= 1'b0;
+      offer_init <= 1'b0;
+      offer_credit <= 1'b0;
+      offer_ahead <= 1'b0;
+      bd_llr_cr_sent <= 1'b0;
+      bd_llr_cr_sent_ahead <= 1'b0;
+      ev_init_sent <= 1'b0;
+    end else begin
+      bd_llr_msg_valid <= pick_any && !accept;
+      bd_llr_msg_nack <= pick_nack && !accept;
+      bd_llr_msg_urgent <= pick_urgent;
+      offer_init_ack <= pick_init_ack && !accept;
+      offer_init <= pick_init && !accept;
+      offer_credit <= pick_credit && !accept;
+      offer_ahead <= bd_cbf_cr_ahead;
+      bd_llr_cr_sent <= credit_sent;
+      bd_llr_cr_sent_ahead <= offer_ahead;
+      ev_init_sent <= init_sent;
+    end
+  end
+
+  // Message fields need no reset
+  always @(posedge clk) begin
+    bd_llr_msg_data <= pick_data;
+    bd_llr_cr_sent_class <= bd_llr_msg_data[BD_LLR_PL_CLASS+:BD_CLASS_W];
+    bd_llr_cr_sent_count <= bd_llr_msg_data[BD_LLR_PL_COUNT+:BD_MSG_COUNT_W];
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -183,7 +240,8 @@ module bd_llr_msg (
         nack_out <= 1'b1;
         resend_timer <= {BD_LLR_TIMER_W{1'b0}};
       end else begin
-        if (nack_sent) nack_due <= 1'b0;
+        // A NACK offered before the latest loss event leaves that one due
+        if (nack_sent && offer_event == event_number) nack_due <= 1'b0;
         if (advance != 2'd0) nack_out <= 1'b0;
         if (nack_out && advance == 2'd0) resend_timer <= resend_timer + 1'b1;
         else resend_timer <= {BD_LLR_TIMER_W{1'b0}};
@@ -195,7 +253,7 @@ module bd_llr_msg (
         ack_due <= 1'b0;
         ack_timer <= {BD_LLR_TIMER_W{1'b0}};
       end else if (credit_sent) begin
-        acked <= expected;
+        acked <= offer_ack;
         ack_due <= (ev_dup != {(BD_LLR_SEG_W + 1) {1'b0}});
         ack_timer <= {BD_LLR_TIMER_W{1'b0}};
       end else begin

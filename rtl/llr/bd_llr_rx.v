@@ -197,13 +197,11 @@ module bd_llr_rx (
           if (status_in == BD_ST_OK || status_in == BD_ST_ERROR) begin
             reached = reached | {reached[COUNTS-2:0] & frame_match, 1'b0};
           end
-          if (keep_n && retry_on) begin
-            if (cut_n) begin
-              status_out = BD_ST_ERROR;
-            end else if (status_in != BD_ST_OK && status_in != BD_ST_ERROR) begin
-              status_out = BD_ST_RETRY;
-              corrupt_n  = corrupt_n || (status_in != BD_ST_RETRY);
-            end
+          if (keep_n && cut_n) begin
+            status_out = BD_ST_ERROR;
+          end else if (keep_n && retry_on && status_in != BD_ST_OK && status_in != BD_ST_ERROR) begin
+            status_out = BD_ST_RETRY;
+            corrupt_n  = corrupt_n || (status_in != BD_ST_RETRY);
           end
           status_n[BD_LLR_STATUS_W*s+:BD_LLR_STATUS_W] = status_out;
           if (keep_n && lost_n && (status_out == BD_ST_ERROR)) lost_seg[s] = 1'b1;
@@ -325,8 +323,9 @@ module bd_llr_rx (
       open <= open_n;
       keep <= keep_n;
       // A frame being delivered when the session drops or restarts ends with error status, so
-      // its end cannot advance the E of the new session
-      cut <= cut_n || ((session_drop || session_start) && open_n && keep_n);
+      // its end cannot advance the E of the new session. With retry off the link fall cuts it,
+      // because the receive path can still end it OK after the words that were lost.
+      cut <= cut_n || ((session_drop || session_start || (link_fall && !retry_on)) && open_n && keep_n);
       lost <= lost_n || ((session_drop || session_start || link_fall) && open_n && keep_n);
       link_seen <= link_ok;
       ev_link_drop <= count_segs(lost_seg);
