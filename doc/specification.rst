@@ -431,8 +431,9 @@ k classes are low.
      - 2,850
      - 5,362
 
-With three classes low throughout and five at full rate, every class is thus
-sent within 17 message gaps, and the low classes within 6. A count that asked
+With three classes low throughout and five at full rate, every changed count
+is thus on the lanes within 17 message gaps, and that of a low class within 7.
+A count that asked
 for a slot, as the count of a low class whose credit may run out does, leaves
 sooner, and a refresh round adds offers but does not change the bound, because
 the classes it offers take their turn with the changed ones.
