@@ -121,7 +121,8 @@ Only one message is handed over a cycle, in this order: NACK, INIT_ACK, INIT,
 ACK_CREDIT. A NACK, INIT or INIT_ACK always asks for a slot. The retry unit
 offers each message from a register, rebuilt in every cycle from its own state
 and the credit unit's candidate, and offers nothing in the cycle after the PCS
-takes one. It reports an ACK_CREDIT taken to the credit unit a cycle later with
+takes one. The E in an offered ACK_CREDIT or NACK is that of the cycle in which
+the PCS takes it. It reports an ACK_CREDIT taken to the credit unit a cycle later with
 its class, count and turn (``bd_llr_cr_sent``), and offers no count in that
 cycle, so one count follows another after three cycles at the earliest.
 

@@ -1985,7 +1985,8 @@ module tb_llr;
     line_q.delete();
     to_unit.delete();
     back_q.delete();
-    if (ps_up) ps_drop(status);
+    // With retry off the partner's words already on their way still arrive, so its frame goes on
+    if (ps_up && cfg_retry_en) ps_drop(status);
     // The receiver sees the drop from the next cycle on
     rm_drop_next = 1;
     if (crx_open) crx_cut = 1;

@@ -76,7 +76,7 @@ module bd_llr_msg (
   input wire [BD_MSG_COUNT_W-1:0] bd_cbf_cr_count;
   input wire bd_cbf_cr_ahead;
   output reg bd_llr_msg_valid;
-  output reg [BD_MSG_W-1:0] bd_llr_msg_data;
+  output wire [BD_MSG_W-1:0] bd_llr_msg_data;
   output reg bd_llr_msg_urgent;
   output reg bd_llr_msg_nack;
   input wire bd_pcs_msg_ready;
@@ -143,8 +143,16 @@ module bd_llr_msg (
   wire accept = bd_llr_msg_valid && bd_pcs_msg_ready;
   wire credit_sent = accept && offer_credit;
   wire nack_sent = accept && bd_llr_msg_nack;
-  wire [BD_MSG_EVENT_W-1:0] offer_event = bd_llr_msg_data[BD_LLR_PL_EVENT+:BD_MSG_EVENT_W];
-  wire [BD_SEQ_W-1:0] offer_ack = bd_llr_msg_data[BD_LLR_PL_SEQ+:BD_SEQ_W];
+  reg [BD_MSG_W-1:0] offer_data;
+  wire [BD_MSG_EVENT_W-1:0] offer_event = offer_data[BD_LLR_PL_EVENT+:BD_MSG_EVENT_W];
+
+  // An ACK_CREDIT or NACK carries E as it stands when the PCS takes it. E is a
+  // register, so this adds one mux behind the offer and no path from an input.
+  wire offer_seq = offer_credit || bd_llr_msg_nack;
+
+  assign bd_llr_msg_data = offer_seq ? {
+    offer_data[BD_MSG_W-1:BD_LLR_PL_SEQ+BD_SEQ_W], expected, offer_data[BD_LLR_PL_SEQ-1:0]
+  } : offer_data;
 
   assign bd_llr_refresh = refresh_start;
   assign init_sent = accept && offer_init;
@@ -207,9 +215,9 @@ module bd_llr_msg (
 
   // Message fields need no reset
   always @(posedge clk) begin
-    bd_llr_msg_data <= pick_data;
-    bd_llr_cr_sent_class <= bd_llr_msg_data[BD_LLR_PL_CLASS+:BD_CLASS_W];
-    bd_llr_cr_sent_count <= bd_llr_msg_data[BD_LLR_PL_COUNT+:BD_MSG_COUNT_W];
+    offer_data <= pick_data;
+    bd_llr_cr_sent_class <= offer_data[BD_LLR_PL_CLASS+:BD_CLASS_W];
+    bd_llr_cr_sent_count <= offer_data[BD_LLR_PL_COUNT+:BD_MSG_COUNT_W];
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -253,7 +261,7 @@ module bd_llr_msg (
         ack_due <= 1'b0;
         ack_timer <= {BD_LLR_TIMER_W{1'b0}};
       end else if (credit_sent) begin
-        acked <= offer_ack;
+        acked <= expected;
         ack_due <= (ev_dup != {(BD_LLR_SEG_W + 1) {1'b0}});
         ack_timer <= {BD_LLR_TIMER_W{1'b0}};
       end else begin
