@@ -1325,6 +1325,7 @@ module tb_llr;
   bit rm_drop_next = 0;
   bit crx_cut = 0;
   int n_cut_ended = 0;
+  int crx_start_cyc = -1000;
   typedef struct {
     logic [7:0] sop;
     logic [7:0] eop;
@@ -1551,6 +1552,7 @@ module tb_llr;
       if (rx_sop[s]) begin
         check(!crx_open, "client RX start inside an open frame");
         crx_open = 1;
+        crx_start_cyc = cyc;
         crx_abs = crx_next;
         crx_seg = 0;
       end

@@ -670,14 +670,14 @@
         // Drop the link and then raise remote fault, each in the middle of a 9,216-byte frame
         k_rx_size_mode = 2;
         wait_cycles(300);
-        for (int i = 0; i < 3000 && !crx_open; i++) @(posedge clk);
+        for (int i = 0; i < 3000 && !(crx_open && cyc - crx_start_cyc < 8); i++) @(posedge clk);
         $display("progress cycle %0d: link down with a client frame %0s", cyc, crx_open ? "open" : "closed");
         #(PERIOD / 4) link_up = 0;
         wait_cycles(300);
         link_up = 1;
         ps_up = 1;
         traffic(2000);
-        for (int i = 0; i < 3000 && !crx_open; i++) @(posedge clk);
+        for (int i = 0; i < 3000 && !(crx_open && cyc - crx_start_cyc < 8); i++) @(posedge clk);
         $display("progress cycle %0d: remote fault with a client frame %0s", cyc, crx_open ? "open" : "closed");
         #(PERIOD / 4) remote_fault = 1;
         wait_cycles(200);
