@@ -3,10 +3,14 @@
 import argparse
 import concurrent.futures
 import os
+import queue
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
+import time
 
 TABLE = "dv/mutants/mutants.tsv"
 HEADER = ("# Deliberate test bugs: each row is a one-line fault applied to a copy of the RTL\n"
@@ -142,6 +146,61 @@ def make_copy(root, row):
     return apply(root, row)
 
 
+# Lines in which a testbench or its checker reports a failed check, and the runner lines that
+# only say a simulator stopped, which are no kill on their own
+CHECK_FAILED = re.compile(r"Assertion failed in|%Fatal|^\s*(\[\d+\]\s*)?(FAIL|ERROR|MISMATCH)\b")
+RUNNER_LINE = re.compile(r"stopped early|simulat\w+ stopped|stopped before its result|gave no result|"
+                         r"build failed|^\s*\d+ passed, \d+ failed")
+BUILD_ERROR = re.compile(r"^FAIL [\w-]+: build failed|^%Error: Exiting due to", re.M)
+MUTANT_TIMEOUT = 2400
+TAIL_SECONDS = 2
+
+
+# Stream the test output and end the run at the first check that the testbench reports failed.
+# A runner may print a failed case before the lines that explain it, so a few more seconds of
+# output are kept for the log.
+def watch(command, log):
+    # Line-buffer every simulator and script, or a failure waits in a buffer until the run ends
+    env = dict(os.environ, PYTHONUNBUFFERED="1")
+    proc = subprocess.Popen(["stdbuf", "-oL", "-eL"] + command, stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT, start_new_session=True, env=env)
+    lines = queue.Queue()
+
+    def read():
+        for line in proc.stdout:
+            lines.put(line)
+        lines.put(None)
+
+    threading.Thread(target=read, daemon=True).start()
+    start = time.time()
+    failed_at = None
+    reported = None
+    with open(log, "wb") as out:
+        while True:
+            limit = start + MUTANT_TIMEOUT if failed_at is None else failed_at + TAIL_SECONDS
+            try:
+                line = lines.get(timeout=max(0.0, limit - time.time()))
+            except queue.Empty:
+                break
+            if line is None:
+                break
+            out.write(line)
+            text = line.decode(errors="replace")
+            if failed_at is None and CHECK_FAILED.search(text) and not RUNNER_LINE.search(text):
+                failed_at = time.time()
+                reported = text.strip()
+        out.flush()
+    # Stop the whole process group, simulator included
+    if proc.poll() is None:
+        os.killpg(proc.pid, signal.SIGKILL)
+    code = proc.wait()
+    if reported:
+        return "killed", reported
+    if time.time() - start >= MUTANT_TIMEOUT:
+        return "timeout", None
+    return code, None
+
+
 def run_one(row, build):
     # A row proved equivalent is checked by its proof, run on the product tree
     proof = re.match(r"equivalent: proved by ([\w-]+)", row["result"])
@@ -152,21 +211,17 @@ def run_one(row, build):
     if not make_copy(root, row):
         return row, "line-gone"
     log = os.path.join(root, "mutant.log")
-    with open(log, "w") as out:
-        try:
-            proc = subprocess.run(["make", "--no-print-directory", "-C", root, row["test"],
-                                   "BUILD=build"], stdout=out, stderr=subprocess.STDOUT,
-                                  timeout=2400)
-            code = proc.returncode
-        except subprocess.TimeoutExpired:
-            return row, "timeout"
-    text = open(log, errors="replace").read()
-    ran = re.search(r"\d+ passed, \d+ failed|WATCHDOG|FAIL", text)
+    code, reported = watch(["make", "--no-print-directory", "-C", root, row["test"], "BUILD=build"], log)
+    if code == "killed":
+        print(f"mutant {row['id']}: stopped at {reported}", flush=True)
+        return row, "killed"
+    if code == "timeout":
+        return row, "timeout"
     if code == 0:
         return row, "survived"
-    if not ran or re.search(r"^FAIL [\w-]+: build failed|^%Error: Exiting due to", text, re.M):
+    if BUILD_ERROR.search(open(log, errors="replace").read()):
         return row, "build-error"
-    return row, "killed"
+    return row, "no-check-failed"
 
 
 def run(args):
