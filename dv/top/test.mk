@@ -46,6 +46,14 @@ TOP_CI_TARGETS := test-top $(addprefix test-top-,$(TOP_KNOWN_TESTS) $(TOP_RETRY_
 
 TOP_RUN = python3 dv/scripts/bd_top_run.py --sim $(TOP_OUT)/Vbd_top_tb --jobs $(TOP_JOBS) $(if $(SEED),--seed $(SEED))
 
+# The test program is one coroutine of over 100,000 lines in the first file of the root class,
+# which gcc takes several minutes over at -O1. It only waits on clocks and calls the checks, so
+# that file is taken out of its output group and compiled at -O0, without the -O1 header cache.
+TOP_PROGRAM := Vbd_top_tb___024root__0
+top_own_file = cd $(TOP_OUT)/obj && if grep -q '"$(1).cpp"' Vbd_top_tb_vm_classes_[0-9]*.cpp; then \
+	sed -i '/"$(1).cpp"/d' Vbd_top_tb_vm_classes_[0-9]*.cpp; \
+	echo 'VM_CLASSES_FAST += $(1)' >> Vbd_top_tb_classes.mk; fi
+
 # Compile the C++ at -O1, which builds in less than half the time of -O2 and simulates as fast
 # Verilator generates the C++ first and exits, so its memory is free before the compile starts
 # The testbench files are lint-clean under -Wall; RTL warnings are left to the lint target, so they do not stop this build
@@ -56,7 +64,9 @@ $(TOP_OUT)/Vbd_top_tb: $(TOP_DEPS) $(TOP_COVER)
 		--top-module bd_top_tb -Mdir $(TOP_OUT)/obj -o ../Vbd_top_tb \
 		-Irtl/include -Idv/top dv/top/bd_top.vlt -f rtl/bd_port.f $(TOP_SV) $(TOP_COVER) $(abspath $(TOP_C)) \
 		-CFLAGS "-I$(abspath dv/model)" -LDFLAGS "-lz -lpthread"
-	$(MAKE) -C $(TOP_OUT)/obj -f Vbd_top_tb.mk -j $(TOP_JOBS) OPT_FAST=$(TOP_OPT_FAST) OPT_SLOW=-O0 OPT_GLOBAL=-O1
+	@$(call top_own_file,$(TOP_PROGRAM))
+	$(MAKE) -C $(TOP_OUT)/obj -f Vbd_top_tb.mk -j $(TOP_JOBS) OPT_FAST=$(TOP_OPT_FAST) OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
+		--eval '$(TOP_PROGRAM).o: override OPT_FAST := -O0' --eval '$(TOP_PROGRAM).o: override VK_PCH_I_FAST :='
 	@$(call cov_wrap,$@,top)
 
 # Build once when several top-level targets start together
