@@ -10,9 +10,11 @@ JOBS ?= $(shell nproc)
 
 export BUILD
 
-# Cache the C++ compiles of the Verilator builds, so that the mutant copies reuse the unit builds
+# Cache the C++ compiles of the Verilator builds, so that the mutant copies reuse the unit builds.
+# The base folder makes the absolute paths of a copy under build/mutants match those of the tree.
 export OBJCACHE ?= $(shell command -v ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(abspath .)
 export CCACHE_SLOPPINESS ?= pch_defines,time_macros
 
 # Every test simulator is built with line, branch and user coverage, and each run writes its own
