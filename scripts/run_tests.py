@@ -24,6 +24,15 @@ def load_known():
     return known
 
 
+# Groups of the processor time summary, first match wins
+GROUPS = [("mutant-", "mutant rows"), ("top-sim", "the two-port testbench build"),
+          ("test-top", "top-level tests"), ("test-", "unit tests"), ("formal-", "proofs")]
+
+
+def group(target):
+    return next((name for prefix, name in GROUPS if target.startswith(prefix)), target)
+
+
 # Reap the target ourselves to read the processor time of its whole process tree
 def run(target, build, timeout, niceness):
     log = os.path.join(build, "logs", target + ".log")
@@ -144,6 +153,11 @@ class Scheduler:
                 out.write(f"{target} {seconds:.0f} {cpu:.0f}\n")
         print(f"test: {sum(t[2] for t in self.times):.0f} s of processor time in all, "
               f"times in {self.build}/logs/times.txt")
+        groups = {}
+        for target, seconds, cpu in self.times:
+            groups[group(target)] = groups.get(group(target), 0) + cpu
+        for name, cpu in sorted(groups.items(), key=lambda g: -g[1]):
+            print(f"test: {cpu:.0f} s of processor time in {name}")
         print(f"{len(self.passed)} passed, {len(self.failed)} failed, {len(self.excused)} known issues")
         return 1 if self.failed else 0
 
