@@ -23,8 +23,10 @@ export CCACHE_SLOPPINESS ?= pch_defines,time_macros
 # UNOPTFLAT; that costs only speed, so the warning is off in these builds. The counters also
 # make gcc several times slower at -Os and -O2, so the unit builds compile at -O1. A run that
 # stops on a failed check still writes its data.
+# Each generated file is compiled on its own rather than in output groups, so that a mutant copy
+# misses the compile cache only on the few files that its row changes.
 COVERAGE_FLAGS := --coverage-line --coverage-user -Wno-UNOPTFLAT $(abspath dv/coverage/coverage.vlt) \
-	-CFLAGS -DVL_USER_STOP $(abspath dv/coverage/bd_cov_stop.cpp)
+	-CFLAGS -DVL_USER_STOP $(abspath dv/coverage/bd_cov_stop.cpp) --output-groups 0
 COVERAGE_DATA := $(abspath $(BUILD))/coverage
 cov_wrap = sh dv/coverage/wrap.sh $(1) $(COVERAGE_DATA)/$(2)
 

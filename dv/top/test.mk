@@ -49,6 +49,7 @@ TOP_RUN = python3 dv/scripts/bd_top_run.py --sim $(TOP_OUT)/Vbd_top_tb --jobs $(
 # The test program is one coroutine of over 100,000 lines in the first file of the root class,
 # which gcc takes several minutes over at -O1. It only waits on clocks and calls the checks, so
 # that file is taken out of its output group and compiled at -O0, without the -O1 header cache.
+# Unlike the unit builds, this build keeps its output groups, because no mutant copy reuses it.
 TOP_PROGRAM := Vbd_top_tb___024root__0
 top_own_file = cd $(TOP_OUT)/obj && if grep -q '"$(1).cpp"' Vbd_top_tb_vm_classes_[0-9]*.cpp; then \
 	sed -i '/"$(1).cpp"/d' Vbd_top_tb_vm_classes_[0-9]*.cpp; \
@@ -60,7 +61,7 @@ top_own_file = cd $(TOP_OUT)/obj && if grep -q '"$(1).cpp"' Vbd_top_tb_vm_classe
 $(TOP_OUT)/Vbd_top_tb: $(TOP_DEPS) $(TOP_COVER)
 	mkdir -p $(TOP_OUT)
 	verilator --cc --exe --main --timing --assert --x-initial unique --timescale 1ps/1fs -Wall -Wno-fatal -j $(TOP_JOBS) \
-		$(COVERAGE_FLAGS) \
+		$(COVERAGE_FLAGS) --output-groups $(TOP_JOBS) \
 		--top-module bd_top_tb -Mdir $(TOP_OUT)/obj -o ../Vbd_top_tb \
 		-Irtl/include -Idv/top dv/top/bd_top.vlt -f rtl/bd_port.f $(TOP_SV) $(TOP_COVER) $(abspath $(TOP_C)) \
 		-CFLAGS "-I$(abspath dv/model)" -LDFLAGS "-lz -lpthread"
