@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Run make targets in parallel and summarize against the known-issues list."""
 import argparse
+import ctypes
 import os
 import signal
 import subprocess
@@ -33,12 +34,42 @@ def group(target):
     return next((name for prefix, name in GROUPS if target.startswith(prefix)), target)
 
 
+# Run a command and reap every process that it leaves without a parent, such as the workers of a
+# server that is stopped with its process group, so that their processor time is counted too
+def reap(command):
+    PR_SET_CHILD_SUBREAPER = 36
+    ctypes.CDLL(None, use_errno=True).prctl(PR_SET_CHILD_SUBREAPER, 1, 0, 0, 0)
+    child = subprocess.Popen(command, start_new_session=True)
+
+    def stop(signum, frame):
+        try:
+            os.killpg(child.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+    signal.signal(signal.SIGTERM, stop)
+    code = child.wait()
+    # End whatever is left, then collect it
+    me = os.getpid()
+    while True:
+        try:
+            with open(f"/proc/{me}/task/{me}/children") as children:
+                for pid in children.read().split():
+                    os.kill(int(pid), signal.SIGKILL)
+            os.wait()
+        except ChildProcessError:
+            break
+        except ProcessLookupError:
+            continue
+    return code if code >= 0 else 1
+
+
 # Reap the target ourselves to read the processor time of its whole process tree
 def run(target, build, timeout, niceness):
     log = os.path.join(build, "logs", target + ".log")
     os.makedirs(os.path.dirname(log), exist_ok=True)
     start = time.time()
-    command = ["make", "--no-print-directory", target]
+    command = [sys.executable, os.path.abspath(__file__), "--reap", "make", "--no-print-directory", target]
     if niceness:
         command = ["nice", "-n", str(niceness)] + command
     with open(log, "w") as out:
@@ -49,7 +80,7 @@ def run(target, build, timeout, niceness):
                 code = os.waitstatus_to_exitcode(status)
                 break
             if time.time() - start > timeout:
-                os.killpg(proc.pid, signal.SIGKILL)
+                proc.terminate()
                 pid, status, usage = os.wait4(proc.pid, 0)
                 code = "timeout"
                 break
@@ -163,6 +194,8 @@ class Scheduler:
 
 
 def main():
+    if sys.argv[1:2] == ["--reap"]:
+        sys.exit(reap(sys.argv[2:]))
     parser = argparse.ArgumentParser()
     parser.add_argument("targets", nargs="+")
     parser.add_argument("--jobs", type=int, default=4)
