@@ -290,3 +290,173 @@ come from that review.
      - rate of the other classes
      - A low class sent ahead of its turn leaves the turn where it was.
      - ``test-cbf`` (turn)
+
+Crossing reset, link drops and the transmitter buffer
+-----------------------------------------------------
+
+These faults were found while the crossing was reworked for resets of either
+domain and the delineation, register block and credit transmit side were split
+into modules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 10 30 16
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - An RX reset clears the write pointer of the beat crossing while the core
+       side's run flag and pointer synchronizers resolve a cycle apart, so the
+       read side takes one entry that was never written since the reset. The
+       counter snapshot and the configuration copy can be sampled while they are
+       cleared in the same way.
+     - data corruption
+     - Each domain synchronizes the other's reset, asserted at once, and either
+       reset clears both sides of every crossing in ``cdc``. The write side
+       restarts only after the read side is ready, so both restart from equal,
+       empty pointers.
+     - ``test-cdc`` (70 resets of one domain in traffic); ``formal-cdc`` (reset
+       of either domain at any step, four clock ratios, with synchronizers that
+       resolve one edge late, 100 steps); top-level ``reset_phases_rx`` and
+       ``reset_phases_core``
+   * - C2
+     - With retry off, a frame cut by a link drop ended with whatever status the
+       receive path gave it, OK included.
+     - data corruption
+     - The retry unit ends a frame open on the client RX bus at a link drop with
+       status 5, with retry on or off.
+     - ``test-llr`` (``retry_off``); ``formal-llr-rx`` (``a_rx_cut_error``);
+       top-level ``link_down``
+   * - C3
+     - The MAC transmitter's admission counted the words that the line takes in
+       the same cycle, so it held the client back with the word buffer half
+       empty, and runs of short frames drained it into IDLE words beyond the
+       deficit idle count.
+     - missed requirement
+     - The admission leaves out the words read in that cycle.
+     - ``test-mtx`` (``ratemix_short_runs``, the seed that showed it)
+   * - C4
+     - While the core domain is in reset the lane output register kept its old
+       value for about three edges, and words from before the reset could be
+       sent again after it.
+     - wrong line content
+     - The lane output register clears at reset assertion and stays zero until
+       the first codeword reaches it, 16 edges after release.
+     - ``test-lane`` (``reset_in_traffic``); top-level ``reset_core_lanes``
+
+ACK placement and class order
+-----------------------------
+
+The rule that an ACK_CREDIT carries the cumulative ACK of the cycle in which
+it is placed, and the hand-over order that lets a low class go ahead of its
+turn only every second hand-over, were reviewed from the requirements and the
+specification alone. The cases marked A are its findings. Where the last column
+says open, the fault is in the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 10 30 16
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - 9,216-byte frames both ways. IDLE words that carry messages are 314
+       cycles apart, so even an ACK that is current when placed can be 334
+       cycles old, and the replay buffer covers 780 cycles instead of 850 (652
+       at the reset value of LLR_ACK.TIME).
+     - missed requirement
+     - None yet. A forced ACK slot adds four debt words for each old ACK and
+       the debt grows without end. The cumulative ACK can ride in the zero
+       field of every START word, under its check, which bounds its age by one
+       frame, but that changes the line format and was not made.
+     - open; top-level ``ack_round_trip`` (fails)
+   * - A2
+     - The replay buffer stores whole beats, and a client may start each frame
+       in a fresh beat. 1,040-byte frames then fill 1,024 beats in 1,025
+       cycles, not 1,114.
+     - wrong figure
+     - None yet. The budget must use the client's beat rate.
+     - open
+   * - A3
+     - A slot beat carries 12 MAC words, not 16. During a NACK burst every beat
+       can be a slot beat, and the ACK waits up to 419 cycles against the
+       bound of 334.
+     - wrong figure
+     - None yet. The bound must add the slot words formed during the wait.
+     - open
+   * - A4
+     - The specification gave three rules for the cycle whose E an ACK_CREDIT
+       carries (placement, two cycles before placement, and the take).
+     - unclear rule
+     - The PCS rewrites the ACK field of every queued ACK_CREDIT with the live
+       E, so the word carries the E of at most two cycles before placement.
+     - ``test-pcs``
+   * - A5
+     - With 64-byte frames the 3-cycle hand-over cannot overlap the wait for the
+       next IDLE word, so W reaches 123 cycles with a class low against 75.
+     - wrong figure
+     - None yet.
+     - open
+   * - A6
+     - "Never the class sent last" could be read as covering every hand-over,
+       which would stall a lone busy class until the next refresh round.
+     - unclear rule
+     - None yet. The text must say that only a hand-over ahead of turn skips
+       the class sent last, if that is what the credit unit does.
+     - open
+   * - A7
+     - A class sent in a refresh round could be read as withdrawn from real
+       changes for the rest of the round.
+     - unclear rule
+     - None yet. The text must say that the round withdraws only its own
+       offer of a class, if that is what the credit unit does.
+     - open
+   * - A8
+     - The credit round trip T was defined once with the IDLE wait inside it and
+       once outside.
+     - unclear rule
+     - None yet.
+     - open
+   * - A9
+     - The PCS can place three messages in one beat, while the MAC receiver
+       drops a message word that meets another of the same block position in
+       one cycle.
+     - unclear rule (message loss)
+     - None yet. The receiver's message capacity must be stated and never
+       exceeded.
+     - open
+   * - A10
+     - After a NACK the slot debt stays above the credit slot limit for up to
+       18,600 cycles with 9,216-byte frames, and at N = 1,024 it never falls
+       below about 14 words.
+     - wrong figure
+     - None yet.
+     - open
+   * - A11
+     - One-way link with an outstanding NACK. The NACK is resent every 2,048
+       cycles with eight slot beats, the debt reaches 255 and the sender loses
+       0.09 % of its rate while the partner stays idle.
+     - missed requirement
+     - None yet. Resent NACKs should obey the slot debt limit.
+     - open
+   * - A12
+     - The PCS message queue is not emptied at a link drop. A stale INIT_ACK
+       left in it can answer a new INIT of a partner that reset its core, and
+       if that INIT was lost the receiver's session never starts.
+     - deadlock
+     - None yet. The queue and every pending offer must be emptied at a link
+       drop.
+     - open
+   * - A13
+     - After a core reset of the receiving end, the counts sent during the
+       INIT_ACK hold are ignored by the partner, and the classes open only at
+       the next refresh round.
+     - unclear rule
+     - None yet.
+     - open
