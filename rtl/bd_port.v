@@ -55,10 +55,15 @@ module bd_port (
   `include "bd_defs.vh"
   `include "bd_regs.vh"
   `include "bd_lane.vh"
-  `include "bd_fkes.vh"
   `include "bd_mtx.vh"
   `include "bd_mrx.vh"
   `include "bd_cbf.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Solver constants at the line width
+  localparam integer SYMS = BD_LINE_SYMS;
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bd_fkes.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   // Clocks and resets
@@ -869,7 +874,9 @@ module bd_port (
   );
 
   // Key-equation solver
-  bd_fkes u_fkes (
+  bd_fkes #(
+      .SYMS(BD_LINE_SYMS)
+  ) u_fkes (
       .clk              (clk_rx),
       .rst_n            (rst_rx_sync_n),
       .bd_fsyn_syn_valid(bd_fsyn_syn_valid),

@@ -1,6 +1,8 @@
 // Key-equation solver checker
 
-module bd_fkes_checker (
+module bd_fkes_checker #(
+    parameter int SYMS = 100
+) (
     clk,
     rst_n,
     bd_fsyn_syn_valid,

@@ -6,7 +6,9 @@
 /* verilator lint_off BLKSEQ */
 /* verilator lint_off SYNCASYNCNET */
 
-module tb_fkes;
+module tb_fkes #(
+    parameter int SYMS = 100
+);
 
   /* verilator lint_off UNUSEDPARAM */
   `include "bd_defs.vh"
@@ -86,7 +88,9 @@ module tb_fkes;
       .bd_fkes_fail(fkes_fail)
   );
 
-  bind bd_fkes bd_fkes_checker u_checker (
+  bind bd_fkes bd_fkes_checker #(
+      .SYMS(SYMS)
+  ) u_checker (
       .clk(clk),
       .rst_n(rst_n),
       .bd_fsyn_syn_valid(bd_fsyn_syn_valid),

@@ -61,6 +61,7 @@ module bd_top_cover (
 
   /* verilator lint_off UNUSEDPARAM */
   `include "bd_defs.vh"
+  localparam int SYMS = BD_LINE_SYMS;
   `include "bd_fkes.vh"
   /* verilator lint_on UNUSEDPARAM */
 

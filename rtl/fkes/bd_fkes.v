@@ -1,6 +1,8 @@
 // Key-equation solver
 
-module bd_fkes (
+module bd_fkes #(
+    parameter integer SYMS = 100
+) (
     clk,
     rst_n,
     bd_fsyn_syn_valid,
@@ -65,7 +67,9 @@ module bd_fkes (
       assign bd_fkes_eng_start[slot] = bd_fsyn_syn_valid &
           (bd_fkes_next_engine == slot[BD_FKES_ENGINE_W-1:0]);
 
-      bd_fkes_engine u_engine (
+      bd_fkes_engine #(
+          .SYMS(SYMS)
+      ) u_engine (
           .clk(clk),
           .rst_n(rst_n),
           .bd_fkes_start(bd_fkes_eng_start[slot]),
@@ -96,7 +100,9 @@ module bd_fkes (
   end
 
   // Form Omega, the length and the verdict
-  bd_fkes_finish u_finish (
+  bd_fkes_finish #(
+      .SYMS(SYMS)
+  ) u_finish (
       .clk(clk),
       .rst_n(rst_n),
       .bd_fkes_done(|bd_fkes_eng_last),

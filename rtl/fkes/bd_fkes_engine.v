@@ -1,6 +1,8 @@
 // Key-equation engine
 
-module bd_fkes_engine (
+module bd_fkes_engine #(
+    parameter integer SYMS = 100
+) (
     clk,
     rst_n,
     bd_fkes_start,
@@ -55,7 +57,9 @@ module bd_fkes_engine (
   genvar step;
   generate
     for (step = 0; step < BD_FKES_STEPS; step = step + 1) begin : g_step
-      bd_fkes_step u_step (
+      bd_fkes_step #(
+          .SYMS(SYMS)
+      ) u_step (
           .bd_fkes_delta_in(delta_chain[step*BD_FKES_ARRAY_W+:BD_FKES_ARRAY_W]),
           .bd_fkes_theta_in(theta_chain[step*BD_FKES_ARRAY_W+:BD_FKES_ARRAY_W]),
           .bd_fkes_gamma_in(gamma_chain[step*BD_SYM_W+:BD_SYM_W]),

@@ -1,6 +1,8 @@
 // Evaluator and length check
 
-module bd_fkes_finish (
+module bd_fkes_finish #(
+    parameter integer SYMS = 100
+) (
     clk,
     rst_n,
     bd_fkes_done,

@@ -1,6 +1,8 @@
 // Reformulated Berlekamp-Massey iteration
 
-module bd_fkes_step (
+module bd_fkes_step #(
+    parameter integer SYMS = 100
+) (
     bd_fkes_delta_in,
     bd_fkes_theta_in,
     bd_fkes_gamma_in,

@@ -29,6 +29,7 @@ module bd_fsyn #(
   // Shared includes hold constants for every unit, so unused ones are waived
   /* verilator lint_off UNUSEDPARAM */
   `include "bd_defs.vh"
+  `include "bd_fkes.vh"
   `include "bd_fsyn.vh"
   /* verilator lint_on UNUSEDPARAM */
 

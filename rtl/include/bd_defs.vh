@@ -104,7 +104,6 @@ localparam integer BD_TX_REQ_LOOP = 7;
 
 // RX fixed latencies at 100 symbols a cycle
 localparam integer BD_FSYN_SYN_LAT = 2;
-localparam integer BD_FKES_LAT = 16;
 localparam integer BD_FCOR_P1_DONE = 26;
 localparam integer BD_CWBUF_D = 32;
 

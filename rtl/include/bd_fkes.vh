@@ -1,12 +1,19 @@
-// Key-equation solver constants
+// Key-equation solver constants, for a unit with parameter SYMS
 
-// Engines and iterations
-localparam integer BD_FKES_ENGINES = 3;
-localparam integer BD_FKES_ENGINE_W = 2;
+// Iterations and the fewest cycles between codewords
 localparam integer BD_FKES_ITERS = 30;
-localparam integer BD_FKES_STEPS = 2;
-localparam integer BD_FKES_PASSES = 15;
-localparam integer BD_FKES_PASS_W = 4;
+localparam integer BD_FKES_GAP = BD_CW_SYMS / SYMS;
+
+// Chain two iterations a cycle unless one engine has time for all of them at one a cycle,
+// and add engines until each is free again when its turn comes round
+localparam integer BD_FKES_STEPS = (BD_FKES_GAP >= BD_FKES_ITERS) ? 1 : 2;
+localparam integer BD_FKES_PASSES = BD_FKES_ITERS / BD_FKES_STEPS;
+localparam integer BD_FKES_ENGINES = (BD_FKES_PASSES + BD_FKES_GAP - 1) / BD_FKES_GAP;
+localparam integer BD_FKES_ENGINE_W = (BD_FKES_ENGINES > 1) ? $clog2(BD_FKES_ENGINES) : 1;
+localparam integer BD_FKES_PASS_W = $clog2(BD_FKES_PASSES + 1);
+
+// Codeword in to result out: 16 cycles at 100 and at 20 symbols a cycle
+localparam integer BD_FKES_LAT = BD_FKES_PASSES + 1;
 
 // Reformulated Berlekamp-Massey array of 3t + 1 cells
 localparam integer BD_FKES_CELLS = 46;
