@@ -37,7 +37,7 @@ module bd_fkes_checker #(
 
   localparam int COUNT_W = 8;
   localparam int COUNT_MAX = 255;
-  localparam int MIN_SPACING = 5;
+  localparam int MIN_SPACING = BD_CW_SYMS / SYMS;
 
   int failures = 0;
   logic [COUNT_W-1:0] since_start;
@@ -72,7 +72,7 @@ module bd_fkes_checker #(
     $display("FAIL checker: result without a codeword %0d cycles before", BD_FKES_LAT);
   end
 
-  // Codewords at least five cycles apart
+  // Codewords at least one codeword interval apart, rounded down
   a_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
       bd_fsyn_syn_valid |-> since_start >= COUNT_W'(MIN_SPACING - 1))

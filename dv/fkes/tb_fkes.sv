@@ -7,7 +7,8 @@
 /* verilator lint_off SYNCASYNCNET */
 
 module tb_fkes #(
-    parameter int SYMS = 100
+    parameter int SYMS = 100,
+    parameter int LATENCY = 16
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -20,13 +21,14 @@ module tb_fkes #(
   localparam longint WATCHDOG_CYCLES = 2_000_000;
   localparam int PROGRESS = 2000;
 
-  // Spacing phases by vector index: five cycles, the 100-symbol line pattern, six cycles,
-  // the 20-symbol layout pattern, then random
+  // Spacing phases by vector index: the fewest cycles between codewords at this width, its
+  // line pattern, one cycle more, the 20-symbol layout pattern, then random
+  localparam int GAP = BD_CW_SYMS / SYMS;
   localparam int PHASE_LINE = 4000;
-  localparam int PHASE_SIX = 10000;
+  localparam int PHASE_SLOW = 10000;
   localparam int PHASE_LAYOUT = 11000;
   localparam int PHASE_RANDOM = 12000;
-  localparam int LAYOUT_SYMS = 20;
+  localparam int LAYOUT_SYMS = (SYMS < 20) ? SYMS : 20;
 
   typedef struct {
     int category;
@@ -230,7 +232,7 @@ module tb_fkes #(
     for (int i = 0; i < BD_FKES_LAMBDAS; i++) lambda[i] = coef(fkes_lambda, i);
     for (int i = 0; i < BD_FKES_OMEGAS; i++) omega[i] = coef({10'd0, fkes_omega}, i);
     category_seen[vec.category]++;
-    if (latency != BD_FKES_LAT) why = $sformatf("latency %0d", latency);
+    if (latency != LATENCY) why = $sformatf("latency %0d", latency);
     else if (lambda[0] == 0) why = "Lambda_0 is zero";
     else if (vec.count <= BD_FKES_T) begin
       // Normalise by Lambda_0 and compare with the reference
@@ -311,7 +313,7 @@ module tb_fkes #(
         check(entry, latency);
       end
     end
-    if (pending.size() != 0 && cycle - pending[0].cycle > longint'(BD_FKES_LAT)) begin
+    if (pending.size() != 0 && cycle - pending[0].cycle > longint'(LATENCY)) begin
       failed++;
       $display("FAIL tb_fkes: no result for vector %0d sent at cycle %0d", pending[0].index,
                pending[0].cycle);
@@ -356,7 +358,7 @@ module tb_fkes #(
 
   // Reset in mid-stream, then send the next codeword in the first cycle after it
   task automatic reset_pulse(int index);
-    idle($urandom_range(0, BD_FKES_LAT + 1));
+    idle($urandom_range(0, LATENCY + 1));
     #0.3;
     rst_n = 1'b0;
     resets++;
@@ -369,22 +371,23 @@ module tb_fkes #(
     rst_n = 1'b1;
   endtask
 
+  // Cycles between the last lines of codewords n - 1 and n on a line of the given width
+  function automatic int line_gap(int index, int width);
+    return (BD_CW_SYMS * (index + 1) - 1) / width - (BD_CW_SYMS * index - 1) / width;
+  endfunction
+
   // Spacing before codeword n
   function automatic int spacing(int index);
     int roll;
-    if (index < PHASE_LINE) return 5;
-    if (index < PHASE_SIX) begin
-      return (BD_CW_SYMS * (index + 1) - 1) / BD_LINE_SYMS - (BD_CW_SYMS * index - 1) / BD_LINE_SYMS;
-    end
-    if (index < PHASE_LAYOUT) return 6;
-    if (index < PHASE_RANDOM) begin
-      return (BD_CW_SYMS * (index + 1) - 1) / LAYOUT_SYMS - (BD_CW_SYMS * index - 1) / LAYOUT_SYMS;
-    end
+    if (index < PHASE_LINE) return GAP;
+    if (index < PHASE_SLOW) return line_gap(index, SYMS);
+    if (index < PHASE_LAYOUT) return GAP + 1;
+    if (index < PHASE_RANDOM) return line_gap(index, LAYOUT_SYMS);
     roll = $urandom_range(0, 99);
-    if (roll < 60) return 5;
-    if (roll < 85) return 6;
-    if (roll < 98) return $urandom_range(7, 40);
-    return $urandom_range(41, 200);
+    if (roll < 60) return GAP;
+    if (roll < 85) return GAP + 1;
+    if (roll < 98) return $urandom_range(GAP + 2, GAP + 35);
+    return $urandom_range(GAP + 36, GAP + 195);
   endfunction
 
   function automatic bit reset_before(int index);
@@ -395,6 +398,13 @@ module tb_fkes #(
   initial begin
     string path;
     build_tables();
+    $display("tb_fkes: SYMS=%0d, codewords at least %0d cycles apart, latency %0d expected", SYMS,
+             GAP, LATENCY);
+    if (BD_FKES_LAT != LATENCY) begin
+      $display("FAIL tb_fkes: solver states a latency of %0d, expected %0d", BD_FKES_LAT, LATENCY);
+      $display("0 passed, 1 failed");
+      $fatal(1, "latency");
+    end
     if (!$value$plusargs("vectors=%s", path)) $fatal(1, "FAIL tb_fkes: +vectors=<file> missing");
     load_vectors(path);
     $display("tb_fkes: %0d vectors from %s", vectors.size(), path);
@@ -414,7 +424,7 @@ module tb_fkes #(
         send(index);
       end
     end
-    idle(BD_FKES_LAT + 4);
+    idle(LATENCY + 4);
 
     // Summary
     failed += dut.u_checker.failures;
