@@ -19,15 +19,6 @@ function automatic [9:0] bd_gf_mul;
   end
 endfunction
 
-// Multiply by a constant (same logic, named for readability at call sites)
-function automatic [9:0] bd_gf_mulc;
-  input [9:0] a;
-  input [9:0] c;
-  begin
-    bd_gf_mulc = bd_gf_mul(a, c);
-  end
-endfunction
-
 // Power of alpha, for constants only
 function automatic [9:0] bd_gf_alpha_pow;
   input integer k;
