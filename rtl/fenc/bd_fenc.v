@@ -1,4 +1,4 @@
-// RS(544,514) encoder and gearbox
+// RS(544,514) encoder
 
 module bd_fenc #(
     parameter integer SYMS = 100
@@ -33,33 +33,22 @@ module bd_fenc #(
   input wire [BD_BLOCKS_PER_BEAT-1:0] bd_lane_tx_beat_mark;
   output reg bd_fenc_req;
   output reg bd_fenc_req_first;
-  output reg [SYMS*BD_SYM_W-1:0] bd_fenc_sym;
-  output reg bd_fenc_cw_start;
-  output reg [BD_FENC_OFF_W-1:0] bd_fenc_cw_off;
-  output reg bd_fenc_cw_marker;
-  output reg [BD_FENC_FIRE_W-1:0] bd_fenc_ts_fire;
+  output wire [SYMS*BD_SYM_W-1:0] bd_fenc_sym;
+  output wire bd_fenc_cw_start;
+  output wire [BD_FENC_OFF_W-1:0] bd_fenc_cw_off;
+  output wire bd_fenc_cw_marker;
+  output wire [BD_FENC_FIRE_W-1:0] bd_fenc_ts_fire;
 
-  localparam integer LINE_W = SYMS * BD_SYM_W;
-  localparam integer CW_BITS = BD_MSG_SYMS * BD_SYM_W;
-  localparam integer WIN_W = 2 * BD_BEAT_W;
   localparam integer PAR_W = BD_FENC_PAR_W;
   localparam integer POS_W = BD_FENC_POS_W;
   localparam integer END_W = BD_FENC_END_W;
-  localparam integer CNT_W = BD_FENC_CNT_W;
-  localparam integer OFF_W = BD_FENC_OFF_W;
-  localparam integer BIT_W = BD_FENC_BIT_W;
   localparam integer INDEX_W = BD_FENC_INDEX_W;
-  localparam integer MARK_W = BD_BLOCKS_PER_BEAT;
   localparam [POS_W-1:0] CW_SYMS = BD_CW_SYMS[POS_W-1:0];
-  localparam [POS_W-1:0] MSG_SYMS = BD_MSG_SYMS[POS_W-1:0];
   localparam [END_W-1:0] LINE_SYMS = SYMS[END_W-1:0];
-  localparam [END_W-1:0] MASK_FIRST = BD_MASK_FIRST[END_W-1:0];
 
   // Hold each line position until its description starts, five cycles before it leaves
   localparam integer POS_PIPE = BD_FENC_REQ_LEAD - 4;
   localparam integer DESC_STAGE = POS_PIPE - 1;
-  localparam [END_W-1:0] CW_SYMS_W = BD_CW_SYMS[END_W-1:0];
-  localparam [END_W-1:0] MSG_SYMS_W = BD_MSG_SYMS[END_W-1:0];
 
   // Advance the schedule one line a cycle
   reg [POS_W-1:0] sched_pos_q;
@@ -129,36 +118,13 @@ module bd_fenc #(
     end
   end
 
-  wire                 arr_en = arr_pipe_q[BD_TX_REQ_LOOP-1];
-  wire [  INDEX_W-1:0] arr_index = arr_index_q[BD_TX_REQ_LOOP-1];
+  wire                      arr_en = arr_pipe_q[BD_TX_REQ_LOOP-1];
+  wire [       INDEX_W-1:0] arr_index = arr_index_q[BD_TX_REQ_LOOP-1];
 
-  // Hold the two newest beats and take a missing beat as zeros
-  reg  [BD_BEAT_W-1:0] win_new_q;
-  reg  [BD_BEAT_W-1:0] win_prev_q;
-  reg  [   MARK_W-1:0] mark_new_q;
-  reg  [   MARK_W-1:0] mark_prev_q;
-  reg                  marker_new_q;
-  wire                 beat_ok = arr_en && bd_lane_tx_beat_valid;
-  wire [BD_BEAT_W-1:0] beat_in = beat_ok ? bd_lane_tx_beat : {BD_BEAT_W{1'b0}};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mark_new_q   <= 4'd0;
-      mark_prev_q  <= 4'd0;
-      marker_new_q <= 1'b0;
-    end else if (arr_en) begin
-      mark_new_q   <= beat_ok ? bd_lane_tx_beat_mark : 4'd0;
-      mark_prev_q  <= mark_new_q;
-      marker_new_q <= beat_ok && bd_lane_tx_beat_marker;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (arr_en) begin
-      win_new_q  <= beat_in;
-      win_prev_q <= win_new_q;
-    end
-  end
+  // Take a missing beat as zeros
+  wire                      beat_ok = arr_en && bd_lane_tx_beat_valid;
+  wire [     BD_BEAT_W-1:0] beat_in = beat_ok ? bd_lane_tx_beat : {BD_BEAT_W{1'b0}};
+  wire [BD_FENC_TAIL_W-1:0] beat_tail;
 
   // Compute parity from codeword-aligned chunks. Below 52 symbols a cycle beats come at
   // least PAR_STEPS cycles apart, so each chunk is folded in over several narrower steps.
@@ -172,7 +138,7 @@ module bd_fenc #(
           .bd_fenc_beat_en   (arr_en),
           .bd_fenc_beat_index(arr_index),
           .bd_fenc_beat      (beat_in),
-          .bd_fenc_beat_tail (win_new_q[BD_BEAT_W-1-:BD_FENC_TAIL_W]),
+          .bd_fenc_beat_tail (beat_tail),
           .bd_fenc_parity    (parity)
       );
     end else begin : g_par_step
@@ -184,237 +150,32 @@ module bd_fenc #(
           .bd_fenc_beat_en   (arr_en),
           .bd_fenc_beat_index(arr_index),
           .bd_fenc_beat      (beat_in),
-          .bd_fenc_beat_tail (win_new_q[BD_BEAT_W-1-:BD_FENC_TAIL_W]),
+          .bd_fenc_beat_tail (beat_tail),
           .bd_fenc_parity    (parity)
       );
     end
   endgenerate
 
-  // Describe each line from its position over four stages, two adders deep at most.
-  // The window contents follow from the schedule, so the older beat index is derived too.
-  // Symbol counts never exceed the line, so the upper bits of each difference are unused.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [POS_W-1:0] d0_pos = pos_pipe_q[DESC_STAGE];
-  wire [END_W-1:0] d0_end = {1'b0, d0_pos} + LINE_SYMS;
-  wire d0_wrap = d0_end > {1'b0, CW_SYMS};
-  wire [POS_W-1:0] d0_off_full = CW_SYMS - d0_pos;
-  wire [END_W-1:0] d0_a_end = d0_wrap ? {1'b0, CW_SYMS} : d0_end;
-  wire [END_W-1:0] d0_a_msg_end = d0_a_end < {1'b0, MSG_SYMS} ? d0_a_end : {1'b0, MSG_SYMS};
-  wire [END_W-1:0] d0_a_msg_full = d0_a_msg_end - {1'b0, d0_pos};
-  wire [CNT_W-1:0] d0_a_msg = d0_pos < MSG_SYMS ? d0_a_msg_full[CNT_W-1:0] : 7'd0;
-  wire [POS_W-1:0] d0_par_first = d0_pos > MSG_SYMS ? d0_pos : MSG_SYMS;
-  wire [END_W-1:0] d0_a_par_full = d0_a_end - {1'b0, d0_par_first};
-  wire [CNT_W-1:0] d0_a_par = d0_a_end > {1'b0, d0_par_first} ? d0_a_par_full[CNT_W-1:0] : 7'd0;
-  wire [END_W-1:0] d0_b_msg_full = d0_end - {1'b0, CW_SYMS};
-  wire [CNT_W-1:0] d0_b_msg = d0_wrap ? d0_b_msg_full[CNT_W-1:0] : 7'd0;
-  wire [END_W-1:0] d0_last = d0_end - 11'd1;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [POS_W-1:0] d0_first_sym = d0_a_msg != 7'd0 ? d0_pos : 10'd0;
-  wire [INDEX_W-1:0] d0_first_beat = d0_first_sym >= 10'd412 ? 3'd4 :
-      d0_first_sym >= 10'd309 ? 3'd3 : d0_first_sym >= 10'd206 ? 3'd2 :
-      d0_first_sym >= 10'd103 ? 3'd1 : 3'd0;
-
-  // Name the newest beat started by the end of the line, then the one before it
-  wire [INDEX_W-1:0] d0_new_beat = d0_wrap || d0_pos == 10'd0 ? 3'd0 :
-      d0_last >= {1'b0, BD_FENC_BEAT4_SYM} ? 3'd4 : d0_last >= {1'b0, BD_FENC_BEAT3_SYM} ? 3'd3 :
-      d0_last >= {1'b0, BD_FENC_BEAT2_SYM} ? 3'd2 : d0_last >= {1'b0, BD_FENC_BEAT1_SYM} ? 3'd1 : 3'd0;
-  wire [INDEX_W-1:0] d0_prev_beat = d0_new_beat == 3'd0 ? 3'd4 : d0_new_beat - 3'd1;
-
-  reg d1_live;
-  reg d1_start;
-  reg [OFF_W-1:0] d1_off;
-  reg [CNT_W-1:0] d1_a_par;
-  reg [CNT_W-1:0] d1_msg_syms;
-  reg [POS_W-1:0] d1_pos;
-  reg [POS_W-1:0] d1_first_sym;
-  reg [INDEX_W-1:0] d1_prev_beat;
-  reg d1_prev_older_cw;
-  reg d2_live;
-  reg d2_start;
-  reg [OFF_W-1:0] d2_off;
-  reg [CNT_W-1:0] d2_a_par;
-  reg [POS_W-1:0] d2_pos;
-  reg [BIT_W-1:0] d2_win_off;
-  reg [BIT_W-1:0] d2_msg_bits;
-  reg d3_live;
-  reg d3_start;
-  reg [OFF_W-1:0] d3_off;
-  reg [CNT_W-1:0] d3_a_par;
-  reg [POS_W-1:0] d3_pos;
-  reg [BIT_W-1:0] d3_win_off;
-  reg [BIT_W-1:0] d3_win_end;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      d1_live <= 1'b0;
-      d1_start <= 1'b0;
-      d1_off <= 7'd0;
-      d1_a_par <= 7'd0;
-      d1_msg_syms <= 7'd0;
-      d1_pos <= 10'd0;
-      d1_first_sym <= 10'd0;
-      d1_prev_beat <= 3'd0;
-      d1_prev_older_cw <= 1'b0;
-      d2_live <= 1'b0;
-      d2_start <= 1'b0;
-      d2_off <= 7'd0;
-      d2_a_par <= 7'd0;
-      d2_pos <= 10'd0;
-      d2_win_off <= 13'd0;
-      d2_msg_bits <= 13'd0;
-      d3_live <= 1'b0;
-      d3_start <= 1'b0;
-      d3_off <= 7'd0;
-      d3_a_par <= 7'd0;
-      d3_pos <= 10'd0;
-      d3_win_off <= 13'd0;
-      d3_win_end <= 13'd0;
-    end else begin
-      d1_live <= live_pipe_q[DESC_STAGE];
-      d1_start <= d0_wrap || d0_pos == 10'd0;
-      d1_off <= d0_wrap ? d0_off_full[OFF_W-1:0] : 7'd0;
-      d1_a_par <= d0_a_par;
-      d1_msg_syms <= d0_a_msg + d0_b_msg;
-      d1_pos <= d0_pos;
-      d1_first_sym <= d0_first_sym;
-      d1_prev_beat <= d0_prev_beat;
-      d1_prev_older_cw <= d0_prev_beat > d0_first_beat;
-
-      // Offset of the first message bit from the older window beat
-      d2_live <= d1_live;
-      d2_start <= d1_start;
-      d2_off <= d1_off;
-      d2_a_par <= d1_a_par;
-      d2_pos <= d1_pos;
-      d2_win_off <= {d1_first_sym, 3'd0} + {2'd0, d1_first_sym, 1'b0} -
-          {d1_prev_beat, 5'd0, d1_prev_beat, 2'd0} +
-          (d1_prev_older_cw ? CW_BITS[BIT_W-1:0] : {BIT_W{1'b0}});
-      d2_msg_bits <= {3'd0, d1_msg_syms, 3'd0} + {5'd0, d1_msg_syms, 1'b0};
-
-      d3_live <= d2_live;
-      d3_start <= d2_start;
-      d3_off <= d2_off;
-      d3_a_par <= d2_a_par;
-      d3_pos <= d2_pos;
-      d3_win_off <= d2_win_off;
-      d3_win_end <= d2_win_off + d2_msg_bits;
-    end
-  end
-
-  // Shift the window to the first message bit of the line
-  // Only the line-wide slice of the shifted window is used
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [WIN_W-1:0] win_shift = {win_new_q, win_prev_q} >> d3_win_off;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Count marked blocks whose header bit falls in the line
-  wire [2 * MARK_W-1:0] win_mark = {mark_new_q, mark_prev_q};
-  reg [BD_FENC_FIRES_W-1:0] fire;
-  integer blk;
-  /* verilator lint_off UNUSEDSIGNAL */
-  integer hdr_bit;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [BIT_W-1:0] hdr;
-  always @* begin
-    fire = 3'd0;
-    for (blk = 0; blk < 2 * BD_BLOCKS_PER_BEAT; blk = blk + 1) begin
-      hdr_bit = BD_BLOCK_W * (blk % BD_BLOCKS_PER_BEAT) + BD_BEAT_W * (blk / BD_BLOCKS_PER_BEAT);
-      hdr = hdr_bit[BIT_W-1:0];
-      if (win_mark[blk] && hdr >= d3_win_off && hdr < d3_win_end) fire = fire + 3'd1;
-    end
-  end
-
-  // Stage the line for parity insertion
-  reg [LINE_W-1:0] msg_s2;
-  reg [POS_W-1:0] pos_s2;
-  reg live_s2;
-  reg start_s2;
-  reg [OFF_W-1:0] off_s2;
-  reg [CNT_W-1:0] a_par_s2;
-  reg [POS_W-1:0] par_shift_s2;
-  reg marker_s2;
-  reg [BD_FENC_FIRES_W-1:0] fire_s2;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pos_s2 <= 10'd0;
-      live_s2 <= 1'b0;
-      start_s2 <= 1'b0;
-      off_s2 <= 7'd0;
-      a_par_s2 <= 7'd0;
-      par_shift_s2 <= 10'd0;
-      marker_s2 <= 1'b0;
-      fire_s2 <= 3'd0;
-    end else begin
-      pos_s2 <= d3_pos;
-      live_s2 <= d3_live;
-      start_s2 <= d3_live && d3_start;
-      off_s2 <= d3_off;
-      a_par_s2 <= d3_a_par;
-      par_shift_s2 <= CW_SYMS - d3_pos;
-      marker_s2 <= d3_live && d3_start && marker_new_q;
-      fire_s2 <= d3_live ? fire : 3'd0;
-    end
-  end
-
-  always @(posedge clk) begin
-    msg_s2 <= win_shift[LINE_W-1:0];
-  end
-
-  // Open the gap before codeword B, one symbol-granular shift stage per count bit
-  reg [LINE_W-1:0] msg_b;
-  integer sh;
-  always @* begin
-    msg_b = msg_s2;
-    for (sh = 0; sh < CNT_W; sh = sh + 1) begin
-      if (a_par_s2[sh]) msg_b = msg_b << (BD_SYM_W << sh);
-    end
-  end
-
-  // Move parity symbol i to line position i + 514 - pos
-  reg [LINE_W+2*PAR_W-1:0] par_ext;
-  always @* begin
-    par_ext = {{(LINE_W + PAR_W) {1'b0}}, parity};
-    for (sh = 0; sh < POS_W; sh = sh + 1) begin
-      if (par_shift_s2[sh]) par_ext = par_ext << (BD_SYM_W << sh);
-    end
-  end
-  wire [LINE_W-1:0] par_line = par_ext[PAR_W+:LINE_W];
-
-  // Pick message, parity or codeword B for every position and apply the mask
-  reg [LINE_W-1:0] line;
-  reg in_b;
-  reg in_par;
-  reg masked;
-  integer k;
-  always @* begin
-    for (k = 0; k < SYMS; k = k + 1) begin
-      in_b = {1'b0, pos_s2} >= CW_SYMS_W - k[END_W-1:0];
-      in_par = !in_b && {1'b0, pos_s2} >= MSG_SYMS_W - k[END_W-1:0];
-      masked = in_b ? {1'b0, pos_s2} >= CW_SYMS_W + MASK_FIRST - k[END_W-1:0] :
-          k >= BD_MASK_FIRST || {1'b0, pos_s2} >= MASK_FIRST - k[END_W-1:0];
-      if (in_b) line[10*k+:10] = msg_b[10*k+:10];
-      else if (in_par) line[10*k+:10] = par_line[10*k+:10];
-      else line[10*k+:10] = msg_s2[10*k+:10];
-      if (masked) line[10*k+:10] = line[10*k+:10] ^ BD_LINE_MASK;
-    end
-  end
-
-  // Register the outputs
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bd_fenc_sym <= {LINE_W{1'b0}};
-      bd_fenc_cw_start <= 1'b0;
-      bd_fenc_cw_off <= 7'd0;
-      bd_fenc_cw_marker <= 1'b0;
-      bd_fenc_ts_fire <= 2'd0;
-    end else begin
-      bd_fenc_sym <= live_s2 ? line : {LINE_W{1'b0}};
-      bd_fenc_cw_start <= start_s2;
-      bd_fenc_cw_off <= start_s2 ? off_s2 : 7'd0;
-      bd_fenc_cw_marker <= marker_s2;
-      bd_fenc_ts_fire <= fire_s2 > 3'd3 ? 2'd3 : fire_s2[BD_FENC_FIRE_W-1:0];
-    end
-  end
+  // Cut the beats into lines and insert the parity
+  bd_fenc_gearbox #(
+      .SYMS(SYMS)
+  ) u_gearbox (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .bd_fenc_beat_en       (arr_en),
+      .bd_fenc_beat_ok       (beat_ok),
+      .bd_fenc_beat          (beat_in),
+      .bd_lane_tx_beat_marker(bd_lane_tx_beat_marker),
+      .bd_lane_tx_beat_mark  (bd_lane_tx_beat_mark),
+      .bd_fenc_line_live     (live_pipe_q[DESC_STAGE]),
+      .bd_fenc_line_pos      (pos_pipe_q[DESC_STAGE]),
+      .bd_fenc_parity        (parity),
+      .bd_fenc_beat_tail     (beat_tail),
+      .bd_fenc_sym           (bd_fenc_sym),
+      .bd_fenc_cw_start      (bd_fenc_cw_start),
+      .bd_fenc_cw_off        (bd_fenc_cw_off),
+      .bd_fenc_cw_marker     (bd_fenc_cw_marker),
+      .bd_fenc_ts_fire       (bd_fenc_ts_fire)
+  );
 
 endmodule
