@@ -3,27 +3,27 @@
 module bd_fsyn #(
     parameter integer SYMS = 100
 ) (
-    input  wire               clk,
-    input  wire               rst_n,
-    input  wire [SYMS*10-1:0] bd_lane_rx_sym,
-    input  wire               bd_lane_rx_valid,
-    input  wire               bd_lane_rx_cw_start,
-    input  wire [        6:0] bd_lane_rx_cw_off,
-    input  wire               bd_lane_rx_cw_marker,
-    output wire               bd_fsyn_syn_valid,
-    output wire [      299:0] bd_fsyn_syn,
-    output wire               bd_fsyn_syn_nz,
-    output wire               bd_fsyn_syn_marker,
-    output reg  [SYMS*10-1:0] bd_fsyn_raw_sym,
-    output reg                bd_fsyn_raw_valid,
-    output reg                bd_fsyn_raw_cw_start,
-    output reg  [        6:0] bd_fsyn_raw_cw_off,
-    output reg                bd_fsyn_raw_cw_marker,
-    output wire [SYMS*10-1:0] bd_fsyn_dly_sym,
-    output wire               bd_fsyn_dly_valid,
-    output wire               bd_fsyn_dly_cw_start,
-    output wire [        6:0] bd_fsyn_dly_cw_off,
-    output wire               bd_fsyn_dly_cw_marker
+    clk,
+    rst_n,
+    bd_lane_rx_sym,
+    bd_lane_rx_valid,
+    bd_lane_rx_cw_start,
+    bd_lane_rx_cw_off,
+    bd_lane_rx_cw_marker,
+    bd_fsyn_syn_valid,
+    bd_fsyn_syn,
+    bd_fsyn_syn_nz,
+    bd_fsyn_syn_marker,
+    bd_fsyn_raw_sym,
+    bd_fsyn_raw_valid,
+    bd_fsyn_raw_cw_start,
+    bd_fsyn_raw_cw_off,
+    bd_fsyn_raw_cw_marker,
+    bd_fsyn_dly_sym,
+    bd_fsyn_dly_valid,
+    bd_fsyn_dly_cw_start,
+    bd_fsyn_dly_cw_off,
+    bd_fsyn_dly_cw_marker
 );
 
   // Shared includes hold constants for every unit, so unused ones are waived
@@ -32,6 +32,28 @@ module bd_fsyn #(
   `include "bd_fkes.vh"
   `include "bd_fsyn.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire [SYMS*BD_SYM_W-1:0] bd_lane_rx_sym;
+  input wire bd_lane_rx_valid;
+  input wire bd_lane_rx_cw_start;
+  input wire [BD_FSYN_OFF_W-1:0] bd_lane_rx_cw_off;
+  input wire bd_lane_rx_cw_marker;
+  output wire bd_fsyn_syn_valid;
+  output wire [BD_FSYN_SYN_W-1:0] bd_fsyn_syn;
+  output wire bd_fsyn_syn_nz;
+  output wire bd_fsyn_syn_marker;
+  output reg [SYMS*BD_SYM_W-1:0] bd_fsyn_raw_sym;
+  output reg bd_fsyn_raw_valid;
+  output reg bd_fsyn_raw_cw_start;
+  output reg [BD_FSYN_OFF_W-1:0] bd_fsyn_raw_cw_off;
+  output reg bd_fsyn_raw_cw_marker;
+  output wire [SYMS*BD_SYM_W-1:0] bd_fsyn_dly_sym;
+  output wire bd_fsyn_dly_valid;
+  output wire bd_fsyn_dly_cw_start;
+  output wire [BD_FSYN_OFF_W-1:0] bd_fsyn_dly_cw_off;
+  output wire bd_fsyn_dly_cw_marker;
 
   localparam integer LINE_W = SYMS * BD_SYM_W;
   localparam integer CHUNK_SYMS = BD_FSYN_CHUNK_SYMS;

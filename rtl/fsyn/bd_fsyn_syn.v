@@ -3,17 +3,17 @@
 module bd_fsyn_syn #(
     parameter integer CHUNK_SYMS = 109
 ) (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    input  wire                     bd_fsyn_chunk_en,
-    input  wire                     bd_fsyn_chunk_first,
-    input  wire                     bd_fsyn_chunk_last,
-    input  wire                     bd_fsyn_chunk_marker,
-    input  wire [CHUNK_SYMS*10-1:0] bd_fsyn_chunk,
-    output reg                      bd_fsyn_syn_valid,
-    output reg  [            299:0] bd_fsyn_syn,
-    output reg                      bd_fsyn_syn_nz,
-    output reg                      bd_fsyn_syn_marker
+    clk,
+    rst_n,
+    bd_fsyn_chunk_en,
+    bd_fsyn_chunk_first,
+    bd_fsyn_chunk_last,
+    bd_fsyn_chunk_marker,
+    bd_fsyn_chunk,
+    bd_fsyn_syn_valid,
+    bd_fsyn_syn,
+    bd_fsyn_syn_nz,
+    bd_fsyn_syn_marker
 );
 
   // Shared includes hold constants for every unit, so unused ones are waived
@@ -21,6 +21,18 @@ module bd_fsyn_syn #(
   `include "bd_defs.vh"
   `include "bd_gf.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire bd_fsyn_chunk_en;
+  input wire bd_fsyn_chunk_first;
+  input wire bd_fsyn_chunk_last;
+  input wire bd_fsyn_chunk_marker;
+  input wire [CHUNK_SYMS*BD_SYM_W-1:0] bd_fsyn_chunk;
+  output reg bd_fsyn_syn_valid;
+  output reg [BD_PAR_SYMS*BD_SYM_W-1:0] bd_fsyn_syn;
+  output reg bd_fsyn_syn_nz;
+  output reg bd_fsyn_syn_marker;
 
   localparam integer CHUNK_W = CHUNK_SYMS * BD_SYM_W;
   localparam integer SYN_W = BD_PAR_SYMS * BD_SYM_W;

@@ -1,5 +1,9 @@
 // Syndrome unit and codeword buffer constants, for a unit with parameter SYMS
 
+// Port widths
+localparam integer BD_FSYN_SYN_W = BD_PAR_SYMS * BD_SYM_W;
+localparam integer BD_FSYN_OFF_W = 7;
+
 // Syndromes are accumulated over codeword-aligned chunks, one per line at most
 localparam integer BD_FSYN_LINES_MIN = BD_CW_SYMS / SYMS;
 localparam integer BD_FSYN_CHUNK_SYMS = (BD_CW_SYMS + BD_FSYN_LINES_MIN - 1) / BD_FSYN_LINES_MIN;
