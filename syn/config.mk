@@ -36,4 +36,4 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 
 # Decoder units are laid out at 20 symbols a cycle
-export VERILOG_TOP_PARAMS ?= $(if $(filter fenc fsyn fcor,$(UNIT)),SYMS 20,)
+export VERILOG_TOP_PARAMS ?= $(if $(filter fenc fsyn fkes fcor,$(UNIT)),SYMS 20,)
