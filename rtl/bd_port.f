@@ -38,6 +38,7 @@ rtl/lane/bd_lane_prbs_check.v
 rtl/lane/bd_lane.v
 rtl/fenc/bd_fenc_par.v
 rtl/fenc/bd_fenc_par_step.v
+rtl/fenc/bd_fenc_gearbox.v
 rtl/fenc/bd_fenc.v
 rtl/common/bd_ram_model.v
 rtl/common/bd_ram_1r1w.v
