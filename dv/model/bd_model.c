@@ -2857,6 +2857,8 @@ static void check_rx_time(struct link *lk, struct line_frame *lf)
     }
 }
 
+static void reset_watch_frame(struct link *lk, int dir, int status);
+
 void bd_model_rx_seg(int dir, int sop, int eop, int status, int cls, int nbytes, const svBitVecVal *data, long long now,
                      int retry)
 {
@@ -2899,6 +2901,7 @@ void bd_model_rx_seg(int dir, int sop, int eop, int status, int cls, int nbytes,
             write_pcap(lk, lk->rx_buf, lk->rx_len, now);
         count_frame(lk->rx_stat, status, lk->rx_len);
         lk->rx_status_count[status & 7]++;
+        reset_watch_frame(lk, dir, status);
         if (lk->retry) {
             int before = lk->rx_ptr;
             check_rx_retry(lk, dir, status);
@@ -3329,6 +3332,128 @@ int bd_pcap_len(int index)
 int bd_pcap_byte(int index, int offset)
 {
     return pcap_frames[index][offset];
+}
+
+// Frames delivered around resets and link drops, by how they end. A strict watch allows an end other than OK only
+// with status 5, with RETRY while retry is on, or with the status of the undamaged line frame that it repeats. A
+// loose watch allows any end other than OK. Either way an OK frame must repeat a whole line frame that ended OK.
+enum {
+    RW_FRAMES,
+    RW_OK,
+    RW_OK_UNSENT,
+    RW_ERROR,
+    RW_ERROR_UNSENT,
+    RW_RETRY,
+    RW_WANTED,
+    RW_LOOSE,
+    RW_BAD_STATUS,
+    RW_COUNT
+};
+
+struct reset_watch {
+    int mode;
+    int64_t count[RW_COUNT];
+    int64_t by_status[8];
+    int reports;
+};
+
+static struct reset_watch reset_watches[2];
+
+static void reset_watch_report(int dir, const char *format, ...)
+{
+    struct reset_watch *w = &reset_watches[dir];
+    if (w->reports++ >= MAX_REPORTS)
+        return;
+    va_list args;
+    va_start(args, format);
+    printf("model dir %d: reset watch: ", dir);
+    vprintf(format, args);
+    printf("\n");
+    va_end(args);
+}
+
+// Index of the first line frame not yet matched whose bytes the delivered frame repeats, whole or as a prefix,
+// with the status that frame must end with (-1 for a frame cut on the line); nframes for the frame still open on
+// the line; -1 for none
+static int64_t reset_watch_match(struct link *lk, int prefix, int *want)
+{
+    int len = lk->rx_len;
+    int64_t last = lk->nframes < lk->rx_ptr + 4096 ? lk->nframes : lk->rx_ptr + 4096;
+    for (int64_t i = lk->rx_ptr; i < last; i++) {
+        struct line_frame *lf = &lk->frames[i % MAX_FRAMES];
+        const unsigned char *bytes = lf->rx_bytes ? lf->rx_bytes : lf->bytes;
+        int fits = prefix ? len <= lf->len : len == lf->len && lf->cls == lk->rx_cls;
+        if (fits && !memcmp(bytes, lk->rx_buf, (size_t)len)) {
+            *want = lf->end == END_CUT || lf->fault_cut || lf->damaged ? -1 : expected_status(bytes, lf->len, lf->end);
+            return i;
+        }
+    }
+    if (prefix && lk->in_frame && len <= lk->frame_len &&
+        !memcmp(lk->frame_flipped ? lk->frame_rx_buf : lk->frame_buf, lk->rx_buf, (size_t)len)) {
+        *want = -1;
+        return lk->nframes;
+    }
+    return -1;
+}
+
+static void reset_watch_frame(struct link *lk, int dir, int status)
+{
+    struct reset_watch *w = &reset_watches[dir];
+    int want = -1;
+    int64_t match;
+    if (!w->mode)
+        return;
+    w->count[RW_FRAMES]++;
+    w->by_status[status & 7]++;
+    if (status == ST_OK) {
+        match = reset_watch_match(lk, 0, &want);
+        if (match >= 0 && want == ST_OK) {
+            w->count[RW_OK]++;
+        } else {
+            w->count[RW_OK_UNSENT]++;
+            reset_watch_report(dir, "frame of %d bytes delivered OK that %s", lk->rx_len,
+                               match < 0 ? "repeats no line frame" : "repeats a line frame that did not end OK");
+        }
+        return;
+    }
+    if (status == ST_ERROR) {
+        w->count[RW_ERROR]++;
+        if (reset_watch_match(lk, 1, &want) < 0) {
+            w->count[RW_ERROR_UNSENT]++;
+            reset_watch_report(dir, "frame of %d bytes ended with status 5 is no prefix of a line frame", lk->rx_len);
+        }
+        return;
+    }
+    if (status == ST_RETRY && lk->retry) {
+        w->count[RW_RETRY]++;
+        return;
+    }
+    match = reset_watch_match(lk, 0, &want);
+    if (match >= 0 && want == status) {
+        w->count[RW_WANTED]++;
+    } else if (w->mode == 2) {
+        w->count[RW_LOOSE]++;
+    } else {
+        w->count[RW_BAD_STATUS]++;
+        reset_watch_report(dir, "frame of %d bytes ended with status %d, %s", lk->rx_len, status,
+                           match < 0 ? "not the whole of any line frame" : "which its line frame does not carry");
+    }
+}
+
+// Mode 0 stops the watch, 1 watches strictly and 2 loosely; the counts run on
+void bd_model_reset_watch(int dir, int mode)
+{
+    reset_watches[dir].mode = mode;
+}
+
+long long bd_model_reset_count(int dir, int which)
+{
+    struct reset_watch *w = &reset_watches[dir];
+    if (which >= 0 && which < RW_COUNT)
+        return w->count[which];
+    if (which >= 16 && which < 24)
+        return w->by_status[which - 16];
+    return 0;
 }
 
 #ifdef __cplusplus
