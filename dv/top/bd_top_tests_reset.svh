@@ -462,10 +462,65 @@
     check_credit(credit_ba);
   endtask
 
-  // A long core reset of B in traffic. The interface states that the TX stream stops, so the partner loses lock,
-  // and that the TX restarts afterwards, so the partner relocks. The line format states that the first two markers
-  // after a TX reset carry a BIP of zero. What the lanes carry while the stream is stopped is not stated, so the
-  // test reports it without a check.
+  // B's lanes cycle by cycle across a core reset: zero from the assertion without an edge, zero in every cycle of
+  // the reset and after release edges 1 to 15, a marker group at bit 0 of every lane after edge 16, and no lane word
+  // from before the reset sent again in the cycles after it
+  localparam int LANE_FIRST_EDGE = 16;
+  localparam int LANE_OLD_CYCLES = 400;
+
+  bit [999:0] lane_old[64];
+  bit lane_zero_at_assert;
+  longint lane_reset_cycles;
+  longint lane_reset_nonzero;
+  int lane_early_nonzero;
+  int lane_first_nonzero_edge;
+  bit [7:0] lane_marker_at_first;
+  int lane_old_repeats;
+  int lane_old_compared;
+
+  function automatic bit lane_has_marker(input bit [124:0] word);
+    return word[63:0] == MARKER_FIXED && word[88+:32] == MARKER_FIXED2;
+  endfunction
+
+  task automatic lanes_in_reset();
+    forever begin
+      @(posedge clk_b);
+      #1;
+      if (b_core_n) break;
+      lane_reset_cycles++;
+      if (b_lane_tx != '0) lane_reset_nonzero++;
+    end
+  endtask
+
+  task automatic lanes_after_release();
+    lane_first_nonzero_edge = -1;
+    for (int e = 1; e <= LANE_OLD_CYCLES; e++) begin
+      @(posedge clk_b);
+      #1;
+      if (e < LANE_FIRST_EDGE && b_lane_tx != '0) lane_early_nonzero++;
+      if (lane_first_nonzero_edge < 0 && b_lane_tx != '0) lane_first_nonzero_edge = e;
+      if (e == LANE_FIRST_EDGE)
+        for (int l = 0; l < 8; l++) lane_marker_at_first[l] = lane_has_marker(b_lane_tx[125*l+:125]);
+
+      // Compare every lane word but zero and marker words with the same lane before the reset
+      for (int l = 0; l < 8; l++) begin
+        bit [124:0] word;
+        word = b_lane_tx[125*l+:125];
+        if (word == '0 || lane_has_marker(word)) continue;
+        lane_old_compared++;
+        for (int d = 0; d < 64; d++)
+          if (lane_old[d][125*l+:125] == word) begin
+            lane_old_repeats++;
+            if (lane_old_repeats <= 4)
+              $display("[%0d] B lane %0d after release edge %0d repeats a lane word from before the reset", cycle, l, e);
+            break;
+          end
+      end
+    end
+  endtask
+
+  // A long core reset of B in traffic. The TX stream stops, so the partner loses lock, and it restarts afterwards, so
+  // the partner relocks. The first two markers after a TX reset carry a BIP of zero.
   task automatic test_reset_core_lanes();
     bit up;
     int took;
@@ -484,11 +539,18 @@
     garble(0, 1);
     garble(1, 1);
     #(period_a / 4.0);
+    lane_old = lane_ring;
     b_core_n = 1'b0;
+    #1;
+    lane_zero_at_assert = b_lane_tx == '0;
+    fork
+      lanes_in_reset();
+    join_none
     bd_model_tx_restart(1);
     lane_phase = 1;
     asserted = cycle;
-    $display("[%0d] B core reset asserted for about 750 cycles", cycle);
+    $display("[%0d] B core reset asserted for about 750 cycles, lanes %s 1 ps later", cycle,
+             lane_zero_at_assert ? "all zero" : "NOT zero");
 
     // Poll A's lock while B stays in reset, about 34 marker periods at N = 4
     for (int i = 0; i < 24; i++) begin
@@ -506,12 +568,19 @@
     #(period_a / 4.0);
     b_core_n = 1'b1;
     $display("[%0d] B core reset released", cycle);
+    fork
+      lanes_after_release();
+    join_none
     repeat (2) @(posedge clk_b);
     #1;
     lane_phase = 2;
     regs_b.lane_cfg(2, 2);
 
     report_lanes(1);
+    check(lane_zero_at_assert, "B lanes all zero as soon as the core reset is asserted");
+    check(lane_reset_cycles > 0 && lane_reset_nonzero == 0,
+          $sformatf("B lanes all zero in every cycle of the core reset (%0d of %0d cycles not)", lane_reset_nonzero,
+                    lane_reset_cycles));
 
     // The TX restarts and A relocks
     wait_link(30000, up, took);
@@ -524,6 +593,15 @@
     end
     lane_phase = 0;
     report_lanes(2);
+    $display("[%0d] B lanes after the release: first nonzero after edge %0d, marker group at bit 0 after edge %0d on lanes %08b, %0d lane words compared with the 64 cycles before the reset, %0d repeated",
+             cycle, lane_first_nonzero_edge, LANE_FIRST_EDGE, lane_marker_at_first, lane_old_compared, lane_old_repeats);
+    check(lane_early_nonzero == 0, $sformatf("B lanes all zero after release edges 1 to %0d (%0d edges not)",
+                                             LANE_FIRST_EDGE - 1, lane_early_nonzero));
+    check(lane_marker_at_first == 8'hFF, $sformatf("B lanes carry a marker group at bit 0 of every lane word after release edge %0d",
+                                                   LANE_FIRST_EDGE));
+    check(lane_old_compared > 0 && lane_old_repeats == 0,
+          $sformatf("no B lane word from before the reset sent again in %0d cycles (%0d repeated)", LANE_OLD_CYCLES,
+                    lane_old_repeats));
     check(all_seen, "two markers on every B lane after the reset");
     for (int l = 0; l < 8; l++)
       for (int n = 0; n < 2 && n < lane_markers[2][l]; n++) begin
@@ -542,10 +620,445 @@
     finish_both(1, 1);
   endtask
 
+  // Reset phases in traffic
+  import "DPI-C" function void bd_model_reset_watch(
+    input int dir,
+    input int mode
+  );
+  import "DPI-C" function longint bd_model_reset_count(
+    input int dir,
+    input int which
+  );
+
+  localparam int RW_FRAMES = 0;
+  localparam int RW_OK = 1;
+  localparam int RW_OK_UNSENT = 2;
+  localparam int RW_ERROR = 3;
+  localparam int RW_ERROR_UNSENT = 4;
+  localparam int RW_RETRY = 5;
+  localparam int RW_WANTED = 6;
+  localparam int RW_LOOSE = 7;
+  localparam int RW_BAD_STATUS = 8;
+  localparam int RW_STATUS = 16;
+  localparam int WATCH_STRICT = 1;
+  localparam int WATCH_LOOSE = 2;
+
+  localparam int RESET_PHASES = 20;
+  localparam int PHASE_KINDS = 4;
+  localparam int CUT_END_LIMIT = 400;
+
+  string phase_kind_names[PHASE_KINDS] = '{"in a frame", "between frames", "in a marker beat", "in an idle beat"};
+
+  // B's client RX bus, sampled like the monitor samples it. A frame open at a core reset is ended by the end mark
+  // that follows it.
+  bit bus_b_open;
+  bit bus_b_idle;
+  bit bus_b_mid;
+  bit bus_b_ended;
+  longint bus_b_opened;
+  longint bus_b_ends;
+  int bus_b_last_status;
+
+  always @(posedge clk_b) begin
+    bus_b_mid = 0;
+    bus_b_ended = 0;
+    if (b_if.rx_valid) begin
+      for (int s = 0; s < 8; s++) begin
+        if (b_if.rx_sop[s]) begin
+          bus_b_open = 1;
+          bus_b_opened++;
+        end
+        if (b_if.rx_eop[s]) begin
+          if (bus_b_open) begin
+            bus_b_ends++;
+            bus_b_last_status = int'(b_if.rx_status[3*s+:3]);
+          end
+          bus_b_open = 0;
+          bus_b_ended = 1;
+        end
+      end
+      bus_b_mid = bus_b_open && !bus_b_ended;
+    end
+    bus_b_idle = !b_if.rx_valid && !bus_b_open;
+  end
+
+  // Findings of the phase tests
+  int phase_hits[PHASE_KINDS];
+  int phase_open_at_reset;
+  int phase_cut_ended;
+  int phase_cut_error;
+  int phase_cut_open;
+  int phase_end_marks;
+  int phase_first_access;
+  int phase_link_back;
+  int phase_sessions_back;
+  int phase_left_open;
+
+  // Edges of B's core clock, or of its RX clock, which is A's clock
+  task automatic domain_edges(input bit core, input int n);
+    if (core) repeat (n) @(posedge clk_b);
+    else repeat (n) @(posedge clk_a);
+  endtask
+
+  // Eighths of a cycle after an edge. A's period stands for both clocks, because B's period is set at run time and a
+  // delay made from it is scheduled as a possible zero delay.
+  task automatic after_edge(input int eighths);
+    repeat (eighths) #(period_a / 8.0);
+  endtask
+
+  // Wait for the kind of moment on B's side that a phase resets in, or give up after the limit
+  task automatic phase_trigger(input int kind, input int limit, output bit found);
+    longint markers = bd_model_stat(0, STAT_MARKERS);
+    found = 0;
+    for (int i = 0; i < limit && !found; i++) begin
+      @(posedge clk_b);
+      #1;
+      case (kind)
+        0: found = bus_b_mid;
+        1: found = bus_b_ended && !bus_b_open;
+        2: found = bd_model_stat(0, STAT_MARKERS) != markers;
+        default: found = bus_b_idle && i > 0;
+      endcase
+    end
+  endtask
+
+  // The next frame end on B's bus after a reset, with its status, or -1 by the limit
+  task automatic next_end_b(input int limit, output int status, output int waited);
+    longint ends = bus_b_ends;
+    status = -1;
+    for (waited = 0; waited < limit && status < 0; waited++) begin
+      @(posedge clk_b);
+      #1;
+      if (bus_b_ends != ends) status = bus_b_last_status;
+    end
+  endtask
+
+  // Wait until each sender has had a new INIT_ACK since the counts given
+  task automatic wait_new_sessions(input longint acks_ab, input longint acks_ba, input int timeout, output bit up);
+    longint start = cycle;
+    up = 0;
+    while (!up && cycle - start < timeout) begin
+      cycles_a(50);
+      up = bd_model_stat(0, STAT_INIT_ACKS) > acks_ab && bd_model_stat(1, STAT_INIT_ACKS) > acks_ba;
+    end
+  endtask
+
+  // One reset of B's RX or core domain at phase p. Four kinds of moment take turns, and each kind comes back with a
+  // later offset from its trigger, a different hold and a different fraction of the cycle for the asserting edge.
+  task automatic reset_phase(input bit core, input bit retry, input int p, input int buffers[8]);
+    int kind = p % PHASE_KINDS;
+    int step = p / PHASE_KINDS;
+    int offsets[PHASE_KINDS] = '{3 * step, step, 6 * step, step / 2};
+    int hold = 2 + (7 * p) % 23;
+    int eighths = 1 + (3 * p) % 7;
+    string name = core ? "B core reset" : "B RX reset";
+    bit found, up, open_at_reset, idle_at_reset;
+    int status, waited, took;
+    longint acks_ab = bd_model_stat(0, STAT_INIT_ACKS);
+    longint acks_ba = bd_model_stat(1, STAT_INIT_ACKS);
+    logic [31:0] id;
+
+    // Keep A busy toward B
+    if (driver_a.pending() < 40) load(driver_a, "mixed.pcap", 1);
+    if (!retry && driver_b.pending() < 10) load(driver_b, "mixed.pcap", 1);
+
+    phase_trigger(kind, 4000, found);
+    check(found, $sformatf("phase %0d: B's side reached a moment %s", p, phase_kind_names[kind]));
+    if (!found) return;
+    phase_hits[kind]++;
+    domain_edges(core, offsets[kind] + int'(!core));
+    after_edge(eighths);
+    open_at_reset = bus_b_open;
+    idle_at_reset = bus_b_idle;
+    garble(0, 1);
+    garble(1, 1);
+
+    // Hold B's client while retry is off after its core reset, because a port with retry off sends its frames
+    // without a session
+    if (core && retry) begin
+      driver_b.paused = 1;
+      b_if.tx_valid = 1'b0;
+    end
+    if (core) begin
+      b_core_n = 1'b0;
+      bd_model_tx_restart(1);
+      if (retry) bd_model_rx_reset(0);
+    end else begin
+      b_rx_n = 1'b0;
+    end
+    $display("[%0d] phase %0d: %s asserted %s, %0d cycles after the trigger and %0d/8 of a cycle after the edge, held %0d cycles (bus %s)",
+             cycle, p, name, phase_kind_names[kind], offsets[kind], eighths, hold,
+             open_at_reset ? "in a frame" : idle_at_reset ? "idle" : "between frames");
+    domain_edges(core, hold);
+    after_edge(2);
+    if (core) b_core_n = 1'b1;
+    else b_rx_n = 1'b1;
+
+    // Access in the first cycle after the reset ends. The core reset also gives the end mark in that cycle, and the
+    // RX reset ends the frame open on B's bus with status 5.
+    if (core) begin
+      fork
+        watch_first_rx_b();
+        begin
+          repeat (2) @(posedge clk_b);
+          if (retry) begin
+            regs_b.apb.write(BD_REG_CTRL, BD_REG_CTRL_RESET | 32'd1 << BD_CTRL_RETRY_EN_LSB);
+            regs_b.apb.read(BD_REG_CTRL, id);
+            check(id[BD_CTRL_RETRY_EN_LSB] == 1'b1, $sformatf("phase %0d: CTRL written in the first cycle after %s reads back %08h",
+                                                             p, name, id));
+          end else begin
+            regs_b.apb.read(BD_REG_ID, id);
+            check(id == BD_REG_ID_RESET, $sformatf("phase %0d: ID read in the first cycle after %s returns %08h", p, name,
+                                                   id));
+          end
+          phase_first_access++;
+          regs_b.lane_cfg(2, 2);
+          if (retry) retry_regs(regs_b, 1, 0, buffers);
+        end
+      join
+      check(first_rx_edge == 3 && first_rx_sop == 8'h00 && first_rx_eop == 8'h01 && first_rx_status[2:0] == BD_ST_ERROR,
+            $sformatf("phase %0d: end mark alone with status 5 in the first cycle after %s (edge %0d, sop %02h eop %02h status %0d)",
+                      p, name, first_rx_edge, first_rx_sop, first_rx_eop, first_rx_status[2:0]));
+      phase_end_marks += first_rx_edge == 3 && first_rx_eop == 8'h01 && first_rx_status[2:0] == BD_ST_ERROR;
+    end else begin
+      fork
+        begin
+          repeat (2) @(posedge clk_a);
+          @(posedge clk_b);
+          regs_b.apb.read(BD_REG_ID, id);
+          check(id == BD_REG_ID_RESET, $sformatf("phase %0d: ID read as %s ends returns %08h", p, name, id));
+          phase_first_access++;
+        end
+        if (open_at_reset) begin
+          next_end_b(CUT_END_LIMIT, status, waited);
+          phase_open_at_reset++;
+          if (status < 0) phase_cut_open++;
+          else phase_cut_ended++;
+          phase_cut_error += status == int'(BD_ST_ERROR);
+          check(status == int'(BD_ST_ERROR), $sformatf("phase %0d: frame open on B's bus at %s ends with status 5 (status %0d after %0d cycles)",
+                                                       p, name, status, waited));
+        end
+      join
+    end
+
+    // The link comes back, with new sessions when retry is on
+    wait_link(30000, up, took);
+    check(up, $sformatf("phase %0d: link back up after %s", p, name));
+    phase_link_back += up;
+    if (retry && up) begin
+      wait_new_sessions(acks_ab, acks_ba, 20000, up);
+      check(up, $sformatf("phase %0d: new sessions both ways after %s (INIT_ACK %0d to A, %0d to B)", p, name,
+                          bd_model_stat(0, STAT_INIT_ACKS) - acks_ab, bd_model_stat(1, STAT_INIT_ACKS) - acks_ba));
+      phase_sessions_back += up;
+    end
+    if (core && retry) begin
+      if (driver_b.offset != 0) begin
+        driver_b.head++;
+        driver_b.offset = 0;
+      end
+      driver_b.in_frame = 0;
+      driver_b.paused = 0;
+    end
+    cycles_a(int'(4.0 * 5.44) + 400);
+    garble(0, 0);
+    garble(1, 0);
+    $display("[%0d] phase %0d: link back after %0d cycles, B delivered %0d frames so far", cycle, p, took,
+             monitor_b.frames);
+  endtask
+
+  // Frames of one direction by how they ended while the watch ran
+  task automatic report_watch(input int dir, input bit loose);
+    string name = dir == 0 ? "A to B" : "B to A";
+    $display("[%0d] %s: %0d frames delivered, %0d OK, %0d status 5 (%0d of them no prefix of a line frame), %0d RETRY, %0d with the line frame's own bad status, %0d other bad ends allowed loosely",
+             cycle, name, bd_model_reset_count(dir, RW_FRAMES), bd_model_reset_count(dir, RW_OK),
+             bd_model_reset_count(dir, RW_ERROR), bd_model_reset_count(dir, RW_ERROR_UNSENT),
+             bd_model_reset_count(dir, RW_RETRY), bd_model_reset_count(dir, RW_WANTED),
+             bd_model_reset_count(dir, RW_LOOSE));
+    $display("[%0d] %s: ends by status 0 to 5: %0d %0d %0d %0d %0d %0d", cycle, name,
+             bd_model_reset_count(dir, RW_STATUS), bd_model_reset_count(dir, RW_STATUS + 1),
+             bd_model_reset_count(dir, RW_STATUS + 2), bd_model_reset_count(dir, RW_STATUS + 3),
+             bd_model_reset_count(dir, RW_STATUS + 4), bd_model_reset_count(dir, RW_STATUS + 5));
+    check(bd_model_reset_count(dir, RW_OK_UNSENT) == 0,
+          $sformatf("%s: every OK frame repeats a whole line frame (%0d do not)", name,
+                    bd_model_reset_count(dir, RW_OK_UNSENT)));
+    if (!loose)
+      check(bd_model_reset_count(dir, RW_BAD_STATUS) == 0,
+            $sformatf("%s: every frame whole with the model's status or ended with status 5 (%0d other ends)", name,
+                      bd_model_reset_count(dir, RW_BAD_STATUS)));
+  endtask
+
+  // B's RX or core domain reset at RESET_PHASES moments in traffic from A, with retry off or on
+  task automatic test_reset_phases(input bit core, input bit retry);
+    bit up;
+    int buffers[8];
+    string name = core ? "B core reset" : "B RX reset";
+    longint skipped0;
+    watchdog_limit = 400000;
+    void'(equal_buffers(128, buffers));
+    if (retry) start_link(1, 0, 2, buffers, up);
+    else start_short(up);
+    if (!up) return;
+
+    // A's receiver is strict too, unless B's core reset stops B's stream mid-codeword
+    bd_model_reset_watch(0, WATCH_STRICT);
+    bd_model_reset_watch(1, core ? WATCH_LOOSE : WATCH_STRICT);
+    load(driver_a, "mixed.pcap", 2);
+    if (!retry) load(driver_b, "mixed.pcap", 1);
+    cycles_a(600);
+    $display("[%0d] %s at %0d phases, retry %s", cycle, name, RESET_PHASES, retry ? "on" : "off");
+    for (int p = 0; p < RESET_PHASES; p++) reset_phase(core, retry, p, buffers);
+
+    // Traffic after the last reset
+    load(driver_a, "mixed.pcap", 1);
+    load(driver_b, "mixed.pcap", 1);
+    run_traffic(80000);
+    if (retry) settle(3 * RETRY_TIMEOUT);
+    cycles_a(400);
+    phase_left_open = int'(bus_b_open) + int'(monitor_a.in_frame);
+    bd_model_reset_watch(0, 0);
+    bd_model_reset_watch(1, 0);
+
+    // Summary
+    $display("[%0d] %s: %0d resets, %0d %s, %0d %s, %0d %s, %0d %s", cycle, name, RESET_PHASES, phase_hits[0],
+             phase_kind_names[0], phase_hits[1], phase_kind_names[1], phase_hits[2], phase_kind_names[2],
+             phase_hits[3], phase_kind_names[3]);
+    $display("[%0d] %s: first-cycle accesses %0d, links back %0d, sessions back %0d, end marks %0d, frames open at an RX reset %0d (ended %0d, with status 5 %0d, still open %0d)",
+             cycle, name, phase_first_access, phase_link_back, phase_sessions_back, phase_end_marks,
+             phase_open_at_reset, phase_cut_ended, phase_cut_error, phase_cut_open);
+    for (int k = 0; k < PHASE_KINDS; k++)
+      check(phase_hits[k] >= RESET_PHASES / PHASE_KINDS, $sformatf("%s: %0d resets %s", name, phase_hits[k],
+                                                                   phase_kind_names[k]));
+    check(phase_first_access == RESET_PHASES, $sformatf("%s: an access in the first cycle after every reset", name));
+    if (core) check(phase_end_marks == RESET_PHASES, $sformatf("%s: end mark after every reset (%0d)", name,
+                                                               phase_end_marks));
+    else check(phase_open_at_reset > 0 && phase_cut_error == phase_open_at_reset,
+               $sformatf("%s: every frame open on B's bus at a reset ended with status 5 (%0d of %0d)", name,
+                         phase_cut_error, phase_open_at_reset));
+    check(phase_left_open == 0, "no frame left open on either client bus");
+    report_watch(0, 0);
+    report_watch(1, core);
+    if (retry) begin
+      finish_retry(1, 1, 0);
+      for (int dir = 0; dir < 2; dir++) begin
+        string data = dir == 0 ? "A to B" : "B to A";
+        $display("[%0d] %s: %0d client frames delivered, %0d skipped at the drops", cycle, data,
+                 bd_model_stat(dir, STAT_DELIVERED), bd_model_stat(dir, STAT_SKIPPED_AT_DROP));
+        check(bd_model_stat(dir, STAT_CLIENT_MISSING) == 0,
+              $sformatf("%s: every client frame after the last drop delivered (%0d missing)", data,
+                        bd_model_stat(dir, STAT_CLIENT_MISSING)));
+      end
+    end else begin
+      finish_both(1, 1);
+    end
+  endtask
+
+  // Link drops with retry off. The B to A line goes dark while B receives a jumbo frame from A, so A loses lock and
+  // its fault words cut the frame that it is sending. B's link goes down with that frame open on its client bus.
+  localparam int LINK_DROPS = 4;
+
+  task automatic test_link_down_cut();
+    bit up;
+    int took;
+    bit found;
+    bit lf, rf, deg, cdc;
+    int status, waited;
+    longint drop0, drop1;
+    longint cut0, delivered0, error0, status5_0;
+    int open_at_drop = 0;
+    int ended_error = 0;
+    int ended_other = 0;
+    int left_open_b = 0;
+    int left_open_a = 0;
+    watchdog_limit = 300000;
+    start_short(up);
+    if (!up) return;
+    stat_read(regs_b, 1, STAT_DROP_LINK_DOWN, drop0);
+    cut0 = bd_model_stat(0, STAT_FAULT_CUT);
+    delivered0 = bd_model_stat(0, STAT_FAULT_CUT_DELIVERED);
+    error0 = bd_model_stat(0, STAT_FAULT_CUT_ERROR);
+    status5_0 = bd_model_stat(0, STAT_RX_STATUS + int'(BD_ST_ERROR));
+
+    // B's stream stops mid-codeword on a dark line, so A's receiver is watched loosely
+    bd_model_reset_watch(0, WATCH_STRICT);
+    bd_model_reset_watch(1, WATCH_LOOSE);
+    load(driver_a, "jumbo.pcap", 8);
+    load(driver_b, "mixed.pcap", 1);
+    cycles_a(300);
+    for (int d = 0; d < LINK_DROPS; d++) begin
+      longint cut_before = bd_model_stat(0, STAT_FAULT_CUT);
+      longint error_before = bd_model_stat(0, STAT_FAULT_CUT_ERROR);
+      bit open_b;
+      if (driver_a.pending() < 4) load(driver_a, "jumbo.pcap", 4);
+      phase_trigger(0, 4000, found);
+      check(found, $sformatf("drop %0d: a frame open on B's client bus", d));
+      if (!found) return;
+      cycles_a(17 * d);
+
+      // Dark line for 300 codewords, about 1,600 cycles
+      $display("[%0d] drop %0d: B to A line dark, B's bus %s", cycle, d, bus_b_open ? "in a frame" : "between frames");
+      garble(0, 1);
+      garble(1, 1);
+      bd_model_stuck(1, 300);
+
+      // B sees remote fault; the frame open on its bus then must end with status 5
+      rf = 0;
+      for (int i = 0; i < 400 && !rf; i++) regs_b.link_status(lf, rf, deg, cdc);
+      check(rf, $sformatf("drop %0d: B receives remote fault", d));
+      open_b = bus_b_open;
+      if (open_b) begin
+        open_at_drop++;
+        next_end_b(CUT_END_LIMIT, status, waited);
+        if (status == int'(BD_ST_ERROR)) ended_error++;
+        else if (status >= 0) ended_other++;
+        check(status == int'(BD_ST_ERROR), $sformatf("drop %0d: frame open on B's bus as its link went down ends with status 5 (status %0d after %0d cycles)",
+                                                     d, status, waited));
+      end
+      cycles_a(CUT_END_LIMIT);
+      regs_b.link_status(lf, rf, deg, cdc);
+      if (rf && bus_b_open) left_open_b++;
+      if (monitor_a.in_frame) left_open_a++;
+      check(!(rf && bus_b_open), $sformatf("drop %0d: no frame open on B's bus while its link is down", d));
+      check(!monitor_a.in_frame, $sformatf("drop %0d: no frame open on A's bus while its lanes are dark", d));
+      wait_link(20000, up, took);
+      check(up, $sformatf("drop %0d: link back up", d));
+      cycles_a(400);
+      garble(0, 0);
+      garble(1, 0);
+      $display("[%0d] drop %0d: %0d frames cut by A's fault words, %0d delivered with status 5", cycle, d,
+               bd_model_stat(0, STAT_FAULT_CUT) - cut_before, bd_model_stat(0, STAT_FAULT_CUT_ERROR) - error_before);
+    end
+    run_traffic(80000);
+    bd_model_reset_watch(0, 0);
+    bd_model_reset_watch(1, 0);
+
+    // Summary
+    stat_read(regs_b, 1, STAT_DROP_LINK_DOWN, drop1);
+    $display("[%0d] %0d drops: %0d frames cut by A's fault words, %0d of them delivered, %0d with status 5; %0d frames open on B's bus at a drop, %0d ended with status 5, %0d with another status; left open on B %0d, on A %0d; B RX DROP_LINK_DOWN %0d",
+             cycle, LINK_DROPS, bd_model_stat(0, STAT_FAULT_CUT) - cut0,
+             bd_model_stat(0, STAT_FAULT_CUT_DELIVERED) - delivered0, bd_model_stat(0, STAT_FAULT_CUT_ERROR) - error0,
+             open_at_drop, ended_error, ended_other, left_open_b, left_open_a, drop1 - drop0);
+    check(bd_model_stat(0, STAT_FAULT_CUT_DELIVERED) - delivered0 > 0,
+          "frames cut by fault words reached B's client bus");
+    check(bd_model_stat(0, STAT_FAULT_CUT_ERROR) - error0 == bd_model_stat(0, STAT_FAULT_CUT_DELIVERED) - delivered0,
+          "every cut frame on B's bus ended with status 5, never OK");
+    check(open_at_drop > 0 && ended_error == open_at_drop, "every frame open on B's bus at a drop ended with status 5");
+    check(left_open_b == 0 && left_open_a == 0, "no frame left open at a drop");
+
+    // Nothing else in this traffic ends with status 5, so every such end is a frame open at a drop
+    check(drop1 - drop0 == bd_model_stat(0, STAT_RX_STATUS + int'(BD_ST_ERROR)) - status5_0,
+          $sformatf("B RX DROP_LINK_DOWN %0d counts every frame ended with status 5 at a drop (%0d)", drop1 - drop0,
+                    bd_model_stat(0, STAT_RX_STATUS + int'(BD_ST_ERROR)) - status5_0));
+    report_watch(0, 0);
+    report_watch(1, 1);
+    finish_both(1, 1);
+  endtask
+
   // Reset and gate tests by name; returns 0 for a name it does not know
   function automatic bit reset_test_known(input string name);
     case (name)
-      "reset_open_held", "credit_gate_stats", "reset_core_lanes": return 1;
+      "reset_open_held", "credit_gate_stats", "reset_core_lanes", "reset_phases_rx", "reset_phases_core",
+          "reset_phases_rx_retry", "reset_phases_core_retry", "link_down_cut":
+      return 1;
       default: return 0;
     endcase
   endfunction
@@ -555,6 +1068,11 @@
       "reset_open_held": test_reset_open_held();
       "credit_gate_stats": test_credit_gate_stats();
       "reset_core_lanes": test_reset_core_lanes();
+      "reset_phases_rx": test_reset_phases(0, 0);
+      "reset_phases_core": test_reset_phases(1, 0);
+      "reset_phases_rx_retry": test_reset_phases(0, 1);
+      "reset_phases_core_retry": test_reset_phases(1, 1);
+      "link_down_cut": test_link_down_cut();
       default: check(0, {"known test name ", name});
     endcase
   endtask

@@ -31,6 +31,15 @@ TOP_RETRY_TESTS ?= retry_uncorr dr01_nack_in_replay dr02_nack_errors nack_symbol
 	sched_low_age sched_low_small sched_slow_jumbo sched_nack_burst sched_nack_debt sched_wrap_full reset_open_held \
 	credit_gate_stats reset_core_lanes
 
+# Resets at many phases of traffic and link drops that cut a frame, one target each
+TOP_RETRY_TESTS += reset_phases_rx reset_phases_core reset_phases_rx_retry reset_phases_core_retry link_down_cut
+
+# B's core clock runs 150 ppm fast, so that the resets meet the crossing at every phase of the two clocks
+TOP_OPTS_reset_phases_rx := @ppm=-150
+TOP_OPTS_reset_phases_core := @ppm=-150
+TOP_OPTS_reset_phases_rx_retry := @ppm=-150
+TOP_OPTS_reset_phases_core_retry := @ppm=-150
+
 # At N = 16 a period holds fewer IDLE words than a marker beat needs unless the frames are short, so the rate with
 # larger frames is decided at N = 1,024
 TOP_OPTS_credit_rate_mixed := @period=10,window=12000
