@@ -656,8 +656,7 @@
   bit bus_b_mid;
   bit bus_b_ended;
   longint bus_b_opened;
-  longint bus_b_ends;
-  int bus_b_last_status;
+  int bus_b_end_status[$];
 
   always @(posedge clk_b) begin
     bus_b_mid = 0;
@@ -669,10 +668,7 @@
           bus_b_opened++;
         end
         if (b_if.rx_eop[s]) begin
-          if (bus_b_open) begin
-            bus_b_ends++;
-            bus_b_last_status = int'(b_if.rx_status[3*s+:3]);
-          end
+          if (bus_b_open) bus_b_end_status.push_back(int'(b_if.rx_status[3*s+:3]));
           bus_b_open = 0;
           bus_b_ended = 1;
         end
@@ -722,15 +718,14 @@
     end
   endtask
 
-  // The next frame end on B's bus after a reset, with its status, or -1 by the limit
-  task automatic next_end_b(input int limit, output int status, output int waited);
-    longint ends = bus_b_ends;
-    status = -1;
-    for (waited = 0; waited < limit && status < 0; waited++) begin
+  // Status of frame end number first on B's bus, waiting up to the limit for it, or -1. The end can come before the
+  // wait starts, for example while a reset is still held.
+  task automatic next_end_b(input int first, input int limit, output int status, output int waited);
+    for (waited = 0; waited < limit && bus_b_end_status.size() <= first; waited++) begin
       @(posedge clk_b);
       #1;
-      if (bus_b_ends != ends) status = bus_b_last_status;
     end
+    status = bus_b_end_status.size() > first ? bus_b_end_status[first] : -1;
   endtask
 
   // Wait until each sender has had a new INIT_ACK since the counts given
@@ -753,6 +748,7 @@
     int eighths = 1 + (3 * p) % 7;
     string name = core ? "B core reset" : "B RX reset";
     bit found, up, open_at_reset, idle_at_reset;
+    int ends_at_reset;
     int status, waited, took;
     longint acks_ab = bd_model_stat(0, STAT_INIT_ACKS);
     longint acks_ba = bd_model_stat(1, STAT_INIT_ACKS);
@@ -770,6 +766,7 @@
     after_edge(eighths);
     open_at_reset = bus_b_open;
     idle_at_reset = bus_b_idle;
+    ends_at_reset = bus_b_end_status.size();
     garble(0, 1);
     garble(1, 1);
 
@@ -830,12 +827,12 @@
           phase_first_access++;
         end
         if (open_at_reset) begin
-          next_end_b(CUT_END_LIMIT, status, waited);
+          next_end_b(ends_at_reset, CUT_END_LIMIT, status, waited);
           phase_open_at_reset++;
           if (status < 0) phase_cut_open++;
           else phase_cut_ended++;
           phase_cut_error += status == int'(BD_ST_ERROR);
-          check(status == int'(BD_ST_ERROR), $sformatf("phase %0d: frame open on B's bus at %s ends with status 5 (status %0d after %0d cycles)",
+          check(status == int'(BD_ST_ERROR), $sformatf("phase %0d: frame open on B's bus at %s ends with status 5 (status %0d, %0d cycles after the release)",
                                                        p, name, status, waited));
         end
       join
@@ -1007,7 +1004,7 @@
       open_b = bus_b_open;
       if (open_b) begin
         open_at_drop++;
-        next_end_b(CUT_END_LIMIT, status, waited);
+        next_end_b(bus_b_end_status.size(), CUT_END_LIMIT, status, waited);
         if (status == int'(BD_ST_ERROR)) ended_error++;
         else if (status >= 0) ended_other++;
         check(status == int'(BD_ST_ERROR), $sformatf("drop %0d: frame open on B's bus as its link went down ends with status 5 (status %0d after %0d cycles)",
