@@ -67,6 +67,7 @@ module bd_llr (
     bd_llr_msg_data,
     bd_llr_msg_urgent,
     bd_llr_msg_nack,
+    bd_llr_ack,
     bd_pcs_msg_ready,
     bd_cbf_cr_due,
     bd_cbf_cr_urgent,
@@ -180,6 +181,7 @@ module bd_llr (
   output wire [BD_MSG_W-1:0] bd_llr_msg_data;
   output wire bd_llr_msg_urgent;
   output wire bd_llr_msg_nack;
+  output reg [BD_SEQ_W-1:0] bd_llr_ack;
   input wire bd_pcs_msg_ready;
 
   // Credit unit
@@ -415,6 +417,13 @@ module bd_llr (
   );
 
   assign bd_llr_ev_future = ev_future;
+
+  // Copy E for the ACK_CREDIT words queued in the PCS. It follows E in every cycle, not only while
+  // the receive session is up, as the offer does, so a session start also clears a queued ACK.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bd_llr_ack <= {BD_SEQ_W{1'b0}};
+    else bd_llr_ack <= expected;
+  end
 
   // Messages
   bd_llr_msg u_msg (
