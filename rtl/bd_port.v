@@ -507,6 +507,7 @@ module bd_port (
   wire [                      BD_MSG_W-1:0] bd_llr_msg_data;
   wire                                      bd_llr_msg_urgent;
   wire                                      bd_llr_msg_nack;
+  wire [                      BD_SEQ_W-1:0] bd_llr_ack;
   wire                                      bd_llr_cr_sent;
   wire [                    BD_CLASS_W-1:0] bd_llr_cr_sent_class;
   wire [                BD_MSG_COUNT_W-1:0] bd_llr_cr_sent_count;
@@ -732,6 +733,7 @@ module bd_port (
       .msg_data              (bd_llr_msg_data),
       .msg_urgent            (bd_llr_msg_urgent),
       .msg_nack              (bd_llr_msg_nack),
+      .msg_ack               (bd_llr_ack),
       .bd_mtx_slot_owed      (bd_mtx_slot_owed),
       .bd_cdc_local_fault    (bd_cdc_local_fault),
       .bd_cdc_remote_fault   (bd_cdc_remote_fault),
@@ -1164,6 +1166,7 @@ module bd_port (
       .bd_llr_msg_data       (bd_llr_msg_data),
       .bd_llr_msg_urgent     (bd_llr_msg_urgent),
       .bd_llr_msg_nack       (bd_llr_msg_nack),
+      .bd_llr_ack            (bd_llr_ack),
       .bd_pcs_msg_ready      (bd_pcs_msg_ready),
       .bd_cbf_cr_due         (bd_cbf_cr_due),
       .bd_cbf_cr_urgent      (bd_cbf_cr_urgent),

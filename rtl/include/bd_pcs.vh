@@ -27,6 +27,12 @@ localparam integer BD_PCS_KIND_W = 4;
 localparam integer BD_PCS_BLOCK_WORDS = 4;
 localparam integer BD_PCS_BLOCK_DATA_W = 256;
 
+// Message payload and check in the word, ACK in the payload
+localparam integer BD_PCS_MSG_LSB = 8;
+localparam integer BD_PCS_CHECK_LSB = 56;
+localparam integer BD_PCS_CHECK_W = 8;
+localparam integer BD_PCS_ACK_LSB = 4;
+
 // Word of each block that carries a NACK copy
 localparam integer BD_PCS_NACK_WORD = 1;
 

@@ -14,6 +14,7 @@ module bd_pcs (
     msg_data,
     msg_urgent,
     msg_nack,
+    msg_ack,
     bd_mtx_slot_owed,
     bd_cdc_local_fault,
     bd_cdc_remote_fault,
@@ -75,6 +76,7 @@ module bd_pcs (
   input wire [BD_MSG_W-1:0] msg_data;
   input wire msg_urgent;
   input wire msg_nack;
+  input wire [BD_SEQ_W-1:0] msg_ack;
   input wire bd_mtx_slot_owed;
   input wire bd_cdc_local_fault;
   input wire bd_cdc_remote_fault;
@@ -126,6 +128,7 @@ module bd_pcs (
       .msg_data           (msg_data),
       .msg_urgent         (msg_urgent),
       .msg_nack           (msg_nack),
+      .msg_ack            (msg_ack),
       .bd_mtx_slot_owed   (bd_mtx_slot_owed),
       .bd_cdc_local_fault (bd_cdc_local_fault),
       .bd_cdc_remote_fault(bd_cdc_remote_fault),

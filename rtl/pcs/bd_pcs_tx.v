@@ -12,6 +12,7 @@ module bd_pcs_tx (
     msg_data,
     msg_urgent,
     msg_nack,
+    msg_ack,
     bd_mtx_slot_owed,
     bd_cdc_local_fault,
     bd_cdc_remote_fault,
@@ -67,6 +68,7 @@ module bd_pcs_tx (
   input wire [BD_MSG_W-1:0] msg_data;
   input wire msg_urgent;
   input wire msg_nack;
+  input wire [BD_SEQ_W-1:0] msg_ack;
   input wire bd_mtx_slot_owed;
 
   // fault state
@@ -286,8 +288,34 @@ module bd_pcs_tx (
     end
   end
 
-  // Store message words
+  // Recompute the checks with the current ACK
+  localparam integer ACK_AT = BD_PCS_MSG_LSB + BD_PCS_ACK_LSB;
+  wire [BD_PCS_CHECK_W*BD_PCS_MSGQ_DEPTH-1:0] live_check;
+  genvar e;
+
+  generate
+    for (e = 0; e < BD_PCS_MSGQ_DEPTH; e = e + 1) begin : g_live
+      wire [BD_MSG_W-1:0] live_data = {
+        queue_word[e][BD_PCS_CHECK_LSB-1:ACK_AT+BD_SEQ_W],
+        msg_ack,
+        queue_word[e][ACK_AT-1:BD_PCS_MSG_LSB]
+      };
+      assign live_check[BD_PCS_CHECK_W*e+:BD_PCS_CHECK_W] = bd_pcs_check(live_data);
+    end
+  endgenerate
+
+  // Store message words. A queued ACK_CREDIT takes the retry unit's E and a new check in every
+  // cycle. The check is made into the queue to keep it off the path that fills the IDLE words.
+  integer entry;
+
   always @(posedge clk) begin
+    for (entry = 0; entry < BD_PCS_MSGQ_DEPTH; entry = entry + 1) begin
+      if (queue_credit[entry]) begin
+        queue_word[entry][ACK_AT+:BD_SEQ_W] <= msg_ack;
+        queue_word[entry][BD_PCS_CHECK_LSB+:BD_PCS_CHECK_W] <=
+            live_check[BD_PCS_CHECK_W*entry+:BD_PCS_CHECK_W];
+      end
+    end
     if (queue_push) queue_word[queue_wr] <= accept_word;
     if (accept && msg_nack) nack_pend_word <= accept_word;
     if (nack_start) nack_word <= nack_pend_word;
