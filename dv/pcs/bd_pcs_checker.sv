@@ -1,21 +1,25 @@
 // PCS assertions
 
 module bd_pcs_tx_checker (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       bd_lane_req,
-    input logic       bd_pcs_req,
-    input logic       bd_pcs_msg_ready,
-    input logic       msg_valid,
-    input logic       msg_nack,
-    input logic [2:0] queue_count,
-    input logic [5:0] nack_left,
-    input logic [1:0] msg_placed,
-    input logic [3:0] queue_credit,
-    input logic       nack_pend_valid,
-    input logic       valid_s1,
-    input logic       req_d2
+    input logic        clk,
+    input logic        rst_n,
+    input logic        bd_lane_req,
+    input logic        bd_pcs_req,
+    input logic        bd_pcs_msg_ready,
+    input logic        msg_valid,
+    input logic        msg_nack,
+    input logic [ 2:0] queue_count,
+    input logic [ 5:0] nack_left,
+    input logic [ 1:0] msg_placed,
+    input logic [ 3:0] queue_credit,
+    input logic [63:0] queue_word[4],
+    input logic [11:0] msg_ack,
+    input logic        nack_pend_valid,
+    input logic        valid_s1,
+    input logic        req_d2
 );
+
+  `include "bd_pcs_model.svh"
 
   default clocking cb @(posedge clk);
   endclocking
@@ -39,6 +43,14 @@ module bd_pcs_tx_checker (
 
   // An ACK_CREDIT that asked for no slot never queues behind another
   a_credit_marks : assert property ($countones(queue_credit) <= queue_count);
+
+  // Queued ACK_CREDIT words follow E with a good check
+  for (genvar i = 0; i < 4; i++) begin : g_live
+    a_live_check : assert property (queue_credit[i] |->
+        queue_word[i][63:56] == mdl_check(queue_word[i][55:8]));
+    a_live_ack : assert property (queue_credit[i] && $past(queue_credit[i]) |->
+        queue_word[i][23:12] == $past(msg_ack));
+  end
 
 endmodule
 

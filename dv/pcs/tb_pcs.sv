@@ -30,6 +30,7 @@ module tb_pcs;
   logic          msg_urgent;
   logic          slot_owed = 0;
   logic          msg_nack;
+  logic [  11:0] msg_ack;
   logic          local_fault_in;
   logic          remote_fault_in;
   wire           bd_pcs_req;
@@ -69,6 +70,13 @@ module tb_pcs;
   wire  [   2:0] ev_bad_block;
   wire  [   4:0] ev_msg_drop;
 
+  // Receiver's E and the value the PCS saw in each cycle. ACK_CREDIT and NACK offers carry the E
+  // of the cycle in which they are taken.
+  bit [11:0] expected;
+  bit [11:0] ack_at[int];
+  wire msg_seq = msg_data[3:0] == 4'h1 || msg_data[3:0] == 4'h2;
+  wire [47:0] msg_taken = msg_seq ? {msg_data[47:16], expected, msg_data[3:0]} : msg_data;
+
   bd_pcs dut (
       .clk_core              (clk),
       .rst_core_n            (rst_n),
@@ -80,9 +88,10 @@ module tb_pcs;
       .bd_mtx_beat_ctrl      (bd_mtx_beat_ctrl),
       .bd_mtx_beat_mark      (bd_mtx_beat_mark),
       .msg_valid             (msg_valid),
-      .msg_data              (msg_data),
+      .msg_data              (msg_taken),
       .msg_urgent            (msg_urgent),
       .msg_nack              (msg_nack),
+      .msg_ack               (msg_ack),
       .bd_mtx_slot_owed      (slot_owed),
       .bd_cdc_local_fault    (local_fault_in),
       .bd_cdc_remote_fault   (remote_fault_in),
@@ -215,6 +224,7 @@ module tb_pcs;
 
   typedef struct {
     int due;
+    int fill;
     bit [63:0] w[16];
     bit c[16];
     bit lf;
@@ -227,6 +237,7 @@ module tb_pcs;
 
   // Message bookkeeping
   bit [63:0] exp_msgs[$];
+  int exp_taken[$];
   bit [63:0] exp_nacks[$];
   bit nack_corrupt[$];
   int nack_copies = 0;
@@ -234,6 +245,9 @@ module tb_pcs;
   int nacks_sent = 0;
   int slot_beats = 0;
   int pair_beats = 0;
+  int acks_live = 0;
+  int nacks_kept = 0;
+  int others_kept = 0;
 
   // Transmitted beats kept for the line and the receiver
   typedef struct {
@@ -254,6 +268,8 @@ module tb_pcs;
       bd_lane_req <= 0;
       bd_lane_req_reseed <= 0;
       msg_valid <= 0;
+      expected <= 0;
+      msg_ack <= 0;
       pipe_valid <= 0;
       mtx_valid <= 0;
       bd_mtx_beat_ctrl <= 0;
@@ -297,12 +313,22 @@ module tb_pcs;
         bd_mtx_beat_mark <= 0;
       end
 
+      // Advance the receiver's E and pass it on a cycle later, as the retry unit does
+      if ($urandom_range(0, 1999) == 0) expected <= 0;
+      else if ($urandom_range(0, 1) == 0) expected <= expected + 12'($urandom_range(1, 3));
+      msg_ack <= expected;
+      ack_at[cyc] = msg_ack;
+      ack_at.delete(cyc - 200);
+
       // Offer messages
       if (msg_valid && bd_pcs_msg_ready) begin
         if (msg_nack) begin
-          exp_nacks.push_back(mdl_msg(msg_data));
+          exp_nacks.push_back(mdl_msg(msg_taken));
           nack_corrupt.push_back($urandom_range(0, 3) == 0);
-        end else exp_msgs.push_back(mdl_msg(msg_data));
+        end else begin
+          exp_msgs.push_back(mdl_msg(msg_taken));
+          exp_taken.push_back(cyc);
+        end
       end
       if (!msg_valid || bd_pcs_msg_ready) begin
         automatic bit nack = $urandom_range(0, 5) == 0;
@@ -350,6 +376,7 @@ module tb_pcs;
     if (rst_n && mtx_valid) begin
       tx_exp_t e;
       e.due = cyc + TX_LAT;
+      e.fill = cyc;
       for (int w = 0; w < 16; w++) begin
         e.w[w] = bd_mtx_beat[64*w+:64];
         e.c[w] = bd_mtx_beat_ctrl[w];
@@ -397,6 +424,7 @@ module tb_pcs;
             automatic bit is_front = exp_nacks.size() > 0 && d.w[k] == exp_nacks[0];
             check(is_front && k == 1, "NACK copy in word 1 and in order");
             if (is_front) begin
+              if (d.w[k][23:12] != ack_at[e.fill-1]) nacks_kept++;
               nack_copies++;
               tb.nack_blocks[q] = 1;
               tb.nack_index = nacks_sent;
@@ -407,8 +435,23 @@ module tb_pcs;
               end
             end
           end else if (d.c[k] && d.w[k][3:0] == 5) begin
-            check(exp_msgs.size() > 0 && d.w[k] == exp_msgs[0], "message in order with its check");
-            if (exp_msgs.size() > 0) void'(exp_msgs.pop_front());
+            // A queued ACK_CREDIT leaves with the E of the cycle before the fill, unless it was
+            // taken in that cycle
+            automatic bit [63:0] want = exp_msgs.size() > 0 ? exp_msgs[0] : 64'h0;
+            if (want[11:8] == 4'h1 && exp_taken[0] < e.fill - 1) begin
+              automatic bit [47:0] live = want[55:8];
+              live[15:4] = ack_at[e.fill-1];
+              if (live != want[55:8]) acks_live++;
+              want = mdl_msg(live);
+            end else if (want[11:8] != 4'h1 && exp_msgs.size() > 0 && want[23:12] != ack_at[e.fill-1]) begin
+              others_kept++;
+            end
+            check(d.w[k][63:56] == mdl_check(d.w[k][55:8]), "message check field good");
+            check(exp_msgs.size() > 0 && d.w[k] == want, "message in order with the current E");
+            if (exp_msgs.size() > 0) begin
+              void'(exp_msgs.pop_front());
+              void'(exp_taken.pop_front());
+            end
             msgs_sent++;
             beat_msgs++;
           end else ok = 0;
@@ -697,7 +740,7 @@ module tb_pcs;
 
   bit [63:0] nack_log[$];
   always @(posedge clk) begin
-    if (rst_n && msg_valid && bd_pcs_msg_ready && msg_nack) nack_log.push_back(mdl_msg(msg_data));
+    if (rst_n && msg_valid && bd_pcs_msg_ready && msg_nack) nack_log.push_back(mdl_msg(msg_taken));
   end
 
   function automatic bit [63:0] nack_msg_of(int i);
@@ -737,6 +780,10 @@ module tb_pcs;
     check(wait_checks > 20, "waiting messages flagged");
     $display("%0d beats carried two or three queued messages", pair_beats);
     check(pair_beats > 0, "several queued messages placed in one beat");
+    $display("live ACK: %0d ACK_CREDIT words left with a newer E, %0d NACK copies and %0d INIT or INIT_ACK words kept theirs",
+             acks_live, nacks_kept, others_kept);
+    check(acks_live > 10, "queued ACK_CREDIT words refreshed with a newer E");
+    check(nacks_kept > 10 && others_kept > 5, "NACK, INIT and INIT_ACK words kept while E moved");
     check(corrupted > 20, "corrupted beats exercised");
     check(fault_beats > 0 && remote_seen > 0, "remote fault received and flagged");
     foreach (nack_first_line[i]) begin
