@@ -12,6 +12,7 @@ module bd_top_channel #(
 
   localparam int DEPTH = 40;
   localparam int W = 125;
+  localparam int MAX_DELAY = 425;
 
   int skew[8] = '{default: 0};
   int offset[8] = '{default: 0};
@@ -22,6 +23,9 @@ module bd_top_channel #(
   longint flips[8] = '{default: 0};
   bit [W-1:0] hist[8][DEPTH];
   int wr = 0;
+  int delay = 0;
+  bit [999:0] flight[MAX_DELAY+1];
+  int flight_wr = 0;
 
   // Set skew in cycles, bit offset and the physical-to-logical lane map
   function automatic void configure(input int skew_in[8], input int offset_in[8], input int perm_in[8]);
@@ -29,7 +33,7 @@ module bd_top_channel #(
       skew[l] = skew_in[l];
       offset[l] = offset_in[l];
       perm[l] = perm_in[l];
-      bd_model_lane_delay(DIR, l, skew[l] * W + offset[l]);
+      bd_model_lane_delay(DIR, l, (skew[l] + delay) * W + offset[l]);
     end
   endfunction
 
@@ -38,8 +42,15 @@ module bd_top_channel #(
       skew[l] = 0;
       offset[l] = 0;
       perm[l] = l;
-      bd_model_lane_delay(DIR, l, 0);
+      bd_model_lane_delay(DIR, l, delay * W);
     end
+  endfunction
+
+  // Set the line delay in cycles, the same on every lane and on top of the skew
+  function automatic void set_delay(input int cycles);
+    if (cycles < 0 || cycles > MAX_DELAY) $fatal(1, "channel delay %0d cycles is outside 0 to %0d", cycles, MAX_DELAY);
+    delay = cycles;
+    for (int l = 0; l < 8; l++) bd_model_lane_delay(DIR, l, (skew[l] + delay) * W + offset[l]);
   endfunction
 
   always @(posedge clk) begin
@@ -69,6 +80,10 @@ module bd_top_channel #(
       automatic bit [2*W-1:0] pair = {hist[l][(wr-j+DEPTH)%DEPTH], hist[l][(wr-j-1+DEPTH)%DEPTH]};
       shaped[W*p+:W] = pair[W-o+:W];
     end
-    lane_out <= cut ? '0 : shaped;
+
+    // Cut where the lanes enter the line, then delay
+    flight_wr = (flight_wr + 1) % (MAX_DELAY + 1);
+    flight[flight_wr] = cut ? '0 : shaped;
+    lane_out <= flight[(flight_wr-delay+MAX_DELAY+1)%(MAX_DELAY+1)];
   end
 endmodule

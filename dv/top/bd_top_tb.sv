@@ -401,6 +401,15 @@ module bd_top_tb;
     report_line_rate(1, "B TX line");
   endtask
 
+  // Take the line delay of both ways from +delay, in cycles
+  function automatic void channel_delay_option();
+    int cycles;
+    if (!$value$plusargs("delay=%d", cycles)) return;
+    u_chan_ab.set_delay(cycles);
+    u_chan_ba.set_delay(cycles);
+    $display("[%0d] line delay %0d cycles each way", cycle, cycles);
+  endfunction
+
   task automatic finish_test();
     close_pcap();
     $display("%0d passed, %0d failed", passed, failed);
@@ -445,6 +454,7 @@ module bd_top_tb;
     b_if.cr_drained = 8'hFF;
     void'($urandom(seed));
     bd_model_init(seed);
+    channel_delay_option();
 
     // Connect to the reedsolo server
     if ($value$plusargs("rs_port=%d", port)) begin
