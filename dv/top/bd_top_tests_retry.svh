@@ -24,6 +24,11 @@
     regs.ctrl_bit(BD_CTRL_CREDIT_EN_LSB, credit);
   endtask
 
+  // Lock and the seeding marker take up to three marker periods once the lanes are uncut, on top of the line delay
+  function automatic int link_limit(input int period_log2);
+    return 3 * int'($ceil(5.44 * real'(1 << period_log2))) + 20000;
+  endfunction
+
   // Reset, program both ports, bring the link up and wait for both retry sessions
   task automatic start_link(input bit retry, input bit credit, input int period_log2, input int buffers[8],
                             output bit up);
@@ -53,7 +58,7 @@
     end
     credit_ab.run();
     credit_ba.run();
-    wait_link(period_log2 > 8 ? 150000 : 20000, up, took);
+    wait_link(link_limit(period_log2), up, took);
     check(up, "link up on both ports");
     if (!up) return;
     cycles_a(int'(real'(1 << period_log2) * 5.44) + 100);
