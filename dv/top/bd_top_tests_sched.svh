@@ -610,10 +610,319 @@
     check_credit(credit_ba);
   endtask
 
+  // Line delay of the round-trip test, each way, in cycles
+  localparam int TRIP_DELAY = 425;
+
+  // Replay buffer and window limits at the sender; tx_ready needs room for one more beat and two more starts
+  localparam int TRIP_BUFFER_BEATS = 1024;
+  localparam int TRIP_WINDOW_READY = 2045;
+
+  // Class buffers that cover the credit round trip and the longest count wait of 9,216-byte frames on this line
+  localparam int TRIP_BUFFER_UNITS = 1024;
+
+  // Fixed receive latency of the specification, taken as the latest an ACK reaches the retry unit after the lanes
+  localparam int TRIP_RX_LATENCY = 56;
+
+  // Cycles of the ACK delay bound for the retry unit, the PCS and the TX path
+  localparam int TRIP_ACK_PATH = 20;
+
+  // Line bytes a cycle at 400 Gb/s, and the words that the model needs to decode a word after it is on the lanes
+  localparam real TRIP_BYTES_PER_CYCLE = 117.65;
+  localparam int TRIP_SEEN = 7;
+
+  // Longest wait for an IDLE word that carries a message, behind a line of the frames of a pcap file in turn. The
+  // deficit idle count gives the IDLE words, and the debt may take every other one, so the gap spans three of them.
+  function automatic int message_gap(input string file);
+    int count = bd_pcap_load({CASES, "/", file});
+    real at = 0.0;
+    real idle_at[$];
+    real gap = 0.0;
+    int dic = 0;
+    for (int round = 0; round < 2; round++)
+      for (int i = 0; i < count; i++) begin
+        int len = bd_pcap_len(i) < 60 ? 64 : bd_pcap_len(i) + 4;
+        at += real'(len + 20) / TRIP_BYTES_PER_CYCLE;
+        dic += 4 + len % 8;
+        while (dic >= 8) begin
+          dic -= 8;
+          idle_at.push_back(at);
+        end
+      end
+    for (int i = 0; i + 2 < idle_at.size(); i++) if (idle_at[i+2] - idle_at[i] > gap) gap = idle_at[i+2] - idle_at[i];
+    return int'($ceil(gap));
+  endfunction
+
+  // Findings of the ACK watch of each direction
+  bit trip_stop;
+  longint trip_age_worst[2];
+  longint trip_age_samples[2];
+  longint trip_beats_worst[2];
+  longint trip_window_worst[2];
+
+  // Follow the data of one direction until trip_stop: the age of the ACK that covers each delivered frame on the
+  // receiver's line, and the replay buffer and window that the sender holds while that ACK crosses back
+  task automatic trip_watch(input int dir, input int delay);
+    bd_top_driver driver = dir == 0 ? driver_a : driver_b;
+    longint reached[$];
+    longint end_beats[$];
+    longint ack_cycle[$];
+    longint ack_value[$];
+    longint first = bd_model_stat(dir, STAT_DELIVERED);
+    longint acked = first;
+    longint sender_acked = first;
+    longint known = driver.frames_sent;
+    trip_age_worst[dir] = 0;
+    trip_age_samples[dir] = 0;
+    trip_beats_worst[dir] = 0;
+    trip_window_worst[dir] = 0;
+
+    // The buffer is counted from the first ACK that frees a frame sent during the watch
+    for (longint i = 0; i < known; i++) end_beats.push_back(0);
+    while (!trip_stop) begin
+      longint delivered;
+      longint line_ack;
+      longint beats;
+      @(posedge clk_a);
+
+      // Record frame ends at the sender and deliveries at the receiver
+      while (end_beats.size() < driver.frames_sent) end_beats.push_back(driver.beats);
+      delivered = bd_model_stat(dir, STAT_DELIVERED);
+      while (first + reached.size() < delivered) reached.push_back(cycle);
+
+      // Take the newest ACK on the receiver's line, as an absolute frame count
+      if (bd_model_stat(dir, STAT_UNACKED) >= 0) begin
+        line_ack = (bd_model_stat(dir, STAT_NEXT_SEQ) - bd_model_stat(dir, STAT_UNACKED) + 4096) % 4096;
+        line_ack = delivered + 8 - ((delivered + 8 - line_ack) % 4096 + 4096) % 4096;
+        if (line_ack > acked) begin
+          acked = line_ack;
+          ack_cycle.push_back(cycle);
+          ack_value.push_back(acked);
+        end
+      end
+      while (reached.size() > 0 && first < acked) begin
+        if (cycle - reached[0] > trip_age_worst[dir]) trip_age_worst[dir] = cycle - reached[0];
+        trip_age_samples[dir]++;
+        first++;
+        void'(reached.pop_front());
+      end
+
+      // Free the sender's frames once the ACK has crossed the line and the receive path
+      while (ack_cycle.size() > 0 && cycle - ack_cycle[0] >= delay + TRIP_RX_LATENCY) begin
+        sender_acked = ack_value[0];
+        void'(ack_cycle.pop_front());
+        void'(ack_value.pop_front());
+      end
+      if (sender_acked > known && sender_acked <= end_beats.size()) begin
+        beats = driver.beats - end_beats[sender_acked-1];
+        if (beats > trip_beats_worst[dir]) trip_beats_worst[dir] = beats;
+      end
+      if (driver.frames_sent - sender_acked > trip_window_worst[dir])
+        trip_window_worst[dir] = driver.frames_sent - sender_acked;
+    end
+    if (reached.size() > 0 && cycle - reached[0] > trip_age_worst[dir]) trip_age_worst[dir] = cycle - reached[0];
+  endtask
+
+  // Rate of both lines with the ACK watch of both directions running over the same window
+  task automatic trip_measure(input string what, input string file, input int period_log2, input int window,
+                              input int delay, input int ack_time);
+    int gap = message_gap(file);
+    int bound = ack_time + gap + TRIP_ACK_PATH + TRIP_SEEN;
+    trip_stop = 0;
+    fork
+      begin
+        measure_rate(period_log2, window);
+        trip_stop = 1;
+      end
+      trip_watch(0, delay);
+      trip_watch(1, delay);
+    join
+    $display("[%0d] %s: message gap %0d cycles, so the ACK delay may reach LLR_ACK.TIME %0d, the gap and %0d cycles of path, plus %0d for the model to decode the word",
+             cycle, what, gap, ack_time, TRIP_ACK_PATH, TRIP_SEEN);
+    for (int dir = 0; dir < 2; dir++) begin
+      string data = dir == 0 ? "A to B" : "B to A";
+      string receiver = dir == 0 ? "B" : "A";
+      $display("[%0d] %s, %s: %0d frames acknowledged, longest ACK age %0d cycles, sender held up to %0d beats and %0d frames",
+               cycle, what, data, trip_age_samples[dir], trip_age_worst[dir], trip_beats_worst[dir],
+               trip_window_worst[dir]);
+      check(trip_age_samples[dir] >= window / 200,
+            $sformatf("%s, %s: at least %0d frames acknowledged (%0d)", what, data, window / 200,
+                      trip_age_samples[dir]));
+      measured($sformatf("%s, %s: ACK age, delivery at %s to the first ACK covering it on %s lanes", what, data,
+                         receiver, receiver), real'(trip_age_worst[dir]), real'(bound), 1, "cycles");
+      check(trip_beats_worst[dir] < TRIP_BUFFER_BEATS,
+            $sformatf("%s, %s: replay buffer never full, at most %0d of %0d beats held", what, data,
+                      trip_beats_worst[dir], TRIP_BUFFER_BEATS));
+      check(trip_window_worst[dir] < TRIP_WINDOW_READY,
+            $sformatf("%s, %s: window never full, at most %0d frames outstanding", what, data,
+                      trip_window_worst[dir]));
+    end
+  endtask
+
+  // Retry and credits on a 2 us round trip, 9,216-byte frames both ways and then mixed frames, each at 400 Gb/s
+  task automatic test_ack_round_trip();
+    bit up;
+    int buffers[8];
+    int period_log2 = 13;
+    int window = 50000;
+    int delay = TRIP_DELAY;
+    int copies;
+    watchdog_limit = 900000;
+    void'($value$plusargs("period=%d", period_log2));
+    void'($value$plusargs("window=%d", window));
+    void'($value$plusargs("delay=%d", delay));
+    u_chan_ab.set_delay(delay);
+    u_chan_ba.set_delay(delay);
+    $display("[%0d] line delay %0d cycles each way, marker period %0d codewords, window %0d cycles", cycle, delay,
+             1 << period_log2, window);
+    void'(equal_buffers(TRIP_BUFFER_UNITS, buffers));
+    start_link(1, 1, period_log2, buffers, up);
+    if (!up) return;
+
+    // Acknowledge every frame at once, the setting under which the replay buffer covers the longest round trip
+    regs_a.apb.write(BD_REG_LLR_ACK, 32'(1) << BD_LLR_ACK_FRAMES_LSB);
+    regs_b.apb.write(BD_REG_LLR_ACK, 32'(1) << BD_LLR_ACK_FRAMES_LSB);
+
+    // Measure with 9,216-byte frames
+    copies = (window + 3 * int'(5.44 * real'(1 << period_log2))) / 600 + 8;
+    load(driver_a, "jumbo.pcap", copies);
+    load(driver_b, "jumbo.pcap", copies);
+    cycles_a(2000 + 2 * delay);
+    trip_measure("9,216-byte frames", "jumbo.pcap", period_log2, window, delay, 0);
+    check(driver_a.pending() > 0 && driver_b.pending() > 0, "clients still had 9,216-byte frames queued");
+
+    // Queue mixed frames behind what is left, and measure once they lead
+    driver_a.frames = driver_a.frames[0:driver_a.next_head];
+    driver_b.frames = driver_b.frames[0:driver_b.next_head];
+    copies = (window + 3 * int'(5.44 * real'(1 << period_log2))) / 2400 + 4;
+    load(driver_a, "mixed.pcap", copies);
+    load(driver_b, "mixed.pcap", copies);
+    cycles_a(2000 + 2 * delay);
+    trip_measure("mixed frames", "mixed.pcap", period_log2, window, delay, 0);
+    check(driver_a.pending() > 0 && driver_b.pending() > 0, "clients still had mixed frames queued");
+
+    // Drain and check delivery
+    driver_a.frames = driver_a.frames[0:driver_a.next_head];
+    driver_b.frames = driver_b.frames[0:driver_b.next_head];
+    settle(3 * RETRY_TIMEOUT + 2 * delay);
+    finish_retry(1, 1, 1);
+    check(bd_model_stat(0, STAT_LINE_REPLAYS) == 0 && bd_model_stat(1, STAT_LINE_REPLAYS) == 0,
+          "nothing replayed, so no frame waited on a timeout");
+    check_credit(credit_ab);
+    check_credit(credit_ba);
+  endtask
+
+  // Classes of A to B kept low by buffers under 288 units, and the buffers they get
+  localparam bit [7:0] LOW_CLASSES = 8'b1010_0100;
+  localparam int LOW_BUFFERS[8] = '{1024, 1024, 250, 1024, 1024, 200, 1024, 144};
+
+  // Count waits that the message budget allows, in message gaps of B's line, for any class and for a low class
+  // while three are low, and the cycles of the release pipeline and TX path on top
+  localparam int LOW_WAIT_GAPS = 17;
+  localparam int LOW_WAIT_GAPS_LOW = 6;
+  localparam int LOW_WAIT_PATH = 24;
+
+  longint low_worst[8];
+  longint low_samples[8];
+
+  // Time every release of every class of B's client until the count on B's line covers it. A count still on its
+  // way at the end is a sample of the time it has waited so far.
+  task automatic low_time_releases(input int span);
+    longint last[8];
+    longint due[8][$];
+    int value[8][$];
+    longint stop = cycle + span;
+    for (int c = 0; c < 8; c++) begin
+      last[c] = credit_ab.released[c];
+      low_worst[c] = 0;
+      low_samples[c] = 0;
+    end
+    while (cycle < stop) begin
+      @(posedge clk_a);
+      for (int c = 0; c < 8; c++) begin
+        // Start a sample at each release
+        if (credit_ab.released[c] != last[c]) begin
+          last[c] = credit_ab.released[c];
+          due[c].push_back(cycle);
+          value[c].push_back(int'(last[c] & 16'hFFFF));
+        end
+
+        // Close the samples that the line count covers
+        while (due[c].size() > 0 && credit_ab.diff16(credit_ab.line_count(c), value[c][0]) >= 0) begin
+          if (cycle - due[c][0] > low_worst[c]) low_worst[c] = cycle - due[c][0];
+          low_samples[c]++;
+          void'(due[c].pop_front());
+          void'(value[c].pop_front());
+        end
+      end
+    end
+    for (int c = 0; c < 8; c++)
+      foreach (due[c][i]) begin
+        if (cycle - due[c][i] > low_worst[c]) low_worst[c] = cycle - due[c][i];
+        low_samples[c]++;
+      end
+  endtask
+
+  // Three classes of A low throughout with busy clients beside five at full rate, while B sends 9,216-byte frames,
+  // so that B's line leaves few IDLE words for the counts
+  task automatic test_credit_low_three();
+    bit up;
+    int buffers[8];
+    bd_top_class_driver driver;
+    int period_log2 = 10;
+    int window = 12000;
+    int gap = message_gap("jumbo.pcap");
+    int bound = LOW_WAIT_GAPS * (gap > 3 ? gap : 3) + LOW_WAIT_PATH + SCHED_SEEN;
+    int bound_low = LOW_WAIT_GAPS_LOW * (gap > 3 ? gap : 3) + LOW_WAIT_PATH + SCHED_SEEN;
+    longint gated_before[8];
+    watchdog_limit = 400000;
+    void'($value$plusargs("period=%d", period_log2));
+    void'($value$plusargs("window=%d", window));
+    buffers = LOW_BUFFERS;
+    start_link(1, 1, period_log2, buffers, up);
+    if (!up) return;
+    for (int c = 0; c < 8; c++) sched_back_buffer(c, 512);
+    regs_b.apb.write(BD_REG_CBF_DEADLINE, 32'(SCHED_DEADLINE));
+    driver = class_driver_a();
+    sched_load(driver, "mixed.pcap", (window + 3 * int'(5.44 * real'(1 << period_log2))) / 1200 + 6, 8'hFF);
+    load(driver_b, "jumbo.pcap", (window + 3 * int'(5.44 * real'(1 << period_log2))) / 600 + 8);
+    cycles_a(2000);
+
+    // Time the counts of every class over the rate window
+    for (int c = 0; c < 8; c++) gated_before[c] = credit_ab.gated_cycles[c];
+    fork
+      measure_rate(period_log2, window);
+      low_time_releases(window);
+    join
+    $display("[%0d] B's message gap with 9,216-byte frames is %0d cycles, so a count may wait %0d cycles, and %0d for a low class, with %0d for the test's sampling",
+             cycle, gap, bound, bound_low, SCHED_SEEN);
+    for (int c = 0; c < 8; c++) begin
+      string kind = LOW_CLASSES[c] ? "low" : "full rate";
+      $display("[%0d] class %0d (%s, buffer %0d units): %0d frames sent, gated %0d cycles, %0d counts timed, longest %0d cycles",
+               cycle, c, kind, LOW_BUFFERS[c], driver.class_sent[c], credit_ab.gated_cycles[c] - gated_before[c],
+               low_samples[c], low_worst[c]);
+      check(low_samples[c] >= 4, $sformatf("class %0d: at least four counts timed (%0d)", c, low_samples[c]));
+      check(driver.queues[c].size() > 0, $sformatf("class %0d: client still had frames queued", c));
+      measured($sformatf("class %0d (%s): wait from a release at B to its count on B's lanes", c, kind),
+               real'(low_worst[c]), real'(LOW_CLASSES[c] ? bound_low : bound), 1, "cycles");
+    end
+    check(driver_b.pending() > 0, "B still had 9,216-byte frames queued at the end of the window");
+
+    // Drain and check credit and delivery
+    driver_b.frames = driver_b.frames[0:driver_b.next_head];
+    for (int c = 0; c < 8; c++) if (driver.queues[c].size() > 2) driver.queues[c] = driver.queues[c][0:1];
+    for (int i = 0; i < 400 && driver.class_pending() > 0; i++) cycles_a(100);
+    check(driver.class_pending() == 0, $sformatf("A client sent every frame (%0d left)", driver.class_pending()));
+    settle(3 * RETRY_TIMEOUT);
+    finish_retry(1, 1, 1);
+    check_credit(credit_ab);
+    check_credit(credit_ba);
+  endtask
+
   function automatic bit sched_test_known(input string name);
     case (name)
       "sched_lost_busy", "sched_refresh_jumbo", "sched_low_age", "sched_low_small", "sched_slow_jumbo",
-          "sched_nack_burst", "sched_nack_debt", "sched_wrap_full", "sched_ack_age":
+          "sched_nack_burst", "sched_nack_debt", "sched_wrap_full", "sched_ack_age", "ack_round_trip",
+          "credit_low_three":
       return 1;
       default: return 0;
     endcase
@@ -630,6 +939,8 @@
       "sched_nack_debt": test_sched_nack_debt();
       "sched_wrap_full": test_sched_wrap_full();
       "sched_ack_age": test_sched_ack_age();
+      "ack_round_trip": test_ack_round_trip();
+      "credit_low_three": test_credit_low_three();
       default: check(0, {"known test name ", name});
     endcase
   endtask

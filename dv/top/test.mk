@@ -37,8 +37,14 @@ TOP_OPTS_credit_rate_mixed := @period=10,window=12000
 TOP_OPTS_credit_rate_jumbo := @period=10,window=12000
 TOP_OPTS_credit_gated := @period=10,window=12000
 
+# ACK delay and replay buffer at a 2 us round trip, and count waits with three classes low, at N = 1,024, the
+# shortest period at which 9,216-byte frames leave IDLE words for the markers
+TOP_RETRY_TESTS += ack_round_trip credit_low_three
+TOP_OPTS_ack_round_trip := @delay=425,period=10,window=6000
+TOP_OPTS_credit_low_three := @period=10,window=12000
+
 # Credit rate at the product marker period, not in CI for the same reason as the throughput tests
-TOP_RETRY_LONG_TESTS ?= credit_rate_mixed@period=13,window=45000 sched_ack_age@period=12,window=30000
+TOP_RETRY_LONG_TESTS ?= credit_rate_mixed@period=13,window=45000 sched_ack_age@period=13,window=30000
 
 # Every top-level target that CI runs
 TOP_CI_TARGETS := test-top $(addprefix test-top-,$(TOP_KNOWN_TESTS) $(TOP_RETRY_TESTS))
