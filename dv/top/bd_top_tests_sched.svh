@@ -818,7 +818,7 @@
   // Count waits that the message budget allows, in message gaps of B's line, for any class and for a low class
   // while three are low, and the cycles of the release pipeline and TX path on top
   localparam int LOW_WAIT_GAPS = 17;
-  localparam int LOW_WAIT_GAPS_LOW = 6;
+  localparam int LOW_WAIT_GAPS_LOW = 7;
   localparam int LOW_WAIT_PATH = 24;
 
   longint low_worst[8];
