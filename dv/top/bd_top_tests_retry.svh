@@ -24,9 +24,10 @@
     regs.ctrl_bit(BD_CTRL_CREDIT_EN_LSB, credit);
   endtask
 
-  // Lock and the seeding marker take up to three marker periods once the lanes are uncut, on top of the line delay
+  // The first marker after the lanes are uncut can be a marker period away, and lock and the seeding marker take up
+  // to three more, on top of the line delay
   function automatic int link_limit(input int period_log2);
-    return 3 * int'($ceil(5.44 * real'(1 << period_log2))) + 20000;
+    return 4 * int'($ceil(5.44 * real'(1 << period_log2))) + 20000;
   endfunction
 
   // Reset, program both ports, bring the link up and wait for both retry sessions
