@@ -3,81 +3,136 @@
 module bd_fcor #(
     parameter integer SYMS = 100
 ) (
-    input  wire               clk,
-    input  wire               rst_n,
-    input  wire               bd_fkes_valid,
-    input  wire [      159:0] bd_fkes_lambda,
-    input  wire [      149:0] bd_fkes_omega,
-    input  wire [        4:0] bd_fkes_deg,
-    input  wire               bd_fkes_fail,
-    input  wire               bd_fsyn_syn_valid,
-    input  wire               bd_fsyn_syn_nz,
-    input  wire [SYMS*10-1:0] bd_fsyn_dly_sym,
-    input  wire               bd_fsyn_dly_valid,
-    input  wire               bd_fsyn_dly_cw_start,
-    input  wire [        6:0] bd_fsyn_dly_cw_off,
-    input  wire               bd_fsyn_dly_cw_marker,
-    input  wire [SYMS*10-1:0] bd_fsyn_raw_sym,
-    input  wire               bd_fsyn_raw_valid,
-    input  wire               bd_fsyn_raw_cw_start,
-    input  wire [        6:0] bd_fsyn_raw_cw_off,
-    input  wire               bd_fsyn_raw_cw_marker,
-    input  wire [        6:0] bd_lane_rx_late_shift,
-    input  wire               cfg_bypass,
-    input  wire [       31:0] cfg_deg_window,
-    input  wire [       15:0] cfg_deg_set,
-    input  wire [       15:0] cfg_deg_clr,
-    output wire [     1027:0] bd_fcor_beat,
-    output wire               bd_fcor_beat_valid,
-    output wire               bd_fcor_beat_poison,
-    output wire               bd_fcor_beat_first,
-    output wire               bd_fcor_beat_reseed,
-    output wire               bd_fcor_beat_byp,
-    output wire [       11:0] bd_fcor_beat_age,
-    output wire               bd_fcor_mk_valid,
-    output wire [        7:0] bd_fcor_mk_good,
-    output wire               bd_fcor_uncorr,
-    output wire               bd_fcor_byp_valid,
-    output wire               bd_fcor_byp_bad,
-    output wire               bd_fcor_ev_corr_cw,
-    output wire               bd_fcor_ev_uncorr_cw,
-    output wire [        4:0] bd_fcor_ev_corr_sym,
-    output wire [       39:0] bd_fcor_ev_lane_sym,
-    output wire               bd_fcor_deg_alarm
+    clk,
+    rst_n,
+    bd_fkes_valid,
+    bd_fkes_lambda,
+    bd_fkes_omega,
+    bd_fkes_deg,
+    bd_fkes_fail,
+    bd_fsyn_syn_valid,
+    bd_fsyn_syn_nz,
+    bd_fsyn_dly_sym,
+    bd_fsyn_dly_valid,
+    bd_fsyn_dly_cw_start,
+    bd_fsyn_dly_cw_off,
+    bd_fsyn_dly_cw_marker,
+    bd_fsyn_raw_sym,
+    bd_fsyn_raw_valid,
+    bd_fsyn_raw_cw_start,
+    bd_fsyn_raw_cw_off,
+    bd_fsyn_raw_cw_marker,
+    bd_lane_rx_late_shift,
+    cfg_bypass,
+    cfg_deg_window,
+    cfg_deg_set,
+    cfg_deg_clr,
+    bd_fcor_beat,
+    bd_fcor_beat_valid,
+    bd_fcor_beat_poison,
+    bd_fcor_beat_first,
+    bd_fcor_beat_reseed,
+    bd_fcor_beat_byp,
+    bd_fcor_beat_age,
+    bd_fcor_mk_valid,
+    bd_fcor_mk_good,
+    bd_fcor_uncorr,
+    bd_fcor_byp_valid,
+    bd_fcor_byp_bad,
+    bd_fcor_ev_corr_cw,
+    bd_fcor_ev_uncorr_cw,
+    bd_fcor_ev_corr_sym,
+    bd_fcor_ev_lane_sym,
+    bd_fcor_deg_alarm
 );
 
+  // Shared constants, of which each module uses a few
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bd_defs.vh"
+  `include "bd_gf.vh"
+  `include "bd_fcor.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer POS = bd_fcor_positions(SYMS);
+  localparam integer CHUNKS = BD_CW_SYMS / POS;
+  localparam integer CHUNK_IDX_W = $clog2(CHUNKS);
+  localparam integer CHUNK_W = POS * BD_SYM_W;
+  localparam integer LINE_W = SYMS * BD_SYM_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire bd_fkes_valid;
+  input wire [BD_FCOR_LAMBDA_W-1:0] bd_fkes_lambda;
+  input wire [BD_FCOR_OMEGA_W-1:0] bd_fkes_omega;
+  input wire [BD_FCOR_DEG_W-1:0] bd_fkes_deg;
+  input wire bd_fkes_fail;
+  input wire bd_fsyn_syn_valid;
+  input wire bd_fsyn_syn_nz;
+  input wire [LINE_W-1:0] bd_fsyn_dly_sym;
+  input wire bd_fsyn_dly_valid;
+  input wire bd_fsyn_dly_cw_start;
+  input wire [BD_FCOR_OFF_W-1:0] bd_fsyn_dly_cw_off;
+  input wire bd_fsyn_dly_cw_marker;
+  input wire [LINE_W-1:0] bd_fsyn_raw_sym;
+  input wire bd_fsyn_raw_valid;
+  input wire bd_fsyn_raw_cw_start;
+  input wire [BD_FCOR_OFF_W-1:0] bd_fsyn_raw_cw_off;
+  input wire bd_fsyn_raw_cw_marker;
+  input wire [BD_FCOR_SHIFT_W-1:0] bd_lane_rx_late_shift;
+  input wire cfg_bypass;
+  input wire [BD_FCOR_WINDOW_W-1:0] cfg_deg_window;
+  input wire [BD_FCOR_LEVEL_W-1:0] cfg_deg_set;
+  input wire [BD_FCOR_LEVEL_W-1:0] cfg_deg_clr;
+  output wire [BD_BEAT_W-1:0] bd_fcor_beat;
+  output wire bd_fcor_beat_valid;
+  output wire bd_fcor_beat_poison;
+  output wire bd_fcor_beat_first;
+  output wire bd_fcor_beat_reseed;
+  output wire bd_fcor_beat_byp;
+  output wire [BD_FCOR_AGE_W-1:0] bd_fcor_beat_age;
+  output wire bd_fcor_mk_valid;
+  output wire [BD_LANES-1:0] bd_fcor_mk_good;
+  output wire bd_fcor_uncorr;
+  output wire bd_fcor_byp_valid;
+  output wire bd_fcor_byp_bad;
+  output wire bd_fcor_ev_corr_cw;
+  output wire bd_fcor_ev_uncorr_cw;
+  output wire [BD_FCOR_CORR_W-1:0] bd_fcor_ev_corr_sym;
+  output wire [BD_FCOR_LANE_SYM_W-1:0] bd_fcor_ev_lane_sym;
+  output wire bd_fcor_deg_alarm;
+
   // Chien search results
-  wire               ch_valid_s1;
-  wire [        1:0] ch_chunk_s1;
-  wire [        4:0] ch_deg_s1;
-  wire               ch_fail_s1;
-  wire               ch_skip_s1;
-  wire [      135:0] ch_root_s1;
-  wire [     1359:0] ch_lo_s1;
-  wire [     1359:0] ch_wv_s1;
+  wire ch_valid_s1;
+  wire [CHUNK_IDX_W-1:0] ch_chunk_s1;
+  wire [BD_FCOR_DEG_W-1:0] ch_deg_s1;
+  wire ch_fail_s1;
+  wire ch_skip_s1;
+  wire [POS-1:0] ch_root_s1;
+  wire [CHUNK_W-1:0] ch_lo_s1;
+  wire [CHUNK_W-1:0] ch_wv_s1;
 
   // Error values and verdicts
-  wire               fy_wr_en;
-  wire               fy_wr_bank;
-  wire [        1:0] fy_wr_chunk;
-  wire [     1359:0] fy_wr_data;
-  wire               fy_done;
-  wire               fy_done_bank;
-  wire               fy_done_bad;
-  wire [SYMS*10-1:0] st_err;
-  wire               st_bad;
+  wire fy_wr_en;
+  wire fy_wr_bank;
+  wire [CHUNK_IDX_W-1:0] fy_wr_chunk;
+  wire [CHUNK_W-1:0] fy_wr_data;
+  wire fy_done;
+  wire fy_done_bank;
+  wire fy_done_bad;
+  wire [LINE_W-1:0] st_err;
+  wire st_bad;
 
   // Mode control
-  wire               md_src_raw;
-  wire               md_kill;
-  wire               md_nostart;
-  wire               md_hold;
-  wire               md_switch;
-  wire               md_skip;
+  wire md_src_raw;
+  wire md_kill;
+  wire md_nostart;
+  wire md_hold;
+  wire md_switch;
+  wire md_skip;
 
   // Marker beat
-  wire               bt_mk_fire;
-  wire               bt_mk_bad;
+  wire bt_mk_fire;
+  wire bt_mk_bad;
 
   bd_fcor_mode u_mode (
       .clk                  (clk),
@@ -101,7 +156,9 @@ module bd_fcor #(
       .bd_fcor_byp_bad      (bd_fcor_byp_bad)
   );
 
-  bd_fcor_chien u_chien (
+  bd_fcor_chien #(
+      .SYMS(SYMS)
+  ) u_chien (
       .clk                (clk),
       .rst_n              (rst_n),
       .bd_fkes_valid      (bd_fkes_valid),
@@ -120,7 +177,9 @@ module bd_fcor #(
       .bd_fcor_ch_wv_s1   (ch_wv_s1)
   );
 
-  bd_fcor_forney u_forney (
+  bd_fcor_forney #(
+      .SYMS(SYMS)
+  ) u_forney (
       .clk                 (clk),
       .rst_n               (rst_n),
       .bd_fcor_ch_valid_s1 (ch_valid_s1),

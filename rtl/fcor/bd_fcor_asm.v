@@ -3,35 +3,35 @@
 module bd_fcor_asm #(
     parameter integer SYMS = 100
 ) (
-    input  wire               clk,
-    input  wire               rst_n,
-    input  wire [SYMS*10-1:0] bd_fsyn_dly_sym,
-    input  wire               bd_fsyn_dly_valid,
-    input  wire               bd_fsyn_dly_cw_start,
-    input  wire [        6:0] bd_fsyn_dly_cw_off,
-    input  wire               bd_fsyn_dly_cw_marker,
-    input  wire [SYMS*10-1:0] bd_fsyn_raw_sym,
-    input  wire               bd_fsyn_raw_valid,
-    input  wire               bd_fsyn_raw_cw_start,
-    input  wire [        6:0] bd_fsyn_raw_cw_off,
-    input  wire               bd_fsyn_raw_cw_marker,
-    input  wire [SYMS*10-1:0] bd_fcor_st_err,
-    input  wire               bd_fcor_st_bad,
-    input  wire               bd_fcor_md_src_raw,
-    input  wire               bd_fcor_md_kill,
-    input  wire               bd_fcor_md_nostart,
-    input  wire               bd_fcor_md_hold,
-    input  wire               bd_fcor_md_switch,
-    input  wire [        6:0] bd_lane_rx_late_shift,
-    output reg  [     1027:0] bd_fcor_beat,
-    output reg                bd_fcor_beat_valid,
-    output reg                bd_fcor_beat_poison,
-    output reg                bd_fcor_beat_first,
-    output reg                bd_fcor_beat_reseed,
-    output reg                bd_fcor_beat_byp,
-    output reg  [       11:0] bd_fcor_beat_age,
-    output reg                bd_fcor_bt_mk_fire,
-    output reg                bd_fcor_bt_mk_bad
+    clk,
+    rst_n,
+    bd_fsyn_dly_sym,
+    bd_fsyn_dly_valid,
+    bd_fsyn_dly_cw_start,
+    bd_fsyn_dly_cw_off,
+    bd_fsyn_dly_cw_marker,
+    bd_fsyn_raw_sym,
+    bd_fsyn_raw_valid,
+    bd_fsyn_raw_cw_start,
+    bd_fsyn_raw_cw_off,
+    bd_fsyn_raw_cw_marker,
+    bd_fcor_st_err,
+    bd_fcor_st_bad,
+    bd_fcor_md_src_raw,
+    bd_fcor_md_kill,
+    bd_fcor_md_nostart,
+    bd_fcor_md_hold,
+    bd_fcor_md_switch,
+    bd_lane_rx_late_shift,
+    bd_fcor_beat,
+    bd_fcor_beat_valid,
+    bd_fcor_beat_poison,
+    bd_fcor_beat_first,
+    bd_fcor_beat_reseed,
+    bd_fcor_beat_byp,
+    bd_fcor_beat_age,
+    bd_fcor_bt_mk_fire,
+    bd_fcor_bt_mk_bad
 );
 
   // Shared constants, of which each module uses a few
@@ -42,6 +42,37 @@ module bd_fcor_asm #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer LINE_W = SYMS * BD_SYM_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [LINE_W-1:0] bd_fsyn_dly_sym;
+  input wire bd_fsyn_dly_valid;
+  input wire bd_fsyn_dly_cw_start;
+  input wire [BD_FCOR_OFF_W-1:0] bd_fsyn_dly_cw_off;
+  input wire bd_fsyn_dly_cw_marker;
+  input wire [LINE_W-1:0] bd_fsyn_raw_sym;
+  input wire bd_fsyn_raw_valid;
+  input wire bd_fsyn_raw_cw_start;
+  input wire [BD_FCOR_OFF_W-1:0] bd_fsyn_raw_cw_off;
+  input wire bd_fsyn_raw_cw_marker;
+  input wire [LINE_W-1:0] bd_fcor_st_err;
+  input wire bd_fcor_st_bad;
+  input wire bd_fcor_md_src_raw;
+  input wire bd_fcor_md_kill;
+  input wire bd_fcor_md_nostart;
+  input wire bd_fcor_md_hold;
+  input wire bd_fcor_md_switch;
+  input wire [BD_FCOR_SHIFT_W-1:0] bd_lane_rx_late_shift;
+  output reg [BD_BEAT_W-1:0] bd_fcor_beat;
+  output reg bd_fcor_beat_valid;
+  output reg bd_fcor_beat_poison;
+  output reg bd_fcor_beat_first;
+  output reg bd_fcor_beat_reseed;
+  output reg bd_fcor_beat_byp;
+  output reg [BD_FCOR_AGE_W-1:0] bd_fcor_beat_age;
+  output reg bd_fcor_bt_mk_fire;
+  output reg bd_fcor_bt_mk_bad;
+
   localparam integer BACK = (BD_BEAT_W / BD_SYM_W + SYMS) / SYMS;
   localparam integer WIN_LINES = BACK + 1;
   localparam integer WIN_W = WIN_LINES * LINE_W;

@@ -1,22 +1,24 @@
 // fcor Chien search
 
-module bd_fcor_chien (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          bd_fkes_valid,
-    input  wire [ 159:0] bd_fkes_lambda,
-    input  wire [ 149:0] bd_fkes_omega,
-    input  wire [   4:0] bd_fkes_deg,
-    input  wire          bd_fkes_fail,
-    input  wire          bd_fcor_ch_skip,
-    output reg           bd_fcor_ch_valid_s1,
-    output reg  [   1:0] bd_fcor_ch_chunk_s1,
-    output reg  [   4:0] bd_fcor_ch_deg_s1,
-    output reg           bd_fcor_ch_fail_s1,
-    output reg           bd_fcor_ch_skip_s1,
-    output reg  [ 135:0] bd_fcor_ch_root_s1,
-    output reg  [1359:0] bd_fcor_ch_lo_s1,
-    output reg  [1359:0] bd_fcor_ch_wv_s1
+module bd_fcor_chien #(
+    parameter integer SYMS = 100
+) (
+    clk,
+    rst_n,
+    bd_fkes_valid,
+    bd_fkes_lambda,
+    bd_fkes_omega,
+    bd_fkes_deg,
+    bd_fkes_fail,
+    bd_fcor_ch_skip,
+    bd_fcor_ch_valid_s1,
+    bd_fcor_ch_chunk_s1,
+    bd_fcor_ch_deg_s1,
+    bd_fcor_ch_fail_s1,
+    bd_fcor_ch_skip_s1,
+    bd_fcor_ch_root_s1,
+    bd_fcor_ch_lo_s1,
+    bd_fcor_ch_wv_s1
 );
 
   // Shared constants, of which each module uses a few
@@ -26,36 +28,60 @@ module bd_fcor_chien (
   `include "bd_fcor.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer TERMS = BD_RS_T;
-  localparam integer LAST_CHUNK = BD_FCOR_CHUNKS - 1;
-  localparam integer GROUP = 8;
-  localparam integer GROUPS = BD_FCOR_CHUNK / GROUP;
+  localparam integer POS = bd_fcor_positions(SYMS);
+  localparam integer CHUNKS = BD_CW_SYMS / POS;
+  localparam integer CHUNK_IDX_W = $clog2(CHUNKS);
+  localparam integer CHUNK_W = POS * BD_SYM_W;
 
-  reg           run;
-  reg  [   1:0] chunk;
-  reg  [   4:0] deg_hold;
-  reg           fail_hold;
-  reg           skip_hold;
-  reg  [   9:0] lam0;
-  reg  [ 149:0] lam_reg;
-  reg  [ 149:0] wv_reg;
-  wire [ 149:0] lam_load;
-  wire [ 149:0] wv_load;
-  wire [ 149:0] lam_step;
-  wire [ 149:0] wv_step;
-  reg  [ 135:0] root_c;
-  reg  [1359:0] lo_c;
-  reg  [1359:0] wv_c;
+  input wire clk;
+  input wire rst_n;
+  input wire bd_fkes_valid;
+  input wire [BD_FCOR_LAMBDA_W-1:0] bd_fkes_lambda;
+  input wire [BD_FCOR_OMEGA_W-1:0] bd_fkes_omega;
+  input wire [BD_FCOR_DEG_W-1:0] bd_fkes_deg;
+  input wire bd_fkes_fail;
+  input wire bd_fcor_ch_skip;
+  output reg bd_fcor_ch_valid_s1;
+  output reg [CHUNK_IDX_W-1:0] bd_fcor_ch_chunk_s1;
+  output reg [BD_FCOR_DEG_W-1:0] bd_fcor_ch_deg_s1;
+  output reg bd_fcor_ch_fail_s1;
+  output reg bd_fcor_ch_skip_s1;
+  output reg [POS-1:0] bd_fcor_ch_root_s1;
+  output reg [CHUNK_W-1:0] bd_fcor_ch_lo_s1;
+  output reg [CHUNK_W-1:0] bd_fcor_ch_wv_s1;
+
+  localparam integer TERMS = BD_RS_T;
+  localparam integer LAST_CHUNK_I = CHUNKS - 1;
+  localparam [CHUNK_IDX_W-1:0] LAST_CHUNK = LAST_CHUNK_I[CHUNK_IDX_W-1:0];
+  localparam integer GROUP = 8;
+  localparam integer GROUPS = POS / GROUP;
+  localparam integer COEF_W = BD_FCOR_OMEGA_W;
+
+  reg                      run;
+  reg  [  CHUNK_IDX_W-1:0] chunk;
+  reg  [BD_FCOR_DEG_W-1:0] deg_hold;
+  reg                      fail_hold;
+  reg                      skip_hold;
+  reg  [     BD_SYM_W-1:0] lam0;
+  reg  [       COEF_W-1:0] lam_reg;
+  reg  [       COEF_W-1:0] wv_reg;
+  wire [       COEF_W-1:0] lam_load;
+  wire [       COEF_W-1:0] wv_load;
+  wire [       COEF_W-1:0] lam_step;
+  wire [       COEF_W-1:0] wv_step;
+  reg  [          POS-1:0] root_c;
+  reg  [      CHUNK_W-1:0] lo_c;
+  reg  [      CHUNK_W-1:0] wv_c;
 
   localparam [10229:0] EXP_TABLE = bd_fcor_exp_table(0);
-  localparam [BD_FCOR_CHUNK*TERMS*BD_FCOR_MAT_W-1:0] POS_MATS = bd_fcor_pos_mats(EXP_TABLE);
+  localparam [BD_FCOR_POS_MAX*TERMS*BD_FCOR_MAT_W-1:0] POS_MATS = bd_fcor_pos_mats(EXP_TABLE, POS);
 
   // Scale coefficients to the first position and the chunk step
   genvar k;
   generate
     for (k = 1; k <= TERMS; k = k + 1) begin : g_coef
       localparam [99:0] LOAD_M = bd_fcor_cmat_pow(EXP_TABLE, -(BD_CW_SYMS - 1) * k);
-      localparam [99:0] STEP_M = bd_fcor_cmat_pow(EXP_TABLE, BD_FCOR_CHUNK * k);
+      localparam [99:0] STEP_M = bd_fcor_cmat_pow(EXP_TABLE, POS * k);
       assign lam_load[10*(k-1)+:10] = bd_fcor_cmul(bd_fkes_lambda[10*k+:10], LOAD_M);
       assign wv_load[10*(k-1)+:10]  = bd_fcor_cmul(bd_fkes_omega[10*(k-1)+:10], LOAD_M);
       assign lam_step[10*(k-1)+:10] = bd_fcor_cmul(lam_reg[10*(k-1)+:10], STEP_M);
@@ -67,19 +93,19 @@ module bd_fcor_chien (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run       <= 1'b0;
-      chunk     <= 2'd0;
-      deg_hold  <= 5'd0;
+      chunk     <= {CHUNK_IDX_W{1'b0}};
+      deg_hold  <= {BD_FCOR_DEG_W{1'b0}};
       fail_hold <= 1'b0;
       skip_hold <= 1'b0;
     end else if (bd_fkes_valid) begin
       run       <= 1'b1;
-      chunk     <= 2'd0;
+      chunk     <= {CHUNK_IDX_W{1'b0}};
       deg_hold  <= bd_fkes_deg;
       fail_hold <= bd_fkes_fail;
       skip_hold <= bd_fcor_ch_skip;
     end else if (run) begin
-      chunk <= chunk + 2'd1;
-      if (chunk == LAST_CHUNK[1:0]) run <= 1'b0;
+      chunk <= chunk + 1'b1;
+      if (chunk == LAST_CHUNK) run <= 1'b0;
     end
   end
 
@@ -133,8 +159,8 @@ module bd_fcor_chien (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bd_fcor_ch_valid_s1 <= 1'b0;
-      bd_fcor_ch_chunk_s1 <= 2'd0;
-      bd_fcor_ch_deg_s1   <= 5'd0;
+      bd_fcor_ch_chunk_s1 <= {CHUNK_IDX_W{1'b0}};
+      bd_fcor_ch_deg_s1   <= {BD_FCOR_DEG_W{1'b0}};
       bd_fcor_ch_fail_s1  <= 1'b0;
       bd_fcor_ch_skip_s1  <= 1'b0;
     end else begin

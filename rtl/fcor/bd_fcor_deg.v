@@ -1,14 +1,28 @@
 // fcor degraded error rate alarm
 
 module bd_fcor_deg (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire [ 4:0] bd_fcor_ev_corr_sym,
-    input  wire [31:0] cfg_deg_window,
-    input  wire [15:0] cfg_deg_set,
-    input  wire [15:0] cfg_deg_clr,
-    output reg         bd_fcor_deg_alarm
+    clk,
+    rst_n,
+    bd_fcor_ev_corr_sym,
+    cfg_deg_window,
+    cfg_deg_set,
+    cfg_deg_clr,
+    bd_fcor_deg_alarm
 );
+
+  // Shared constants, of which each module uses a few
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bd_defs.vh"
+  `include "bd_fcor.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire [BD_FCOR_CORR_W-1:0] bd_fcor_ev_corr_sym;
+  input wire [BD_FCOR_WINDOW_W-1:0] cfg_deg_window;
+  input wire [BD_FCOR_LEVEL_W-1:0] cfg_deg_set;
+  input wire [BD_FCOR_LEVEL_W-1:0] cfg_deg_clr;
+  output reg bd_fcor_deg_alarm;
 
   localparam integer SUM_W = 17;
   localparam [SUM_W-1:0] SUM_MAX = {1'b1, {(SUM_W - 1) {1'b0}}};

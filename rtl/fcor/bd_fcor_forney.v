@@ -1,28 +1,30 @@
 // fcor root ranking, Forney values and verdict
 
-module bd_fcor_forney (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          bd_fcor_ch_valid_s1,
-    input  wire [   1:0] bd_fcor_ch_chunk_s1,
-    input  wire [   4:0] bd_fcor_ch_deg_s1,
-    input  wire          bd_fcor_ch_fail_s1,
-    input  wire          bd_fcor_ch_skip_s1,
-    input  wire [ 135:0] bd_fcor_ch_root_s1,
-    input  wire [1359:0] bd_fcor_ch_lo_s1,
-    input  wire [1359:0] bd_fcor_ch_wv_s1,
-    output wire          bd_fcor_fy_wr_en,
-    output wire          bd_fcor_fy_wr_bank,
-    output wire [   1:0] bd_fcor_fy_wr_chunk,
-    output reg  [1359:0] bd_fcor_fy_wr_data,
-    output reg           bd_fcor_fy_done,
-    output reg           bd_fcor_fy_done_bank,
-    output reg           bd_fcor_fy_done_bad,
-    output reg           bd_fcor_uncorr,
-    output reg           bd_fcor_ev_corr_cw,
-    output reg           bd_fcor_ev_uncorr_cw,
-    output reg  [   4:0] bd_fcor_ev_corr_sym,
-    output reg  [  39:0] bd_fcor_ev_lane_sym
+module bd_fcor_forney #(
+    parameter integer SYMS = 100
+) (
+    clk,
+    rst_n,
+    bd_fcor_ch_valid_s1,
+    bd_fcor_ch_chunk_s1,
+    bd_fcor_ch_deg_s1,
+    bd_fcor_ch_fail_s1,
+    bd_fcor_ch_skip_s1,
+    bd_fcor_ch_root_s1,
+    bd_fcor_ch_lo_s1,
+    bd_fcor_ch_wv_s1,
+    bd_fcor_fy_wr_en,
+    bd_fcor_fy_wr_bank,
+    bd_fcor_fy_wr_chunk,
+    bd_fcor_fy_wr_data,
+    bd_fcor_fy_done,
+    bd_fcor_fy_done_bank,
+    bd_fcor_fy_done_bad,
+    bd_fcor_uncorr,
+    bd_fcor_ev_corr_cw,
+    bd_fcor_ev_uncorr_cw,
+    bd_fcor_ev_corr_sym,
+    bd_fcor_ev_lane_sym
 );
 
   // Shared constants, of which each module uses a few
@@ -33,53 +35,81 @@ module bd_fcor_forney (
   `include "bd_fcor.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer POS = BD_FCOR_CHUNK;
+  localparam integer POS = bd_fcor_positions(SYMS);
+  localparam integer CHUNKS = BD_CW_SYMS / POS;
+  localparam integer CHUNK_IDX_W = $clog2(CHUNKS);
+  localparam integer CHUNK_W = POS * BD_SYM_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire bd_fcor_ch_valid_s1;
+  input wire [CHUNK_IDX_W-1:0] bd_fcor_ch_chunk_s1;
+  input wire [BD_FCOR_DEG_W-1:0] bd_fcor_ch_deg_s1;
+  input wire bd_fcor_ch_fail_s1;
+  input wire bd_fcor_ch_skip_s1;
+  input wire [POS-1:0] bd_fcor_ch_root_s1;
+  input wire [CHUNK_W-1:0] bd_fcor_ch_lo_s1;
+  input wire [CHUNK_W-1:0] bd_fcor_ch_wv_s1;
+  output wire bd_fcor_fy_wr_en;
+  output wire bd_fcor_fy_wr_bank;
+  output wire [CHUNK_IDX_W-1:0] bd_fcor_fy_wr_chunk;
+  output reg [CHUNK_W-1:0] bd_fcor_fy_wr_data;
+  output reg bd_fcor_fy_done;
+  output reg bd_fcor_fy_done_bank;
+  output reg bd_fcor_fy_done_bad;
+  output reg bd_fcor_uncorr;
+  output reg bd_fcor_ev_corr_cw;
+  output reg bd_fcor_ev_uncorr_cw;
+  output reg [BD_FCOR_CORR_W-1:0] bd_fcor_ev_corr_sym;
+  output reg [BD_FCOR_LANE_SYM_W-1:0] bd_fcor_ev_lane_sym;
+
   localparam integer CNT_W = 8;
-  localparam integer LANE_CNT_W = 5;
-  localparam integer LANE_ROWS = BD_FCOR_CHUNK / BD_LANES;
+  localparam integer LANE_CNT_W = BD_FCOR_LANE_CNT_W;
+  localparam integer LANE_W = BD_FCOR_LANE_SYM_W;
+  localparam integer LANE_ROWS = POS / BD_LANES;
   localparam integer SLOT_W = BD_FCOR_SLOTS * BD_SYM_W;
   localparam integer GROUP = 8;
   localparam integer GROUPS = POS / GROUP;
-  localparam integer LAST_CHUNK_I = BD_FCOR_CHUNKS - 1;
-  localparam [1:0] LAST_CHUNK = LAST_CHUNK_I[1:0];
+  localparam integer LAST_CHUNK_I = CHUNKS - 1;
+  localparam [CHUNK_IDX_W-1:0] LAST_CHUNK = LAST_CHUNK_I[CHUNK_IDX_W-1:0];
   localparam [CNT_W-1:0] SLOT_LIMIT = BD_FCOR_SLOTS[CNT_W-1:0];
 
   // Rank stage
-  reg                  valid_s2;
-  reg  [          1:0] chunk_s2;
-  reg  [          4:0] deg_s2;
-  reg                  fail_s2;
-  reg                  skip_s2;
-  reg  [    POS*4-1:0] rank_s2;
-  reg  [        135:0] fits_s2;
-  reg  [       1359:0] lo_s2;
-  reg  [       1359:0] wv_s2;
-  reg  [    CNT_W-1:0] count_s2;
-  reg  [         39:0] lane_s2;
-  reg  [POS*CNT_W-1:0] prefix;
-  reg  [    POS*4-1:0] rank_c;
-  reg  [        135:0] fits_c;
-  reg  [         39:0] lane_c;
+  reg                      valid_s2;
+  reg  [  CHUNK_IDX_W-1:0] chunk_s2;
+  reg  [BD_FCOR_DEG_W-1:0] deg_s2;
+  reg                      fail_s2;
+  reg                      skip_s2;
+  reg  [        POS*4-1:0] rank_s2;
+  reg  [          POS-1:0] fits_s2;
+  reg  [      CHUNK_W-1:0] lo_s2;
+  reg  [      CHUNK_W-1:0] wv_s2;
+  reg  [        CNT_W-1:0] count_s2;
+  reg  [       LANE_W-1:0] lane_s2;
+  reg  [    POS*CNT_W-1:0] prefix;
+  reg  [        POS*4-1:0] rank_c;
+  reg  [          POS-1:0] fits_c;
+  reg  [       LANE_W-1:0] lane_c;
 
   // Select stage
-  reg                  valid_s3;
-  reg  [          1:0] chunk_s3;
-  reg  [    POS*4-1:0] rank_s3;
-  reg  [        135:0] fits_s3;
-  reg  [   SLOT_W-1:0] slot_wv_s3;
-  reg  [   SLOT_W-1:0] slot_lo_s3;
-  reg  [   SLOT_W-1:0] slot_wv_c;
-  wire [   SLOT_W-1:0] value;
-  reg  [   SLOT_W-1:0] slot_lo_c;
+  reg                      valid_s3;
+  reg  [  CHUNK_IDX_W-1:0] chunk_s3;
+  reg  [        POS*4-1:0] rank_s3;
+  reg  [          POS-1:0] fits_s3;
+  reg  [       SLOT_W-1:0] slot_wv_s3;
+  reg  [       SLOT_W-1:0] slot_lo_s3;
+  reg  [       SLOT_W-1:0] slot_wv_c;
+  wire [       SLOT_W-1:0] value;
+  reg  [       SLOT_W-1:0] slot_lo_c;
 
   // Verdict accumulation
-  reg  [    CNT_W-1:0] count_acc;
-  reg  [         39:0] lane_acc;
-  reg                  bank;
-  wire [    CNT_W-1:0] count_total;
-  wire [         39:0] lane_total;
-  wire                 verdict;
-  wire                 bad;
+  reg  [        CNT_W-1:0] count_acc;
+  reg  [       LANE_W-1:0] lane_acc;
+  reg                      bank;
+  wire [        CNT_W-1:0] count_total;
+  wire [       LANE_W-1:0] lane_total;
+  wire                     verdict;
+  wire                     bad;
 
   // Count the roots before each position
   always @(*) begin : l_prefix
@@ -114,8 +144,8 @@ module bd_fcor_forney (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s2 <= 1'b0;
-      chunk_s2 <= 2'd0;
-      deg_s2   <= 5'd0;
+      chunk_s2 <= {CHUNK_IDX_W{1'b0}};
+      deg_s2   <= {BD_FCOR_DEG_W{1'b0}};
       fail_s2  <= 1'b0;
       skip_s2  <= 1'b0;
     end else begin
@@ -165,7 +195,7 @@ module bd_fcor_forney (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s3 <= 1'b0;
-      chunk_s3 <= 2'd0;
+      chunk_s3 <= {CHUNK_IDX_W{1'b0}};
     end else begin
       valid_s3 <= valid_s2;
       chunk_s3 <= chunk_s2;
@@ -225,10 +255,10 @@ module bd_fcor_forney (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_acc <= {CNT_W{1'b0}};
-      lane_acc  <= 40'd0;
+      lane_acc  <= {LANE_W{1'b0}};
     end else if (valid_s2) begin
-      count_acc <= (chunk_s2 == 2'd0 ? {CNT_W{1'b0}} : count_acc) + count_s2;
-      lane_acc  <= (chunk_s2 == 2'd0 ? 40'd0 : lane_acc) + lane_s2;
+      count_acc <= (chunk_s2 == {CHUNK_IDX_W{1'b0}} ? {CNT_W{1'b0}} : count_acc) + count_s2;
+      lane_acc  <= (chunk_s2 == {CHUNK_IDX_W{1'b0}} ? {LANE_W{1'b0}} : lane_acc) + lane_s2;
     end
   end
 
@@ -236,7 +266,7 @@ module bd_fcor_forney (
   assign count_total = count_acc + count_s2;
   assign lane_total = lane_acc + lane_s2;
   assign verdict = valid_s2 && chunk_s2 == LAST_CHUNK;
-  assign bad = fail_s2 || count_total != {3'd0, deg_s2};
+  assign bad = fail_s2 || count_total != {{(CNT_W - BD_FCOR_DEG_W) {1'b0}}, deg_s2};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -246,17 +276,18 @@ module bd_fcor_forney (
       bd_fcor_uncorr       <= 1'b0;
       bd_fcor_ev_corr_cw   <= 1'b0;
       bd_fcor_ev_uncorr_cw <= 1'b0;
-      bd_fcor_ev_corr_sym  <= 5'd0;
-      bd_fcor_ev_lane_sym  <= 40'd0;
+      bd_fcor_ev_corr_sym  <= {BD_FCOR_CORR_W{1'b0}};
+      bd_fcor_ev_lane_sym  <= {LANE_W{1'b0}};
     end else begin
-      bd_fcor_fy_done      <= verdict;
+      bd_fcor_fy_done <= verdict;
       bd_fcor_fy_done_bank <= bank;
-      bd_fcor_fy_done_bad  <= bad;
-      bd_fcor_uncorr       <= verdict && !skip_s2 && bad;
-      bd_fcor_ev_corr_cw   <= verdict && !skip_s2 && !bad && count_total != {CNT_W{1'b0}};
+      bd_fcor_fy_done_bad <= bad;
+      bd_fcor_uncorr <= verdict && !skip_s2 && bad;
+      bd_fcor_ev_corr_cw <= verdict && !skip_s2 && !bad && count_total != {CNT_W{1'b0}};
       bd_fcor_ev_uncorr_cw <= verdict && !skip_s2 && bad;
-      bd_fcor_ev_corr_sym  <= (verdict && !skip_s2 && !bad) ? count_total[4:0] : 5'd0;
-      bd_fcor_ev_lane_sym  <= (verdict && !skip_s2 && !bad) ? lane_total : 40'd0;
+      bd_fcor_ev_corr_sym  <= (verdict && !skip_s2 && !bad) ?
+          count_total[BD_FCOR_CORR_W-1:0] : {BD_FCOR_CORR_W{1'b0}};
+      bd_fcor_ev_lane_sym <= (verdict && !skip_s2 && !bad) ? lane_total : {LANE_W{1'b0}};
     end
   end
 

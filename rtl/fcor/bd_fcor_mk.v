@@ -1,13 +1,13 @@
 // fcor marker verdict
 
 module bd_fcor_mk (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          bd_fcor_bt_mk_fire,
-    input  wire          bd_fcor_bt_mk_bad,
-    input  wire [1027:0] bd_fcor_bt_beat,
-    output reg           bd_fcor_mk_valid,
-    output reg  [   7:0] bd_fcor_mk_good
+    clk,
+    rst_n,
+    bd_fcor_bt_mk_fire,
+    bd_fcor_bt_mk_bad,
+    bd_fcor_bt_beat,
+    bd_fcor_mk_valid,
+    bd_fcor_mk_good
 );
 
   // Shared constants, of which each module uses a few
@@ -16,6 +16,14 @@ module bd_fcor_mk (
   `include "bd_gf.vh"
   `include "bd_fcor.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire bd_fcor_bt_mk_fire;
+  input wire bd_fcor_bt_mk_bad;
+  input wire [BD_BEAT_W-1:0] bd_fcor_bt_beat;
+  output reg bd_fcor_mk_valid;
+  output reg [BD_LANES-1:0] bd_fcor_mk_good;
 
   localparam integer FIXED_W = 64;
   localparam integer LANE_LSB = 64;

@@ -3,20 +3,20 @@
 module bd_fcor_store #(
     parameter integer SYMS = 100
 ) (
-    input  wire               clk,
-    input  wire               rst_n,
-    input  wire               bd_fcor_fy_wr_en,
-    input  wire               bd_fcor_fy_wr_bank,
-    input  wire [        1:0] bd_fcor_fy_wr_chunk,
-    input  wire [     1359:0] bd_fcor_fy_wr_data,
-    input  wire               bd_fcor_fy_done,
-    input  wire               bd_fcor_fy_done_bank,
-    input  wire               bd_fcor_fy_done_bad,
-    input  wire               bd_fsyn_dly_valid,
-    input  wire               bd_fsyn_dly_cw_start,
-    input  wire [        6:0] bd_fsyn_dly_cw_off,
-    output reg  [SYMS*10-1:0] bd_fcor_st_err,
-    output wire               bd_fcor_st_bad
+    clk,
+    rst_n,
+    bd_fcor_fy_wr_en,
+    bd_fcor_fy_wr_bank,
+    bd_fcor_fy_wr_chunk,
+    bd_fcor_fy_wr_data,
+    bd_fcor_fy_done,
+    bd_fcor_fy_done_bank,
+    bd_fcor_fy_done_bad,
+    bd_fsyn_dly_valid,
+    bd_fsyn_dly_cw_start,
+    bd_fsyn_dly_cw_off,
+    bd_fcor_st_err,
+    bd_fcor_st_bad
 );
 
   // Shared constants, of which each module uses a few
@@ -26,7 +26,27 @@ module bd_fcor_store #(
   `include "bd_fcor.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  localparam integer POS = bd_fcor_positions(SYMS);
+  localparam integer CHUNKS = BD_CW_SYMS / POS;
+  localparam integer CHUNK_IDX_W = $clog2(CHUNKS);
+  localparam integer CHUNK_W = POS * BD_SYM_W;
   localparam integer LINE_W = SYMS * BD_SYM_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire bd_fcor_fy_wr_en;
+  input wire bd_fcor_fy_wr_bank;
+  input wire [CHUNK_IDX_W-1:0] bd_fcor_fy_wr_chunk;
+  input wire [CHUNK_W-1:0] bd_fcor_fy_wr_data;
+  input wire bd_fcor_fy_done;
+  input wire bd_fcor_fy_done_bank;
+  input wire bd_fcor_fy_done_bad;
+  input wire bd_fsyn_dly_valid;
+  input wire bd_fsyn_dly_cw_start;
+  input wire [BD_FCOR_OFF_W-1:0] bd_fsyn_dly_cw_off;
+  output reg [LINE_W-1:0] bd_fcor_st_err;
+  output wire bd_fcor_st_bad;
+
   localparam integer CW_W = BD_CW_SYMS * BD_SYM_W;
   localparam integer LINES = (BD_CW_SYMS + SYMS - 1) / SYMS;
   localparam integer PAD_W = LINES * LINE_W;
@@ -61,9 +81,10 @@ module bd_fcor_store #(
     integer k;
     integer c;
     for (k = 0; k < BD_FCOR_BANKS; k = k + 1) begin
-      for (c = 0; c < BD_FCOR_CHUNKS; c = c + 1) begin
-        if (bd_fcor_fy_wr_en && bd_fcor_fy_wr_bank == k[0] && bd_fcor_fy_wr_chunk == c[1:0]) begin
-          bank_data[CW_W*k+BD_FCOR_CHUNK_W*c+:BD_FCOR_CHUNK_W] <= bd_fcor_fy_wr_data;
+      for (c = 0; c < CHUNKS; c = c + 1) begin
+        if (bd_fcor_fy_wr_en && bd_fcor_fy_wr_bank == k[0] &&
+            bd_fcor_fy_wr_chunk == c[CHUNK_IDX_W-1:0]) begin
+          bank_data[CW_W*k+CHUNK_W*c+:CHUNK_W] <= bd_fcor_fy_wr_data;
         end
       end
     end

@@ -1,15 +1,28 @@
 // fcor constants
 
+// Port widths
+localparam integer BD_FCOR_LAMBDA_W = (BD_RS_T + 1) * BD_SYM_W;
+localparam integer BD_FCOR_OMEGA_W = BD_RS_T * BD_SYM_W;
+localparam integer BD_FCOR_DEG_W = 5;
+localparam integer BD_FCOR_OFF_W = 7;
+localparam integer BD_FCOR_SHIFT_W = 7;
+localparam integer BD_FCOR_AGE_W = 12;
+localparam integer BD_FCOR_CORR_W = 5;
+localparam integer BD_FCOR_LANE_CNT_W = 5;
+localparam integer BD_FCOR_LANE_SYM_W = BD_LANES * BD_FCOR_LANE_CNT_W;
+localparam integer BD_FCOR_WINDOW_W = 32;
+localparam integer BD_FCOR_LEVEL_W = 16;
+
 // Chien search and Forney
-localparam integer BD_FCOR_CHUNK = 136;
-localparam integer BD_FCOR_CHUNKS = 4;
-localparam integer BD_FCOR_CHUNK_W = BD_FCOR_CHUNK * BD_SYM_W;
+localparam integer BD_FCOR_POS_MAX = 136;
 localparam integer BD_FCOR_SLOTS = 15;
 localparam integer BD_FCOR_BANKS = 2;
 localparam integer BD_FCOR_MAT_W = 100;
 
-// Cycles from bd_fkes_valid to the verdict outputs
-localparam integer BD_FCOR_VERDICT_LAT = 7;
+// Cycles from bd_fkes_valid to the verdict outputs, and to the last error values in the
+// store, beyond the chunks of the search
+localparam integer BD_FCOR_VERDICT_EXTRA = 3;
+localparam integer BD_FCOR_PASS1_EXTRA = 4;
 
 // Cycles from a line at the fcor input to its beat, and to the marker verdict
 localparam integer BD_FCOR_BEAT_LAT = 2;
@@ -22,6 +35,20 @@ localparam integer BD_FCOR_AGE_BASE_BYP = 1 + BD_FCOR_BEAT_LAT;
 // Offset added to symbol indices so a codeword head in a line stays positive
 localparam integer BD_FCOR_BIAS = 128;
 localparam integer BD_FCOR_IDX_W = 11;
+
+// Give the Chien positions a cycle at a symbol width
+// The fewest positions are taken that cut the codeword into whole chunks of lanes and still
+// finish it within the shortest codeword interval: 136 at 100 symbols a cycle, 32 at 20.
+function automatic integer bd_fcor_positions;
+  input integer syms;
+  integer p;
+  begin
+    bd_fcor_positions = BD_CW_SYMS;
+    for (p = BD_CW_SYMS; p >= BD_LANES; p = p - BD_LANES) begin
+      if (BD_CW_SYMS % p == 0 && BD_CW_SYMS / p <= BD_CW_SYMS / syms) bd_fcor_positions = p;
+    end
+  end
+endfunction
 
 // Build the powers of alpha, ten bits each
 function automatic [10229:0] bd_fcor_exp_table;
@@ -52,16 +79,17 @@ function automatic [99:0] bd_fcor_cmat_pow;
   end
 endfunction
 
-// Build the matrices of every Chien term and position
-function automatic [BD_FCOR_CHUNK*BD_RS_T*BD_FCOR_MAT_W-1:0] bd_fcor_pos_mats;
+// Build the matrices of every Chien term and position, unused positions left zero
+function automatic [BD_FCOR_POS_MAX*BD_RS_T*BD_FCOR_MAT_W-1:0] bd_fcor_pos_mats;
   input [10229:0] exp_table;
+  input integer positions;
   integer p;
   integer t;
   begin
-    for (p = 0; p < BD_FCOR_CHUNK; p = p + 1) begin
+    for (p = 0; p < BD_FCOR_POS_MAX; p = p + 1) begin
       for (t = 1; t <= BD_RS_T; t = t + 1) begin
         bd_fcor_pos_mats[(p*BD_RS_T+t-1)*BD_FCOR_MAT_W+:BD_FCOR_MAT_W] =
-            bd_fcor_cmat_pow(exp_table, t * p);
+            p < positions ? bd_fcor_cmat_pow(exp_table, t * p) : 100'd0;
       end
     end
   end
