@@ -1,45 +1,52 @@
 // fcor bound checker
 
 module bd_fcor_checker #(
-    parameter integer SYMS = 100
+    parameter integer SYMS = 100,
+    parameter integer POS = 136,
+    parameter integer CHUNK_IDX_W = 2,
+    parameter integer VERDICT_LAT = 7
 ) (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       bd_fkes_valid,
-    input logic       bd_fsyn_dly_valid,
-    input logic       bd_fsyn_dly_cw_start,
-    input logic       bd_fcor_beat_valid,
-    input logic       bd_fcor_beat_poison,
-    input logic       bd_fcor_beat_first,
-    input logic       bd_fcor_beat_reseed,
-    input logic       bd_fcor_beat_byp,
-    input logic       bd_fcor_byp_valid,
-    input logic       bd_fcor_byp_bad,
-    input logic       bd_fcor_uncorr,
-    input logic       bd_fcor_ev_corr_cw,
-    input logic       bd_fcor_ev_uncorr_cw,
-    input logic       chien_run,
-    input logic [1:0] chien_chunk,
-    input logic [1:0] bank_valid,
-    input logic       read_bank,
-    input logic       wr_en,
-    input logic       wr_bank,
-    input logic [1:0] wr_chunk,
-    input logic [1:0] eng_act,
-    input logic [4:0] eng_line0,
-    input logic [4:0] eng_line1,
-    input logic [6:0] eng_off0,
-    input logic [6:0] eng_off1,
-    input logic       raw_q_full,
-    input logic       raw_q_push,
-    input logic       raw_q_pop,
-    input logic       raw_q_empty,
-    input logic       kes_q_full,
-    input logic       kes_q_push,
-    input logic       kes_q_pop,
-    input logic       kes_q_empty,
-    input logic       standin_pend
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   bd_fkes_valid,
+    input logic                   bd_fsyn_dly_valid,
+    input logic                   bd_fsyn_dly_cw_start,
+    input logic                   bd_fcor_beat_valid,
+    input logic                   bd_fcor_beat_poison,
+    input logic                   bd_fcor_beat_first,
+    input logic                   bd_fcor_beat_reseed,
+    input logic                   bd_fcor_beat_byp,
+    input logic                   bd_fcor_byp_valid,
+    input logic                   bd_fcor_byp_bad,
+    input logic                   bd_fcor_uncorr,
+    input logic                   bd_fcor_ev_corr_cw,
+    input logic                   bd_fcor_ev_uncorr_cw,
+    input logic                   chien_run,
+    input logic [CHUNK_IDX_W-1:0] chien_chunk,
+    input logic [            1:0] bank_valid,
+    input logic                   read_bank,
+    input logic                   wr_en,
+    input logic                   wr_bank,
+    input logic [CHUNK_IDX_W-1:0] wr_chunk,
+    input logic                   fy_done,
+    input logic [            1:0] eng_act,
+    input logic [            4:0] eng_line0,
+    input logic [            4:0] eng_line1,
+    input logic [            6:0] eng_off0,
+    input logic [            6:0] eng_off1,
+    input logic                   raw_q_full,
+    input logic                   raw_q_push,
+    input logic                   raw_q_pop,
+    input logic                   raw_q_empty,
+    input logic                   kes_q_full,
+    input logic                   kes_q_push,
+    input logic                   kes_q_pop,
+    input logic                   kes_q_empty,
+    input logic                   standin_pend
 );
+
+  localparam integer CHUNKS = 544 / POS;
+  localparam logic [CHUNK_IDX_W-1:0] LAST_CHUNK = CHUNK_IDX_W'(CHUNKS - 1);
 
   int line_idx;
   int off;
@@ -55,7 +62,15 @@ module bd_fcor_checker #(
   // A new key equation result must not cut a running search short
   a_chien_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bd_fkes_valid |-> !chien_run || chien_chunk == 2'd3);
+      bd_fkes_valid |-> !chien_run || chien_chunk == LAST_CHUNK);
+
+  // Every key equation result gets its verdict at the fixed latency
+  a_verdict_lat :
+  assert property (@(posedge clk) disable iff (!rst_n) bd_fkes_valid |-> ##VERDICT_LAT fy_done);
+  a_verdict_only :
+  assert property (@(posedge clk) disable iff (!rst_n) fy_done |-> $past(
+      bd_fkes_valid, VERDICT_LAT
+  ));
 
   // Every codeword leaving the buffer has its verdict
   a_verdict_ready :
@@ -65,7 +80,7 @@ module bd_fcor_checker #(
   // A chunk is rewritten only after its last read
   a_bank_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_en && eng_act[wr_bank] |-> 136 * int'(wr_chunk) + 135 < first_sym);
+      wr_en && eng_act[wr_bank] |-> POS * int'(wr_chunk) + POS - 1 < first_sym);
 
   // Flag queues neither overflow nor underflow
   a_raw_q_over :
@@ -103,7 +118,10 @@ module bd_fcor_checker #(
 endmodule
 
 bind bd_fcor bd_fcor_checker #(
-    .SYMS(SYMS)
+    .SYMS(SYMS),
+    .POS(POS),
+    .CHUNK_IDX_W(CHUNK_IDX_W),
+    .VERDICT_LAT(CHUNKS + BD_FCOR_VERDICT_EXTRA)
 ) u_checker (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -127,6 +145,7 @@ bind bd_fcor bd_fcor_checker #(
     .wr_en               (u_store.bd_fcor_fy_wr_en),
     .wr_bank             (u_store.bd_fcor_fy_wr_bank),
     .wr_chunk            (u_store.bd_fcor_fy_wr_chunk),
+    .fy_done             (u_forney.bd_fcor_fy_done),
     .eng_act             (u_store.eng_act),
     .eng_line0           (u_store.eng_line[4:0]),
     .eng_line1           (u_store.eng_line[9:5]),

@@ -1,15 +1,18 @@
 // fcor verdict cover points
 
-module bd_fcor_cover (
-    input logic          clk,
-    input logic          rst_n,
-    input logic          bd_fcor_ch_valid_s1,
-    input logic [   1:0] bd_fcor_ch_chunk_s1,
-    input logic [ 135:0] bd_fcor_ch_root_s1,
-    input logic          bd_fcor_ev_corr_cw,
-    input logic          bd_fcor_ev_uncorr_cw,
-    input logic [   4:0] bd_fcor_ev_corr_sym,
-    input logic [  39:0] bd_fcor_ev_lane_sym
+module bd_fcor_cover #(
+    parameter integer POS = 136,
+    parameter integer CHUNK_IDX_W = 2
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   bd_fcor_ch_valid_s1,
+    input logic [CHUNK_IDX_W-1:0] bd_fcor_ch_chunk_s1,
+    input logic [        POS-1:0] bd_fcor_ch_root_s1,
+    input logic                   bd_fcor_ev_corr_cw,
+    input logic                   bd_fcor_ev_uncorr_cw,
+    input logic [            4:0] bd_fcor_ev_corr_sym,
+    input logic [           39:0] bd_fcor_ev_lane_sym
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -17,16 +20,16 @@ module bd_fcor_cover (
   `include "bd_fcor.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // Search position p of chunk c is symbol 136c + p, and symbols from 514 on are parity
+  // Search position p of chunk c is symbol c * POS + p, and symbols from 514 on are parity
   localparam integer DATA_SYMS = 514;
-  localparam integer LAST_CHUNK = BD_FCOR_CHUNKS - 1;
-  localparam integer LAST_DATA = DATA_SYMS - LAST_CHUNK * BD_FCOR_CHUNK;
+  localparam integer LAST_CHUNK = BD_CW_SYMS / POS - 1;
 
   // Count the roots in data symbols, one codeword at a time
-  function automatic int data_roots(input logic [1:0] chunk, input logic [135:0] roots);
+  function automatic int data_roots(input logic [CHUNK_IDX_W-1:0] chunk,
+                                    input logic [POS-1:0] roots);
     data_roots = 0;
-    for (int p = 0; p < BD_FCOR_CHUNK; p++) begin
-      if (roots[p] && (chunk != 2'(LAST_CHUNK) || p < LAST_DATA)) data_roots++;
+    for (int p = 0; p < POS; p++) begin
+      if (roots[p] && int'(chunk) * POS + p < DATA_SYMS) data_roots++;
     end
   endfunction
 
@@ -40,9 +43,10 @@ module bd_fcor_cover (
       data_total_q <= 0;
     end else begin
       if (bd_fcor_ch_valid_s1) begin
-        data_count <= (bd_fcor_ch_chunk_s1 == 2'd0 ? 0 : data_count)
-            + data_roots(bd_fcor_ch_chunk_s1, bd_fcor_ch_root_s1);
-        if (bd_fcor_ch_chunk_s1 == 2'(LAST_CHUNK)) begin
+        data_count <= (bd_fcor_ch_chunk_s1 == '0 ? 0 : data_count) + data_roots(
+            bd_fcor_ch_chunk_s1, bd_fcor_ch_root_s1
+        );
+        if (bd_fcor_ch_chunk_s1 == CHUNK_IDX_W'(LAST_CHUNK)) begin
           data_total <= data_count + data_roots(bd_fcor_ch_chunk_s1, bd_fcor_ch_root_s1);
         end
       end
@@ -77,8 +81,13 @@ module bd_fcor_cover (
   cp_one_lane_15 :
   cover property (@(posedge clk) disable iff (!rst_n)
       bd_fcor_ev_corr_cw && bd_fcor_ev_corr_sym == 5'd15
-      && one_lane(bd_fcor_ev_lane_sym, bd_fcor_ev_corr_sym));
+      && one_lane(
+      bd_fcor_ev_lane_sym, bd_fcor_ev_corr_sym
+  ));
 
 endmodule
 
-bind bd_fcor_forney bd_fcor_cover u_fcor_cover (.*);
+bind bd_fcor_forney bd_fcor_cover #(
+    .POS(POS),
+    .CHUNK_IDX_W(CHUNK_IDX_W)
+) u_fcor_cover (.*);

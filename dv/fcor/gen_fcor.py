@@ -171,6 +171,8 @@ def pack(values, width):
 def pick_errors(rng, kind):
     if kind == "none":
         return []
+    if kind.startswith("count"):
+        return rng.sample(range(CW), int(kind[5:]))
     if kind == "rand":
         return rng.sample(range(CW), rng.randint(1, T))
     if kind == "max":
@@ -206,6 +208,7 @@ def main():
 
     kinds = ["none", "rand", "rand", "max", "burst", "parity", "lane", "over", "edges", "stuck"]
     stats = {}
+    by_count = {}
     disagree = 0
     with open(args.out, "w") as f:
         for j in range(args.count):
@@ -213,10 +216,14 @@ def main():
             if args.profile == "alarm":
                 third = args.count // 3
                 kind = "max" if j < third else ("rand" if j < 2 * third else "none")
+            elif j < 4:
+                kind = "none"
+            elif j < 4 + T + 1:
+                kind = f"count{j - 4}"
+            elif j < 4 + T + 1 + len(kinds):
+                kind = kinds[j - 4 - T - 1]
             else:
                 kind = kinds[rng.randrange(len(kinds))]
-                if j < 4:
-                    kind = "none"
             msg = [rng.randrange(1024) for _ in range(MSG)]
             if marker:
                 bad = (-1, "", 0)
@@ -263,6 +270,7 @@ def main():
             mk_cor = marker_good(out_syms) if marker and not res["uncorr"] else 0
             mk_raw = marker_good(rx) if marker else 0
             stats[kind] = stats.get(kind, 0) + 1
+            by_count[nerr] = by_count.get(nerr, 0) + 1
             fields = [
                 j, int(marker), int(res["nz"]), int(res["fail"]), res["deg"],
                 f"{pack(lam, 10):x}", f"{pack(omega, 10):x}",
@@ -276,6 +284,8 @@ def main():
             if (j + 1) % 100 == 0:
                 print(f"gen_fcor: {j + 1} of {args.count} codewords", flush=True)
     print("gen_fcor: kinds " + ", ".join(f"{k} {v}" for k, v in sorted(stats.items())))
+    print("gen_fcor: codewords by error count " +
+          ", ".join(f"{n} {c}" for n, c in sorted(by_count.items())))
     print(f"gen_fcor: reference and reedsolo disagree on {disagree} codewords")
     if disagree:
         sys.exit(1)

@@ -1,8 +1,12 @@
 #!/usr/bin/env python3
-"""Run the fcor testbench cases and sum their results."""
+"""Run the fcor testbench cases against one reedsolo server and sum their results."""
+import os
 import re
 import subprocess
 import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "scripts"))
+from bd_top_run import start_server, stop_server  # noqa: E402
 
 CASES = [
     ("mix", "s100", ["+stim={b}/mix.txt", "+late_shift=60"]),
@@ -16,30 +20,43 @@ CASES = [
     ("syms20-chain", "s20", ["+stim={b}/mix.txt", "+max_cw=120", "+chain"]),
 ]
 
+SHOWN = ("FAIL", "tb_fcor: mode", "tb_fcor: alarm", "tb_fcor: rs check", "%Error", "%Warning")
+
+
+def run_case(build, name, model, args):
+    cmd = [f"{build}/{model}/Vtb_fcor"] + [a.format(b=build) for a in args]
+    print(f"run_fcor: case {name}", flush=True)
+    proc = subprocess.run(cmd, capture_output=True, text=True, timeout=600)
+    out = proc.stdout + proc.stderr
+    with open(os.path.join(build, f"{name}.log"), "w") as log:
+        log.write(out)
+    for line in out.splitlines():
+        if line.startswith(SHOWN) or "Assertion" in line:
+            print("  " + line)
+    m = re.findall(r"^(\d+) passed, (\d+) failed", out, re.M)
+    if not m:
+        print(f"run_fcor: case {name} gave no result (exit {proc.returncode})")
+        return 0, 1
+    passed, failed = int(m[-1][0]), int(m[-1][1])
+    if proc.returncode != 0 and failed == 0:
+        failed = 1
+    print(f"run_fcor: case {name}: {passed} passed, {failed} failed", flush=True)
+    return passed, failed
+
 
 def main():
     build = sys.argv[1]
     extra = sys.argv[2:]
     passed = failed = 0
-    for name, model, args in CASES:
-        cmd = [f"{build}/{model}/Vtb_fcor"] + [a.format(b=build) for a in args] + extra
-        print(f"run_fcor: case {name}", flush=True)
-        proc = subprocess.run(cmd, capture_output=True, text=True, timeout=600)
-        out = proc.stdout + proc.stderr
-        for line in out.splitlines():
-            if line.startswith(("FAIL", "tb_fcor: mode", "tb_fcor: alarm", "%Error", "%Warning")) or "Assertion" in line:
-                print("  " + line)
-        m = re.findall(r"^(\d+) passed, (\d+) failed", out, re.M)
-        if not m:
-            print(f"run_fcor: case {name} gave no result (exit {proc.returncode})")
-            failed += 1
-            continue
-        p, f = int(m[-1][0]), int(m[-1][1])
-        if proc.returncode != 0 and f == 0:
-            f = 1
-        print(f"run_fcor: case {name}: {p} passed, {f} failed", flush=True)
-        passed += p
-        failed += f
+    server, port = start_server(build)
+    print(f"run_fcor: reedsolo server on port {port}", flush=True)
+    try:
+        for name, model, args in CASES:
+            p, f = run_case(build, name, model, args + [f"+rs_port={port}"] + extra)
+            passed += p
+            failed += f
+    finally:
+        stop_server(server)
     print(f"{passed} passed, {failed} failed")
     sys.exit(1 if failed else 0)
 

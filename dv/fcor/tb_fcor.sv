@@ -1,13 +1,16 @@
 // fcor unit testbench
 
 module tb_fcor;
+  import bd_top_pkg::bd_obs_open;
+  import bd_top_pkg::bd_obs_finish;
+  import bd_top_pkg::obs_unpaired;
+  import bd_top_pkg::obs_partial;
 
   parameter integer SYMS = 100;
   parameter integer D = 32;
   parameter integer LSYN = 2;
-
-  localparam integer FKES = 16;
-  localparam integer VERDICT = 7;
+  parameter integer FKES = 16;
+  parameter integer VERDICT = 7;
   localparam integer LW = SYMS * 10;
   localparam integer CW = 544;
   localparam integer MAXCW = 1000;
@@ -247,6 +250,7 @@ module tb_fcor;
   int             x_who        [   ];
   bit             x_ev         [   ];
   int             x_ev_cw      [   ];
+  int             x_done       [   ];
   bit             x_bypv       [   ];
   bit             x_bypb       [   ];
   bit             x_mk         [   ];
@@ -257,6 +261,7 @@ module tb_fcor;
   int             byp_off;
   int             passed;
   int             failed;
+  int             full_cws;
   int             printed;
   int             alarm_sets;
   int             alarm_clears;
@@ -412,13 +417,15 @@ module tb_fcor;
     x_who = new[ncyc];
     x_ev = new[ncyc];
     x_ev_cw = new[ncyc];
+    x_done = new[ncyc];
+    for (t = 0; t < ncyc; t++) x_done[t] = -1;
     x_bypv = new[ncyc];
     x_bypb = new[ncyc];
-    x_mk = new[ncyc];
-    x_mkg = new[ncyc];
+    x_mk   = new[ncyc];
+    x_mkg  = new[ncyc];
 
     // Mode of each codeword, switching only on markers
-    mode = 0;
+    mode   = 0;
     for (j = 0; j < ncw; j++) begin
       r = T0 + line_of(j, 0) + 1;
       if (cw_marker[j] != 0 && int'(cfg_at(r)) != mode) begin
@@ -445,6 +452,7 @@ module tb_fcor;
           else keep = tin < sw_cycle[next_sw];
         end
         if (!keep) continue;
+        if (b == 4) full_cws++;
         for (q = 0; q < 4; q++) begin
           age[3*q+:3] = 3'(last_line - line_of(j, (1028 * b + 257 * q) / 10) +
                            early_of(j, (1028 * b + 257 * q) / 10));
@@ -465,7 +473,8 @@ module tb_fcor;
         end
       end
 
-      // Verdict paths
+      // Verdict paths, with the internal verdict of every codeword at its fixed latency
+      x_done[T0+line_of(j, CW-1)+LSYN+FKES+VERDICT] = j;
       if (cw_src_raw[j] != 0) begin
         t = T0 + line_of(j, CW - 1) + LSYN;
         x_bypv[t] = 1'b1;
@@ -621,6 +630,18 @@ module tb_fcor;
       passed++;
     end
 
+    // Internal verdict of every codeword, clean ones too
+    if (dut.u_forney.bd_fcor_fy_done !== (x_done[t] >= 0)) begin
+      fail_msg($sformatf(
+               "cycle %0d verdict done %b expected for cw %0d",
+               t,
+               dut.u_forney.bd_fcor_fy_done,
+               x_done[t]
+               ));
+    end else if (x_done[t] >= 0) begin
+      passed++;
+    end
+
     // Bypass verdicts of the real syndrome unit, which change on the clock like the other outputs
     if (chain) check_byp(t);
 
@@ -667,11 +688,33 @@ module tb_fcor;
     end
   endtask
 
+  // Reedsolo verdicts on every decoded codeword that the observer paired
+  task automatic check_reedsolo();
+    int checked;
+    int sent;
+    int mismatches;
+    int unpaired;
+    mismatches = bd_obs_finish(300, checked, sent);
+    unpaired   = obs_unpaired[0] + obs_unpaired[1];
+    $display(
+        "tb_fcor: rs check: %0d of %0d whole codewords sent, %0d checked, %0d mismatches, %0d unpaired, %0d partial",
+        sent, full_cws, checked, mismatches, unpaired, obs_partial[0] + obs_partial[1]);
+    if (mismatches != 0 || checked != sent) fail_msg("decoder verdicts disagree with reedsolo");
+    else passed++;
+    if (sent == 0 || unpaired * 20 > sent) fail_msg("too few codewords reached the reedsolo check");
+    else passed++;
+  endtask
+
   initial begin : l_main
     int t;
+    int rs_port;
     int want_sets;
     int want_clears;
     if (!$value$plusargs("stim=%s", stim)) $fatal(1, "missing +stim=");
+    if (!$value$plusargs("rs_port=%d", rs_port))
+      $fatal(1, "missing +rs_port=, the reedsolo check cannot run");
+    if (bd_obs_open(rs_port) != 0)
+      $fatal(1, "cannot reach the reedsolo server on port %0d", rs_port);
     chain = $test$plusargs("chain");
     if (!$value$plusargs("byp_on=%d", byp_on)) byp_on = 1 << 30;
     if (!$value$plusargs("late_shift=%d", late_shift)) late_shift = 7'd125;
@@ -681,6 +724,9 @@ module tb_fcor;
     if (!$value$plusargs("deg_clr=%d", cfg_deg_clr)) cfg_deg_clr = 16'd0;
     if (!$value$plusargs("alarm_sets=%d", want_sets)) want_sets = -1;
     if (!$value$plusargs("alarm_clears=%d", want_clears)) want_clears = -1;
+    $display(
+        "tb_fcor: %0d symbols a cycle, buffer delay %0d, solver %0d, verdict %0d cycles after it",
+        SYMS, D, FKES, VERDICT);
     load();
     build_stream();
     build_expect();
@@ -714,6 +760,7 @@ module tb_fcor;
     else if (want_sets >= 0) passed++;
     if (want_clears >= 0 && alarm_clears != want_clears) fail_msg("alarm clear count");
     else if (want_clears >= 0) passed++;
+    check_reedsolo();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_fcor failed");
     $finish;
