@@ -56,20 +56,22 @@ module bd_fcor_store #(
   localparam integer STEPS = 5;
   localparam integer GROUP_W = 4 * BD_SYM_W;
 
-  reg  [BD_FCOR_BANKS*CW_W-1:0] bank_data;
-  reg  [     BD_FCOR_BANKS-1:0] bank_valid;
-  reg  [     BD_FCOR_BANKS-1:0] bank_bad;
-  reg                           read_bank;
-  reg  [     BD_FCOR_BANKS-1:0] eng_act;
-  reg  [     BD_FCOR_BANKS-1:0] eng_fix;
-  reg  [ BD_FCOR_BANKS*M_W-1:0] eng_line;
-  reg  [   BD_FCOR_BANKS*7-1:0] eng_off;
-  wire                          start;
-  reg  [     BD_FCOR_BANKS-1:0] cur_act;
-  reg  [     BD_FCOR_BANKS-1:0] cur_fix;
-  reg  [ BD_FCOR_BANKS*M_W-1:0] cur_line;
-  reg  [   BD_FCOR_BANKS*7-1:0] cur_off;
-  reg  [  BD_FCOR_BANKS*11-1:0] cur_tail;
+  reg  [  BD_FCOR_BANKS*CW_W-1:0] bank_data;
+  reg  [       BD_FCOR_BANKS-1:0] bank_valid;
+  reg  [       BD_FCOR_BANKS-1:0] bank_bad;
+  reg                             read_bank;
+  reg  [       BD_FCOR_BANKS-1:0] eng_act;
+  reg  [       BD_FCOR_BANKS-1:0] eng_fix;
+  reg  [   BD_FCOR_BANKS*M_W-1:0] eng_line;
+  reg  [     BD_FCOR_BANKS*7-1:0] eng_off;
+  wire                            start;
+  reg  [       BD_FCOR_BANKS-1:0] cur_act;
+  reg  [       BD_FCOR_BANKS-1:0] cur_fix;
+  reg  [   BD_FCOR_BANKS*M_W-1:0] cur_line;
+  reg  [     BD_FCOR_BANKS*7-1:0] cur_off;
+  reg  [    BD_FCOR_BANKS*11-1:0] cur_tail;
+  reg  [BD_FCOR_BANKS*LINE_W-1:0] cur_data;
+  reg  [BD_FCOR_BANKS*LINE_W-1:0] prev_data;
 
   assign start = bd_fsyn_dly_valid && bd_fsyn_dly_cw_start;
   assign bd_fcor_st_bad = !bank_valid[read_bank] || bank_bad[read_bank];
@@ -111,6 +113,8 @@ module bd_fcor_store #(
   end
 
   // Build the line pattern from the banks in use
+  // The older line of the pair is the one that the bank gave in the last valid cycle, so it
+  // is taken from a register and only the current line is selected from the bank.
   always @(*) begin : l_pattern
     integer k;
     integer i;
@@ -126,14 +130,14 @@ module bd_fcor_store #(
       line   = cur_line[M_W*k+:M_W];
       padded = {{(PAD_W - CW_W) {1'b0}}, bank_data[CW_W*k+:CW_W]};
       cur    = {LINE_W{1'b0}};
-      prev   = {LINE_W{1'b0}};
       for (i = 0; i < LINES; i = i + 1) begin
-        cur  = cur | (padded[LINE_W*i+:LINE_W] & {LINE_W{line == i[M_W-1:0]}});
-        prev = prev | (padded[LINE_W*i+:LINE_W] & {LINE_W{line == i[M_W-1:0] + 1'b1}});
+        cur = cur | (padded[LINE_W*i+:LINE_W] & {LINE_W{line == i[M_W-1:0]}});
       end
+      cur_data[LINE_W*k+:LINE_W] = cur;
+      prev = line == {M_W{1'b0}} ? {LINE_W{1'b0}} : prev_data[LINE_W*k+:LINE_W];
 
       // Align the codeword to its offset in the line
-      pair  = {cur, prev};
+      pair = {cur, prev};
       shift = SYMS[6:0] - cur_off[7*k+:7];
       for (s = 0; s < STEPS; s = s + 1) begin
         if (shift[s+2]) pair = pair >> (GROUP_W << s);
@@ -175,6 +179,10 @@ module bd_fcor_store #(
           eng_off[7*k+:7]      <= cur_off[7*k+:7];
           eng_act[k]           <= cur_act[k] && cur_tail[11*k+:11] < LAST_SYM;
         end
+      end
+
+      always @(posedge clk) begin
+        if (bd_fsyn_dly_valid) prev_data[LINE_W*k+:LINE_W] <= cur_data[LINE_W*k+:LINE_W];
       end
     end
   endgenerate
