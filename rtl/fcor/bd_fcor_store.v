@@ -47,16 +47,10 @@ module bd_fcor_store #(
   output reg [LINE_W-1:0] bd_fcor_st_err;
   output wire bd_fcor_st_bad;
 
-  localparam integer CW_W = BD_CW_SYMS * BD_SYM_W;
-  localparam integer LINES = (BD_CW_SYMS + SYMS - 1) / SYMS;
-  localparam integer PAD_W = LINES * LINE_W;
-  localparam integer M_W = 5;
+  localparam integer M_W = BD_FCOR_LINE_IDX_W;
   localparam integer LAST_SYM_I = BD_CW_SYMS - 1;
   localparam [10:0] LAST_SYM = LAST_SYM_I[10:0];
-  localparam integer STEPS = 5;
-  localparam integer GROUP_W = 4 * BD_SYM_W;
 
-  reg  [  BD_FCOR_BANKS*CW_W-1:0] bank_data;
   reg  [       BD_FCOR_BANKS-1:0] bank_valid;
   reg  [       BD_FCOR_BANKS-1:0] bank_bad;
   reg                             read_bank;
@@ -70,27 +64,10 @@ module bd_fcor_store #(
   reg  [   BD_FCOR_BANKS*M_W-1:0] cur_line;
   reg  [     BD_FCOR_BANKS*7-1:0] cur_off;
   reg  [    BD_FCOR_BANKS*11-1:0] cur_tail;
-  reg  [BD_FCOR_BANKS*LINE_W-1:0] cur_data;
-  reg  [BD_FCOR_BANKS*LINE_W-1:0] prev_data;
+  wire [BD_FCOR_BANKS*LINE_W-1:0] bank_err;
 
   assign start = bd_fsyn_dly_valid && bd_fsyn_dly_cw_start;
   assign bd_fcor_st_bad = !bank_valid[read_bank] || bank_bad[read_bank];
-
-  // Write one chunk of error values
-  // Two banks are enough because the codeword after next writes a chunk only after this
-  // codeword's last line has been read from it. The bound checker watches this margin.
-  always @(posedge clk) begin : l_write
-    integer k;
-    integer c;
-    for (k = 0; k < BD_FCOR_BANKS; k = k + 1) begin
-      for (c = 0; c < CHUNKS; c = c + 1) begin
-        if (bd_fcor_fy_wr_en && bd_fcor_fy_wr_bank == k[0] &&
-            bd_fcor_fy_wr_chunk == c[CHUNK_IDX_W-1:0]) begin
-          bank_data[CW_W*k+CHUNK_W*c+:CHUNK_W] <= bd_fcor_fy_wr_data;
-        end
-      end
-    end
-  end
 
   // Place a codeword starting in this line in its bank's engine
   always @(*) begin : l_engine
@@ -113,36 +90,32 @@ module bd_fcor_store #(
   end
 
   // Build the line pattern from the banks in use
-  // The older line of the pair is the one that the bank gave in the last valid cycle, so it
-  // is taken from a register and only the current line is selected from the bank.
-  always @(*) begin : l_pattern
-    integer k;
-    integer i;
-    integer s;
-    reg [M_W-1:0] line;
-    reg [PAD_W-1:0] padded;
-    reg [LINE_W-1:0] cur;
-    reg [LINE_W-1:0] prev;
-    reg [2*LINE_W-1:0] pair;
-    reg [6:0] shift;
-    bd_fcor_st_err = {LINE_W{1'b0}};
-    for (k = 0; k < BD_FCOR_BANKS; k = k + 1) begin
-      line   = cur_line[M_W*k+:M_W];
-      padded = {{(PAD_W - CW_W) {1'b0}}, bank_data[CW_W*k+:CW_W]};
-      cur    = {LINE_W{1'b0}};
-      for (i = 0; i < LINES; i = i + 1) begin
-        cur = cur | (padded[LINE_W*i+:LINE_W] & {LINE_W{line == i[M_W-1:0]}});
-      end
-      cur_data[LINE_W*k+:LINE_W] = cur;
-      prev = line == {M_W{1'b0}} ? {LINE_W{1'b0}} : prev_data[LINE_W*k+:LINE_W];
+  // Two banks are enough because the codeword after next writes a chunk only after this
+  // codeword's last line has been read from it. The bound checker watches this margin.
+  genvar k;
+  generate
+    for (k = 0; k < BD_FCOR_BANKS; k = k + 1) begin : g_bank
+      bd_fcor_bank #(
+          .SYMS(SYMS)
+      ) u_bank (
+          .clk                (clk),
+          .bd_fcor_bk_wr_en   (bd_fcor_fy_wr_en && bd_fcor_fy_wr_bank == k[0]),
+          .bd_fcor_bk_wr_chunk(bd_fcor_fy_wr_chunk),
+          .bd_fcor_bk_wr_data (bd_fcor_fy_wr_data),
+          .bd_fsyn_dly_valid  (bd_fsyn_dly_valid),
+          .bd_fcor_bk_line    (cur_line[M_W*k+:M_W]),
+          .bd_fcor_bk_off     (cur_off[7*k+:7]),
+          .bd_fcor_bk_use     (cur_act[k] && cur_fix[k]),
+          .bd_fcor_bk_err     (bank_err[LINE_W*k+:LINE_W])
+      );
+    end
+  endgenerate
 
-      // Align the codeword to its offset in the line
-      pair = {cur, prev};
-      shift = SYMS[6:0] - cur_off[7*k+:7];
-      for (s = 0; s < STEPS; s = s + 1) begin
-        if (shift[s+2]) pair = pair >> (GROUP_W << s);
-      end
-      if (cur_act[k] && cur_fix[k]) bd_fcor_st_err = bd_fcor_st_err | pair[LINE_W-1:0];
+  always @(*) begin : l_pattern
+    integer b;
+    bd_fcor_st_err = {LINE_W{1'b0}};
+    for (b = 0; b < BD_FCOR_BANKS; b = b + 1) begin
+      bd_fcor_st_err = bd_fcor_st_err | bank_err[LINE_W*b+:LINE_W];
     end
   end
 
@@ -164,7 +137,6 @@ module bd_fcor_store #(
     end
   end
 
-  genvar k;
   generate
     for (k = 0; k < BD_FCOR_BANKS; k = k + 1) begin : g_engine
       always @(posedge clk or negedge rst_n) begin
@@ -179,10 +151,6 @@ module bd_fcor_store #(
           eng_off[7*k+:7]      <= cur_off[7*k+:7];
           eng_act[k]           <= cur_act[k] && cur_tail[11*k+:11] < LAST_SYM;
         end
-      end
-
-      always @(posedge clk) begin
-        if (bd_fsyn_dly_valid) prev_data[LINE_W*k+:LINE_W] <= cur_data[LINE_W*k+:LINE_W];
       end
     end
   endgenerate

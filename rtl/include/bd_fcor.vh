@@ -5,6 +5,7 @@ localparam integer BD_FCOR_LAMBDA_W = (BD_RS_T + 1) * BD_SYM_W;
 localparam integer BD_FCOR_OMEGA_W = BD_RS_T * BD_SYM_W;
 localparam integer BD_FCOR_DEG_W = 5;
 localparam integer BD_FCOR_OFF_W = 7;
+localparam integer BD_FCOR_LINE_IDX_W = 5;
 localparam integer BD_FCOR_SHIFT_W = 7;
 localparam integer BD_FCOR_AGE_W = 12;
 localparam integer BD_FCOR_CORR_W = 5;
