@@ -131,7 +131,9 @@ module tb_fcor;
       .bd_fsyn_dly_cw_marker(c_dly_marker)
   );
 
-  bd_fkes u_fkes (
+  bd_fkes #(
+      .SYMS(SYMS)
+  ) u_fkes (
       .clk              (clk),
       .rst_n            (rst_n),
       .bd_fsyn_syn_valid(c_syn_valid),
