@@ -3,20 +3,20 @@
 module bd_fcor_store #(
     parameter integer SYMS = 100
 ) (
-    input  wire               clk,
-    input  wire               rst_n,
-    input  wire               bd_fcor_fy_wr_en,
-    input  wire               bd_fcor_fy_wr_bank,
-    input  wire [        1:0] bd_fcor_fy_wr_chunk,
-    input  wire [     1359:0] bd_fcor_fy_wr_data,
-    input  wire               bd_fcor_fy_done,
-    input  wire               bd_fcor_fy_done_bank,
-    input  wire               bd_fcor_fy_done_bad,
-    input  wire               bd_fsyn_dly_valid,
-    input  wire               bd_fsyn_dly_cw_start,
-    input  wire [        6:0] bd_fsyn_dly_cw_off,
-    output reg  [SYMS*10-1:0] bd_fcor_st_err,
-    output wire               bd_fcor_st_bad
+    clk,
+    rst_n,
+    bd_fcor_fy_wr_en,
+    bd_fcor_fy_wr_bank,
+    bd_fcor_fy_wr_chunk,
+    bd_fcor_fy_wr_data,
+    bd_fcor_fy_done,
+    bd_fcor_fy_done_bank,
+    bd_fcor_fy_done_bad,
+    bd_fsyn_dly_valid,
+    bd_fsyn_dly_cw_start,
+    bd_fsyn_dly_cw_off,
+    bd_fcor_st_err,
+    bd_fcor_st_bad
 );
 
   // Shared constants, of which each module uses a few
@@ -26,48 +26,48 @@ module bd_fcor_store #(
   `include "bd_fcor.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  localparam integer POS = bd_fcor_positions(SYMS);
+  localparam integer CHUNKS = BD_CW_SYMS / POS;
+  localparam integer CHUNK_IDX_W = $clog2(CHUNKS);
+  localparam integer CHUNK_W = POS * BD_SYM_W;
   localparam integer LINE_W = SYMS * BD_SYM_W;
-  localparam integer CW_W = BD_CW_SYMS * BD_SYM_W;
-  localparam integer LINES = (BD_CW_SYMS + SYMS - 1) / SYMS;
-  localparam integer PAD_W = LINES * LINE_W;
-  localparam integer M_W = 5;
+
+  input wire clk;
+  input wire rst_n;
+  input wire bd_fcor_fy_wr_en;
+  input wire bd_fcor_fy_wr_bank;
+  input wire [CHUNK_IDX_W-1:0] bd_fcor_fy_wr_chunk;
+  input wire [CHUNK_W-1:0] bd_fcor_fy_wr_data;
+  input wire bd_fcor_fy_done;
+  input wire bd_fcor_fy_done_bank;
+  input wire bd_fcor_fy_done_bad;
+  input wire bd_fsyn_dly_valid;
+  input wire bd_fsyn_dly_cw_start;
+  input wire [BD_FCOR_OFF_W-1:0] bd_fsyn_dly_cw_off;
+  output reg [LINE_W-1:0] bd_fcor_st_err;
+  output wire bd_fcor_st_bad;
+
+  localparam integer M_W = BD_FCOR_LINE_IDX_W;
   localparam integer LAST_SYM_I = BD_CW_SYMS - 1;
   localparam [10:0] LAST_SYM = LAST_SYM_I[10:0];
-  localparam integer STEPS = 5;
-  localparam integer GROUP_W = 4 * BD_SYM_W;
 
-  reg  [BD_FCOR_BANKS*CW_W-1:0] bank_data;
-  reg  [     BD_FCOR_BANKS-1:0] bank_valid;
-  reg  [     BD_FCOR_BANKS-1:0] bank_bad;
-  reg                           read_bank;
-  reg  [     BD_FCOR_BANKS-1:0] eng_act;
-  reg  [     BD_FCOR_BANKS-1:0] eng_fix;
-  reg  [ BD_FCOR_BANKS*M_W-1:0] eng_line;
-  reg  [   BD_FCOR_BANKS*7-1:0] eng_off;
-  wire                          start;
-  reg  [     BD_FCOR_BANKS-1:0] cur_act;
-  reg  [     BD_FCOR_BANKS-1:0] cur_fix;
-  reg  [ BD_FCOR_BANKS*M_W-1:0] cur_line;
-  reg  [   BD_FCOR_BANKS*7-1:0] cur_off;
-  reg  [  BD_FCOR_BANKS*11-1:0] cur_tail;
+  reg  [       BD_FCOR_BANKS-1:0] bank_valid;
+  reg  [       BD_FCOR_BANKS-1:0] bank_bad;
+  reg                             read_bank;
+  reg  [       BD_FCOR_BANKS-1:0] eng_act;
+  reg  [       BD_FCOR_BANKS-1:0] eng_fix;
+  reg  [   BD_FCOR_BANKS*M_W-1:0] eng_line;
+  reg  [     BD_FCOR_BANKS*7-1:0] eng_off;
+  wire                            start;
+  reg  [       BD_FCOR_BANKS-1:0] cur_act;
+  reg  [       BD_FCOR_BANKS-1:0] cur_fix;
+  reg  [   BD_FCOR_BANKS*M_W-1:0] cur_line;
+  reg  [     BD_FCOR_BANKS*7-1:0] cur_off;
+  reg  [    BD_FCOR_BANKS*11-1:0] cur_tail;
+  wire [BD_FCOR_BANKS*LINE_W-1:0] bank_err;
 
   assign start = bd_fsyn_dly_valid && bd_fsyn_dly_cw_start;
   assign bd_fcor_st_bad = !bank_valid[read_bank] || bank_bad[read_bank];
-
-  // Write one chunk of error values
-  // Two banks are enough because the codeword after next writes a chunk only after this
-  // codeword's last line has been read from it. The bound checker watches this margin.
-  always @(posedge clk) begin : l_write
-    integer k;
-    integer c;
-    for (k = 0; k < BD_FCOR_BANKS; k = k + 1) begin
-      for (c = 0; c < BD_FCOR_CHUNKS; c = c + 1) begin
-        if (bd_fcor_fy_wr_en && bd_fcor_fy_wr_bank == k[0] && bd_fcor_fy_wr_chunk == c[1:0]) begin
-          bank_data[CW_W*k+BD_FCOR_CHUNK_W*c+:BD_FCOR_CHUNK_W] <= bd_fcor_fy_wr_data;
-        end
-      end
-    end
-  end
 
   // Place a codeword starting in this line in its bank's engine
   always @(*) begin : l_engine
@@ -90,34 +90,32 @@ module bd_fcor_store #(
   end
 
   // Build the line pattern from the banks in use
-  always @(*) begin : l_pattern
-    integer k;
-    integer i;
-    integer s;
-    reg [M_W-1:0] line;
-    reg [PAD_W-1:0] padded;
-    reg [LINE_W-1:0] cur;
-    reg [LINE_W-1:0] prev;
-    reg [2*LINE_W-1:0] pair;
-    reg [6:0] shift;
-    bd_fcor_st_err = {LINE_W{1'b0}};
-    for (k = 0; k < BD_FCOR_BANKS; k = k + 1) begin
-      line   = cur_line[M_W*k+:M_W];
-      padded = {{(PAD_W - CW_W) {1'b0}}, bank_data[CW_W*k+:CW_W]};
-      cur    = {LINE_W{1'b0}};
-      prev   = {LINE_W{1'b0}};
-      for (i = 0; i < LINES; i = i + 1) begin
-        cur  = cur | (padded[LINE_W*i+:LINE_W] & {LINE_W{line == i[M_W-1:0]}});
-        prev = prev | (padded[LINE_W*i+:LINE_W] & {LINE_W{line == i[M_W-1:0] + 1'b1}});
-      end
+  // Two banks are enough because the codeword after next writes a chunk only after this
+  // codeword's last line has been read from it. The bound checker watches this margin.
+  genvar k;
+  generate
+    for (k = 0; k < BD_FCOR_BANKS; k = k + 1) begin : g_bank
+      bd_fcor_bank #(
+          .SYMS(SYMS)
+      ) u_bank (
+          .clk                (clk),
+          .bd_fcor_bk_wr_en   (bd_fcor_fy_wr_en && bd_fcor_fy_wr_bank == k[0]),
+          .bd_fcor_bk_wr_chunk(bd_fcor_fy_wr_chunk),
+          .bd_fcor_bk_wr_data (bd_fcor_fy_wr_data),
+          .bd_fsyn_dly_valid  (bd_fsyn_dly_valid),
+          .bd_fcor_bk_line    (cur_line[M_W*k+:M_W]),
+          .bd_fcor_bk_off     (cur_off[7*k+:7]),
+          .bd_fcor_bk_use     (cur_act[k] && cur_fix[k]),
+          .bd_fcor_bk_err     (bank_err[LINE_W*k+:LINE_W])
+      );
+    end
+  endgenerate
 
-      // Align the codeword to its offset in the line
-      pair  = {cur, prev};
-      shift = SYMS[6:0] - cur_off[7*k+:7];
-      for (s = 0; s < STEPS; s = s + 1) begin
-        if (shift[s+2]) pair = pair >> (GROUP_W << s);
-      end
-      if (cur_act[k] && cur_fix[k]) bd_fcor_st_err = bd_fcor_st_err | pair[LINE_W-1:0];
+  always @(*) begin : l_pattern
+    integer b;
+    bd_fcor_st_err = {LINE_W{1'b0}};
+    for (b = 0; b < BD_FCOR_BANKS; b = b + 1) begin
+      bd_fcor_st_err = bd_fcor_st_err | bank_err[LINE_W*b+:LINE_W];
     end
   end
 
@@ -139,7 +137,6 @@ module bd_fcor_store #(
     end
   end
 
-  genvar k;
   generate
     for (k = 0; k < BD_FCOR_BANKS; k = k + 1) begin : g_engine
       always @(posedge clk or negedge rst_n) begin
