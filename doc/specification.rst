@@ -486,6 +486,14 @@ is the cycle in which a codeword's last symbol enters the syndrome unit.
 The codeword buffer is a constant delay, so a codeword with 15 errors and an
 uncorrectable codeword leave exactly when a clean one does.
 
+The decoder units also build at 20 symbols a cycle for layout, where a codeword
+arrives every 27.2 cycles. The key-equation solver then has one engine of two
+iterations a cycle instead of three, and still answers 16 cycles after the
+syndromes. The Chien search and Forney stage test 32 positions a cycle in 17
+cycles instead of 136 in 4, so the verdict comes at E + 38 instead of E + 25,
+and the codeword buffer delay is 76 lines instead of 32. Each width has one
+latency for every codeword, whatever its error count.
+
 The RX latency of a codeword is counted in core cycles from the cycle in which
 its last bit is on the latest RX lane to the cycle in which its last frame byte
 is on the client RX bus. It is at most 56 cycles with the FEC and at most 24
