@@ -74,8 +74,9 @@ cleared as soon as ``rst_core_n`` is asserted, without waiting for an edge of
 ``clk_core``. Number the rising edges of ``clk_core`` from 1, starting with the
 first edge after ``rst_core_n`` goes high. ``lane_tx`` is still all zero after
 edges 1 to 15. After edge 16 it carries the first line of the first codeword,
-which is a marker codeword whose marker group starts at bit 0 of every lane word
-(see the alignment markers section of the line format specification), and
+which is a marker codeword whose marker group starts at bit 0 of the lane words
+of lanes 0 to 3 and at bit 5 of those of lanes 4 to 7 (see the lanes and
+alignment markers sections of the line format specification), and
 codewords follow without a gap from then on. No lane word from before the reset
 is sent again. These counts hold while ``CTRL.PRBS_TX_EN`` is 0, its reset value.
 If you set it, the lanes carry PRBS31 instead, whether or not the first codeword

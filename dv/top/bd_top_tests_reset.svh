@@ -463,7 +463,7 @@
   endtask
 
   // B's lanes cycle by cycle across a core reset: zero from the assertion without an edge, zero in every cycle of
-  // the reset and after release edges 1 to 15, a marker group at bit 0 of every lane after edge 16, and no lane word
+  // the reset and after release edges 1 to 15, a marker group at bit 0 of lanes 0 to 3 and bit 5 of lanes 4 to 7 after edge 16, and no lane word
   // from before the reset sent again in the cycles after it
   localparam int LANE_FIRST_EDGE = 16;
   localparam int LANE_OLD_CYCLES = 400;
@@ -478,8 +478,14 @@
   int lane_old_repeats;
   int lane_old_compared;
 
-  function automatic bit lane_has_marker(input bit [124:0] word);
-    return word[63:0] == MARKER_FIXED && word[88+:32] == MARKER_FIXED2;
+  // Lanes 4 to 7 take 12 symbols in the first cycle of the striping pattern and 13 in the second, so their
+  // codeword starts half a symbol (5 bits) later in the lane word than those of lanes 0 to 3
+  function automatic int lane_marker_offset(input int lane);
+    return (lane < 4) ? 0 : 5;
+  endfunction
+
+  function automatic bit lane_has_marker(input bit [124:0] word, input int offset);
+    return word[offset+:64] == MARKER_FIXED && word[offset+88+:32] == MARKER_FIXED2;
   endfunction
 
   task automatic lanes_in_reset();
@@ -500,13 +506,13 @@
       if (e < LANE_FIRST_EDGE && b_lane_tx != '0) lane_early_nonzero++;
       if (lane_first_nonzero_edge < 0 && b_lane_tx != '0) lane_first_nonzero_edge = e;
       if (e == LANE_FIRST_EDGE)
-        for (int l = 0; l < 8; l++) lane_marker_at_first[l] = lane_has_marker(b_lane_tx[125*l+:125]);
+        for (int l = 0; l < 8; l++) lane_marker_at_first[l] = lane_has_marker(b_lane_tx[125*l+:125], lane_marker_offset(l));
 
       // Compare every lane word but zero and marker words with the same lane before the reset
       for (int l = 0; l < 8; l++) begin
         bit [124:0] word;
         word = b_lane_tx[125*l+:125];
-        if (word == '0 || lane_has_marker(word)) continue;
+        if (word == '0 || lane_has_marker(word, lane_marker_offset(l))) continue;
         lane_old_compared++;
         for (int d = 0; d < 64; d++)
           if (lane_old[d][125*l+:125] == word) begin
@@ -593,11 +599,11 @@
     end
     lane_phase = 0;
     report_lanes(2);
-    $display("[%0d] B lanes after the release: first nonzero after edge %0d, marker group at bit 0 after edge %0d on lanes %08b, %0d lane words compared with the 64 cycles before the reset, %0d repeated",
+    $display("[%0d] B lanes after the release: first nonzero after edge %0d, marker group at bit 0 or 5 after edge %0d on lanes %08b, %0d lane words compared with the 64 cycles before the reset, %0d repeated",
              cycle, lane_first_nonzero_edge, LANE_FIRST_EDGE, lane_marker_at_first, lane_old_compared, lane_old_repeats);
     check(lane_early_nonzero == 0, $sformatf("B lanes all zero after release edges 1 to %0d (%0d edges not)",
                                              LANE_FIRST_EDGE - 1, lane_early_nonzero));
-    check(lane_marker_at_first == 8'hFF, $sformatf("B lanes carry a marker group at bit 0 of every lane word after release edge %0d",
+    check(lane_marker_at_first == 8'hFF, $sformatf("B lanes carry a marker group at bit 0 of lanes 0 to 3 and bit 5 of lanes 4 to 7 after release edge %0d",
                                                    LANE_FIRST_EDGE));
     check(lane_old_compared > 0 && lane_old_repeats == 0,
           $sformatf("no B lane word from before the reset sent again in %0d cycles (%0d repeated)", LANE_OLD_CYCLES,
