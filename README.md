@@ -74,7 +74,7 @@ priority:
 | `make lint` | Verilator `-Wall` and slang on the port, and Verilator on the 20-symbol layout builds |
 | `make elab` | Yosys reads the whole port and refuses latches, loops, undriven and multiply driven nets |
 | `make test` | unit testbenches (including `test-llr` and `test-cbf`) and the two-port top-level testbench, with random initial state; every `test-top-<name>` target runs one top-level test |
-| `make formal-lane`, `make formal-cdc`, `make formal-llr-rx`, `make formal-llr-tx`, `make formal-cbf` | SymbiYosys proofs of the lane lock state machine, the crossing pointers, the retry receiver and sender, and the credit sender |
+| `make formal-lane`, `make formal-cdc`, `make formal-llr-rx`, `make formal-llr-tx`, `make formal-cbf` | SymbiYosys proofs of the lane lock state machine, the crossing with resets of either domain, the retry receiver and sender, and the credit sender |
 | `make mutant-<row>` | each joined row of the mutant table `dv/mutants/mutants.tsv` (`make mutants` runs them all) |
 | `make coverage` | merges the coverage data that the test runs wrote and judges line and branch coverage of the RTL, per unit and for the whole port, and the cover points; it runs last |
 
@@ -136,7 +136,7 @@ release. Each names the make target that measured it.
 | Counts of a low class under 288 units, no other class low, 9,216-byte frames the other way | within three message intervals, no slot beat | at most 912 cycles against 986, no slot beat | `make test-top-sched_low_small` |
 | Counts of a low class with a 320-unit buffer, 9,216-byte frames the other way | within CBF_DEADLINE and one message interval (412 cycles) while under 16 slot words are owed | 28 of 28 counts timed after the slot debt of the session start was paid, longest 379 cycles, 15 slot beats, counts with a slot beat in 81 to 86 cycles | `make test-top-sched_low_age` |
 | Retry with the window full across a sequence wrap and a lost codeword | every frame once and in order | 2,046 frames in the window at the wrap, the replay crossed the wrap, every frame once and in order; NACK 14 cycles, replay 33 cycles | `make test-top-sched_wrap_full` |
-| MAC rate at the product marker period of 8,192 codewords | 400 Gb/s | 400.000 Gb/s with 64-byte, 9,216-byte and mixed frames, measured in an earlier release; the target is not in CI and was not run for this one | `make test-top-long` (throughput_64, throughput_jumbo, throughput_mixed) |
+| MAC rate at the product marker period of 8,192 codewords | 400 Gb/s | 400.000 Gb/s each way with 64-byte and with 9,216-byte frames, run in this release on the RTL before its crossing, retry and decoder changes; the mixed-frame and bypass cases of the target were stopped unfinished, and the target is not in CI | `make test-top-long` (throughput_64, throughput_jumbo) |
 | Retry delivery through uncorrectable codewords, lost ACKs and sequence wrap | every frame exactly once and in order | every frame once and in order, sequence numbers wrapped, 185 uncorrectable codewords A to B and 71 B to A | `make test-top-retry_uncorr` |
 | NACK latency, uncorrectable flag to NACK on the lanes | at most 40 cycles | 13 to 15 cycles, also in bursts of uncorrectable codewords and with slot debt owed | `make test-top-retry_uncorr`, `make test-top-sched_nack_burst`, `make test-top-sched_nack_debt` |
 | Replay latency, NACK at the lanes to replay on the lanes | at most 48 cycles | 31 to 35 cycles | `make test-top-retry_uncorr`, `make test-top-dr02_nack_errors`, `make test-top-sched_nack_burst` |
@@ -153,8 +153,13 @@ release. Each names the make target that measured it.
 | Lock under 32 cycles of skew, lane reorder and +-200 ppm | lock | locked, skew register 32, lane map correct, no frame lost | `make test-top` (bringup, ppm) |
 | 15 errors in every codeword, markers included | lock kept, frames exact | lock kept, every frame exact | `make test-top` (markers_15) |
 | MAC rate of the transmitter alone with forced slot beats | 400 Gb/s | 400.008 Gb/s with 1,420 slot words paid back | `make test-mtx` |
-| Key-equation solver latency | fixed | 16 cycles for every codeword | `make test-fkes` |
-| Syndromes, Chien search and Forney | verdict by E + 26 | verdict at E + 25, every codeword | `make test-fcor` |
+| Key-equation solver latency | fixed | 16 cycles for every codeword at 100 symbols a cycle (three engines) and at 20 (one engine), 0 to 15 errors, uncorrectable and back-to-back codewords | `make test-fkes` |
+| Syndromes, Chien search and Forney | verdict by E + 26 | verdict at E + 25 for every codeword at 100 symbols a cycle, and at E + 38 at 20; every codeword exact against reedsolo at both widths | `make test-fcor` |
+| Encoder and syndromes at both widths | exact | every codeword exact at 100 and 20 symbols a cycle | `make test-fenc`, `make test-fsyn` |
+| Crossing resets of either domain in traffic | nothing read that was not written since the reset, nothing lost after it | 70 resets (25 RX, 25 core, 20 with the FIFO near full), every check passed | `make test-cdc` |
+| Transmit lanes in a core reset | zero from the assertion to release edge 15, first codeword after edge 16 | as specified, with stale words driven at the encoder input | `make test-lane` (reset_in_traffic) |
+| Credit counts with three classes low beside five changing | every changed class within 16 hand-overs, a low class within 6 | at most 15 and 6 hand-overs, seeds 1 and 2 | `make test-cbf` (lowmany) |
+| Word buffer of the MAC transmitter under runs of short frames | no IDLE word beyond the deficit idle count | none at the seed that showed two, and at 17 more seeds | `make test-mtx` (ratemix_short_runs) |
 | Clock crossing latency | constant within one cycle | 3.0 to 4.0 core cycles at +-200 ppm | `make test-cdc` |
 | Deskew | 32 cycles | 32 cycles from N = 16; 9 at N = 4 and 20 at N = 8 | `make test-lane`, `make test-lane-lock_n4_skew32_ambiguous`, `make test-lane-lock_n8_skew32_ambiguous` |
 | Lock among false markers | every lane locks and the lanes align, never on a false marker | 31 of 31 starts aligned within 300 cycles (slowest 272) with false markers in most slots; relock after an RX reset in at most 268 cycles against 292; no lane locked on a false marker, at seeds 1 to 9 | `make test-lane-lock_marker_flood`, `make test-lane-relock_fragment_flood` |
@@ -190,7 +195,7 @@ Proofs, from `make formal`:
 |---|---|---|---|
 | `formal-lane` | lane lock state machine | never drops lock on raw markers while aligned, drops it after exactly the configured number of bad post-FEC verdicts | k-induction, 12 |
 | `formal-lane` | lane marker candidate list, 4 entries, any marker distance | reports lock only at a hit whose lane number was seen exactly one marker distance earlier | k-induction, 8 |
-| `formal-cdc` | crossing pointers | nothing lost, duplicated or reordered at clock ratios 2:3, 3:2, 3:4 and 4:3 | bounded, 72 steps |
+| `formal-cdc` | crossing run handshake and pointers, with a reset of either domain at any step | nothing read that was not written since the last reset of both sides, nothing lost or duplicated between resets, at clock ratios 2:3, 3:2, 3:4 and 4:3, with the synchronizer wrappers and with synchronizers that resolve one edge late | bounded, 100 steps |
 | `formal-llr-rx` | retry receiver with its session, frames of any length and any number of starts a beat | every delivered start carries the expected number E, nothing delivered twice or past E, E only moves forward, by at most eight a beat | k-induction, 6 |
 | `formal-llr-tx` | retry sender at proof size (4-beat buffer, window of 7) | window, buffer fill and no-overwrite limits, tail behind the oldest frame, replay reads intact beats, replay starts at the NACKed frame and segment, cumulative ACK only forward | k-induction, 8 |
 | `formal-cbf` | credit sender, 2 classes, 8-bit counts | every start fits its class's balance | k-induction, 3 |
