@@ -5,7 +5,7 @@ TOP := bd_port
 FLIST := rtl/bd_port.f
 INC := -Irtl/include
 UNITS := fenc fsyn fkes fcor lane pcs cdc mtx mrx csr llr cbf
-LAYOUT_UNITS := fenc fsyn fcor
+LAYOUT_UNITS := fenc fsyn fkes fcor
 JOBS ?= $(shell nproc)
 
 export BUILD

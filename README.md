@@ -116,8 +116,9 @@ ccache. `.ci/run` installs the packages.
 
 ## Measured results
 
-Figures are from simulation at 425 MHz, taken from one `make ci` run of this
-release. Each names the make target that measured it.
+Figures are from simulation at 425 MHz, taken from the unit and top-level test
+runs of this release's RTL, except where a row says otherwise. Each names the
+make target that measured it.
 
 | Figure | Specification | Measured | Target |
 |---|---|---|---|
@@ -125,7 +126,7 @@ release. Each names the make target that measured it.
 | RX latency in bypass | at most 24 cycles | at most 24 cycles, spread 0 | `make test-top-bypass_latency` |
 | RX and TX time stamps against the lane arrival and departure cycles | exact at equal clocks | 0 cycles of error for every frame | `make test-top-timestamps` |
 | Time stamps while `TIME_INCR` is written and the counter loaded in traffic | exact, with the interface description's rules for RX stamps across a change | every TX stamp exact; RX stamps exact under the `TIME_INCR` rule, and exact or larger by the step across a load, at seeds 1 to 3 | `make test-top-timestamps_incr` |
-| TX latency, client to lanes | at most 24 cycles | at most 22 (A) and 19 (B) cycles; 16 to 24 under back-to-back minimum frames | `make test-top` (tx_latency, throughput_64) |
+| TX latency, client to lanes | at most 24 cycles | at most 23 (A) and 19 (B) cycles; 16 to 24 under back-to-back minimum frames | `make test-top` (tx_latency, throughput_64) |
 | MAC rate at minimum gap, marker period 16, 64-byte frames | 400 Gb/s each way | exactly 400.000 Gb/s on both lines over 92 whole marker periods | `make test-top` (throughput_64) |
 | MAC rate with credits on over eight classes, 64-byte frames | 400 Gb/s each way | exactly 400.000 Gb/s on both lines; no class sent without credit, the credit invariant held every cycle | `make test-top-credit_rate_64` |
 | MAC rate with credits on, mixed and 9,216-byte frames, marker period 1,024 | 400 Gb/s each way | exactly 400.000 Gb/s on both lines for both, counted in line words over two whole marker periods | `make test-top-credit_rate_mixed`, `make test-top-credit_rate_jumbo` |
@@ -138,11 +139,15 @@ release. Each names the make target that measured it.
 | Retry with the window full across a sequence wrap and a lost codeword | every frame once and in order | 2,046 frames in the window at the wrap, the replay crossed the wrap, every frame once and in order; NACK 14 cycles, replay 33 cycles | `make test-top-sched_wrap_full` |
 | MAC rate at the product marker period of 8,192 codewords | 400 Gb/s | 400.000 Gb/s each way with 64-byte and with 9,216-byte frames, run in this release on the RTL before its crossing, retry and decoder changes; the mixed-frame and bypass cases of the target were stopped unfinished, and the target is not in CI | `make test-top-long` (throughput_64, throughput_jumbo) |
 | Retry delivery through uncorrectable codewords, lost ACKs and sequence wrap | every frame exactly once and in order | every frame once and in order, sequence numbers wrapped, 185 uncorrectable codewords A to B and 71 B to A | `make test-top-retry_uncorr` |
-| NACK latency, uncorrectable flag to NACK on the lanes | at most 40 cycles | 13 to 15 cycles, also in bursts of uncorrectable codewords and with slot debt owed | `make test-top-retry_uncorr`, `make test-top-sched_nack_burst`, `make test-top-sched_nack_debt` |
-| Replay latency, NACK at the lanes to replay on the lanes | at most 48 cycles | 31 to 35 cycles | `make test-top-retry_uncorr`, `make test-top-dr02_nack_errors`, `make test-top-sched_nack_burst` |
+| NACK latency, uncorrectable flag to NACK on the lanes | at most 40 cycles | 15 to 17 cycles, also in bursts of uncorrectable codewords and with slot debt owed | `make test-top-retry_uncorr`, `make test-top-sched_nack_burst`, `make test-top-sched_nack_debt` |
+| Replay latency, NACK at the lanes to replay on the lanes | at most 48 cycles | 32 to 36 cycles | `make test-top-retry_uncorr`, `make test-top-dr02_nack_errors`, `make test-top-sched_nack_burst` |
 | Bypass switch in traffic, 14 switches at marker periods 4 to 256 | latency step at the switch marker, losses only in the dropped lines | every frame end after the switch marker in the new mode; exactly the 3 frames whose START lay in the dropped lines lost and counted, none delivered as OK | `make test-top-bypass_switch` |
 | Bypass switch with retry on | nothing lost, repeated or reordered | every frame once and in order, 15 frames replayed over 14 switches | `make test-top-bypass_switch_retry` |
 | Link cut with a frame open on the client RX bus, retry off and on | RX DROP_LINK_DOWN as the model | 1 at B and 0 at A, as predicted | `make test-top-link_down`, `make test-top-link_down_retry` |
+| Frame cut by a link drop, retry off | ends with status 5, counted | 4 of 4 cut frames end with status 5, RX DROP_LINK_DOWN 4; the test fails on another check (see the known issues) | `make test-top-link_down_cut` |
+| Frames across RX and core resets at 20 phases each, retry off and on | every OK frame whole and exact, every frame ended, once and in order with retry on | every OK frame whole and exact and every frame ended in all four tests, once and in order with retry on; the status of some cut frames differs from the interface description (see the known issues) | `make test-top-reset_phases_rx`, `make test-top-reset_phases_core`, `make test-top-reset_phases_rx_retry`, `make test-top-reset_phases_core_retry` |
+| Counts with three classes low throughout and five at full rate, 9,216-byte frames the other way | a changed count on the lanes within 17 message gaps and 24 cycles (5,387 cycles with the test's sampling), a low class within 7 gaps (2,237) | longest 5,026 cycles for a full-rate class and 2,107 for a low class; 400.000 Gb/s each way | `make test-top-credit_low_three` |
+| ACK age at a 2 us round trip, retry and credits on, 425 cycles of line delay each way | within LLR_ACK.TIME + G + 20 cycles, and 400 Gb/s each way | 313 and 326 cycles against 342 with 9,216-byte frames, 128 and 173 against 216 with mixed frames; the rate is missed (see the known issues) | `make test-top-ack_round_trip` |
 | Core reset of the receiving end under credits | end mark, rebase, no replay owed | passes, 44 checks | `make test-top-credit_reset_core` |
 | Core reset with a client frame open and `cr_drained` held low | end mark alone with status 5 in the first cycle out of reset | in the first cycle out of reset, alone, status 5, zero data, at seeds 1 to 3 | `make test-top-reset_open_held` |
 | Statistics of both ports after retry traffic with errors and replays | every counter as the model | every TX and RX bank counter and the unit event counters equal the C model | `make test-top-counters` |
@@ -157,7 +162,7 @@ release. Each names the make target that measured it.
 | Syndromes, Chien search and Forney | verdict by E + 26 | verdict at E + 25 for every codeword at 100 symbols a cycle, and at E + 38 at 20; every codeword exact against reedsolo at both widths | `make test-fcor` |
 | Encoder and syndromes at both widths | exact | every codeword exact at 100 and 20 symbols a cycle | `make test-fenc`, `make test-fsyn` |
 | Crossing resets of either domain in traffic | nothing read that was not written since the reset, nothing lost after it | 70 resets (25 RX, 25 core, 20 with the FIFO near full), every check passed | `make test-cdc` |
-| Transmit lanes in a core reset | zero from the assertion to release edge 15, first codeword after edge 16 | as specified, with stale words driven at the encoder input | `make test-lane` (reset_in_traffic) |
+| Resets and link drops at the top level | In `reset_phases_rx` and its retry twin, a frame whose last beats had crossed before an RX reset can end with status 0 when the crossing restarts, where the interface description gives status 5, and frames cut by the reset can end poisoned (status 3). In `reset_phases_core` some frames that are not whole end poisoned after a core reset, where the interface description delivers only frames that start after the restart. In `link_down_cut` 38 of B's client frames are missing from B's line while the link is down with retry off, which may be the model's view of frames dropped at the sender. In all of them every OK frame was whole and exact. None was traced. `reset_core_lanes` was changed to place the marker of lanes 4 to 7 at bit 5, and was not run again before this release's CI run. |
 | Credit counts with three classes low beside five changing | every changed class within 16 hand-overs, a low class within 6 | at most 15 and 6 hand-overs, seeds 1 and 2 | `make test-cbf` (lowmany) |
 | Word buffer of the MAC transmitter under runs of short frames | no IDLE word beyond the deficit idle count | none at the seed that showed two, and at 17 more seeds | `make test-mtx` (ratemix_short_runs) |
 | Clock crossing latency | constant within one cycle | 3.0 to 4.0 core cycles at +-200 ppm | `make test-cdc` |
@@ -241,19 +246,18 @@ which run in CI and are reported without failing it.
 
 | Issue | Reason or state |
 |---|---|
-| ACK delay on a 2 us link | With 9,216-byte frames both ways an ACK can reach the sender 471 cycles late, so the replay buffer covers a round trip of only 643 cycles at full rate instead of the 850 of 2 us. The channel model holds at most 40 cycles, so this is worked out in the specification's message budget and not measured (`sched_ack_age` in `make test-top-retry-long` measures up to 662 cycles at N = 4,096). |
-| Two or more classes low throughout | They can take every IDLE word between them, so the counts of the other classes wait until those turn low too. Not tested. |
-| `make test-top-retry-long` | `credit_rate_mixed` at N = 8,192 fails to bring the link up within the test's 150,000-cycle limit, which lock and the seeding marker need up to three marker periods (133,700 cycles) of. Not in CI. |
+| ACK delay on a 2 us link (`make test-top-ack_round_trip`) | The ACK field of every queued ACK_CREDIT now follows the receiver's E, and the measured ACK ages meet the specification's bound. The replay buffer still fills at 425 cycles of line delay each way, because the specification's 850-cycle budget counts the frame and the port paths inside the round trip: 347.7 and 351.3 Gb/s with 9,216-byte frames, 399.5 and 396.9 Gb/s with mixed frames. With 9,216-byte frames IDLE words that carry messages are 314 cycles apart, so by the specification's own arithmetic the buffer covers 780 cycles. A forced ACK slot adds debt faster than IDLE words pay it. Carrying the cumulative ACK in the zero field of every START word would bound its age by one frame, but it changes the line format and was not made. |
+| Message scheduling review | A review of the ACK rule and the class order from the specification alone found faults that are open: the replay buffer figure assumes full client beats (A2), slot beats are not counted in the message gap (A3, A5), the round trip T of the credit rule is defined twice (A8), the receiver's message capacity per cycle is not stated (A9), the debt figures after a NACK are too low (A10), a resent NACK on a one-way link adds debt without limit (A11, 0.09 % of the rate), and two hand-over rules can be read two ways (A6, A7, A13). A12 is a possible deadlock: the PCS message queue is not emptied at a link drop, so a stale INIT_ACK can answer a new INIT of a partner that reset its core, and if that INIT was lost the receiver's session never starts. None of these is tested. See the design review. |
+| `make test-top-retry-long` | Its link-up limit now follows the marker period (four periods and 20,000 cycles), and it was not run again after that change. With the earlier limit both tests stopped before link-up at N = 8,192, so no rate was measured. Not in CI. |
 | `make test-lane-lock_n4_skew32_ambiguous` and `make test-lane-lock_n8_skew32_ambiguous` fail | 32 cycles of skew cannot be resolved at marker periods 4 and 8, because markers closer than twice the skew make the lane pairing ambiguous. The specification limits the range there. |
 | Lane search limits | A lane follows at most 64 candidate positions, and only the first two offsets of a lane word that pass the six-piece screen get the full error count. A line with more than 64 false good markers in one marker distance, or with two offsets ahead of the marker that pass the screen, can still delay lock. In `lock_marker_flood` at seed 1 one lane's list was full for 19 cycles and dropped 6 of 2,059 hits, and every start still aligned in time. |
 | Unit timing and synthesis time | Timed alone, `pcs`, `fcor`, `fkes`, `mrx`, `lane` and `llr` fail on paths that start or end at another unit (`syn/README.rst`), and every one of them passes in the port. `mrx` needs about an hour of processor time in abc, so `make synth` passes its one-hour wall-time limit on a loaded machine. The runs that made the `lane` and `mrx` netlists were let run past that limit by hand. The port timing run needs about 9 GB, so it cannot run beside a detailed route, and two runs of this release were ended for memory before the third finished. |
-| Layout (`make pnr`) | `csr` (from the RTL before the duplicate event was widened) and `fsyn` at 20 symbols pass, laid out whole. `cbf` was laid out whole from the RTL before this release's rework of its input paths and failed setup at WC by 24.8 ps on four of those paths; the reworked `cbf` has not been laid out. `fenc` (70,591 cells at 20 symbols), `fcor` (289,126) and `cdc` (51,627 with its default parameters) are past 40,000 cells at layout size, and no set of their modules stays under that size (`syn/README.rst`), so they need a smaller size. `fkes`, `pcs`, `llr`, `lane`, `mtx` and `mrx` were not laid out. A detailed route of 20,000 to 45,000 cells needs 10.5 to 13 GB, so one layout runs at a time. |
-| `mtx` seed sensitivity | Placing a new case in the middle of the `test-mtx` case list once gave the `ratemix` case a different seed, and it then reported two gaps longer than the deficit idle count. Not traced. |
-| Statistics gaps | Crossing insertions are counted in every core cycle without a beat between frames, parity gaps included, so only a bound is checked. With retry off, a frame cut by a link drop ends with the status the receive path gives, not forced to ERROR. |
+| Layout (`make pnr`) | `csr` (from the RTL before the duplicate event was widened) and `fsyn` at 20 symbols pass, laid out whole; `cbf` from this release's RTL is in the layout table. At 20 symbols `fenc` is 71,527 cells (gearbox module 45,789, parity step 35,360), `fkes` 86,710 (one engine of 55,656) and `fcor` 173,261 (Forney stage 56,168, each error value bank 26,005), so each still has one part past 40,000 cells. `cdc`, `pcs`, `llr`, `lane`, `mtx` and `mrx` have no reduced-size parameters and were not laid out. A detailed route of 20,000 to 45,000 cells needs 10.5 to 13 GB, so one layout runs at a time. |
+| Statistics gaps | Crossing insertions are counted in every core cycle without a beat between frames, parity gaps included, so only a bound is checked. |
 | Transmit lanes in a core reset | The specification does not say what the lanes carry while the TX stream is stopped. `make test-top-reset_core_lanes` checks what it does state (the partner loses lock, relocks afterwards, and the first two markers carry a BIP of zero) and passes. In that test the lanes were all zero from the fourth cycle of the reset, and the repetition of words from about 44 cycles earlier seen in an earlier run was not reproduced. |
 | Synthesis size | At 100 symbols a cycle `lane` is 528,389 cells, `fcor` 367,799, `mrx` 309,558, `mtx` 237,493 and `fkes` 193,611. The marker candidate list of this release added 118,714 cells to `lane`. |
-| Inputs through `llr` | `cfg_retry_en`, `cfg_llr_refresh` and `cfg_cbf_deadline` now end at registers. `bd_pcs_msg_ready`, `bd_cbf_cr_due`, `bd_cbf_cr_count`, `bd_cbf_cr_class`, `bd_cbf_cr_urgent` and `bd_cbf_hold_init_ack` still reach `llr` outputs through gates, -792 ps with `llr` timed alone, and they pass in the port. |
+| Inputs through `llr` | `bd_pcs_msg_ready`, the `bd_cbf_cr_*` inputs and `bd_cbf_hold_init_ack` now end at registers in `llr`, and the sent report to `cbf` leaves `llr` registers with a 10 % input budget at `cbf`. No unit was synthesized again after this change, so the unit and port timing figures are from the RTL before it. The NACK leaves 15 to 17 cycles after the uncorrectable flag, 2 more than before. |
 | Gate-level top-level test | `make gate-test` has passed only with some units as netlists (the glue with `cbf`, `csr`, `cdc`, `pcs` and `llr`, and the glue with `fcor`) and RTL for the rest. The whole port has not run a top-level test as netlists, because its Verilator step would need far more memory than the machine leaves beside other jobs, and more than an hour (1,027 s and 4.6 GB for the Verilator step of 311,558 cells). The reset check from X passes on the whole port as netlists. |
 | RX stamps across a counter load (`timestamps_incr`) | The RX stamp is counted back from the counter of a later cycle, so a frame that arrived before a load and is stamped after it can carry the loaded time base, larger than the counter of its arrival cycle by the step of the load. This is stated as a rule in the time counter section of `doc/interface.rst` and checked by `timestamps_incr`, but it is a weaker promise than a stamp exact to the cycle. TX stamps are taken in the departure cycle and are exact across loads and `TIME_INCR` writes at seeds 1 to 3. |
-| Crossing reset hazard | If the run-flag and pointer synchronizers resolve a cycle apart after an RX reset, one garbage read is possible in silicon. Simulation cannot show it. |
-| Proof depths | The crossing pointer proof is bounded at 72 steps (an unbounded proof in abc pdr did not finish in 15 minutes), and the credit balance proof at 9 steps, because no solver closed its induction step. |
+| Crossing status and reset paths | The crossing now stops both of its sides on a reset of either domain. The specification asks that both assertion paths of a reset arrive within one cycle of each other, which is not timed, because `syn/constraints.sdc` cuts every path between the clocks. The lane skew and lane map status fields still cross bit by bit, so a read in the cycle a field changes can mix old and new bits. |
+| Proof depths | The crossing proof with resets is bounded at 100 steps at each of its four clock ratios, and the credit balance proof at 9 steps, because no solver closed its induction step. |
