@@ -542,6 +542,29 @@ port restarts its own counts at 0.
        cut A's next frame and take B's link down
      - RX DROP_LINK_DOWN of both ports equals the model's count, a cut frame
        ends with status 5 with retry on, link and sessions back
+   * - ``link_down_cut``
+     - Retry off, four link drops, each cutting a frame open on the client RX bus
+     - Every cut frame ends with status 5, never OK and never left open, and RX
+       DROP_LINK_DOWN agrees
+   * - ``reset_phases_rx``, ``reset_phases_core``
+     - Retry off, B's RX or core reset at 20 moments of mixed traffic (in a
+       frame, between frames, in a marker beat, in an idle beat), B's clock
+       150 ppm fast, APB access in the first cycle after each reset
+     - Every frame on B's client bus whole with the model's status or ended
+       with status 5, every OK frame exact, none left open
+   * - ``reset_phases_rx_retry``, ``reset_phases_core_retry``
+     - The same with retry on
+     - As above, and every frame once and in order after the link returns
+   * - ``ack_round_trip``
+     - Retry and credits on, 425 cycles of line delay each way, 9,216-byte
+       frames both ways and then mixed frames
+     - ACK age within LLR_ACK.TIME + G + 20 cycles, 400 Gb/s each way, the
+       replay buffer never full
+   * - ``credit_low_three``
+     - Three classes with buffers under 288 units and busy clients, five at full
+       rate, 9,216-byte frames the other way
+     - Every changed count on the lanes within 17 message gaps and 24 cycles, a
+       low class within 7 gaps, 400 Gb/s
    * - ``counters``
      - Retry on, every ninth frame A to B with a client error, uncorrectable
        codewords A to B, 0 to 15 errors a codeword B to A
@@ -817,6 +840,32 @@ counter.
      - pass
      - One frame from A cut by A's fault words in each, delivered to B with
        status 5; RX DROP_LINK_DOWN 1 at B and 0 at A, as the model counts
+   * - ``link_down_cut``
+     - fail (known issue)
+     - 4 of 4 cut frames end with status 5 and the counter agrees, but 38 of
+       B's client frames are missing from B's line while the link is down
+   * - ``reset_phases_rx``, ``reset_phases_rx_retry``
+     - fail (known issue)
+     - Every OK frame exact and every frame ended; with retry on every frame
+       once and in order. 13 of 18 and 15 of 17 frames open at a reset end with
+       status 5, the others with status 0 when the crossing restarts, and cut
+       frames can end poisoned
+   * - ``reset_phases_core``
+     - fail (known issue)
+     - Every OK frame exact, every end mark and first-cycle access pass, but 8
+       frames that are not whole end poisoned after the restart
+   * - ``reset_phases_core_retry``
+     - pass
+     - Every frame once and in order after the link returns
+   * - ``ack_round_trip``
+     - fail (known issue)
+     - ACK age 313 and 326 cycles against 342 (9,216 bytes), 128 and 173
+       against 216 (mixed); the replay buffer fills, 347.7 and 351.3 Gb/s
+       (9,216 bytes), 399.5 and 396.9 Gb/s (mixed)
+   * - ``credit_low_three``
+     - pass
+     - Longest wait 5,026 cycles for a full-rate class against 5,387 and 2,107
+       for a low class against 2,237; 400.000 Gb/s each way
    * - ``counters``
      - pass
      - Every TX and RX bank counter of both ports and the unit event counters
