@@ -162,7 +162,7 @@ make target that measured it.
 | Syndromes, Chien search and Forney | verdict by E + 26 | verdict at E + 25 for every codeword at 100 symbols a cycle, and at E + 38 at 20; every codeword exact against reedsolo at both widths | `make test-fcor` |
 | Encoder and syndromes at both widths | exact | every codeword exact at 100 and 20 symbols a cycle | `make test-fenc`, `make test-fsyn` |
 | Crossing resets of either domain in traffic | nothing read that was not written since the reset, nothing lost after it | 70 resets (25 RX, 25 core, 20 with the FIFO near full), every check passed | `make test-cdc` |
-| Resets and link drops at the top level | In `reset_phases_rx` and its retry twin, a frame whose last beats had crossed before an RX reset can end with status 0 when the crossing restarts, where the interface description gives status 5, and frames cut by the reset can end poisoned (status 3). In `reset_phases_core` some frames that are not whole end poisoned after a core reset, where the interface description delivers only frames that start after the restart. In `link_down_cut` 38 of B's client frames are missing from B's line while the link is down with retry off, which may be the model's view of frames dropped at the sender. In all of them every OK frame was whole and exact. None was traced. `reset_core_lanes` was changed to place the marker of lanes 4 to 7 at bit 5, and was not run again before this release's CI run. |
+| Transmit lanes in a core reset | zero from the assertion to release edge 15, first codeword after edge 16 | as specified, with stale words driven at the encoder input; at the top level zero in every cycle of the reset and after release edges 1 to 15, the marker after edge 16 at bit 0 of lanes 0 to 3 and bit 5 of lanes 4 to 7, no lane word from before the reset repeated | `make test-lane` (reset_in_traffic), `make test-top-reset_core_lanes` |
 | Credit counts with three classes low beside five changing | every changed class within 16 hand-overs, a low class within 6 | at most 15 and 6 hand-overs, seeds 1 and 2 | `make test-cbf` (lowmany) |
 | Word buffer of the MAC transmitter under runs of short frames | no IDLE word beyond the deficit idle count | none at the seed that showed two, and at 17 more seeds | `make test-mtx` (ratemix_short_runs) |
 | Clock crossing latency | constant within one cycle | 3.0 to 4.0 core cycles at +-200 ppm | `make test-cdc` |
@@ -212,12 +212,15 @@ of `test-llr`, `test-cbf` and the top-level tests. The retry protocol models
 pass in rumur (`make model`; 1,009,841 and 484,287 states), which were not run
 again for this release.
 
-Mutants, from the mutant rows of `make ci`: the table has 37 rows of deliberate
+Mutants, from the mutant rows of `make ci`: the table has 36 rows of deliberate
 test bugs, all joined. Each is killed, waived as proved equivalent (two rows) or
 proved equivalent by its own target (rows 32, 34 and 35). Row 34 became
 equivalent when the retry mode input of `llr` was registered, because the
-receive session flag that it changes is read only with retry on. Rows 24 and 36
-to 39 follow lines that moved in this release.
+receive session flag that it changes is read only with retry on. Row 20 left the
+table in this release, because its line in the old crossing run state machine is
+gone. Rows 4 to 9, 12, 16 to 19, 21, 28, 29, 30 and 36 to 39 follow lines that
+moved in this release. A mutant run stops at the first check that its testbench
+reports failed.
 
 Synthesis and layout at 425 MHz in ASAP7 are in `syn/README.rst`, with the
 commit of the RTL behind each figure. Slack is the worst setup slack in
@@ -254,7 +257,7 @@ which run in CI and are reported without failing it.
 | Unit timing and synthesis time | Timed alone, `pcs`, `fcor`, `fkes`, `mrx`, `lane` and `llr` fail on paths that start or end at another unit (`syn/README.rst`), and every one of them passes in the port. `mrx` needs about an hour of processor time in abc, so `make synth` passes its one-hour wall-time limit on a loaded machine. The runs that made the `lane` and `mrx` netlists were let run past that limit by hand. The port timing run needs about 9 GB, so it cannot run beside a detailed route, and two runs of this release were ended for memory before the third finished. |
 | Layout (`make pnr`) | `csr` (from the RTL before the duplicate event was widened) and `fsyn` at 20 symbols pass, laid out whole. A layout of `cbf` from this release's RTL reached detailed routing and had not finished when this release was cut, so the last `cbf` figures are still from the RTL before its input rework. At 20 symbols `fenc` is 71,527 cells (gearbox module 45,789, parity step 35,360), `fkes` 86,710 (one engine of 55,656) and `fcor` 173,261 (Forney stage 56,168, each error value bank 26,005), so each still has one part past 40,000 cells. `cdc`, `pcs`, `llr`, `lane`, `mtx` and `mrx` have no reduced-size parameters and were not laid out. A detailed route of 20,000 to 45,000 cells needs 10.5 to 13 GB, so one layout runs at a time. |
 | Statistics gaps | Crossing insertions are counted in every core cycle without a beat between frames, parity gaps included, so only a bound is checked. |
-| Transmit lanes in a core reset | The specification does not say what the lanes carry while the TX stream is stopped. `make test-top-reset_core_lanes` checks what it does state (the partner loses lock, relocks afterwards, and the first two markers carry a BIP of zero) and passes. In that test the lanes were all zero from the fourth cycle of the reset, and the repetition of words from about 44 cycles earlier seen in an earlier run was not reproduced. |
+| Resets and link drops at the top level | In `reset_phases_rx` and its retry twin, a frame whose last beats had crossed before an RX reset can end with status 0 when the crossing restarts, where the interface description gives status 5, and frames cut by the reset can end poisoned (status 3). In `reset_phases_core` some frames that are not whole end poisoned after a core reset, where the interface description delivers only frames that start after the restart. In `link_down_cut` 38 of B's client frames are missing from B's line while the link is down with retry off, which may be the model's view of frames dropped at the sender. In all of them every OK frame was whole and exact. None was traced. |
 | Synthesis size | At 100 symbols a cycle `lane` is 528,389 cells, `fcor` 367,799, `mrx` 309,558, `mtx` 237,493 and `fkes` 193,611. The marker candidate list of this release added 118,714 cells to `lane`. |
 | Inputs through `llr` | `bd_pcs_msg_ready`, the `bd_cbf_cr_*` inputs and `bd_cbf_hold_init_ack` now end at registers in `llr`, and the sent report to `cbf` leaves `llr` registers with a 10 % input budget at `cbf`. No unit was synthesized again after this change, so the unit and port timing figures are from the RTL before it. The NACK leaves 15 to 17 cycles after the uncorrectable flag, 2 more than before. |
 | Gate-level top-level test | `make gate-test` has passed only with some units as netlists (the glue with `cbf`, `csr`, `cdc`, `pcs` and `llr`, and the glue with `fcor`) and RTL for the rest. The whole port has not run a top-level test as netlists, because its Verilator step would need far more memory than the machine leaves beside other jobs, and more than an hour (1,027 s and 4.6 GB for the Verilator step of 311,558 cells). The reset check from X passes on the whole port as netlists. |
