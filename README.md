@@ -92,18 +92,23 @@ runner at two jobs, and a per-target time-out of 7,000 s instead of 3,600 s.
 The scheduler prints the processor time of each target and writes all of them
 to `build/logs/times.txt`.
 
-One `.ci/run` of this release on a clean clone with an empty HOME took 17
-minutes 10 s on this 8-core machine, with 4,786 s of processor time and at
-most 2.8 GB resident in one process, while a port timing run and a gate-level build used part
-of the machine. 96 targets passed, none failed, and 2 ran as known issues.
+One `.ci/run` of this release on a clean clone with an empty HOME and a cold
+compile cache took 33 minutes 29 s on this 8-core machine, with 9,955 s of
+processor time in `build/logs/times.txt`, while a layout, a two-core CI run and
+a long top-level test used part of the machine. By group: top-level tests
+4,012 s, unit tests 1,934 s, mutant rows 1,808 s, the two-port testbench build
+1,222 s, proofs 714 s, `make elab` 149 s, `make lint` 112 s and `make coverage`
+4 s. 96 targets passed, 7 ran as known issues, and `make coverage` failed on one
+cover point that the known issues now list. The scheduler counts every process
+that a target starts, including the reference decoder workers of the top-level
+tests, so these figures are higher than those of earlier releases for the same
+work. The aim of 6,000 s is missed (see the known issues).
 
-`make ci JOBS=2` on a clean clone of the previous release, with an empty HOME
-and a cold compile cache, bound with `taskset` to two of the eight cores while
-other work used the other six, took 68 minutes 24 s (4,104 s) with 7,085 s user
-and 414 s system time (182 % of one core) and at most 3.6 GB resident: 84
-targets passed, none failed, and the 6 known issues ran as known. Its two-port
-testbench build took 2,069 s of that. The two-core time is under CI's limit of
-120 minutes and over the aim of 30 minutes, which only the 8-core run meets.
+`make ci JOBS=2`, bound to two cores with `taskset -c 6,7` on a clean clone of
+the tree before this release's crossing, retry and decoder changes, with an empty
+HOME and a cold cache, had used 5,401 s of processor time for 59 of its 98
+targets after 52 minutes, and had not finished when this release was cut. The
+two-core time of this release is not measured.
 
 Outside CI, `make model` runs the retry protocol models in rumur, `make synth`
 synthesizes every unit at full size and times the port from the unit netlists,
@@ -169,30 +174,31 @@ make target that measured it.
 | Deskew | 32 cycles | 32 cycles from N = 16; 9 at N = 4 and 20 at N = 8 | `make test-lane`, `make test-lane-lock_n4_skew32_ambiguous`, `make test-lane-lock_n8_skew32_ambiguous` |
 | Lock among false markers | every lane locks and the lanes align, never on a false marker | 31 of 31 starts aligned within 300 cycles (slowest 272) with false markers in most slots; relock after an RX reset in at most 268 cycles against 292; no lane locked on a false marker, at seeds 1 to 9 | `make test-lane-lock_marker_flood`, `make test-lane-relock_fragment_flood` |
 
-Coverage of the RTL from `make coverage` after the same run. Verilator counts a
+Coverage of the RTL from `make coverage` after the `.ci/run` above. Verilator counts a
 line as a statement block and a branch as each arm of an `if`, `case` default or
 `?:`. The 25 exclusions in `dv/coverage/exclusions.txt` cover the behavioural RAM
-model, 23 functions that only build localparam tables while the design
-elaborates, and one GF function that no module calls.
+model and 24 functions that only build localparam tables while the design
+elaborates.
 
 | Unit | Lines | Branches |
 |---|---|---|
 | fenc | 100.00 % (223) | 98.94 % (94) |
 | fsyn | 100.00 % (102) | 100.00 % (44) |
 | fkes | 100.00 % (71) | 100.00 % (34) |
-| fcor | 100.00 % (470) | 100.00 % (98) |
-| lane | 98.49 % (596) | 95.67 % (208) |
-| pcs | 100.00 % (385) | 98.39 % (124) |
-| cdc | 100.00 % (204) | 97.22 % (72) |
+| fcor | 100.00 % (468) | 100.00 % (100) |
+| lane | 99.00 % (602) | 97.22 % (216) |
+| pcs | 100.00 % (390) | 98.41 % (126) |
+| cdc | 100.00 % (179) | 98.33 % (60) |
 | mtx | 99.83 % (579) | 99.43 % (174) |
 | mrx | 100.00 % (577) | 100.00 % (184) |
-| csr | 100.00 % (493) | 100.00 % (90) |
-| llr | 100.00 % (504) | 100.00 % (160) |
-| cbf | 100.00 % (509) | 96.08 % (102) |
-| whole port | 99.79 % (4,862) | 98.66 % (1,414) |
+| csr | 100.00 % (512) | 100.00 % (92) |
+| llr | 100.00 % (536) | 100.00 % (164) |
+| cbf | 100.00 % (514) | 96.08 % (102) |
+| whole port | 99.86 % (4,902) | 98.94 % (1,420) |
 
-All 91 cover points and bins in the bound cover checkers were hit,
-including every corner case of the requirements.
+90 of the 91 cover points and bins in the bound cover checkers were hit. The
+one missed is `cp_nack_buffer_full`, a NACK taken while the replay buffer is
+full (see the known issues).
 
 Proofs, from `make formal`:
 
@@ -263,4 +269,5 @@ which run in CI and are reported without failing it.
 | Gate-level top-level test | `make gate-test` has passed only with some units as netlists (the glue with `cbf`, `csr`, `cdc`, `pcs` and `llr`, and the glue with `fcor`) and RTL for the rest. The whole port has not run a top-level test as netlists, because its Verilator step would need far more memory than the machine leaves beside other jobs, and more than an hour (1,027 s and 4.6 GB for the Verilator step of 311,558 cells). The reset check from X passes on the whole port as netlists. |
 | RX stamps across a counter load (`timestamps_incr`) | The RX stamp is counted back from the counter of a later cycle, so a frame that arrived before a load and is stamped after it can carry the loaded time base, larger than the counter of its arrival cycle by the step of the load. This is stated as a rule in the time counter section of `doc/interface.rst` and checked by `timestamps_incr`, but it is a weaker promise than a stamp exact to the cycle. TX stamps are taken in the departure cycle and are exact across loads and `TIME_INCR` writes at seeds 1 to 3. |
 | Crossing status and reset paths | The crossing now stops both of its sides on a reset of either domain. The specification asks that both assertion paths of a reset arrive within one cycle of each other, which is not timed, because `syn/constraints.sdc` cuts every path between the clocks. The lane skew and lane map status fields still cross bit by bit, so a read in the cycle a field changes can mix old and new bits. |
+| CI time and a cover point | `make ci` takes 9,955 s of processor time on 8 cores, over the aim of 6,000 s, and the two-core run of this release was not measured. In `make test-top-counters` the reference decoder server takes about half of the processor time. `cp_nack_buffer_full` (a NACK taken while the replay buffer is full) was not hit in this release's run; it was hit before the retry unit began to offer its messages from a register, which is the likely cause, not traced. |
 | Proof depths | The crossing proof with resets is bounded at 100 steps at each of its four clock ratios, and the credit balance proof at 9 steps, because no solver closed its induction step. |
