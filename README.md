@@ -257,7 +257,7 @@ which run in CI and are reported without failing it.
 |---|---|
 | ACK delay on a 2 us link (`make test-top-ack_round_trip`) | The ACK field of every queued ACK_CREDIT now follows the receiver's E, and the measured ACK ages meet the specification's bound. The replay buffer still fills at 425 cycles of line delay each way, because the specification's 850-cycle budget counts the frame and the port paths inside the round trip: 347.7 and 351.3 Gb/s with 9,216-byte frames, 399.5 and 396.9 Gb/s with mixed frames. With 9,216-byte frames IDLE words that carry messages are 314 cycles apart, so by the specification's own arithmetic the buffer covers 780 cycles. A forced ACK slot adds debt faster than IDLE words pay it. Carrying the cumulative ACK in the zero field of every START word would bound its age by one frame, but it changes the line format and was not made. |
 | Message scheduling review | A review of the ACK rule and the class order from the specification alone found faults that are open: the replay buffer figure assumes full client beats (A2), slot beats are not counted in the message gap (A3, A5), the round trip T of the credit rule is defined twice (A8), the receiver's message capacity per cycle is not stated (A9), the debt figures after a NACK are too low (A10), a resent NACK on a one-way link adds debt without limit (A11, 0.09 % of the rate), and two hand-over rules can be read two ways (A6, A7, A13). A12 is a possible deadlock: the PCS message queue is not emptied at a link drop, so a stale INIT_ACK can answer a new INIT of a partner that reset its core, and if that INIT was lost the receiver's session never starts. None of these is tested. See the design review. |
-| `make test-top-retry-long` | Its link-up limit now follows the marker period (four periods and 20,000 cycles), and it was not run again after that change. With the earlier limit both tests stopped before link-up at N = 8,192, so no rate was measured. Not in CI. |
+| `make test-top-retry-long` | Its link-up limit now follows the marker period (four periods and 20,000 cycles). On this release's RTL at N = 8,192 the link came up after 178,320 cycles. `sched_ack_age` measured 347 cycles from a frame's delivery at B to its ACK on B's line (662 in the previous release) and fails, because it still checks the 264 cycles of the old budget, not the specification's LLR_ACK.TIME + G + 20. `credit_rate_mixed` had not finished when this release was cut, so no rate is given. Not in CI. |
 | `make test-lane-lock_n4_skew32_ambiguous` and `make test-lane-lock_n8_skew32_ambiguous` fail | 32 cycles of skew cannot be resolved at marker periods 4 and 8, because markers closer than twice the skew make the lane pairing ambiguous. The specification limits the range there. |
 | Lane search limits | A lane follows at most 64 candidate positions, and only the first two offsets of a lane word that pass the six-piece screen get the full error count. A line with more than 64 false good markers in one marker distance, or with two offsets ahead of the marker that pass the screen, can still delay lock. In `lock_marker_flood` at seed 1 one lane's list was full for 19 cycles and dropped 6 of 2,059 hits, and every start still aligned in time. |
 | Unit timing and synthesis time | Timed alone, `pcs`, `fcor`, `fkes`, `mrx`, `lane` and `llr` fail on paths that start or end at another unit (`syn/README.rst`), and every one of them passes in the port. `mrx` needs about an hour of processor time in abc, so `make synth` passes its one-hour wall-time limit on a loaded machine. The runs that made the `lane` and `mrx` netlists were let run past that limit by hand. The port timing run needs about 9 GB, so it cannot run beside a detailed route, and two runs of this release were ended for memory before the third finished. |
