@@ -167,7 +167,6 @@ module bd_llr_msg (
     pick_urgent = 1'b1;
     if (pick_nack) begin
       pick_data[BD_LLR_PL_KIND+:4] = BD_MSG_NACK;
-      pick_data[BD_LLR_PL_SEQ+:BD_SEQ_W] = expected;
       pick_data[BD_LLR_PL_EVENT+:BD_MSG_EVENT_W] = event_number;
     end else if (pick_init_ack) begin
       pick_data[BD_LLR_PL_KIND+:4] = BD_MSG_INIT_ACK;
@@ -177,7 +176,6 @@ module bd_llr_msg (
       pick_data[BD_LLR_PL_EPOCH+:BD_MSG_EPOCH_W] = tx_epoch;
     end else begin
       pick_data[BD_LLR_PL_KIND+:4] = BD_MSG_ACK_CREDIT;
-      pick_data[BD_LLR_PL_SEQ+:BD_SEQ_W] = expected;
       pick_data[BD_LLR_PL_CLASS+:BD_CLASS_W] = bd_cbf_cr_class;
       pick_data[BD_LLR_PL_COUNT+:BD_MSG_COUNT_W] = bd_cbf_cr_count;
       // Only a class whose credit may run out forces a slot
