@@ -15,6 +15,8 @@ module bd_pcs_tx_checker (
     input logic [63:0] queue_word[4],
     input logic [11:0] msg_ack,
     input logic        nack_pend_valid,
+    input logic        nack_pend_urgent,
+    input logic        link_down,
     input logic        valid_s1,
     input logic        req_d2
 );
@@ -36,9 +38,14 @@ module bd_pcs_tx_checker (
   a_queue_range : assert property (queue_count <= 3'd4);
   a_pop_nonempty : assert property ({1'b0, msg_placed} <= queue_count);
   a_ready_full : assert property (queue_count == 3'd4 && !msg_nack |-> !bd_pcs_msg_ready);
-  a_nack_ready : assert property (msg_nack && !nack_pend_valid |-> bd_pcs_msg_ready);
+  a_nack_ready : assert property (msg_nack && !link_down && (!nack_pend_valid || !nack_pend_urgent)
+      |-> bd_pcs_msg_ready);
   a_nack_range : assert property (nack_left <= 6'd32);
-  a_nack_hold : assert property (nack_pend_valid && nack_left != 6'd0 |=> nack_pend_valid);
+  a_nack_hold : assert property (nack_pend_valid && nack_left != 6'd0 && !link_down |=> nack_pend_valid);
+
+  // Nothing is taken or kept while the link is down
+  a_down_ready : assert property (link_down |-> !bd_pcs_msg_ready);
+  a_down_empty : assert property (link_down |=> queue_count == 3'd0 && nack_left == 6'd0 && !nack_pend_valid);
   a_accept_nack : assert property (msg_valid && bd_pcs_msg_ready && msg_nack |=> nack_pend_valid);
 
   // An ACK_CREDIT that asked for no slot never queues behind another

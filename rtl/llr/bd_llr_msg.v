@@ -97,9 +97,11 @@ module bd_llr_msg (
   reg [BD_MSG_EVENT_W-1:0] event_number;
   reg nack_due;
   reg nack_out;
+  reg nack_resend;
   reg [BD_LLR_TIMER_W-1:0] resend_timer;
   wire resend_fire = nack_out && (resend_timer >= cfg_llr_nack_resend);
-  wire loss = active && (uncorr || ((ev_future || ev_corrupt) && !nack_out) || resend_fire);
+  wire loss_new = uncorr || ((ev_future || ev_corrupt) && !nack_out);
+  wire loss = active && (loss_new || resend_fire);
 
   // ACK coalescing
   reg [BD_SEQ_W-1:0] acked;
@@ -119,21 +121,23 @@ module bd_llr_msg (
   // finished when the next one starts is started again. The compare with the
   // round length is made a cycle ahead, on the next timer value, and only the
   // session flag follows it.
-  wire refresh_on = retry_on ? rx_up : link_session;
-  wire refresh_due = refresh_on && (refresh_left != 4'd0);
-  wire refresh_start = refresh_on && refresh_hit;
+  wire session_on = retry_on ? rx_up : link_session;
+  wire refresh_due = session_on && (refresh_left != 4'd0);
+  wire refresh_start = session_on && refresh_hit;
   wire [BD_LLR_TIMER_W-1:0] refresh_timer_next =
-      (!refresh_on || refresh_start) ? {BD_LLR_TIMER_W{1'b0}} : refresh_timer + 1'b1;
+      (!session_on || refresh_start) ? {BD_LLR_TIMER_W{1'b0}} : refresh_timer + 1'b1;
   wire credit_want = (active && ack_due) || refresh_due || bd_cbf_cr_due;
 
   // Pick one message: NACK, INIT_ACK, INIT, then ACK_CREDIT. The offer is
   // registered, so the PCS ready and the credit unit's candidate reach no
   // output through gates. A count is not picked while the credit unit takes
   // the last one, because its candidate moves on only a cycle later.
-  wire pick_nack = nack_due;
+  // A NACK or a count is offered only while its session is up, so no offer
+  // of a session that a link drop ended is left over when the link returns.
+  wire pick_nack = nack_due && active;
   wire pick_init_ack = !pick_nack && init_ack_due && !bd_cbf_hold_init_ack;
   wire pick_init = !pick_nack && !pick_init_ack && init_due;
-  wire pick_credit = !pick_nack && !pick_init_ack && !pick_init && credit_want && !bd_llr_cr_sent;
+  wire pick_credit = !pick_nack && !pick_init_ack && !pick_init && credit_want && session_on && !bd_llr_cr_sent;
   wire pick_any = pick_nack || pick_init_ack || pick_init || pick_credit;
 
   reg offer_init_ack;
@@ -168,6 +172,8 @@ module bd_llr_msg (
     if (pick_nack) begin
       pick_data[BD_LLR_PL_KIND+:4] = BD_MSG_NACK;
       pick_data[BD_LLR_PL_EVENT+:BD_MSG_EVENT_W] = event_number;
+      // A resend asks the PCS to wait while slot debt is owed
+      pick_urgent = !nack_resend;
     end else if (pick_init_ack) begin
       pick_data[BD_LLR_PL_KIND+:4] = BD_MSG_INIT_ACK;
       pick_data[BD_LLR_PL_EPOCH+:BD_MSG_EPOCH_W] = rx_epoch;
@@ -223,6 +229,7 @@ module bd_llr_msg (
       event_number <= {BD_MSG_EVENT_W{1'b0}};
       nack_due <= 1'b0;
       nack_out <= 1'b0;
+      nack_resend <= 1'b0;
       resend_timer <= {BD_LLR_TIMER_W{1'b0}};
       acked <= {BD_SEQ_W{1'b0}};
       ack_due <= 1'b0;
@@ -239,11 +246,13 @@ module bd_llr_msg (
         event_number <= {BD_MSG_EVENT_W{1'b0}};
         nack_due <= 1'b0;
         nack_out <= 1'b0;
+        nack_resend <= 1'b0;
         resend_timer <= {BD_LLR_TIMER_W{1'b0}};
       end else if (loss) begin
         event_number <= event_number + 1'b1;
         nack_due <= 1'b1;
         nack_out <= 1'b1;
+        nack_resend <= !loss_new;
         resend_timer <= {BD_LLR_TIMER_W{1'b0}};
       end else begin
         // A NACK offered before the latest loss event leaves that one due
@@ -271,7 +280,7 @@ module bd_llr_msg (
       // Refresh timer
       refresh_timer <= refresh_timer_next;
       refresh_hit   <= (refresh_timer_next >= cfg_llr_refresh);
-      if (!refresh_on) refresh_left <= 4'd0;
+      if (!session_on) refresh_left <= 4'd0;
       else if (refresh_start) refresh_left <= BD_LLR_REFRESH_MSGS;
       else if (credit_sent && refresh_due) refresh_left <= refresh_left - 1'b1;
     end

@@ -119,10 +119,14 @@ module bd_pcs_tx (
   reg [QPTR_W-1:0] queue_wr;
   reg [QCNT_W-1:0] queue_count;
   reg nack_pend_valid;
+  reg nack_pend_urgent;
   reg [WORD_W-1:0] nack_pend_word;
   reg [WORD_W-1:0] nack_word;
   reg [NACK_CNT_W-1:0] nack_left;
   reg urgent_wait;
+
+  // Link drop as the retry unit sees it
+  wire link_down = bd_cdc_local_fault || bd_cdc_remote_fault;
 
   wire accept = msg_valid && bd_pcs_msg_ready;
   wire [WORD_W-1:0] accept_word = bd_pcs_msg_word(msg_data);
@@ -136,7 +140,12 @@ module bd_pcs_tx (
   // A credit count forces no slot while the MAC still owes slot words, so the
   // slots it forces never outrun what the IDLE words pay back
   wire slot_asked = msg_urgent && !(msg_credit && bd_mtx_slot_owed);
-  wire nack_start = (nack_left == {NACK_CNT_W{1'b0}}) && nack_pend_valid;
+
+  // A resent NACK comes without the urgent flag. It starts only while fewer
+  // than 16 slot words are owed, so resends on a one-way link cannot drive the
+  // slot debt up, and a new NACK may replace it while it waits.
+  wire nack_start = (nack_left == {NACK_CNT_W{1'b0}}) && nack_pend_valid && !link_down &&
+      (nack_pend_urgent || !bd_mtx_slot_owed);
 
   // A NACK never waits behind the queue, which can stay full for a long time
   // when frames leave no IDLE words. An ACK_CREDIT waits in the retry unit
@@ -148,8 +157,9 @@ module bd_pcs_tx (
   reg urgent_seen;
   reg urgent_pend;
   wire slot_coming = bd_pcs_slot_req || urgent_wait || urgent_pend;
-  assign bd_pcs_msg_ready = msg_nack ? !nack_pend_valid :
-      !queue_full && (!msg_credit || !credit_queued || urgent_seen || slot_coming);
+  // Nothing is taken while the link is down, because the queue is emptied then
+  assign bd_pcs_msg_ready = !link_down && (msg_nack ? (!nack_pend_valid || !nack_pend_urgent) :
+      !queue_full && (!msg_credit || !credit_queued || urgent_seen || slot_coming));
 
   // Place messages into free words
   wire fault_local = cfg_fault_en && bd_cdc_local_fault;
@@ -159,6 +169,7 @@ module bd_pcs_tx (
   reg [WORDS-1:0] fill_ctrl;
   reg [WORDS-1:0] free;
   reg [WORDS-1:0] taken;
+  reg [BLOCKS-1:0] block_used;
   reg [NACK_PLACED_W-1:0] nack_placed;
   reg [PLACED_W-1:0] msg_placed;
   wire nack_first = (nack_left == BD_NACK_COPIES[NACK_CNT_W-1:0]);
@@ -173,6 +184,7 @@ module bd_pcs_tx (
     fill_ctrl = bd_mtx_beat_ctrl;
     q = 0;
     taken = {WORDS{1'b0}};
+    block_used = {BLOCKS{1'b0}};
     nack_placed = {NACK_PLACED_W{1'b0}};
     msg_placed = {PLACED_W{1'b0}};
 
@@ -188,25 +200,28 @@ module bd_pcs_tx (
     end else if (fault_remote) begin
       fill_words = {WORDS{IDLE_WORD}};
       fill_ctrl  = {WORDS{1'b1}};
-    end else begin
+    end else if (!link_down) begin
 
       // Copy the NACK into word 1 of each block
       for (q = 0; q < BLOCKS; q = q + 1) begin
         if (free[BD_PCS_BLOCK_WORDS*q+BD_PCS_NACK_WORD] &&
             ({{(NACK_CNT_W - NACK_PLACED_W) {1'b0}}, nack_placed} < nack_left)) begin
           taken[BD_PCS_BLOCK_WORDS*q+BD_PCS_NACK_WORD] = 1'b1;
+          block_used[q] = 1'b1;
           fill_words[WORD_W*(BD_PCS_BLOCK_WORDS*q+BD_PCS_NACK_WORD)+:WORD_W] = nack_word;
           nack_placed = nack_placed + 1'b1;
         end
       end
 
-      // Put up to three queue entries in order in the other free words. Only
-      // two go in a beat that starts a NACK, so the message event fits its
-      // two bits.
+      // Put up to three queue entries in order in the blocks without a NACK
+      // copy. The MAC receiver takes only the first message word of a block,
+      // so a block carries one at most. Only two go in a beat that starts a
+      // NACK, so the message event fits its two bits.
       for (w = 0; w < WORDS; w = w + 1) begin
-        if (free[w] && !taken[w] && ({{(QCNT_W - PLACED_W) {1'b0}}, msg_placed} < queue_count) &&
-            (msg_placed != place_max)) begin
+        if (free[w] && !taken[w] && !block_used[w/BD_PCS_BLOCK_WORDS] &&
+            ({{(QCNT_W - PLACED_W) {1'b0}}, msg_placed} < queue_count) && (msg_placed != place_max)) begin
           taken[w] = 1'b1;
+          block_used[w/BD_PCS_BLOCK_WORDS] = 1'b1;
           case (msg_placed)
             PLACED_NONE: fill_words[WORD_W*w+:WORD_W] = queue_head;
             PLACED_ONE: fill_words[WORD_W*w+:WORD_W] = queue_second;
@@ -215,8 +230,10 @@ module bd_pcs_tx (
           msg_placed = msg_placed + 1'b1;
         end
       end
+    end
 
-      // Turn unused slots into idles
+    // Turn unused slots into idles
+    if (!fault_local && !fault_remote) begin
       for (w = 0; w < WORDS; w = w + 1) begin
         if (free[w] && !taken[w]) fill_words[WORD_W*w+:WORD_W] = IDLE_WORD;
       end
@@ -239,6 +256,9 @@ module bd_pcs_tx (
   // formed now already covers four of the remaining NACK copies
   wire slot_formed = req_d1 && bd_pcs_slot_req;
   wire [NACK_CNT_W-1:0] slot_copies = slot_formed ? BLOCKS[NACK_CNT_W-1:0] : {NACK_CNT_W{1'b0}};
+
+  // Keep an urgent request up until a slot beat has a block without a NACK copy
+  wire slot_open = slot_formed && (nack_left_next < BLOCKS[NACK_CNT_W-1:0]);
   wire urgent_next = queue_push && slot_asked && !bd_pcs_slot_req && !urgent_wait;
 
   // Clear the credit marks of the entries placed
@@ -257,11 +277,26 @@ module bd_pcs_tx (
       queue_wr <= {QPTR_W{1'b0}};
       queue_count <= {QCNT_W{1'b0}};
       nack_pend_valid <= 1'b0;
+      nack_pend_urgent <= 1'b0;
       nack_left <= {NACK_CNT_W{1'b0}};
       urgent_wait <= 1'b0;
       urgent_pend <= 1'b0;
       urgent_seen <= 1'b0;
       queue_credit <= {BD_PCS_MSGQ_DEPTH{1'b0}};
+      bd_pcs_slot_req <= 1'b0;
+      bd_pcs_msg_wait <= 1'b0;
+    end else if (link_down) begin
+      // Empty the queue and drop every NACK and slot request at a link drop, so
+      // that nothing of the old session is sent when the link returns
+      queue_rd <= queue_wr;
+      queue_count <= {QCNT_W{1'b0}};
+      queue_credit <= {BD_PCS_MSGQ_DEPTH{1'b0}};
+      nack_pend_valid <= 1'b0;
+      nack_pend_urgent <= 1'b0;
+      nack_left <= {NACK_CNT_W{1'b0}};
+      urgent_wait <= 1'b0;
+      urgent_pend <= 1'b0;
+      urgent_seen <= 1'b0;
       bd_pcs_slot_req <= 1'b0;
       bd_pcs_msg_wait <= 1'b0;
     end else begin
@@ -274,17 +309,21 @@ module bd_pcs_tx (
       queue_credit <= credit_next;
       urgent_seen <= msg_valid && slot_asked && !msg_nack && !accept;
 
-      if (accept && msg_nack) nack_pend_valid <= 1'b1;
-      else if (nack_start) nack_pend_valid <= 1'b0;
+      if (accept && msg_nack) begin
+        nack_pend_valid  <= 1'b1;
+        nack_pend_urgent <= msg_urgent;
+      end else if (nack_start) begin
+        nack_pend_valid <= 1'b0;
+      end
       nack_left <= nack_left_next;
 
       // Hold the slot request until the formed beats cover every NACK copy,
-      // and after an urgent message until the MAC has formed one slot beat.
-      // A request in a cycle without a beat forms nothing.
+      // and after an urgent message until the MAC has formed a slot beat with
+      // room for it. A request in a cycle without a beat forms nothing.
       urgent_wait <= urgent_next;
-      urgent_pend <= (urgent_pend && !slot_formed) || urgent_wait;
+      urgent_pend <= (urgent_pend && !slot_open) || urgent_wait;
       bd_pcs_slot_req <= (nack_left_next > slot_copies) || urgent_wait ||
-          (urgent_pend && !slot_formed);
+          (urgent_pend && !slot_open);
     end
   end
 
