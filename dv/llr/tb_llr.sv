@@ -467,6 +467,7 @@ module tb_llr;
   int txs_up_at = -1000;
   int dut_init_epoch = -1;
   int init_epoch_prev = -1;
+  int epochs_unsent = 0;
   int sess_ids[$];
   int sess_of[int];
   int abs_of[int];
@@ -1753,8 +1754,9 @@ module tb_llr;
         v = int'(m[11:4]);
         check(!txs_up, "INIT while the session is up");
         if (v != dut_init_epoch && init_epoch_prev >= 0)
-          check(v == ((init_epoch_prev + 1) & 8'hFF), $sformatf("INIT epoch %0d after session epoch %0d", v,
-                                                                  init_epoch_prev));
+          check(((v - init_epoch_prev - 1) & 8'hFF) <= epochs_unsent, $sformatf(
+                "INIT epoch %0d after session epoch %0d", v, init_epoch_prev));
+        epochs_unsent = 0;
         if (v == dut_init_epoch)
           check(init_since >= int'(cfg_llr_nack_resend) - 16, $sformatf(
                 "INIT sent again after %0d cycles", init_since));
@@ -1814,6 +1816,17 @@ module tb_llr;
     end
   endfunction
 
+  // A NACK is a resend when the resend timer ran out and no other loss event waits for a NACK
+  function automatic bit nack_resend_only();
+    bit resend = rm.outstanding && resend_timer >= int'(cfg_llr_nack_resend) - 8;
+    foreach (obl[i]) begin
+      if (obl[i].kind != OB_NACK) continue;
+      if (obl[i].why == "resend") resend = 1;
+      else if (cyc - obl[i].born > 2) return 0;
+    end
+    return resend;
+  endfunction
+
   function automatic void msg_cycle();
     logic [47:0] m = msg_data;
     bit stall = msg_valid && !pcs_ready;
@@ -1841,7 +1854,13 @@ module tb_llr;
     end
     if (msg_valid) begin
       check(msg_nack == (m[3:0] == 4'(LM_KIND_NACK)), "NACK flag does not match the message kind");
-      if (m[3:0] != 4'(LM_KIND_ACK)) check(msg_urgent, $sformatf("message of kind %0d does not ask for a slot", m[3:0]));
+      // Only a resent NACK may come without the urgent flag, and the PCS then waits for the slot debt
+      if (m[3:0] == 4'(LM_KIND_NACK) && !msg_urgent) begin
+        check(nack_resend_only(), "NACK without a slot request that is not a resend");
+        if (take) cov["nack_resend_no_slot"]++;
+      end else if (m[3:0] != 4'(LM_KIND_ACK)) begin
+        check(msg_urgent, $sformatf("message of kind %0d does not ask for a slot", m[3:0]));
+      end
       if (m[3:0] == 4'(LM_KIND_ACK) && cr_urgent_prev)
         check(msg_urgent, "ACK_CREDIT with an urgent credit count not marked urgent");
       if (m[3:0] == 4'(LM_KIND_ACK) && msg_urgent)
@@ -1978,11 +1997,15 @@ module tb_llr;
   int ready_low_run = 0;
   int ready_low_max = 0;
 
+  // Every fall of the link is a drop. A drop while the sender waits for INIT_ACK can end an epoch whose
+  // INIT the PCS never took.
   function automatic void model_drop(int status);
-    if (txs_up) begin
-      tx_drop();
-      n_drops_model++;
-    end else txs_down_at = cyc;
+    n_drops_model++;
+    if (txs_up) tx_drop();
+    else begin
+      txs_down_at = cyc;
+      epochs_unsent++;
+    end
     pr_epoch = -1;
     line_q.delete();
     to_unit.delete();
@@ -1995,6 +2018,7 @@ module tb_llr;
     oblig_drop(OB_ACK);
     oblig_drop(OB_NACK);
     oblig_drop(OB_CR);
+    oblig_drop(OB_INIT_ACK);
     nack_lat_pending = -1;
   endfunction
 

@@ -341,6 +341,59 @@
         check(n_drops_model == 3, $sformatf("%0d drops", n_drops_model));
       end
 
+      // Link drop while the PCS holds off a NACK, an ACK_CREDIT and an INIT_ACK in turn. No offer is left over
+      // once the drop is seen, and after the link returns nothing but INIT is offered until the receiver takes
+      // the partner's INIT.
+      "drop_offers": begin
+        int kinds[3] = '{LM_KIND_NACK, LM_KIND_ACK, LM_KIND_INIT_ACK};
+        int offers_down;
+        int stale;
+        bit rx_taken;
+        watchdog = 60000;
+        bring_up();
+        traffic(3000);
+        foreach (kinds[r]) begin
+          $display("progress cycle %0d: PCS holds off every message, waiting for an offer of kind %0d", cyc, kinds[r]);
+          k_pcs_ready_pct = 0;
+          k_pcs_wait = 1 << 30;
+          k_pcs_wait_urgent = 1 << 30;
+          if (kinds[r] == LM_KIND_NACK) k_rx_pulse = 50;
+          if (kinds[r] == LM_KIND_INIT_ACK) begin
+            ps_drop(LM_ST_RETRY);
+            ps_init_timer = k_ps_init_period;
+          end
+          t0 = cyc;
+          while (!(msg_valid && int'(msg_data[3:0]) == kinds[r]) && cyc - t0 < 4000) @(posedge clk);
+          check(msg_valid && int'(msg_data[3:0]) == kinds[r], $sformatf("no offer of kind %0d held", kinds[r]));
+          k_rx_pulse = 0;
+          $display("progress cycle %0d: link down with an offer of kind %0d held", cyc, int'(msg_data[3:0]));
+          #(PERIOD / 4) link_up = 0;
+          offers_down = 0;
+          for (int i = 0; i < 300; i++) begin
+            @(posedge clk);
+            if (i >= 3 && msg_valid) offers_down++;
+          end
+          check(offers_down == 0, $sformatf("%0d cycles with an offer after the link drop", offers_down));
+          k_pcs_ready_pct = 60;
+          k_pcs_wait = 40;
+          k_pcs_wait_urgent = 4;
+          link_up = 1;
+          stale = 0;
+          rx_taken = 0;
+          t0 = cyc;
+          while (!rx_taken && cyc - t0 < 6000) begin
+            @(posedge clk);
+            if (rx_init) rx_taken = 1;
+            else if (msg_valid && int'(msg_data[3:0]) != LM_KIND_INIT) stale++;
+          end
+          check(rx_taken, "receiver took no INIT after the link returned");
+          check(stale == 0, $sformatf("%0d cycles with another offer before the receiver took an INIT", stale));
+          wait_up(6000);
+          traffic(3000);
+        end
+        drain(10000);
+      end
+
       // Core reset in mid-traffic with a client TX frame open
       "reset_tx": begin
         k_fragment = 1;

@@ -137,6 +137,23 @@ module tb_pcs;
   int cyc = 0;
   bit traffic_on = 0;
 
+  // Controls of the directed phases
+  bit offers_on = 0;
+  bit reqs_hold = 0;
+  bit directed = 0;
+  int dir_asked = 0;
+  int dir_done = 0;
+  bit dir_nack = 0;
+  bit dir_urgent = 0;
+  bit dir_replaces = 0;
+  bit [47:0] dir_data = 0;
+  int nacks_replaced = 0;
+  bit owed_force = 0;
+  bit owed_value = 0;
+  bit fault_force = 0;
+  bit fault_local_value = 0;
+  bit tail_phase = 0;
+
   task automatic check(bit ok, string what);
     if (ok) passed++;
     else begin
@@ -239,6 +256,12 @@ module tb_pcs;
   bit [63:0] exp_msgs[$];
   int exp_taken[$];
   bit [63:0] exp_nacks[$];
+  int exp_ids[$];
+  int exp_nack_ids[$];
+  int msg_id_next = 0;
+  int nack_id_next = 0;
+  int nack_words_out = 0;
+  int block_checks = 0;
   bit nack_corrupt[$];
   int nack_copies = 0;
   int msgs_sent = 0;
@@ -280,7 +303,7 @@ module tb_pcs;
       bit go;
 
       // Issue requests ahead of the line
-      go = traffic_on && (req_issued - line_beats_used < 14) && ($urandom_range(0, 9) != 0);
+      go = traffic_on && !reqs_hold && (tail_phase || req_issued - line_beats_used < 14) && ($urandom_range(0, 9) != 0);
       r = role_of(req_issued);
       bd_lane_req <= go;
       bd_lane_req_reseed <= go && r.reseed;
@@ -323,38 +346,103 @@ module tb_pcs;
       // Offer messages
       if (msg_valid && bd_pcs_msg_ready) begin
         if (msg_nack) begin
+          // A NACK that waits for the slot debt is replaced by the next one
+          if (directed && dir_replaces && exp_nacks.size() > 0) begin
+            void'(exp_nacks.pop_back());
+            void'(exp_nack_ids.pop_back());
+            nacks_replaced++;
+          end
           exp_nacks.push_back(mdl_msg(msg_taken));
+          exp_nack_ids.push_back(nack_id_next++);
           nack_corrupt.push_back($urandom_range(0, 3) == 0);
         end else begin
           exp_msgs.push_back(mdl_msg(msg_taken));
+          exp_ids.push_back(msg_id_next++);
           exp_taken.push_back(cyc);
         end
+        if (directed) dir_done++;
       end
-      if (!msg_valid || bd_pcs_msg_ready) begin
+      if (directed) begin
+        // Directed offers stand until taken
+        msg_valid <= dir_asked != dir_done;
+        msg_nack <= dir_nack;
+        msg_urgent <= dir_urgent;
+        msg_data <= dir_data;
+      end else if (!msg_valid || bd_pcs_msg_ready) begin
+        // Random NACKs are first NACKs of a loss event, which always ask for slots
         automatic bit nack = $urandom_range(0, 5) == 0;
-        msg_valid <= traffic_on && $urandom_range(0, 39) == 0;
+        msg_valid <= offers_on && $urandom_range(0, 39) == 0;
         msg_nack <= nack;
-        msg_urgent <= $urandom_range(0, 3) == 0;
+        msg_urgent <= nack || $urandom_range(0, 3) == 0;
         msg_data <= {$urandom, 12'($urandom), nack ? 4'h2 : ($urandom_range(0, 1) ? 4'h1 : 4'h3 + 4'($urandom_range(0, 1)))};
       end
     end
   end
 
   // Slot debt owed by the MAC, in runs
-  always @(posedge clk) if ($urandom_range(0, 31) == 0) slot_owed <= $urandom_range(0, 3) == 0;
+  always @(posedge clk) begin
+    if (owed_force) slot_owed <= owed_value;
+    else if ($urandom_range(0, 31) == 0) slot_owed <= $urandom_range(0, 3) == 0;
+  end
 
   // Messages wait for IDLE words while one is offered or still held
   bit offered_d1 = 0;
+  bit down_d1 = 0;
   int wait_checks = 0;
   always @(posedge clk) begin
-    if (!rst_n) offered_d1 <= 0;
-    else begin
-      if (offered_d1) check(bd_pcs_msg_wait, "waiting message flagged to the MAC");
+    if (!rst_n) begin
+      offered_d1 <= 0;
+      down_d1 <= 0;
+    end else begin
+      if (offered_d1 && !down_d1) check(bd_pcs_msg_wait, "waiting message flagged to the MAC");
       if (!offered_d1 && exp_msgs.size() == 0) check(!bd_pcs_msg_wait, "no waiting message flagged when none is held");
+      if (down_d1) check(!bd_pcs_msg_wait, "no waiting message flagged after a link drop");
       if (offered_d1 && bd_pcs_msg_wait) wait_checks++;
       offered_d1 <= msg_valid && !msg_nack;
+      down_d1 <= local_fault_in || remote_fault_in;
     end
   end
+
+  // Link drops empty the queue and drop every NACK, so each records which messages it removes
+  typedef struct {
+    int fill;
+    int msg_cut;
+    int nack_cut;
+  } flush_t;
+  flush_t flush_q[$];
+  int link_drops = 0;
+  int flushed_msgs = 0;
+  int flushed_nacks = 0;
+  int down_offers = 0;
+  always @(posedge clk) begin
+    if (rst_n && (local_fault_in || remote_fault_in)) begin
+      flush_t f;
+      f.fill = cyc;
+      f.msg_cut = msg_id_next;
+      f.nack_cut = nack_id_next;
+      flush_q.push_back(f);
+      check(!bd_pcs_msg_ready, "no message taken while the link is down");
+      if (msg_valid) down_offers++;
+    end
+  end
+
+  function automatic void apply_flush(int fill);
+    while (flush_q.size() > 0 && flush_q[0].fill <= fill) begin
+      while (exp_ids.size() > 0 && exp_ids[0] < flush_q[0].msg_cut) begin
+        void'(exp_msgs.pop_front());
+        void'(exp_ids.pop_front());
+        void'(exp_taken.pop_front());
+        flushed_msgs++;
+      end
+      while (exp_nack_ids.size() > 0 && exp_nack_ids[0] < flush_q[0].nack_cut) begin
+        void'(exp_nacks.pop_front());
+        void'(exp_nack_ids.pop_front());
+        nack_copies = 0;
+        flushed_nacks++;
+      end
+      void'(flush_q.pop_front());
+    end
+  endfunction
 
   // Fault inputs
   int fault_timer = 0;
@@ -364,6 +452,7 @@ module tb_pcs;
       remote_fault_in <= 0;
     end else begin
       fault_timer++;
+      if (fault_force) local_fault_in <= fault_local_value;
       if (fault_timer == 3000) local_fault_in <= 1;
       if (fault_timer == 3060) local_fault_in <= 0;
       if (fault_timer == 6000) remote_fault_in <= 1;
@@ -392,15 +481,18 @@ module tb_pcs;
 
   // Check each transmitted beat against the model
   always @(posedge clk) begin
-    if (rst_n && tx_exp.size() > 0 && tx_exp[0].due == cyc) begin
+    if (tail_phase) tx_exp.delete();
+    else if (rst_n && tx_exp.size() > 0 && tx_exp[0].due == cyc) begin
       automatic tx_exp_t e = tx_exp.pop_front();
       tx_beat_t tb;
       automatic bit ok = 1;
       automatic int beat_msgs = 0;
+      automatic int block_msgs[4] = '{0, 0, 0, 0};
+      apply_flush(e.fill);
       tb.beat = bd_pcs_tx_beat;
       tb.role = e.role;
       tb.nack_blocks = 0;
-      tb.nack_index = nacks_sent;
+      tb.nack_index = exp_nack_ids.size() > 0 ? exp_nack_ids[0] : 0;
       if (e.role.reseed) tx_scr = SEED;
       check(bd_pcs_tx_beat_mark == e.mark, "time stamp marks follow the beat");
       for (int q = 0; q < 4; q++) begin
@@ -423,13 +515,16 @@ module tb_pcs;
           end else if (d.c[k] && d.w[k][3:0] == 5 && d.w[k][11:8] == 2) begin
             automatic bit is_front = exp_nacks.size() > 0 && d.w[k] == exp_nacks[0];
             check(is_front && k == 1, "NACK copy in word 1 and in order");
+            block_msgs[q]++;
+            nack_words_out++;
             if (is_front) begin
               if (d.w[k][23:12] != ack_at[e.fill-1]) nacks_kept++;
               nack_copies++;
               tb.nack_blocks[q] = 1;
-              tb.nack_index = nacks_sent;
+              tb.nack_index = exp_nack_ids[0];
               if (nack_copies == 32) begin
                 void'(exp_nacks.pop_front());
+                void'(exp_nack_ids.pop_front());
                 nack_copies = 0;
                 nacks_sent++;
               end
@@ -450,8 +545,10 @@ module tb_pcs;
             check(exp_msgs.size() > 0 && d.w[k] == want, "message in order with the current E");
             if (exp_msgs.size() > 0) begin
               void'(exp_msgs.pop_front());
+              void'(exp_ids.pop_front());
               void'(exp_taken.pop_front());
             end
+            block_msgs[q]++;
             msgs_sent++;
             beat_msgs++;
           end else ok = 0;
@@ -459,6 +556,10 @@ module tb_pcs;
       end
       check(ok, $sformatf("transmitted words match the MAC beat (lf %0d rf %0d)", e.lf, e.rf));
       check(beat_msgs <= 3, "at most three queued messages a beat");
+      for (int q = 0; q < 4; q++) begin
+        check(block_msgs[q] <= 1, $sformatf("at most one message word in block %0d", q));
+        block_checks++;
+      end
       if (beat_msgs >= 2) pair_beats++;
       beats_out++;
       line_q.push_back(tb);
@@ -564,7 +665,8 @@ module tb_pcs;
 
   // Compare receiver output
   always @(posedge clk) begin
-    if (rst_n && rx_exp.size() > 0 && rx_exp[0].due == cyc) begin
+    if (tail_phase) rx_exp.delete();
+    else if (rst_n && rx_exp.size() > 0 && rx_exp[0].due == cyc) begin
       automatic rx_exp_t e = rx_exp.pop_front();
       automatic bit ok = rx_valid;
       for (int w = 0; w < 16; w++) begin
@@ -581,7 +683,7 @@ module tb_pcs;
       check(rx_exp[0].due > cyc && !rx_valid, "receive latency");
     end
     if (rst_n && rx_remote_fault) remote_seen++;
-    if (rst_n && cyc > 10) check(rx_local_fault == lf_expect, "local fault until aligned and seeded");
+    if (rst_n && cyc > 10 && !tail_phase) check(rx_local_fault == lf_expect, "local fault until aligned and seeded");
   end
 
   // Build the raw line from transmitted beats
@@ -696,7 +798,7 @@ module tb_pcs;
       end else begin
         raw_valid <= 0;
         raw_cw_start <= 0;
-        check(!line_on || !traffic_on, "raw line kept full");
+        check(!line_on || !traffic_on || directed, "raw line kept full");
       end
     end
   end
@@ -720,7 +822,7 @@ module tb_pcs;
           nack_first_line[copy_nack[i]] = raw_line_idx;
       end
     end
-    if (rst_n && snoop_valid) begin
+    if (rst_n && snoop_valid && !tail_phase) begin
       automatic bit known = 0;
       snoop_reports++;
       for (int i = 0; i < nack_log.size(); i++) begin
@@ -747,6 +849,161 @@ module tb_pcs;
     return nack_log[i];
   endfunction
 
+  // Message events and slot requests seen by the directed phases
+  int ev_total = 0;
+  int slot_req_cycles = 0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      ev_total += int'(bd_pcs_ev_msg_sent);
+      if (bd_pcs_slot_req) slot_req_cycles++;
+    end
+  end
+
+  // Offer one message in a directed phase and wait until it is taken
+  task automatic offer(bit nack, bit urgent, bit [3:0] kind, int limit, output bit taken);
+    @(negedge clk);
+    dir_nack = nack;
+    dir_urgent = urgent;
+    dir_data = {$urandom, 12'($urandom), kind};
+    dir_asked++;
+    taken = 0;
+    for (int i = 0; i < limit && !taken; i++) begin
+      @(negedge clk);
+      taken = dir_done == dir_asked;
+    end
+  endtask
+
+  task automatic wait_sent(int limit, string what);
+    int i = 0;
+    while (i < limit && (exp_msgs.size() > 0 || exp_nacks.size() > 0 || nack_copies != 0)) begin
+      @(posedge clk);
+      i++;
+    end
+    check(exp_msgs.size() == 0 && exp_nacks.size() == 0 && nack_copies == 0, what);
+  endtask
+
+  // Link drop with a full queue and a NACK waiting for beats
+  task automatic phase_link_drop();
+    bit taken;
+    int sent_before;
+    int nack_before;
+    int slots_before;
+    int flushed_before;
+    int flushed_nacks_before;
+    $display("cycle %0d: link drop with three queued messages and a NACK", cyc);
+    directed = 1;
+    wait_sent(3000, "queue empty before the link drop");
+    reqs_hold = 1;
+    repeat (40) @(posedge clk);
+    sent_before = msgs_sent;
+    nack_before = nack_words_out;
+    flushed_before = flushed_msgs;
+    flushed_nacks_before = flushed_nacks;
+    offer(0, 1, 4'h4, 10, taken);
+    check(taken, "INIT_ACK taken before the drop");
+    offer(0, 0, 4'h1, 10, taken);
+    check(taken, "ACK_CREDIT taken before the drop");
+    offer(0, 1, 4'h3, 10, taken);
+    check(taken, "INIT taken before the drop");
+    offer(1, 1, 4'h2, 10, taken);
+    check(taken, "NACK taken before the drop");
+    @(negedge clk);
+    fault_force = 1;
+    fault_local_value = 1;
+    repeat (5) @(negedge clk);
+    offer(0, 0, 4'h1, 30, taken);
+    check(!taken, "ACK_CREDIT refused while the link is down");
+    fault_local_value = 0;
+    repeat (2) @(negedge clk);
+    fault_force = 0;
+    slots_before = slot_beats;
+    reqs_hold = 0;
+    repeat (800) @(posedge clk);
+    $display("cycle %0d: after the link returned %0d messages and %0d NACK words were sent, %0d messages and %0d NACKs were dropped",
+             cyc, msgs_sent - sent_before, nack_words_out - nack_before, flushed_msgs - flushed_before,
+             flushed_nacks - flushed_nacks_before);
+    check(dir_done == dir_asked, "ACK_CREDIT offered during the drop taken once the link returned");
+    check(msgs_sent - sent_before == 1, "only the message taken after the link returned is sent");
+    check(nack_words_out == nack_before, "no NACK copy of the old session sent");
+    check(slot_beats == slots_before, "no slot beat requested for the dropped messages");
+    check(flushed_msgs - flushed_before == 3 && flushed_nacks - flushed_nacks_before == 1,
+          "three queued messages and one NACK dropped at the link drop");
+  endtask
+
+  // A resent NACK waits while slot debt is owed and gives way to the next NACK
+  task automatic phase_resend();
+    bit taken;
+    int words_before;
+    int slots_before;
+    $display("cycle %0d: resent NACKs while slot debt is owed", cyc);
+    wait_sent(3000, "nothing queued before the resend phase");
+    @(negedge clk);
+    owed_force = 1;
+    owed_value = 1;
+    repeat (5) @(negedge clk);
+    words_before = nack_words_out;
+    slots_before = slot_beats;
+    offer(1, 0, 4'h2, 10, taken);
+    check(taken, "resent NACK taken while slot debt is owed");
+    repeat (300) @(posedge clk);
+    check(nack_words_out == words_before && slot_beats == slots_before,
+          "resent NACK sends no copy and asks for no slot while slot debt is owed");
+    dir_replaces = 1;
+    offer(1, 0, 4'h2, 10, taken);
+    check(taken, "second resend replaces the waiting one");
+    repeat (100) @(posedge clk);
+    check(nack_words_out == words_before, "second resend also waits");
+    offer(1, 1, 4'h2, 10, taken);
+    check(taken, "NACK of a new loss event replaces the waiting resend");
+    dir_replaces = 0;
+    wait_sent(400, "NACK of a new loss event sent at once in 32 copies");
+    check(nack_words_out - words_before == 32 && slot_beats > slots_before,
+          "only the new NACK was sent, with slot beats, although slot debt is owed");
+    check(nacks_replaced == 2, "two waiting resends replaced");
+    words_before = nack_words_out;
+    offer(1, 0, 4'h2, 10, taken);
+    repeat (200) @(posedge clk);
+    check(nack_words_out == words_before, "third resend waits");
+    @(negedge clk);
+    owed_value = 0;
+    wait_sent(400, "resend sent once the slot debt is paid");
+    check(nack_words_out - words_before == 32, "resend sent in 32 copies after the debt fell");
+    owed_force = 0;
+  endtask
+
+  // Core reset with queued messages
+  task automatic phase_core_reset();
+    bit taken;
+    int events_before;
+    int slots_before;
+    $display("cycle %0d: core reset with three queued messages and a NACK", cyc);
+    wait_sent(3000, "nothing queued before the reset phase");
+    reqs_hold = 1;
+    repeat (40) @(posedge clk);
+    tail_phase = 1;
+    offer(0, 0, 4'h4, 10, taken);
+    offer(0, 0, 4'h1, 10, taken);
+    offer(0, 0, 4'h3, 10, taken);
+    offer(1, 1, 4'h2, 10, taken);
+    check(taken, "messages taken before the reset");
+    @(negedge clk);
+    rst_n = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1;
+    events_before = ev_total;
+    slots_before = slot_req_cycles;
+    reqs_hold = 0;
+    repeat (600) @(posedge clk);
+    check(ev_total == events_before && slot_req_cycles == slots_before,
+          "no message and no slot request after a core reset");
+    offer(0, 0, 4'h1, 10, taken);
+    check(taken, "message taken after the reset");
+    repeat (400) @(posedge clk);
+    $display("cycle %0d: %0d messages placed after the reset, %0d of them offered after it", cyc,
+             ev_total - events_before, 1);
+    check(ev_total - events_before == 1, "a message offered after the reset is placed");
+  endtask
+
   // Watchdog
   always @(posedge clk) begin
     cyc <= cyc + 1;
@@ -764,11 +1021,15 @@ module tb_pcs;
     #1 rst_n = 1;
     $display("reset released, traffic starts");
     traffic_on = 1;
+    offers_on = 1;
     for (int i = 1; i <= 4; i++) begin
       repeat (RUN_CYCLES / 4) @(posedge clk);
       $display("cycle %0d: %0d beats sent, %0d received, %0d messages, %0d NACKs, %0d frames",
                cyc, beats_out, rx_beats, msgs_sent, nacks_sent, frames_made);
     end
+    offers_on = 0;
+    phase_link_drop();
+    phase_resend();
     traffic_on = 0;
     repeat (DRAIN_CYCLES) @(posedge clk);
 
@@ -789,11 +1050,17 @@ module tb_pcs;
     foreach (nack_first_line[i]) begin
       check(nack_reported.exists(i), $sformatf("clean NACK %0d snooped", i));
     end
-    for (int i = 0; i < nacks_sent; i++) if (nack_corrupt[i]) nack_bad_total++;
+    for (int i = 0; i < nack_corrupt.size(); i++) if (nack_corrupt[i]) nack_bad_total++;
     check(nack_bad_total > 0, "corrupted NACKs exercised");
     check(marker_nacks > 10, "plain NACK blocks in the marker area exercised");
     $display("snoop: %0d reports, %0d clean NACKs, %0d fully corrupted NACKs ignored",
              snoop_reports, nack_first_line.size(), nack_bad_total);
+    $display("link drops: %0d messages and %0d NACKs dropped, %0d cycles with an offer refused", flushed_msgs,
+             flushed_nacks, down_offers);
+    check(flushed_msgs >= 3 && down_offers > 0, "link drops emptied the queue and refused offers");
+    check(block_checks > 1000, "one message a block checked");
+    traffic_on = 1;
+    phase_core_reset();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;

@@ -121,11 +121,11 @@ module bd_llr_msg (
   // finished when the next one starts is started again. The compare with the
   // round length is made a cycle ahead, on the next timer value, and only the
   // session flag follows it.
-  wire session_on = retry_on ? rx_up : link_session;
-  wire refresh_due = session_on && (refresh_left != 4'd0);
-  wire refresh_start = session_on && refresh_hit;
+  wire refresh_on = retry_on ? rx_up : link_session;
+  wire refresh_due = refresh_on && (refresh_left != 4'd0);
+  wire refresh_start = refresh_on && refresh_hit;
   wire [BD_LLR_TIMER_W-1:0] refresh_timer_next =
-      (!session_on || refresh_start) ? {BD_LLR_TIMER_W{1'b0}} : refresh_timer + 1'b1;
+      (!refresh_on || refresh_start) ? {BD_LLR_TIMER_W{1'b0}} : refresh_timer + 1'b1;
   wire credit_want = (active && ack_due) || refresh_due || bd_cbf_cr_due;
 
   // Pick one message: NACK, INIT_ACK, INIT, then ACK_CREDIT. The offer is
@@ -137,7 +137,7 @@ module bd_llr_msg (
   wire pick_nack = nack_due && active;
   wire pick_init_ack = !pick_nack && init_ack_due && !bd_cbf_hold_init_ack;
   wire pick_init = !pick_nack && !pick_init_ack && init_due;
-  wire pick_credit = !pick_nack && !pick_init_ack && !pick_init && credit_want && session_on && !bd_llr_cr_sent;
+  wire pick_credit = !pick_nack && !pick_init_ack && !pick_init && credit_want && refresh_on && !bd_llr_cr_sent;
   wire pick_any = pick_nack || pick_init_ack || pick_init || pick_credit;
 
   reg offer_init_ack;
@@ -280,7 +280,7 @@ module bd_llr_msg (
       // Refresh timer
       refresh_timer <= refresh_timer_next;
       refresh_hit   <= (refresh_timer_next >= cfg_llr_refresh);
-      if (!session_on) refresh_left <= 4'd0;
+      if (!refresh_on) refresh_left <= 4'd0;
       else if (refresh_start) refresh_left <= BD_LLR_REFRESH_MSGS;
       else if (credit_sent && refresh_due) refresh_left <= refresh_left - 1'b1;
     end
