@@ -118,7 +118,9 @@ because the slot beats it would need cost more IDLE words than the MAC has
 delay and this arithmetic). The PCS takes an urgent ACK_CREDIT one cycle later,
 behind a queued one, and it takes any ACK_CREDIT while a slot beat is on its way.
 Only one message is handed over a cycle, in this order: NACK, INIT_ACK, INIT,
-ACK_CREDIT. A NACK, INIT or INIT_ACK always asks for a slot. The retry unit
+ACK_CREDIT. An INIT, an INIT_ACK and every NACK other than a resend always ask
+for a slot, and a resent NACK follows the slot debt rule under NACK and loss
+events. The retry unit
 offers each message from a register, rebuilt in every cycle from its own state
 and the credit unit's candidate, and offers nothing in the cycle after the PCS
 takes one. The E in an offered ACK_CREDIT or NACK is that of the cycle in which
@@ -132,12 +134,29 @@ previous NACK, which take at most eight beats. The PCS holds the slot request
 until the beats that the MAC has formed with slots cover every remaining NACK
 copy, so a NACK costs eight slot beats. A message that asked for a slot raises
 the request when it enters the queue, unless a request is already raised, and
-holds it until the MAC has formed one slot beat. Each beat carries up to three
-queued messages in order, in its first free words other than the NACK copies,
-and two in the beat that carries the first copy of a NACK. A slot beat therefore
-carries the message that asked for it together with those around it.
-Note that messages other than NACK can still wait in a full queue for as long
-as the frames leave no IDLE word.
+holds it until the MAC has formed a slot beat with at least one block that
+carries no NACK copy.
+
+The MAC receiver takes the first MSG word of each block and drops and counts
+any later one in the same block, so the PCS places at most one message word in
+a block. A block whose word 1 carries a NACK copy carries nothing else. The
+queued messages go in order into the first free word of the other blocks, up to
+three a beat and two in the beat that carries the first copy of a NACK. A slot
+beat therefore carries the message that asked for it together with those around
+it, and every message that the PCS places reaches the retry and credit units of
+the partner unless its codeword is lost. Note that no queued message leaves
+during the eight slot beats of a NACK, and messages other than NACK can still
+wait in a full queue for as long as the frames leave no IDLE word.
+
+At a link drop, seen by the PCS as local or remote fault, the PCS empties its
+queue, drops the NACK that waits and the copies not yet placed, and lowers its
+slot request. It takes no message while either fault is raised. The retry unit
+offers no NACK or ACK_CREDIT while the session that the message belongs to is
+down, that is, while its receive session is down with retry on and while the
+link is down with retry off. An INIT_ACK is due only for an INIT taken since the
+link came up. Once the link returns, nothing of the old session is sent, and the
+first message is the INIT of the new session or the INIT_ACK that answers the
+partner's. A core reset clears the queue and every offer in the same way.
 
 The receiver starts a refresh round LLR_REFRESH cycles after its session comes
 up and then every LLR_REFRESH + 1 cycles, whether or not other messages are
@@ -145,22 +164,22 @@ being sent. At the start of a round the credit unit offers every class once, as
 if its count had changed, and the retry unit offers ACK_CREDIT messages until it
 has handed over eight, each with the current ACK. Offered classes go out in the
 usual order, so a low class goes first and the others take their turn with the
-classes whose counts did change. A class sent during the round for any reason
-is not offered again in that round. A round that has not finished when the next
-one starts is started again, so on a link that leaves few IDLE words the
-refresh never pauses.
+classes whose counts did change. Once a class has been handed over during the
+round, for any reason, the round does not offer it again. A later change of its
+count still offers it, as outside a round. A round that has not finished when
+the next one starts is started again, so on a link that leaves few IDLE words
+the refresh never pauses.
 
 This repairs a lost last count of one class while other classes keep the link
 busy, as well as a lost last ACK, and it costs no MAC rate, because the round
 asks for no slot. The round rides IDLE words, and an ACK_CREDIT already queued
-in the PCS leaves first, so every class is on the line within 9 message gaps of
-the start of a round while no class is low and within 17 while some are
-(Message budget in the line format specification gives the gap in cycles). A
-low class, such as a gated class whose buffer is under 288 units, goes ahead
-of its turn and is on the line within three message gaps while no other class
-is low. The refresh
-runs while the receiver's session is up, and with retry off while the link is
-up, so credit counts are repaired in both modes.
+in the PCS leaves first, so every class is on the line within the count wait W
+of the start of a round (Credit counts under Message budget in the line format
+specification gives W in cycles). A low class, such as a gated class whose
+buffer is under 288 units, goes ahead of its turn and is handed over within two
+hand-overs while no other class is low. The refresh runs while the receiver's
+session is up, and with retry off while the link is up, so credit counts are
+repaired in both modes.
 
 The sender takes an ACK a only if it lies between A and N. It frees every frame
 before a and sets A to a. A replay that is running when the ACK arrives is not
@@ -189,6 +208,18 @@ codeword cannot hit every copy. Each copy is also seen twice by the partner, on
 the early path before correction and on the corrected path after it. Because the
 early path is faster, a copy of an older NACK can arrive after a copy of a newer
 one.
+
+A resent NACK, the one that the resend timer starts, is handed to the PCS
+without the urgent flag. The PCS starts its 32
+copies only while fewer than 16 slot words are owed (the credit slot limit of the
+line format specification) and keeps it until then, and a NACK of a new loss
+event or a later resend replaces it while it waits. On a one-way link whose NACK
+stays outstanding, every resend therefore starts with less than 16 words owed,
+and resends alone never take the slot debt past 47 words. While the debt is
+repaid a resend can leave later than LLR_NACK.RESEND, which the sender's
+no-progress timeout covers. A resend keeps the E it was handed over with. If E
+has advanced meanwhile, the sender replays from that number only while it is
+not yet acknowledged, which costs duplicates and loses no frame.
 
 Loss-event numbers are compared mod 256. A number n is newer than m when
 (n - m) mod 256 lies between 1 and 127. The receiver must never have NACK copies
@@ -303,20 +334,20 @@ computed from its delivered length. Overflow is flagged when D - Rel exceeds
 CBF_RX_BUF.
 
 A class runs at full rate only while its buffer covers the round trip of a unit
-on top of what the gate needs. The round trip T runs from a start on your client
-bus through the TX path, the line and the partner's RX path to its client, then
-through the release, the wait for an IDLE word that carries the class's count,
-and back over the line to the credit unit. For a class that sends R units a
-cycle, set CBF_TX_BUF to at least 288 + R x T. Of the 288 units, 216 keep
-``tx_credit_ok`` high, because the flag is computed a beat ahead of the starts
-it covers, and 72 cover the maximum charges of the latest starts before their
-refunds land. The wait for an IDLE word that carries the count is part of T,
-and the line format specification (Message budget) bounds it at 9 message gaps
-while no class is low and 17 while some are, whatever the other classes do.
-Minimum frames spread over eight classes
-at 400 Gb/s give R = 0.175, and with the testbench's short link T is about 240
-cycles, so each class needs about 330 units. The line format specification
-(Message budget) gives the wait for other frame sizes and a 2 us round trip.
+on top of what the gate needs. The credit round trip T runs from a start on
+your client bus through the TX path, the line and the partner's RX path to its
+client, then through the release, and from the cycle in which the count leaves
+the partner's lanes back over the line to the credit unit. It does not contain
+the count wait W, from the release on the release port to the cycle in which
+the count leaves the lanes, which the line format specification bounds (Credit
+counts under Message budget) whatever the other classes do. For a class that
+sends R units a cycle, set CBF_TX_BUF to at least 288 + R x (T + W). Of the 288
+units, 216 keep ``tx_credit_ok`` high, because the flag is computed a beat ahead
+of the starts it covers, and 72 cover the maximum charges of the latest starts
+before their refunds land. Minimum frames spread over eight classes at 400 Gb/s
+give R = 0.175, and with the testbench's short link T + W is about 240 cycles,
+so each class needs about 330 units. The line format specification gives W for
+other frame sizes.
 At 1.4 minimum frames a cycle your client must combine the frames of a class into
 one release, because the port takes one release a cycle.
 
@@ -337,9 +368,11 @@ turn over all eight classes and a second turn over the low ones. A hand-over in
 turn takes the first offered class at or after the turn and moves the turn past
 it. A hand-over ahead of turn takes the first offered low class at or after the
 low turn and moves only the low turn. A hand-over is made ahead of turn only
-when a low class is offered and the hand-over before it was in turn. It never
-takes the class sent last, and a low class that is also the next in turn counts
-as in turn. Every offered class is
+when a low class is offered and the hand-over before it was in turn. A
+hand-over ahead of turn never takes the class sent last, and a low class that
+is also the next in turn counts as in turn. A hand-over in turn can take the
+class sent last, so a class that is the only one offered is handed over at
+every hand-over. Every offered class is
 therefore handed over within 8 hand-overs in turn, which is within 16 in all,
 however many classes stay low, and a low class within 2k hand-overs while k
 classes are low. With no class low every hand-over is in turn, and every class
@@ -349,13 +382,25 @@ Each forced slot beat adds its four SLOT words to the MAC's slot debt, which
 later IDLE words pay as they pay for marker beats, so a forced slot does not
 lower the long-run MAC rate. A NACK adds 32 words in this way. While 16 or more
 slot words are owed, the PCS takes an urgent ACK_CREDIT as one that asked for no
-slot, so a class whose client is slow cannot pin the debt.
+slot, so a class whose client is slow cannot pin the debt, and it holds a
+resent NACK back (see NACK and loss events).
 
 On accepting an INIT the receiver rebases each class: Rel becomes Rel - D and D
 becomes 0. The first count after INIT_ACK is then minus the space the client
 still holds, and the sender, whose C restarted at 0, sees exactly that space in
 flight. Frames lost on the link in a drop were never counted by the receiver and
 drop out of both sides.
+
+The rebase marks every class for a count. While the credit unit holds INIT_ACK
+(``bd_cbf_hold_init_ack``), which it does from every INIT until the rebase and
+after a core reset until every class has been seen drained, it offers no marked
+class. An ACK_CREDIT that an ACK or the refresh makes the retry unit hand over
+during the hold carries the class next in turn, and the partner, which still
+waits for INIT_ACK, ignores it. Such a class keeps its mark, and the mark is
+cleared only by a count handed over after the hold ends. Every class is
+therefore offered again after the hold, behind INIT_ACK in the PCS queue, and
+opens at the partner with its first count, without waiting for a refresh
+round.
 
 Resets
 ------

@@ -278,17 +278,26 @@ The PCS fills slots with messages and turns unused ones into IDLE. A NACK is sen
 in word 1 of 32 successive blocks, so that 15 symbol errors in a codeword cannot
 hit every copy, and the receiver acts on the first good copy.
 
-Only a NACK, an INIT, an INIT_ACK and an ACK_CREDIT whose class is urgent ask
+The MAC receiver takes the first MSG word of each block and drops and counts
+every later one in the same block, which gives it a capacity of four messages a
+beat. The PCS never places more than one message word in a block, so it never
+exceeds that capacity. A beat carries up to three queued messages and the NACK
+copies, and a block with a NACK copy carries no other message.
+
+An INIT, an INIT_ACK, a NACK other than a resend (retry and credit protocol
+description, NACK and loss events) and an ACK_CREDIT whose class is urgent ask
 for slots. A class is urgent when its credit at the partner may run out before
 an IDLE word carries its count, as the retry and credit protocol description
 defines. Every other ACK_CREDIT waits for an IDLE word, and the ACK and count it
 carries stay current while it waits in the retry unit. Each slot beat adds four
 words to the slot debt, so a forced slot costs no MAC rate once the debt is
 paid. While the slot debt is 16 words or more, an urgent ACK_CREDIT asks for no
-slot and waits for an IDLE word like the others. After a NACK this holds for as
-long as its 32 words take to repay, about 5,600 cycles with 9,216-byte frames. The credit slots therefore never
-add debt faster than the IDLE words pay it back, and only NACK, INIT and
-INIT_ACK can raise the debt further.
+slot and waits for an IDLE word like the others, and a resent NACK waits in the
+PCS until the debt falls below 16 words. After a NACK this holds until its 32
+words are repaid (Debt under Message budget gives the time). The credit slots
+and the resent NACKs therefore never add debt faster than the IDLE words pay it
+back, and only the other NACKs, INIT and INIT_ACK can raise the
+debt further.
 
 Message budget
 --------------
@@ -398,58 +407,92 @@ Credit counts
 ~~~~~~~~~~~~~
 
 A class that sends R_c units a cycle into a buffer of B units runs at full rate
-while B is at least 288 + R_c (T + W), where T is the credit round trip and W the
-wait for its count. The retry unit hands over one ACK_CREDIT for each IDLE word
-that carries a message, and each carries one class's count. Low classes go
-ahead of their turn at most every second hand-over (the retry and credit
-protocol description gives the order), so a changed count is handed over
-within 16 hand-overs, whatever the other classes do. With the ACK_CREDIT
-already waiting in the PCS ahead of it, the count is on the lanes within
+while B is at least 288 + R_c (T + W). T is the credit round trip of the retry
+and credit protocol description, which does not contain the count wait W. W runs
+from the cycle in which the release that changed a count is on the release port
+to the cycle in which a word that carries the count leaves the lanes.
 
-  W <= 17 max(G, 3) + 24 cycles
+The retry unit hands over one ACK_CREDIT for each IDLE word that carries a
+message, and each carries one class's count. Low classes go ahead of their turn
+at most every second hand-over (the retry and credit protocol description gives
+the order), so a changed count is handed over within 16 hand-overs, whatever the
+other classes do. An ACK_CREDIT is handed over only after the one before it has
+left the PCS and at least 3 cycles after that one was handed over, and only then
+does its wait for an IDLE word start, so each hand-over costs up to G + 3
+cycles. With the ACK_CREDIT already waiting in the
+PCS ahead of it, the count is on the lanes within
 
-from the cycle in which the release that changed it is on the release port. The
-hand-over of one ACK_CREDIT after the last one left takes 3 cycles, and the 24
-cycles cover the release pipeline and the TX path. While no class is low, a
-changed count is handed over within 8 hand-overs and W is at most
-9 max(G, 3) + 24 cycles. A low class is handed over within 2k hand-overs while
-k classes are low.
+  W <= 16 (G + 3) + G + 24 = 17 G + 72 cycles
+
+where the 24 cycles cover the release pipeline and the TX path. While no class
+is low, a changed count is handed over within 8 hand-overs and
+W <= 9 G + 48 cycles. A low class is handed over within 2k hand-overs while k
+classes are low, so its count is on the lanes within (2k + 1) G + 6k + 24
+cycles.
 
 .. list-table::
    :header-rows: 1
 
    * - Frames leaving the port that sends the counts
+     - G
      - W, no class low
      - W, any classes low
    * - 64 bytes
-     - 51
+     - 3
      - 75
+     - 123
    * - 2,191 bytes (L mod 8 = 7)
-     - 366
-     - 670
+     - 38
+     - 390
+     - 718
    * - 9,216 bytes
-     - 2,850
-     - 5,362
+     - 314
+     - 2,874
+     - 5,410
 
 With three classes low throughout and five at full rate, every changed count
-is thus on the lanes within 17 message gaps, and that of a low class within 7.
-A count that asked
-for a slot, as the count of a low class whose credit may run out does, leaves
-sooner, and a refresh round adds offers but does not change the bound, because
-the classes it offers take their turn with the changed ones.
+is thus on the lanes within 17 G + 72 cycles, and that of a low class within
+7 G + 42 cycles. A count that asked for a slot, as the count of a low class
+whose credit may run out does, leaves sooner, and a refresh round adds offers
+but does not change the bound, because the classes it offers take their turn
+with the changed ones. The bounds assume that no NACK is sent during the wait.
+No queued message is placed in the eight slot beats of a NACK, so each NACK adds
+up to 9 cycles (8 beats at 136/125 cycles a beat).
 
 Debt
 ~~~~
 
-A forced slot beat adds four words, which 9,216-byte frames pay back in 41
-frames at N = 8,192 (0.097 words a frame while the debt is 16 words or less).
-A NACK forces eight slot beats, 32 words, and the debt then stays above 16
-words for about 5,600 cycles with such frames. The MAC rate stays at 400 Gb/s
-as long as the forced slot beats add less debt than the IDLE words pay. Only
-NACK, INIT, INIT_ACK and the count of a low class force slots, and a count
-forces none while 16 or more slot words are owed. At N = 1,024 the markers
-alone keep the debt above 16 words with 9,216-byte frames, and the figures
-above hold only at the product marker period.
+The MAC rate stays at 400 Gb/s as long as the forced slot beats add less debt
+than the IDLE words pay. Only NACK, INIT, INIT_ACK and the count of a low class
+force slots. A count forces none
+while 16 or more slot words are owed, and a resent NACK waits until fewer are
+owed. On a one-way link with an outstanding NACK the resends therefore add 32
+words only when the slot debt is under 16 words, and they never take it past 47
+words.
+
+The figures below are for 9,216-byte frames (F = 78.5 cycles, 0.5 IDLE words a
+frame) at N = 8,192, with a message waiting throughout, as under credit
+traffic. A marker period then holds 568 frames (8,192 x 5.44/78.5), so the
+markers add 0.028 words a frame. The debt is paid with one IDLE word in four
+(0.125 words a frame) while the two debts together are 16 words or less and
+with one in two (0.25 words a frame) above that, and the marker debt is paid
+first. A forced slot beat adds four words, which such frames pay back in 41
+frames (0.097 words a frame at one in four, after the markers).
+
+A NACK forces eight slot beats, 32 words. The slot debt before it can be up to
+19 words (15 words and a credit slot that asked just before the limit). It
+then falls below 16 words after at most 140 frames at one in two (35 words at
+0.25), 64 frames for a marker beat that falls in that time (16 words paid
+first) and 8 frames for the last word at one in four, 212 frames or about
+16,600 cycles. Urgent counts force no slot during that time. From a slot debt
+of zero and without a marker beat it takes 72 frames, about 5,650 cycles.
+
+At N = 1,024 a marker period holds 71 frames, and the markers take 0.226 words
+a frame, nearly all of the 0.25 that one IDLE word in two pays. The slot debt
+then falls by about 0.025 words a frame while it is 16 words or more, about
+110,000 cycles for the 35 words above, and below 16 words it is paid only while
+the marker debt keeps the total above 16 words, so it stays close to 16 words.
+The figures above hold only at the product marker period.
 
 Faults
 ------
