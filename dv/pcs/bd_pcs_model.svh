@@ -75,7 +75,7 @@ function automatic bit mdl_word_ok(bit [63:0] x);
   case (t)
     4'h0, 4'h7: return 0;
     4'h1, 4'h3, 4'h4: return p == 0;
-    4'h2: return x[55:25] == 0 && mdl_check(x[55:8]) == x[63:56];
+    4'h2: return x[55:38] == 0 && mdl_check(x[55:8]) == x[63:56];
     4'h5: return 1;
     4'h6: return x[63:16] == 0 && (x[15:8] == 8'h01 || x[15:8] == 8'h02);
     default: begin

@@ -206,7 +206,9 @@ module tb_pcs;
     bit [47:0] st;
     int idles;
     st = {23'd0, 8'($urandom_range(0, 255)), 2'($urandom), 3'($urandom), 12'($urandom)};
-    st[47:17] = 0;
+    // Fill the ACK and ACK valid fields of START half the time, zero above them
+    st[29:17] = $urandom_range(0, 1) ? 13'($urandom) : 13'd0;
+    st[47:30] = 0;
     stream.push_back(mk_ctrl({mdl_check(st), st, 8'h02}));
     for (int i = 0; i < len / 8; i++) begin
       word_t d;
@@ -831,7 +833,9 @@ module tb_pcs;
           if (!nack_reported.exists(i) && nack_first_line.exists(i)) begin
             check(raw_line_at.exists(nack_first_line[i]) &&
                   cyc - raw_line_at[nack_first_line[i]] == SNOOP_LAT,
-                  $sformatf("snoop latency for NACK %0d", i));
+                  $sformatf("snoop latency for NACK %0d (first clean copy in line %0d at cycle %0d, reported at %0d)",
+                            i, nack_first_line[i], raw_line_at.exists(nack_first_line[i]) ?
+                            raw_line_at[nack_first_line[i]] : -1, cyc));
           end
           nack_reported[i] = 1;
         end

@@ -33,6 +33,9 @@ localparam integer BD_PCS_CHECK_LSB = 56;
 localparam integer BD_PCS_CHECK_W = 8;
 localparam integer BD_PCS_ACK_LSB = 4;
 
+// START bits from here to the check are zero; the ACK fields sit below
+localparam integer BD_PCS_START_ZERO_LSB = 38;
+
 // Word of each block that carries a NACK copy
 localparam integer BD_PCS_NACK_WORD = 1;
 

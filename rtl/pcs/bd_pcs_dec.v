@@ -25,6 +25,7 @@ module bd_pcs_dec (
   localparam integer WORDS = 4;
   localparam [63:0] ERROR_WORD = {60'd0, BD_T_ERROR};
   localparam [63:0] IDLE_WORD = {60'd0, BD_T_IDLE};
+  localparam integer START_ZERO_W = BD_PCS_CHECK_LSB - BD_PCS_START_ZERO_LSB;
 
   integer k;
   integer n;
@@ -78,7 +79,8 @@ module bd_pcs_dec (
           case (kind)
             BD_T_IDLE, BD_T_ERROR, BD_T_ABORT: valid = valid && (payload == 56'd0);
             BD_T_START:
-            valid = valid && (word[55:25] == 31'd0) && (bd_pcs_check(word[55:8]) == word[63:56]);
+            valid = valid && (word[BD_PCS_CHECK_LSB-1:BD_PCS_START_ZERO_LSB] == {START_ZERO_W{1'b0}})
+                && (bd_pcs_check(word[55:8]) == word[63:56]);
             BD_T_MSG: ;
             BD_T_FAULT:
             valid = valid && (word[63:16] == 48'd0)

@@ -261,7 +261,9 @@ module bd_pcs_snoop (
     found_c <= found;
   end
 
-  // Pick the first NACK and drop repeats of the last one
+  // Pick the first NACK that is not a repeat of the last one. A line can hold
+  // the last copy of one NACK ahead of the first copy of the next, and the new
+  // one must not wait for the next line.
   reg [47:0] pick_msg;
   reg pick_valid;
   reg [47:0] last_msg;
@@ -272,12 +274,11 @@ module bd_pcs_snoop (
     pick_valid = 1'b0;
     pick_msg   = found_c[47:0];
     for (p = SLOTS - 1; p >= 0; p = p - 1) begin
-      if (pass_c[p]) begin
+      if (pass_c[p] && !(last_valid && found_c[48*p+:48] == last_msg)) begin
         pick_valid = 1'b1;
         pick_msg   = found_c[48*p+:48];
       end
     end
-    if (last_valid && pick_msg == last_msg) pick_valid = 1'b0;
   end
 
   always @(posedge clk or negedge rst_n) begin
