@@ -2031,6 +2031,60 @@ module tb_cbf;
     finish_traffic();
   endtask
 
+  // A class that is the only one offered goes out at every hand-over, low or
+  // not, and a class that a refresh round has sent is offered again when its
+  // count changes within the same round
+  task automatic test_lone();
+    int c;
+    int again;
+    int lone[2] = '{2, 5};
+    defaults();
+    client_mode = 0;
+    rx_gen_pct = 0;
+    local_rel_auto = 0;
+    cr_min_gap = -1;
+    check_loop_b = 0;
+    set_buffers(512, 512, 512, 512);
+    set_buffer(2, 512, 100);
+    bring_up();
+    settle_counts();
+
+    // Deliver one-unit frames to release one at a time
+    for (int i = 0; i < 24; i++) begin
+      rx_push(2, 64, 0);
+      rx_push(5, 64, 0);
+    end
+    rx_wait();
+    settle_counts();
+
+    // Change one class alone, the low class 2 and then class 5
+    foreach (lone[k]) begin
+      for (int i = 0; i < 6; i++) begin
+        release_now(lone[k], 1);
+        run(LAT);
+        send_count(c);
+        if (c != lone[k]) fail($sformatf("class %0d sent while only class %0d changed", c, lone[k]));
+      end
+      $display("lone: class %0d sent at each of 6 hand-overs", lone[k]);
+    end
+
+    // Start a round and change the low class before every send
+    refresh_request = 1;
+    run(LAT);
+    again = 0;
+    for (int i = 0; i < CLASSES; i++) begin
+      release_now(2, 1);
+      run(LAT);
+      send_count(c);
+      if (c == 2) again++;
+    end
+    $display("MEASURED lone: class 2 sent %0d times in the first %0d counts of a refresh round (at least 3)", again,
+             CLASSES);
+    if (again < 3) fail($sformatf("class 2 sent %0d times in a round while its count kept changing", again));
+    settle_counts();
+    finish_traffic();
+  endtask
+
   // Credit off: nothing gated, dropped or charged, counts still offered
   task automatic test_nocredit(int cycles);
     defaults();
@@ -2101,6 +2155,7 @@ module tb_cbf;
       "wrap": test_wrap();
       "turn": test_turn();
       "lowmany": test_lowmany();
+      "lone": test_lone();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     $display("%s: %0d frames started against a low gate with credit held were forwarded", test_name, low_gate_forwarded);
