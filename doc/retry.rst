@@ -49,8 +49,10 @@ check in [63:56]. Bits not listed below are sent as zero and ignored on receipt.
      - [19:12]
      - Epoch of the INIT being answered.
 
-The START word carries the sequence number in [19:8], the class in [22:20] and
-the replay count in [24:23]. The replay count is 0 on the first transmission and
+The START word carries the sequence number in [19:8], the class in [22:20], the
+replay count in [24:23], the ACK in [36:25] and the ACK valid bit in [37]. The
+ACK is the receiver's next expected sequence number, as in ACK_CREDIT. The
+replay count is 0 on the first transmission and
 counts each retransmission of the frame mod 4. It is reported with the TX time
 stamp (``txts_replay``) and with the RX time stamp, so you can pair the stamps of
 the copy that was accepted.
@@ -101,6 +103,17 @@ a replay caused by a lost last ACK is acknowledged again. A credit count becomes
 due when the client releases space in its class. Every message of kind
 ACK_CREDIT carries both the ACK and one class's count, and classes that changed
 are sent in the order given under Credit flow control.
+
+Every START word that the MAC places carries the ACK as well. While retry is on
+and the receive session is up, the MAC sets the valid bit and writes the
+receiver's E into the ACK field of each START word in the cycle in which it
+forms the beat that holds the word, so a replayed frame carries the E of its
+replay, not that of its first transmission. With retry off and while the
+receive session is down, the valid bit and the ACK field are zero. They are also
+zero in the first cycle of a new receive session, so that no START word formed
+after the session starts carries the E of the session before. While frames flow
+the START words bound the age of the ACK by about one frame, and the ACK_CREDIT
+words below keep an idle line acknowledged.
 
 The retry unit hands a due message to the PCS as soon as the PCS can take it,
 and the PCS places it in the next IDLE word. The PCS holds up to four messages
@@ -163,7 +176,13 @@ runs while the receiver's session is up, and with retry off while the link is
 up, so credit counts are repaired in both modes.
 
 The sender takes an ACK a only if it lies between A and N. It frees every frame
-before a and sets A to a. A replay that is running when the ACK arrives is not
+before a and sets A to a. An ACK from a START word is taken by the same test as
+one from an ACK_CREDIT. The MAC receiver passes the ACK of every START
+word that it accepts with the valid bit set, in the same cycle as the messages
+of that beat. A START word whose check failed has already been turned into a
+poisoned ERROR word by the PCS, and a START word in a poisoned block is not
+accepted, so neither carries an ACK. When one cycle brings several ACKs, the
+sender takes the one furthest ahead of A among those that pass the test. A replay that is running when the ACK arrives is not
 shortened, so it can still send frames before a, which the receiver drops as
 duplicates.
 
@@ -245,8 +264,8 @@ until it receives INIT_ACK with the same epoch. It then sets A, N and P to 0,
 empties the replay buffer, forgets its last loss-event number, sets its charged
 counts to 0, and gates every class until the first ACK_CREDIT of that class
 arrives. While it waits for INIT_ACK it ignores NACKs, because the early copy of a
-NACK from the new session can overtake the INIT_ACK, and it ignores ACK_CREDIT,
-which follows an INIT_ACK that was lost.
+NACK from the new session can overtake the INIT_ACK, and it ignores ACK_CREDIT
+and the ACK of START words, which follow an INIT_ACK that was lost.
 
 A receiver that gets INIT with a new epoch sets E to 0, clears its NACK state and
 loss-event number, rebases its credit counts (see below), and answers INIT_ACK
@@ -515,7 +534,10 @@ With ``CTRL.RETRY_EN`` clear, which is the reset value, the TX side still number
 every frame but keeps nothing for replay. ``tx_ready`` then follows the MAC: it is
 low while the output queue is full, and while the link is down or remote fault is
 received, except to let the client finish a frame it has started. The RX side delivers every frame with the MAC's status, and no
-NACK, ACK or INIT is sent. A frame open on the RX client bus when the link goes
+NACK, ACK or INIT is sent. START words leave with the ACK valid bit and the ACK
+field zero. A received START word whose valid bit is set is still accepted and
+its frame delivered, but the sender ignores its ACK, because it takes ACKs only
+while retry is on and its session is up. A frame open on the RX client bus when the link goes
 down still ends with status 5 (error), whatever ended it on the line, exactly
 as with retry on, so it is never delivered as OK. The session signals toward the credit unit follow the
 link: the session is up while the link is up, and it starts when the link comes

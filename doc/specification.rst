@@ -207,8 +207,8 @@ bits [63:8].
      - zero
    * - 0x2
      - START
-     - sequence number [19:8], class [22:20], replay count [24:23], zero [55:25],
-       check [63:56]
+     - sequence number [19:8], class [22:20], replay count [24:23], ACK [36:25],
+       ACK valid [37], zero [55:38], check [63:56]
    * - 0x3
      - ERROR
      - zero; ends a frame the sender knows is bad
@@ -331,8 +331,50 @@ covering the frame leaves the receiver's lanes. The sender is never held by a
 full replay buffer while R + X is at most 1,114 cycles, so a 2 us round trip
 (R = 850 cycles) leaves X at most 264 cycles.
 
-An ACK_CREDIT word carries the receiver's E of the cycle in which the PCS
-places it, as described in the retry and credit protocol description. The
+Every START word carries the cumulative ACK in its ACK field, as the retry and
+credit protocol description defines. The MAC writes the field, its valid bit
+and the check in the cycle in which it forms the beat that holds the START
+word, from the receiver's E of the cycle before. A replayed frame therefore
+carries the E of the moment it is replayed, not that of its first
+transmission. While the port that returns the ACK sends frames back to back,
+the next START word after E advances leaves within one frame, and
+
+  X <= F + 20 cycles
+
+where F is the line time (L + 20)/117.65 of the longest frame that port sends,
+rounded up. The 20 cycles cover the retry unit, the MAC, one marker beat, the
+slot beats of a NACK and the TX path to the lanes. LLR_ACK.TIME does not enter
+this bound, because a START word carries E whether an ACK is due or not.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frames both ways
+     - F
+     - X
+     - R covered
+   * - 64 bytes
+     - 1
+     - 21
+     - 1,093
+   * - 2,191 bytes
+     - 19
+     - 39
+     - 1,075
+   * - 7,155 bytes
+     - 61
+     - 81
+     - 1,033
+   * - 9,216 bytes
+     - 79
+     - 99
+     - 1,015
+
+The replay buffer therefore covers a 2 us round trip for every frame length
+and every value of LLR_ACK.TIME while frames flow both ways.
+
+A port that sends few frames or none returns the ACK in ACK_CREDIT words. Such
+a word carries the receiver's E of the cycle in which the PCS places it. The
 retry unit hands an ACK_CREDIT over when an ACK is due and whenever a credit
 count is offered, and the PCS keeps it until an IDLE word comes. The ACK is
 therefore never older than the wait for one IDLE word, and
@@ -340,59 +382,15 @@ therefore never older than the wait for one IDLE word, and
   X <= LLR_ACK.TIME + G + 20 cycles
 
 where the 20 cycles cover the retry unit, the PCS and the TX path to the lanes.
-The LLR_ACK.TIME term counts only while no ACK_CREDIT waits in the PCS. Under
-credit traffic one nearly always waits, and X is then at most G + 20.
+The LLR_ACK.TIME term counts only while no ACK_CREDIT waits in the PCS. A port
+that sends no frames leaves an IDLE word in every cycle, so X is then at most
+LLR_ACK.TIME + 21 cycles, 149 at the reset value of 128. Whichever of the two
+words leaves first acknowledges the frame, so X never exceeds the smaller of
+the two bounds that apply.
 
-The table gives X and the round trip that the replay buffer covers at full
-rate in both directions, for LLR_ACK.TIME of 0 and 128 (its reset value).
-
-.. list-table::
-   :header-rows: 1
-
-   * - Frames both ways
-     - G
-     - X, TIME 0
-     - R covered, TIME 0
-     - X, TIME 128
-     - R covered, TIME 128
-   * - 64 bytes
-     - 3
-     - 23
-     - 1,091
-     - 151
-     - 963
-   * - 2,191 bytes (L mod 8 = 7)
-     - 38
-     - 58
-     - 1,056
-     - 186
-     - 928
-   * - 7,155 bytes (L mod 8 = 3)
-     - 244
-     - 264
-     - 850
-     - 392
-     - 722
-   * - 9,216 bytes
-     - 314
-     - 334
-     - 780
-     - 462
-     - 652
-
-With LLR_ACK.TIME at 0 the replay buffer covers a 2 us round trip for every
-frame length with L mod 8 of 4 or more and for every length up to 7,155 bytes.
-Between 7,156 and 9,216 bytes with L mod 8 below 4 it covers 780 to 850
-cycles, 1.84 us at 9,216 bytes. There the ACK needs every IDLE word, because
-two IDLE words in a row are already 157 cycles apart, and any IDLE word that
-pays debt doubles the gap to 314 cycles. At N = 8,192 the markers alone take
-one IDLE word in 18 with such frames.
-
-An ACK that has grown old could ask for a slot, but that cannot close this
-gap. A slot beat adds four words of debt, and only IDLE words pay the debt, so
-every old ACK would cost four more IDLE words, each of which makes another old
-ACK. The debt would grow until it saturates and the MAC rate falls. An ACK
-therefore never asks for a slot.
+An ACK never asks for a slot. A slot beat adds four words of debt and only
+IDLE words pay it, so with 9,216-byte frames every forced ACK would cost more
+IDLE words than the line leaves, and the START words already bound its age.
 
 Credit counts
 ~~~~~~~~~~~~~
