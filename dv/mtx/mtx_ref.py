@@ -40,9 +40,14 @@ def ctrl_word(wtype, payload=0):
     return (payload << 8 | wtype) & MASK64
 
 
-def start_word(seq, cls, replay=0):
-    w = ctrl_word(T_START, seq | cls << 12 | replay << 15)
+def start_word(seq, cls, replay=0, ack=0, ack_valid=0):
+    w = ctrl_word(T_START, seq | cls << 12 | replay << 15 | ack << 17 | ack_valid << 29)
     return w | crc8_check(w) << 56
+
+
+def start_ack(word):
+    """ACK valid bit [37] and ACK field [36:25] of a START word."""
+    return (word >> 37) & 1, (word >> 25) & 0xFFF
 
 
 def msg_word(kind, fields):
@@ -56,9 +61,9 @@ def line_frame(data):
     return padded + zlib.crc32(padded).to_bytes(4, 'little')
 
 
-def frame_words(fbytes, seq=0, cls=0, replay=0):
+def frame_words(fbytes, seq=0, cls=0, replay=0, ack=0, ack_valid=0):
     """START, data words, TERMn for a frame that already holds its FCS."""
-    words = [(start_word(seq, cls, replay), 1)]
+    words = [(start_word(seq, cls, replay, ack, ack_valid), 1)]
     full = len(fbytes) // 8
     for i in range(full):
         words.append((int.from_bytes(fbytes[8 * i:8 * i + 8], 'little'), 0))

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 """Run the MAC transmit cases against the reference model."""
+import bisect
 import os
 import random
 import sys
@@ -9,6 +10,10 @@ import bd_case_runner  # noqa: E402
 import mtx_ref as ref  # noqa: E402
 
 TIME0 = 0x1234_0000_0000_0000_0000
+# ACK input of the testbench before its first change, and the cycles from its drive to the
+# beat output that carries it: one to form the beat, one to register it
+ACK_RESET = (1, 0x5A0)
+ACK_TO_BEAT = 2
 INCR = 0x0002_5A5A
 LANE_TX_LAT = ref.include_constants('bd_lane.vh')['BD_LANE_TX_LAT']
 BITS_PER_CYCLE = 400e9 / 425e6
@@ -190,6 +195,11 @@ def run_case(name, cfg, simv, workdir, seed):
             if cut['bytes'] != frames[a].data[:len(cut['bytes'])]:
                 errors.append('aborted frame data differs')
             pairs = list(zip(got[:a], frames[:a])) + list(zip(got[a + 1:], frames[a + 1 - resent:]))
+            # The replayed copy carries the E of its own START, which moved at the abort
+            if resent and a + 1 < len(got) and \
+                    ref.start_ack(got[a + 1]['start'])[1] == ref.start_ack(cut['start'])[1]:
+                errors.append('replayed START carries the ACK %03x of its first copy' %
+                              ref.start_ack(cut['start'])[1])
             if len(got) != len(frames) + resent:
                 errors.append('%d frames with the aborted one, expected %d' %
                               (len(got), len(frames) + resent))
@@ -216,9 +226,17 @@ def run_case(name, cfg, simv, workdir, seed):
         pairs = list(zip(got, expected_seq()))
         if not cfg.get('repeat') and len(got) != len(frames):
             errors.append('%d frames on the line, expected %d' % (len(got), len(frames)))
+    ack_at = AckHistory(rec)
+    acks_valid = sum(1 for g in got if ref.start_ack(g['start'])[0])
+    for g in got:
+        exp_valid, exp_ack = ack_at.before(g['cycle'] - ACK_TO_BEAT + 1)
+        if ref.start_ack(g['start']) != (exp_valid, exp_ack if exp_valid else 0):
+            errors.append('START ACK %s, expected %s from the E of the cycle its beat was formed, '
+                          'at cycle %d' % (ref.start_ack(g['start']), (exp_valid, exp_ack),
+                                           g['cycle']))
     for g, f in pairs:
         if (g['start'] >> 8) & 0xFFF != f.seq or (g['start'] >> 20) & 7 != f.cls or \
-                (g['start'] >> 23) & 3 != f.replay or (g['start'] >> 25) & ((1 << 31) - 1):
+                (g['start'] >> 23) & 3 != f.replay or (g['start'] >> 38) & ((1 << 18) - 1):
             errors.append('START fields %x, expected sequence %d class %d replay %d at cycle %d'
                           % (g['start'], f.seq, f.cls, f.replay, g['cycle']))
         if g['end'] == ref.T_ERROR:
@@ -341,7 +359,22 @@ def run_case(name, cfg, simv, workdir, seed):
                                                                                        slot_words))
         if parser.inner_idles:
             errors.append('%d filler idles at minimum gap' % parser.inner_idles)
-    return errors, '%d frames%s' % (len(got), info)
+    return errors, '%d frames, %d with an ACK%s' % (len(got), acks_valid, info)
+
+
+class AckHistory:
+    """ACK input of the testbench in every cycle, from its change records."""
+
+    def __init__(self, rec):
+        self.changes = [(int(k[0]), int(k[1]), int(k[2], 16)) for k in rec['K']]
+        self.at = [c for c, _, _ in self.changes]
+
+    def before(self, cycle):
+        """Value driven in the last change before the given cycle."""
+        i = bisect.bisect_left(self.at, cycle)
+        if i == 0:
+            return ACK_RESET
+        return self.changes[i - 1][1], self.changes[i - 1][2]
 
 
 class TimeCounter:

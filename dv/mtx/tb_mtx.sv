@@ -43,6 +43,11 @@ module tb_mtx;
   reg [95:0] time_draw;
   reg [1:0] bd_fenc_ts_fire;
   reg llr_abort;
+  reg [11:0] llr_ack;
+  reg llr_ack_valid;
+  reg [11:0] ack_next;
+  reg ack_valid_next;
+  integer ack_step_pct;
   integer abort_at;
   integer abort_replay;
   integer open_beat;
@@ -90,6 +95,8 @@ module tb_mtx;
       .bd_llr_seq         (cur[1335:1240]),
       .bd_llr_replay      (cur[1351:1336]),
       .bd_llr_abort       (llr_abort),
+      .bd_llr_ack         (llr_ack),
+      .bd_llr_ack_valid   (llr_ack_valid),
       .time_now           (time_now),
       .bd_fenc_ts_fire    (bd_fenc_ts_fire),
       .bd_mtx_beat_valid  (bd_mtx_beat_valid),
@@ -143,6 +150,7 @@ module tb_mtx;
     if (!$value$plusargs("abort_at=%d", abort_at)) abort_at = -1;
     if (!$value$plusargs("abort_replay=%d", abort_replay)) abort_replay = 0;
     if (!$value$plusargs("time_events=%d", time_events)) time_events = 0;
+    if (!$value$plusargs("ack_step_pct=%d", ack_step_pct)) ack_step_pct = 12;
     drain = 3000;
     $readmemh(file_name, beats, 0, n_beats - 1);
     if (!$value$plusargs("out=%s", file_name)) $fatal(1, "no +out");
@@ -189,6 +197,18 @@ module tb_mtx;
     link_up <= !(cycle >= down_from && cycle < down_to);
     llr_abort <= (cycle == abort_at);
     if (cycle == abort_at) $fwrite(fd, "C %0d\n", cycle);
+
+    // Advance E now and then, always at the abort so that the replay sees a new value, and
+    // drop the valid bit for runs of cycles, as a retry unit without a session does
+    ack_next = llr_ack;
+    ack_valid_next = llr_ack_valid;
+    if (cycle == abort_at || ($urandom % 100) < ack_step_pct) ack_next = ack_next + 12'(1 + $urandom % 3);
+    if (($urandom % 400) == 0) ack_valid_next = !ack_valid_next;
+    if (abort_at > 0 && cycle >= abort_at - 300 && cycle <= abort_at + 300) ack_valid_next = 1'b1;
+    if (ack_next != llr_ack || ack_valid_next != llr_ack_valid)
+      $fwrite(fd, "K %0d %0d %03h\n", cycle, ack_valid_next, ack_next);
+    llr_ack <= ack_next;
+    llr_ack_valid <= ack_valid_next;
     time_now <= time_now + {48'd0, time_incr};
     cycle <= cycle + 1;
 
@@ -303,6 +323,8 @@ module tb_mtx;
     time_incr = 32'h0002_5A5A;
     bd_fenc_ts_fire = 2'd0;
     llr_abort = 1'b0;
+    llr_ack = 12'h5A0;
+    llr_ack_valid = 1'b1;
     open_frame = 1'b0;
     open_beat = 0;
     req_d1 = 1'b0;

@@ -64,7 +64,11 @@ localparam integer BD_CLASS_W = 3;
 localparam integer BD_CLASSES = 8;
 localparam integer BD_ST_REPLAY_LSB = 23;
 localparam integer BD_REPLAY_W = 2;
+localparam integer BD_ST_ACK_LSB = 25;
+localparam integer BD_ST_ACK_VALID = 37;
+localparam integer BD_ST_ZERO_LSB = 38;
 localparam integer BD_CHECK_LSB = 56;
+localparam integer BD_CHECK_W = 8;
 
 // Message kinds
 localparam [3:0] BD_MSG_ACK_CREDIT = 4'h1;

@@ -23,6 +23,8 @@ module bd_mtx (
     bd_llr_seq,
     bd_llr_replay,
     bd_llr_abort,
+    bd_llr_ack,
+    bd_llr_ack_valid,
     time_now,
     bd_fenc_ts_fire,
     bd_mtx_beat_valid,
@@ -81,6 +83,8 @@ module bd_mtx (
   input wire [BD_MTX_SEQS_W-1:0] bd_llr_seq;
   input wire [BD_MTX_REPLAYS_W-1:0] bd_llr_replay;
   input wire bd_llr_abort;
+  input wire [BD_SEQ_W-1:0] bd_llr_ack;
+  input wire bd_llr_ack_valid;
 
   // time
   input wire [BD_MTX_TIME_W-1:0] time_now;
@@ -318,6 +322,8 @@ module bd_mtx (
       .bd_mtx_merge_fcs_s3      (bd_mtx_merge_fcs_s3),
       .bd_pcs_req               (bd_pcs_req),
       .bd_pcs_slot_req          (bd_pcs_slot_req),
+      .bd_llr_ack               (bd_llr_ack),
+      .bd_llr_ack_valid         (bd_llr_ack_valid),
       .bd_mtx_fifo_fill         (bd_mtx_fifo_fill),
       .bd_mtx_fifo_popped       (bd_mtx_fifo_popped),
       .bd_mtx_beat_valid        (bd_mtx_beat_valid),

@@ -12,6 +12,8 @@ module bd_mtx_fifo (
     bd_mtx_merge_fcs_s3,
     bd_pcs_req,
     bd_pcs_slot_req,
+    bd_llr_ack,
+    bd_llr_ack_valid,
     bd_mtx_fifo_fill,
     bd_mtx_fifo_popped,
     bd_mtx_beat_valid,
@@ -60,6 +62,10 @@ module bd_mtx_fifo (
   // request pacing
   input wire bd_pcs_req;
   input wire bd_pcs_slot_req;
+
+  // cumulative ACK of the retry receiver
+  input wire [BD_SEQ_W-1:0] bd_llr_ack;
+  input wire bd_llr_ack_valid;
 
   // fill for admission
   output wire [AW:0] bd_mtx_fifo_fill;
@@ -145,6 +151,20 @@ module bd_mtx_fifo (
   wire [DEPTH-1:0] mask = mask_stage[AW];
   wire [IW*DEPTH-1:0] front = front_stage[0];
 
+  // Patch for every START word of the beat: the ACK field, its valid bit and the
+  // share of the check that they add. The check is linear in the payload, so the
+  // check that the group stage worked out with a zero field stays valid once this
+  // share is XORed in, and only the START words leaving now get the current E.
+  localparam integer ACK_FIELD_W = BD_SEQ_W + 1;
+  localparam integer ACK_PAYLOAD_LSB = BD_ST_ACK_LSB - BD_MSG_KIND_LSB;
+  wire [ACK_FIELD_W-1:0] ack_field = {bd_llr_ack_valid, bd_llr_ack & {BD_SEQ_W{bd_llr_ack_valid}}};
+  wire [BD_MTX_START_BITS_W-1:0] ack_payload = {
+    {(BD_MTX_START_BITS_W - ACK_PAYLOAD_LSB - ACK_FIELD_W) {1'b0}}, ack_field, {ACK_PAYLOAD_LSB{1'b0}}
+  };
+  wire [BD_MTX_START_BITS_W-1:0] zero_payload = {BD_MTX_START_BITS_W{1'b0}};
+  wire [BD_CHECK_W-1:0] ack_check = bd_mtx_check(ack_payload) ^ bd_mtx_check(zero_payload);
+  wire [BD_WORD_W-1:0] ack_patch = {ack_check, ack_payload, {BD_MSG_KIND_LSB{1'b0}}};
+
   // Pick the words of the next beat
   reg [IW-1:0] pick;
   reg [BD_WORDS_W-1:0] beat_c;
@@ -180,6 +200,8 @@ module bd_mtx_fifo (
             pick[BODY_W-1:0], {BD_MTX_TYPE_W{1'b0}}, pick[BD_MTX_IW_TYPE+:BD_MTX_TYPE_W]
           };
         else beat_c[BD_WORD_W*q+:BD_WORD_W] = pick[BD_WORD_W-1:0];
+        if (pick[BD_MTX_IW_CTRL] && (pick[BD_MTX_IW_TYPE+:BD_MTX_TYPE_W] == BD_T_START))
+          beat_c[BD_WORD_W*q+:BD_WORD_W] = beat_c[BD_WORD_W*q+:BD_WORD_W] ^ ack_patch;
         ctrl_c[q] = pick[BD_MTX_IW_CTRL];
         if (pick[BD_MTX_IW_TS]) mark_c[q/BD_MTX_BLOCK_WORDS] = 1'b1;
       end else begin
