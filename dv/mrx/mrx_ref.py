@@ -46,6 +46,7 @@ class Model:
     def reset(self):
         self.frames = []
         self.msgs = []
+        self.acks = []
         self.verdicts = collections.deque()
         self.cw_bad = False
         self.cur = None
@@ -86,6 +87,7 @@ class Model:
             self.cw_bad = bool(self.verdicts.popleft()) if self.verdicts else False
         cyc = b['cycle']
         sofs = [0]
+        ack = None
         for q in range(4):
             poisoned = (b['poison'] >> q) & 1 or (b['byp'] and self.cw_bad)
             got_msg = False
@@ -101,6 +103,8 @@ class Model:
                 elif t == ref.T_START:
                     if self.cur is not None:
                         self.end(ST_LENGTH, cyc)
+                    if ref.start_ack(w)[0]:
+                        ack = ref.start_ack(w)[1]
                     age = (b['age'] >> (3 * q)) & 7
                     self.cur = {'bytes': b'', 'cls': (w >> 20) & 7, 'seq': (w >> 8) & 0xFFF,
                                 'replay': (w >> 23) & 3,
@@ -128,6 +132,9 @@ class Model:
                     pass
                 elif self.cur is not None:
                     self.end(ST_ERROR, cyc)
+        # The last accepted START word with its valid bit set passes its ACK on
+        if ack is not None:
+            self.acks.append((cyc, ack))
 
 
 def parse_output(rec, reset_cycle=None):

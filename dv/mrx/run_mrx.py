@@ -40,8 +40,11 @@ def frame_stream(rng, count, kinds):
             fb = good_frame(rng, 9216)
         else:
             fb = good_frame(rng, rng.randint(64, 400))
+        # Most START words carry an ACK; the others leave the valid bit clear, some of them
+        # over a nonzero field, which must not count
         fw = T.frame_words(fb, seq=rng.getrandbits(12), cls=rng.randrange(8),
-                           replay=rng.randrange(4))
+                           replay=rng.randrange(4), ack=rng.getrandbits(12),
+                           ack_valid=int(rng.randrange(4) != 0))
         if kind == 'abort':
             cut = rng.randint(1, len(fw) - 1)
             fw = fw[:cut] + [(T.ctrl_word(T.T_ABORT), 1)]
@@ -52,6 +55,9 @@ def frame_stream(rng, count, kinds):
             fw = fw[:rng.randint(1, len(fw) - 1)]
         elif kind == 'empty':
             fw = [fw[0], (T.ctrl_word(T.T_TERM0), 1)]
+        elif kind == 'badcheck':
+            # The PCS turns a START whose check failed into an ERROR word in a poisoned block
+            fw = [(T.ctrl_word(T.T_ERROR), 1, 'poison')] + fw[1:]
         # Scatter idles and messages through the frame
         out = []
         for wd in fw:
@@ -77,9 +83,13 @@ def pack_lines(rng, words, valid_pct, poison_pct, byp_section):
             continue
         ws = []
         msg_blocks = set()
+        poison_words = set()
         while len(ws) < 16:
             if i < len(words):
                 wd = words[i]
+                if len(wd) > 2:
+                    poison_words.add(len(ws) // 4)
+                    wd = wd[:2]
                 if wd[1] and wd[0] & 0xF == T.T_MSG and len(ws) // 4 in msg_blocks:
                     wd = (T.ctrl_word(T.T_IDLE), 1)
                 if wd[1] and wd[0] & 0xF == T.T_MSG:
@@ -88,7 +98,8 @@ def pack_lines(rng, words, valid_pct, poison_pct, byp_section):
                 i += 1
             else:
                 ws.append((T.ctrl_word(T.T_IDLE), 1))
-        poison = sum(1 << q for q in range(4) if rng.randrange(1000) < poison_pct)
+        poison = sum(1 << q for q in range(4) if rng.randrange(1000) < poison_pct or
+                     q in poison_words)
         byp = byp_section[0] <= beat_no < byp_section[1]
         first = beat_no % 5 == 0
         if byp and first:
@@ -111,8 +122,8 @@ def line_hex(ln):
 
 CASES = {
     'directed': dict(count=1500, kinds=['small', 'mixed', 'fcs', 'runt', 'over', 'max', 'abort',
-                                        'error', 'noend', 'empty'], valid=85, poison=10,
-                     byp=(400, 900)),
+                                        'error', 'noend', 'empty', 'badcheck'], valid=85,
+                     poison=10, byp=(400, 900)),
     'twofcs': dict(count=800, kinds=['fcs'], valid=100, poison=0, byp=(0, 0)),
     'poison': dict(count=600, kinds=['small', 'mixed'], valid=90, poison=60, byp=(100, 700)),
     'reset': dict(count=1200, kinds=['small', 'mixed', 'fcs', 'runt'], valid=90, poison=5,
@@ -229,6 +240,34 @@ def run_case(name, cfg, simv, workdir, seed):
     exp_msgs = [m for c, m in model.msgs if c <= last - 3]
     if got_msgs != exp_msgs:
         errors.append('%d messages out, expected %d' % (len(got_msgs), len(exp_msgs)))
+
+    # START ACKs, one a beat, leave in the same cycle as the messages of their beat
+    acks_out = [(int(k[0]), int(k[1], 16)) for k in rec['K'] if (reset_cycle is None or
+                int(k[0]) > reset_cycle + 1) and int(k[0]) <= last - 2]
+    acks_in = [(c, a) for c, a in model.acks if c <= last - 3]
+    got_acks = [a for _, a in acks_out]
+    if got_acks != [a for _, a in acks_in]:
+        first = next((i for i, (g, e) in enumerate(zip(acks_out, acks_in)) if g[1] != e[1]),
+                     min(len(acks_out), len(acks_in)))
+        errors.append('%d START ACKs out, expected %d, first difference at %d: %s vs %s' %
+                      (len(acks_out), len(acks_in), first, acks_out[first:first + 1],
+                       acks_in[first:first + 1]))
+    elif got_msgs == exp_msgs:
+        msg_out = {}
+        msgs_out = [int(m[0]) for m in rec['M'] if (reset_cycle is None or
+                    int(m[0]) > reset_cycle + 1) and int(m[0]) <= last - 2]
+        for (c, _), out in zip([m for m in model.msgs if m[0] <= last - 3], msgs_out):
+            msg_out[c] = out
+        together = 0
+        for (c, _), (out, _) in zip(acks_in, acks_out):
+            if c in msg_out:
+                together += 1
+                if msg_out[c] != out:
+                    errors.append('START ACK of the beat at cycle %d left at %d, its messages at %d'
+                                  % (c, out, msg_out[c]))
+                    break
+        if exp_msgs and acks_in and not together:
+            errors.append('no beat carried both a message and a START ACK')
     if pre is None:
         st = [0] * 6
         for s in rec['S']:
@@ -282,8 +321,8 @@ def run_case(name, cfg, simv, workdir, seed):
             if len(errors) > 20:
                 break
     status_mix = [sum(1 for e in expect if e['status'] == k) for k in range(6)]
-    info = '%d frames (ok %d fcs %d len %d poison %d retry %d error %d), %d msgs' % (
-        len(got), *status_mix, len(got_msgs))
+    info = '%d frames (ok %d fcs %d len %d poison %d retry %d error %d), %d msgs, %d ACKs' % (
+        len(got), *status_mix, len(got_msgs), len(got_acks))
     if lat:
         info += ', end latency min %d max %d' % (min(lat), max(lat))
     if two_fcs:

@@ -49,6 +49,8 @@ module tb_mrx;
   wire [1023:0] bd_mtx_beat;
   wire [15:0] bd_mtx_beat_ctrl;
   wire [3:0] bd_mtx_beat_mark;
+  reg [11:0] loop_ack;
+  reg loop_ack_valid;
 
   bd_mtx u_mtx (
       .clk                (clk),
@@ -73,6 +75,8 @@ module tb_mrx;
       .bd_llr_seq         (96'd0),
       .bd_llr_replay      (16'd0),
       .bd_llr_abort       (1'b0),
+      .bd_llr_ack         (loop_ack),
+      .bd_llr_ack_valid   (loop_ack_valid),
       .time_now           (time_now),
       .bd_fenc_ts_fire    (2'd0),
       .bd_mtx_beat_valid  (bd_mtx_beat_valid),
@@ -128,6 +132,8 @@ module tb_mrx;
   wire [159:0] rx_ts_time;
   wire [3:0] msg_valid;
   wire [191:0] msg;
+  wire ack_valid;
+  wire [11:0] ack;
   wire [1:0] ev_frames;
   wire [14:0] ev_bytes;
   wire [13:0] ev_bins;
@@ -171,6 +177,8 @@ module tb_mrx;
       .rx_ts_time           (rx_ts_time),
       .bd_mrx_msg_valid     (msg_valid),
       .bd_mrx_msg           (msg),
+      .bd_mrx_ack_valid     (ack_valid),
+      .bd_mrx_ack           (ack),
       .bd_mrx_ev_frames     (ev_frames),
       .bd_mrx_ev_bytes      (ev_bytes),
       .bd_mrx_ev_bins       (ev_bins),
@@ -225,6 +233,10 @@ module tb_mrx;
     end
     sched <= (sched + 1) % 136;
     if (($urandom % 100) < slot_pct) bd_pcs_slot_req <= ~bd_pcs_slot_req;
+
+    // Move E for the loopback START words and drop its valid bit now and then
+    if (($urandom % 8) == 0) loop_ack <= loop_ack + 12'd1;
+    if (($urandom % 300) == 0) loop_ack_valid <= !loop_ack_valid;
 
     // Word pipe
     pipe_valid <= bd_mtx_beat_valid;
@@ -346,6 +358,7 @@ module tb_mrx;
       );
     for (k = 0; k < 4; k = k + 1)
     if (rst_n && msg_valid[k]) $fwrite(fd, "M %0d %0d %012h\n", cycle, k, msg[48*k+:48]);
+    if (rst_n && ack_valid) $fwrite(fd, "K %0d %03h\n", cycle, ack);
     if (rst_n && (ev_frames | ev_fcs | ev_length | ev_poison | ev_retry | ev_error) != 0)
       $fwrite(
           fd,
@@ -383,6 +396,8 @@ module tb_mrx;
     bd_lane_mk_debt = 1'b0;
     pipe_valid = 1'b0;
     pipe_beat = 3'd0;
+    loop_ack = 12'hFF0;
+    loop_ack_valid = 1'b1;
     bd_cdc_valid = 1'b0;
     bd_cdc_verdict_valid = 1'b0;
     time_now = 80'h0000_5678_0000_0000_0000;

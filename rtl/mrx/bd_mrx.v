@@ -28,6 +28,8 @@ module bd_mrx (
     rx_ts_time,
     bd_mrx_msg_valid,
     bd_mrx_msg,
+    bd_mrx_ack_valid,
+    bd_mrx_ack,
     bd_mrx_ev_frames,
     bd_mrx_ev_bytes,
     bd_mrx_ev_bins,
@@ -85,6 +87,8 @@ module bd_mrx (
   // messages, one a block
   output wire [BD_BLOCKS_PER_BEAT-1:0] bd_mrx_msg_valid;
   output wire [BD_BLOCKS_PER_BEAT * BD_MSG_W-1:0] bd_mrx_msg;
+  output wire bd_mrx_ack_valid;
+  output wire [BD_SEQ_W-1:0] bd_mrx_ack;
 
   // statistics events
   output wire [BD_MRX_EV_W-1:0] bd_mrx_ev_frames;
@@ -174,6 +178,8 @@ module bd_mrx (
       .bd_mrx_delin_sof_byp_s1  (bd_mrx_delin_sof_byp_s1),
       .bd_mrx_msg_valid         (bd_mrx_msg_valid),
       .bd_mrx_msg               (bd_mrx_msg),
+      .bd_mrx_ack_valid         (bd_mrx_ack_valid),
+      .bd_mrx_ack               (bd_mrx_ack),
       .bd_mrx_ev_msg_drop       (bd_mrx_ev_msg_drop),
       .bd_mrx_ev_empty_frame    (bd_mrx_ev_empty_frame),
       .bd_mrx_ev_verdict_bad    (bd_mrx_ev_verdict_bad)

@@ -24,6 +24,8 @@ module bd_mrx_delin (
     bd_mrx_delin_sof_byp_s1,
     bd_mrx_msg_valid,
     bd_mrx_msg,
+    bd_mrx_ack_valid,
+    bd_mrx_ack,
     bd_mrx_ev_msg_drop,
     bd_mrx_ev_empty_frame,
     bd_mrx_ev_verdict_bad
@@ -70,6 +72,10 @@ module bd_mrx_delin (
   // messages, one a block
   output reg [BD_BLOCKS_PER_BEAT-1:0] bd_mrx_msg_valid;
   output reg [BD_BLOCKS_PER_BEAT * BD_MSG_W-1:0] bd_mrx_msg;
+
+  // cumulative ACK of the last START word, with the messages of its beat
+  output wire bd_mrx_ack_valid;
+  output wire [BD_SEQ_W-1:0] bd_mrx_ack;
 
   // events
   output reg [BD_MRX_EV_MSG_W-1:0] bd_mrx_ev_msg_drop;
@@ -121,6 +127,8 @@ module bd_mrx_delin (
   wire    [          WORDS-1:0] half_s1;
   wire    [          WORDS-1:0] msg_first_s1;
   wire    [BD_MRX_EV_MSG_W-1:0] msg_drop_s1;
+  wire                          ack_valid_s1;
+  wire    [       BD_SEQ_W-1:0] ack_s1;
   wire    [     ST_W*WORDS-1:0] status_s1;
   wire    [  BYTES_W*WORDS-1:0] bytes_s1;
   wire    [   HALF_W*WORDS-1:0] data_s1;
@@ -146,6 +154,8 @@ module bd_mrx_delin (
       .bd_mrx_word_half_s1     (half_s1),
       .bd_mrx_word_msg_first_s1(msg_first_s1),
       .bd_mrx_word_msg_drop_s1 (msg_drop_s1),
+      .bd_mrx_word_ack_valid_s1(ack_valid_s1),
+      .bd_mrx_word_ack_s1      (ack_s1),
       .bd_mrx_word_status_s1   (status_s1),
       .bd_mrx_word_bytes_s1    (bytes_s1),
       .bd_mrx_word_data_s1     (data_s1),
@@ -445,6 +455,10 @@ module bd_mrx_delin (
       end
     end
   end
+
+  // A poisoned bypass beat loses its ACK with its messages
+  assign bd_mrx_ack_valid = ack_valid_s1 & ~kill;
+  assign bd_mrx_ack       = ack_s1;
 
   // End the open frame at the first word of a poisoned beat, in its buffered segment or by a
   // patch, and place nothing else

@@ -19,6 +19,8 @@ module bd_mrx_delin_word (
     bd_mrx_word_half_s1,
     bd_mrx_word_msg_first_s1,
     bd_mrx_word_msg_drop_s1,
+    bd_mrx_word_ack_valid_s1,
+    bd_mrx_word_ack_s1,
     bd_mrx_word_status_s1,
     bd_mrx_word_bytes_s1,
     bd_mrx_word_data_s1,
@@ -71,6 +73,8 @@ module bd_mrx_delin_word (
   output reg [WORDS-1:0] bd_mrx_word_half_s1;
   output reg [WORDS-1:0] bd_mrx_word_msg_first_s1;
   output reg [BD_MRX_EV_MSG_W-1:0] bd_mrx_word_msg_drop_s1;
+  output reg bd_mrx_word_ack_valid_s1;
+  output reg [BD_SEQ_W-1:0] bd_mrx_word_ack_s1;
   output reg [ST_W*WORDS-1:0] bd_mrx_word_status_s1;
   output reg [BYTES_W*WORDS-1:0] bd_mrx_word_bytes_s1;
   output reg [HALF_W*WORDS-1:0] bd_mrx_word_data_s1;
@@ -162,6 +166,20 @@ module bd_mrx_delin_word (
     end
   end
 
+  // Keep the ACK of the last accepted START word whose valid bit is set
+  reg                k_ack_valid;
+  reg [BD_SEQ_W-1:0] k_ack;
+  always @(*) begin
+    k_ack_valid = 1'b0;
+    k_ack       = {BD_SEQ_W{1'b0}};
+    for (w = 0; w < WORDS; w = w + 1) begin
+      if (k_start[w] && bd_cdc_words[HALF_W*w+BD_ST_ACK_VALID]) begin
+        k_ack_valid = 1'b1;
+        k_ack       = bd_cdc_words[HALF_W*w+BD_ST_ACK_LSB+:BD_SEQ_W];
+      end
+    end
+  end
+
   // Register the classes with the beat
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -173,6 +191,7 @@ module bd_mrx_delin_word (
       bd_mrx_word_half_s1      <= {WORDS{1'b0}};
       bd_mrx_word_msg_first_s1 <= {WORDS{1'b0}};
       bd_mrx_word_msg_drop_s1  <= {BD_MRX_EV_MSG_W{1'b0}};
+      bd_mrx_word_ack_valid_s1 <= 1'b0;
     end else begin
       bd_mrx_word_valid_s1     <= bd_cdc_valid;
       bd_mrx_word_first_s1     <= bd_cdc_first;
@@ -182,6 +201,7 @@ module bd_mrx_delin_word (
       bd_mrx_word_half_s1      <= k_half;
       bd_mrx_word_msg_first_s1 <= k_msg_first;
       bd_mrx_word_msg_drop_s1  <= k_msg_drop;
+      bd_mrx_word_ack_valid_s1 <= k_ack_valid;
     end
   end
 
@@ -192,6 +212,7 @@ module bd_mrx_delin_word (
     bd_mrx_word_bytes_s1  <= k_bytes;
     bd_mrx_word_data_s1   <= k_data;
     bd_mrx_word_fields_s1 <= k_fields;
+    bd_mrx_word_ack_s1    <= k_ack;
   end
 
 endmodule
