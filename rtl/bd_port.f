@@ -78,6 +78,7 @@ rtl/mrx/bd_mrx.v
 rtl/common/bd_ram_1p.v
 rtl/llr/bd_llr_cnt.v
 rtl/llr/bd_llr_txq.v
+rtl/llr/bd_llr_take.v
 rtl/llr/bd_llr_tx.v
 rtl/llr/bd_llr_rx.v
 rtl/llr/bd_llr_sess.v

@@ -495,6 +495,8 @@ module bd_port (
   wire [       BD_MRX_STAMPS*BD_TIME_W-1:0] bd_mrx_ts_time;
   wire [            BD_BLOCKS_PER_BEAT-1:0] bd_mrx_msg_valid;
   wire [   BD_BLOCKS_PER_BEAT*BD_MSG_W-1:0] bd_mrx_msg;
+  wire                                      bd_mrx_ack_valid;
+  wire [                      BD_SEQ_W-1:0] bd_mrx_ack;
   wire                                      bd_mtx_tx_ready;
   wire                                      bd_llr_tx_valid;
   wire [                    BD_WORDS_W-1:0] bd_llr_tx_data;
@@ -513,6 +515,7 @@ module bd_port (
   wire                                      bd_llr_msg_urgent;
   wire                                      bd_llr_msg_nack;
   wire [                      BD_SEQ_W-1:0] bd_llr_ack;
+  wire                                      bd_llr_ack_valid;
   wire                                      bd_llr_cr_sent;
   wire [                    BD_CLASS_W-1:0] bd_llr_cr_sent_class;
   wire [                BD_MSG_COUNT_W-1:0] bd_llr_cr_sent_count;
@@ -701,6 +704,8 @@ module bd_port (
       .bd_llr_seq         (bd_llr_seq),
       .bd_llr_replay      (bd_llr_replay),
       .bd_llr_abort       (bd_llr_abort),
+      .bd_llr_ack         (bd_llr_ack),
+      .bd_llr_ack_valid   (bd_llr_ack_valid),
       .time_now           (time_now),
       .bd_fenc_ts_fire    (bd_fenc_ts_fire),
       .bd_mtx_beat_valid  (bd_mtx_beat_valid),
@@ -1025,6 +1030,8 @@ module bd_port (
       .rx_ts_time           (bd_mrx_ts_time),
       .bd_mrx_msg_valid     (bd_mrx_msg_valid),
       .bd_mrx_msg           (bd_mrx_msg),
+      .bd_mrx_ack_valid     (bd_mrx_ack_valid),
+      .bd_mrx_ack           (bd_mrx_ack),
       .bd_mrx_ev_frames     (bd_mrx_ev_frames),
       .bd_mrx_ev_bytes      (bd_mrx_ev_bytes),
       .bd_mrx_ev_bins       (bd_mrx_ev_bins),
@@ -1166,6 +1173,8 @@ module bd_port (
       .rx_ts_replay          (rx_ts_replay),
       .bd_mrx_msg_valid      (bd_mrx_msg_valid),
       .bd_mrx_msg            (bd_mrx_msg),
+      .bd_mrx_ack_valid      (bd_mrx_ack_valid),
+      .bd_mrx_ack            (bd_mrx_ack),
       .bd_cdc_nack_valid     (bd_cdc_nack_valid),
       .bd_cdc_nack_msg       (bd_cdc_nack_msg),
       .bd_cdc_uncorr         (bd_cdc_uncorr),
@@ -1174,6 +1183,7 @@ module bd_port (
       .bd_llr_msg_urgent     (bd_llr_msg_urgent),
       .bd_llr_msg_nack       (bd_llr_msg_nack),
       .bd_llr_ack            (bd_llr_ack),
+      .bd_llr_ack_valid      (bd_llr_ack_valid),
       .bd_pcs_msg_ready      (bd_pcs_msg_ready),
       .bd_cbf_cr_due         (bd_cbf_cr_due),
       .bd_cbf_cr_urgent      (bd_cbf_cr_urgent),

@@ -96,6 +96,10 @@ module tb_llr;
   logic [ 191:0] msg_in;
   logic          nack_in_valid;
   logic [  47:0] nack_in;
+  logic          start_ack_in_valid;
+  logic [  11:0] start_ack_in;
+  wire  [  11:0] dut_ack;
+  wire           dut_ack_valid;
   logic          uncorr;
   wire           msg_valid;
   wire  [  47:0] msg_data;
@@ -192,6 +196,8 @@ module tb_llr;
       .rx_ts_replay          (rx_ts_replay),
       .bd_mrx_msg_valid      (msg_in_valid),
       .bd_mrx_msg            (msg_in),
+      .bd_mrx_ack_valid      (start_ack_in_valid),
+      .bd_mrx_ack            (start_ack_in),
       .bd_cdc_nack_valid     (nack_in_valid),
       .bd_cdc_nack_msg       (nack_in),
       .bd_cdc_uncorr         (uncorr),
@@ -199,6 +205,8 @@ module tb_llr;
       .bd_llr_msg_data       (msg_data),
       .bd_llr_msg_urgent     (msg_urgent),
       .bd_llr_msg_nack       (msg_nack),
+      .bd_llr_ack            (dut_ack),
+      .bd_llr_ack_valid      (dut_ack_valid),
       .bd_pcs_msg_ready      (pcs_ready),
       .bd_cbf_cr_due         (cr_due),
       .bd_cbf_cr_urgent      (cr_urgent),
@@ -289,6 +297,11 @@ module tb_llr;
   int k_inject_seq = -1;
   int k_first_seq = -1;
   bit k_back_ack_hold = 0;
+  // Share of the partner's ACKs that ride in START words (per mille), START ACKs outside the
+  // sender's window injected in a cycle (per mille), and the check of A against the model
+  int k_start_ack = 0;
+  int k_start_junk = 0;
+  bit k_check_acked = 0;
 
   // Frame content, a function of frame and segment
   function automatic logic [31:0] mix32(logic [31:0] x);
@@ -371,6 +384,8 @@ module tb_llr;
   logic [ 191:0] nx_msg_in;
   logic          nx_nack_in_valid;
   logic [  47:0] nx_nack_in;
+  logic          nx_start_ack_in_valid;
+  logic [  11:0] nx_start_ack_in;
   logic          nx_uncorr;
   logic          nx_mtx_ready;
   logic          nx_pcs_ready;
@@ -496,6 +511,24 @@ module tb_llr;
   int n_redirects = 0;
   int cov[string];
   int n_nack_acted = 0;
+
+  // START ACKs, and the ACK that the unit's own START words would carry
+  int n_start_junk = 0;
+  int n_start_acks_taken = 0;
+  int n_acked_checked = 0;
+  int n_acked_mismatch = 0;
+  int acked_hist[4] = '{0, 0, 0, 0};
+  int retry_off_run = 0;
+  int rx_down_run = 0;
+  int n_valid_checked = 0;
+  int n_valid_cycles = 0;
+  int n_valid_off_bad = 0;
+  int n_valid_down_bad = 0;
+  int n_stale_valid = 0;
+  int stale_e = -1;
+  int stale_from = -1;
+  int stale_until = -1;
+  int n_stale_windows = 0;
   int take_cycles[$];
   int n_timeouts_model = 0;
   int n_tx_taken = 0;
@@ -861,6 +894,11 @@ module tb_llr;
       m = msg_in[48*i+:48];
       if (msg_in_valid[i] && m[3:0] == 4'(LM_KIND_ACK)) tx_ack_in(m);
     end
+    if (start_ack_in_valid) begin
+      int acked_before = txm.acked;
+      tx_ack_in(lm_ack(int'(start_ack_in), 0, 0));
+      if (txm.acked != acked_before) n_start_acks_taken++;
+    end
   endfunction
 
   // tx_ready must return once the window and buffer have room and no replay runs
@@ -909,9 +947,26 @@ module tb_llr;
     to_unit.push_back(c);
   endfunction
 
+  // START words of the partner's frames, one ACK a cycle at most
+  typedef struct {
+    int at;
+    logic [11:0] value;
+  } start_ack_t;
+  start_ack_t to_start[$];
+
+  function automatic void start_push(int value);
+    start_ack_t a;
+    a.at = cyc + k_corr_delay;
+    a.value = 12'(value);
+    to_start.push_back(a);
+  endfunction
+
   function automatic void pr_send_ack();
     if (k_pr_ack_hold) return;
-    if (!chance(k_ack_loss)) unit_push(lm_ack(prx.expected, 0, 0), k_corr_delay, 0);
+    if (!chance(k_ack_loss)) begin
+      if (chance(k_start_ack)) start_push(prx.expected);
+      else unit_push(lm_ack(prx.expected, 0, 0), k_corr_delay, 0);
+    end
     pr_last_ack = prx.expected;
     pr_since_ack = 0;
     pr_ack_timer = 0;
@@ -1024,6 +1079,20 @@ module tb_llr;
       end
     end
     to_unit = keep;
+
+    // A START ACK that is due, or else now and then one outside the window: beyond N by more
+    // than the frames that can start before it is taken, or behind A
+    nx_start_ack_in_valid = 0;
+    nx_start_ack_in = '0;
+    if (to_start.size() > 0 && to_start[0].at <= cyc + 1 && !in_reset) begin
+      nx_start_ack_in_valid = 1;
+      nx_start_ack_in = to_start.pop_front().value;
+    end else if (chance(k_start_junk) && txs_up && !in_reset) begin
+      nx_start_ack_in_valid = 1;
+      if ($urandom_range(0, 1)) nx_start_ack_in = 12'(sess_ids.size() + $urandom_range(64, 1984));
+      else nx_start_ack_in = 12'(txm.acked - $urandom_range(1, 1500));
+      n_start_junk++;
+    end
   endfunction
 
   // ---------------------------------------------------------------- Messages from the unit
@@ -1667,6 +1736,7 @@ module tb_llr;
       if (epoch == rm_epoch) cov["init_same_epoch"]++;
       if (epoch != rm_epoch) begin
         automatic bit rx_was_up = rm_up;
+        stale_e = rm.expected;
         rm.init();
         rm_epoch = epoch;
         rm_up = 1;
@@ -2075,6 +2145,37 @@ module tb_llr;
     else cycle_step();
   end
 
+  // The unit's E for its START words: valid only with retry on and the receive session up, and
+  // never the E of the session before from the cycle after the unit reports the new session. With the check on, the
+  // sender's A must be one the model held in the last few cycles.
+  function automatic void ack_out_cycle();
+    retry_off_run = cfg_retry_en ? 0 : retry_off_run + 1;
+    rx_down_run = (cfg_retry_en && !rm_up) ? rx_down_run + 1 : 0;
+    n_valid_checked++;
+    if (dut_ack_valid) n_valid_cycles++;
+    if (retry_off_run >= 3 && dut_ack_valid) n_valid_off_bad++;
+    if (rx_down_run >= DROP_SLACK + 4 && dut_ack_valid) n_valid_down_bad++;
+    if (cyc >= stale_from && cyc <= stale_until && stale_e >= 64 && dut_ack_valid && dut_ack == 12'(stale_e))
+      n_stale_valid++;
+    if (rx_init && cfg_retry_en) begin
+      if (stale_e >= 64) n_stale_windows++;
+      stale_from  = cyc + 1;
+      stale_until = cyc + 30;
+    end
+    for (int i = 3; i > 0; i--) acked_hist[i] = acked_hist[i-1];
+    acked_hist[0] = txm.acked & LM_SEQ_MASK;
+    if (k_check_acked && cfg_retry_en && txs_up && cyc - txs_up_at > 4) begin
+      bit found = 0;
+      foreach (acked_hist[i]) if (int'(dut.u_tx.seq_acked) == acked_hist[i]) found = 1;
+      n_acked_checked++;
+      if (!found) begin
+        n_acked_mismatch++;
+        if (n_acked_mismatch <= 3)
+          $display("cycle %0d: sender A %0d, model A %0d", cyc, dut.u_tx.seq_acked, acked_hist[0]);
+      end
+    end
+  endfunction
+
   task automatic cycle_step();
     bit now_ok;
     now_ok = link_up && !remote_fault;
@@ -2088,6 +2189,7 @@ module tb_llr;
     end else begin
       tx_msgs_in();
       rx_msgs_in();
+      ack_out_cycle();
     end
     tx_out_cycle();
     if (tx_valid && tx_ready && !in_reset) cl_accept();
@@ -2192,6 +2294,8 @@ module tb_llr;
     msg_in <= nx_msg_in;
     nack_in_valid <= nx_nack_in_valid;
     nack_in <= nx_nack_in;
+    start_ack_in_valid <= nx_start_ack_in_valid;
+    start_ack_in <= nx_start_ack_in;
     uncorr <= nx_uncorr;
     pcs_ready <= nx_pcs_ready;
     cr_due <= nx_cr_due;
@@ -2316,6 +2420,15 @@ module tb_llr;
 
   // Event counts against the model
   function automatic void final_checks();
+    check(n_valid_off_bad == 0, $sformatf("ACK valid for START words in %0d cycles with retry off", n_valid_off_bad));
+    check(n_valid_down_bad == 0, $sformatf("ACK valid for START words in %0d cycles without a receive session",
+                                           n_valid_down_bad));
+    check(n_stale_valid == 0, $sformatf("ACK valid with the E of the session before in %0d cycles", n_stale_valid));
+    $display("progress: %s ACK for START words valid in %0d of %0d cycles, %0d new sessions after an E of 64 or more; %0d START ACKs moved A, %0d outside the window sent",
+             test_name, n_valid_cycles, n_valid_checked, n_stale_windows, n_start_acks_taken, n_start_junk);
+    if (k_check_acked)
+      check(n_acked_mismatch == 0, $sformatf("sender A off the model in %0d of %0d cycles", n_acked_mismatch,
+                                             n_acked_checked));
     if (!cfg_retry_en) return;
     check(n_ev[0] == n_msg_kind[LM_KIND_NACK], $sformatf("NACK sent events %0d, NACKs taken by pcs %0d", n_ev[0],
                                                          n_msg_kind[LM_KIND_NACK]));
@@ -2355,6 +2468,8 @@ module tb_llr;
     nx_in_valid = 0;
     nx_msg_in_valid = 0;
     nx_nack_in_valid = 0;
+    nx_start_ack_in_valid = 0;
+    nx_start_ack_in = 0;
     nx_uncorr = 0;
     nx_mtx_ready = 1;
     nx_pcs_ready = 1;

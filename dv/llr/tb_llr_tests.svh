@@ -658,6 +658,35 @@
         check(n_nack_acted > 0, "no NACK acted on");
       end
 
+      // The partner acknowledges only in START words, among which ACKs beyond N and behind A
+      // arrive; those must change nothing
+      "start_ack": begin
+        watchdog = 80000;
+        k_start_ack = 1000;
+        k_start_junk = 30;
+        k_check_acked = 1;
+        bring_up();
+        traffic(30000);
+        drain(10000);
+        check(n_start_acks_taken > 200, $sformatf("%0d START ACKs moved A", n_start_acks_taken));
+        check(n_start_junk > 200, $sformatf("%0d START ACKs outside the window", n_start_junk));
+        check(n_acked_checked > 20000, $sformatf("A compared in %0d cycles", n_acked_checked));
+      end
+
+      // Half the ACKs in START words on a lossy link with NACKs, replays and link drops
+      "start_ack_lossy": begin
+        watchdog = 100000;
+        lossy_knobs();
+        k_start_ack = 500;
+        k_start_junk = 20;
+        k_check_acked = 1;
+        bring_up();
+        traffic(40000);
+        drain(20000);
+        check(n_start_acks_taken > 100, $sformatf("%0d START ACKs moved A", n_start_acks_taken));
+        check(n_nack_acted > 0, "no NACK acted on");
+      end
+
       // Retry off: both directions pass through
       "retry_off": begin
         watchdog = 30000;
@@ -688,6 +717,7 @@
         drain(4000);
         $display("MEASURED retry_off: %0d of 2 frames open at a link drop ended with error status", n_cut_ended);
         check(n_cut_ended == 2, "a frame open on the client RX bus at a link drop was not checked");
+        check(n_valid_checked > 10000, $sformatf("ACK valid bit checked in %0d cycles with retry off", n_valid_checked));
       end
 
       // One beat of four one-segment frames 0 to 3, each ended by ERROR, taken with E = 0

@@ -60,6 +60,8 @@ module bd_llr (
     rx_ts_replay,
     bd_mrx_msg_valid,
     bd_mrx_msg,
+    bd_mrx_ack_valid,
+    bd_mrx_ack,
     bd_cdc_nack_valid,
     bd_cdc_nack_msg,
     bd_cdc_uncorr,
@@ -68,6 +70,7 @@ module bd_llr (
     bd_llr_msg_urgent,
     bd_llr_msg_nack,
     bd_llr_ack,
+    bd_llr_ack_valid,
     bd_pcs_msg_ready,
     bd_cbf_cr_due,
     bd_cbf_cr_urgent,
@@ -172,6 +175,8 @@ module bd_llr (
   // Messages received
   input wire [BD_LLR_MSGS-1:0] bd_mrx_msg_valid;
   input wire [BD_LLR_MSG_BUS_W-1:0] bd_mrx_msg;
+  input wire bd_mrx_ack_valid;
+  input wire [BD_SEQ_W-1:0] bd_mrx_ack;
   input wire bd_cdc_nack_valid;
   input wire [BD_MSG_W-1:0] bd_cdc_nack_msg;
   input wire bd_cdc_uncorr;
@@ -182,6 +187,7 @@ module bd_llr (
   output wire bd_llr_msg_urgent;
   output wire bd_llr_msg_nack;
   output reg [BD_SEQ_W-1:0] bd_llr_ack;
+  output reg bd_llr_ack_valid;
   input wire bd_pcs_msg_ready;
 
   // Credit unit
@@ -222,6 +228,8 @@ module bd_llr (
   reg uncorr;
   reg [NACKS-1:0] msg_valid;
   reg [NACKS*BD_MSG_W-1:0] msg;
+  reg start_ack_valid;
+  reg [BD_SEQ_W-1:0] start_ack;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -229,16 +237,19 @@ module bd_llr (
       link_ok <= 1'b0;
       uncorr <= 1'b0;
       msg_valid <= {NACKS{1'b0}};
+      start_ack_valid <= 1'b0;
     end else begin
       retry_on <= cfg_retry_en;
       link_ok <= link_up && !bd_cdc_remote_fault;
       uncorr <= bd_cdc_uncorr;
       msg_valid <= {bd_mrx_msg_valid, bd_cdc_nack_valid};
+      start_ack_valid <= bd_mrx_ack_valid;
     end
   end
 
   always @(posedge clk) begin
     msg <= {bd_mrx_msg, bd_cdc_nack_msg};
+    start_ack <= bd_mrx_ack;
   end
 
   // Sort the messages by kind; the early copy is slot 0 and carries NACKs only
@@ -364,6 +375,8 @@ module bd_llr (
       .nack_event            (nack_event),
       .ack_valid             (ack_valid),
       .ack_seq               (ack_seq),
+      .start_ack_valid       (start_ack_valid),
+      .start_ack_seq         (start_ack),
       .ev_nack_taken         (bd_llr_ev_nack_taken),
       .ev_replay             (bd_llr_ev_replay),
       .ev_timeout            (bd_llr_ev_timeout)
@@ -423,6 +436,15 @@ module bd_llr (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) bd_llr_ack <= {BD_SEQ_W{1'b0}};
     else bd_llr_ack <= expected;
+  end
+
+  // Let START words carry E while the receive session is up. The valid bit is
+  // low in the first cycle of a session, while the copy above still holds the
+  // E of the session before, so no START word formed after the session starts
+  // carries an old E.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bd_llr_ack_valid <= 1'b0;
+    else bd_llr_ack_valid <= retry_on && rx_up && !rx_start;
   end
 
   // Messages

@@ -37,6 +37,8 @@ module bd_llr_tx (
     nack_event,
     ack_valid,
     ack_seq,
+    start_ack_valid,
+    start_ack_seq,
     ev_nack_taken,
     ev_replay,
     ev_timeout
@@ -91,6 +93,8 @@ module bd_llr_tx (
   input wire [NACKS*BD_MSG_EVENT_W-1:0] nack_event;
   input wire ack_valid;
   input wire [BD_SEQ_W-1:0] ack_seq;
+  input wire start_ack_valid;
+  input wire [BD_SEQ_W-1:0] start_ack_seq;
   output reg ev_nack_taken;
   output reg ev_replay;
   output reg ev_timeout;
@@ -164,71 +168,46 @@ module bd_llr_tx (
   wire [BD_LLR_SEQ_BUS_W-1:0] live_seq = bd_llr_seq_expand(bd_cbf_tx_sop, seq_next);
   wire [BD_LLR_PTR_W-1:0] write_ptr_after = write_ptr + {{(BD_LLR_PTR_W - 1) {1'b0}}, store_live};
 
-  // Keep the NACKs of this cycle whose loss-event number is new and whose e lies in [A, N].
-  // A corrected copy must be newer than the last number taken, because it can trail the early
-  // copy of a later NACK. The early copy in slot 0 need only differ from it, because a damaged
-  // early copy can pass its check with any number and must not hold off the NACKs after it.
+  // NACK and ACK of this cycle that the sender takes
   wire [BD_SEQ_W-1:0] window_used = seq_next - seq_acked;
-  reg [NACKS-1:0] nack_pass;
-  reg [NACKS-1:0] nack_inside;
-  reg [BD_SEQ_W-1:0] nack_offset;
-  reg [BD_MSG_EVENT_W-1:0] event_ahead;
-  integer n;
-  integer j;
+  // The checkers and the proof read the pick by this name
+  // verilator lint_off UNUSEDSIGNAL
+  wire [NACKS-1:0] nack_newest;
+  // verilator lint_on UNUSEDSIGNAL
+  wire nack_take;
+  wire nack_ok;
+  wire [BD_LLR_CNT_AW-1:0] nack_pick_seq;
+  wire [BD_MSG_EVENT_W-1:0] nack_pick_event;
+  wire ack_move;
+  wire [BD_SEQ_W-1:0] ack_pick;
 
-  always @(*) begin
-    for (n = 0; n < NACKS; n = n + 1) begin
-      nack_offset = nack_seq[BD_SEQ_W*n+:BD_SEQ_W] - seq_acked;
-      event_ahead = nack_event[BD_MSG_EVENT_W*n+:BD_MSG_EVENT_W] - last_event;
-      nack_inside[n] = (nack_offset < window_used);
-      nack_pass[n] = nack_valid[n] && (nack_offset <= window_used) &&
-          (!last_known || ((n == 0) ? (event_ahead != {BD_MSG_EVENT_W{1'b0}})
-                                    : bd_llr_event_newer(event_ahead)));
-    end
-  end
-
-  // Take the newest of them; copies with equal numbers go by slot
-  reg [NACKS-1:0] nack_newest;
-  reg [BD_MSG_EVENT_W-1:0] event_lead;
-  reg nack_take;
-  reg nack_ok;
-  reg [BD_LLR_CNT_AW-1:0] nack_pick_seq;
-  reg [BD_MSG_EVENT_W-1:0] nack_pick_event;
-
-  always @(*) begin
-    for (n = 0; n < NACKS; n = n + 1) begin
-      nack_newest[n] = nack_pass[n];
-      for (j = 0; j < NACKS; j = j + 1) begin
-        event_lead = nack_event[BD_MSG_EVENT_W*j+:BD_MSG_EVENT_W]
-            - nack_event[BD_MSG_EVENT_W*n+:BD_MSG_EVENT_W];
-        if (nack_pass[j] && bd_llr_event_newer(event_lead)) nack_newest[n] = 1'b0;
-      end
-    end
-    nack_take = 1'b0;
-    nack_ok = 1'b0;
-    nack_pick_seq = {BD_LLR_CNT_AW{1'b0}};
-    nack_pick_event = {BD_MSG_EVENT_W{1'b0}};
-    for (n = NACKS - 1; n >= 0; n = n - 1) begin
-      if (nack_newest[n]) begin
-        nack_take = 1'b1;
-        nack_ok = nack_inside[n];
-        nack_pick_seq = nack_seq[BD_SEQ_W*n+:BD_LLR_CNT_AW];
-        nack_pick_event = nack_event[BD_MSG_EVENT_W*n+:BD_MSG_EVENT_W];
-      end
-    end
-    nack_take = nack_take && live;
-    nack_ok   = nack_ok && live;
-  end
+  bd_llr_take u_take (
+      .live           (live),
+      .seq_acked      (seq_acked),
+      .window_used    (window_used),
+      .last_event     (last_event),
+      .last_known     (last_known),
+      .nack_valid     (nack_valid),
+      .nack_seq       (nack_seq),
+      .nack_event     (nack_event),
+      .ack_valid      (ack_valid),
+      .ack_seq        (ack_seq),
+      .start_ack_valid(start_ack_valid),
+      .start_ack_seq  (start_ack_seq),
+      .nack_newest    (nack_newest),
+      .nack_take      (nack_take),
+      .nack_ok        (nack_ok),
+      .nack_pick_seq  (nack_pick_seq),
+      .nack_pick_event(nack_pick_event),
+      .ack_move       (ack_move),
+      .ack_pick       (ack_pick)
+  );
 
   // Replay from A when nothing is acknowledged for the timeout
   wire outstanding = (seq_next != seq_acked);
   wire timeout_fire = live && outstanding && (timeout_count >= cfg_llr_replay_timeout);
   wire trigger = nack_ok || timeout_fire;
   wire [BD_LLR_CNT_AW-1:0] replay_seq = nack_ok ? nack_pick_seq : seq_acked[BD_LLR_CNT_AW-1:0];
-
-  // Take a cumulative ACK inside [A, N]
-  wire [BD_SEQ_W-1:0] ack_offset = ack_seq - seq_acked;
-  wire ack_move = live && ack_valid && (ack_offset != {BD_SEQ_W{1'b0}}) && (ack_offset <= window_used);
 
   // Sequence table, one bank per low sequence bit
   reg [BD_LLR_STARTS-1:0] table_wr_en;
@@ -559,7 +538,7 @@ module bd_llr_tx (
       write_ptr <= write_ptr_after;
 
       // ACK and timeout
-      if (ack_move) seq_acked <= ack_seq;
+      if (ack_move) seq_acked <= ack_pick;
       if (!live || !outstanding || ack_move || trigger) timeout_count <= {BD_LLR_TIMEOUT_W{1'b0}};
       else timeout_count <= timeout_count + 1'b1;
 
