@@ -177,12 +177,13 @@ up, so credit counts are repaired in both modes.
 
 The sender takes an ACK a only if it lies between A and N. It frees every frame
 before a and sets A to a. An ACK from a START word is taken by the same test as
-one from an ACK_CREDIT. The MAC receiver passes the ACK of every START
-word that it accepts with the valid bit set, in the same cycle as the messages
-of that beat. A START word whose check failed has already been turned into a
-poisoned ERROR word by the PCS, and a START word in a poisoned block is not
-accepted, so neither carries an ACK. When one cycle brings several ACKs, the
-sender takes the one furthest ahead of A among those that pass the test. A replay that is running when the ACK arrives is not
+one from an ACK_CREDIT. Of the START words of a beat that it accepts with the
+valid bit set, the MAC receiver passes the ACK of the last, which is the newest,
+in the same cycle as the messages of that beat. A START word whose check failed
+has already been turned into a poisoned ERROR word by the PCS, and a START word
+in a poisoned block is not accepted, so neither carries an ACK. When one cycle
+brings several ACKs, the sender takes the one furthest ahead of A among those
+that pass the test. A replay that is running when the ACK arrives is not
 shortened, so it can still send frames before a, which the receiver drops as
 duplicates.
 

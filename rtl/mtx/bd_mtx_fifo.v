@@ -156,14 +156,16 @@ module bd_mtx_fifo (
   // check that the group stage worked out with a zero field stays valid once this
   // share is XORed in, and only the START words leaving now get the current E.
   localparam integer ACK_FIELD_W = BD_SEQ_W + 1;
-  localparam integer ACK_PAYLOAD_LSB = BD_ST_ACK_LSB - BD_MSG_KIND_LSB;
+  localparam integer ACK_PAYLOAD_LSB = BD_ST_ACK_LSB - BD_ST_SEQ_LSB;
   wire [ACK_FIELD_W-1:0] ack_field = {bd_llr_ack_valid, bd_llr_ack & {BD_SEQ_W{bd_llr_ack_valid}}};
   wire [BD_MTX_START_BITS_W-1:0] ack_payload = {
-    {(BD_MTX_START_BITS_W - ACK_PAYLOAD_LSB - ACK_FIELD_W) {1'b0}}, ack_field, {ACK_PAYLOAD_LSB{1'b0}}
+    {(BD_MTX_START_BITS_W - ACK_PAYLOAD_LSB - ACK_FIELD_W) {1'b0}},
+    ack_field,
+    {ACK_PAYLOAD_LSB{1'b0}}
   };
   wire [BD_MTX_START_BITS_W-1:0] zero_payload = {BD_MTX_START_BITS_W{1'b0}};
   wire [BD_CHECK_W-1:0] ack_check = bd_mtx_check(ack_payload) ^ bd_mtx_check(zero_payload);
-  wire [BD_WORD_W-1:0] ack_patch = {ack_check, ack_payload, {BD_MSG_KIND_LSB{1'b0}}};
+  wire [BD_WORD_W-1:0] ack_patch = {ack_check, ack_payload, {BD_ST_SEQ_LSB{1'b0}}};
 
   // Pick the words of the next beat
   reg [IW-1:0] pick;
