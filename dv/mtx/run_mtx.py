@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Run the MAC transmit cases against the reference model."""
 import bisect
+import math
 import os
 import random
 import sys
@@ -331,6 +332,21 @@ def run_case(name, cfg, simv, workdir, seed):
         info += ' MAC rate %.4f Gb/s over %d cycles (%d frames)' % (rate, cycles, hi - lo)
         if abs(rate - 400.0) > slack:
             errors.append('MAC rate %.4f Gb/s, tolerance %.4f' % (rate, slack))
+
+        # Wait from a new E to the first START word that carries it. With frames back to back
+        # it is at most one frame F plus 8 cycles: the bound of the message budget, F + 20,
+        # less the retry unit's register (1) and the 11 cycles from the MAC to the lanes.
+        frame_cycles = max((len(ref.line_frame(f.data)) + 20) / 117.65 for f in frames)
+        ack_bound = math.ceil(frame_cycles) + 8
+        starts = [g['cycle'] for g in got]
+        ack_wait = 0
+        for change, valid, _ in ack_at.changes[len(ack_at.changes) // 10:]:
+            i = bisect.bisect_left(starts, change + ACK_TO_BEAT)
+            if valid and i < len(starts) and ack_at.before(starts[i] - ACK_TO_BEAT + 1)[0]:
+                ack_wait = max(ack_wait, starts[i] - change)
+        info += ' ACK wait %d of %d cycles' % (ack_wait, ack_bound)
+        if ack_wait > ack_bound:
+            errors.append('a new E waited %d cycles for a START word, bound %d' % (ack_wait, ack_bound))
         # Idle words: each gap holds at most the deficit count, the rest paid the debt
         dic = 0
         expected_idles = 0
