@@ -371,7 +371,10 @@ this bound, because a START word carries E whether an ACK is due or not.
      - 1,015
 
 The replay buffer therefore covers a 2 us round trip for every frame length
-and every value of LLR_ACK.TIME while frames flow both ways.
+and every value of LLR_ACK.TIME while frames flow both ways. These figures count
+the buffer in full beats. A client that starts every frame in a fresh beat
+fills it sooner, as case A2 of the design review shows, and that case is still
+open.
 
 A port that sends few frames or none returns the ACK in ACK_CREDIT words. Such
 a word carries the receiver's E of the cycle in which the PCS places it. The
