@@ -15,6 +15,9 @@ TIME0 = 0x1234_0000_0000_0000_0000
 # beat output that carries it: one to form the beat, one to register it
 ACK_RESET = (1, 0x5A0)
 ACK_TO_BEAT = 2
+# Cycles in which the link is down in the linkdown case
+DOWN_FROM = 4000
+DOWN_TO = 6000
 INCR = 0x0002_5A5A
 LANE_TX_LAT = ref.include_constants('bd_lane.vh')['BD_LANE_TX_LAT']
 BITS_PER_CYCLE = 400e9 / 425e6
@@ -116,7 +119,7 @@ def run_case(name, cfg, simv, workdir, seed):
         reset_at = 3000
         args += ['+reset_at=%d' % reset_at, '+resume=%d' % resume]
     if cfg.get('down'):
-        args += ['+down_from=4000', '+down_to=6000']
+        args += ['+down_from=%d' % DOWN_FROM, '+down_to=%d' % DOWN_TO]
     if cfg.get('abort'):
         args += ['+abort_at=3000']
     if cfg.get('replay'):
@@ -215,7 +218,7 @@ def run_case(name, cfg, simv, workdir, seed):
             if j == len(exp):
                 errors.append('frame at cycle %d not in the client order' % g['cycle'])
                 break
-            if g['end'] == ref.T_ERROR and g['end_cycle'] >= 4000:
+            if g['end'] == ref.T_ERROR and g['end_cycle'] >= DOWN_FROM:
                 j += 1
                 continue
             pairs.append((g, exp[j]))
@@ -223,6 +226,16 @@ def run_case(name, cfg, simv, workdir, seed):
         dropped = len(frames) - len(got)
         if dropped <= 0:
             errors.append('no frame was dropped while the link was down')
+
+        # While the link is down the client may only finish the frame it had open. Beats up to
+        # the first one with an end are taken, none after it. The link state takes two
+        # registers to reach tx_ready.
+        taken = [(int(a[0]), int(a[1])) for a in rec['A'] if DOWN_FROM + 2 < int(a[0]) < DOWN_TO]
+        ended = next((c for c, i in taken if beats[i]['eop']), None)
+        late = [c for c, _ in taken if ended is None or c > ended]
+        if late:
+            errors.append('%d client beats taken while the link was down after the open frame, '
+                          'first at cycle %d' % (len(late), late[0]))
     else:
         pairs = list(zip(got, expected_seq()))
         if not cfg.get('repeat') and len(got) != len(frames):

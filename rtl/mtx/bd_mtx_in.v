@@ -167,17 +167,25 @@ module bd_mtx_in (
     end
   end
 
+  // Keep the client going while the link is down only up to the end of the frame it had open
+  // when the link fell. Following the client's frame position instead kept tx_ready high for
+  // the whole drop, because a beat that ends one frame can start the next.
+  reg  finish_open;
+  wire finish_open_next = link_ok ? client_in_frame_next : (finish_open & ~(accept & (|tx_eop)));
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       buf_full        <= 1'b0;
       tx_ready        <= 1'b0;
       link_ok         <= 1'b0;
       client_in_frame <= 1'b0;
+      finish_open     <= 1'b0;
     end else begin
       buf_full        <= buf_full_next;
       link_ok         <= link_up & ~bd_cdc_remote_fault;
       client_in_frame <= client_in_frame_next;
-      tx_ready        <= ~buf_full_next & (link_ok | client_in_frame_next);
+      finish_open     <= finish_open_next;
+      tx_ready        <= ~buf_full_next & (link_ok | finish_open_next);
     end
   end
 
