@@ -1,5 +1,7 @@
 #!/usr/bin/env python3
 """Run the MAC transmit cases against the reference model."""
+import bisect
+import math
 import os
 import random
 import sys
@@ -9,6 +11,13 @@ import bd_case_runner  # noqa: E402
 import mtx_ref as ref  # noqa: E402
 
 TIME0 = 0x1234_0000_0000_0000_0000
+# ACK input of the testbench before its first change, and the cycles from its drive to the
+# beat output that carries it: one to form the beat, one to register it
+ACK_RESET = (1, 0x5A0)
+ACK_TO_BEAT = 2
+# Cycles in which the link is down in the linkdown case
+DOWN_FROM = 4000
+DOWN_TO = 6000
 INCR = 0x0002_5A5A
 LANE_TX_LAT = ref.include_constants('bd_lane.vh')['BD_LANE_TX_LAT']
 BITS_PER_CYCLE = 400e9 / 425e6
@@ -110,7 +119,7 @@ def run_case(name, cfg, simv, workdir, seed):
         reset_at = 3000
         args += ['+reset_at=%d' % reset_at, '+resume=%d' % resume]
     if cfg.get('down'):
-        args += ['+down_from=4000', '+down_to=6000']
+        args += ['+down_from=%d' % DOWN_FROM, '+down_to=%d' % DOWN_TO]
     if cfg.get('abort'):
         args += ['+abort_at=3000']
     if cfg.get('replay'):
@@ -190,6 +199,11 @@ def run_case(name, cfg, simv, workdir, seed):
             if cut['bytes'] != frames[a].data[:len(cut['bytes'])]:
                 errors.append('aborted frame data differs')
             pairs = list(zip(got[:a], frames[:a])) + list(zip(got[a + 1:], frames[a + 1 - resent:]))
+            # The replayed copy carries the E of its own START, which moved at the abort
+            if resent and a + 1 < len(got) and \
+                    ref.start_ack(got[a + 1]['start'])[1] == ref.start_ack(cut['start'])[1]:
+                errors.append('replayed START carries the ACK %03x of its first copy' %
+                              ref.start_ack(cut['start'])[1])
             if len(got) != len(frames) + resent:
                 errors.append('%d frames with the aborted one, expected %d' %
                               (len(got), len(frames) + resent))
@@ -204,7 +218,7 @@ def run_case(name, cfg, simv, workdir, seed):
             if j == len(exp):
                 errors.append('frame at cycle %d not in the client order' % g['cycle'])
                 break
-            if g['end'] == ref.T_ERROR and g['end_cycle'] >= 4000:
+            if g['end'] == ref.T_ERROR and g['end_cycle'] >= DOWN_FROM:
                 j += 1
                 continue
             pairs.append((g, exp[j]))
@@ -212,13 +226,31 @@ def run_case(name, cfg, simv, workdir, seed):
         dropped = len(frames) - len(got)
         if dropped <= 0:
             errors.append('no frame was dropped while the link was down')
+
+        # While the link is down the client may only finish the frame it had open. Beats up to
+        # the first one with an end are taken, none after it. The link state takes two
+        # registers to reach tx_ready.
+        taken = [(int(a[0]), int(a[1])) for a in rec['A'] if DOWN_FROM + 2 < int(a[0]) < DOWN_TO]
+        ended = next((c for c, i in taken if beats[i]['eop']), None)
+        late = [c for c, _ in taken if ended is None or c > ended]
+        if late:
+            errors.append('%d client beats taken while the link was down after the open frame, '
+                          'first at cycle %d' % (len(late), late[0]))
     else:
         pairs = list(zip(got, expected_seq()))
         if not cfg.get('repeat') and len(got) != len(frames):
             errors.append('%d frames on the line, expected %d' % (len(got), len(frames)))
+    ack_at = AckHistory(rec)
+    acks_valid = sum(1 for g in got if ref.start_ack(g['start'])[0])
+    for g in got:
+        exp_valid, exp_ack = ack_at.before(g['cycle'] - ACK_TO_BEAT + 1)
+        if ref.start_ack(g['start']) != (exp_valid, exp_ack if exp_valid else 0):
+            errors.append('START ACK %s, expected %s from the E of the cycle its beat was formed, '
+                          'at cycle %d' % (ref.start_ack(g['start']), (exp_valid, exp_ack),
+                                           g['cycle']))
     for g, f in pairs:
         if (g['start'] >> 8) & 0xFFF != f.seq or (g['start'] >> 20) & 7 != f.cls or \
-                (g['start'] >> 23) & 3 != f.replay or (g['start'] >> 25) & ((1 << 31) - 1):
+                (g['start'] >> 23) & 3 != f.replay or (g['start'] >> 38) & ((1 << 18) - 1):
             errors.append('START fields %x, expected sequence %d class %d replay %d at cycle %d'
                           % (g['start'], f.seq, f.cls, f.replay, g['cycle']))
         if g['end'] == ref.T_ERROR:
@@ -313,6 +345,21 @@ def run_case(name, cfg, simv, workdir, seed):
         info += ' MAC rate %.4f Gb/s over %d cycles (%d frames)' % (rate, cycles, hi - lo)
         if abs(rate - 400.0) > slack:
             errors.append('MAC rate %.4f Gb/s, tolerance %.4f' % (rate, slack))
+
+        # Wait from a new E to the first START word that carries it. With frames back to back
+        # it is at most one frame F plus 8 cycles: the bound of the message budget, F + 20,
+        # less the retry unit's register (1) and the 11 cycles from the MAC to the lanes.
+        frame_cycles = max((len(ref.line_frame(f.data)) + 20) / 117.65 for f in frames)
+        ack_bound = math.ceil(frame_cycles) + 8
+        starts = [g['cycle'] for g in got]
+        ack_wait = 0
+        for change, valid, _ in ack_at.changes[len(ack_at.changes) // 10:]:
+            i = bisect.bisect_left(starts, change + ACK_TO_BEAT)
+            if valid and i < len(starts) and ack_at.before(starts[i] - ACK_TO_BEAT + 1)[0]:
+                ack_wait = max(ack_wait, starts[i] - change)
+        info += ' ACK wait %d of %d cycles' % (ack_wait, ack_bound)
+        if ack_wait > ack_bound:
+            errors.append('a new E waited %d cycles for a START word, bound %d' % (ack_wait, ack_bound))
         # Idle words: each gap holds at most the deficit count, the rest paid the debt
         dic = 0
         expected_idles = 0
@@ -341,7 +388,22 @@ def run_case(name, cfg, simv, workdir, seed):
                                                                                        slot_words))
         if parser.inner_idles:
             errors.append('%d filler idles at minimum gap' % parser.inner_idles)
-    return errors, '%d frames%s' % (len(got), info)
+    return errors, '%d frames, %d with an ACK%s' % (len(got), acks_valid, info)
+
+
+class AckHistory:
+    """ACK input of the testbench in every cycle, from its change records."""
+
+    def __init__(self, rec):
+        self.changes = [(int(k[0]), int(k[1]), int(k[2], 16)) for k in rec['K']]
+        self.at = [c for c, _, _ in self.changes]
+
+    def before(self, cycle):
+        """Value driven in the last change before the given cycle."""
+        i = bisect.bisect_left(self.at, cycle)
+        if i == 0:
+            return ACK_RESET
+        return self.changes[i - 1][1], self.changes[i - 1][2]
 
 
 class TimeCounter:

@@ -12,7 +12,7 @@ cover: depth 16
 smtbmc bitwuzla
 
 [script]
-read_slang -DBD_LLR_PROOF_SIZE -I include --top bd_llr_tx_props bd_ram_model.v bd_ram_1r1w.v free_ram_1p.v bd_llr_cnt.v bd_llr_txq.v bd_llr_tx.v bd_llr_sess.v bd_llr_tx_props.sv
+read_slang -DBD_LLR_PROOF_SIZE -I include --top bd_llr_tx_props bd_ram_model.v bd_ram_1r1w.v free_ram_1p.v bd_llr_cnt.v bd_llr_txq.v bd_llr_take.v bd_llr_tx.v bd_llr_sess.v bd_llr_tx_props.sv
 prep -top bd_llr_tx_props
 setundef -undriven -anyseq
 
@@ -22,6 +22,7 @@ setundef -undriven -anyseq
 free_ram_1p.v
 ../../rtl/llr/bd_llr_cnt.v
 ../../rtl/llr/bd_llr_txq.v
+../../rtl/llr/bd_llr_take.v
 ../../rtl/llr/bd_llr_tx.v
 ../../rtl/llr/bd_llr_sess.v
 bd_llr_tx_props.sv
