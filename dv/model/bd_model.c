@@ -289,6 +289,8 @@ struct link {
     int64_t lost_updates;
     int64_t ack_seen;
     int ack_line;
+    int64_t start_acks;
+    int64_t client_skipped;
 
     // Credit counts of this direction's receiver as seen on the return line
     int credit_line[CLASSES];
@@ -326,6 +328,12 @@ struct link {
     int64_t slot_beats;
     int64_t slot_off_word1;
     int64_t slot_last_beat;
+
+    // MSG words per beat of the line, and beats that carry three or more
+    int64_t msg_beat;
+    int msg_beat_words;
+    int msg_beat_most;
+    int64_t msg_beats_three;
     int64_t rate_slot_words;
     int64_t rate_slot_msgs;
     int64_t rate_slot_beats;
@@ -488,6 +496,7 @@ static void reset_link(struct link *lk)
     for (int b = 0; b < 3; b++)
         lk->lat_bucket[b].min = 1 << 30;
     lk->slot_last_beat = -1;
+    lk->msg_beat = -1;
     lk->rate_slot_last_beat = -1;
     lk->debt_beat = -1;
     lk->gap_open_beat = -1;
@@ -933,6 +942,13 @@ static void check_tx_frame(struct link *lk, int dir, struct line_frame *lf)
             if (memcmp(lf->bytes, later->bytes, (size_t)(later->len < later_len ? later->len : later_len)))
                 continue;
             later->header_call = lf->header_call;
+            if (j > lk->client_checked && lk->tx_period > 0) {
+                struct client_frame *gone = &lk->client[lk->client_checked % MAX_FRAMES];
+                printf("model dir %d: client frames %d to %d not on the line, handed over from cycle %lld to %lld\n",
+                       dir, lk->client_checked, j - 1, (long long)(gone->time / lk->tx_period),
+                       (long long)(lk->client[(j - 1) % MAX_FRAMES].time / lk->tx_period));
+            }
+            lk->client_skipped += j - lk->client_checked;
             lk->client_checked = j + 1;
             break;
         }
@@ -1291,6 +1307,31 @@ static void handle_msg(struct link *lk, int dir, struct codeword *cw, uint64_t w
     }
 }
 
+// A START word on line dir carries the cumulative ACK of the other direction's data when its valid bit is set
+static void start_ack(struct link *lk, int dir, struct codeword *cw, uint64_t word, int bit)
+{
+    struct link *data = &links[1 - dir];
+    int ack = (int)((word >> 25) & 0xFFF);
+    if ((word >> 38) & 0x3FFFF)
+        parse_error(lk, dir, "START word with nonzero bits above the ACK valid bit");
+    if (!lk->retry && ((word >> 25) & 0x1FFF))
+        parse_error(lk, dir, "START word with an ACK while retry is off");
+    if (!((word >> 37) & 1)) {
+        if (ack)
+            parse_error(lk, dir, "START word with an ACK field but no valid bit");
+        return;
+    }
+    lk->start_acks++;
+
+    // The receiver never sees a START in an uncorrectable codeword
+    if (cw->uncorrectable)
+        return;
+    if (data->ack_line != ack)
+        trace(1 - dir, word_arrival_fs(lk, cw, bit), "ACK %d in a START word", ack);
+    data->ack_line = ack;
+    data->ack_seen++;
+}
+
 // Sequence number of a START: the sender's next new number or a replay inside the window
 static void start_retry(struct link *lk, int dir, struct codeword *cw)
 {
@@ -1612,6 +1653,8 @@ static void parse_word(struct link *lk, int dir, struct codeword *cw, const uint
     case T_START:
         if (check8(word) != (uint8_t)(word >> 56))
             parse_error(lk, dir, "START word with a bad check field");
+        else
+            start_ack(lk, dir, cw, word, bit);
         if (lk->in_frame) {
             parse_error(lk, dir, "START inside a frame");
             finish_frame(lk, dir, END_CUT);
@@ -1648,6 +1691,13 @@ static void parse_word(struct link *lk, int dir, struct codeword *cw, const uint
         rate_start(lk);
         break;
     case T_MSG:
+        if (lk->word_beat != lk->msg_beat) {
+            lk->msg_beat = lk->word_beat;
+            lk->msg_beat_words = 0;
+        }
+        if (++lk->msg_beat_words > lk->msg_beat_most)
+            lk->msg_beat_most = lk->msg_beat_words;
+        lk->msg_beats_three += lk->msg_beat_words == 3;
         if (check8(word) != (uint8_t)(word >> 56))
             parse_error(lk, dir, "MSG word with a bad check field");
         else
@@ -3168,6 +3218,10 @@ long long bd_model_stat(int dir, int which)
     case 73: return lk->skipped_at_drop;
     case 74: return lk->window_errors;
     case 75: return lk->ack_seen;
+    case 216: return lk->start_acks;
+    case 217: return lk->msg_beat_most;
+    case 218: return lk->msg_beats_three;
+    case 219: return lk->client_skipped;
     case 76: return lk->markers_seen;
     case 77: return lk->rate_state == 5;
     case 78: return lk->rate_end_word - lk->rate_start_word;

@@ -1056,11 +1056,187 @@
     finish_both(1, 1);
   endtask
 
+  // Marker period of the stale INIT_ACK case, long enough that the damaged marker codewords leave the lanes locked,
+  // and the longest loss of the B to A line once A's lanes align again
+  localparam int STALE_PERIOD_LOG2 = 6;
+  localparam int STALE_LOSS_CYCLES = 1200;
+
+  // Drop the frame that a client had open at its port's core reset, as the port has
+  task automatic drop_open_frame(input bd_top_driver driver);
+    if (driver.offset != 0) begin
+      driver.head++;
+      driver.offset = 0;
+    end
+    driver.in_frame = 0;
+  endtask
+
+  // Reset the core of one port or both with the lanes dark, and program the reset ports before the lanes return.
+  // The port that is not reset sees a link drop, so its receiver forgets the epoch it answered.
+  task automatic reset_cores(input bit reset_a, input bit reset_b, input int buffers[8]);
+    u_chan_ab.cut = 1;
+    u_chan_ba.cut = 1;
+    driver_a.paused = 1;
+    driver_b.paused = 1;
+    a_if.tx_valid = 1'b0;
+    b_if.tx_valid = 1'b0;
+    #(period_a / 4.0);
+    if (reset_a) begin
+      a_core_n = 1'b0;
+      a_if.cr_drained = 8'h00;
+      bd_model_tx_restart(0);
+    end
+    if (reset_b) begin
+      b_core_n = 1'b0;
+      b_if.cr_drained = 8'h00;
+      bd_model_tx_restart(1);
+    end
+    bd_model_rx_reset(0);
+    bd_model_rx_reset(1);
+    cycles_a(40);
+    @(posedge clk_b);
+    #(period_a / 4.0);
+    a_core_n = 1'b1;
+    b_core_n = 1'b1;
+    $display("[%0d] core reset of %s released", cycle, reset_a && reset_b ? "A and B" : reset_a ? "A" : "B");
+    repeat (3) @(posedge clk_a);
+    fork
+      if (reset_a) begin
+        regs_a.lane_cfg(STALE_PERIOD_LOG2, 2);
+        retry_regs(regs_a, 1, 1, buffers);
+      end
+      if (reset_b) begin
+        regs_b.lane_cfg(STALE_PERIOD_LOG2, 2);
+        retry_regs(regs_b, 1, 1, buffers);
+      end
+    join
+    if (reset_a) drop_open_frame(driver_a);
+    if (reset_b) drop_open_frame(driver_b);
+  endtask
+
+  // A stale INIT_ACK after a link drop while the partner resets its core and its INIT is lost. Both cores are reset
+  // while A's client holds frames from B, so A takes B's first INIT and withholds the INIT_ACK until its client
+  // drains. B's core is then reset again, which drops A's link, and A's client drains while A's lanes are dark. B
+  // starts again with the epoch of its first INIT, and its first copies are lost while A's lanes align. An INIT_ACK
+  // left from before the drop would answer them and start B's sender with no receive session at A, so the session
+  // must start and B's frames must reach A's client.
+  task automatic test_stale_init_ack();
+    bit up;
+    int took;
+    int buffers[8];
+    bit [7:0] lock, prbs_lock;
+    bit align, skew_err;
+    int skew;
+    bit lf, rf, deg, cdc;
+    longint rx_inits0, acks0, init_words0, delivered0, stale_acks;
+    longint aligned_at, started_at;
+    bit started;
+    watchdog_limit = 400000;
+    void'(equal_buffers(512, buffers));
+    start_link(1, 1, STALE_PERIOD_LOG2, buffers, up);
+    if (!up) return;
+
+    // Let A's client hold the class 1 frames it gets from B
+    credit_ba.release_delay[1] = 1000000;
+    load(driver_b, "mixed.pcap", 1);
+    for (int i = 0; i < 400 && credit_ba.release_due[1].size() == 0; i++) cycles_a(5);
+    check(credit_ba.release_due[1].size() > 0, "A's client holds class 1 frames from B");
+    credit_ab.checking = 0;
+    credit_ba.checking = 0;
+    garble(0, 1);
+    garble(1, 1);
+
+    // Reset both cores; A takes B's first INIT and holds its answer
+    $display("[%0d] core reset of A and B, A's client holding %0d class 1 frames", cycle,
+             credit_ba.release_due[1].size());
+    rx_inits0 = bd_model_stat(1, STAT_RX_INITS);
+    acks0 = bd_model_stat(1, STAT_INIT_ACKS);
+    reset_cores(1, 1, buffers);
+    u_chan_ab.cut = 0;
+    u_chan_ba.cut = 0;
+    wait_link(link_limit(STALE_PERIOD_LOG2), up, took);
+    check(up, "link up after the reset of both cores");
+    if (!up) return;
+    for (int i = 0; i < 200 && bd_model_stat(1, STAT_RX_INITS) == rx_inits0; i++) cycles_a(50);
+    check(bd_model_stat(1, STAT_RX_INITS) > rx_inits0, "B's first INIT after the reset reached A");
+    cycles_a(2 * RETRY_RESEND);
+    check(bd_model_stat(1, STAT_INIT_ACKS) == acks0,
+          $sformatf("A withheld its INIT_ACK while its client held old frames (%0d sent)",
+                    bd_model_stat(1, STAT_INIT_ACKS) - acks0));
+
+    // Reset B again, and drain A's client only once A's link is down
+    reset_cores(0, 1, buffers);
+    lf = 0;
+    for (int i = 0; i < 400 && !lf; i++) begin
+      cycles_a(50);
+      regs_a.link_status(lf, rf, deg, cdc);
+    end
+    check(lf, "A's link down with its lanes dark");
+    foreach (credit_ba.release_due[1][i]) credit_ba.release_due[1][i] = credit_ba.cycle_count + 1;
+    credit_ba.release_delay[1] = 8;
+    for (int i = 0; i < 200 && a_if.cr_drained != 8'hFF; i++) @(posedge clk_a);
+    check(a_if.cr_drained == 8'hFF, "A's client drained every class while A's link was down");
+    cycles_a(200);
+
+    // Lose the B to A line for a while from the moment A's lanes align
+    rx_inits0 = bd_model_stat(1, STAT_RX_INITS);
+    acks0 = bd_model_stat(1, STAT_INIT_ACKS);
+    init_words0 = bd_model_stat(1, STAT_INIT_WORDS);
+    delivered0 = bd_model_stat(1, STAT_DELIVERED);
+    u_chan_ab.cut = 0;
+    u_chan_ba.cut = 0;
+    align = 0;
+    for (int i = 0; i < 20000 && !align; i++) regs_a.lane_status(lock, align, skew_err, skew, prbs_lock);
+    check(align, "A's lanes aligned again");
+    aligned_at = cycle;
+    bd_model_damage(1, DMG_RANDOM, 20, 24, 1, 0);
+    for (int i = 0; i < STALE_LOSS_CYCLES && bd_model_stat(1, STAT_INIT_WORDS) == init_words0; i++) cycles_a(1);
+    cycles_a(20);
+    bd_model_damage(1, DMG_RANDOM, 0, 0, 1, 0);
+    stale_acks = bd_model_stat(1, STAT_RX_INITS) == rx_inits0 ? bd_model_stat(1, STAT_INIT_ACKS) - acks0 : 0;
+    $display("[%0d] B to A line clean again %0d cycles after A aligned: %0d INIT words on B's line, %0d taken by A, %0d INIT_ACK words on A's line before A took an INIT",
+             cycle, cycle - aligned_at, bd_model_stat(1, STAT_INIT_WORDS) - init_words0,
+             bd_model_stat(1, STAT_RX_INITS) - rx_inits0, stale_acks);
+    check(bd_model_stat(1, STAT_INIT_WORDS) > init_words0, "B sent an INIT while the B to A line was lost");
+    check(stale_acks == 0, "no INIT_ACK from before the drop on A's line");
+
+    // B's session must start with a later INIT copy
+    wait_link(link_limit(STALE_PERIOD_LOG2), up, took);
+    check(up, "link up after B's second core reset");
+    started = 0;
+    started_at = cycle;
+    for (int i = 0; i < 4 * RETRY_RESEND / 50 && !started; i++) begin
+      cycles_a(50);
+      started = bd_model_stat(1, STAT_RX_INITS) > rx_inits0 && bd_model_stat(1, STAT_INIT_ACKS) > acks0;
+    end
+    $display("[%0d] A %s B's INIT %0d cycles after the link came up", cycle, started ? "answered" : "had not answered",
+             cycle - started_at);
+    check(started, $sformatf("A took a new INIT from B and answered it within %0d cycles", 4 * RETRY_RESEND));
+    cycles_a(400);
+    garble(0, 0);
+    garble(1, 0);
+    credit_ab.checking = 1;
+    credit_ba.checking = 1;
+
+    // Traffic both ways after the reset
+    driver_a.paused = 0;
+    driver_b.paused = 0;
+    load(driver_a, "mixed.pcap", 1);
+    load(driver_b, "mixed.pcap", 1);
+    run_traffic(80000);
+    settle(3 * RETRY_TIMEOUT);
+    finish_retry(1, 1, 0);
+    check(bd_model_stat(1, STAT_DELIVERED) > delivered0,
+          $sformatf("B's frames reach A's client after B's second reset (%0d delivered)",
+                    bd_model_stat(1, STAT_DELIVERED) - delivered0));
+    check_credit(credit_ab);
+    check_credit(credit_ba);
+  endtask
+
   // Reset and gate tests by name; returns 0 for a name it does not know
   function automatic bit reset_test_known(input string name);
     case (name)
       "reset_open_held", "credit_gate_stats", "reset_core_lanes", "reset_phases_rx", "reset_phases_core",
-          "reset_phases_rx_retry", "reset_phases_core_retry", "link_down_cut":
+          "reset_phases_rx_retry", "reset_phases_core_retry", "link_down_cut", "stale_init_ack":
       return 1;
       default: return 0;
     endcase
@@ -1076,6 +1252,7 @@
       "reset_phases_rx_retry": test_reset_phases(0, 1);
       "reset_phases_core_retry": test_reset_phases(1, 1);
       "link_down_cut": test_link_down_cut();
+      "stale_init_ack": test_stale_init_ack();
       default: check(0, {"known test name ", name});
     endcase
   endtask

@@ -2,6 +2,9 @@
 
   localparam int SCHED_DEADLINE = 64;
 
+  // Reset value of LLR_ACK.TIME
+  localparam int SCHED_ACK_TIME = 128;
+
   // Model statistics of the scheduling cases
   localparam int STAT_SLOT_DEBT = 97;
   localparam int STAT_NEXT_SEQ = 98;
@@ -549,15 +552,15 @@
     report_retry_latency(0);
   endtask
 
-  // Every frame delivered at B must be acknowledged on B's line within the 264 cycles that the message budget
-  // leaves the ACK for the replay buffer at a 2 us round trip, with 9,216-byte frames both ways, N = 8,192 and the
-  // reset ACK timers. Without replays the line's frame count is A's next sequence number, which gives the ACK that
-  // B's line last carried.
+  // Every frame delivered at B must be acknowledged on B's line within the ACK delay bound of the message budget,
+  // with 9,216-byte frames both ways, N = 8,192 and the reset ACK timers. Without replays the line's frame count is
+  // A's next sequence number, which gives the ACK that B's line last carried.
   task automatic test_sched_ack_age();
     bit up;
     int buffers[8];
     int period_log2 = 13;
     int window = 50000;
+    int limit = ack_age_limit("jumbo.pcap", SCHED_ACK_TIME);
     longint reached[$];
     longint first;
     longint acked;
@@ -570,7 +573,7 @@
     void'(equal_buffers(512, buffers));
     start_link(1, 1, period_log2, buffers, up);
     if (!up) return;
-    regs_b.apb.write(BD_REG_LLR_ACK, 32'h0080_0010);
+    regs_b.apb.write(BD_REG_LLR_ACK, 32'(SCHED_ACK_TIME) << BD_LLR_ACK_TIME_LSB | 32'(16) << BD_LLR_ACK_FRAMES_LSB);
     load(driver_a, "jumbo.pcap", window / 600 + 8);
     load(driver_b, "jumbo.pcap", window / 600 + 8);
     cycles_a(2000);
@@ -601,7 +604,10 @@
     check(bd_model_stat(0, STAT_LINE_REPLAYS) == 0 && bd_model_stat(0, STAT_UNACKED) >= 0,
           "no replay, so the line's frame count gives A's next sequence number");
     check(samples >= window / 100, $sformatf("at least %0d frames timed", window / 100));
-    measured("wait from a frame's delivery at B to its ACK on B's line", real'(worst), 264.0, 1, "cycles");
+    $display("[%0d] ACK delay bound %0d cycles with 9,216-byte frames and LLR_ACK.TIME %0d, plus %0d for the model to decode the word",
+             cycle, ack_bound("jumbo.pcap", SCHED_ACK_TIME), SCHED_ACK_TIME,
+             limit - ack_bound("jumbo.pcap", SCHED_ACK_TIME));
+    measured("wait from a frame's delivery at B to its ACK on B's line", real'(worst), real'(limit), 1, "cycles");
     driver_a.frames = driver_a.frames[0:driver_a.next_head];
     driver_b.frames = driver_b.frames[0:driver_b.next_head];
     settle(3 * RETRY_TIMEOUT);
@@ -612,6 +618,11 @@
 
   // Line delay of the round-trip test, each way, in cycles
   localparam int TRIP_DELAY = 425;
+
+  // Round trip of the replay buffer budget, and the port latencies measured by rx_latency and tx_latency
+  localparam int TRIP_BUDGET = 850;
+  localparam int TRIP_RX_MEASURED = 53;
+  localparam int TRIP_TX_MEASURED = 23;
 
   // Replay buffer and window limits at the sender; tx_ready needs room for one more beat and two more starts
   localparam int TRIP_BUFFER_BEATS = 1024;
@@ -650,6 +661,30 @@
       end
     for (int i = 0; i + 2 < idle_at.size(); i++) if (idle_at[i+2] - idle_at[i] > gap) gap = idle_at[i+2] - idle_at[i];
     return int'($ceil(gap));
+  endfunction
+
+  // Line time of the longest frame of a pcap file, rounded up, which bounds the wait for the next START word
+  function automatic int frame_cycles(input string file);
+    int count = bd_pcap_load({CASES, "/", file});
+    int longest = 0;
+    for (int i = 0; i < count; i++) begin
+      int len = bd_pcap_len(i) < 60 ? 64 : bd_pcap_len(i) + 4;
+      if (len > longest) longest = len;
+    end
+    return int'($ceil(real'(longest + 20) / TRIP_BYTES_PER_CYCLE));
+  endfunction
+
+  // ACK delay bound of the message budget: the next START word, or an ACK_CREDIT in the next free IDLE word,
+  // whichever leaves first, each with 20 cycles of path
+  function automatic int ack_bound(input string file, input int ack_time);
+    int by_start = frame_cycles(file) + TRIP_ACK_PATH;
+    int by_message = ack_time + message_gap(file) + TRIP_ACK_PATH;
+    return by_start < by_message ? by_start : by_message;
+  endfunction
+
+  // The same bound as the test sees it, from a delivery on the client bus to the model decoding the ACK
+  function automatic int ack_age_limit(input string file, input int ack_time);
+    return ack_bound(file, ack_time) + TRIP_SEEN;
   endfunction
 
   // Findings of the ACK watch of each direction
@@ -726,7 +761,8 @@
   task automatic trip_measure(input string what, input string file, input int period_log2, input int window,
                               input int delay, input int ack_time);
     int gap = message_gap(file);
-    int bound = ack_time + gap + TRIP_ACK_PATH + TRIP_SEEN;
+    int frame = frame_cycles(file);
+    int bound = ack_age_limit(file, ack_time);
     trip_stop = 0;
     fork
       begin
@@ -736,8 +772,8 @@
       trip_watch(0, delay);
       trip_watch(1, delay);
     join
-    $display("[%0d] %s: message gap %0d cycles, so the ACK delay may reach LLR_ACK.TIME %0d, the gap and %0d cycles of path, plus %0d for the model to decode the word",
-             cycle, what, gap, ack_time, TRIP_ACK_PATH, TRIP_SEEN);
+    $display("[%0d] %s: longest frame %0d cycles, message gap %0d cycles, LLR_ACK.TIME %0d, so the ACK delay may reach %0d cycles, plus %0d for the model to decode the word",
+             cycle, what, frame, gap, ack_time, bound - TRIP_SEEN, TRIP_SEEN);
     for (int dir = 0; dir < 2; dir++) begin
       string data = dir == 0 ? "A to B" : "B to A";
       string receiver = dir == 0 ? "B" : "A";
@@ -758,18 +794,32 @@
     end
   endtask
 
-  // Retry and credits on a 2 us round trip, 9,216-byte frames both ways and then mixed frames, each at 400 Gb/s
-  task automatic test_ack_round_trip();
+  // Line delay each way that makes the budget's round trip exactly 850 cycles with 9,216-byte frames. The round trip
+  // holds the frame, its TX path, the line to the receiver, its RX path, the line back and the RX path of the ACK,
+  // so 2 D = 850 - F - TX - 2 RX = 850 - 78.5 - 23 - 106 = 642.5, and D is rounded up to 322.
+  function automatic int budget_delay();
+    real frame = real'(SCHED_JUMBO_BYTES + 20) / TRIP_BYTES_PER_CYCLE;
+    real line = real'(TRIP_BUDGET) - frame - real'(TRIP_TX_MEASURED) - 2.0 * real'(TRIP_RX_MEASURED);
+    return int'($ceil(line / 2.0));
+  endfunction
+
+  // Retry and credits on a 2 us round trip, 9,216-byte frames both ways and then mixed frames, each at 400 Gb/s.
+  // With budget set the line takes only what the round trip leaves after the frame and the port paths.
+  task automatic test_ack_round_trip(input bit budget);
     bit up;
     int buffers[8];
     int period_log2 = 13;
     int window = 50000;
-    int delay = TRIP_DELAY;
+    int delay = budget ? budget_delay() : TRIP_DELAY;
     int copies;
     watchdog_limit = 900000;
     void'($value$plusargs("period=%d", period_log2));
     void'($value$plusargs("window=%d", window));
     void'($value$plusargs("delay=%d", delay));
+    if (budget)
+      $display("[%0d] round trip %0d cycles: frame %0.1f, TX path %0d, RX path %0d twice, so %0d cycles of line each way",
+               cycle, TRIP_BUDGET, real'(SCHED_JUMBO_BYTES + 20) / TRIP_BYTES_PER_CYCLE, TRIP_TX_MEASURED,
+               TRIP_RX_MEASURED, delay);
     u_chan_ab.set_delay(delay);
     u_chan_ba.set_delay(delay);
     $display("[%0d] line delay %0d cycles each way, marker period %0d codewords, window %0d cycles", cycle, delay,
@@ -918,11 +968,139 @@
     check_credit(credit_ba);
   endtask
 
+  // Resend period of the one-way NACK case, the reset value of LLR_NACK.RESEND
+  localparam int ONE_WAY_RESEND = 2048;
+
+  // Highest slot debt with a NACK outstanding: a resent NACK forces its 32 words only while fewer than 16 are owed
+  localparam int ONE_WAY_DEBT_LIMIT = 15 + 32;
+
+  // One-way traffic with a NACK that stays outstanding. B sends 9,216-byte frames to A, and A's client sends
+  // nothing. A codeword of A's idle line is lost, so B sends a NACK with E equal to A's next sequence number. A has
+  // nothing to replay and E at B never advances, so the NACK stays outstanding and B sends it again every resend
+  // period. Each copy must obey the slot debt limit: B's slot debt stays bounded and B's line keeps its rate.
+  task automatic test_nack_one_way();
+    bit up;
+    int buffers[8];
+    int period_log2 = 10;
+    int window = 12000;
+    longint nacks0, events0;
+    int debt_worst = 0;
+    int debt_now;
+    longint stop;
+    watchdog_limit = 400000;
+    void'($value$plusargs("period=%d", period_log2));
+    void'($value$plusargs("window=%d", window));
+    void'(equal_buffers(TRIP_BUFFER_UNITS, buffers));
+    start_link(1, 1, period_log2, buffers, up);
+    if (!up) return;
+    regs_b.apb.write(BD_REG_LLR_NACK, 32'(ONE_WAY_RESEND));
+    load(driver_b, "jumbo.pcap", (window + 3 * int'(5.44 * real'(1 << period_log2)) + 4 * ONE_WAY_RESEND) / 600 + 8);
+    cycles_a(2000);
+
+    // Lose one codeword of A's idle line
+    nacks0 = bd_model_stat(1, STAT_NACK_MSGS);
+    events0 = bd_model_stat(0, STAT_NACK_EVENTS);
+    $display("[%0d] losing a codeword of A's idle line", cycle);
+    uncorrectable_once(0);
+    cycles_a(200);
+    check(bd_model_stat(1, STAT_NACK_MSGS) > nacks0, "B sent a NACK for the lost codeword");
+    check(bd_model_stat(0, STAT_LINE_REPLAYS) == 0, "A had nothing to replay");
+
+    // Let the NACK be resent a few times, then measure B's rate while it stays outstanding
+    cycles_a(2 * ONE_WAY_RESEND);
+    bd_model_rate(1, int'(real'(window) / (5.44 * real'(1 << period_log2))));
+    stop = cycle + longint'(real'(window) * 1.5) + 4 * int'(5.44 * real'(1 << period_log2));
+    while (bd_model_stat(1, STAT_RATE_DONE) == 0 && cycle < stop) begin
+      @(posedge clk_a);
+      debt_now = int'(bd_model_stat(1, STAT_SLOT_DEBT));
+      if (debt_now > debt_worst) debt_worst = debt_now;
+    end
+    $display("[%0d] B's NACK sent %0d times while it stayed outstanding, highest slot debt on B's line %0d words, %0d NACKs taken by A",
+             cycle, bd_model_stat(1, STAT_NACK_MSGS) - nacks0, debt_worst, bd_model_stat(0, STAT_NACK_EVENTS) - events0);
+    check(bd_model_stat(1, STAT_NACK_MSGS) - nacks0 >= 4, "B resent its outstanding NACK at least three times");
+    check(driver_b.pending() > 0, "B still had 9,216-byte frames queued");
+    report_line_rate(1, "B TX line");
+    measured("slot debt on B's line with an outstanding NACK", real'(debt_worst), real'(ONE_WAY_DEBT_LIMIT), 1,
+             "words");
+
+    // Drain and check delivery
+    driver_b.frames = driver_b.frames[0:driver_b.next_head];
+    settle(3 * RETRY_TIMEOUT);
+    finish_retry(0, 1, 1);
+    check_credit(credit_ba);
+  endtask
+
+  // Model statistics of messages per beat, and the partner's event counter of message words dropped at the MAC
+  // receiver because another message word of the same block position came in the same cycle
+  localparam int STAT_MSG_BEAT_MOST = 217;
+  localparam int STAT_MSG_BEATS_THREE = 218;
+  localparam int EVENT_RX_MSG_DROP = 7;
+
+  // Three messages in one beat. Three classes of A stay low with busy clients while B sends 9,216-byte frames, so
+  // B's counts are urgent and ask for slots, and each slot beat can carry the counts queued while it forms. Runs of
+  // uncorrectable codewords from A to B add NACK copies to B's slot beats. Every message word that B places must
+  // be taken by A's MAC receiver, so A drops none.
+  task automatic test_msg_three();
+    bit up;
+    int buffers[8];
+    bd_top_class_driver driver;
+    int period_log2 = 10;
+    int window = 12000;
+    longint drops_a0, drops_b0, drops_a1, drops_b1;
+    longint three0;
+    watchdog_limit = 400000;
+    void'($value$plusargs("period=%d", period_log2));
+    void'($value$plusargs("window=%d", window));
+    buffers = LOW_BUFFERS;
+    start_link(1, 1, period_log2, buffers, up);
+    if (!up) return;
+    for (int c = 0; c < 8; c++) sched_back_buffer(c, 512);
+    regs_b.apb.write(BD_REG_CBF_DEADLINE, 32'(SCHED_DEADLINE));
+    driver = class_driver_a();
+    sched_load(driver, "mixed.pcap", window / 1200 + 6, 8'hFF);
+    load(driver_b, "jumbo.pcap", window / 600 + 8);
+    cycles_a(2000);
+    event_read(regs_a, EVENT_RX_MSG_DROP, drops_a0);
+    event_read(regs_b, EVENT_RX_MSG_DROP, drops_b0);
+    three0 = bd_model_stat(1, STAT_MSG_BEATS_THREE);
+
+    // Lose runs of A's codewords through the window, so that B's NACKs meet its urgent counts
+    for (int round = 0; round < window / 3000; round++) begin
+      cycles_a(2500);
+      bd_model_damage(0, DMG_RANDOM, 16, 24, 1, 0);
+      cycles_a(27);
+      bd_model_damage(0, DMG_RANDOM, 0, 0, 1, 0);
+    end
+    cycles_a(500);
+    event_read(regs_a, EVENT_RX_MSG_DROP, drops_a1);
+    event_read(regs_b, EVENT_RX_MSG_DROP, drops_b1);
+    $display("[%0d] B's line: %0d beats with three or more MSG words, at most %0d in one beat; A's line at most %0d; message words dropped by A's MAC receiver %0d, by B's %0d",
+             cycle, bd_model_stat(1, STAT_MSG_BEATS_THREE) - three0, bd_model_stat(1, STAT_MSG_BEAT_MOST),
+             bd_model_stat(0, STAT_MSG_BEAT_MOST), drops_a1 - drops_a0, drops_b1 - drops_b0);
+    check(bd_model_stat(1, STAT_MSG_BEATS_THREE) > three0, "B placed three messages in one beat");
+    check(drops_a1 == drops_a0, $sformatf("A's MAC receiver dropped no message word of B's (%0d dropped)",
+                                          drops_a1 - drops_a0));
+    check(drops_b1 == drops_b0, $sformatf("B's MAC receiver dropped no message word of A's (%0d dropped)",
+                                          drops_b1 - drops_b0));
+
+    // Drain and check credit and delivery
+    driver_b.frames = driver_b.frames[0:driver_b.next_head];
+    for (int c = 0; c < 8; c++) if (driver.queues[c].size() > 2) driver.queues[c] = driver.queues[c][0:1];
+    for (int i = 0; i < 400 && driver.class_pending() > 0; i++) cycles_a(100);
+    check(driver.class_pending() == 0, $sformatf("A client sent every frame (%0d left)", driver.class_pending()));
+    settle(3 * RETRY_TIMEOUT);
+    finish_retry(1, 1, 1);
+    report_retry_latency(0);
+    check_credit(credit_ab);
+    check_credit(credit_ba);
+  endtask
+
   function automatic bit sched_test_known(input string name);
     case (name)
       "sched_lost_busy", "sched_refresh_jumbo", "sched_low_age", "sched_low_small", "sched_slow_jumbo",
           "sched_nack_burst", "sched_nack_debt", "sched_wrap_full", "sched_ack_age", "ack_round_trip",
-          "credit_low_three":
+          "ack_round_trip_budget", "credit_low_three", "nack_one_way",
+          "msg_three":
       return 1;
       default: return 0;
     endcase
@@ -939,8 +1117,11 @@
       "sched_nack_debt": test_sched_nack_debt();
       "sched_wrap_full": test_sched_wrap_full();
       "sched_ack_age": test_sched_ack_age();
-      "ack_round_trip": test_ack_round_trip();
+      "ack_round_trip": test_ack_round_trip(0);
+      "ack_round_trip_budget": test_ack_round_trip(1);
       "credit_low_three": test_credit_low_three();
+      "nack_one_way": test_nack_one_way();
+      "msg_three": test_msg_three();
       default: check(0, {"known test name ", name});
     endcase
   endtask

@@ -47,10 +47,18 @@ TOP_OPTS_credit_rate_jumbo := @period=10,window=12000
 TOP_OPTS_credit_gated := @period=10,window=12000
 
 # ACK delay and replay buffer at a 2 us round trip, and count waits with three classes low, at N = 1,024, the
-# shortest period at which 9,216-byte frames leave IDLE words for the markers
-TOP_RETRY_TESTS += ack_round_trip credit_low_three
+# shortest period at which 9,216-byte frames leave IDLE words for the markers. The round trip is run twice: with
+# 425 cycles of line each way, and with the line delay that the budget leaves after the frame and the port paths.
+TOP_RETRY_TESTS += ack_round_trip ack_round_trip_budget credit_low_three
 TOP_OPTS_ack_round_trip := @delay=425,period=10,window=6000
+TOP_OPTS_ack_round_trip_budget := @period=10,window=6000
 TOP_OPTS_credit_low_three := @period=10,window=12000
+
+# Review cases of message placement: a stale INIT_ACK after a link drop, a NACK that stays outstanding on a one-way
+# link, and three messages in one slot beat
+TOP_RETRY_TESTS += stale_init_ack nack_one_way msg_three
+TOP_OPTS_nack_one_way := @period=10,window=12000
+TOP_OPTS_msg_three := @period=10,window=12000
 
 # Credit rate at the product marker period, not in CI for the same reason as the throughput tests
 TOP_RETRY_LONG_TESTS ?= credit_rate_mixed@period=13,window=45000 sched_ack_age@period=13,window=30000
