@@ -4,7 +4,9 @@
 
 module tb_cdc;
 
-  localparam int STAT_W = 4;
+  localparam int STAT_W = 12;
+  localparam int HOLD_LSB = 2;
+  localparam int HOLD_W = 8;
   localparam int CNT_N = 3;
   localparam int EV_W = 8;
   localparam int CFG_W = 8;
@@ -72,6 +74,8 @@ module tb_cdc;
 
   bd_cdc #(
       .STAT_W   (STAT_W),
+      .HOLD_LSB (HOLD_LSB),
+      .HOLD_W   (HOLD_W),
       .CNT_N    (CNT_N),
       .CNT_EV_W (EV_W),
       .CFG_W    (CFG_W),
@@ -273,6 +277,7 @@ module tb_cdc;
   bit gap_ok = 0;
   int got = 0;
   int err_beats = 0;
+  int err_plain = 0;
   int deletes_seen = 0;
   int deletes_dut = 0;
   int skipped = 0;
@@ -316,10 +321,12 @@ module tb_cdc;
   always @(posedge clk_core) begin
     core_cyc <= core_cyc + 1;
     if (rst_core_n && c_valid) begin
-      automatic bit is_err = (c_ctrl == 16'hFFFF) && c_poison == 4'hF && c_age == 0 && !c_first && !c_byp;
+      automatic bit plain = c_poison == 4'h0;
+      automatic bit is_err = (c_ctrl == 16'hFFFF) && (c_poison == 4'hF || plain) && c_age == 0 && !c_first && !c_byp;
       for (int w = 0; w < 16; w++) if (c_words[64*w+:64] != 64'h3) is_err = 0;
       if (is_err) begin
         err_beats++;
+        err_plain += int'(plain);
         out_in_frame = 0;
         if ($test$plusargs("msgdebug")) $display("%0t error beat", $realtime);
         gap_ok = 1;
@@ -455,16 +462,30 @@ module tb_cdc;
 
   // Status and configuration crossings
   realtime stat_changed = 0;
+  bit word_burst = 0;
+  bit word_quiet = 0;
   realtime cfg_changed = 0;
   realtime rx_released = 0;
   realtime core_released = 0;
   always @(posedge rst_rx_n) rx_released = $realtime;
   always @(posedge rst_core_n) core_released = $realtime;
 
+  // The word field also changes in bursts of nearly every RX cycle, to meet copies in flight
+  logic [HOLD_W-1:0] word_seen[$];
+  realtime word_changed = 0;
+
   always @(posedge clk_rx) begin
     if ($urandom_range(0, 59) == 0) begin
-      rx_status <= 4'($urandom);
+      rx_status[HOLD_LSB-1:0] <= HOLD_LSB'($urandom);
+      rx_status[STAT_W-1:HOLD_LSB+HOLD_W] <= (STAT_W - HOLD_LSB - HOLD_W)'($urandom);
       stat_changed = $realtime;
+    end
+    if ((!word_quiet && $urandom_range(0, 79) == 0) || (word_burst && $urandom_range(0, 1) == 0)) begin
+      automatic logic [HOLD_W-1:0] word = HOLD_W'($urandom);
+      rx_status[HOLD_LSB+:HOLD_W] <= word;
+      word_seen.push_back(word);
+      if (word_seen.size() > 64) void'(word_seen.pop_front());
+      word_changed = $realtime;
     end
     rx_local <= !traffic;
     rx_remote <= 0;
@@ -476,7 +497,26 @@ module tb_cdc;
   always @(posedge clk_core) begin
     if (rst_core_n && rst_rx_n && $realtime - stat_changed > 4 * core_period + 2 * rx_period &&
         $realtime - core_released > 4 * core_period && $realtime - rx_released > 6 * core_period)
-      check(c_status == rx_status, "status level crosses");
+      check({c_status[STAT_W-1:HOLD_LSB+HOLD_W], c_status[HOLD_LSB-1:0]} ==
+                {rx_status[STAT_W-1:HOLD_LSB+HOLD_W], rx_status[HOLD_LSB-1:0]}, "status level crosses");
+    if (rst_core_n && rst_rx_n && $realtime - word_changed > 10 * core_period + 8 * rx_period &&
+        $realtime - core_released > 24 * core_period && $realtime - rx_released > 24 * core_period)
+      check(c_status[HOLD_LSB+:HOLD_W] == rx_status[HOLD_LSB+:HOLD_W], "status word crosses");
+  end
+
+  // Every word on the core side was presented whole on the RX side, or is the reset value
+  logic [HOLD_W-1:0] word_last = 0;
+  int word_copies = 0;
+
+  always @(posedge clk_core) begin
+    automatic logic [HOLD_W-1:0] word = c_status[HOLD_LSB+:HOLD_W];
+    if (word != word_last) begin
+      automatic bit found = (word == 0);
+      foreach (word_seen[k]) if (word_seen[k] == word) found = 1;
+      check(found, $sformatf("status word %02h on the core side was presented whole", word));
+      word_copies++;
+    end
+    word_last = word;
   end
 
   task automatic set_cfg(bit [CFG_W-1:0] v);
@@ -526,6 +566,7 @@ module tb_cdc;
     core_period = corep;
     reset_both();
     err_beats = 0;
+    err_plain = 0;
     skipped = 0;
     deletes_seen = 0;
     deletes_dut = 0;
@@ -541,7 +582,7 @@ module tb_cdc;
 
   // Reset one domain at the current time for a number of its own cycles
   task automatic reset_one(bit core, int cycles);
-    bit is_error = c_ctrl == 16'hFFFF && c_poison == 4'hF && c_age == 0 && c_words[63:0] == 64'h3;
+    bit is_error = c_ctrl == 16'hFFFF && (c_poison == 4'hF || c_poison == 4'h0) && c_age == 0 && c_words[63:0] == 64'h3;
     bit frame_open = c_valid ? !is_error && frame_after(out_in_frame, c_words, c_ctrl) : out_in_frame;
 
     // Assert the reset, taking the frame state from the beat on the output now
@@ -646,6 +687,24 @@ module tb_cdc;
     uncorr = 0;
     byp_valid = 0;
 
+    // Status word changing faster than it can cross, then settling
+    start_phase("status word", 2353.0, 2353.3);
+    traffic = 1;
+    cnt_on = 1;
+    word_copies = 0;
+    repeat (20) begin
+      word_burst = 1;
+      run_core($urandom_range(20, 200));
+      word_burst = 0;
+      word_quiet = 1;
+      run_core(40);
+      word_quiet = 0;
+      check(c_status[HOLD_LSB+:HOLD_W] == rx_status[HOLD_LSB+:HOLD_W], "status word settles on the last value");
+    end
+    $display("  %0d status word copies", word_copies);
+    check(word_copies > 100, "status word copied while it changed");
+    end_phase(1);
+
     // Clean ratios
     start_phase("1:1", 2353.0, 2353.0);
     traffic = 1;
@@ -689,6 +748,7 @@ module tb_cdc;
     run_core(5000);
     end_phase(0);
     check(c_ovf && err_beats > 0, "overflow flagged and frames ended with an error");
+    check(err_plain == 0, "frames cut by an overflow end poisoned");
 
     // Write gap inside a frame as long as a switch back from bypass leaves
     start_phase("switch gap", 2353.0, 2353.0);
@@ -714,7 +774,7 @@ module tb_cdc;
     hole = 0;
     run_core(2000);
     end_phase(0);
-    check(c_unf && err_beats == 1, "underflow flagged and the frame ended with an error");
+    check(c_unf && err_beats == 1 && err_plain == 0, "underflow flagged and the frame ended poisoned");
 
     // Core reset alone in mid-traffic
     start_phase("core reset", 2353.0, 2353.2);
@@ -758,7 +818,7 @@ module tb_cdc;
     check(c_link_up, "link back after receive reset");
     run_core(3000);
     end_phase(0);
-    check(err_beats == 1, "frame in progress ended with an error on receive reset");
+    check(err_beats == 1 && err_plain == 1, "frame in progress ended with ERROR words, not poisoned, on receive reset");
     check(!c_ovf && !c_unf, "no overflow after receive reset");
     check(inserts_total > 0, "idle insertions reported between frames");
 
@@ -771,7 +831,8 @@ module tb_cdc;
     run_core(2000);
     end_phase(0);
     $display("  %0d error beats expected for frames open at the reset", err_expected);
-    check(err_beats == err_expected, "each frame open at a receive reset ended with one error beat");
+    check(err_beats == err_expected && err_plain == err_beats,
+          "each frame open at a receive reset ended with one error beat of ERROR words, not poisoned");
     check(!c_ovf && !c_unf && !c_msg_ovf, "no crossing errors over receive resets");
 
     // Core resets alone at many phases

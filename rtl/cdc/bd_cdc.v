@@ -59,7 +59,12 @@ module bd_cdc (
   `include "bd_defs.vh"
   `include "bd_cdc.vh"
   `include "bd_mrx.vh"
+  `include "bd_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  // Status bits that cross together: the lane map and skew fields of the port's status word
+  parameter integer HOLD_LSB = BD_LANE_STATUS_LOCK_W + BD_LANE_STATUS_ALIGN_W;
+  parameter integer HOLD_W = BD_LANE_MAP_MAP_W + BD_LANE_STATUS_SKEW_W;
 
   localparam integer AGE_W = BD_BLOCKS_PER_BEAT * BD_MRX_AGE_W;
 
@@ -193,14 +198,29 @@ module bd_cdc (
 
   generate
     for (i = 0; i < STAT_W; i = i + 1) begin : g_status
-      bd_sync_bit u_sync (
-          .clk  (clk_core),
-          .rst_n(rst_core_cross_n),
-          .d    (rx_status[i]),
-          .q    (bd_cdc_status[i])
-      );
+      if (i < HOLD_LSB || i >= HOLD_LSB + HOLD_W) begin : g_bit
+        bd_sync_bit u_sync (
+            .clk  (clk_core),
+            .rst_n(rst_core_cross_n),
+            .d    (rx_status[i]),
+            .q    (bd_cdc_status[i])
+        );
+      end
     end
   endgenerate
+
+  // Cross the lane map and skew as one word, so a reader never sees old and new bits mixed
+  bd_cdc_cfg #(
+      .W    (HOLD_W),
+      .RESET({HOLD_W{1'b0}})
+  ) u_lane_word (
+      .src_clk  (clk_rx),
+      .src_rst_n(rst_rx_n),
+      .src_word (rx_status[HOLD_LSB+:HOLD_W]),
+      .dst_clk  (clk_core),
+      .dst_rst_n(rst_core_cross_n),
+      .dst_word (bd_cdc_status[HOLD_LSB+:HOLD_W])
+  );
 
   bd_sync_bit u_local_sync (
       .clk  (clk_core),
@@ -253,12 +273,12 @@ module bd_cdc (
       .W    (CFG_W),
       .RESET(CFG_RESET)
   ) u_cfg (
-      .clk_core      (clk_core),
-      .rst_core_n    (rst_core_n),
-      .cfg_core      (cfg_rx_core),
-      .clk_rx        (clk_rx),
-      .rst_rx_cross_n(rst_rx_cross_n),
-      .bd_cdc_cfg_rx (bd_cdc_cfg_rx)
+      .src_clk  (clk_core),
+      .src_rst_n(rst_core_n),
+      .src_word (cfg_rx_core),
+      .dst_clk  (clk_rx),
+      .dst_rst_n(rst_rx_cross_n),
+      .dst_word (bd_cdc_cfg_rx)
   );
 
 endmodule

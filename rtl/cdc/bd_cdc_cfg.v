@@ -1,15 +1,15 @@
-// Configuration crossing
+// Word crossing by hold and toggle
 
 module bd_cdc_cfg #(
     parameter integer         W     = 8,
     parameter         [W-1:0] RESET = {W{1'b0}}
 ) (
-    input  wire         clk_core,
-    input  wire         rst_core_n,
-    input  wire [W-1:0] cfg_core,
-    input  wire         clk_rx,
-    input  wire         rst_rx_cross_n,
-    output reg  [W-1:0] bd_cdc_cfg_rx
+    input  wire         src_clk,
+    input  wire         src_rst_n,
+    input  wire [W-1:0] src_word,
+    input  wire         dst_clk,
+    input  wire         dst_rst_n,
+    output reg  [W-1:0] dst_word
 );
 
   // Shared tables carry more constants than one unit uses
@@ -23,50 +23,51 @@ module bd_cdc_cfg #(
   reg [W-1:0] hold;
   reg req;
   reg [SETTLE_W-1:0] settle;
-  wire ack_core;
-  wire core_settled = (settle == BD_CDC_SETTLE[SETTLE_W-1:0]);
+  wire ack_src;
+  wire src_settled = (settle == BD_CDC_SETTLE[SETTLE_W-1:0]);
 
-  always @(posedge clk_core or negedge rst_core_n) begin
-    if (!rst_core_n) begin
+  always @(posedge src_clk or negedge src_rst_n) begin
+    if (!src_rst_n) begin
       hold <= RESET;
       req <= 1'b0;
       settle <= {SETTLE_W{1'b0}};
     end else begin
-      if (!core_settled) settle <= settle + 1'b1;
-      if (core_settled && ack_core == req) begin
-        hold <= cfg_core;
+      if (!src_settled) settle <= settle + 1'b1;
+      if (src_settled && ack_src == req) begin
+        hold <= src_word;
         req  <= !req;
       end
     end
   end
 
-  // Copy on the receive side. A core reset returns this copy to its reset value
-  // at once, because it clears the held value while a copy may be in progress.
-  wire req_rx;
+  // Copy on the destination side. Its reset returns the copy to its reset value at
+  // once, because a reset of the source clears the held word while a copy may be in
+  // progress, so the destination reset must include the source reset.
+  wire req_dst;
   reg  seen;
 
-  always @(posedge clk_rx or negedge rst_rx_cross_n) begin
-    if (!rst_rx_cross_n) begin
+  always @(posedge dst_clk or negedge dst_rst_n) begin
+    if (!dst_rst_n) begin
       seen <= 1'b0;
-      bd_cdc_cfg_rx <= RESET;
-    end else if (req_rx != seen) begin
-      seen <= req_rx;
-      bd_cdc_cfg_rx <= hold;
+      dst_word <= RESET;
+    end else if (req_dst != seen) begin
+      seen <= req_dst;
+      dst_word <= hold;
     end
   end
 
   bd_sync_bit u_req_sync (
-      .clk  (clk_rx),
-      .rst_n(rst_rx_cross_n),
+      .clk  (dst_clk),
+      .rst_n(dst_rst_n),
       .d    (req),
-      .q    (req_rx)
+      .q    (req_dst)
   );
 
   bd_sync_bit u_ack_sync (
-      .clk  (clk_core),
-      .rst_n(rst_core_n),
+      .clk  (src_clk),
+      .rst_n(src_rst_n),
       .d    (seen),
-      .q    (ack_core)
+      .q    (ack_src)
   );
 
 endmodule
