@@ -223,7 +223,9 @@ module bd_cdc_data (
 
   wire [1:0] head_delim = delimit(head_words, head_ctrl);
 
-  // Read control
+  // Read control. A frame cut by a reset ends with plain ERROR words, which the MAC gives
+  // status 5 as the link drop asks. A dropped beat or a stall poisons the frame instead, so
+  // that retry sends it again.
   reg in_frame;
   reg mark_done;
   reg [STALL_W-1:0] stall;
@@ -265,7 +267,7 @@ module bd_cdc_data (
       if (do_error) begin
         in_frame <= 1'b0;
         bd_cdc_ctrl <= {WORDS{1'b1}};
-        bd_cdc_poison <= {BLOCKS{1'b1}};
+        bd_cdc_poison <= {BLOCKS{!do_drop}};
         bd_cdc_first <= 1'b0;
         bd_cdc_byp <= 1'b0;
         bd_cdc_age <= {(BLOCKS * AGE_W) {1'b0}};
