@@ -130,6 +130,10 @@ module bd_llr_rx (
     end
   end
 
+  // End the open frame with error status in the cycle the link falls, and count it, before
+  // the cut and lost flags take over from the next cycle
+  wire link_fall = link_seen && !link_ok;
+
   // Walk the segments in order. The count of accepted ends is a thermometer code, so an end
   // moves it through one gate a bit, and the frame's match flags pick the count it needs.
   reg open_n;
@@ -151,12 +155,12 @@ module bd_llr_rx (
   always @(*) begin
     open_n = open;
     keep_n = keep;
-    cut_n = cut;
-    lost_n = lost;
+    cut_n = cut || link_fall;
+    lost_n = lost || link_fall;
     lost_seg = {BD_LLR_SEGS{1'b0}};
     reached = {{(COUNTS - 1) {1'b0}}, 1'b1};
     count_now = {COUNTS{1'b0}};
-    frame_match = {{(COUNTS - 2) {1'b0}}, keep && !cut && retry_on};
+    frame_match = {{(COUNTS - 2) {1'b0}}, keep && !cut_n && retry_on};
     dup_seg = {BD_LLR_SEGS{1'b0}};
     future_n = 1'b0;
     corrupt_n = 1'b0;
@@ -289,9 +293,6 @@ module bd_llr_rx (
       end
     end
   endfunction
-
-  // Note a link fall for retry off, where no session drop reaches this unit
-  wire link_fall = link_seen && !link_ok;
 
   wire any_deliver = (deliver != {BD_LLR_SEGS{1'b0}});
 
