@@ -334,6 +334,10 @@ struct link {
     int msg_beat_words;
     int msg_beat_most;
     int64_t msg_beats_three;
+
+    // Blocks that carry more than one MSG word
+    int64_t msg_block;
+    int64_t msg_blocks_shared;
     int64_t rate_slot_words;
     int64_t rate_slot_msgs;
     int64_t rate_slot_beats;
@@ -497,6 +501,7 @@ static void reset_link(struct link *lk)
         lk->lat_bucket[b].min = 1 << 30;
     lk->slot_last_beat = -1;
     lk->msg_beat = -1;
+    lk->msg_block = -1;
     lk->rate_slot_last_beat = -1;
     lk->debt_beat = -1;
     lk->gap_open_beat = -1;
@@ -1698,6 +1703,9 @@ static void parse_word(struct link *lk, int dir, struct codeword *cw, const uint
         if (++lk->msg_beat_words > lk->msg_beat_most)
             lk->msg_beat_most = lk->msg_beat_words;
         lk->msg_beats_three += lk->msg_beat_words == 3;
+        if (20 * cw->index + block_bit / 257 == lk->msg_block)
+            lk->msg_blocks_shared++;
+        lk->msg_block = 20 * cw->index + block_bit / 257;
         if (check8(word) != (uint8_t)(word >> 56))
             parse_error(lk, dir, "MSG word with a bad check field");
         else
@@ -3222,6 +3230,7 @@ long long bd_model_stat(int dir, int which)
     case 217: return lk->msg_beat_most;
     case 218: return lk->msg_beats_three;
     case 219: return lk->client_skipped;
+    case 220: return lk->msg_blocks_shared;
     case 76: return lk->markers_seen;
     case 77: return lk->rate_state == 5;
     case 78: return lk->rate_end_word - lk->rate_start_word;

@@ -8,6 +8,7 @@
   localparam int STAT_GATE_DROPS = 197;
   localparam int STAT_GATE_QUEUED = 198;
   localparam int STAT_DROP_LINK_DOWN = 12;
+  localparam int STAT_CLIENT_SKIPPED = 219;
   localparam int EV_CBF_DROP = 18;
   localparam longint MARKER_FIXED = 64'hA5F0_3C96_E14B_7D28;
   localparam int MARKER_FIXED2 = 32'h5A0F_C369;
@@ -966,6 +967,7 @@
     bit lf, rf, deg, cdc;
     int status, waited;
     longint drop0, drop1;
+    longint tx_drop_b;
     longint cut0, delivered0, error0, status5_0;
     int open_at_drop = 0;
     int ended_error = 0;
@@ -998,7 +1000,8 @@
       cycles_a(17 * d);
 
       // Dark line for 300 codewords, about 1,600 cycles
-      $display("[%0d] drop %0d: B to A line dark, B's bus %s", cycle, d, bus_b_open ? "in a frame" : "between frames");
+      $display("[%0d] drop %0d: B to A line dark, B's bus %s, B's client has handed over %0d frames", cycle, d,
+               bus_b_open ? "in a frame" : "between frames", driver_b.frames_sent);
       garble(0, 1);
       garble(1, 1);
       bd_model_stuck(1, 300);
@@ -1007,6 +1010,8 @@
       rf = 0;
       for (int i = 0; i < 400 && !rf; i++) regs_b.link_status(lf, rf, deg, cdc);
       check(rf, $sformatf("drop %0d: B receives remote fault", d));
+      $display("[%0d] drop %0d: B receives remote fault, B's client has handed over %0d frames", cycle, d,
+               driver_b.frames_sent);
       open_b = bus_b_open;
       if (open_b) begin
         open_at_drop++;
@@ -1024,6 +1029,7 @@
       check(!monitor_a.in_frame, $sformatf("drop %0d: no frame open on A's bus while its lanes are dark", d));
       wait_link(20000, up, took);
       check(up, $sformatf("drop %0d: link back up", d));
+      $display("[%0d] drop %0d: link back up, B's client has handed over %0d frames", cycle, d, driver_b.frames_sent);
       cycles_a(400);
       garble(0, 0);
       garble(1, 0);
@@ -1036,6 +1042,9 @@
 
     // Summary
     stat_read(regs_b, 1, STAT_DROP_LINK_DOWN, drop1);
+    stat_read(regs_b, 0, STAT_DROP_LINK_DOWN, tx_drop_b);
+    $display("[%0d] B TX DROP_LINK_DOWN %0d; B's client handed over %0d frames, the model skipped %0d of them that were not on B's line",
+             cycle, tx_drop_b, driver_b.frames_sent, bd_model_stat(1, STAT_CLIENT_SKIPPED));
     $display("[%0d] %0d drops: %0d frames cut by A's fault words, %0d of them delivered, %0d with status 5; %0d frames open on B's bus at a drop, %0d ended with status 5, %0d with another status; left open on B %0d, on A %0d; B RX DROP_LINK_DOWN %0d",
              cycle, LINK_DROPS, bd_model_stat(0, STAT_FAULT_CUT) - cut0,
              bd_model_stat(0, STAT_FAULT_CUT_DELIVERED) - delivered0, bd_model_stat(0, STAT_FAULT_CUT_ERROR) - error0,

@@ -971,13 +971,15 @@
   // Resend period of the one-way NACK case, the reset value of LLR_NACK.RESEND
   localparam int ONE_WAY_RESEND = 2048;
 
-  // Highest slot debt with a NACK outstanding: a resent NACK forces its 32 words only while fewer than 16 are owed
+  // Highest slot debt with a NACK outstanding: a resent NACK forces its 32 words only while fewer than 16 are owed,
+  // and no other slot asks while 16 or more are owed
   localparam int ONE_WAY_DEBT_LIMIT = 15 + 32;
 
   // One-way traffic with a NACK that stays outstanding. B sends 9,216-byte frames to A, and A's client sends
   // nothing. A codeword of A's idle line is lost, so B sends a NACK with E equal to A's next sequence number. A has
-  // nothing to replay and E at B never advances, so the NACK stays outstanding and B sends it again every resend
-  // period. Each copy must obey the slot debt limit: B's slot debt stays bounded and B's line keeps its rate.
+  // nothing to replay and E at B never advances, so the NACK stays outstanding and falls due again every resend
+  // period. A resend waits while 16 or more slot words are owed, so B's slot debt stays at 47 words or less and B's
+  // line keeps its rate. At N = 1,024 the markers hold the debt near 16 words, so few resends leave in the window.
   task automatic test_nack_one_way();
     bit up;
     int buffers[8];
@@ -986,6 +988,8 @@
     longint nacks0, events0;
     int debt_worst = 0;
     int debt_now;
+    int debt_before;
+    int limit;
     longint stop;
     watchdog_limit = 400000;
     void'($value$plusargs("period=%d", period_log2));
@@ -997,31 +1001,41 @@
     load(driver_b, "jumbo.pcap", (window + 3 * int'(5.44 * real'(1 << period_log2)) + 4 * ONE_WAY_RESEND) / 600 + 8);
     cycles_a(2000);
 
-    // Lose one codeword of A's idle line
+    // Lose one codeword of A's idle line. The first NACK asks for slots whatever is owed, so the bound is the higher
+    // of the resend limit and the debt before it plus its 32 words.
+    debt_before = int'(bd_model_stat(1, STAT_SLOT_DEBT));
+    limit = debt_before + 32 > ONE_WAY_DEBT_LIMIT ? debt_before + 32 : ONE_WAY_DEBT_LIMIT;
     nacks0 = bd_model_stat(1, STAT_NACK_MSGS);
     events0 = bd_model_stat(0, STAT_NACK_EVENTS);
     $display("[%0d] losing a codeword of A's idle line", cycle);
     uncorrectable_once(0);
-    cycles_a(200);
+    for (int i = 0; i < 200; i++) begin
+      @(posedge clk_a);
+      debt_now = int'(bd_model_stat(1, STAT_SLOT_DEBT));
+      if (debt_now > debt_worst) debt_worst = debt_now;
+    end
     check(bd_model_stat(1, STAT_NACK_MSGS) > nacks0, "B sent a NACK for the lost codeword");
     check(bd_model_stat(0, STAT_LINE_REPLAYS) == 0, "A had nothing to replay");
 
-    // Let the NACK be resent a few times, then measure B's rate while it stays outstanding
-    cycles_a(2 * ONE_WAY_RESEND);
-    bd_model_rate(1, int'(real'(window) / (5.44 * real'(1 << period_log2))));
+    // Wait two resend periods, then measure B's rate while the NACK stays outstanding
+    for (int i = 0; i < 2 * ONE_WAY_RESEND; i++) begin
+      @(posedge clk_a);
+      debt_now = int'(bd_model_stat(1, STAT_SLOT_DEBT));
+      if (debt_now > debt_worst) debt_worst = debt_now;
+    end
+    rate_arm(period_log2, window);
     stop = cycle + longint'(real'(window) * 1.5) + 4 * int'(5.44 * real'(1 << period_log2));
     while (bd_model_stat(1, STAT_RATE_DONE) == 0 && cycle < stop) begin
       @(posedge clk_a);
       debt_now = int'(bd_model_stat(1, STAT_SLOT_DEBT));
       if (debt_now > debt_worst) debt_worst = debt_now;
     end
-    $display("[%0d] B's NACK sent %0d times while it stayed outstanding, highest slot debt on B's line %0d words, %0d NACKs taken by A",
-             cycle, bd_model_stat(1, STAT_NACK_MSGS) - nacks0, debt_worst, bd_model_stat(0, STAT_NACK_EVENTS) - events0);
-    check(bd_model_stat(1, STAT_NACK_MSGS) - nacks0 >= 4, "B resent its outstanding NACK at least three times");
+    $display("[%0d] B's NACK sent %0d times while it stayed outstanding, slot debt on B's line %0d words before it and at most %0d after, %0d NACKs taken by A",
+             cycle, bd_model_stat(1, STAT_NACK_MSGS) - nacks0, debt_before, debt_worst,
+             bd_model_stat(0, STAT_NACK_EVENTS) - events0);
     check(driver_b.pending() > 0, "B still had 9,216-byte frames queued");
     report_line_rate(1, "B TX line");
-    measured("slot debt on B's line with an outstanding NACK", real'(debt_worst), real'(ONE_WAY_DEBT_LIMIT), 1,
-             "words");
+    measured("slot debt on B's line with an outstanding NACK", real'(debt_worst), real'(limit), 1, "words");
 
     // Drain and check delivery
     driver_b.frames = driver_b.frames[0:driver_b.next_head];
@@ -1034,6 +1048,7 @@
   // receiver because another message word of the same block position came in the same cycle
   localparam int STAT_MSG_BEAT_MOST = 217;
   localparam int STAT_MSG_BEATS_THREE = 218;
+  localparam int STAT_MSG_BLOCKS_SHARED = 220;
   localparam int EVENT_RX_MSG_DROP = 7;
 
   // Three messages in one beat. Three classes of A stay low with busy clients while B sends 9,216-byte frames, so
@@ -1078,6 +1093,10 @@
              cycle, bd_model_stat(1, STAT_MSG_BEATS_THREE) - three0, bd_model_stat(1, STAT_MSG_BEAT_MOST),
              bd_model_stat(0, STAT_MSG_BEAT_MOST), drops_a1 - drops_a0, drops_b1 - drops_b0);
     check(bd_model_stat(1, STAT_MSG_BEATS_THREE) > three0, "B placed three messages in one beat");
+    for (int dir = 0; dir < 2; dir++)
+      check(bd_model_stat(dir, STAT_MSG_BLOCKS_SHARED) == 0,
+            $sformatf("%s line: never more than one MSG word in a block (%0d blocks with more)", dir == 0 ? "A's" : "B's",
+                      bd_model_stat(dir, STAT_MSG_BLOCKS_SHARED)));
     check(drops_a1 == drops_a0, $sformatf("A's MAC receiver dropped no message word of B's (%0d dropped)",
                                           drops_a1 - drops_a0));
     check(drops_b1 == drops_b0, $sformatf("B's MAC receiver dropped no message word of A's (%0d dropped)",
