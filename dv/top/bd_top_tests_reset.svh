@@ -1066,7 +1066,8 @@
   endtask
 
   // Marker period of the stale INIT_ACK case, long enough that the damaged marker codewords leave the lanes locked,
-  // and the longest loss of the B to A line once A's lanes align again
+  // and the longest loss of the B to A line once A's lanes align again. The loss uses 16 to 18 symbol errors a
+  // codeword, just past what the decoder corrects, so that few marker fields are hit.
   localparam int STALE_PERIOD_LOG2 = 6;
   localparam int STALE_LOSS_CYCLES = 1200;
 
@@ -1197,7 +1198,7 @@
     for (int i = 0; i < 20000 && !align; i++) regs_a.lane_status(lock, align, skew_err, skew, prbs_lock);
     check(align, "A's lanes aligned again");
     aligned_at = cycle;
-    bd_model_damage(1, DMG_RANDOM, 20, 24, 1, 0);
+    bd_model_damage(1, DMG_RANDOM, 16, 18, 1, 0);
     for (int i = 0; i < STALE_LOSS_CYCLES && bd_model_stat(1, STAT_INIT_WORDS) == init_words0; i++) cycles_a(1);
     cycles_a(20);
     bd_model_damage(1, DMG_RANDOM, 0, 0, 1, 0);
