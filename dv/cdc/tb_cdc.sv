@@ -586,6 +586,8 @@ module tb_cdc;
     bit frame_open = c_valid ? !is_error && frame_after(out_in_frame, c_words, c_ctrl) : out_in_frame;
 
     // Assert the reset, taking the frame state from the beat on the output now
+    bit [CFG_W-1:0] cfg_before = cfg_rx;
+    bit [CFG_W-1:0] cfg_written = cfg_core;
     phase_resets++;
     if (core) rst_core_n = 0;
     else rst_rx_n = 0;
@@ -594,7 +596,7 @@ module tb_cdc;
     #1;
     if (core) begin
       check(!c_valid && !c_link_up, "core reset clears the beat output at once");
-      check(cfg_rx == CFG_RESET, "core reset returns the receive configuration to its reset value at once");
+      check(cfg_rx == cfg_before || cfg_rx == cfg_written, "core reset keeps the receive configuration");
       out_in_frame = 0;
     end else begin
       check(!c_link_up && c_local && c_status == 0, "receive reset drops the link and status at once");
@@ -780,13 +782,15 @@ module tb_cdc;
     start_phase("core reset", 2353.0, 2353.2);
     traffic = 1;
     cnt_on = 1;
-    run_core(3000);
+    run_core(2900);
+    cfg_hold = 1;
+    run_core(100);
     @(negedge clk_core) rst_core_n = 0;
     if ($test$plusargs("msgdebug")) $display("%0t core reset", $realtime);
     cfg_changed = $realtime;
     run_core(7);
     check(!c_valid && !c_link_up, "no beats while the core is in reset");
-    cfg_hold = 1;
+    check(cfg_rx == cfg_core, "receive configuration kept through the core reset");
     @(negedge clk_core) rst_core_n = 1;
     set_cfg(8'hC3);
     synced = 0;

@@ -28,9 +28,8 @@ module bd_cdc_word_formal #(
     assume (dst_phase < DST_HALF);
   end
 
-  // Resets: held from the start, asserted at any step and released on a falling edge of
-  // their own clock. The destination reset also follows the source reset, as it does in
-  // the port, and is released at a later destination edge.
+  // Resets: held from the start, then asserted at any step, each alone or both together,
+  // and released on a falling edge of their own clock
   reg src_rst_n = 1'b0;
   reg dst_rst_n = 1'b0;
   wire src_fall = (src_phase == SRC_HALF - 1) && src_clk;
@@ -39,7 +38,7 @@ module bd_cdc_word_formal #(
   always @($global_clock) begin
     if (src_reset_req) src_rst_n <= 1'b0;
     else if (src_fall) src_rst_n <= 1'b1;
-    if (src_reset_req || dst_reset_req || !src_rst_n) dst_rst_n <= 1'b0;
+    if (dst_reset_req) dst_rst_n <= 1'b0;
     else if (dst_fall) dst_rst_n <= 1'b1;
   end
 

@@ -48,7 +48,6 @@ module bd_cdc (
     bd_cdc_ev_insert
 );
 
-  parameter integer STAT_W = 8;
   parameter integer CNT_N = 4;
   parameter integer CNT_EV_W = 8;
   parameter integer CFG_W = 8;
@@ -62,7 +61,10 @@ module bd_cdc (
   `include "bd_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // Status bits that cross together: the lane map and skew fields of the port's status word
+  // Status word of the port, and the bits that cross together in it: the lane map and skew
+  parameter integer STAT_W = BD_LANE_STATUS_LOCK_W + BD_LANE_STATUS_ALIGN_W + BD_LANE_MAP_MAP_W +
+      BD_LANE_STATUS_SKEW_W + BD_LANE_STATUS_SKEW_ERR_W + BD_LANE_STATUS_PRBS_LOCK_W +
+      BD_LINK_STATUS_DEG_ALARM_W;
   parameter integer HOLD_LSB = BD_LANE_STATUS_LOCK_W + BD_LANE_STATUS_ALIGN_W;
   parameter integer HOLD_W = BD_LANE_MAP_MAP_W + BD_LANE_STATUS_SKEW_W;
 
@@ -268,7 +270,8 @@ module bd_cdc (
       .bd_cdc_rxcnt_fresh(bd_cdc_rxcnt_fresh)
   );
 
-  // Receive configuration
+  // Receive configuration. The RX domain keeps it through a core reset, because reset
+  // values there (the marker period above all) would garble the frames that cross next.
   bd_cdc_cfg #(
       .W    (CFG_W),
       .RESET(CFG_RESET)
@@ -277,7 +280,7 @@ module bd_cdc (
       .src_rst_n(rst_core_n),
       .src_word (cfg_rx_core),
       .dst_clk  (clk_rx),
-      .dst_rst_n(rst_rx_cross_n),
+      .dst_rst_n(rst_rx_n),
       .dst_word (bd_cdc_cfg_rx)
   );
 

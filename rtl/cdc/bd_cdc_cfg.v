@@ -28,21 +28,22 @@ module bd_cdc_cfg #(
 
   always @(posedge src_clk or negedge src_rst_n) begin
     if (!src_rst_n) begin
-      hold <= RESET;
       req <= 1'b0;
       settle <= {SETTLE_W{1'b0}};
     end else begin
       if (!src_settled) settle <= settle + 1'b1;
-      if (src_settled && ack_src == req) begin
-        hold <= src_word;
-        req  <= !req;
-      end
+      if (src_settled && ack_src == req) req <= !req;
     end
   end
 
-  // Copy on the destination side. Its reset returns the copy to its reset value at
-  // once, because a reset of the source clears the held word while a copy may be in
-  // progress, so the destination reset must include the source reset.
+  // The held word has no reset. A source reset may toggle the request back, so the
+  // destination can copy the word once more, and the word must not move under it.
+  // It is next written only after the settle time, when that copy is long done.
+  always @(posedge src_clk) begin
+    if (src_settled && ack_src == req) hold <= src_word;
+  end
+
+  // Copy on the destination side
   wire req_dst;
   reg  seen;
 
