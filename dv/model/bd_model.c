@@ -291,6 +291,7 @@ struct link {
     int ack_line;
     int64_t start_acks;
     int64_t client_skipped;
+    int64_t msg_kind[8];
 
     // Credit counts of this direction's receiver as seen on the return line
     int credit_line[CLASSES];
@@ -1254,6 +1255,7 @@ static void handle_msg(struct link *lk, int dir, struct codeword *cw, uint64_t w
     }
     int clean = !word_hit(cw, bit, width);
     int epoch = (int)((word >> 12) & 0xFF);
+    lk->msg_kind[kind & 7]++;
     switch (kind) {
     case MSG_ACK_CREDIT: {
         if (!usable) {
@@ -3231,6 +3233,8 @@ long long bd_model_stat(int dir, int which)
     case 218: return lk->msg_beats_three;
     case 219: return lk->client_skipped;
     case 220: return lk->msg_blocks_shared;
+    case 221: case 222: case 223: case 224: case 225: case 226: case 227: case 228:
+        return lk->msg_kind[which - 221];
     case 76: return lk->markers_seen;
     case 77: return lk->rate_state == 5;
     case 78: return lk->rate_end_word - lk->rate_start_word;

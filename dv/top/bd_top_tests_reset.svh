@@ -1071,6 +1071,26 @@
   localparam int STALE_PERIOD_LOG2 = 6;
   localparam int STALE_LOSS_CYCLES = 1200;
 
+  // MSG words of one kind on a line, and the ACK_CREDIT, NACK and INIT_ACK words that A's line carried from its link
+  // drop until A took a new INIT
+  localparam int STAT_MSG_KIND = 221;
+  longint stale_early_msgs;
+  bit stale_watch_done;
+
+  function automatic longint answer_words(input int dir);
+    return bd_model_stat(dir, STAT_MSG_KIND + 1) + bd_model_stat(dir, STAT_MSG_KIND + 2) +
+        bd_model_stat(dir, STAT_MSG_KIND + 4);
+  endfunction
+
+  task automatic stale_watch();
+    longint inits = bd_model_stat(1, STAT_RX_INITS);
+    longint words = answer_words(0);
+    stale_watch_done = 0;
+    while (bd_model_stat(1, STAT_RX_INITS) == inits) @(posedge clk_a);
+    stale_early_msgs = answer_words(0) - words;
+    stale_watch_done = 1;
+  endtask
+
   // Drop the frame that a client had open at its port's core reset, as the port has
   task automatic drop_open_frame(input bd_top_driver driver);
     if (driver.offset != 0) begin
@@ -1181,6 +1201,9 @@
       regs_a.link_status(lf, rf, deg, cdc);
     end
     check(lf, "A's link down with its lanes dark");
+    fork
+      stale_watch();
+    join_none
     foreach (credit_ba.release_due[1][i]) credit_ba.release_due[1][i] = credit_ba.cycle_count + 1;
     credit_ba.release_delay[1] = 8;
     for (int i = 0; i < 200 && a_if.cr_drained != 8'hFF; i++) @(posedge clk_a);
@@ -1221,6 +1244,10 @@
     $display("[%0d] A %s B's INIT %0d cycles after the link came up", cycle, started ? "answered" : "had not answered",
              cycle - started_at);
     check(started, $sformatf("A took a new INIT from B and answered it within %0d cycles", 4 * RETRY_RESEND));
+    $display("[%0d] A's line carried %0d ACK_CREDIT, NACK and INIT_ACK words from its link drop until it took B's INIT",
+             cycle, stale_early_msgs);
+    check(stale_watch_done && stale_early_msgs == 0,
+          "no ACK_CREDIT, NACK or INIT_ACK on A's line from its link drop until it took a new INIT");
     cycles_a(400);
     garble(0, 0);
     garble(1, 0);
