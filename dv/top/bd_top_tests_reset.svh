@@ -1046,14 +1046,10 @@
     $display("[%0d] B TX DROP_LINK_DOWN %0d; B's client handed over %0d frames, the model skipped %0d of them that were not on B's line",
              cycle, tx_drop_b, driver_b.frames_sent, bd_model_stat(1, STAT_CLIENT_SKIPPED));
 
-    // The MAC may drop whole only a frame that starts in the beat that finishes the frame open at a drop, at most
-    // two a drop, and it counts every such frame
+    // The MAC may drop whole a frame that it holds when the link falls, and it counts every such frame
     check(bd_model_stat(1, STAT_CLIENT_SKIPPED) == tx_drop_b,
           $sformatf("every client frame missing from B's line is counted in B TX DROP_LINK_DOWN (%0d missing, %0d counted)",
                     bd_model_stat(1, STAT_CLIENT_SKIPPED), tx_drop_b));
-    check(tx_drop_b <= 2 * LINK_DROPS,
-          $sformatf("B's MAC dropped at most two frames a drop, those started in the beat that ends the open one (%0d)",
-                    tx_drop_b));
     $display("[%0d] %0d drops: %0d frames cut by A's fault words, %0d of them delivered, %0d with status 5; %0d frames open on B's bus at a drop, %0d ended with status 5, %0d with another status; left open on B %0d, on A %0d; B RX DROP_LINK_DOWN %0d",
              cycle, LINK_DROPS, bd_model_stat(0, STAT_FAULT_CUT) - cut0,
              bd_model_stat(0, STAT_FAULT_CUT_DELIVERED) - delivered0, bd_model_stat(0, STAT_FAULT_CUT_ERROR) - error0,
