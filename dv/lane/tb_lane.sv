@@ -4,6 +4,10 @@
 
 module tb_lane;
 
+  // Candidate list and delay FIFO of the design, narrower in the reduced build
+  parameter int TRACKS = 64;
+  parameter int FIFO_DEPTH = 32;
+
   localparam int LANES = 8;
   localparam int LW = 125;
   localparam int CW = 544;
@@ -78,7 +82,10 @@ module tb_lane;
 
   // One instance carries both directions: its core side drives the channel
   // and its RX side receives it, so each half sees only the other's line.
-  bd_lane u_dut (
+  bd_lane #(
+      .TRACKS    (TRACKS),
+      .FIFO_DEPTH(FIFO_DEPTH)
+  ) u_dut (
       .clk_core              (clk),
       .rst_core_n            (rst_tx_n),
       .clk_rx                (clk),
@@ -960,6 +967,8 @@ module tb_lane;
       end
       verdict_mask = 8'hFF;
       check_on = 0;
+      // The bad marker event leaves a register one cycle after the lock is dropped
+      wait_cycles(1);
       if (lost_at != 3) fail($sformatf("lock lost after %0d bad verdicts, want 3", lost_at));
       if (bad_mk_total - bad0 != 3)
         fail($sformatf("%0d bad markers counted, want 3", bad_mk_total - bad0));
@@ -1220,6 +1229,24 @@ module tb_lane;
       endcase
       $display("%0d passed, %0d failed", passed, failed);
       if (failed != 0) $fatal(1, "lane case %s failed", case_name);
+      $finish;
+    end
+
+    // Run the cases whose skew fits a short delay FIFO in the reduced build
+    if (FIFO_DEPTH < 32) begin
+      $display("reduced build: %0d candidates and %0d delay words a lane", TRACKS, FIFO_DEPTH);
+      test_latency(0);
+      test_latency(LW * 5);
+      test_lock("lock_n16_skew6", 4, 6, 3000, 1);
+      test_verdict();
+      test_bip();
+      test_bip_start();
+      test_prbs();
+      test_skew_err();
+      test_inject(0, 15, 0);
+      test_inject(3, 31, 0);
+      $display("%0d passed, %0d failed", passed, failed);
+      if (failed != 0) $fatal(1, "lane tests failed");
       $finish;
     end
 

@@ -60,6 +60,10 @@ module bd_lane (
   `include "bd_lane.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // Repeated structures, narrowed only for a reduced layout
+  parameter integer TRACKS = BD_LANE_TRACKS;
+  parameter integer FIFO_DEPTH = BD_LANE_FIFO_DEPTH;
+
   input wire clk_core;
   input wire rst_core_n;
   input wire clk_rx;
@@ -113,7 +117,7 @@ module bd_lane (
   output wire [BD_LANES * BD_LANE_ID_W-1:0] bd_lane_rx_map;
   output wire [BD_LANE_SKEW_W-1:0] bd_lane_rx_skew;
   output wire bd_lane_rx_skew_err;
-  output wire [BD_LANES-1:0] bd_lane_ev_bad_mk;
+  output reg [BD_LANES-1:0] bd_lane_ev_bad_mk;
   output wire [BD_LANES-1:0] bd_lane_ev_bip_err;
   output wire [BD_LANES * BD_LANE_PRBS_EV_W-1:0] bd_lane_ev_prbs_err;
   output wire [BD_LANES-1:0] bd_lane_prbs_lock;
@@ -175,8 +179,18 @@ module bd_lane (
       .lane_tx          (lane_tx)
   );
 
+  // Register the RX marker period
+  // The setting comes from a register in cdc and fans out to the candidate compare of
+  // every lane, so it is registered here and acts one cycle later.
+  reg [BD_LANE_PERIOD_LOG2_W-1:0] rx_period_log2;
+  always @(posedge clk_rx or negedge rst_rx_n) begin
+    if (!rst_rx_n) rx_period_log2 <= BD_MK_PERIOD_LOG2_RESET;
+    else rx_period_log2 <= cfg_rx_mk_period_log2;
+  end
+
   // RX per lane search, lock, delay and PRBS check
   wire [               BD_LANES-1:0] mk_evt;
+  wire [               BD_LANES-1:0] bad_mk;
   wire [ BD_LANES*BD_LANE_OFF_W-1:0] mk_off;
   wire [BD_LANES*BD_LANE_SKEW_W-1:0] delay;
   wire [ BD_LANES*BD_LANE_OFF_W-1:0] shift;
@@ -212,7 +226,9 @@ module bd_lane (
           .second_off_s4(second_off_s4)
       );
 
-      bd_lane_rx_lock u_lock (
+      bd_lane_rx_lock #(
+          .TRACKS(TRACKS)
+      ) u_lock (
           .clk                  (clk_rx),
           .rst_n                (rst_rx_n),
           .window_s4            (window_s4),
@@ -221,7 +237,7 @@ module bd_lane (
           .first_off_s4         (first_off_s4),
           .second_hit_s4        (second_hit_s4),
           .second_off_s4        (second_off_s4),
-          .cfg_rx_mk_period_log2(cfg_rx_mk_period_log2),
+          .cfg_rx_mk_period_log2(rx_period_log2),
           .cfg_lock_good        (cfg_lock_good),
           .cfg_lock_bad         (cfg_lock_bad),
           .group_aligned        (bd_lane_rx_align),
@@ -233,11 +249,13 @@ module bd_lane (
           .lane_id              (bd_lane_rx_map[BD_LANE_ID_W*lane+:BD_LANE_ID_W]),
           .mk_evt               (mk_evt[lane]),
           .mk_off               (mk_off[BD_LANE_OFF_W*lane+:BD_LANE_OFF_W]),
-          .ev_bad_mk            (bd_lane_ev_bad_mk[lane]),
+          .ev_bad_mk            (bad_mk[lane]),
           .ev_bip_err           (bd_lane_ev_bip_err[lane])
       );
 
-      bd_lane_rx_fifo u_fifo (
+      bd_lane_rx_fifo #(
+          .FIFO_DEPTH(FIFO_DEPTH)
+      ) u_fifo (
           .clk       (clk_rx),
           .rst_n     (rst_rx_n),
           .word_s1   (word_s1),
@@ -257,15 +275,25 @@ module bd_lane (
     end
   endgenerate
 
+  // Register the bad marker events
+  // The event follows the fcor verdict through gates, so it is registered here and
+  // reaches the statistics one cycle later.
+  always @(posedge clk_rx or negedge rst_rx_n) begin
+    if (!rst_rx_n) bd_lane_ev_bad_mk <= {BD_LANES{1'b0}};
+    else bd_lane_ev_bad_mk <= bad_mk;
+  end
+
   // RX deskew control
-  bd_lane_rx_deskew u_deskew (
+  bd_lane_rx_deskew #(
+      .FIFO_DEPTH(FIFO_DEPTH)
+  ) u_deskew (
       .clk                  (clk_rx),
       .rst_n                (rst_rx_n),
       .lock                 (bd_lane_rx_lock),
       .lane_id              (bd_lane_rx_map),
       .mk_evt               (mk_evt),
       .mk_off               (mk_off),
-      .cfg_rx_mk_period_log2(cfg_rx_mk_period_log2),
+      .cfg_rx_mk_period_log2(rx_period_log2),
       .aligned              (bd_lane_rx_align),
       .delay                (delay),
       .shift                (shift),
@@ -287,7 +315,7 @@ module bd_lane (
       .aligned              (bd_lane_rx_align),
       .frame_init           (frame_init),
       .frame_age            (frame_age),
-      .cfg_rx_mk_period_log2(cfg_rx_mk_period_log2),
+      .cfg_rx_mk_period_log2(rx_period_log2),
       .bd_lane_rx_sym       (bd_lane_rx_sym),
       .bd_lane_rx_valid     (bd_lane_rx_valid),
       .bd_lane_rx_cw_start  (bd_lane_rx_cw_start),

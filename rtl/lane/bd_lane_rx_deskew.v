@@ -44,12 +44,18 @@ module bd_lane_rx_deskew (
   output reg frame_init;
   output reg frame_age;
 
+  parameter integer FIFO_DEPTH = BD_LANE_FIFO_DEPTH;
+
   localparam [BD_LANE_AGE_W-1:0] AGE_MAX = {BD_LANE_AGE_W{1'b1}};
+  localparam [5:0] FIFO_WORDS = FIFO_DEPTH[5:0];
 
   // Limit the window to under half the marker period, so only one pairing
   // of markers across lanes can fit in it.
-  wire [5:0] window = (cfg_rx_mk_period_log2 <= 4'd2) ? BD_LANE_SKEW_WIN_P4 :
+  wire [5:0] period_window = (cfg_rx_mk_period_log2 <= 4'd2) ? BD_LANE_SKEW_WIN_P4 :
       (cfg_rx_mk_period_log2 == 4'd3) ? BD_LANE_SKEW_WIN_P8 : BD_LANE_SKEW_WIN_MAX;
+
+  // Keep the window inside the delay FIFO, which a reduced build makes shorter
+  wire [5:0] window = (period_window > FIFO_WORDS) ? FIFO_WORDS : period_window;
 
   reg [1:0] state;
   reg [BD_LANES*BD_LANE_AGE_W-1:0] age;

@@ -15,6 +15,9 @@ module bd_lane_rx_fifo (
   `include "bd_lane.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  parameter integer FIFO_DEPTH = BD_LANE_FIFO_DEPTH;
+  localparam integer PTR_W = $clog2(FIFO_DEPTH);
+
   input wire clk;
   input wire rst_n;
   input wire [BD_LANE_W-1:0] word_s1;
@@ -22,20 +25,20 @@ module bd_lane_rx_fifo (
   input wire [BD_LANE_OFF_W-1:0] shift;
   output reg [BD_LANE_W-1:0] aligned_s2;
 
-  // Keep the last 32 words in a circular flop array
-  reg [124:0] history[0:BD_LANE_FIFO_DEPTH-1];
-  reg [  4:0] wr_ptr;
+  // Keep the last words in a circular flop array
+  reg [124:0] history[0:FIFO_DEPTH-1];
+  reg [PTR_W-1:0] wr_ptr;
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) wr_ptr <= 5'd0;
-    else wr_ptr <= wr_ptr + 5'd1;
+    if (!rst_n) wr_ptr <= {PTR_W{1'b0}};
+    else wr_ptr <= wr_ptr + {{(PTR_W - 1) {1'b0}}, 1'b1};
   end
 
   always @(posedge clk) begin
     history[wr_ptr] <= word_s1;
   end
 
-  // Read the delayed word, a delay of 32 reads the slot being overwritten
-  wire [  4:0] rd_ptr = wr_ptr - delay[4:0];
+  // Read the delayed word, a delay of FIFO_DEPTH reads the slot being overwritten
+  wire [PTR_W-1:0] rd_ptr = wr_ptr - delay[PTR_W-1:0];
   wire [124:0] delayed = (delay == 6'd0) ? word_s1 : history[rd_ptr];
 
   reg  [124:0] delayed_s2;

@@ -31,6 +31,9 @@ module bd_lane_rx_lock (
   `include "bd_lane.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  parameter integer TRACKS = BD_LANE_TRACKS;
+  localparam integer TRACK_W = $clog2(TRACKS);
+
   input wire clk;
   input wire rst_n;
   input wire [2 * BD_LANE_W-1:0] window_s4;
@@ -108,7 +111,10 @@ module bd_lane_rx_lock (
   wire found;
   wire [BD_LANE_OFF_W-1:0] found_off;
   wire [BD_LANE_ID_W-1:0] found_lane;
-  bd_lane_rx_track u_track (
+  bd_lane_rx_track #(
+      .DEPTH  (TRACKS),
+      .DEPTH_W(TRACK_W)
+  ) u_track (
       .clk         (clk),
       .rst_n       (rst_n),
       .clear       (!searching || force_relock),
