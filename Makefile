@@ -6,6 +6,10 @@ FLIST := rtl/bd_port.f
 INC := -Irtl/include
 UNITS := fenc fsyn fkes fcor lane pcs cdc mtx mrx csr llr cbf
 LAYOUT_UNITS := fenc fsyn fkes fcor
+
+# Parameters of the reduced lane layout, as syn/config.mk gives them
+LANE_LAYOUT_PARAMS := $(shell sed -n 's/^layout_params_lane = //p' syn/config.mk)
+LANE_LAYOUT_G := $(strip $(shell echo $(LANE_LAYOUT_PARAMS) | xargs -n 2 printf -- '-G%s=%s '))
 JOBS ?= $(shell nproc)
 
 export BUILD
@@ -48,7 +52,7 @@ ci:
 
 -include $(wildcard dv/*/test.mk formal/*/formal.mk)
 
-# Lint the product build and the 20-symbol layout builds
+# Lint the product build and the 20-symbol and reduced layout builds
 lint:
 	@echo "lint: verilator -Wall on $(TOP)"
 	verilator --lint-only -Wall $(INC) -f $(FLIST) --top-module $(TOP)
@@ -58,6 +62,11 @@ lint:
 	  echo "lint: verilator -Wall on bd_$$unit at SYMS=20"; \
 	  verilator --lint-only -Wall $(INC) -f rtl/$$unit/$$unit.f --top-module bd_$$unit -GSYMS=20 || exit 1; \
 	done
+	@test -n "$(LANE_LAYOUT_PARAMS)" || { echo "lint: no lane layout parameters in syn/config.mk"; exit 1; }
+	@echo "lint: verilator -Wall on bd_lane at $(LANE_LAYOUT_G)"
+	verilator --lint-only -Wall $(INC) -f rtl/lane/lane.f --top-module bd_lane $(LANE_LAYOUT_G)
+	@echo "lint: slang on bd_lane at $(LANE_LAYOUT_G)"
+	slang -q $(INC) -f rtl/lane/lane.f --top bd_lane $(LANE_LAYOUT_G)
 	@echo "lint: passed"
 
 # Elaborate in Yosys and refuse latches, loops, undriven and multiply driven nets
@@ -65,6 +74,9 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	@echo "elab: yosys read_slang $(TOP)"
 	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -p "read_slang $(INC) -f $(FLIST) --top $(TOP); hierarchy -top $(TOP); proc; opt_clean; check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
+	@test -n "$(LANE_LAYOUT_PARAMS)" || { echo "elab: no lane layout parameters in syn/config.mk"; exit 1; }
+	@echo "elab: yosys read_slang bd_lane at $(LANE_LAYOUT_G)"
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/lane.log -p "read_slang $(INC) -f rtl/lane/lane.f $(LANE_LAYOUT_G) --top bd_lane; hierarchy -top bd_lane; proc; opt_clean; check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
 	@echo "elab: passed"
 
 # Unit and top-level tests; known issues are listed in dv/known_issues.txt

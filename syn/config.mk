@@ -35,5 +35,7 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 
-# Decoder units are laid out at 20 symbols a cycle
-export VERILOG_TOP_PARAMS ?= $(if $(filter fenc fsyn fkes fcor,$(UNIT)),SYMS 20,)
+# Decoder units are laid out at 20 symbols a cycle, and lane with four marker
+# candidates and eight delay words a lane
+layout_params_lane = TRACKS 4 FIFO_DEPTH 8
+export VERILOG_TOP_PARAMS ?= $(if $(filter fenc fsyn fkes fcor,$(UNIT)),SYMS 20,$(layout_params_$(UNIT)))
