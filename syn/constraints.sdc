@@ -45,50 +45,93 @@ if {[llength $clocks] > 1} {
   set_clock_groups -asynchronous -group [get_clocks clk_core] -group [get_clocks clk_rx]
 }
 
-# Budget the retry ready at the credit unit
-# bd_llr_tx_ready leaves a register in llr and reaches tx_ready through one gate
-# in cbf, so a cbf run gives it 10 % of the period outside the unit instead of 60 %.
-# The port run times the whole path.
-set llr_ready [get_ports -quiet bd_llr_tx_ready]
-if {[llength $llr_ready] > 0} {
-  set_input_delay -max [expr {0.1 * $period}] -clock [lindex $clocks 0] {*}$reference $llr_ready
-  set_input_delay -min [expr {$io_min * $period}] -clock [lindex $clocks 0] {*}$reference $llr_ready
+# Budget the paths between units
+# A path from a register of one unit through gates of another leaves less than
+# the default 60 % outside each side. Each path below gets a share in every unit
+# it crosses, and the shares add to no more than the period. A budget sets the
+# maximum delay outside the unit on the named ports of one direction, so the same
+# rule serves both the driving and the receiving unit. The minimum delay stays at
+# 5 %. The port run times every one of these paths whole.
+proc ports_of {pattern direction} {
+  set found {}
+  foreach port [get_ports -quiet $pattern] {
+    if {[get_property $port direction] == $direction} {
+      lappend found $port
+    }
+  }
+  return $found
 }
 
-# Budget the buffer setting at the credit unit
-# cfg_cbf_tx_buf leaves a register in csr, and a change must act two cycles after
-# the write, so a cbf run gives it 10 % of the period outside the unit.
-set tx_buf [get_ports -quiet cfg_cbf_tx_buf*]
-if {[llength $tx_buf] > 0} {
-  set_input_delay -max [expr {0.1 * $period}] -clock [lindex $clocks 0] {*}$reference $tx_buf
-  set_input_delay -min [expr {$io_min * $period}] -clock [lindex $clocks 0] {*}$reference $tx_buf
+proc port_budget {pattern direction outside {clock_name {}}} {
+  global period io_min
+  set ports [ports_of $pattern $direction]
+  if {[llength $ports] == 0} {
+    return
+  }
+  if {$clock_name == {}} {
+    set clock [lindex [all_clocks] 0]
+  } else {
+    set clock [get_clocks $clock_name]
+  }
+  set reference [port_reference $clock]
+  if {$direction == "input"} {
+    set_input_delay -max [expr {$outside * $period}] -clock $clock {*}$reference $ports
+    set_input_delay -min [expr {$io_min * $period}] -clock $clock {*}$reference $ports
+  } else {
+    set_output_delay -max [expr {$outside * $period}] -clock $clock {*}$reference $ports
+    set_output_delay -min [expr {$io_min * $period}] -clock $clock {*}$reference $ports
+  }
 }
 
-# Budget the syndrome flags at the corrector
-# The flags leave registers in fsyn and reach the crossing's message FIFO through
-# two gates in fcor, so a fcor run gives them 10 % of the period outside the unit.
-set syn_flags [get_ports -quiet {bd_fsyn_syn_valid bd_fsyn_syn_nz}]
-if {[llength $syn_flags] > 0} {
-  set_input_delay -max [expr {0.1 * $period}] -clock [lindex $clocks 0] {*}$reference $syn_flags
-  set_input_delay -min [expr {$io_min * $period}] -clock [lindex $clocks 0] {*}$reference $syn_flags
-}
+# Retry ready, llr 10 % and cbf 90 %
+# bd_llr_tx_ready leaves a register in llr and reaches tx_ready through one gate in cbf.
+port_budget bd_llr_tx_ready output 0.9
+port_budget bd_llr_tx_ready input 0.1
 
-# Budget the first-cycle flag at the retry unit
-# rst_first leaves a register of the core reset synchronizer in the glue and
-# reaches the client RX bus through two gates in llr, so an llr run gives it
-# 10 % of the period outside the unit.
-set rst_first [get_ports -quiet rst_first]
-if {[llength $rst_first] > 0} {
-  set_input_delay -max [expr {0.1 * $period}] -clock [lindex $clocks 0] {*}$reference $rst_first
-  set_input_delay -min [expr {$io_min * $period}] -clock [lindex $clocks 0] {*}$reference $rst_first
-}
+# Buffer setting, csr 10 % and cbf 90 %
+# cfg_cbf_tx_buf leaves a register in csr, and a change must act two cycles after the
+# write.
+port_budget cfg_cbf_tx_buf* output 0.9
+port_budget cfg_cbf_tx_buf* input 0.1
 
-# Budget the sent report at the credit unit
-# bd_llr_cr_sent and its class, count and turn leave registers in llr and pick
-# the urgency and the turn of a class in cbf, so a cbf run gives them 10 % of the
-# period outside the unit. The port run times the whole path.
-set cr_sent [get_ports -quiet bd_llr_cr_sent*]
-if {[llength $cr_sent] > 0} {
-  set_input_delay -max [expr {0.1 * $period}] -clock [lindex $clocks 0] {*}$reference $cr_sent
-  set_input_delay -min [expr {$io_min * $period}] -clock [lindex $clocks 0] {*}$reference $cr_sent
-}
+# Syndromes and their flags, fsyn 10 % and fkes or fcor 90 %
+# The flags leave registers in fsyn and reach the crossing's message FIFO through two
+# gates in fcor. The syndromes leave registers in fsyn and run the first two solver
+# iterations in fkes in the cycle they arrive. A register in fkes would cut that path,
+# but it would add a cycle to the fixed decoder latency.
+port_budget bd_fsyn_syn* output 0.9
+port_budget bd_fsyn_syn* input 0.1
+
+# First-cycle flag, glue 10 % and llr 90 %
+# rst_first leaves a register of the core reset synchronizer in the glue and reaches
+# the client RX bus through two gates in llr.
+port_budget rst_first input 0.1
+
+# Sent report, llr 10 % and cbf 90 %
+# bd_llr_cr_sent and its class, count and turn leave registers in llr and pick the
+# urgency and the turn of a class in cbf.
+port_budget bd_llr_cr_sent* output 0.9
+port_budget bd_llr_cr_sent* input 0.1
+
+# Retry messages into pcs, llr 15 %, pcs 45 % and llr 40 %
+# The offered message leaves a register in llr through one mux, pcs works out its ready
+# from the message kind, and llr takes the ready into its offer and event registers.
+# The ready answers the message of the same cycle, so neither side can register it
+# without a cycle on every message.
+port_budget bd_llr_msg_data output 0.85
+port_budget bd_llr_msg_nack output 0.85
+port_budget msg_data input 0.15
+port_budget msg_nack input 0.15
+port_budget bd_pcs_msg_ready output 0.4
+port_budget bd_pcs_msg_ready input 0.6
+
+# Received messages, cdc 10 %, mrx 60 % and llr, cbf or csr 30 %
+# The late bypass verdict leaves a register in cdc and clears the messages of a beat in
+# mrx, which leave it without a register to keep their latency of one cycle. llr and
+# csr take them into a register at once, and cbf sorts the credit counts by class first.
+port_budget bd_cdc_verdict_bad output 0.9 clk_core
+port_budget bd_cdc_verdict_bad input 0.1
+port_budget bd_mrx_msg* output 0.3
+port_budget bd_mrx_msg* input 0.7
+port_budget bd_mrx_ev_msg_drop output 0.3
+port_budget bd_mrx_ev_msg_drop input 0.7
