@@ -1032,17 +1032,18 @@ module tb_lane;
       first_err[p] = -1;
       errors[p] = 0;
     end
-    for (int n = 0; n < 87 * 9; n++) begin
+    // A BIP error leaves a register one cycle after its marker, so it is counted
+    // against the last marker, and the loop runs one cycle past the last one
+    for (int n = 0; n <= 87 * 9; n++) begin
       wait_cycles(1);
       for (int p = 0; p < LANES; p++) begin
-        if (rx_lock[p] && !was_locked[p]) markers[p] = 0;
-        if (rx_lock[p] && u_dut.mk_evt[p]) begin
-          markers[p]++;
-          if (ev_bip_err[p]) begin
-            errors[p]++;
-            if (first_err[p] < 0) first_err[p] = markers[p];
-          end
+        if (ev_bip_err[p] && markers[p] > 0) begin
+          errors[p]++;
+          if (first_err[p] < 0) first_err[p] = markers[p];
         end
+        if (n == 87 * 9) continue;
+        if (rx_lock[p] && !was_locked[p]) markers[p] = 0;
+        if (rx_lock[p] && u_dut.mk_evt[p]) markers[p]++;
         if (!rx_lock[p] && was_locked[p]) fail($sformatf("lane %0d lost lock", p));
       end
       was_locked = rx_lock;

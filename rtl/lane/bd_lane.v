@@ -118,7 +118,7 @@ module bd_lane (
   output wire [BD_LANE_SKEW_W-1:0] bd_lane_rx_skew;
   output wire bd_lane_rx_skew_err;
   output reg [BD_LANES-1:0] bd_lane_ev_bad_mk;
-  output wire [BD_LANES-1:0] bd_lane_ev_bip_err;
+  output reg [BD_LANES-1:0] bd_lane_ev_bip_err;
   output wire [BD_LANES * BD_LANE_PRBS_EV_W-1:0] bd_lane_ev_prbs_err;
   output wire [BD_LANES-1:0] bd_lane_prbs_lock;
 
@@ -191,6 +191,7 @@ module bd_lane (
   // RX per lane search, lock, delay and PRBS check
   wire [               BD_LANES-1:0] mk_evt;
   wire [               BD_LANES-1:0] bad_mk;
+  wire [               BD_LANES-1:0] bip_err;
   wire [ BD_LANES*BD_LANE_OFF_W-1:0] mk_off;
   wire [BD_LANES*BD_LANE_SKEW_W-1:0] delay;
   wire [ BD_LANES*BD_LANE_OFF_W-1:0] shift;
@@ -250,7 +251,7 @@ module bd_lane (
           .mk_evt               (mk_evt[lane]),
           .mk_off               (mk_off[BD_LANE_OFF_W*lane+:BD_LANE_OFF_W]),
           .ev_bad_mk            (bad_mk[lane]),
-          .ev_bip_err           (bd_lane_ev_bip_err[lane])
+          .ev_bip_err           (bip_err[lane])
       );
 
       bd_lane_rx_fifo #(
@@ -275,12 +276,18 @@ module bd_lane (
     end
   endgenerate
 
-  // Register the bad marker events
-  // The event follows the fcor verdict through gates, so it is registered here and
-  // reaches the statistics one cycle later.
+  // Register the marker events
+  // A bad marker follows the fcor verdict through gates, and a BIP error compares the
+  // marker field picked from the whole word, so both are registered here and reach
+  // the statistics one cycle later.
   always @(posedge clk_rx or negedge rst_rx_n) begin
-    if (!rst_rx_n) bd_lane_ev_bad_mk <= {BD_LANES{1'b0}};
-    else bd_lane_ev_bad_mk <= bad_mk;
+    if (!rst_rx_n) begin
+      bd_lane_ev_bad_mk  <= {BD_LANES{1'b0}};
+      bd_lane_ev_bip_err <= {BD_LANES{1'b0}};
+    end else begin
+      bd_lane_ev_bad_mk  <= bad_mk;
+      bd_lane_ev_bip_err <= bip_err;
+    end
   end
 
   // RX deskew control
