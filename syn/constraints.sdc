@@ -94,6 +94,12 @@ port_budget bd_llr_tx_ready input 0.1
 port_budget cfg_cbf_tx_buf* output 0.9
 port_budget cfg_cbf_tx_buf* input 0.1
 
+# Injection settings, csr 10 % and lane 90 %
+# cfg_inj_* leave registers in csr and pick, for each of the 100 symbols of a line,
+# whether it is hit in lane.
+port_budget cfg_inj_* output 0.9
+port_budget cfg_inj_* input 0.1
+
 # Syndromes and their flags, fsyn 10 % and fkes or fcor 90 %
 # The flags leave registers in fsyn and reach the crossing's message FIFO through two
 # gates in fcor. The syndromes leave registers in fsyn and run the first two solver
