@@ -61,13 +61,18 @@ transfer is answered with an error (see `APB4 port`_).
 **Core reset alone.** Every register returns to its reset value and every
 statistics counter and the time counter return to zero. The TX stream stops, so
 the link partner loses lock. The RX domain keeps running, but the clock crossing
-stops both of its sides at once and drops the beats and messages in flight, and
-the RX domain works with the reset values of the configuration until the core
-domain leaves reset. The crossing then restarts from empty. Beats offered to it in
-the first three RX cycles after the core domain leaves reset are dropped, and
-every beat from the seventh RX cycle on is taken, so frames are received again
-from the first frame that starts after the restart. The TX restarts and the
-partner relocks.
+stops both of its sides at once and drops the beats and messages in flight. The
+crossing then restarts from empty. Beats offered to it in the first three RX
+cycles after the core domain leaves reset are dropped, and every beat from the
+seventh RX cycle on is taken, so frames are received again from the first frame
+that starts after the restart. The TX restarts and the partner relocks.
+
+The RX domain keeps the configuration it had before a core reset (``LANE_CFG``,
+``CTRL.BYPASS``, ``CTRL.PRBS_RX_EN`` and the degraded alarm thresholds and
+window). It takes the register values again as they stand after edge 10, numbered
+as for ``lane_tx`` below, and follows every later write. You must write these
+registers by edge 10 if the RX path is to keep its marker period and mode
+through the reset, because the registers themselves return to their reset values.
 
 Every bit of ``lane_tx`` is zero while the core domain is in reset. The lanes are
 cleared as soon as ``rst_core_n`` is asserted, without waiting for an edge of
@@ -84,7 +89,14 @@ has left.
 
 **RX reset alone.** Lane lock and alignment are lost, so the link goes down. The
 clock crossing stops both of its sides at once and drops the beats and messages in
-flight. A frame in progress on the RX client bus is ended with status 5 (error).
+flight. Every frame cut by the reset ends on the RX client bus with status 5
+(error), never poisoned and never OK. A frame that the crossing had begun to pass
+is ended by it with ERROR words. A frame open on the RX client bus is ended with
+status 5 whatever its own end, and it counts in RX DROP_LINK_DOWN. Number the
+rising edges of ``clk_core`` from 1, starting with the first edge after
+``rst_rx_n`` is asserted. The rule holds for every last segment driven after edge
+2. A last segment driven after edge 1 or before it carries the frame's own
+status, because that frame crossed whole before the port could see the reset.
 Local fault is raised (``LINK_STATUS.LOCAL_FAULT``) at once and, with
 ``CTRL.FAULT_EN`` set, the TX sends remote fault words to the partner until the
 lanes are aligned again. The registers keep their values. The RX counters
