@@ -94,8 +94,8 @@ flight. Every frame cut by the reset ends on the RX client bus with status 5
 is ended by it with ERROR words. A frame open on the RX client bus is ended with
 status 5 whatever its own end, and it counts in RX DROP_LINK_DOWN. Number the
 rising edges of ``clk_core`` from 1, starting with the first edge after
-``rst_rx_n`` is asserted. The rule holds for every last segment driven after edge
-2. A last segment driven after edge 1 or before it carries the frame's own
+``rst_rx_n`` is asserted. The rule holds for every last segment driven at edge 2 or
+later. A last segment driven at edge 1 or earlier carries the frame's own
 status, because that frame crossed whole before the port could see the reset.
 Local fault is raised (``LINK_STATUS.LOCAL_FAULT``) at once and, with
 ``CTRL.FAULT_EN`` set, the TX sends remote fault words to the partner until the

@@ -793,7 +793,17 @@
     $display("[%0d] phase %0d: %s asserted %s, %0d cycles after the trigger and %0d/8 of a cycle after the edge, held %0d cycles (bus %s)",
              cycle, p, name, phase_kind_names[kind], offsets[kind], eighths, hold,
              open_at_reset ? "in a frame" : idle_at_reset ? "idle" : "between frames");
-    domain_edges(core, hold);
+    // Take the frame open on B's bus at the second core edge after an RX reset asserts. A last segment driven at
+    // core edge 1 or earlier carries the frame's own status, because the port sees the reset only at edge 1.
+    fork
+      domain_edges(core, hold);
+      if (!core) begin
+        repeat (2) @(posedge clk_b);
+        #1;
+        open_at_reset = bus_b_open;
+        ends_at_reset = bus_b_end_status.size();
+      end
+    join
     after_edge(2);
     if (core) b_core_n = 1'b1;
     else b_rx_n = 1'b1;
