@@ -60,10 +60,16 @@ module bd_fkes #(
     end
   end
 
-  // Run the engines
+  // Run the engines, each with its chain of iterations
   genvar slot;
+  genvar step;
   generate
     for (slot = 0; slot < BD_FKES_ENGINES; slot = slot + 1) begin : g_engine
+      wire [(BD_FKES_STEPS+1)*BD_FKES_ARRAY_W-1:0] delta_chain;
+      wire [(BD_FKES_STEPS+1)*BD_FKES_ARRAY_W-1:0] theta_chain;
+      wire [(BD_FKES_STEPS+1)*BD_SYM_W-1:0] gamma_chain;
+      wire [(BD_FKES_STEPS+1)*BD_FKES_K_W-1:0] k_chain;
+
       assign bd_fkes_eng_start[slot] = bd_fsyn_syn_valid &
           (bd_fkes_next_engine == slot[BD_FKES_ENGINE_W-1:0]);
 
@@ -74,12 +80,38 @@ module bd_fkes #(
           .rst_n(rst_n),
           .bd_fkes_start(bd_fkes_eng_start[slot]),
           .bd_fkes_syn_in(bd_fsyn_syn),
+          .bd_fkes_next_delta(delta_chain[BD_FKES_STEPS*BD_FKES_ARRAY_W+:BD_FKES_ARRAY_W]),
+          .bd_fkes_next_theta(theta_chain[BD_FKES_STEPS*BD_FKES_ARRAY_W+:BD_FKES_ARRAY_W]),
+          .bd_fkes_next_gamma(gamma_chain[BD_FKES_STEPS*BD_SYM_W+:BD_SYM_W]),
+          .bd_fkes_next_k(k_chain[BD_FKES_STEPS*BD_FKES_K_W+:BD_FKES_K_W]),
+          .bd_fkes_chain_delta(delta_chain[BD_FKES_ARRAY_W-1:0]),
+          .bd_fkes_chain_theta(theta_chain[BD_FKES_ARRAY_W-1:0]),
+          .bd_fkes_chain_gamma(gamma_chain[BD_SYM_W-1:0]),
+          .bd_fkes_chain_k(k_chain[BD_FKES_K_W-1:0]),
           .bd_fkes_busy(bd_fkes_eng_busy[slot]),
           .bd_fkes_last(bd_fkes_eng_last[slot]),
           .bd_fkes_lambda(eng_lambda[slot*BD_FKES_LAMBDA_W+:BD_FKES_LAMBDA_W]),
           .bd_fkes_syn_hold(eng_syn[slot*BD_FKES_SYN_W+:BD_FKES_SYN_W]),
           .bd_fkes_k(eng_k[slot*BD_FKES_K_W+:BD_FKES_K_W])
       );
+
+      // Chain the iterations of one cycle
+      // The steps are placed here rather than in the engine, so that no module is past
+      // the layout size at 20 symbols a cycle.
+      for (step = 0; step < BD_FKES_STEPS; step = step + 1) begin : g_step
+        bd_fkes_step #(
+            .SYMS(SYMS)
+        ) u_step (
+            .bd_fkes_delta_in(delta_chain[step*BD_FKES_ARRAY_W+:BD_FKES_ARRAY_W]),
+            .bd_fkes_theta_in(theta_chain[step*BD_FKES_ARRAY_W+:BD_FKES_ARRAY_W]),
+            .bd_fkes_gamma_in(gamma_chain[step*BD_SYM_W+:BD_SYM_W]),
+            .bd_fkes_k_in(k_chain[step*BD_FKES_K_W+:BD_FKES_K_W]),
+            .bd_fkes_delta_out(delta_chain[(step+1)*BD_FKES_ARRAY_W+:BD_FKES_ARRAY_W]),
+            .bd_fkes_theta_out(theta_chain[(step+1)*BD_FKES_ARRAY_W+:BD_FKES_ARRAY_W]),
+            .bd_fkes_gamma_out(gamma_chain[(step+1)*BD_SYM_W+:BD_SYM_W]),
+            .bd_fkes_k_out(k_chain[(step+1)*BD_FKES_K_W+:BD_FKES_K_W])
+        );
+      end
     end
   endgenerate
 

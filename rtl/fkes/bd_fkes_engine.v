@@ -7,6 +7,14 @@ module bd_fkes_engine #(
     rst_n,
     bd_fkes_start,
     bd_fkes_syn_in,
+    bd_fkes_next_delta,
+    bd_fkes_next_theta,
+    bd_fkes_next_gamma,
+    bd_fkes_next_k,
+    bd_fkes_chain_delta,
+    bd_fkes_chain_theta,
+    bd_fkes_chain_gamma,
+    bd_fkes_chain_k,
     bd_fkes_busy,
     bd_fkes_last,
     bd_fkes_lambda,
@@ -24,6 +32,14 @@ module bd_fkes_engine #(
   input wire rst_n;
   input wire bd_fkes_start;
   input wire [BD_FKES_SYN_W-1:0] bd_fkes_syn_in;
+  input wire [BD_FKES_ARRAY_W-1:0] bd_fkes_next_delta;
+  input wire [BD_FKES_ARRAY_W-1:0] bd_fkes_next_theta;
+  input wire [BD_SYM_W-1:0] bd_fkes_next_gamma;
+  input wire [BD_FKES_K_W-1:0] bd_fkes_next_k;
+  output wire [BD_FKES_ARRAY_W-1:0] bd_fkes_chain_delta;
+  output wire [BD_FKES_ARRAY_W-1:0] bd_fkes_chain_theta;
+  output wire [BD_SYM_W-1:0] bd_fkes_chain_gamma;
+  output wire [BD_FKES_K_W-1:0] bd_fkes_chain_k;
   output reg bd_fkes_busy;
   output wire bd_fkes_last;
   output wire [BD_FKES_LAMBDA_W-1:0] bd_fkes_lambda;
@@ -38,39 +54,17 @@ module bd_fkes_engine #(
   reg [BD_FKES_PASS_W-1:0] pass;
   wire advance;
   wire [BD_FKES_ARRAY_W-1:0] array_init;
-  wire [(BD_FKES_STEPS+1)*BD_FKES_ARRAY_W-1:0] delta_chain;
-  wire [(BD_FKES_STEPS+1)*BD_FKES_ARRAY_W-1:0] theta_chain;
-  wire [(BD_FKES_STEPS+1)*BD_SYM_W-1:0] gamma_chain;
-  wire [(BD_FKES_STEPS+1)*BD_FKES_K_W-1:0] k_chain;
 
   // Load the syndromes and a one in the top cell
-  // The first two iterations run from the input port in the arrival cycle, so 30 iterations
+  // The first iterations run from the input port in the arrival cycle, so 30 iterations
   // fit in 15 cycles. This needs bd_fsyn_syn to come straight from flops.
   assign array_init = {{(BD_SYM_W - 1) {1'b0}}, 1'b1, {INIT_ZERO_W{1'b0}}, bd_fkes_syn_in};
 
-  assign delta_chain[BD_FKES_ARRAY_W-1:0] = bd_fkes_start ? array_init : delta;
-  assign theta_chain[BD_FKES_ARRAY_W-1:0] = bd_fkes_start ? array_init : theta;
-  assign gamma_chain[BD_SYM_W-1:0] = bd_fkes_start ? {{(BD_SYM_W - 1) {1'b0}}, 1'b1} : gamma;
-  assign k_chain[BD_FKES_K_W-1:0] = bd_fkes_start ? {BD_FKES_K_W{1'b0}} : bd_fkes_k;
-
-  // Chain the iterations of one cycle
-  genvar step;
-  generate
-    for (step = 0; step < BD_FKES_STEPS; step = step + 1) begin : g_step
-      bd_fkes_step #(
-          .SYMS(SYMS)
-      ) u_step (
-          .bd_fkes_delta_in(delta_chain[step*BD_FKES_ARRAY_W+:BD_FKES_ARRAY_W]),
-          .bd_fkes_theta_in(theta_chain[step*BD_FKES_ARRAY_W+:BD_FKES_ARRAY_W]),
-          .bd_fkes_gamma_in(gamma_chain[step*BD_SYM_W+:BD_SYM_W]),
-          .bd_fkes_k_in(k_chain[step*BD_FKES_K_W+:BD_FKES_K_W]),
-          .bd_fkes_delta_out(delta_chain[(step+1)*BD_FKES_ARRAY_W+:BD_FKES_ARRAY_W]),
-          .bd_fkes_theta_out(theta_chain[(step+1)*BD_FKES_ARRAY_W+:BD_FKES_ARRAY_W]),
-          .bd_fkes_gamma_out(gamma_chain[(step+1)*BD_SYM_W+:BD_SYM_W]),
-          .bd_fkes_k_out(k_chain[(step+1)*BD_FKES_K_W+:BD_FKES_K_W])
-      );
-    end
-  endgenerate
+  // Feed the step chain
+  assign bd_fkes_chain_delta = bd_fkes_start ? array_init : delta;
+  assign bd_fkes_chain_theta = bd_fkes_start ? array_init : theta;
+  assign bd_fkes_chain_gamma = bd_fkes_start ? {{(BD_SYM_W - 1) {1'b0}}, 1'b1} : gamma;
+  assign bd_fkes_chain_k = bd_fkes_start ? {BD_FKES_K_W{1'b0}} : bd_fkes_k;
 
   // Track the pass count
   assign bd_fkes_last = bd_fkes_busy & (pass == BD_FKES_PASSES[BD_FKES_PASS_W-1:0]);
@@ -91,7 +85,7 @@ module bd_fkes_engine #(
         pass <= pass + 1'b1;
       end
       if (bd_fkes_start | advance) begin
-        bd_fkes_k <= k_chain[BD_FKES_STEPS*BD_FKES_K_W+:BD_FKES_K_W];
+        bd_fkes_k <= bd_fkes_next_k;
       end
     end
   end
@@ -99,9 +93,9 @@ module bd_fkes_engine #(
   // Hold the array and the syndromes
   always @(posedge clk) begin
     if (bd_fkes_start | advance) begin
-      delta <= delta_chain[BD_FKES_STEPS*BD_FKES_ARRAY_W+:BD_FKES_ARRAY_W];
-      theta <= theta_chain[BD_FKES_STEPS*BD_FKES_ARRAY_W+:BD_FKES_ARRAY_W];
-      gamma <= gamma_chain[BD_FKES_STEPS*BD_SYM_W+:BD_SYM_W];
+      delta <= bd_fkes_next_delta;
+      theta <= bd_fkes_next_theta;
+      gamma <= bd_fkes_next_gamma;
     end
     if (bd_fkes_start) begin
       bd_fkes_syn_hold <= bd_fkes_syn_in;
