@@ -156,10 +156,20 @@ module bd_fenc #(
     end
   endgenerate
 
-  // Cut the beats into lines and insert the parity
-  bd_fenc_gearbox #(
+  // Cut the beats into lines
+  wire [SYMS*BD_SYM_W-1:0] msg_s2;
+  wire [BD_FENC_POS_W-1:0] pos_s2;
+  wire live_s2;
+  wire start_s2;
+  wire [BD_FENC_OFF_W-1:0] off_s2;
+  wire [BD_FENC_CNT_W-1:0] a_par_s2;
+  wire [BD_FENC_POS_W-1:0] par_shift_s2;
+  wire marker_s2;
+  wire [BD_FENC_FIRES_W-1:0] fire_s2;
+
+  bd_fenc_window #(
       .SYMS(SYMS)
-  ) u_gearbox (
+  ) u_window (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .bd_fenc_beat_en       (arr_en),
@@ -169,13 +179,39 @@ module bd_fenc #(
       .bd_lane_tx_beat_mark  (bd_lane_tx_beat_mark),
       .bd_fenc_line_live     (live_pipe_q[DESC_STAGE]),
       .bd_fenc_line_pos      (pos_pipe_q[DESC_STAGE]),
-      .bd_fenc_parity        (parity),
       .bd_fenc_beat_tail     (beat_tail),
-      .bd_fenc_sym           (bd_fenc_sym),
-      .bd_fenc_cw_start      (bd_fenc_cw_start),
-      .bd_fenc_cw_off        (bd_fenc_cw_off),
-      .bd_fenc_cw_marker     (bd_fenc_cw_marker),
-      .bd_fenc_ts_fire       (bd_fenc_ts_fire)
+      .bd_fenc_msg_s2        (msg_s2),
+      .bd_fenc_pos_s2        (pos_s2),
+      .bd_fenc_live_s2       (live_s2),
+      .bd_fenc_start_s2      (start_s2),
+      .bd_fenc_off_s2        (off_s2),
+      .bd_fenc_a_par_s2      (a_par_s2),
+      .bd_fenc_par_shift_s2  (par_shift_s2),
+      .bd_fenc_marker_s2     (marker_s2),
+      .bd_fenc_fire_s2       (fire_s2)
+  );
+
+  // Insert the parity and mask the line
+  bd_fenc_insert #(
+      .SYMS(SYMS)
+  ) u_insert (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .bd_fenc_msg_s2      (msg_s2),
+      .bd_fenc_pos_s2      (pos_s2),
+      .bd_fenc_live_s2     (live_s2),
+      .bd_fenc_start_s2    (start_s2),
+      .bd_fenc_off_s2      (off_s2),
+      .bd_fenc_a_par_s2    (a_par_s2),
+      .bd_fenc_par_shift_s2(par_shift_s2),
+      .bd_fenc_marker_s2   (marker_s2),
+      .bd_fenc_fire_s2     (fire_s2),
+      .bd_fenc_parity      (parity),
+      .bd_fenc_sym         (bd_fenc_sym),
+      .bd_fenc_cw_start    (bd_fenc_cw_start),
+      .bd_fenc_cw_off      (bd_fenc_cw_off),
+      .bd_fenc_cw_marker   (bd_fenc_cw_marker),
+      .bd_fenc_ts_fire     (bd_fenc_ts_fire)
   );
 
 endmodule

@@ -1,6 +1,6 @@
-// Encoder line gearbox
+// Encoder line window
 
-module bd_fenc_gearbox #(
+module bd_fenc_window #(
     parameter integer SYMS = 100
 ) (
     clk,
@@ -12,13 +12,16 @@ module bd_fenc_gearbox #(
     bd_lane_tx_beat_mark,
     bd_fenc_line_live,
     bd_fenc_line_pos,
-    bd_fenc_parity,
     bd_fenc_beat_tail,
-    bd_fenc_sym,
-    bd_fenc_cw_start,
-    bd_fenc_cw_off,
-    bd_fenc_cw_marker,
-    bd_fenc_ts_fire
+    bd_fenc_msg_s2,
+    bd_fenc_pos_s2,
+    bd_fenc_live_s2,
+    bd_fenc_start_s2,
+    bd_fenc_off_s2,
+    bd_fenc_a_par_s2,
+    bd_fenc_par_shift_s2,
+    bd_fenc_marker_s2,
+    bd_fenc_fire_s2
 );
 
   // Shared includes hold constants for every unit, so unused ones are waived
@@ -37,18 +40,20 @@ module bd_fenc_gearbox #(
   input wire [BD_BLOCKS_PER_BEAT-1:0] bd_lane_tx_beat_mark;
   input wire bd_fenc_line_live;
   input wire [BD_FENC_POS_W-1:0] bd_fenc_line_pos;
-  input wire [BD_FENC_PAR_W-1:0] bd_fenc_parity;
   output wire [BD_FENC_TAIL_W-1:0] bd_fenc_beat_tail;
-  output reg [SYMS*BD_SYM_W-1:0] bd_fenc_sym;
-  output reg bd_fenc_cw_start;
-  output reg [BD_FENC_OFF_W-1:0] bd_fenc_cw_off;
-  output reg bd_fenc_cw_marker;
-  output reg [BD_FENC_FIRE_W-1:0] bd_fenc_ts_fire;
+  output reg [SYMS*BD_SYM_W-1:0] bd_fenc_msg_s2;
+  output reg [BD_FENC_POS_W-1:0] bd_fenc_pos_s2;
+  output reg bd_fenc_live_s2;
+  output reg bd_fenc_start_s2;
+  output reg [BD_FENC_OFF_W-1:0] bd_fenc_off_s2;
+  output reg [BD_FENC_CNT_W-1:0] bd_fenc_a_par_s2;
+  output reg [BD_FENC_POS_W-1:0] bd_fenc_par_shift_s2;
+  output reg bd_fenc_marker_s2;
+  output reg [BD_FENC_FIRES_W-1:0] bd_fenc_fire_s2;
 
   localparam integer LINE_W = SYMS * BD_SYM_W;
   localparam integer CW_BITS = BD_MSG_SYMS * BD_SYM_W;
   localparam integer WIN_W = 2 * BD_BEAT_W;
-  localparam integer PAR_W = BD_FENC_PAR_W;
   localparam integer POS_W = BD_FENC_POS_W;
   localparam integer END_W = BD_FENC_END_W;
   localparam integer CNT_W = BD_FENC_CNT_W;
@@ -59,9 +64,6 @@ module bd_fenc_gearbox #(
   localparam [POS_W-1:0] CW_SYMS = BD_CW_SYMS[POS_W-1:0];
   localparam [POS_W-1:0] MSG_SYMS = BD_MSG_SYMS[POS_W-1:0];
   localparam [END_W-1:0] LINE_SYMS = SYMS[END_W-1:0];
-  localparam [END_W-1:0] MASK_FIRST = BD_MASK_FIRST[END_W-1:0];
-  localparam [END_W-1:0] CW_SYMS_W = BD_CW_SYMS[END_W-1:0];
-  localparam [END_W-1:0] MSG_SYMS_W = BD_MSG_SYMS[END_W-1:0];
 
   // Hold the two newest beats
   reg [BD_BEAT_W-1:0] win_new_q;
@@ -227,96 +229,30 @@ module bd_fenc_gearbox #(
   end
 
   // Stage the line for parity insertion
-  reg [LINE_W-1:0] msg_s2;
-  reg [POS_W-1:0] pos_s2;
-  reg live_s2;
-  reg start_s2;
-  reg [OFF_W-1:0] off_s2;
-  reg [CNT_W-1:0] a_par_s2;
-  reg [POS_W-1:0] par_shift_s2;
-  reg marker_s2;
-  reg [BD_FENC_FIRES_W-1:0] fire_s2;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pos_s2 <= 10'd0;
-      live_s2 <= 1'b0;
-      start_s2 <= 1'b0;
-      off_s2 <= 7'd0;
-      a_par_s2 <= 7'd0;
-      par_shift_s2 <= 10'd0;
-      marker_s2 <= 1'b0;
-      fire_s2 <= 3'd0;
+      bd_fenc_pos_s2 <= 10'd0;
+      bd_fenc_live_s2 <= 1'b0;
+      bd_fenc_start_s2 <= 1'b0;
+      bd_fenc_off_s2 <= 7'd0;
+      bd_fenc_a_par_s2 <= 7'd0;
+      bd_fenc_par_shift_s2 <= 10'd0;
+      bd_fenc_marker_s2 <= 1'b0;
+      bd_fenc_fire_s2 <= 3'd0;
     end else begin
-      pos_s2 <= d3_pos;
-      live_s2 <= d3_live;
-      start_s2 <= d3_live && d3_start;
-      off_s2 <= d3_off;
-      a_par_s2 <= d3_a_par;
-      par_shift_s2 <= CW_SYMS - d3_pos;
-      marker_s2 <= d3_live && d3_start && marker_new_q;
-      fire_s2 <= d3_live ? fire : 3'd0;
+      bd_fenc_pos_s2 <= d3_pos;
+      bd_fenc_live_s2 <= d3_live;
+      bd_fenc_start_s2 <= d3_live && d3_start;
+      bd_fenc_off_s2 <= d3_off;
+      bd_fenc_a_par_s2 <= d3_a_par;
+      bd_fenc_par_shift_s2 <= CW_SYMS - d3_pos;
+      bd_fenc_marker_s2 <= d3_live && d3_start && marker_new_q;
+      bd_fenc_fire_s2 <= d3_live ? fire : 3'd0;
     end
   end
 
   always @(posedge clk) begin
-    msg_s2 <= win_shift[LINE_W-1:0];
-  end
-
-  // Open the gap before codeword B, one symbol-granular shift stage per count bit
-  reg [LINE_W-1:0] msg_b;
-  integer sh;
-  always @* begin
-    msg_b = msg_s2;
-    for (sh = 0; sh < CNT_W; sh = sh + 1) begin
-      if (a_par_s2[sh]) msg_b = msg_b << (BD_SYM_W << sh);
-    end
-  end
-
-  // Move parity symbol i to line position i + 514 - pos
-  reg [LINE_W+2*PAR_W-1:0] par_ext;
-  always @* begin
-    par_ext = {{(LINE_W + PAR_W) {1'b0}}, bd_fenc_parity};
-    for (sh = 0; sh < POS_W; sh = sh + 1) begin
-      if (par_shift_s2[sh]) par_ext = par_ext << (BD_SYM_W << sh);
-    end
-  end
-  wire [LINE_W-1:0] par_line = par_ext[PAR_W+:LINE_W];
-
-  // Pick message, parity or codeword B for every position and apply the mask
-  reg [LINE_W-1:0] line;
-  reg in_b;
-  reg in_par;
-  reg masked;
-  integer k;
-  always @* begin
-    for (k = 0; k < SYMS; k = k + 1) begin
-      in_b = {1'b0, pos_s2} >= CW_SYMS_W - k[END_W-1:0];
-      in_par = !in_b && {1'b0, pos_s2} >= MSG_SYMS_W - k[END_W-1:0];
-      masked = in_b ? {1'b0, pos_s2} >= CW_SYMS_W + MASK_FIRST - k[END_W-1:0] :
-          k >= BD_MASK_FIRST || {1'b0, pos_s2} >= MASK_FIRST - k[END_W-1:0];
-      if (in_b) line[10*k+:10] = msg_b[10*k+:10];
-      else if (in_par) line[10*k+:10] = par_line[10*k+:10];
-      else line[10*k+:10] = msg_s2[10*k+:10];
-      if (masked) line[10*k+:10] = line[10*k+:10] ^ BD_LINE_MASK;
-    end
-  end
-
-  // Register the outputs
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bd_fenc_sym <= {LINE_W{1'b0}};
-      bd_fenc_cw_start <= 1'b0;
-      bd_fenc_cw_off <= 7'd0;
-      bd_fenc_cw_marker <= 1'b0;
-      bd_fenc_ts_fire <= 2'd0;
-    end else begin
-      bd_fenc_sym <= live_s2 ? line : {LINE_W{1'b0}};
-      bd_fenc_cw_start <= start_s2;
-      bd_fenc_cw_off <= start_s2 ? off_s2 : 7'd0;
-      bd_fenc_cw_marker <= marker_s2;
-      bd_fenc_ts_fire <= fire_s2 > 3'd3 ? 2'd3 : fire_s2[BD_FENC_FIRE_W-1:0];
-    end
+    bd_fenc_msg_s2 <= win_shift[LINE_W-1:0];
   end
 
 endmodule
