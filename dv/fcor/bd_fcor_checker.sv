@@ -144,7 +144,7 @@ bind bd_fcor bd_fcor_checker #(
     .read_bank           (u_store.read_bank),
     .wr_en               (u_store.bd_fcor_fy_wr_en),
     .wr_bank             (u_store.bd_fcor_fy_wr_bank),
-    .wr_chunk            (u_store.bd_fcor_fy_wr_chunk),
+    .wr_chunk            (u_forney.bd_fcor_fy_wr_chunk),
     .fy_done             (u_forney.bd_fcor_fy_done),
     .eng_act             (u_store.eng_act),
     .eng_line0           (u_store.eng_line[4:0]),

@@ -112,14 +112,25 @@ module bd_fcor #(
   wire [CHUNK_W-1:0] ch_wv_s1;
 
   // Error values and verdicts
+  wire fy_valid_s2;
+  wire [POS*4-1:0] fy_rank_s2;
+  wire [POS-1:0] fy_fits_s2;
+  wire [CHUNK_W-1:0] fy_lo_s2;
+  wire [CHUNK_W-1:0] fy_wv_s2;
+  wire [BD_FCOR_GROUPS*CHUNK_W-1:0] fy_parts;
+  reg [CHUNK_W-1:0] fy_wr_data;
   wire fy_wr_en;
   wire fy_wr_bank;
   wire [CHUNK_IDX_W-1:0] fy_wr_chunk;
-  wire [CHUNK_W-1:0] fy_wr_data;
   wire fy_done;
   wire fy_done_bank;
   wire fy_done_bad;
-  wire [LINE_W-1:0] st_err;
+  wire [BD_FCOR_BANKS-1:0] st_bk_wr_en;
+  wire [BD_FCOR_BANKS*BD_FCOR_LINE_IDX_W-1:0] st_bk_line;
+  wire [BD_FCOR_BANKS*BD_FCOR_OFF_W-1:0] st_bk_off;
+  wire [BD_FCOR_BANKS-1:0] st_bk_use;
+  wire [BD_FCOR_BANKS*LINE_W-1:0] bank_err;
+  reg [LINE_W-1:0] st_err;
   wire st_bad;
 
   // Mode control
@@ -190,10 +201,14 @@ module bd_fcor #(
       .bd_fcor_ch_root_s1  (ch_root_s1),
       .bd_fcor_ch_lo_s1    (ch_lo_s1),
       .bd_fcor_ch_wv_s1    (ch_wv_s1),
+      .bd_fcor_fy_valid_s2 (fy_valid_s2),
+      .bd_fcor_fy_rank_s2  (fy_rank_s2),
+      .bd_fcor_fy_fits_s2  (fy_fits_s2),
+      .bd_fcor_fy_lo_s2    (fy_lo_s2),
+      .bd_fcor_fy_wv_s2    (fy_wv_s2),
       .bd_fcor_fy_wr_en    (fy_wr_en),
       .bd_fcor_fy_wr_bank  (fy_wr_bank),
       .bd_fcor_fy_wr_chunk (fy_wr_chunk),
-      .bd_fcor_fy_wr_data  (fy_wr_data),
       .bd_fcor_fy_done     (fy_done),
       .bd_fcor_fy_done_bank(fy_done_bank),
       .bd_fcor_fy_done_bad (fy_done_bad),
@@ -204,6 +219,35 @@ module bd_fcor #(
       .bd_fcor_ev_lane_sym (bd_fcor_ev_lane_sym)
   );
 
+  // Form the error values, one group of slots to a module
+  genvar group;
+  generate
+    for (group = 0; group < BD_FCOR_GROUPS; group = group + 1) begin : g_value
+      bd_fcor_value #(
+          .SYMS (SYMS),
+          .FIRST(group * BD_FCOR_GROUP_SLOTS)
+      ) u_value (
+          .clk                (clk),
+          .bd_fcor_fy_valid_s2(fy_valid_s2),
+          .bd_fcor_fy_rank_s2 (fy_rank_s2),
+          .bd_fcor_fy_fits_s2 (fy_fits_s2),
+          .bd_fcor_fy_lo_s2   (fy_lo_s2),
+          .bd_fcor_fy_wv_s2   (fy_wv_s2),
+          .bd_fcor_fy_part    (fy_parts[group*CHUNK_W+:CHUNK_W])
+      );
+    end
+  endgenerate
+
+  // Merge the groups
+  // A position picks at most one slot, so the groups never both drive a bit.
+  always @(*) begin : l_merge
+    integer index;
+    fy_wr_data = {CHUNK_W{1'b0}};
+    for (index = 0; index < BD_FCOR_GROUPS; index = index + 1) begin
+      fy_wr_data = fy_wr_data | fy_parts[index*CHUNK_W+:CHUNK_W];
+    end
+  end
+
   bd_fcor_store #(
       .SYMS(SYMS)
   ) u_store (
@@ -211,17 +255,47 @@ module bd_fcor #(
       .rst_n               (rst_n),
       .bd_fcor_fy_wr_en    (fy_wr_en),
       .bd_fcor_fy_wr_bank  (fy_wr_bank),
-      .bd_fcor_fy_wr_chunk (fy_wr_chunk),
-      .bd_fcor_fy_wr_data  (fy_wr_data),
       .bd_fcor_fy_done     (fy_done),
       .bd_fcor_fy_done_bank(fy_done_bank),
       .bd_fcor_fy_done_bad (fy_done_bad),
       .bd_fsyn_dly_valid   (bd_fsyn_dly_valid),
       .bd_fsyn_dly_cw_start(bd_fsyn_dly_cw_start),
       .bd_fsyn_dly_cw_off  (bd_fsyn_dly_cw_off),
-      .bd_fcor_st_err      (st_err),
+      .bd_fcor_st_bk_wr_en (st_bk_wr_en),
+      .bd_fcor_st_bk_line  (st_bk_line),
+      .bd_fcor_st_bk_off   (st_bk_off),
+      .bd_fcor_st_bk_use   (st_bk_use),
       .bd_fcor_st_bad      (st_bad)
   );
+
+  // Hold the error values of two codewords, one bank each
+  genvar bank;
+  generate
+    for (bank = 0; bank < BD_FCOR_BANKS; bank = bank + 1) begin : g_bank
+      bd_fcor_bank #(
+          .SYMS(SYMS)
+      ) u_bank (
+          .clk                (clk),
+          .bd_fcor_bk_wr_en   (st_bk_wr_en[bank]),
+          .bd_fcor_bk_wr_chunk(fy_wr_chunk),
+          .bd_fcor_bk_wr_data (fy_wr_data),
+          .bd_fsyn_dly_valid  (bd_fsyn_dly_valid),
+          .bd_fcor_bk_line    (st_bk_line[bank*BD_FCOR_LINE_IDX_W+:BD_FCOR_LINE_IDX_W]),
+          .bd_fcor_bk_off     (st_bk_off[bank*BD_FCOR_OFF_W+:BD_FCOR_OFF_W]),
+          .bd_fcor_bk_use     (st_bk_use[bank]),
+          .bd_fcor_bk_err     (bank_err[bank*LINE_W+:LINE_W])
+      );
+    end
+  endgenerate
+
+  // Merge the line patterns of the banks in use
+  always @(*) begin : l_pattern
+    integer index;
+    st_err = {LINE_W{1'b0}};
+    for (index = 0; index < BD_FCOR_BANKS; index = index + 1) begin
+      st_err = st_err | bank_err[index*LINE_W+:LINE_W];
+    end
+  end
 
   bd_fcor_asm #(
       .SYMS(SYMS)

@@ -1,4 +1,4 @@
-// fcor root ranking, Forney values and verdict
+// fcor root ranking and verdict
 
 module bd_fcor_forney #(
     parameter integer SYMS = 100
@@ -13,10 +13,14 @@ module bd_fcor_forney #(
     bd_fcor_ch_root_s1,
     bd_fcor_ch_lo_s1,
     bd_fcor_ch_wv_s1,
+    bd_fcor_fy_valid_s2,
+    bd_fcor_fy_rank_s2,
+    bd_fcor_fy_fits_s2,
+    bd_fcor_fy_lo_s2,
+    bd_fcor_fy_wv_s2,
     bd_fcor_fy_wr_en,
     bd_fcor_fy_wr_bank,
     bd_fcor_fy_wr_chunk,
-    bd_fcor_fy_wr_data,
     bd_fcor_fy_done,
     bd_fcor_fy_done_bank,
     bd_fcor_fy_done_bad,
@@ -31,7 +35,6 @@ module bd_fcor_forney #(
   /* verilator lint_off UNUSEDPARAM */
   `include "bd_defs.vh"
   `include "bd_gf.vh"
-  `include "bd_gf_inv.vh"
   `include "bd_fcor.vh"
   /* verilator lint_on UNUSEDPARAM */
 
@@ -50,10 +53,14 @@ module bd_fcor_forney #(
   input wire [POS-1:0] bd_fcor_ch_root_s1;
   input wire [CHUNK_W-1:0] bd_fcor_ch_lo_s1;
   input wire [CHUNK_W-1:0] bd_fcor_ch_wv_s1;
+  output reg bd_fcor_fy_valid_s2;
+  output reg [POS*4-1:0] bd_fcor_fy_rank_s2;
+  output reg [POS-1:0] bd_fcor_fy_fits_s2;
+  output reg [CHUNK_W-1:0] bd_fcor_fy_lo_s2;
+  output reg [CHUNK_W-1:0] bd_fcor_fy_wv_s2;
   output wire bd_fcor_fy_wr_en;
   output wire bd_fcor_fy_wr_bank;
   output wire [CHUNK_IDX_W-1:0] bd_fcor_fy_wr_chunk;
-  output reg [CHUNK_W-1:0] bd_fcor_fy_wr_data;
   output reg bd_fcor_fy_done;
   output reg bd_fcor_fy_done_bank;
   output reg bd_fcor_fy_done_bad;
@@ -67,23 +74,15 @@ module bd_fcor_forney #(
   localparam integer LANE_CNT_W = BD_FCOR_LANE_CNT_W;
   localparam integer LANE_W = BD_FCOR_LANE_SYM_W;
   localparam integer LANE_ROWS = POS / BD_LANES;
-  localparam integer SLOT_W = BD_FCOR_SLOTS * BD_SYM_W;
-  localparam integer GROUP = 8;
-  localparam integer GROUPS = POS / GROUP;
   localparam integer LAST_CHUNK_I = CHUNKS - 1;
   localparam [CHUNK_IDX_W-1:0] LAST_CHUNK = LAST_CHUNK_I[CHUNK_IDX_W-1:0];
   localparam [CNT_W-1:0] SLOT_LIMIT = BD_FCOR_SLOTS[CNT_W-1:0];
 
   // Rank stage
-  reg                      valid_s2;
   reg  [  CHUNK_IDX_W-1:0] chunk_s2;
   reg  [BD_FCOR_DEG_W-1:0] deg_s2;
   reg                      fail_s2;
   reg                      skip_s2;
-  reg  [        POS*4-1:0] rank_s2;
-  reg  [          POS-1:0] fits_s2;
-  reg  [      CHUNK_W-1:0] lo_s2;
-  reg  [      CHUNK_W-1:0] wv_s2;
   reg  [        CNT_W-1:0] count_s2;
   reg  [       LANE_W-1:0] lane_s2;
   reg  [    POS*CNT_W-1:0] prefix;
@@ -91,16 +90,9 @@ module bd_fcor_forney #(
   reg  [          POS-1:0] fits_c;
   reg  [       LANE_W-1:0] lane_c;
 
-  // Select stage
+  // Write stage
   reg                      valid_s3;
   reg  [  CHUNK_IDX_W-1:0] chunk_s3;
-  reg  [        POS*4-1:0] rank_s3;
-  reg  [          POS-1:0] fits_s3;
-  reg  [       SLOT_W-1:0] slot_wv_s3;
-  reg  [       SLOT_W-1:0] slot_lo_s3;
-  reg  [       SLOT_W-1:0] slot_wv_c;
-  wire [       SLOT_W-1:0] value;
-  reg  [       SLOT_W-1:0] slot_lo_c;
 
   // Verdict accumulation
   reg  [        CNT_W-1:0] count_acc;
@@ -143,13 +135,13 @@ module bd_fcor_forney #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s2 <= 1'b0;
+      bd_fcor_fy_valid_s2 <= 1'b0;
       chunk_s2 <= {CHUNK_IDX_W{1'b0}};
       deg_s2   <= {BD_FCOR_DEG_W{1'b0}};
       fail_s2  <= 1'b0;
       skip_s2  <= 1'b0;
     end else begin
-      valid_s2 <= bd_fcor_ch_valid_s1;
+      bd_fcor_fy_valid_s2 <= bd_fcor_ch_valid_s1;
       chunk_s2 <= bd_fcor_ch_chunk_s1;
       deg_s2   <= bd_fcor_ch_deg_s1;
       fail_s2  <= bd_fcor_ch_fail_s1;
@@ -159,87 +151,24 @@ module bd_fcor_forney #(
 
   always @(posedge clk) begin
     if (bd_fcor_ch_valid_s1) begin
-      rank_s2  <= rank_c;
-      fits_s2  <= fits_c;
-      lo_s2    <= bd_fcor_ch_lo_s1;
-      wv_s2    <= bd_fcor_ch_wv_s1;
+      bd_fcor_fy_rank_s2 <= rank_c;
+      bd_fcor_fy_fits_s2 <= fits_c;
+      bd_fcor_fy_lo_s2 <= bd_fcor_ch_lo_s1;
+      bd_fcor_fy_wv_s2 <= bd_fcor_ch_wv_s1;
       count_s2 <= prefix[CNT_W*(POS-1)+:CNT_W];
       lane_s2  <= lane_c;
     end
   end
-
-  // Gather the roots into slots with one-hot selects and reduction trees
-  genvar j;
-  genvar p;
-  generate
-    for (j = 0; j < BD_FCOR_SLOTS; j = j + 1) begin : g_slot
-      always @(*) begin : l_select
-        integer q;
-        integer i;
-        reg [POS-1:0] pick;
-        reg [POS-1:0] wv_bits;
-        reg [POS-1:0] lo_bits;
-        for (q = 0; q < POS; q = q + 1) pick[q] = fits_s2[q] && rank_s2[4*q+:4] == j;
-        for (i = 0; i < BD_SYM_W; i = i + 1) begin
-          for (q = 0; q < POS; q = q + 1) begin
-            wv_bits[q] = wv_s2[BD_SYM_W*q+i];
-            lo_bits[q] = lo_s2[BD_SYM_W*q+i];
-          end
-          slot_wv_c[BD_SYM_W*j+i] = |(pick & wv_bits);
-          slot_lo_c[BD_SYM_W*j+i] = |(pick & lo_bits);
-        end
-      end
-    end
-  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s3 <= 1'b0;
       chunk_s3 <= {CHUNK_IDX_W{1'b0}};
     end else begin
-      valid_s3 <= valid_s2;
+      valid_s3 <= bd_fcor_fy_valid_s2;
       chunk_s3 <= chunk_s2;
     end
   end
-
-  always @(posedge clk) begin
-    if (valid_s2) begin
-      rank_s3    <= rank_s2;
-      fits_s3    <= fits_s2;
-      slot_wv_s3 <= slot_wv_c;
-      slot_lo_s3 <= slot_lo_c;
-    end
-  end
-
-  // Divide by the derivative
-  generate
-    for (j = 0; j < BD_FCOR_SLOTS; j = j + 1) begin : g_value
-      assign value[BD_SYM_W*j+:BD_SYM_W] = bd_gf_mul(
-          slot_wv_s3[BD_SYM_W*j+:BD_SYM_W], bd_gf_inv(slot_lo_s3[BD_SYM_W*j+:BD_SYM_W])
-      );
-    end
-  endgenerate
-
-  // Spread the values back to their positions, a group of positions to a block
-  generate
-    for (p = 0; p < GROUPS; p = p + 1) begin : g_spread
-      always @(*) begin : l_spread
-        integer q;
-        integer k;
-        integer i;
-        reg [BD_FCOR_SLOTS-1:0] pick;
-        reg [BD_FCOR_SLOTS-1:0] bits;
-        for (q = GROUP * p; q < GROUP * p + GROUP; q = q + 1) begin
-          for (k = 0; k < BD_FCOR_SLOTS; k = k + 1)
-          pick[k] = fits_s3[q] && rank_s3[4*q+:4] == k[3:0];
-          for (i = 0; i < BD_SYM_W; i = i + 1) begin
-            for (k = 0; k < BD_FCOR_SLOTS; k = k + 1) bits[k] = value[BD_SYM_W*k+i];
-            bd_fcor_fy_wr_data[BD_SYM_W*q+i] = |(pick & bits);
-          end
-        end
-      end
-    end
-  endgenerate
 
   assign bd_fcor_fy_wr_en    = valid_s3;
   assign bd_fcor_fy_wr_bank  = bank;
@@ -256,7 +185,7 @@ module bd_fcor_forney #(
     if (!rst_n) begin
       count_acc <= {CNT_W{1'b0}};
       lane_acc  <= {LANE_W{1'b0}};
-    end else if (valid_s2) begin
+    end else if (bd_fcor_fy_valid_s2) begin
       count_acc <= (chunk_s2 == {CHUNK_IDX_W{1'b0}} ? {CNT_W{1'b0}} : count_acc) + count_s2;
       lane_acc  <= (chunk_s2 == {CHUNK_IDX_W{1'b0}} ? {LANE_W{1'b0}} : lane_acc) + lane_s2;
     end
@@ -265,7 +194,7 @@ module bd_fcor_forney #(
   // Judge the codeword on its last chunk
   assign count_total = count_acc + count_s2;
   assign lane_total = lane_acc + lane_s2;
-  assign verdict = valid_s2 && chunk_s2 == LAST_CHUNK;
+  assign verdict = bd_fcor_fy_valid_s2 && chunk_s2 == LAST_CHUNK;
   assign bad = fail_s2 || count_total != {{(CNT_W - BD_FCOR_DEG_W) {1'b0}}, deg_s2};
 
   always @(posedge clk or negedge rst_n) begin

@@ -1,4 +1,4 @@
-// fcor error value banks and line error patterns
+// fcor error value bank control
 
 module bd_fcor_store #(
     parameter integer SYMS = 100
@@ -7,15 +7,16 @@ module bd_fcor_store #(
     rst_n,
     bd_fcor_fy_wr_en,
     bd_fcor_fy_wr_bank,
-    bd_fcor_fy_wr_chunk,
-    bd_fcor_fy_wr_data,
     bd_fcor_fy_done,
     bd_fcor_fy_done_bank,
     bd_fcor_fy_done_bad,
     bd_fsyn_dly_valid,
     bd_fsyn_dly_cw_start,
     bd_fsyn_dly_cw_off,
-    bd_fcor_st_err,
+    bd_fcor_st_bk_wr_en,
+    bd_fcor_st_bk_line,
+    bd_fcor_st_bk_off,
+    bd_fcor_st_bk_use,
     bd_fcor_st_bad
 );
 
@@ -26,28 +27,24 @@ module bd_fcor_store #(
   `include "bd_fcor.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer POS = bd_fcor_positions(SYMS);
-  localparam integer CHUNKS = BD_CW_SYMS / POS;
-  localparam integer CHUNK_IDX_W = $clog2(CHUNKS);
-  localparam integer CHUNK_W = POS * BD_SYM_W;
-  localparam integer LINE_W = SYMS * BD_SYM_W;
+  localparam integer M_W = BD_FCOR_LINE_IDX_W;
 
   input wire clk;
   input wire rst_n;
   input wire bd_fcor_fy_wr_en;
   input wire bd_fcor_fy_wr_bank;
-  input wire [CHUNK_IDX_W-1:0] bd_fcor_fy_wr_chunk;
-  input wire [CHUNK_W-1:0] bd_fcor_fy_wr_data;
   input wire bd_fcor_fy_done;
   input wire bd_fcor_fy_done_bank;
   input wire bd_fcor_fy_done_bad;
   input wire bd_fsyn_dly_valid;
   input wire bd_fsyn_dly_cw_start;
   input wire [BD_FCOR_OFF_W-1:0] bd_fsyn_dly_cw_off;
-  output reg [LINE_W-1:0] bd_fcor_st_err;
+  output wire [BD_FCOR_BANKS-1:0] bd_fcor_st_bk_wr_en;
+  output wire [BD_FCOR_BANKS*M_W-1:0] bd_fcor_st_bk_line;
+  output wire [BD_FCOR_BANKS*BD_FCOR_OFF_W-1:0] bd_fcor_st_bk_off;
+  output wire [BD_FCOR_BANKS-1:0] bd_fcor_st_bk_use;
   output wire bd_fcor_st_bad;
 
-  localparam integer M_W = BD_FCOR_LINE_IDX_W;
   localparam integer LAST_SYM_I = BD_CW_SYMS - 1;
   localparam [10:0] LAST_SYM = LAST_SYM_I[10:0];
 
@@ -64,7 +61,6 @@ module bd_fcor_store #(
   reg  [   BD_FCOR_BANKS*M_W-1:0] cur_line;
   reg  [     BD_FCOR_BANKS*7-1:0] cur_off;
   reg  [    BD_FCOR_BANKS*11-1:0] cur_tail;
-  wire [BD_FCOR_BANKS*LINE_W-1:0] bank_err;
 
   assign start = bd_fsyn_dly_valid && bd_fsyn_dly_cw_start;
   assign bd_fcor_st_bad = !bank_valid[read_bank] || bank_bad[read_bank];
@@ -89,35 +85,19 @@ module bd_fcor_store #(
     end
   end
 
-  // Build the line pattern from the banks in use
+  // Drive the banks, which the unit top places
   // Two banks are enough because the codeword after next writes a chunk only after this
   // codeword's last line has been read from it. The bound checker watches this margin.
   genvar k;
   generate
     for (k = 0; k < BD_FCOR_BANKS; k = k + 1) begin : g_bank
-      bd_fcor_bank #(
-          .SYMS(SYMS)
-      ) u_bank (
-          .clk                (clk),
-          .bd_fcor_bk_wr_en   (bd_fcor_fy_wr_en && bd_fcor_fy_wr_bank == k[0]),
-          .bd_fcor_bk_wr_chunk(bd_fcor_fy_wr_chunk),
-          .bd_fcor_bk_wr_data (bd_fcor_fy_wr_data),
-          .bd_fsyn_dly_valid  (bd_fsyn_dly_valid),
-          .bd_fcor_bk_line    (cur_line[M_W*k+:M_W]),
-          .bd_fcor_bk_off     (cur_off[7*k+:7]),
-          .bd_fcor_bk_use     (cur_act[k] && cur_fix[k]),
-          .bd_fcor_bk_err     (bank_err[LINE_W*k+:LINE_W])
-      );
+      assign bd_fcor_st_bk_wr_en[k] = bd_fcor_fy_wr_en && bd_fcor_fy_wr_bank == k[0];
+      assign bd_fcor_st_bk_use[k] = cur_act[k] && cur_fix[k];
     end
   endgenerate
 
-  always @(*) begin : l_pattern
-    integer b;
-    bd_fcor_st_err = {LINE_W{1'b0}};
-    for (b = 0; b < BD_FCOR_BANKS; b = b + 1) begin
-      bd_fcor_st_err = bd_fcor_st_err | bank_err[LINE_W*b+:LINE_W];
-    end
-  end
+  assign bd_fcor_st_bk_line = cur_line;
+  assign bd_fcor_st_bk_off  = cur_off;
 
   // Track the banks and the codewords in flight
   always @(posedge clk or negedge rst_n) begin

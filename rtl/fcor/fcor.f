@@ -2,6 +2,7 @@ rtl/fcor/bd_fcor_flagq.v
 rtl/fcor/bd_fcor_mode.v
 rtl/fcor/bd_fcor_chien.v
 rtl/fcor/bd_fcor_forney.v
+rtl/fcor/bd_fcor_value.v
 rtl/fcor/bd_fcor_bank.v
 rtl/fcor/bd_fcor_store.v
 rtl/fcor/bd_fcor_asm.v

@@ -20,6 +20,11 @@ localparam integer BD_FCOR_SLOTS = 15;
 localparam integer BD_FCOR_BANKS = 2;
 localparam integer BD_FCOR_MAT_W = 100;
 
+// Forney slots in groups of five, one module each, so that no module of the unit is past
+// the layout size at 20 symbols a cycle
+localparam integer BD_FCOR_GROUPS = 3;
+localparam integer BD_FCOR_GROUP_SLOTS = BD_FCOR_SLOTS / BD_FCOR_GROUPS;
+
 // Cycles from bd_fkes_valid to the verdict outputs, and to the last error values in the
 // store, beyond the chunks of the search
 localparam integer BD_FCOR_VERDICT_EXTRA = 3;
