@@ -141,6 +141,11 @@ module bd_fcor #(
   wire md_switch;
   wire md_skip;
 
+  // Beat window
+  wire [(bd_fcor_back_lines(SYMS)+1)*LINE_W-1:0] as_window;
+  wire [BD_FCOR_CUT_SHIFT_W-1:0] as_shift;
+  wire as_standin;
+
   // Marker beat
   wire bt_mk_fire;
   wire bt_mk_bad;
@@ -320,7 +325,9 @@ module bd_fcor #(
       .bd_fcor_md_hold      (md_hold),
       .bd_fcor_md_switch    (md_switch),
       .bd_lane_rx_late_shift(bd_lane_rx_late_shift),
-      .bd_fcor_beat         (bd_fcor_beat),
+      .bd_fcor_as_window    (as_window),
+      .bd_fcor_as_shift     (as_shift),
+      .bd_fcor_as_standin   (as_standin),
       .bd_fcor_beat_valid   (bd_fcor_beat_valid),
       .bd_fcor_beat_poison  (bd_fcor_beat_poison),
       .bd_fcor_beat_first   (bd_fcor_beat_first),
@@ -329,6 +336,16 @@ module bd_fcor #(
       .bd_fcor_beat_age     (bd_fcor_beat_age),
       .bd_fcor_bt_mk_fire   (bt_mk_fire),
       .bd_fcor_bt_mk_bad    (bt_mk_bad)
+  );
+
+  bd_fcor_cut #(
+      .SYMS(SYMS)
+  ) u_cut (
+      .clk               (clk),
+      .bd_fcor_as_window (as_window),
+      .bd_fcor_as_shift  (as_shift),
+      .bd_fcor_as_standin(as_standin),
+      .bd_fcor_beat      (bd_fcor_beat)
   );
 
   bd_fcor_mk u_mk (

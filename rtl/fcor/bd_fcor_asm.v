@@ -1,4 +1,4 @@
-// fcor line correction and beat assembly
+// fcor line correction and beat plan
 
 module bd_fcor_asm #(
     parameter integer SYMS = 100
@@ -23,7 +23,9 @@ module bd_fcor_asm #(
     bd_fcor_md_hold,
     bd_fcor_md_switch,
     bd_lane_rx_late_shift,
-    bd_fcor_beat,
+    bd_fcor_as_window,
+    bd_fcor_as_shift,
+    bd_fcor_as_standin,
     bd_fcor_beat_valid,
     bd_fcor_beat_poison,
     bd_fcor_beat_first,
@@ -42,6 +44,10 @@ module bd_fcor_asm #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer LINE_W = SYMS * BD_SYM_W;
+  localparam integer BACK = bd_fcor_back_lines(SYMS);
+  localparam integer WIN_LINES = BACK + 1;
+  localparam integer WIN_W = WIN_LINES * LINE_W;
+  localparam integer SH_W = BD_FCOR_CUT_SHIFT_W;
 
   input wire clk;
   input wire rst_n;
@@ -63,7 +69,9 @@ module bd_fcor_asm #(
   input wire bd_fcor_md_hold;
   input wire bd_fcor_md_switch;
   input wire [BD_FCOR_SHIFT_W-1:0] bd_lane_rx_late_shift;
-  output reg [BD_BEAT_W-1:0] bd_fcor_beat;
+  output wire [WIN_W-1:0] bd_fcor_as_window;
+  output wire [SH_W-1:0] bd_fcor_as_shift;
+  output wire bd_fcor_as_standin;
   output reg bd_fcor_beat_valid;
   output reg bd_fcor_beat_poison;
   output reg bd_fcor_beat_first;
@@ -73,12 +81,7 @@ module bd_fcor_asm #(
   output reg bd_fcor_bt_mk_fire;
   output reg bd_fcor_bt_mk_bad;
 
-  localparam integer BACK = (BD_BEAT_W / BD_SYM_W + SYMS) / SYMS;
-  localparam integer WIN_LINES = BACK + 1;
-  localparam integer WIN_W = WIN_LINES * LINE_W;
   localparam integer IDX_W = BD_FCOR_IDX_W;
-  localparam integer SH_W = 12;
-  localparam integer SH_STEPS = 11;
   localparam integer SH_BASE = BD_SYM_W * (BACK * SYMS + BD_FCOR_BIAS);
   localparam integer AGE_W = 3;
   localparam integer POS_W = 7;
@@ -184,7 +187,6 @@ module bd_fcor_asm #(
   reg                                 bad_s1;
   reg                                 marker_s1;
   reg                                 byp_s1;
-  reg  [               BD_BEAT_W-1:0] beat_c;
   wire                                mk_beat;
   wire                                data_beat;
 
@@ -325,16 +327,10 @@ module bd_fcor_asm #(
   assign mk_beat   = fire_s1 && marker_s1 && beat_s1 == 3'd0;
   assign data_beat = fire_s1 && !mk_beat;
 
-  // Cut the beat out of the line window
-  always @(*) begin : l_cut
-    integer s;
-    reg [WIN_W-1:0] window;
-    window = {line_s1, hist_s1};
-    for (s = 0; s < SH_STEPS; s = s + 1) begin
-      if (shift_s1[s]) window = window >> (1 << s);
-    end
-    beat_c = window[BD_BEAT_W-1:0];
-  end
+  // Hand the window to the beat cut
+  assign bd_fcor_as_window  = {line_s1, hist_s1};
+  assign bd_fcor_as_shift   = shift_s1;
+  assign bd_fcor_as_standin = standin_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -356,10 +352,6 @@ module bd_fcor_asm #(
       bd_fcor_bt_mk_fire  <= mk_beat;
       bd_fcor_bt_mk_bad   <= bad_s1;
     end
-  end
-
-  always @(posedge clk) begin
-    bd_fcor_beat <= standin_s1 ? {BD_BEAT_W{1'b0}} : beat_c;
   end
 
 endmodule

@@ -6,6 +6,7 @@ rtl/fcor/bd_fcor_value.v
 rtl/fcor/bd_fcor_bank.v
 rtl/fcor/bd_fcor_store.v
 rtl/fcor/bd_fcor_asm.v
+rtl/fcor/bd_fcor_cut.v
 rtl/fcor/bd_fcor_mk.v
 rtl/fcor/bd_fcor_deg.v
 rtl/fcor/bd_fcor.v

@@ -38,6 +38,10 @@ localparam integer BD_FCOR_MK_LAT = 3;
 localparam integer BD_FCOR_AGE_BASE = BD_CWBUF_D + BD_FCOR_BEAT_LAT;
 localparam integer BD_FCOR_AGE_BASE_BYP = 1 + BD_FCOR_BEAT_LAT;
 
+// Beat window of the assembly, and the bit shift that cuts a beat out of it
+localparam integer BD_FCOR_CUT_SHIFT_W = 12;
+localparam integer BD_FCOR_CUT_STEPS = 11;
+
 // Offset added to symbol indices so a codeword head in a line stays positive
 localparam integer BD_FCOR_BIAS = 128;
 localparam integer BD_FCOR_IDX_W = 11;
@@ -53,6 +57,14 @@ function automatic integer bd_fcor_positions;
     for (p = BD_CW_SYMS; p >= BD_LANES; p = p - BD_LANES) begin
       if (BD_CW_SYMS % p == 0 && BD_CW_SYMS / p <= BD_CW_SYMS / syms) bd_fcor_positions = p;
     end
+  end
+endfunction
+
+// Give the lines a beat can reach back over, at a symbol width
+function automatic integer bd_fcor_back_lines;
+  input integer syms;
+  begin
+    bd_fcor_back_lines = (BD_BEAT_W / BD_SYM_W + syms) / syms;
   end
 endfunction
 
