@@ -30,11 +30,13 @@ module bd_fcor_cut #(
   reg [BD_BEAT_W-1:0] beat_c;
 
   // Cut the beat out of the line window
+  // The largest step goes first, so that each later stage carries only the bits that can
+  // still reach the beat.
   always @(*) begin : l_cut
     integer s;
     reg [WIN_W-1:0] window;
     window = bd_fcor_as_window;
-    for (s = 0; s < BD_FCOR_CUT_STEPS; s = s + 1) begin
+    for (s = BD_FCOR_CUT_STEPS - 1; s >= 0; s = s - 1) begin
       if (bd_fcor_as_shift[s]) window = window >> (1 << s);
     end
     beat_c = window[BD_BEAT_W-1:0];

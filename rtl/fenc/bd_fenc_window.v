@@ -206,10 +206,19 @@ module bd_fenc_window #(
   end
 
   // Shift the window to the first message bit of the line
-  // Only the line-wide slice of the shifted window is used
+  // The largest step goes first, so that each later stage carries only the bits that can
+  // still reach the line. A plain shift operator keeps the whole window at every stage.
+  // Only the line-wide slice of the shifted window is used.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [WIN_W-1:0] win_shift = {win_new_q, win_prev_q} >> d3_win_off;
+  reg [WIN_W-1:0] win_shift;
   /* verilator lint_on UNUSEDSIGNAL */
+  integer step;
+  always @* begin
+    win_shift = {win_new_q, win_prev_q};
+    for (step = BIT_W - 1; step >= 0; step = step - 1) begin
+      if (d3_win_off[step]) win_shift = win_shift >> (1 << step);
+    end
+  end
 
   // Count marked blocks whose header bit falls in the line
   wire [2 * MARK_W-1:0] win_mark = {mark_new_q, mark_prev_q};
