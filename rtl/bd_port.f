@@ -41,7 +41,8 @@ rtl/lane/bd_lane_prbs_check.v
 rtl/lane/bd_lane.v
 rtl/fenc/bd_fenc_par.v
 rtl/fenc/bd_fenc_par_step.v
-rtl/fenc/bd_fenc_gearbox.v
+rtl/fenc/bd_fenc_window.v
+rtl/fenc/bd_fenc_insert.v
 rtl/fenc/bd_fenc.v
 rtl/common/bd_ram_model.v
 rtl/common/bd_ram_1r1w.v
@@ -55,9 +56,11 @@ rtl/fcor/bd_fcor_flagq.v
 rtl/fcor/bd_fcor_mode.v
 rtl/fcor/bd_fcor_chien.v
 rtl/fcor/bd_fcor_forney.v
+rtl/fcor/bd_fcor_value.v
 rtl/fcor/bd_fcor_bank.v
 rtl/fcor/bd_fcor_store.v
 rtl/fcor/bd_fcor_asm.v
+rtl/fcor/bd_fcor_cut.v
 rtl/fcor/bd_fcor_mk.v
 rtl/fcor/bd_fcor_deg.v
 rtl/fcor/bd_fcor.v
