@@ -324,12 +324,12 @@ module bd_fcor_asm #(
   // Drop the marker beat, it feeds the marker verdict only
   // A switch into bypass sends one poisoned stand-in beat in the first slot without a beat, so
   // the frame cut by the dropped codewords ends poisoned. The switch back drops nothing.
-  assign mk_beat   = fire_s1 && marker_s1 && beat_s1 == 3'd0;
+  assign mk_beat = fire_s1 && marker_s1 && beat_s1 == 3'd0;
   assign data_beat = fire_s1 && !mk_beat;
 
   // Hand the window to the beat cut
-  assign bd_fcor_as_window  = {line_s1, hist_s1};
-  assign bd_fcor_as_shift   = shift_s1;
+  assign bd_fcor_as_window = {line_s1, hist_s1};
+  assign bd_fcor_as_shift = shift_s1;
   assign bd_fcor_as_standin = standin_s1;
 
   always @(posedge clk or negedge rst_n) begin

@@ -137,15 +137,15 @@ module bd_fcor_forney #(
     if (!rst_n) begin
       bd_fcor_fy_valid_s2 <= 1'b0;
       chunk_s2 <= {CHUNK_IDX_W{1'b0}};
-      deg_s2   <= {BD_FCOR_DEG_W{1'b0}};
-      fail_s2  <= 1'b0;
-      skip_s2  <= 1'b0;
+      deg_s2 <= {BD_FCOR_DEG_W{1'b0}};
+      fail_s2 <= 1'b0;
+      skip_s2 <= 1'b0;
     end else begin
       bd_fcor_fy_valid_s2 <= bd_fcor_ch_valid_s1;
       chunk_s2 <= bd_fcor_ch_chunk_s1;
-      deg_s2   <= bd_fcor_ch_deg_s1;
-      fail_s2  <= bd_fcor_ch_fail_s1;
-      skip_s2  <= bd_fcor_ch_skip_s1;
+      deg_s2 <= bd_fcor_ch_deg_s1;
+      fail_s2 <= bd_fcor_ch_fail_s1;
+      skip_s2 <= bd_fcor_ch_skip_s1;
     end
   end
 
@@ -156,7 +156,7 @@ module bd_fcor_forney #(
       bd_fcor_fy_lo_s2 <= bd_fcor_ch_lo_s1;
       bd_fcor_fy_wv_s2 <= bd_fcor_ch_wv_s1;
       count_s2 <= prefix[CNT_W*(POS-1)+:CNT_W];
-      lane_s2  <= lane_c;
+      lane_s2 <= lane_c;
     end
   end
 

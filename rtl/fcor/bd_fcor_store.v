@@ -48,19 +48,19 @@ module bd_fcor_store #(
   localparam integer LAST_SYM_I = BD_CW_SYMS - 1;
   localparam [10:0] LAST_SYM = LAST_SYM_I[10:0];
 
-  reg  [       BD_FCOR_BANKS-1:0] bank_valid;
-  reg  [       BD_FCOR_BANKS-1:0] bank_bad;
-  reg                             read_bank;
-  reg  [       BD_FCOR_BANKS-1:0] eng_act;
-  reg  [       BD_FCOR_BANKS-1:0] eng_fix;
-  reg  [   BD_FCOR_BANKS*M_W-1:0] eng_line;
-  reg  [     BD_FCOR_BANKS*7-1:0] eng_off;
-  wire                            start;
-  reg  [       BD_FCOR_BANKS-1:0] cur_act;
-  reg  [       BD_FCOR_BANKS-1:0] cur_fix;
-  reg  [   BD_FCOR_BANKS*M_W-1:0] cur_line;
-  reg  [     BD_FCOR_BANKS*7-1:0] cur_off;
-  reg  [    BD_FCOR_BANKS*11-1:0] cur_tail;
+  reg  [    BD_FCOR_BANKS-1:0] bank_valid;
+  reg  [    BD_FCOR_BANKS-1:0] bank_bad;
+  reg                          read_bank;
+  reg  [    BD_FCOR_BANKS-1:0] eng_act;
+  reg  [    BD_FCOR_BANKS-1:0] eng_fix;
+  reg  [BD_FCOR_BANKS*M_W-1:0] eng_line;
+  reg  [  BD_FCOR_BANKS*7-1:0] eng_off;
+  wire                         start;
+  reg  [    BD_FCOR_BANKS-1:0] cur_act;
+  reg  [    BD_FCOR_BANKS-1:0] cur_fix;
+  reg  [BD_FCOR_BANKS*M_W-1:0] cur_line;
+  reg  [  BD_FCOR_BANKS*7-1:0] cur_off;
+  reg  [ BD_FCOR_BANKS*11-1:0] cur_tail;
 
   assign start = bd_fsyn_dly_valid && bd_fsyn_dly_cw_start;
   assign bd_fcor_st_bad = !bank_valid[read_bank] || bank_bad[read_bank];
@@ -92,7 +92,7 @@ module bd_fcor_store #(
   generate
     for (k = 0; k < BD_FCOR_BANKS; k = k + 1) begin : g_bank
       assign bd_fcor_st_bk_wr_en[k] = bd_fcor_fy_wr_en && bd_fcor_fy_wr_bank == k[0];
-      assign bd_fcor_st_bk_use[k] = cur_act[k] && cur_fix[k];
+      assign bd_fcor_st_bk_use[k]   = cur_act[k] && cur_fix[k];
     end
   endgenerate
 
