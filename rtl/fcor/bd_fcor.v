@@ -113,7 +113,7 @@ module bd_fcor #(
 
   // Error values and verdicts
   wire fy_valid_s2;
-  wire [POS*4-1:0] fy_rank_s2;
+  wire [POS*BD_FCOR_RANK_W-1:0] fy_rank_s2;
   wire [POS-1:0] fy_fits_s2;
   wire [CHUNK_W-1:0] fy_lo_s2;
   wire [CHUNK_W-1:0] fy_wv_s2;

@@ -54,7 +54,7 @@ module bd_fcor_forney #(
   input wire [CHUNK_W-1:0] bd_fcor_ch_lo_s1;
   input wire [CHUNK_W-1:0] bd_fcor_ch_wv_s1;
   output reg bd_fcor_fy_valid_s2;
-  output reg [POS*4-1:0] bd_fcor_fy_rank_s2;
+  output reg [POS*BD_FCOR_RANK_W-1:0] bd_fcor_fy_rank_s2;
   output reg [POS-1:0] bd_fcor_fy_fits_s2;
   output reg [CHUNK_W-1:0] bd_fcor_fy_lo_s2;
   output reg [CHUNK_W-1:0] bd_fcor_fy_wv_s2;
@@ -79,29 +79,29 @@ module bd_fcor_forney #(
   localparam [CNT_W-1:0] SLOT_LIMIT = BD_FCOR_SLOTS[CNT_W-1:0];
 
   // Rank stage
-  reg  [  CHUNK_IDX_W-1:0] chunk_s2;
-  reg  [BD_FCOR_DEG_W-1:0] deg_s2;
-  reg                      fail_s2;
-  reg                      skip_s2;
-  reg  [        CNT_W-1:0] count_s2;
-  reg  [       LANE_W-1:0] lane_s2;
-  reg  [    POS*CNT_W-1:0] prefix;
-  reg  [        POS*4-1:0] rank_c;
-  reg  [          POS-1:0] fits_c;
-  reg  [       LANE_W-1:0] lane_c;
+  reg  [       CHUNK_IDX_W-1:0] chunk_s2;
+  reg  [     BD_FCOR_DEG_W-1:0] deg_s2;
+  reg                           fail_s2;
+  reg                           skip_s2;
+  reg  [             CNT_W-1:0] count_s2;
+  reg  [            LANE_W-1:0] lane_s2;
+  reg  [         POS*CNT_W-1:0] prefix;
+  reg  [POS*BD_FCOR_RANK_W-1:0] rank_c;
+  reg  [               POS-1:0] fits_c;
+  reg  [            LANE_W-1:0] lane_c;
 
   // Write stage
-  reg                      valid_s3;
-  reg  [  CHUNK_IDX_W-1:0] chunk_s3;
+  reg                           valid_s3;
+  reg  [       CHUNK_IDX_W-1:0] chunk_s3;
 
   // Verdict accumulation
-  reg  [        CNT_W-1:0] count_acc;
-  reg  [       LANE_W-1:0] lane_acc;
-  reg                      bank;
-  wire [        CNT_W-1:0] count_total;
-  wire [       LANE_W-1:0] lane_total;
-  wire                     verdict;
-  wire                     bad;
+  reg  [             CNT_W-1:0] count_acc;
+  reg  [            LANE_W-1:0] lane_acc;
+  reg                           bank;
+  wire [             CNT_W-1:0] count_total;
+  wire [            LANE_W-1:0] lane_total;
+  wire                          verdict;
+  wire                          bad;
 
   // Count the roots before each position
   always @(*) begin : l_prefix
@@ -115,7 +115,8 @@ module bd_fcor_forney #(
       end
     end
     for (p = 0; p < POS; p = p + 1) begin
-      rank_c[4*p+:4] = prefix[CNT_W*p+:4] - {3'd0, bd_fcor_ch_root_s1[p]};
+      rank_c[BD_FCOR_RANK_W*p+:BD_FCOR_RANK_W] = prefix[CNT_W*p+:BD_FCOR_RANK_W] -
+          {{(BD_FCOR_RANK_W - 1) {1'b0}}, bd_fcor_ch_root_s1[p]};
       fits_c[p] = bd_fcor_ch_root_s1[p] && (prefix[CNT_W*p+:CNT_W] <= SLOT_LIMIT);
     end
   end

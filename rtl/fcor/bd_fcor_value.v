@@ -28,7 +28,7 @@ module bd_fcor_value #(
 
   input wire clk;
   input wire bd_fcor_fy_valid_s2;
-  input wire [POS*4-1:0] bd_fcor_fy_rank_s2;
+  input wire [POS*BD_FCOR_RANK_W-1:0] bd_fcor_fy_rank_s2;
   input wire [POS-1:0] bd_fcor_fy_fits_s2;
   input wire [CHUNK_W-1:0] bd_fcor_fy_lo_s2;
   input wire [CHUNK_W-1:0] bd_fcor_fy_wv_s2;
@@ -47,7 +47,7 @@ module bd_fcor_value #(
   generate
     for (j = 0; j < COUNT; j = j + 1) begin : g_slot
       localparam integer SLOT_I = FIRST + j;
-      localparam [3:0] SLOT = SLOT_I[3:0];
+      localparam [BD_FCOR_RANK_W-1:0] SLOT = SLOT_I[BD_FCOR_RANK_W-1:0];
 
       always @(*) begin : l_select
         integer q;
@@ -55,7 +55,7 @@ module bd_fcor_value #(
         reg [POS-1:0] wv_bits;
         reg [POS-1:0] lo_bits;
         for (q = 0; q < POS; q = q + 1) begin
-          pick_c[POS*j+q] = bd_fcor_fy_fits_s2[q] && bd_fcor_fy_rank_s2[4*q+:4] == SLOT;
+          pick_c[POS*j+q] = bd_fcor_fy_fits_s2[q] && bd_fcor_fy_rank_s2[BD_FCOR_RANK_W*q+:BD_FCOR_RANK_W] == SLOT;
         end
         for (i = 0; i < BD_SYM_W; i = i + 1) begin
           for (q = 0; q < POS; q = q + 1) begin

@@ -17,6 +17,7 @@ localparam integer BD_FCOR_LEVEL_W = 16;
 // Chien search and Forney
 localparam integer BD_FCOR_POS_MAX = 136;
 localparam integer BD_FCOR_SLOTS = 15;
+localparam integer BD_FCOR_RANK_W = 4;
 localparam integer BD_FCOR_BANKS = 2;
 localparam integer BD_FCOR_MAT_W = 100;
 
