@@ -1151,6 +1151,7 @@ module tb_llr;
   int n_rx_init_seen = 0;
   int n_link_drop_seen = 0;
   int n_ev[8];
+  int n_full_nacks = 0;
   int n_alarm = 0;
 
   typedef struct {
@@ -2242,6 +2243,7 @@ module tb_llr;
       if (link_drop) n_link_drop_seen++;
       n_ev[0] += int'(ev_nack_sent);
       n_ev[1] += int'(ev_nack_taken);
+      if (ev_nack_taken && buf_beats.size() >= LM_BUF_BEATS - 1) n_full_nacks++;
       if (trace_msgs && ev_nack_taken) $display("trace cycle %0d: unit took a NACK, %0d so far", cyc, n_ev[1]);
       n_ev[2] += int'(ev_replay);
       n_ev[3] += int'(ev_timeout);

@@ -262,6 +262,56 @@
         check(n_timeouts_model > 0, "no timeout replay");
       end
 
+      // NACK taken while jumbo frames hold the replay buffer full, far inside the window
+      "nack_buffer_full": begin
+        int taken_then;
+        int partner_next;
+        watchdog = 60000;
+        k_gap_pct = 0;
+        k_client_pct = 100;
+        k_check_acked = 1;
+        cfg_llr_replay_timeout = 20'd30000;
+        bring_up();
+
+        // Fill the buffer with ACKs held
+        cl_force_len = 9212;
+        traffic(2000);
+        fill_window(8000);
+        check(buf_beats.size() >= LM_BUF_BEATS - 1, $sformatf("replay buffer holds %0d beats", buf_beats.size()));
+        check(sess_ids.size() - txm.acked < LM_WINDOW / 2, $sformatf("%0d frames outstanding",
+                                                                     sess_ids.size() - txm.acked));
+        check(tx_valid && !tx_ready, "client not held by the full buffer");
+
+        // Hold it full
+        wait_cycles(500);
+        check(buf_beats.size() >= LM_BUF_BEATS - 1, "replay buffer drained with ACKs held");
+
+        // Send a NACK with the partner E
+        partner_next = prx.expected & LM_SEQ_MASK;
+        check(lm_diff(partner_next, txm.acked & LM_SEQ_MASK) < sess_ids.size() - txm.acked,
+              $sformatf("partner E %0d outside the window", partner_next));
+        $display("progress cycle %0d: NACK for seq %0d with %0d frames in %0d beats outstanding", cyc, partner_next,
+                 sess_ids.size() - txm.acked, buf_beats.size());
+        taken_then = n_ev[1];
+        n_full_nacks = 0;
+        partner_nack(partner_next);
+        t0 = cyc;
+        while (n_ev[1] == taken_then && cyc - t0 < 1000) @(posedge clk);
+        check(n_ev[1] > taken_then, "NACK not taken");
+        check(n_full_nacks > 0, "NACK not taken with the replay buffer full");
+        $display("progress cycle %0d: NACK taken, %0d of them with the buffer full", cyc, n_full_nacks);
+
+        // Let the replay run full, then release the ACKs
+        wait_cycles(1500);
+        check(buf_beats.size() >= LM_BUF_BEATS - 1, "replay buffer drained before the ACKs");
+        release_acks();
+        traffic(3000);
+        cl_force_len = 0;
+        drain(10000);
+        check(n_timeouts_model == 0, $sformatf("%0d timeout replays", n_timeouts_model));
+        check(n_ev[2] > 0, "no replay");
+      end
+
       // Window limit, including a frame open at the edge of the window (M8)
       "window", "m8": begin
         watchdog = 60000;
