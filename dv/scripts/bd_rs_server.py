@@ -22,10 +22,12 @@ codec = None
 gf_exp = None
 gf_log = None
 syn_exponents = None
+parity_log = None
+parity_zero = None
 
 
 def setup_worker():
-    global codec, gf_exp, gf_log, syn_exponents
+    global codec, gf_exp, gf_log, syn_exponents, parity_log, parity_zero
     codec = RSCodec(nsym=NSYM, nsize=N, c_exp=10, prim=0x46F, generator=2, fcr=1)
 
     # Build log tables for the syndrome screen
@@ -40,6 +42,38 @@ def setup_worker():
             x ^= 0x46F
     powers = np.arange(N - 1, -1, -1, dtype=np.int64)
     syn_exponents = np.outer(np.arange(1, NSYM + 1, dtype=np.int64), powers) % 1023
+
+    # Parity of each data symbol alone, x^(NSYM + K - 1 - i) mod g, from reedsolo's generator
+    generator = [int(c) for c in codec.gen[NSYM]][1:]
+    rows = np.zeros((K, NSYM), dtype=np.int64)
+    remainder = list(generator)
+    for i in range(K - 1, -1, -1):
+        rows[i] = remainder
+        top = remainder[0]
+        remainder = remainder[1:] + [0]
+        if top:
+            remainder = [r ^ gf_mul(top, g) for r, g in zip(remainder, generator)]
+    parity_zero = rows == 0
+    parity_log = gf_log[rows]
+
+    # Refuse to run unless the table encodes as reedsolo does
+    probe = [(i * 389 + 17) % 1024 for i in range(K)]
+    if list(encode(probe)) != list(codec.encode(probe)):
+        raise SystemExit("rs server: parity table differs from reedsolo")
+
+
+def gf_mul(a, b):
+    if a == 0 or b == 0:
+        return 0
+    return int(gf_exp[gf_log[a] + gf_log[b]])
+
+
+def encode(data):
+    d = np.asarray(data, dtype=np.int64)
+    nonzero = d != 0
+    terms = gf_exp[(parity_log[nonzero] + gf_log[d[nonzero]][:, None]) % 1023]
+    terms[parity_zero[nonzero]] = 0
+    return np.concatenate([d, np.bitwise_xor.reduce(terms, axis=0)])
 
 
 def syndromes_zero(received):
@@ -82,6 +116,14 @@ def check(record):
     poisoned = bool(flags & 1)
     bypass = bool(flags & 2)
     cycle = flags >> 4
+
+    # A correction is right when re-encoding it lands within 15 symbols of what was received,
+    # because no other codeword lies that close. The encode uses a parity table built from
+    # reedsolo's generator, which costs far less than reedsolo's own encode.
+    if not poisoned and not bypass and first_bit == 0:
+        if np.count_nonzero(encode(decoded) != np.asarray(received)) <= NSYM // 2:
+            return None
+
     mask = ((1 << (10 * K)) - 1) ^ ((1 << first_bit) - 1)
     dut_bits = as_bits(decoded) & mask
     label = "observer %d codeword %d (decoder cycle %d)" % (observer, seq, cycle)
@@ -100,13 +142,6 @@ def check(record):
                 label, len(wrong), wrong[0], wrong[-1], beats, zeros, beat_shift(dut_bits, as_bits(received[:K]),
                                                                                   first_bit))
         return None
-
-    # A correction is right when re-encoding it lands within 15 symbols of what was received,
-    # because no other codeword lies that close; this costs one reedsolo encode instead of a decode.
-    if not poisoned and first_bit == 0:
-        candidate = list(codec.encode(decoded))
-        if sum(1 for a, b in zip(candidate, received) if a != b) <= NSYM // 2:
-            return None
 
     # Decode with reedsolo unless the syndromes are all zero
     if syndromes_zero(received):
