@@ -346,6 +346,38 @@ into modules.
      - The lane output register clears at reset assertion and stays zero until
        the first codeword reaches it, 16 edges after release.
      - ``test-lane`` (``reset_in_traffic``); top-level ``reset_core_lanes``
+   * - C5
+     - A frame that the crossing had begun to pass when an RX reset cut it ended
+       poisoned (status 3), and a frame open on the client RX bus could end with
+       status 0 one cycle after the link fell.
+     - wrong status
+     - The crossing ends a cut frame with ERROR words (status 5), and the retry
+       receiver ends the open frame in the cycle the link falls. The interface
+       description gives the one-edge window in which a frame that crossed
+       whole keeps its own status.
+     - top-level ``reset_phases_rx``, ``reset_phases_rx_retry``,
+       ``reset_phases_core``
+   * - C6
+     - The lane map and skew status crossed from the RX domain bit by bit, so a
+       register read could mix old and new bits.
+     - wrong status
+     - Both fields cross as one word through a hold-and-toggle handshake.
+     - ``formal-cdc`` (word tasks at four ratios, 100 steps, fails on a bit by
+       bit crossing at step 14); ``test-cdc``
+   * - C7
+     - With retry off the MAC transmitter kept ``tx_ready`` high through remote
+       fault whenever the beat that ended one frame started the next, so it took
+       and dropped every frame the client sent while the link was down.
+     - missed requirement
+     - ``tx_ready`` stays high after a link fall only until the frame open at
+       the fall ends.
+     - ``test-mtx`` (``linkdown``); top-level ``link_down_cut``
+   * - C8
+     - The RX-domain configuration copy was cleared by a core reset, so lane
+       settings written before the reset were lost on the RX side.
+     - wrong configuration
+     - The copy is kept through a core reset and cleared only by an RX reset.
+     - ``formal-cdc`` (independent resets); top-level ``reset_phases_core``
 
 ACK placement and class order
 -----------------------------
@@ -354,7 +386,8 @@ The rule that an ACK_CREDIT carries the cumulative ACK of the cycle in which
 it is placed, and the hand-over order that lets a low class go ahead of its
 turn only every second hand-over, were reviewed from the requirements and the
 specification alone. The cases marked A are its findings. Where the last column
-says open, the fault is in the known issues.
+says open, the fault is in the known issues. Rows A1, A9, A11 and A12 were
+fixed in the RTL, and the other rows in the text of the specification.
 
 .. list-table::
    :header-rows: 1
@@ -368,28 +401,32 @@ says open, the fault is in the known issues.
    * - A1
      - 9,216-byte frames both ways. IDLE words that carry messages are 314
        cycles apart, so even an ACK that is current when placed can be 334
-       cycles old, and the replay buffer covers 780 cycles instead of 850 (652
-       at the reset value of LLR_ACK.TIME).
+       cycles old, and the replay buffer covers 780 cycles instead of 850.
      - missed requirement
-     - None yet. A forced ACK slot adds four debt words for each old ACK and
-       the debt grows without end. The cumulative ACK can ride in the zero
-       field of every START word, under its check, which bounds its age by one
-       frame, but that changes the line format and was not made.
-     - open; top-level ``ack_round_trip`` (fails)
+     - Every START word carries the receiver's E and a valid bit under its
+       check, written as the MAC forms the beat, and the sender takes it by the
+       ACK_CREDIT window test. While frames flow an ACK is at most F + 20
+       cycles old (99 at 9,216 bytes), so the buffer covers 1,015 cycles.
+     - ``test-mtx``, ``test-mrx``, ``test-llr`` (``start_ack``,
+       ``start_ack_lossy``); top-level ``ack_round_trip_budget``; the 425-cycle
+       line of ``ack_round_trip`` still fails (known issue)
    * - A2
      - The replay buffer stores whole beats, and a client may start each frame
        in a fresh beat. 1,040-byte frames then fill 1,024 beats in 1,025
        cycles, not 1,114.
      - wrong figure
-     - None yet. The budget must use the client's beat rate.
+     - The specification now says that its buffer figures assume full beats.
+       The budget for frames that leave most of a beat empty is not given.
      - open
    * - A3
      - A slot beat carries 12 MAC words, not 16. During a NACK burst every beat
-       can be a slot beat, and the ACK waits up to 419 cycles against the
-       bound of 334.
+       can be a slot beat, and the ACK_CREDIT waits up to 419 cycles against
+       the bound of 334.
      - wrong figure
-     - None yet. The bound must add the slot words formed during the wait.
-     - open
+     - While frames flow the ACK rides in START words, which slot beats delay
+       by no more than one frame. The ACK_CREDIT bound of an idle line still
+       leaves out the slot words formed during the wait.
+     - ``ack_round_trip_budget`` (frames flowing); open for an idle line
    * - A4
      - The specification gave three rules for the cycle whose E an ACK_CREDIT
        carries (placement, two cycles before placement, and the take).
@@ -401,62 +438,72 @@ says open, the fault is in the known issues.
      - With 64-byte frames the 3-cycle hand-over cannot overlap the wait for the
        next IDLE word, so W reaches 123 cycles with a class low against 75.
      - wrong figure
-     - None yet.
-     - open
+     - Each hand-over costs G + 3 cycles, so W is at most 17G + 72 with a class
+       low and 9G + 48 with none, and a low class among k waits at most
+       (2k + 1)G + 6k + 24.
+     - ``test-cbf`` (``lowmany``); top-level ``credit_low_three`` (checks the
+       older, tighter figure)
    * - A6
      - "Never the class sent last" could be read as covering every hand-over,
        which would stall a lone busy class until the next refresh round.
      - unclear rule
-     - None yet. The text must say that only a hand-over ahead of turn skips
-       the class sent last, if that is what the credit unit does.
-     - open
+     - The text says that only a hand-over ahead of turn skips the class sent
+       last.
+     - ``test-cbf`` (``lone``)
    * - A7
      - A class sent in a refresh round could be read as withdrawn from real
        changes for the rest of the round.
      - unclear rule
-     - None yet. The text must say that the round withdraws only its own
-       offer of a class, if that is what the credit unit does.
-     - open
+     - The text says that a round withdraws only its own offer, and a later
+       change offers the class again.
+     - ``test-cbf`` (``lone``)
    * - A8
      - The credit round trip T was defined once with the IDLE wait inside it and
        once outside.
      - unclear rule
-     - None yet.
-     - open
+     - T leaves W out in both documents, and the buffer rule is 288 + R(T + W).
+     - text only
    * - A9
      - The PCS can place three messages in one beat, while the MAC receiver
        drops a message word that meets another of the same block position in
        one cycle.
      - unclear rule (message loss)
-     - None yet. The receiver's message capacity must be stated and never
-       exceeded.
-     - open
+     - The receiver takes the first message word of each block, four a beat,
+       and the PCS places at most one message word in a block.
+     - ``test-pcs`` (every block checked); top-level ``msg_three``
    * - A10
      - After a NACK the slot debt stays above the credit slot limit for up to
        18,600 cycles with 9,216-byte frames, and at N = 1,024 it never falls
        below about 14 words.
      - wrong figure
-     - None yet.
-     - open
+     - From 19 owed words the debt is under the limit after about 212 frames
+       (16,600 cycles) at N = 8,192. At N = 1,024 the markers take most of the
+       IDLE words and the debt stays near 16 words. Both are stated.
+     - arithmetic only; ``sched_nack_debt`` does not measure the debt
    * - A11
      - One-way link with an outstanding NACK. The NACK is resent every 2,048
        cycles with eight slot beats, the debt reaches 255 and the sender loses
        0.09 % of its rate while the partner stays idle.
      - missed requirement
-     - None yet. Resent NACKs should obey the slot debt limit.
-     - open
+     - A resent NACK asks for no slot and starts only while fewer than 16 slot
+       words are owed, and a newer NACK replaces it.
+     - ``test-pcs`` (resend phase), ``test-llr``; top-level ``nack_one_way``
+       (debt at most 40 words against 47, 400 Gb/s)
    * - A12
      - The PCS message queue is not emptied at a link drop. A stale INIT_ACK
        left in it can answer a new INIT of a partner that reset its core, and
        if that INIT was lost the receiver's session never starts.
      - deadlock
-     - None yet. The queue and every pending offer must be emptied at a link
-       drop.
-     - open
+     - The PCS empties its queue, its pending NACK and its slot request at a
+       local or remote fault and takes nothing while either is raised, and the
+       retry unit offers a NACK or count only while its session is up.
+     - ``test-pcs`` (link drop and core reset phases), ``test-llr``
+       (``drop_offers``); top-level ``stale_init_ack``
    * - A13
      - After a core reset of the receiving end, the counts sent during the
        INIT_ACK hold are ignored by the partner, and the classes open only at
        the next refresh round.
      - unclear rule
-     - None yet.
-     - open
+     - The text says that counts sent during the hold are sent again after it,
+       so a class opens without waiting for a refresh round.
+     - ``credit_reset_core`` (the hold itself is not measured)

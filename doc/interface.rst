@@ -204,7 +204,11 @@ You send a frame of 1 to 9,212 bytes without its FCS. The port pads a frame unde
   every flag unchanged. You can drop ``tx_valid`` between beats of a frame.
 
 ``tx_ready`` is low while the core domain is in reset, while remote fault is
-received from the partner and while the port input buffer is full. A frame
+received from the partner and while the port input buffer is full. With retry
+off, when remote fault starts inside a client frame, ``tx_ready`` stays high
+until the last beat of that frame is taken, so that you can finish it. A frame
+that starts while the link is down is dropped whole and counted in TX
+DROP_LINK_DOWN. A frame
 marked with ``tx_err`` is ended on the line with an ERROR word, and the partner
 receives it with status 5. A frame longer than 9,212 bytes is ended with an
 ERROR word and counted as a length error.

@@ -149,15 +149,23 @@ make target that measured it.
 | Bypass switch in traffic, 14 switches at marker periods 4 to 256 | latency step at the switch marker, losses only in the dropped lines | every frame end after the switch marker in the new mode; exactly the 3 frames whose START lay in the dropped lines lost and counted, none delivered as OK | `make test-top-bypass_switch` |
 | Bypass switch with retry on | nothing lost, repeated or reordered | every frame once and in order, 15 frames replayed over 14 switches | `make test-top-bypass_switch_retry` |
 | Link cut with a frame open on the client RX bus, retry off and on | RX DROP_LINK_DOWN as the model | 1 at B and 0 at A, as predicted | `make test-top-link_down`, `make test-top-link_down_retry` |
-| Frame cut by a link drop, retry off | ends with status 5, counted | 4 of 4 cut frames end with status 5, RX DROP_LINK_DOWN 4; the test fails on another check (see the known issues) | `make test-top-link_down_cut` |
+| Frame cut by a link drop, retry off | ends with status 5, counted; a frame the sender drops while the link is down is counted in TX DROP_LINK_DOWN | 4 of 4 cut frames end with status 5, RX DROP_LINK_DOWN 4; 7 of B's 128 client frames dropped at B's sender, all 7 counted | `make test-top-link_down_cut` |
 | Frames across RX and core resets at 20 phases each, retry off and on | every OK frame whole and exact, every frame ended, once and in order with retry on | every OK frame whole and exact and every frame ended in all four tests, once and in order with retry on; the status of some cut frames differs from the interface description (see the known issues) | `make test-top-reset_phases_rx`, `make test-top-reset_phases_core`, `make test-top-reset_phases_rx_retry`, `make test-top-reset_phases_core_retry` |
-| Counts with three classes low throughout and five at full rate, 9,216-byte frames the other way | a changed count on the lanes within 17 message gaps and 24 cycles (5,387 cycles with the test's sampling), a low class within 7 gaps (2,237) | longest 5,026 cycles for a full-rate class and 2,107 for a low class; 400.000 Gb/s each way | `make test-top-credit_low_three` |
-| ACK age at a 2 us round trip, retry and credits on, 425 cycles of line delay each way | within LLR_ACK.TIME + G + 20 cycles, and 400 Gb/s each way | 313 and 326 cycles against 342 with 9,216-byte frames, 128 and 173 against 216 with mixed frames; the rate is missed (see the known issues) | `make test-top-ack_round_trip` |
+| Counts with three classes low throughout and five at full rate, 9,216-byte frames the other way | a changed count on the lanes within 17G + 72 cycles, a low class within 7G + 42; the test checks the older, tighter 5,387 and 2,237 cycles | longest 5,036 cycles for a full-rate class and 2,166 for a low class; 400.000 Gb/s each way | `make test-top-credit_low_three` |
+| ACK age and rate at the 850-cycle round trip of the budget (322 cycles of line each way), retry and credits on | ACK within F + 20 cycles while frames flow (106 with the model's decoding), 400 Gb/s each way, the sender never held by the replay buffer | ACK age 26 cycles with 9,216-byte frames and 93 with mixed frames; at most 803 and 836 of 1,024 beats in the replay buffer; 400.000 Gb/s each way | `make test-top-ack_round_trip_budget` |
+| The same with 425 cycles of line each way | as above | ACK age 82 and 83 cycles with 9,216-byte frames, 91 and 85 with mixed frames; 400.000 Gb/s with mixed frames, 398.3 and 398.4 Gb/s with 9,216-byte frames (see the known issues) | `make test-top-ack_round_trip` |
+| Stale INIT_ACK after a link drop, partner's core reset and its first INIT lost | the session starts | nothing of the old session sent after the drop; session up 1,499 cycles after the link returned | `make test-top-stale_init_ack` |
+| NACK left outstanding on a one-way link | resends within the slot debt limit, 400 Gb/s | slot debt at most 40 words against 47; 400.000 Gb/s | `make test-top-nack_one_way` |
+| Three or more messages in a beat | at most one message word a block, none dropped | 128 beats with three or more, at most four a beat, none in the same block; RX_MSG_DROP 0 at both ports | `make test-top-msg_three` |
 | Core reset of the receiving end under credits | end mark, rebase, no replay owed | passes, 44 checks | `make test-top-credit_reset_core` |
 | Core reset with a client frame open and `cr_drained` held low | end mark alone with status 5 in the first cycle out of reset | in the first cycle out of reset, alone, status 5, zero data, at seeds 1 to 3 | `make test-top-reset_open_held` |
 | Statistics of both ports after retry traffic with errors and replays | every counter as the model | every TX and RX bank counter and the unit event counters equal the C model | `make test-top-counters` |
 | Frames dropped at a low credit gate, client ignoring `tx_credit_ok` | dropped and counted, left out of the TX bank | 16 of 256 class 3 frames dropped as an independent predictor of the gate rule gives; CBF_DROP 16, TX bank 240 frames | `make test-top-credit_gate_stats` |
 | Retry unit, timeout after every NACK of one loss event is lost | exactly once and in order | recovered by the timeout replay, every frame accepted once and in order | `make test-llr` (nack_lost) |
+| Retry unit, NACK while the replay buffer is full | replay from the NACKed frame, every frame once and in order | 15 frames in 1,024 beats, replay 4 cycles after the NACK, every frame once and in order | `make test-llr` (nack_buffer_full) |
+| Retry unit, ACK carried in START words | taken by the window test, ignored outside it | 1,162 START ACKs moved the oldest unacknowledged number as the model did, 868 outside the window ignored; 531 and 753 on a lossy line | `make test-llr` (start_ack, start_ack_lossy) |
+| Wait of a new ACK for a START word, frames back to back | one frame | at most 81 cycles with 9,216-byte frames (limit 87), 79 with mixed frames, 3 to 4 with 64-byte frames; every START carries the E of the cycle its beat was formed | `make test-mtx` |
+| PCS message queue at a link drop and a core reset | nothing of the old session sent after it; one message word a block | both hold in directed and random drops; a resent NACK waits while 16 slot words are owed | `make test-pcs` |
 | Retry unit, replay start after a NACK at its input | 4 cycles in the plan | 4 cycles without back-pressure from the MAC, 5 to 9 with it | `make test-llr` |
 | Retry window and replay buffer | 2,047 frames, 1,024 beats | 2,046 frames in 1,023 beats at sequence wrap; 1,024 beats full | `make test-llr` (wrap_full, window) |
 | Lock under 32 cycles of skew, lane reorder and +-200 ppm | lock | locked, skew register 32, lane map correct, no frame lost | `make test-top` (bringup, ppm) |
