@@ -190,6 +190,11 @@ module bd_llr_rx_props (
   logic start_ok;
   logic end_ok;
   logic [2:0] status;
+  logic walk_carried;
+
+  // A link fall cuts the frame carried into the beat it reaches the client bus in, and that
+  // frame's end takes no number, while frames that start in the same beat are kept
+  logic fall_any_d;
 
   // Starts delivered in the cycle a session starts are cut, so they take no number
   wire numbered = retry_d && up_d && !model_start;
@@ -200,17 +205,19 @@ module bd_llr_rx_props (
     walk_seq = frame_seq;
     start_ok = 1'b1;
     end_ok = 1'b1;
+    walk_carried = 1'b1;
     for (int s = 0; s < 8; s++) begin
       status = rx_status[3*s+:3];
       if (valid_d && sop_d[s]) begin
         walk_current = numbered && rx_valid && rx_sop[s];
         walk_seq = seq_d[12*s+:12];
+        walk_carried = 1'b0;
       end
       if (rx_valid && !reset_mark && rx_sop[s] && retry_d) begin
         start_ok = start_ok && up_d && (model_start || (seq_d[12*s+:12] == walk));
       end
       if (rx_valid && !reset_mark && rx_eop[s]) begin
-        if (walk_current && retry_d && (status == ST_OK || status == ST_ERROR)) begin
+        if (walk_current && retry_d && !(fall_any_d && walk_carried) && (status == ST_OK || status == ST_ERROR)) begin
           end_ok = end_ok && (walk_seq == walk);
           walk   = walk + 12'd1;
         end
@@ -225,10 +232,12 @@ module bd_llr_rx_props (
       model_start <= 1'b0;
       frame_current <= 1'b0;
       frame_seq <= 12'd0;
+      fall_any_d <= 1'b0;
     end else begin
       model_start <= rx_start;
       model <= model_start ? 12'd0 : walk;
-      frame_current <= walk_current && !restart_d;
+      frame_current <= walk_current && !restart_d && !(fall_any_d && walk_carried);
+      fall_any_d <= link_d && !link_ok;
       frame_seq <= walk_seq;
     end
   end
