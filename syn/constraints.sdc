@@ -119,6 +119,13 @@ port_budget rst_first input 0.1
 port_budget bd_llr_cr_sent* output 0.9
 port_budget bd_llr_cr_sent* input 0.1
 
+# Credit candidate, cbf 75 % and llr 25 %
+# bd_cbf_cr_* leave the INIT_ACK hold and the class pick of cbf through gates, and pass
+# the message pick of llr before its offer register. The cbf layout at the 60 % default
+# failed by 36.5 ps at WC on bd_cbf_cr_count.
+port_budget bd_cbf_cr_* output 0.25
+port_budget bd_cbf_cr_* input 0.75
+
 # Retry messages into pcs, llr 15 %, pcs 45 % and llr 40 %
 # The offered message leaves a register in llr through one mux, pcs works out its ready
 # from the message kind, and llr takes the ready into its offer and event registers.
