@@ -105,10 +105,12 @@ tests, so these figures are higher than those of earlier releases for the same
 work. The aim of 6,000 s is missed (see the known issues).
 
 `make ci JOBS=2`, bound to two cores with `taskset -c 6,7` on a clean clone of
-the tree before this release's crossing, retry and decoder changes, with an empty
-HOME and a cold cache, had used 5,401 s of processor time for 59 of its 98
-targets after 52 minutes, and had not finished when this release was cut. The
-two-core time of this release is not measured.
+commit `15d5028` with an empty HOME and a cold compile cache, took 40 minutes
+11 s and 4,666 s of processor time, while the other six cores ran a synthesis,
+a layout and testbench builds. By group: top-level tests 1,527 s, unit tests
+1,113 s, the two-port testbench build 835 s, mutant rows 788 s, proofs 235 s,
+`make elab` 114 s, `make lint` 53 s and `make coverage` 2 s. 103 targets passed
+and 5 ran as known issues.
 
 Outside CI, `make model` runs the retry protocol models in rumur, `make synth`
 synthesizes every unit at full size and times the port from the unit netlists,
@@ -263,8 +265,8 @@ which run in CI and are reported without failing it.
 
 | Issue | Reason or state |
 |---|---|
-| ACK delay on a 2 us link (`make test-top-ack_round_trip`) | The ACK field of every queued ACK_CREDIT now follows the receiver's E, and the measured ACK ages meet the specification's bound. The replay buffer still fills at 425 cycles of line delay each way, because the specification's 850-cycle budget counts the frame and the port paths inside the round trip: 347.7 and 351.3 Gb/s with 9,216-byte frames, 399.5 and 396.9 Gb/s with mixed frames. With 9,216-byte frames IDLE words that carry messages are 314 cycles apart, so by the specification's own arithmetic the buffer covers 780 cycles. A forced ACK slot adds debt faster than IDLE words pay it. Carrying the cumulative ACK in the zero field of every START word would bound its age by one frame, but it changes the line format and was not made. |
-| Message scheduling review | A review of the ACK rule and the class order from the specification alone found faults that are open: the replay buffer figure assumes full client beats (A2), slot beats are not counted in the message gap (A3, A5), the round trip T of the credit rule is defined twice (A8), the receiver's message capacity per cycle is not stated (A9), the debt figures after a NACK are too low (A10), a resent NACK on a one-way link adds debt without limit (A11, 0.09 % of the rate), and two hand-over rules can be read two ways (A6, A7, A13). A12 is a possible deadlock: the PCS message queue is not emptied at a link drop, so a stale INIT_ACK can answer a new INIT of a partner that reset its core, and if that INIT was lost the receiver's session never starts. None of these is tested. See the design review. |
+| ACK delay on a 2 us link (`make test-top-ack_round_trip`) | Every START word now carries the receiver's E, so while frames flow an ACK is at most F + 20 cycles old, and `test-top-ack_round_trip_budget` passes at the 850-cycle round trip of the budget (322 cycles of line each way). With 425 cycles of line each way the round trip with both port paths and the frame is about 1,058 cycles, past the budget. With 9,216-byte frames the replay buffer then fills (1,036 and 1,037 beats wanted of 1,024), and the rate is 398.3 and 398.4 Gb/s, while the ACK ages (82 and 83 cycles, 91 and 85 with mixed frames) meet the bound of 106. Mixed frames run at 400.000 Gb/s. Two attempts were made. |
+| Message scheduling review | The review of the ACK rule and the class order (design review, ACK placement and class order) left three findings without a test. The replay buffer figures assume full client beats, and no budget is given for frames that leave most of a beat empty (A2). The ACK_CREDIT bound of an idle line leaves out the slot words formed during its wait (A3). The slot debt after a NACK is given by arithmetic and not measured (A10). |
 | `make test-top-retry-long` | Its link-up limit now follows the marker period (four periods and 20,000 cycles). On this release's RTL at N = 8,192 the link came up after 178,320 cycles. `sched_ack_age` measured 347 cycles from a frame's delivery at B to its ACK on B's line (662 in the previous release) and fails, because it still checks the 264 cycles of the old budget, not the specification's LLR_ACK.TIME + G + 20. `credit_rate_mixed` had not finished when this release was cut, so no rate is given. Not in CI. |
 | `make test-lane-lock_n4_skew32_ambiguous` and `make test-lane-lock_n8_skew32_ambiguous` fail | 32 cycles of skew cannot be resolved at marker periods 4 and 8, because markers closer than twice the skew make the lane pairing ambiguous. The specification limits the range there. |
 | Lane search limits | A lane follows at most 64 candidate positions, and only the first two offsets of a lane word that pass the six-piece screen get the full error count. A line with more than 64 false good markers in one marker distance, or with two offsets ahead of the marker that pass the screen, can still delay lock. In `lock_marker_flood` at seed 1 one lane's list was full for 19 cycles and dropped 6 of 2,059 hits, and every start still aligned in time. |
@@ -276,6 +278,6 @@ which run in CI and are reported without failing it.
 | Inputs through `llr` | `bd_pcs_msg_ready`, the `bd_cbf_cr_*` inputs and `bd_cbf_hold_init_ack` now end at registers in `llr`, and the sent report to `cbf` leaves `llr` registers with a 10 % input budget at `cbf`. No unit was synthesized again after this change, so the unit and port timing figures are from the RTL before it. The NACK leaves 15 to 17 cycles after the uncorrectable flag, 2 more than before. |
 | Gate-level top-level test | `make gate-test` has passed only with some units as netlists (the glue with `cbf`, `csr`, `cdc`, `pcs` and `llr`, and the glue with `fcor`) and RTL for the rest. The whole port has not run a top-level test as netlists, because its Verilator step would need far more memory than the machine leaves beside other jobs, and more than an hour (1,027 s and 4.6 GB for the Verilator step of 311,558 cells). The reset check from X passes on the whole port as netlists. |
 | RX stamps across a counter load (`timestamps_incr`) | The RX stamp is counted back from the counter of a later cycle, so a frame that arrived before a load and is stamped after it can carry the loaded time base, larger than the counter of its arrival cycle by the step of the load. This is stated as a rule in the time counter section of `doc/interface.rst` and checked by `timestamps_incr`, but it is a weaker promise than a stamp exact to the cycle. TX stamps are taken in the departure cycle and are exact across loads and `TIME_INCR` writes at seeds 1 to 3. |
-| Crossing status and reset paths | The crossing now stops both of its sides on a reset of either domain. The specification asks that both assertion paths of a reset arrive within one cycle of each other, which is not timed, because `syn/constraints.sdc` cuts every path between the clocks. The lane skew and lane map status fields still cross bit by bit, so a read in the cycle a field changes can mix old and new bits. |
+| Crossing reset paths | The crossing stops both of its sides on a reset of either domain, and the lane status fields cross as one word, which `formal-cdc` proves. The specification asks that both assertion paths of a reset arrive within one cycle of each other, which is not timed, because `syn/constraints.sdc` cuts every path between the clocks. |
 | CI time and a cover point | `make ci` takes 9,955 s of processor time on 8 cores, over the aim of 6,000 s, and the two-core run of this release was not measured. In `make test-top-counters` the reference decoder server takes about half of the processor time. `cp_nack_buffer_full` (a NACK taken while the replay buffer is full) was not hit in this release's run; it was hit before the retry unit began to offer its messages from a register, which is the likely cause, not traced. |
 | Proof depths | The crossing proof with resets is bounded at 100 steps at each of its four clock ratios, and the credit balance proof at 9 steps, because no solver closed its induction step. |
