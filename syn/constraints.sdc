@@ -39,10 +39,25 @@ foreach clock $clocks {
 }
 set reference [port_reference [lindex $clocks 0]]
 
-# Cut paths between the domains
-# Data crosses only through synchronizers and Gray-coded pointers.
+# Bound paths between the domains
+# The clocks are asynchronous, but the crossing is safe only while every bit of a
+# Gray pointer reaches its synchronizer within one destination period of the others,
+# and while a FIFO entry or hold word settles before the pointer or toggle that
+# releases it has passed two flops. Every path from a register of one clock to a
+# register of the other therefore gets a maximum datapath delay of one period, with
+# the clock trees left out, and no hold check. The first flop of a level synchronizer
+# (status bits, run and ready flags, request and acknowledge toggles) samples a lone
+# bit, so only it stays cut. A port is timed against both clocks, and against the
+# other clock the one-period bound is looser than the port delay of its own domain.
 if {[llength $clocks] > 1} {
-  set_clock_groups -asynchronous -group [get_clocks clk_core] -group [get_clocks clk_rx]
+  foreach {from to} {clk_core clk_rx clk_rx clk_core} {
+    set_max_delay -ignore_clock_latency $period -from [get_clocks $from] -to [get_clocks $to]
+    set_false_path -hold -from [get_clocks $from] -to [get_clocks $to]
+  }
+  set level_sync [get_cells -quiet -hierarchical {*_sync.meta* *_sync/meta*}]
+  if {[llength $level_sync] > 0} {
+    set_false_path -setup -to $level_sync
+  }
 }
 
 # Budget the paths between units

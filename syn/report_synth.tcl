@@ -152,6 +152,21 @@ foreach corner {WC BC} {
     emit [format "setup %-2s %-8s %-6s all %8.1f ps from %s to %s" \
       $corner $clock $top {*}$result]
   }
+
+  # Worst crossing path of each direction, bounded by the constraints to one period
+  if {[lsearch -exact $clocks clk_core] >= 0 && [lsearch -exact $clocks clk_rx] >= 0} {
+    foreach {from to} {clk_core clk_rx clk_rx clk_core} {
+      set paths [find_timing_paths -path_delay max -corner $corner -group_path_count 1 \
+        -from [all_registers -clock $from] -to [all_registers -clock $to]]
+      if {[llength $paths] == 0} {
+        error "report_synth: no crossing path from $from to $to at $corner"
+      }
+      set path [lindex $paths 0]
+      emit [format "setup %-2s %-8s %-6s crs %8.1f ps from %s to %s" $corner $to $top \
+        [expr {[$path slack] * 1e12}] [get_full_name [get_property $path startpoint]] \
+        [get_full_name [get_property $path endpoint]]]
+    }
+  }
   foreach unit $units {
     if {![info exists data_pins($unit)] || ![info exists clock_pins($unit)]} {
       error "report_synth: unit $unit has no registers"
