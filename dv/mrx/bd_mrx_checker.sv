@@ -10,7 +10,11 @@ module bd_mrx_checker (
     input logic [ 2:0] verdict_fill,
     input logic [ 3:0] delin_count,
     input logic [ 6:0] fifo_fill,
-    input logic        overflow,
+    input logic        fifo_cut,
+    input logic        fifo_carry_refused,
+    input logic        fifo_carried_drop,
+    input logic        fifo_ts_full,
+    input logic        fifo_carry_miss,
     input logic [ 4:0] ts_fill,
     input logic [ 1:0] ts_pop,
     input logic        rx_valid,
@@ -32,10 +36,26 @@ module bd_mrx_checker (
   assert property (@(posedge clk) disable iff (!rst_n) delin_count <= 4'd9);
   a_fifo_bound :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_fill <= 7'd64);
-  a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) !overflow);
+  a_cut_room :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_cut |-> fifo_fill < 7'd64);
 
-  // Every start segment finds its stamp
+  // A stamped start kept in its half segment finds the slot reserved for it
+  a_carry_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) !fifo_carry_miss);
+
+  // Overflow cases of the segment buffer
+  c_fifo_cut :
+  cover property (@(posedge clk) disable iff (!rst_n) fifo_cut);
+  c_carry_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) fifo_carry_refused);
+  c_carried_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) fifo_carried_drop);
+  c_ts_full :
+  cover property (@(posedge clk) disable iff (!rst_n) fifo_ts_full);
+
+  // Every start segment finds its stamp, and the queue never wraps
+  a_ts_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) ts_fill <= 5'd16);
   a_stamp_ready :
   assert property (@(posedge clk) disable iff (!rst_n) {3'd0, ts_pop} <= ts_fill);
 
@@ -70,7 +90,13 @@ bind bd_mrx bd_mrx_checker u_checker (
     .verdict_fill        (u_delin.u_verdict.verdict_fill),
     .delin_count         (bd_mrx_delin_count),
     .fifo_fill           (u_fifo.fill),
-    .overflow            (bd_mrx_ev_overflow),
+    .fifo_cut            (u_fifo.cut),
+    .fifo_carry_refused  (u_fifo.carry_refused),
+    .fifo_carried_drop   (u_fifo.carried_drop),
+    .fifo_ts_full        (u_fifo.ts_room == 7'd0),
+    .fifo_carry_miss     (u_fifo.carried & ~u_fifo.carry_drop & ~u_fifo.fits[0] &
+                          u_fifo.bd_mrx_delin_seg[BD_MRX_SE_SOP] &
+                          u_fifo.bd_mrx_delin_seg[BD_MRX_SE_TS]),
     .ts_fill             (u_ts.fill),
     .ts_pop              (bd_mrx_ts_pop),
     .rx_valid            (rx_valid),

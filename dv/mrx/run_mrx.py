@@ -72,6 +72,71 @@ def frame_stream(rng, count, kinds):
     return words
 
 
+def burst_stream(rng, bursts):
+    """Stretches of good frames, each followed by a burst of short frames at minimum gaps.
+
+    Runts of 1 to 15 bytes take two or three words, so up to eight frames start in a line
+    beat. Runts and 64-byte frames carry their number in the first byte and in the START
+    sequence field, so a repeated, reordered or spliced frame cannot pass for another.
+    """
+    words = []
+    number = 0
+    for _ in range(bursts):
+        words += frame_stream(rng, rng.randint(10, 30), ['small', 'mixed', 'mixed'])
+        for _ in range(rng.randint(50, 60)):
+            kind = rng.choice(['runt', 'runt', 'runt', 'empty', 'min'])
+            if kind == 'runt':
+                fb = bytes([number & 0xFF]) + rng.randbytes(rng.randint(0, 14))
+            elif kind == 'min':
+                body = bytes([number & 0xFF]) + rng.randbytes(59)
+                fb = body + zlib.crc32(body).to_bytes(4, 'little')
+            else:
+                fb = b''
+            words += T.frame_words(fb, seq=number & 0xFFF, cls=rng.randrange(8),
+                                   replay=rng.randrange(4), ack=rng.getrandbits(12),
+                                   ack_valid=int(rng.randrange(4) != 0))
+            number += 1
+    return words
+
+
+def match_lossy(got, expect):
+    """Pair the delivered frames with the sent ones when whole frames may be lost.
+
+    Every delivered frame must be the next sent frame still unmatched, exact, or cut short
+    with length error status. Returns the errors and the counts of exact, cut and lost
+    frames.
+    """
+    errors = []
+    whole = cut = lost = 0
+    e = 0
+    for g in got:
+        while e < len(expect):
+            x = expect[e]
+            same = (g['cls'], g['seq'], g['replay']) == (x['cls'], x['seq'], x['replay'])
+            if same and g['bytes'] == x['bytes'] and g['status'] == x['status']:
+                whole += 1
+                break
+            if same and g['status'] == mref.ST_LENGTH and len(g['bytes']) < len(x['bytes']) \
+                    and x['bytes'].startswith(g['bytes']):
+                cut += 1
+                break
+            lost += 1
+            e += 1
+        if e == len(expect):
+            errors.append('frame of %d bytes at cycle %d is repeated, out of order or mixed' %
+                          (len(g['bytes']), g['cycle']))
+            return errors, whole, cut, lost
+        x = expect[e]
+        if x.get('stamp') and g['stamp'] != x['time'] & ((1 << 80) - 1):
+            errors.append('RX stamp %s, expected %x at cycle %d' %
+                          (g['stamp'] and hex(g['stamp']), x['time'], g['cycle']))
+        if len(errors) > 20:
+            break
+        e += 1
+    lost += len(expect) - e
+    return errors, whole, cut, lost
+
+
 def pack_lines(rng, words, valid_pct, poison_pct, byp_section):
     """Beats of sixteen words, at most one message a block, with poison and verdicts."""
     lines = []
@@ -130,6 +195,8 @@ CASES = {
                   byp=(0, 0), reset=1500),
     'loop': dict(loop=True, count=900, valid=90, slot=5, msg=20, mk=5),
     'loopfull': dict(loop=True, count=3000, valid=100, slot=2, msg=30, mk=13, small=True),
+    'burst': dict(bursts=30, lossy=True),
+    'burstpoison': dict(bursts=20, lossy=True, poison=20, byp=(200, 800)),
 }
 
 
@@ -176,8 +243,12 @@ def run_case(name, cfg, simv, workdir, seed):
                  '+slot_pct=%d' % cfg['slot'], '+msg_pct=%d' % cfg['msg'],
                  '+mk_log2=%d' % cfg['mk']]
     else:
-        words = frame_stream(rng, cfg['count'], cfg['kinds'])
-        lines = pack_lines(rng, words, cfg['valid'], cfg['poison'], cfg['byp'])
+        if cfg.get('lossy'):
+            lines = pack_lines(rng, burst_stream(rng, cfg['bursts']), 100, cfg.get('poison', 0),
+                               cfg.get('byp', (0, 0)))
+        else:
+            words = frame_stream(rng, cfg['count'], cfg['kinds'])
+            lines = pack_lines(rng, words, cfg['valid'], cfg['poison'], cfg['byp'])
         with open(stim, 'w') as fh:
             for ln in lines:
                 fh.write(line_hex(ln) + '\n')
@@ -187,8 +258,10 @@ def run_case(name, cfg, simv, workdir, seed):
     errors, rec = bd_case_runner.simulate(args, log, ref.parse_log)
     if rec is None:
         return errors, 'stopped early'
-    for x in rec['X']:
-        errors.append('buffer ' + ' '.join(x))
+    overflows = len(rec['X'])
+    if not cfg.get('lossy'):
+        for x in rec['X']:
+            errors.append('buffer ' + ' '.join(x))
 
     # Reference from the logged input stream, restarted at a reset
     reset_cycle = int(rec['R'][0][0]) if rec['R'] else None
@@ -213,10 +286,19 @@ def run_case(name, cfg, simv, workdir, seed):
         if len(pre[0]) - len(got_pre) > may_lose or len(got_pre) > len(pre[0]):
             errors.append('%d frames before the reset, expected %d less up to %d in flight' %
                           (len(got_pre), len(pre[0]), may_lose))
-    if len(got) != len(expect):
+    if cfg.get('lossy'):
+        # Frames may be lost whole to overflow, so the statistics follow the delivered frames
+        lossy_errors, whole, cut, lost = match_lossy(got, expect)
+        errors += lossy_errors
+        print('  %s: %d frames exact, %d cut, %d lost, %d overflow cycles' %
+              (name, whole, cut, lost, overflows), flush=True)
+        if not lost or not overflows:
+            errors.append('the bursts lost no frame to overflow (%d overflow cycles)' % overflows)
+        expect = got
+    elif len(got) != len(expect):
         errors.append('%d frames out, expected %d' % (len(got), len(expect)))
     lat = []
-    for g, e in zip(got, expect):
+    for g, e in zip(got, expect if not cfg.get('lossy') else []):
         if g['bytes'] != e['bytes']:
             errors.append('frame bytes differ at cycle %d (%d vs %d bytes)' %
                           (g['cycle'], len(g['bytes']), len(e['bytes'])))

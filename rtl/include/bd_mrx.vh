@@ -54,9 +54,11 @@ localparam integer BD_MRX_VERDICT_DEPTH = 4;
 localparam integer BD_MRX_BYP_DELAY = 3;
 localparam integer BD_MRX_HOLD_W = 1058;
 
-// Time stamp queue
+// Time stamp queue, and the stamped starts the segment buffer may hold. Stamps read from the
+// buffer stay queued for three more cycles, two a cycle, so the limit leaves six entries.
 localparam integer BD_MRX_TS_DEPTH = 16;
 localparam integer BD_MRX_TS_AW = 4;
+localparam integer BD_MRX_TS_LIMIT = 10;
 
 // Stamp delay products and the halves of the time they are taken from
 localparam integer BD_MRX_LAT_W = 6;

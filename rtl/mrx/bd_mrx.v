@@ -149,6 +149,8 @@ module bd_mrx (
   wire bd_mrx_delin_patch;
   wire [BD_MRX_STATUS_W-1:0] bd_mrx_delin_patch_status;
   wire bd_mrx_delin_tail_open;
+  wire bd_mrx_delin_pend;
+  wire bd_mrx_delin_carry_ts;
   wire [BD_MRX_STAMPS-1:0] bd_mrx_delin_sof_s1;
   wire [BD_MRX_STAMPS*BD_TIME_W-1:0] bd_mrx_delin_sof_time_s1;
   wire [BD_MRX_STAMPS*BD_MRX_AGE_W-1:0] bd_mrx_delin_sof_age_s1;
@@ -171,6 +173,8 @@ module bd_mrx (
       .bd_mrx_delin_patch       (bd_mrx_delin_patch),
       .bd_mrx_delin_patch_status(bd_mrx_delin_patch_status),
       .bd_mrx_delin_tail_open   (bd_mrx_delin_tail_open),
+      .bd_mrx_delin_pend        (bd_mrx_delin_pend),
+      .bd_mrx_delin_carry_ts    (bd_mrx_delin_carry_ts),
       .time_now                 (time_s0),
       .bd_mrx_delin_sof_s1      (bd_mrx_delin_sof_s1),
       .bd_mrx_delin_sof_time_s1 (bd_mrx_delin_sof_time_s1),
@@ -188,6 +192,7 @@ module bd_mrx (
   // Segment buffer
   wire                               bd_mrx_fifo_valid_s2;
   wire [BD_MRX_SE_W*BD_MRX_SEGS-1:0] bd_mrx_fifo_seg_s2;
+  wire [          BD_MRX_STAMPS-1:0] bd_mrx_fifo_ts_keep_s1;
 
   bd_mrx_fifo u_fifo (
       .clk                      (clk),
@@ -197,8 +202,11 @@ module bd_mrx (
       .bd_mrx_delin_patch       (bd_mrx_delin_patch),
       .bd_mrx_delin_patch_status(bd_mrx_delin_patch_status),
       .bd_mrx_delin_tail_open   (bd_mrx_delin_tail_open),
+      .bd_mrx_delin_pend        (bd_mrx_delin_pend),
+      .bd_mrx_delin_carry_ts    (bd_mrx_delin_carry_ts),
       .bd_mrx_fifo_valid_s2     (bd_mrx_fifo_valid_s2),
       .bd_mrx_fifo_seg_s2       (bd_mrx_fifo_seg_s2),
+      .bd_mrx_fifo_ts_keep_s1   (bd_mrx_fifo_ts_keep_s1),
       .bd_mrx_ev_overflow       (bd_mrx_ev_overflow)
   );
 
@@ -213,6 +221,7 @@ module bd_mrx (
       .bd_mrx_delin_sof_time_s1(bd_mrx_delin_sof_time_s1),
       .bd_mrx_delin_sof_age_s1 (bd_mrx_delin_sof_age_s1),
       .bd_mrx_delin_sof_byp_s1 (bd_mrx_delin_sof_byp_s1),
+      .bd_mrx_fifo_ts_keep_s1  (bd_mrx_fifo_ts_keep_s1),
       .time_incr               (time_incr),
       .bd_mrx_ts_pop           (bd_mrx_ts_pop),
       .bd_mrx_ts_head          (bd_mrx_ts_head)

@@ -17,6 +17,8 @@ module bd_mrx_delin (
     bd_mrx_delin_patch,
     bd_mrx_delin_patch_status,
     bd_mrx_delin_tail_open,
+    bd_mrx_delin_pend,
+    bd_mrx_delin_carry_ts,
     time_now,
     bd_mrx_delin_sof_s1,
     bd_mrx_delin_sof_time_s1,
@@ -61,6 +63,11 @@ module bd_mrx_delin (
 
   // last buffered segment belongs to an open frame
   output reg bd_mrx_delin_tail_open;
+
+  // first segment of the beat is the half segment carried from the last beat, and the half
+  // segment kept for the next beat holds a stamped frame start
+  output wire bd_mrx_delin_pend;
+  output wire bd_mrx_delin_carry_ts;
   input wire [BD_TIME_W-1:0] time_now;
 
   // frames that reached their first byte, with their start time and age
@@ -537,6 +544,14 @@ module bd_mrx_delin (
       if (count_c == s[SEG_IDX_W-1:0]) pend_seg_c = seg_c[SW*s+:SW];
     end
   end
+
+  // Tell the buffer when its first segment is the carried half segment
+  assign bd_mrx_delin_pend = pend;
+
+  // Report a stamped start only in the beat that forms its half segment, not in the beats that
+  // hold it unchanged
+  assign bd_mrx_delin_carry_ts = pend_next & (~pend | (count_c != {SEG_IDX_W{1'b0}})) &
+      pend_seg_c[BD_MRX_SE_SOP] & pend_seg_c[BD_MRX_SE_TS];
 
   // Payload registers need no reset
   always @(posedge clk) begin

@@ -7,6 +7,7 @@ module bd_mrx_ts (
     bd_mrx_delin_sof_time_s1,
     bd_mrx_delin_sof_age_s1,
     bd_mrx_delin_sof_byp_s1,
+    bd_mrx_fifo_ts_keep_s1,
     time_incr,
     bd_mrx_ts_pop,
     bd_mrx_ts_head
@@ -31,6 +32,9 @@ module bd_mrx_ts (
   input wire [BD_MRX_STAMPS * BD_MRX_AGE_W-1:0] bd_mrx_delin_sof_age_s1;
   input wire [BD_MRX_STAMPS-1:0] bd_mrx_delin_sof_byp_s1;
   input wire [BD_MRX_INCR_W-1:0] time_incr;
+
+  // stamps whose start the segment buffer kept
+  input wire [BD_MRX_STAMPS-1:0] bd_mrx_fifo_ts_keep_s1;
 
   // stamps in frame order
   input wire [BD_MRX_STAMPS-1:0] bd_mrx_ts_pop;
@@ -91,7 +95,8 @@ module bd_mrx_ts (
       high_s3 <= {(STAMPS * HALF_W) {1'b0}};
       low_s3  <= {(STAMPS * (HALF_W + 1)) {1'b0}};
     end else begin
-      sof_s2  <= bd_mrx_delin_sof_s1;
+      // Drop the stamps of starts that the buffer refused
+      sof_s2  <= bd_mrx_delin_sof_s1 & bd_mrx_fifo_ts_keep_s1;
       time_s2 <= bd_mrx_delin_sof_time_s1;
       for (e = 0; e < STAMPS; e = e + 1) begin
         sub_s2[DELAY_W*e+:DELAY_W] <= (bd_mrx_delin_sof_byp_s1[e] ? base_byp_prod : base_prod) +
