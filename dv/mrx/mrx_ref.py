@@ -73,8 +73,9 @@ class Model:
         if not f['bytes']:
             f['stamp'] = sofs[0] < 2
             sofs[0] += 1
+        # A frame is cut at the maximum length, before the first byte past it
         if len(f['bytes']) >= FRAME_MAX:
-            f['bytes'] += data[:1]
+            f['cut'] = True
             self.end(ST_LENGTH, cycle)
             return
         f['bytes'] += data

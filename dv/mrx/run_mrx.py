@@ -36,6 +36,8 @@ def frame_stream(rng, count, kinds):
             fb = rng.randbytes(rng.randint(1, 63))
         elif kind == 'over':
             fb = rng.randbytes(rng.randint(9217, 9300))
+        elif kind == 'long':
+            fb = good_frame(rng, rng.randint(9217, 9516))
         elif kind == 'max':
             fb = good_frame(rng, 9216)
         else:
@@ -197,6 +199,7 @@ CASES = {
     'loopfull': dict(loop=True, count=3000, valid=100, slot=2, msg=30, mk=13, small=True),
     'burst': dict(bursts=30, lossy=True),
     'burstpoison': dict(bursts=20, lossy=True, poison=20, byp=(200, 800)),
+    'oversize': dict(count=120, kinds=['long', 'max', 'small'], valid=95, poison=0, byp=(0, 0)),
 }
 
 
@@ -375,7 +378,8 @@ def run_case(name, cfg, simv, workdir, seed):
         # Length errors split into undersize and oversize frames
         got_split = [sum(int(x[k]) for x in rec['L']) for k in (1, 2)]
         lens = [len(e['bytes']) for e in expect if e['status'] == mref.ST_LENGTH]
-        exp_split = [sum(1 for n in lens if n < mref.FRAME_MIN), sum(1 for n in lens if n > mref.FRAME_MAX)]
+        exp_split = [sum(1 for n in lens if n < mref.FRAME_MIN),
+                     sum(1 for e in expect if e.get('cut'))]
         if got_split != exp_split:
             errors.append('undersize and oversize events %s, expected %s' % (got_split, exp_split))
         empties = sum(int(d[2]) for d in rec['D'])

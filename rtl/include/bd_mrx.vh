@@ -43,6 +43,9 @@ localparam integer BD_MRX_BEAT_SEGS = 9;
 localparam integer BD_MRX_FIFO_DEPTH = 64;
 localparam integer BD_MRX_FIFO_AW = 6;
 
+// Length error of a frame cut at the maximum length, kept apart up to the client bus
+localparam [2:0] BD_MRX_ST_OVER = 3'd6;
+
 // Halves in a frame of the maximum length
 localparam integer BD_MRX_MAX_HALVES = 1152;
 localparam [10:0] BD_MRX_MIN_HALVES = 11'd8;

@@ -272,10 +272,9 @@ module bd_mrx_delin (
     for (w = 0; w < WORDS; w = w + 1) begin
       in_b[w] = ended[w] ? ended_start[w] : (f_in & ~over_before[w]);
       over[w] = over_any[w] & ~over_before[w];
-      half[w] = in_b[w] & half_s1[w];
+      half[w] = in_b[w] & half_s1[w] & ~over[w];
       ends[w] = in_b[w] & (end_s1[w] | over[w]);
-      hbytes[BYTES_W*w+:BYTES_W] = over[w] ? {{(BYTES_W - 1) {1'b0}}, 1'b1} :
-          bytes_s1[BYTES_W*w+:BYTES_W];
+      hbytes[BYTES_W*w+:BYTES_W] = bytes_s1[BYTES_W*w+:BYTES_W];
 
       // Halves of the frame up to and including this word, exact below sixteen
       carried_low = car[w] ? f_halves[LOW_W-1:0] : {LOW_W{1'b0}};
@@ -291,7 +290,7 @@ module bd_mrx_delin (
 
       // Check the length at the end, where only the last half can be short of eight bytes
       empty_end[w] = ends[w] & ~big & (total == {(CNT_W + 1) {1'b0}});
-      status_end[ST_W*w+:ST_W] = over[w] ? BD_ST_LENGTH : status_s1[ST_W*w+:ST_W];
+      status_end[ST_W*w+:ST_W] = over[w] ? BD_MRX_ST_OVER : status_s1[ST_W*w+:ST_W];
       if ((status_end[ST_W*w+:ST_W] == BD_ST_OK) && !big && ((total < MIN_HALVES) ||
           ((total == MIN_HALVES) && half[w] && (hbytes[BYTES_W*w+:BYTES_W] != WORD_BYTES))))
         status_end[ST_W*w+:ST_W] = BD_ST_LENGTH;
@@ -376,7 +375,6 @@ module bd_mrx_delin (
         at_end[w] = ends[w] & ~empty_end[w] & here[w] &
             (last[SEG_IDX_W*w+:SEG_IDX_W] == s[SEG_IDX_W-1:0]);
         word_data = data_s1[HALF_W*w+:HALF_W];
-        if (over[w]) word_data[HALF_W-1:BYTE_W] = {(HALF_W - BYTE_W) {1'b0}};
         word_left = WORD_BYTES[TERM_W-1:0] - hbytes[BYTES_W*w+:TERM_W];
         low_data = low_data | ({HALF_W{at_low[w]}} & word_data);
         high_data = high_data | ({HALF_W{at_high[w]}} & word_data);

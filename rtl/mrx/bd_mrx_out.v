@@ -221,6 +221,7 @@ module bd_mrx_out (
   reg [LEN_W*SEGS-1:0] flen_s;
   reg [ ST_W*SEGS-1:0] status_s;
   reg [      SEGS-1:0] eop_s;
+  reg [      SEGS-1:0] cut_s;
   reg [      ST_W-1:0] status;
   reg [        SW-1:0] entry;
   always @(*) begin
@@ -232,6 +233,8 @@ module bd_mrx_out (
       flen_s[LEN_W*s+:LEN_W] = part_len_s4[LEN_W*s+:LEN_W] + (open_s4[s] ? frame_len :
           {LEN_W{1'b0}});
       status = entry[BD_MRX_SE_STATUS+:ST_W];
+      cut_s[s] = eop_s[s] & (status == BD_MRX_ST_OVER);
+      if (status == BD_MRX_ST_OVER) status = BD_ST_LENGTH;
       if ((status == BD_ST_OK) &&
           (crc_state[CRC_W*s+:CRC_W] !=
            residue[CRC_W*entry[BD_MRX_SE_EMPTY+:BD_MRX_EMPTY_W]+:CRC_W]))
@@ -281,7 +284,7 @@ module bd_mrx_out (
           BD_ST_LENGTH: begin
             kind[EV_KINDS*s+K_LENGTH] = 1'b1;
             kind[EV_KINDS*s+K_UNDER]  = (flen < BD_FRAME_MIN[LEN_W-1:0]);
-            kind[EV_KINDS*s+K_OVER]   = (flen > BD_FRAME_MAX[LEN_W-1:0]);
+            kind[EV_KINDS*s+K_OVER]   = cut_s[s];
           end
           BD_ST_POISON: kind[EV_KINDS*s+K_POISON] = 1'b1;
           BD_ST_RETRY: kind[EV_KINDS*s+K_RETRY] = 1'b1;
