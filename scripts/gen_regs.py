@@ -68,8 +68,8 @@ RX_CNT = [("BAD_MK", 8, 1), ("BIP_ERR", 8, 1), ("PRBS_ERR", 8, 8), ("CORR_CW", 1
 
 # Unit event counters: name and width of the per-cycle count input
 EVENTS = [("TX_ABORT", 2), ("TX_DEBT_PAID", 5), ("TX_FILLER", 5), ("TX_TS_LOST", 1),
-          ("TX_MSG_SENT", 2), ("TX_INJ_SYM", 5), ("RX_RETRY", 2), ("RX_MSG_DROP", 3),
-          ("RX_EMPTY_FRAME", 3), ("RX_VERDICT_BAD", 1), ("RX_OVERFLOW", 1),
+          ("TX_MSG_SENT", 2), ("TX_INJ_SYM", 5), ("RX_RETRY", 2), ("RX_MSG_DROP", 4),
+          ("RX_EMPTY_FRAME", 5), ("RX_VERDICT_BAD", 1), ("RX_OVERFLOW", 1),
           ("LLR_NACK_SENT", 1), ("LLR_NACK_TAKEN", 1), ("LLR_REPLAY", 1), ("LLR_TIMEOUT", 1),
           ("LLR_DUP", 4), ("LLR_FUTURE", 1), ("LLR_INIT", 1), ("CBF_DROP", 2),
           ("CBF_OVERFLOW", 1), ("CDC_INSERT", 1), ("RX_UNDERSIZE", 2), ("RX_OVERSIZE", 2)]

@@ -58,7 +58,7 @@ module tb_csr;
   logic st_cbf_ovf = 1'b0;
 
   // Unit event inputs, in the order of the event counters, with their widths
-  localparam int EV_WIDTH[EVS] = '{2, 5, 5, 1, 2, 5, 2, 3, 3, 1, 1, 1, 1, 1, 1, 4, 1, 1, 2, 1, 1, 2, 2};
+  localparam int EV_WIDTH[EVS] = '{2, 5, 5, 1, 2, 5, 2, 4, 5, 1, 1, 1, 1, 1, 1, 4, 1, 1, 2, 1, 1, 2, 2};
   logic [4:0] unit_ev[EVS];
   initial for (int i = 0; i < EVS; i++) unit_ev[i] = '0;
 
@@ -122,8 +122,8 @@ module tb_csr;
       .bd_mtx_ev_ts_lost     (unit_ev[3][0:0]),
       .bd_pcs_ev_msg_sent    (unit_ev[4][1:0]),
       .bd_lane_ev_inj_sym    (unit_ev[5][4:0]),
-      .bd_mrx_ev_msg_drop    (unit_ev[7][2:0]),
-      .bd_mrx_ev_empty_frame (unit_ev[8][2:0]),
+      .bd_mrx_ev_msg_drop    (unit_ev[7][3:0]),
+      .bd_mrx_ev_empty_frame (unit_ev[8][4:0]),
       .bd_mrx_ev_verdict_bad (unit_ev[9][0:0]),
       .bd_mrx_ev_overflow    (unit_ev[10][0:0]),
       .bd_llr_ev_nack_sent   (unit_ev[11][0:0]),

@@ -52,6 +52,7 @@ class Model:
         self.cur = None
         self.empty = 0
         self.msg_drop = 0
+        self.msg_drop_at = []
 
     def end(self, status, cycle):
         f = self.cur
@@ -126,6 +127,7 @@ class Model:
                 elif t == ref.T_MSG:
                     if got_msg:
                         self.msg_drop += 1
+                        self.msg_drop_at.append(cyc)
                     else:
                         got_msg = True
                         self.msgs.append((cyc, (w >> 8) & ((1 << 48) - 1)))

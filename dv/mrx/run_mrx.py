@@ -101,6 +101,37 @@ def burst_stream(rng, bursts):
     return words
 
 
+def dense_lines(rng, beats):
+    """Beats packed with empty frames, back-to-back STARTs and message words.
+
+    A beat holds up to sixteen empty frames (each START ends the one before it), or up to
+    three dropped message words in each of its four blocks.
+    """
+    lines = []
+    for _ in range(beats):
+        pick = rng.randrange(4)
+        if pick == 0:
+            ws = [(T.start_word(rng.getrandbits(12), rng.randrange(8)), 1),
+                  (T.ctrl_word(T.T_TERM0), 1)] * 8
+        elif pick == 1:
+            ws = [(T.start_word(rng.getrandbits(12), rng.randrange(8)), 1)] * 16
+        elif pick == 2:
+            ws = [(T.msg_word(rng.randint(1, 4), rng.getrandbits(44)), 1) for _ in range(16)]
+        else:
+            ws = []
+            for _ in range(16):
+                if rng.randrange(3):
+                    ws.append((T.msg_word(rng.randint(1, 4), rng.getrandbits(44)), 1))
+                elif rng.randrange(4) == 0:
+                    ws.append((T.start_word(rng.getrandbits(12), rng.randrange(8)), 1))
+                else:
+                    ws.append((T.ctrl_word(T.T_TERM0 + rng.randrange(8), rng.getrandbits(56)), 1))
+        lines.append(dict(valid=1, words=ws, poison=0, first=0, byp=0, age=rng.getrandbits(12)))
+        if rng.randrange(3) == 0:
+            lines.append(dict(valid=0))
+    return lines
+
+
 def match_lossy(got, expect):
     """Pair the delivered frames with the sent ones when whole frames may be lost.
 
@@ -200,6 +231,7 @@ CASES = {
     'burst': dict(bursts=30, lossy=True),
     'burstpoison': dict(bursts=20, lossy=True, poison=20, byp=(200, 800)),
     'oversize': dict(count=120, kinds=['long', 'max', 'small'], valid=95, poison=0, byp=(0, 0)),
+    'dense': dict(dense=400),
 }
 
 
@@ -246,7 +278,9 @@ def run_case(name, cfg, simv, workdir, seed):
                  '+slot_pct=%d' % cfg['slot'], '+msg_pct=%d' % cfg['msg'],
                  '+mk_log2=%d' % cfg['mk']]
     else:
-        if cfg.get('lossy'):
+        if cfg.get('dense'):
+            lines = dense_lines(rng, cfg['dense'])
+        elif cfg.get('lossy'):
             lines = pack_lines(rng, burst_stream(rng, cfg['bursts']), 100, cfg.get('poison', 0),
                                cfg.get('byp', (0, 0)))
         else:
@@ -385,6 +419,11 @@ def run_case(name, cfg, simv, workdir, seed):
         empties = sum(int(d[2]) for d in rec['D'])
         if empties != model.empty:
             errors.append('%d empty frames counted, expected %d' % (empties, model.empty))
+        # Drops count in the cycle after their beat, like the messages
+        drops = sum(int(d[1]) for d in rec['D'] if int(d[0]) <= last - 2)
+        exp_drops = sum(1 for c in model.msg_drop_at if c <= last - 3)
+        if drops != exp_drops:
+            errors.append('%d message words dropped, expected %d' % (drops, exp_drops))
     two_fcs = 0
     for o in rec['O']:
         eop, status = int(o[2], 16), int(o[5], 16)

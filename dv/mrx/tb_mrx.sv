@@ -144,8 +144,8 @@ module tb_mrx;
   wire [1:0] ev_error;
   wire [1:0] ev_undersize;
   wire [1:0] ev_oversize;
-  wire [2:0] ev_msg_drop;
-  wire [2:0] ev_empty_frame;
+  wire [3:0] ev_msg_drop;
+  wire [4:0] ev_empty_frame;
   wire ev_verdict_bad;
   wire ev_overflow;
 

@@ -7,7 +7,7 @@ MRX_SIM_FLAGS = --binary --timing --assert --x-initial unique --timescale 1ns/1p
 MRX_RTL := $(shell cat rtl/mtx/mtx.f) $(filter-out $(shell cat rtl/mtx/mtx.f),$(shell cat rtl/mrx/mrx.f))
 
 # The reset case has its own target, listed in dv/known_issues.txt
-MRX_CASES := directed twofcs poison loop loopfull burst burstpoison oversize
+MRX_CASES := directed twofcs poison loop loopfull burst burstpoison oversize dense
 
 MRX_SIM := $(BUILD)/mrx/obj/simv
 MRX_DEPS := $(MRX_RTL) dv/mtx/bd_mtx_checker.sv dv/mrx/bd_mrx_checker.sv dv/mrx/tb_mrx.sv $(wildcard rtl/include/*.vh)

@@ -22,10 +22,13 @@ localparam integer BD_MRX_AGE_W = 3;
 localparam integer BD_MRX_COUNT_W = 4;
 localparam integer BD_MRX_INCR_W = 32;
 localparam integer BD_MRX_EV_W = 2;
-localparam integer BD_MRX_EV_MSG_W = 3;
 localparam integer BD_MRX_EV_BYTES_W = 15;
 localparam integer BD_MRX_EV_BINS_W = 14;
 localparam integer BD_MRX_BIN_W = 3;
+
+// A beat can drop three message words in each block and end an empty frame at every word
+localparam integer BD_MRX_EV_MSG_W = 4;
+localparam integer BD_MRX_EV_EMPTY_W = 5;
 
 // Word classes and half counts of one beat
 localparam integer BD_MRX_TYPE_W = 4;

@@ -102,7 +102,7 @@ module bd_mrx (
   output wire [BD_MRX_EV_W-1:0] bd_mrx_ev_undersize;
   output wire [BD_MRX_EV_W-1:0] bd_mrx_ev_oversize;
   output wire [BD_MRX_EV_MSG_W-1:0] bd_mrx_ev_msg_drop;
-  output wire [BD_MRX_EV_MSG_W-1:0] bd_mrx_ev_empty_frame;
+  output wire [BD_MRX_EV_EMPTY_W-1:0] bd_mrx_ev_empty_frame;
   output wire bd_mrx_ev_verdict_bad;
   output wire bd_mrx_ev_overflow;
 

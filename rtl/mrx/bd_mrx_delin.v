@@ -86,7 +86,7 @@ module bd_mrx_delin (
 
   // events
   output reg [BD_MRX_EV_MSG_W-1:0] bd_mrx_ev_msg_drop;
-  output reg [BD_MRX_EV_MSG_W-1:0] bd_mrx_ev_empty_frame;
+  output reg [BD_MRX_EV_EMPTY_W-1:0] bd_mrx_ev_empty_frame;
   output reg bd_mrx_ev_verdict_bad;
 
   localparam integer SW = BD_MRX_SE_W;
@@ -402,19 +402,19 @@ module bd_mrx_delin (
   end
 
   // Close a frame whose segments are all buffered with a patch, and count empty frames
-  reg                       patch_c;
-  reg [           ST_W-1:0] patch_status_c;
-  reg [BD_MRX_EV_MSG_W-1:0] empty_c;
+  reg                         patch_c;
+  reg [             ST_W-1:0] patch_status_c;
+  reg [BD_MRX_EV_EMPTY_W-1:0] empty_c;
   always @(*) begin
     patch_c        = 1'b0;
     patch_status_c = BD_ST_OK;
-    empty_c        = {BD_MRX_EV_MSG_W{1'b0}};
+    empty_c        = {BD_MRX_EV_EMPTY_W{1'b0}};
     for (w = 0; w < WORDS; w = w + 1) begin
       if (ends[w] & ~empty_end[w] & ~here[w]) begin
         patch_c        = 1'b1;
         patch_status_c = status_end[ST_W*w+:ST_W];
       end
-      empty_c = empty_c + {{(BD_MRX_EV_MSG_W - 1) {1'b0}}, empty_end[w]};
+      empty_c = empty_c + {{(BD_MRX_EV_EMPTY_W - 1) {1'b0}}, empty_end[w]};
     end
   end
 
@@ -511,7 +511,7 @@ module bd_mrx_delin (
       bd_mrx_delin_sof_time_s1 <= {(BD_MRX_STAMPS * BD_TIME_W) {1'b0}};
       bd_mrx_delin_sof_age_s1  <= {(BD_MRX_STAMPS * AGE_W) {1'b0}};
       bd_mrx_delin_sof_byp_s1  <= {BD_MRX_STAMPS{1'b0}};
-      bd_mrx_ev_empty_frame    <= {BD_MRX_EV_MSG_W{1'b0}};
+      bd_mrx_ev_empty_frame    <= {BD_MRX_EV_EMPTY_W{1'b0}};
       bd_mrx_ev_verdict_bad    <= 1'b0;
     end else begin
       f_in <= in_end;
@@ -529,7 +529,7 @@ module bd_mrx_delin (
       bd_mrx_delin_sof_time_s1 <= kill ? {(BD_MRX_STAMPS * BD_TIME_W) {1'b0}} : sof_time_c;
       bd_mrx_delin_sof_age_s1  <= kill ? {(BD_MRX_STAMPS * AGE_W) {1'b0}} : sof_age_c;
       bd_mrx_delin_sof_byp_s1  <= kill ? {BD_MRX_STAMPS{1'b0}} : sof_byp_c;
-      bd_mrx_ev_empty_frame    <= kill ? {{(BD_MRX_EV_MSG_W - 1) {1'b0}}, kill_empty} : empty_c;
+      bd_mrx_ev_empty_frame    <= kill ? {{(BD_MRX_EV_EMPTY_W - 1) {1'b0}}, kill_empty} : empty_c;
       bd_mrx_ev_verdict_bad    <= need & head_bad;
     end
   end
