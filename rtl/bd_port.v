@@ -439,7 +439,7 @@ module bd_port (
   wire [          BD_MRX_EV_W-1:0] bd_mrx_ev_retry;
   wire [          BD_MRX_EV_W-1:0] bd_mrx_ev_error;
   wire [      BD_MRX_EV_MSG_W-1:0] bd_mrx_ev_msg_drop;
-  wire [      BD_MRX_EV_MSG_W-1:0] bd_mrx_ev_empty_frame;
+  wire [    BD_MRX_EV_EMPTY_W-1:0] bd_mrx_ev_empty_frame;
   wire                             bd_mrx_ev_verdict_bad;
   wire                             bd_mrx_ev_overflow;
   wire [          BD_MRX_EV_W-1:0] bd_mrx_ev_undersize;
