@@ -265,11 +265,14 @@ module bd_mrx_fifo (
   // held in flops rather than a macro.
   wire [BD_MRX_FIFO_AW-1:0] tail = wr_ptr - 1'b1;
 
+  // Number the slots from where the first incoming segment would land
+  wire [BD_MRX_FIFO_AW-1:0] base = wr_ptr - {{(BD_MRX_FIFO_AW - COUNT_W) {1'b0}}, low};
+
   genvar slot;
   generate
     for (slot = 0; slot < BD_MRX_FIFO_DEPTH; slot = slot + 1) begin : g_slot
       localparam [BD_MRX_FIFO_AW-1:0] INDEX = slot;
-      wire    [BD_MRX_FIFO_AW-1:0] offset = INDEX - wr_ptr;
+      wire    [BD_MRX_FIFO_AW-1:0] place = INDEX - base;
       reg     [            SW-1:0] seg;
       reg                          write;
       reg     [            SW-1:0] write_seg;
@@ -280,13 +283,12 @@ module bd_mrx_fifo (
         write     = 1'b0;
         write_seg = {SW{1'b0}};
         for (k = 0; k < SEGS_IN; k = k + 1) begin
-          if (fits[k] && (offset == k[BD_MRX_FIFO_AW-1:0] - {{(BD_MRX_FIFO_AW - COUNT_W) {1'b0}}, low}))
-          begin
+          if (fits[k] && (place == k[BD_MRX_FIFO_AW-1:0])) begin
             write     = 1'b1;
             write_seg = bd_mrx_delin_seg[SW*k+:SW];
           end
         end
-        if (cut && (offset == {{(BD_MRX_FIFO_AW - COUNT_W) {1'b0}}, kept})) begin
+        if (cut && (place == {{(BD_MRX_FIFO_AW - COUNT_W) {1'b0}}, high})) begin
           write     = 1'b1;
           write_seg = refused_seg;
         end
