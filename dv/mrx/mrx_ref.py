@@ -52,6 +52,7 @@ class Model:
         self.cur = None
         self.empty = 0
         self.msg_drop = 0
+        self.msg_drop_at = []
 
     def end(self, status, cycle):
         f = self.cur
@@ -73,8 +74,9 @@ class Model:
         if not f['bytes']:
             f['stamp'] = sofs[0] < 2
             sofs[0] += 1
+        # A frame is cut at the maximum length, before the first byte past it
         if len(f['bytes']) >= FRAME_MAX:
-            f['bytes'] += data[:1]
+            f['cut'] = True
             self.end(ST_LENGTH, cycle)
             return
         f['bytes'] += data
@@ -125,6 +127,7 @@ class Model:
                 elif t == ref.T_MSG:
                     if got_msg:
                         self.msg_drop += 1
+                        self.msg_drop_at.append(cyc)
                     else:
                         got_msg = True
                         self.msgs.append((cyc, (w >> 8) & ((1 << 48) - 1)))

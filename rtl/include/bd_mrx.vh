@@ -22,10 +22,13 @@ localparam integer BD_MRX_AGE_W = 3;
 localparam integer BD_MRX_COUNT_W = 4;
 localparam integer BD_MRX_INCR_W = 32;
 localparam integer BD_MRX_EV_W = 2;
-localparam integer BD_MRX_EV_MSG_W = 3;
 localparam integer BD_MRX_EV_BYTES_W = 15;
 localparam integer BD_MRX_EV_BINS_W = 14;
 localparam integer BD_MRX_BIN_W = 3;
+
+// A beat can drop three message words in each block and end an empty frame at every word
+localparam integer BD_MRX_EV_MSG_W = 4;
+localparam integer BD_MRX_EV_EMPTY_W = 5;
 
 // Word classes and half counts of one beat
 localparam integer BD_MRX_TYPE_W = 4;
@@ -43,6 +46,9 @@ localparam integer BD_MRX_BEAT_SEGS = 9;
 localparam integer BD_MRX_FIFO_DEPTH = 64;
 localparam integer BD_MRX_FIFO_AW = 6;
 
+// Length error of a frame cut at the maximum length, kept apart up to the client bus
+localparam [2:0] BD_MRX_ST_OVER = 3'd6;
+
 // Halves in a frame of the maximum length
 localparam integer BD_MRX_MAX_HALVES = 1152;
 localparam [10:0] BD_MRX_MIN_HALVES = 11'd8;
@@ -54,9 +60,11 @@ localparam integer BD_MRX_VERDICT_DEPTH = 4;
 localparam integer BD_MRX_BYP_DELAY = 3;
 localparam integer BD_MRX_HOLD_W = 1058;
 
-// Time stamp queue
+// Time stamp queue, and the stamped starts the segment buffer may hold. Stamps read from the
+// buffer stay queued for three more cycles, two a cycle, so the limit leaves six entries.
 localparam integer BD_MRX_TS_DEPTH = 16;
 localparam integer BD_MRX_TS_AW = 4;
+localparam integer BD_MRX_TS_LIMIT = 10;
 
 // Stamp delay products and the halves of the time they are taken from
 localparam integer BD_MRX_LAT_W = 6;

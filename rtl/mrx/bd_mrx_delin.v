@@ -17,6 +17,8 @@ module bd_mrx_delin (
     bd_mrx_delin_patch,
     bd_mrx_delin_patch_status,
     bd_mrx_delin_tail_open,
+    bd_mrx_delin_pend,
+    bd_mrx_delin_carry_ts,
     time_now,
     bd_mrx_delin_sof_s1,
     bd_mrx_delin_sof_time_s1,
@@ -61,6 +63,11 @@ module bd_mrx_delin (
 
   // last buffered segment belongs to an open frame
   output reg bd_mrx_delin_tail_open;
+
+  // first segment of the beat is the half segment carried from the last beat, and the half
+  // segment kept for the next beat holds a stamped frame start
+  output wire bd_mrx_delin_pend;
+  output wire bd_mrx_delin_carry_ts;
   input wire [BD_TIME_W-1:0] time_now;
 
   // frames that reached their first byte, with their start time and age
@@ -79,7 +86,7 @@ module bd_mrx_delin (
 
   // events
   output reg [BD_MRX_EV_MSG_W-1:0] bd_mrx_ev_msg_drop;
-  output reg [BD_MRX_EV_MSG_W-1:0] bd_mrx_ev_empty_frame;
+  output reg [BD_MRX_EV_EMPTY_W-1:0] bd_mrx_ev_empty_frame;
   output reg bd_mrx_ev_verdict_bad;
 
   localparam integer SW = BD_MRX_SE_W;
@@ -265,10 +272,9 @@ module bd_mrx_delin (
     for (w = 0; w < WORDS; w = w + 1) begin
       in_b[w] = ended[w] ? ended_start[w] : (f_in & ~over_before[w]);
       over[w] = over_any[w] & ~over_before[w];
-      half[w] = in_b[w] & half_s1[w];
+      half[w] = in_b[w] & half_s1[w] & ~over[w];
       ends[w] = in_b[w] & (end_s1[w] | over[w]);
-      hbytes[BYTES_W*w+:BYTES_W] = over[w] ? {{(BYTES_W - 1) {1'b0}}, 1'b1} :
-          bytes_s1[BYTES_W*w+:BYTES_W];
+      hbytes[BYTES_W*w+:BYTES_W] = bytes_s1[BYTES_W*w+:BYTES_W];
 
       // Halves of the frame up to and including this word, exact below sixteen
       carried_low = car[w] ? f_halves[LOW_W-1:0] : {LOW_W{1'b0}};
@@ -284,7 +290,7 @@ module bd_mrx_delin (
 
       // Check the length at the end, where only the last half can be short of eight bytes
       empty_end[w] = ends[w] & ~big & (total == {(CNT_W + 1) {1'b0}});
-      status_end[ST_W*w+:ST_W] = over[w] ? BD_ST_LENGTH : status_s1[ST_W*w+:ST_W];
+      status_end[ST_W*w+:ST_W] = over[w] ? BD_MRX_ST_OVER : status_s1[ST_W*w+:ST_W];
       if ((status_end[ST_W*w+:ST_W] == BD_ST_OK) && !big && ((total < MIN_HALVES) ||
           ((total == MIN_HALVES) && half[w] && (hbytes[BYTES_W*w+:BYTES_W] != WORD_BYTES))))
         status_end[ST_W*w+:ST_W] = BD_ST_LENGTH;
@@ -369,7 +375,6 @@ module bd_mrx_delin (
         at_end[w] = ends[w] & ~empty_end[w] & here[w] &
             (last[SEG_IDX_W*w+:SEG_IDX_W] == s[SEG_IDX_W-1:0]);
         word_data = data_s1[HALF_W*w+:HALF_W];
-        if (over[w]) word_data[HALF_W-1:BYTE_W] = {(HALF_W - BYTE_W) {1'b0}};
         word_left = WORD_BYTES[TERM_W-1:0] - hbytes[BYTES_W*w+:TERM_W];
         low_data = low_data | ({HALF_W{at_low[w]}} & word_data);
         high_data = high_data | ({HALF_W{at_high[w]}} & word_data);
@@ -397,19 +402,19 @@ module bd_mrx_delin (
   end
 
   // Close a frame whose segments are all buffered with a patch, and count empty frames
-  reg                       patch_c;
-  reg [           ST_W-1:0] patch_status_c;
-  reg [BD_MRX_EV_MSG_W-1:0] empty_c;
+  reg                         patch_c;
+  reg [             ST_W-1:0] patch_status_c;
+  reg [BD_MRX_EV_EMPTY_W-1:0] empty_c;
   always @(*) begin
     patch_c        = 1'b0;
     patch_status_c = BD_ST_OK;
-    empty_c        = {BD_MRX_EV_MSG_W{1'b0}};
+    empty_c        = {BD_MRX_EV_EMPTY_W{1'b0}};
     for (w = 0; w < WORDS; w = w + 1) begin
       if (ends[w] & ~empty_end[w] & ~here[w]) begin
         patch_c        = 1'b1;
         patch_status_c = status_end[ST_W*w+:ST_W];
       end
-      empty_c = empty_c + {{(BD_MRX_EV_MSG_W - 1) {1'b0}}, empty_end[w]};
+      empty_c = empty_c + {{(BD_MRX_EV_EMPTY_W - 1) {1'b0}}, empty_end[w]};
     end
   end
 
@@ -506,7 +511,7 @@ module bd_mrx_delin (
       bd_mrx_delin_sof_time_s1 <= {(BD_MRX_STAMPS * BD_TIME_W) {1'b0}};
       bd_mrx_delin_sof_age_s1  <= {(BD_MRX_STAMPS * AGE_W) {1'b0}};
       bd_mrx_delin_sof_byp_s1  <= {BD_MRX_STAMPS{1'b0}};
-      bd_mrx_ev_empty_frame    <= {BD_MRX_EV_MSG_W{1'b0}};
+      bd_mrx_ev_empty_frame    <= {BD_MRX_EV_EMPTY_W{1'b0}};
       bd_mrx_ev_verdict_bad    <= 1'b0;
     end else begin
       f_in <= in_end;
@@ -524,7 +529,7 @@ module bd_mrx_delin (
       bd_mrx_delin_sof_time_s1 <= kill ? {(BD_MRX_STAMPS * BD_TIME_W) {1'b0}} : sof_time_c;
       bd_mrx_delin_sof_age_s1  <= kill ? {(BD_MRX_STAMPS * AGE_W) {1'b0}} : sof_age_c;
       bd_mrx_delin_sof_byp_s1  <= kill ? {BD_MRX_STAMPS{1'b0}} : sof_byp_c;
-      bd_mrx_ev_empty_frame    <= kill ? {{(BD_MRX_EV_MSG_W - 1) {1'b0}}, kill_empty} : empty_c;
+      bd_mrx_ev_empty_frame    <= kill ? {{(BD_MRX_EV_EMPTY_W - 1) {1'b0}}, kill_empty} : empty_c;
       bd_mrx_ev_verdict_bad    <= need & head_bad;
     end
   end
@@ -537,6 +542,14 @@ module bd_mrx_delin (
       if (count_c == s[SEG_IDX_W-1:0]) pend_seg_c = seg_c[SW*s+:SW];
     end
   end
+
+  // Tell the buffer when its first segment is the carried half segment
+  assign bd_mrx_delin_pend = pend;
+
+  // Report a stamped start only in the beat that forms its half segment, not in the beats that
+  // hold it unchanged
+  assign bd_mrx_delin_carry_ts = pend_next & (~pend | (count_c != {SEG_IDX_W{1'b0}})) &
+      pend_seg_c[BD_MRX_SE_SOP] & pend_seg_c[BD_MRX_SE_TS];
 
   // Payload registers need no reset
   always @(posedge clk) begin
