@@ -762,6 +762,8 @@ module bd_port (
       .bd_fcor_beat_reseed   (bd_fcor_beat_reseed),
       .bd_fcor_beat_byp      (bd_fcor_beat_byp),
       .bd_fcor_beat_age      (bd_fcor_beat_age),
+      .bd_fcor_byp_valid     (bd_fcor_byp_valid),
+      .bd_fcor_byp_bad       (bd_fcor_byp_bad),
       .bd_fsyn_raw_sym       (bd_fsyn_raw_sym),
       .bd_fsyn_raw_valid     (bd_fsyn_raw_valid),
       .bd_fsyn_raw_cw_start  (bd_fsyn_raw_cw_start),

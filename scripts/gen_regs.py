@@ -63,7 +63,7 @@ STATS = ["FRAMES_OK", "FCS_ERR", "LEN_ERR", "POISONED", "BIN_64", "BIN_65_127",
 
 # RX counters: name, number of counters and width of the per-cycle count input
 RX_CNT = [("BAD_MK", 8, 1), ("BIP_ERR", 8, 1), ("PRBS_ERR", 8, 8), ("CORR_CW", 1, 1),
-          ("UNCORR_CW", 1, 1), ("CORR_SYM", 1, 5), ("LANE_SYM", 8, 5), ("INVALID_BLOCK", 1, 3),
+          ("UNCORR_CW", 1, 1), ("CORR_SYM", 1, 5), ("LANE_SYM", 8, 5), ("INVALID_BLOCK", 1, 5),
           ("MSG_DROP", 1, 5), ("MK_CW", 1, 1), ("CDC_DELETE", 1, 1)]
 
 # Unit event counters: name and width of the per-cycle count input

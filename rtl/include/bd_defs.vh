@@ -56,6 +56,11 @@ localparam [3:0] BD_T_FAULT = 4'h6;
 localparam [3:0] BD_T_SLOT = 4'h7;
 localparam [3:0] BD_T_TERM0 = 4'h8;
 
+// The receiver marks the ERROR words it makes for words it cannot accept with
+// this payload bit, and the MAC takes them as poisoned. No line word carries
+// it, because the decoder rejects an ERROR word with a nonzero payload.
+localparam integer BD_ERROR_POISON_BIT = 8;
+
 // Start word fields
 localparam integer BD_ST_SEQ_LSB = 8;
 localparam integer BD_SEQ_W = 12;

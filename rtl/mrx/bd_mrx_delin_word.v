@@ -109,7 +109,8 @@ module bd_mrx_delin_word (
     blocked   = 1'b0;
     for (w = 0; w < WORDS; w = w + 1) begin
       word_type = bd_cdc_words[HALF_W*w+:TYPE_W];
-      blocked = bd_cdc_poison[w/BLOCK_WORDS];
+      blocked = bd_cdc_poison[w/BLOCK_WORDS] ||
+          (bd_cdc_ctrl[w] && word_type == BD_T_ERROR && bd_cdc_words[HALF_W*w+BD_ERROR_POISON_BIT]);
       k_bytes[BYTES_W*w+:BYTES_W] = WORD_BYTES;
       k_status[ST_W*w+:ST_W] = blocked ? BD_ST_POISON : BD_ST_ERROR;
       k_fields[FA_W*w+:FA_W] = {
