@@ -70,7 +70,11 @@ module bd_pcs_rx_checker (
     input logic [3:0] bd_pcs_rx_poison,
     input logic       bd_pcs_rx_local_fault,
     input logic       known_s1,
-    input logic       valid_s1
+    input logic       valid_s1,
+    input logic       now_valid,
+    input logic       byp_valid,
+    input logic       byp_need,
+    input logic [4:0] verdict_seen
 );
 
   default clocking cb @(posedge clk);
@@ -86,6 +90,10 @@ module bd_pcs_rx_checker (
 
   // Local fault follows alignment
   a_local_fault : assert property (!bd_lane_rx_align |=> bd_pcs_rx_local_fault);
+
+  // A bypass codeword finds its verdict, and its waiting beats never meet a beat of the FEC path
+  a_verdict_seen : assert property (byp_need |-> verdict_seen != 5'd0);
+  a_paths_apart : assert property (!(now_valid && byp_valid));
 
 endmodule
 

@@ -1,6 +1,7 @@
 // Reference model of the block code
 
 localparam int MDL_MK_PERIOD = 4;
+localparam bit [63:0] MDL_POISON_WORD = 64'h103;
 
 // Check field, bit-serial
 function automatic bit [7:0] mdl_check(bit [47:0] data);
@@ -63,7 +64,8 @@ endfunction
 typedef struct {
   bit [63:0] w[4];
   bit c[4];
-  bit bad;
+  bit invalid;
+  int bad;
   int drop;
   bit fault;
 } mdl_dec_t;
@@ -90,6 +92,7 @@ function automatic mdl_dec_t mdl_decode(bit [256:0] b);
   mdl_dec_t d;
   int pos;
   bit first_done = 0;
+  d.invalid = 0;
   d.bad = 0;
   d.drop = 0;
   d.fault = 0;
@@ -105,7 +108,7 @@ function automatic mdl_dec_t mdl_decode(bit [256:0] b);
       d.w[k] = 64'h3;
       d.c[k] = 1;
     end
-    d.bad = 1;
+    d.invalid = 1;
     return d;
   end
   pos = 5;
@@ -121,8 +124,8 @@ function automatic mdl_dec_t mdl_decode(bit [256:0] b);
     end
     if (d.c[k]) begin
       if (!mdl_word_ok(d.w[k])) begin
-        d.w[k] = 64'h3;
-        d.bad = 1;
+        d.w[k] = MDL_POISON_WORD;
+        d.bad++;
       end else if (d.w[k][3:0] == 4'h5 && mdl_check(d.w[k][55:8]) != d.w[k][63:56]) begin
         d.w[k] = 64'h1;
         d.drop++;

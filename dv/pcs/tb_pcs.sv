@@ -14,6 +14,7 @@ module tb_pcs;
   localparam int TX_LAT = 2;
   localparam int RX_LAT = 2;
   localparam int SNOOP_LAT = 4;
+  localparam int VERDICT_WAIT = 5;
 
   bit clk = 0;
   bit rst_n = 0;
@@ -47,6 +48,8 @@ module tb_pcs;
   logic          fcor_reseed;
   logic          fcor_byp;
   logic [  11:0] fcor_age;
+  logic          fcor_byp_valid;
+  logic          fcor_byp_bad;
   logic [ 999:0] raw_sym;
   logic          raw_valid;
   logic          raw_cw_start;
@@ -67,7 +70,7 @@ module tb_pcs;
   wire           rx_remote_fault;
   wire           snoop_valid;
   wire  [  47:0] snoop_msg;
-  wire  [   2:0] ev_bad_block;
+  wire  [   4:0] ev_bad_block;
   wire  [   4:0] ev_msg_drop;
 
   // Receiver's E and the value the PCS saw in each cycle. ACK_CREDIT and NACK offers carry the E
@@ -110,6 +113,8 @@ module tb_pcs;
       .bd_fcor_beat_reseed   (fcor_reseed),
       .bd_fcor_beat_byp      (fcor_byp),
       .bd_fcor_beat_age      (fcor_age),
+      .bd_fcor_byp_valid     (fcor_byp_valid),
+      .bd_fcor_byp_bad       (fcor_byp_bad),
       .bd_fsyn_raw_sym       (raw_sym),
       .bd_fsyn_raw_valid     (raw_valid),
       .bd_fsyn_raw_cw_start  (raw_cw_start),
@@ -153,12 +158,13 @@ module tb_pcs;
   bit fault_force = 0;
   bit fault_local_value = 0;
   bit tail_phase = 0;
+  bit dir_rx = 0;
 
   task automatic check(bit ok, string what);
     if (ok) passed++;
     else begin
       failed++;
-      if (failed < 20) $display("FAIL cycle %0d: %s", cyc, what);
+      if (failed < 20 || dir_rx) $display("FAIL cycle %0d: %s", cyc, what);
     end
   endtask
 
@@ -305,7 +311,7 @@ module tb_pcs;
       bit go;
 
       // Issue requests ahead of the line
-      go = traffic_on && !reqs_hold && (tail_phase || req_issued - line_beats_used < 14) && ($urandom_range(0, 9) != 0);
+      go = traffic_on && !reqs_hold && (tail_phase || req_issued - line_beats_used < 24) && ($urandom_range(0, 9) != 0);
       r = role_of(req_issued);
       bd_lane_req <= go;
       bd_lane_req_reseed <= go && r.reseed;
@@ -362,7 +368,7 @@ module tb_pcs;
           exp_ids.push_back(msg_id_next++);
           exp_taken.push_back(cyc);
         end
-        if (directed) dir_done++;
+        if (directed && dir_done != dir_asked) dir_done++;
       end
       if (directed) begin
         // Directed offers stand until taken
@@ -503,7 +509,7 @@ module tb_pcs;
         mdl_dec_t d;
         blk[256:1] = blk[256:1] ^ ks;
         d = mdl_decode(blk);
-        check(!d.bad && d.drop == 0, "transmitted block decodes cleanly");
+        check(!d.invalid && d.bad == 0 && d.drop == 0, "transmitted block decodes cleanly");
         for (int k = 0; k < 4; k++) begin
           automatic int w = 4 * q + k;
           automatic bit free = e.c[w] && (e.w[w][3:0] == 1 || e.w[w][3:0] == 7);
@@ -585,13 +591,75 @@ module tb_pcs;
     int bad;
     int drop;
     bit fault;
+    int inject;
   } rx_exp_t;
   rx_exp_t rx_exp[$];
   int align_timer = 0;
   int corrupted = 0;
+  int starts_kept = 0;
+  int bad_counted = 0;
+  bit remote_d1 = 0;
+  int align_low_at = -1000;
   int rx_beats = 0;
   int fault_beats = 0;
   int remote_seen = 0;
+
+  // Word actions expected in each cycle. Those of a bypass beat come VERDICT_WAIT cycles after
+  // its decode, and only when its codeword's verdict is good.
+  typedef struct {
+    int bad;
+    int drop;
+    bit fault;
+  } act_t;
+  act_t act_exp[int];
+
+  // Codeword mode and bypass verdict of the presented beats
+  bit pres_byp = 0;
+  bit pres_bad = 0;
+  bit mode_next = 0;
+  bit mode_set = 0;
+  int byp_last = -100;
+  int verdict_at = -1;
+  bit verdict_bad_next = 0;
+  int beat_in_cw = 0;
+  int inject_beat = 0;
+  bit [57:0] pres_scr;
+  logic fcor_cw_bad;
+  logic [1:0] fcor_inject;
+  int byp_cws = 0;
+  int byp_cws_bad = 0;
+
+  // Controls of the directed receive phases
+  bit force_byp = 0;
+  bit force_fec = 0;
+  int byp_bad_pct = 30;
+  bit inject_fault = 0;
+  int inject_bad = 0;
+  int fault_injected = 0;
+  int remote_rises = 0;
+
+  // Build a block from plain words and scramble it
+  function automatic bit [256:0] scrambled_block(bit [63:0] w[4], bit c[4], bit [255:0] ks);
+    bit [256:0] blk = mdl_encode(w, c);
+    blk[256:1] = blk[256:1] ^ ks;
+    return blk;
+  endfunction
+
+  function automatic bit [63:0] start_word(bit good);
+    bit [47:0] st = {18'd0, 13'($urandom), 2'($urandom), 3'($urandom), 12'($urandom)};
+    bit [7:0] chk = mdl_check(st);
+    if (!good) chk ^= 8'(1 << $urandom_range(0, 7));
+    return {chk, st, 8'h02};
+  endfunction
+
+  // A bad word of type 0, type 7 or a START with a failed check
+  function automatic bit [63:0] bad_word(int kind);
+    case (kind % 3)
+      0: return {$urandom, 24'($urandom), 8'h00};
+      1: return 64'h7;
+      default: return start_word(0);
+    endcase
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -602,6 +670,10 @@ module tb_pcs;
       fcor_byp <= 0;
       fcor_age <= 0;
       fcor_beat <= 0;
+      fcor_byp_valid <= 0;
+      fcor_byp_bad <= 0;
+      fcor_cw_bad <= 0;
+      fcor_inject <= 0;
       align <= 0;
     end else begin
       align_timer++;
@@ -629,12 +701,21 @@ module tb_pcs;
             e.w[4*q+k] = known ? d.w[k] : 64'h3;
             e.c[4*q+k] = known ? d.c[k] : 1;
           end
-          e.poison[q] = !known || d.bad || fcor_poison;
+          e.poison[q] = !known || d.invalid || fcor_poison;
           if (known && !fcor_poison) begin
-            e.bad += d.bad;
+            e.bad += d.bad + int'(d.invalid);
             e.drop += d.drop;
             e.fault |= d.fault;
           end
+        end
+        e.inject = fcor_inject;
+        if (!fcor_byp || !fcor_cw_bad) begin
+          automatic int at = fcor_byp ? e.due + VERDICT_WAIT : e.due;
+          automatic act_t a = act_exp.exists(at) ? act_exp[at] : '{0, 0, 0};
+          a.bad += e.bad;
+          a.drop += e.drop;
+          a.fault |= e.fault;
+          act_exp[at] = a;
         end
         if (!align) rx_ok = 0;
         else if (fcor_reseed) rx_ok = 1;
@@ -642,22 +723,92 @@ module tb_pcs;
       end else if (!align) rx_ok = 0;
       lf_expect <= !(align && rx_ok);
 
+      // Drive the bypass verdict of the current codeword 2 to 4 cycles after its first beat
+      fcor_byp_valid <= verdict_at == cyc;
+      fcor_byp_bad   <= verdict_at == cyc && verdict_bad_next;
+
       // Present the next transmitted beat after the pipe
       if (rx_pipe.size() > PIPE) begin
-        automatic tx_beat_t b = rx_pipe.pop_front();
-        automatic bit [1027:0] beat = b.beat;
-        if ($urandom_range(0, 14) == 0) begin
-          automatic int n = $urandom_range(1, 3);
-          for (int i = 0; i < n; i++) beat[$urandom_range(0, 1027)] ^= 1;
-          corrupted++;
+        automatic tx_beat_t b = rx_pipe[0];
+        automatic bit go;
+        if (b.role.first && !mode_set) begin
+          mode_next = force_byp ? 1 : force_fec ? 0 : $urandom_range(0, 3) == 0 ? !pres_byp : pres_byp;
+          mode_set  = 1;
         end
-        fcor_valid <= 1;
-        fcor_beat <= beat;
-        fcor_reseed <= b.role.reseed;
-        fcor_first <= b.role.first;
-        fcor_poison <= $urandom_range(0, 19) == 0;
-        fcor_byp <= 1'($urandom);
-        fcor_age <= 12'($urandom);
+
+        // Leave the FEC path idle while bypass actions wait, as the decoder does when it leaves bypass
+        go = !(b.role.first && !mode_next && cyc - byp_last <= VERDICT_WAIT);
+        if (go) begin
+          automatic bit [1027:0] beat = b.beat;
+          automatic bit [255:0] ks[4];
+          automatic bit [1:0] inject = 0;
+          void'(rx_pipe.pop_front());
+          if (b.role.first) begin
+            pres_byp = mode_next;
+            mode_set = 0;
+            beat_in_cw = 0;
+            inject_beat = $urandom_range(0, 3);
+            if (pres_byp) begin
+              pres_bad = $urandom_range(0, 99) < byp_bad_pct;
+              verdict_at = cyc + $urandom_range(2, 4);
+              verdict_bad_next = pres_bad;
+              byp_cws++;
+              if (pres_bad) byp_cws_bad++;
+            end
+          end else begin
+            beat_in_cw++;
+          end
+          if (b.role.reseed) pres_scr = SEED;
+          for (int q = 0; q < 4; q++) ks[q] = mdl_keystream(pres_scr);
+
+          if (!dir_rx && $urandom_range(0, 14) == 0) begin
+            automatic int n = $urandom_range(1, 3);
+            for (int i = 0; i < n; i++) beat[$urandom_range(0, 1027)] ^= 1;
+            corrupted++;
+          end
+
+          // Put a remote fault word into block 2 of one beat of a bypass codeword
+          if (inject_fault && pres_byp && beat_in_cw == inject_beat) begin
+            automatic bit [63:0] w[4] = '{64'h206, 64'h1, 64'h1, 64'h1};
+            automatic bit c[4] = '{1, 1, 1, 1};
+            beat[257*2+:257] = scrambled_block(w, c, ks[2]);
+            fault_injected++;
+          end
+
+          // Put a bad word ahead of a TERM and the next START in every block, or bad words only
+          if (inject_bad > 0 && !pres_byp) begin
+            for (int q = 0; q < 4; q++) begin
+              automatic bit [63:0] w[4];
+              automatic bit c[4];
+              if (inject_bad > 1) begin
+                w = '{bad_word(q), {$urandom, $urandom}, 64'h8, start_word(1)};
+                c = '{1, 0, 1, 1};
+              end else begin
+                for (int k = 0; k < 4; k++) begin
+                  w[k] = bad_word(q + k);
+                  c[k] = 1;
+                end
+              end
+              beat[257*q+:257] = scrambled_block(w, c, ks[q]);
+            end
+            inject = inject_bad > 1 ? 1 : 2;
+            inject_bad--;
+          end
+
+          fcor_valid <= 1;
+          fcor_beat <= beat;
+          fcor_reseed <= b.role.reseed;
+          fcor_first <= b.role.first;
+          fcor_poison <= !pres_byp && !dir_rx && $urandom_range(0, 19) == 0;
+          fcor_byp <= pres_byp;
+          fcor_cw_bad <= pres_byp && pres_bad;
+          fcor_inject <= inject;
+          fcor_age <= 12'($urandom);
+          if (pres_byp) byp_last = cyc;
+        end else begin
+          fcor_valid <= 0;
+          fcor_reseed <= 0;
+        end
       end else begin
         fcor_valid <= 0;
         fcor_reseed <= 0;
@@ -678,13 +829,38 @@ module tb_pcs;
       check(ok, "received words match the model");
       check(rx_poison == e.poison, $sformatf("poison %h expected %h", rx_poison, e.poison));
       check(rx_first == e.first && rx_byp == e.byp && rx_age == e.age, "side band follows the beat");
-      check(ev_bad_block == 3'(e.bad) && ev_msg_drop == 5'(e.drop), "bad block and drop counts");
-      if (e.fault) fault_beats++;
+      if (e.inject == 1) begin
+        check(rx_poison == 0, "no block poisoned beside a bad word");
+        for (int q = 0; q < 4; q++) begin
+          check(rx_words[64*(4*q)+:64] == MDL_POISON_WORD && rx_words[64*(4*q+3)+:4] == 4'h2,
+                "bad word made a poisoned ERROR word and the START behind it delivered");
+          if (rx_words[64*(4*q+3)+:4] == 4'h2 && rx_poison[q] == 0) starts_kept++;
+        end
+      end
       rx_beats++;
     end else if (rst_n && rx_exp.size() > 0) begin
       check(rx_exp[0].due > cyc && !rx_valid, "receive latency");
     end
     if (rst_n && rx_remote_fault) remote_seen++;
+
+    // Word actions and remote fault, cycle by cycle
+    if (tail_phase) act_exp.delete();
+    else if (rst_n) begin
+      automatic act_t a = act_exp.exists(cyc) ? act_exp[cyc] : '{0, 0, 0};
+      act_exp.delete(cyc);
+      check(ev_bad_block == 5'(a.bad) && ev_msg_drop == 5'(a.drop),
+            $sformatf("bad word and drop counts %0d and %0d, expected %0d and %0d", ev_bad_block, ev_msg_drop,
+                      a.bad, a.drop));
+      if (a.fault && cyc - align_low_at > 12) check(rx_remote_fault, "remote fault raised by an accepted fault word");
+      if (rx_remote_fault && !remote_d1) begin
+        remote_rises++;
+        check(a.fault, "remote fault raised only by a fault word of an accepted beat");
+      end
+      if (a.fault) fault_beats++;
+      bad_counted += int'(ev_bad_block);
+    end
+    remote_d1 = rx_remote_fault;
+    if (!align) align_low_at = cyc;
     if (rst_n && cyc > 10 && !tail_phase) check(rx_local_fault == lf_expect, "local fault until aligned and seeded");
   end
 
@@ -975,6 +1151,64 @@ module tb_pcs;
     owed_force = 0;
   endtask
 
+  // Remote fault words in bypass codewords whose verdict is bad, then good
+  task automatic phase_bypass_fault();
+    int rises_before;
+    int injected_before;
+    $display("cycle %0d: remote fault words in bypass codewords with a bad verdict", cyc);
+    @(negedge clk);
+    dir_rx = 1;
+    force_byp = 1;
+    byp_bad_pct = 100;
+    repeat (30) @(negedge clk);
+    rises_before = remote_rises;
+    injected_before = fault_injected;
+    inject_fault = 1;
+    repeat (400) @(negedge clk);
+    inject_fault = 0;
+    repeat (30) @(negedge clk);
+    $display("cycle %0d: %0d fault words in bad bypass codewords, remote fault raised %0d times", cyc,
+             fault_injected - injected_before, remote_rises - rises_before);
+    check(fault_injected - injected_before > 20, "fault words placed in bad bypass codewords");
+    check(remote_rises == rises_before && !rx_remote_fault,
+          "no remote fault from a fault word of a bad bypass codeword");
+    byp_bad_pct = 0;
+    repeat (30) @(negedge clk);
+    injected_before = fault_injected;
+    inject_fault = 1;
+    repeat (40) @(negedge clk);
+    inject_fault = 0;
+    repeat (30) @(negedge clk);
+    $display("cycle %0d: %0d fault words in good bypass codewords, remote fault raised %0d times", cyc,
+             fault_injected - injected_before, remote_rises - rises_before);
+    check(remote_rises > rises_before, "remote fault from a fault word of a good bypass codeword");
+    repeat (40) @(negedge clk);
+    byp_bad_pct = 30;
+    force_byp = 0;
+    dir_rx = 0;
+  endtask
+
+  // Bad words ahead of a valid START in the same block, and a beat of bad words only
+  task automatic phase_bad_words();
+    int counted_before;
+    int starts_before;
+    $display("cycle %0d: bad words ahead of the next START in one block", cyc);
+    @(negedge clk);
+    dir_rx = 1;
+    force_fec = 1;
+    repeat (30) @(negedge clk);
+    counted_before = bad_counted;
+    starts_before = starts_kept;
+    inject_bad = 4;
+    repeat (60) @(negedge clk);
+    $display("cycle %0d: %0d STARTs delivered beside bad words, %0d bad words counted", cyc,
+             starts_kept - starts_before, bad_counted - counted_before);
+    check(inject_bad == 0 && starts_kept - starts_before == 12, "every START beside a bad word delivered");
+    check(bad_counted - counted_before == 28, "each bad word counted, sixteen in one beat");
+    force_fec = 0;
+    dir_rx = 0;
+  endtask
+
   // Core reset with queued messages
   task automatic phase_core_reset();
     bit taken;
@@ -1034,6 +1268,8 @@ module tb_pcs;
     offers_on = 0;
     phase_link_drop();
     phase_resend();
+    phase_bypass_fault();
+    phase_bad_words();
     traffic_on = 0;
     repeat (DRAIN_CYCLES) @(posedge clk);
 
@@ -1050,6 +1286,8 @@ module tb_pcs;
     check(acks_live > 10, "queued ACK_CREDIT words refreshed with a newer E");
     check(nacks_kept > 10 && others_kept > 5, "NACK, INIT and INIT_ACK words kept while E moved");
     check(corrupted > 20, "corrupted beats exercised");
+    $display("bypass: %0d codewords, %0d with a bad verdict", byp_cws, byp_cws_bad);
+    check(byp_cws > 100 && byp_cws_bad > 20, "bypass codewords with good and bad verdicts exercised");
     check(fault_beats > 0 && remote_seen > 0, "remote fault received and flagged");
     foreach (nack_first_line[i]) begin
       check(nack_reported.exists(i), $sformatf("clean NACK %0d snooped", i));

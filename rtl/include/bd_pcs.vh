@@ -13,6 +13,11 @@ localparam integer BD_PCS_NACK_CNT_W = 6;
 localparam integer BD_PCS_NACK_PLACED_W = 3;
 localparam integer BD_PCS_FAULT_HOLD = 8;
 
+// A bypass verdict comes 2 to 4 cycles after the first beat of its codeword
+// reaches the receiver. Word actions of bypass beats wait this many cycles
+// after decode and take the verdict seen in the cycles between.
+localparam integer BD_PCS_VERDICT_WAIT = 5;
+
 // Queue entries placed in one beat, fewer in the beat of a NACK's first copy
 localparam integer BD_PCS_PLACED_W = 2;
 localparam [1:0] BD_PCS_PLACE_MAX = 2'd3;

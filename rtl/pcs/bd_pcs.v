@@ -33,6 +33,8 @@ module bd_pcs (
     bd_fcor_beat_reseed,
     bd_fcor_beat_byp,
     bd_fcor_beat_age,
+    bd_fcor_byp_valid,
+    bd_fcor_byp_bad,
     bd_fsyn_raw_sym,
     bd_fsyn_raw_valid,
     bd_fsyn_raw_cw_start,
@@ -95,6 +97,8 @@ module bd_pcs (
   input wire bd_fcor_beat_reseed;
   input wire bd_fcor_beat_byp;
   input wire [BD_BLOCKS_PER_BEAT * BD_MRX_AGE_W-1:0] bd_fcor_beat_age;
+  input wire bd_fcor_byp_valid;
+  input wire bd_fcor_byp_bad;
   input wire [BD_LINE_W-1:0] bd_fsyn_raw_sym;
   input wire bd_fsyn_raw_valid;
   input wire bd_fsyn_raw_cw_start;
@@ -153,6 +157,8 @@ module bd_pcs (
       .bd_fcor_beat_reseed   (bd_fcor_beat_reseed),
       .bd_fcor_beat_byp      (bd_fcor_beat_byp),
       .bd_fcor_beat_age      (bd_fcor_beat_age),
+      .bd_fcor_byp_valid     (bd_fcor_byp_valid),
+      .bd_fcor_byp_bad       (bd_fcor_byp_bad),
       .bd_lane_rx_align      (bd_lane_rx_align),
       .bd_pcs_rx_words       (bd_pcs_rx_words),
       .bd_pcs_rx_ctrl        (bd_pcs_rx_ctrl),

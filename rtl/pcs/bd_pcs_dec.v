@@ -4,6 +4,7 @@ module bd_pcs_dec (
     block,
     words,
     ctrl,
+    invalid,
     bad,
     drop,
     fault_remote
@@ -18,12 +19,14 @@ module bd_pcs_dec (
   input wire [BD_BLOCK_W-1:0] block;
   output reg [BD_PCS_BLOCK_DATA_W-1:0] words;
   output reg [BD_PCS_BLOCK_WORDS-1:0] ctrl;
-  output reg bad;
+  output reg invalid;
+  output reg [BD_PCS_BLOCK_WORDS-1:0] bad;
   output reg [BD_PCS_DROP_W-1:0] drop;
   output reg [BD_PCS_BLOCK_WORDS-1:0] fault_remote;
 
   localparam integer WORDS = 4;
   localparam [63:0] ERROR_WORD = {60'd0, BD_T_ERROR};
+  localparam [63:0] POISON_WORD = ERROR_WORD | (64'd1 << BD_ERROR_POISON_BIT);
   localparam [63:0] IDLE_WORD = {60'd0, BD_T_IDLE};
   localparam integer START_ZERO_W = BD_PCS_CHECK_LSB - BD_PCS_START_ZERO_LSB;
 
@@ -39,7 +42,8 @@ module bd_pcs_dec (
   always @(*) begin
     words = block[256:1];
     ctrl = 4'd0;
-    bad = 1'b0;
+    invalid = 1'b0;
+    bad = 4'd0;
     drop = 3'd0;
     fault_remote = 4'd0;
     seen = 1'b0;
@@ -53,9 +57,9 @@ module bd_pcs_dec (
 
     // Reject a control block without control words
     if (!block[0] && block[4:1] == 4'd0) begin
-      words = {WORDS{ERROR_WORD}};
-      ctrl  = 4'hF;
-      bad   = 1'b1;
+      words   = {WORDS{ERROR_WORD}};
+      ctrl    = 4'hF;
+      invalid = 1'b1;
     end else if (!block[0]) begin
       ctrl = block[4:1];
       for (k = 0; k < WORDS; k = k + 1) begin
@@ -96,8 +100,8 @@ module bd_pcs_dec (
 
           // Replace bad words and drop failed messages
           if (!valid) begin
-            word = ERROR_WORD;
-            bad  = 1'b1;
+            word   = POISON_WORD;
+            bad[k] = 1'b1;
           end else if (kind == BD_T_MSG && bd_pcs_check(word[55:8]) != word[63:56]) begin
             word = IDLE_WORD;
             drop = drop + 3'd1;

@@ -10,6 +10,8 @@ module bd_pcs_rx (
     bd_fcor_beat_reseed,
     bd_fcor_beat_byp,
     bd_fcor_beat_age,
+    bd_fcor_byp_valid,
+    bd_fcor_byp_bad,
     bd_lane_rx_align,
     bd_pcs_rx_words,
     bd_pcs_rx_ctrl,
@@ -41,6 +43,7 @@ module bd_pcs_rx (
   localparam integer BAD_W = BD_RXCNT_INVALID_BLOCK_INC_W;
   localparam integer DROPS_W = BD_RXCNT_MSG_DROP_INC_W;
   localparam integer HOLD_W = 4;
+  localparam integer WAIT = BD_PCS_VERDICT_WAIT;
   localparam [BD_WORD_W-1:0] ERROR_WORD = {{(BD_WORD_W - BD_PCS_TYPE_W) {1'b0}}, BD_T_ERROR};
 
   input wire clk;
@@ -54,6 +57,8 @@ module bd_pcs_rx (
   input wire bd_fcor_beat_reseed;
   input wire bd_fcor_beat_byp;
   input wire [AGE_W-1:0] bd_fcor_beat_age;
+  input wire bd_fcor_byp_valid;
+  input wire bd_fcor_byp_bad;
   input wire bd_lane_rx_align;
 
   // decoded beat
@@ -140,7 +145,8 @@ module bd_pcs_rx (
   // Decode the four blocks
   wire [BD_WORDS_W-1:0] dec_words;
   wire [WORDS-1:0] dec_ctrl;
-  wire [BLOCKS-1:0] dec_bad;
+  wire [BLOCKS-1:0] dec_invalid;
+  wire [WORDS-1:0] dec_bad;
   wire [BLOCKS*DROP_W-1:0] dec_drop;
   wire [WORDS-1:0] dec_fault;
   genvar b;
@@ -151,14 +157,15 @@ module bd_pcs_rx (
           .block       (beat_s1[BD_BLOCK_W*b+:BD_BLOCK_W]),
           .words       (dec_words[DATA_W*b+:DATA_W]),
           .ctrl        (dec_ctrl[BLOCK_WORDS*b+:BLOCK_WORDS]),
-          .bad         (dec_bad[b]),
+          .invalid     (dec_invalid[b]),
+          .bad         (dec_bad[BLOCK_WORDS*b+:BLOCK_WORDS]),
           .drop        (dec_drop[DROP_W*b+:DROP_W]),
           .fault_remote(dec_fault[BLOCK_WORDS*b+:BLOCK_WORDS])
       );
     end
   endgenerate
 
-  // Count bad blocks and dropped messages
+  // Count invalid blocks, bad words and dropped messages
   reg [BAD_W-1:0] bad_count;
   reg [DROPS_W-1:0] drop_count;
   integer c;
@@ -167,12 +174,75 @@ module bd_pcs_rx (
     bad_count  = {BAD_W{1'b0}};
     drop_count = {DROPS_W{1'b0}};
     for (c = 0; c < BLOCKS; c = c + 1) begin
-      bad_count  = bad_count + {{(BAD_W - 1) {1'b0}}, dec_bad[c]};
+      bad_count  = bad_count + {{(BAD_W - 1) {1'b0}}, dec_invalid[c]};
       drop_count = drop_count + {{(DROPS_W - DROP_W) {1'b0}}, dec_drop[DROP_W*c+:DROP_W]};
+    end
+    for (c = 0; c < WORDS; c = c + 1) begin
+      bad_count = bad_count + {{(BAD_W - 1) {1'b0}}, dec_bad[c]};
     end
   end
 
-  wire fault_seen = valid_s1 && known_s1 && !poison_s1 && (dec_fault != {WORDS{1'b0}});
+  // Word actions of the beat
+  wire act_ok = valid_s1 && known_s1 && !poison_s1;
+  wire beat_fault = act_ok && (dec_fault != {WORDS{1'b0}});
+  wire [BAD_W-1:0] beat_bad = act_ok ? bad_count : {BAD_W{1'b0}};
+  wire [DROPS_W-1:0] beat_drop = act_ok ? drop_count : {DROPS_W{1'b0}};
+
+  // Hold the actions of bypass beats until their codeword's verdict is known
+  reg [WAIT-1:0] wait_valid;
+  reg [WAIT-1:0] wait_first;
+  reg [WAIT-1:0] wait_fault;
+  reg [WAIT*BAD_W-1:0] wait_bad;
+  reg [WAIT*DROPS_W-1:0] wait_drop;
+  reg [WAIT-1:0] verdict_seen;
+  reg [WAIT-1:0] verdict_bad;
+  reg cw_bad;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_valid <= {WAIT{1'b0}};
+      wait_first <= {WAIT{1'b0}};
+      wait_fault <= {WAIT{1'b0}};
+      wait_bad <= {WAIT * BAD_W{1'b0}};
+      wait_drop <= {WAIT * DROPS_W{1'b0}};
+      verdict_seen <= {WAIT{1'b0}};
+      verdict_bad <= {WAIT{1'b0}};
+    end else begin
+      wait_valid <= {wait_valid[WAIT-2:0], valid_s1 && byp_s1};
+      wait_first <= {wait_first[WAIT-2:0], first_s1};
+      wait_fault <= {wait_fault[WAIT-2:0], beat_fault};
+      wait_bad <= {wait_bad[(WAIT-1)*BAD_W-1:0], beat_bad};
+      wait_drop <= {wait_drop[(WAIT-1)*DROPS_W-1:0], beat_drop};
+      verdict_seen <= {verdict_seen[WAIT-2:0], bd_fcor_byp_valid};
+      verdict_bad <= {verdict_bad[WAIT-2:0], bd_fcor_byp_bad};
+    end
+  end
+
+  // Take the verdict seen since the first beat. Only this codeword's verdict
+  // can fall in the window, as the one before comes by its first beat and the
+  // next one at least six cycles after it. A missing verdict counts as bad.
+  wire byp_valid = wait_valid[WAIT-1];
+  wire byp_need = byp_valid && wait_first[WAIT-1];
+  wire need_bad = (verdict_seen == {WAIT{1'b0}}) || ((verdict_seen & verdict_bad) != {WAIT{1'b0}});
+  wire byp_drop = byp_need ? need_bad : cw_bad;
+  wire byp_act = byp_valid && !byp_drop;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cw_bad <= 1'b1;
+    end else if (byp_need) begin
+      cw_bad <= need_bad;
+    end
+  end
+
+  // Merge the FEC and bypass actions. The decoder sends no beat for about 32
+  // cycles when it leaves bypass, so the two paths never act in one cycle.
+  wire now_valid = valid_s1 && !byp_s1;
+  wire act_beat = now_valid || byp_valid;
+  wire fault_seen = (now_valid && beat_fault) || (byp_act && wait_fault[WAIT-1]);
+  wire [BAD_W-1:0] act_bad = now_valid ? beat_bad : byp_act ? wait_bad[(WAIT-1)*BAD_W+:BAD_W] : {BAD_W{1'b0}};
+  wire [DROPS_W-1:0] act_drop = now_valid ? beat_drop :
+      byp_act ? wait_drop[(WAIT-1)*DROPS_W+:DROPS_W] : {DROPS_W{1'b0}};
 
   // Register the decoded beat
   always @(posedge clk or negedge rst_n) begin
@@ -192,13 +262,13 @@ module bd_pcs_rx (
       bd_pcs_rx_age   <= age_s1;
       if (known_s1) begin
         bd_pcs_rx_ctrl   <= dec_ctrl;
-        bd_pcs_rx_poison <= dec_bad | {BLOCKS{poison_s1}};
+        bd_pcs_rx_poison <= dec_invalid | {BLOCKS{poison_s1}};
       end else begin
         bd_pcs_rx_ctrl   <= {WORDS{1'b1}};
         bd_pcs_rx_poison <= {BLOCKS{1'b1}};
       end
-      bd_pcs_ev_bad_block <= (valid_s1 && known_s1 && !poison_s1) ? bad_count : {BAD_W{1'b0}};
-      bd_pcs_ev_msg_drop  <= (valid_s1 && known_s1 && !poison_s1) ? drop_count : {DROPS_W{1'b0}};
+      bd_pcs_ev_bad_block <= act_bad;
+      bd_pcs_ev_msg_drop  <= act_drop;
     end
   end
 
@@ -223,7 +293,7 @@ module bd_pcs_rx (
       end else if (fault_seen) begin
         fault_hold <= BD_PCS_FAULT_HOLD[HOLD_W-1:0];
         bd_pcs_rx_remote_fault <= 1'b1;
-      end else if (valid_s1 && fault_hold != {HOLD_W{1'b0}}) begin
+      end else if (act_beat && fault_hold != {HOLD_W{1'b0}}) begin
         fault_hold <= fault_hold - 1'b1;
         bd_pcs_rx_remote_fault <= (fault_hold != {{(HOLD_W - 1) {1'b0}}, 1'b1});
       end
