@@ -286,6 +286,7 @@ module tb_pcs;
     role_t role;
     bit [3:0] nack_blocks;
     int nack_index;
+    bit [255:0] ks[4];
   } tx_beat_t;
   tx_beat_t line_q[$];
   tx_beat_t rx_pipe[$];
@@ -507,6 +508,7 @@ module tb_pcs;
         automatic bit [256:0] blk = bd_pcs_tx_beat[257*q+:257];
         automatic bit [255:0] ks = mdl_keystream(tx_scr);
         mdl_dec_t d;
+        tb.ks[q] = ks;
         blk[256:1] = blk[256:1] ^ ks;
         d = mdl_decode(blk);
         check(!d.invalid && d.bad == 0 && d.drop == 0, "transmitted block decodes cleanly");
@@ -883,6 +885,25 @@ module tb_pcs;
 
   int marker_nacks = 0;
 
+  // NACKs put straight into the raw line, by the line that completes their word 1
+  int snoop_inject = 0;
+  bit [47:0] inj_line_msgs[int][$];
+  bit inj_known[bit [47:0]];
+  bit [47:0] inj_due[int];
+  int inj_lines = 0;
+  int inj_multi = 0;
+  int inj_newest = 0;
+
+  // The newest of several loss-event numbers, the earlier block on a tie
+  function automatic bit [47:0] newest_nack(bit [47:0] msgs[$]);
+    bit [47:0] best = msgs[0];
+    for (int i = 1; i < msgs.size(); i++) begin
+      automatic bit [7:0] ahead = msgs[i][23:16] - best[23:16];
+      if (ahead >= 1 && ahead <= 127) best = msgs[i];
+    end
+    return best;
+  endfunction
+
   // Build an unscrambled block with a checked NACK in word 1
   function automatic bit [256:0] plain_nack_block();
     bit [63:0] w[4];
@@ -915,6 +936,27 @@ module tb_pcs;
       end else begin
         tx_beat_t t = line_q.pop_front();
         beat = t.beat;
+
+        // Put NACKs with different loss-event numbers into word 1 of the four blocks
+        if (snoop_inject > 0) begin
+          automatic bit [7:0] event_base = 8'($urandom);
+          automatic int order[4] = '{1, 3, 2, 4};
+          order.shuffle();
+          for (int q = 0; q < 4; q++) begin
+            automatic bit [63:0] w[4];
+            automatic bit c[4] = '{0, 1, 0, 0};
+            automatic bit [47:0] data = {$urandom, 16'($urandom)};
+            automatic int r = 4 * b + q;
+            data[3:0] = 4'h2;
+            data[23:16] = event_base + 8'(order[q]);
+            w = '{{$urandom, $urandom}, mdl_msg(data), {$urandom, $urandom}, {$urandom, $urandom}};
+            t.nack_blocks[q] = 0;
+            beat[257*q+:257] = scrambled_block(w, c, t.ks[q]);
+            inj_line_msgs[(base + (257 * r + 128) / 10) / 100].push_back(data);
+            inj_known[data] = 1;
+          end
+          snoop_inject--;
+        end
         for (int q = 0; q < 4; q++) begin
           if (t.nack_blocks[q]) begin
             int r = 4 * b + q;
@@ -993,6 +1035,16 @@ module tb_pcs;
       end
       line_seen[raw_line_idx] = armed && align && raw_line_idx >= armed_from;
 
+      // Expect the newest injected NACK of the line
+      if (inj_line_msgs.exists(raw_line_idx)) begin
+        if (line_seen[raw_line_idx]) begin
+          inj_due[cyc+SNOOP_LAT] = newest_nack(inj_line_msgs[raw_line_idx]);
+          inj_lines++;
+          if (inj_line_msgs[raw_line_idx].size() > 1) inj_multi++;
+        end
+        inj_line_msgs.delete(raw_line_idx);
+      end
+
       // Note the first clean copy the snoop can see
       for (int i = 0; i < copy_line.size(); i++) begin
         if (copy_line[i] == raw_line_idx && line_seen[raw_line_idx] &&
@@ -1000,8 +1052,15 @@ module tb_pcs;
           nack_first_line[copy_nack[i]] = raw_line_idx;
       end
     end
+    if (rst_n && inj_due.exists(cyc)) begin
+      check(snoop_valid && snoop_msg == inj_due[cyc],
+            $sformatf("snoop takes the newest NACK of a line, event %0d (reported %0d, event %0d)", inj_due[cyc][23:16],
+                      snoop_valid, snoop_msg[23:16]));
+      if (snoop_valid && snoop_msg == inj_due[cyc]) inj_newest++;
+      inj_due.delete(cyc);
+    end
     if (rst_n && snoop_valid && !tail_phase) begin
-      automatic bit known = 0;
+      automatic bit known = inj_known.exists(snoop_msg);
       snoop_reports++;
       for (int i = 0; i < nack_log.size(); i++) begin
         if (mdl_msg(snoop_msg) == nack_msg_of(i) && !nack_corrupt[i]) begin
@@ -1209,6 +1268,27 @@ module tb_pcs;
     dir_rx = 0;
   endtask
 
+  // Lines that hold NACKs with different loss-event numbers
+  task automatic phase_snoop_newest();
+    int lines_before;
+    int multi_before;
+    int newest_before;
+    $display("cycle %0d: NACKs with different numbers in one line", cyc);
+    wait_sent(3000, "nothing queued before the snoop phase");
+    @(negedge clk);
+    dir_rx = 1;
+    lines_before = inj_lines;
+    multi_before = inj_multi;
+    newest_before = inj_newest;
+    snoop_inject = 16;
+    repeat (300) @(negedge clk);
+    $display("cycle %0d: %0d lines with injected NACKs, %0d with several, newest taken in %0d", cyc,
+             inj_lines - lines_before, inj_multi - multi_before, inj_newest - newest_before);
+    check(snoop_inject == 0 && inj_multi - multi_before > 10, "lines with several NACKs exercised");
+    check(inj_newest - newest_before == inj_lines - lines_before, "the newest NACK of every line taken");
+    dir_rx = 0;
+  endtask
+
   // Core reset with queued messages
   task automatic phase_core_reset();
     bit taken;
@@ -1270,6 +1350,7 @@ module tb_pcs;
     phase_resend();
     phase_bypass_fault();
     phase_bad_words();
+    phase_snoop_newest();
     traffic_on = 0;
     repeat (DRAIN_CYCLES) @(posedge clk);
 

@@ -261,24 +261,54 @@ module bd_pcs_snoop (
     found_c <= found;
   end
 
-  // Pick the first NACK that is not a repeat of the last one. A line can hold
+  // Pick the newest NACK that is not a repeat of the last one. A line can hold
   // the last copy of one NACK ahead of the first copy of the next, and the new
   // one must not wait for the next line.
+  localparam integer EVENT_LSB = BD_MSG_EVENT_LSB - BD_PCS_MSG_LSB;
+  localparam integer EVENT_W = BD_MSG_EVENT_W;
+  localparam [EVENT_W-1:0] NEWER_MAX = {1'b0, {(EVENT_W - 1) {1'b1}}};
+
+  // Loss-event numbers are newer when ahead by 1 to 127 mod 256
+  function automatic newer;
+    input [EVENT_W-1:0] a;
+    input [EVENT_W-1:0] b;
+    reg [EVENT_W-1:0] ahead;
+    begin
+      ahead = a - b;
+      newer = (ahead != {EVENT_W{1'b0}}) && (ahead <= NEWER_MAX);
+    end
+  endfunction
+
   reg [47:0] pick_msg;
   reg pick_valid;
   reg [47:0] last_msg;
   reg last_valid;
   reg [AGE_W-1:0] last_age;
+  reg [SLOTS-1:0] cand;
+  reg [SLOTS*SLOTS-1:0] ahead_of;
+  reg [1:0] win_low;
+  reg [1:0] win_high;
+  reg [1:0] win;
 
   always @(*) begin
-    pick_valid = 1'b0;
-    pick_msg   = found_c[47:0];
-    for (p = SLOTS - 1; p >= 0; p = p - 1) begin
-      if (pass_c[p] && !(last_valid && found_c[48*p+:48] == last_msg)) begin
-        pick_valid = 1'b1;
-        pick_msg   = found_c[48*p+:48];
+    for (p = 0; p < SLOTS; p = p + 1) begin
+      cand[p] = pass_c[p] && !(last_valid && found_c[48*p+:48] == last_msg);
+    end
+
+    // Compare every pair of slots
+    for (p = 0; p < SLOTS; p = p + 1) begin
+      for (c = 0; c < SLOTS; c = c + 1) begin
+        ahead_of[SLOTS*p+c] =
+            newer(found_c[48*p+EVENT_LSB+:EVENT_W], found_c[48*c+EVENT_LSB+:EVENT_W]);
       end
     end
+
+    // Take the newest in two rounds, the earlier block on a tie
+    win_low = (cand[1] && (!cand[0] || ahead_of[SLOTS*1+0])) ? 2'd1 : 2'd0;
+    win_high = (cand[3] && (!cand[2] || ahead_of[SLOTS*3+2])) ? 2'd3 : 2'd2;
+    win = (cand[win_high] && (!cand[win_low] || ahead_of[{win_high, win_low}])) ? win_high : win_low;
+    pick_valid = cand != {SLOTS{1'b0}};
+    pick_msg = found_c[48*win+:48];
   end
 
   always @(posedge clk or negedge rst_n) begin
