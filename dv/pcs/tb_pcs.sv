@@ -272,6 +272,8 @@ module tb_pcs;
   int block_checks = 0;
   bit nack_corrupt[$];
   int nack_copies = 0;
+  int nack_first_block = 0;
+  int nack_gaps = 0;
   int msgs_sent = 0;
   int nacks_sent = 0;
   int slot_beats = 0;
@@ -529,6 +531,18 @@ module tb_pcs;
             nack_words_out++;
             if (is_front) begin
               if (d.w[k][23:12] != ack_at[e.fill-1]) nacks_kept++;
+
+              // Every copy after the first stands in the block after the one before
+              if (nack_copies == 0) nack_first_block = 4 * beats_out + q;
+              else begin
+                check(4 * beats_out + q == nack_first_block + nack_copies,
+                      $sformatf("NACK copy %0d in block %0d after the first copy, expected %0d", nack_copies + 1,
+                                4 * beats_out + q - nack_first_block, nack_copies));
+                if (4 * beats_out + q != nack_first_block + nack_copies) begin
+                  nack_gaps++;
+                  nack_first_block = 4 * beats_out + q - nack_copies;
+                end
+              end
               nack_copies++;
               tb.nack_blocks[q] = 1;
               tb.nack_index = exp_nack_ids[0];
@@ -1358,6 +1372,7 @@ module tb_pcs;
     check(exp_msgs.size() == 0, $sformatf("all messages sent (%0d left)", exp_msgs.size()));
     check(exp_nacks.size() == 0 && nack_copies == 0, "every NACK sent in 32 copies");
     check(slot_beats >= 8 * nacks_sent, "slot requested for every NACK");
+    $display("NACK copies: %0d NACKs sent whole, %0d copies out of line", nacks_sent, nack_gaps);
     check(msgs_sent > 20 && nacks_sent > 5, "enough messages exercised");
     check(wait_checks > 20, "waiting messages flagged");
     $display("%0d beats carried two or three queued messages", pair_beats);

@@ -179,6 +179,17 @@ module bd_pcs_tx (
   integer q;
   integer k;
 
+  // Find the blocks whose word 1 is free up to the end of the beat
+  reg [BLOCKS-1:0] nack_tail;
+  integer t;
+
+  always @(*) begin
+    nack_tail[BLOCKS-1] = free[BD_PCS_BLOCK_WORDS*(BLOCKS-1)+BD_PCS_NACK_WORD];
+    for (t = BLOCKS - 2; t >= 0; t = t - 1) begin
+      nack_tail[t] = free[BD_PCS_BLOCK_WORDS*t+BD_PCS_NACK_WORD] && nack_tail[t+1];
+    end
+  end
+
   always @(*) begin
     fill_words = bd_mtx_beat;
     fill_ctrl = bd_mtx_beat_ctrl;
@@ -202,9 +213,11 @@ module bd_pcs_tx (
       fill_ctrl  = {WORDS{1'b1}};
     end else if (!link_down) begin
 
-      // Copy the NACK into word 1 of each block
+      // Copy the NACK into word 1 of each block. The first copies go only into
+      // blocks that have free word 1 up to the end of the beat, because the
+      // slot beats that carry the rest follow it.
       for (q = 0; q < BLOCKS; q = q + 1) begin
-        if (free[BD_PCS_BLOCK_WORDS*q+BD_PCS_NACK_WORD] &&
+        if (free[BD_PCS_BLOCK_WORDS*q+BD_PCS_NACK_WORD] && (nack_tail[q] || !nack_first) &&
             ({{(NACK_CNT_W - NACK_PLACED_W) {1'b0}}, nack_placed} < nack_left)) begin
           taken[BD_PCS_BLOCK_WORDS*q+BD_PCS_NACK_WORD] = 1'b1;
           block_used[q] = 1'b1;
