@@ -289,6 +289,7 @@ module bd_pcs_snoop (
   reg [1:0] win_low;
   reg [1:0] win_high;
   reg [1:0] win;
+  integer o;
 
   always @(*) begin
     for (p = 0; p < SLOTS; p = p + 1) begin
@@ -297,9 +298,9 @@ module bd_pcs_snoop (
 
     // Compare every pair of slots
     for (p = 0; p < SLOTS; p = p + 1) begin
-      for (c = 0; c < SLOTS; c = c + 1) begin
-        ahead_of[SLOTS*p+c] =
-            newer(found_c[48*p+EVENT_LSB+:EVENT_W], found_c[48*c+EVENT_LSB+:EVENT_W]);
+      for (o = 0; o < SLOTS; o = o + 1) begin
+        ahead_of[SLOTS*p+o] =
+            newer(found_c[48*p+EVENT_LSB+:EVENT_W], found_c[48*o+EVENT_LSB+:EVENT_W]);
       end
     end
 
