@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Run the MAC transmit cases against the reference model."""
 import bisect
+import collections
 import math
 import os
 import random
@@ -83,6 +84,11 @@ CASES = {
     # filler words while the admission still counted the words read in the same cycle
     'ratemix_short_runs': dict(count=300, sizes=sizes_mixed, valid=100, mk=13,
                                cycles=100000, repeat=True, seed=1010),
+    # No frames at all: marker beats and bursts of eight slot beats, as a NACK forces, with messages
+    # waiting through the middle burst. The filler IDLE words alone must pay the debt.
+    'idle_debt': dict(count=0, sizes=sizes_uniform(60, 60), valid=0, mk=4, cycles=20000,
+                      idle=dict(burst_at=1000, burst_len=9, burst_every=2500, wait_from=3000,
+                                wait_to=5000, until=7000)),
 }
 
 
@@ -126,6 +132,11 @@ def run_case(name, cfg, simv, workdir, seed):
         args += ['+abort_replay=1']
     if cfg.get('time_events'):
         args += ['+time_events=%d' % cfg['time_events']]
+    idle = cfg.get('idle')
+    if idle:
+        args += ['+slot_burst_at=%d' % idle['burst_at'], '+slot_burst_len=%d' % idle['burst_len'],
+                 '+slot_burst_every=%d' % idle['burst_every'], '+wait_from=%d' % idle['wait_from'],
+                 '+wait_to=%d' % idle['wait_to'], '+idle_until=%d' % idle['until']]
     errors, rec = bd_case_runner.simulate(args, log, ref.parse_log)
     if rec is None:
         return errors, 'stopped early'
@@ -388,7 +399,76 @@ def run_case(name, cfg, simv, workdir, seed):
                                                                                        slot_words))
         if parser.inner_idles:
             errors.append('%d filler idles at minimum gap' % parser.inner_idles)
+    if idle:
+        if got:
+            errors.append('%d frames on a line without client frames' % len(got))
+        info += idle_debt_check(rec, errors)
     return errors, '%d frames, %d with an ACK%s' % (len(got), acks_valid, info)
+
+
+# Words of debt that the share phase can leave between the model and the design
+SHARE_SLACK = 2
+
+
+def idle_debt_check(rec, errors):
+    """Follow the debt of a line without frames against the share rule, cycle by cycle.
+
+    A marker beat adds 16 words and a slot beat 4, both in the cycle after the testbench sees
+    them. Every IDLE word of a beat pays one word in that same cycle while no message waits.
+    While one waits, the words at every fourth count pay while 16 words or less are owed, and
+    the words at every second count above that.
+    """
+    added = collections.Counter()
+    idles = collections.Counter()
+    for m in rec['M']:
+        added[int(m[0])] += 16
+    slot_beats = 0
+    for b in rec['B']:
+        cycle = int(b[0])
+        ws = ref.beat_words(b[4], b[2])
+        idles[cycle] += sum(1 for w, c in ws if c and (w & 0xF) == ref.T_IDLE)
+        if int(b[1]):
+            added[cycle] += 4
+            slot_beats += 1
+    waits = {int(w[0]): int(w[1]) for w in rec['Q']}
+    logged = {int(d[0]): int(d[1]) for d in rec['D']}
+    if not rec['B'] or not rec['M'] or not slot_beats:
+        errors.append('no marker or slot debt on the idle line')
+        return ''
+    first, last = int(rec['B'][0][0]), int(rec['E'][0][0])
+    model = dut = share = 0
+    waiting = False
+    worst = 0
+    owed_since = None
+    longest = 0
+    off = 0
+    for cycle in range(first, last + 1):
+        dut = logged.get(cycle, dut)
+        waiting = bool(waits.get(cycle, waiting))
+        worst = max(worst, abs(dut - model))
+        if abs(dut - model) > SHARE_SLACK:
+            if not off:
+                errors.append('debt %d words at cycle %d, the share rule leaves %d' % (dut, cycle, model))
+            off += 1
+        if model and owed_since is None:
+            owed_since = cycle
+        if not model and owed_since is not None:
+            longest = max(longest, cycle - owed_since)
+            owed_since = None
+        n = idles[cycle]
+        if waiting:
+            step = 2 if model > 16 else 4
+            pay = sum(1 for k in range(n) if (share + k) % step == step - 1)
+            share = (share + n) % 4
+        else:
+            pay = n
+        model = model - min(model, pay) + added[cycle]
+    if off:
+        errors.append('debt off the share rule by more than %d words in %d cycles' % (SHARE_SLACK, off))
+    if dut:
+        errors.append('%d words of debt still owed at the end of the idle line' % dut)
+    return ' idle line: %d marker beats, %d slot beats, debt within %d words of the rule, ' \
+           'longest debt %d cycles' % (len(rec['M']), slot_beats, worst, longest)
 
 
 class AckHistory:

@@ -24,6 +24,12 @@ module tb_mtx;
   integer down_from;
   integer down_to;
   integer time_events;
+  integer slot_burst_at;
+  integer slot_burst_len;
+  integer slot_burst_every;
+  integer wait_from;
+  integer wait_to;
+  integer idle_until;
   integer fd;
   integer cycle;
   integer bi;
@@ -151,8 +157,14 @@ module tb_mtx;
     if (!$value$plusargs("abort_replay=%d", abort_replay)) abort_replay = 0;
     if (!$value$plusargs("time_events=%d", time_events)) time_events = 0;
     if (!$value$plusargs("ack_step_pct=%d", ack_step_pct)) ack_step_pct = 12;
+    if (!$value$plusargs("slot_burst_at=%d", slot_burst_at)) slot_burst_at = -1;
+    if (!$value$plusargs("slot_burst_len=%d", slot_burst_len)) slot_burst_len = 0;
+    if (!$value$plusargs("slot_burst_every=%d", slot_burst_every)) slot_burst_every = 1 << 30;
+    if (!$value$plusargs("wait_from=%d", wait_from)) wait_from = -1;
+    if (!$value$plusargs("wait_to=%d", wait_to)) wait_to = -1;
+    if (!$value$plusargs("idle_until=%d", idle_until)) idle_until = 2000;
     drain = 3000;
-    $readmemh(file_name, beats, 0, n_beats - 1);
+    if (n_beats > 0) $readmemh(file_name, beats, 0, n_beats - 1);
     if (!$value$plusargs("out=%s", file_name)) $fatal(1, "no +out");
     fd = $fopen(file_name, "w");
     period = 5 * (1 << mk_log2);
@@ -189,8 +201,12 @@ module tb_mtx;
     if (($urandom % 100) < slot_pct) bd_pcs_slot_req <= ~bd_pcs_slot_req;
     else if (slot_per_mille != 0) bd_pcs_slot_req <= !bd_pcs_slot_req && (($urandom % 1000) < slot_per_mille);
     else if (slot_pct == 0) bd_pcs_slot_req <= 1'b0;
-    // Messages wait for IDLE words in runs of about 16 cycles
+    if (slot_burst_at >= 0 && cycle >= slot_burst_at &&
+        (cycle - slot_burst_at) % slot_burst_every < slot_burst_len)
+      bd_pcs_slot_req <= 1'b1;
+    // Messages wait for IDLE words in runs of about 16 cycles, or through a fixed window
     if (($urandom % 16) == 0) bd_pcs_msg_wait <= ($urandom % 100) < wait_pct;
+    if (wait_from >= 0) bd_pcs_msg_wait <= (cycle >= wait_from) && (cycle < wait_to);
     req_d1 <= bd_pcs_req;
     req_d2 <= req_d1;
     slot_d1 <= bd_pcs_slot_req;
@@ -235,7 +251,7 @@ module tb_mtx;
       $fclose(fd);
       $finish;
     end
-    if (bi >= n_beats && cycle > 2000 && tx_valid == 1'b0) begin
+    if (bi >= n_beats && cycle > idle_until && tx_valid == 1'b0) begin
       if (drain == 0) begin
         $fwrite(fd, "E %0d\n", cycle);
         $fclose(fd);
@@ -302,6 +318,17 @@ module tb_mtx;
       );
     if (ev_debt_paid != 0) $fwrite(fd, "P %0d %0d\n", cycle, ev_debt_paid);
     if (bd_lane_mk_debt && rst_n) $fwrite(fd, "M %0d\n", cycle);
+  end
+
+  // Log the debt and the message wait where they change
+  reg [8:0] debt_logged = 9'd0;
+  reg wait_logged = 1'b0;
+  wire [8:0] debt_now = {1'b0, dut.u_group.debt_mk} + {1'b0, dut.u_group.debt_slot};
+  always @(posedge clk) begin
+    if (rst_n && debt_now != debt_logged) $fwrite(fd, "D %0d %0d\n", cycle, debt_now);
+    if (rst_n && bd_pcs_msg_wait != wait_logged) $fwrite(fd, "Q %0d %0d\n", cycle, bd_pcs_msg_wait);
+    debt_logged <= rst_n ? debt_now : 9'd0;
+    wait_logged <= rst_n && bd_pcs_msg_wait;
   end
 
   // Slot request as sampled when the beat was formed

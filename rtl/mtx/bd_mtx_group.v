@@ -25,6 +25,7 @@ module bd_mtx_group (
     bd_lane_mk_debt,
     bd_mtx_slot_debt,
     bd_pcs_msg_wait,
+    bd_mtx_ev_filler,
     bd_mtx_group_bound,
     bd_mtx_slot_owed,
     bd_mtx_group_valid_s2,
@@ -72,8 +73,10 @@ module bd_mtx_group (
   localparam integer DEBT_PAD = BD_MTX_DEBT_W + 1 - BD_MTX_IDLE_W;
   localparam integer DIC_PAD = BD_MTX_DIC_SUM_W - BD_MTX_DIC_W;
   localparam integer IDLE_PAD = BD_MTX_IDLE_W - 1;
-  localparam integer BEAT_PAD = BD_MTX_PAID_BEAT_W - BD_MTX_IDLE_W;
-  localparam integer MARK_PAD = BD_MTX_DEBT_W - BD_MTX_PAID_BEAT_W;
+  localparam integer BEAT_PAD = BD_MTX_PAID_W - BD_MTX_IDLE_W;
+  localparam integer FILL_PAD = BD_MTX_PAID_W - BD_MTX_FILLER_W;
+  localparam integer FILL_SHARE_PAD = BD_MTX_FILLER_W - BD_MTX_SHARE_W;
+  localparam integer MARK_PAD = BD_MTX_DEBT_W - BD_MTX_PAID_W;
   localparam integer OFF_PAD = BD_MTX_OFF_W - BD_MTX_IDLE_W;
   localparam integer EV_PAD = BD_MTX_EV_W - 1;
   localparam integer FIX_PAD = BD_MTX_OFF_W - BD_MTX_FPOS_W + BD_MTX_FIX_BYTE_W;
@@ -112,6 +115,9 @@ module bd_mtx_group (
   input wire bd_lane_mk_debt;
   input wire bd_mtx_slot_debt;
   input wire bd_pcs_msg_wait;
+
+  // filler IDLE words of the beat just sent
+  input wire [BD_MTX_FILLER_W-1:0] bd_mtx_ev_filler;
 
   // most words the beat in this stage can take, for admission
   output wire [BD_MTX_OFF_W-1:0] bd_mtx_group_bound;
@@ -319,14 +325,16 @@ module bd_mtx_group (
   wire [BD_MTX_DIC_W-1:0] dic_n = has_hi ? dsum_hi[BD_MTX_DIC_W-1:0] : dic_mid;
 
   // Share the IDLE words with waiting messages: one in two pays the debt above
-  // the share level, one in four below it, and all of them while nothing waits
+  // the share level, one in four below it, and all of them while nothing waits.
+  // The filler words of the beat just sent are counted first.
   wire [BD_MTX_DEBT_W:0] debt_all = {1'b0, debt_mk} + {1'b0, debt_slot};
   wire share_half = debt_all > {1'b0, BD_MTX_DEBT_SHARE};
-  wire [BD_MTX_SHARE_W-1:0] share_lo1 = share + 1'b1;
-  wire [BD_MTX_SHARE_W-1:0] share_mid = share + idles_lo_all;
+  wire [BD_MTX_SHARE_W-1:0] share_fill = share + bd_mtx_ev_filler[BD_MTX_SHARE_W-1:0];
+  wire [BD_MTX_SHARE_W-1:0] share_lo1 = share_fill + 1'b1;
+  wire [BD_MTX_SHARE_W-1:0] share_mid = share_fill + idles_lo_all;
   wire [BD_MTX_SHARE_W-1:0] share_hi1 = share_mid + 1'b1;
   wire [BD_MTX_SHARE_W-1:0] share_n = bd_pcs_msg_wait ? (share_mid + idles_hi_all) : share;
-  wire pay_lo0 = share_half ? share[0] : (&share);
+  wire pay_lo0 = share_half ? share_fill[0] : (&share_fill);
   wire pay_lo1 = share_half ? share_lo1[0] : (&share_lo1);
   wire pay_hi0 = share_half ? share_mid[0] : (&share_mid);
   wire pay_hi1 = share_half ? share_hi1[0] : (&share_hi1);
@@ -337,7 +345,14 @@ module bd_mtx_group (
       {{IDLE_PAD{1'b0}}, (idles_hi_all != {BD_MTX_IDLE_W{1'b0}}) && pay_hi0} +
       {{IDLE_PAD{1'b0}}, (idles_hi_all == IDLE_PAIR) && pay_hi1};
 
-  // Pay the offered IDLE words up to the debt
+  // Count the paying filler words. Words at share counts 3 pay one in four and
+  // words at odd counts one in two, as for the words above.
+  wire [BD_MTX_FILLER_W-1:0] fill_quarter = bd_mtx_ev_filler + {{FILL_SHARE_PAD{1'b0}}, share};
+  wire [BD_MTX_FILLER_W-1:0] fill_half = bd_mtx_ev_filler + {{(BD_MTX_FILLER_W - 1) {1'b0}}, share[0]};
+  wire [BD_MTX_FILLER_W-1:0] offer_fill = !bd_pcs_msg_wait ? bd_mtx_ev_filler :
+      share_half ? (fill_half >> 1) : (fill_quarter >> 2);
+
+  // Pay the offered IDLE words up to the debt, deleting words of the gaps first
   wire [BD_MTX_IDLE_W-1:0] paid_lo = (debt_all >= {{DEBT_PAD{1'b0}}, offer_lo}) ? offer_lo :
       debt_all[BD_MTX_IDLE_W-1:0];
   wire [BD_MTX_DEBT_W:0] debt_mid = debt_all - {{DEBT_PAD{1'b0}}, paid_lo};
@@ -347,10 +362,13 @@ module bd_mtx_group (
   wire [BD_MTX_IDLE_W-1:0] idles_hi = idles_hi_all - paid_hi;
 
   // Marker debt is paid first, then slot debt
-  wire [BD_MTX_PAID_BEAT_W-1:0] paid_beat = {{BEAT_PAD{1'b0}}, paid_lo} + {{BEAT_PAD{1'b0}}, paid_hi};
-  wire [BD_MTX_PAID_BEAT_W-1:0] paid_mk = (debt_mk >= {{MARK_PAD{1'b0}}, paid_beat}) ? paid_beat :
-      debt_mk[BD_MTX_PAID_BEAT_W-1:0];
-  wire [BD_MTX_PAID_BEAT_W-1:0] paid_slot = paid_beat - paid_mk;
+  wire [BD_MTX_PAID_W-1:0] offer_beat = {{BEAT_PAD{1'b0}}, offer_lo} + {{BEAT_PAD{1'b0}}, offer_hi} +
+      {{FILL_PAD{1'b0}}, offer_fill};
+  wire [BD_MTX_PAID_W-1:0] paid_beat = (debt_all >= {{(DEBT_PAD - BEAT_PAD) {1'b0}}, offer_beat}) ?
+      offer_beat : debt_all[BD_MTX_PAID_W-1:0];
+  wire [BD_MTX_PAID_W-1:0] paid_mk = (debt_mk >= {{MARK_PAD{1'b0}}, paid_beat}) ? paid_beat :
+      debt_mk[BD_MTX_PAID_W-1:0];
+  wire [BD_MTX_PAID_W-1:0] paid_slot = paid_beat - paid_mk;
 
   // Add new debt, saturating
   wire [BD_MTX_DEBT_W:0] mk_sum = {1'b0, debt_mk - {{MARK_PAD{1'b0}}, paid_mk}} +
@@ -539,7 +557,7 @@ module bd_mtx_group (
       bd_mtx_ev_drop <= drop_c;
       bd_mtx_ev_abort <= abort_c;
       bd_mtx_ev_bins <= bins_c;
-      bd_mtx_ev_debt_paid <= {{(BD_MTX_PAID_W - BD_MTX_PAID_BEAT_W) {1'b0}}, paid_mk};
+      bd_mtx_ev_debt_paid <= paid_mk;
     end
   end
 
