@@ -341,9 +341,14 @@ module bd_mtx (
   // line takes in this cycle are left out, because they are gone before the
   // beat reaches the buffer. Counting them too held the client back with the
   // buffer half empty, so runs of short frames drained it into filler words.
+  // The limit stays eight words under the buffer room because every word in
+  // flight adds to the TX latency. With the full room, a START that waited
+  // behind a full buffer through a marker beat reached the lanes after 25
+  // cycles, and sixteen words less let runs of short frames drain it.
   localparam integer FLIGHT_W = BD_MTX_FIFO_AW + 2;
   localparam integer FLIGHT_PAD = FLIGHT_W - BD_MTX_OFF_W;
-  localparam integer SPACE = BD_MTX_FIFO_DEPTH - BD_MTX_LIST_MAX;
+  localparam integer LATENCY_ROOM = 8;
+  localparam integer SPACE = BD_MTX_FIFO_DEPTH - BD_MTX_LIST_MAX - LATENCY_ROOM;
   wire [FLIGHT_W-1:0] in_flight = {1'b0, bd_mtx_fifo_fill} + {{FLIGHT_PAD{1'b0}}, bd_mtx_group_bound} +
                          {{FLIGHT_PAD{1'b0}}, bd_mtx_group_total_s2} + {{FLIGHT_PAD{1'b0}}, bd_mtx_merge_count_s3} -
                          {{FLIGHT_PAD{1'b0}}, bd_mtx_fifo_popped};
