@@ -24,6 +24,7 @@ module bd_mtx_checker (
     input logic [7:0] debt_mk,
     input logic [7:0] debt_slot,
     input logic [1:0] share,
+    input logic [4:0] filler,
     input logic       slot_owed
 );
 
@@ -75,6 +76,12 @@ module bd_mtx_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       (debt_slot < $past(debt_slot)) |-> (debt_mk == 8'd0 || $past(mk_debt)));
 
+  // Filler words pay the debt while no message waits
+  a_filler_pays :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!msg_wait && filler != 5'd0 && (debt_mk != 8'd0 || debt_slot != 8'd0) && !mk_debt && !slot_debt) |=>
+      ({1'b0, debt_mk} + {1'b0, debt_slot} < $past({1'b0, debt_mk} + {1'b0, debt_slot})));
+
   // Credit slots are held back exactly while 16 or more slot words are owed
   a_slot_owed :
   assert property (@(posedge clk) disable iff (!rst_n) slot_owed == (debt_slot >= 8'd16));
@@ -109,5 +116,6 @@ bind bd_mtx bd_mtx_checker u_checker (
     .debt_mk             (u_group.debt_mk),
     .debt_slot           (u_group.debt_slot),
     .share               (u_group.share),
+    .filler              (bd_mtx_ev_filler),
     .slot_owed           (bd_mtx_slot_owed)
 );
