@@ -94,9 +94,6 @@ localparam [7:0] BD_MTX_DEBT_SLOT = 8'd4;
 localparam [7:0] BD_MTX_DEBT_SHARE = 8'd16;
 localparam integer BD_MTX_SHARE_W = 2;
 
-// IDLE words paid in one beat, over both frame ends
-localparam integer BD_MTX_PAID_BEAT_W = 3;
-
 // From this slot debt on, a credit count no longer forces a slot beat
 localparam [7:0] BD_MTX_SLOT_OWED = 8'd16;
 
