@@ -7,6 +7,7 @@ package cbf_ref_pkg;
   localparam int UNIT_BYTES = 256;
   localparam int MIN_CLIENT = 60;
   localparam int FCS_BYTES = 4;
+  localparam int WORD_BYTES = 8;
   localparam int STATUS_RETRY = 4;
   localparam int GATED = -(1 << 20);
 
@@ -18,6 +19,16 @@ package cbf_ref_pkg;
   // Units of a frame of client bytes after padding and FCS
   function automatic int client_units(int client_bytes);
     return line_units(((client_bytes < MIN_CLIENT) ? MIN_CLIENT : client_bytes) + FCS_BYTES);
+  endfunction
+
+  // Units the receiver counts for a frame sent by the client. A bad frame ends
+  // with an ERROR word, which carries none of the last L mod 8 bytes, and no
+  // frame costs more than the maximum.
+  function automatic int sent_units(int client_bytes, bit bad);
+    int line_bytes;
+    line_bytes = ((client_bytes < MIN_CLIENT) ? MIN_CLIENT : client_bytes) + FCS_BYTES;
+    if (bad) line_bytes -= line_bytes % WORD_BYTES;
+    return (line_units(line_bytes) > MAX_UNITS) ? MAX_UNITS : line_units(line_bytes);
   endfunction
 
   // Signed distance of two counts mod 2^16

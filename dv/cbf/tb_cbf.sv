@@ -452,7 +452,7 @@ module tb_cbf;
     f.ts_req = chance(20);
     f.tag = 16'($urandom);
     f.nseg = (bytes + 15) / 16;
-    f.units = client_units(bytes);
+    f.units = sent_units(bytes, f.err);
     return f;
   endfunction
 
@@ -1634,12 +1634,14 @@ module tb_cbf;
     run(LAT + 4);
   endtask
 
-  // Threshold of the gate, then the refund of each frame length
-  task automatic test_charge();
+  // Threshold of the gate, then the refund of each frame length, of good or
+  // of bad frames
+  task automatic test_charge(bit bad);
     int c;
     int thr;
     int lens[$];
     defaults();
+    err_pct = bad ? 100 : 0;
     client_mode = 3;
     remote_msg_pct = 0;
     check_loop_a = 0;
@@ -1656,15 +1658,18 @@ module tb_cbf;
       set_held(c, h);
       if (class_open(c)) thr = h;
     end
-    $display("MEASURED charge: class %0d opens at %0d units held", c, thr);
+    $display("MEASURED %s: class %0d opens at %0d units held", test_name, c, thr);
     if (thr < LIVE_UNITS) fail($sformatf("class opens at %0d units, below the two starts of one beat", thr));
     if (thr < 0) return;
 
     // Each length: the class holds thr again after the refund, thr - 1 with one unit less
     lens = '{1, 59, 60, 61, 188, 192, 193, 252, 253, 508, 509, 2000, 4604, 9211, 9212};
+    // Bad frames whose last L mod 8 bytes fill a unit of their own, and frames
+    // longer than the maximum
+    if (bad) lens = '{1, 3, 4, 61, 252, 253, 255, 256, 259, 260, 509, 515, 516, 4861, 9211, 9212, 9213, 9300};
     foreach (lens[i]) begin
       int u;
-      u = client_units(lens[i]);
+      u = sent_units(lens[i], bad);
       set_held(c, thr + u);
       if (!class_open(c)) fail($sformatf("class closed with %0d units held", thr + u));
       send_frame(c, lens[i]);
@@ -1674,7 +1679,7 @@ module tb_cbf;
       send_frame(c, lens[i]);
       if (class_open(c))
         fail($sformatf("%0d-byte frame (%0d units): class open after the refund with one unit less", lens[i], u));
-      $display("charge: %0d-byte frame costs %0d units", lens[i], u);
+      $display("%s: %0d-byte frame costs %0d units", test_name, lens[i], u);
     end
     if (frames_dropped != 0) fail($sformatf("%0d frames dropped", frames_dropped));
     finish_traffic();
@@ -2147,7 +2152,8 @@ module tb_cbf;
         local_slow_delay = 4000;
         test_random(0, cycles, 0, 4);
       end
-      "charge": test_charge();
+      "charge": test_charge(0);
+      "badcharge": test_charge(1);
       "gated": test_gated(cycles / 2);
       "lost": test_lost();
       "rxcount": test_rxcount();

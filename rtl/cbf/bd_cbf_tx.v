@@ -72,6 +72,13 @@ module bd_cbf_tx #(
   localparam [SEGCNT_W:0] UNIT_ROUND = {
     {(SEGCNT_W + 1 - BD_CBF_UNIT_SEGS_LOG2) {1'b0}}, {BD_CBF_UNIT_SEGS_LOG2{1'b1}}
   };
+  localparam integer EXTRA_W = 2;
+  localparam [EXTRA_W-1:0] EXTRA_NONE = 0;
+  localparam [EXTRA_W-1:0] EXTRA_ONE = 1;
+  localparam [EXTRA_W-1:0] EXTRA_TWO = 2;
+
+  // Empty bytes above which the last segment and its FCS end within one word
+  localparam [EMPTY_W-1:0] TAIL_EMPTY = 12;
 
   integer                       s;
   integer                       c;
@@ -325,41 +332,64 @@ module bd_cbf_tx #(
       (~cfg_credit_en & first_valid) | (|(first_at & gate_one)) | (|(second_at & second_pair_ok));
   wire [EV_W-1:0] beat_drops = {1'b0, first_drop} + {1'b0, second_drop};
 
-  // Refund of a frame that ends after a number of segments less one. The FCS
-  // spills into a new segment when fewer than four bytes are left, and a
-  // padded frame stays within one unit.
+  // Refund of a frame that ends after a number of segments less one, with the
+  // segments that its FCS adds on the line (0 to 2). A padded frame stays
+  // within one unit.
   function automatic [UNITS_W-1:0] refund_of;
     input [SEGCNT_W:0] segs;
-    input spill;
+    input [EXTRA_W-1:0] extra;
     reg [ SEGCNT_W:0] line_segs;
     reg [ SEGCNT_W:0] units_wide;
     reg [UNITS_W-1:0] used_units;
     begin
-      line_segs = segs + {{SEGCNT_W{1'b0}}, 1'b1} + {{SEGCNT_W{1'b0}}, spill};
+      line_segs = segs + {{(SEGCNT_W + 1 - EXTRA_W) {1'b0}}, extra};
       units_wide = (line_segs + UNIT_ROUND) >> BD_CBF_UNIT_SEGS_LOG2;
-      used_units = (units_wide >= {{(SEGCNT_W + 1 - UNITS_W) {1'b0}}, BD_CBF_FRAME_UNITS}) ?
-          BD_CBF_FRAME_UNITS : units_wide[UNITS_W-1:0];
+      if (units_wide == {(SEGCNT_W + 1) {1'b0}}) used_units = {{(UNITS_W - 1) {1'b0}}, 1'b1};
+      else if (units_wide >= {{(SEGCNT_W + 1 - UNITS_W) {1'b0}}, BD_CBF_FRAME_UNITS})
+        used_units = BD_CBF_FRAME_UNITS;
+      else used_units = units_wide[UNITS_W-1:0];
       refund_of = BD_CBF_FRAME_UNITS - used_units;
     end
   endfunction
+
+  // Line segments that an end adds. The FCS spills into a new segment when
+  // fewer than four bytes are left. A frame marked bad ends with an ERROR word,
+  // which drops the last L mod 8 bytes, so a line segment that holds only
+  // those bytes is not counted by the receiver.
+  reg [SEGS*EXTRA_W-1:0] seg_extra;
+  reg                    seg_spill;
+  reg                    seg_tail;
+  always @(*) begin
+    for (s = 0; s < SEGS; s = s + 1) begin
+      seg_spill = tx_empty[EMPTY_W*s+:EMPTY_W] < BD_CBF_FCS_BYTES;
+      seg_tail  = tx_empty[EMPTY_W*s+:EMPTY_W] > TAIL_EMPTY;
+      if (seg_spill & ~tx_err[s]) seg_extra[EXTRA_W*s+:EXTRA_W] = EXTRA_TWO;
+      else if (seg_tail & tx_err[s]) seg_extra[EXTRA_W*s+:EXTRA_W] = EXTRA_NONE;
+      else seg_extra[EXTRA_W*s+:EXTRA_W] = EXTRA_ONE;
+    end
+  end
 
   // Refund of the frame that would end in every segment. The refunds of frames
   // that start in the beat are constants, and those of the carried frame come
   // from registers.
   reg [SEGS*UNITS_W-1:0] seg_refund;
   reg [      SEGCNT_W:0] carried_segs;
-  reg                    seg_spill;
+  reg [     EXTRA_W-1:0] extra_here;
   reg                    owner;
   always @(*) begin
     for (s = 0; s < SEGS; s = s + 1) begin
-      seg_spill = tx_empty[EMPTY_W*s+:EMPTY_W] < BD_CBF_FCS_BYTES;
+      extra_here = seg_extra[EXTRA_W*s+:EXTRA_W];
       carried_segs = {1'b0, frame_segs_q} + s[SEGCNT_W:0];
-      seg_refund[UNITS_W*s+:UNITS_W] = first_upto[s] ? {UNITS_W{1'b0}} :
-          (seg_spill ? refund_of(carried_segs, 1'b1) : refund_of(carried_segs, 1'b0));
+      if (first_upto[s]) seg_refund[UNITS_W*s+:UNITS_W] = {UNITS_W{1'b0}};
+      else if (extra_here == EXTRA_TWO)
+        seg_refund[UNITS_W*s+:UNITS_W] = refund_of(carried_segs, EXTRA_TWO);
+      else if (extra_here == EXTRA_NONE)
+        seg_refund[UNITS_W*s+:UNITS_W] = refund_of(carried_segs, EXTRA_NONE);
+      else seg_refund[UNITS_W*s+:UNITS_W] = refund_of(carried_segs, EXTRA_ONE);
       for (j = 0; j <= s; j = j + 1) begin
         owner = second_at[j] | (first_at[j] & ~second_upto[s]);
         seg_refund[UNITS_W*s+:UNITS_W] = seg_refund[UNITS_W*s+:UNITS_W] |
-            ({UNITS_W{owner}} & refund_of(s[SEGCNT_W:0] - j[SEGCNT_W:0], seg_spill));
+            ({UNITS_W{owner}} & refund_of(s[SEGCNT_W:0] - j[SEGCNT_W:0], extra_here));
       end
     end
   end
