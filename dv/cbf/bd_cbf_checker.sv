@@ -47,6 +47,7 @@ module bd_cbf_tx_checker #(
     logic signed [HELD_W-1:0] balance;
     logic signed [HELD_W-1:0] charge;
     logic                     lowered;
+    logic                     unguarded;
     logic        [ BUF_W-1:0] buf_before;
 
     // Held credit plus credit in flight equals the buffer. Terms still in the
@@ -64,24 +65,28 @@ module bd_cbf_tx_checker #(
         HELD_W'(second_charged && second_class == c));
 
     a_charge_covered :
-    assert property (@(posedge clk) disable iff (!rst_n) accept |-> (balance >= charge));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (accept && cfg_credit_en) |-> (balance >= charge));
 
     // The balance of an open class stays at or above zero unless software
-    // lowered the buffer size since the session started
+    // lowered the buffer size, or credit was off, since the session started
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         lowered    <= 1'b0;
         buf_before <= '0;
+        unguarded  <= 1'b0;
       end else begin
         buf_before <= buf_q[c];
         if (bd_llr_tx_init_done) lowered <= 1'b0;
         else if (buf_q[c] < buf_before) lowered <= 1'b1;
+        if (bd_llr_tx_init_done) unguarded <= 1'b0;
+        else if (!cfg_credit_en) unguarded <= 1'b1;
       end
     end
 
     a_balance_not_negative :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (cfg_credit_en && class_open_q[c] && !lowered) |-> (balance >= 0));
+        (cfg_credit_en && class_open_q[c] && !lowered && !unguarded) |-> (balance >= 0));
   end
 
   // Every start sent fits the balance of its class when its beat was taken, as proved by

@@ -99,15 +99,16 @@ package cbf_ref_pkg;
       opened[c] = 1;
     endfunction
 
-    // Charge the maximum at a start and return the session it belongs to
+    // Charge the maximum at a start, with credit on or off, and return the
+    // session it belongs to
     function int start(int c);
-      if (credit_en) charged[c] += MAX_UNITS;
+      charged[c] += MAX_UNITS;
       return session;
     endfunction
 
     // Refund the unused part at the end of a frame of this session
     function void finish(int c, int sess, int units);
-      if (credit_en && sess == session) charged[c] -= 16'(MAX_UNITS - units);
+      if (sess == session) charged[c] -= 16'(MAX_UNITS - units);
     endfunction
 
     function int occupancy(int c);

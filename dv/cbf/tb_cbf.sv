@@ -1131,7 +1131,7 @@ module tb_cbf;
         if (f.fwd) begin
           frame_counted(f);
           model.finish(f.cls, f.session, f.units);
-          if (f.session == model.session && cfg_credit_en) pipeline_a[f.cls] -= MAX_UNITS - f.units;
+          if (f.session == model.session) pipeline_a[f.cls] -= MAX_UNITS - f.units;
         end
       end
       if (tx_sop[s] && beat_start[s] != null) begin
@@ -1152,7 +1152,7 @@ module tb_cbf;
           if (cfg_credit_en && model.session_up && held < MAX_UNITS && !(bd_llr_tx_init_done && held == GATED))
             fail($sformatf("class %0d starts frame %0d with %0d units held", f.cls, f.id, held));
           f.session = model.start(f.cls);
-          if (cfg_credit_en) pipeline_a[f.cls] += MAX_UNITS;
+          pipeline_a[f.cls] += MAX_UNITS;
           expect_q.push_back(f);
           frames_forwarded++;
         end else begin
@@ -1165,7 +1165,7 @@ module tb_cbf;
           if (f.fwd) begin
             frame_counted(f);
             model.finish(f.cls, f.session, f.units);
-            if (f.session == model.session && cfg_credit_en) pipeline_a[f.cls] -= MAX_UNITS - f.units;
+            if (f.session == model.session) pipeline_a[f.cls] -= MAX_UNITS - f.units;
           end
         end
       end
@@ -1224,11 +1224,11 @@ module tb_cbf;
             frames_dropped--;
             frames_forwarded++;
             g.session = model.start(g.cls);
-            if (cfg_credit_en) pipeline_a[g.cls] += MAX_UNITS;
+            pipeline_a[g.cls] += MAX_UNITS;
             if (g.ended) begin
               frame_counted(g);
               model.finish(g.cls, g.session, g.units);
-              if (g.session == model.session && cfg_credit_en) pipeline_a[g.cls] -= MAX_UNITS - g.units;
+              if (g.session == model.session) pipeline_a[g.cls] -= MAX_UNITS - g.units;
             end
             break;
           end
@@ -1427,7 +1427,7 @@ module tb_cbf;
   // Credit held plus in flight equals the buffer in both directions
   task automatic check_loops();
     for (int c = 0; c < CLASSES; c++) begin
-      if (check_loop_a && a_up && model.opened[c] && cfg_credit_en) begin
+      if (check_loop_a && a_up && model.opened[c]) begin
         int held;
         int occ;
         int unreported;
@@ -2103,6 +2103,46 @@ module tb_cbf;
     if (frames_dropped != 0) fail($sformatf("%0d frames dropped with credit off", frames_dropped));
   endtask
 
+  // CREDIT_EN set on a running link after more than 2^15 units of one class
+  // were exchanged: the gate must close at the partner's buffer
+  task automatic test_creditset();
+    int c;
+    int units;
+    int most;
+    defaults();
+    cfg_credit_en = 0;
+    client_mode = 2;
+    c = rand_range(0, CLASSES - 1);
+    class_mask = 1 << c;
+    len_mode = 1;
+    llr_ready_pct = 100;
+    tx_idle_pct = 0;
+    tx_gap_pct = 0;
+    remote_rel_max = 100;
+    set_buffers(600, 600, 600, 600);
+    bring_up();
+    for (int i = 0; i < 200 && wrap_charged < 34000; i++) run(1000);
+    $display("creditset: %0d units of class %0d exchanged with credit off", wrap_charged, c);
+    if (wrap_charged < 34000) fail("fewer than 2^15 units exchanged");
+
+    // Credit on, the partner keeps everything and the client obeys
+    cfg_credit_en = 1;
+    client_mode = 1;
+    remote_hold = 1;
+    most = 0;
+    for (int i = 0; i < 6000; i++) begin
+      step();
+      units = diff16(remote_d[c], remote_rel[c]);
+      if (units > most) most = units;
+    end
+    $display("MEASURED creditset: the partner holds %0d units of class %0d at most, buffer %0d", most, c,
+             tx_buf(c));
+    if (most > tx_buf(c)) fail($sformatf("the partner holds %0d units of a %0d-unit buffer", most, tx_buf(c)));
+    if (class_open(c)) fail($sformatf("class %0d still open with %0d units held", c, model.held(c)));
+    remote_hold = 0;
+    finish_traffic();
+  endtask
+
   // Counts of one class in each direction pass 2^16
   task automatic test_wrap();
     int c;
@@ -2159,6 +2199,7 @@ module tb_cbf;
       "rxcount": test_rxcount();
       "nocredit": test_nocredit(cycles / 2);
       "wrap": test_wrap();
+      "creditset": test_creditset();
       "turn": test_turn();
       "lowmany": test_lowmany();
       "lone": test_lone();

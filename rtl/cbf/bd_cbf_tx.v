@@ -307,10 +307,14 @@ module bd_cbf_tx #(
     end
     second_gate = |(second_at & second_pair_ok);
   end
-  wire first_charged = cfg_credit_en & first_valid & first_gate;
-  wire second_charged = cfg_credit_en & second_valid & second_gate;
   wire first_drop = cfg_credit_en & first_valid & ~first_gate;
   wire second_drop = cfg_credit_en & second_valid & ~second_gate;
+
+  // Charge every start that is kept, with credit on or off, because the
+  // receiver counts and releases in every mode. The counts then stay in step
+  // when CREDIT_EN is set on a running link.
+  wire first_charged = first_valid & ~first_drop;
+  wire second_charged = second_valid & ~second_drop;
 
   // Keep the starts that pass their gate. A first or second start is decided
   // from its own gate, which is ready before the gate of the whole beat. A
