@@ -36,7 +36,8 @@ module bd_cbf_tx_checker #(
     input logic [     CLASS_W-1:0] first_class,
     input logic [     CLASS_W-1:0] second_class,
     input logic                    accept,
-    input logic [     CLASSES-1:0] class_open_q
+    input logic [     CLASSES-1:0] class_open_q,
+    input logic [     CLASSES-1:0] tx_credit_ok
 );
 
   localparam int FRAME_UNITS = 36;
@@ -87,6 +88,24 @@ module bd_cbf_tx_checker #(
     a_balance_not_negative :
     assert property (@(posedge clk) disable iff (!rst_n)
         (cfg_credit_en && class_open_q[c] && !lowered && !unguarded) |-> (balance >= 0));
+
+    // A lower buffer reaches the balance only after the flag was low for the
+    // beat on the bus and for the next one
+    logic [1:0] flag_before;
+    logic       credit_before;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        flag_before   <= '0;
+        credit_before <= 1'b0;
+      end else begin
+        flag_before   <= {flag_before[0], tx_credit_ok[c]};
+        credit_before <= cfg_credit_en;
+      end
+    end
+
+    a_lower_after_flag :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (credit_before && (buf_q[c] < buf_before)) |-> (flag_before == 2'b00));
   end
 
   // Every start sent fits the balance of its class when its beat was taken, as proved by
@@ -149,6 +168,10 @@ module bd_cbf_tx_checker #(
 
   a_no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !tx_ready);
+
+  // No beat is taken in the cycle of a session start
+  a_no_take_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) bd_llr_tx_init_done |-> !tx_ready);
 
   a_output_held :
   assert property (@(posedge clk) disable iff (!rst_n)

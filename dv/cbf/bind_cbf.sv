@@ -27,7 +27,8 @@ bind bd_cbf_tx bd_cbf_tx_checker u_checker (
     .first_class        (first_class),
     .second_class       (second_class),
     .accept             (accept),
-    .class_open_q       (class_open_q)
+    .class_open_q       (class_open_q),
+    .tx_credit_ok       (tx_credit_ok)
 );
 
 bind bd_cbf_rx bd_cbf_rx_checker u_checker (

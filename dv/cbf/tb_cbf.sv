@@ -174,6 +174,9 @@ module tb_cbf;
     longint taken;
     int session;
     int start_seg;
+    bit promised;
+    longint flag_cycle;
+    int out_session;
   endclass
 
   // Frames presented on the client RX bus
@@ -224,6 +227,7 @@ module tb_cbf;
   string test_name;
   int seed;
   int client_mode;  // 0 idle, 1 obeys tx_credit_ok, 2 ignores it, 3 directed queue
+  bit client_late;  // builds each beat from the flag of the cycle before, as late as allowed
   int class_mask;
   int favour_class;
   int len_mode;  // 0 mixed, 1 jumbo only
@@ -264,6 +268,7 @@ module tb_cbf;
   int frames_forwarded = 0;
   int frames_dropped = 0;
   int frames_out = 0;
+  int frames_discarded = 0;
   int rx_frames = 0;
   int releases = 0;
   int counts_sent = 0;
@@ -374,6 +379,10 @@ module tb_cbf;
   longint class_bytes[CLASSES];
   int class_frames[CLASSES];
   int ok_low_cycles[CLASSES];
+  longint buf_lowered_at[CLASSES];
+  int buf_pending_class = -1;
+  int buf_pending_units;
+  longint buf_pending_at;
 
   // Local client of the RX direction
   release_t local_pending[$];
@@ -433,6 +442,7 @@ module tb_cbf;
   function automatic int pick_bytes(int mode);
     int r;
     if (mode == 1) return MAX_BYTES;
+    if (mode == 2) return MIN_CLIENT;
     r = int'($urandom % 100);
     if (r < 25) return rand_range(1, 60);
     if (r < 35) return rand_range(248, 256);
@@ -568,7 +578,8 @@ module tb_cbf;
     drive_release();
     drive_cr_sent();
     drive_client();
-    bd_llr_tx_ready = chance(llr_ready_pct);
+    // The retry unit is not ready while its session is down or starting
+    bd_llr_tx_ready = a_up && !bd_llr_tx_init_done && chance(llr_ready_pct);
   endtask
 
   task automatic drive_idle();
@@ -979,6 +990,8 @@ module tb_cbf;
         end
         tx_cur = f;
         tx_seg = 0;
+        f.promised = client_flag(f.cls);
+        f.flag_cycle = client_late ? now : now + 1;
         tx_sop[s] = 1;
         tx_class[3*s+:3] = 3'(f.cls);
         tx_ts_req[s] = f.ts_req;
@@ -1003,22 +1016,27 @@ module tb_cbf;
     tx_pending = tx_valid;
   endtask
 
+  // Flag the client builds its beat from
+  function automatic bit client_flag(int c);
+    return client_late ? ok_hist[0][c] : tx_credit_ok[c];
+  endfunction
+
   // Next frame of the client, or null to leave the rest of the beat idle
   function automatic tx_frame next_client_frame();
     int c;
     int tries;
     // The directed client waits for its class to open
     if (directed_q.size() > 0) begin
-      if (client_mode == 3 && !tx_credit_ok[directed_q[0].cls]) return null;
+      if (client_mode == 3 && !client_flag(directed_q[0].cls)) return null;
       return directed_q.pop_front();
     end
     if (client_mode == 3 || client_stop) return null;
-    if (favour_class >= 0 && (client_mode == 2 || tx_credit_ok[favour_class]) && chance(50))
+    if (favour_class >= 0 && (client_mode == 2 || client_flag(favour_class)) && chance(50))
       return new_frame(favour_class, pick_bytes(len_mode));
     for (tries = 0; tries < 16; tries++) begin
       c = rand_range(0, CLASSES - 1);
       if (!((class_mask >> c) & 1)) continue;
-      if (client_mode == 1 && !tx_credit_ok[c]) continue;
+      if (client_mode == 1 && !client_flag(c)) continue;
       return new_frame(c, pick_bytes(len_mode));
     end
     return null;
@@ -1027,6 +1045,11 @@ module tb_cbf;
   // Sample the cycle just before its rising edge and check it
   task automatic sample();
     now++;
+    // The flag takes a written buffer size into account from the next cycle
+    if (buf_pending_class >= 0 && now >= buf_pending_at) begin
+      model.tx_buf[buf_pending_class] = buf_pending_units;
+      buf_pending_class = -1;
+    end
     if (!rst_n) begin
       if (tx_ready && now > 1) fail("tx_ready is high in reset");
       if (bd_cbf_tx_valid && now > 1) fail("bd_cbf_tx_valid is high in reset");
@@ -1095,6 +1118,12 @@ module tb_cbf;
     if (bd_llr_tx_init_done) begin
       model.init_done();
       for (int c = 0; c < CLASSES; c++) pipeline_a[c] = 0;
+      // The starts of a beat still waiting for the retry unit belong to the old
+      // session and are discarded
+      if (bd_cbf_tx_valid && !bd_llr_tx_ready) begin
+        frames_discarded += expect_q.size();
+        expect_q.delete();
+      end
     end
     if (bd_llr_tx_session_up && !model.session_up) a_up_since = now;
     model.session_up = bd_llr_tx_session_up;
@@ -1139,7 +1168,8 @@ module tb_cbf;
         f = beat_start[s];
         frames_started++;
         held = model.held(f.cls);
-        f.fwd = !cfg_credit_en || (tx_credit_ok[f.cls] && !unpromised[f.cls]);
+        // A beat held on the bus keeps the promise of the flag it was built from
+        f.fwd = !cfg_credit_en || ((tx_credit_ok[f.cls] || f.promised) && !unpromised[f.cls]);
         if (cfg_credit_en && !tx_credit_ok[f.cls]) unpromised_next[f.cls] = 1;
         f.taken = now;
         // A start against a low gate must be dropped; if cbf forwards it, the output tells
@@ -1148,8 +1178,10 @@ module tb_cbf;
           expect_q.push_back(f);
         end
         if (f.fwd) begin
-          // A start in the cycle of the INIT_ACK pulse was granted before it
-          if (cfg_credit_en && model.session_up && held < MAX_UNITS && !(bd_llr_tx_init_done && held == GATED))
+          // A start promised by a flag from before a lower buffer size is gated
+          // by the old size
+          if (cfg_credit_en && model.session_up && held < MAX_UNITS
+              && !(f.promised && f.flag_cycle <= buf_lowered_at[f.cls] + 1))
             fail($sformatf("class %0d starts frame %0d with %0d units held", f.cls, f.id, held));
           f.session = model.start(f.cls);
           pipeline_a[f.cls] += MAX_UNITS;
@@ -1239,6 +1271,7 @@ module tb_cbf;
           continue;
         end
         out_cur = expect_q.pop_front();
+        out_cur.out_session = a_up ? model.session : -1;
         out_seg = 0;
         if (-1 - out_cur.start_seg != s)
           fail($sformatf("frame %0d starts in segment %0d, taken in %0d", out_cur.id, s,
@@ -1277,10 +1310,11 @@ module tb_cbf;
   // A frame whole on the retry side goes onto the link
   function automatic void frame_left_cbf(tx_frame f);
     arrival_t a;
-    if (!a_up) return;
+    // The retry unit sends a frame in the session in which it took its start
+    if (!a_up || f.out_session != model.session) return;
     a.cls = f.cls;
     a.units = f.units;
-    a.session = f.session;
+    a.session = f.out_session;
     a.due = now + rand_range(link_min, link_max);
     if (link_a.size() > 0 && link_a[$].due > a.due) a.due = link_a[$].due;
     link_a.push_back(a);
@@ -1539,6 +1573,7 @@ module tb_cbf;
   // Closed-loop traffic settings shared by the random tests
   function automatic void defaults();
     client_mode = 1;
+    client_late = 0;
     class_mask = 8'hFF;
     favour_class = -1;
     len_mode = 0;
@@ -2143,6 +2178,149 @@ module tb_cbf;
     finish_traffic();
   endtask
 
+  // Write CBF_TX_BUF of one class as the register block passes it on
+  task automatic write_tx_buf(int c, int units);
+    // Change it away from the clock edge
+    @(negedge clk);
+    #0.1;
+    if (units < tx_buf(c)) buf_lowered_at[c] = now;
+    cfg_cbf_tx_buf[15*c+:15] = 15'(units);
+    buf_pending_class = c;
+    buf_pending_units = units;
+    buf_pending_at = now + 2;
+  endtask
+
+  // Wait until the session drops and comes back
+  task automatic restart_session();
+    drop_request = 1;
+    for (int i = 0; i < 5000 && a_up; i++) step();
+    for (int i = 0; i < 20000 && !a_up; i++) step();
+    if (!a_up) fail("the session did not come back");
+  endtask
+
+  // Wait until every taken frame has left cbf
+  task automatic wait_out();
+    for (int i = 0; i < 20000 && (tx_pending || tx_cur != null || directed_q.size() > 0 || expect_q.size() > 0
+         || out_cur != null); i++)
+      step();
+    run(LAT);
+  endtask
+
+  // A beat with two starts of an open class, held on the bus while the session
+  // restarts, is sent once its class opens again
+  task automatic test_restart();
+    int c;
+    int drops0;
+    int out0;
+    defaults();
+    client_mode = 3;
+    client_late = 1;
+    err_pct = 0;
+    c = rand_range(0, CLASSES - 1);
+    set_buffers(600, 600, 600, 600);
+    bring_up();
+    for (int round = 0; round < 6; round++) begin
+      for (int i = 0; i < 5000 && !tx_credit_ok[c]; i++) step();
+      drops0 = dut_drops;
+      out0 = frames_out;
+
+      // Build the beat while the retry unit is not ready
+      llr_ready_pct = 0;
+      run(2);
+      directed_q.push_back(new_frame(c, 40));
+      directed_q.push_back(new_frame(c, 40));
+      run(4);
+      if (!tx_pending || directed_q.size() != 0) fail("testbench: the beat with two starts is not on the bus");
+
+      restart_session();
+      run(rand_range(0, 40));
+      llr_ready_pct = 100;
+      wait_out();
+      $display("restart: round %0d, %0d of 2 held starts sent, %0d dropped", round, frames_out - out0,
+               dut_drops - drops0);
+      if (frames_out - out0 != 2 || dut_drops != drops0)
+        fail($sformatf("%0d of the 2 held starts sent, %0d dropped", frames_out - out0, dut_drops - drops0));
+    end
+    finish_traffic();
+    if (frames_dropped != 0) fail($sformatf("%0d frames dropped", frames_dropped));
+  endtask
+
+  // Cycle, counted from the register block's sample cycle or from the cycle
+  // the last segment is taken, in which the flag and the balance of class c
+  // first differ from their values in the cycle after. Values are read just
+  // after each cycle is sampled.
+  task automatic measure_change(int c, longint from, string what);
+    logic flag0;
+    logic [16:0] balance0;
+    int flag_at;
+    int gate_at;
+    while (now < from + 1) #0.05;
+    flag0 = tx_credit_ok[c];
+    balance0 = dut.u_tx.held_q[c];
+    flag_at = -1;
+    gate_at = -1;
+    for (int k = 2; k < 14; k++) begin
+      while (now < from + k) #0.05;
+      if (flag_at < 0 && tx_credit_ok[c] != flag0) flag_at = int'(now - from);
+      if (gate_at < 0 && dut.u_tx.held_q[c] != balance0) gate_at = int'(now - from);
+    end
+    step();
+    $display("MEASURED lowbuf: %s, tx_credit_ok changes in cycle +%0d, the gate in cycle +%0d", what, flag_at, gate_at);
+    if (flag_at < 0 || gate_at < 0) fail($sformatf("%s: no change seen", what));
+  endtask
+
+  // CBF_TX_BUF of a class at full rate lowered and raised again at random
+  // phases, with a client that obeys tx_credit_ok
+  task automatic test_lowbuf();
+    int c;
+    int d;
+    tx_frame f;
+    defaults();
+    client_mode = 3;
+    err_pct = 0;
+    llr_ready_pct = 100;
+    tx_idle_pct = 0;
+    tx_gap_pct = 0;
+    check_loop_a = 0;
+    c = rand_range(0, CLASSES - 1);
+    d = (c + 1) % CLASSES;
+    set_buffers(600, 600, 600, 600);
+    bring_up();
+    run(2000);
+
+    // Delays on an idle class. A write in sample cycle s shows on the
+    // configuration outputs in cycle s+1.
+    write_tx_buf(d, 60);
+    measure_change(d, now, "CBF_TX_BUF lowered in sample cycle s");
+    write_tx_buf(d, 600);
+    measure_change(d, now, "CBF_TX_BUF raised in sample cycle s");
+    write_tx_buf(d, 107);
+    run(20);
+    f = new_frame(d, 600);
+    directed_q.push_back(f);
+    for (int i = 0; i < 200 && !f.ended; i++) step();
+    measure_change(d, now, "refund of a frame whose last segment is taken in cycle t");
+    wait_out();
+    write_tx_buf(d, 600);
+    run(20);
+
+    // Full rate on class c with the buffer lowered and raised
+    client_mode = 1;
+    client_late = 1;
+    class_mask = 1 << c;
+    len_mode = 2;
+    for (int k = 0; k < 30; k++) begin
+      run(rand_range(150, 400));
+      write_tx_buf(c, 80);
+      run(rand_range(20, 200));
+      write_tx_buf(c, 600);
+    end
+    $display("lowbuf: %0d frames of class %0d sent around 30 writes", class_frames[c], c);
+    finish_traffic();
+    if (frames_dropped != 0 || dut_drops != 0)
+      fail($sformatf("%0d starts dropped, %0d drops counted", frames_dropped, dut_drops));
+  endtask
+
   // Counts of one class in each direction pass 2^16
   task automatic test_wrap();
     int c;
@@ -2173,6 +2351,7 @@ module tb_cbf;
     model = new();
     for (int c = 0; c < CLASSES; c++) begin
       live_since[c] = -1;
+      buf_lowered_at[c] = -1;
       for (int i = 0; i < LAT; i++) held_hist[c][i] = GATED;
     end
     if (!$value$plusargs("test=%s", test_name)) test_name = "obey";
@@ -2200,6 +2379,8 @@ module tb_cbf;
       "nocredit": test_nocredit(cycles / 2);
       "wrap": test_wrap();
       "creditset": test_creditset();
+      "restart": test_restart();
+      "lowbuf": test_lowbuf();
       "turn": test_turn();
       "lowmany": test_lowmany();
       "lone": test_lone();

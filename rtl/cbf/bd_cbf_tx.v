@@ -102,6 +102,7 @@ module bd_cbf_tx #(
   reg     [        CLASSES-1:0] open_s2;
   reg                           held_s1;
   reg     [        CLASSES-1:0] ok_s1;
+  reg     [        CLASSES-1:0] lower_ok_q;
 
   // Starts and ends of the beat taken last cycle
   reg                           first_valid_s1;
@@ -124,14 +125,19 @@ module bd_cbf_tx #(
   reg     [       SEGCNT_W-1:0] frame_segs_q;
 
   // Ready passes through once out of reset, and the beat is taken into the
-  // output stage
+  // output stage. No beat is taken in the cycle of a session start, so that
+  // every beat is charged in the session that sends it, and a beat held on
+  // the bus since before a session start waits until the classes of its
+  // starts are open again.
   reg                           running_q;
+  reg                           restart_hold_q;
+  reg                           restart_stall_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) running_q <= 1'b0;
     else running_q <= 1'b1;
   end
 
-  assign tx_ready = bd_llr_tx_ready & running_q;
+  assign tx_ready = bd_llr_tx_ready & running_q & ~bd_llr_tx_init_done & ~restart_stall_q;
   wire accept = tx_valid & tx_ready;
 
   // Count the starts of last cycle's beat per class: charged ones, and all of
@@ -316,6 +322,24 @@ module bd_cbf_tx #(
   wire first_charged = first_valid & ~first_drop;
   wire second_charged = second_valid & ~second_drop;
 
+  // Hold a beat built before a session start until the classes of its starts
+  // open. Its starts were promised under the old session, and the new one
+  // knows the credit only from its first count.
+  wire [CLASSES-1:0] open_next = {CLASSES{~bd_llr_tx_init_done}} & (class_open_q | open_s2);
+  wire restart_hold = cfg_credit_en & tx_valid & ~tx_ready & (bd_llr_tx_init_done | restart_hold_q);
+  wire restart_stall = restart_hold & ((first_valid & ~open_next[first_class]) |
+      (second_valid & ~open_next[second_class]));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_hold_q  <= 1'b0;
+      restart_stall_q <= 1'b0;
+    end else begin
+      restart_hold_q  <= restart_hold;
+      restart_stall_q <= restart_stall;
+    end
+  end
+
   // Keep the starts that pass their gate. A first or second start is decided
   // from its own gate, which is ready before the gate of the whole beat. A
   // further start follows the second one.
@@ -497,20 +521,29 @@ module bd_cbf_tx #(
 
   // Balance changes of released counts and buffer size. Differences are taken
   // mod 2^16 and sign-extended, so a count that restarts after INIT is
-  // followed exactly.
+  // followed exactly. A lower buffer closes the flag at once and reaches the
+  // balance only once no beat built under the old size can still be taken.
   reg [CNT_W-1:0] released_next[0:CLASSES-1];
   reg [CNT_W-1:0] buf_wide_next[0:CLASSES-1];
   reg [CNT_W-1:0] release_delta;
+  reg [CNT_W-1:0] buf_step;
   reg [CNT_W-1:0] buf_delta;
+  reg [CLASSES-1:0] buf_lower;
+  reg [CLASSES-1:0] buf_wait;
   reg [HELD_W-1:0] adjust_next[0:CLASSES-1];
   reg [CNT_W-1:0] restart_in_flight;
   reg [HELD_W-1:0] restart_held[0:CLASSES-1];
   always @(*) begin
     for (c = 0; c < CLASSES; c = c + 1) begin
       released_next[c] = update_valid_s1[c] ? update_count_s1[c] : released_q[c];
-      buf_wide_next[c] = {{(CNT_W - BUF_W) {1'b0}}, cfg_cbf_tx_buf[BUF_W*c+:BUF_W]};
       release_delta = released_next[c] - released_q[c];
-      buf_delta = buf_wide_next[c] - {{(CNT_W - BUF_W) {1'b0}}, buf_q[c]};
+      buf_step = {{(CNT_W - BUF_W) {1'b0}}, cfg_cbf_tx_buf[BUF_W*c+:BUF_W]} -
+          {{(CNT_W - BUF_W) {1'b0}}, buf_q[c]};
+      buf_lower[c] = buf_step[CNT_W-1];
+      buf_wait[c] = cfg_credit_en & buf_lower[c] & ~lower_ok_q[c];
+      buf_delta = buf_wait[c] ? {CNT_W{1'b0}} : buf_step;
+      buf_wide_next[c] = {{(CNT_W - BUF_W) {1'b0}}, buf_wait[c] ? buf_q[c] :
+          cfg_cbf_tx_buf[BUF_W*c+:BUF_W]};
       adjust_next[c] = {{(HELD_W - CNT_W) {release_delta[CNT_W-1]}}, release_delta} +
           {{(HELD_W - CNT_W) {buf_delta[CNT_W-1]}}, buf_delta} +
           {{(HELD_W - UNITS_W) {1'b0}}, refund_s1[c]};
@@ -539,16 +572,19 @@ module bd_cbf_tx #(
       end
       ok_frames = (held_s1 ? {1'b0, starts_s1[COUNT_W*c+:COUNT_W]} : (ok_s1[c] ? OK_TWO : OK_NONE)) +
           (tx_credit_ok[c] ? OK_TWO : OK_NONE);
-      ok_next[c] = ~cfg_credit_en |
+      ok_next[c] = ~cfg_credit_en | ~buf_lower[c] &
           (~bd_llr_tx_init_done & (class_open_q[c] | open_s2[c]) & ok_fits[ok_frames]);
     end
   end
 
-  // Beat held on the bus and the flag of the last cycle
+  // Beat held on the bus and the flag of the last cycle. A lower buffer may
+  // reach the balance once the flag was low for the beat on the bus and for
+  // the next one.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_s1         <= 1'b0;
       ok_s1           <= {CLASSES{1'b0}};
+      lower_ok_q      <= {CLASSES{1'b0}};
       first_valid_s1  <= 1'b0;
       second_valid_s1 <= 1'b0;
       first_class_s1  <= {CLASS_W{1'b0}};
@@ -556,6 +592,7 @@ module bd_cbf_tx #(
     end else begin
       held_s1         <= tx_valid & ~tx_ready;
       ok_s1           <= tx_credit_ok;
+      lower_ok_q      <= ~ok_next & ~tx_credit_ok & {CLASSES{~(tx_valid & ~tx_ready)}};
       first_valid_s1  <= first_valid;
       second_valid_s1 <= second_valid;
       first_class_s1  <= first_class;
@@ -582,7 +619,7 @@ module bd_cbf_tx #(
     end else begin
       for (c = 0; c < CLASSES; c = c + 1) begin
         released_q[c] <= released_next[c];
-        buf_q[c]      <= cfg_cbf_tx_buf[BUF_W*c+:BUF_W];
+        buf_q[c]      <= buf_wide_next[c][BUF_W-1:0];
         if (msg_update[c]) update_count_s1[c] <= msg_counts[CNT_W*c+:CNT_W];
       end
       tx_credit_ok <= ok_next;
