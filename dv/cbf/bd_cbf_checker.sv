@@ -173,15 +173,21 @@ module bd_cbf_tx_checker #(
   a_no_take_at_start :
   assert property (@(posedge clk) disable iff (!rst_n) bd_llr_tx_init_done |-> !tx_ready);
 
+  // The output beat is held while retry is not ready, except that a session
+  // start discards its starts
   a_output_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (bd_cbf_tx_valid && !bd_llr_tx_ready) |=> bd_cbf_tx_valid && $stable(
+      (bd_cbf_tx_valid && !bd_llr_tx_ready && !bd_llr_tx_init_done) |=> bd_cbf_tx_valid && $stable(
       bd_cbf_tx_sop
   ) && $stable(
       bd_cbf_tx_eop
   ) && $stable(
       bd_cbf_tx_data
   ));
+
+  a_output_discarded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (bd_cbf_tx_valid && !bd_llr_tx_ready && bd_llr_tx_init_done) |=> (bd_cbf_tx_sop == '0));
 
   // At most two starts leave in a beat
   a_output_starts :

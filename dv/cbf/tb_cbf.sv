@@ -1226,7 +1226,8 @@ module tb_cbf;
     if (out_prev_stall && (!bd_cbf_tx_valid || flags != out_prev_flags
         || bd_cbf_tx_data != out_prev_data))
       fail("bd_cbf_tx beat changed while bd_llr_tx_ready was low");
-    out_prev_stall = bd_cbf_tx_valid && !bd_llr_tx_ready;
+    // A session start discards the starts of a waiting beat
+    out_prev_stall = bd_cbf_tx_valid && !bd_llr_tx_ready && !bd_llr_tx_init_done;
     out_prev_flags = flags;
     out_prev_data = bd_cbf_tx_data;
 
@@ -2321,6 +2322,54 @@ module tb_cbf;
       fail($sformatf("%0d starts dropped, %0d drops counted", frames_dropped, dut_drops));
   endtask
 
+  // A frame taken in the last cycle before a link drop waits for the retry
+  // unit across the session restart and is discarded, and the class then
+  // keeps within the partner's buffer
+  task automatic test_dropbeat();
+    int c;
+    int most;
+    int units;
+    int started0;
+    defaults();
+    client_mode = 3;
+    err_pct = 0;
+    c = rand_range(0, CLASSES - 1);
+    set_buffers(360, 360, 360, 360);
+    bring_up();
+    for (int round = 0; round < 6; round++) begin
+      for (int i = 0; i < 5000 && !tx_credit_ok[c]; i++) step();
+      llr_ready_pct = 100;
+      started0 = frames_started;
+      directed_q.push_back(new_frame(c, MAX_BYTES));
+      for (int i = 0; i < 100 && frames_started == started0; i++) step();
+
+      // The retry unit stops at once and the link drops
+      llr_ready_pct = 0;
+      restart_session();
+      run(rand_range(0, 40));
+      llr_ready_pct = 100;
+      wait_out();
+      $display("dropbeat: round %0d, %0d frames discarded at session starts", round, frames_discarded);
+    end
+    if (frames_discarded != 6) fail($sformatf("%0d frames discarded, 6 expected", frames_discarded));
+
+    // The partner keeps everything while the client sends maximum frames
+    client_mode = 2;
+    class_mask = 1 << c;
+    len_mode = 1;
+    remote_hold = 1;
+    most = 0;
+    for (int i = 0; i < 6000; i++) begin
+      step();
+      units = diff16(remote_d[c], remote_rel[c]);
+      if (units > most) most = units;
+    end
+    $display("MEASURED dropbeat: the partner holds %0d units of class %0d at most, buffer %0d", most, c, tx_buf(c));
+    if (most > tx_buf(c)) fail($sformatf("the partner holds %0d units of a %0d-unit buffer", most, tx_buf(c)));
+    remote_hold = 0;
+    finish_traffic();
+  endtask
+
   // Counts of one class in each direction pass 2^16
   task automatic test_wrap();
     int c;
@@ -2381,6 +2430,7 @@ module tb_cbf;
       "creditset": test_creditset();
       "restart": test_restart();
       "lowbuf": test_lowbuf();
+      "dropbeat": test_dropbeat();
       "turn": test_turn();
       "lowmany": test_lowmany();
       "lone": test_lone();

@@ -119,6 +119,7 @@ module bd_cbf_tx #(
 
   // Frame in progress on the client bus
   reg                           frame_open_q;
+  reg                           frame_new_q;
   reg                           frame_drop_q;
   reg                           frame_charged_q;
   reg     [        CLASS_W-1:0] frame_class_q;
@@ -370,7 +371,7 @@ module bd_cbf_tx #(
     reg [ SEGCNT_W:0] units_wide;
     reg [UNITS_W-1:0] used_units;
     begin
-      line_segs = segs + {{(SEGCNT_W + 1 - EXTRA_W) {1'b0}}, extra};
+      line_segs  = segs + {{(SEGCNT_W + 1 - EXTRA_W) {1'b0}}, extra};
       units_wide = (line_segs + UNIT_ROUND) >> BD_CBF_UNIT_SEGS_LOG2;
       if (units_wide == {(SEGCNT_W + 1) {1'b0}}) used_units = {{(UNITS_W - 1) {1'b0}}, 1'b1};
       else if (units_wide >= {{(SEGCNT_W + 1 - UNITS_W) {1'b0}}, BD_CBF_FRAME_UNITS})
@@ -406,7 +407,7 @@ module bd_cbf_tx #(
   reg                    owner;
   always @(*) begin
     for (s = 0; s < SEGS; s = s + 1) begin
-      extra_here = seg_extra[EXTRA_W*s+:EXTRA_W];
+      extra_here   = seg_extra[EXTRA_W*s+:EXTRA_W];
       carried_segs = {1'b0, frame_segs_q} + s[SEGCNT_W:0];
       if (first_upto[s]) seg_refund[UNITS_W*s+:UNITS_W] = {UNITS_W{1'b0}};
       else if (extra_here == EXTRA_TWO)
@@ -542,8 +543,9 @@ module bd_cbf_tx #(
       buf_lower[c] = buf_step[CNT_W-1];
       buf_wait[c] = cfg_credit_en & buf_lower[c] & ~lower_ok_q[c];
       buf_delta = buf_wait[c] ? {CNT_W{1'b0}} : buf_step;
-      buf_wide_next[c] = {{(CNT_W - BUF_W) {1'b0}}, buf_wait[c] ? buf_q[c] :
-          cfg_cbf_tx_buf[BUF_W*c+:BUF_W]};
+      buf_wide_next[c] = {
+        {(CNT_W - BUF_W) {1'b0}}, buf_wait[c] ? buf_q[c] : cfg_cbf_tx_buf[BUF_W*c+:BUF_W]
+      };
       adjust_next[c] = {{(HELD_W - CNT_W) {release_delta[CNT_W-1]}}, release_delta} +
           {{(HELD_W - CNT_W) {buf_delta[CNT_W-1]}}, buf_delta} +
           {{(HELD_W - UNITS_W) {1'b0}}, refund_s1[c]};
@@ -655,6 +657,7 @@ module bd_cbf_tx #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_open_q       <= 1'b0;
+      frame_new_q        <= 1'b0;
       frame_drop_q       <= 1'b0;
       frame_charged_q    <= 1'b0;
       frame_class_q      <= {CLASS_W{1'b0}};
@@ -671,12 +674,16 @@ module bd_cbf_tx #(
     end else begin
       if (accept) begin
         frame_open_q    <= open_before[SEGS];
+        frame_new_q     <= first_valid | second_valid;
         frame_drop_q    <= frame_drop_next;
         frame_charged_q <= frame_charged_next & ~bd_llr_tx_init_done;
         frame_class_q   <= frame_class_next;
         frame_segs_q    <= frame_segs_next;
       end else if (bd_llr_tx_init_done) begin
         frame_charged_q <= 1'b0;
+        // Drop the rest of a frame whose start waits for retry across the
+        // session start, as that start is discarded
+        if (bd_cbf_tx_valid & ~bd_llr_tx_ready & frame_new_q) frame_drop_q <= 1'b1;
       end
       end_first_s1     <= beat_end_first;
       end_second_s1    <= beat_end_second;
@@ -700,34 +707,35 @@ module bd_cbf_tx #(
       .CLASS_W(CLASS_W),
       .TAG_W  (TAG_W)
   ) u_out (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .accept          (accept),
-      .beat_kept       (beat_kept),
-      .start_keep      (start_keep),
-      .start_late      (start_late),
-      .seg_end         (seg_end),
-      .first_upto      (first_upto),
-      .second_upto     (second_upto),
-      .first_drop      (first_drop),
-      .second_drop     (second_drop),
-      .carried_drop    (frame_drop_q),
-      .tx_data         (tx_data),
-      .tx_err          (tx_err),
-      .tx_empty        (tx_empty),
-      .tx_class        (tx_class),
-      .tx_ts_req       (tx_ts_req),
-      .tx_ts_tag       (tx_ts_tag),
-      .bd_cbf_tx_valid (bd_cbf_tx_valid),
-      .bd_llr_tx_ready (bd_llr_tx_ready),
-      .bd_cbf_tx_data  (bd_cbf_tx_data),
-      .bd_cbf_tx_sop   (bd_cbf_tx_sop),
-      .bd_cbf_tx_eop   (bd_cbf_tx_eop),
-      .bd_cbf_tx_err   (bd_cbf_tx_err),
-      .bd_cbf_tx_empty (bd_cbf_tx_empty),
-      .bd_cbf_tx_class (bd_cbf_tx_class),
-      .bd_cbf_tx_ts_req(bd_cbf_tx_ts_req),
-      .bd_cbf_tx_ts_tag(bd_cbf_tx_ts_tag)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .accept             (accept),
+      .bd_llr_tx_init_done(bd_llr_tx_init_done),
+      .beat_kept          (beat_kept),
+      .start_keep         (start_keep),
+      .start_late         (start_late),
+      .seg_end            (seg_end),
+      .first_upto         (first_upto),
+      .second_upto        (second_upto),
+      .first_drop         (first_drop),
+      .second_drop        (second_drop),
+      .carried_drop       (frame_drop_q),
+      .tx_data            (tx_data),
+      .tx_err             (tx_err),
+      .tx_empty           (tx_empty),
+      .tx_class           (tx_class),
+      .tx_ts_req          (tx_ts_req),
+      .tx_ts_tag          (tx_ts_tag),
+      .bd_cbf_tx_valid    (bd_cbf_tx_valid),
+      .bd_llr_tx_ready    (bd_llr_tx_ready),
+      .bd_cbf_tx_data     (bd_cbf_tx_data),
+      .bd_cbf_tx_sop      (bd_cbf_tx_sop),
+      .bd_cbf_tx_eop      (bd_cbf_tx_eop),
+      .bd_cbf_tx_err      (bd_cbf_tx_err),
+      .bd_cbf_tx_empty    (bd_cbf_tx_empty),
+      .bd_cbf_tx_class    (bd_cbf_tx_class),
+      .bd_cbf_tx_ts_req   (bd_cbf_tx_ts_req),
+      .bd_cbf_tx_ts_tag   (bd_cbf_tx_ts_tag)
   );
 
 endmodule
