@@ -228,6 +228,7 @@ module tb_cbf;
   int seed;
   int client_mode;  // 0 idle, 1 obeys tx_credit_ok, 2 ignores it, 3 directed queue
   bit client_late;  // builds each beat from the flag of the cycle before, as late as allowed
+  bit late_default;
   int class_mask;
   int favour_class;
   int len_mode;  // 0 mixed, 1 jumbo only
@@ -1574,7 +1575,7 @@ module tb_cbf;
   // Closed-loop traffic settings shared by the random tests
   function automatic void defaults();
     client_mode = 1;
-    client_late = 0;
+    client_late = late_default;
     class_mask = 8'hFF;
     favour_class = -1;
     len_mode = 0;
@@ -2413,6 +2414,14 @@ module tb_cbf;
     defaults();
     case (test_name)
       "obey": test_random(1, cycles, 0, 0);
+      "obeylate": begin
+        late_default = 1;
+        test_random(1, cycles, 0, 0);
+      end
+      "droplate": begin
+        late_default = 1;
+        test_random(1, cycles, 4, 0);
+      end
       "disobey": test_random(0, cycles, 0, 0);
       "drop": test_random(1, cycles, 4, 0);
       "reset": begin
