@@ -36,7 +36,8 @@ module bd_cbf_tx_checker #(
     input logic [     CLASS_W-1:0] first_class,
     input logic [     CLASS_W-1:0] second_class,
     input logic                    accept,
-    input logic [     CLASSES-1:0] class_open_q
+    input logic [     CLASSES-1:0] class_open_q,
+    input logic [     CLASSES-1:0] tx_credit_ok
 );
 
   localparam int FRAME_UNITS = 36;
@@ -47,6 +48,7 @@ module bd_cbf_tx_checker #(
     logic signed [HELD_W-1:0] balance;
     logic signed [HELD_W-1:0] charge;
     logic                     lowered;
+    logic                     unguarded;
     logic        [ BUF_W-1:0] buf_before;
 
     // Held credit plus credit in flight equals the buffer. Terms still in the
@@ -64,24 +66,46 @@ module bd_cbf_tx_checker #(
         HELD_W'(second_charged && second_class == c));
 
     a_charge_covered :
-    assert property (@(posedge clk) disable iff (!rst_n) accept |-> (balance >= charge));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (accept && cfg_credit_en) |-> (balance >= charge));
 
     // The balance of an open class stays at or above zero unless software
-    // lowered the buffer size since the session started
+    // lowered the buffer size, or credit was off, since the session started
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         lowered    <= 1'b0;
         buf_before <= '0;
+        unguarded  <= 1'b0;
       end else begin
         buf_before <= buf_q[c];
         if (bd_llr_tx_init_done) lowered <= 1'b0;
         else if (buf_q[c] < buf_before) lowered <= 1'b1;
+        if (bd_llr_tx_init_done) unguarded <= 1'b0;
+        else if (!cfg_credit_en) unguarded <= 1'b1;
       end
     end
 
     a_balance_not_negative :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (cfg_credit_en && class_open_q[c] && !lowered) |-> (balance >= 0));
+        (cfg_credit_en && class_open_q[c] && !lowered && !unguarded) |-> (balance >= 0));
+
+    // A lower buffer reaches the balance only after the flag was low for the
+    // beat on the bus and for the next one
+    logic [1:0] flag_before;
+    logic       credit_before;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        flag_before   <= '0;
+        credit_before <= 1'b0;
+      end else begin
+        flag_before   <= {flag_before[0], tx_credit_ok[c]};
+        credit_before <= cfg_credit_en;
+      end
+    end
+
+    a_lower_after_flag :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (credit_before && (buf_q[c] < buf_before)) |-> (flag_before == 2'b00));
   end
 
   // Every start sent fits the balance of its class when its beat was taken, as proved by
@@ -145,15 +169,25 @@ module bd_cbf_tx_checker #(
   a_no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !tx_ready);
 
+  // No beat is taken in the cycle of a session start
+  a_no_take_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) bd_llr_tx_init_done |-> !tx_ready);
+
+  // The output beat is held while retry is not ready, except that a session
+  // start discards its starts
   a_output_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (bd_cbf_tx_valid && !bd_llr_tx_ready) |=> bd_cbf_tx_valid && $stable(
+      (bd_cbf_tx_valid && !bd_llr_tx_ready && !bd_llr_tx_init_done) |=> bd_cbf_tx_valid && $stable(
       bd_cbf_tx_sop
   ) && $stable(
       bd_cbf_tx_eop
   ) && $stable(
       bd_cbf_tx_data
   ));
+
+  a_output_discarded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (bd_cbf_tx_valid && !bd_llr_tx_ready && bd_llr_tx_init_done) |=> (bd_cbf_tx_sop == '0));
 
   // At most two starts leave in a beat
   a_output_starts :

@@ -7,6 +7,7 @@ package cbf_ref_pkg;
   localparam int UNIT_BYTES = 256;
   localparam int MIN_CLIENT = 60;
   localparam int FCS_BYTES = 4;
+  localparam int WORD_BYTES = 8;
   localparam int STATUS_RETRY = 4;
   localparam int GATED = -(1 << 20);
 
@@ -18,6 +19,16 @@ package cbf_ref_pkg;
   // Units of a frame of client bytes after padding and FCS
   function automatic int client_units(int client_bytes);
     return line_units(((client_bytes < MIN_CLIENT) ? MIN_CLIENT : client_bytes) + FCS_BYTES);
+  endfunction
+
+  // Units the receiver counts for a frame sent by the client. A bad frame ends
+  // with an ERROR word, which carries none of the last L mod 8 bytes, and no
+  // frame costs more than the maximum.
+  function automatic int sent_units(int client_bytes, bit bad);
+    int line_bytes;
+    line_bytes = ((client_bytes < MIN_CLIENT) ? MIN_CLIENT : client_bytes) + FCS_BYTES;
+    if (bad) line_bytes -= line_bytes % WORD_BYTES;
+    return (line_units(line_bytes) > MAX_UNITS) ? MAX_UNITS : line_units(line_bytes);
   endfunction
 
   // Signed distance of two counts mod 2^16
@@ -88,15 +99,16 @@ package cbf_ref_pkg;
       opened[c] = 1;
     endfunction
 
-    // Charge the maximum at a start and return the session it belongs to
+    // Charge the maximum at a start, with credit on or off, and return the
+    // session it belongs to
     function int start(int c);
-      if (credit_en) charged[c] += MAX_UNITS;
+      charged[c] += MAX_UNITS;
       return session;
     endfunction
 
     // Refund the unused part at the end of a frame of this session
     function void finish(int c, int sess, int units);
-      if (credit_en && sess == session) charged[c] -= 16'(MAX_UNITS - units);
+      if (sess == session) charged[c] -= 16'(MAX_UNITS - units);
     endfunction
 
     function int occupancy(int c);

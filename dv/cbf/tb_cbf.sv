@@ -174,6 +174,9 @@ module tb_cbf;
     longint taken;
     int session;
     int start_seg;
+    bit promised;
+    longint flag_cycle;
+    int out_session;
   endclass
 
   // Frames presented on the client RX bus
@@ -224,6 +227,8 @@ module tb_cbf;
   string test_name;
   int seed;
   int client_mode;  // 0 idle, 1 obeys tx_credit_ok, 2 ignores it, 3 directed queue
+  bit client_late;  // builds each beat from the flag of the cycle before, as late as allowed
+  bit late_default;
   int class_mask;
   int favour_class;
   int len_mode;  // 0 mixed, 1 jumbo only
@@ -264,6 +269,7 @@ module tb_cbf;
   int frames_forwarded = 0;
   int frames_dropped = 0;
   int frames_out = 0;
+  int frames_discarded = 0;
   int rx_frames = 0;
   int releases = 0;
   int counts_sent = 0;
@@ -374,6 +380,10 @@ module tb_cbf;
   longint class_bytes[CLASSES];
   int class_frames[CLASSES];
   int ok_low_cycles[CLASSES];
+  longint buf_lowered_at[CLASSES];
+  int buf_pending_class = -1;
+  int buf_pending_units;
+  longint buf_pending_at;
 
   // Local client of the RX direction
   release_t local_pending[$];
@@ -433,6 +443,7 @@ module tb_cbf;
   function automatic int pick_bytes(int mode);
     int r;
     if (mode == 1) return MAX_BYTES;
+    if (mode == 2) return MIN_CLIENT;
     r = int'($urandom % 100);
     if (r < 25) return rand_range(1, 60);
     if (r < 35) return rand_range(248, 256);
@@ -452,7 +463,7 @@ module tb_cbf;
     f.ts_req = chance(20);
     f.tag = 16'($urandom);
     f.nseg = (bytes + 15) / 16;
-    f.units = client_units(bytes);
+    f.units = sent_units(bytes, f.err);
     return f;
   endfunction
 
@@ -568,7 +579,8 @@ module tb_cbf;
     drive_release();
     drive_cr_sent();
     drive_client();
-    bd_llr_tx_ready = chance(llr_ready_pct);
+    // The retry unit is not ready while its session is down or starting
+    bd_llr_tx_ready = a_up && !bd_llr_tx_init_done && chance(llr_ready_pct);
   endtask
 
   task automatic drive_idle();
@@ -979,6 +991,8 @@ module tb_cbf;
         end
         tx_cur = f;
         tx_seg = 0;
+        f.promised = client_flag(f.cls);
+        f.flag_cycle = client_late ? now : now + 1;
         tx_sop[s] = 1;
         tx_class[3*s+:3] = 3'(f.cls);
         tx_ts_req[s] = f.ts_req;
@@ -1003,22 +1017,27 @@ module tb_cbf;
     tx_pending = tx_valid;
   endtask
 
+  // Flag the client builds its beat from
+  function automatic bit client_flag(int c);
+    return client_late ? ok_hist[0][c] : tx_credit_ok[c];
+  endfunction
+
   // Next frame of the client, or null to leave the rest of the beat idle
   function automatic tx_frame next_client_frame();
     int c;
     int tries;
     // The directed client waits for its class to open
     if (directed_q.size() > 0) begin
-      if (client_mode == 3 && !tx_credit_ok[directed_q[0].cls]) return null;
+      if (client_mode == 3 && !client_flag(directed_q[0].cls)) return null;
       return directed_q.pop_front();
     end
     if (client_mode == 3 || client_stop) return null;
-    if (favour_class >= 0 && (client_mode == 2 || tx_credit_ok[favour_class]) && chance(50))
+    if (favour_class >= 0 && (client_mode == 2 || client_flag(favour_class)) && chance(50))
       return new_frame(favour_class, pick_bytes(len_mode));
     for (tries = 0; tries < 16; tries++) begin
       c = rand_range(0, CLASSES - 1);
       if (!((class_mask >> c) & 1)) continue;
-      if (client_mode == 1 && !tx_credit_ok[c]) continue;
+      if (client_mode == 1 && !client_flag(c)) continue;
       return new_frame(c, pick_bytes(len_mode));
     end
     return null;
@@ -1027,6 +1046,11 @@ module tb_cbf;
   // Sample the cycle just before its rising edge and check it
   task automatic sample();
     now++;
+    // The flag takes a written buffer size into account from the next cycle
+    if (buf_pending_class >= 0 && now >= buf_pending_at) begin
+      model.tx_buf[buf_pending_class] = buf_pending_units;
+      buf_pending_class = -1;
+    end
     if (!rst_n) begin
       if (tx_ready && now > 1) fail("tx_ready is high in reset");
       if (bd_cbf_tx_valid && now > 1) fail("bd_cbf_tx_valid is high in reset");
@@ -1095,6 +1119,12 @@ module tb_cbf;
     if (bd_llr_tx_init_done) begin
       model.init_done();
       for (int c = 0; c < CLASSES; c++) pipeline_a[c] = 0;
+      // The starts of a beat still waiting for the retry unit belong to the old
+      // session and are discarded
+      if (bd_cbf_tx_valid && !bd_llr_tx_ready) begin
+        frames_discarded += expect_q.size();
+        expect_q.delete();
+      end
     end
     if (bd_llr_tx_session_up && !model.session_up) a_up_since = now;
     model.session_up = bd_llr_tx_session_up;
@@ -1131,7 +1161,7 @@ module tb_cbf;
         if (f.fwd) begin
           frame_counted(f);
           model.finish(f.cls, f.session, f.units);
-          if (f.session == model.session && cfg_credit_en) pipeline_a[f.cls] -= MAX_UNITS - f.units;
+          if (f.session == model.session) pipeline_a[f.cls] -= MAX_UNITS - f.units;
         end
       end
       if (tx_sop[s] && beat_start[s] != null) begin
@@ -1139,7 +1169,8 @@ module tb_cbf;
         f = beat_start[s];
         frames_started++;
         held = model.held(f.cls);
-        f.fwd = !cfg_credit_en || (tx_credit_ok[f.cls] && !unpromised[f.cls]);
+        // A beat held on the bus keeps the promise of the flag it was built from
+        f.fwd = !cfg_credit_en || ((tx_credit_ok[f.cls] || f.promised) && !unpromised[f.cls]);
         if (cfg_credit_en && !tx_credit_ok[f.cls]) unpromised_next[f.cls] = 1;
         f.taken = now;
         // A start against a low gate must be dropped; if cbf forwards it, the output tells
@@ -1148,11 +1179,13 @@ module tb_cbf;
           expect_q.push_back(f);
         end
         if (f.fwd) begin
-          // A start in the cycle of the INIT_ACK pulse was granted before it
-          if (cfg_credit_en && model.session_up && held < MAX_UNITS && !(bd_llr_tx_init_done && held == GATED))
+          // A start promised by a flag from before a lower buffer size is gated
+          // by the old size
+          if (cfg_credit_en && model.session_up && held < MAX_UNITS
+              && !(f.promised && f.flag_cycle <= buf_lowered_at[f.cls] + 1))
             fail($sformatf("class %0d starts frame %0d with %0d units held", f.cls, f.id, held));
           f.session = model.start(f.cls);
-          if (cfg_credit_en) pipeline_a[f.cls] += MAX_UNITS;
+          pipeline_a[f.cls] += MAX_UNITS;
           expect_q.push_back(f);
           frames_forwarded++;
         end else begin
@@ -1165,7 +1198,7 @@ module tb_cbf;
           if (f.fwd) begin
             frame_counted(f);
             model.finish(f.cls, f.session, f.units);
-            if (f.session == model.session && cfg_credit_en) pipeline_a[f.cls] -= MAX_UNITS - f.units;
+            if (f.session == model.session) pipeline_a[f.cls] -= MAX_UNITS - f.units;
           end
         end
       end
@@ -1194,7 +1227,8 @@ module tb_cbf;
     if (out_prev_stall && (!bd_cbf_tx_valid || flags != out_prev_flags
         || bd_cbf_tx_data != out_prev_data))
       fail("bd_cbf_tx beat changed while bd_llr_tx_ready was low");
-    out_prev_stall = bd_cbf_tx_valid && !bd_llr_tx_ready;
+    // A session start discards the starts of a waiting beat
+    out_prev_stall = bd_cbf_tx_valid && !bd_llr_tx_ready && !bd_llr_tx_init_done;
     out_prev_flags = flags;
     out_prev_data = bd_cbf_tx_data;
 
@@ -1224,11 +1258,11 @@ module tb_cbf;
             frames_dropped--;
             frames_forwarded++;
             g.session = model.start(g.cls);
-            if (cfg_credit_en) pipeline_a[g.cls] += MAX_UNITS;
+            pipeline_a[g.cls] += MAX_UNITS;
             if (g.ended) begin
               frame_counted(g);
               model.finish(g.cls, g.session, g.units);
-              if (g.session == model.session && cfg_credit_en) pipeline_a[g.cls] -= MAX_UNITS - g.units;
+              if (g.session == model.session) pipeline_a[g.cls] -= MAX_UNITS - g.units;
             end
             break;
           end
@@ -1239,6 +1273,7 @@ module tb_cbf;
           continue;
         end
         out_cur = expect_q.pop_front();
+        out_cur.out_session = a_up ? model.session : -1;
         out_seg = 0;
         if (-1 - out_cur.start_seg != s)
           fail($sformatf("frame %0d starts in segment %0d, taken in %0d", out_cur.id, s,
@@ -1277,10 +1312,11 @@ module tb_cbf;
   // A frame whole on the retry side goes onto the link
   function automatic void frame_left_cbf(tx_frame f);
     arrival_t a;
-    if (!a_up) return;
+    // The retry unit sends a frame in the session in which it took its start
+    if (!a_up || f.out_session != model.session) return;
     a.cls = f.cls;
     a.units = f.units;
-    a.session = f.session;
+    a.session = f.out_session;
     a.due = now + rand_range(link_min, link_max);
     if (link_a.size() > 0 && link_a[$].due > a.due) a.due = link_a[$].due;
     link_a.push_back(a);
@@ -1427,7 +1463,7 @@ module tb_cbf;
   // Credit held plus in flight equals the buffer in both directions
   task automatic check_loops();
     for (int c = 0; c < CLASSES; c++) begin
-      if (check_loop_a && a_up && model.opened[c] && cfg_credit_en) begin
+      if (check_loop_a && a_up && model.opened[c]) begin
         int held;
         int occ;
         int unreported;
@@ -1539,6 +1575,7 @@ module tb_cbf;
   // Closed-loop traffic settings shared by the random tests
   function automatic void defaults();
     client_mode = 1;
+    client_late = late_default;
     class_mask = 8'hFF;
     favour_class = -1;
     len_mode = 0;
@@ -1634,12 +1671,14 @@ module tb_cbf;
     run(LAT + 4);
   endtask
 
-  // Threshold of the gate, then the refund of each frame length
-  task automatic test_charge();
+  // Threshold of the gate, then the refund of each frame length, of good or
+  // of bad frames
+  task automatic test_charge(bit bad);
     int c;
     int thr;
     int lens[$];
     defaults();
+    err_pct = bad ? 100 : 0;
     client_mode = 3;
     remote_msg_pct = 0;
     check_loop_a = 0;
@@ -1656,15 +1695,18 @@ module tb_cbf;
       set_held(c, h);
       if (class_open(c)) thr = h;
     end
-    $display("MEASURED charge: class %0d opens at %0d units held", c, thr);
+    $display("MEASURED %s: class %0d opens at %0d units held", test_name, c, thr);
     if (thr < LIVE_UNITS) fail($sformatf("class opens at %0d units, below the two starts of one beat", thr));
     if (thr < 0) return;
 
     // Each length: the class holds thr again after the refund, thr - 1 with one unit less
     lens = '{1, 59, 60, 61, 188, 192, 193, 252, 253, 508, 509, 2000, 4604, 9211, 9212};
+    // Bad frames whose last L mod 8 bytes fill a unit of their own, and frames
+    // longer than the maximum
+    if (bad) lens = '{1, 3, 4, 61, 252, 253, 255, 256, 259, 260, 509, 515, 516, 4861, 9211, 9212, 9213, 9300};
     foreach (lens[i]) begin
       int u;
-      u = client_units(lens[i]);
+      u = sent_units(lens[i], bad);
       set_held(c, thr + u);
       if (!class_open(c)) fail($sformatf("class closed with %0d units held", thr + u));
       send_frame(c, lens[i]);
@@ -1674,7 +1716,7 @@ module tb_cbf;
       send_frame(c, lens[i]);
       if (class_open(c))
         fail($sformatf("%0d-byte frame (%0d units): class open after the refund with one unit less", lens[i], u));
-      $display("charge: %0d-byte frame costs %0d units", lens[i], u);
+      $display("%s: %0d-byte frame costs %0d units", test_name, lens[i], u);
     end
     if (frames_dropped != 0) fail($sformatf("%0d frames dropped", frames_dropped));
     finish_traffic();
@@ -2098,6 +2140,237 @@ module tb_cbf;
     if (frames_dropped != 0) fail($sformatf("%0d frames dropped with credit off", frames_dropped));
   endtask
 
+  // CREDIT_EN set on a running link after more than 2^15 units of one class
+  // were exchanged: the gate must close at the partner's buffer
+  task automatic test_creditset();
+    int c;
+    int units;
+    int most;
+    defaults();
+    cfg_credit_en = 0;
+    client_mode = 2;
+    c = rand_range(0, CLASSES - 1);
+    class_mask = 1 << c;
+    len_mode = 1;
+    llr_ready_pct = 100;
+    tx_idle_pct = 0;
+    tx_gap_pct = 0;
+    remote_rel_max = 100;
+    set_buffers(600, 600, 600, 600);
+    bring_up();
+    for (int i = 0; i < 200 && wrap_charged < 34000; i++) run(1000);
+    $display("creditset: %0d units of class %0d exchanged with credit off", wrap_charged, c);
+    if (wrap_charged < 34000) fail("fewer than 2^15 units exchanged");
+
+    // Credit on, the partner keeps everything and the client obeys
+    cfg_credit_en = 1;
+    client_mode = 1;
+    remote_hold = 1;
+    most = 0;
+    for (int i = 0; i < 6000; i++) begin
+      step();
+      units = diff16(remote_d[c], remote_rel[c]);
+      if (units > most) most = units;
+    end
+    $display("MEASURED creditset: the partner holds %0d units of class %0d at most, buffer %0d", most, c,
+             tx_buf(c));
+    if (most > tx_buf(c)) fail($sformatf("the partner holds %0d units of a %0d-unit buffer", most, tx_buf(c)));
+    if (class_open(c)) fail($sformatf("class %0d still open with %0d units held", c, model.held(c)));
+    remote_hold = 0;
+    finish_traffic();
+  endtask
+
+  // Write CBF_TX_BUF of one class as the register block passes it on
+  task automatic write_tx_buf(int c, int units);
+    // Change it away from the clock edge
+    @(negedge clk);
+    #0.1;
+    if (units < tx_buf(c)) buf_lowered_at[c] = now;
+    cfg_cbf_tx_buf[15*c+:15] = 15'(units);
+    buf_pending_class = c;
+    buf_pending_units = units;
+    buf_pending_at = now + 2;
+  endtask
+
+  // Wait until the session drops and comes back
+  task automatic restart_session();
+    drop_request = 1;
+    for (int i = 0; i < 5000 && a_up; i++) step();
+    for (int i = 0; i < 20000 && !a_up; i++) step();
+    if (!a_up) fail("the session did not come back");
+  endtask
+
+  // Wait until every taken frame has left cbf
+  task automatic wait_out();
+    for (int i = 0; i < 20000 && (tx_pending || tx_cur != null || directed_q.size() > 0 || expect_q.size() > 0
+         || out_cur != null); i++)
+      step();
+    run(LAT);
+  endtask
+
+  // A beat with two starts of an open class, held on the bus while the session
+  // restarts, is sent once its class opens again
+  task automatic test_restart();
+    int c;
+    int drops0;
+    int out0;
+    defaults();
+    client_mode = 3;
+    client_late = 1;
+    err_pct = 0;
+    c = rand_range(0, CLASSES - 1);
+    set_buffers(600, 600, 600, 600);
+    bring_up();
+    for (int round = 0; round < 6; round++) begin
+      for (int i = 0; i < 5000 && !tx_credit_ok[c]; i++) step();
+      drops0 = dut_drops;
+      out0 = frames_out;
+
+      // Build the beat while the retry unit is not ready
+      llr_ready_pct = 0;
+      run(2);
+      directed_q.push_back(new_frame(c, 40));
+      directed_q.push_back(new_frame(c, 40));
+      run(4);
+      if (!tx_pending || directed_q.size() != 0) fail("testbench: the beat with two starts is not on the bus");
+
+      restart_session();
+      run(rand_range(0, 40));
+      llr_ready_pct = 100;
+      wait_out();
+      $display("restart: round %0d, %0d of 2 held starts sent, %0d dropped", round, frames_out - out0,
+               dut_drops - drops0);
+      if (frames_out - out0 != 2 || dut_drops != drops0)
+        fail($sformatf("%0d of the 2 held starts sent, %0d dropped", frames_out - out0, dut_drops - drops0));
+    end
+    finish_traffic();
+    if (frames_dropped != 0) fail($sformatf("%0d frames dropped", frames_dropped));
+  endtask
+
+  // Cycle, counted from the register block's sample cycle or from the cycle
+  // the last segment is taken, in which the flag and the balance of class c
+  // first differ from their values in the cycle after. Values are read just
+  // after each cycle is sampled.
+  task automatic measure_change(int c, longint from, string what);
+    logic flag0;
+    logic [16:0] balance0;
+    int flag_at;
+    int gate_at;
+    while (now < from + 1) #0.05;
+    flag0 = tx_credit_ok[c];
+    balance0 = dut.u_tx.held_q[c];
+    flag_at = -1;
+    gate_at = -1;
+    for (int k = 2; k < 14; k++) begin
+      while (now < from + k) #0.05;
+      if (flag_at < 0 && tx_credit_ok[c] != flag0) flag_at = int'(now - from);
+      if (gate_at < 0 && dut.u_tx.held_q[c] != balance0) gate_at = int'(now - from);
+    end
+    step();
+    $display("MEASURED lowbuf: %s, tx_credit_ok changes in cycle +%0d, the gate in cycle +%0d", what, flag_at, gate_at);
+    if (flag_at < 0 || gate_at < 0) fail($sformatf("%s: no change seen", what));
+  endtask
+
+  // CBF_TX_BUF of a class at full rate lowered and raised again at random
+  // phases, with a client that obeys tx_credit_ok
+  task automatic test_lowbuf();
+    int c;
+    int d;
+    tx_frame f;
+    defaults();
+    client_mode = 3;
+    err_pct = 0;
+    llr_ready_pct = 100;
+    tx_idle_pct = 0;
+    tx_gap_pct = 0;
+    check_loop_a = 0;
+    c = rand_range(0, CLASSES - 1);
+    d = (c + 1) % CLASSES;
+    set_buffers(600, 600, 600, 600);
+    bring_up();
+    run(2000);
+
+    // Delays on an idle class. A write in sample cycle s shows on the
+    // configuration outputs in cycle s+1.
+    write_tx_buf(d, 60);
+    measure_change(d, now, "CBF_TX_BUF lowered in sample cycle s");
+    write_tx_buf(d, 600);
+    measure_change(d, now, "CBF_TX_BUF raised in sample cycle s");
+    write_tx_buf(d, 107);
+    run(20);
+    f = new_frame(d, 600);
+    directed_q.push_back(f);
+    for (int i = 0; i < 200 && !f.ended; i++) step();
+    measure_change(d, now, "refund of a frame whose last segment is taken in cycle t");
+    wait_out();
+    write_tx_buf(d, 600);
+    run(20);
+
+    // Full rate on class c with the buffer lowered and raised
+    client_mode = 1;
+    client_late = 1;
+    class_mask = 1 << c;
+    len_mode = 2;
+    for (int k = 0; k < 30; k++) begin
+      run(rand_range(150, 400));
+      write_tx_buf(c, 80);
+      run(rand_range(20, 200));
+      write_tx_buf(c, 600);
+    end
+    $display("lowbuf: %0d frames of class %0d sent around 30 writes", class_frames[c], c);
+    finish_traffic();
+    if (frames_dropped != 0 || dut_drops != 0)
+      fail($sformatf("%0d starts dropped, %0d drops counted", frames_dropped, dut_drops));
+  endtask
+
+  // A frame taken in the last cycle before a link drop waits for the retry
+  // unit across the session restart and is discarded, and the class then
+  // keeps within the partner's buffer
+  task automatic test_dropbeat();
+    int c;
+    int most;
+    int units;
+    int started0;
+    defaults();
+    client_mode = 3;
+    err_pct = 0;
+    c = rand_range(0, CLASSES - 1);
+    set_buffers(360, 360, 360, 360);
+    bring_up();
+    for (int round = 0; round < 6; round++) begin
+      for (int i = 0; i < 5000 && !tx_credit_ok[c]; i++) step();
+      llr_ready_pct = 100;
+      started0 = frames_started;
+      directed_q.push_back(new_frame(c, MAX_BYTES));
+      for (int i = 0; i < 100 && frames_started == started0; i++) step();
+
+      // The retry unit stops at once and the link drops
+      llr_ready_pct = 0;
+      restart_session();
+      run(rand_range(0, 40));
+      llr_ready_pct = 100;
+      wait_out();
+      $display("dropbeat: round %0d, %0d frames discarded at session starts", round, frames_discarded);
+    end
+    if (frames_discarded != 6) fail($sformatf("%0d frames discarded, 6 expected", frames_discarded));
+
+    // The partner keeps everything while the client sends maximum frames
+    client_mode = 2;
+    class_mask = 1 << c;
+    len_mode = 1;
+    remote_hold = 1;
+    most = 0;
+    for (int i = 0; i < 6000; i++) begin
+      step();
+      units = diff16(remote_d[c], remote_rel[c]);
+      if (units > most) most = units;
+    end
+    $display("MEASURED dropbeat: the partner holds %0d units of class %0d at most, buffer %0d", most, c, tx_buf(c));
+    if (most > tx_buf(c)) fail($sformatf("the partner holds %0d units of a %0d-unit buffer", most, tx_buf(c)));
+    remote_hold = 0;
+    finish_traffic();
+  endtask
+
   // Counts of one class in each direction pass 2^16
   task automatic test_wrap();
     int c;
@@ -2128,6 +2401,7 @@ module tb_cbf;
     model = new();
     for (int c = 0; c < CLASSES; c++) begin
       live_since[c] = -1;
+      buf_lowered_at[c] = -1;
       for (int i = 0; i < LAT; i++) held_hist[c][i] = GATED;
     end
     if (!$value$plusargs("test=%s", test_name)) test_name = "obey";
@@ -2140,6 +2414,14 @@ module tb_cbf;
     defaults();
     case (test_name)
       "obey": test_random(1, cycles, 0, 0);
+      "obeylate": begin
+        late_default = 1;
+        test_random(1, cycles, 0, 0);
+      end
+      "droplate": begin
+        late_default = 1;
+        test_random(1, cycles, 4, 0);
+      end
       "disobey": test_random(0, cycles, 0, 0);
       "drop": test_random(1, cycles, 4, 0);
       "reset": begin
@@ -2147,12 +2429,17 @@ module tb_cbf;
         local_slow_delay = 4000;
         test_random(0, cycles, 0, 4);
       end
-      "charge": test_charge();
+      "charge": test_charge(0);
+      "badcharge": test_charge(1);
       "gated": test_gated(cycles / 2);
       "lost": test_lost();
       "rxcount": test_rxcount();
       "nocredit": test_nocredit(cycles / 2);
       "wrap": test_wrap();
+      "creditset": test_creditset();
+      "restart": test_restart();
+      "lowbuf": test_lowbuf();
+      "dropbeat": test_dropbeat();
       "turn": test_turn();
       "lowmany": test_lowmany();
       "lone": test_lone();

@@ -72,6 +72,13 @@ module bd_cbf_tx #(
   localparam [SEGCNT_W:0] UNIT_ROUND = {
     {(SEGCNT_W + 1 - BD_CBF_UNIT_SEGS_LOG2) {1'b0}}, {BD_CBF_UNIT_SEGS_LOG2{1'b1}}
   };
+  localparam integer EXTRA_W = 2;
+  localparam [EXTRA_W-1:0] EXTRA_NONE = 0;
+  localparam [EXTRA_W-1:0] EXTRA_ONE = 1;
+  localparam [EXTRA_W-1:0] EXTRA_TWO = 2;
+
+  // Empty bytes above which the last segment and its FCS end within one word
+  localparam [EMPTY_W-1:0] TAIL_EMPTY = 12;
 
   integer                       s;
   integer                       c;
@@ -95,6 +102,7 @@ module bd_cbf_tx #(
   reg     [        CLASSES-1:0] open_s2;
   reg                           held_s1;
   reg     [        CLASSES-1:0] ok_s1;
+  reg     [        CLASSES-1:0] lower_ok_q;
 
   // Starts and ends of the beat taken last cycle
   reg                           first_valid_s1;
@@ -111,20 +119,26 @@ module bd_cbf_tx #(
 
   // Frame in progress on the client bus
   reg                           frame_open_q;
+  reg                           frame_new_q;
   reg                           frame_drop_q;
   reg                           frame_charged_q;
   reg     [        CLASS_W-1:0] frame_class_q;
   reg     [       SEGCNT_W-1:0] frame_segs_q;
 
   // Ready passes through once out of reset, and the beat is taken into the
-  // output stage
+  // output stage. No beat is taken in the cycle of a session start, so that
+  // every beat is charged in the session that sends it, and a beat held on
+  // the bus since before a session start waits until the classes of its
+  // starts are open again.
   reg                           running_q;
+  reg                           restart_hold_q;
+  reg                           restart_stall_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) running_q <= 1'b0;
     else running_q <= 1'b1;
   end
 
-  assign tx_ready = bd_llr_tx_ready & running_q;
+  assign tx_ready = bd_llr_tx_ready & running_q & ~bd_llr_tx_init_done & ~restart_stall_q;
   wire accept = tx_valid & tx_ready;
 
   // Count the starts of last cycle's beat per class: charged ones, and all of
@@ -300,10 +314,32 @@ module bd_cbf_tx #(
     end
     second_gate = |(second_at & second_pair_ok);
   end
-  wire first_charged = cfg_credit_en & first_valid & first_gate;
-  wire second_charged = cfg_credit_en & second_valid & second_gate;
   wire first_drop = cfg_credit_en & first_valid & ~first_gate;
   wire second_drop = cfg_credit_en & second_valid & ~second_gate;
+
+  // Charge every start that is kept, with credit on or off, because the
+  // receiver counts and releases in every mode. The counts then stay in step
+  // when CREDIT_EN is set on a running link.
+  wire first_charged = first_valid & ~first_drop;
+  wire second_charged = second_valid & ~second_drop;
+
+  // Hold a beat built before a session start until the classes of its starts
+  // open. Its starts were promised under the old session, and the new one
+  // knows the credit only from its first count.
+  wire [CLASSES-1:0] open_next = {CLASSES{~bd_llr_tx_init_done}} & (class_open_q | open_s2);
+  wire restart_hold = cfg_credit_en & tx_valid & ~tx_ready & (bd_llr_tx_init_done | restart_hold_q);
+  wire restart_stall = restart_hold & ((first_valid & ~open_next[first_class]) |
+      (second_valid & ~open_next[second_class]));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_hold_q  <= 1'b0;
+      restart_stall_q <= 1'b0;
+    end else begin
+      restart_hold_q  <= restart_hold;
+      restart_stall_q <= restart_stall;
+    end
+  end
 
   // Keep the starts that pass their gate. A first or second start is decided
   // from its own gate, which is ready before the gate of the whole beat. A
@@ -325,41 +361,64 @@ module bd_cbf_tx #(
       (~cfg_credit_en & first_valid) | (|(first_at & gate_one)) | (|(second_at & second_pair_ok));
   wire [EV_W-1:0] beat_drops = {1'b0, first_drop} + {1'b0, second_drop};
 
-  // Refund of a frame that ends after a number of segments less one. The FCS
-  // spills into a new segment when fewer than four bytes are left, and a
-  // padded frame stays within one unit.
+  // Refund of a frame that ends after a number of segments less one, with the
+  // segments that its FCS adds on the line (0 to 2). A padded frame stays
+  // within one unit.
   function automatic [UNITS_W-1:0] refund_of;
     input [SEGCNT_W:0] segs;
-    input spill;
+    input [EXTRA_W-1:0] extra;
     reg [ SEGCNT_W:0] line_segs;
     reg [ SEGCNT_W:0] units_wide;
     reg [UNITS_W-1:0] used_units;
     begin
-      line_segs = segs + {{SEGCNT_W{1'b0}}, 1'b1} + {{SEGCNT_W{1'b0}}, spill};
+      line_segs  = segs + {{(SEGCNT_W + 1 - EXTRA_W) {1'b0}}, extra};
       units_wide = (line_segs + UNIT_ROUND) >> BD_CBF_UNIT_SEGS_LOG2;
-      used_units = (units_wide >= {{(SEGCNT_W + 1 - UNITS_W) {1'b0}}, BD_CBF_FRAME_UNITS}) ?
-          BD_CBF_FRAME_UNITS : units_wide[UNITS_W-1:0];
+      if (units_wide == {(SEGCNT_W + 1) {1'b0}}) used_units = {{(UNITS_W - 1) {1'b0}}, 1'b1};
+      else if (units_wide >= {{(SEGCNT_W + 1 - UNITS_W) {1'b0}}, BD_CBF_FRAME_UNITS})
+        used_units = BD_CBF_FRAME_UNITS;
+      else used_units = units_wide[UNITS_W-1:0];
       refund_of = BD_CBF_FRAME_UNITS - used_units;
     end
   endfunction
+
+  // Line segments that an end adds. The FCS spills into a new segment when
+  // fewer than four bytes are left. A frame marked bad ends with an ERROR word,
+  // which drops the last L mod 8 bytes, so a line segment that holds only
+  // those bytes is not counted by the receiver.
+  reg [SEGS*EXTRA_W-1:0] seg_extra;
+  reg                    seg_spill;
+  reg                    seg_tail;
+  always @(*) begin
+    for (s = 0; s < SEGS; s = s + 1) begin
+      seg_spill = tx_empty[EMPTY_W*s+:EMPTY_W] < BD_CBF_FCS_BYTES;
+      seg_tail  = tx_empty[EMPTY_W*s+:EMPTY_W] > TAIL_EMPTY;
+      if (seg_spill & ~tx_err[s]) seg_extra[EXTRA_W*s+:EXTRA_W] = EXTRA_TWO;
+      else if (seg_tail & tx_err[s]) seg_extra[EXTRA_W*s+:EXTRA_W] = EXTRA_NONE;
+      else seg_extra[EXTRA_W*s+:EXTRA_W] = EXTRA_ONE;
+    end
+  end
 
   // Refund of the frame that would end in every segment. The refunds of frames
   // that start in the beat are constants, and those of the carried frame come
   // from registers.
   reg [SEGS*UNITS_W-1:0] seg_refund;
   reg [      SEGCNT_W:0] carried_segs;
-  reg                    seg_spill;
+  reg [     EXTRA_W-1:0] extra_here;
   reg                    owner;
   always @(*) begin
     for (s = 0; s < SEGS; s = s + 1) begin
-      seg_spill = tx_empty[EMPTY_W*s+:EMPTY_W] < BD_CBF_FCS_BYTES;
+      extra_here   = seg_extra[EXTRA_W*s+:EXTRA_W];
       carried_segs = {1'b0, frame_segs_q} + s[SEGCNT_W:0];
-      seg_refund[UNITS_W*s+:UNITS_W] = first_upto[s] ? {UNITS_W{1'b0}} :
-          (seg_spill ? refund_of(carried_segs, 1'b1) : refund_of(carried_segs, 1'b0));
+      if (first_upto[s]) seg_refund[UNITS_W*s+:UNITS_W] = {UNITS_W{1'b0}};
+      else if (extra_here == EXTRA_TWO)
+        seg_refund[UNITS_W*s+:UNITS_W] = refund_of(carried_segs, EXTRA_TWO);
+      else if (extra_here == EXTRA_NONE)
+        seg_refund[UNITS_W*s+:UNITS_W] = refund_of(carried_segs, EXTRA_NONE);
+      else seg_refund[UNITS_W*s+:UNITS_W] = refund_of(carried_segs, EXTRA_ONE);
       for (j = 0; j <= s; j = j + 1) begin
         owner = second_at[j] | (first_at[j] & ~second_upto[s]);
         seg_refund[UNITS_W*s+:UNITS_W] = seg_refund[UNITS_W*s+:UNITS_W] |
-            ({UNITS_W{owner}} & refund_of(s[SEGCNT_W:0] - j[SEGCNT_W:0], seg_spill));
+            ({UNITS_W{owner}} & refund_of(s[SEGCNT_W:0] - j[SEGCNT_W:0], extra_here));
       end
     end
   end
@@ -463,20 +522,30 @@ module bd_cbf_tx #(
 
   // Balance changes of released counts and buffer size. Differences are taken
   // mod 2^16 and sign-extended, so a count that restarts after INIT is
-  // followed exactly.
+  // followed exactly. A lower buffer closes the flag at once and reaches the
+  // balance only once no beat built under the old size can still be taken.
   reg [CNT_W-1:0] released_next[0:CLASSES-1];
   reg [CNT_W-1:0] buf_wide_next[0:CLASSES-1];
   reg [CNT_W-1:0] release_delta;
+  reg [CNT_W-1:0] buf_step;
   reg [CNT_W-1:0] buf_delta;
+  reg [CLASSES-1:0] buf_lower;
+  reg [CLASSES-1:0] buf_wait;
   reg [HELD_W-1:0] adjust_next[0:CLASSES-1];
   reg [CNT_W-1:0] restart_in_flight;
   reg [HELD_W-1:0] restart_held[0:CLASSES-1];
   always @(*) begin
     for (c = 0; c < CLASSES; c = c + 1) begin
       released_next[c] = update_valid_s1[c] ? update_count_s1[c] : released_q[c];
-      buf_wide_next[c] = {{(CNT_W - BUF_W) {1'b0}}, cfg_cbf_tx_buf[BUF_W*c+:BUF_W]};
       release_delta = released_next[c] - released_q[c];
-      buf_delta = buf_wide_next[c] - {{(CNT_W - BUF_W) {1'b0}}, buf_q[c]};
+      buf_step = {{(CNT_W - BUF_W) {1'b0}}, cfg_cbf_tx_buf[BUF_W*c+:BUF_W]} -
+          {{(CNT_W - BUF_W) {1'b0}}, buf_q[c]};
+      buf_lower[c] = buf_step[CNT_W-1];
+      buf_wait[c] = cfg_credit_en & buf_lower[c] & ~lower_ok_q[c];
+      buf_delta = buf_wait[c] ? {CNT_W{1'b0}} : buf_step;
+      buf_wide_next[c] = {
+        {(CNT_W - BUF_W) {1'b0}}, buf_wait[c] ? buf_q[c] : cfg_cbf_tx_buf[BUF_W*c+:BUF_W]
+      };
       adjust_next[c] = {{(HELD_W - CNT_W) {release_delta[CNT_W-1]}}, release_delta} +
           {{(HELD_W - CNT_W) {buf_delta[CNT_W-1]}}, buf_delta} +
           {{(HELD_W - UNITS_W) {1'b0}}, refund_s1[c]};
@@ -505,16 +574,19 @@ module bd_cbf_tx #(
       end
       ok_frames = (held_s1 ? {1'b0, starts_s1[COUNT_W*c+:COUNT_W]} : (ok_s1[c] ? OK_TWO : OK_NONE)) +
           (tx_credit_ok[c] ? OK_TWO : OK_NONE);
-      ok_next[c] = ~cfg_credit_en |
+      ok_next[c] = ~cfg_credit_en | ~buf_lower[c] &
           (~bd_llr_tx_init_done & (class_open_q[c] | open_s2[c]) & ok_fits[ok_frames]);
     end
   end
 
-  // Beat held on the bus and the flag of the last cycle
+  // Beat held on the bus and the flag of the last cycle. A lower buffer may
+  // reach the balance once the flag was low for the beat on the bus and for
+  // the next one.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_s1         <= 1'b0;
       ok_s1           <= {CLASSES{1'b0}};
+      lower_ok_q      <= {CLASSES{1'b0}};
       first_valid_s1  <= 1'b0;
       second_valid_s1 <= 1'b0;
       first_class_s1  <= {CLASS_W{1'b0}};
@@ -522,6 +594,7 @@ module bd_cbf_tx #(
     end else begin
       held_s1         <= tx_valid & ~tx_ready;
       ok_s1           <= tx_credit_ok;
+      lower_ok_q      <= ~ok_next & ~tx_credit_ok & {CLASSES{~(tx_valid & ~tx_ready)}};
       first_valid_s1  <= first_valid;
       second_valid_s1 <= second_valid;
       first_class_s1  <= first_class;
@@ -548,7 +621,7 @@ module bd_cbf_tx #(
     end else begin
       for (c = 0; c < CLASSES; c = c + 1) begin
         released_q[c] <= released_next[c];
-        buf_q[c]      <= cfg_cbf_tx_buf[BUF_W*c+:BUF_W];
+        buf_q[c]      <= buf_wide_next[c][BUF_W-1:0];
         if (msg_update[c]) update_count_s1[c] <= msg_counts[CNT_W*c+:CNT_W];
       end
       tx_credit_ok <= ok_next;
@@ -584,6 +657,7 @@ module bd_cbf_tx #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_open_q       <= 1'b0;
+      frame_new_q        <= 1'b0;
       frame_drop_q       <= 1'b0;
       frame_charged_q    <= 1'b0;
       frame_class_q      <= {CLASS_W{1'b0}};
@@ -600,12 +674,16 @@ module bd_cbf_tx #(
     end else begin
       if (accept) begin
         frame_open_q    <= open_before[SEGS];
+        frame_new_q     <= first_valid | second_valid;
         frame_drop_q    <= frame_drop_next;
         frame_charged_q <= frame_charged_next & ~bd_llr_tx_init_done;
         frame_class_q   <= frame_class_next;
         frame_segs_q    <= frame_segs_next;
       end else if (bd_llr_tx_init_done) begin
         frame_charged_q <= 1'b0;
+        // Drop the rest of a frame whose start waits for retry across the
+        // session start, as that start is discarded
+        if (bd_cbf_tx_valid & ~bd_llr_tx_ready & frame_new_q) frame_drop_q <= 1'b1;
       end
       end_first_s1     <= beat_end_first;
       end_second_s1    <= beat_end_second;
@@ -629,34 +707,35 @@ module bd_cbf_tx #(
       .CLASS_W(CLASS_W),
       .TAG_W  (TAG_W)
   ) u_out (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .accept          (accept),
-      .beat_kept       (beat_kept),
-      .start_keep      (start_keep),
-      .start_late      (start_late),
-      .seg_end         (seg_end),
-      .first_upto      (first_upto),
-      .second_upto     (second_upto),
-      .first_drop      (first_drop),
-      .second_drop     (second_drop),
-      .carried_drop    (frame_drop_q),
-      .tx_data         (tx_data),
-      .tx_err          (tx_err),
-      .tx_empty        (tx_empty),
-      .tx_class        (tx_class),
-      .tx_ts_req       (tx_ts_req),
-      .tx_ts_tag       (tx_ts_tag),
-      .bd_cbf_tx_valid (bd_cbf_tx_valid),
-      .bd_llr_tx_ready (bd_llr_tx_ready),
-      .bd_cbf_tx_data  (bd_cbf_tx_data),
-      .bd_cbf_tx_sop   (bd_cbf_tx_sop),
-      .bd_cbf_tx_eop   (bd_cbf_tx_eop),
-      .bd_cbf_tx_err   (bd_cbf_tx_err),
-      .bd_cbf_tx_empty (bd_cbf_tx_empty),
-      .bd_cbf_tx_class (bd_cbf_tx_class),
-      .bd_cbf_tx_ts_req(bd_cbf_tx_ts_req),
-      .bd_cbf_tx_ts_tag(bd_cbf_tx_ts_tag)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .accept             (accept),
+      .bd_llr_tx_init_done(bd_llr_tx_init_done),
+      .beat_kept          (beat_kept),
+      .start_keep         (start_keep),
+      .start_late         (start_late),
+      .seg_end            (seg_end),
+      .first_upto         (first_upto),
+      .second_upto        (second_upto),
+      .first_drop         (first_drop),
+      .second_drop        (second_drop),
+      .carried_drop       (frame_drop_q),
+      .tx_data            (tx_data),
+      .tx_err             (tx_err),
+      .tx_empty           (tx_empty),
+      .tx_class           (tx_class),
+      .tx_ts_req          (tx_ts_req),
+      .tx_ts_tag          (tx_ts_tag),
+      .bd_cbf_tx_valid    (bd_cbf_tx_valid),
+      .bd_llr_tx_ready    (bd_llr_tx_ready),
+      .bd_cbf_tx_data     (bd_cbf_tx_data),
+      .bd_cbf_tx_sop      (bd_cbf_tx_sop),
+      .bd_cbf_tx_eop      (bd_cbf_tx_eop),
+      .bd_cbf_tx_err      (bd_cbf_tx_err),
+      .bd_cbf_tx_empty    (bd_cbf_tx_empty),
+      .bd_cbf_tx_class    (bd_cbf_tx_class),
+      .bd_cbf_tx_ts_req   (bd_cbf_tx_ts_req),
+      .bd_cbf_tx_ts_tag   (bd_cbf_tx_ts_tag)
   );
 
 endmodule
