@@ -103,6 +103,12 @@ proc port_budget {pattern direction outside {clock_name {}}} {
 port_budget bd_llr_tx_ready output 0.9
 port_budget bd_llr_tx_ready input 0.1
 
+# Session start, llr 10 % and cbf 90 %
+# bd_llr_tx_init_done leaves session registers in llr through a few gates, and
+# holds tx_ready low in cbf in the cycle of a session start.
+port_budget bd_llr_tx_init_done output 0.9
+port_budget bd_llr_tx_init_done input 0.1
+
 # Buffer setting, csr 10 % and cbf 90 %
 # cfg_cbf_tx_buf leaves a register in csr, and a change must act two cycles after the
 # write.
