@@ -60,6 +60,7 @@ struct codeword {
     int marker;
     int term_frame;
     int head_frame;
+    int spoiled;
 };
 
 struct line_frame {
@@ -429,6 +430,17 @@ struct link {
     int gate_head;
     int gate_tail;
     int64_t gate_drops;
+
+    // Marker lane numbers spoiled by the partner, and FAULT words written into codewords ahead of their bits
+    int spoil_period;
+    int64_t spoiled_markers;
+    int lookahead;
+    int fault_mode;
+    int fault_left;
+    int fault_every;
+    int64_t fault_next;
+    int64_t fault_words;
+    int parse_limit;
 };
 
 static struct link links[2];
@@ -527,7 +539,33 @@ void bd_model_clocks(int dir, long long tx_period, long long rx_period)
 
 void bd_model_lane_delay(int dir, int lane, int bits)
 {
-    links[dir].delay_bits[lane] = bits;
+    links[dir].delay_bits[lane] = bits + LANE_W * links[dir].lookahead;
+}
+
+// Hold the line back by whole calls, so that a codeword is judged before its first bit leaves the channel
+void bd_model_lookahead(int dir, int calls)
+{
+    struct link *lk = &links[dir];
+    for (int l = 0; l < LANES; l++)
+        lk->delay_bits[l] += LANE_W * (calls - lk->lookahead);
+    lk->lookahead = calls;
+}
+
+// Spoil the lane number of every marker codeword of a period, 0 to stop
+void bd_model_spoil_markers(int dir, int period)
+{
+    links[dir].spoil_period = period;
+}
+
+// Write a FAULT word with the remote fault code into the next codewords that have room for one. Mode 1 adds it as
+// a whole codeword and one symbol error in beat 0; mode 2 makes it from an IDLE or TERM 0 word by one symbol error.
+void bd_model_fault_word(int dir, int mode, int count, int every)
+{
+    struct link *lk = &links[dir];
+    lk->fault_mode = mode;
+    lk->fault_left = count;
+    lk->fault_every = every;
+    lk->fault_next = 0;
 }
 
 void bd_model_damage(int dir, int mode, int min, int max, int every, int lane)
@@ -675,6 +713,19 @@ static void make_damage(struct link *lk, int64_t k)
     if (lk->stuck_left > 0) {
         lk->stuck_left--;
         cw->errors = -1;
+        return;
+    }
+
+    // Flip bit 0 of the lane number on every lane and re-encode, so that the corrected marker is still wrong
+    if (lk->spoil_period > 0 && lk->markers_seen > 0 &&
+        (k - lk->marker_ring[(lk->markers_seen - 1) % 64]) % lk->spoil_period == 0) {
+        uint16_t delta[BD_RS_K];
+        memset(delta, 0, sizeof(delta));
+        for (int lane = 0; lane < LANES; lane++)
+            delta[8 * (64 / 10) + lane] ^= (uint16_t)(1 << (64 % 10));
+        bd_rs_encode(delta, cw->err);
+        cw->spoiled = 1;
+        lk->spoiled_markers++;
         return;
     }
     int once = lk->once_left > 0;
@@ -1802,6 +1853,10 @@ static void parse_codeword(struct link *lk, int dir, struct codeword *cw, uint16
     for (int beat = marker ? 1 : 0; beat < 5; beat++) {
         for (int q = 0; q < 4; q++) {
             int first = 1028 * beat + 257 * q;
+            if (lk->parse_limit > 0 && first + 257 > lk->parse_limit) {
+                beat = 5;
+                break;
+            }
             scramble_block(lk, msg, first);
             int header = msg_bit(msg, first);
             if (header) {
@@ -1838,6 +1893,71 @@ static void parse_codeword(struct link *lk, int dir, struct codeword *cw, uint16
     }
 }
 
+// Find a word of codeword k that a few flipped bits turn into FAULT(0x02), and set its errors. The codeword is
+// descrambled on a copy with the scrambler state that the parse will have. Mode 1 takes the first IDLE word from
+// beat 1 on; mode 2 takes an IDLE or TERM 0 word whose flipped bits all fall in one symbol.
+static int craft_fault_word(struct link *lk, int dir, struct codeword *cw, const uint16_t *truth)
+{
+    uint16_t msg[BD_RS_N];
+    uint64_t saved = lk->scr;
+    int found = -1;
+    int flip[8];
+    int nflip = 0;
+    if (!lk->scr_valid || is_marker(truth))
+        return 0;
+    memcpy(msg, truth, sizeof(msg));
+    for (int beat = 0; beat < 5 && found < 0; beat++) {
+        for (int q = 0; q < 4 && found < 0; q++) {
+            int first = 1028 * beat + 257 * q;
+            scramble_block(lk, msg, first);
+            if (beat == 0 || msg_bit(msg, first))
+                continue;
+            int mask = (int)msg_field(msg, first + 1, 4);
+            int bit = first + 5;
+            int seen_ctrl = 0;
+            for (int w = 0; w < 4 && found < 0; w++) {
+                int ctrl = (mask >> w) & 1;
+                int first_ctrl = ctrl && !seen_ctrl;
+                int width = first_ctrl ? 60 : 64;
+                int payload_bit = first_ctrl ? bit + 4 : bit + 8;
+                if (ctrl && msg_field(msg, payload_bit, 56) == 0) {
+                    int type = (int)msg_field(msg, bit, 4);
+                    int change = type == T_IDLE ? T_IDLE ^ T_FAULT : type == T_TERM0 ? T_TERM0 ^ T_FAULT : 0;
+                    nflip = 0;
+                    for (int b = 0; b < 4; b++)
+                        if ((change >> b) & 1)
+                            flip[nflip++] = bit + b;
+                    flip[nflip++] = payload_bit + 1;
+                    if (change && (lk->fault_mode == 1 ? type == T_IDLE : flip[0] / 10 == flip[nflip - 1] / 10))
+                        found = bit;
+                }
+                bit += width;
+                seen_ctrl |= ctrl;
+            }
+        }
+    }
+    lk->scr = saved;
+    if (found < 0)
+        return 0;
+    memset(cw->err, 0, sizeof(cw->err));
+    if (lk->fault_mode == 1) {
+        uint16_t delta[BD_RS_K];
+        memset(delta, 0, sizeof(delta));
+        for (int i = 0; i < nflip; i++)
+            delta[flip[i] / 10] ^= (uint16_t)(1 << (flip[i] % 10));
+        bd_rs_encode(delta, cw->err);
+        cw->err[rng() % 102] ^= (uint16_t)(1 + rng() % 1023);
+    } else {
+        for (int i = 0; i < nflip; i++)
+            cw->err[flip[i] / 10] ^= (uint16_t)(1 << (flip[i] % 10));
+    }
+    cw->errors = 1;
+    lk->fault_words++;
+    printf("model dir %d: FAULT(0x02) written at message bit %d of codeword %lld, mode %d\n", dir, found,
+           (long long)cw->index, lk->fault_mode);
+    return 1;
+}
+
 // Judge a complete codeword and walk its words
 static void complete_codeword(struct link *lk, int dir, int64_t k)
 {
@@ -1862,7 +1982,24 @@ static void complete_codeword(struct link *lk, int dir, int64_t k)
     // Symbol errors injected by the transmitter itself
     memcpy(truth, line, sizeof(line));
     if (lk->restart_pending && bd_rs_syndromes(truth, syn) && bd_rs_decode(truth, NULL, 0) < 0) {
-        printf("model dir %d: TX stream stopped at codeword %lld after the restart\n", dir, (long long)k);
+        int zero_from = BD_RS_N;
+        while (zero_from > 0 && line[zero_from - 1] == (zero_from - 1 >= MASK_FIRST ? LINE_MASK : 0))
+            zero_from--;
+        printf("model dir %d: TX stream stopped at codeword %lld after the restart, in cycle %lld, its line symbols zero from %d, line frame %d %s with %d bytes\n",
+               dir, (long long)k,
+               (long long)(links[0].tx_period > 0 ? lk->call_time[(lk->calls - 1) % HIST] / links[0].tx_period : 0),
+               zero_from, lk->nframes, lk->in_frame ? "open" : "next", lk->in_frame ? lk->frame_len : 0);
+
+        // Walk the whole blocks that left before the stream stopped as words of an uncorrectable codeword, because
+        // the partner receives them and must poison them. With retry on the old session's frames are not followed.
+        if (!lk->retry && zero_from < BD_RS_N && lk->scr_valid) {
+            memcpy(truth, line, sizeof(line));
+            cw->uncorrectable = 1;
+            cw->errors = 16;
+            lk->parse_limit = 10 * zero_from;
+            parse_codeword(lk, dir, cw, truth);
+            lk->parse_limit = 0;
+        }
         tx_cut(lk, dir);
         return;
     }
@@ -1884,6 +2021,13 @@ static void complete_codeword(struct link *lk, int dir, int64_t k)
         }
     }
 
+    // Codewords judged ahead of their bits can still take a FAULT word
+    if (lk->lookahead > 0 && lk->fault_left > 0 && k >= lk->fault_next && cw->errors == 0 && !cw->spoiled &&
+        craft_fault_word(lk, dir, cw, truth)) {
+        lk->fault_left--;
+        lk->fault_next = k + lk->fault_every;
+    }
+
     // Decode what the partner receives
     int corrupt = 0;
     for (int s = 0; s < BD_RS_N; s++) {
@@ -1894,7 +2038,7 @@ static void complete_codeword(struct link *lk, int dir, int64_t k)
     memcpy(received, rx, sizeof(rx));
     int fixed = bd_rs_decode(rx, NULL, 0);
     lk->cw_total++;
-    if (cw->ncrafted) {
+    if (cw->ncrafted || cw->spoiled) {
         // A crafted codeword decodes clean and carries flipped bits
     } else if (lk->bypass) {
         cw->uncorrectable = corrupt > 0;
@@ -1929,6 +2073,23 @@ static void complete_codeword(struct link *lk, int dir, int64_t k)
     parse_codeword(lk, dir, cw, truth);
 }
 
+// Choose the errors of every codeword up to k
+static void make_upto(struct link *lk, int64_t k)
+{
+    while (lk->made_cw <= k) {
+        if (lk->made_cw == 0) {
+            struct codeword *cw0 = cw_slot(lk, 0);
+            memset(cw0, 0, sizeof(*cw0));
+            cw0->last_frame = -1;
+            cw0->term_frame = -1;
+            cw0->head_frame = -1;
+        } else {
+            make_damage(lk, lk->made_cw);
+        }
+        lk->made_cw++;
+    }
+}
+
 void bd_model_step(int dir, long long now, const svBitVecVal *tx, svBitVecVal *rx)
 {
     struct link *lk = &links[dir];
@@ -1944,6 +2105,19 @@ void bd_model_step(int dir, long long now, const svBitVecVal *tx, svBitVecVal *r
     }
     for (int i = 0; i < 32; i++)
         rx[i] = tx[i];
+
+    // Send the bits of an earlier call while the line is held back
+    int64_t out = n - lk->lookahead;
+    uint32_t(*out_words)[4] = lk->hist[(out < 0 ? 0 : out) % HIST];
+    if (lk->lookahead > 0) {
+        for (int i = 0; i < 32; i++)
+            rx[i] = 0;
+        for (int l = 0; l < LANES && out >= 0; l++)
+            for (int b = 0; b < LANE_W; b++) {
+                int bit = LANE_W * l + b;
+                rx[bit >> 5] |= ((out_words[l][b >> 5] >> (b & 31)) & 1u) << (bit & 31);
+            }
+    }
     lk->calls++;
     if (getenv("BD_MODEL_DUMP") && n < atoi(getenv("BD_MODEL_DUMP"))) {
         printf("lanes dir %d call %lld:", dir, (long long)n);
@@ -1979,16 +2153,17 @@ void bd_model_step(int dir, long long now, const svBitVecVal *tx, svBitVecVal *r
         lk->synced = 1;
         lk->next_cw = 0;
         lk->made_cw = 0;
-        printf("model dir %d: codeword boundary found at lane bits", dir);
+        printf("model dir %d: codeword boundary found in cycle %lld at lane bits", dir,
+               (long long)(links[0].tx_period > 0 ? now / links[0].tx_period : 0));
         for (int l = 0; l < LANES; l++)
             printf(" %lld", (long long)lk->lane_base[l]);
         printf("\n");
         return;
     }
 
-    // Apply symbol errors to the bits of this call
-    int64_t first = LANE_W * n;
-    for (int b = 0; b < LANE_W; b++)
+    // Apply symbol errors to the bits of the call that leaves now
+    int64_t first = LANE_W * out;
+    for (int b = 0; b < LANE_W && out >= 0; b++)
       for (int l = 0; l < LANES; l++) {
         int64_t pos = first + b;
         int64_t rel = pos - lk->lane_base[l];
@@ -1996,18 +2171,7 @@ void bd_model_step(int dir, long long now, const svBitVecVal *tx, svBitVecVal *r
             continue;
         int64_t k = rel / CW_LANE_BITS;
         int in_cw = (int)(rel % CW_LANE_BITS);
-        while (lk->made_cw <= k) {
-            if (lk->made_cw == 0) {
-                struct codeword *cw0 = cw_slot(lk, 0);
-                memset(cw0, 0, sizeof(*cw0));
-                cw0->last_frame = -1;
-                cw0->term_frame = -1;
-                cw0->head_frame = -1;
-            } else {
-                make_damage(lk, lk->made_cw);
-            }
-            lk->made_cw++;
-        }
+        make_upto(lk, k);
         if (k == 0)
             continue;
         struct codeword *cw = cw_slot(lk, k);
@@ -2015,7 +2179,7 @@ void bd_model_step(int dir, long long now, const svBitVecVal *tx, svBitVecVal *r
             int s = LANES * (in_cw / 10) + l;
             int flip;
             if (cw->errors < 0)
-                flip = (int)((words[l][b >> 5] >> (b & 31)) & 1);
+                flip = (int)((out_words[l][b >> 5] >> (b & 31)) & 1);
             else
                 flip = (cw->err[s] >> (in_cw % 10)) & 1;
             if (flip) {
@@ -2026,7 +2190,8 @@ void bd_model_step(int dir, long long now, const svBitVecVal *tx, svBitVecVal *r
     }
 
     // Judge every codeword whose last bit has passed
-    while (lk->synced && lk->base + CW_LANE_BITS * (lk->next_cw + 1) <= first + LANE_W) {
+    while (lk->synced && lk->base + CW_LANE_BITS * (lk->next_cw + 1) <= LANE_W * (n + 1)) {
+        make_upto(lk, lk->next_cw);
         complete_codeword(lk, dir, lk->next_cw);
         lk->next_cw++;
     }
@@ -3315,6 +3480,8 @@ long long bd_model_stat(int dir, int which)
         int r = stamp_checks[dir].rx_bad[1] < stamp_checks[dir].rx_bad[0];
         return stamp_checks[dir].rx_load_step[r];
     }
+    case 230: return lk->spoiled_markers;
+    case 231: return lk->fault_words;
     case 188: return lk->switch_lost;
     case 189: return lk->switch_poisoned;
     default:
@@ -3478,8 +3645,22 @@ static void reset_watch_frame(struct link *lk, int dir, int status)
             w->count[RW_OK]++;
         } else {
             w->count[RW_OK_UNSENT]++;
-            reset_watch_report(dir, "frame of %d bytes delivered OK that %s", lk->rx_len,
+            reset_watch_report(dir, "frame of %d bytes delivered OK in cycle %lld that %s", lk->rx_len,
+                               (long long)(links[0].tx_period > 0 ? lk->bus_now / links[0].tx_period : 0),
                                match < 0 ? "repeats no line frame" : "repeats a line frame that did not end OK");
+
+            // Name the client frame it came from, so that it can be traced on the line
+            for (int64_t j = lk->nclient - 1; j >= 0 && j >= lk->nclient - 4096; j--) {
+                unsigned char bytes[FRAME_MAX + 64];
+                int bad_client;
+                struct client_frame *cf = &lk->client[j % MAX_FRAMES];
+                if (client_want(cf, bytes, &bad_client) == lk->rx_len && !memcmp(bytes, lk->rx_buf, (size_t)lk->rx_len)) {
+                    reset_watch_report(dir, "it is client frame %lld of %lld, handed over in cycle %lld, line frames %d",
+                                       (long long)j, (long long)lk->nclient,
+                                       (long long)(links[0].tx_period > 0 ? cf->time / links[0].tx_period : 0), lk->nframes);
+                    break;
+                }
+            }
         }
         return;
     }

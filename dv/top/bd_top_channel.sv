@@ -53,6 +53,12 @@ module bd_top_channel #(
     for (int l = 0; l < 8; l++) bd_model_lane_delay(DIR, l, (skew[l] + delay) * W + offset[l]);
   endfunction
 
+  // Spoil the lane number of every marker of a period, 0 to stop. The model adds the change as a whole codeword, so
+  // that the partner's decoder cannot correct the marker back.
+  function automatic void spoil_markers(input int period);
+    bd_model_spoil_markers(DIR, period);
+  endfunction
+
   always @(posedge clk) begin
     bit [999:0] damaged;
     bit [999:0] shaped;

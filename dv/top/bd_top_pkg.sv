@@ -33,6 +33,20 @@ package bd_top_pkg;
     input int max,
     input int codewords
   );
+  import "DPI-C" function void bd_model_lookahead(
+    input int dir,
+    input int calls
+  );
+  import "DPI-C" function void bd_model_spoil_markers(
+    input int dir,
+    input int period
+  );
+  import "DPI-C" function void bd_model_fault_word(
+    input int dir,
+    input int mode,
+    input int count,
+    input int every
+  );
   import "DPI-C" function void bd_model_stuck(
     input int dir,
     input int codewords
