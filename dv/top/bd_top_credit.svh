@@ -72,6 +72,15 @@
     return (line_len + UNIT_BYTES - 1) / UNIT_BYTES;
   endfunction
 
+  // Credit units that the receiver counts for a frame. A frame longer than 9,212 bytes is cut at 9,216 line bytes,
+  // and the ERROR word that ends a bad frame carries none of its last L mod 8 bytes.
+  function automatic int sent_units(input int client_len, input bit bad);
+    int line_len = (client_len < 60 ? 60 : client_len) + 4;
+    if (line_len > 9216) line_len = 9216;
+    if (bad || client_len > 9212) line_len = line_len / 8 * 8;
+    return (line_len + UNIT_BYTES - 1) / UNIT_BYTES;
+  endfunction
+
   // Client of one direction: charges what the sender takes, holds what the receiver delivers, releases it, and
   // checks the credit invariant every cycle
   class bd_top_credit;
@@ -221,7 +230,7 @@
           if (!tx_open) continue;
           tx_len += tx_vif.tx_eop[s] ? 16 - int'(tx_vif.tx_empty[4*s+:4]) : 16;
           if (tx_vif.tx_eop[s]) begin
-            if (!tx_old) charged[tx_cls] -= MAX_UNITS - frame_units(tx_len);
+            if (!tx_old) charged[tx_cls] -= MAX_UNITS - sent_units(tx_len, tx_vif.tx_err[s]);
             tx_open = 0;
             tx_old = 0;
           end
