@@ -9,7 +9,7 @@ TOP_SV := dv/top/bd_top_if.sv dv/top/bd_top_pkg.sv dv/top/bd_top_channel.sv dv/t
 TOP_COVER := dv/top/bd_top_cover.sv dv/fcor/bd_fcor_cover.sv dv/llr/bd_llr_cover.sv
 TOP_C := dv/model/bd_model.c dv/model/bd_rs.c dv/model/bd_obs.c
 TOP_DEPS := $(TOP_SV) $(TOP_C) dv/top/bd_top_regs.svh dv/top/bd_top_tests.svh dv/top/bd_top_tests_retry.svh dv/top/bd_top_tests_sched.svh dv/top/bd_top_tests_time.svh dv/top/bd_top_tests_reset.svh \
-	dv/top/bd_top_credit.svh dv/top/bd_top.vlt \
+	dv/top/bd_top_tests_faults.svh dv/top/bd_top_credit.svh dv/top/bd_top.vlt \
 	$(wildcard rtl/*.f rtl/*/*.f rtl/*.v rtl/*/*.v rtl/include/*.vh)
 
 # Short marker periods, run in CI; the longest tests are listed first
@@ -59,6 +59,9 @@ TOP_OPTS_credit_low_three := @period=10,window=12000
 TOP_RETRY_TESTS += stale_init_ack nack_one_way msg_three
 TOP_OPTS_nack_one_way := @period=10,window=12000
 TOP_OPTS_msg_three := @period=10,window=12000
+
+# Relock with symbol errors, FAULT words in bypass, credit of bad frames and credit switched on in traffic
+TOP_RETRY_TESTS += relock_errors bypass_fault_word credit_bad_frames credit_enable_running
 
 # Credit rate at the product marker period, not in CI for the same reason as the throughput tests
 TOP_RETRY_LONG_TESTS ?= credit_rate_mixed@period=13,window=45000 sched_ack_age@period=13,window=30000
