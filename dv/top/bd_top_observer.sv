@@ -81,11 +81,29 @@ module bd_top_observer #(
   int switch_count = 0;
   bit [5439:0] switch_word;
 
+  // Decoder trace of one port over a window of A's cycles, from +obs_trace_port, +obs_trace_first and +obs_trace_last
+  int trace_id = -1;
+  longint trace_first;
+  longint trace_last;
+
   // Port B's decoder reports as observer 1
   initial begin
     automatic string path = $sformatf("%m");
     id = 0;
     for (int i = 0; i + 6 <= path.len(); i++) if (path.substr(i, i + 5) == "port_b") id = 1;
+    if (!$value$plusargs("obs_trace_port=%d", trace_id)) trace_id = -1;
+    if (!$value$plusargs("obs_trace_first=%d", trace_first)) trace_first = 0;
+    if (!$value$plusargs("obs_trace_last=%d", trace_last)) trace_last = 0;
+  end
+
+  // Print the taps and the decoded beats in the window
+  always @(posedge clk) begin
+    automatic longint a_cycle = longint'($realtime / 2353.0);
+    if (id == trace_id && a_cycle >= trace_first && a_cycle <= trace_last)
+      $display("obs trace %0d @%0d: rst %0d raw valid %0d start %0d off %0d marker %0d, dly valid %0d start %0d off %0d marker %0d, beat valid %0d first %0d reseed %0d poison %0d byp %0d",
+               id, a_cycle, rst_n, bd_fsyn_raw_valid, bd_fsyn_raw_cw_start, bd_fsyn_raw_cw_off, bd_fsyn_raw_cw_marker,
+               bd_fsyn_dly_valid, bd_fsyn_dly_cw_start, bd_fsyn_dly_cw_off, bd_fsyn_dly_cw_marker, bd_fcor_beat_valid,
+               bd_fcor_beat_first, bd_fcor_beat_reseed, bd_fcor_beat_poison, bd_fcor_beat_byp);
   end
 
   function automatic void clear_pairing();
