@@ -28,7 +28,7 @@
     model_count[2] = bd_model_stat(0, STAT_SYM_CORRECTED);
   endtask
 
-  // Fault 1: B loses lock to spoiled markers and relocks with no RX reset, five times, with symbol errors in about
+  // B loses lock to spoiled markers and relocks with no RX reset, five times, with symbol errors in about
   // a third of the codewords after each relock
   task automatic test_relock_errors();
     bit up;
@@ -103,7 +103,7 @@
     finish_both(1, 0);
   endtask
 
-  // Fault 2: B's receiver in bypass gets FAULT(0x02) words in codewords with a detected error. First each is added
+  // B's receiver in bypass gets FAULT(0x02) words in codewords with a detected error. First each is added
   // as a whole codeword with one symbol error in beat 0, then each comes from one symbol error on an IDLE or TERM 0
   // word.
   task automatic test_bypass_fault_word();
@@ -180,7 +180,7 @@
     end
   endtask
 
-  // Fault 3: frames that A's client marks bad, then bad and over-long frames of every length, on one class of 216
+  // Frames that A's client marks bad, then bad and over-long frames of every length, on one class of 216
   // units. Once everything is released the class must hold its whole buffer, which is the only level at which
   // tx_credit_ok stays high while idle.
   task automatic test_credit_bad_frames();
@@ -223,7 +223,7 @@
     check_credit(credit_ab);
   endtask
 
-  // Fault 7: credit flow control switched on at both ports after 300 frames have run with it off, then B's client
+  // Credit flow control switched on at both ports after 300 frames have run with it off, then B's client
   // keeps every frame while A's client obeys tx_credit_ok
   task automatic test_credit_enable_running();
     bit up;
