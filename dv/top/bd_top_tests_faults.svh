@@ -53,9 +53,9 @@
       longint errors0, ok0, bad0;
       int wrong;
 
-      // Spoil A's markers until B has lost every lane, with frames on the line
-      load(driver_a, "jumbo.pcap", 1);
-      cycles_a(200 + $urandom_range(period_cycles));
+      // Spoil A's markers until B has lost every lane. The line is idle, because a frame that A drops at the link
+      // drop leaves no trace on the line when no frame follows it there.
+      cycles_a($urandom_range(period_cycles));
       garble(0, 1);
       garble(1, 1);
       u_chan_ab.spoil_markers(1 << period_log2);
@@ -67,7 +67,6 @@
       wait_link(20000, up, took);
       check(up, $sformatf("relock %0d: link back up", round));
       if (!up) return;
-      while (driver_a.pending() > 0) cycles_a(100);
       cycles_a(period_cycles + 400);
       garble(0, 0);
       garble(1, 0);
