@@ -9,6 +9,8 @@ module bd_fcor_checker #(
     input logic                   clk,
     input logic                   rst_n,
     input logic                   bd_fkes_valid,
+    input logic                   bd_fsyn_syn_valid,
+    input logic                   bd_fsyn_raw_valid,
     input logic                   bd_fsyn_dly_valid,
     input logic                   bd_fsyn_dly_cw_start,
     input logic                   bd_fcor_beat_valid,
@@ -24,7 +26,8 @@ module bd_fcor_checker #(
     input logic                   chien_run,
     input logic [CHUNK_IDX_W-1:0] chien_chunk,
     input logic [            1:0] bank_valid,
-    input logic                   read_bank,
+    input logic                   rd_hit,
+    input logic                   rd_bank,
     input logic                   wr_en,
     input logic                   wr_bank,
     input logic [CHUNK_IDX_W-1:0] wr_chunk,
@@ -34,10 +37,12 @@ module bd_fcor_checker #(
     input logic [            4:0] eng_line1,
     input logic [            6:0] eng_off0,
     input logic [            6:0] eng_off1,
-    input logic                   raw_q_full,
-    input logic                   raw_q_push,
-    input logic                   raw_q_pop,
-    input logic                   raw_q_empty,
+    input logic                   bank_q_full,
+    input logic                   bank_q_push,
+    input logic                   bank_q_pop,
+    input logic                   bank_q_empty,
+    input logic                   tag_q_push,
+    input logic                   tag_q_full,
     input logic                   kes_q_full,
     input logic                   kes_q_push,
     input logic                   kes_q_pop,
@@ -46,6 +51,7 @@ module bd_fcor_checker #(
 );
 
   localparam integer CHUNKS = 544 / POS;
+  localparam integer CW_LINES = (544 + 2 * SYMS - 2) / SYMS;
   localparam logic [CHUNK_IDX_W-1:0] LAST_CHUNK = CHUNK_IDX_W'(CHUNKS - 1);
 
   int line_idx;
@@ -72,21 +78,30 @@ module bd_fcor_checker #(
       bd_fkes_valid, VERDICT_LAT
   ));
 
-  // Every codeword leaving the buffer has its verdict
+  // Every codeword leaving the buffer has its verdict, unless the line falls before its end
   a_verdict_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bd_fsyn_dly_valid && bd_fsyn_dly_cw_start |-> bank_valid[read_bank]);
+      bd_fsyn_dly_valid && bd_fsyn_dly_cw_start && !(rd_hit && bank_valid[rd_bank])
+      |-> ##[1:CW_LINES-1] !bd_fsyn_dly_valid);
 
   // A chunk is rewritten only after its last read
   a_bank_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       wr_en && eng_act[wr_bank] |-> POS * int'(wr_chunk) + POS - 1 < first_sym);
 
+  // Syndromes follow the raw line that ends their codeword, where its number is taken
+  a_syn_after_line :
+  assert property (@(posedge clk) disable iff (!rst_n) bd_fsyn_syn_valid |-> $past(
+      bd_fsyn_raw_valid
+  ));
+
   // Flag queues neither overflow nor underflow
-  a_raw_q_over :
-  assert property (@(posedge clk) disable iff (!rst_n) raw_q_push && raw_q_full |-> raw_q_pop);
-  a_raw_q_under :
-  assert property (@(posedge clk) disable iff (!rst_n) raw_q_pop |-> !raw_q_empty);
+  a_bank_q_over :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_q_push && bank_q_full |-> bank_q_pop);
+  a_bank_q_under :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_q_pop |-> !bank_q_empty);
+  a_tag_q_over :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_q_push |-> !tag_q_full);
   a_kes_q_over :
   assert property (@(posedge clk) disable iff (!rst_n) kes_q_push && kes_q_full |-> kes_q_pop);
   a_kes_q_under :
@@ -126,6 +141,8 @@ bind bd_fcor bd_fcor_checker #(
     .clk                 (clk),
     .rst_n               (rst_n),
     .bd_fkes_valid       (bd_fkes_valid),
+    .bd_fsyn_syn_valid   (bd_fsyn_syn_valid),
+    .bd_fsyn_raw_valid   (bd_fsyn_raw_valid),
     .bd_fsyn_dly_valid   (bd_fsyn_dly_valid),
     .bd_fsyn_dly_cw_start(bd_fsyn_dly_cw_start),
     .bd_fcor_beat_valid  (bd_fcor_beat_valid),
@@ -141,7 +158,8 @@ bind bd_fcor bd_fcor_checker #(
     .chien_run           (u_chien.run),
     .chien_chunk         (u_chien.chunk),
     .bank_valid          (u_store.bank_valid),
-    .read_bank           (u_store.read_bank),
+    .rd_hit              (u_seq.bd_fcor_sq_rd_hit),
+    .rd_bank             (u_seq.bd_fcor_sq_rd_bank),
     .wr_en               (u_store.bd_fcor_fy_wr_en),
     .wr_bank             (u_store.bd_fcor_fy_wr_bank),
     .wr_chunk            (u_forney.bd_fcor_fy_wr_chunk),
@@ -151,10 +169,12 @@ bind bd_fcor bd_fcor_checker #(
     .eng_line1           (u_store.eng_line[9:5]),
     .eng_off0            (u_store.eng_off[6:0]),
     .eng_off1            (u_store.eng_off[13:7]),
-    .raw_q_full          (u_mode.u_raw_q.bd_fcor_fq_full),
-    .raw_q_push          (u_mode.u_raw_q.bd_fcor_fq_push),
-    .raw_q_pop           (u_mode.u_raw_q.bd_fcor_fq_pop),
-    .raw_q_empty         (u_mode.u_raw_q.bd_fcor_fq_empty),
+    .bank_q_full         (u_seq.u_kes_q.bd_fcor_fq_full),
+    .bank_q_push         (u_seq.u_kes_q.bd_fcor_fq_push),
+    .bank_q_pop          (u_seq.u_kes_q.bd_fcor_fq_pop),
+    .bank_q_empty        (u_seq.u_kes_q.bd_fcor_fq_empty),
+    .tag_q_push          (u_seq.bd_fsyn_syn_valid),
+    .tag_q_full          (u_seq.wr_ptr == {~u_seq.rd_ptr[3], u_seq.rd_ptr[2:0]}),
     .kes_q_full          (u_mode.u_kes_q.bd_fcor_fq_full),
     .kes_q_push          (u_mode.u_kes_q.bd_fcor_fq_push),
     .kes_q_pop           (u_mode.u_kes_q.bd_fcor_fq_pop),

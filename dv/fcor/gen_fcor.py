@@ -200,7 +200,7 @@ def main():
     ap.add_argument("--count", type=int, default=300)
     ap.add_argument("--seed", type=int, default=1)
     ap.add_argument("--mk-period", type=int, default=8)
-    ap.add_argument("--profile", default="mix", choices=["mix", "alarm"])
+    ap.add_argument("--profile", default="mix", choices=["mix", "alarm", "relock"])
     ap.add_argument("--out", required=True)
     args = ap.parse_args()
     rng = random.Random(args.seed)
@@ -216,6 +216,8 @@ def main():
             if args.profile == "alarm":
                 third = args.count // 3
                 kind = "max" if j < third else ("rand" if j < 2 * third else "none")
+            elif args.profile == "relock":
+                kind = "none" if j < 4 else f"count{1 + (j - 4) % T}"
             elif j < 4:
                 kind = "none"
             elif j < 4 + T + 1:

@@ -18,6 +18,9 @@ CASES = [
     ("syms20-mix", "s20", ["+stim={b}/mix.txt", "+max_cw=120"]),
     ("syms20-switch", "s20", ["+stim={b}/switch.txt", "+max_cw=100", "+byp_on=900", "+byp_off=2200"]),
     ("syms20-chain", "s20", ["+stim={b}/mix.txt", "+max_cw=120", "+chain"]),
+    ("relock", "s100", ["+stim={b}/relock.txt", "+cuts=12", "+late_shift=30"]),
+    ("chain-relock", "s100", ["+stim={b}/relock.txt", "+cuts=12", "+chain"]),
+    ("syms20-relock", "s20", ["+stim={b}/relock.txt", "+max_cw=120", "+cuts=5", "+chain"]),
 ]
 
 SHOWN = ("FAIL", "tb_fcor: mode", "tb_fcor: alarm", "tb_fcor: rs check", "%Error", "%Warning")

@@ -229,6 +229,8 @@ module tb_fcor;
   bit    [   7:0] cw_mk_cor    [MAXCW];
   bit    [   7:0] cw_mk_raw    [MAXCW];
   int             cw_src_raw   [MAXCW];
+  int             cw_pos       [MAXCW];
+  int             cw_cut       [MAXCW];
 
   // Line stream and event times
   int             nlines;
@@ -238,6 +240,7 @@ module tb_fcor;
   bit             line_start   [   ];
   int             line_off     [   ];
   bit             line_marker  [   ];
+  bit             line_valid   [   ];
   int             syn_cw       [   ];
   int             kes_cw       [   ];
 
@@ -257,6 +260,7 @@ module tb_fcor;
   bit             x_bypb       [   ];
   bit             x_mk         [   ];
   bit    [   7:0] x_mkg        [   ];
+  bit             x_cut        [   ];
 
   int             byp_on;
   bit    [   6:0] late_shift;
@@ -267,6 +271,7 @@ module tb_fcor;
   int             printed;
   int             alarm_sets;
   int             alarm_clears;
+  int             cuts;
   string          stim;
 
   function automatic bit cfg_at(int t);
@@ -274,14 +279,14 @@ module tb_fcor;
   endfunction
 
   function automatic int line_of(int j, int s);
-    return (CW * j + s) / SYMS;
+    return (cw_pos[j] + s) / SYMS;
   endfunction
 
   // One more cycle of age for a header symbol whose last bit lies in the older part of the
   // latest lane's word. Lines place 8 lanes of 12.5 symbols after four symbols that finish the
   // previous line's half symbols, and the upper four lane offsets start 5 bits into the word.
   function automatic int early_of(int j, int s);
-    int pos = (CW * j + s) % SYMS;
+    int pos = (cw_pos[j] + s) % SYMS;
     int lane_offset = (pos - 4) % 8;
     int first_bit = 10 * ((pos - 4) / 8) + (lane_offset >= 4 ? 5 : 0);
     int last_bit = pos < 4 ? 4 : first_bit + 9;
@@ -344,19 +349,57 @@ module tb_fcor;
     $display("tb_fcor: loaded %0d codewords from %s", ncw, stim);
   endtask
 
+  // Place the codewords on the stream
+  // A cut ends the stream in the codeword before a marker codeword, as a relock without an RX
+  // reset does, and the marker codeword starts after a gap at a new line offset, which is a
+  // multiple of 4 as on the line. The cut codeword keeps 1 to all but one of its lines, and
+  // the gaps include a single line.
+  task automatic place();
+    int j;
+    int k;
+    int pos;
+    int first;
+    int span;
+    int kept;
+    int gap;
+    int restart;
+    pos = 0;
+    k   = 0;
+    for (j = 0; j < ncw; j++) begin
+      cw_pos[j] = pos;
+      cw_cut[j] = -1;
+      pos += CW;
+      if (k < cuts && j + 1 < ncw && j >= 15 && cw_marker[j+1] != 0) begin
+        first = line_of(j, 0);
+        span = line_of(j, CW - 1) - first;
+        kept = 1 + (7 * k) % span;
+        gap = k % 5 == 0 ? 1 : k % 5 == 1 ? 3 : k % 5 == 2 ? 2 : k % 5 == 3 ? 12 : 40;
+        restart = k % 4 == 3 ? 0 : 4 * ((9 * k + 3) % (SYMS / 4));
+        cw_cut[j] = first + kept;
+        pos = (first + kept + gap) * SYMS + restart;
+        $display("tb_fcor: codeword %0d cut after %0d lines, %0d lines down, next at offset %0d",
+                 j, kept, gap, restart);
+        k++;
+      end
+    end
+  endtask
+
   // Build the line stream and the input event times
   task automatic build_stream();
     int i;
     int j;
     int s;
     int c;
-    nlines = (CW * ncw + SYMS - 1) / SYMS;
+    place();
+    nlines = line_of(ncw - 1, CW - 1) + 1;
     ncyc = T0 + nlines + D + FKES + 64;
     line_sym = new[nlines];
     line_tx = new[nlines];
     line_start = new[nlines];
     line_off = new[nlines];
     line_marker = new[nlines];
+    line_valid = new[nlines];
+    for (c = 0; c < nlines; c++) line_valid[c] = 1'b1;
     syn_cw = new[ncyc];
     kes_cw = new[ncyc];
     for (c = 0; c < ncyc; c++) begin
@@ -365,14 +408,19 @@ module tb_fcor;
     end
     for (j = 0; j < ncw; j++) begin
       for (s = 0; s < CW; s++) begin
-        i = CW * j + s;
+        i = cw_pos[j] + s;
+        if (cw_cut[j] >= 0 && i / SYMS >= cw_cut[j]) break;
         line_sym[i/SYMS][10*(i%SYMS)+:10] = cw_rx[j][10*s+:10];
-        line_tx[i/SYMS][10*(i%SYMS)+:10] = cw_rx[j][10*s+:10] ^ (s >= 96 ? 10'h2D5 : 10'h000);
+        line_tx[i/SYMS][10*(i%SYMS)+:10]  = cw_rx[j][10*s+:10] ^ (s >= 96 ? 10'h2D5 : 10'h000);
       end
       c = line_of(j, 0);
       line_start[c] = 1'b1;
-      line_off[c] = (CW * j) % SYMS;
+      line_off[c] = cw_pos[j] % SYMS;
       line_marker[c] = cw_marker[j] != 0;
+      if (cw_cut[j] >= 0) begin
+        for (c = cw_cut[j]; c < line_of(j + 1, 0); c++) line_valid[c] = 1'b0;
+        continue;
+      end
       syn_cw[T0+line_of(j, CW-1)+LSYN] = j;
       kes_cw[T0+line_of(j, CW-1)+LSYN+FKES] = j;
     end
@@ -390,6 +438,18 @@ module tb_fcor;
     x_byp[t] = byp;
     x_age[t] = age;
     x_who[t] = who;
+  endtask
+
+  // Mark the cycles between the neighbours of a cut codeword
+  // The beats of a cut codeword have no verdict, so any of them must be poisoned, and whether
+  // they are sent is left open.
+  task automatic cut_window(int j);
+    int from;
+    int to;
+    if (j == 0 || byp_on < ncyc) $fatal(1, "a cut needs a codeword before it and no bypass");
+    from = T0 + line_of(j - 1, (1028 * 4 + 1027) / 10) + D + 3;
+    to   = T0 + line_of(j + 1, 1027 / 10) + D + 2;
+    for (int t = from; t < to; t++) x_cut[t] = 1'b1;
   endtask
 
   // Work out every expected output from the codewords and the mode schedule
@@ -425,6 +485,7 @@ module tb_fcor;
     x_bypb = new[ncyc];
     x_mk   = new[ncyc];
     x_mkg  = new[ncyc];
+    x_cut  = new[ncyc];
 
     // Mode of each codeword, switching only on markers
     mode   = 0;
@@ -445,6 +506,10 @@ module tb_fcor;
     next_sw  = 0;
     for (j = 0; j < ncw; j++) begin
       while (next_sw < sw_count && sw_cw[next_sw] <= j) next_sw++;
+      if (cw_cut[j] >= 0) begin
+        cut_window(j);
+        continue;
+      end
       for (b = 0; b < 5; b++) begin
         last_line = line_of(j, (1028 * b + 1027) / 10);
         tin = cw_src_raw[j] != 0 ? T0 + last_line + 1 : T0 + last_line + D;
@@ -495,6 +560,10 @@ module tb_fcor;
       if (x_beat[t]) t++;
       expect_beat(t, '0, 1'b1, 1'b0, 1'b0, 1'b0, 12'd0, -1);
     end
+    for (t = 0; t < ncyc; t++) begin
+      if (x_cut[t] && (x_beat[t] || x_mk[t]))
+        $fatal(1, "cut window overlaps a beat in cycle %0d", t);
+    end
   endtask
 
   // Drive the inputs of cycle t
@@ -502,19 +571,19 @@ module tb_fcor;
     int c;
     int j;
     c = t - T0;
-    lane_valid = c >= 0 && c < nlines;
+    lane_valid = c >= 0 && c < nlines && line_valid[c];
     lane_sym = lane_valid ? line_tx[c] : '0;
     lane_start = lane_valid && line_start[c];
     lane_off = lane_valid ? 7'(line_off[c]) : 7'd0;
     lane_marker = lane_valid && line_marker[c];
     c = t - T0 - 1;
-    raw_valid = c >= 0 && c < nlines;
+    raw_valid = c >= 0 && c < nlines && line_valid[c];
     raw_sym = raw_valid ? line_sym[c] : '0;
     raw_start = raw_valid && line_start[c];
     raw_off = raw_valid ? 7'(line_off[c]) : 7'd0;
     raw_marker = raw_valid && line_marker[c];
     c = t - T0 - D;
-    dly_valid = c >= 0 && c < nlines;
+    dly_valid = c >= 0 && c < nlines && line_valid[c];
     dly_sym = dly_valid ? line_sym[c] : '0;
     dly_start = dly_valid && line_start[c];
     dly_off = dly_valid ? 7'(line_off[c]) : 7'd0;
@@ -573,7 +642,13 @@ module tb_fcor;
     int j;
     bit [4:0] sym;
     bit [39:0] lanes;
-    if (beat_valid !== x_beat[t]) begin
+    if (x_cut[t]) begin
+      if (beat_valid === 1'b1 && beat_poison !== 1'b1) begin
+        fail_msg($sformatf("cycle %0d beat of a cut codeword not poisoned", t));
+      end else if (beat_valid === 1'b1) begin
+        passed++;
+      end
+    end else if (beat_valid !== x_beat[t]) begin
       fail_msg($sformatf(
                "cycle %0d beat_valid %b expected %b (cw %0d beat %0d)",
                t,
@@ -679,11 +754,28 @@ module tb_fcor;
     end
   endtask
 
+  // Compare a line of the real syndrome unit with the model
+  // Symbols ahead of the codeword that restarts the stream after a cut, and those after the last
+  // codeword, belong to no codeword and the syndrome unit unmasks them by the position of the
+  // one before, so they are skipped.
+  function automatic bit same_line(bit [LW-1:0] got, bit [LW-1:0] want, int c);
+    int from;
+    int to;
+    from = c > 0 && !line_valid[c-1] ? line_off[c] : 0;
+    to   = c == nlines - 1 ? (cw_pos[ncw-1] + CW - 1) % SYMS + 1 : SYMS;
+    for (int k = from; k < to; k++) if (got[10*k+:10] != want[10*k+:10]) return 1'b0;
+    return 1'b1;
+  endfunction
+
   // Hold the real syndrome unit to the specified timing the model uses
   task automatic check_chain(int t);
     if (c_syn_valid !== syn_valid || (syn_valid && c_syn_nz !== syn_nz) ||
         c_raw_start !== raw_start || c_dly_start !== dly_start ||
-        (dly_valid && c_dly_sym !== dly_sym) || (raw_valid && c_raw_sym !== raw_sym)) begin
+        (dly_valid && !same_line(
+            c_dly_sym, dly_sym, t - T0 - D
+        )) || (raw_valid && !same_line(
+            c_raw_sym, raw_sym, t - T0 - 1
+        ))) begin
       fail_msg($sformatf("cycle %0d bd_fsyn outputs differ from the specified timing", t));
     end else if (syn_valid) begin
       passed++;
@@ -726,6 +818,7 @@ module tb_fcor;
     if (!$value$plusargs("deg_clr=%d", cfg_deg_clr)) cfg_deg_clr = 16'd0;
     if (!$value$plusargs("alarm_sets=%d", want_sets)) want_sets = -1;
     if (!$value$plusargs("alarm_clears=%d", want_clears)) want_clears = -1;
+    if (!$value$plusargs("cuts=%d", cuts)) cuts = 0;
     $display(
         "tb_fcor: %0d symbols a cycle, buffer delay %0d, solver %0d, verdict %0d cycles after it",
         SYMS, D, FKES, VERDICT);

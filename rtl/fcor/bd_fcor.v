@@ -107,6 +107,7 @@ module bd_fcor #(
   wire [BD_FCOR_DEG_W-1:0] ch_deg_s1;
   wire ch_fail_s1;
   wire ch_skip_s1;
+  wire ch_bank_s1;
   wire [POS-1:0] ch_root_s1;
   wire [CHUNK_W-1:0] ch_lo_s1;
   wire [CHUNK_W-1:0] ch_wv_s1;
@@ -141,6 +142,11 @@ module bd_fcor #(
   wire md_switch;
   wire md_skip;
 
+  // Codeword numbers
+  wire sq_kes_bank;
+  wire sq_rd_hit;
+  wire sq_rd_bank;
+
   // Beat window
   wire [(bd_fcor_back_lines(SYMS)+1)*LINE_W-1:0] as_window;
   wire [BD_FCOR_CUT_SHIFT_W-1:0] as_shift;
@@ -172,6 +178,20 @@ module bd_fcor #(
       .bd_fcor_byp_bad      (bd_fcor_byp_bad)
   );
 
+  bd_fcor_seq u_seq (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .bd_fsyn_raw_valid   (bd_fsyn_raw_valid),
+      .bd_fsyn_raw_cw_start(bd_fsyn_raw_cw_start),
+      .bd_fsyn_syn_valid   (bd_fsyn_syn_valid),
+      .bd_fkes_valid       (bd_fkes_valid),
+      .bd_fsyn_dly_valid   (bd_fsyn_dly_valid),
+      .bd_fsyn_dly_cw_start(bd_fsyn_dly_cw_start),
+      .bd_fcor_sq_kes_bank (sq_kes_bank),
+      .bd_fcor_sq_rd_hit   (sq_rd_hit),
+      .bd_fcor_sq_rd_bank  (sq_rd_bank)
+  );
+
   bd_fcor_chien #(
       .SYMS(SYMS)
   ) u_chien (
@@ -183,11 +203,13 @@ module bd_fcor #(
       .bd_fkes_deg        (bd_fkes_deg),
       .bd_fkes_fail       (bd_fkes_fail),
       .bd_fcor_ch_skip    (md_skip),
+      .bd_fcor_ch_bank    (sq_kes_bank),
       .bd_fcor_ch_valid_s1(ch_valid_s1),
       .bd_fcor_ch_chunk_s1(ch_chunk_s1),
       .bd_fcor_ch_deg_s1  (ch_deg_s1),
       .bd_fcor_ch_fail_s1 (ch_fail_s1),
       .bd_fcor_ch_skip_s1 (ch_skip_s1),
+      .bd_fcor_ch_bank_s1 (ch_bank_s1),
       .bd_fcor_ch_root_s1 (ch_root_s1),
       .bd_fcor_ch_lo_s1   (ch_lo_s1),
       .bd_fcor_ch_wv_s1   (ch_wv_s1)
@@ -203,6 +225,7 @@ module bd_fcor #(
       .bd_fcor_ch_deg_s1   (ch_deg_s1),
       .bd_fcor_ch_fail_s1  (ch_fail_s1),
       .bd_fcor_ch_skip_s1  (ch_skip_s1),
+      .bd_fcor_ch_bank_s1  (ch_bank_s1),
       .bd_fcor_ch_root_s1  (ch_root_s1),
       .bd_fcor_ch_lo_s1    (ch_lo_s1),
       .bd_fcor_ch_wv_s1    (ch_wv_s1),
@@ -266,6 +289,8 @@ module bd_fcor #(
       .bd_fsyn_dly_valid   (bd_fsyn_dly_valid),
       .bd_fsyn_dly_cw_start(bd_fsyn_dly_cw_start),
       .bd_fsyn_dly_cw_off  (bd_fsyn_dly_cw_off),
+      .bd_fcor_sq_rd_hit   (sq_rd_hit),
+      .bd_fcor_sq_rd_bank  (sq_rd_bank),
       .bd_fcor_st_bk_wr_en (st_bk_wr_en),
       .bd_fcor_st_bk_line  (st_bk_line),
       .bd_fcor_st_bk_off   (st_bk_off),

@@ -11,11 +11,13 @@ module bd_fcor_chien #(
     bd_fkes_deg,
     bd_fkes_fail,
     bd_fcor_ch_skip,
+    bd_fcor_ch_bank,
     bd_fcor_ch_valid_s1,
     bd_fcor_ch_chunk_s1,
     bd_fcor_ch_deg_s1,
     bd_fcor_ch_fail_s1,
     bd_fcor_ch_skip_s1,
+    bd_fcor_ch_bank_s1,
     bd_fcor_ch_root_s1,
     bd_fcor_ch_lo_s1,
     bd_fcor_ch_wv_s1
@@ -41,11 +43,13 @@ module bd_fcor_chien #(
   input wire [BD_FCOR_DEG_W-1:0] bd_fkes_deg;
   input wire bd_fkes_fail;
   input wire bd_fcor_ch_skip;
+  input wire bd_fcor_ch_bank;
   output reg bd_fcor_ch_valid_s1;
   output reg [CHUNK_IDX_W-1:0] bd_fcor_ch_chunk_s1;
   output reg [BD_FCOR_DEG_W-1:0] bd_fcor_ch_deg_s1;
   output reg bd_fcor_ch_fail_s1;
   output reg bd_fcor_ch_skip_s1;
+  output reg bd_fcor_ch_bank_s1;
   output reg [POS-1:0] bd_fcor_ch_root_s1;
   output reg [CHUNK_W-1:0] bd_fcor_ch_lo_s1;
   output reg [CHUNK_W-1:0] bd_fcor_ch_wv_s1;
@@ -62,6 +66,7 @@ module bd_fcor_chien #(
   reg  [BD_FCOR_DEG_W-1:0] deg_hold;
   reg                      fail_hold;
   reg                      skip_hold;
+  reg                      bank_hold;
   reg  [     BD_SYM_W-1:0] lam0;
   reg  [       COEF_W-1:0] lam_reg;
   reg  [       COEF_W-1:0] wv_reg;
@@ -97,12 +102,14 @@ module bd_fcor_chien #(
       deg_hold  <= {BD_FCOR_DEG_W{1'b0}};
       fail_hold <= 1'b0;
       skip_hold <= 1'b0;
+      bank_hold <= 1'b0;
     end else if (bd_fkes_valid) begin
       run       <= 1'b1;
       chunk     <= {CHUNK_IDX_W{1'b0}};
       deg_hold  <= bd_fkes_deg;
       fail_hold <= bd_fkes_fail;
       skip_hold <= bd_fcor_ch_skip;
+      bank_hold <= bd_fcor_ch_bank;
     end else if (run) begin
       chunk <= chunk + 1'b1;
       if (chunk == LAST_CHUNK) run <= 1'b0;
@@ -163,12 +170,14 @@ module bd_fcor_chien #(
       bd_fcor_ch_deg_s1   <= {BD_FCOR_DEG_W{1'b0}};
       bd_fcor_ch_fail_s1  <= 1'b0;
       bd_fcor_ch_skip_s1  <= 1'b0;
+      bd_fcor_ch_bank_s1  <= 1'b0;
     end else begin
       bd_fcor_ch_valid_s1 <= run;
       bd_fcor_ch_chunk_s1 <= chunk;
       bd_fcor_ch_deg_s1   <= deg_hold;
       bd_fcor_ch_fail_s1  <= fail_hold;
       bd_fcor_ch_skip_s1  <= skip_hold;
+      bd_fcor_ch_bank_s1  <= bank_hold;
     end
   end
 

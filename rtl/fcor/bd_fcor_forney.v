@@ -10,6 +10,7 @@ module bd_fcor_forney #(
     bd_fcor_ch_deg_s1,
     bd_fcor_ch_fail_s1,
     bd_fcor_ch_skip_s1,
+    bd_fcor_ch_bank_s1,
     bd_fcor_ch_root_s1,
     bd_fcor_ch_lo_s1,
     bd_fcor_ch_wv_s1,
@@ -50,6 +51,7 @@ module bd_fcor_forney #(
   input wire [BD_FCOR_DEG_W-1:0] bd_fcor_ch_deg_s1;
   input wire bd_fcor_ch_fail_s1;
   input wire bd_fcor_ch_skip_s1;
+  input wire bd_fcor_ch_bank_s1;
   input wire [POS-1:0] bd_fcor_ch_root_s1;
   input wire [CHUNK_W-1:0] bd_fcor_ch_lo_s1;
   input wire [CHUNK_W-1:0] bd_fcor_ch_wv_s1;
@@ -83,6 +85,7 @@ module bd_fcor_forney #(
   reg  [     BD_FCOR_DEG_W-1:0] deg_s2;
   reg                           fail_s2;
   reg                           skip_s2;
+  reg                           bank_s2;
   reg  [             CNT_W-1:0] count_s2;
   reg  [            LANE_W-1:0] lane_s2;
   reg  [         POS*CNT_W-1:0] prefix;
@@ -93,11 +96,11 @@ module bd_fcor_forney #(
   // Write stage
   reg                           valid_s3;
   reg  [       CHUNK_IDX_W-1:0] chunk_s3;
+  reg                           bank_s3;
 
   // Verdict accumulation
   reg  [             CNT_W-1:0] count_acc;
   reg  [            LANE_W-1:0] lane_acc;
-  reg                           bank;
   wire [             CNT_W-1:0] count_total;
   wire [            LANE_W-1:0] lane_total;
   wire                          verdict;
@@ -141,12 +144,14 @@ module bd_fcor_forney #(
       deg_s2 <= {BD_FCOR_DEG_W{1'b0}};
       fail_s2 <= 1'b0;
       skip_s2 <= 1'b0;
+      bank_s2 <= 1'b0;
     end else begin
       bd_fcor_fy_valid_s2 <= bd_fcor_ch_valid_s1;
       chunk_s2 <= bd_fcor_ch_chunk_s1;
       deg_s2 <= bd_fcor_ch_deg_s1;
       fail_s2 <= bd_fcor_ch_fail_s1;
       skip_s2 <= bd_fcor_ch_skip_s1;
+      bank_s2 <= bd_fcor_ch_bank_s1;
     end
   end
 
@@ -165,21 +170,17 @@ module bd_fcor_forney #(
     if (!rst_n) begin
       valid_s3 <= 1'b0;
       chunk_s3 <= {CHUNK_IDX_W{1'b0}};
+      bank_s3  <= 1'b0;
     end else begin
       valid_s3 <= bd_fcor_fy_valid_s2;
       chunk_s3 <= chunk_s2;
+      bank_s3  <= bank_s2;
     end
   end
 
   assign bd_fcor_fy_wr_en    = valid_s3;
-  assign bd_fcor_fy_wr_bank  = bank;
+  assign bd_fcor_fy_wr_bank  = bank_s3;
   assign bd_fcor_fy_wr_chunk = chunk_s3;
-
-  // Switch banks after the last chunk
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) bank <= 1'b0;
-    else if (valid_s3 && chunk_s3 == LAST_CHUNK) bank <= ~bank;
-  end
 
   // Accumulate the root counts
   always @(posedge clk or negedge rst_n) begin
@@ -210,7 +211,7 @@ module bd_fcor_forney #(
       bd_fcor_ev_lane_sym  <= {LANE_W{1'b0}};
     end else begin
       bd_fcor_fy_done <= verdict;
-      bd_fcor_fy_done_bank <= bank;
+      bd_fcor_fy_done_bank <= bank_s2;
       bd_fcor_fy_done_bad <= bad;
       bd_fcor_uncorr <= verdict && !skip_s2 && bad;
       bd_fcor_ev_corr_cw <= verdict && !skip_s2 && !bad && count_total != {CNT_W{1'b0}};

@@ -26,7 +26,6 @@ module bd_fcor_mode (
   localparam [1:0] ST_BYPASS = 2'd1;
   localparam [1:0] ST_WAIT = 2'd2;
   localparam integer CNT_W = 4;
-  localparam integer RAW_DEPTH = 4;
   localparam integer KES_DEPTH = 8;
 
   reg  [      1:0] state;
@@ -39,12 +38,10 @@ module bd_fcor_mode (
   wire             to_normal;
   wire             reach;
   wire             raw_flag;
-  wire             syn_flag;
-  wire             unused_raw_empty;
-  wire             unused_raw_full;
+  reg              open_flag;
+  reg              syn_flag;
   wire             unused_kes_empty;
   wire             unused_kes_full;
-  wire [      2:0] unused_raw_count;
   wire [      3:0] unused_kes_count;
 
   assign raw_start = bd_fsyn_raw_valid && bd_fsyn_raw_cw_start;
@@ -108,20 +105,19 @@ module bd_fcor_mode (
   // Mark the codewords whose beats come from the raw tap
   assign raw_flag = to_bypass || (state == ST_BYPASS && !to_normal);
 
-  bd_fcor_flagq #(
-      .DEPTH  (RAW_DEPTH),
-      .COUNT_W(3)
-  ) u_raw_q (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .bd_fcor_fq_push     (raw_start),
-      .bd_fcor_fq_push_flag(raw_flag),
-      .bd_fcor_fq_pop      (bd_fsyn_syn_valid),
-      .bd_fcor_fq_head     (syn_flag),
-      .bd_fcor_fq_empty    (unused_raw_empty),
-      .bd_fcor_fq_full     (unused_raw_full),
-      .bd_fcor_fq_count    (unused_raw_count)
-  );
+  // Keep the flag of the codeword open on the raw tap
+  // Syndromes come out one cycle after the line that holds the last symbol, and they belong to
+  // the codeword open before that line, so the flag is read one cycle late. A codeword cut by a
+  // gap gets no syndromes, and the next start replaces its flag.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_flag <= 1'b0;
+      syn_flag  <= 1'b0;
+    end else begin
+      if (raw_start) open_flag <= raw_flag;
+      syn_flag <= open_flag;
+    end
+  end
 
   bd_fcor_flagq #(
       .DEPTH  (KES_DEPTH),

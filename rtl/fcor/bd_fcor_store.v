@@ -13,6 +13,8 @@ module bd_fcor_store #(
     bd_fsyn_dly_valid,
     bd_fsyn_dly_cw_start,
     bd_fsyn_dly_cw_off,
+    bd_fcor_sq_rd_hit,
+    bd_fcor_sq_rd_bank,
     bd_fcor_st_bk_wr_en,
     bd_fcor_st_bk_line,
     bd_fcor_st_bk_off,
@@ -39,6 +41,8 @@ module bd_fcor_store #(
   input wire bd_fsyn_dly_valid;
   input wire bd_fsyn_dly_cw_start;
   input wire [BD_FCOR_OFF_W-1:0] bd_fsyn_dly_cw_off;
+  input wire bd_fcor_sq_rd_hit;
+  input wire bd_fcor_sq_rd_bank;
   output wire [BD_FCOR_BANKS-1:0] bd_fcor_st_bk_wr_en;
   output wire [BD_FCOR_BANKS*M_W-1:0] bd_fcor_st_bk_line;
   output wire [BD_FCOR_BANKS*BD_FCOR_OFF_W-1:0] bd_fcor_st_bk_off;
@@ -50,7 +54,6 @@ module bd_fcor_store #(
 
   reg  [    BD_FCOR_BANKS-1:0] bank_valid;
   reg  [    BD_FCOR_BANKS-1:0] bank_bad;
-  reg                          read_bank;
   reg  [    BD_FCOR_BANKS-1:0] eng_act;
   reg  [    BD_FCOR_BANKS-1:0] eng_fix;
   reg  [BD_FCOR_BANKS*M_W-1:0] eng_line;
@@ -62,14 +65,15 @@ module bd_fcor_store #(
   reg  [  BD_FCOR_BANKS*7-1:0] cur_off;
   reg  [ BD_FCOR_BANKS*11-1:0] cur_tail;
 
-  assign start = bd_fsyn_dly_valid && bd_fsyn_dly_cw_start;
-  assign bd_fcor_st_bad = !bank_valid[read_bank] || bank_bad[read_bank];
+  assign start = bd_fsyn_dly_valid && bd_fsyn_dly_cw_start && bd_fcor_sq_rd_hit;
+  assign bd_fcor_st_bad = !bd_fcor_sq_rd_hit || !bank_valid[bd_fcor_sq_rd_bank] ||
+      bank_bad[bd_fcor_sq_rd_bank];
 
   // Place a codeword starting in this line in its bank's engine
   always @(*) begin : l_engine
     integer k;
     for (k = 0; k < BD_FCOR_BANKS; k = k + 1) begin
-      if (start && read_bank == k[0]) begin
+      if (start && bd_fcor_sq_rd_bank == k[0]) begin
         cur_act[k]           = 1'b1;
         cur_fix[k]           = bank_valid[k] && !bank_bad[k];
         cur_line[M_W*k+:M_W] = {M_W{1'b0}};
@@ -104,12 +108,8 @@ module bd_fcor_store #(
     if (!rst_n) begin
       bank_valid <= {BD_FCOR_BANKS{1'b0}};
       bank_bad   <= {BD_FCOR_BANKS{1'b0}};
-      read_bank  <= 1'b0;
     end else begin
-      if (start) begin
-        read_bank             <= ~read_bank;
-        bank_valid[read_bank] <= 1'b0;
-      end
+      if (start) bank_valid[bd_fcor_sq_rd_bank] <= 1'b0;
       if (bd_fcor_fy_done) begin
         bank_valid[bd_fcor_fy_done_bank] <= 1'b1;
         bank_bad[bd_fcor_fy_done_bank]   <= bd_fcor_fy_done_bad;
