@@ -54,6 +54,7 @@ rtl/fkes/bd_fkes_finish.v
 rtl/fkes/bd_fkes.v
 rtl/fcor/bd_fcor_flagq.v
 rtl/fcor/bd_fcor_mode.v
+rtl/fcor/bd_fcor_seq.v
 rtl/fcor/bd_fcor_chien.v
 rtl/fcor/bd_fcor_forney.v
 rtl/fcor/bd_fcor_value.v
