@@ -282,15 +282,16 @@ module tb_fcor;
     return (cw_pos[j] + s) / SYMS;
   endfunction
 
-  // One more cycle of age for a header symbol whose last bit lies in the older part of the
-  // latest lane's word. Lines place 8 lanes of 12.5 symbols after four symbols that finish the
-  // previous line's half symbols, and the upper four lane offsets start 5 bits into the word.
+  // Cycles of age added by the arrival of the first bit of a header symbol. Lines place 8 lanes of
+  // 12.5 symbols after four symbols whose first half came at bit 120 of the lane word before, and
+  // the upper four lane offsets start 5 bits into the word. A bit below 125 less the latest
+  // lane's shift reached the lanes a cycle earlier than the rest of its word.
   function automatic int early_of(int j, int s);
     int pos = (cw_pos[j] + s) % SYMS;
     int lane_offset = (pos - 4) % 8;
     int first_bit = 10 * ((pos - 4) / 8) + (lane_offset >= 4 ? 5 : 0);
-    int last_bit = pos < 4 ? 4 : first_bit + 9;
-    return last_bit + int'(late_shift) < 125 ? 1 : 0;
+    if (pos < 4) return 1 + (120 + int'(late_shift) < 125 ? 1 : 0);
+    return first_bit + int'(late_shift) < 125 ? 1 : 0;
   endfunction
 
   task automatic fail_msg(string what);

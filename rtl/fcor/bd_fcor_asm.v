@@ -130,9 +130,9 @@ module bd_fcor_asm #(
     end
   endfunction
 
-  // Lane bit that carries the last bit of each line position
-  // Positions 0 to 3 end in bits 0 to 4 of their lane word, and lanes that carry odd offsets of
-  // a line start their symbols five bits in.
+  // Lane bit that carries the first bit of each line position
+  // Positions 0 to 3 start at bit 120 of the lane word before their line, and lanes that carry
+  // odd offsets of a line start their symbols five bits in.
   function automatic [(1<<POS_W)*7-1:0] lane_bit_table;
     input integer unused;
     integer p;
@@ -140,8 +140,8 @@ module bd_fcor_asm #(
     begin
       lane_bit_table = {(1 << POS_W) * 7{1'b0}};
       for (p = 0; p < (1 << POS_W); p = p + 1) begin
-        if (p < 4) v = 4;
-        else v = 10 * ((p - 4) / 8) + 9 + (((p - 4) % 8) >= 4 ? 5 : 0) + unused;
+        if (p < 4) v = 120;
+        else v = 10 * ((p - 4) / 8) + (((p - 4) % 8) >= 4 ? 5 : 0) + unused;
         lane_bit_table[7*p+:7] = v[6:0];
       end
     end
@@ -309,15 +309,18 @@ module bd_fcor_asm #(
     end
   end
 
-  // Count a header that arrived before the latest lane's word boundary as one cycle older
+  // Age a header by the arrival of the first bit of its symbol
   // The latest lane's word holds the end of its older lane word below 125 minus its shift, and
-  // those bits reached the lanes a cycle earlier than the rest of the line.
+  // those bits reached the lanes a cycle earlier than the rest of the line. Positions 0 to 3
+  // start in the lane word before their line, so they are a cycle older again.
   always @(*) begin : l_late
     integer q;
+    reg [POS_W-1:0] pos;
     reg [7:0] sum;
     for (q = 0; q < BD_BLOCKS_PER_BEAT; q = q + 1) begin
-      sum = {1'b0, LANE_BIT_TAB[7*pos_s1[POS_W*q+:POS_W]+:7]} + {1'b0, bd_lane_rx_late_shift};
-      age_late[AGE_W*q+:AGE_W] = age_s1[AGE_W*q+:AGE_W] + {2'd0, sum < 8'd125};
+      pos = pos_s1[POS_W*q+:POS_W];
+      sum = {1'b0, LANE_BIT_TAB[7*pos+:7]} + {1'b0, bd_lane_rx_late_shift};
+      age_late[AGE_W*q+:AGE_W] = age_s1[AGE_W*q+:AGE_W] + {2'd0, sum < 8'd125} + {2'd0, pos < 7'd4};
     end
   end
 
