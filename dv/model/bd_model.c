@@ -2780,8 +2780,8 @@ static void check_tx_time(int dir, int64_t index)
     }
     sc->tx_near += near;
 
-    // Report a stamp that no reading of the header symbol explains
-    if (bad[0] && bad[1])
+    // Report a stamp that the first bit of the header symbol does not explain
+    if (bad[0])
         stamp_report(dir, "TX stamp of frame %lld, header symbol in cycles %lld and %lld: expected %04x_%016llx, seen "
                      "%04x_%016llx, error %lld", (long long)index, (long long)cycle[0], (long long)cycle[1],
                      (unsigned)(expected[0] >> 64), (unsigned long long)expected[0], (unsigned)(stamp >> 64),
@@ -2874,7 +2874,7 @@ static void check_rx_time(struct link *lk, struct line_frame *lf)
         sc->rx_load[last] += across_load[last];
         sc->rx_load_bad[last] += across_load[last] && exact_bad[last];
     }
-    if (straddle[0] < 0 && straddle[1] < 0 && exact_bad[0] && exact_bad[1])
+    if (straddle[0] < 0 && exact_bad[0])
         stamp_report(dir, "RX stamp of line frame %d, header symbol arrived in cycles %lld and %lld, given in cycle "
                      "%lld%s: expected %04x_%016llx, seen %04x_%016llx, error %lld", (int)(lf - lk->frames),
                      (long long)arrived[0], (long long)arrived[1], (long long)given,
@@ -2883,23 +2883,18 @@ static void check_rx_time(struct link *lk, struct line_frame *lf)
                      (long long)error[0]);
 
     // Readings that fall under the write exception
-    if (straddle[0] < 0 && straddle[1] < 0)
+    if (straddle[0] < 0)
         return;
     int ok = 0;
     int64_t k = 0;
-    for (int last = 0; last < 2 && !ok; last++) {
-        if (straddle[last] < 0)
-            continue;
-        int i = straddle[last];
-        int64_t delta = (int64_t)tt->event_old[i] - (int64_t)tt->event_new[i];
-        int64_t span = given - arrived[last];
-        if (error[last] == 0) {
-            ok = 1;
-            k = 0;
-        } else if (delta != 0 && error[last] % delta == 0 && error[last] / delta <= span && -(error[last] / delta) <= span) {
-            ok = 1;
-            k = error[last] / delta;
-        }
+    int i = straddle[0];
+    int64_t delta = (int64_t)tt->event_old[i] - (int64_t)tt->event_new[i];
+    int64_t span = given - arrived[0];
+    if (error[0] == 0) {
+        ok = 1;
+    } else if (delta != 0 && error[0] % delta == 0 && error[0] / delta <= span && -(error[0] / delta) <= span) {
+        ok = 1;
+        k = error[0] / delta;
     }
     sc->rx_straddle++;
     sc->rx_straddle_bad += !ok;
@@ -2908,12 +2903,10 @@ static void check_rx_time(struct link *lk, struct line_frame *lf)
     if (ok && k > sc->k_max)
         sc->k_max = k;
     if (!ok) {
-        int last = straddle[0] >= 0 ? 0 : 1;
         stamp_report(dir, "RX stamp of line frame %d across the TIME_INCR write in cycle %lld (0x%08x to 0x%08x), "
                      "arrived in cycle %lld, given in cycle %lld: error %lld is no multiple k of the change with |k| "
-                     "<= %lld", (int)(lf - lk->frames), (long long)tt->event_cycle[straddle[last]],
-                     tt->event_old[straddle[last]], tt->event_new[straddle[last]], (long long)arrived[last],
-                     (long long)given, (long long)error[last], (long long)(given - arrived[last]));
+                     "<= %lld", (int)(lf - lk->frames), (long long)tt->event_cycle[i], tt->event_old[i],
+                     tt->event_new[i], (long long)arrived[0], (long long)given, (long long)error[0], (long long)span);
     }
 }
 
@@ -2978,42 +2971,27 @@ void bd_model_rx_seg(int dir, int sop, int eop, int status, int cls, int nbytes,
     }
 }
 
-// Spread of stamps less the departure or arrival cycle, in cycles. The symbol that holds a header bit can
-// straddle two cycles, so the smaller spread of its first-bit and last-bit cycles is taken.
+// Spread of stamps less the departure or arrival cycle of the first bit of the header symbol, in cycles
 static long long rx_stamp_spread(struct link *lk)
 {
-    long long best = -1;
-    for (int last = 0; last < 2; last++) {
-        long long spread = (long long)((lk->stamp_rx_max[last] - lk->stamp_rx_min[last] + (int64_t)TIME_INCR - 1) /
-                                       (int64_t)TIME_INCR);
-        if (best < 0 || spread < best)
-            best = spread;
-    }
-    return best;
+    return (long long)((lk->stamp_rx_max[0] - lk->stamp_rx_min[0] + (int64_t)TIME_INCR - 1) / (int64_t)TIME_INCR);
 }
 
 static long long tx_stamp_spread(struct link *lk, int want_count)
 {
-    long long best = -1;
+    int64_t lo = 0, hi = 0;
     long long count = 0;
-    for (int last = 0; last < 2; last++) {
-        int64_t lo = 0, hi = 0;
-        count = 0;
-        for (int i = 0; i < lk->nclient && i < MAX_FRAMES; i++) {
-            if (!lk->tx_stamp_valid[i] || lk->client[i].header_call < 0)
-                continue;
-            int64_t value = lk->tx_stamps[i] - (int64_t)TIME_INCR * ((lk->client[i].header_call + 9 * last) / LANE_W);
-            if (!count || value < lo)
-                lo = value;
-            if (!count || value > hi)
-                hi = value;
-            count++;
-        }
-        long long spread = (long long)((hi - lo + (int64_t)TIME_INCR - 1) / (int64_t)TIME_INCR);
-        if (best < 0 || spread < best)
-            best = spread;
+    for (int i = 0; i < lk->nclient && i < MAX_FRAMES; i++) {
+        if (!lk->tx_stamp_valid[i] || lk->client[i].header_call < 0)
+            continue;
+        int64_t value = lk->tx_stamps[i] - (int64_t)TIME_INCR * (lk->client[i].header_call / LANE_W);
+        if (!count || value < lo)
+            lo = value;
+        if (!count || value > hi)
+            hi = value;
+        count++;
     }
-    return want_count ? count : best;
+    return want_count ? count : (long long)((hi - lo + (int64_t)TIME_INCR - 1) / (int64_t)TIME_INCR);
 }
 
 
@@ -3289,32 +3267,21 @@ long long bd_model_stat(int dir, int which)
     case 192: return lk->fault_cut_error;
     case 193: return lk->starts_while_down;
     case 200: return stamp_checks[dir].tx_count;
-    case 201: return stamp_checks[dir].tx_bad[0] < stamp_checks[dir].tx_bad[1] ? stamp_checks[dir].tx_bad[0]
-                                                                               : stamp_checks[dir].tx_bad[1];
+    case 201: return stamp_checks[dir].tx_bad[0];
     case 202: return stamp_checks[dir].tx_near;
     case 203: return stamp_checks[dir].rx_count;
-    case 204: return stamp_checks[dir].rx_bad[0] < stamp_checks[dir].rx_bad[1] ? stamp_checks[dir].rx_bad[0]
-                                                                               : stamp_checks[dir].rx_bad[1];
+    case 204: return stamp_checks[dir].rx_bad[0];
     case 205: return stamp_checks[dir].rx_early;
     case 206: return stamp_checks[dir].rx_near;
     case 207: return stamp_checks[dir].rx_straddle;
     case 208: return stamp_checks[dir].rx_straddle_bad;
     case 209: return stamp_checks[dir].k_min;
     case 210: return stamp_checks[dir].k_max;
-    case 211: {
-        int r = stamp_checks[dir].rx_bad[1] < stamp_checks[dir].rx_bad[0];
-        return stamp_checks[dir].rx_load[r];
-    }
-    case 212: {
-        int r = stamp_checks[dir].rx_bad[1] < stamp_checks[dir].rx_bad[0];
-        return stamp_checks[dir].rx_load_bad[r];
-    }
+    case 211: return stamp_checks[dir].rx_load[0];
+    case 212: return stamp_checks[dir].rx_load_bad[0];
     case 213: return stamp_checks[dir].unmapped;
     case 214: return time_ports[dir].events;
-    case 215: {
-        int r = stamp_checks[dir].rx_bad[1] < stamp_checks[dir].rx_bad[0];
-        return stamp_checks[dir].rx_load_step[r];
-    }
+    case 215: return stamp_checks[dir].rx_load_step[0];
     case 188: return lk->switch_lost;
     case 189: return lk->switch_poisoned;
     default:

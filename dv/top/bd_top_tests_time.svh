@@ -36,8 +36,8 @@
   // cycles from arrival to the stamp, which covers any mix of the old and new increment over that path. An RX stamp
   // given after a load in cycle t, for a frame that arrived in or before cycle t, may instead be counted back from the
   // loaded value, so it must be exact or larger by the step of the load. The RX arrival cycle is the core cycle that holds the RX
-  // clock edge putting the header symbol's lane word on lane_rx, and either the first or the last bit of that symbol
-  // may decide, the same one for every frame.
+  // clock edge putting the header symbol's lane word on lane_rx. On both sides the first bit of that symbol decides,
+  // so a header symbol split across two lane words is stamped by the word that holds its first bit.
   task automatic test_timestamps_incr();
     bit up;
     int steps = 12;
