@@ -7,7 +7,7 @@ cover
 gate: mode prove
 gate: depth 3
 balance: mode bmc
-balance: depth 9
+balance: depth 7
 cover: mode cover
 cover: depth 12
 

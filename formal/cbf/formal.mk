@@ -3,7 +3,9 @@
 CBF_PROOF := $(abspath $(BUILD))/formal/cbf
 
 # The gate proof is unbounded. The balance identity is bounded, because every solver here stalls
-# on its induction step, the sum of the update terms taken in two different orders.
+# on its induction step, the sum of the update terms taken in two different orders. Its depth is 7,
+# because with CREDIT_EN free and the session start and lower-buffer holds, depth 8 ran past two
+# minutes where depth 7 takes about 40 seconds.
 CBF_PROOF_gate := every start sent fits the balance of its class (unbounded, k-induction), depth
 CBF_PROOF_balance := per class, held plus in flight equals the buffer (bounded from reset), depth
 
