@@ -776,6 +776,60 @@
         check(n_acked_checked > 20000, $sformatf("A compared in %0d cycles", n_acked_checked));
       end
 
+      // Several ACKs in one cycle, in ACK_CREDIT words and a START word, some outside the window:
+      // the sender takes the one furthest ahead of A among those that pass
+      "ack_several": begin
+        int offsets[5][$] = '{'{4, 5000}, '{20, 10}, '{-3, 5}, '{30, 2, 5000, 12}, '{40, 16, -8}};
+        bit with_start[5] = '{0, 0, 0, 0, 1};
+        int base;
+        int span;
+        int best;
+        int value;
+        string listed;
+        watchdog = 40000;
+        faults_off();
+        k_check_acked = 1;
+        cfg_llr_replay_timeout = 20'd30000;
+        bring_up();
+
+        // Hold the partner's ACKs until enough frames are outstanding
+        k_pr_ack_hold = 1;
+        cl_force_len = 64;
+        cl_traffic = 1;
+        while (sess_ids.size() - txm.acked < 300 && cyc < 20000) @(posedge clk);
+        cl_traffic = 0;
+        cl_force_len = 0;
+        wait_cycles(200);
+        check(sess_ids.size() - txm.acked >= 300, $sformatf("only %0d frames outstanding", sess_ids.size() - txm.acked));
+
+        foreach (offsets[c]) begin
+          while (to_unit.size() > 0 || to_start.size() > 0) @(posedge clk);
+          base = txm.acked;
+          span = sess_ids.size() - base;
+          best = base;
+          listed = "";
+
+          // An offset past N stands for an ACK beyond the window. The last ACK of a START case goes in a START word.
+          foreach (offsets[c][i]) begin
+            value = offsets[c][i] >= span ? sess_ids.size() + 47 : base + offsets[c][i];
+            if (offsets[c][i] > 0 && offsets[c][i] < span && value > best) best = value;
+            listed = $sformatf("%s %0d", listed, value & LM_SEQ_MASK);
+            if (with_start[c] && i == offsets[c].size() - 1) start_push(value);
+            else unit_push(lm_ack(value & LM_SEQ_MASK, 0, 0), k_corr_delay, 0);
+          end
+          if (with_start[c]) listed = {listed, " (the last in a START word)"};
+          $display("progress cycle %0d: ACKs%s in one cycle, A %0d, N %0d, %0d due", cyc, listed, base & LM_SEQ_MASK,
+                   sess_ids.size() & LM_SEQ_MASK, best & LM_SEQ_MASK);
+          wait_cycles(k_corr_delay + 6);
+          check(txm.acked == best, $sformatf("case %0d: model A %0d, expected %0d", c, txm.acked, best));
+          check(int'(dut.u_tx.seq_acked) == (best & LM_SEQ_MASK), $sformatf(
+                "case %0d: sender A %0d, expected %0d", c, dut.u_tx.seq_acked, best & LM_SEQ_MASK));
+        end
+
+        release_acks();
+        drain(10000);
+      end
+
       // Half the ACKs in START words on a lossy link with NACKs, replays and link drops
       "start_ack_lossy": begin
         watchdog = 100000;

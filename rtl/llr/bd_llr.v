@@ -256,8 +256,8 @@ module bd_llr (
   reg [NACKS-1:0] nack_valid;
   reg [NACKS*BD_SEQ_W-1:0] nack_seq;
   reg [NACKS*BD_MSG_EVENT_W-1:0] nack_event;
-  reg ack_valid;
-  reg [BD_SEQ_W-1:0] ack_seq;
+  reg [BD_LLR_MSGS-1:0] ack_valid;
+  reg [BD_LLR_MSGS*BD_SEQ_W-1:0] ack_seq;
   reg init_valid;
   reg [BD_MSG_EPOCH_W-1:0] init_epoch;
   reg init_ack_valid;
@@ -269,8 +269,8 @@ module bd_llr (
   integer m;
 
   always @(*) begin
-    ack_valid = 1'b0;
-    ack_seq = {BD_SEQ_W{1'b0}};
+    ack_valid = {BD_LLR_MSGS{1'b0}};
+    ack_seq = {(BD_LLR_MSGS * BD_SEQ_W) {1'b0}};
     init_valid = 1'b0;
     init_epoch = {BD_MSG_EPOCH_W{1'b0}};
     init_ack_valid = 1'b0;
@@ -282,8 +282,8 @@ module bd_llr (
       nack_event[BD_MSG_EVENT_W*m+:BD_MSG_EVENT_W] = one[BD_LLR_PL_EVENT+:BD_MSG_EVENT_W];
       if (m > 0 && msg_valid[m]) begin
         if (one[BD_LLR_PL_KIND+:4] == BD_MSG_ACK_CREDIT) begin
-          ack_valid = 1'b1;
-          ack_seq   = one[BD_LLR_PL_SEQ+:BD_SEQ_W];
+          ack_valid[m-1] = 1'b1;
+          ack_seq[BD_SEQ_W*(m-1)+:BD_SEQ_W] = one[BD_LLR_PL_SEQ+:BD_SEQ_W];
         end
         if (one[BD_LLR_PL_KIND+:4] == BD_MSG_INIT) begin
           init_valid = 1'b1;

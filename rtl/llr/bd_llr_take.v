@@ -41,8 +41,8 @@ module bd_llr_take (
   input wire [NACKS*BD_SEQ_W-1:0] nack_seq;
   // verilator lint_on UNUSEDSIGNAL
   input wire [NACKS*BD_MSG_EVENT_W-1:0] nack_event;
-  input wire ack_valid;
-  input wire [BD_SEQ_W-1:0] ack_seq;
+  input wire [BD_LLR_MSGS-1:0] ack_valid;
+  input wire [BD_LLR_MSGS*BD_SEQ_W-1:0] ack_seq;
   input wire start_ack_valid;
   input wire [BD_SEQ_W-1:0] start_ack_seq;
   output reg [NACKS-1:0] nack_newest;
@@ -103,16 +103,39 @@ module bd_llr_take (
     nack_ok   = nack_ok && live;
   end
 
-  // Test the ACK of the ACK_CREDIT words and that of the START words against (A, N]
-  wire [BD_SEQ_W-1:0] msg_offset = ack_seq - seq_acked;
-  wire [BD_SEQ_W-1:0] start_offset = start_ack_seq - seq_acked;
-  wire msg_pass = ack_valid && (msg_offset != {BD_SEQ_W{1'b0}}) && (msg_offset <= window_used);
-  wire start_pass = start_ack_valid && (start_offset != {BD_SEQ_W{1'b0}}) &&
-      (start_offset <= window_used);
+  // Test the ACKs of the ACK_CREDIT words and that of the START words against (A, N]
+  localparam integer ACKS = BD_LLR_MSGS + 1;
+  wire [ACKS-1:0] ack_in_valid = {start_ack_valid, ack_valid};
+  wire [ACKS*BD_SEQ_W-1:0] ack_in_seq = {start_ack_seq, ack_seq};
+  reg [ACKS*BD_SEQ_W-1:0] ack_offset;
+  reg [ACKS-1:0] ack_pass;
 
-  // Take the one furthest ahead when both pass
-  wire start_first = start_pass && (!msg_pass || (start_offset > msg_offset));
-  assign ack_move = live && (msg_pass || start_pass);
-  assign ack_pick = start_first ? start_ack_seq : ack_seq;
+  always @(*) begin
+    for (n = 0; n < ACKS; n = n + 1) begin
+      ack_offset[BD_SEQ_W*n+:BD_SEQ_W] = ack_in_seq[BD_SEQ_W*n+:BD_SEQ_W] - seq_acked;
+      ack_pass[n] = ack_in_valid[n] && (ack_offset[BD_SEQ_W*n+:BD_SEQ_W] != {BD_SEQ_W{1'b0}}) &&
+          (ack_offset[BD_SEQ_W*n+:BD_SEQ_W] <= window_used);
+    end
+  end
+
+  // Take the one furthest ahead. Every ACK left after the pairwise compare has the same offset,
+  // and so the same number, which lets a plain AND-OR select it.
+  reg [ACKS-1:0] ack_furthest;
+  reg [BD_SEQ_W-1:0] ack_select;
+
+  always @(*) begin
+    ack_select = {BD_SEQ_W{1'b0}};
+    for (n = 0; n < ACKS; n = n + 1) begin
+      ack_furthest[n] = ack_pass[n];
+      for (j = 0; j < ACKS; j = j + 1) begin
+        if (ack_pass[j] && (ack_offset[BD_SEQ_W*j+:BD_SEQ_W] > ack_offset[BD_SEQ_W*n+:BD_SEQ_W]))
+          ack_furthest[n] = 1'b0;
+      end
+      ack_select = ack_select | ({BD_SEQ_W{ack_furthest[n]}} & ack_in_seq[BD_SEQ_W*n+:BD_SEQ_W]);
+    end
+  end
+
+  assign ack_move = live && (ack_pass != {ACKS{1'b0}});
+  assign ack_pick = ack_select;
 
 endmodule

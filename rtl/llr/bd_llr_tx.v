@@ -91,8 +91,8 @@ module bd_llr_tx (
   input wire [NACKS-1:0] nack_valid;
   input wire [NACKS*BD_SEQ_W-1:0] nack_seq;
   input wire [NACKS*BD_MSG_EVENT_W-1:0] nack_event;
-  input wire ack_valid;
-  input wire [BD_SEQ_W-1:0] ack_seq;
+  input wire [BD_LLR_MSGS-1:0] ack_valid;
+  input wire [BD_LLR_MSGS*BD_SEQ_W-1:0] ack_seq;
   input wire start_ack_valid;
   input wire [BD_SEQ_W-1:0] start_ack_seq;
   output reg ev_nack_taken;
