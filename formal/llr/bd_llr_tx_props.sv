@@ -20,8 +20,8 @@ module bd_llr_tx_props (
     input logic [ 4:0] nack_valid,
     input logic [59:0] nack_seq,
     input logic [39:0] nack_event,
-    input logic        ack_valid,
-    input logic [11:0] ack_seq
+    input logic [ 3:0] ack_valid,
+    input logic [47:0] ack_seq
 );
 
   `include "bd_defs.vh"
