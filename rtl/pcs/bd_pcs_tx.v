@@ -87,28 +87,56 @@ module bd_pcs_tx (
   output reg [BLOCKS-1:0] bd_pcs_tx_beat_mark;
   output reg [PLACED_W-1:0] bd_pcs_ev_msg_sent;
 
-  // Request pass-through and beat timing
-  reg req_d1;
-  reg req_d2;
-  reg reseed_s0;
-  reg reseed_d1;
-  reg reseed_d2;
+  // Fault words in place of the stream
+  wire fault_local_now = cfg_fault_en && bd_cdc_local_fault;
+  wire fault_remote_now = cfg_fault_en && bd_cdc_remote_fault && !bd_cdc_local_fault;
+
+  // Request pass-through and beat timing. A beat that goes out as fault or
+  // IDLE words is not asked of the MAC, which keeps its frames until the fault
+  // ends rather than losing them uncounted. The choice is made with the
+  // request and travels with it to the fill.
+  reg  req_s0;
+  reg  req_d1;
+  reg  req_d2;
+  reg  reseed_s0;
+  reg  reseed_d1;
+  reg  reseed_d2;
+  reg  local_s0;
+  reg  local_d1;
+  reg  local_d2;
+  reg  remote_s0;
+  reg  remote_d1;
+  reg  remote_d2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bd_pcs_req <= 1'b0;
+      req_s0 <= 1'b0;
       reseed_s0 <= 1'b0;
       req_d1 <= 1'b0;
       req_d2 <= 1'b0;
       reseed_d1 <= 1'b0;
       reseed_d2 <= 1'b0;
+      local_s0 <= 1'b0;
+      local_d1 <= 1'b0;
+      local_d2 <= 1'b0;
+      remote_s0 <= 1'b0;
+      remote_d1 <= 1'b0;
+      remote_d2 <= 1'b0;
     end else begin
-      bd_pcs_req <= bd_lane_req;
+      bd_pcs_req <= bd_lane_req && !fault_local_now && !fault_remote_now;
+      req_s0 <= bd_lane_req;
       reseed_s0 <= bd_lane_req && bd_lane_req_reseed;
-      req_d1 <= bd_pcs_req;
+      req_d1 <= req_s0;
       req_d2 <= req_d1;
       reseed_d1 <= reseed_s0;
       reseed_d2 <= reseed_d1;
+      local_s0 <= fault_local_now;
+      local_d1 <= local_s0;
+      local_d2 <= local_d1;
+      remote_s0 <= fault_remote_now;
+      remote_d1 <= remote_s0;
+      remote_d2 <= remote_d1;
     end
   end
 
@@ -162,8 +190,8 @@ module bd_pcs_tx (
       !queue_full && (!msg_credit || !credit_queued || urgent_seen || slot_coming));
 
   // Place messages into free words
-  wire fault_local = cfg_fault_en && bd_cdc_local_fault;
-  wire fault_remote = cfg_fault_en && bd_cdc_remote_fault && !bd_cdc_local_fault;
+  wire fault_local = local_d2;
+  wire fault_remote = remote_d2;
 
   reg [BD_WORDS_W-1:0] fill_words;
   reg [WORDS-1:0] fill_ctrl;
