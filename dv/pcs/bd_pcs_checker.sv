@@ -5,6 +5,8 @@ module bd_pcs_tx_checker (
     input logic        rst_n,
     input logic        bd_lane_req,
     input logic        bd_pcs_req,
+    input logic        fault_local_now,
+    input logic        fault_remote_now,
     input logic        bd_pcs_msg_ready,
     input logic        msg_valid,
     input logic        msg_nack,
@@ -27,8 +29,8 @@ module bd_pcs_tx_checker (
   endclocking
   default disable iff (!rst_n);
 
-  // Request passes through in one cycle
-  a_req_pass : assert property (bd_pcs_req == $past(bd_lane_req));
+  // Request passes through in one cycle, except for a beat sent as fault or IDLE words
+  a_req_pass : assert property (bd_pcs_req == ($past(bd_lane_req) && !$past(fault_local_now || fault_remote_now)));
 
   // Beat timing through the MAC and stage 1
   a_beat_lat : assert property (bd_pcs_req |-> ##3 valid_s1);

@@ -241,6 +241,17 @@ module tb_pcs;
   bit pipe_valid = 0;
   bit mtx_valid = 0;
 
+  // Requests as the lanes make them, and the faults that the PCS sees with each. The PCS keeps a request
+  // from the MAC when it will send the beat as fault or IDLE words.
+  bit req_q = 0;
+  bit lf_q = 0;
+  bit rf_q = 0;
+  bit pipe_mac = 0;
+  bit pipe_lf = 0;
+  bit pipe_rf = 0;
+  bit mtx_lf = 0;
+  bit mtx_rf = 0;
+
   typedef struct {
     int due;
     int fill;
@@ -312,7 +323,7 @@ module tb_pcs;
       if (go) req_issued++;
 
       // Form a beat one cycle after each request, as the MAC does
-      if (pipe_valid) begin
+      if (pipe_valid && pipe_mac) begin
         if (bd_pcs_slot_req) slot_beats++;
         for (int w = 0; w < 16; w++) begin
           word_t x;
@@ -326,9 +337,17 @@ module tb_pcs;
         end
         pipe_mark = 4'($urandom);
       end
-      pipe_valid <= bd_pcs_req;
+      req_q <= bd_lane_req;
+      lf_q <= local_fault_in;
+      rf_q <= remote_fault_in;
+      pipe_valid <= req_q;
+      pipe_mac <= bd_pcs_req;
+      pipe_lf <= lf_q;
+      pipe_rf <= rf_q;
       mtx_valid <= pipe_valid;
-      if (pipe_valid) begin
+      mtx_lf <= pipe_lf;
+      mtx_rf <= pipe_rf;
+      if (pipe_valid && pipe_mac) begin
         bd_mtx_beat <= pipe_words;
         bd_mtx_beat_ctrl <= pipe_ctrl;
         bd_mtx_beat_mark <= pipe_mark;
@@ -472,8 +491,8 @@ module tb_pcs;
         e.w[w] = bd_mtx_beat[64*w+:64];
         e.c[w] = bd_mtx_beat_ctrl[w];
       end
-      e.lf = local_fault_in;
-      e.rf = remote_fault_in;
+      e.lf = mtx_lf;
+      e.rf = mtx_rf;
       e.mark = bd_mtx_beat_mark;
       e.role = role_of(mtx_beats);
       mtx_beats++;
