@@ -19,6 +19,7 @@ module bd_mtx_in (
     bd_cdc_remote_fault,
     bd_llr_abort,
     bd_mtx_space_ok,
+    bd_mtx_in_busy,
     bd_mtx_in_valid_s1,
     bd_mtx_in_data_s1,
     bd_mtx_in_use_s1,
@@ -69,6 +70,7 @@ module bd_mtx_in (
   input wire bd_cdc_remote_fault;
   input wire bd_llr_abort;
   input wire bd_mtx_space_ok;
+  output wire bd_mtx_in_busy;
 
   // beat for grouping, next cycle
   output reg bd_mtx_in_valid_s1;
@@ -129,6 +131,9 @@ module bd_mtx_in (
   wire abort_ahead = bd_llr_abort ? buf_full : abort_wait;
   wire abort_block = abort_due & ~abort_ahead & f_in;
   wire abort_go = abort_block & bd_mtx_space_ok;
+
+  // Beat or abort still to pass
+  assign bd_mtx_in_busy = buf_full | f_abort | abort_wait;
 
   assign accept = tx_valid & tx_ready;
   assign sel_beat = buf_full ? buf_beat : live_beat;
@@ -277,7 +282,7 @@ module bd_mtx_in (
         in_at[s]   = 1'b0;
         drop_at[s] = 1'b1;
       end else begin
-        in_at[s]   = (s == 0) || (link_ok && !over_seen);
+        in_at[s]   = (s == 0) || !over_seen;
         drop_at[s] = ~in_at[s];
       end
     end
@@ -338,11 +343,7 @@ module bd_mtx_in (
                                                  (seg_bytes < BD_MTX_SHORT_BYTES));
         len_c[BD_MTX_LEN_W*s+:BD_MTX_LEN_W] = total;
         bytes_c[BD_MTX_BYTES_W*s+:BD_MTX_BYTES_W] = seg_bytes;
-        if (in_at[s] && !link_ok) begin
-          end_c[s] = 1'b1;
-          kind_c[2*s+:2] = BD_MTX_END_ERROR;
-          ev_drop_c[s] = 1'b1;
-        end else if (in_at[s] && carried && over[s]) begin
+        if (in_at[s] && carried && over[s]) begin
           end_c[s] = 1'b1;
           kind_c[2*s+:2] = BD_MTX_END_ERROR;
           ev_over_c[s] = 1'b1;
