@@ -498,6 +498,7 @@ module bd_port (
   wire                                      bd_mrx_ack_valid;
   wire [                      BD_SEQ_W-1:0] bd_mrx_ack;
   wire                                      bd_mtx_tx_ready;
+  wire                                      bd_mtx_tx_empty;
   wire                                      bd_llr_tx_valid;
   wire [                    BD_WORDS_W-1:0] bd_llr_tx_data;
   wire [                   BD_MTX_SEGS-1:0] bd_llr_tx_sop;
@@ -712,6 +713,7 @@ module bd_port (
       .bd_mtx_beat        (bd_mtx_beat),
       .bd_mtx_beat_ctrl   (bd_mtx_beat_ctrl),
       .bd_mtx_beat_mark   (bd_mtx_beat_mark),
+      .bd_mtx_tx_empty    (bd_mtx_tx_empty),
       .txts_valid         (txts_valid),
       .txts_tag           (txts_tag),
       .txts_time          (txts_time),
@@ -1148,6 +1150,7 @@ module bd_port (
       .bd_llr_replay         (bd_llr_replay),
       .bd_llr_abort          (bd_llr_abort),
       .bd_mtx_tx_ready       (bd_mtx_tx_ready),
+      .bd_mtx_tx_empty       (bd_mtx_tx_empty),
       .bd_mrx_rx_valid       (bd_mrx_rx_valid),
       .bd_mrx_rx_data        (bd_mrx_rx_data),
       .bd_mrx_rx_sop         (bd_mrx_rx_sop),

@@ -103,6 +103,7 @@ module tb_mtx;
       .bd_mtx_beat        (bd_mtx_beat),
       .bd_mtx_beat_ctrl   (bd_mtx_beat_ctrl),
       .bd_mtx_beat_mark   (bd_mtx_beat_mark),
+      .bd_mtx_tx_empty    (),
       .txts_valid         (txts_valid),
       .txts_tag           (txts_tag),
       .txts_time          (txts_time),

@@ -31,6 +31,7 @@ module bd_mtx (
     bd_mtx_beat,
     bd_mtx_beat_ctrl,
     bd_mtx_beat_mark,
+    bd_mtx_tx_empty,
     txts_valid,
     txts_tag,
     txts_time,
@@ -95,6 +96,7 @@ module bd_mtx (
   output wire [BD_WORDS_W-1:0] bd_mtx_beat;
   output wire [BD_WORDS_PER_BEAT-1:0] bd_mtx_beat_ctrl;
   output wire [BD_BLOCKS_PER_BEAT-1:0] bd_mtx_beat_mark;
+  output reg bd_mtx_tx_empty;
 
   // TX time stamps
   output wire txts_valid;
@@ -116,6 +118,7 @@ module bd_mtx (
 
   // Input stage
   wire                                  bd_mtx_space_ok;
+  wire                                  bd_mtx_in_busy;
   wire                                  bd_mtx_in_valid_s1;
   wire [             BD_MTX_DATA_W-1:0] bd_mtx_in_data_s1;
   wire [               BD_MTX_SEGS-1:0] bd_mtx_in_use_s1;
@@ -156,6 +159,7 @@ module bd_mtx (
       .bd_cdc_remote_fault  (bd_cdc_remote_fault),
       .bd_llr_abort         (bd_llr_abort),
       .bd_mtx_space_ok      (bd_mtx_space_ok),
+      .bd_mtx_in_busy       (bd_mtx_in_busy),
       .bd_mtx_in_valid_s1   (bd_mtx_in_valid_s1),
       .bd_mtx_in_data_s1    (bd_mtx_in_data_s1),
       .bd_mtx_in_use_s1     (bd_mtx_in_use_s1),
@@ -347,6 +351,14 @@ module bd_mtx (
                          {{FLIGHT_PAD{1'b0}}, bd_mtx_group_total_s2} + {{FLIGHT_PAD{1'b0}}, bd_mtx_merge_count_s3} -
                          {{FLIGHT_PAD{1'b0}}, bd_mtx_fifo_popped};
   assign bd_mtx_space_ok = (in_flight <= SPACE[FLIGHT_W-1:0]);
+
+  // Flag that no beat or word is left in any stage
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bd_mtx_tx_empty <= 1'b0;
+    else
+      bd_mtx_tx_empty <= !bd_mtx_in_busy && !bd_mtx_in_valid_s1 && !bd_mtx_group_valid_s2 &&
+          !bd_mtx_merge_valid_s3 && (bd_mtx_fifo_fill == {(BD_MTX_FIFO_AW + 1) {1'b0}});
+  end
 
   // Time stamps
   bd_mtx_ts u_ts (
