@@ -63,6 +63,7 @@ module tb_llr;
   wire  [  15:0] out_replay;
   wire           out_abort;
   logic          mtx_ready;
+  logic          mtx_empty = 1'b1;
 
   // mrx beats into the unit
   logic          in_valid;
@@ -171,6 +172,7 @@ module tb_llr;
       .bd_llr_replay         (out_replay),
       .bd_llr_abort          (out_abort),
       .bd_mtx_tx_ready       (mtx_ready),
+      .bd_mtx_tx_empty       (mtx_empty),
       .bd_mrx_rx_valid       (in_valid),
       .bd_mrx_rx_data        (in_data),
       .bd_mrx_rx_sop         (in_sop),
@@ -2163,6 +2165,24 @@ module tb_llr;
     nx_in_status = '0;
   endfunction
 
+  // MAC beat pipeline: a beat or an ABORT taken from the unit stays in the MAC for k_mac_depth cycles,
+  // and no INIT may reach the PCS before it has left
+  int k_mac_depth = 12;
+  int mac_busy_until = 0;
+  int n_init_mac_busy = 0;
+  int n_init_after_beats = 0;
+
+  always @(posedge clk) begin
+    if (in_reset) mac_busy_until = 0;
+    else if ((out_valid && mtx_ready) || out_abort) mac_busy_until = cyc + k_mac_depth;
+    if (msg_valid && pcs_ready && msg_data[3:0] == 4'(LM_KIND_INIT)) begin
+      if (cyc < mac_busy_until) n_init_mac_busy++;
+      if (cyc < mac_busy_until + 20) n_init_after_beats++;
+    end
+  end
+
+  always @(negedge clk) mtx_empty <= cyc >= mac_busy_until;
+
   always @(posedge clk) begin
     cyc++;
     // Nothing is known before the first reset
@@ -2456,6 +2476,9 @@ module tb_llr;
       check(n_acked_mismatch == 0, $sformatf("sender A off the model in %0d of %0d cycles", n_acked_mismatch,
                                              n_acked_checked));
     if (!cfg_retry_en) return;
+    $display("progress: %s %0d INITs handed over within 20 cycles of the MAC emptying", test_name, n_init_after_beats);
+    check(n_init_mac_busy == 0, $sformatf("%0d INITs handed to the PCS while the MAC held beats of the session before",
+                                          n_init_mac_busy));
     check(n_ev[0] == n_msg_kind[LM_KIND_NACK], $sformatf("NACK sent events %0d, NACKs taken by pcs %0d", n_ev[0],
                                                          n_msg_kind[LM_KIND_NACK]));
     check(n_ev[1] == n_nack_acted, $sformatf("NACK taken events %0d, model %0d", n_ev[1], n_nack_acted));

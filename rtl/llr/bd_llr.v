@@ -35,6 +35,7 @@ module bd_llr (
     bd_llr_replay,
     bd_llr_abort,
     bd_mtx_tx_ready,
+    bd_mtx_tx_empty,
     bd_mrx_rx_valid,
     bd_mrx_rx_data,
     bd_mrx_rx_sop,
@@ -144,6 +145,7 @@ module bd_llr (
   output wire [BD_LLR_REPLAY_BUS_W-1:0] bd_llr_replay;
   output wire bd_llr_abort;
   input wire bd_mtx_tx_ready;
+  input wire bd_mtx_tx_empty;
 
   // RX from the MAC
   input wire bd_mrx_rx_valid;
@@ -447,6 +449,28 @@ module bd_llr (
     else bd_llr_ack_valid <= retry_on && rx_up && !rx_start;
   end
 
+  // Hold the INIT of a new session until the MAC has sent every beat of the
+  // session before, and the ABORT of a frame cut at the drop. The PCS places an
+  // INIT ahead of the beats that the MAC still holds. The empty flag is read
+  // from the fourth cycle after the drop, once the ABORT is inside the MAC.
+  localparam [1:0] DRAIN_CYCLES = 2'd3;
+  reg [1:0] drain_count;
+  reg drain_wait;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_count <= 2'd0;
+      drain_wait  <= 1'b0;
+    end else if (drop) begin
+      drain_count <= DRAIN_CYCLES;
+      drain_wait  <= 1'b1;
+    end else if (drain_count != 2'd0) begin
+      drain_count <= drain_count - 1'b1;
+    end else if (bd_mtx_tx_empty) begin
+      drain_wait <= 1'b0;
+    end
+  end
+
   // Messages
   bd_llr_msg u_msg (
       .clk                 (clk),
@@ -465,7 +489,7 @@ module bd_llr (
       .ev_future           (ev_future),
       .ev_corrupt          (ev_corrupt),
       .uncorr              (uncorr),
-      .init_due            (init_due),
+      .init_due            (init_due && !drain_wait),
       .tx_epoch            (tx_epoch),
       .init_ack_due        (init_ack_due),
       .rx_epoch            (rx_epoch),
