@@ -422,6 +422,7 @@ module bd_top_tb;
 `include "bd_top_tests_sched.svh"
 `include "bd_top_tests_time.svh"
 `include "bd_top_tests_reset.svh"
+`include "bd_top_tests_drop.svh"
 
   initial begin
     int port;
@@ -491,6 +492,7 @@ module bd_top_tb;
     if (retry_test_known(test_name)) run_retry_test(test_name);
     else if (sched_test_known(test_name)) run_sched_test(test_name);
     else if (reset_test_known(test_name)) run_reset_test(test_name);
+    else if (drop_test_known(test_name)) run_drop_test(test_name);
     else run_test(test_name);
     check(apb_a.errors == 0 && apb_b.errors == 0,
           $sformatf("register accesses completed (%0d errors)", apb_a.errors + apb_b.errors));

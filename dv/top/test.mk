@@ -8,7 +8,7 @@ TOP_SV := dv/top/bd_top_if.sv dv/top/bd_top_pkg.sv dv/top/bd_top_channel.sv dv/t
 	dv/top/bd_top_bind.sv dv/top/bd_top_tb.sv
 TOP_COVER := dv/top/bd_top_cover.sv dv/fcor/bd_fcor_cover.sv dv/llr/bd_llr_cover.sv
 TOP_C := dv/model/bd_model.c dv/model/bd_rs.c dv/model/bd_obs.c
-TOP_DEPS := $(TOP_SV) $(TOP_C) dv/top/bd_top_regs.svh dv/top/bd_top_tests.svh dv/top/bd_top_tests_retry.svh dv/top/bd_top_tests_sched.svh dv/top/bd_top_tests_time.svh dv/top/bd_top_tests_reset.svh \
+TOP_DEPS := $(TOP_SV) $(TOP_C) dv/top/bd_top_regs.svh dv/top/bd_top_tests.svh dv/top/bd_top_tests_retry.svh dv/top/bd_top_tests_sched.svh dv/top/bd_top_tests_time.svh dv/top/bd_top_tests_reset.svh dv/top/bd_top_tests_drop.svh \
 	dv/top/bd_top_credit.svh dv/top/bd_top.vlt \
 	$(wildcard rtl/*.f rtl/*/*.f rtl/*.v rtl/*/*.v rtl/include/*.vh)
 
@@ -33,6 +33,9 @@ TOP_RETRY_TESTS ?= retry_uncorr dr01_nack_in_replay dr02_nack_errors nack_symbol
 
 # Resets at many phases of traffic and link drops that cut a frame, one target each
 TOP_RETRY_TESTS += reset_phases_rx reset_phases_core reset_phases_rx_retry reset_phases_core_retry link_down_cut
+
+# Link drops with frames held in the MAC: remote fault with retry off, and a partner's new INIT with retry on
+TOP_RETRY_TESTS += drop_held drop_init
 
 # B's core clock runs 150 ppm fast, so that the resets meet the crossing at every phase of the two clocks
 TOP_OPTS_reset_phases_rx := @ppm=-150
