@@ -35,6 +35,7 @@ module bd_llr (
     bd_llr_replay,
     bd_llr_abort,
     bd_mtx_tx_ready,
+    bd_mtx_tx_empty,
     bd_mrx_rx_valid,
     bd_mrx_rx_data,
     bd_mrx_rx_sop,
@@ -144,6 +145,7 @@ module bd_llr (
   output wire [BD_LLR_REPLAY_BUS_W-1:0] bd_llr_replay;
   output wire bd_llr_abort;
   input wire bd_mtx_tx_ready;
+  input wire bd_mtx_tx_empty;
 
   // RX from the MAC
   input wire bd_mrx_rx_valid;
@@ -256,8 +258,8 @@ module bd_llr (
   reg [NACKS-1:0] nack_valid;
   reg [NACKS*BD_SEQ_W-1:0] nack_seq;
   reg [NACKS*BD_MSG_EVENT_W-1:0] nack_event;
-  reg ack_valid;
-  reg [BD_SEQ_W-1:0] ack_seq;
+  reg [BD_LLR_MSGS-1:0] ack_valid;
+  reg [BD_LLR_MSGS*BD_SEQ_W-1:0] ack_seq;
   reg init_valid;
   reg [BD_MSG_EPOCH_W-1:0] init_epoch;
   reg init_ack_valid;
@@ -269,8 +271,8 @@ module bd_llr (
   integer m;
 
   always @(*) begin
-    ack_valid = 1'b0;
-    ack_seq = {BD_SEQ_W{1'b0}};
+    ack_valid = {BD_LLR_MSGS{1'b0}};
+    ack_seq = {(BD_LLR_MSGS * BD_SEQ_W) {1'b0}};
     init_valid = 1'b0;
     init_epoch = {BD_MSG_EPOCH_W{1'b0}};
     init_ack_valid = 1'b0;
@@ -282,8 +284,8 @@ module bd_llr (
       nack_event[BD_MSG_EVENT_W*m+:BD_MSG_EVENT_W] = one[BD_LLR_PL_EVENT+:BD_MSG_EVENT_W];
       if (m > 0 && msg_valid[m]) begin
         if (one[BD_LLR_PL_KIND+:4] == BD_MSG_ACK_CREDIT) begin
-          ack_valid = 1'b1;
-          ack_seq   = one[BD_LLR_PL_SEQ+:BD_SEQ_W];
+          ack_valid[m-1] = 1'b1;
+          ack_seq[BD_SEQ_W*(m-1)+:BD_SEQ_W] = one[BD_LLR_PL_SEQ+:BD_SEQ_W];
         end
         if (one[BD_LLR_PL_KIND+:4] == BD_MSG_INIT) begin
           init_valid = 1'b1;
@@ -447,6 +449,28 @@ module bd_llr (
     else bd_llr_ack_valid <= retry_on && rx_up && !rx_start;
   end
 
+  // Hold the INIT of a new session until the MAC has sent every beat of the
+  // session before, and the ABORT of a frame cut at the drop. The PCS places an
+  // INIT ahead of the beats that the MAC still holds. The empty flag is read
+  // from the fourth cycle after the drop, once the ABORT is inside the MAC.
+  localparam [1:0] DRAIN_CYCLES = 2'd3;
+  reg [1:0] drain_count;
+  reg drain_wait;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_count <= 2'd0;
+      drain_wait  <= 1'b0;
+    end else if (drop) begin
+      drain_count <= DRAIN_CYCLES;
+      drain_wait  <= 1'b1;
+    end else if (drain_count != 2'd0) begin
+      drain_count <= drain_count - 1'b1;
+    end else if (bd_mtx_tx_empty) begin
+      drain_wait <= 1'b0;
+    end
+  end
+
   // Messages
   bd_llr_msg u_msg (
       .clk                 (clk),
@@ -465,7 +489,7 @@ module bd_llr (
       .ev_future           (ev_future),
       .ev_corrupt          (ev_corrupt),
       .uncorr              (uncorr),
-      .init_due            (init_due),
+      .init_due            (init_due && !drain_wait),
       .tx_epoch            (tx_epoch),
       .init_ack_due        (init_ack_due),
       .rx_epoch            (rx_epoch),
