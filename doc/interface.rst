@@ -58,14 +58,16 @@ domain is in reset, ``tx_ready`` is low, ``rx_valid``, ``rx_ts_valid`` and
 ``txts_valid`` are low, the credit release port is ignored and every APB4
 transfer is answered with an error (see `APB4 port`_).
 
-**Core reset alone.** Every register returns to its reset value and every
-statistics counter and the time counter return to zero. The TX stream stops, so
-the link partner loses lock. The RX domain keeps running, but the clock crossing
-stops both of its sides at once and drops the beats and messages in flight. The
-crossing then restarts from empty. Beats offered to it in the first three RX
-cycles after the core domain leaves reset are dropped, and every beat from the
-seventh RX cycle on is taken, so frames are received again from the first frame
-that starts after the restart. The TX restarts and the partner relocks.
+**Core reset alone.** Every register returns to its reset value, and the time
+counter and every statistics counter other than ``RX_CNT`` return to zero.
+``RX_CNT`` reads zero until the next snapshot brings the running RX counts. The
+TX stream stops, so the link partner loses lock. The RX domain keeps running,
+but the clock crossing stops both of its sides at once and drops the beats and
+messages in flight. The crossing then restarts from empty. Beats offered to it
+in the first three RX cycles after the core domain leaves reset are dropped, and
+every beat from the seventh RX cycle on is taken, so frames are received again
+from the first frame that starts after the restart. The TX restarts and the
+partner relocks.
 
 The RX domain keeps the configuration it had before a core reset (``LANE_CFG``,
 ``CTRL.BYPASS``, ``CTRL.PRBS_RX_EN`` and the degraded alarm thresholds and
@@ -203,15 +205,15 @@ You send a frame of 1 to 9,212 bytes without its FCS. The port pads a frame unde
 - While ``tx_valid`` is high and ``tx_ready`` is low you must hold ``tx_data`` and
   every flag unchanged. You can drop ``tx_valid`` between beats of a frame.
 
-``tx_ready`` is low while the core domain is in reset, while remote fault is
-received from the partner and while the port input buffer is full. With retry
-off, when remote fault starts inside a client frame, ``tx_ready`` stays high
-until the last beat of that frame is taken, so that you can finish it. A frame
-that starts while the link is down is dropped whole and counted in TX
-DROP_LINK_DOWN. A frame
-marked with ``tx_err`` is ended on the line with an ERROR word, and the partner
-receives it with status 5. A frame longer than 9,212 bytes is ended with an
-ERROR word and counted as a length error.
+``tx_ready`` is low while the core domain is in reset, while the link is down
+(see `Link-down drops`_), while the port input buffer is full and, with retry
+on, while the sender has no session. With retry off, when the link goes down
+inside a client frame, ``tx_ready`` stays high until the last beat of that frame
+is taken, so that you can finish it. A frame that starts while the link is down
+is dropped whole and counted in TX DROP_LINK_DOWN. A frame marked with
+``tx_err`` is ended on the line with an ERROR word, and the partner receives it
+with status 5. A frame longer than 9,212 bytes is ended with an ERROR word and
+counted as a length error.
 
 Client RX bus
 -------------
@@ -279,7 +281,8 @@ status is known only with its last segment.
        truncated.
    * - 3
      - Poisoned
-     - Part of the frame came from an uncorrectable codeword.
+     - Part of the frame came from an uncorrectable codeword or a word the
+       receiver could not accept.
    * - 4
      - RETRY
      - The frame will be delivered again by link-level retry. This code is
@@ -457,13 +460,14 @@ release the same number of units once you have freed its space, in one release
 or several.
 
 The released count, mod 2^16, is what the port reports to the partner. A count
-that changes is sent in the next idle word that the MAC leaves for messages.
-A class is low while CBF_RX_BUF[c] less the units delivered since the count
-last handed over is under 288 units. Only the count of a low class that has
-waited CBF_DEADLINE.TIME cycles, and whose CBF_RX_BUF[c] is at least 288 units,
-asks for a slot of its own. A class with a smaller buffer never runs at full
-rate, so its count waits for an idle word. While 16 or more slot words are
-owed to the MAC, an urgent count waits for an idle word as well. Low classes
+that changes is sent in the next idle word that the MAC leaves for messages. A
+class is low while CBF_RX_BUF[c] - (D - S) is under 288 units, where D is the
+delivered count and S the released count last handed over for sending (the retry
+and credit protocol description defines both). Only the count of a low class
+that has waited CBF_DEADLINE.TIME cycles, and whose CBF_RX_BUF[c] is at least
+288 units, asks for a slot of its own. A class with a smaller buffer never runs
+at full rate, so its count waits for an idle word. While 16 or more slot words
+are owed to the MAC, an urgent count waits for an idle word as well. Low classes
 are sent ahead of the others. The other changed classes take turns. A refresh
 round starts LLR_REFRESH.TIME cycles after the session comes up and then every
 LLR_REFRESH.TIME + 1 cycles, whether the link is busy or not. In each round
@@ -743,10 +747,12 @@ which lags the RX domain by a few cycles.
      - Bad markers on physical lane i while locked.
    * - 8 to 15
      - BIP_ERR
-     - BIP-8 bit errors on physical lane i-8.
+     - Markers on physical lane i-8 whose BIP-8 does not match, one count a
+       marker.
    * - 16 to 23
      - PRBS_ERR
-     - PRBS31 bit errors on physical lane i-16.
+     - Received bits in error on physical lane i-16 while its PRBS31 checker
+       is locked, one count a bit.
    * - 24
      - CORR_CW
      - Codewords with at least one corrected symbol.
@@ -858,8 +864,8 @@ connections`_).
    * - 16
      - LLR_FUTURE
      - ``bd_llr_ev_future``
-     - Beats in which at least one start ahead of the expected sequence number
-       was dropped.
+     - Beats at the retry receiver's input in which at least one start ahead of
+       the expected sequence number was dropped.
    * - 17
      - LLR_INIT
      - ``bd_llr_ev_init``
@@ -918,7 +924,9 @@ each once:
 
 Frames lost before the MAC while the link is down, for example while the lanes
 are not locked or the clock crossing has stopped, are not seen as frames and are
-not counted. A port with retry on whose partner has retry off never brings its
+not counted. With retry off, a frame that starts while the link is down and is
+ended by the partner's FAULT words is delivered with status 5 and not counted
+either. A port with retry on whose partner has retry off never brings its
 receive session up, so it counts every frame that reaches its MAC and delivers
 none. A frame open on the client RX bus when the RX domain is reset counts once
 in either mode. The counter follows the timing of the unit event inputs, so a
@@ -1044,7 +1052,7 @@ zero).
      - RW
      - 0x0000_0040
      - TIME [15:0]: cycles the changed count of a low credit class may wait
-       for an idle word before it asks for a slot (reset 64).
+       in the retry unit before it asks for a slot (reset 64).
    * - 0x080 + 4c
      - CBF_TX_BUF[c]
      - RW
@@ -1269,7 +1277,7 @@ Register fields
    * - 7:0
      - FRAMES
      - 16
-     - Send an ACK after this many accepted frames.
+     - Send an ACK after this many accepted frames. A written 0 acts as 1.
    * - 31:16
      - TIME
      - 128
