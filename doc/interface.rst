@@ -1034,7 +1034,8 @@ zero).
      - LLR_REPLAY
      - RW
      - 0x0000_1000
-     - TIMEOUT [19:0]: cycles without ACK progress before a replay (reset 4,096).
+     - TIMEOUT [19:0]: cycles without ACK progress or a replay start before a
+       replay (reset 4,096).
    * - 0x068
      - LLR_NACK
      - RW

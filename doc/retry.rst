@@ -64,7 +64,9 @@ The sender holds the oldest unacknowledged number A, the next new number N and
 the replay pointer P (the next number to send). A new frame takes N, and N
 advances. The window N - A (mod 4,096) never exceeds 2,047 frames, and the
 replay buffer is never overwritten before an ACK. Either limit holds
-``tx_ready`` low.
+``tx_ready`` low. With a client that sends back to back, the port takes 1,025
+beats without an ACK, the 1,024 that fill the replay buffer and one that waits
+in the credit unit.
 
 The receiver holds its next expected number E and compares each START with it as
 d = (seq - E) mod 4,096.
@@ -218,16 +220,18 @@ events:
   future frame, if no NACK is outstanding,
 * expiry of the resend timer (LLR_NACK.RESEND) while a NACK is outstanding.
 
-A NACK is outstanding from when its loss event occurs until E advances. An ABORT
-never starts a NACK. Loss-event numbers restart at 1 after each INIT. A NACK
-carries the E and the loss-event number of the moment it is handed to the PCS, so
-a loss event that occurs while an earlier NACK still waits for the PCS replaces
-it, and only the newer number is sent. Every NACK is placed in word 1 of 32
-successive blocks (slot request held for 8 beats), so 15 symbol errors in a
-codeword cannot hit every copy. Each copy is also seen twice by the partner, on
-the early path before correction and on the corrected path after it. Because the
-early path is faster, a copy of an older NACK can arrive after a copy of a newer
-one.
+In bypass a codeword found bad starts no loss event of its own and is not
+counted in UNCORR_CW, but the frame that it poisons starts one while no NACK is
+outstanding. A NACK is outstanding from when its loss event occurs until E
+advances. An ABORT never starts a NACK. Loss-event numbers restart at 1 after
+each INIT. A NACK carries the E and the loss-event number of the moment it is
+handed to the PCS, so a loss event that occurs while an earlier NACK still waits
+for the PCS replaces it, and only the newer number is sent. Every NACK is placed
+in word 1 of 32 successive blocks (slot request held for 8 beats), so 15 symbol
+errors in a codeword cannot hit every copy. Each copy is also seen twice by the
+partner, on the early path before correction and on the corrected path after it.
+The early path looks for copies in word 1 of each block only. Because the early
+path is faster, a copy of an older NACK can arrive after a copy of a newer one.
 
 A resent NACK, the one that the resend timer starts, is handed to the PCS
 without the urgent flag. The PCS starts its 32
@@ -283,9 +287,10 @@ continues, including the rest of a frame whose head was replayed. The receiver
 delivers a frame ended by ABORT with RETRY status, does not advance E, sends no
 NACK and counts no credit.
 
-When A has not changed for LLR_REPLAY.TIMEOUT cycles with frames outstanding, the
-sender replays from A. The resend timer and the timeout must both exceed the
-round trip including ACK coalescing.
+A frame is outstanding from the beat that carries its start until an ACK covers
+it. When neither A has changed nor a replay has started for LLR_REPLAY.TIMEOUT
+cycles with frames outstanding, the sender replays from A. The resend timer and
+the timeout must both exceed the round trip including ACK coalescing.
 
 INIT and INIT_ACK
 -----------------
@@ -304,7 +309,9 @@ loss-event number, rebases its credit counts (see below), and answers INIT_ACK
 unless it is holding after a core reset. An INIT with the epoch it already
 answered is answered again without any other change. While the credit unit holds
 INIT_ACK (``bd_cbf_hold_init_ack``) the answer waits, and it is sent as soon as
-the hold ends, without waiting for the next INIT copy.
+the hold ends, without waiting for the next INIT copy. An INIT that arrives while
+remote fault is still held, up to eight beats after the partner's last FAULT
+word, is not taken, and the session starts with the next copy.
 
 While the sender waits for INIT_ACK, and after a drop, ``tx_ready`` is low. The
 rest of a client frame that was open at the drop, or at a core reset, is taken
@@ -361,7 +368,10 @@ the partner's lanes back over the line to the credit unit. It does not contain
 the count wait W, from the release on the release port to the cycle in which
 the count leaves the lanes, which the line format specification bounds (Credit
 counts under Message budget) whatever the other classes do. For a class that
-sends R units a cycle, set CBF_TX_BUF to at least 288 + R x (T + W). Of the 288
+sends R units a cycle, set CBF_TX_BUF to at least 288 + R x (T + W), with
+W = 9 G + 48 while no other class is low and W = 17 G + 72 otherwise. A class at
+full rate is not low while its count waits, so the bound for a low class does
+not size a buffer. Of the 288
 units, 216 keep ``tx_credit_ok`` high, because the flag is computed a beat ahead
 of the starts it covers, and 72 cover the maximum charges of the latest starts
 before their refunds land. Minimum frames spread over eight classes at 400 Gb/s
@@ -385,13 +395,14 @@ not yet handed to the retry unit.
 
 The credit unit offers one class at a time, in one of two ways. It keeps a
 turn over all eight classes and a second turn over the low ones. A hand-over in
-turn takes the first offered class at or after the turn and moves the turn past
-it. A hand-over ahead of turn takes the first offered low class at or after the
-low turn and moves only the low turn. A hand-over is made ahead of turn only
-when a low class is offered and the hand-over before it was in turn. A
-hand-over ahead of turn never takes the class sent last, and a low class that
-is also the next in turn counts as in turn. A hand-over in turn can take the
-class sent last, so a class that is the only one offered is handed over at
+turn takes the first offered class at or after the turn and moves only the turn
+past it, even when that class is low. A hand-over ahead of turn takes the first
+offered low class at or after the low turn, other than the class sent last, and
+moves only the low turn past it. A hand-over is made ahead of turn only when
+the hand-over before it was in turn, and it is made in turn when no such low
+class is offered. A low class that is also the next in turn, the class that a
+hand-over in turn would take, counts as in turn. A hand-over in turn can take
+the class sent last, so a class that is the only one offered is handed over at
 every hand-over. Every offered class is
 therefore handed over within 8 hand-overs in turn, which is within 16 in all,
 however many classes stay low, and a low class within 2k hand-overs while k
@@ -564,7 +575,8 @@ the cycle.
    * - Replay
      - A replay starts, after a NACK or a timeout.
    * - Timeout
-     - A replay starts after LLR_REPLAY.TIMEOUT without a NACK in the same cycle.
+     - A replay starts because neither A has changed nor a replay has started
+       for LLR_REPLAY.TIMEOUT cycles, and no NACK is taken in the same cycle.
        The retry timeout alarm is raised with it.
    * - Duplicate
      - A start is dropped as a duplicate (up to eight a cycle).
