@@ -253,8 +253,10 @@ bytes on average, as on Ethernet.
 A marker beat takes the place of 16 words, and a slot beat adds four SLOT words.
 The transmitter keeps a marker debt and a slot debt in words (each 0 to 255,
 reset 0) and pays them by deleting IDLE words that the deficit idle count
-produces, never a TERM word, so the MAC rate stays at 400 Gb/s. The marker debt
-is paid first. The receiver accepts the shorter gaps.
+produces, never a TERM word, so the MAC rate stays at 400 Gb/s for every frame
+mix at marker periods of 1,024 codewords and more. The shorter marker periods
+are for simulation and lower the rate with long frames. The marker debt is paid
+first. The receiver accepts the shorter gaps.
 
 The debt shares the IDLE words with the messages. While no message waits, every
 IDLE word pays the debt until it is zero. While a message waits, the transmitter
@@ -262,9 +264,15 @@ counts the IDLE words it produces and pays the debt with one in four of them
 while the two debts together are 16 words or less, and with one in two while
 they are more. The
 other IDLE words are left for the messages. A message waits when the PCS holds
-one other than a NACK or the retry unit offers one. The debt is incremented with
-the marker beat or slot beat that causes it, in the cycle in which the MAC forms
-that beat, and a debt that would pass 255 stays at 255.
+one other than a NACK or the retry unit offers one.
+
+The slot debt grows in the cycle in which the MAC forms the slot beat, and the
+marker debt in the cycle in which the encoder asks for the marker beat. At full
+rate the MAC has by then formed the four data beats of the marker codeword and
+the beat after them, so the marker debt is paid from the IDLE words of the
+second beat after the marker codeword on. A debt that would pass 255 stays at
+255. While FAULT words replace the stream, the marker debt keeps growing until
+it reaches 255.
 
 Messages
 --------
@@ -649,7 +657,9 @@ see a pointer move. The table gives what each reset does to the crossing.
      - Zero, then the next snapshot of the running RX counts.
    * - RX-domain configuration
      - Reset value until the next copy from the core domain.
-     - Reset value at once. The core-domain value arrives after the reset ends.
+     - Kept. The register values are taken again after the tenth core clock
+       edge from the end of the reset (interface description, Core reset
+       alone).
 
 After a reset the read side leaves reset first and raises a ready flag. The write
 side starts when it sees that flag through a synchronizer, and the read side runs
