@@ -133,7 +133,7 @@ make target that measured it.
 | RX latency in bypass | at most 24 cycles | at most 24 cycles, spread 0 | `make test-top-bypass_latency` |
 | RX and TX time stamps against the lane arrival and departure cycles | exact at equal clocks | 0 cycles of error for every frame | `make test-top-timestamps` |
 | Time stamps while `TIME_INCR` is written and the counter loaded in traffic | exact, with the interface description's rules for RX stamps across a change | every TX stamp exact; RX stamps exact under the `TIME_INCR` rule, and exact or larger by the step across a load, at seeds 1 to 3 | `make test-top-timestamps_incr` |
-| TX latency, client to lanes | at most 24 cycles | at most 23 (A) and 19 (B) cycles; 16 to 24 under back-to-back minimum frames | `make test-top` (tx_latency, throughput_64) |
+| TX latency, client to lanes | at most 24 cycles | at most 23 (A) and 19 (B) cycles; 16 to 24 under back-to-back minimum frames. While the port sends NACKs their slot beats add up to 3 cycles to it, and 25 to 27 cycles were seen for about 3 % of frames | `make test-top` (tx_latency, throughput_64) |
 | MAC rate at minimum gap, marker period 16, 64-byte frames | 400 Gb/s each way | exactly 400.000 Gb/s on both lines over 92 whole marker periods | `make test-top` (throughput_64) |
 | MAC rate with credits on over eight classes, 64-byte frames | 400 Gb/s each way | exactly 400.000 Gb/s on both lines; no class sent without credit, the credit invariant held every cycle | `make test-top-credit_rate_64` |
 | MAC rate with credits on, mixed and 9,216-byte frames, marker period 1,024 | 400 Gb/s each way | exactly 400.000 Gb/s on both lines for both, counted in line words over two whole marker periods | `make test-top-credit_rate_mixed`, `make test-top-credit_rate_jumbo` |
@@ -155,7 +155,7 @@ make target that measured it.
 | Frames across RX and core resets at 20 phases each, retry off and on | every OK frame whole and exact, every frame ended, once and in order with retry on | every OK frame whole and exact and every frame ended in all four tests, once and in order with retry on; the status of some cut frames differs from the interface description (see the known issues) | `make test-top-reset_phases_rx`, `make test-top-reset_phases_core`, `make test-top-reset_phases_rx_retry`, `make test-top-reset_phases_core_retry` |
 | Counts with three classes low throughout and five at full rate, 9,216-byte frames the other way | a changed count on the lanes within 17G + 72 cycles, a low class within 7G + 42; the test checks the older, tighter 5,387 and 2,237 cycles | longest 5,036 cycles for a full-rate class and 2,166 for a low class; 400.000 Gb/s each way | `make test-top-credit_low_three` |
 | ACK age and rate at the 850-cycle round trip of the budget (322 cycles of line each way), retry and credits on | ACK within F + 20 cycles while frames flow (106 with the model's decoding), 400 Gb/s each way, the sender never held by the replay buffer | ACK age 26 cycles with 9,216-byte frames and 93 with mixed frames; at most 803 and 836 of 1,024 beats in the replay buffer; 400.000 Gb/s each way | `make test-top-ack_round_trip_budget` |
-| The same with 425 cycles of line each way | as above | ACK age 82 and 83 cycles with 9,216-byte frames, 91 and 85 with mixed frames; 400.000 Gb/s with mixed frames, 398.3 and 398.4 Gb/s with 9,216-byte frames (see the known issues) | `make test-top-ack_round_trip` |
+| The same with 425 cycles of line each way | as above | fails with 9,216-byte frames; the figures and their conditions are in the known issues | `make test-top-ack_round_trip` |
 | Stale INIT_ACK after a link drop, partner's core reset and its first INIT lost | the session starts | nothing of the old session sent after the drop; session up 1,499 cycles after the link returned | `make test-top-stale_init_ack` |
 | NACK left outstanding on a one-way link | resends within the slot debt limit, 400 Gb/s | slot debt at most 40 words against 47; 400.000 Gb/s | `make test-top-nack_one_way` |
 | Three or more messages in a beat | at most one message word a block, none dropped | 128 beats with three or more, at most four a beat, none in the same block; RX_MSG_DROP 0 at both ports | `make test-top-msg_three` |
@@ -248,7 +248,7 @@ release, and the whole port was timed from the unit netlists.
 | Every unit at full size | fits the machine; largest peak 2.41 GB (`lane`, 528,389 cells), longest `mrx` with about an hour of processor time in abc; unit figures in `syn/README.rst` | `make -C syn synth-<unit>` |
 | Whole port from the twelve unit netlists and the glue | 2,180,913 cells, 338,852 um2; setup +58.5 ps on `clk_core` and +222.7 ps on `clk_rx` at WC, +480.2 and +884.9 ps at BC; no failing path | `make -C syn synth-port` |
 | csr layout, from the RTL before the duplicate event of `llr` was widened to 4 bits | passes: every net routed, no router violation, setup +51.4 ps (WC) and +485.9 ps (BC), hold +49.6 ps (WC) and +1.6 ps (BC), 46,654 cells | `make pnr UNITS=csr` |
-| cbf layout, from the RTL before this release's rework of its input paths | fails setup at WC by 24.8 ps on four input paths, all changed by that rework; setup +451.6 ps at BC, hold +53.8 ps (WC) and +3.0 ps (BC), every net routed, no router violation, 29,714 cells | `make pnr UNITS=cbf` |
+| cbf layout, from this release's RTL | fails setup at WC by 36.5 ps on the path from the INIT_ACK hold register through the class pick to the output `bd_cbf_cr_count`; setup +449.5 ps at BC, hold +47.9 ps (WC) and +4.1 ps (BC), every net routed, no router violation, 30,444 cells (see the known issues) | `make pnr UNITS=cbf` |
 | fsyn layout at 20 symbols, hold margin 20 ps | passes: every net routed, no router violation, setup +45.7 ps (WC) and +476.3 ps (BC), hold +51.6 ps (WC) and +9.4 ps (BC), 22,590 cells; the first layout, with the 10 ps margin of the other units, failed hold at BC by 1.2 ps on one address pin of a codeword buffer macro | `make pnr UNITS=fsyn` |
 | Reset from X at gate level in Icarus | every control output known from cycle 16 to 400 for the whole port as netlists of this release (2,180,855 cells and 58 RAM macros, with light cell primitives written from the liberty files, 328 s, 5.9 GB), and for each of the twelve unit netlists alone | `make gate-reset`, `make gate-reset-<unit>` (`dv/gate/README.md`) |
 | Top-level test on netlists | `throughput_64` at marker period 4 passes (25 checks, 400.000 Gb/s each way) with the glue and the `cbf`, `csr`, `cdc`, `pcs` and `llr` netlists of this release, and with the glue and the `fcor` netlist, RTL for the other units | `make gate-test GATE_UNITS="port cbf csr cdc pcs llr"`, `make gate-test GATE_UNITS="port fcor"` |
@@ -265,13 +265,13 @@ which run in CI and are reported without failing it.
 
 | Issue | Reason or state |
 |---|---|
-| ACK delay on a 2 us link (`make test-top-ack_round_trip`) | Every START word now carries the receiver's E, so while frames flow an ACK is at most F + 20 cycles old, and `test-top-ack_round_trip_budget` passes at the 850-cycle round trip of the budget (322 cycles of line each way). With 425 cycles of line each way the round trip with both port paths and the frame is about 1,058 cycles, past the budget. With 9,216-byte frames the replay buffer then fills (1,036 and 1,037 beats wanted of 1,024), and the rate is 398.3 and 398.4 Gb/s, while the ACK ages (82 and 83 cycles, 91 and 85 with mixed frames) meet the bound of 106. Mixed frames run at 400.000 Gb/s. Two attempts were made. |
+| ACK delay on a 2 us link (`make test-top-ack_round_trip`) | Every START word now carries the receiver's E, so while frames flow an ACK is at most F + 20 cycles old, and `test-top-ack_round_trip_budget` passes at the 850-cycle round trip of the budget (322 cycles of line each way). With 425 cycles of line each way the round trip with both port paths and the frame is about 1,058 cycles, past the budget. One run of this release at marker period 1,024, with credit buffers of 1,024 units in every class, LLR_ACK.FRAMES of 1 and a measuring window of 6,000 cycles, gave these figures for A and B. With 9,216-byte frames the replay buffer fills (1,036 and 1,037 beats wanted of 1,024), and the rate is 398.3 and 398.4 Gb/s. Mixed frames run at 400.000 Gb/s. The ACK ages, 82 and 83 cycles with 9,216-byte frames and 91 and 85 with mixed frames, meet the bound of 106. Two attempts were made. |
 | Message scheduling review | The review of the ACK rule and the class order (design review, ACK placement and class order) left three findings without a test. The replay buffer figures assume full client beats, and no budget is given for frames that leave most of a beat empty (A2). The ACK_CREDIT bound of an idle line leaves out the slot words formed during its wait (A3). The slot debt after a NACK is given by arithmetic and not measured (A10). |
 | `make test-top-retry-long` | Its link-up limit now follows the marker period (four periods and 20,000 cycles). On this release's RTL at N = 8,192 the link came up after 178,320 cycles. `sched_ack_age` measured 347 cycles from a frame's delivery at B to its ACK on B's line (662 in the previous release) and fails, because it still checks the 264 cycles of the old budget, not the specification's LLR_ACK.TIME + G + 20. `credit_rate_mixed` had not finished when this release was cut, so no rate is given. Not in CI. |
 | `make test-lane-lock_n4_skew32_ambiguous` and `make test-lane-lock_n8_skew32_ambiguous` fail | 32 cycles of skew cannot be resolved at marker periods 4 and 8, because markers closer than twice the skew make the lane pairing ambiguous. The specification limits the range there. |
 | Lane search limits | A lane follows at most 64 candidate positions, and only the first two offsets of a lane word that pass the six-piece screen get the full error count. A line with more than 64 false good markers in one marker distance, or with two offsets ahead of the marker that pass the screen, can still delay lock. In `lock_marker_flood` at seed 1 one lane's list was full for 19 cycles and dropped 6 of 2,059 hits, and every start still aligned in time. |
 | Unit timing and synthesis time | Timed alone, `pcs`, `fcor`, `fkes`, `mrx`, `lane` and `llr` fail on paths that start or end at another unit (`syn/README.rst`), and every one of them passes in the port. `mrx` needs about an hour of processor time in abc, so `make synth` passes its one-hour wall-time limit on a loaded machine. The runs that made the `lane` and `mrx` netlists were let run past that limit by hand. The port timing run needs about 9 GB, so it cannot run beside a detailed route, and two runs of this release were ended for memory before the third finished. |
-| Layout (`make pnr`) | `csr` (from the RTL before the duplicate event was widened) and `fsyn` at 20 symbols pass, laid out whole. A layout of `cbf` from this release's RTL reached detailed routing and had not finished when this release was cut, so the last `cbf` figures are still from the RTL before its input rework. At 20 symbols `fenc` is 71,527 cells (gearbox module 45,789, parity step 35,360), `fkes` 86,710 (one engine of 55,656) and `fcor` 173,261 (Forney stage 56,168, each error value bank 26,005), so each still has one part past 40,000 cells. `cdc`, `pcs`, `llr`, `lane`, `mtx` and `mrx` have no reduced-size parameters and were not laid out. A detailed route of 20,000 to 45,000 cells needs 10.5 to 13 GB, so one layout runs at a time. |
+| Layout (`make pnr`) | `csr` (from the RTL before the duplicate event was widened) and `fsyn` at 20 symbols pass, laid out whole. The layout of `cbf` from this release's RTL fails setup at WC by 36.5 ps on the path to the output `bd_cbf_cr_count`. `syn/constraints.sdc` now splits that path, 75 % in `cbf` and 25 % in `llr`, and this split has not been laid out. At 20 symbols `fenc` is 71,527 cells (gearbox module 45,789, parity step 35,360), `fkes` 86,710 (one engine of 55,656) and `fcor` 173,261 (Forney stage 56,168, each error value bank 26,005), so each still has one part past 40,000 cells. `cdc`, `pcs`, `llr`, `lane`, `mtx` and `mrx` have no reduced-size parameters and were not laid out. A detailed route of 20,000 to 45,000 cells needs 10.5 to 13 GB, so one layout runs at a time. |
 | Statistics gaps | Crossing insertions are counted in every core cycle without a beat between frames, parity gaps included, so only a bound is checked. |
 | Resets and link drops at the top level | In `reset_phases_rx` and its retry twin, a frame whose last beats had crossed before an RX reset can end with status 0 when the crossing restarts, where the interface description gives status 5, and frames cut by the reset can end poisoned (status 3). In `reset_phases_core` some frames that are not whole end poisoned after a core reset, where the interface description delivers only frames that start after the restart. In `link_down_cut` 38 of B's client frames are missing from B's line while the link is down with retry off, which may be the model's view of frames dropped at the sender. In all of them every OK frame was whole and exact. None was traced. |
 | Synthesis size | At 100 symbols a cycle `lane` is 528,389 cells, `fcor` 367,799, `mrx` 309,558, `mtx` 237,493 and `fkes` 193,611. The marker candidate list of this release added 118,714 cells to `lane`. |
