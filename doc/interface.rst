@@ -426,24 +426,33 @@ cycle t. Bit c therefore never rises for a class that holds less than 72 units,
 and it stays high while idle only from 216 units up, so CBF_TX_BUF[c] must be
 at least 72 for a client that obeys ``tx_credit_ok`` to send class c.
 
-Changes reach the credit held with these delays:
+Changes reach the gate, and the credit from which ``tx_credit_ok`` is computed,
+with the delays below. The flag is registered, so its output shows a change one
+cycle after the cycle in the last column. The register block passes a written
+CBF_TX_BUF[c] value on in the cycle after the sample cycle of the write.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 50
+   :widths: 50 25 25
 
    * - Event in cycle t
-     - Credit held or gate changes in cycle
+     - Gate changes in cycle
+     - Flag credit changes in cycle
    * - Start taken (charge)
+     - t+1
      - t+1
    * - Last segment taken (refund)
      - t+3
+     - t+2
    * - ACK_CREDIT passed on by the receive path (class opens)
      - t+5
+     - t+4
    * - New CBF_TX_BUF[c] value passed on by the register block
      - t+2
+     - t+1
    * - Session starts (every class closes)
      - t+1
+     - t
 
 The data of a beat passes the credit unit in one cycle. ``tx_ready`` is the
 retry unit's ready, and it is low while the core domain is in reset.
