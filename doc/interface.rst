@@ -410,8 +410,10 @@ that starts against a closed or low class is dropped whole: none of its
 segments is sent, and one drop is counted for it. A frame that may start is
 charged 36 units when its first segment is taken, and the unused part,
 36 - ceil(L/256), is refunded when its last segment is taken. L is the frame
-as sent on the line: your bytes padded to 60, plus the 4-byte FCS. Only first
-transmissions are charged, because retry replays frames behind this point.
+as sent on the line: your bytes padded to 60, plus the 4-byte FCS. A frame
+marked with ``tx_err`` ends with an ERROR word, which drops its last L mod 8
+bytes, so it is refunded for 8 floor(L/8) bytes, as its receiver counts it. Only
+first transmissions are charged, because retry replays frames behind this point.
 
 ``tx_credit_ok`` is registered, and it is computed from registers only. You
 can build the beat of cycle t+1 from ``tx_credit_ok`` in cycle t, with up to two
@@ -447,15 +449,28 @@ CBF_TX_BUF[c] value on in the cycle after the sample cycle of the write.
    * - ACK_CREDIT passed on by the receive path (class opens)
      - t+5
      - t+4
-   * - New CBF_TX_BUF[c] value passed on by the register block
+   * - Higher CBF_TX_BUF[c] value passed on by the register block
      - t+2
      - t+1
+   * - Lower CBF_TX_BUF[c] value passed on by the register block
+     - u+3
+     - t (closes the flag), u+2
    * - Session starts (every class closes)
      - t+1
      - t
 
+A lower CBF_TX_BUF[c] value closes the flag at once, and it reaches the gate
+only when no beat built under the old value can still be taken. In the table, u
+is the first cycle from t on in which bit c of ``tx_credit_ok`` is low and no
+beat is held on the bus. A class whose flag was high in cycle t therefore sees
+the lower value at its gate in cycle t+4 at the earliest. While credit flow
+control is off, a lower value is taken at once, like a higher one.
+
 The data of a beat passes the credit unit in one cycle. ``tx_ready`` is the
-retry unit's ready, and it is low while the core domain is in reset.
+retry unit's ready, and it is low while the core domain is in reset. It is also
+low in the cycle in which the sender's session starts and, while credit flow
+control is on, as long as a beat held on the bus since before that start has a
+start of a class that is not yet open again.
 
 Receiving
 ~~~~~~~~~
@@ -507,8 +522,9 @@ The hold applies whatever the value of ``CTRL.CREDIT_EN``. If you do not use
 credit flow control, tie ``cr_drained`` high.
 
 While ``CTRL.CREDIT_EN`` is clear, ``tx_credit_ok`` is all ones and no frame is
-gated, charged or dropped. The receiving side still counts, takes releases and
-sends its counts.
+gated or dropped. Starts are still charged and refunded, so the balance is right
+when you set the bit. The receiving side still counts, takes releases and sends
+its counts.
 
 APB4 port
 ---------

@@ -346,11 +346,12 @@ CBF_TX_BUF for the class (below 2^15).
 
 A frame of class c may start only while c holds at least 36 units. The sender
 charges 36 units at the start and refunds 36 - ceil(L/256) at the end, so the
-balance never goes negative. ``tx_credit_ok[c]`` is registered and is computed
-after every start that can still happen before it updates, so a client that obeys
-it is never refused. A frame started against a low gate is dropped whole and
-counted. Only first transmissions are charged, because the credit unit sits at
-the client bus and never sees a replay.
+balance never goes negative. A frame ended by ERROR is refunded without the last
+L mod 8 bytes that its ERROR word drops. ``tx_credit_ok[c]`` is registered and
+is computed after every start that can still happen before it updates, so a
+client that obeys it is never refused. A frame started against a low gate is
+dropped whole and counted. Only first transmissions are charged, because the
+credit unit sits at the client bus and never sees a replay.
 
 For each class the receiver keeps the cumulative delivered count D and the
 released count Rel, mod 2^16. D grows by ceil(L/256) for every frame delivered
