@@ -58,14 +58,16 @@ domain is in reset, ``tx_ready`` is low, ``rx_valid``, ``rx_ts_valid`` and
 ``txts_valid`` are low, the credit release port is ignored and every APB4
 transfer is answered with an error (see `APB4 port`_).
 
-**Core reset alone.** Every register returns to its reset value and every
-statistics counter and the time counter return to zero. The TX stream stops, so
-the link partner loses lock. The RX domain keeps running, but the clock crossing
-stops both of its sides at once and drops the beats and messages in flight. The
-crossing then restarts from empty. Beats offered to it in the first three RX
-cycles after the core domain leaves reset are dropped, and every beat from the
-seventh RX cycle on is taken, so frames are received again from the first frame
-that starts after the restart. The TX restarts and the partner relocks.
+**Core reset alone.** Every register returns to its reset value, and the time
+counter and every statistics counter other than ``RX_CNT`` return to zero.
+``RX_CNT`` reads zero until the next snapshot brings the running RX counts. The
+TX stream stops, so the link partner loses lock. The RX domain keeps running,
+but the clock crossing stops both of its sides at once and drops the beats and
+messages in flight. The crossing then restarts from empty. Beats offered to it
+in the first three RX cycles after the core domain leaves reset are dropped, and
+every beat from the seventh RX cycle on is taken, so frames are received again
+from the first frame that starts after the restart. The TX restarts and the
+partner relocks.
 
 The RX domain keeps the configuration it had before a core reset (``LANE_CFG``,
 ``CTRL.BYPASS``, ``CTRL.PRBS_RX_EN`` and the degraded alarm thresholds and
@@ -203,15 +205,15 @@ You send a frame of 1 to 9,212 bytes without its FCS. The port pads a frame unde
 - While ``tx_valid`` is high and ``tx_ready`` is low you must hold ``tx_data`` and
   every flag unchanged. You can drop ``tx_valid`` between beats of a frame.
 
-``tx_ready`` is low while the core domain is in reset, while remote fault is
-received from the partner and while the port input buffer is full. With retry
-off, when remote fault starts inside a client frame, ``tx_ready`` stays high
-until the last beat of that frame is taken, so that you can finish it. A frame
-that starts while the link is down is dropped whole and counted in TX
-DROP_LINK_DOWN. A frame
-marked with ``tx_err`` is ended on the line with an ERROR word, and the partner
-receives it with status 5. A frame longer than 9,212 bytes is ended with an
-ERROR word and counted as a length error.
+``tx_ready`` is low while the core domain is in reset, while the link is down
+(see `Link-down drops`_), while the port input buffer is full and, with retry
+on, while the sender has no session. With retry off, when the link goes down
+inside a client frame, ``tx_ready`` stays high until the last beat of that frame
+is taken, so that you can finish it. A frame that starts while the link is down
+is dropped whole and counted in TX DROP_LINK_DOWN. A frame marked with
+``tx_err`` is ended on the line with an ERROR word, and the partner receives it
+with status 5. A frame longer than 9,212 bytes is ended with an ERROR word and
+counted as a length error.
 
 Client RX bus
 -------------
@@ -279,7 +281,8 @@ status is known only with its last segment.
        truncated.
    * - 3
      - Poisoned
-     - Part of the frame came from an uncorrectable codeword.
+     - Part of the frame came from an uncorrectable codeword or a word the
+       receiver could not accept.
    * - 4
      - RETRY
      - The frame will be delivered again by link-level retry. This code is
@@ -407,8 +410,10 @@ that starts against a closed or low class is dropped whole: none of its
 segments is sent, and one drop is counted for it. A frame that may start is
 charged 36 units when its first segment is taken, and the unused part,
 36 - ceil(L/256), is refunded when its last segment is taken. L is the frame
-as sent on the line: your bytes padded to 60, plus the 4-byte FCS. Only first
-transmissions are charged, because retry replays frames behind this point.
+as sent on the line: your bytes padded to 60, plus the 4-byte FCS. A frame
+marked with ``tx_err`` ends with an ERROR word, which drops its last L mod 8
+bytes, so it is refunded for 8 floor(L/8) bytes, as its receiver counts it. Only
+first transmissions are charged, because retry replays frames behind this point.
 
 ``tx_credit_ok`` is registered, and it is computed from registers only. You
 can build the beat of cycle t+1 from ``tx_credit_ok`` in cycle t, with up to two
@@ -423,27 +428,49 @@ cycle t. Bit c therefore never rises for a class that holds less than 72 units,
 and it stays high while idle only from 216 units up, so CBF_TX_BUF[c] must be
 at least 72 for a client that obeys ``tx_credit_ok`` to send class c.
 
-Changes reach the credit held with these delays:
+Changes reach the gate, and the credit from which ``tx_credit_ok`` is computed,
+with the delays below. The flag is registered, so its output shows a change one
+cycle after the cycle in the last column. The register block passes a written
+CBF_TX_BUF[c] value on in the cycle after the sample cycle of the write.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 50
+   :widths: 50 25 25
 
    * - Event in cycle t
-     - Credit held or gate changes in cycle
+     - Gate changes in cycle
+     - Flag credit changes in cycle
    * - Start taken (charge)
+     - t+1
      - t+1
    * - Last segment taken (refund)
      - t+3
+     - t+2
    * - ACK_CREDIT passed on by the receive path (class opens)
      - t+5
-   * - New CBF_TX_BUF[c] value passed on by the register block
+     - t+4
+   * - Higher CBF_TX_BUF[c] value passed on by the register block
      - t+2
+     - t+1
+   * - Lower CBF_TX_BUF[c] value passed on by the register block
+     - u+3
+     - t (closes the flag), u+2
    * - Session starts (every class closes)
      - t+1
+     - t
+
+A lower CBF_TX_BUF[c] value closes the flag at once, and it reaches the gate
+only when no beat built under the old value can still be taken. In the table, u
+is the first cycle from t on in which bit c of ``tx_credit_ok`` is low and no
+beat is held on the bus. A class whose flag was high in cycle t therefore sees
+the lower value at its gate in cycle t+4 at the earliest. While credit flow
+control is off, a lower value is taken at once, like a higher one.
 
 The data of a beat passes the credit unit in one cycle. ``tx_ready`` is the
-retry unit's ready, and it is low while the core domain is in reset.
+retry unit's ready, and it is low while the core domain is in reset. It is also
+low in the cycle in which the sender's session starts and, while credit flow
+control is on, as long as a beat held on the bus since before that start has a
+start of a class that is not yet open again.
 
 Receiving
 ~~~~~~~~~
@@ -457,13 +484,14 @@ release the same number of units once you have freed its space, in one release
 or several.
 
 The released count, mod 2^16, is what the port reports to the partner. A count
-that changes is sent in the next idle word that the MAC leaves for messages.
-A class is low while CBF_RX_BUF[c] less the units delivered since the count
-last handed over is under 288 units. Only the count of a low class that has
-waited CBF_DEADLINE.TIME cycles, and whose CBF_RX_BUF[c] is at least 288 units,
-asks for a slot of its own. A class with a smaller buffer never runs at full
-rate, so its count waits for an idle word. While 16 or more slot words are
-owed to the MAC, an urgent count waits for an idle word as well. Low classes
+that changes is sent in the next idle word that the MAC leaves for messages. A
+class is low while CBF_RX_BUF[c] - (D - S) is under 288 units, where D is the
+delivered count and S the released count last handed over for sending (the retry
+and credit protocol description defines both). Only the count of a low class
+that has waited CBF_DEADLINE.TIME cycles, and whose CBF_RX_BUF[c] is at least
+288 units, asks for a slot of its own. A class with a smaller buffer never runs
+at full rate, so its count waits for an idle word. While 16 or more slot words
+are owed to the MAC, an urgent count waits for an idle word as well. Low classes
 are sent ahead of the others. The other changed classes take turns. A refresh
 round starts LLR_REFRESH.TIME cycles after the session comes up and then every
 LLR_REFRESH.TIME + 1 cycles, whether the link is busy or not. In each round
@@ -494,8 +522,9 @@ The hold applies whatever the value of ``CTRL.CREDIT_EN``. If you do not use
 credit flow control, tie ``cr_drained`` high.
 
 While ``CTRL.CREDIT_EN`` is clear, ``tx_credit_ok`` is all ones and no frame is
-gated, charged or dropped. The receiving side still counts, takes releases and
-sends its counts.
+gated or dropped. Starts are still charged and refunded, so the balance is right
+when you set the bit. The receiving side still counts, takes releases and sends
+its counts.
 
 APB4 port
 ---------
@@ -743,10 +772,12 @@ which lags the RX domain by a few cycles.
      - Bad markers on physical lane i while locked.
    * - 8 to 15
      - BIP_ERR
-     - BIP-8 bit errors on physical lane i-8.
+     - Markers on physical lane i-8 whose BIP-8 does not match, one count a
+       marker.
    * - 16 to 23
      - PRBS_ERR
-     - PRBS31 bit errors on physical lane i-16.
+     - Received bits in error on physical lane i-16 while its PRBS31 checker
+       is locked, one count a bit.
    * - 24
      - CORR_CW
      - Codewords with at least one corrected symbol.
@@ -858,8 +889,8 @@ connections`_).
    * - 16
      - LLR_FUTURE
      - ``bd_llr_ev_future``
-     - Beats in which at least one start ahead of the expected sequence number
-       was dropped.
+     - Beats at the retry receiver's input in which at least one start ahead of
+       the expected sequence number was dropped.
    * - 17
      - LLR_INIT
      - ``bd_llr_ev_init``
@@ -918,7 +949,9 @@ each once:
 
 Frames lost before the MAC while the link is down, for example while the lanes
 are not locked or the clock crossing has stopped, are not seen as frames and are
-not counted. A port with retry on whose partner has retry off never brings its
+not counted. With retry off, a frame that starts while the link is down and is
+ended by the partner's FAULT words is delivered with status 5 and not counted
+either. A port with retry on whose partner has retry off never brings its
 receive session up, so it counts every frame that reaches its MAC and delivers
 none. A frame open on the client RX bus when the RX domain is reset counts once
 in either mode. The counter follows the timing of the unit event inputs, so a
@@ -1026,7 +1059,8 @@ zero).
      - LLR_REPLAY
      - RW
      - 0x0000_1000
-     - TIMEOUT [19:0]: cycles without ACK progress before a replay (reset 4,096).
+     - TIMEOUT [19:0]: cycles without ACK progress or a replay start before a
+       replay (reset 4,096).
    * - 0x068
      - LLR_NACK
      - RW
@@ -1044,7 +1078,7 @@ zero).
      - RW
      - 0x0000_0040
      - TIME [15:0]: cycles the changed count of a low credit class may wait
-       for an idle word before it asks for a slot (reset 64).
+       in the retry unit before it asks for a slot (reset 64).
    * - 0x080 + 4c
      - CBF_TX_BUF[c]
      - RW
@@ -1269,7 +1303,7 @@ Register fields
    * - 7:0
      - FRAMES
      - 16
-     - Send an ACK after this many accepted frames.
+     - Send an ACK after this many accepted frames. A written 0 acts as 1.
    * - 31:16
      - TIME
      - 128
