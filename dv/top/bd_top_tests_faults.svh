@@ -153,10 +153,16 @@
   endtask
 
   // Frame of random bytes
+  // The EtherType is set to the local experimental value 0x88B5, because random bytes there
+  // are often an 802.3 length past the end of the frame, which tshark flags as malformed.
   function automatic bd_top_frame random_frame(input int length, input int cls, input bit err);
     bd_top_frame f = new();
     f.bytes = new[length];
     foreach (f.bytes[k]) f.bytes[k] = 8'($urandom);
+    if (length >= 14) begin
+      f.bytes[12] = 8'h88;
+      f.bytes[13] = 8'hB5;
+    end
     f.cls = cls;
     f.err = err;
     return f;
