@@ -209,8 +209,9 @@ You send a frame of 1 to 9,212 bytes without its FCS. The port pads a frame unde
 (see `Link-down drops`_), while the port input buffer is full and, with retry
 on, while the sender has no session. With retry off, when the link goes down
 inside a client frame, ``tx_ready`` stays high until the last beat of that frame
-is taken, so that you can finish it. A frame that starts while the link is down
-is dropped whole and counted in TX DROP_LINK_DOWN. A frame marked with
+is taken, so that you can finish it. That frame, and every frame that the port
+took before the fault, is sent whole once the fault ends. A frame that starts
+while the link is down is dropped whole and counted in TX DROP_LINK_DOWN. A frame marked with
 ``tx_err`` is ended on the line with an ERROR word, and the partner receives it
 with status 5. A frame longer than 9,212 bytes is ended with an ERROR word and
 counted as a length error.
@@ -262,6 +263,11 @@ most two ``rx_sop`` and two ``rx_eop`` bits a beat. Frames are delivered as they
 arrive, so ``rx_valid`` can be low between beats of one frame, and a frame's
 status is known only with its last segment.
 
+The MAC receiver holds delivered segments in an output buffer. When it is full,
+a frame that starts is dropped whole. A frame whose first segments were already
+taken is ended with its next segment, with status 2, and the rest of it is
+discarded. RX_OVERFLOW counts every cycle in which a segment is refused.
+
 .. list-table:: RX status codes
    :header-rows: 1
    :widths: 10 20 70
@@ -278,7 +284,7 @@ status is known only with its last segment.
    * - 2
      - Length error
      - Shorter than 64 bytes, longer than 9,216 bytes (cut at that length), or
-       truncated.
+       truncated by a START word or a full output buffer.
    * - 3
      - Poisoned
      - Part of the frame came from an uncorrectable codeword or a word the
@@ -343,14 +349,13 @@ nanosecond.
        frame that stamp i belongs to, so you can pair it with the sender's
        ``txts_replay``.
 
-The TX stamp is the time counter value of the core cycle in which the symbol
-holding the header bit of the block that contains the frame's START word leaves on
-``lane_tx``. Stamps are given in the order in which the frames were sent, at most
+The TX stamp is the time counter value of the core cycle in which the first bit of
+the symbol holding the header bit of the block that contains the frame's START word
+leaves on ``lane_tx``. Stamps are given in the order in which the frames were sent, at most
 one a cycle.
 
-The RX stamp is the time counter value of the core cycle in which the symbol
-holding the header bit of the block that contains the frame's START word arrived
-on ``lane_rx`` of the latest lane. It is exact when both clocks have the same
+The RX stamp is the time counter value of the core cycle in which the first bit of
+that symbol arrived on ``lane_rx`` of the latest lane. It is exact when both clocks have the same
 frequency and a fixed phase. Otherwise it is within one core cycle. A write to
 ``TIME_INCR`` in sample cycle t reaches the RX stamps on ``rx_ts_time`` from cycle
 t+8 at the earliest, and a stamp given from then on is exact if the START symbol
@@ -792,7 +797,8 @@ which lags the RX domain by a few cycles.
      - Corrected symbols at codeword positions s with s mod 8 = i-27.
    * - 35
      - INVALID_BLOCK
-     - Invalid blocks and words turned into ERROR words.
+     - Control blocks without control words, and every other word turned into a
+       poisoned ERROR word (up to 16 a beat).
    * - 36
      - MSG_DROP
      - Message words dropped for a failed check.
@@ -825,7 +831,8 @@ connections`_).
    * - 1
      - TX_DEBT_PAID
      - ``bd_mtx_ev_debt_paid``
-     - Idle words left out of inter-frame gaps to pay for marker beats.
+     - Idle words that paid for marker beats, left out of inter-frame gaps or
+       sent as filler while the MAC had no frame to send.
    * - 2
      - TX_FILLER
      - ``bd_mtx_ev_filler``
@@ -865,7 +872,7 @@ connections`_).
    * - 10
      - RX_OVERFLOW
      - ``bd_mrx_ev_overflow``
-     - Cycles in which the MAC receiver output buffer overflowed.
+     - Cycles in which the MAC receiver output buffer refused a segment.
    * - 11
      - LLR_NACK_SENT
      - ``bd_llr_ev_nack_sent``
@@ -1491,8 +1498,9 @@ Outputs for RX-domain units go through the configuration crossing.
      - Counts for EV_STAT 4 and 5.
    * - ``bd_mrx_ev_msg_drop``, ``bd_mrx_ev_empty_frame``, ``bd_mrx_ev_verdict_bad``,
        ``bd_mrx_ev_overflow``
-     - 3, 3, 1, 1
-     - Counts for EV_STAT 7 to 10.
+     - 4, 5, 1, 1
+     - Counts for EV_STAT 7 to 10. The message drop count is 0 to 12 and the empty
+       frame count 0 to 16.
    * - ``bd_llr_ev_nack_sent``, ``bd_llr_ev_nack_taken``, ``bd_llr_ev_replay``,
        ``bd_llr_ev_timeout``, ``bd_llr_ev_dup``, ``bd_llr_ev_future``,
        ``bd_llr_ev_init``

@@ -331,7 +331,8 @@ would drop the other end in turn, and the two ends would restart each other
 during bring-up. On a drop both directions stop. Frames not yet
 acknowledged are discarded and never sent after the new INIT, so retry delivers
 at most once across a drop. A frame that the sender has open toward the MAC is
-ended with ABORT. A frame open on the RX client bus is delivered to its end and
+ended with ABORT. The new INIT is offered only once the MAC has sent every beat
+it holds of the session before, the ABORT included. A frame open on the RX client bus is delivered to its end and
 ends with status 5 (error), whatever ended it on the line, and counts as
 delivered for credit. The same holds with retry off (see Retry off).
 

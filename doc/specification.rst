@@ -233,9 +233,10 @@ The check field is a CRC-8 with polynomial x^8 + x^2 + x + 1 and initial value
 each bit d the register updates as fb = crc[7] XOR d, crc = {crc[6:0], 0} XOR
 (fb ? 0x07 : 0).
 
-The receiver turns a word it cannot accept into an ERROR word marked poisoned:
-an invalid block, type 0 or 7, nonzero reserved bits, or a START with a failed
-check. A MSG word with a failed check is dropped, counted and replaced by IDLE.
+The receiver turns a word it cannot accept (type 0 or 7, nonzero reserved bits,
+or a START with a failed check) into an ERROR word marked poisoned and keeps the
+other words of its block. A control block without control words is poisoned
+whole. A MSG word with a failed check is dropped, counted and replaced by IDLE.
 
 Frames
 ------
@@ -252,8 +253,10 @@ bytes on average, as on Ethernet.
 
 A marker beat takes the place of 16 words, and a slot beat adds four SLOT words.
 The transmitter keeps a marker debt and a slot debt in words (each 0 to 255,
-reset 0) and pays them by deleting IDLE words that the deficit idle count
-produces, never a TERM word, so the MAC rate stays at 400 Gb/s for every frame
+reset 0) and pays them with IDLE words, never a TERM word. It deletes IDLE words
+that the deficit idle count produces, and the filler IDLE words that it sends
+while it has no frame pay the debt as they are sent, so an idle line pays it too.
+The MAC rate stays at 400 Gb/s for every frame
 mix at marker periods of 1,024 codewords and more. The shorter marker periods
 are for simulation and lower the rate with long frames. The marker debt is paid
 first. The receiver accepts the shorter gaps.
@@ -508,7 +511,8 @@ Faults
 
 While its receiver is not aligned a port sends FAULT words with the remote fault
 code in place of the whole stream. While it receives remote fault, it sends IDLE
-words only and holds the client TX bus. A port raises local fault while its lanes
+words only and holds the client TX bus. The MAC keeps the frames it holds while
+fault or IDLE words are sent, and sends them whole once the fault ends. A port raises local fault while its lanes
 are not locked, reordered and deskewed, and after that until its descrambler has
 been seeded by a marker codeword. Without the second condition the partner could
 send for up to one marker period before the receiver can decode anything.
@@ -573,7 +577,9 @@ cycles after the codeword's first beat. The MAC holds every bypass beat for two
 cycles and classifies its words in a third before it applies the verdict, so the
 verdict is known before any word of the codeword is delineated and every block
 of a codeword with a nonzero syndrome is poisoned. The hold is included in the
-bypass latency above.
+bypass latency above. The PCS receiver takes remote fault and the INVALID_BLOCK
+and MSG_DROP counts of a bypass beat five cycles after it decodes the beat, and
+takes none from a codeword with a nonzero syndrome.
 
 Bypass switch
 -------------
@@ -678,9 +684,11 @@ Time stamps
 -----------
 
 The TX stamp of a frame is the time counter value of the core cycle in which the
-symbol holding the header bit of the block that contains its START word leaves on
-the TX lanes. The RX stamp is the time counter value of the core cycle in which
-that symbol arrived on the RX lanes, taken on the latest lane after deskew. The
+first bit of the symbol holding the header bit of the block that contains its
+START word leaves on the TX lanes. The RX stamp is the time counter value of the
+core cycle in which the first bit of that symbol arrived on the RX lanes, taken
+on the latest lane after deskew. A symbol split across two lane words is stamped
+by the word that holds its first bit. The
 RX stamp is exact when both clocks are equal and in fixed phase. Otherwise the
 clock crossing makes it uncertain by one core cycle. The time counter section
 of the interface description gives the two cases in which the counter is
