@@ -200,7 +200,7 @@ def main():
     ap.add_argument("--count", type=int, default=300)
     ap.add_argument("--seed", type=int, default=1)
     ap.add_argument("--mk-period", type=int, default=8)
-    ap.add_argument("--profile", default="mix", choices=["mix", "alarm", "relock"])
+    ap.add_argument("--profile", default="mix", choices=["mix", "alarm", "relock", "tail"])
     ap.add_argument("--out", required=True)
     args = ap.parse_args()
     rng = random.Random(args.seed)
@@ -218,6 +218,8 @@ def main():
                 kind = "max" if j < third else ("rand" if j < 2 * third else "none")
             elif args.profile == "relock":
                 kind = "none" if j < 4 else f"count{1 + (j - 4) % T}"
+            elif args.profile == "tail":
+                kind = "tail" if marker and j % (2 * args.mk_period) == args.mk_period else "none"
             elif j < 4:
                 kind = "none"
             elif j < 4 + T + 1:
@@ -243,6 +245,10 @@ def main():
                 level = rng.choice([0, 0x3FF])
                 rx = [level ^ (LINE_MASK if s >= MASK_FIRST else 0) for s in range(CW)]
                 kind = "stuck0" if level == 0 else "stuck1"
+            elif kind == "tail":
+                # Zero the line from one symbol on, as a partner stopped by a core reset does
+                zero_from = 452 if stats.get("tail", 0) == 0 else rng.randrange(MASK_FIRST + 4, CW - T)
+                rx = cw[:zero_from] + [LINE_MASK if s >= MASK_FIRST else 0 for s in range(zero_from, CW)]
             else:
                 rx = cw[:]
                 for s in pick_errors(rng, kind):
@@ -260,7 +266,7 @@ def main():
                 disagree += 1
             if nerr <= T:
                 assert not res["uncorr"] and fixed == cw, f"codeword {j}: {nerr} errors not corrected"
-            if kind.startswith("stuck"):
+            if kind.startswith("stuck") or kind == "tail":
                 assert res["uncorr"], f"codeword {j}: stuck line decoded"
             scale = rng.randrange(1, 1024)
             lam = [mul(c, scale) for c in res["lam"]]

@@ -21,6 +21,8 @@ CASES = [
     ("relock", "s100", ["+stim={b}/relock.txt", "+cuts=12", "+late_shift=30"]),
     ("chain-relock", "s100", ["+stim={b}/relock.txt", "+cuts=12", "+chain"]),
     ("syms20-relock", "s20", ["+stim={b}/relock.txt", "+max_cw=120", "+cuts=5", "+chain"]),
+    ("tail", "s100", ["+stim={b}/tail.txt", "+cuts=3"]),
+    ("chain-tail", "s100", ["+stim={b}/tail.txt", "+cuts=3", "+chain"]),
 ]
 
 SHOWN = ("FAIL", "tb_fcor: mode", "tb_fcor: alarm", "tb_fcor: rs check", "%Error", "%Warning")

@@ -14,7 +14,7 @@ FCOR_OBS_C := dv/model/bd_model.c dv/model/bd_rs.c dv/model/bd_obs.c
 FCOR_DEPS := $(FCOR_SRCS) $(FCOR_KES_SRCS) $(FCOR_SYN_SRCS) $(FCOR_OBS_SRCS) $(FCOR_OBS_C) dv/fcor/bd_fcor_cover.sv \
 	$(wildcard rtl/include/*.vh) dv/fcor/test.mk
 FCOR_RUN := +verilator+rand+reset+2
-FCOR_STIM := $(FCOR_BUILD)/mix.txt $(FCOR_BUILD)/alarm.txt $(FCOR_BUILD)/switch.txt $(FCOR_BUILD)/relock.txt
+FCOR_STIM := $(FCOR_BUILD)/mix.txt $(FCOR_BUILD)/alarm.txt $(FCOR_BUILD)/switch.txt $(FCOR_BUILD)/relock.txt $(FCOR_BUILD)/tail.txt
 
 # Buffer delay, solver latency and verdict latency of each width, as the specification gives them
 FCOR_TIMES_s100 := -GD=32 -GFKES=16 -GVERDICT=7
@@ -47,6 +47,11 @@ $(FCOR_BUILD)/switch.txt: $(FCOR_DV)/gen_fcor.py
 $(FCOR_BUILD)/relock.txt: $(FCOR_DV)/gen_fcor.py
 	@mkdir -p $(@D)
 	python3 $< --count 240 --seed 14 --mk-period 8 --profile relock --out $@
+
+# Marker codewords whose line is zero from one symbol on, after three relocks
+$(FCOR_BUILD)/tail.txt: $(FCOR_DV)/gen_fcor.py
+	@mkdir -p $(@D)
+	python3 $< --count 120 --seed 15 --mk-period 4 --profile tail --out $@
 
 test-fcor: $(FCOR_BUILD)/s100/Vtb_fcor $(FCOR_BUILD)/s20/Vtb_fcor $(FCOR_STIM)
 	@python3 $(FCOR_DV)/run_fcor.py $(FCOR_BUILD) $(FCOR_RUN)
