@@ -23,6 +23,7 @@ CASES = [
     ("syms20-relock", "s20", ["+stim={b}/relock.txt", "+max_cw=120", "+cuts=5", "+chain"]),
     ("tail", "s100", ["+stim={b}/tail.txt", "+cuts=3"]),
     ("chain-tail", "s100", ["+stim={b}/tail.txt", "+cuts=3", "+chain"]),
+    ("syms20-tail", "s20", ["+stim={b}/tail.txt", "+max_cw=60", "+cuts=3", "+chain"]),
 ]
 
 SHOWN = ("FAIL", "tb_fcor: mode", "tb_fcor: alarm", "tb_fcor: rs check", "%Error", "%Warning")
