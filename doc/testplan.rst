@@ -103,8 +103,8 @@ and rebuilds the frames on the line. It then:
   line format specification (Fixed latencies) defines the sample,
 * measures the TX latency of every frame, from the cycle its first segment is
   accepted to the cycle its first byte leaves on the lanes,
-* checks time stamps against the cycle in which the symbol holding the START
-  block header leaves or arrives on the lanes.
+* checks time stamps against the cycle in which the first bit of the symbol
+  holding the START block header leaves or arrives on the lanes.
 
 With retry on, the model also follows the retry and credit protocol on the
 lines. It reads the sequence number and replay count of every START word, the
@@ -142,8 +142,9 @@ the model counts such a delivery against the frame still on the line, and a
 second part of the same frame is an error. While a test resets a domain or kills
 a line, frames on the line may be lost or end with any bad status, but no frame
 may be delivered as OK with wrong bytes. A transmitter that loses its link
-replaces frames it has already accepted, so in that time the model also skips
-client frames that never reached the line. A core reset stops the TX stream, but
+keeps the frames it has accepted and sends them after the fault. Only a frame
+that starts while the link is down is dropped, and it is counted in TX
+DROP_LINK_DOWN. A core reset stops the TX stream, but
 the lanes can still finish the codeword in flight, so the model reads on until
 the first word on the lanes that is not a codeword. A sender whose core was
 reset, or whose port receives fault words, owes no replay for a NACK until its
@@ -313,6 +314,14 @@ until then.
        jumbo frames
      - Latency at most 24 cycles; every frame that touches a codeword with a
        detected error poisoned, no other frame lost or damaged (DR-08)
+   * - ``bypass_fault_word``
+     - N = 256, B's receiver in bypass, mixed frames A to B; ten FAULT words
+       with the remote fault code written into codewords that then get one
+       symbol error in beat 0, and ten made from an IDLE or TERM 0 word by one
+       symbol error
+     - B's LINK_STATUS.REMOTE_FAULT and IRQ_STATUS.REMOTE_FAULT stay clear, no
+       frame at B ends with status 5, B's RX DROP_LINK_DOWN unchanged, and the
+       frames over the FAULT words delivered poisoned
    * - ``throughput_64``, ``throughput_jumbo``, ``throughput_mixed``
      - Product marker period, minimum gap both ways
      - MAC rate (length plus 20 bytes a frame) at least 400 Gb/s on both TX
@@ -324,6 +333,12 @@ until then.
    * - ``tx_latency``
      - Sparse traffic both ways
      - Client to lanes at most 24 cycles
+   * - ``txlat_full``
+     - Retry and credits off, N = 16 (``@period=`` changes it); both clients at
+       full rate with 64-byte frames and then mixed frames, so every START
+       waits behind a full MAC word buffer and some wait through a marker beat
+     - TX latency measured on more than 8,000 frames of each line, at most 24
+       cycles on both lines
    * - ``bringup``
      - N = 16, B at +200 ppm, random lane order, skew to 32 cycles and bit
        offsets both ways, 0 to 15 errors a codeword
@@ -346,6 +361,22 @@ until then.
    * - ``fault``
      - A to B line all zero for 400 codewords
      - B local fault, A remote fault, A holds its client bus, recovery
+   * - ``drop_held``
+     - N = 4, retry off; 64-byte frames back to back A to B, mixed frames B to
+       A; B's RX domain reset for 40 cycles eight times, at a different moment
+       each time, so that remote fault reaches A while A's MAC holds words
+     - A sees remote fault and the link returns after every reset, A's MAC
+       holds words at least once as the fault arrives, and every frame that A's
+       client handed over reaches A's line or is counted once in A's TX
+       DROP_LINK_DOWN
+   * - ``relock_errors``
+     - N = 16, lock-bad count 2; five rounds in which A's marker codewords are
+       spoiled until every lane of B loses lock, then B relocks without an RX
+       reset and A sends jumbo frames with 1 to 15 symbol errors in every third
+       codeword
+     - Every lane of B lost and the link back in each round, every frame after
+       the relock as the model predicts, and B's CORR_CW, UNCORR_CW and
+       CORR_SYM counters grown by the model's counts in each round
    * - ``uncorrectable``
      - 16 to 24 random errors in every 6th codeword A to B, bursts of 16 to 40
        B to A
@@ -423,10 +454,9 @@ The error count is never part of a group, so the check still finds a latency
 that depends on it. An uncorrectable codeword's sample is the poisoned end of the
 frame that it cuts, grouped with clean frame ends in a first data beat.
 
-The symbol that holds a block header bit can straddle two lane words. The model
-therefore computes the stamp error against both the cycle of the first and of
-the last bit of that symbol, and ``timestamps`` passes when either reading gives
-the same error for every frame.
+The symbol that holds a block header bit can straddle two lane words. The first
+bit of that symbol decides, so such a header is stamped by the lane word that
+holds its first bit, and the model computes the stamp error against that cycle.
 
 Retry, credit and counter tests
 -------------------------------
@@ -565,6 +595,30 @@ port restarts its own counts at 0.
        rate, 9,216-byte frames the other way
      - Every changed count on the lanes within 17 message gaps and 24 cycles, a
        low class within 7 gaps, 400 Gb/s
+   * - ``credit_bad_frames``
+     - Credits on, N = 16, 216 units a class; on class 5, 40 frames of 253
+       bytes marked with ``tx_err``, then 300 frames of 1 to 9,400 bytes that
+       are marked bad or longer than 9,212 bytes or both
+     - After B's client has released everything, B's released count reaches A
+       on the line, the class holds its whole 216 units and A's
+       ``tx_credit_ok[5]`` stays high in every idle cycle
+   * - ``credit_enable_running``
+     - Credits off, 600 units a class; 300 frames of 64 to 3,063 bytes on
+       random classes, then CREDIT_EN set at both ports while B's client holds
+       every frame and A's client offers 320 frames of 3,004 to 9,216 bytes
+       until the gates stop them; then B's client releases
+     - B never holds more than 600 units of a class, no client buffer
+       overflow and B's CBF_OVERFLOW zero; after the release every frame sent
+   * - ``drop_init``
+     - N = 4, retry on, credits off; twelve times A's line falls quiet for 400
+       cycles, B's RETRY_EN is written off and on, and A's client sends 64-byte
+       frames back to back at once, so A's MAC is full when B's new INIT
+       arrives
+     - A sends an INIT with a new epoch after every drop, A's PCS places no
+       START between its own INIT and the INIT_ACK, A's line matches the client
+       frames, and every replayed START lies inside the window. Only A's line is
+       judged, because the model does not follow B's receiver while its own
+       session restarts
    * - ``counters``
      - Retry on, every ninth frame A to B with a client error, uncorrectable
        codewords A to B, 0 to 15 errors a codeword B to A
@@ -656,7 +710,9 @@ on a lock.
      - One test each
      - Run in CI and listed in ``dv/known_issues.txt``, so that a known failure
        does not hide the result of ``make test-top``.
-   * - ``make test-top-<test>`` for each retry, credit and counter test
+   * - ``make test-top-<test>`` for each retry, credit and counter test, and
+       for ``txlat_full``, ``drop_held``, ``relock_errors`` and
+       ``bypass_fault_word``
      - One test each
      - A test joins ``make test-top`` once it passes. Until then it is listed in
        ``dv/known_issues.txt``.
@@ -937,7 +993,12 @@ The testbench checks:
 * the replay start within 8 cycles of a NACK at the unit's input that the model
   acts on, and within 16 cycles of the model's replay timeout,
 * the session, drop, init and event outputs against the model's counts, and the
-  end mark as the first RX beat after every reset.
+  end mark as the first RX beat after every reset,
+* with retry on, that no INIT is handed to the PCS while the MAC still holds
+  beats of the session before. The MAC stand-in holds every beat or ABORT it
+  takes for 12 cycles and keeps its empty input low meanwhile, and the test
+  prints how many INITs were handed over within 20 cycles of the MAC
+  emptying.
 
 Every test starts from random initial state (``--x-initial unique`` and
 ``+verilator+rand+reset+2``) with assertions on, including the designer's bound
@@ -988,7 +1049,13 @@ see every message, START, ABORT and due message.
      - Replay timeout, duplicates acknowledged again
    * - ``init``
      - Partner INIT with a new epoch, link down, remote fault, each in traffic
-     - INIT in mid-traffic, drops
+     - INIT in mid-traffic, drops, no INIT to the PCS while the MAC holds beats
+   * - ``ack_several``
+     - ACKs held until 300 or more 64-byte frames wait, then five cycles that
+       each carry several ACKs in ACK_CREDIT words, one of them also in a START
+       word, with some ACKs behind A or beyond the window
+     - The sender moves A to the ACK furthest ahead among those inside the
+       window, and the model agrees
    * - ``reset_tx``, ``reset_rx``, ``m2``
      - Core reset with a client TX jumbo frame open, or in a 9,216-byte frame on
        the client RX bus
@@ -1191,6 +1258,10 @@ and ends with a ``PASS`` or ``FAIL`` line. The main loop prints progress every
      - 1, 2
      - 200,000 cycles of random closed-loop traffic with a client that obeys
        ``tx_credit_ok``. No frame may be dropped.
+   * - ``obeylate``
+     - 1
+     - As ``obey``, with a client that builds each beat from the
+       ``tx_credit_ok`` of the cycle before, as late as the interface allows.
    * - ``disobey``
      - 1, 2
      - The same with a client that ignores ``tx_credit_ok``. Frames must be
@@ -1201,6 +1272,12 @@ and ends with a ``PASS`` or ``FAIL`` line. The main loop prints progress every
        then checks the refund of frames of 1 to 9,212 bytes: the class holds
        exactly the opening credit after a frame, and one unit less keeps it
        closed.
+   * - ``badcharge``
+     - 1
+     - As ``charge`` with every frame ending in error, over lengths of 1 to
+       9,300 bytes that include frames past the maximum. A bad frame costs the
+       units of its line length without the bytes of its last partial word,
+       and never more than 36 units.
    * - ``gated``
      - 1
      - Class 0 with 80 units and a release every 3,000 cycles beside seven
@@ -1226,10 +1303,39 @@ and ends with a ``PASS`` or ``FAIL`` line. The main loop prints progress every
      - 1
      - Four link drops in random traffic, with the open RX frame ended with
        error status.
+   * - ``droplate``
+     - 1
+     - As ``drop``, with the late client of ``obeylate``.
+   * - ``restart``
+     - 1
+     - Six times a beat with two starts of an open class is built while
+       ``bd_llr_tx_ready`` is low and held on the bus while the session drops
+       and returns. Both frames must be sent once the class opens again, and
+       none dropped.
+   * - ``dropbeat``
+     - 1
+     - Six times a maximum frame is taken in the last cycle before a link drop
+       that stops the retry unit at once. Exactly these six frames must be
+       discarded at the session start. The partner then holds every release
+       while the client sends maximum frames, and must never hold more than its
+       360-unit buffer.
    * - ``nocredit``
      - 1
      - Credit off: every ``tx_credit_ok`` bit high and nothing dropped, while
        counts are still offered.
+   * - ``creditset``
+     - 1
+     - Credit off, one class at full rate with maximum frames until more than
+       2^15 units were exchanged. CREDIT_EN is then set while the partner keeps
+       everything and the client obeys. The partner must never hold more than
+       its 600-unit buffer, and the class must close.
+   * - ``lowbuf``
+     - 1
+     - CBF_TX_BUF of an idle class lowered and raised, and a frame refunded,
+       with the cycle in which ``tx_credit_ok`` and the gate change printed.
+       Then a class at full rate with its buffer lowered to 80 units and raised
+       to 600 thirty times at random phases, with a late client that obeys. No
+       start may be dropped or counted as a drop.
    * - ``wrap``
      - 1
      - Maximum frames in one class each way until both counts pass 2^16.
@@ -1294,3 +1400,106 @@ What the testbench does not cover: frames that end on the RX bus within
 3 cycles of an INIT (the tests keep the RX bus idle around it, because no
 frame can arrive then), a change of the buffer registers during traffic, and
 the message word check, which the retry unit handles.
+
+MAC, PCS and decoder unit testbenches
+-------------------------------------
+
+The MAC transmitter, the MAC receiver, the PCS and the Chien search and Forney
+unit have testbenches of their own. You run them with ``make test-mtx``,
+``make test-mrx``, ``make test-pcs`` and ``make test-fcor``. The MAC runners
+(``dv/mtx/run_mtx.py``, ``dv/mrx/run_mrx.py``) build the stimulus of each case on
+a fixed seed and compare the logged outputs with the unit's Python reference
+model. The PCS testbench (``dv/pcs/tb_pcs.sv``) runs its directed phases one
+after another in one simulation. ``dv/fcor/run_fcor.py`` runs the fcor cases at
+100 and at 20 symbols a cycle against one reedsolo server. Among their cases
+are the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 40 32
+
+   * - Unit
+     - Case or phase
+     - Stimulus
+     - Covers
+   * - mtx
+     - ``idle_debt``
+     - No client frames, a marker every 16 codewords, bursts of slot beats
+       every 2,500 cycles from cycle 1,000 as a NACK forces them, and messages
+       waiting from cycle 3,000 to 5,000, through the middle burst
+     - The filler IDLE words alone pay the marker and slot debt. In every cycle
+       the debt stays within 2 words of the sharing rule of the line format
+       specification (Words), nothing is owed at the end and no frame appears
+       on the line.
+   * - mrx
+     - ``burst``
+     - 30 stretches of 10 to 30 good frames, each followed by a burst of 50 to
+       60 runts of 1 to 15 bytes, empty frames and 64-byte frames at minimum
+       gaps, so that up to eight frames start in one line beat. Each short
+       frame carries its number in its first byte and in its START sequence
+       field.
+     - The segment buffer overflows and loses whole frames. Every delivered
+       frame is the next one sent, exact or cut short with length error status,
+       never repeated, reordered or spliced, and its RX stamp is exact. The
+       case fails if no frame is lost to overflow.
+   * - mrx
+     - ``burstpoison``
+     - As ``burst`` with 20 bursts, 2 % of the blocks poisoned and a stretch of
+       bypass beats with 15 % bad verdicts
+     - The same through poisoned blocks and bad bypass verdicts
+   * - mrx
+     - ``oversize``
+     - 120 frames with a good FCS of 9,217 to 9,516 bytes, of exactly 9,216
+       bytes and of 64 to 200 bytes
+     - A frame past 9,216 bytes is cut before its first byte past the maximum,
+       ends with length error status and counts as oversize, and a 9,216-byte
+       frame passes. Bytes, statuses, statistics and size bins equal the model.
+   * - mrx
+     - ``dense``
+     - 400 beats packed with eight empty frames, sixteen STARTs back to back,
+       sixteen message words, or a mix of STARTs, messages and TERM words,
+       with an idle cycle after about one beat in three
+     - Frames ended by the next START, empty-frame counts, messages, START
+       ACKs and dropped message words equal the model.
+   * - pcs
+     - Remote fault words in bypass codewords with a bad verdict
+     - Receive path held in bypass, a remote fault word in one block of each
+       codeword for 400 cycles with every verdict bad, then for 40
+       cycles with good verdicts
+     - More than 20 fault words are placed, none of them raises remote fault
+       while the verdict is bad, and remote fault rises once it is good.
+   * - pcs
+     - Bad words ahead of the next START in one block
+     - FEC path, three beats whose every block holds a bad word, a data word, a
+       TERM and the next START, then one beat of sixteen bad words
+     - All 12 STARTs beside a bad word are delivered, and every bad word is
+       counted (28, sixteen of them in one beat).
+   * - pcs
+     - NACKs with different numbers in one line
+     - Sixteen beats whose four blocks carry NACKs in word 1 with four
+       different loss-event numbers in random order
+     - The early-path snoop reports the newest number of every line (the
+       earlier block on a tie), and more than ten lines hold several NACKs.
+   * - fcor
+     - ``relock``
+     - 240 codewords with a marker every 8, clean for 4 and then 1 to 15 errors
+       in turn. Twelve times the stream is cut in the codeword before a marker
+       codeword, as a relock without an RX reset does. The cut codeword keeps 1
+       to all but one of its lines, the stream stops for 1, 2, 3, 12 or 40
+       lines, and the marker codeword restarts at a new offset, a multiple of 4.
+     - Every beat of a cut codeword that is sent is poisoned, every other
+       output is as specified, and every decoded codeword agrees with
+       reedsolo.
+   * - fcor
+     - ``chain-relock``
+     - As ``relock``, with the real syndrome unit and solver ahead of fcor
+     - The same, and the ``bd_fsyn`` outputs hold the specified timing across
+       the cuts.
+   * - fcor
+     - ``syms20-relock``
+     - As ``chain-relock`` at 20 symbols a cycle, with 120 codewords and five
+       cuts
+     - The same at 20 symbols a cycle
+
+Throughout the PCS run the testbench also checks that each of the 32 copies of
+a NACK stands in word 1 of the block right after the block of the copy before.
