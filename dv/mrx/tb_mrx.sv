@@ -83,6 +83,7 @@ module tb_mrx;
       .bd_mtx_beat        (bd_mtx_beat),
       .bd_mtx_beat_ctrl   (bd_mtx_beat_ctrl),
       .bd_mtx_beat_mark   (bd_mtx_beat_mark),
+      .bd_mtx_tx_empty    (),
       .txts_valid         (),
       .txts_tag           (),
       .txts_time          (),
