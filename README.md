@@ -131,13 +131,17 @@ make target that measured it.
 |---|---|---|---|
 | RX latency with FEC, last codeword bit at the lanes to its last byte on the client bus | at most 56 cycles, identical for 0 to 15 errors and uncorrectable | at most 53 cycles; spread 0 for one codeword phase and byte position at equal clocks, 1 with a 200 ppm offset | `make test-top-rx_latency` |
 | RX latency in bypass | at most 24 cycles | at most 24 cycles, spread 0 | `make test-top-bypass_latency` |
-| RX and TX time stamps against the lane arrival and departure cycles | exact at equal clocks | 0 cycles of error for every frame | `make test-top-timestamps` |
+| RX and TX time stamps against the lane arrival and departure cycles of the first bit of the header symbol | exact at equal clocks | 0 cycles of error for every frame | `make test-top-timestamps` |
 | Time stamps while `TIME_INCR` is written and the counter loaded in traffic | exact, with the interface description's rules for RX stamps across a change | every TX stamp exact; RX stamps exact under the `TIME_INCR` rule, and exact or larger by the step across a load, at seeds 1 to 3 | `make test-top-timestamps_incr` |
-| TX latency, client to lanes | at most 24 cycles | at most 23 (A) and 19 (B) cycles; 16 to 24 under back-to-back minimum frames. While the port sends NACKs their slot beats add up to 3 cycles to it, and 25 to 27 cycles were seen for about 3 % of frames | `make test-top` (tx_latency, throughput_64) |
+| TX latency, client to lanes | at most 24 cycles | at most 23 (A) and 19 (B) cycles; 16 to 24 under back-to-back minimum frames (14,155 frames a port); 17 to 24 with both clients at full rate, 64-byte then mixed frames (8,448 frames a port). NACK slot beats are not covered (see the known issues) | `make test-top` (tx_latency, throughput_64), `make test-top-txlat_full` |
 | MAC rate at minimum gap, marker period 16, 64-byte frames | 400 Gb/s each way | exactly 400.000 Gb/s on both lines over 92 whole marker periods | `make test-top` (throughput_64) |
 | MAC rate with credits on over eight classes, 64-byte frames | 400 Gb/s each way | exactly 400.000 Gb/s on both lines; no class sent without credit, the credit invariant held every cycle | `make test-top-credit_rate_64` |
 | MAC rate with credits on, mixed and 9,216-byte frames, marker period 1,024 | 400 Gb/s each way | exactly 400.000 Gb/s on both lines for both, counted in line words over two whole marker periods | `make test-top-credit_rate_mixed`, `make test-top-credit_rate_jumbo` |
 | MAC rate with credits on, one class slow beside seven at full rate, 9,216-byte frames | 400 Gb/s each way | 400.000 Gb/s on both lines | `make test-top-sched_slow_jumbo` |
+| Relock without an RX reset, then 1 to 15 symbol errors in every third codeword, five relocks | every codeword with up to 15 errors delivered exact | 160 of 160 frames OK and exact, corrected and uncorrectable counts as the model, every decoder verdict as reedsolo | `make test-top-relock_errors` |
+| FAULT words with the remote fault code in bypass codewords with a detected error, whole-codeword and one-symbol forms | poisoned with their blocks, no remote fault | REMOTE_FAULT clear, no frame ended with status 5, RX DROP_LINK_DOWN unchanged, the 20 frames over the FAULT words poisoned | `make test-top-bypass_fault_word` |
+| Credit of frames marked bad, 40 of 253 bytes and 300 of every length, class buffer 216 units | the whole buffer back once everything is released | 216 of 216 units held, `tx_credit_ok` never low while idle, invariant held every cycle | `make test-top-credit_bad_frames` |
+| CREDIT_EN set at both ports after 300 frames with credit off, receiver client holding everything | the gate closes at the 600-unit buffer | peak 562 units of a class, CBF_OVERFLOW 0, no client overflow | `make test-top-credit_enable_running` |
 | Credit gating, class 3 with an 80-unit buffer and a slow client | only class 3 gated, 400 Gb/s | only class 3 gated; 400.000 Gb/s on both lines | `make test-top-credit_gated` |
 | Lost last credit count of a gated class, other classes busy | open again within one refresh period | open 187 cycles after the line is clean, against the test's limit of 1,000 | `make test-top-sched_lost_busy` |
 | Lost credit count with 9,216-byte frames in the other direction | open again within one refresh period | open 385 cycles after the line is clean, against the test's limit of 600 | `make test-top-sched_refresh_jumbo` |
@@ -151,7 +155,7 @@ make target that measured it.
 | Bypass switch in traffic, 14 switches at marker periods 4 to 256 | latency step at the switch marker, losses only in the dropped lines | every frame end after the switch marker in the new mode; exactly the 3 frames whose START lay in the dropped lines lost and counted, none delivered as OK | `make test-top-bypass_switch` |
 | Bypass switch with retry on | nothing lost, repeated or reordered | every frame once and in order, 15 frames replayed over 14 switches | `make test-top-bypass_switch_retry` |
 | Link cut with a frame open on the client RX bus, retry off and on | RX DROP_LINK_DOWN as the model | 1 at B and 0 at A, as predicted | `make test-top-link_down`, `make test-top-link_down_retry` |
-| Frame cut by a link drop, retry off | ends with status 5, counted; a frame the sender drops while the link is down is counted in TX DROP_LINK_DOWN | 4 of 4 cut frames end with status 5, RX DROP_LINK_DOWN 4; 7 of B's 128 client frames dropped at B's sender, all 7 counted | `make test-top-link_down_cut` |
+| Frame cut by a link drop, retry off | ends with status 5, counted; a frame the sender drops while the link is down is counted in TX DROP_LINK_DOWN | 4 of 4 cut frames end with status 5, RX DROP_LINK_DOWN 4; none of B's 128 client frames missing from B's line, because the MAC keeps the frames it holds through the fault | `make test-top-link_down_cut` |
 | Frames across RX and core resets at 20 phases each, retry off and on | every OK frame whole and exact, every frame ended, once and in order with retry on | every OK frame whole and exact and every frame ended in all four tests, once and in order with retry on; the status of some cut frames differs from the interface description (see the known issues) | `make test-top-reset_phases_rx`, `make test-top-reset_phases_core`, `make test-top-reset_phases_rx_retry`, `make test-top-reset_phases_core_retry` |
 | Counts with three classes low throughout and five at full rate, 9,216-byte frames the other way | a changed count on the lanes within 17G + 72 cycles, a low class within 7G + 42; the test checks the older, tighter 5,387 and 2,237 cycles | longest 5,036 cycles for a full-rate class and 2,166 for a low class; 400.000 Gb/s each way | `make test-top-credit_low_three` |
 | ACK age and rate at the 850-cycle round trip of the budget (322 cycles of line each way), retry and credits on | ACK within F + 20 cycles while frames flow (106 with the model's decoding), 400 Gb/s each way, the sender never held by the replay buffer | ACK age 26 cycles with 9,216-byte frames and 93 with mixed frames; at most 803 and 836 of 1,024 beats in the replay buffer; 400.000 Gb/s each way | `make test-top-ack_round_trip_budget` |
@@ -180,6 +184,12 @@ make target that measured it.
 | Transmit lanes in a core reset | zero from the assertion to release edge 15, first codeword after edge 16 | as specified, with stale words driven at the encoder input; at the top level zero in every cycle of the reset and after release edges 1 to 15, the marker after edge 16 at bit 0 of lanes 0 to 3 and bit 5 of lanes 4 to 7, no lane word from before the reset repeated | `make test-lane` (reset_in_traffic), `make test-top-reset_core_lanes` |
 | Credit counts with three classes low beside five changing | every changed class within 16 hand-overs, a low class within 6 | at most 15 and 6 hand-overs, seeds 1 and 2 | `make test-cbf` (lowmany) |
 | Word buffer of the MAC transmitter under runs of short frames | no IDLE word beyond the deficit idle count | none at the seed that showed two, and at 17 more seeds | `make test-mtx` (ratemix_short_runs) |
+| Marker and slot debt on a line with no frames | every IDLE word pays the debt while no message waits | 80 marker beats and 25 slot beats paid, debt within 0 words of the model's share rule, longest debt 11 cycles | `make test-mtx` (idle_debt) |
+| Several ACKs in one cycle, in message words and a START word | the one furthest ahead of A among those in the window | as the model in every case | `make test-llr` (ack_several) |
+| Credit unit: bad frames of 18 lengths, CREDIT_EN set in traffic, a beat held across a session start, 30 lower CBF_TX_BUF writes, a beat taken just before a drop | both ends count the same units, no start of an obeying client dropped, nothing sent uncharged | pass, seed 1 | `make test-cbf` (badcharge, creditset, restart, lowbuf, dropbeat) |
+| PCS receiver and transmitter: FAULT words in bypass codewords, bad words beside a START, several NACKs in a line, NACK copy placement | as the line format specification | remote fault 0 times from 75 FAULT words of bad codewords and once from good ones; 12 STARTs delivered beside bad words, each of 28 bad words counted; the newest NACK taken in 18 of 18 lines; 62 NACKs with every copy in the block after the one before | `make test-pcs` |
+| MAC receiver: bursts of runts, empty and 64-byte frames at minimum gaps (up to eight starts a beat), frames of 9,217 to 9,516 bytes, beats of empty frames and MSG words | whole frames lost at overflow, nothing repeated or reordered; oversize cut at 9,216 bytes; each event counted in full | 1,760 frames exact, 4 cut with status 2 and 161 lost whole in 71 overflow cycles (1,093, 2 and 73 with poisoned codewords); every oversize frame cut at 9,216 bytes; empty-frame and message-drop counts as the model | `make test-mrx` (burst, burstpoison, oversize, dense) |
+| Decoder after a codeword cut mid-way (a relock without an RX reset) and after marker codewords zeroed from one symbol on, 1 to 15 errors in every codeword | every codeword exact or poisoned, never corrected with another codeword's values | every beat as the reference and every codeword as reedsolo, at 100 and 20 symbols a cycle (relock 1,639, tail 828 checks at 100) | `make test-fcor` (relock, chain-relock, syms20-relock, tail, chain-tail, syms20-tail) |
 | Clock crossing latency | constant within one cycle | 3.0 to 4.0 core cycles at +-200 ppm | `make test-cdc` |
 | Deskew | 32 cycles | 32 cycles from N = 16; 9 at N = 4 and 20 at N = 8 | `make test-lane`, `make test-lane-lock_n4_skew32_ambiguous`, `make test-lane-lock_n8_skew32_ambiguous` |
 | Lock among false markers | every lane locks and the lanes align, never on a false marker | 31 of 31 starts aligned within 300 cycles (slowest 272) with false markers in most slots; relock after an RX reset in at most 268 cycles against 292; no lane locked on a false marker, at seeds 1 to 9 | `make test-lane-lock_marker_flood`, `make test-lane-relock_fragment_flood` |
