@@ -275,7 +275,7 @@ which run in CI and are reported without failing it.
 
 | Issue | Reason or state |
 |---|---|
-| ACK delay on a 2 us link (`make test-top-ack_round_trip`) | Every START word now carries the receiver's E, so while frames flow an ACK is at most F + 20 cycles old, and `test-top-ack_round_trip_budget` passes at the 850-cycle round trip of the budget (322 cycles of line each way). With 425 cycles of line each way the round trip with both port paths and the frame is about 1,058 cycles, past the budget. One run of this release at marker period 1,024, with credit buffers of 1,024 units in every class, LLR_ACK.FRAMES of 1 and a measuring window of 6,000 cycles, gave these figures for A and B. With 9,216-byte frames the replay buffer fills (1,036 and 1,037 beats wanted of 1,024), and the rate is 398.3 and 398.4 Gb/s. Mixed frames run at 400.000 Gb/s. The ACK ages, 82 and 83 cycles with 9,216-byte frames and 91 and 85 with mixed frames, meet the bound of 106. Two attempts were made. |
+| ACK delay on a 2 us link (`make test-top-ack_round_trip`) | Every START word carries the receiver's E, so while frames flow an ACK is at most F + 20 cycles old, and `test-top-ack_round_trip_budget` passes at the 850-cycle round trip of the budget (322 cycles of line each way). With 425 cycles of line each way (marker period 1,024, credit buffers of 1,024 units a class, LLR_ACK.FRAMES 1, a 6,000-cycle window) the round trip with both port paths and the frame is about 1,058 cycles, past the budget. In this release's run the replay buffer then wanted 1,037 of its 1,024 beats with 9,216-byte frames, and that rate window ended with 166 words of marker debt owed, so no rate was measured for them. The ACK ages (82 and 83 cycles, 94 and 85 with mixed frames) meet the bound of 106, and mixed frames ran at 400.000 Gb/s each way. Two attempts were made. |
 | Message scheduling review | The review of the ACK rule and the class order (design review, ACK placement and class order) left three findings without a test. The replay buffer figures assume full client beats, and no budget is given for frames that leave most of a beat empty (A2). The ACK_CREDIT bound of an idle line leaves out the slot words formed during its wait (A3). The slot debt after a NACK is given by arithmetic and not measured (A10). |
 | `make test-top-retry-long` | Its link-up limit now follows the marker period (four periods and 20,000 cycles). On this release's RTL at N = 8,192 the link came up after 178,320 cycles. `sched_ack_age` measured 347 cycles from a frame's delivery at B to its ACK on B's line (662 in the previous release) and fails, because it still checks the 264 cycles of the old budget, not the specification's LLR_ACK.TIME + G + 20. `credit_rate_mixed` had not finished when this release was cut, so no rate is given. Not in CI. |
 | `make test-lane-lock_n4_skew32_ambiguous` and `make test-lane-lock_n8_skew32_ambiguous` fail | 32 cycles of skew cannot be resolved at marker periods 4 and 8, because markers closer than twice the skew make the lane pairing ambiguous. The specification limits the range there. |
@@ -288,6 +288,8 @@ which run in CI and are reported without failing it.
 | Inputs through `llr` | `bd_pcs_msg_ready`, the `bd_cbf_cr_*` inputs and `bd_cbf_hold_init_ack` now end at registers in `llr`, and the sent report to `cbf` leaves `llr` registers with a 10 % input budget at `cbf`. No unit was synthesized again after this change, so the unit and port timing figures are from the RTL before it. The NACK leaves 15 to 17 cycles after the uncorrectable flag, 2 more than before. |
 | Gate-level top-level test | `make gate-test` has passed only with some units as netlists (the glue with `cbf`, `csr`, `cdc`, `pcs` and `llr`, and the glue with `fcor`) and RTL for the rest. The whole port has not run a top-level test as netlists, because its Verilator step would need far more memory than the machine leaves beside other jobs, and more than an hour (1,027 s and 4.6 GB for the Verilator step of 311,558 cells). The reset check from X passes on the whole port as netlists. |
 | RX stamps across a counter load (`timestamps_incr`) | The RX stamp is counted back from the counter of a later cycle, so a frame that arrived before a load and is stamped after it can carry the loaded time base, larger than the counter of its arrival cycle by the step of the load. This is stated as a rule in the time counter section of `doc/interface.rst` and checked by `timestamps_incr`, but it is a weaker promise than a stamp exact to the cycle. TX stamps are taken in the departure cycle and are exact across loads and `TIME_INCR` writes at seeds 1 to 3. |
-| Crossing reset paths | The crossing stops both of its sides on a reset of either domain, and the lane status fields cross as one word, which `formal-cdc` proves. The specification asks that both assertion paths of a reset arrive within one cycle of each other, which is not timed, because `syn/constraints.sdc` cuts every path between the clocks. |
+| Crossing reset paths | Every path between the two clocks now has a maximum datapath delay of one period in `syn/constraints.sdc`, and the `cdc` synthesis run times it (worst crossing slack +1,755.7 ps into `clk_core` and +2,184.4 ps into `clk_rx` at WC). The assertion paths of the two resets to the clear pins of the other domain, which the specification asks to arrive within one cycle of each other, are not timed, because OpenSTA does not trace through a flop's clear pin by default. The port was not timed again with the bound. |
 | CI time and a cover point | `make ci` takes 9,955 s of processor time on 8 cores, over the aim of 6,000 s, and the two-core run of this release was not measured. In `make test-top-counters` the reference decoder server takes about half of the processor time. `cp_nack_buffer_full` (a NACK taken while the replay buffer is full) was not hit in this release's run; it was hit before the retry unit began to offer its messages from a register, which is the likely cause, not traced. |
-| Proof depths | The crossing proof with resets is bounded at 100 steps at each of its four clock ratios, and the credit balance proof at 9 steps, because no solver closed its induction step. |
+| TX latency while NACKs are sent | The slot beats of a NACK can add up to 3 cycles to the TX latency of a frame taken while they are placed, which would exceed the specification's 24 cycles. The model measures TX latency only with retry off, so no test covers it. |
+| Timing of this release's mends | Of the units changed in this release only `cdc` (unchanged RTL, new constraints) and `cbf` were synthesized or laid out again. The new paths of `mrx` (the output buffer write behind delineation), `pcs` (the bypass verdict wait), `fcor` (codeword numbers), `llr` (the ACK pick over four message words and the START word) and `mtx` (filler debt payment) are not timed at 425 MHz. |
+| Proof depths | The crossing proof with resets is bounded at 100 steps at each of its four clock ratios, and the credit balance proof at 7 steps (9 before this release), because no solver closed its induction step and, with CREDIT_EN free and the new session start and buffer holds, depth 8 ran past two minutes. |
