@@ -354,6 +354,7 @@ struct link {
     int slot_debt;
     int64_t debt_beat;
     int64_t gap_slot_words;
+    int64_t gap_hidden_words;
     int64_t gap_open_beat;
     int gap_open_words;
     int64_t debt_open_beat;
@@ -1091,6 +1092,7 @@ static void finish_frame(struct link *lk, int dir, int end)
     lk->gap_expected = -1;
     lk->gap_idles = 0;
     lk->gap_slot_words = 0;
+    lk->gap_hidden_words = 0;
     lk->gap_open_beat = -1;
     lk->gap_open_words = 0;
     if (end == END_TERM || end == END_ERROR) {
@@ -1585,12 +1587,17 @@ static void slot_beat_debt(struct link *lk, int64_t beat)
 }
 
 // IDLE words missing from a gap of the deficit idle count pay the debt. Words beyond the count stand in slots or
-// fill an idle line, so they add no debt and pay none.
+// fill an idle line. The filler words pay the debt too, one in four of them at least, since the line does not show
+// whether a message waited. The words of the slot beats that INIT and INIT_ACK may hide are left out.
 static void pay_debt(struct link *lk)
 {
+    int64_t expected = lk->gap_expected < 0 ? 0 : lk->gap_expected;
+    int64_t missing = expected - (lk->gap_idles - lk->gap_slot_words);
+    int64_t filler = -missing - lk->gap_hidden_words;
+    if (filler >= 4)
+        pay_words(lk, filler / 4);
     if (lk->gap_expected < 0)
         return;
-    int64_t missing = lk->gap_expected - (lk->gap_idles - lk->gap_slot_words);
     lk->debt_open_beat = -1;
     if (lk->gap_open_beat == lk->word_beat && lk->gap_open_words > 0) {
         lk->debt_open_beat = lk->gap_open_beat;
@@ -1607,8 +1614,10 @@ static void gap_word(struct link *lk, struct codeword *cw, uint64_t word, int ty
 {
     int kind = type == T_MSG ? (int)((word >> 8) & 15) : 0;
     int64_t beat = 5 * cw->index + block_bit / 1028;
-    if (kind == MSG_INIT || kind == MSG_INIT_ACK)
+    if (kind == MSG_INIT || kind == MSG_INIT_ACK) {
         add_slot_debt(lk, 4);
+        lk->gap_hidden_words += 4;
+    }
     if ((bit - block_bit - 1) / 64 != 1)
         return;
     if (kind == MSG_NACK)
