@@ -263,7 +263,7 @@
     load(driver_b, "jumbo.pcap", (SCHED_DEBT_WAIT + SCHED_URGENT_FRAMES * SCHED_URGENT_SPACING) / 500 + 8);
     cycles_a(1500);
 
-    // Wait for B's frames to pay the slot debt
+    // Wait for B's line to pay the slot debt
     debt_start = bd_model_stat(1, STAT_SLOT_DEBT);
     paid_at = -1;
     for (int i = 0; i < SCHED_DEBT_WAIT / 100 && paid_at < 0; i++) begin
@@ -272,7 +272,7 @@
     end
     $display("[%0d] B's slot debt %0d words after the INIT exchange, paid after %0d cycles", cycle, debt_start,
              paid_at);
-    check(paid_at >= 0, $sformatf("B's frames paid its slot debt within %0d cycles (%0d words left)",
+    check(paid_at >= 0, $sformatf("B's line paid its slot debt within %0d cycles (%0d words left)",
                                   SCHED_DEBT_WAIT, bd_model_stat(1, STAT_SLOT_DEBT)));
 
     // Send one class 3 frame at a time and time its release
