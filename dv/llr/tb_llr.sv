@@ -1396,6 +1396,7 @@ module tb_llr;
   bit rm_deliver = 0;
   bit rm_cut = 0;
   bit rm_drop_next = 0;
+  bit rm_link_down = 1;
   bit crx_cut = 0;
   int n_cut_ended = 0;
   int crx_start_cyc = -1000;
@@ -1411,6 +1412,7 @@ module tb_llr;
     int ts_seg[2];
     logic [79:0] ts_time[2];
     int ts_rc[2];
+    bit link_down;
   } rxexp_t;
   rxexp_t rx_exp;
   bit mark_wanted = 0;
@@ -1480,8 +1482,10 @@ module tb_llr;
     e.cls = '0;
     e.status = '0;
     e.nts = 0;
+    e.link_down = rm_link_down;
     if (in_reset || !in_valid) begin
       rm_drop_apply();
+      rm_link_down = !link_ok;
       return e;
     end
     futures_before = rm.futures;
@@ -1493,13 +1497,17 @@ module tb_llr;
         if (cfg_retry_en && !rm_up) kind = 3;
         else if (cfg_retry_en) begin
           kind = rm.start(seq, nack_due, ack_due);
-          if (nack_due) oblig_add(OB_NACK, 0, MSG_BUDGET, 1, "future");
-          if (ack_due) oblig_add(OB_ACK, rm.expected, MSG_BUDGET, 1, "duplicate");
+          // A link fall in this cycle takes the message with it, so it is only allowed
+          if (nack_due) oblig_add(OB_NACK, 0, MSG_BUDGET, !rm_drop_next, "future");
+          if (ack_due) oblig_add(OB_ACK, rm.expected, MSG_BUDGET, !rm_drop_next, "duplicate");
           if (kind == 2 && lm_diff(seq, rm.expected) == LM_HALF) cov["rx_duplicate_at_2048"]++;
           if (kind == 1 && lm_diff(seq, rm.expected) == LM_WINDOW) cov["rx_future_at_2047"]++;
         end
         rm_open = 1;
         rm_deliver = (kind == 0);
+
+        // A start seen after the link fell ends with error status, whatever its own end
+        rm_cut = rm_link_down;
         if (rm_deliver) begin
           e.sop[s] = 1;
           e.cls[3*s+:3] = in_class[3*s+:3];
@@ -1529,7 +1537,7 @@ module tb_llr;
                 e_changed();
                 oblig_nack_optional();
               end
-              if (nack_due) oblig_add(OB_NACK, 0, MSG_BUDGET, 1, "corrupted end");
+              if (nack_due) oblig_add(OB_NACK, 0, MSG_BUDGET, !rm_drop_next, "corrupted end");
               else if (uncorr && st == LM_ST_RETRY && int'(in_status[3*s+:3]) != LM_ST_RETRY) nack_permits++;
             end
             e.status[3*s+:3] = 3'(st);
@@ -1546,6 +1554,7 @@ module tb_llr;
     events_futures = int'(rm.futures != futures_before);
     events_dups = rm.dups - dups_before;
     rm_drop_apply();
+    rm_link_down = !link_ok;
     if ($countones(e.eop) == 2) cov["rx_two_ends_delivered"]++;
     if (in_ts_valid == 2'b11 && e.nts == 1) cov["rx_stamp_moved_to_position_0"]++;
     if (in_sop != 0 && e.sop == 0 && cfg_retry_en && rm_up) cov["rx_beat_all_starts_dropped"]++;
@@ -1625,6 +1634,7 @@ module tb_llr;
       if (rx_sop[s]) begin
         check(!crx_open, "client RX start inside an open frame");
         crx_open = 1;
+        crx_cut = rx_exp.link_down;
         crx_start_cyc = cyc;
         crx_abs = crx_next;
         crx_seg = 0;

@@ -937,6 +937,84 @@
         if (name == "short_flood") check(short_dups_beat_max > 3, "no beat with more than three duplicates");
       end
 
+      // Link falls at random points under back-to-back short frames, as an RX reset of the port
+      // does. Every end driven from the second edge after the fall until the link returns
+      // carries error status, the frames that start in that time too.
+      "rx_reset_short", "rx_reset_short_retry": begin
+        bit beats_on = 0;
+        bit link_before = 1;
+        bit start_here;
+        int ends_checked = 0;
+        int starts_checked = 0;
+        int starts_sent = 0;
+        int bad_ends = 0;
+        int rounds = 40;
+        watchdog = 400000;
+        cfg_retry_en = (name == "rx_reset_short_retry");
+        faults_off();
+        bring_up();
+        k_rx_pct = 0;
+
+        // Send a beat of whole short frames in most cycles
+        fork
+          forever begin
+            @(posedge clk);
+            #(PERIOD / 8);
+            if (beats_on && chance(850)) short_beat(name == "rx_reset_short" ? 8 : 2);
+          end
+        join_none
+
+        // Check the status of every end while the link is down, from the second edge on
+        fork
+          forever begin
+            @(negedge clk);
+            start_here = 0;
+            if (cyc > link_down_at && !(link_ok && link_before) && rx_valid) begin
+              for (int s = 0; s < 8; s++) begin
+                if (rx_sop[s]) start_here = 1;
+                if (!rx_eop[s]) continue;
+                ends_checked++;
+                if (start_here) starts_checked++;
+                if (rx_status[3*s+:3] != 3'(LM_ST_ERROR)) begin
+                  bad_ends++;
+                  if (bad_ends <= 5)
+                    $display("cycle %0d: end on segment %0d has status %0d, %0d edges after the link fell%s", cyc, s,
+                             rx_status[3*s+:3], cyc - link_down_at + 1, start_here ? ", started there too" : "");
+                end
+                start_here = 0;
+              end
+            end
+            link_before = link_ok;
+
+            // Count the starts that reach the unit after it saw the link fall
+            if (cyc >= link_down_at && !link_ok && in_valid) starts_sent += $countones(in_sop);
+          end
+        join_none
+
+        repeat (rounds) begin
+          beats_on = 1;
+          wait_cycles($urandom_range(20, 300));
+          #(PERIOD / 4) link_up = 0;
+          $display("progress cycle %0d: link falls", cyc);
+          wait_cycles($urandom_range(2, 24));
+          beats_on = 0;
+          wait_cycles(4);
+          link_up = 1;
+          if (!cfg_retry_en) ps_up = 1;
+          wait_up(6000);
+        end
+        beats_on = 0;
+        $display("progress cycle %0d: %0d link falls, %0d starts sent while down, %0d ends checked, %0d of them started there",
+                 cyc, rounds, starts_sent, ends_checked, starts_checked);
+        check(bad_ends == 0, $sformatf("%0d ends driven after the link fell carry a status other than error", bad_ends));
+        check(starts_sent >= rounds, $sformatf("only %0d starts sent while the link was down", starts_sent));
+        if (!cfg_retry_en)
+          check(starts_checked >= rounds, $sformatf("only %0d frames started and ended while the link was down",
+                                                   starts_checked));
+        k_rx_pct = 92;
+        drain(30000);
+      end
+
       default: begin
         if ($sscanf(name, "rand%d", seed) == 1) begin
           watchdog = 120000;
