@@ -5,6 +5,7 @@ module bd_llr_checker (
     input logic rst_n,
     input logic retry_on,
     input logic rx_cut_open,
+    input logic rx_link_down,
     // client TX handshake
     input logic bd_cbf_tx_valid,
     input logic bd_llr_tx_ready,
@@ -268,7 +269,7 @@ module bd_llr_checker (
       bd_mrx_rx_sop
   ) : 8'd0));
 
-  // except that a frame open when the link fell ends with error status
+  // except that a frame open when the link fell, or started after it, ends with error status
   for (genvar s = 0; s < 8; s++) begin : g_pass
     wire first_end = (rx_eop & ((8'd1 << s) - 8'd1)) == 8'd0;
     a_rx_pass_status :
@@ -276,7 +277,9 @@ module bd_llr_checker (
         !retry_on
     ) && rx_valid && rx_eop[s] && !bd_llr_rx_reset_mark |-> rx_status[3*s+:3] == (($past(
         rx_cut_open
-    ) && first_end) ? 3'd5 : $past(
+    ) && first_end || $past(
+        rx_link_down
+    )) ? 3'd5 : $past(
         bd_mrx_rx_status[3*s+:3]
     )));
   end

@@ -5,6 +5,7 @@ bind bd_llr bd_llr_checker u_llr_checker (
     .rst_n               (rst_n),
     .retry_on            (retry_on),
     .rx_cut_open         (u_rx.open && u_rx.keep && u_rx.cut),
+    .rx_link_down        (!u_rx.link_ok),
     .bd_cbf_tx_valid     (bd_cbf_tx_valid),
     .bd_llr_tx_ready     (bd_llr_tx_ready),
     .bd_llr_tx_valid     (bd_llr_tx_valid),

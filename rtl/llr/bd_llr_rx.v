@@ -134,6 +134,10 @@ module bd_llr_rx (
   // the cut and lost flags take over from the next cycle
   wire link_fall = link_seen && !link_ok;
 
+  // Take no start into a session once the link has fallen. The session flag drops a cycle
+  // later, and a short frame that crossed before the fall can start and end in that cycle.
+  wire session_live = session_up && link_ok;
+
   // Walk the segments in order. The count of accepted ends is a thermometer code, so an end
   // moves it through one gate a bit, and the frame's match flags pick the count it needs.
   reg open_n;
@@ -172,14 +176,16 @@ module bd_llr_rx (
       if (bd_mrx_rx_valid) begin
         // Accept, drop as future or drop as duplicate at the start
         if (bd_mrx_rx_sop[s]) begin
+          // A frame that starts after the link fell ends with error status, so the client
+          // sees every end after an RX reset as cut, even one that crossed whole before it
           open_n = 1'b1;
-          cut_n = 1'b0;
-          lost_n = 1'b0;
+          cut_n = !link_ok;
+          lost_n = !link_ok;
           count_now = reached & ~(reached >> 1);
-          frame_match = match[COUNTS*s+:COUNTS-1] & {(COUNTS - 1) {retry_on && session_up}};
+          frame_match = match[COUNTS*s+:COUNTS-1] & {(COUNTS - 1) {retry_on && session_live}};
           if (!retry_on) begin
             keep_n = 1'b1;
-          end else if (!session_up) begin
+          end else if (!session_live) begin
             keep_n = 1'b0;
             lost_seg[s] = 1'b1;
           end else if ((count_now & match[COUNTS*s+:COUNTS]) != {COUNTS{1'b0}}) begin
