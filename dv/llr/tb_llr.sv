@@ -1398,6 +1398,7 @@ module tb_llr;
   bit rm_drop_next = 0;
   bit rm_link_down = 1;
   bit crx_cut = 0;
+  bit crx_started_down = 0;
   int n_cut_ended = 0;
   int crx_start_cyc = -1000;
   typedef struct {
@@ -1634,7 +1635,8 @@ module tb_llr;
       if (rx_sop[s]) begin
         check(!crx_open, "client RX start inside an open frame");
         crx_open = 1;
-        crx_cut = rx_exp.link_down;
+        crx_started_down = rx_exp.link_down;
+        crx_cut = crx_started_down;
         crx_start_cyc = cyc;
         crx_abs = crx_next;
         crx_seg = 0;
@@ -1647,7 +1649,7 @@ module tb_llr;
             check(int'(rx_status[3*s+:3]) == LM_ST_ERROR, $sformatf(
                   "client RX frame open at the link drop of cycle %0d ended with status %0d", link_down_at,
                   rx_status[3*s+:3]));
-            n_cut_ended++;
+            if (!crx_started_down) n_cut_ended++;
           end
           crx_open = 0;
           crx_cut  = 0;
