@@ -177,10 +177,11 @@ module bd_llr_rx (
         // Accept, drop as future or drop as duplicate at the start
         if (bd_mrx_rx_sop[s]) begin
           // A frame that starts after the link fell ends with error status, so the client
-          // sees every end after an RX reset as cut, even one that crossed whole before it
+          // sees every end after an RX reset as cut, even one that crossed whole before it.
+          // It is not counted as lost, because it was not open when the link fell.
           open_n = 1'b1;
           cut_n = !link_ok;
-          lost_n = !link_ok;
+          lost_n = 1'b0;
           count_now = reached & ~(reached >> 1);
           frame_match = match[COUNTS*s+:COUNTS-1] & {(COUNTS - 1) {retry_on && session_live}};
           if (!retry_on) begin
