@@ -316,7 +316,7 @@ word, is not taken, and the session starts with the next copy.
 While the sender waits for INIT_ACK, and after a drop, ``tx_ready`` is low. The
 rest of a client frame that was open at the drop, or at a core reset, is taken
 and discarded once ``tx_ready`` returns, so a frame is never sent in part.
-Frames that the receiver sees while its own session is down are dropped. A
+Frames that the receiver sees while its own session is down are dropped. A frame whose start reaches the receiver after the link has fallen is dropped in the same way, also in the cycle before the session flag follows. A
 receiver forgets the epoch it answered when the link drops, so the first INIT
 after a drop always starts a new session, even when a reset sender repeats an
 old epoch.
