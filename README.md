@@ -283,7 +283,7 @@ which run in CI and are reported without failing it.
 | Unit timing and synthesis time | Timed alone, `pcs`, `fcor`, `fkes`, `mrx`, `lane` and `llr` fail on paths that start or end at another unit (`syn/README.rst`), and every one of them passes in the port. `mrx` needs about an hour of processor time in abc, so `make synth` passes its one-hour wall-time limit on a loaded machine. The runs that made the `lane` and `mrx` netlists were let run past that limit by hand. The port timing run needs about 9 GB, so it cannot run beside a detailed route, and two runs of this release were ended for memory before the third finished. |
 | Layout (`make pnr`) | `csr` (from the RTL before the duplicate event was widened) and `fsyn` at 20 symbols pass, laid out whole. The layout of `cbf` from this release's RTL, before the last changes to its credit sender, fails setup at WC by 36.5 ps on the path to the output `bd_cbf_cr_count`. `syn/constraints.sdc` now splits that path, 75 % in `cbf` and 25 % in `llr`, and this split has not been laid out. At 20 symbols `fenc` is 71,527 cells (gearbox module 45,789, parity step 35,360), `fkes` 86,710 (one engine of 55,656) and `fcor` 173,261 (Forney stage 56,168, each error value bank 26,005), so each still has one part past 40,000 cells. `cdc`, `pcs`, `llr`, `lane`, `mtx` and `mrx` have no reduced-size parameters and were not laid out. A detailed route of 20,000 to 45,000 cells needs 10.5 to 13 GB, so one layout runs at a time. |
 | Statistics gaps | Crossing insertions are counted in every core cycle without a beat between frames, parity gaps included, so only a bound is checked. |
-| Resets and link drops at the top level | In `reset_phases_rx` and its retry twin, frames cut by an RX reset can end poisoned (status 3) where the interface description gives status 5. In `reset_phases_core` some frames that are not whole can end poisoned after a core reset, where the interface description delivers only frames that start after the restart. The four reset-phase tests pass, so these statuses are not checked there, and every OK frame was whole and exact. A frame that crossed whole before an RX reset and ended at edge 2 or later with status 0 is mended and tested at unit level (`make test-llr-rx_reset_short`, `make test-llr-rx_reset_short_retry`), but no top-level test reproduces it. |
+| Resets and link drops at the top level | In the previous release, frames cut by an RX reset in `reset_phases_rx` and its retry twin were seen to end poisoned (status 3) where the interface description gives status 5, and in `reset_phases_core` some frames that were not whole ended poisoned after a core reset, where the interface description delivers only frames that start after the restart. The four reset-phase tests pass in this release and do not check those statuses, so whether they still occur is not known. Every OK frame was whole and exact. A frame that crossed whole before an RX reset and ended at edge 2 or later with status 0 is mended and tested at unit level (`make test-llr-rx_reset_short`, `make test-llr-rx_reset_short_retry`), but no top-level test reproduces it. |
 | Synthesis size | At 100 symbols a cycle `lane` is 528,389 cells, `fcor` 367,799, `mrx` 309,558, `mtx` 237,493 and `fkes` 193,611. The marker candidate list of this release added 118,714 cells to `lane`. |
 | Inputs through `llr` | `bd_pcs_msg_ready`, the `bd_cbf_cr_*` inputs and `bd_cbf_hold_init_ack` now end at registers in `llr`, and the sent report to `cbf` leaves `llr` registers with a 10 % input budget at `cbf`. No unit was synthesized again after this change, so the unit and port timing figures are from the RTL before it. The NACK leaves 15 to 17 cycles after the uncorrectable flag, 2 more than before. |
 | Gate-level top-level test | `make gate-test` has passed only with some units as netlists (the glue with `cbf`, `csr`, `cdc`, `pcs` and `llr`, and the glue with `fcor`) and RTL for the rest. The whole port has not run a top-level test as netlists, because its Verilator step would need far more memory than the machine leaves beside other jobs, and more than an hour (1,027 s and 4.6 GB for the Verilator step of 311,558 cells). The reset check from X passes on the whole port as netlists. |
