@@ -1056,6 +1056,12 @@ see every message, START, ABORT and due message.
        word, with some ACKs behind A or beyond the window
      - The sender moves A to the ACK furthest ahead among those inside the
        window, and the model agrees
+   * - ``rx_reset_short``, ``rx_reset_short_retry``
+     - Back-to-back frames of one to three segments, the link flag falling at
+       40 random cycles, retry off and on
+     - Every end on the client bus from the second core edge after the fall
+       until the link returns has status 5, and with retry on a start after
+       the fall is dropped
    * - ``reset_tx``, ``reset_rx``, ``m2``
      - Core reset with a client TX jumbo frame open, or in a 9,216-byte frame on
        the client RX bus
@@ -1500,6 +1506,13 @@ are the following.
      - As ``chain-relock`` at 20 symbols a cycle, with 120 codewords and five
        cuts
      - The same at 20 symbols a cycle
+   * - fcor
+     - ``tail``, ``chain-tail``, ``syms20-tail``
+     - Every other marker codeword zero on the line from one symbol on, each
+       checked uncorrectable by the generator's decoder and reedsolo, with cuts
+       before marker codewords 16, 20 and 24
+     - Every beat of such a codeword is poisoned and its marker is not taken,
+       at 100 and 20 symbols a cycle
 
 Throughout the PCS run the testbench also checks that each of the 32 copies of
 a NACK stands in word 1 of the block right after the block of the copy before.
