@@ -258,7 +258,7 @@ release, and the whole port was timed from the unit netlists.
 | Every unit at full size | fits the machine; largest peak 2.41 GB (`lane`, 528,389 cells), longest `mrx` with about an hour of processor time in abc; unit figures in `syn/README.rst` | `make -C syn synth-<unit>` |
 | Whole port from the twelve unit netlists and the glue | 2,180,913 cells, 338,852 um2; setup +58.5 ps on `clk_core` and +222.7 ps on `clk_rx` at WC, +480.2 and +884.9 ps at BC; no failing path | `make -C syn synth-port` |
 | csr layout, from the RTL before the duplicate event of `llr` was widened to 4 bits | passes: every net routed, no router violation, setup +51.4 ps (WC) and +485.9 ps (BC), hold +49.6 ps (WC) and +1.6 ps (BC), 46,654 cells | `make pnr UNITS=csr` |
-| cbf layout, from this release's RTL before the last changes to its credit sender | fails setup at WC by 36.5 ps on the path from the INIT_ACK hold register through the class pick to the output `bd_cbf_cr_count`; setup +449.5 ps at BC, hold +47.9 ps (WC) and +4.1 ps (BC), every net routed, no router violation, 30,444 cells (see the known issues) | `make pnr UNITS=cbf` |
+| cbf layout, from this release's RTL (commit `4b56e79`, the same `cbf` sources and constraints as the release) | passes: every net routed, no router violation, setup +24.2 ps (WC) and +396.5 ps (BC), hold +44.3 ps (WC) and +3.6 ps (BC), 31,523 cells; the layout before it failed setup at WC by 135.6 ps on the input `cfg_credit_en`, which now has the 10 % budget of the other `csr` settings | `make pnr UNITS=cbf` |
 | fsyn layout at 20 symbols, hold margin 20 ps | passes: every net routed, no router violation, setup +45.7 ps (WC) and +476.3 ps (BC), hold +51.6 ps (WC) and +9.4 ps (BC), 22,590 cells; the first layout, with the 10 ps margin of the other units, failed hold at BC by 1.2 ps on one address pin of a codeword buffer macro | `make pnr UNITS=fsyn` |
 | Reset from X at gate level in Icarus | every control output known from cycle 16 to 400 for the whole port as netlists of this release (2,180,855 cells and 58 RAM macros, with light cell primitives written from the liberty files, 328 s, 5.9 GB), and for each of the twelve unit netlists alone | `make gate-reset`, `make gate-reset-<unit>` (`dv/gate/README.md`) |
 | Top-level test on netlists | `throughput_64` at marker period 4 passes (25 checks, 400.000 Gb/s each way) with the glue and the `cbf`, `csr`, `cdc`, `pcs` and `llr` netlists of this release, and with the glue and the `fcor` netlist, RTL for the other units | `make gate-test GATE_UNITS="port cbf csr cdc pcs llr"`, `make gate-test GATE_UNITS="port fcor"` |
@@ -281,7 +281,7 @@ which run in CI and are reported without failing it.
 | `make test-lane-lock_n4_skew32_ambiguous` and `make test-lane-lock_n8_skew32_ambiguous` fail | 32 cycles of skew cannot be resolved at marker periods 4 and 8, because markers closer than twice the skew make the lane pairing ambiguous. The specification limits the range there. |
 | Lane search limits | A lane follows at most 64 candidate positions, and only the first two offsets of a lane word that pass the six-piece screen get the full error count. A line with more than 64 false good markers in one marker distance, or with two offsets ahead of the marker that pass the screen, can still delay lock. In `lock_marker_flood` at seed 1 one lane's list was full for 19 cycles and dropped 6 of 2,059 hits, and every start still aligned in time. |
 | Unit timing and synthesis time | Timed alone, `pcs`, `fcor`, `fkes`, `mrx`, `lane` and `llr` fail on paths that start or end at another unit (`syn/README.rst`), and every one of them passes in the port. `mrx` needs about an hour of processor time in abc, so `make synth` passes its one-hour wall-time limit on a loaded machine. The runs that made the `lane` and `mrx` netlists were let run past that limit by hand. The port timing run needs about 9 GB, so it cannot run beside a detailed route, and two runs of this release were ended for memory before the third finished. |
-| Layout (`make pnr`) | `csr` (from the RTL before the duplicate event was widened) and `fsyn` at 20 symbols pass, laid out whole. The layout of `cbf` from this release's RTL, before the last changes to its credit sender, fails setup at WC by 36.5 ps on the path to the output `bd_cbf_cr_count`. `syn/constraints.sdc` now splits that path, 75 % in `cbf` and 25 % in `llr`, and this split has not been laid out. At 20 symbols `fenc` is 71,527 cells (gearbox module 45,789, parity step 35,360), `fkes` 86,710 (one engine of 55,656) and `fcor` 173,261 (Forney stage 56,168, each error value bank 26,005), so each still has one part past 40,000 cells. `cdc`, `pcs`, `llr`, `lane`, `mtx` and `mrx` have no reduced-size parameters and were not laid out. A detailed route of 20,000 to 45,000 cells needs 10.5 to 13 GB, so one layout runs at a time. |
+| Layout (`make pnr`) | `csr` (from the RTL before the duplicate event was widened) and `fsyn` at 20 symbols pass, laid out whole. `cbf` from this release's RTL passes, laid out whole. Its netlist was not run in a top-level test or from X at gate level. `fcor`, `pcs`, `llr`, `mtx`, `mrx` and `csr` changed in this release and were not laid out again; of them only `csr` had a layout, from older RTL. At 20 symbols `fenc` is 71,527 cells (gearbox module 45,789, parity step 35,360), `fkes` 86,710 (one engine of 55,656) and `fcor` 173,261 (Forney stage 56,168, each error value bank 26,005), so each still has one part past 40,000 cells. `cdc`, `pcs`, `llr`, `lane`, `mtx` and `mrx` have no reduced-size parameters and were not laid out. A detailed route of 20,000 to 45,000 cells needs 10.5 to 13 GB, so one layout runs at a time. |
 | Statistics gaps | Crossing insertions are counted in every core cycle without a beat between frames, parity gaps included, so only a bound is checked. |
 | Resets and link drops at the top level | In the previous release, frames cut by an RX reset in `reset_phases_rx` and its retry twin were seen to end poisoned (status 3) where the interface description gives status 5, and in `reset_phases_core` some frames that were not whole ended poisoned after a core reset, where the interface description delivers only frames that start after the restart. The four reset-phase tests pass in this release and do not check those statuses, so whether they still occur is not known. Every OK frame was whole and exact. A frame that crossed whole before an RX reset and ended at edge 2 or later with status 0 is mended and tested at unit level (`make test-llr-rx_reset_short`, `make test-llr-rx_reset_short_retry`), but no top-level test reproduces it. |
 | Synthesis size | At 100 symbols a cycle `lane` is 528,389 cells, `fcor` 367,799, `mrx` 309,558, `mtx` 237,493 and `fkes` 193,611. The marker candidate list of this release added 118,714 cells to `lane`. |
