@@ -290,6 +290,7 @@ which run in CI and are reported without failing it.
 | RX stamps across a counter load (`timestamps_incr`) | The RX stamp is counted back from the counter of a later cycle, so a frame that arrived before a load and is stamped after it can carry the loaded time base, larger than the counter of its arrival cycle by the step of the load. This is stated as a rule in the time counter section of `doc/interface.rst` and checked by `timestamps_incr`, but it is a weaker promise than a stamp exact to the cycle. TX stamps are taken in the departure cycle and are exact across loads and `TIME_INCR` writes at seeds 1 to 3. |
 | Crossing reset paths | Every path between the two clocks now has a maximum datapath delay of one period in `syn/constraints.sdc`, and the `cdc` synthesis run times it (worst crossing slack +1,755.7 ps into `clk_core` and +2,184.4 ps into `clk_rx` at WC). The assertion paths of the two resets to the clear pins of the other domain, which the specification asks to arrive within one cycle of each other, are not timed, because OpenSTA does not trace through a flop's clear pin by default. The port was not timed again with the bound. |
 | CI time and a cover point | `make ci` takes 9,955 s of processor time on 8 cores, over the aim of 6,000 s, and the two-core run of this release was not measured. In `make test-top-counters` the reference decoder server takes about half of the processor time. `cp_nack_buffer_full` (a NACK taken while the replay buffer is full) was not hit in this release's run; it was hit before the retry unit began to offer its messages from a register, which is the likely cause, not traced. |
+| Frames held in the MAC at a link drop (`make test-top-drop_held`) | At each of the 8 link drops of the test, one client beat (two 64-byte frames) taken within a cycle of A's remote fault is missing from A's line and not counted in TX DROP_LINK_DOWN, 16 of 8,192 frames in all. The test passed with the link-drop mends alone and fails with this release's other mends merged. Cycle traces show the MAC input stage and the PCS pass on every beat they take, so the loss lies between the client driver and the model or in a second push of the MAC's skid buffer. Not traced, so it is possible data loss. |
 | TX latency while NACKs are sent | The slot beats of a NACK can add up to 3 cycles to the TX latency of a frame taken while they are placed, which would exceed the specification's 24 cycles. The model measures TX latency only with retry off, so no test covers it. |
 | Timing of this release's mends | Of the units changed in this release only `cdc` (unchanged RTL, new constraints) and `cbf` were synthesized or laid out again. The new paths of `mrx` (the output buffer write behind delineation), `pcs` (the bypass verdict wait), `fcor` (codeword numbers), `llr` (the ACK pick over four message words and the START word) and `mtx` (filler debt payment) are not timed at 425 MHz. |
 | Proof depths | The crossing proof with resets is bounded at 100 steps at each of its four clock ratios, and the credit balance proof at 7 steps (9 before this release), because no solver closed its induction step and, with CREDIT_EN free and the new session start and buffer holds, depth 8 ran past two minutes. |
