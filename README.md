@@ -92,20 +92,16 @@ runner at two jobs, and a per-target time-out of 7,000 s instead of 3,600 s.
 The scheduler prints the processor time of each target and writes all of them
 to `build/logs/times.txt`.
 
-One `.ci/run` of this release on a clean clone with an empty HOME and a cold
-compile cache took 33 minutes 29 s on this 8-core machine, with 9,955 s of
-processor time in `build/logs/times.txt`, while a layout, a two-core CI run and
-a long top-level test used part of the machine. By group: top-level tests
-4,012 s, unit tests 1,934 s, mutant rows 1,808 s, the two-port testbench build
-1,222 s, proofs 714 s, `make elab` 149 s, `make lint` 112 s and `make coverage`
-4 s. 96 targets passed, 7 ran as known issues, and `make coverage` failed on one
-cover point that the known issues now list. The scheduler counts every process
-that a target starts, including the reference decoder workers of the top-level
-tests, so these figures are higher than those of earlier releases for the same
-work. The aim of 6,000 s is missed (see the known issues).
+One `.ci/run` on a clean clone of commit `5f74255` with an empty HOME and a
+cold compile cache took 12 minutes 49 s on this 8-core machine, with nothing
+else running, and 5,668 s of processor time in `build/logs/times.txt`. By
+group: top-level tests 2,067 s, unit tests 1,287 s, mutant rows 949 s, the
+two-port testbench build 799 s, proofs 375 s, `make elab` 113 s, `make lint`
+75 s and `make coverage` 3 s. 110 targets passed and 5 ran as known issues.
+Only documents changed after that run.
 
-`make ci JOBS=2`, bound to two cores with `taskset -c 6,7` on a clean clone of
-commit `15d5028` with an empty HOME and a cold compile cache, took 40 minutes
+`make ci JOBS=2` was not run on this release. Bound to two cores with
+`taskset -c 6,7` on a clean clone of the previous release (commit `15d5028`), with an empty HOME and a cold compile cache, took 40 minutes
 11 s and 4,666 s of processor time, while the other six cores ran a synthesis,
 a layout and testbench builds. By group: top-level tests 1,527 s, unit tests
 1,113 s, the two-port testbench build 835 s, mutant rows 788 s, proofs 235 s,
@@ -148,7 +144,7 @@ make target that measured it.
 | Counts of a low class under 288 units, no other class low, 9,216-byte frames the other way | within three message intervals, no slot beat | at most 912 cycles against 986, no slot beat | `make test-top-sched_low_small` |
 | Counts of a low class with a 320-unit buffer, 9,216-byte frames the other way | within CBF_DEADLINE and one message interval (412 cycles) while under 16 slot words are owed | 28 of 28 counts timed after the slot debt of the session start was paid, longest 379 cycles, 15 slot beats, counts with a slot beat in 81 to 86 cycles | `make test-top-sched_low_age` |
 | Retry with the window full across a sequence wrap and a lost codeword | every frame once and in order | 2,046 frames in the window at the wrap, the replay crossed the wrap, every frame once and in order; NACK 14 cycles, replay 33 cycles | `make test-top-sched_wrap_full` |
-| MAC rate at the product marker period of 8,192 codewords | 400 Gb/s | 400.000 Gb/s each way with 64-byte and with 9,216-byte frames, run in this release on the RTL before its crossing, retry and decoder changes; the mixed-frame and bypass cases of the target were stopped unfinished, and the target is not in CI | `make test-top-long` (throughput_64, throughput_jumbo) |
+| MAC rate at the product marker period of 8,192 codewords | 400 Gb/s | 400.000 Gb/s each way with 64-byte and with 9,216-byte frames, run on the RTL of an earlier release, before its crossing, retry and decoder changes, and not run on this release; the mixed-frame and bypass cases of the target were stopped unfinished, and the target is not in CI | `make test-top-long` (throughput_64, throughput_jumbo) |
 | Retry delivery through uncorrectable codewords, lost ACKs and sequence wrap | every frame exactly once and in order | every frame once and in order, sequence numbers wrapped, 185 uncorrectable codewords A to B and 71 B to A | `make test-top-retry_uncorr` |
 | NACK latency, uncorrectable flag to NACK on the lanes | at most 40 cycles | 15 to 17 cycles, also in bursts of uncorrectable codewords and with slot debt owed | `make test-top-retry_uncorr`, `make test-top-sched_nack_burst`, `make test-top-sched_nack_debt` |
 | Replay latency, NACK at the lanes to replay on the lanes | at most 48 cycles | 32 to 36 cycles | `make test-top-retry_uncorr`, `make test-top-dr02_nack_errors`, `make test-top-sched_nack_burst` |
@@ -202,23 +198,21 @@ elaborates.
 
 | Unit | Lines | Branches |
 |---|---|---|
-| fenc | 100.00 % (223) | 98.94 % (94) |
+| fenc | 100.00 % (227) | 98.96 % (96) |
 | fsyn | 100.00 % (102) | 100.00 % (44) |
 | fkes | 100.00 % (71) | 100.00 % (34) |
-| fcor | 100.00 % (468) | 100.00 % (100) |
-| lane | 99.00 % (602) | 97.22 % (216) |
-| pcs | 100.00 % (390) | 98.41 % (126) |
-| cdc | 100.00 % (179) | 98.33 % (60) |
-| mtx | 99.83 % (579) | 99.43 % (174) |
-| mrx | 100.00 % (577) | 100.00 % (184) |
+| fcor | 100.00 % (522) | 100.00 % (116) |
+| lane | 99.02 % (613) | 95.95 % (222) |
+| pcs | 100.00 % (467) | 98.59 % (142) |
+| cdc | 100.00 % (178) | 98.39 % (62) |
+| mtx | 99.83 % (588) | 99.46 % (186) |
+| mrx | 100.00 % (656) | 99.54 % (218) |
 | csr | 100.00 % (512) | 100.00 % (92) |
-| llr | 100.00 % (536) | 100.00 % (164) |
-| cbf | 100.00 % (514) | 96.08 % (102) |
-| whole port | 99.86 % (4,902) | 98.94 % (1,420) |
+| llr | 100.00 % (567) | 100.00 % (170) |
+| cbf | 100.00 % (549) | 96.08 % (102) |
+| whole port | 99.81 % (5,204) | 98.75 % (1,514) |
 
-90 of the 91 cover points and bins in the bound cover checkers were hit. The
-one missed is `cp_nack_buffer_full`, a NACK taken while the replay buffer is
-full (see the known issues).
+All 95 cover points and bins in the bound cover checkers were hit.
 
 Proofs, from `make formal`:
 
@@ -230,7 +224,7 @@ Proofs, from `make formal`:
 | `formal-llr-rx` | retry receiver with its session, frames of any length and any number of starts a beat | every delivered start carries the expected number E, nothing delivered twice or past E, E only moves forward, by at most eight a beat | k-induction, 6 |
 | `formal-llr-tx` | retry sender at proof size (4-beat buffer, window of 7) | window, buffer fill and no-overwrite limits, tail behind the oldest frame, replay reads intact beats, replay starts at the NACKed frame and segment, cumulative ACK only forward | k-induction, 8 |
 | `formal-cbf` | credit sender, 2 classes, 8-bit counts | every start fits its class's balance | k-induction, 3 |
-| `formal-cbf` | same | credits held plus in flight equal the buffer, per class | bounded, 9 steps |
+| `formal-cbf` | same, with CREDIT_EN free | credits held plus in flight equal the buffer, per class | bounded, 7 steps |
 | `formal-llr` | retry unit mutant rows 32, 34 and 35 | equivalent to the product | k-induction against a miter |
 
 Each proved property also runs as a concurrent assertion in the bound checkers
@@ -243,15 +237,18 @@ test bugs, all joined. Each is killed, waived as proved equivalent (two rows) or
 proved equivalent by its own target (rows 32, 34 and 35). Row 34 became
 equivalent when the retry mode input of `llr` was registered, because the
 receive session flag that it changes is read only with retry on. Row 20 left the
-table in this release, because its line in the old crossing run state machine is
-gone. Rows 4 to 9, 12, 16 to 19, 21, 28, 29, 30 and 36 to 39 follow lines that
-moved in this release. A mutant run stops at the first check that its testbench
+table earlier, because its line in the old crossing run state machine is gone.
+Rows 17, 22, 23, 25, 26, 31 and 36 to 39 follow lines that moved in this
+release. A mutant run stops at the first check that its testbench
 reports failed.
 
 Synthesis and layout at 425 MHz in ASAP7 are in `syn/README.rst`, with the
 commit of the RTL behind each figure. Slack is the worst setup slack in
-picoseconds. Every unit was synthesized at full size from the RTL of this
-release, and the whole port was timed from the unit netlists.
+picoseconds. The full-size unit synthesis, the port timing, the `csr` and `fsyn`
+layouts and the gate-level runs are from the RTL of the previous release,
+before this release's mends to `fcor`, `pcs`, `cbf`, `llr`, `mtx`, `mrx` and
+`csr`. Only `cdc` (synthesis with the bounded crossing) and `cbf` (layout) were
+run again in this release.
 
 | Unit or run | Result | Target |
 |---|---|---|
@@ -260,13 +257,13 @@ release, and the whole port was timed from the unit netlists.
 | csr layout, from the RTL before the duplicate event of `llr` was widened to 4 bits | passes: every net routed, no router violation, setup +51.4 ps (WC) and +485.9 ps (BC), hold +49.6 ps (WC) and +1.6 ps (BC), 46,654 cells | `make pnr UNITS=csr` |
 | cbf layout, from this release's RTL (commit `4b56e79`, the same `cbf` sources and constraints as the release) | passes: every net routed, no router violation, setup +24.2 ps (WC) and +396.5 ps (BC), hold +44.3 ps (WC) and +3.6 ps (BC), 31,523 cells; the layout before it failed setup at WC by 135.6 ps on the input `cfg_credit_en`, which now has the 10 % budget of the other `csr` settings | `make pnr UNITS=cbf` |
 | fsyn layout at 20 symbols, hold margin 20 ps | passes: every net routed, no router violation, setup +45.7 ps (WC) and +476.3 ps (BC), hold +51.6 ps (WC) and +9.4 ps (BC), 22,590 cells; the first layout, with the 10 ps margin of the other units, failed hold at BC by 1.2 ps on one address pin of a codeword buffer macro | `make pnr UNITS=fsyn` |
-| Reset from X at gate level in Icarus | every control output known from cycle 16 to 400 for the whole port as netlists of this release (2,180,855 cells and 58 RAM macros, with light cell primitives written from the liberty files, 328 s, 5.9 GB), and for each of the twelve unit netlists alone | `make gate-reset`, `make gate-reset-<unit>` (`dv/gate/README.md`) |
-| Top-level test on netlists | `throughput_64` at marker period 4 passes (25 checks, 400.000 Gb/s each way) with the glue and the `cbf`, `csr`, `cdc`, `pcs` and `llr` netlists of this release, and with the glue and the `fcor` netlist, RTL for the other units | `make gate-test GATE_UNITS="port cbf csr cdc pcs llr"`, `make gate-test GATE_UNITS="port fcor"` |
+| Reset from X at gate level in Icarus | every control output known from cycle 16 to 400 for the whole port as netlists of the previous release (2,180,855 cells and 58 RAM macros, with light cell primitives written from the liberty files, 328 s, 5.9 GB), and for each of the twelve unit netlists alone | `make gate-reset`, `make gate-reset-<unit>` (`dv/gate/README.md`) |
+| Top-level test on netlists | `throughput_64` at marker period 4 passes (25 checks, 400.000 Gb/s each way) with the glue and the `cbf`, `csr`, `cdc`, `pcs` and `llr` netlists of the previous release, and with the glue and the `fcor` netlist, RTL for the other units | `make gate-test GATE_UNITS="port cbf csr cdc pcs llr"`, `make gate-test GATE_UNITS="port fcor"` |
 
 The unit runs of `make gate-reset-<unit>` and the `fcor` run of `make gate-test`
-took the netlists made at the start of this release. The whole-port reset check
-and the `make gate-test` run with `cbf`, `csr`, `cdc`, `pcs` and `llr` took the
-netlists of the final RTL.
+took the netlists made at the start of the previous release. The whole-port reset
+check and the `make gate-test` run with `cbf`, `csr`, `cdc`, `pcs` and `llr` took
+the netlists of that release's final RTL.
 
 ## Known issues
 
@@ -277,7 +274,7 @@ which run in CI and are reported without failing it.
 |---|---|
 | ACK delay on a 2 us link (`make test-top-ack_round_trip`) | Every START word carries the receiver's E, so while frames flow an ACK is at most F + 20 cycles old, and `test-top-ack_round_trip_budget` passes at the 850-cycle round trip of the budget (322 cycles of line each way). With 425 cycles of line each way (marker period 1,024, credit buffers of 1,024 units a class, LLR_ACK.FRAMES 1, a 6,000-cycle window) the round trip with both port paths and the frame is about 1,058 cycles, past the budget. In this release's run the replay buffer then wanted 1,037 of its 1,024 beats with 9,216-byte frames, and that rate window ended with 166 words of marker debt owed, so no rate was measured for them. The ACK ages (82 and 83 cycles, 94 and 85 with mixed frames) meet the bound of 106, and mixed frames ran at 400.000 Gb/s each way. Two attempts were made. |
 | Message scheduling review | The review of the ACK rule and the class order (design review, ACK placement and class order) left three findings without a test. The replay buffer figures assume full client beats, and no budget is given for frames that leave most of a beat empty (A2). The ACK_CREDIT bound of an idle line leaves out the slot words formed during its wait (A3). The slot debt after a NACK is given by arithmetic and not measured (A10). |
-| `make test-top-retry-long` | Its link-up limit now follows the marker period (four periods and 20,000 cycles). On this release's RTL at N = 8,192 the link came up after 178,320 cycles. `sched_ack_age` measured 347 cycles from a frame's delivery at B to its ACK on B's line (662 in the previous release) and fails, because it still checks the 264 cycles of the old budget, not the specification's LLR_ACK.TIME + G + 20. `credit_rate_mixed` had not finished when this release was cut, so no rate is given. Not in CI. |
+| `make test-top-retry-long` | Its link-up limit now follows the marker period (four periods and 20,000 cycles). On the previous release's RTL at N = 8,192 the link came up after 178,320 cycles, and the target was not run on this release. `sched_ack_age` measured 347 cycles from a frame's delivery at B to its ACK on B's line (662 in the release before that release) and fails, because it still checks the 264 cycles of the old budget, not the specification's LLR_ACK.TIME + G + 20. `credit_rate_mixed` had not finished when this release was cut, so no rate is given. Not in CI. |
 | `make test-lane-lock_n4_skew32_ambiguous` and `make test-lane-lock_n8_skew32_ambiguous` fail | 32 cycles of skew cannot be resolved at marker periods 4 and 8, because markers closer than twice the skew make the lane pairing ambiguous. The specification limits the range there. |
 | Lane search limits | A lane follows at most 64 candidate positions, and only the first two offsets of a lane word that pass the six-piece screen get the full error count. A line with more than 64 false good markers in one marker distance, or with two offsets ahead of the marker that pass the screen, can still delay lock. In `lock_marker_flood` at seed 1 one lane's list was full for 19 cycles and dropped 6 of 2,059 hits, and every start still aligned in time. |
 | Unit timing and synthesis time | Timed alone, `pcs`, `fcor`, `fkes`, `mrx`, `lane` and `llr` fail on paths that start or end at another unit (`syn/README.rst`), and every one of them passes in the port. `mrx` needs about an hour of processor time in abc, so `make synth` passes its one-hour wall-time limit on a loaded machine. The runs that made the `lane` and `mrx` netlists were let run past that limit by hand. The port timing run needs about 9 GB, so it cannot run beside a detailed route, and two runs of this release were ended for memory before the third finished. |
@@ -289,7 +286,7 @@ which run in CI and are reported without failing it.
 | Gate-level top-level test | `make gate-test` has passed only with some units as netlists (the glue with `cbf`, `csr`, `cdc`, `pcs` and `llr`, and the glue with `fcor`) and RTL for the rest. The whole port has not run a top-level test as netlists, because its Verilator step would need far more memory than the machine leaves beside other jobs, and more than an hour (1,027 s and 4.6 GB for the Verilator step of 311,558 cells). The reset check from X passes on the whole port as netlists. |
 | RX stamps across a counter load (`timestamps_incr`) | The RX stamp is counted back from the counter of a later cycle, so a frame that arrived before a load and is stamped after it can carry the loaded time base, larger than the counter of its arrival cycle by the step of the load. This is stated as a rule in the time counter section of `doc/interface.rst` and checked by `timestamps_incr`, but it is a weaker promise than a stamp exact to the cycle. TX stamps are taken in the departure cycle and are exact across loads and `TIME_INCR` writes at seeds 1 to 3. |
 | Crossing reset paths | Every path between the two clocks now has a maximum datapath delay of one period in `syn/constraints.sdc`, and the `cdc` synthesis run times it (worst crossing slack +1,755.7 ps into `clk_core` and +2,184.4 ps into `clk_rx` at WC). The assertion paths of the two resets to the clear pins of the other domain, which the specification asks to arrive within one cycle of each other, are not timed, because OpenSTA does not trace through a flop's clear pin by default. The port was not timed again with the bound. |
-| CI time and a cover point | `make ci` takes 9,955 s of processor time on 8 cores, over the aim of 6,000 s, and the two-core run of this release was not measured. In `make test-top-counters` the reference decoder server takes about half of the processor time. `cp_nack_buffer_full` (a NACK taken while the replay buffer is full) was not hit in this release's run; it was hit before the retry unit began to offer its messages from a register, which is the likely cause, not traced. |
+| Two-core CI time | `make ci JOBS=2` was not run on this release, so its time on two cores is known only for the previous release (40 minutes 11 s, 4,666 s of processor time). |
 | Frames held in the MAC at a link drop (`make test-top-drop_held`) | At each of the 8 link drops of the test, one client beat (two 64-byte frames) taken within a cycle of A's remote fault is missing from A's line and not counted in TX DROP_LINK_DOWN, 16 of 8,192 frames in all. The test passed with the link-drop mends alone and fails with this release's other mends merged. Cycle traces show the MAC input stage and the PCS pass on every beat they take, so the loss lies between the client driver and the model or in a second push of the MAC's skid buffer. Not traced, so it is possible data loss. |
 | TX latency while NACKs are sent | The slot beats of a NACK can add up to 3 cycles to the TX latency of a frame taken while they are placed, which would exceed the specification's 24 cycles. The model measures TX latency only with retry off, so no test covers it. |
 | Timing of this release's mends | Of the units changed in this release only `cdc` (unchanged RTL, new constraints) and `cbf` were synthesized or laid out again. The new paths of `mrx` (the output buffer write behind delineation), `pcs` (the bypass verdict wait), `fcor` (codeword numbers), `llr` (the ACK pick over four message words and the START word) and `mtx` (filler debt payment) are not timed at 425 MHz. |
