@@ -2140,12 +2140,26 @@ module tb_cbf;
     if (frames_dropped != 0) fail($sformatf("%0d frames dropped with credit off", frames_dropped));
   endtask
 
+  // Let the partner keep everything for 6,000 cycles and check the peak it holds of
+  // class c against the buffer. The partner still keeps everything afterwards.
+  task automatic check_hold_peak(input int c, input string name);
+    int units;
+    int most = 0;
+    remote_hold = 1;
+    for (int i = 0; i < 6000; i++) begin
+      step();
+      units = diff16(remote_d[c], remote_rel[c]);
+      if (units > most) most = units;
+    end
+    $display("MEASURED %s: the partner holds %0d units of class %0d at most, buffer %0d", name, most, c,
+             tx_buf(c));
+    if (most > tx_buf(c)) fail($sformatf("the partner holds %0d units of a %0d-unit buffer", most, tx_buf(c)));
+  endtask
+
   // CREDIT_EN set on a running link after more than 2^15 units of one class
   // were exchanged: the gate must close at the partner's buffer
   task automatic test_creditset();
     int c;
-    int units;
-    int most;
     defaults();
     cfg_credit_en = 0;
     client_mode = 2;
@@ -2165,16 +2179,7 @@ module tb_cbf;
     // Credit on, the partner keeps everything and the client obeys
     cfg_credit_en = 1;
     client_mode = 1;
-    remote_hold = 1;
-    most = 0;
-    for (int i = 0; i < 6000; i++) begin
-      step();
-      units = diff16(remote_d[c], remote_rel[c]);
-      if (units > most) most = units;
-    end
-    $display("MEASURED creditset: the partner holds %0d units of class %0d at most, buffer %0d", most, c,
-             tx_buf(c));
-    if (most > tx_buf(c)) fail($sformatf("the partner holds %0d units of a %0d-unit buffer", most, tx_buf(c)));
+    check_hold_peak(c, "creditset");
     if (class_open(c)) fail($sformatf("class %0d still open with %0d units held", c, model.held(c)));
     remote_hold = 0;
     finish_traffic();
@@ -2328,8 +2333,6 @@ module tb_cbf;
   // keeps within the partner's buffer
   task automatic test_dropbeat();
     int c;
-    int most;
-    int units;
     int started0;
     defaults();
     client_mode = 3;
@@ -2358,15 +2361,7 @@ module tb_cbf;
     client_mode = 2;
     class_mask = 1 << c;
     len_mode = 1;
-    remote_hold = 1;
-    most = 0;
-    for (int i = 0; i < 6000; i++) begin
-      step();
-      units = diff16(remote_d[c], remote_rel[c]);
-      if (units > most) most = units;
-    end
-    $display("MEASURED dropbeat: the partner holds %0d units of class %0d at most, buffer %0d", most, c, tx_buf(c));
-    if (most > tx_buf(c)) fail($sformatf("the partner holds %0d units of a %0d-unit buffer", most, tx_buf(c)));
+    check_hold_peak(c, "dropbeat");
     remote_hold = 0;
     finish_traffic();
   endtask
