@@ -39,7 +39,7 @@ enum { T_INVALID, T_IDLE, T_START, T_ERROR, T_ABORT, T_MSG, T_FAULT, T_SLOT, T_T
 enum { END_TERM, END_ERROR, END_ABORT, END_CUT };
 enum { ST_OK, ST_FCS, ST_LENGTH, ST_POISON, ST_RETRY, ST_ERROR };
 enum { DMG_RANDOM, DMG_BURST, DMG_PARITY, DMG_LANE, DMG_VALID, DMG_FIRST_BEAT, DMG_MSG_WORD };
-enum { ACT_ACCEPT, ACT_DUP, ACT_FUTURE, ACT_UNKNOWN };
+enum { ACT_ACCEPT, ACT_DUP, ACT_FUTURE, ACT_UNKNOWN, ACT_PLAIN, ACT_DOWN };
 enum { MSG_ACK_CREDIT = 1, MSG_NACK, MSG_INIT, MSG_INIT_ACK };
 enum { FATE_NONE, FATE_LOST, FATE_POISON };
 
@@ -271,6 +271,12 @@ struct link {
     int64_t line_aborts;
     int64_t rx_retry;
     int64_t window_errors;
+
+    // Receiver's own retry switch: while it is off frames keep the MAC status, and once it is on again the receive
+    // session stays down until the next INIT
+    int rx_retry_off;
+    int rx_session_down;
+    int64_t rx_down_drops;
 
     // Loss events of this direction's data, from NACK words on the return line
     int nack_any;
@@ -1341,9 +1347,12 @@ static void handle_msg(struct link *lk, int dir, struct codeword *cw, uint64_t w
             lk->session_jump = 1;
             lk->tx_next_new = 0;
         }
-        if (usable && (!lk->rx_epoch_valid || epoch != lk->rx_epoch)) {
+        if (usable && !lk->rx_retry_off && (!lk->rx_epoch_valid || epoch != lk->rx_epoch)) {
             lk->rx_epoch = epoch;
             lk->rx_epoch_valid = 1;
+            lk->rx_session_down = 0;
+            trace(dir, word_arrival_fs(lk, cw, bit), "INIT epoch %d in beat %lld starts a receive session", epoch,
+                  (long long)lk->word_beat);
             lk->rx_expected = 0;
             lk->rx_known = 1;
             lk->rx_inits++;
@@ -1465,6 +1474,16 @@ static void start_retry(struct link *lk, int dir, struct codeword *cw)
         }
     }
 
+    // Receiver with its own retry off, or with its session down after retry came back on
+    if (!cw->uncorrectable && (lk->rx_retry_off || lk->rx_session_down)) {
+        lk->frame_action = lk->rx_retry_off ? ACT_PLAIN : ACT_DOWN;
+        lk->rx_down_drops += lk->frame_action == ACT_DOWN;
+        trace(dir, lk->frame_start_fs, "line frame %d START seq %d client %lld in beat %lld %s", lk->nframes, seq,
+              (long long)lk->frame_client, (long long)lk->word_beat,
+              lk->rx_retry_off ? "delivered with retry off" : "dropped, session down");
+        return;
+    }
+
     // Receiver decision against its expected number
     if (cw->uncorrectable || !lk->rx_known) {
         lk->frame_action = ACT_UNKNOWN;
@@ -1541,6 +1560,17 @@ void bd_model_rx_reset(int dir)
     struct link *lk = &links[dir];
     lk->rx_epoch_valid = 0;
     lk->rx_known = 0;
+    lk->session_jump = 1;
+}
+
+// The receiver of direction dir has its CTRL.RETRY_EN written while its partner keeps retry on. Frames that start
+// after the call take the new mode, so the caller keeps the line quiet across the write.
+void bd_model_rx_retry(int dir, int on)
+{
+    struct link *lk = &links[dir];
+    lk->rx_retry_off = !on;
+    lk->rx_session_down = 1;
+    lk->rx_epoch_valid = 0;
     lk->session_jump = 1;
 }
 
@@ -2615,7 +2645,7 @@ static void check_rx_retry(struct link *lk, int dir, int status)
     int len = lk->rx_len;
     while (lk->rx_ptr < lk->nframes) {
         struct line_frame *lf = &lk->frames[lk->rx_ptr % MAX_FRAMES];
-        if (lf->action == ACT_DUP || lf->action == ACT_FUTURE) {
+        if (lf->action == ACT_DUP || lf->action == ACT_FUTURE || lf->action == ACT_DOWN) {
             lk->rx_ptr++;
             continue;
         }
@@ -2652,7 +2682,7 @@ static void check_rx_retry(struct link *lk, int dir, int status)
                 return;
             }
             if (status != ST_OK) {
-                if (status != ST_RETRY && !lf->garbled) {
+                if (status != ST_RETRY && !lf->garbled && !(lf->action == ACT_PLAIN && status == ST_POISON)) {
                     snprintf(text, sizeof(text), "damaged line frame %d delivered with status %d, expected RETRY",
                              lk->rx_ptr, status);
                     report(lk, dir, text);
@@ -2670,7 +2700,7 @@ static void check_rx_retry(struct link *lk, int dir, int status)
         }
 
         // An accepted frame ends in sequence (OK, ERROR) or is retried
-        int expect = want == ST_OK || want == ST_ERROR ? want : ST_RETRY;
+        int expect = want == ST_OK || want == ST_ERROR || lf->action == ACT_PLAIN ? want : ST_RETRY;
         if (!same || status != expect) {
             if (status != ST_OK && lk->garble) {
                 lk->garbled_events++;
@@ -2698,7 +2728,7 @@ static void check_rx_retry(struct link *lk, int dir, int status)
 
     // A damaged frame can end before the transmitter has sent its last word
     if (status == ST_RETRY && lk->in_frame && (lk->frame_damaged || lk->frame_garbled) &&
-        lk->frame_action != ACT_DUP && lk->frame_action != ACT_FUTURE) {
+        lk->frame_action != ACT_DUP && lk->frame_action != ACT_FUTURE && lk->frame_action != ACT_DOWN) {
         if (lk->rx_early++ == 0) {
             lk->rx_bad_status++;
             lk->rx_retry++;
@@ -3458,6 +3488,7 @@ long long bd_model_stat(int dir, int which)
     case 215: return stamp_checks[dir].rx_load_step[0];
     case 230: return lk->spoiled_markers;
     case 231: return lk->fault_words;
+    case 232: return lk->rx_down_drops;
     case 188: return lk->switch_lost;
     case 189: return lk->switch_poisoned;
     default:
@@ -3489,7 +3520,7 @@ long long bd_model_missing(int dir)
     long long missing = 0;
     for (int i = lk->rx_ptr; i < lk->nframes; i++) {
         struct line_frame *lf = &lk->frames[i % MAX_FRAMES];
-        if (!lf->damaged && !lf->garbled && (!lk->retry || lf->action == ACT_ACCEPT))
+        if (!lf->damaged && !lf->garbled && (!lk->retry || lf->action == ACT_ACCEPT || lf->action == ACT_PLAIN))
             missing++;
     }
     return missing;
