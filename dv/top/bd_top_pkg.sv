@@ -160,6 +160,10 @@ package bd_top_pkg;
     input int on
   );
   import "DPI-C" function void bd_model_rx_reset(input int dir);
+  import "DPI-C" function void bd_model_rx_retry(
+    input int dir,
+    input int on
+  );
   import "DPI-C" function void bd_model_uncorr(
     input int dir,
     input longint now
