@@ -3,6 +3,7 @@
   localparam int HELD_DROPS = 8;
   localparam int INIT_DROPS = 12;
   localparam int MSG_KIND_INIT = 3;
+  localparam int STAT_RX_DOWN_DROPS = 232;
 
   // START words that A's PCS places after an INIT of its own and before its sender takes the INIT_ACK. Frames of the
   // new session start only once the sender is up, so every such START belongs to the session before.
@@ -111,12 +112,22 @@
   endtask
 
   // B switches retry off and on, so that its INIT with a new epoch drops A's sessions while A's client sends short
-  // frames back to back. Nothing of A's session before may follow A's new INIT on its line.
+  // frames back to back. Nothing of A's session before may follow A's new INIT on its line. B's receive session is
+  // down from the switch until A's new INIT, so B drops every frame that starts in that time and counts it in RX
+  // DROP_LINK_DOWN.
   task automatic test_drop_init();
     bit up;
     int buffers[8];
     longint inits0;
     longint errors0;
+    longint down0;
+    longint down1;
+    longint model_down0;
+    longint future0;
+    longint future1;
+    longint nacks0;
+    longint nacks1;
+    longint model_future0;
     watchdog_limit = 400000;
     void'(equal_buffers(128, buffers));
     start_link(1, 0, 2, buffers, up);
@@ -124,10 +135,22 @@
     wait_session(5000, up);
     if (!up) return;
     errors0 = bd_model_stat(0, STAT_TX_ERRORS);
+    stat_read(regs_b, 1, STAT_DROP_LINK_DOWN, down0);
+    event_read(regs_b, BD_EVS_LLR_FUTURE, future0);
+    event_read(regs_b, BD_EVS_LLR_NACK_SENT, nacks0);
+    model_down0 = bd_model_stat(0, STAT_RX_DOWN_DROPS);
+    model_future0 = bd_model_stat(0, STAT_LINE_FUTURE);
     load(driver_a, "min64.pcap", 8);
     cycles_a(300);
 
     for (int d = 0; d < INIT_DROPS; d++) begin
+      longint model_down = bd_model_stat(0, STAT_RX_DOWN_DROPS);
+      longint down_before;
+      longint down_after;
+      longint future_before;
+      longint future_after;
+      longint nacks_before;
+      longint nacks_after;
       if (driver_a.pending() < 1000) load(driver_a, "min64.pcap", 4);
       cycles_a(19 * d);
 
@@ -135,18 +158,32 @@
       // before B's new INIT arrives
       driver_a.idle_percent = 100;
       cycles_a(400);
+      stat_read(regs_b, 1, STAT_DROP_LINK_DOWN, down_before);
+      event_read(regs_b, BD_EVS_LLR_FUTURE, future_before);
+      event_read(regs_b, BD_EVS_LLR_NACK_SENT, nacks_before);
       inits0 = bd_model_stat(0, STAT_TX_INITS);
       $display("[%0d] drop %0d: B switches retry off and on, A's client has handed over %0d frames", cycle, d,
                driver_a.frames_sent);
       regs_b.ctrl_bit(BD_CTRL_RETRY_EN_LSB, 0);
+      bd_model_rx_retry(0, 0);
       regs_b.ctrl_bit(BD_CTRL_RETRY_EN_LSB, 1);
+      bd_model_rx_retry(0, 1);
       driver_a.idle_percent = 0;
       for (int i = 0; i < 100 && bd_model_stat(0, STAT_TX_INITS) == inits0; i++) cycles_a(50);
       check(bd_model_stat(0, STAT_TX_INITS) > inits0, $sformatf("drop %0d: A sends an INIT with a new epoch", d));
       cycles_a(3000);
+      stat_read(regs_b, 1, STAT_DROP_LINK_DOWN, down_after);
+      event_read(regs_b, BD_EVS_LLR_FUTURE, future_after);
+      event_read(regs_b, BD_EVS_LLR_NACK_SENT, nacks_after);
+      $display("[%0d] drop %0d: B's receive session was down for %0d of A's frames, B RX DROP_LINK_DOWN up by %0d, LLR_FUTURE by %0d, LLR_NACK_SENT by %0d",
+               cycle, d, bd_model_stat(0, STAT_RX_DOWN_DROPS) - model_down, down_after - down_before,
+               future_after - future_before, nacks_after - nacks_before);
     end
     run_traffic(200000);
     settle(3 * RETRY_TIMEOUT);
+    stat_read(regs_b, 1, STAT_DROP_LINK_DOWN, down1);
+    event_read(regs_b, BD_EVS_LLR_FUTURE, future1);
+    event_read(regs_b, BD_EVS_LLR_NACK_SENT, nacks1);
 
     $display("[%0d] %0d drops: A placed %0d new INITs, %0d STARTs between its INIT and its INIT_ACK, %0d line errors on A's line",
              cycle, INIT_DROPS, a_inits_placed, a_starts_after_init, bd_model_stat(0, STAT_TX_ERRORS) - errors0);
@@ -156,12 +193,27 @@
     check(bd_model_stat(0, STAT_TX_ERRORS) == errors0,
           $sformatf("A to B: line frames and format match the client frames (%0d errors)",
                     bd_model_stat(0, STAT_TX_ERRORS) - errors0));
-    // B's receiver drops A's frames while its own session restarts, which the model does not follow, so only A's
-    // line is judged
-    check(bd_model_stat(0, STAT_TX_ERRORS) == errors0,
-          $sformatf("A to B: line frames and format match the client frames (%0d errors)",
-                    bd_model_stat(0, STAT_TX_ERRORS) - errors0));
     check(bd_model_stat(0, STAT_WINDOW_ERRORS) == 0, "A to B: every replayed START inside the window");
+
+    // Judge B's receiver across the switches
+    $display("[%0d] B RX DROP_LINK_DOWN up by %0d, model %0d frames started while B's receive session was down", cycle,
+             down1 - down0, bd_model_stat(0, STAT_RX_DOWN_DROPS) - model_down0);
+    check(bd_model_stat(0, STAT_RX_DOWN_DROPS) > model_down0, "A's frames reached B while its receive session was down");
+    check(down1 - down0 == bd_model_stat(0, STAT_RX_DOWN_DROPS) - model_down0,
+          $sformatf("B RX DROP_LINK_DOWN %0d, model %0d", down1 - down0,
+                    bd_model_stat(0, STAT_RX_DOWN_DROPS) - model_down0));
+    check((future1 - future0 > 0) == (bd_model_stat(0, STAT_LINE_FUTURE) - model_future0 > 0),
+          $sformatf("B LLR_FUTURE %0d beats, model %0d future frames", future1 - future0,
+                    bd_model_stat(0, STAT_LINE_FUTURE) - model_future0));
+
+    // No damage is injected, so only a future frame can start a loss event at B
+    check((nacks1 - nacks0 > 0) == (bd_model_stat(0, STAT_LINE_FUTURE) - model_future0 > 0),
+          $sformatf("B LLR_NACK_SENT %0d, model %0d future frames", nacks1 - nacks0,
+                    bd_model_stat(0, STAT_LINE_FUTURE) - model_future0));
+    check(bd_model_stat(0, STAT_ORDER_ERRORS) == 0,
+          $sformatf("A to B: each client frame delivered at most once and in order (%0d out of order or repeated)",
+                    bd_model_stat(0, STAT_ORDER_ERRORS)));
+    check_direction(0, 1);
   endtask
 
   // Link-drop tests by name; returns 0 for a name it does not know
