@@ -616,9 +616,10 @@ port restarts its own counts at 0.
        arrives
      - A sends an INIT with a new epoch after every drop, A's PCS places no
        START between its own INIT and the INIT_ACK, A's line matches the client
-       frames, and every replayed START lies inside the window. Only A's line is
-       judged, because the model does not follow B's receiver while its own
-       session restarts
+       frames, and every replayed START lies inside the window. B delivers
+       every frame that the model expects and drops every frame that starts
+       while its receive session is down. B's RX DROP_LINK_DOWN equals the
+       number of those frames, and B counts no future frame and sends no NACK
    * - ``counters``
      - Retry on, every ninth frame A to B with a client error, uncorrectable
        codewords A to B, 0 to 15 errors a codeword B to A
