@@ -935,6 +935,145 @@ static void check_tx_retry(struct link *lk, int dir, struct line_frame *lf)
     lk->tx_errors++;
 }
 
+// TX latency by the START header, from the cycle in which the client bus took a frame's first segment to the first
+// cycle of the symbol that holds the header bit of the START block. With retry on only the first send of a client
+// frame counts. The testbench passes the cycles in which a port asks its MAC for NACK slots, and a frame taken within
+// the near window of one of them is counted apart.
+#define SLOT_REQUESTS 256
+#define START_LAT_BINS 64
+#define START_LAT_STATS (20 + START_LAT_BINS)
+
+struct start_latency {
+    int64_t count;
+    int min;
+    int max;
+    int64_t max_client;
+    int64_t max_taken;
+    int64_t max_header;
+    int max_len;
+    int max_near;
+    int64_t replays;
+    int near_cycles;
+    int64_t near_count;
+    int near_max;
+    int far_max;
+    int64_t requests[SLOT_REQUESTS];
+    int64_t nrequests;
+    int64_t byte_count;
+    int byte_min;
+    int byte_max;
+    int64_t bins[START_LAT_BINS];
+};
+
+static struct start_latency start_lat[2];
+
+void bd_model_slot_request(int dir, long long now)
+{
+    struct start_latency *sl = &start_lat[dir];
+    sl->requests[sl->nrequests++ % SLOT_REQUESTS] = now;
+}
+
+void bd_model_slot_window(int dir, int cycles)
+{
+    start_lat[dir].near_cycles = cycles;
+}
+
+// Whether a NACK slot request came within the near window of a take
+static int near_request(struct start_latency *sl, int64_t taken, int64_t period)
+{
+    int64_t reach = sl->near_cycles * period + period / 2;
+    int64_t lo = sl->nrequests > SLOT_REQUESTS ? sl->nrequests - SLOT_REQUESTS : 0;
+    for (int64_t i = sl->nrequests - 1; i >= lo; i--) {
+        int64_t r = sl->requests[i % SLOT_REQUESTS];
+        if (r < taken - reach)
+            return 0;
+        if (r <= taken + reach)
+            return 1;
+    }
+    return 0;
+}
+
+static void start_latency_frame(struct link *lk, int dir, int64_t index, struct line_frame *lf)
+{
+    struct start_latency *sl = &start_lat[dir];
+    int64_t call = lf->header_call / LANE_W;
+    if (lk->tx_period <= 0 || index < 0 || index > lk->nclient || index < lk->nclient - MAX_FRAMES ||
+        lf->header_call < 0 || call >= lk->calls || lk->calls - call >= HIST)
+        return;
+
+    // A first send cut by ABORT can end before the client bus has taken the last segment of its frame
+    int64_t taken = index < lk->nclient ? lk->client[index % MAX_FRAMES].time : lk->tx_time;
+    int lat = (int)((lk->call_time[call % HIST] - taken + lk->tx_period / 2) / lk->tx_period);
+    int near = sl->near_cycles > 0 && near_request(sl, taken, lk->tx_period);
+    if (sl->count == 0 || lat < sl->min)
+        sl->min = lat;
+    if (sl->count == 0 || lat > sl->max) {
+        sl->max = lat;
+        sl->max_client = index;
+        sl->max_taken = taken / lk->tx_period;
+        sl->max_header = lk->call_time[call % HIST] / lk->tx_period;
+        sl->max_len = lf->len;
+        sl->max_near = near;
+    }
+    sl->count++;
+    sl->bins[lat < 0 ? 0 : lat >= START_LAT_BINS ? START_LAT_BINS - 1 : lat]++;
+    if (near) {
+        sl->near_count++;
+        if (lat > sl->near_max)
+            sl->near_max = lat;
+    } else if (lat > sl->far_max) {
+        sl->far_max = lat;
+    }
+
+    // Cycles from the header symbol to the first frame byte, the point that the older measure takes
+    if (lf->first_call >= call) {
+        int bytes = (int)(lf->first_call - call);
+        if (sl->byte_count == 0 || bytes < sl->byte_min)
+            sl->byte_min = bytes;
+        if (sl->byte_count == 0 || bytes > sl->byte_max)
+            sl->byte_max = bytes;
+        sl->byte_count++;
+    }
+}
+
+// A line frame with retry on: the first send of its client frame, or a replay that is left out
+static void start_latency_retry(struct link *lk, int dir, struct line_frame *lf)
+{
+    if (lf->end == END_CUT)
+        return;
+    if (lf->fresh)
+        start_latency_frame(lk, dir, lf->client, lf);
+    else
+        start_lat[dir].replays++;
+}
+
+static long long start_latency_stat(int dir, int which)
+{
+    struct start_latency *sl = &start_lat[dir];
+    switch (which) {
+    case 0: return sl->count;
+    case 1: return sl->count ? sl->max : -1;
+    case 2: return sl->count ? sl->min : -1;
+    case 3: return sl->max_client;
+    case 4: return sl->max_taken;
+    case 5: return sl->max_header;
+    case 6: return sl->max_len;
+    case 7: return sl->max_near;
+    case 8: return sl->replays;
+    case 9: return sl->near_count;
+    case 10: return sl->near_count ? sl->near_max : -1;
+    case 11: return sl->count > sl->near_count ? sl->far_max : -1;
+    case 12: return sl->nrequests;
+    case 13: return sl->byte_count;
+    case 14: return sl->byte_count ? sl->byte_min : -1;
+    case 15: return sl->byte_count ? sl->byte_max : -1;
+    default:
+        if (which >= 20 && which < 20 + START_LAT_BINS)
+            return sl->bins[which - 20];
+        return 0;
+    }
+}
+
 static void check_tx_frame(struct link *lk, int dir, struct line_frame *lf)
 {
     char msg[256];
@@ -961,6 +1100,7 @@ static void check_tx_frame(struct link *lk, int dir, struct line_frame *lf)
     struct client_frame *cf = &lk->client[index % MAX_FRAMES];
     cf->header_call = lf->header_call;
     check_tx_time(dir, index);
+    start_latency_frame(lk, dir, index, lf);
 
     // TX latency to the first frame byte on the lanes
     if (lk->tx_period > 0 && lf->first_call >= 0 && lk->calls - lf->first_call < HIST) {
@@ -1073,6 +1213,8 @@ static void finish_frame(struct link *lk, int dir, int end)
         printf("model dir %d: that frame has %d bytes, the bytes of client frame %lld\n", dir, lf->len, (long long)same);
     }
     check_tx_frame(lk, dir, lf);
+    if (lk->retry)
+        start_latency_retry(lk, dir, lf);
 
     // Receiver advances on an accepted frame that ends in sequence
     if (lk->retry) {
@@ -3316,6 +3458,8 @@ long long bd_model_switch_marker(int dir, const svBitVecVal *word)
 long long bd_model_stat(int dir, int which)
 {
     struct link *lk = &links[dir];
+    if (which >= 240 && which < 240 + START_LAT_STATS)
+        return start_latency_stat(dir, which - 240);
     switch (which) {
     case 0: return lk->nclient;
     case 1: return lk->nframes;
