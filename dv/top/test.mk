@@ -63,8 +63,8 @@ TOP_RETRY_TESTS += stale_init_ack nack_one_way msg_three
 TOP_OPTS_nack_one_way := @period=10,window=12000
 TOP_OPTS_msg_three := @period=10,window=12000
 
-# TX latency with both clients at full rate
-TOP_RETRY_TESTS += txlat_full
+# TX latency with both clients at full rate, and with B's client at full rate while B sends NACKs
+TOP_RETRY_TESTS += txlat_full txlat_nack
 
 # Relock with symbol errors, FAULT words in bypass, credit of bad frames and credit switched on in traffic
 TOP_RETRY_TESTS += relock_errors bypass_fault_word credit_bad_frames credit_enable_running
