@@ -102,7 +102,10 @@ and rebuilds the frames on the line. It then:
   uncorrectable codeword at the poisoned end of the frame that it cuts, as the
   line format specification (Fixed latencies) defines the sample,
 * measures the TX latency of every frame, from the cycle its first segment is
-  accepted to the cycle its first byte leaves on the lanes,
+  accepted to the cycle its first byte leaves on the lanes and to the first
+  cycle of the symbol that holds the header bit of its START block. With retry
+  on only the second is measured, on the first send of each client frame, and
+  replayed STARTs are counted apart,
 * checks time stamps against the cycle in which the first bit of the symbol
   holding the START block header leaves or arrives on the lanes.
 
@@ -338,7 +341,15 @@ until then.
        full rate with 64-byte frames and then mixed frames, so every START
        waits behind a full MAC word buffer and some wait through a marker beat
      - TX latency measured on more than 8,000 frames of each line, at most 24
-       cycles on both lines
+       cycles on both lines, and the START header figures agree with the first
+       byte figures
+   * - ``txlat_nack``
+     - Retry on, credits off, N = 16; B's client at full rate with 64-byte and
+       then mixed frames while a codeword of A's line is lost every 234 cycles,
+       so B's NACK stays outstanding and is resent every 128 cycles; then A's
+       client at full rate too, with a codeword lost every 484 cycles
+     - TX latency of every first send at most 24 cycles on B's line, with at
+       least 1,000 frames taken within 8 beats of a NACK slot request
    * - ``bringup``
      - N = 16, B at +200 ppm, random lane order, skew to 32 cycles and bit
        offsets both ways, 0 to 15 errors a codeword
@@ -712,7 +723,7 @@ on a lock.
      - Run in CI and listed in ``dv/known_issues.txt``, so that a known failure
        does not hide the result of ``make test-top``.
    * - ``make test-top-<test>`` for each retry, credit and counter test, and
-       for ``txlat_full``, ``drop_held``, ``relock_errors`` and
+       for ``txlat_full``, ``txlat_nack``, ``drop_held``, ``relock_errors`` and
        ``bypass_fault_word``
      - One test each
      - A test joins ``make test-top`` once it passes. Until then it is listed in
