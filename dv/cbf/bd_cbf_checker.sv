@@ -24,6 +24,7 @@ module bd_cbf_tx_checker #(
     input logic [        SEGS-1:0] bd_cbf_tx_eop,
     input logic [SEGS*CLASS_W-1:0] bd_cbf_tx_class,
     input logic                    bd_llr_tx_init_done,
+    input logic                    retry_start_discard,
     input logic [       CNT_W-1:0] charged_q          [CLASSES],
     input logic [       CNT_W-1:0] released_q         [CLASSES],
     input logic [       BUF_W-1:0] buf_q              [CLASSES],
@@ -173,11 +174,11 @@ module bd_cbf_tx_checker #(
   a_no_take_at_start :
   assert property (@(posedge clk) disable iff (!rst_n) bd_llr_tx_init_done |-> !tx_ready);
 
-  // The output beat is held while retry is not ready, except that a session
-  // start discards its starts
+  // The output beat is held while retry is not ready, except that a retry
+  // session start discards its starts. A session start with retry off keeps it.
   a_output_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (bd_cbf_tx_valid && !bd_llr_tx_ready && !bd_llr_tx_init_done) |=> bd_cbf_tx_valid && $stable(
+      (bd_cbf_tx_valid && !bd_llr_tx_ready && !retry_start_discard) |=> bd_cbf_tx_valid && $stable(
       bd_cbf_tx_sop
   ) && $stable(
       bd_cbf_tx_eop
@@ -187,7 +188,7 @@ module bd_cbf_tx_checker #(
 
   a_output_discarded :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (bd_cbf_tx_valid && !bd_llr_tx_ready && bd_llr_tx_init_done) |=> (bd_cbf_tx_sop == '0));
+      (bd_cbf_tx_valid && !bd_llr_tx_ready && retry_start_discard) |=> (bd_cbf_tx_sop == '0));
 
   // At most two starts leave in a beat
   a_output_starts :

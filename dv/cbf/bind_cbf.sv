@@ -15,6 +15,7 @@ bind bd_cbf_tx bd_cbf_tx_checker u_checker (
     .bd_cbf_tx_eop      (bd_cbf_tx_eop),
     .bd_cbf_tx_class    (bd_cbf_tx_class),
     .bd_llr_tx_init_done(bd_llr_tx_init_done),
+    .retry_start_discard(retry_start_discard),
     .charged_q          (charged_q),
     .released_q         (released_q),
     .buf_q              (buf_q),

@@ -27,6 +27,7 @@ module tb_cbf;
 
   // Configuration
   logic cfg_credit_en = 1'b1;
+  logic cfg_retry_en = 1'b1;
   logic [CLASSES*15-1:0] cfg_cbf_tx_buf = '0;
   logic [CLASSES*15-1:0] cfg_cbf_rx_buf = '0;
   logic [15:0] cfg_cbf_deadline = 16'd64;
@@ -100,6 +101,7 @@ module tb_cbf;
       .clk                  (clk),
       .rst_n                (rst_n),
       .cfg_credit_en        (cfg_credit_en),
+      .cfg_retry_en         (cfg_retry_en),
       .cfg_cbf_tx_buf       (cfg_cbf_tx_buf),
       .cfg_cbf_rx_buf       (cfg_cbf_rx_buf),
       .cfg_cbf_deadline     (cfg_cbf_deadline),
@@ -1120,8 +1122,9 @@ module tb_cbf;
       model.init_done();
       for (int c = 0; c < CLASSES; c++) pipeline_a[c] = 0;
       // The starts of a beat still waiting for the retry unit belong to the old
-      // session and are discarded
-      if (bd_cbf_tx_valid && !bd_llr_tx_ready) begin
+      // session and are discarded. With retry off the session start follows the
+      // link, and the beat is sent whole.
+      if (bd_cbf_tx_valid && !bd_llr_tx_ready && cfg_retry_en) begin
         frames_discarded += expect_q.size();
         expect_q.delete();
       end
@@ -1227,8 +1230,8 @@ module tb_cbf;
     if (out_prev_stall && (!bd_cbf_tx_valid || flags != out_prev_flags
         || bd_cbf_tx_data != out_prev_data))
       fail("bd_cbf_tx beat changed while bd_llr_tx_ready was low");
-    // A session start discards the starts of a waiting beat
-    out_prev_stall = bd_cbf_tx_valid && !bd_llr_tx_ready && !bd_llr_tx_init_done;
+    // A retry session start discards the starts of a waiting beat
+    out_prev_stall = bd_cbf_tx_valid && !bd_llr_tx_ready && !(bd_llr_tx_init_done && cfg_retry_en);
     out_prev_flags = flags;
     out_prev_data = bd_cbf_tx_data;
 
@@ -2366,6 +2369,45 @@ module tb_cbf;
     finish_traffic();
   endtask
 
+  // With retry off, a frame taken in the last cycle before a link drop waits
+  // for the retry unit across the link's session start and must be sent whole,
+  // because the MAC keeps every frame that the port took
+  task automatic test_dropkeep();
+    int c;
+    int out0;
+    defaults();
+    cfg_retry_en = 0;
+    client_mode = 3;
+    err_pct = 0;
+    // The partner counts the waiting frame in the new session, which has not
+    // charged it, so the sender's balance is not checked here
+    check_loop_a = 0;
+    c = rand_range(0, CLASSES - 1);
+    set_buffers(360, 360, 360, 360);
+    bring_up();
+    for (int round = 0; round < 6; round++) begin
+      int started0;
+      for (int i = 0; i < 5000 && !tx_credit_ok[c]; i++) step();
+      llr_ready_pct = 100;
+      started0 = frames_started;
+      out0 = frames_out;
+      directed_q.push_back(new_frame(c, MAX_BYTES));
+      for (int i = 0; i < 100 && frames_started == started0; i++) step();
+
+      // The retry unit stops at once and the link drops
+      llr_ready_pct = 0;
+      restart_session();
+      run(rand_range(0, 40));
+      llr_ready_pct = 100;
+      wait_out();
+      $display("dropkeep: round %0d, %0d of 1 frame sent, %0d discarded at session starts", round,
+               frames_out - out0, frames_discarded);
+      if (frames_out - out0 != 1) fail($sformatf("round %0d: %0d of 1 frame sent", round, frames_out - out0));
+    end
+    if (frames_discarded != 0) fail($sformatf("%0d frames discarded with retry off", frames_discarded));
+    finish_traffic();
+  endtask
+
   // Counts of one class in each direction pass 2^16
   task automatic test_wrap();
     int c;
@@ -2435,6 +2477,7 @@ module tb_cbf;
       "restart": test_restart();
       "lowbuf": test_lowbuf();
       "dropbeat": test_dropbeat();
+      "dropkeep": test_dropkeep();
       "turn": test_turn();
       "lowmany": test_lowmany();
       "lone": test_lone();

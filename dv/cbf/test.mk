@@ -8,7 +8,7 @@ CBF_CHECKER := $(wildcard dv/cbf/bd_cbf_checker.sv dv/cbf/bind_cbf.sv)
 # Runs as test:seed; known failures run only under their own targets
 CBF_RUNS := obey:1 obey:2 obeylate:1 disobey:1 disobey:2 charge:1 badcharge:1 gated:1 lost:1 rxcount:1 \
 	reset:1 reset:2 drop:1 droplate:1 nocredit:1 creditset:1 wrap:1 turn:1 lowmany:1 lowmany:2 lone:1 \
-	restart:1 lowbuf:1 dropbeat:1
+	restart:1 lowbuf:1 dropbeat:1 dropkeep:1
 CBF_KNOWN_TESTS :=
 CBF_PASSING := $(filter-out $(addsuffix :%,$(CBF_KNOWN_TESTS)),$(CBF_RUNS))
 

@@ -16,6 +16,7 @@ module bd_cbf_tx #(
     input  wire                       clk,
     input  wire                       rst_n,
     input  wire                       cfg_credit_en,
+    input  wire                       cfg_retry_en,
     input  wire [  CLASSES*BUF_W-1:0] cfg_cbf_tx_buf,
     // client TX bus
     input  wire                       tx_valid,
@@ -137,6 +138,17 @@ module bd_cbf_tx #(
     if (!rst_n) running_q <= 1'b0;
     else running_q <= 1'b1;
   end
+
+  // Only a retry session start discards a waiting beat. With retry off the
+  // session start follows the link, and the MAC sends every frame taken before
+  // the drop, so the beat goes on whole. The mode is registered as the retry
+  // unit registers it, to match the kind of session start.
+  reg retry_on_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) retry_on_q <= 1'b0;
+    else retry_on_q <= cfg_retry_en;
+  end
+  wire retry_start_discard = bd_llr_tx_init_done & retry_on_q;
 
   assign tx_ready = bd_llr_tx_ready & running_q & ~bd_llr_tx_init_done & ~restart_stall_q;
   wire accept = tx_valid & tx_ready;
@@ -683,7 +695,8 @@ module bd_cbf_tx #(
         frame_charged_q <= 1'b0;
         // Drop the rest of a frame whose start waits for retry across the
         // session start, as that start is discarded
-        if (bd_cbf_tx_valid & ~bd_llr_tx_ready & frame_new_q) frame_drop_q <= 1'b1;
+        if (retry_start_discard & bd_cbf_tx_valid & ~bd_llr_tx_ready & frame_new_q)
+          frame_drop_q <= 1'b1;
       end
       end_first_s1     <= beat_end_first;
       end_second_s1    <= beat_end_second;
@@ -710,7 +723,7 @@ module bd_cbf_tx #(
       .clk                (clk),
       .rst_n              (rst_n),
       .accept             (accept),
-      .bd_llr_tx_init_done(bd_llr_tx_init_done),
+      .retry_start_discard(retry_start_discard),
       .beat_kept          (beat_kept),
       .start_keep         (start_keep),
       .start_late         (start_late),

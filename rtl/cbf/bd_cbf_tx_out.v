@@ -11,7 +11,7 @@ module bd_cbf_tx_out #(
     input  wire                    rst_n,
     // beat taken from the client and its marks
     input  wire                    accept,
-    input  wire                    bd_llr_tx_init_done,
+    input  wire                    retry_start_discard,
     input  wire                    beat_kept,
     input  wire [        SEGS-1:0] start_keep,
     input  wire [        SEGS-1:0] start_late,
@@ -81,9 +81,10 @@ module bd_cbf_tx_out #(
       carried_drop_q  <= carried_drop;
       err_q           <= tx_err;
       ts_req_q        <= tx_ts_req;
-    end else if (bd_llr_tx_init_done) begin
-      // Discard the starts of a beat that waits across a session start. It was
-      // charged in the old session, and retry would send it in the new one.
+    end else if (retry_start_discard) begin
+      // Discard the starts of a beat that waits across a retry session start.
+      // It was charged in the old session, and retry would send it in the new
+      // one.
       start_keep_q  <= {SEGS{1'b0}};
       start_late_q  <= {SEGS{1'b0}};
       first_drop_q  <= 1'b1;
