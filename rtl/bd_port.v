@@ -1058,6 +1058,7 @@ module bd_port (
       .clk                  (clk_core),
       .rst_n                (rst_core_sync_n),
       .cfg_credit_en        (cfg_credit_en),
+      .cfg_retry_en         (cfg_retry_en),
       .cfg_cbf_tx_buf       (cfg_cbf_tx_buf),
       .cfg_cbf_rx_buf       (cfg_cbf_rx_buf),
       .cfg_cbf_deadline     (cfg_cbf_deadline),

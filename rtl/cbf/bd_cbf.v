@@ -20,6 +20,7 @@ module bd_cbf #(
     input  wire                       rst_n,
     // configuration
     input  wire                       cfg_credit_en,
+    input  wire                       cfg_retry_en,
     input  wire [  CLASSES*BUF_W-1:0] cfg_cbf_tx_buf,
     input  wire [  CLASSES*BUF_W-1:0] cfg_cbf_rx_buf,
     input  wire [         TIME_W-1:0] cfg_cbf_deadline,
@@ -114,6 +115,7 @@ module bd_cbf #(
       .clk                 (clk),
       .rst_n               (rst_n),
       .cfg_credit_en       (cfg_credit_en),
+      .cfg_retry_en        (cfg_retry_en),
       .cfg_cbf_tx_buf      (cfg_cbf_tx_buf),
       .tx_valid            (tx_valid),
       .tx_ready            (tx_ready),
