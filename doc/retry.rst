@@ -601,7 +601,9 @@ while retry is on and its session is up. A frame open on the RX client bus when 
 down still ends with status 5 (error), whatever ended it on the line, exactly
 as with retry on, so it is never delivered as OK. The session signals toward the credit unit follow the
 link: the session is up while the link is up, and it starts when the link comes
-up. ACK_CREDIT messages still carry the credit counts, when the credit unit asks
+up. Such a session start keeps the beat that waits in the credit unit for the
+retry unit, and the MAC sends it whole. Only a retry session start discards the
+starts of that beat. ACK_CREDIT messages still carry the credit counts, when the credit unit asks
 and on the refresh timer. Changing ``CTRL.RETRY_EN`` in traffic drops the session
 and can lose frames, so you should change it only while the link is down.
 

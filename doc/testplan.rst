@@ -1337,6 +1337,11 @@ and ends with a ``PASS`` or ``FAIL`` line. The main loop prints progress every
        discarded at the session start. The partner then holds every release
        while the client sends maximum frames, and must never hold more than its
        360-unit buffer.
+   * - ``dropkeep``
+     - 1
+     - With retry off, six times a maximum frame is taken in the last cycle
+       before a link drop. Each must leave the credit unit whole after the
+       session start that follows the link, and none is discarded.
    * - ``nocredit``
      - 1
      - Credit off: every ``tx_credit_ok`` bit high and nothing dropped, while
