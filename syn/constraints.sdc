@@ -60,6 +60,36 @@ if {[llength $clocks] > 1} {
   }
 }
 
+# Bound the reset assertion across the domains
+# Each reset clears its own side of the crossing at once and the other side through
+# the reset synchronizer of the other domain. A cleared pointer passes a synchronizer
+# in two edges, so both assertions must arrive within one cycle of each other.
+# OpenSTA follows a clear pin into the flop output only with preset and clear arcs
+# enabled, so the cdc run enables them and bounds the assertion at every register
+# output to one period after the reset input, plus the input delay that both paths
+# share. The bound uses -probe, so the other paths through those outputs are kept.
+# Paths that go on through a clear pin into a data pin or an output are cut, because
+# that side is in reset by then. The port run leaves the arcs off, because every
+# unit would need the same cut.
+set cross_reset [get_cells -quiet {*u_rx_in_core.* *u_core_in_rx.*}]
+if {[llength $cross_reset] > 0} {
+  set sta_preset_clear_arcs_enabled 1
+  set resets [get_ports {rst_core_n rst_rx_n}]
+  set clear_pins [all_registers -async_pins]
+  foreach pin $clear_pins {
+    set clear([get_full_name $pin]) 1
+  }
+  set reset_cut [all_outputs]
+  foreach pin [all_registers -data_pins] {
+    if {![info exists clear([get_full_name $pin])]} {
+      lappend reset_cut $pin
+    }
+  }
+  set_false_path -through $clear_pins -to $reset_cut
+  set reset_ends [all_registers -output_pins]
+  set_max_delay -probe [expr {(1 + $io_max) * $period}] -fall_from $resets -to $reset_ends
+}
+
 # Budget the paths between units
 # A path from a register of one unit through gates of another leaves less than
 # the default 60 % outside each side. Each path below gets a share in every unit

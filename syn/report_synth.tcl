@@ -167,6 +167,22 @@ foreach corner {WC BC} {
         [get_full_name [get_property $path endpoint]]]
     }
   }
+
+  # Worst assertion of each reset into each side of the crossing
+  if {[info exists ::reset_ends] && [llength $::reset_ends] > 0} {
+    foreach reset {rst_core_n rst_rx_n} {
+      foreach side {clk_core clk_rx} {
+        set paths [find_timing_paths -path_delay max -corner $corner -group_path_count 1 \
+          -fall_from [get_ports $reset] -to [all_registers -clock $side -output_pins]]
+        if {[llength $paths] == 0} {
+          error "report_synth: no assertion path of $reset into $side at $corner"
+        }
+        set path [lindex $paths 0]
+        emit [format "setup %-2s %-8s %-6s rst %8.1f ps from %s to %s" $corner $side $top \
+          [expr {[$path slack] * 1e12}] $reset [get_full_name [get_property $path endpoint]]]
+      }
+    }
+  }
   foreach unit $units {
     if {![info exists data_pins($unit)] || ![info exists clock_pins($unit)]} {
       error "report_synth: unit $unit has no registers"
@@ -220,6 +236,17 @@ foreach path $failing {
   close $out
   report_checks -path_delay max -corner WC -path_group $clock {*}$filter \
     -fields {fanout} >> $report
+}
+if {[info exists ::reset_ends] && [llength $::reset_ends] > 0} {
+  foreach reset {rst_core_n rst_rx_n} {
+    foreach side {clk_core clk_rx} {
+      set out [open $report a]
+      puts $out "\nAssertion of $reset into $side, WC"
+      close $out
+      report_checks -path_delay max -corner WC -fall_from [get_ports $reset] \
+        -to [all_registers -clock $side -output_pins] -fields {fanout slew} >> $report
+    }
+  }
 }
 foreach unit $units {
   set out [open $report a]
