@@ -25,20 +25,6 @@ proc port_reference {clock} {
   return [list -reference_pin [lindex $pins 0]]
 }
 
-# Constrain every port against every clock
-# A unit with two clocks does not say which domain a port belongs to, so each
-# port gets its delays against both, and the clock groups below leave only the
-# pair in the register's own domain timed.
-set inputs [delete_from_list [all_inputs] [get_ports -quiet {clk clk_core clk_rx}]]
-foreach clock $clocks {
-  set reference [port_reference $clock]
-  set_input_delay -add_delay -max [expr {$io_max * $period}] -clock $clock {*}$reference $inputs
-  set_input_delay -add_delay -min [expr {$io_min * $period}] -clock $clock {*}$reference $inputs
-  set_output_delay -add_delay -max [expr {$io_max * $period}] -clock $clock {*}$reference [all_outputs]
-  set_output_delay -add_delay -min [expr {$io_min * $period}] -clock $clock {*}$reference [all_outputs]
-}
-set reference [port_reference [lindex $clocks 0]]
-
 # Bound paths between the domains
 # The clocks are asynchronous, but the crossing is safe only while every bit of a
 # Gray pointer reaches its synchronizer within one destination period of the others,
@@ -119,6 +105,9 @@ proc port_budget {pattern direction outside {clock_name {}}} {
     set clock [get_clocks $clock_name]
   }
   set reference [port_reference $clock]
+  foreach port $ports {
+    set ::budgeted([get_full_name $port]) 1
+  }
   if {$direction == "input"} {
     set_input_delay -max [expr {$outside * $period}] -clock $clock {*}$reference $ports
     set_input_delay -min [expr {$io_min * $period}] -clock $clock {*}$reference $ports
@@ -206,3 +195,29 @@ port_budget bd_mrx_msg* output 0.3
 port_budget bd_mrx_msg* input 0.7
 port_budget bd_mrx_ev_msg_drop output 0.3
 port_budget bd_mrx_ev_msg_drop input 0.7
+
+# Constrain every other port against every clock
+# A unit with two clocks does not say which domain a port belongs to, so each
+# port gets its delays against both, and the clock groups above leave only the
+# pair in the register's own domain timed. A budgeted port is left out here
+# instead of being set again, because OpenSTA crashed on pcs when set_input_delay
+# replaced the delays of a port that had them against two reference pins.
+set inputs {}
+foreach port [delete_from_list [all_inputs] [get_ports -quiet {clk clk_core clk_rx}]] {
+  if {![info exists ::budgeted([get_full_name $port])]} {
+    lappend inputs $port
+  }
+}
+set outputs {}
+foreach port [all_outputs] {
+  if {![info exists ::budgeted([get_full_name $port])]} {
+    lappend outputs $port
+  }
+}
+foreach clock $clocks {
+  set reference [port_reference $clock]
+  set_input_delay -add_delay -max [expr {$io_max * $period}] -clock $clock {*}$reference $inputs
+  set_input_delay -add_delay -min [expr {$io_min * $period}] -clock $clock {*}$reference $inputs
+  set_output_delay -add_delay -max [expr {$io_max * $period}] -clock $clock {*}$reference $outputs
+  set_output_delay -add_delay -min [expr {$io_min * $period}] -clock $clock {*}$reference $outputs
+}
