@@ -158,8 +158,13 @@ foreach corner {WC BC} {
     foreach {from to} {clk_core clk_rx clk_rx clk_core} {
       set paths [find_timing_paths -path_delay max -corner $corner -group_path_count 1 \
         -from [all_registers -clock $from] -to [all_registers -clock $to]]
+      # A unit with both clocks but no crossing of its own (pcs, lane) has none
       if {[llength $paths] == 0} {
-        error "report_synth: no crossing path from $from to $to at $corner"
+        if {$top eq "bd_cdc" || $top eq "bd_port"} {
+          error "report_synth: no crossing path from $from to $to at $corner"
+        }
+        emit [format "setup %-2s %-8s %-6s crs none, no register path from %s" $corner $to $top $from]
+        continue
       }
       set path [lindex $paths 0]
       emit [format "setup %-2s %-8s %-6s crs %8.1f ps from %s to %s" $corner $to $top \
