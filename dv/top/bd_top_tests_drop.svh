@@ -10,6 +10,8 @@
   int a_starts_after_init = 0;
   int a_inits_placed = 0;
 
+  // Leave the watch out of a gate-level build with a pcs netlist, which has no RTL names inside pcs
+`ifndef BD_GATE_PCS
   always @(posedge clk_a) begin
     logic [63:0] word;
     if (u_port_a.bd_llr_tx_session_up === 1'b1) a_init_placed = 0;
@@ -29,6 +31,7 @@
       end
     end
   end
+`endif
 
   // Short frames fill A's MAC whenever B's receive domain is reset, so A receives remote fault with frames held.
   // Every client frame must reach A's line or be dropped whole and counted once. The model's skip count is only
