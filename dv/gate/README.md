@@ -137,6 +137,10 @@ to reedsolo is bound to ports of `bd_fcor` only (`dv/gate/bd_gate_bind.sv`),
 and the cover modules are left out, because they read RTL names. The retry tests
 also read `bd_cdc_uncorr` inside `bd_port`, so the glue netlist must keep that
 net name.
+The link-drop tests watch the stage-1 TX beat inside `bd_pcs` by its RTL names,
+so a build with the `pcs` netlist defines `BD_GATE_PCS` and leaves that watch
+out. The INIT drop test then cannot pass on that build, but the default test
+does not use the watch.
 
 `GATE_UNITS` chooses the netlists here as for the reset check, and each set of
 netlists gets its own build folder (`build/gate/sim-port-cbf-csr`), with the
