@@ -196,6 +196,12 @@ port_budget bd_mrx_msg* input 0.7
 port_budget bd_mrx_ev_msg_drop output 0.3
 port_budget bd_mrx_ev_msg_drop input 0.7
 
+# START word ACK, cdc 10 %, mrx 60 % and llr 30 %
+# The ACK of the last START word of a beat leaves mrx with the messages of that beat,
+# behind the same late bypass verdict, and llr takes it into a register at once.
+port_budget bd_mrx_ack* output 0.3
+port_budget bd_mrx_ack* input 0.7
+
 # Constrain every other port against every clock
 # A unit with two clocks does not say which domain a port belongs to, so each
 # port gets its delays against both, and the clock groups above leave only the
