@@ -25,20 +25,6 @@ proc port_reference {clock} {
   return [list -reference_pin [lindex $pins 0]]
 }
 
-# Constrain every port against every clock
-# A unit with two clocks does not say which domain a port belongs to, so each
-# port gets its delays against both, and the clock groups below leave only the
-# pair in the register's own domain timed.
-set inputs [delete_from_list [all_inputs] [get_ports -quiet {clk clk_core clk_rx}]]
-foreach clock $clocks {
-  set reference [port_reference $clock]
-  set_input_delay -add_delay -max [expr {$io_max * $period}] -clock $clock {*}$reference $inputs
-  set_input_delay -add_delay -min [expr {$io_min * $period}] -clock $clock {*}$reference $inputs
-  set_output_delay -add_delay -max [expr {$io_max * $period}] -clock $clock {*}$reference [all_outputs]
-  set_output_delay -add_delay -min [expr {$io_min * $period}] -clock $clock {*}$reference [all_outputs]
-}
-set reference [port_reference [lindex $clocks 0]]
-
 # Bound paths between the domains
 # The clocks are asynchronous, but the crossing is safe only while every bit of a
 # Gray pointer reaches its synchronizer within one destination period of the others,
@@ -58,6 +44,36 @@ if {[llength $clocks] > 1} {
   if {[llength $level_sync] > 0} {
     set_false_path -setup -to $level_sync
   }
+}
+
+# Bound the reset assertion across the domains
+# Each reset clears its own side of the crossing at once and the other side through
+# the reset synchronizer of the other domain. A cleared pointer passes a synchronizer
+# in two edges, so both assertions must arrive within one cycle of each other.
+# OpenSTA follows a clear pin into the flop output only with preset and clear arcs
+# enabled, so the cdc run enables them and bounds the assertion at every register
+# output to one period after the reset input, plus the input delay that both paths
+# share. The bound uses -probe, so the other paths through those outputs are kept.
+# Paths that go on through a clear pin into a data pin or an output are cut, because
+# that side is in reset by then. The port run leaves the arcs off, because every
+# unit would need the same cut.
+set cross_reset [get_cells -quiet {*u_rx_in_core.* *u_core_in_rx.*}]
+if {[llength $cross_reset] > 0} {
+  set sta_preset_clear_arcs_enabled 1
+  set resets [get_ports {rst_core_n rst_rx_n}]
+  set clear_pins [all_registers -async_pins]
+  foreach pin $clear_pins {
+    set clear([get_full_name $pin]) 1
+  }
+  set reset_cut [all_outputs]
+  foreach pin [all_registers -data_pins] {
+    if {![info exists clear([get_full_name $pin])]} {
+      lappend reset_cut $pin
+    }
+  }
+  set_false_path -through $clear_pins -to $reset_cut
+  set reset_ends [all_registers -output_pins]
+  set_max_delay -probe [expr {(1 + $io_max) * $period}] -fall_from $resets -to $reset_ends
 }
 
 # Budget the paths between units
@@ -89,6 +105,9 @@ proc port_budget {pattern direction outside {clock_name {}}} {
     set clock [get_clocks $clock_name]
   }
   set reference [port_reference $clock]
+  foreach port $ports {
+    set ::budgeted([get_full_name $port]) 1
+  }
   if {$direction == "input"} {
     set_input_delay -max [expr {$outside * $period}] -clock $clock {*}$reference $ports
     set_input_delay -min [expr {$io_min * $period}] -clock $clock {*}$reference $ports
@@ -176,3 +195,35 @@ port_budget bd_mrx_msg* output 0.3
 port_budget bd_mrx_msg* input 0.7
 port_budget bd_mrx_ev_msg_drop output 0.3
 port_budget bd_mrx_ev_msg_drop input 0.7
+
+# START word ACK, cdc 10 %, mrx 60 % and llr 30 %
+# The ACK of the last START word of a beat leaves mrx with the messages of that beat,
+# behind the same late bypass verdict, and llr takes it into a register at once.
+port_budget bd_mrx_ack* output 0.3
+port_budget bd_mrx_ack* input 0.7
+
+# Constrain every other port against every clock
+# A unit with two clocks does not say which domain a port belongs to, so each
+# port gets its delays against both, and the clock groups above leave only the
+# pair in the register's own domain timed. A budgeted port is left out here
+# instead of being set again, because OpenSTA crashed on pcs when set_input_delay
+# replaced the delays of a port that had them against two reference pins.
+set inputs {}
+foreach port [delete_from_list [all_inputs] [get_ports -quiet {clk clk_core clk_rx}]] {
+  if {![info exists ::budgeted([get_full_name $port])]} {
+    lappend inputs $port
+  }
+}
+set outputs {}
+foreach port [all_outputs] {
+  if {![info exists ::budgeted([get_full_name $port])]} {
+    lappend outputs $port
+  }
+}
+foreach clock $clocks {
+  set reference [port_reference $clock]
+  set_input_delay -add_delay -max [expr {$io_max * $period}] -clock $clock {*}$reference $inputs
+  set_input_delay -add_delay -min [expr {$io_min * $period}] -clock $clock {*}$reference $inputs
+  set_output_delay -add_delay -max [expr {$io_max * $period}] -clock $clock {*}$reference $outputs
+  set_output_delay -add_delay -min [expr {$io_min * $period}] -clock $clock {*}$reference $outputs
+}
