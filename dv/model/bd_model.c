@@ -3557,6 +3557,14 @@ enum {
     RW_WANTED,
     RW_LOOSE,
     RW_BAD_STATUS,
+    RW_CUT_FRAMES,
+    RW_CUT_STATUS,
+    RW_CUT_LATE,
+    RW_CUT_LATE_BAD,
+    RW_EARLY_STATUS,
+    RW_CORE_FRAMES,
+    RW_CORE_BAD,
+    RW_LOOSE_OTHER,
     RW_COUNT
 };
 
@@ -3565,6 +3573,11 @@ struct reset_watch {
     int64_t count[RW_COUNT];
     int64_t by_status[8];
     int reports;
+    int cut_armed;
+    int64_t cut_frames;
+    int64_t cut_assert_fs;
+    int64_t cut_edge_fs;
+    int core_armed;
 };
 
 static struct reset_watch reset_watches[2];
@@ -3606,6 +3619,66 @@ static int64_t reset_watch_match(struct link *lk, int prefix, int *want)
     return -1;
 }
 
+// Core edge at which a segment sampled at time t was driven, edge 1 being the first edge after the RX reset
+static int64_t reset_cut_edge(struct link *lk, struct reset_watch *w, int64_t t)
+{
+    if (w->cut_edge_fs == INT64_MAX || lk->rx_period <= 0)
+        return 0;
+    return (t - w->cut_edge_fs + lk->rx_period / 2) / lk->rx_period;
+}
+
+// Status rule of the last RX reset, for a frame that started on the line before it and ended on the client bus
+// after it: status 5 if its last segment was driven at core edge 2 or later, else the status of its line frame
+static void reset_watch_cut(struct link *lk, int dir, int status)
+{
+    struct reset_watch *w = &reset_watches[dir];
+    int whole_want = -1;
+    int prefix_want = -1;
+    int64_t whole = reset_watch_match(lk, 0, &whole_want);
+    int64_t match = status != ST_ERROR && whole >= 0 ? whole : reset_watch_match(lk, 1, &prefix_want);
+    if (match < 0 || match >= w->cut_frames || lk->bus_now < w->cut_assert_fs)
+        return;
+    int64_t end_edge = reset_cut_edge(lk, w, lk->bus_now);
+    int64_t start_edge = reset_cut_edge(lk, w, lk->rx_seg_time[0]);
+    if (end_edge >= 2) {
+        w->count[RW_CUT_FRAMES]++;
+        w->count[RW_CUT_LATE] += start_edge >= 2;
+        if (status == ST_ERROR)
+            return;
+        w->count[RW_CUT_STATUS]++;
+        w->count[RW_CUT_LATE_BAD] += start_edge >= 2;
+        reset_watch_report(dir, "frame of %d bytes from before the RX reset, %s, first segment driven at core edge %lld "
+                           "and last at edge %lld, ended with status %d, not 5", lk->rx_len,
+                           whole >= 0 ? "whole" : "a prefix of its line frame", (long long)start_edge,
+                           (long long)end_edge, status);
+        return;
+    }
+
+    // Before edge 2 the frame keeps its line frame's own end, status 5 only for a frame cut on the line
+    if (status == ST_ERROR ? prefix_want == -1 || (whole >= 0 && whole_want == ST_ERROR)
+                           : whole >= 0 && (whole_want == status || (status == ST_RETRY && lk->retry)))
+        return;
+    w->count[RW_EARLY_STATUS]++;
+    reset_watch_report(dir, "frame of %d bytes from before the RX reset, last segment driven at core edge %lld, "
+                       "ended with status %d, not its line frame's own status", lk->rx_len, (long long)end_edge, status);
+}
+
+// After a core reset every frame delivered must have started after the restart, so it is whole with its line
+// frame's status, or a prefix ended with status 5 by a link drop
+static void reset_watch_core(struct link *lk, int dir, int status)
+{
+    struct reset_watch *w = &reset_watches[dir];
+    int want = -1;
+    int64_t match = reset_watch_match(lk, status == ST_ERROR, &want);
+    w->count[RW_CORE_FRAMES]++;
+    if (match >= 0 && (status == ST_ERROR || status == want || (status == ST_RETRY && lk->retry)))
+        return;
+    w->count[RW_CORE_BAD]++;
+    reset_watch_report(dir, "frame of %d bytes after a core reset ended with status %d, %s", lk->rx_len, status,
+                       match < 0 ? (status == ST_ERROR ? "no prefix of a line frame" : "not the whole of any line frame")
+                                 : "which its line frame does not carry");
+}
+
 static void reset_watch_frame(struct link *lk, int dir, int status)
 {
     struct reset_watch *w = &reset_watches[dir];
@@ -3615,6 +3688,10 @@ static void reset_watch_frame(struct link *lk, int dir, int status)
         return;
     w->count[RW_FRAMES]++;
     w->by_status[status & 7]++;
+    if (w->cut_armed)
+        reset_watch_cut(lk, dir, status);
+    if (w->core_armed)
+        reset_watch_core(lk, dir, status);
     if (status == ST_OK) {
         match = reset_watch_match(lk, 0, &want);
         if (match >= 0 && want == ST_OK) {
@@ -3657,6 +3734,11 @@ static void reset_watch_frame(struct link *lk, int dir, int status)
         w->count[RW_WANTED]++;
     } else if (w->mode == 2) {
         w->count[RW_LOOSE]++;
+        if (status != ST_POISON) {
+            w->count[RW_LOOSE_OTHER]++;
+            reset_watch_report(dir, "frame of %d bytes ended with status %d, allowed loosely but neither poisoned nor 5",
+                               lk->rx_len, status);
+        }
     } else {
         w->count[RW_BAD_STATUS]++;
         reset_watch_report(dir, "frame of %d bytes ended with status %d, %s", lk->rx_len, status,
@@ -3670,13 +3752,36 @@ void bd_model_reset_watch(int dir, int mode)
     reset_watches[dir].mode = mode;
 }
 
+// The receiver's RX reset is asserted now: every line frame started so far is from before it. The first core edge
+// after it is given next.
+void bd_model_reset_cut(int dir, long long now)
+{
+    struct reset_watch *w = &reset_watches[dir];
+    struct link *lk = &links[dir];
+    w->cut_armed = 1;
+    w->cut_frames = lk->nframes + (lk->in_frame ? 1 : 0);
+    w->cut_assert_fs = now;
+    w->cut_edge_fs = INT64_MAX;
+}
+
+void bd_model_reset_cut_edge(int dir, long long edge)
+{
+    reset_watches[dir].cut_edge_fs = edge;
+}
+
+// The receiver's core reset has ended; judge every frame delivered from now on
+void bd_model_reset_core(int dir)
+{
+    reset_watches[dir].core_armed = 1;
+}
+
 long long bd_model_reset_count(int dir, int which)
 {
     struct reset_watch *w = &reset_watches[dir];
     if (which >= 0 && which < RW_COUNT)
         return w->count[which];
-    if (which >= 16 && which < 24)
-        return w->by_status[which - 16];
+    if (which >= 32 && which < 40)
+        return w->by_status[which - 32];
     return 0;
 }
 
