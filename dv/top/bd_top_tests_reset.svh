@@ -636,6 +636,15 @@
     input int dir,
     input int which
   );
+  import "DPI-C" function void bd_model_reset_cut(
+    input int dir,
+    input longint now
+  );
+  import "DPI-C" function void bd_model_reset_cut_edge(
+    input int dir,
+    input longint edge_fs
+  );
+  import "DPI-C" function void bd_model_reset_core(input int dir);
 
   localparam int RW_FRAMES = 0;
   localparam int RW_OK = 1;
@@ -646,7 +655,15 @@
   localparam int RW_WANTED = 6;
   localparam int RW_LOOSE = 7;
   localparam int RW_BAD_STATUS = 8;
-  localparam int RW_STATUS = 16;
+  localparam int RW_CUT_FRAMES = 9;
+  localparam int RW_CUT_STATUS = 10;
+  localparam int RW_CUT_LATE = 11;
+  localparam int RW_CUT_LATE_BAD = 12;
+  localparam int RW_EARLY_STATUS = 13;
+  localparam int RW_CORE_FRAMES = 14;
+  localparam int RW_CORE_BAD = 15;
+  localparam int RW_LOOSE_OTHER = 16;
+  localparam int RW_STATUS = 32;
   localparam int WATCH_STRICT = 1;
   localparam int WATCH_LOOSE = 2;
 
@@ -657,17 +674,25 @@
   string phase_kind_names[PHASE_KINDS] = '{"in a frame", "between frames", "in a marker beat", "in an idle beat"};
 
   // B's client RX bus, sampled like the monitor samples it. A frame open at a core reset is ended by the end mark
-  // that follows it.
+  // that follows it. Any other end outside a frame is the tail of a frame whose start was not delivered.
   bit bus_b_open;
   bit bus_b_idle;
   bit bus_b_mid;
   bit bus_b_ended;
+  bit bus_b_mark_due;
   longint bus_b_opened;
   int bus_b_end_status[$];
+  int bus_b_tails;
 
   always @(posedge clk_b) begin
+    automatic bit mark = 0;
     bus_b_mid = 0;
     bus_b_ended = 0;
+    if (!b_core_n) bus_b_mark_due = 1;
+    if (b_if.rx_valid && bus_b_mark_due) begin
+      mark = b_if.rx_sop == 8'h00 && b_if.rx_eop == 8'h01 && b_if.rx_status[2:0] == BD_ST_ERROR;
+      bus_b_mark_due = 0;
+    end
     if (b_if.rx_valid) begin
       for (int s = 0; s < 8; s++) begin
         if (b_if.rx_sop[s]) begin
@@ -676,6 +701,12 @@
         end
         if (b_if.rx_eop[s]) begin
           if (bus_b_open) bus_b_end_status.push_back(int'(b_if.rx_status[3*s+:3]));
+          else if (!mark) begin
+            bus_b_tails++;
+            if (bus_b_tails <= 4)
+              $display("[%0d] B's bus ends a frame in segment %0d with status %0d, but no frame is open", cycle, s,
+                       b_if.rx_status[3*s+:3]);
+          end
           bus_b_open = 0;
           bus_b_ended = 1;
         end
@@ -789,6 +820,7 @@
       if (retry) bd_model_rx_reset(0);
     end else begin
       b_rx_n = 1'b0;
+      bd_model_reset_cut(0, now_fs());
     end
     $display("[%0d] phase %0d: %s asserted %s, %0d cycles after the trigger and %0d/8 of a cycle after the edge, held %0d cycles (bus %s)",
              cycle, p, name, phase_kind_names[kind], offsets[kind], eighths, hold,
@@ -798,15 +830,21 @@
     fork
       domain_edges(core, hold);
       if (!core) begin
-        repeat (2) @(posedge clk_b);
+        @(posedge clk_b);
+        bd_model_reset_cut_edge(0, now_fs());
+        @(posedge clk_b);
         #1;
         open_at_reset = bus_b_open;
         ends_at_reset = bus_b_end_status.size();
       end
     join
     after_edge(2);
-    if (core) b_core_n = 1'b1;
-    else b_rx_n = 1'b1;
+    if (core) begin
+      b_core_n = 1'b1;
+      bd_model_reset_core(0);
+    end else begin
+      b_rx_n = 1'b1;
+    end
 
     // Access in the first cycle after the reset ends. The core reset also gives the end mark in that cycle, and the
     // RX reset ends the frame open on B's bus with status 5.
@@ -880,6 +918,86 @@
              monitor_b.frames);
   endtask
 
+  // RX reset rounds at random points of back-to-back frames of 64 to 3,064 bytes, so that frames which crossed
+  // whole before the reset still start on B's bus at core edge 2 or later
+  localparam int SHORT_ROUNDS = 40;
+  localparam int SHORT_QUEUE = 48;
+
+  longint short_cut_frames;
+  longint short_cut_late;
+
+  task automatic short_frames_top_up();
+    while (driver_a.pending() < SHORT_QUEUE) begin
+      bd_top_frame f = random_frame($urandom_range(3060, 60), $urandom_range(7, 0), 0);
+      driver_a.add(f);
+    end
+  endtask
+
+  task automatic rx_reset_round(input bit retry, input int r);
+    int wait_edges = $urandom_range(400, 20);
+    int eighths = $urandom_range(7, 1);
+    int hold = $urandom_range(24, 2);
+    longint cut0 = bd_model_reset_count(0, RW_CUT_FRAMES);
+    longint late0 = bd_model_reset_count(0, RW_CUT_LATE);
+    longint bad0 = bd_model_reset_count(0, RW_CUT_STATUS);
+    longint acks_ab = bd_model_stat(0, STAT_INIT_ACKS);
+    longint acks_ba = bd_model_stat(1, STAT_INIT_ACKS);
+    bit up;
+    int took;
+
+    // Assert at a random edge and fraction of a cycle in the traffic
+    short_frames_top_up();
+    repeat (wait_edges) @(posedge clk_b);
+    after_edge(eighths);
+    garble(0, 1);
+    garble(1, 1);
+    b_rx_n = 1'b0;
+    bd_model_reset_cut(0, now_fs());
+    fork
+      domain_edges(0, hold);
+      begin
+        @(posedge clk_b);
+        bd_model_reset_cut_edge(0, now_fs());
+      end
+    join
+    after_edge(2);
+    b_rx_n = 1'b1;
+
+    wait_link(30000, up, took);
+    check(up, $sformatf("round %0d: link back up after B RX reset", r));
+    if (retry && up) begin
+      wait_new_sessions(acks_ab, acks_ba, 20000, up);
+      check(up, $sformatf("round %0d: new sessions both ways after B RX reset", r));
+    end
+    cycles_a(int'(4.0 * 5.44) + 100);
+    garble(0, 0);
+    garble(1, 0);
+    short_cut_frames += bd_model_reset_count(0, RW_CUT_FRAMES) - cut0;
+    short_cut_late += bd_model_reset_count(0, RW_CUT_LATE) - late0;
+    $display("[%0d] round %0d: B RX reset %0d edges into the traffic, %0d/8 of a cycle after the edge, held %0d cycles; %0d frames from before it ended at core edge 2 or later, %0d of them started there, %0d not with status 5",
+             cycle, r, wait_edges, eighths, hold, bd_model_reset_count(0, RW_CUT_FRAMES) - cut0,
+             bd_model_reset_count(0, RW_CUT_LATE) - late0, bd_model_reset_count(0, RW_CUT_STATUS) - bad0);
+  endtask
+
+  task automatic rx_reset_rounds(input bit retry);
+    longint bad0 = bd_model_reset_count(0, RW_CUT_STATUS);
+    longint late_bad0 = bd_model_reset_count(0, RW_CUT_LATE_BAD);
+    driver_a.idle_percent = 0;
+    $display("[%0d] B RX reset at %0d random points of back-to-back frames of 64 to 3,064 bytes from A", cycle,
+             SHORT_ROUNDS);
+    for (int r = 0; r < SHORT_ROUNDS; r++) rx_reset_round(retry, r);
+    $display("[%0d] random rounds: %0d frames from before a reset ended at core edge 2 or later, %0d of them started there, %0d of those not with status 5",
+             cycle, short_cut_frames, short_cut_late, bd_model_reset_count(0, RW_CUT_LATE_BAD) - late_bad0);
+    // With retry on, the retry receiver drops a start that reaches it after the link falls
+    if (retry)
+      check(short_cut_frames > 0, "random rounds: frames from before a reset ended on B's bus at core edge 2 or later");
+    else
+      check(short_cut_late > 0, "random rounds: frames from before a reset started on B's bus at core edge 2 or later");
+    check(bd_model_reset_count(0, RW_CUT_STATUS) == bad0,
+          $sformatf("random rounds: every frame from before a reset that ended at core edge 2 or later ended with status 5 (%0d did not, %0d of them started at edge 2 or later)",
+                    bd_model_reset_count(0, RW_CUT_STATUS) - bad0, bd_model_reset_count(0, RW_CUT_LATE_BAD) - late_bad0));
+  endtask
+
   // Frames of one direction by how they ended while the watch ran
   task automatic report_watch(input int dir, input bit loose);
     string name = dir == 0 ? "A to B" : "B to A";
@@ -907,7 +1025,8 @@
     int buffers[8];
     string name = core ? "B core reset" : "B RX reset";
     longint skipped0;
-    watchdog_limit = 400000;
+    longint phase_cut_bad, phase_early_bad;
+    watchdog_limit = core ? 400000 : 400000 + SHORT_ROUNDS * 4000;
     void'(equal_buffers(128, buffers));
     if (retry) start_link(1, 0, 2, buffers, up);
     else start_short(up);
@@ -921,6 +1040,9 @@
     cycles_a(600);
     $display("[%0d] %s at %0d phases, retry %s", cycle, name, RESET_PHASES, retry ? "on" : "off");
     for (int p = 0; p < RESET_PHASES; p++) reset_phase(core, retry, p, buffers);
+    phase_cut_bad = bd_model_reset_count(0, RW_CUT_STATUS);
+    phase_early_bad = bd_model_reset_count(0, RW_EARLY_STATUS);
+    if (!core) rx_reset_rounds(retry);
 
     // Traffic after the last reset
     load(driver_a, "mixed.pcap", 1);
@@ -949,6 +1071,36 @@
                $sformatf("%s: every frame open on B's bus at a reset ended with status 5 (%0d of %0d)", name,
                          phase_cut_error, phase_open_at_reset));
     check(phase_left_open == 0, "no frame left open on either client bus");
+
+    // Statuses of the frames cut by or delivered across each reset, as the interface description gives them
+    $display("[%0d] %s: %0d frame ends outside a frame on B's bus", cycle, name, bus_b_tails);
+    check(bus_b_tails == 0, $sformatf("%s: no tail of a frame whose start was not delivered on B's bus (%0d)", name,
+                                      bus_b_tails));
+    if (core) begin
+      $display("[%0d] %s: %0d frames delivered to B after a core reset, %0d of them neither whole with the line frame's status nor a prefix ended with status 5",
+               cycle, name, bd_model_reset_count(0, RW_CORE_FRAMES), bd_model_reset_count(0, RW_CORE_BAD));
+      check(bd_model_reset_count(0, RW_CORE_FRAMES) > 0 && bd_model_reset_count(0, RW_CORE_BAD) == 0,
+            $sformatf("%s: every frame B delivered after a core reset started after the restart, whole with its own status or ended with status 5 (%0d did not)",
+                      name, bd_model_reset_count(0, RW_CORE_BAD)));
+
+      // B's stream stops mid-codeword, so a frame of B's that A receives across it ends poisoned, or with status 5
+      // once A's link is down
+      check(bd_model_reset_count(1, RW_LOOSE_OTHER) == 0,
+            $sformatf("%s: every frame of B's cut by the reset ended at A poisoned or with status 5 (%0d other ends)",
+                      name, bd_model_reset_count(1, RW_LOOSE_OTHER)));
+    end else begin
+      $display("[%0d] %s: %0d frames from before a reset ended on B's bus at core edge 2 or later (%0d started there), %0d not with status 5; %0d ends before edge 2 not with the line frame's own status",
+               cycle, name, bd_model_reset_count(0, RW_CUT_FRAMES), bd_model_reset_count(0, RW_CUT_LATE),
+               bd_model_reset_count(0, RW_CUT_STATUS), bd_model_reset_count(0, RW_EARLY_STATUS));
+      check(bd_model_reset_count(0, RW_CUT_FRAMES) > 0 && phase_cut_bad == 0,
+            $sformatf("%s phases: every frame from before a reset whose last segment was driven at core edge 2 or later ended with status 5 (%0d did not)",
+                      name, phase_cut_bad));
+      check(phase_early_bad == 0, $sformatf("%s phases: every frame from before a reset that ended by core edge 1 kept its line frame's own status (%0d did not)",
+                                            name, phase_early_bad));
+      check(bd_model_reset_count(0, RW_EARLY_STATUS) == phase_early_bad,
+            $sformatf("%s random rounds: every frame from before a reset that ended by core edge 1 kept its line frame's own status (%0d did not)",
+                      name, bd_model_reset_count(0, RW_EARLY_STATUS) - phase_early_bad));
+    end
     report_watch(0, 0);
     report_watch(1, core);
     if (retry) begin
