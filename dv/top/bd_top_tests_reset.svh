@@ -919,8 +919,10 @@
   endtask
 
   // RX reset rounds at random points of back-to-back frames of 64 to 3,064 bytes, so that frames which crossed
-  // whole before the reset still start on B's bus at core edge 2 or later
-  localparam int SHORT_ROUNDS = 40;
+  // whole before the reset still start on B's bus at core edge 2 or later. A round with retry on also waits for new
+  // sessions, about 2,100 cycles, so that test runs fewer rounds.
+  localparam int SHORT_ROUNDS = 100;
+  localparam int SHORT_ROUNDS_RETRY = 40;
   localparam int SHORT_QUEUE = 48;
 
   longint short_cut_frames;
@@ -980,14 +982,16 @@
   endtask
 
   task automatic rx_reset_rounds(input bit retry);
+    int rounds = retry ? SHORT_ROUNDS_RETRY : SHORT_ROUNDS;
     longint bad0 = bd_model_reset_count(0, RW_CUT_STATUS);
     longint late_bad0 = bd_model_reset_count(0, RW_CUT_LATE_BAD);
     driver_a.idle_percent = 0;
     $display("[%0d] B RX reset at %0d random points of back-to-back frames of 64 to 3,064 bytes from A", cycle,
-             SHORT_ROUNDS);
-    for (int r = 0; r < SHORT_ROUNDS; r++) rx_reset_round(retry, r);
+             rounds);
+    for (int r = 0; r < rounds; r++) rx_reset_round(retry, r);
     $display("[%0d] random rounds: %0d frames from before a reset ended at core edge 2 or later, %0d of them started there, %0d of those not with status 5",
              cycle, short_cut_frames, short_cut_late, bd_model_reset_count(0, RW_CUT_LATE_BAD) - late_bad0);
+
     // With retry on, the retry receiver drops a start that reaches it after the link falls
     if (retry)
       check(short_cut_frames > 0, "random rounds: frames from before a reset ended on B's bus at core edge 2 or later");
