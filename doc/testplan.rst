@@ -591,10 +591,16 @@ port restarts its own counts at 0.
      - Retry off, B's RX or core reset at 20 moments of mixed traffic (in a
        frame, between frames, in a marker beat, in an idle beat), B's clock
        150 ppm fast, APB access in the first cycle after each reset
-     - Every frame on B's client bus whole with the model's status or ended
-       with status 5, every OK frame exact, none left open
+     - Every frame from before an RX reset whose last segment is driven at
+       core edge 2 or later ends with status 5, and every earlier end keeps
+       its own status. After a core reset no tail of a frame is delivered,
+       every frame is whole with its own status or ends with status 5, and A
+       ends B's cut frames poisoned or with status 5. Every OK frame is exact
+       and none is left open. ``reset_phases_rx`` then adds 100 RX resets at
+       random points of back-to-back frames of 64 to 3,064 bytes
    * - ``reset_phases_rx_retry``, ``reset_phases_core_retry``
-     - The same with retry on
+     - The same with retry on, and 40 random RX resets in
+       ``reset_phases_rx_retry``
      - As above, and every frame once and in order after the link returns
    * - ``ack_round_trip``
      - Retry and credits on, 425 cycles of line delay each way, 9,216-byte
@@ -912,19 +918,24 @@ counter.
      - fail (known issue)
      - 4 of 4 cut frames end with status 5 and the counter agrees, but 38 of
        B's client frames are missing from B's line while the link is down
-   * - ``reset_phases_rx``, ``reset_phases_rx_retry``
-     - fail (known issue)
-     - Every OK frame exact and every frame ended; with retry on every frame
-       once and in order. 13 of 18 and 15 of 17 frames open at a reset end with
-       status 5, the others with status 0 when the crossing restarts, and cut
-       frames can end poisoned
+   * - ``reset_phases_rx``
+     - pass
+     - 216 checks. 161 frames from before a reset ended at edge 2 or later (44
+       of them starting there), and 134 more in the random rounds (36 starting
+       there), all with status 5
+   * - ``reset_phases_rx_retry``
+     - pass
+     - 223 checks. 47 frames ended at edge 2 or later, all with status 5. None
+       started there, because the retry receiver takes no start after the link
+       falls
    * - ``reset_phases_core``
-     - fail (known issue)
-     - Every OK frame exact, every end mark and first-cycle access pass, but 8
-       frames that are not whole end poisoned after the restart
+     - pass
+     - 113 checks. No tail delivered, 680 frames after a core reset, none bad,
+       and A ended 19 of B's cut frames poisoned
    * - ``reset_phases_core_retry``
      - pass
-     - Every frame once and in order after the link returns
+     - 142 checks. No tail delivered, 688 frames after a core reset, none bad,
+       and every frame once and in order after the link returns
    * - ``ack_round_trip``
      - fail (known issue)
      - ACK age 313 and 326 cycles against 342 (9,216 bytes), 128 and 173

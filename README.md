@@ -152,7 +152,7 @@ make target that measured it.
 | Bypass switch with retry on | nothing lost, repeated or reordered | every frame once and in order, 15 frames replayed over 14 switches | `make test-top-bypass_switch_retry` |
 | Link cut with a frame open on the client RX bus, retry off and on | RX DROP_LINK_DOWN as the model | 1 at B and 0 at A, as predicted | `make test-top-link_down`, `make test-top-link_down_retry` |
 | Frame cut by a link drop, retry off | ends with status 5, counted; a frame the sender drops while the link is down is counted in TX DROP_LINK_DOWN | 4 of 4 cut frames end with status 5, RX DROP_LINK_DOWN 4; none of B's 128 client frames missing from B's line, because the MAC keeps the frames it holds through the fault | `make test-top-link_down_cut` |
-| Frames across RX and core resets at 20 phases each, retry off and on | every OK frame whole and exact, every frame ended, once and in order with retry on | every OK frame whole and exact and every frame ended in all four tests, once and in order with retry on; the status of some cut frames differs from the interface description (see the known issues) | `make test-top-reset_phases_rx`, `make test-top-reset_phases_core`, `make test-top-reset_phases_rx_retry`, `make test-top-reset_phases_core_retry` |
+| Frames across RX and core resets at 20 phases each, retry off and on | every OK frame whole and exact, every frame ended, once and in order with retry on | every OK frame whole and exact and every frame ended in all four tests, once and in order with retry on, and every status across each reset as the interface description gives it; 100 RX resets at random points of back-to-back frames (40 with retry on) end every frame that crossed whole and reached the client bus from core edge 2 with status 5 | `make test-top-reset_phases_rx`, `make test-top-reset_phases_core`, `make test-top-reset_phases_rx_retry`, `make test-top-reset_phases_core_retry` |
 | Counts with three classes low throughout and five at full rate, 9,216-byte frames the other way | a changed count on the lanes within 17G + 72 cycles, a low class within 7G + 42; the test checks the older, tighter 5,387 and 2,237 cycles | longest 5,036 cycles for a full-rate class and 2,166 for a low class; 400.000 Gb/s each way | `make test-top-credit_low_three` |
 | ACK age and rate at the 850-cycle round trip of the budget (322 cycles of line each way), retry and credits on | ACK within F + 20 cycles while frames flow (106 with the model's decoding), 400 Gb/s each way, the sender never held by the replay buffer | ACK age 26 cycles with 9,216-byte frames and 93 with mixed frames; at most 803 and 836 of 1,024 beats in the replay buffer; 400.000 Gb/s each way | `make test-top-ack_round_trip_budget` |
 | The same with 425 cycles of line each way | as above | fails with 9,216-byte frames; the figures and their conditions are in the known issues | `make test-top-ack_round_trip` |
@@ -280,7 +280,7 @@ which run in CI and are reported without failing it.
 | Unit timing and synthesis time | Timed alone, `pcs`, `fcor`, `fkes`, `mrx`, `lane` and `llr` fail on paths that start or end at another unit (`syn/README.rst`), and every one of them passes in the port. `mrx` needs about an hour of processor time in abc, so `make synth` passes its one-hour wall-time limit on a loaded machine. The runs that made the `lane` and `mrx` netlists were let run past that limit by hand. The port timing run needs about 9 GB, so it cannot run beside a detailed route, and two runs of this release were ended for memory before the third finished. |
 | Layout (`make pnr`) | `csr` (from the RTL before the duplicate event was widened) and `fsyn` at 20 symbols pass, laid out whole. `cbf` from this release's RTL passes, laid out whole. Its netlist was not run in a top-level test or from X at gate level. `fcor`, `pcs`, `llr`, `mtx`, `mrx` and `csr` changed in this release and were not laid out again; of them only `csr` had a layout, from older RTL. At 20 symbols `fenc` is 71,527 cells (gearbox module 45,789, parity step 35,360), `fkes` 86,710 (one engine of 55,656) and `fcor` 173,261 (Forney stage 56,168, each error value bank 26,005), so each still has one part past 40,000 cells. `cdc`, `pcs`, `llr`, `lane`, `mtx` and `mrx` have no reduced-size parameters and were not laid out. A detailed route of 20,000 to 45,000 cells needs 10.5 to 13 GB, so one layout runs at a time. |
 | Statistics gaps | Crossing insertions are counted in every core cycle without a beat between frames, parity gaps included, so only a bound is checked. |
-| Resets and link drops at the top level | In the previous release, frames cut by an RX reset in `reset_phases_rx` and its retry twin were seen to end poisoned (status 3) where the interface description gives status 5, and in `reset_phases_core` some frames that were not whole ended poisoned after a core reset, where the interface description delivers only frames that start after the restart. The four reset-phase tests pass in this release and do not check those statuses, so whether they still occur is not known. Every OK frame was whole and exact. A frame that crossed whole before an RX reset and ended at edge 2 or later with status 0 is mended and tested at unit level (`make test-llr-rx_reset_short`, `make test-llr-rx_reset_short_retry`), but no top-level test reproduces it. |
+| Resets at the top level | The four reset-phase tests check the statuses that the interface description gives across each reset, and pass. Without the retry receiver's mend for a start after a link fall, 3 of the frames that crossed whole end with status 0 in `reset_phases_rx`, so that check can fail. The core-reset checks have not been shown to fail on faulty RTL, because the crossing reset rework that mended the poisoned ends no longer reverses cleanly. |
 | Synthesis size | At 100 symbols a cycle `lane` is 528,389 cells, `fcor` 367,799, `mrx` 309,558, `mtx` 237,493 and `fkes` 193,611. The marker candidate list of this release added 118,714 cells to `lane`. |
 | Inputs through `llr` | `bd_pcs_msg_ready`, the `bd_cbf_cr_*` inputs and `bd_cbf_hold_init_ack` now end at registers in `llr`, and the sent report to `cbf` leaves `llr` registers with a 10 % input budget at `cbf`. No unit was synthesized again after this change, so the unit and port timing figures are from the RTL before it. The NACK leaves 15 to 17 cycles after the uncorrectable flag, 2 more than before. |
 | Gate-level top-level test | `make gate-test` has passed only with some units as netlists (the glue with `cbf`, `csr`, `cdc`, `pcs` and `llr`, and the glue with `fcor`) and RTL for the rest. The whole port has not run a top-level test as netlists, because its Verilator step would need far more memory than the machine leaves beside other jobs, and more than an hour (1,027 s and 4.6 GB for the Verilator step of 311,558 cells). The reset check from X passes on the whole port as netlists. |
