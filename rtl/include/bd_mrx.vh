@@ -46,6 +46,10 @@ localparam integer BD_MRX_BEAT_SEGS = 9;
 localparam integer BD_MRX_FIFO_DEPTH = 64;
 localparam integer BD_MRX_FIFO_AW = 6;
 
+// Frame starts that the receive path can hold behind delineation: the buffer, the half
+// segment and two starts in each of the three beat registers after the buffer
+localparam integer BD_MRX_HELD_W = 7;
+
 // Length error of a frame cut at the maximum length, kept apart up to the client bus
 localparam [2:0] BD_MRX_ST_OVER = 3'd6;
 

@@ -30,6 +30,7 @@ module bd_mrx (
     bd_mrx_msg,
     bd_mrx_ack_valid,
     bd_mrx_ack,
+    bd_mrx_held_starts,
     bd_mrx_ev_frames,
     bd_mrx_ev_bytes,
     bd_mrx_ev_bins,
@@ -89,6 +90,9 @@ module bd_mrx (
   output wire [BD_BLOCKS_PER_BEAT * BD_MSG_W-1:0] bd_mrx_msg;
   output wire bd_mrx_ack_valid;
   output wire [BD_SEQ_W-1:0] bd_mrx_ack;
+
+  // frame starts behind delineation that the client bus has still to carry
+  output wire [BD_MRX_HELD_W-1:0] bd_mrx_held_starts;
 
   // statistics events
   output wire [BD_MRX_EV_W-1:0] bd_mrx_ev_frames;
@@ -151,6 +155,7 @@ module bd_mrx (
   wire bd_mrx_delin_tail_open;
   wire bd_mrx_delin_pend;
   wire bd_mrx_delin_carry_ts;
+  wire bd_mrx_delin_pend_start;
   wire [BD_MRX_STAMPS-1:0] bd_mrx_delin_sof_s1;
   wire [BD_MRX_STAMPS*BD_TIME_W-1:0] bd_mrx_delin_sof_time_s1;
   wire [BD_MRX_STAMPS*BD_MRX_AGE_W-1:0] bd_mrx_delin_sof_age_s1;
@@ -175,6 +180,7 @@ module bd_mrx (
       .bd_mrx_delin_tail_open   (bd_mrx_delin_tail_open),
       .bd_mrx_delin_pend        (bd_mrx_delin_pend),
       .bd_mrx_delin_carry_ts    (bd_mrx_delin_carry_ts),
+      .bd_mrx_delin_pend_start  (bd_mrx_delin_pend_start),
       .time_now                 (time_s0),
       .bd_mrx_delin_sof_s1      (bd_mrx_delin_sof_s1),
       .bd_mrx_delin_sof_time_s1 (bd_mrx_delin_sof_time_s1),
@@ -193,6 +199,7 @@ module bd_mrx (
   wire                               bd_mrx_fifo_valid_s2;
   wire [BD_MRX_SE_W*BD_MRX_SEGS-1:0] bd_mrx_fifo_seg_s2;
   wire [          BD_MRX_STAMPS-1:0] bd_mrx_fifo_ts_keep_s1;
+  wire [           BD_MRX_FIFO_AW:0] bd_mrx_fifo_starts;
 
   bd_mrx_fifo u_fifo (
       .clk                      (clk),
@@ -207,8 +214,38 @@ module bd_mrx (
       .bd_mrx_fifo_valid_s2     (bd_mrx_fifo_valid_s2),
       .bd_mrx_fifo_seg_s2       (bd_mrx_fifo_seg_s2),
       .bd_mrx_fifo_ts_keep_s1   (bd_mrx_fifo_ts_keep_s1),
+      .bd_mrx_fifo_starts       (bd_mrx_fifo_starts),
       .bd_mrx_ev_overflow       (bd_mrx_ev_overflow)
   );
+
+  // Count the starts of the two beats in the FCS stages, so that the retry unit can tell which
+  // starts were on the line ahead of a message
+  reg [1:0] starts_s2;
+  reg [1:0] starts_s3;
+  reg [1:0] starts_s4;
+  integer k;
+
+  always @(*) begin
+    starts_s2 = 2'd0;
+    for (k = 0; k < BD_MRX_SEGS; k = k + 1) begin
+      if (bd_mrx_fifo_valid_s2 && bd_mrx_fifo_seg_s2[BD_MRX_SE_W*k+BD_MRX_SE_SOP])
+        starts_s2 = starts_s2 + 2'd1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      starts_s3 <= 2'd0;
+      starts_s4 <= 2'd0;
+    end else begin
+      starts_s3 <= starts_s2;
+      starts_s4 <= starts_s3;
+    end
+  end
+
+  assign bd_mrx_held_starts = {{(BD_MRX_HELD_W - BD_MRX_FIFO_AW - 1) {1'b0}}, bd_mrx_fifo_starts} +
+      {{(BD_MRX_HELD_W - 2) {1'b0}}, starts_s3} + {{(BD_MRX_HELD_W - 2) {1'b0}}, starts_s4} +
+      {{(BD_MRX_HELD_W - 1) {1'b0}}, bd_mrx_delin_pend_start};
 
   // Time stamps
   wire [BD_MRX_STAMPS-1:0] bd_mrx_ts_pop;

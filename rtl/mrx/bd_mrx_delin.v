@@ -19,6 +19,7 @@ module bd_mrx_delin (
     bd_mrx_delin_tail_open,
     bd_mrx_delin_pend,
     bd_mrx_delin_carry_ts,
+    bd_mrx_delin_pend_start,
     time_now,
     bd_mrx_delin_sof_s1,
     bd_mrx_delin_sof_time_s1,
@@ -68,6 +69,9 @@ module bd_mrx_delin (
   // segment kept for the next beat holds a stamped frame start
   output wire bd_mrx_delin_pend;
   output wire bd_mrx_delin_carry_ts;
+
+  // the half segment kept for the next beat holds a frame start
+  output wire bd_mrx_delin_pend_start;
   input wire [BD_TIME_W-1:0] time_now;
 
   // frames that reached their first byte, with their start time and age
@@ -550,6 +554,8 @@ module bd_mrx_delin (
   // hold it unchanged
   assign bd_mrx_delin_carry_ts = pend_next & (~pend | (count_c != {SEG_IDX_W{1'b0}})) &
       pend_seg_c[BD_MRX_SE_SOP] & pend_seg_c[BD_MRX_SE_TS];
+
+  assign bd_mrx_delin_pend_start = pend & pend_seg[BD_MRX_SE_SOP];
 
   // Payload registers need no reset
   always @(posedge clk) begin

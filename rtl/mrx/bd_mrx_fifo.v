@@ -13,6 +13,7 @@ module bd_mrx_fifo (
     bd_mrx_fifo_valid_s2,
     bd_mrx_fifo_seg_s2,
     bd_mrx_fifo_ts_keep_s1,
+    bd_mrx_fifo_starts,
     bd_mrx_ev_overflow
 );
 
@@ -49,6 +50,9 @@ module bd_mrx_fifo (
 
   // stamps of the beat whose frame starts were kept
   output reg [STAMPS-1:0] bd_mrx_fifo_ts_keep_s1;
+
+  // frame starts held in the buffer and its output beat
+  output reg [FILL_W-1:0] bd_mrx_fifo_starts;
   output reg bd_mrx_ev_overflow;
 
   wire [SW*BD_MRX_FIFO_DEPTH-1:0] mem_flat;
@@ -198,6 +202,22 @@ module bd_mrx_fifo (
     end
   end
 
+  // Count the starts written, and those that leave the output beat. The output beat is
+  // counted with the buffer so that the count is not taken behind the read selection.
+  reg [3:0] starts_written;
+  reg [3:0] starts_out;
+  always @(*) begin
+    starts_written = 4'd0;
+    for (j = 0; j < SEGS_IN; j = j + 1) begin
+      if (fits[j] && bd_mrx_delin_seg[SW*j+BD_MRX_SE_SOP]) starts_written = starts_written + 4'd1;
+    end
+    starts_out = 4'd0;
+    for (j = 0; j < BD_MRX_SEGS; j = j + 1) begin
+      if (bd_mrx_fifo_valid_s2 && bd_mrx_fifo_seg_s2[SW*j+BD_MRX_SE_SOP])
+        starts_out = starts_out + 4'd1;
+    end
+  end
+
   // Decide now on a stamped start that the beat leaves in its half segment, by reserving its
   // slot and stamp, because its stamp goes to the queue before the segment arrives
   wire carry_fit = ~refused & (used < cap) & (ts_used < ts_room);
@@ -250,11 +270,14 @@ module bd_mrx_fifo (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stamps                 <= {FILL_W{1'b0}};
+      bd_mrx_fifo_starts     <= {FILL_W{1'b0}};
       carry_drop             <= 1'b0;
       bd_mrx_fifo_ts_keep_s1 <= {STAMPS{1'b1}};
     end else begin
       stamps <= stamps + {{(FILL_W - 3) {1'b0}}, stamps_written} -
           {{(FILL_W - 3) {1'b0}}, stamps_read};
+      bd_mrx_fifo_starts <= bd_mrx_fifo_starts + {{(FILL_W - 4) {1'b0}}, starts_written} -
+          {{(FILL_W - 4) {1'b0}}, starts_out};
       if (carried | bd_mrx_delin_carry_ts) carry_drop <= carry_refused;
       bd_mrx_fifo_ts_keep_s1 <= ts_keep_c;
     end
