@@ -497,6 +497,7 @@ module bd_port (
   wire [   BD_BLOCKS_PER_BEAT*BD_MSG_W-1:0] bd_mrx_msg;
   wire                                      bd_mrx_ack_valid;
   wire [                      BD_SEQ_W-1:0] bd_mrx_ack;
+  wire [                 BD_MRX_HELD_W-1:0] bd_mrx_held_starts;
   wire                                      bd_mtx_tx_ready;
   wire                                      bd_mtx_tx_empty;
   wire                                      bd_llr_tx_valid;
@@ -1036,6 +1037,7 @@ module bd_port (
       .bd_mrx_msg           (bd_mrx_msg),
       .bd_mrx_ack_valid     (bd_mrx_ack_valid),
       .bd_mrx_ack           (bd_mrx_ack),
+      .bd_mrx_held_starts   (bd_mrx_held_starts),
       .bd_mrx_ev_frames     (bd_mrx_ev_frames),
       .bd_mrx_ev_bytes      (bd_mrx_ev_bytes),
       .bd_mrx_ev_bins       (bd_mrx_ev_bins),
@@ -1180,6 +1182,7 @@ module bd_port (
       .bd_mrx_msg            (bd_mrx_msg),
       .bd_mrx_ack_valid      (bd_mrx_ack_valid),
       .bd_mrx_ack            (bd_mrx_ack),
+      .bd_mrx_held_starts    (bd_mrx_held_starts),
       .bd_cdc_nack_valid     (bd_cdc_nack_valid),
       .bd_cdc_nack_msg       (bd_cdc_nack_msg),
       .bd_cdc_uncorr         (bd_cdc_uncorr),
