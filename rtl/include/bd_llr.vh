@@ -81,6 +81,9 @@ localparam integer BD_LLR_QCNT_W = 2;
 localparam integer BD_LLR_STARTS = 2;
 localparam integer BD_LLR_START_CNT_W = 2;
 
+// Frame starts that the MAC receive path holds behind delineation
+localparam integer BD_LLR_HELD_W = 7;
+
 // Per-segment fields of the client bus
 localparam integer BD_LLR_EMPTY_W = 4;
 localparam integer BD_LLR_STATUS_W = 3;

@@ -63,6 +63,7 @@ module bd_llr (
     bd_mrx_msg,
     bd_mrx_ack_valid,
     bd_mrx_ack,
+    bd_mrx_held_starts,
     bd_cdc_nack_valid,
     bd_cdc_nack_msg,
     bd_cdc_uncorr,
@@ -179,6 +180,7 @@ module bd_llr (
   input wire [BD_LLR_MSG_BUS_W-1:0] bd_mrx_msg;
   input wire bd_mrx_ack_valid;
   input wire [BD_SEQ_W-1:0] bd_mrx_ack;
+  input wire [BD_LLR_HELD_W-1:0] bd_mrx_held_starts;
   input wire bd_cdc_nack_valid;
   input wire [BD_MSG_W-1:0] bd_cdc_nack_msg;
   input wire bd_cdc_uncorr;
@@ -305,12 +307,14 @@ module bd_llr (
   wire rx_up;
   wire rx_start;
   wire drop;
+  wire drop_local;
   wire init_due;
   wire [BD_MSG_EPOCH_W-1:0] tx_epoch;
   wire init_ack_due;
   wire [BD_MSG_EPOCH_W-1:0] rx_epoch;
   wire init_sent;
   wire init_ack_sent;
+  wire link_rx_init;
 
   bd_llr_sess u_sess (
       .clk                (clk),
@@ -329,15 +333,73 @@ module bd_llr (
       .rx_up              (rx_up),
       .rx_start           (rx_start),
       .drop               (drop),
+      .drop_local         (drop_local),
       .init_due           (init_due),
       .tx_epoch           (tx_epoch),
       .init_ack_due       (init_ack_due),
       .rx_epoch           (rx_epoch),
       .session_up         (bd_llr_tx_session_up),
       .init_done          (bd_llr_tx_init_done),
-      .rx_init            (bd_llr_rx_init),
+      .rx_init            (link_rx_init),
       .link_drop          (bd_llr_link_drop)
   );
+
+  // Apply a receive session start in line order. The INIT overtakes the frame starts that the
+  // MAC still holds, so the start waits until they are judged in the session they were sent in.
+  // The wait also follows the MAC's own count down, so a start that the MAC drops is not awaited.
+  reg [BD_LLR_HELD_W-1:0] held_seen;
+  reg held_none;
+  reg [BD_LLR_HELD_W-1:0] ahead;
+  reg ahead_none;
+  reg rx_wait;
+  reg rx_live;
+  reg [BD_LLR_SEG_W:0] bus_starts;
+  integer b;
+
+  always @(*) begin
+    bus_starts = {(BD_LLR_SEG_W + 1) {1'b0}};
+    for (b = 0; b < BD_LLR_SEGS; b = b + 1) begin
+      if (bd_mrx_rx_valid && bd_mrx_rx_sop[b]) bus_starts = bus_starts + 1'b1;
+    end
+  end
+
+  // Count down the starts still ahead, bounded by what the MAC holds
+  wire [BD_LLR_HELD_W-1:0] ahead_now = rx_start ? held_seen : ahead;
+  wire [BD_LLR_HELD_W-1:0] bus_wide = {{(BD_LLR_HELD_W - BD_LLR_SEG_W - 1) {1'b0}}, bus_starts};
+  wire [BD_LLR_HELD_W-1:0] ahead_left = (ahead_now > bus_wide) ? ahead_now - bus_wide :
+      {BD_LLR_HELD_W{1'b0}};
+  wire [BD_LLR_HELD_W-1:0] held_left = (held_seen > bus_wide) ? held_seen - bus_wide :
+      {BD_LLR_HELD_W{1'b0}};
+  wire [BD_LLR_HELD_W-1:0] ahead_next = (ahead_left < held_left) ? ahead_left : held_left;
+  wire rx_apply = rx_up && (rx_start ? held_none : (rx_wait && ahead_none));
+  wire rx_waiting = rx_up && (rx_start || rx_wait) && !rx_apply;
+
+  // Rebase the credit counts and answer the INIT only once the start applies, so that a frame
+  // delivered from the session before is counted in that session
+  assign bd_llr_rx_init = retry_on ? rx_apply : link_rx_init;
+
+  // The frame path keeps the session it had until the start applies. The message path sees the
+  // session down meanwhile, so that it sends no ACK or NACK with the E of either session.
+  wire rx_up_line = rx_up && (rx_live || rx_apply);
+  wire rx_up_msg = rx_up_line && !rx_waiting;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_seen <= {BD_LLR_HELD_W{1'b0}};
+      held_none <= 1'b1;
+      ahead <= {BD_LLR_HELD_W{1'b0}};
+      ahead_none <= 1'b1;
+      rx_wait <= 1'b0;
+      rx_live <= 1'b0;
+    end else begin
+      held_seen <= bd_mrx_held_starts;
+      held_none <= (bd_mrx_held_starts == {BD_LLR_HELD_W{1'b0}});
+      ahead <= ahead_next;
+      ahead_none <= (ahead_next == {BD_LLR_HELD_W{1'b0}});
+      rx_wait <= rx_waiting;
+      rx_live <= rx_up_line;
+    end
+  end
 
   // Transmit
   bd_llr_tx u_tx (
@@ -396,9 +458,9 @@ module bd_llr (
       .rst_first       (rst_first),
       .retry_on        (retry_on),
       .link_ok         (link_ok),
-      .session_up      (rx_up),
-      .session_start   (rx_start),
-      .session_drop    (drop && retry_on),
+      .session_up      (rx_up_line),
+      .session_start   (rx_apply),
+      .session_drop    (drop_local && retry_on),
       .bd_mrx_rx_valid (bd_mrx_rx_valid),
       .bd_mrx_rx_data  (bd_mrx_rx_data),
       .bd_mrx_rx_sop   (bd_mrx_rx_sop),
@@ -446,7 +508,7 @@ module bd_llr (
   // carries an old E.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) bd_llr_ack_valid <= 1'b0;
-    else bd_llr_ack_valid <= retry_on && rx_up && !rx_start;
+    else bd_llr_ack_valid <= retry_on && rx_up_msg && !rx_apply;
   end
 
   // Hold the INIT of a new session until the MAC has sent every beat of the
@@ -476,8 +538,8 @@ module bd_llr (
       .clk                 (clk),
       .rst_n               (rst_n),
       .retry_on            (retry_on),
-      .rx_up               (rx_up),
-      .rx_start            (rx_start),
+      .rx_up               (rx_up_msg),
+      .rx_start            (rx_apply),
       .link_session        (bd_llr_tx_session_up),
       .cfg_llr_ack_frames  (cfg_llr_ack_frames),
       .cfg_llr_ack_time    (cfg_llr_ack_time),
@@ -491,7 +553,7 @@ module bd_llr (
       .uncorr              (uncorr),
       .init_due            (init_due && !drain_wait),
       .tx_epoch            (tx_epoch),
-      .init_ack_due        (init_ack_due),
+      .init_ack_due        (init_ack_due && !rx_waiting),
       .rx_epoch            (rx_epoch),
       .bd_cbf_hold_init_ack(bd_cbf_hold_init_ack),
       .bd_cbf_cr_due       (bd_cbf_cr_due),

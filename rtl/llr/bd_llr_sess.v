@@ -17,6 +17,7 @@ module bd_llr_sess (
     rx_up,
     rx_start,
     drop,
+    drop_local,
     init_due,
     tx_epoch,
     init_ack_due,
@@ -49,6 +50,7 @@ module bd_llr_sess (
   output reg rx_up;
   output reg rx_start;
   output wire drop;
+  output wire drop_local;
   output reg init_due;
   output reg [BD_MSG_EPOCH_W-1:0] tx_epoch;
   output reg init_ack_due;
@@ -75,7 +77,8 @@ module bd_llr_sess (
   // new session in turn, so the two ends would restart each other during bring-up.
   wire init_drop = retry_on && link_ok && tx_up && rx_up && init_valid && (init_epoch != rx_epoch);
 
-  assign drop  = link_fall || (retry_seen && !retry_on) || init_drop;
+  assign drop_local = link_fall || (retry_seen && !retry_on);
+  assign drop = drop_local || init_drop;
   assign tx_up = (tx_state == BD_LLR_TX_UP);
 
   always @(posedge clk or negedge rst_n) begin
