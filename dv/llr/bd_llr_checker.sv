@@ -57,6 +57,7 @@ module bd_llr_checker (
     input logic [5:0] rx_ts_seg,
     input logic bd_llr_rx_reset_mark,
     input logic rx_up,
+    input logic msg_up,
     input logic rx_start,
     input logic rx_restart,
     input logic [11:0] rx_expected,
@@ -250,7 +251,7 @@ module bd_llr_checker (
 
   a_nack_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bd_llr_msg_valid && bd_llr_msg_nack && !bd_pcs_msg_ready && rx_up && !rx_start |=>
+      bd_llr_msg_valid && bd_llr_msg_nack && !bd_pcs_msg_ready && msg_up && !rx_start |=>
       bd_llr_msg_valid && bd_llr_msg_nack);
 
   // RX: one cycle from the MAC, starts delivered in sequence while retry is on

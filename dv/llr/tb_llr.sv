@@ -79,6 +79,9 @@ module tb_llr;
   logic [   5:0] in_ts_seg;
   logic [ 159:0] in_ts_time;
 
+  // Frame starts that the MAC holds behind delineation
+  logic [   6:0] in_held = '0;
+
   // Client RX bus
   wire           rx_valid;
   wire  [1023:0] rx_data;
@@ -135,6 +138,7 @@ module tb_llr;
   wire  [   3:0] ev_dup;
   wire           ev_future;
   wire           ev_init;
+  wire  [   3:0] ev_link_drop;
   wire           alarm_timeout;
 
   bd_llr dut (
@@ -200,6 +204,7 @@ module tb_llr;
       .bd_mrx_msg            (msg_in),
       .bd_mrx_ack_valid      (start_ack_in_valid),
       .bd_mrx_ack            (start_ack_in),
+      .bd_mrx_held_starts    (in_held),
       .bd_cdc_nack_valid     (nack_in_valid),
       .bd_cdc_nack_msg       (nack_in),
       .bd_cdc_uncorr         (uncorr),
@@ -233,6 +238,7 @@ module tb_llr;
       .bd_llr_ev_dup         (ev_dup),
       .bd_llr_ev_future      (ev_future),
       .bd_llr_ev_init        (ev_init),
+      .bd_llr_ev_link_drop   (ev_link_drop),
       .bd_llr_alarm_timeout  (alarm_timeout)
   );
 
@@ -297,6 +303,8 @@ module tb_llr;
   bit k_idle_beats = 0;
   bit k_fragment = 0;
   int k_inject_seq = -1;
+  // START placed in the MAC ahead of the partner's next INIT
+  int k_lag_seq = -1;
   int k_first_seq = -1;
   bit k_back_ack_hold = 0;
   // Share of the partner's ACKs that ride in START words (per mille), START ACKs outside the
@@ -382,6 +390,7 @@ module tb_llr;
   logic [   1:0] nx_in_ts_valid;
   logic [   5:0] nx_in_ts_seg;
   logic [ 159:0] nx_in_ts_time;
+  logic [   6:0] nx_in_held = '0;
   logic [   3:0] nx_msg_in_valid;
   logic [ 191:0] nx_msg_in;
   logic          nx_nack_in_valid;
@@ -1053,6 +1062,35 @@ module tb_llr;
     end
   endfunction
 
+  // A START that was on the line ahead of an INIT but is still in the MAC when the INIT reaches the
+  // unit. The MAC reports it as held from the INIT's cycle until it reaches the bus three cycles on.
+  int lag_init_cyc = -1;
+  bit lag_deferred = 0;
+  int lag_epoch = 0;
+  int lag_apply_cyc = -1;
+
+  function automatic void lag_cycle();
+    nx_in_held = '0;
+    if (lag_init_cyc < 0 || in_reset) return;
+    if (cyc + 1 <= lag_init_cyc + 2) nx_in_held = 7'd1;
+    if (cyc + 1 == lag_init_cyc + 3) begin
+      nx_in_valid = 1;
+      nx_in_data = '0;
+      nx_in_data[127:0] = {4{$urandom}};
+      nx_in_sop = 8'h01;
+      nx_in_eop = 8'h01;
+      nx_in_empty = '0;
+      nx_in_class = '0;
+      nx_in_status = '0;
+      nx_in_seq = '0;
+      nx_in_seq[11:0] = 12'(k_lag_seq);
+      nx_in_replay = '0;
+      nx_in_ts_valid = '0;
+      k_lag_seq = -1;
+      lag_init_cyc = -1;
+    end
+  endfunction
+
   // Deliver due messages to the unit, at most one early NACK and four corrected words a cycle
   function automatic void unit_deliver();
     int used = 0;
@@ -1079,6 +1117,7 @@ module tb_llr;
         nx_msg_in_valid[used] = 1;
         nx_msg_in[48*used+:48] = c.msg;
         used++;
+        if (k_lag_seq >= 0 && lag_init_cyc < 0 && c.msg[3:0] == 4'(LM_KIND_INIT)) lag_init_cyc = cyc + 1;
       end
     end
     to_unit = keep;
@@ -1153,6 +1192,7 @@ module tb_llr;
   int n_rx_init_seen = 0;
   int n_link_drop_seen = 0;
   int n_ev[8];
+  int n_ev_link_drop = 0;
   int n_full_nacks = 0;
   int n_alarm = 0;
 
@@ -1559,6 +1599,10 @@ module tb_llr;
     if ($countones(e.eop) == 2) cov["rx_two_ends_delivered"]++;
     if (in_ts_valid == 2'b11 && e.nts == 1) cov["rx_stamp_moved_to_position_0"]++;
     if (in_sop != 0 && e.sop == 0 && cfg_retry_en && rm_up) cov["rx_beat_all_starts_dropped"]++;
+    if (lag_deferred && cyc >= lag_apply_cyc) begin
+      lag_deferred = 0;
+      if (rm_epoch != lag_epoch && link_ok) rm_take_init(lag_epoch);
+    end
     return e;
   endfunction
 
@@ -1740,6 +1784,34 @@ module tb_llr;
     back_q.push_back(b);
   endfunction
 
+  // Start a receive session with a new epoch
+  function automatic void rm_take_init(int epoch);
+    bit rx_was_up = rm_up;
+    stale_e = rm.expected;
+    rm.init();
+    rm_epoch = epoch;
+    rm_up = 1;
+    rm_open = 0;
+    rm_deliver = 0;
+    last_n = 0;
+    last_ack_sent = 0;
+    ack_timer = 0;
+    resend_timer = 0;
+    refresh_gap = 0;
+    e_changed();
+    oblig_drop(OB_NACK);
+    oblig_drop(OB_ACK);
+    n_rx_init_expected++;
+    // A new epoch is a link drop only while both directions are up
+    if (txs_up && rx_was_up) begin
+      tx_drop();
+      n_drops_model++;
+      to_unit.delete();
+      line_q.delete();
+      pr_epoch = -1;
+    end
+  endfunction
+
   // Receiver-side events of this cycle that make messages due
   function automatic void rx_msgs_in();
     logic [47:0] m;
@@ -1750,31 +1822,13 @@ module tb_llr;
       if (!(msg_in_valid[i] && m[3:0] == 4'(LM_KIND_INIT))) continue;
       epoch = int'(m[11:4]);
       if (epoch == rm_epoch) cov["init_same_epoch"]++;
-      if (epoch != rm_epoch) begin
-        automatic bit rx_was_up = rm_up;
-        stale_e = rm.expected;
-        rm.init();
-        rm_epoch = epoch;
-        rm_up = 1;
-        rm_open = 0;
-        rm_deliver = 0;
-        last_n = 0;
-        last_ack_sent = 0;
-        ack_timer = 0;
-        resend_timer = 0;
-        refresh_gap = 0;
-        e_changed();
-        oblig_drop(OB_NACK);
-        oblig_drop(OB_ACK);
-        n_rx_init_expected++;
-        // A new epoch is a link drop only while both directions are up
-        if (txs_up && rx_was_up) begin
-          tx_drop();
-          n_drops_model++;
-          to_unit.delete();
-          line_q.delete();
-          pr_epoch = -1;
-        end
+      // The receiver takes the INIT after every START that was on the line ahead of it
+      if (epoch != rm_epoch && !lag_deferred) begin
+        if (cyc == lag_init_cyc) begin
+          lag_deferred = 1;
+          lag_epoch = epoch;
+          lag_apply_cyc = lag_init_cyc + 3;
+        end else rm_take_init(epoch);
       end
       if (!oblig_has(OB_INIT_ACK)) oblig_add(OB_INIT_ACK, epoch, MSG_BUDGET, 1, "INIT");
     end
@@ -2282,6 +2336,7 @@ module tb_llr;
       n_ev[4] += int'(ev_dup);
       n_ev[5] += int'(ev_future);
       n_ev[6] += int'(ev_init);
+      n_ev_link_drop += int'(ev_link_drop);
       if (rx_valid) n_rx_starts += $countones(rx_sop);
       n_alarm += int'(alarm_timeout);
     end
@@ -2308,6 +2363,7 @@ module tb_llr;
     if (first_after_reset && k_fragment) fragment_beat();
     if (first_after_reset && k_first_seq >= 0) first_start_beat();
     unit_deliver();
+    lag_cycle();
     cbf_cycle();
     pcs_cycle();
     nx_hold = hold_init_ack;
@@ -2348,6 +2404,7 @@ module tb_llr;
     in_ts_valid <= nx_in_ts_valid;
     in_ts_seg <= nx_in_ts_seg;
     in_ts_time <= nx_in_ts_time;
+    in_held <= nx_in_held;
     msg_in_valid <= nx_msg_in_valid;
     msg_in <= nx_msg_in;
     nack_in_valid <= nx_nack_in_valid;

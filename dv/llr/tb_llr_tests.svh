@@ -476,6 +476,48 @@
         check(n_marks == 2, $sformatf("%0d reset end marks", n_marks));
       end
 
+      // A START that was on the line ahead of the partner's new INIT is still in the MAC when the INIT
+      // reaches the unit. It was sent while the receive session was down, so it is dropped and counted
+      // as lost to the link drop, with no future frame and no NACK, and at sequence number 0 it is not
+      // taken as the first frame of the new session.
+      "init_behind_start": begin
+        int lag_seqs[2] = '{509, 0};
+        int futures0;
+        int nacks0;
+        int drops0;
+        int starts0;
+        watchdog = 60000;
+        bring_up();
+        traffic(3000);
+        foreach (lag_seqs[i]) begin
+          $display("progress cycle %0d: link drop, then START %0d held in the MAC ahead of the partner's INIT", cyc,
+                   lag_seqs[i]);
+          #(PERIOD / 4) link_up = 0;
+          wait_cycles(200);
+          link_up = 1;
+          wait_cycles(10);
+          futures0 = n_ev[5];
+          nacks0 = n_msg_kind[LM_KIND_NACK];
+          drops0 = n_ev_link_drop;
+          starts0 = n_rx_starts;
+          k_lag_seq = lag_seqs[i];
+          t0 = cyc;
+          while (k_lag_seq >= 0 && cyc - t0 < 4000) @(posedge clk);
+          check(k_lag_seq < 0, "no INIT from the partner to place the START ahead of");
+          wait_cycles(30);
+          check(n_ev[5] == futures0, $sformatf("START %0d: %0d future frames", lag_seqs[i], n_ev[5] - futures0));
+          check(n_msg_kind[LM_KIND_NACK] == nacks0, $sformatf("START %0d: %0d NACKs", lag_seqs[i],
+                                                               n_msg_kind[LM_KIND_NACK] - nacks0));
+          check(n_ev_link_drop == drops0 + 1, $sformatf("START %0d: %0d frames lost to the link drop, expected 1",
+                                                         lag_seqs[i], n_ev_link_drop - drops0));
+          check(n_rx_starts == starts0, $sformatf("START %0d: %0d starts delivered to the client", lag_seqs[i],
+                                                  n_rx_starts - starts0));
+          wait_up(6000);
+          traffic(3000);
+        end
+        drain(10000);
+      end
+
       // START in the first cycle after reset, future then duplicate number
       "first_cycle_start": begin
         watchdog = 20000;

@@ -5,7 +5,7 @@ LLR_SEED ?= 3
 LLR_CASES := basic lossy wrap wrap_full window m8 nack2 timeout init reset_tx reset_rx first_cycle_start m2 \
 	m1 m3 m4 m5 m6 m7 m9 r3 r5 r6 nack_lost deadline refresh_busy retry_off rand1 rand2 rand3 rand4
 LLR_CASES += short_error_frames short_mix short_flood start_ack start_ack_lossy
-LLR_CASES += drop_offers nack_buffer_full ack_several
+LLR_CASES += drop_offers nack_buffer_full ack_several init_behind_start
 LLR_CASES += rx_reset_short rx_reset_short_retry
 LLR_CHECKER := $(wildcard dv/llr/bd_llr_checker.sv dv/llr/bind_llr.sv)
 LLR_SOURCES := $(shell cat rtl/llr/llr.f 2>/dev/null) $(LLR_CHECKER) dv/llr/tb_llr.sv
