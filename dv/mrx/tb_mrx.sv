@@ -135,6 +135,7 @@ module tb_mrx;
   wire [191:0] msg;
   wire ack_valid;
   wire [11:0] ack;
+  wire [6:0] held_starts;
   wire [1:0] ev_frames;
   wire [14:0] ev_bytes;
   wire [13:0] ev_bins;
@@ -180,6 +181,7 @@ module tb_mrx;
       .bd_mrx_msg           (msg),
       .bd_mrx_ack_valid     (ack_valid),
       .bd_mrx_ack           (ack),
+      .bd_mrx_held_starts   (held_starts),
       .bd_mrx_ev_frames     (ev_frames),
       .bd_mrx_ev_bytes      (ev_bytes),
       .bd_mrx_ev_bins       (ev_bins),
@@ -195,6 +197,27 @@ module tb_mrx;
       .bd_mrx_ev_undersize  (ev_undersize),
       .bd_mrx_ev_oversize   (ev_oversize)
   );
+
+  // Check the held start count. A start reaches the client bus at least four cycles after it
+  // enters the segment buffer, so the count four cycles back covers the starts of four beats.
+  reg [6:0] held_back[0:3];
+  reg [3:0] bus_back[0:3];
+  reg [3:0] bus_starts;
+  integer hb;
+  always @(posedge clk) begin
+    bus_starts = rx_valid ? 4'($countones(rx_sop)) : 4'd0;
+    if (rst_n && (7'(bus_starts) + 7'(bus_back[0]) + 7'(bus_back[1]) + 7'(bus_back[2])) > held_back[3])
+      $error("client bus carries %0d starts in four cycles, the MAC held %0d before them",
+             bus_starts + bus_back[0] + bus_back[1] + bus_back[2], held_back[3]);
+    if (rst_n && idle_cycles > 1000 && held_starts != 7'd0)
+      $error("MAC holds %0d starts after 1,000 idle cycles", held_starts);
+    held_back[0] <= rst_n ? held_starts : 7'd127;
+    bus_back[0]  <= rst_n ? bus_starts : 4'd0;
+    for (hb = 1; hb < 4; hb = hb + 1) begin
+      held_back[hb] <= rst_n ? held_back[hb-1] : 7'd127;
+      bus_back[hb]  <= rst_n ? bus_back[hb-1] : 4'd0;
+    end
+  end
 
   initial begin
     if (!$value$plusargs("loop=%d", loop_mode)) loop_mode = 0;
