@@ -22,6 +22,10 @@ DOWN_TO = 6000
 INCR = 0x0002_5A5A
 LANE_TX_LAT = ref.include_constants('bd_lane.vh')['BD_LANE_TX_LAT']
 BITS_PER_CYCLE = 400e9 / 425e6
+# Slot beats that one NACK forces: 32 copies, one in each block
+NACK_SLOT_BEATS = 8
+# Slot beats further apart than this belong to separate bursts
+SLOT_GAP = 12
 
 
 def sizes_uniform(lo, hi):
@@ -35,6 +39,12 @@ def sizes_mixed(rng):
     if r < 8:
         return rng.randint(200, 1600)
     return rng.randint(1600, ref.CLIENT_MAX)
+
+
+def sizes_mixed_1518(rng):
+    if rng.randrange(2):
+        return ref.PAD_LEN
+    return rng.randint(ref.PAD_LEN, 1514)
 
 
 def sizes_short_pad(rng):
@@ -91,8 +101,18 @@ CASES = {
                                 wait_to=5000, until=7000)),
 }
 
+# Cases that run alone under their own target (make test-mtx-nack_latency)
+ALONE_CASES = {
+    # Full rate while messages wait and a NACK forces eight slot beats every 234 cycles, as on a
+    # line that keeps losing codewords
+    'nack_latency': dict(count=20000, sizes=sizes_uniform(60, 60), valid=100, wait=100, mk=4,
+                         cycles=60000, bursts=dict(at=500, every=234)),
+    'nack_latency_mixed': dict(count=4000, sizes=sizes_mixed_1518, valid=100, wait=100, mk=4,
+                               cycles=80000, bursts=dict(at=500, every=234)),
+}
 
-def run_case(name, cfg, simv, workdir, seed):
+
+def run_case(name, cfg, simv, workdir, seed, lat_out=None):
     seed = cfg.get('seed', seed)
     rng = random.Random(seed)
     frames = ref.random_frames(rng, cfg['count'], cfg['sizes'], cfg.get('err', 0),
@@ -137,6 +157,10 @@ def run_case(name, cfg, simv, workdir, seed):
         args += ['+slot_burst_at=%d' % idle['burst_at'], '+slot_burst_len=%d' % idle['burst_len'],
                  '+slot_burst_every=%d' % idle['burst_every'], '+wait_from=%d' % idle['wait_from'],
                  '+wait_to=%d' % idle['wait_to'], '+idle_until=%d' % idle['until']]
+    bursts = cfg.get('bursts')
+    if bursts:
+        args += ['+slot_burst_at=%d' % bursts['at'], '+slot_burst_every=%d' % bursts['every'],
+                 '+slot_burst_beats=%d' % NACK_SLOT_BEATS]
     errors, rec = bd_case_runner.simulate(args, log, ref.parse_log)
     if rec is None:
         return errors, 'stopped early'
@@ -343,6 +367,15 @@ def run_case(name, cfg, simv, workdir, seed):
         info += ' START latency min %d max %d' % (min(lat), max(lat))
         if min(lat) < ref_lat_floor():
             errors.append('latency below the pipeline depth')
+    if lat_out is not None:
+        lat_out.extend(lat)
+    if bursts and lat:
+        quiet_cfg = dict(cfg)
+        del quiet_cfg['bursts']
+        quiet = []
+        quiet_errors, _ = run_case(name + '_quiet', quiet_cfg, simv, workdir, seed, quiet)
+        errors.extend('without slots: ' + e for e in quiet_errors)
+        info += slot_latency_check(rec, lat, quiet, errors)
 
     # Rate and idle accounting at minimum gap
     if cfg.get('repeat'):
@@ -515,6 +548,32 @@ class TimeCounter:
         return value, changed
 
 
+def slot_latency_check(rec, lat, quiet, errors):
+    """Frames taken while NACK slot beats are placed must leave no later than without them.
+
+    The word buffer is sized so that the frames of the same run without slot beats meet the TX
+    latency, waiting behind a full buffer and a marker beat.
+    """
+    bursts = 0
+    last = None
+    for b in rec['B']:
+        cycle, slot = int(b[0]), int(b[1])
+        if not slot:
+            continue
+        if last is None or cycle - last > SLOT_GAP:
+            bursts += 1
+        last = cycle
+    if not bursts or not quiet:
+        errors.append('no slot burst, or no run without them')
+        return ''
+    bound = max(quiet)
+    late = [n for n in lat if n > bound]
+    if late:
+        errors.append('%d frames waited up to %d cycles with slot bursts, at most %d without' %
+                      (len(late), max(late), bound))
+    return ', %d slot bursts, max %d cycles without them' % (bursts, bound)
+
+
 def size_bins(lengths):
     edges = [64, 127, 255, 511, 1023, 1518, 1 << 20]
     bins = [0] * 7
@@ -535,7 +594,10 @@ def ref_lat_floor():
 
 
 def main():
-    bd_case_runner.main_for('mtx', CASES, run_case, 1000)
+    cases = dict(CASES)
+    if len(sys.argv) > 3:
+        cases.update(ALONE_CASES)
+    bd_case_runner.main_for('mtx', cases, run_case, 1000)
 
 
 if __name__ == '__main__':

@@ -27,6 +27,9 @@ module tb_mtx;
   integer slot_burst_at;
   integer slot_burst_len;
   integer slot_burst_every;
+  integer slot_burst_beats;
+  integer burst_left;
+  integer burst_next;
   integer wait_from;
   integer wait_to;
   integer idle_until;
@@ -161,6 +164,7 @@ module tb_mtx;
     if (!$value$plusargs("slot_burst_at=%d", slot_burst_at)) slot_burst_at = -1;
     if (!$value$plusargs("slot_burst_len=%d", slot_burst_len)) slot_burst_len = 0;
     if (!$value$plusargs("slot_burst_every=%d", slot_burst_every)) slot_burst_every = 1 << 30;
+    if (!$value$plusargs("slot_burst_beats=%d", slot_burst_beats)) slot_burst_beats = 0;
     if (!$value$plusargs("wait_from=%d", wait_from)) wait_from = -1;
     if (!$value$plusargs("wait_to=%d", wait_to)) wait_to = -1;
     if (!$value$plusargs("idle_until=%d", idle_until)) idle_until = 2000;
@@ -205,6 +209,14 @@ module tb_mtx;
     if (slot_burst_at >= 0 && cycle >= slot_burst_at &&
         (cycle - slot_burst_at) % slot_burst_every < slot_burst_len)
       bd_pcs_slot_req <= 1'b1;
+    // Hold a burst request until that many beats are formed with it, as the PCS does for a NACK
+    if (slot_burst_beats > 0) begin
+      burst_next = burst_left - ((req_d1 && bd_pcs_slot_req) ? 1 : 0);
+      if (cycle >= slot_burst_at && (cycle - slot_burst_at) % slot_burst_every == 0)
+        burst_next = slot_burst_beats;
+      burst_left <= burst_next;
+      bd_pcs_slot_req <= burst_next > 0;
+    end
     // Messages wait for IDLE words in runs of about 16 cycles, or through a fixed window
     if (($urandom % 16) == 0) bd_pcs_msg_wait <= ($urandom % 100) < wait_pct;
     if (wait_from >= 0) bd_pcs_msg_wait <= (cycle >= wait_from) && (cycle < wait_to);
@@ -359,6 +371,7 @@ module tb_mtx;
     req_d2 = 1'b0;
     slot_d1 = 1'b0;
     slot_d1_at_form = 1'b0;
+    burst_left = 0;
     for (k = 0; k <= FIRE_DELAY; k = k + 1) mark_hist[k] = 4'd0;
     #0.5 rst_n = 1'b0;
     repeat (5) @(posedge clk);
