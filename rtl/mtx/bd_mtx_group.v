@@ -24,9 +24,11 @@ module bd_mtx_group (
     bd_mtx_in_ev_abort_s1,
     bd_lane_mk_debt,
     bd_mtx_slot_debt,
+    bd_pcs_slot_req,
     bd_pcs_msg_wait,
     bd_mtx_ev_filler,
     bd_mtx_group_bound,
+    bd_mtx_slot_room,
     bd_mtx_slot_owed,
     bd_mtx_group_valid_s2,
     bd_mtx_group_data_s2,
@@ -87,6 +89,10 @@ module bd_mtx_group (
   localparam [BD_MTX_OFF_W-1:0] BOUND_END = 3;
   localparam [BD_MTX_OFF_W-1:0] BOUND_SHORT = 6;
 
+  // SLOT words of a NACK, and of one slot beat
+  localparam [BD_MTX_OFF_W-1:0] SLOT_ROOM_FULL = BD_NACK_COPIES[BD_MTX_OFF_W-1:0];
+  localparam [BD_MTX_OFF_W-1:0] SLOT_BEAT_WORDS = BD_BLOCKS_PER_BEAT[BD_MTX_OFF_W-1:0];
+
   input wire clk;
   input wire rst_n;
 
@@ -111,9 +117,10 @@ module bd_mtx_group (
   input wire [SEGS-1:0] bd_mtx_in_ev_drop_s1;
   input wire [SEGS-1:0] bd_mtx_in_ev_abort_s1;
 
-  // marker and slot debt, and messages waiting for IDLE words
+  // marker and slot debt, slot request, and messages waiting for IDLE words
   input wire bd_lane_mk_debt;
   input wire bd_mtx_slot_debt;
+  input wire bd_pcs_slot_req;
   input wire bd_pcs_msg_wait;
 
   // filler IDLE words of the beat just sent
@@ -121,6 +128,9 @@ module bd_mtx_group (
 
   // most words the beat in this stage can take, for admission
   output wire [BD_MTX_OFF_W-1:0] bd_mtx_group_bound;
+
+  // SLOT words the held slot request can still place, for admission
+  output wire [BD_MTX_OFF_W-1:0] bd_mtx_slot_room;
 
   // slot debt high enough to hold back credit slots
   output reg bd_mtx_slot_owed;
@@ -279,6 +289,22 @@ module bd_mtx_group (
       (BOUND_START & {BD_MTX_OFF_W{starts[0]}}) + (BOUND_START & {BD_MTX_OFF_W{starts[1]}}) +
       (BOUND_END & {BD_MTX_OFF_W{ends[0]}}) + (BOUND_END & {BD_MTX_OFF_W{ends[1]}}) +
       (BOUND_SHORT & {BD_MTX_OFF_W{shorts[0]}}) + (BOUND_SHORT & {BD_MTX_OFF_W{shorts[1]}});
+
+  // Reserve the SLOT words of a held request against the admission room. A
+  // NACK holds the request through eight slot beats, each of which takes four
+  // words less from the buffer, so a frame admitted at the full room would
+  // wait up to two beats longer. The MAC cannot tell a NACK from a one-beat
+  // request, so every request reserves 32 words, less four a cycle after each
+  // slot beat.
+  reg [BD_MTX_OFF_W-1:0] slot_left;
+  assign bd_mtx_slot_room = slot_left & {BD_MTX_OFF_W{bd_pcs_slot_req}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) slot_left <= SLOT_ROOM_FULL;
+    else if (!bd_pcs_slot_req) slot_left <= SLOT_ROOM_FULL;
+    else if (bd_mtx_slot_debt && (slot_left != {BD_MTX_OFF_W{1'b0}}))
+      slot_left <= slot_left - SLOT_BEAT_WORDS;
+  end
 
   // Pick the two frame ends of the beat. The client bus carries at most two
   // ends a beat, and a cut frame ends in place of its own end mark, so the
