@@ -218,6 +218,7 @@ module bd_mtx (
   wire [                   BD_MTX_FIXES-1:0] bd_mtx_group_tag_push;
   wire [BD_MTX_FIXES*BD_MTX_TAG_ENTRY_W-1:0] bd_mtx_group_tag;
   wire                                       bd_mtx_slot_debt;
+  wire [                   BD_MTX_OFF_W-1:0] bd_mtx_slot_room;
 
   bd_mtx_group u_group (
       .clk                      (clk),
@@ -243,10 +244,12 @@ module bd_mtx (
       .bd_mtx_in_ev_abort_s1    (bd_mtx_in_ev_abort_s1),
       .bd_lane_mk_debt          (bd_lane_mk_debt),
       .bd_mtx_slot_debt         (bd_mtx_slot_debt),
+      .bd_pcs_slot_req          (bd_pcs_slot_req),
       .bd_pcs_msg_wait          (bd_pcs_msg_wait),
       .bd_mtx_ev_filler         (bd_mtx_ev_filler),
       .bd_mtx_slot_owed         (bd_mtx_slot_owed),
       .bd_mtx_group_bound       (bd_mtx_group_bound),
+      .bd_mtx_slot_room         (bd_mtx_slot_room),
       .bd_mtx_group_valid_s2    (bd_mtx_group_valid_s2),
       .bd_mtx_group_data_s2     (bd_mtx_group_data_s2),
       .bd_mtx_group_first_s2    (bd_mtx_group_first_s2),
@@ -356,7 +359,8 @@ module bd_mtx (
   wire [FLIGHT_W-1:0] in_flight = {1'b0, bd_mtx_fifo_fill} + {{FLIGHT_PAD{1'b0}}, bd_mtx_group_bound} +
                          {{FLIGHT_PAD{1'b0}}, bd_mtx_group_total_s2} + {{FLIGHT_PAD{1'b0}}, bd_mtx_merge_count_s3} -
                          {{FLIGHT_PAD{1'b0}}, bd_mtx_fifo_popped};
-  assign bd_mtx_space_ok = (in_flight <= SPACE[FLIGHT_W-1:0]);
+  wire [FLIGHT_W-1:0] space_left = SPACE[FLIGHT_W-1:0] - {{FLIGHT_PAD{1'b0}}, bd_mtx_slot_room};
+  assign bd_mtx_space_ok = (in_flight <= space_left);
 
   // Flag that no beat or word is left in any stage
   always @(posedge clk or negedge rst_n) begin
