@@ -88,9 +88,9 @@ test:
 # Longest first, from the last CI run. The second target of a unit waits for its first, which
 # builds the testbench they share.
 CI_UNIT_TARGETS := $(foreach u,fcor mtx llr lane csr fenc fkes fsyn cbf pcs mrx cdc,test-$(u)) \
-	$(addprefix test-lane-,$(LANE_CASES)) test-mrx-reset
+	$(addprefix test-lane-,$(LANE_CASES)) test-mrx-reset test-mtx-nack_latency
 CI_HOLDS := 'test-top*=top-sim' $(addsuffix =test-lane,$(addprefix test-lane-,$(LANE_CASES))) \
-	test-mrx-reset=test-mrx
+	test-mrx-reset=test-mrx test-mtx-nack_latency=test-mtx
 CI_TOP_FIRST := test-top-retry_uncorr test-top-retry_stamps test-top-bypass_switch \
 	test-top-credit_rate_mixed test-top-credit_rate_jumbo test-top
 CI_TOP_TARGETS = $(foreach t,$(CI_TOP_FIRST),$(filter $(t),$(TOP_CI_TARGETS))) \

@@ -306,7 +306,11 @@ and the ACK of START words, which follow an INIT_ACK that was lost.
 
 A receiver that gets INIT with a new epoch sets E to 0, clears its NACK state and
 loss-event number, rebases its credit counts (see below), and answers INIT_ACK
-unless it is holding after a core reset. An INIT with the epoch it already
+unless it is holding after a core reset. The INIT reaches the retry unit ahead
+of the frames that the MAC receive path still holds, so the receiver does this
+only once every frame start that was on the line ahead of the INIT has been
+judged in the old session. Until then it offers no ACK_CREDIT or NACK, and the
+INIT_ACK waits. An INIT with the epoch it already
 answered is answered again without any other change. While the credit unit holds
 INIT_ACK (``bd_cbf_hold_init_ack``) the answer waits, and it is sent as soon as
 the hold ends, without waiting for the next INIT copy. An INIT that arrives while

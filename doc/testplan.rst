@@ -1079,6 +1079,12 @@ see every message, START, ABORT and due message.
        word, with some ACKs behind A or beyond the window
      - The sender moves A to the ACK furthest ahead among those inside the
        window, and the model agrees
+   * - ``init_behind_start``
+     - After a link drop a START (sequence number 509, then 0) is held in the
+       MAC for three cycles after the partner's INIT
+     - The held frame is judged in the old session and dropped as a frame lost
+       to the link drop, with no future frame, no NACK and nothing delivered
+       from it in the new session
    * - ``rx_reset_short``, ``rx_reset_short_retry``
      - Back-to-back frames of one to three segments, the link flag falling at
        40 random cycles, retry off and on
@@ -1465,6 +1471,18 @@ are the following.
        the debt stays within 2 words of the sharing rule of the line format
        specification (Words), nothing is owed at the end and no frame appears
        on the line.
+   * - mtx
+     - ``nack_latency``, ``nack_latency_mixed`` (``make test-mtx-nack_latency``)
+     - Full rate with 64-byte or 64- to 1,518-byte frames, messages waiting,
+       a marker every 16 codewords, and the eight slot beats of a NACK every
+       234 cycles
+     - The START latency of every frame is no longer than in the same run
+       without slot beats.
+   * - mrx
+     - every case
+     - Any stimulus
+     - Every start on the client bus was counted in the held-start count four
+       cycles earlier, and the count is 0 after 1,000 idle cycles.
    * - mrx
      - ``burst``
      - 30 stretches of 10 to 30 good frames, each followed by a burst of 50 to

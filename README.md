@@ -129,7 +129,7 @@ make target that measured it.
 | RX latency in bypass | at most 24 cycles | at most 24 cycles, spread 0 | `make test-top-bypass_latency` |
 | RX and TX time stamps against the lane arrival and departure cycles of the first bit of the header symbol | exact at equal clocks | 0 cycles of error for every frame | `make test-top-timestamps` |
 | Time stamps while `TIME_INCR` is written and the counter loaded in traffic | exact, with the interface description's rules for RX stamps across a change | every TX stamp exact; RX stamps exact under the `TIME_INCR` rule, and exact or larger by the step across a load, at seeds 1 to 3 | `make test-top-timestamps_incr` |
-| TX latency, client to lanes | at most 24 cycles | at most 23 (A) and 19 (B) cycles; 16 to 24 under back-to-back minimum frames (14,155 frames a port); 17 to 24 with both clients at full rate, 64-byte then mixed frames (8,448 frames a port). NACK slot beats are not covered (see the known issues) | `make test-top` (tx_latency, throughput_64), `make test-top-txlat_full` |
+| TX latency, client to lanes | at most 24 cycles | at most 23 (A) and 19 (B) cycles; 16 to 24 under back-to-back minimum frames (14,155 frames a port); 17 to 24 with both clients at full rate, 64-byte then mixed frames (8,448 frames a port); with NACK slot beats on the line up to 27 cycles (see the known issues) | `make test-top` (tx_latency, throughput_64), `make test-top-txlat_full`, `make test-top-txlat_nack` |
 | MAC rate at minimum gap, marker period 16, 64-byte frames | 400 Gb/s each way | exactly 400.000 Gb/s on both lines over 92 whole marker periods | `make test-top` (throughput_64) |
 | MAC rate with credits on over eight classes, 64-byte frames | 400 Gb/s each way | exactly 400.000 Gb/s on both lines; no class sent without credit, the credit invariant held every cycle | `make test-top-credit_rate_64` |
 | MAC rate with credits on, mixed and 9,216-byte frames, marker period 1,024 | 400 Gb/s each way | exactly 400.000 Gb/s on both lines for both, counted in line words over two whole marker periods | `make test-top-credit_rate_mixed`, `make test-top-credit_rate_jumbo` |
@@ -287,7 +287,6 @@ which run in CI and are reported without failing it.
 | RX stamps across a counter load (`timestamps_incr`) | The RX stamp is counted back from the counter of a later cycle, so a frame that arrived before a load and is stamped after it can carry the loaded time base, larger than the counter of its arrival cycle by the step of the load. This is stated as a rule in the time counter section of `doc/interface.rst` and checked by `timestamps_incr`, but it is a weaker promise than a stamp exact to the cycle. TX stamps are taken in the departure cycle and are exact across loads and `TIME_INCR` writes at seeds 1 to 3. |
 | Crossing reset paths | Every path between the two clocks now has a maximum datapath delay of one period in `syn/constraints.sdc`, and the `cdc` synthesis run times it (worst crossing slack +1,755.7 ps into `clk_core` and +2,184.4 ps into `clk_rx` at WC). The assertion paths of the two resets to the clear pins of the other domain, which the specification asks to arrive within one cycle of each other, are not timed, because OpenSTA does not trace through a flop's clear pin by default. The port was not timed again with the bound. |
 | Two-core CI time | `make ci JOBS=2` was not run on this release, so its time on two cores is known only for the previous release (40 minutes 11 s, 4,666 s of processor time). |
-| Frames held in the MAC at a link drop (`make test-top-drop_held`) | At each of the 8 link drops of the test, one client beat (two 64-byte frames) taken within a cycle of A's remote fault is missing from A's line and not counted in TX DROP_LINK_DOWN, 16 of 8,192 frames in all. The test passed with the link-drop mends alone and fails with this release's other mends merged. Cycle traces show the MAC input stage and the PCS pass on every beat they take, so the loss lies between the client driver and the model or in a second push of the MAC's skid buffer. Not traced, so it is possible data loss. |
-| TX latency while NACKs are sent | The slot beats of a NACK can add up to 3 cycles to the TX latency of a frame taken while they are placed, which would exceed the specification's 24 cycles. The model measures TX latency only with retry off, so no test covers it. |
+| TX latency while NACKs are sent (`make test-top-txlat_nack`, `make test-mtx-nack_latency`) | The MAC admission room reserves the SLOT words of a held slot request, so frames taken while a NACK's slot beats are placed stay within the specification's 24 cycles. A frame taken in the few cycles before the request rises can still wait behind the 32 SLOT words, up to 27 cycles (159 of about 28,500 frames over 24), because the PCS gives the MAC no notice before it asks for slots. Notice of about 8 cycles would close it (a trial in the unit testbench passed) but would lengthen the NACK latency from 15 to 17 cycles to about 23 to 25, within its limit of 40, and was not made. |
 | Timing of this release's mends | Of the units changed in this release only `cdc` (unchanged RTL, new constraints) and `cbf` were synthesized or laid out again. The new paths of `mrx` (the output buffer write behind delineation), `pcs` (the bypass verdict wait), `fcor` (codeword numbers), `llr` (the ACK pick over four message words and the START word) and `mtx` (filler debt payment) are not timed at 425 MHz. |
 | Proof depths | The crossing proof with resets is bounded at 100 steps at each of its four clock ratios, and the credit balance proof at 7 steps (9 before this release), because no solver closed its induction step and, with CREDIT_EN free and the new session start and buffer holds, depth 8 ran past two minutes. |
