@@ -238,7 +238,7 @@ proved equivalent by its own target (rows 32, 34 and 35). Row 34 became
 equivalent when the retry mode input of `llr` was registered, because the
 receive session flag that it changes is read only with retry on. Row 20 left the
 table earlier, because its line in the old crossing run state machine is gone.
-Rows 17, 22, 23, 25, 26, 31 and 36 to 39 follow lines that moved in this
+Rows 17, 22, 23, 25, 26, 31, 34 and 36 to 39 follow lines that moved in this
 release. A mutant run stops at the first check that its testbench
 reports failed.
 
