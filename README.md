@@ -255,7 +255,7 @@ run again in this release.
 | Every unit at full size | fits the machine; largest peak 2.41 GB (`lane`, 528,389 cells), longest `mrx` with about an hour of processor time in abc; unit figures in `syn/README.rst` | `make -C syn synth-<unit>` |
 | Whole port from the twelve unit netlists and the glue | 2,180,913 cells, 338,852 um2; setup +58.5 ps on `clk_core` and +222.7 ps on `clk_rx` at WC, +480.2 and +884.9 ps at BC; no failing path | `make -C syn synth-port` |
 | csr layout, from the RTL before the duplicate event of `llr` was widened to 4 bits | passes: every net routed, no router violation, setup +51.4 ps (WC) and +485.9 ps (BC), hold +49.6 ps (WC) and +1.6 ps (BC), 46,654 cells | `make pnr UNITS=csr` |
-| cbf layout, from this release's RTL (commit `4b56e79`, the same `cbf` sources and constraints as the release) | passes: every net routed, no router violation, setup +24.2 ps (WC) and +396.5 ps (BC), hold +44.3 ps (WC) and +3.6 ps (BC), 31,523 cells; the layout before it failed setup at WC by 135.6 ps on the input `cfg_credit_en`, which now has the 10 % budget of the other `csr` settings | `make pnr UNITS=cbf` |
+| cbf layout, from this release's `cbf` sources (commit `d1043cd`; the constraints changed after it only in the order in which port delays and budgets are set, and the full-size `cbf` synthesis times the same with both) | passes: every net routed, no router violation, setup +35.6 ps (WC) and +405.6 ps (BC), hold +28.1 ps (WC) and +3.6 ps (BC), 30,673 cells; 74 minutes on 3 cores beside other jobs, 9.5 GB peak | `make pnr UNITS=cbf` |
 | fsyn layout at 20 symbols, hold margin 20 ps | passes: every net routed, no router violation, setup +45.7 ps (WC) and +476.3 ps (BC), hold +51.6 ps (WC) and +9.4 ps (BC), 22,590 cells; the first layout, with the 10 ps margin of the other units, failed hold at BC by 1.2 ps on one address pin of a codeword buffer macro | `make pnr UNITS=fsyn` |
 | Reset from X at gate level in Icarus | every control output known from cycle 16 to 400 for each of the eight unit netlists of this release's synthesis (`csr` 14 outputs, `cbf` 12, `pcs` 14, `llr` 30, `cdc` 18, `fcor` 14, `mtx` 16, `mrx` 20; 11 to 70 s, at most 1.05 GB), and for the whole port as netlists of the previous release (2,180,855 cells and 58 RAM macros, 328 s, 5.9 GB) | `make gate-reset-<unit>`, `make gate-reset` (`dv/gate/README.md`) |
 | Top-level test on netlists | `throughput_64` at marker period 4 passes (25 checks; 400.4 and 400.3 Gb/s TX, 400.0 Gb/s RX, 5,751 frames a pcap clean) with the glue and the `cbf`, `csr`, `cdc`, `pcs` and `llr` netlists of this release's synthesis (315,870 cells and 36 RAM macros; 46 min, 4.84 GB peak), and with the glue and the `fcor` netlist of the previous release, RTL for the other units | `make gate-test GATE_UNITS="port cbf csr cdc pcs llr"`, `make gate-test GATE_UNITS="port fcor"` |
