@@ -60,6 +60,11 @@ module bd_mrx_ts (
     else incr <= time_incr;
   end
 
+  // Form every age product with one adder from shifted copies of the increment, because a
+  // general multiply by the age index does not fit in one cycle
+  wire [AGE_PROD_W-1:0] incr_1 = {{AGE_W{1'b0}}, incr};
+  wire [AGE_PROD_W-1:0] incr_3 = incr_1 + (incr_1 << 1);
+
   // Delay products, static while traffic runs
   reg [DELAY_W-1:0] base_prod;
   reg [DELAY_W-1:0] base_byp_prod;
@@ -73,7 +78,14 @@ module bd_mrx_ts (
     end else begin
       base_prod <= {{LAT_W{1'b0}}, incr} * PATH_LAT[LAT_W-1:0];
       base_byp_prod <= {{LAT_W{1'b0}}, incr} * PATH_LAT_BYP[LAT_W-1:0];
-      for (a = 0; a < BD_MRX_AGES; a = a + 1) age_prod[a] <= {{AGE_W{1'b0}}, incr} * a[AGE_W-1:0];
+      age_prod[0] <= {AGE_PROD_W{1'b0}};
+      age_prod[1] <= incr_1;
+      age_prod[2] <= incr_1 << 1;
+      age_prod[3] <= incr_3;
+      age_prod[4] <= incr_1 << 2;
+      age_prod[5] <= incr_1 + (incr_1 << 2);
+      age_prod[6] <= incr_3 << 1;
+      age_prod[7] <= (incr_1 << 3) - incr_1;
     end
   end
 
