@@ -52,13 +52,33 @@ module bd_mrx_fifo (
   output reg bd_mrx_ev_overflow;
 
   wire [SW*BD_MRX_FIFO_DEPTH-1:0] mem_flat;
-  reg [BD_MRX_FIFO_AW-1:0] wr_ptr;
   reg [BD_MRX_FIFO_AW-1:0] rd_ptr;
-  reg [FILL_W-1:0] fill;
-  reg [FILL_W-1:0] stamps;
   reg tail_open;
+  reg cut_open;
   reg skip;
   reg carry_drop;
+
+  // The write pointer, fill and stamp count are kept without the last beat's push, which is
+  // registered as its bounds and added in the next cycle. This keeps the push decision off
+  // the pointer and fill adders, because it is settled late in the delineation cycle.
+  reg [BD_MRX_FIFO_AW-1:0] wr_base;
+  reg [FILL_W-1:0] fill_base;
+  reg [FILL_W-1:0] stamps_base;
+  reg [COUNT_W-1:0] push_low;
+  reg [COUNT_W-1:0] push_high;
+  reg push_cut;
+  reg [SEGS_IN-1:0] push_stamped;
+  wire [COUNT_W-1:0] last_pushed = push_high - push_low + {{(COUNT_W - 1) {1'b0}}, push_cut};
+  reg [2:0] last_stamped;
+  integer c;
+  always @(*) begin
+    last_stamped = 3'd0;
+    for (c = 0; c < SEGS_IN; c = c + 1) last_stamped = last_stamped + {2'd0, push_stamped[c]};
+  end
+
+  wire [BD_MRX_FIFO_AW-1:0] wr_ptr = wr_base + {{(BD_MRX_FIFO_AW - COUNT_W) {1'b0}}, last_pushed};
+  wire [FILL_W-1:0] fill = fill_base + {{(FILL_W - COUNT_W) {1'b0}}, last_pushed};
+  wire [FILL_W-1:0] stamps = stamps_base + {{(FILL_W - 3) {1'b0}}, last_stamped};
 
   // Take whole frames, or eight segments, with at most two starts and two ends.
   // The last segment of an open frame stays behind, because an end word in a
@@ -77,7 +97,7 @@ module bd_mrx_fifo (
   integer i;
   always @(*) begin
     take_c          = {(SW * BD_MRX_SEGS) {1'b0}};
-    avail           = fill - {{BD_MRX_FIFO_AW{1'b0}}, tail_open};
+    avail           = fill - {{BD_MRX_FIFO_AW{1'b0}}, tail_open | cut_open};
     n               = 4'd0;
     upto_eop        = 4'd0;
     sops            = 2'd0;
@@ -114,93 +134,107 @@ module bd_mrx_fifo (
     end
   end
 
-  // Find the first start when the open frame is being discarded. A carried start that was
-  // refused in the last beat is discarded with the rest of its frame.
+  // Mark the segments of the beat and the starts a discard can resume at. A carried start that
+  // was refused in the last beat is discarded with the rest of its frame.
   wire carried = bd_mrx_delin_pend & (bd_mrx_delin_count != {COUNT_W{1'b0}});
   wire carried_drop = carried & carry_drop;
   wire discard = skip | carried_drop;
-  reg [COUNT_W-1:0] low;
-  reg found;
+  reg [SEGS_IN-1:0] present;
+  reg [SEGS_IN-1:0] stamped;
+  reg [SEGS_IN-1:0] resume;
   integer j;
+  always @(*) begin
+    for (j = 0; j < SEGS_IN; j = j + 1) begin
+      present[j] = (j < bd_mrx_delin_count);
+      stamped[j] = present[j] & bd_mrx_delin_seg[SW*j+BD_MRX_SE_SOP] &
+          bd_mrx_delin_seg[SW*j+BD_MRX_SE_TS];
+      resume[j] = present[j] & bd_mrx_delin_seg[SW*j+BD_MRX_SE_SOP] & !((j == 0) && carried_drop);
+    end
+  end
+
+  // Take the segments from the first start when the open frame is discarded, else all of them
+  reg [COUNT_W-1:0] low;
+  reg [SEGS_IN-1:0] taken;
+  reg found;
   always @(*) begin
     low   = discard ? bd_mrx_delin_count : {COUNT_W{1'b0}};
     found = 1'b0;
     for (j = 0; j < SEGS_IN; j = j + 1) begin
-      if (discard && !found && (j < bd_mrx_delin_count) && !((j == 0) && carried_drop) &&
-          bd_mrx_delin_seg[SW*j+BD_MRX_SE_SOP]) begin
+      if (discard && !found && resume[j]) begin
         low   = j[COUNT_W-1:0];
         found = 1'b1;
       end
+      taken[j] = present[j] & (~discard | found);
     end
   end
 
-  // Accept segments from the first start while they fit. One slot is kept free for the frame
-  // that is open in the buffer, so that a frame cut by overflow can always take its end mark
-  // even when its earlier segments have already left.
+  // Compare the room with every count a beat can use, from registers alone. One slot is kept
+  // free for the frame that is open in the buffer, so that a frame cut by overflow can always
+  // take its end mark even when its earlier segments have already left.
   wire [FILL_W-1:0] room = DEPTH - fill;
   wire [FILL_W-1:0] cap = (room == {FILL_W{1'b0}}) ? {FILL_W{1'b0}} : room - 1'b1;
   wire [FILL_W-1:0] ts_room = (stamps >= TS_LIMIT) ? {FILL_W{1'b0}} : TS_LIMIT - stamps;
-  reg [SEGS_IN-1:0] fits;
-  reg [FILL_W-1:0] used;
-  reg [FILL_W-1:0] ts_used;
-  reg [COUNT_W-1:0] high;
-  reg refused;
+  reg [SEGS_IN+1:0] cap_has;
+  reg [SEGS_IN+1:0] ts_has;
+  integer u;
   always @(*) begin
-    used    = {FILL_W{1'b0}};
-    ts_used = {FILL_W{1'b0}};
-    high    = bd_mrx_delin_count;
-    refused = 1'b0;
+    for (u = 0; u < SEGS_IN + 2; u = u + 1) begin
+      cap_has[u] = (cap >= u[FILL_W-1:0]);
+      ts_has[u]  = (ts_room >= u[FILL_W-1:0]);
+    end
+  end
+
+  // Accept each taken segment whose count and stamp count from the first one fit. Both counts
+  // grow along the beat, so the accepted segments are always a leading run of the taken ones.
+  reg [SEGS_IN-1:0] fits;
+  reg [SEGS_IN-1:0] denied;
+  reg [COUNT_W-1:0] ts_used;
+  reg count_fits;
+  integer l;
+  always @(*) begin
+    ts_used = {COUNT_W{1'b0}};
     for (j = 0; j < SEGS_IN; j = j + 1) begin
-      fits[j] = 1'b0;
-      if ((j >= low) && (j < bd_mrx_delin_count)) begin
-        used = used + 1'b1;
-        if (bd_mrx_delin_seg[SW*j+BD_MRX_SE_SOP] && bd_mrx_delin_seg[SW*j+BD_MRX_SE_TS])
-          ts_used = ts_used + 1'b1;
-        fits[j] = !refused && (used <= cap) && (ts_used <= ts_room);
-        if (!fits[j] && !refused) begin
-          high    = j[COUNT_W-1:0];
-          refused = 1'b1;
-        end
+      ts_used = ts_used + {{(COUNT_W - 1) {1'b0}}, stamped[j] & taken[j]};
+      count_fits = 1'b0;
+      for (l = 0; l <= j; l = l + 1) begin
+        if (low == l[COUNT_W-1:0]) count_fits = cap_has[j-l+1];
+      end
+      fits[j]   = taken[j] & count_fits & ts_has[ts_used];
+      denied[j] = taken[j] & ~(count_fits & ts_has[ts_used]);
+    end
+  end
+
+  // Find the first refused segment
+  wire refused = |denied;
+  reg [COUNT_W-1:0] high;
+  reg refused_sop;
+  reg refused_eop;
+  always @(*) begin
+    high        = bd_mrx_delin_count;
+    refused_sop = 1'b0;
+    refused_eop = 1'b0;
+    for (j = SEGS_IN - 1; j >= 0; j = j - 1) begin
+      if (denied[j]) begin
+        high        = j[COUNT_W-1:0];
+        refused_sop = bd_mrx_delin_seg[SW*j+BD_MRX_SE_SOP];
+        refused_eop = bd_mrx_delin_seg[SW*j+BD_MRX_SE_EOP];
       end
     end
   end
 
-  // The first refused segment of a frame already accepted goes to the kept slot, and ends the
-  // frame there as truncated unless it is the frame's own end
-  reg [SW-1:0] refused_seg;
-  reg refused_sop;
-  always @(*) begin
-    refused_seg = {SW{1'b0}};
-    for (j = 0; j < SEGS_IN; j = j + 1) begin
-      if (high == j[COUNT_W-1:0]) refused_seg = bd_mrx_delin_seg[SW*j+:SW];
-    end
-    refused_sop = refused_seg[BD_MRX_SE_SOP];
-    if (!refused_seg[BD_MRX_SE_EOP]) begin
-      refused_seg[BD_MRX_SE_EOP] = 1'b1;
-      refused_seg[BD_MRX_SE_STATUS+:STATUS_W] = BD_ST_LENGTH;
-    end
-  end
-
+  // The first refused segment of a frame already accepted goes to the kept slot. Unless it is
+  // the frame's own end, it is closed as truncated by a patch in the next cycle, and held back
+  // from the reader until then.
   wire cut = refused & ~refused_sop;
-  wire [COUNT_W-1:0] kept = high - low;
-  wire [COUNT_W-1:0] written = kept + {{(COUNT_W - 1) {1'b0}}, cut};
-  wire patch = bd_mrx_delin_patch & ~skip;
-  wire [FILL_W-1:0] pushed = {{(FILL_W - COUNT_W) {1'b0}}, written};
+  wire cut_next = cut & ~refused_eop;
+  wire patch = (bd_mrx_delin_patch & ~skip) | cut_open;
+  wire [STATUS_W-1:0] patch_status = cut_open ? BD_ST_LENGTH : bd_mrx_delin_patch_status;
   wire [FILL_W-1:0] popped = {3'd0, n};
-
-  // Count the stamped starts written and read
-  reg [2:0] stamps_written;
-  always @(*) begin
-    stamps_written = 3'd0;
-    for (j = 0; j < SEGS_IN; j = j + 1) begin
-      if (fits[j] && bd_mrx_delin_seg[SW*j+BD_MRX_SE_SOP] && bd_mrx_delin_seg[SW*j+BD_MRX_SE_TS])
-        stamps_written = stamps_written + 3'd1;
-    end
-  end
 
   // Decide now on a stamped start that the beat leaves in its half segment, by reserving its
   // slot and stamp, because its stamp goes to the queue before the segment arrives
-  wire carry_fit = ~refused & (used < cap) & (ts_used < ts_room);
+  wire [COUNT_W-1:0] used = bd_mrx_delin_count - low;
+  wire carry_fit = ~refused & cap_has[used+1'b1] & ts_has[ts_used+1'b1];
   wire carry_refused = bd_mrx_delin_carry_ts & ~carry_fit;
 
   // Tell the stamp queue which stamps of the beat survived, in start order. The start carried
@@ -221,25 +255,34 @@ module bd_mrx_fifo (
   end
 
   // Keep the tail of an open frame behind only while the whole beat went in
-  wire all_in = ~refused & (low != bd_mrx_delin_count);
+  wire any_taken = |taken;
+  wire all_in = ~refused & any_taken;
   wire tail_open_next = (bd_mrx_delin_count == {COUNT_W{1'b0}}) ? (tail_open & ~patch) :
       (all_in & bd_mrx_delin_tail_open);
-  wire skip_next = refused | (discard & (low == bd_mrx_delin_count));
+  wire skip_next = refused | (discard & ~any_taken);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_ptr               <= {BD_MRX_FIFO_AW{1'b0}};
+      wr_base              <= {BD_MRX_FIFO_AW{1'b0}};
       rd_ptr               <= {BD_MRX_FIFO_AW{1'b0}};
-      fill                 <= {FILL_W{1'b0}};
+      fill_base            <= {FILL_W{1'b0}};
+      push_low             <= {COUNT_W{1'b0}};
+      push_high            <= {COUNT_W{1'b0}};
+      push_cut             <= 1'b0;
       tail_open            <= 1'b0;
+      cut_open             <= 1'b0;
       skip                 <= 1'b0;
       bd_mrx_fifo_valid_s2 <= 1'b0;
       bd_mrx_ev_overflow   <= 1'b0;
     end else begin
-      wr_ptr               <= wr_ptr + pushed[BD_MRX_FIFO_AW-1:0];
+      wr_base              <= wr_ptr;
       rd_ptr               <= rd_ptr + popped[BD_MRX_FIFO_AW-1:0];
-      fill                 <= fill + pushed - popped;
+      fill_base            <= fill - popped;
+      push_low             <= low;
+      push_high            <= high;
+      push_cut             <= cut;
       tail_open            <= tail_open_next;
+      cut_open             <= cut_next;
       skip                 <= skip_next;
       bd_mrx_fifo_valid_s2 <= (n != 4'd0);
       bd_mrx_ev_overflow   <= refused | carry_refused;
@@ -249,12 +292,13 @@ module bd_mrx_fifo (
   // Track the stamped starts and their verdicts
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stamps                 <= {FILL_W{1'b0}};
+      stamps_base            <= {FILL_W{1'b0}};
+      push_stamped           <= {SEGS_IN{1'b0}};
       carry_drop             <= 1'b0;
       bd_mrx_fifo_ts_keep_s1 <= {STAMPS{1'b1}};
     end else begin
-      stamps <= stamps + {{(FILL_W - 3) {1'b0}}, stamps_written} -
-          {{(FILL_W - 3) {1'b0}}, stamps_read};
+      stamps_base  <= stamps - {{(FILL_W - 3) {1'b0}}, stamps_read};
+      push_stamped <= fits & stamped;
       if (carried | bd_mrx_delin_carry_ts) carry_drop <= carry_refused;
       bd_mrx_fifo_ts_keep_s1 <= ts_keep_c;
     end
@@ -265,32 +309,31 @@ module bd_mrx_fifo (
   // held in flops rather than a macro.
   wire [BD_MRX_FIFO_AW-1:0] tail = wr_ptr - 1'b1;
 
-  // Number the slots from where the first incoming segment would land
-  wire [BD_MRX_FIFO_AW-1:0] base = wr_ptr - {{(BD_MRX_FIFO_AW - COUNT_W) {1'b0}}, low};
-
+  // Write every incoming segment from the first one taken into the free slots from the write
+  // pointer, whether or not it is accepted. A slot past the accepted segments is not counted
+  // in the fill, so this keeps the accept decision off the slot write enables.
   genvar slot;
   generate
     for (slot = 0; slot < BD_MRX_FIFO_DEPTH; slot = slot + 1) begin : g_slot
       localparam [BD_MRX_FIFO_AW-1:0] INDEX = slot;
-      wire    [BD_MRX_FIFO_AW-1:0] place = INDEX - base;
-      reg     [            SW-1:0] seg;
-      reg                          write;
-      reg     [            SW-1:0] write_seg;
-      integer                      k;
+      wire [BD_MRX_FIFO_AW-1:0] place = INDEX - wr_ptr;
+      wire write = (place < SEGS_IN[BD_MRX_FIFO_AW-1:0]) && ({1'b0, place} < room);
+      reg [SW-1:0] seg;
+      reg [SEGS_IN-1:0] pick;
+      reg [SW-1:0] write_seg;
+      integer k;
+      integer m;
 
       // Pick the incoming segment that lands here
       always @(*) begin
-        write     = 1'b0;
+        pick      = {SEGS_IN{1'b0}};
         write_seg = {SW{1'b0}};
         for (k = 0; k < SEGS_IN; k = k + 1) begin
-          if (fits[k] && (place == k[BD_MRX_FIFO_AW-1:0])) begin
-            write     = 1'b1;
-            write_seg = bd_mrx_delin_seg[SW*k+:SW];
+          for (m = 0; m <= k; m = m + 1) begin
+            if ((low == m[COUNT_W-1:0]) && (place == k[BD_MRX_FIFO_AW-1:0] - m[BD_MRX_FIFO_AW-1:0]))
+              pick[k] = 1'b1;
           end
-        end
-        if (cut && (place == {{(BD_MRX_FIFO_AW - COUNT_W) {1'b0}}, high})) begin
-          write     = 1'b1;
-          write_seg = refused_seg;
+          write_seg = write_seg | ({SW{pick[k]}} & bd_mrx_delin_seg[SW*k+:SW]);
         end
       end
 
@@ -299,7 +342,7 @@ module bd_mrx_fifo (
           seg <= write_seg;
         end else if (patch && (tail == INDEX)) begin
           seg[BD_MRX_SE_EOP] <= 1'b1;
-          seg[BD_MRX_SE_STATUS+:STATUS_W] <= bd_mrx_delin_patch_status;
+          seg[BD_MRX_SE_STATUS+:STATUS_W] <= patch_status;
         end
       end
 
