@@ -11,6 +11,8 @@ module bd_mrx_checker (
     input logic [ 3:0] delin_count,
     input logic [ 6:0] fifo_fill,
     input logic        fifo_cut,
+    input logic        fifo_cut_open,
+    input logic        fifo_ptrs_agree,
     input logic        fifo_carry_refused,
     input logic        fifo_carried_drop,
     input logic        fifo_ts_full,
@@ -39,6 +41,11 @@ module bd_mrx_checker (
   a_cut_room :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_cut |-> fifo_fill < 7'd64);
 
+  // Incoming segments are written from the write pointer whatever the accept decision, so it
+  // must stay exactly the fill past the read pointer
+  a_fifo_ptrs :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_ptrs_agree);
+
   // A stamped start kept in its half segment finds the slot reserved for it
   a_carry_fits :
   assert property (@(posedge clk) disable iff (!rst_n) !fifo_carry_miss);
@@ -46,6 +53,8 @@ module bd_mrx_checker (
   // Overflow cases of the segment buffer
   c_fifo_cut :
   cover property (@(posedge clk) disable iff (!rst_n) fifo_cut);
+  c_fifo_cut_patch :
+  cover property (@(posedge clk) disable iff (!rst_n) fifo_cut_open);
   c_carry_refused :
   cover property (@(posedge clk) disable iff (!rst_n) fifo_carry_refused);
   c_carried_drop :
@@ -91,6 +100,8 @@ bind bd_mrx bd_mrx_checker u_checker (
     .delin_count         (bd_mrx_delin_count),
     .fifo_fill           (u_fifo.fill),
     .fifo_cut            (u_fifo.cut),
+    .fifo_cut_open       (u_fifo.cut_open),
+    .fifo_ptrs_agree     (u_fifo.wr_ptr == u_fifo.rd_ptr + u_fifo.fill[5:0]),
     .fifo_carry_refused  (u_fifo.carry_refused),
     .fifo_carried_drop   (u_fifo.carried_drop),
     .fifo_ts_full        (u_fifo.ts_room == 7'd0),
