@@ -309,6 +309,25 @@ module bd_mrx_fifo (
   // held in flops rather than a macro.
   wire [BD_MRX_FIFO_AW-1:0] tail = wr_ptr - 1'b1;
 
+  // Place the incoming segments from the first start when the open frame is discarded, with
+  // neither the segment count nor the accept decision. Where the two would differ, no segment
+  // is taken and every write lands in a free slot.
+  wire place_discard = skip | (bd_mrx_delin_pend & carry_drop);
+  reg [SEGS_IN-1:0] place_low;
+  reg place_found;
+  always @(*) begin
+    place_low = {SEGS_IN{1'b0}};
+    place_found = ~place_discard;
+    place_low[0] = ~place_discard;
+    for (j = 0; j < SEGS_IN; j = j + 1) begin
+      if (!place_found && bd_mrx_delin_seg[SW*j+BD_MRX_SE_SOP] &&
+          !((j == 0) && bd_mrx_delin_pend && carry_drop)) begin
+        place_low[j] = 1'b1;
+        place_found  = 1'b1;
+      end
+    end
+  end
+
   // Write every incoming segment from the first one taken into the free slots from the write
   // pointer, whether or not it is accepted. A slot past the accepted segments is not counted
   // in the fill, so this keeps the accept decision off the slot write enables.
@@ -330,7 +349,7 @@ module bd_mrx_fifo (
         write_seg = {SW{1'b0}};
         for (k = 0; k < SEGS_IN; k = k + 1) begin
           for (m = 0; m <= k; m = m + 1) begin
-            if ((low == m[COUNT_W-1:0]) && (place == k[BD_MRX_FIFO_AW-1:0] - m[BD_MRX_FIFO_AW-1:0]))
+            if (place_low[m] && (place == k[BD_MRX_FIFO_AW-1:0] - m[BD_MRX_FIFO_AW-1:0]))
               pick[k] = 1'b1;
           end
           write_seg = write_seg | ({SW{pick[k]}} & bd_mrx_delin_seg[SW*k+:SW]);
