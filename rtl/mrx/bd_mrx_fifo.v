@@ -175,32 +175,36 @@ module bd_mrx_fifo (
   wire [FILL_W-1:0] cap = (room == {FILL_W{1'b0}}) ? {FILL_W{1'b0}} : room - 1'b1;
   wire [FILL_W-1:0] ts_room = (stamps >= TS_LIMIT) ? {FILL_W{1'b0}} : TS_LIMIT - stamps;
   reg [SEGS_IN+1:0] cap_has;
-  reg [SEGS_IN+1:0] ts_has;
+  reg [SEGS_IN+1:1] ts_has;
   integer u;
   always @(*) begin
-    for (u = 0; u < SEGS_IN + 2; u = u + 1) begin
-      cap_has[u] = (cap >= u[FILL_W-1:0]);
-      ts_has[u]  = (ts_room >= u[FILL_W-1:0]);
-    end
+    for (u = 0; u < SEGS_IN + 2; u = u + 1) cap_has[u] = (cap >= u[FILL_W-1:0]);
+    for (u = 1; u < SEGS_IN + 2; u = u + 1) ts_has[u] = (ts_room >= u[FILL_W-1:0]);
   end
 
   // Accept each taken segment whose count and stamp count from the first one fit. Both counts
   // grow along the beat, so the accepted segments are always a leading run of the taken ones.
+  // The counts are kept as thermometers and met against the room by index, because adders
+  // here would sit behind the late segment count.
+  reg [SEGS_IN:0] count_fits;
+  reg [SEGS_IN:0] ts_count;
+  reg [SEGS_IN-1:0] ts_fits;
   reg [SEGS_IN-1:0] fits;
   reg [SEGS_IN-1:0] denied;
-  reg [COUNT_W-1:0] ts_used;
-  reg count_fits;
   integer l;
   always @(*) begin
-    ts_used = {COUNT_W{1'b0}};
-    for (j = 0; j < SEGS_IN; j = j + 1) begin
-      ts_used = ts_used + {{(COUNT_W - 1) {1'b0}}, stamped[j] & taken[j]};
-      count_fits = 1'b0;
+    ts_count = {{SEGS_IN{1'b0}}, 1'b1};
+    for (j = 0; j <= SEGS_IN; j = j + 1) begin
+      count_fits[j] = 1'b0;
       for (l = 0; l <= j; l = l + 1) begin
-        if (low == l[COUNT_W-1:0]) count_fits = cap_has[j-l+1];
+        if (low == l[COUNT_W-1:0]) count_fits[j] = cap_has[j-l+1];
       end
-      fits[j]   = taken[j] & count_fits & ts_has[ts_used];
-      denied[j] = taken[j] & ~(count_fits & ts_has[ts_used]);
+    end
+    for (j = 0; j < SEGS_IN; j = j + 1) begin
+      if (stamped[j] && taken[j]) ts_count = {ts_count[SEGS_IN-1:0], 1'b1};
+      ts_fits[j] = &(~ts_count[SEGS_IN:1] | ts_has[SEGS_IN:1]);
+      fits[j]    = taken[j] & count_fits[j] & ts_fits[j];
+      denied[j]  = taken[j] & ~(count_fits[j] & ts_fits[j]);
     end
   end
 
@@ -233,8 +237,9 @@ module bd_mrx_fifo (
 
   // Decide now on a stamped start that the beat leaves in its half segment, by reserving its
   // slot and stamp, because its stamp goes to the queue before the segment arrives
-  wire [COUNT_W-1:0] used = bd_mrx_delin_count - low;
-  wire carry_fit = ~refused & cap_has[used+1'b1] & ts_has[ts_used+1'b1];
+  wire carry_count_fits = count_fits[bd_mrx_delin_count];
+  wire carry_ts_fits = ts_has[1] & (&(~ts_count[SEGS_IN:1] | ts_has[SEGS_IN+1:2]));
+  wire carry_fit = ~refused & carry_count_fits & carry_ts_fits;
   wire carry_refused = bd_mrx_delin_carry_ts & ~carry_fit;
 
   // Tell the stamp queue which stamps of the beat survived, in start order. The start carried
