@@ -32,7 +32,10 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan
-export CORE_UTILIZATION ?= 40
+# bd_llr_rx gets a larger die, because its 2,727 ports do not fit the 2,160 pin
+# positions on the edge of a die at 40 %.
+core_utilization_bd_llr_rx = 25
+export CORE_UTILIZATION ?= $(or $(core_utilization_$(DESIGN_NAME)),40)
 export PLACE_DENSITY ?= 0.55
 
 # Decoder units are laid out at 20 symbols a cycle, and lane with four marker
