@@ -286,6 +286,7 @@ which run in CI and are reported without failing it.
 | RX stamps across a counter load (`timestamps_incr`) | The RX stamp is counted back from the counter of a later cycle, so a frame that arrived before a load and is stamped after it can carry the loaded time base, larger than the counter of its arrival cycle by the step of the load. This is stated as a rule in the time counter section of `doc/interface.rst` and checked by `timestamps_incr`, but it is a weaker promise than a stamp exact to the cycle. TX stamps are taken in the departure cycle and are exact across loads and `TIME_INCR` writes at seeds 1 to 3. |
 | Crossing reset paths | Every path between the two clocks now has a maximum datapath delay of one period in `syn/constraints.sdc`, and the `cdc` synthesis run times it (worst crossing slack +1,755.7 ps into `clk_core` and +2,184.4 ps into `clk_rx` at WC). The assertion paths of the two resets to the clear pins of the other domain, which the specification asks to arrive within one cycle of each other, are not timed, because OpenSTA does not trace through a flop's clear pin by default. The port was not timed again with the bound. |
 | Two-core CI time | `make ci JOBS=2` was not run on this release, so its time on two cores is known only for the previous release (40 minutes 11 s, 4,666 s of processor time). |
+| Frames held at the MAC input across a link fall (`make test-top-drop_held`) | With retry off, at 4 of the 8 drops of `drop_held` the MAC drops and counts two frames in TX DROP_LINK_DOWN that its input stage took into its one-beat buffer while the link was up and passed on after its link flag fell. A trace put their client hand-over about 5 cycles before remote fault reached the MAC, so the interface description, which sends every frame taken before the fault, would have them sent. The test passes, because it checks only that every frame is sent or counted. Judging a held beat by the link state of the cycle it was taken in was tried, but no check was found that tells those frames from the ones taken after the fault, so it was not made. |
 | TX latency while NACKs are sent (`make test-top-txlat_nack`, `make test-mtx-nack_latency`) | The MAC admission room reserves the SLOT words of a held slot request, so frames taken while a NACK's slot beats are placed stay within the specification's 24 cycles. A frame taken in the few cycles before the request rises can still wait behind the 32 SLOT words, up to 27 cycles (159 of about 28,500 frames over 24), because the PCS gives the MAC no notice before it asks for slots. Notice of about 8 cycles would close it (a trial in the unit testbench passed) but would lengthen the NACK latency from 15 to 17 cycles to about 23 to 25, within its limit of 40, and was not made. |
 | Timing of this release's mends | Of the units changed in this release only `cdc` (unchanged RTL, new constraints) and `cbf` were synthesized or laid out again. The new paths of `mrx` (the output buffer write behind delineation), `pcs` (the bypass verdict wait), `fcor` (codeword numbers), `llr` (the ACK pick over four message words and the START word) and `mtx` (filler debt payment) are not timed at 425 MHz. |
 | Proof depths | The crossing proof with resets is bounded at 100 steps at each of its four clock ratios, and the credit balance proof at 7 steps (9 before this release), because no solver closed its induction step and, with CREDIT_EN free and the new session start and buffer holds, depth 8 ran past two minutes. |
