@@ -128,18 +128,19 @@ port_budget bd_llr_tx_ready input 0.1
 port_budget bd_llr_tx_init_done output 0.9
 port_budget bd_llr_tx_init_done input 0.1
 
-# Buffer setting, csr 10 % and cbf 90 %
+# Buffer setting, csr 20 % and cbf 80 %
 # cfg_cbf_tx_buf leaves a register in csr, and a change must act two cycles after the
-# write.
-port_budget cfg_cbf_tx_buf* output 0.9
-port_budget cfg_cbf_tx_buf* input 0.1
+# write. At 10 % the csr layout failed by 16.6 ps at WC on the flop, its output
+# inverter and two buffers.
+port_budget cfg_cbf_tx_buf* output 0.8
+port_budget cfg_cbf_tx_buf* input 0.2
 
-# Credit enable, csr 10 % and cbf 90 %
+# Credit enable, csr 20 % and cbf 80 %
 # cfg_credit_en leaves a register in csr and decides, in cbf, whether each start of
 # a beat is dropped or charged, which feeds the balance sum of its class. The cbf
 # layout at the 60 % default failed by 135.6 ps at WC on that path.
-port_budget cfg_credit_en output 0.9
-port_budget cfg_credit_en input 0.1
+port_budget cfg_credit_en output 0.8
+port_budget cfg_credit_en input 0.2
 
 # Injection settings, csr 10 % and lane 90 %
 # cfg_inj_* leave registers in csr and pick, for each of the 100 symbols of a line,
