@@ -244,16 +244,17 @@ reports failed.
 
 Synthesis and layout at 425 MHz in ASAP7 are in `syn/README.rst`, with the
 commit of the RTL behind each figure. Slack is the worst setup slack in
-picoseconds. The full-size unit synthesis, the port timing, the `csr` and `fsyn`
-layouts and the gate-level runs are from the RTL of the previous release,
-before this release's mends to `fcor`, `pcs`, `cbf`, `llr`, `mtx`, `mrx` and
-`csr`. Only `cdc` (synthesis with the bounded crossing) and `cbf` (layout) were
-run again in this release.
+picoseconds. The full-size synthesis and the gate-level runs of this release
+took the RTL of commit `d38e3cd`. After it, `cbf` keeps a waiting beat at a
+session start with retry off, `llr` and `mrx` hold a received INIT behind the
+frames ahead of it, `mtx` reserves room for NACK slot words, and the `mrx`
+buffer write and stamp aging were restructured for timing. Those four units
+were not synthesized again. The port timing is from the previous release.
 
 | Unit or run | Result | Target |
 |---|---|---|
-| Every unit at full size | fits the machine; largest peak 2.41 GB (`lane`, 528,389 cells), longest `mrx` with about an hour of processor time in abc; unit figures in `syn/README.rst` | `make -C syn synth-<unit>` |
-| Whole port from the twelve unit netlists and the glue | 2,180,913 cells, 338,852 um2; setup +58.5 ps on `clk_core` and +222.7 ps on `clk_rx` at WC, +480.2 and +884.9 ps at BC; no failing path | `make -C syn synth-port` |
+| Every unit at full size | fits the machine; largest peak 2.41 GB (`lane`, 528,389 cells, previous release), `mrx` 396,399 cells with 48 minutes of processor time; unit figures and failing paths in `syn/README.rst` | `make -C syn synth-<unit>` |
+| Whole port from the twelve unit netlists and the glue, previous release | 2,180,913 cells, 338,852 um2; setup +58.5 ps on `clk_core` and +222.7 ps on `clk_rx` at WC, +480.2 and +884.9 ps at BC; no failing path | `make -C syn synth-port` |
 | csr layout, from the RTL before the duplicate event of `llr` was widened to 4 bits | passes: every net routed, no router violation, setup +51.4 ps (WC) and +485.9 ps (BC), hold +49.6 ps (WC) and +1.6 ps (BC), 46,654 cells | `make pnr UNITS=csr` |
 | cbf layout, from this release's `cbf` sources (commit `d1043cd`; the constraints changed after it only in the order in which port delays and budgets are set, and the full-size `cbf` synthesis times the same with both) | passes: every net routed, no router violation, setup +35.6 ps (WC) and +405.6 ps (BC), hold +28.1 ps (WC) and +3.6 ps (BC), 30,673 cells; 74 minutes on 3 cores beside other jobs, 9.5 GB peak | `make pnr UNITS=cbf` |
 | fsyn layout at 20 symbols, hold margin 20 ps | passes: every net routed, no router violation, setup +45.7 ps (WC) and +476.3 ps (BC), hold +51.6 ps (WC) and +9.4 ps (BC), 22,590 cells; the first layout, with the 10 ps margin of the other units, failed hold at BC by 1.2 ps on one address pin of a codeword buffer macro | `make pnr UNITS=fsyn` |
@@ -276,17 +277,17 @@ which run in CI and are reported without failing it.
 | `make test-top-retry-long` | Its link-up limit now follows the marker period (four periods and 20,000 cycles). On the previous release's RTL at N = 8,192 the link came up after 178,320 cycles, and the target was not run on this release. `sched_ack_age` measured 347 cycles from a frame's delivery at B to its ACK on B's line (662 in the release before) and fails, because it still checks the 264 cycles of the old budget, not the specification's LLR_ACK.TIME + G + 20. `credit_rate_mixed` had not finished when this release was cut, so no rate is given. Not in CI. |
 | `make test-lane-lock_n4_skew32_ambiguous` and `make test-lane-lock_n8_skew32_ambiguous` fail | 32 cycles of skew cannot be resolved at marker periods 4 and 8, because markers closer than twice the skew make the lane pairing ambiguous. The specification limits the range there. |
 | Lane search limits | A lane follows at most 64 candidate positions, and only the first two offsets of a lane word that pass the six-piece screen get the full error count. A line with more than 64 false good markers in one marker distance, or with two offsets ahead of the marker that pass the screen, can still delay lock. In `lock_marker_flood` at seed 1 one lane's list was full for 19 cycles and dropped 6 of 2,059 hits, and every start still aligned in time. |
-| Unit timing and synthesis time | Timed alone, `pcs`, `fcor`, `fkes`, `mrx`, `lane` and `llr` fail on paths that start or end at another unit (`syn/README.rst`), and every one of them passes in the port. `mrx` needs about an hour of processor time in abc, so `make synth` passes its one-hour wall-time limit on a loaded machine. The runs that made the `lane` and `mrx` netlists were let run past that limit by hand. The port timing run needs about 9 GB, so it cannot run beside a detailed route, and two runs of this release were ended for memory before the third finished. |
+| Unit timing and synthesis time | Timed alone at `d38e3cd`, `pcs`, `fcor`, `mtx`, `mrx` and `llr` fail on paths that start or end at another unit (`syn/README.rst`), and the port, which passed these paths in the previous release, was not timed again. Two `mrx` paths inside the unit failed at that commit: the segment buffer write behind delineation (-720 ps at 9,962 endpoints) and the stamp aging product (-80 ps). Both were restructured after it, with the ports unchanged cycle for cycle in the `mrx` testbench, and a synthesis of the buffer alone shortened its path by about 700 ps, but `mrx` was not synthesized again, so whether they pass is not known. The port timing run needs about 9 GB, so it cannot run beside a detailed route. |
 | Layout (`make pnr`) | `csr` (from the RTL before the duplicate event was widened) and `fsyn` at 20 symbols pass, laid out whole. `cbf` from this release's RTL passes, laid out whole. Its netlist was not run in a top-level test or from X at gate level. `fcor`, `pcs`, `llr`, `mtx`, `mrx` and `csr` changed in this release and were not laid out again; of them only `csr` had a layout, from older RTL. At 20 symbols `fenc` is 71,527 cells (gearbox module 45,789, parity step 35,360), `fkes` 86,710 (one engine of 55,656) and `fcor` 173,261 (Forney stage 56,168, each error value bank 26,005), so each still has one part past 40,000 cells. `cdc`, `pcs`, `llr`, `lane`, `mtx` and `mrx` have no reduced-size parameters and were not laid out. A detailed route of 20,000 to 45,000 cells needs 10.5 to 13 GB, so one layout runs at a time. |
 | Statistics gaps | Crossing insertions are counted in every core cycle without a beat between frames, parity gaps included, so only a bound is checked. |
 | Resets at the top level | The four reset-phase tests check the statuses that the interface description gives across each reset, and pass. Without the retry receiver's mend for a start after a link fall, 3 of the frames that crossed whole end with status 0 in `reset_phases_rx`, so that check can fail. The core-reset checks have not been shown to fail on faulty RTL, because the crossing reset rework that mended the poisoned ends no longer reverses cleanly. |
-| Synthesis size | At 100 symbols a cycle `lane` is 528,389 cells, `fcor` 367,799, `mrx` 309,558, `mtx` 237,493 and `fkes` 193,611. The marker candidate list of this release added 118,714 cells to `lane`. |
-| Inputs through `llr` | `bd_pcs_msg_ready`, the `bd_cbf_cr_*` inputs and `bd_cbf_hold_init_ack` now end at registers in `llr`, and the sent report to `cbf` leaves `llr` registers with a 10 % input budget at `cbf`. No unit was synthesized again after this change, so the unit and port timing figures are from the RTL before it. The NACK leaves 15 to 17 cycles after the uncorrectable flag, 2 more than before. |
+| Synthesis size | At 100 symbols a cycle `lane` is 528,389 cells (previous release), `mrx` 396,399, `fcor` 332,774, `mtx` 239,884 and `fkes` 194,135 (previous release). |
+| Inputs through `llr` | `bd_pcs_msg_ready`, the `bd_cbf_cr_*` inputs and `bd_cbf_hold_init_ack` end at registers in `llr`, and the sent report to `cbf` leaves `llr` registers with a 10 % input budget at `cbf`. The NACK leaves 15 to 17 cycles after the uncorrectable flag. At `d38e3cd`, `llr` alone still fails on `bd_cbf_tx_sop` into the replay count table (-865 ps, between units) and on `u_rx.expected` to `bd_llr_msg_data` (-358 ps), an output register behind a chain of 10 buffers on a fanout of about 100 that misses its 15 % share before placement. |
 | Gate-level top-level test | `make gate-test` has passed only with some units as netlists (the glue with `cbf`, `csr`, `cdc`, `pcs` and `llr`, and the glue with `fcor`) and RTL for the rest. The whole port has not run a top-level test as netlists, because its Verilator step would need far more memory than the machine leaves beside other jobs, and more than an hour (1,027 s and 4.6 GB for the Verilator step of 311,558 cells). The reset check from X passes on the whole port as netlists. |
 | RX stamps across a counter load (`timestamps_incr`) | The RX stamp is counted back from the counter of a later cycle, so a frame that arrived before a load and is stamped after it can carry the loaded time base, larger than the counter of its arrival cycle by the step of the load. This is stated as a rule in the time counter section of `doc/interface.rst` and checked by `timestamps_incr`, but it is a weaker promise than a stamp exact to the cycle. TX stamps are taken in the departure cycle and are exact across loads and `TIME_INCR` writes at seeds 1 to 3. |
-| Crossing reset paths | Every path between the two clocks now has a maximum datapath delay of one period in `syn/constraints.sdc`, and the `cdc` synthesis run times it (worst crossing slack +1,755.7 ps into `clk_core` and +2,184.4 ps into `clk_rx` at WC). The assertion paths of the two resets to the clear pins of the other domain, which the specification asks to arrive within one cycle of each other, are not timed, because OpenSTA does not trace through a flop's clear pin by default. The port was not timed again with the bound. |
+| Crossing reset paths | Every path between the two clocks has a maximum datapath delay of one period in `syn/constraints.sdc`, and the `cdc` synthesis run times it (worst crossing slack +1,755.7 ps into `clk_core` and +2,184.4 ps into `clk_rx` at WC). The `cdc` run also times the assertion of each reset at every register output of both sides, bounded to one period after the reset input. Into `clk_core` it fails at WC by 882.9 ps (`rst_rx_n`) and 779.2 ps (`rst_core_n`) after synthesis, because one unbuffered AND gate drives 1,364 clear pins, so these paths must be read again after the reset nets are buffered, and `cdc` has not been laid out. The port run does not time them. |
 | Two-core CI time | `make ci JOBS=2` was not run on this release, so its time on two cores is known only for the previous release (40 minutes 11 s, 4,666 s of processor time). |
 | Frames held at the MAC input across a link fall (`make test-top-drop_held`) | With retry off, at 4 of the 8 drops of `drop_held` the MAC drops and counts two frames in TX DROP_LINK_DOWN that its input stage took into its one-beat buffer while the link was up and passed on after its link flag fell. A trace put their client hand-over about 5 cycles before remote fault reached the MAC, so the interface description, which sends every frame taken before the fault, would have them sent. The test passes, because it checks only that every frame is sent or counted. Judging a held beat by the link state of the cycle it was taken in was tried, but no check was found that tells those frames from the ones taken after the fault, so it was not made. |
 | TX latency while NACKs are sent (`make test-top-txlat_nack`, `make test-mtx-nack_latency`) | The MAC admission room reserves the SLOT words of a held slot request, so frames taken while a NACK's slot beats are placed stay within the specification's 24 cycles. A frame taken in the few cycles before the request rises can still wait behind the 32 SLOT words, up to 27 cycles (159 of about 28,500 frames over 24), because the PCS gives the MAC no notice before it asks for slots. Notice of about 8 cycles would close it (a trial in the unit testbench passed) but would lengthen the NACK latency from 15 to 17 cycles to about 23 to 25, within its limit of 40, and was not made. |
-| Timing of this release's mends | Of the units changed in this release only `cdc` (unchanged RTL, new constraints) and `cbf` were synthesized or laid out again. The new paths of `mrx` (the output buffer write behind delineation), `pcs` (the bypass verdict wait), `fcor` (codeword numbers), `llr` (the ACK pick over four message words and the START word) and `mtx` (filler debt payment) are not timed at 425 MHz. |
+| Timing of this release's mends | At `d38e3cd` the new logic of this release times at WC: the `pcs` bypass verdict wait +847.7 ps, the `fcor` codeword numbers +209.4 ps, the `llr` ACK pick +1,020.2 ps, and the `mtx` filler debt payment -217.9 ps on a path from `bd_pcs_msg_wait`, which leaves a `pcs` register, so it should pass in the port. The `mrx` buffer write is in the row above. The INIT hold of `llr` and `mrx`, the NACK slot reserve of `mtx` and the retry mode input of `cbf` came after that commit and were synthesized only in the `cbf` layout. |
 | Proof depths | The crossing proof with resets is bounded at 100 steps at each of its four clock ratios, and the credit balance proof at 7 steps (9 before this release), because no solver closed its induction step and, with CREDIT_EN free and the new session start and buffer holds, depth 8 ran past two minutes. |
