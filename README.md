@@ -182,6 +182,8 @@ make target that measured it.
 | Word buffer of the MAC transmitter under runs of short frames | no IDLE word beyond the deficit idle count | none at the seed that showed two, and at 17 more seeds | `make test-mtx` (ratemix_short_runs) |
 | Marker and slot debt on a line with no frames | every IDLE word pays the debt while no message waits | 80 marker beats and 25 slot beats paid, debt within 0 words of the model's share rule, longest debt 11 cycles | `make test-mtx` (idle_debt) |
 | Several ACKs in one cycle, in message words and a START word | the one furthest ahead of A among those in the window | as the model in every case | `make test-llr` (ack_several) |
+| A START held in the MAC receive path behind the partner's new INIT (sequence number 509, then 0) | the frame judged in the old session and dropped, no future frame, no NACK, nothing of it delivered in the new session | pass, 255,263 checks | `make test-llr-init_behind_start` |
+| Old-session frames at B across a retry switch and twelve link drops | B delivers what the model expects, drops what starts while its receive session is down and counts each in RX DROP_LINK_DOWN, no future frame, no NACK | pass, 36 checks | `make test-top-drop_init` |
 | Credit unit: bad frames of 18 lengths, CREDIT_EN set in traffic, a beat held across a session start, 30 lower CBF_TX_BUF writes, a beat taken just before a drop with retry on and with retry off | both ends count the same units, no start of an obeying client dropped, nothing sent uncharged, and with retry off the beat sent whole | pass, seed 1 | `make test-cbf` (badcharge, creditset, restart, lowbuf, dropbeat, dropkeep) |
 | PCS receiver and transmitter: FAULT words in bypass codewords, bad words beside a START, several NACKs in a line, NACK copy placement | as the line format specification | remote fault 0 times from 75 FAULT words of bad codewords and once from good ones; 12 STARTs delivered beside bad words, each of 28 bad words counted; the newest NACK taken in 18 of 18 lines; 62 NACKs with every copy in the block after the one before | `make test-pcs` |
 | MAC receiver: bursts of runts, empty and 64-byte frames at minimum gaps (up to eight starts a beat), frames of 9,217 to 9,516 bytes, beats of empty frames and MSG words | whole frames lost at overflow, nothing repeated or reordered; oversize cut at 9,216 bytes; each event counted in full | 1,760 frames exact, 4 cut with status 2 and 161 lost whole in 71 overflow cycles (1,093, 2 and 73 with poisoned codewords); every oversize frame cut at 9,216 bytes; empty-frame and message-drop counts as the model | `make test-mrx` (burst, burstpoison, oversize, dense) |
