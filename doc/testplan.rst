@@ -599,7 +599,7 @@ port restarts its own counts at 0.
        and none is left open. ``reset_phases_rx`` then adds 100 RX resets at
        random points of back-to-back frames of 64 to 3,064 bytes
    * - ``reset_phases_rx_retry``, ``reset_phases_core_retry``
-     - The same with retry on, and 40 random RX resets in
+     - The same with retry on, and 12 random RX resets in
        ``reset_phases_rx_retry``
      - As above, and every frame once and in order after the link returns
    * - ``ack_round_trip``

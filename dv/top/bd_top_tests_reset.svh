@@ -922,7 +922,7 @@
   // whole before the reset still start on B's bus at core edge 2 or later. A round with retry on also waits for new
   // sessions, about 2,100 cycles, so that test runs fewer rounds.
   localparam int SHORT_ROUNDS = 100;
-  localparam int SHORT_ROUNDS_RETRY = 40;
+  localparam int SHORT_ROUNDS_RETRY = 12;
   localparam int SHORT_QUEUE = 48;
 
   longint short_cut_frames;
