@@ -920,14 +920,14 @@ counter.
        B's client frames are missing from B's line while the link is down
    * - ``reset_phases_rx``
      - pass
-     - 216 checks. 161 frames from before a reset ended at edge 2 or later (44
-       of them starting there), and 134 more in the random rounds (36 starting
+     - 217 checks. 162 frames from before a reset ended at edge 2 or later (45
+       of them starting there), 134 of them in the random rounds (37 starting
        there), all with status 5
    * - ``reset_phases_rx_retry``
      - pass
-     - 223 checks. 47 frames ended at edge 2 or later, all with status 5. None
-       started there, because the retry receiver takes no start after the link
-       falls
+     - 168 checks. 27 frames ended at edge 2 or later (9 of them in the 12
+       random rounds), all with status 5. None started there, because the
+       retry receiver takes no start after the link falls
    * - ``reset_phases_core``
      - pass
      - 113 checks. No tail delivered, 680 frames after a core reset, none bad,
