@@ -257,8 +257,9 @@ were not synthesized again. The port timing is from the previous release.
 |---|---|---|
 | Every unit at full size | fits the machine; largest peak 2.41 GB (`lane`, 528,389 cells, previous release), `mrx` 396,399 cells with 48 minutes of processor time; unit figures and failing paths in `syn/README.rst` | `make -C syn synth-<unit>` |
 | Whole port from the twelve unit netlists and the glue, previous release | 2,180,913 cells, 338,852 um2; setup +58.5 ps on `clk_core` and +222.7 ps on `clk_rx` at WC, +480.2 and +884.9 ps at BC; no failing path | `make -C syn synth-port` |
-| csr layout, from the RTL before the duplicate event of `llr` was widened to 4 bits | passes: every net routed, no router violation, setup +51.4 ps (WC) and +485.9 ps (BC), hold +49.6 ps (WC) and +1.6 ps (BC), 46,654 cells | `make pnr UNITS=csr` |
-| cbf layout, from this release's `cbf` sources (commit `d1043cd`; the constraints changed after it only in the order in which port delays and budgets are set, and the full-size `cbf` synthesis times the same with both) | passes: every net routed, no router violation, setup +35.6 ps (WC) and +405.6 ps (BC), hold +28.1 ps (WC) and +3.6 ps (BC), 30,673 cells; 74 minutes on 3 cores beside other jobs, 9.5 GB peak | `make pnr UNITS=cbf` |
+| csr layout, from this release's `csr` sources and constraints (commit `9fc923d`) | passes: every net routed, no router violation, setup +5.7 ps (WC) and +102.2 ps (BC), hold +45.2 ps (WC) and +2.1 ps (BC), 46,803 cells; the layout before it failed setup at WC by 16.6 ps after global routing on the `cfg_cbf_tx_buf` output, which now has 20 % of the period in `csr` | `make pnr UNITS=csr` |
+| cbf layout, from this release's `cbf` sources (commit `d1043cd`) | passes: every net routed, no router violation, setup +35.6 ps (WC) and +405.6 ps (BC), hold +28.1 ps (WC) and +3.6 ps (BC), 30,673 cells. The constraints of the release give `cfg_cbf_tx_buf` and `cfg_credit_en` 80 % outside `cbf` where this layout had 90 %; on it those paths have +621.7 and +771.7 ps at WC, so 235 ps less still leaves them positive, but the layout was not made again | `make pnr UNITS=cbf` |
+| fcor parts at 20 symbols (commit `d38e3cd`) | `bd_fcor_seq`, `bd_fcor_forney` and `bd_fcor_asm` pass (setup at WC +286.1, +22.4 and +58.3 ps, hold at BC +6.2, +6.9 and +4.9 ps, 0 DRC, 0 open); `bd_fcor_store` fails setup (-736.8 ps at WC) only on paths from inputs through gates to outputs, every register endpoint passing | `make pnr UNITS=fcor PART=<module>` |
 | fsyn layout at 20 symbols, hold margin 20 ps | passes: every net routed, no router violation, setup +45.7 ps (WC) and +476.3 ps (BC), hold +51.6 ps (WC) and +9.4 ps (BC), 22,590 cells; the first layout, with the 10 ps margin of the other units, failed hold at BC by 1.2 ps on one address pin of a codeword buffer macro | `make pnr UNITS=fsyn` |
 | Reset from X at gate level in Icarus | every control output known from cycle 16 to 400 for each of the eight unit netlists of this release's synthesis (`csr` 14 outputs, `cbf` 12, `pcs` 14, `llr` 30, `cdc` 18, `fcor` 14, `mtx` 16, `mrx` 20; 11 to 70 s, at most 1.05 GB), and for the whole port as netlists of the previous release (2,180,855 cells and 58 RAM macros, 328 s, 5.9 GB) | `make gate-reset-<unit>`, `make gate-reset` (`dv/gate/README.md`) |
 | Top-level test on netlists | `throughput_64` at marker period 4 passes (25 checks; 400.4 and 400.3 Gb/s TX, 400.0 Gb/s RX, 5,751 frames a pcap clean) with the glue and the `cbf`, `csr`, `cdc`, `pcs` and `llr` netlists of this release's synthesis (315,870 cells and 36 RAM macros; 46 min, 4.84 GB peak), and with the glue and the `fcor` netlist of the previous release, RTL for the other units | `make gate-test GATE_UNITS="port cbf csr cdc pcs llr"`, `make gate-test GATE_UNITS="port fcor"` |
@@ -280,7 +281,7 @@ which run in CI and are reported without failing it.
 | `make test-lane-lock_n4_skew32_ambiguous` and `make test-lane-lock_n8_skew32_ambiguous` fail | 32 cycles of skew cannot be resolved at marker periods 4 and 8, because markers closer than twice the skew make the lane pairing ambiguous. The specification limits the range there. |
 | Lane search limits | A lane follows at most 64 candidate positions, and only the first two offsets of a lane word that pass the six-piece screen get the full error count. A line with more than 64 false good markers in one marker distance, or with two offsets ahead of the marker that pass the screen, can still delay lock. In `lock_marker_flood` at seed 1 one lane's list was full for 19 cycles and dropped 6 of 2,059 hits, and every start still aligned in time. |
 | Unit timing and synthesis time | Timed alone at `d38e3cd`, `pcs`, `fcor`, `mtx`, `mrx` and `llr` fail on paths that start or end at another unit (`syn/README.rst`), and the port, which passed these paths in the previous release, was not timed again. Two `mrx` paths inside the unit failed at that commit: the segment buffer write behind delineation (-720 ps at 9,962 endpoints) and the stamp aging product (-80 ps). Both were restructured after it, with the ports unchanged cycle for cycle in the `mrx` testbench, and a synthesis of the buffer alone shortened its path by about 700 ps, but `mrx` was not synthesized again, so whether they pass is not known. The port timing run needs about 9 GB, so it cannot run beside a detailed route. |
-| Layout (`make pnr`) | `csr` (from the RTL before the duplicate event was widened) and `fsyn` at 20 symbols pass, laid out whole. `cbf` from this release's RTL passes, laid out whole. Its netlist was not run in a top-level test or from X at gate level. `fcor`, `pcs`, `llr`, `mtx`, `mrx` and `csr` changed in this release and were not laid out again; of them only `csr` had a layout, from older RTL. At 20 symbols `fenc` is 71,527 cells (gearbox module 45,789, parity step 35,360), `fkes` 86,710 (one engine of 55,656) and `fcor` 173,261 (Forney stage 56,168, each error value bank 26,005), so each still has one part past 40,000 cells. `cdc`, `pcs`, `llr`, `lane`, `mtx` and `mrx` have no reduced-size parameters and were not laid out. A detailed route of 20,000 to 45,000 cells needs 10.5 to 13 GB, so one layout runs at a time. |
+| Layout (`make pnr`) | This release lays out `csr` and `cbf` whole, and they pass, as does `fsyn` at 20 symbols from the previous release. Of `fcor` at 20 symbols only the parts this release changed were laid out: three pass and `bd_fcor_store` fails on input-to-output paths, which cannot pass with 60 % outside on both sides, and `bd_fcor_chien` and the unchanged parts were not laid out. `bd_llr_rx` failed setup at WC by 214.1 ps after global routing, from the `bd_mrx_rx_seq` inputs at the 60 % budget, and was stopped. `pcs` and `llr` cannot be laid out by parts, because `bd_pcs_snoop` (67,726 cells) and `bd_llr_tx` (75,935 cells, its count table alone 41,137) are past 40,000 cells with no smaller module. `mtx` (239,884 cells) and `mrx` (396,399) have no reduced-size build and were not laid out, nor were `cdc`, `lane`, `fenc` and `fkes`. A detailed route of 20,000 to 47,000 cells needs 10.5 to 13.2 GB, so one layout runs at a time. |
 | Statistics gaps | Crossing insertions are counted in every core cycle without a beat between frames, parity gaps included, so only a bound is checked. |
 | Resets at the top level | The four reset-phase tests check the statuses that the interface description gives across each reset, and pass. Without the retry receiver's mend for a start after a link fall, 3 of the frames that crossed whole end with status 0 in `reset_phases_rx`, so that check can fail. The core-reset checks have not been shown to fail on faulty RTL, because the crossing reset rework that mended the poisoned ends no longer reverses cleanly. |
 | Synthesis size | At 100 symbols a cycle `lane` is 528,389 cells (previous release), `mrx` 396,399, `fcor` 332,774, `mtx` 239,884 and `fkes` 194,135 (previous release). |
