@@ -92,13 +92,18 @@ runner at two jobs, and a per-target time-out of 7,000 s instead of 3,600 s.
 The scheduler prints the processor time of each target and writes all of them
 to `build/logs/times.txt`.
 
-One `.ci/run` on a clean clone of commit `5f74255` with an empty HOME and a
-cold compile cache took 12 minutes 49 s on this 8-core machine, with nothing
-else running, and 5,668 s of processor time in `build/logs/times.txt`. By
-group: top-level tests 2,067 s, unit tests 1,287 s, mutant rows 949 s, the
-two-port testbench build 799 s, proofs 375 s, `make elab` 113 s, `make lint`
-75 s and `make coverage` 3 s. 110 targets passed and 5 ran as known issues.
-Only documents changed after that run.
+Two `.ci/run` runs on clean clones with an empty HOME and a cold compile cache
+passed on this 8-core machine, each beside a layout, so their processor times
+are higher than on an idle machine. At commit `9fc923d`, beside the placement of
+a `csr` layout, it took 16 minutes 7 s and 6,160 s of processor time in
+`build/logs/times.txt`. At commit `35886ee`, with 12 instead of 40 random RX
+resets in `reset_phases_rx_retry` and beside a detailed route, it took
+18 minutes 2 s and 6,653 s. By group in the second run: top-level tests
+2,711 s, unit tests 1,316 s, mutant rows 1,043 s, the two-port testbench build
+999 s, proofs 393 s, `make elab` 108 s, `make lint` 80 s and `make coverage`
+3 s. 112 targets passed and 5 ran as known issues. Coverage was 99.81 % of
+lines and 98.83 % of branches, with 96 of 96 cover points hit. Only documents
+changed after that run.
 
 `make ci JOBS=2` was not run on this release. Bound to two cores with
 `taskset -c 6,7` on a clean clone of the previous release (commit `15d5028`), with an empty HOME and a cold compile cache, took 40 minutes
@@ -292,5 +297,5 @@ which run in CI and are reported without failing it.
 | Two-core CI time | `make ci JOBS=2` was not run on this release, so its time on two cores is known only for the previous release (40 minutes 11 s, 4,666 s of processor time). |
 | Frames held at the MAC input across a link fall (`make test-top-drop_held`) | With retry off, at 4 of the 8 drops of `drop_held` the MAC drops and counts two frames in TX DROP_LINK_DOWN that its input stage took into its one-beat buffer while the link was up and passed on after its link flag fell. A trace put their client hand-over about 5 cycles before remote fault reached the MAC, so the interface description, which sends every frame taken before the fault, would have them sent. The test passes, because it checks only that every frame is sent or counted. Judging a held beat by the link state of the cycle it was taken in was tried, but no check was found that tells those frames from the ones taken after the fault, so it was not made. |
 | TX latency while NACKs are sent (`make test-top-txlat_nack`, `make test-mtx-nack_latency`) | The MAC admission room reserves the SLOT words of a held slot request, so frames taken while a NACK's slot beats are placed stay within the specification's 24 cycles. A frame taken in the few cycles before the request rises can still wait behind the 32 SLOT words, up to 27 cycles (159 of about 28,500 frames over 24), because the PCS gives the MAC no notice before it asks for slots. Notice of about 8 cycles would close it (a trial in the unit testbench passed) but would lengthen the NACK latency from 15 to 17 cycles to about 23 to 25, within its limit of 40, and was not made. |
-| Timing of this release's mends | At `d38e3cd` the new logic of this release times at WC: the `pcs` bypass verdict wait +847.7 ps, the `fcor` codeword numbers +209.4 ps, the `llr` ACK pick +1,020.2 ps, and the `mtx` filler debt payment -217.9 ps on a path from `bd_pcs_msg_wait`, which leaves a `pcs` register, so it should pass in the port. The `mrx` buffer write is in the row above. The INIT hold of `llr` and `mrx`, the NACK slot reserve of `mtx` and the retry mode input of `cbf` came after that commit and were synthesized only in the `cbf` layout. |
+| Timing of this release's mends | At `d38e3cd` the new logic of this release times at WC: the `pcs` bypass verdict wait +847.7 ps, the `fcor` codeword numbers +209.4 ps, the `llr` ACK pick +1,020.2 ps, and the `mtx` filler debt payment -217.9 ps on a path from `bd_pcs_msg_wait`, which leaves a `pcs` register, and the port was not timed whole. The `mrx` buffer write is in the row above. The INIT hold of `llr` and `mrx`, the NACK slot reserve of `mtx` and the retry mode input of `cbf` came after that commit, and of them only the `cbf` change was synthesized, in its layout. |
 | Proof depths | The crossing proof with resets is bounded at 100 steps at each of its four clock ratios, and the credit balance proof at 7 steps (9 before this release), because no solver closed its induction step and, with CREDIT_EN free and the new session start and buffer holds, depth 8 ran past two minutes. |
