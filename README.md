@@ -105,13 +105,13 @@ resets in `reset_phases_rx_retry` and beside a detailed route, it took
 lines and 98.83 % of branches, with 96 of 96 cover points hit. Only documents
 changed after that run.
 
-`make ci JOBS=2` was not run on this release. Bound to two cores with
-`taskset -c 6,7` on a clean clone of the previous release (commit `15d5028`), with an empty HOME and a cold compile cache, took 40 minutes
-11 s and 4,666 s of processor time, while the other six cores ran a synthesis,
-a layout and testbench builds. By group: top-level tests 1,527 s, unit tests
-1,113 s, the two-port testbench build 835 s, mutant rows 788 s, proofs 235 s,
-`make elab` 114 s, `make lint` 53 s and `make coverage` 2 s. 103 targets passed
-and 5 ran as known issues.
+`make ci JOBS=2` bound to two cores with `taskset -c 6,7`, on a clean clone of
+commit `35886ee` with an empty HOME and a cold compile cache, passed in 49
+minutes 23 s with 5,888 s of processor time, while a `csr` detailed route ran on
+the other cores. By group: top-level tests 2,399 s, unit tests 1,126 s, mutant
+rows 941 s, the two-port testbench build 904 s, proofs 341 s, `make elab`
+108 s, `make lint` 67 s and `make coverage` 2 s. 112 targets passed and 5 ran
+as known issues.
 
 Outside CI, `make model` runs the retry protocol models in rumur, `make synth`
 synthesizes every unit at full size and times the port from the unit netlists,
@@ -294,7 +294,7 @@ which run in CI and are reported without failing it.
 | Gate-level top-level test | `make gate-test` has passed only with some units as netlists (the glue with `cbf`, `csr`, `cdc`, `pcs` and `llr`, and the glue with `fcor`) and RTL for the rest. The whole port has not run a top-level test as netlists, because its Verilator step would need far more memory than the machine leaves beside other jobs, and more than an hour (1,027 s and 4.6 GB for the Verilator step of 311,558 cells). The reset check from X passes on the whole port as netlists. |
 | RX stamps across a counter load (`timestamps_incr`) | The RX stamp is counted back from the counter of a later cycle, so a frame that arrived before a load and is stamped after it can carry the loaded time base, larger than the counter of its arrival cycle by the step of the load. This is stated as a rule in the time counter section of `doc/interface.rst` and checked by `timestamps_incr`, but it is a weaker promise than a stamp exact to the cycle. TX stamps are taken in the departure cycle and are exact across loads and `TIME_INCR` writes at seeds 1 to 3. |
 | Crossing reset paths | Every path between the two clocks has a maximum datapath delay of one period in `syn/constraints.sdc`, and the `cdc` synthesis run times it (worst crossing slack +1,755.7 ps into `clk_core` and +2,184.4 ps into `clk_rx` at WC). The `cdc` run also times the assertion of each reset at every register output of both sides, bounded to one period after the reset input. Into `clk_core` it fails at WC by 882.9 ps (`rst_rx_n`) and 779.2 ps (`rst_core_n`) after synthesis, because one unbuffered AND gate drives 1,364 clear pins, so these paths must be read again after the reset nets are buffered, and `cdc` has not been laid out. The port run does not time them. |
-| Two-core CI time | `make ci JOBS=2` was not run on this release, so its time on two cores is known only for the previous release (40 minutes 11 s, 4,666 s of processor time). |
+| CI processor time | `make ci` is within 6,000 s of processor time only by a small margin: 5,888 s on two cores beside a layout, and 6,160 s and 6,653 s in the two 8-core runs, which shared the machine with a layout. No run of this release was made on an idle machine. |
 | Frames held at the MAC input across a link fall (`make test-top-drop_held`) | With retry off, at 4 of the 8 drops of `drop_held` the MAC drops and counts two frames in TX DROP_LINK_DOWN that its input stage took into its one-beat buffer while the link was up and passed on after its link flag fell. A trace put their client hand-over about 5 cycles before remote fault reached the MAC, so the interface description, which sends every frame taken before the fault, would have them sent. The test passes, because it checks only that every frame is sent or counted. Judging a held beat by the link state of the cycle it was taken in was tried, but no check was found that tells those frames from the ones taken after the fault, so it was not made. |
 | TX latency while NACKs are sent (`make test-top-txlat_nack`, `make test-mtx-nack_latency`) | The MAC admission room reserves the SLOT words of a held slot request, so frames taken while a NACK's slot beats are placed stay within the specification's 24 cycles. A frame taken in the few cycles before the request rises can still wait behind the 32 SLOT words, up to 27 cycles (159 of about 28,500 frames over 24), because the PCS gives the MAC no notice before it asks for slots. Notice of about 8 cycles would close it (a trial in the unit testbench passed) but would lengthen the NACK latency from 15 to 17 cycles to about 23 to 25, within its limit of 40, and was not made. |
 | Timing of this release's mends | At `d38e3cd` the new logic of this release times at WC: the `pcs` bypass verdict wait +847.7 ps, the `fcor` codeword numbers +209.4 ps, the `llr` ACK pick +1,020.2 ps, and the `mtx` filler debt payment -217.9 ps on a path from `bd_pcs_msg_wait`, which leaves a `pcs` register, and the port was not timed whole. The `mrx` buffer write is in the row above. The INIT hold of `llr` and `mrx`, the NACK slot reserve of `mtx` and the retry mode input of `cbf` came after that commit, and of them only the `cbf` change was synthesized, in its layout. |
