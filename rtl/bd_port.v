@@ -246,6 +246,8 @@ module bd_port (
   wire [                BD_LANE_INJ_EV_W-1:0] bd_lane_ev_inj_sym;
   wire                                        bd_pcs_req;
   wire                                        bd_pcs_slot_req;
+  wire                                        bd_pcs_slot_notice;
+  wire                                        bd_pcs_ev_cut;
   wire                                        bd_pcs_msg_ready;
   wire                                        bd_pcs_msg_wait;
   wire                                        bd_mtx_slot_owed;
@@ -430,6 +432,9 @@ module bd_port (
   wire [        BD_MTX_PAID_W-1:0] bd_mtx_ev_debt_paid;
   wire [      BD_MTX_FILLER_W-1:0] bd_mtx_ev_filler;
   wire                             bd_mtx_ev_ts_lost;
+
+  // Count frames cut on the line by a fault with the MAC's link-down drops
+  wire [          BD_MTX_EV_W-1:0] bd_tx_ev_drop = bd_mtx_ev_drop + {{(BD_MTX_EV_W - 1) {1'b0}}, bd_pcs_ev_cut};
   wire [          BD_MRX_EV_W-1:0] bd_mrx_ev_frames;
   wire [    BD_MRX_EV_BYTES_W-1:0] bd_mrx_ev_bytes;
   wire [     BD_MRX_EV_BINS_W-1:0] bd_mrx_ev_bins;
@@ -588,7 +593,7 @@ module bd_port (
       .bd_cdc_rx_counters    (bd_cdc_rxcnt),
       .bd_csr_tx_frame       (bd_csr_tx_frame),
       .bd_csr_tx_bytes       (bd_csr_tx_bytes),
-      .bd_mtx_ev_drop        (bd_mtx_ev_drop),
+      .bd_mtx_ev_drop        (bd_tx_ev_drop),
       .bd_csr_rx_frame       (bd_csr_rx_frame),
       .bd_csr_rx_bytes       (bd_csr_rx_bytes),
       .bd_csr_rx_retry       (bd_csr_rx_retry),
@@ -698,6 +703,7 @@ module bd_port (
       .tx_ts_tag          (bd_llr_tx_ts_tag),
       .bd_pcs_req         (bd_pcs_req),
       .bd_pcs_slot_req    (bd_pcs_slot_req),
+      .bd_pcs_slot_notice (bd_pcs_slot_notice),
       .bd_lane_mk_debt    (bd_lane_mk_debt),
       .bd_pcs_msg_wait    (bd_pcs_msg_wait),
       .bd_mtx_slot_owed   (bd_mtx_slot_owed),
@@ -753,11 +759,13 @@ module bd_port (
       .cfg_fault_en          (cfg_fault_en),
       .bd_pcs_req            (bd_pcs_req),
       .bd_pcs_slot_req       (bd_pcs_slot_req),
+      .bd_pcs_slot_notice    (bd_pcs_slot_notice),
       .bd_pcs_msg_ready      (bd_pcs_msg_ready),
       .bd_pcs_msg_wait       (bd_pcs_msg_wait),
       .bd_pcs_tx_beat        (bd_pcs_tx_beat),
       .bd_pcs_tx_beat_mark   (bd_pcs_tx_beat_mark),
       .bd_pcs_ev_msg_sent    (bd_pcs_ev_msg_sent),
+      .bd_pcs_ev_cut         (bd_pcs_ev_cut),
       .bd_fcor_beat          (bd_fcor_beat),
       .bd_fcor_beat_valid    (bd_fcor_beat_valid),
       .bd_fcor_beat_poison   (bd_fcor_beat_poison),

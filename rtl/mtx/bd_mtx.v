@@ -15,6 +15,7 @@ module bd_mtx (
     tx_ts_tag,
     bd_pcs_req,
     bd_pcs_slot_req,
+    bd_pcs_slot_notice,
     bd_lane_mk_debt,
     bd_pcs_msg_wait,
     bd_mtx_slot_owed,
@@ -72,6 +73,7 @@ module bd_mtx (
   // pacing, slots and markers
   input wire bd_pcs_req;
   input wire bd_pcs_slot_req;
+  input wire bd_pcs_slot_notice;
   input wire bd_lane_mk_debt;
   input wire bd_pcs_msg_wait;
   output wire bd_mtx_slot_owed;

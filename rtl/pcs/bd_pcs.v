@@ -21,11 +21,13 @@ module bd_pcs (
     cfg_fault_en,
     bd_pcs_req,
     bd_pcs_slot_req,
+    bd_pcs_slot_notice,
     bd_pcs_msg_ready,
     bd_pcs_msg_wait,
     bd_pcs_tx_beat,
     bd_pcs_tx_beat_mark,
     bd_pcs_ev_msg_sent,
+    bd_pcs_ev_cut,
     bd_fcor_beat,
     bd_fcor_beat_valid,
     bd_fcor_beat_poison,
@@ -85,11 +87,13 @@ module bd_pcs (
   input wire cfg_fault_en;
   output wire bd_pcs_req;
   output wire bd_pcs_slot_req;
+  output wire bd_pcs_slot_notice;
   output wire bd_pcs_msg_ready;
   output wire bd_pcs_msg_wait;
   output wire [BD_BEAT_W-1:0] bd_pcs_tx_beat;
   output wire [BD_BLOCKS_PER_BEAT-1:0] bd_pcs_tx_beat_mark;
   output wire [BD_PCS_PLACED_W-1:0] bd_pcs_ev_msg_sent;
+  output wire bd_pcs_ev_cut;
   input wire [BD_BEAT_W-1:0] bd_fcor_beat;
   input wire bd_fcor_beat_valid;
   input wire bd_fcor_beat_poison;
@@ -139,11 +143,13 @@ module bd_pcs (
       .cfg_fault_en       (cfg_fault_en),
       .bd_pcs_req         (bd_pcs_req),
       .bd_pcs_slot_req    (bd_pcs_slot_req),
+      .bd_pcs_slot_notice (bd_pcs_slot_notice),
       .bd_pcs_msg_ready   (bd_pcs_msg_ready),
       .bd_pcs_msg_wait    (bd_pcs_msg_wait),
       .bd_pcs_tx_beat     (bd_pcs_tx_beat),
       .bd_pcs_tx_beat_mark(bd_pcs_tx_beat_mark),
-      .bd_pcs_ev_msg_sent (bd_pcs_ev_msg_sent)
+      .bd_pcs_ev_msg_sent (bd_pcs_ev_msg_sent),
+      .bd_pcs_ev_cut      (bd_pcs_ev_cut)
   );
 
   // Receive on the recovered clock

@@ -19,11 +19,13 @@ module bd_pcs_tx (
     cfg_fault_en,
     bd_pcs_req,
     bd_pcs_slot_req,
+    bd_pcs_slot_notice,
     bd_pcs_msg_ready,
     bd_pcs_msg_wait,
     bd_pcs_tx_beat,
     bd_pcs_tx_beat_mark,
-    bd_pcs_ev_msg_sent
+    bd_pcs_ev_msg_sent,
+    bd_pcs_ev_cut
 );
 
   // Shared tables carry more constants than one unit uses
@@ -79,6 +81,7 @@ module bd_pcs_tx (
   // requests to the MAC, message handshake
   output reg bd_pcs_req;
   output reg bd_pcs_slot_req;
+  output wire bd_pcs_slot_notice;
   output wire bd_pcs_msg_ready;
   output reg bd_pcs_msg_wait;
 
@@ -86,6 +89,10 @@ module bd_pcs_tx (
   output reg [BD_BEAT_W-1:0] bd_pcs_tx_beat;
   output reg [BLOCKS-1:0] bd_pcs_tx_beat_mark;
   output reg [PLACED_W-1:0] bd_pcs_ev_msg_sent;
+  output wire bd_pcs_ev_cut;
+
+  assign bd_pcs_slot_notice = 1'b0;
+  assign bd_pcs_ev_cut = 1'b0;
 
   // Fault words in place of the stream
   wire fault_local_now = cfg_fault_en && bd_cdc_local_fault;
