@@ -364,45 +364,64 @@ module bd_mtx_group (
   wire pay_lo1 = share_half ? share_lo1[0] : (&share_lo1);
   wire pay_hi0 = share_half ? share_mid[0] : (&share_mid);
   wire pay_hi1 = share_half ? share_hi1[0] : (&share_hi1);
-  wire [BD_MTX_IDLE_W-1:0] offer_lo = !bd_pcs_msg_wait ? idles_lo_all :
-      {{IDLE_PAD{1'b0}}, (idles_lo_all != {BD_MTX_IDLE_W{1'b0}}) && pay_lo0} +
+  wire [BD_MTX_IDLE_W-1:0] share_lo = {{IDLE_PAD{1'b0}}, (idles_lo_all != {BD_MTX_IDLE_W{1'b0}}) && pay_lo0} +
       {{IDLE_PAD{1'b0}}, (idles_lo_all == IDLE_PAIR) && pay_lo1};
-  wire [BD_MTX_IDLE_W-1:0] offer_hi = !bd_pcs_msg_wait ? idles_hi_all :
-      {{IDLE_PAD{1'b0}}, (idles_hi_all != {BD_MTX_IDLE_W{1'b0}}) && pay_hi0} +
+  wire [BD_MTX_IDLE_W-1:0] share_hi = {{IDLE_PAD{1'b0}}, (idles_hi_all != {BD_MTX_IDLE_W{1'b0}}) && pay_hi0} +
       {{IDLE_PAD{1'b0}}, (idles_hi_all == IDLE_PAIR) && pay_hi1};
 
   // Count the paying filler words. Words at share counts 3 pay one in four and
   // words at odd counts one in two, as for the words above.
   wire [BD_MTX_FILLER_W-1:0] fill_quarter = bd_mtx_ev_filler + {{FILL_SHARE_PAD{1'b0}}, share};
   wire [BD_MTX_FILLER_W-1:0] fill_half = bd_mtx_ev_filler + {{(BD_MTX_FILLER_W - 1) {1'b0}}, share[0]};
-  wire [BD_MTX_FILLER_W-1:0] offer_fill = !bd_pcs_msg_wait ? bd_mtx_ev_filler :
-      share_half ? (fill_half >> 1) : (fill_quarter >> 2);
+  wire [BD_MTX_FILLER_W-1:0] share_fill_words = share_half ? (fill_half >> 1) : (fill_quarter >> 2);
 
-  // Pay the offered IDLE words up to the debt, deleting words of the gaps first
-  wire [BD_MTX_IDLE_W-1:0] paid_lo = (debt_all >= {{DEBT_PAD{1'b0}}, offer_lo}) ? offer_lo :
-      debt_all[BD_MTX_IDLE_W-1:0];
-  wire [BD_MTX_DEBT_W:0] debt_mid = debt_all - {{DEBT_PAD{1'b0}}, paid_lo};
-  wire [BD_MTX_IDLE_W-1:0] paid_hi = (debt_mid >= {{DEBT_PAD{1'b0}}, offer_hi}) ? offer_hi :
-      debt_mid[BD_MTX_IDLE_W-1:0];
-  wire [BD_MTX_IDLE_W-1:0] idles_lo = idles_lo_all - paid_lo;
-  wire [BD_MTX_IDLE_W-1:0] idles_hi = idles_hi_all - paid_hi;
+  // Pay the debt for both values of the message wait, which leaves a PCS
+  // register late in the cycle, and select the result at the registers
+  genvar w;
+  generate
+    for (w = 0; w < 2; w = w + 1) begin : g_pay
+      wire waiting = w != 0;
+      wire [BD_MTX_IDLE_W-1:0] offer_lo = waiting ? share_lo : idles_lo_all;
+      wire [BD_MTX_IDLE_W-1:0] offer_hi = waiting ? share_hi : idles_hi_all;
+      wire [BD_MTX_FILLER_W-1:0] offer_fill = waiting ? share_fill_words : bd_mtx_ev_filler;
 
-  // Marker debt is paid first, then slot debt
-  wire [BD_MTX_PAID_W-1:0] offer_beat = {{BEAT_PAD{1'b0}}, offer_lo} + {{BEAT_PAD{1'b0}}, offer_hi} +
-      {{FILL_PAD{1'b0}}, offer_fill};
-  wire [BD_MTX_PAID_W-1:0] paid_beat = (debt_all >= {{(DEBT_PAD - BEAT_PAD) {1'b0}}, offer_beat}) ?
-      offer_beat : debt_all[BD_MTX_PAID_W-1:0];
-  wire [BD_MTX_PAID_W-1:0] paid_mk = (debt_mk >= {{MARK_PAD{1'b0}}, paid_beat}) ? paid_beat :
-      debt_mk[BD_MTX_PAID_W-1:0];
-  wire [BD_MTX_PAID_W-1:0] paid_slot = paid_beat - paid_mk;
+      // Pay the offered IDLE words up to the debt, deleting words of the gaps first
+      wire [BD_MTX_IDLE_W-1:0] paid_lo = (debt_all >= {{DEBT_PAD{1'b0}}, offer_lo}) ? offer_lo :
+          debt_all[BD_MTX_IDLE_W-1:0];
+      wire [BD_MTX_DEBT_W:0] debt_mid = debt_all - {{DEBT_PAD{1'b0}}, paid_lo};
+      wire [BD_MTX_IDLE_W-1:0] paid_hi = (debt_mid >= {{DEBT_PAD{1'b0}}, offer_hi}) ? offer_hi :
+          debt_mid[BD_MTX_IDLE_W-1:0];
+      wire [BD_MTX_IDLE_W-1:0] idles_lo = idles_lo_all - paid_lo;
+      wire [BD_MTX_IDLE_W-1:0] idles_hi = idles_hi_all - paid_hi;
 
-  // Add new debt, saturating
-  wire [BD_MTX_DEBT_W:0] mk_sum = {1'b0, debt_mk - {{MARK_PAD{1'b0}}, paid_mk}} +
-      (bd_lane_mk_debt ? {1'b0, BD_MTX_DEBT_STEP} : {(BD_MTX_DEBT_W + 1) {1'b0}});
-  wire [BD_MTX_DEBT_W:0] slot_sum = {1'b0, debt_slot - {{MARK_PAD{1'b0}}, paid_slot}} +
-      (bd_mtx_slot_debt ? {1'b0, BD_MTX_DEBT_SLOT} : {(BD_MTX_DEBT_W + 1) {1'b0}});
-  wire [BD_MTX_DEBT_W-1:0] debt_mk_n = mk_sum[BD_MTX_DEBT_W] ? BD_MTX_DEBT_MAX : mk_sum[BD_MTX_DEBT_W-1:0];
-  wire [BD_MTX_DEBT_W-1:0] debt_slot_n = slot_sum[BD_MTX_DEBT_W] ? BD_MTX_DEBT_MAX : slot_sum[BD_MTX_DEBT_W-1:0];
+      // Marker debt is paid first, then slot debt
+      wire [BD_MTX_PAID_W-1:0] offer_beat = {{BEAT_PAD{1'b0}}, offer_lo} + {{BEAT_PAD{1'b0}}, offer_hi} +
+          {{FILL_PAD{1'b0}}, offer_fill};
+      wire [BD_MTX_PAID_W-1:0] paid_beat = (debt_all >= {{(DEBT_PAD - BEAT_PAD) {1'b0}}, offer_beat}) ?
+          offer_beat : debt_all[BD_MTX_PAID_W-1:0];
+      wire [BD_MTX_PAID_W-1:0] paid_mk = (debt_mk >= {{MARK_PAD{1'b0}}, paid_beat}) ? paid_beat :
+          debt_mk[BD_MTX_PAID_W-1:0];
+      wire [BD_MTX_PAID_W-1:0] paid_slot = paid_beat - paid_mk;
+
+      // Add new debt, saturating
+      wire [BD_MTX_DEBT_W:0] mk_sum = {1'b0, debt_mk - {{MARK_PAD{1'b0}}, paid_mk}} +
+          (bd_lane_mk_debt ? {1'b0, BD_MTX_DEBT_STEP} : {(BD_MTX_DEBT_W + 1) {1'b0}});
+      wire [BD_MTX_DEBT_W:0] slot_sum = {1'b0, debt_slot - {{MARK_PAD{1'b0}}, paid_slot}} +
+          (bd_mtx_slot_debt ? {1'b0, BD_MTX_DEBT_SLOT} : {(BD_MTX_DEBT_W + 1) {1'b0}});
+      wire [BD_MTX_DEBT_W-1:0] debt_mk_n = mk_sum[BD_MTX_DEBT_W] ? BD_MTX_DEBT_MAX : mk_sum[BD_MTX_DEBT_W-1:0];
+      wire [BD_MTX_DEBT_W-1:0] debt_slot_n = slot_sum[BD_MTX_DEBT_W] ? BD_MTX_DEBT_MAX :
+          slot_sum[BD_MTX_DEBT_W-1:0];
+      wire slot_owed_n = debt_slot_n >= BD_MTX_SLOT_OWED;
+    end
+  endgenerate
+
+  // Select the payment by the message wait
+  wire [BD_MTX_IDLE_W-1:0] idles_lo = bd_pcs_msg_wait ? g_pay[1].idles_lo : g_pay[0].idles_lo;
+  wire [BD_MTX_IDLE_W-1:0] idles_hi = bd_pcs_msg_wait ? g_pay[1].idles_hi : g_pay[0].idles_hi;
+  wire [BD_MTX_PAID_W-1:0] paid_mk = bd_pcs_msg_wait ? g_pay[1].paid_mk : g_pay[0].paid_mk;
+  wire [BD_MTX_DEBT_W-1:0] debt_mk_n = bd_pcs_msg_wait ? g_pay[1].debt_mk_n : g_pay[0].debt_mk_n;
+  wire [BD_MTX_DEBT_W-1:0] debt_slot_n = bd_pcs_msg_wait ? g_pay[1].debt_slot_n : g_pay[0].debt_slot_n;
+  wire slot_owed_n = bd_pcs_msg_wait ? g_pay[1].slot_owed_n : g_pay[0].slot_owed_n;
 
   // Prefix sum of the words before idles, as a three-level tree
   wire [BD_MTX_OFF_W-1:0] b[0:SEGS-1];
@@ -557,7 +576,7 @@ module bd_mtx_group (
       debt_mk <= debt_mk_n;
       debt_slot <= debt_slot_n;
       share <= share_n;
-      bd_mtx_slot_owed <= debt_slot_n >= BD_MTX_SLOT_OWED;
+      bd_mtx_slot_owed <= slot_owed_n;
       bd_mtx_group_valid_s2 <= bd_mtx_in_valid_s1;
       bd_mtx_group_first_s2 <= first_c;
       bd_mtx_group_mark_s2 <= ts_all;
