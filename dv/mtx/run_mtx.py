@@ -26,6 +26,8 @@ BITS_PER_CYCLE = 400e9 / 425e6
 NACK_SLOT_BEATS = 8
 # Slot beats further apart than this belong to separate bursts
 SLOT_GAP = 12
+# Cycles of notice that the PCS gives before the slot request of a NACK rises
+SLOT_NOTICE = 8
 
 
 def sizes_uniform(lo, hi):
@@ -160,7 +162,7 @@ def run_case(name, cfg, simv, workdir, seed, lat_out=None):
     bursts = cfg.get('bursts')
     if bursts:
         args += ['+slot_burst_at=%d' % bursts['at'], '+slot_burst_every=%d' % bursts['every'],
-                 '+slot_burst_beats=%d' % NACK_SLOT_BEATS]
+                 '+slot_burst_beats=%d' % NACK_SLOT_BEATS, '+slot_notice=%d' % SLOT_NOTICE]
     errors, rec = bd_case_runner.simulate(args, log, ref.parse_log)
     if rec is None:
         return errors, 'stopped early'

@@ -23,6 +23,7 @@ module tb_mtx;
   integer resume_beat;
   integer down_from;
   integer down_to;
+  integer slot_notice;
   integer time_events;
   integer slot_burst_at;
   integer slot_burst_len;
@@ -30,6 +31,7 @@ module tb_mtx;
   integer slot_burst_beats;
   integer burst_left;
   integer burst_next;
+  integer notice_ahead;
   integer wait_from;
   integer wait_to;
   integer idle_until;
@@ -43,6 +45,7 @@ module tb_mtx;
   wire [1351:0] cur = beats[bi];
   reg bd_pcs_req;
   reg bd_pcs_slot_req;
+  reg bd_pcs_slot_notice;
   reg bd_lane_mk_debt;
   reg bd_pcs_msg_wait;
   wire slot_owed;
@@ -96,6 +99,7 @@ module tb_mtx;
       .tx_ts_tag          (cur[1239:1112]),
       .bd_pcs_req         (bd_pcs_req),
       .bd_pcs_slot_req    (bd_pcs_slot_req),
+      .bd_pcs_slot_notice (bd_pcs_slot_notice),
       .bd_lane_mk_debt    (bd_lane_mk_debt),
       .bd_pcs_msg_wait    (bd_pcs_msg_wait),
       .bd_mtx_slot_owed   (slot_owed),
@@ -156,6 +160,7 @@ module tb_mtx;
     if (!$value$plusargs("resume=%d", resume_beat)) resume_beat = 0;
     if (!$value$plusargs("down_from=%d", down_from)) down_from = -1;
     if (!$value$plusargs("down_to=%d", down_to)) down_to = -1;
+    if (!$value$plusargs("slot_notice=%d", slot_notice)) slot_notice = 0;
     if (!$value$plusargs("repeat=%d", repeat_on)) repeat_on = 0;
     if (!$value$plusargs("abort_at=%d", abort_at)) abort_at = -1;
     if (!$value$plusargs("abort_replay=%d", abort_replay)) abort_replay = 0;
@@ -217,6 +222,11 @@ module tb_mtx;
       burst_left <= burst_next;
       bd_pcs_slot_req <= burst_next > 0;
     end
+    // Give notice of a burst request slot_notice cycles ahead, and drop it as the request rises
+    notice_ahead = (cycle < slot_burst_at) ? slot_burst_at - cycle :
+        (slot_burst_every - (cycle - slot_burst_at) % slot_burst_every) % slot_burst_every;
+    bd_pcs_slot_notice <= slot_burst_beats > 0 && slot_burst_at >= 0 && notice_ahead >= 1 &&
+        notice_ahead <= slot_notice;
     // Messages wait for IDLE words in runs of about 16 cycles, or through a fixed window
     if (($urandom % 16) == 0) bd_pcs_msg_wait <= ($urandom % 100) < wait_pct;
     if (wait_from >= 0) bd_pcs_msg_wait <= (cycle >= wait_from) && (cycle < wait_to);
@@ -356,6 +366,7 @@ module tb_mtx;
     tx_valid = 1'b0;
     bd_pcs_req = 1'b0;
     bd_pcs_slot_req = 1'b0;
+    bd_pcs_slot_notice = 1'b0;
     bd_lane_mk_debt = 1'b0;
     bd_pcs_msg_wait = 1'b0;
     link_up = 1'b1;

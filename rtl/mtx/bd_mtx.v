@@ -247,6 +247,7 @@ module bd_mtx (
       .bd_lane_mk_debt          (bd_lane_mk_debt),
       .bd_mtx_slot_debt         (bd_mtx_slot_debt),
       .bd_pcs_slot_req          (bd_pcs_slot_req),
+      .bd_pcs_slot_notice       (bd_pcs_slot_notice),
       .bd_pcs_msg_wait          (bd_pcs_msg_wait),
       .bd_mtx_ev_filler         (bd_mtx_ev_filler),
       .bd_mtx_slot_owed         (bd_mtx_slot_owed),

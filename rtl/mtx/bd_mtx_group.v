@@ -25,6 +25,7 @@ module bd_mtx_group (
     bd_lane_mk_debt,
     bd_mtx_slot_debt,
     bd_pcs_slot_req,
+    bd_pcs_slot_notice,
     bd_pcs_msg_wait,
     bd_mtx_ev_filler,
     bd_mtx_group_bound,
@@ -117,10 +118,12 @@ module bd_mtx_group (
   input wire [SEGS-1:0] bd_mtx_in_ev_drop_s1;
   input wire [SEGS-1:0] bd_mtx_in_ev_abort_s1;
 
-  // marker and slot debt, slot request, and messages waiting for IDLE words
+  // marker and slot debt, slot request and its notice, and messages waiting
+  // for IDLE words
   input wire bd_lane_mk_debt;
   input wire bd_mtx_slot_debt;
   input wire bd_pcs_slot_req;
+  input wire bd_pcs_slot_notice;
   input wire bd_pcs_msg_wait;
 
   // filler IDLE words of the beat just sent
@@ -129,7 +132,8 @@ module bd_mtx_group (
   // most words the beat in this stage can take, for admission
   output wire [BD_MTX_OFF_W-1:0] bd_mtx_group_bound;
 
-  // SLOT words the held slot request can still place, for admission
+  // SLOT words the slot request can still place, or will place after its
+  // notice, for admission
   output wire [BD_MTX_OFF_W-1:0] bd_mtx_slot_room;
 
   // slot debt high enough to hold back credit slots
@@ -290,14 +294,17 @@ module bd_mtx_group (
       (BOUND_END & {BD_MTX_OFF_W{ends[0]}}) + (BOUND_END & {BD_MTX_OFF_W{ends[1]}}) +
       (BOUND_SHORT & {BD_MTX_OFF_W{shorts[0]}}) + (BOUND_SHORT & {BD_MTX_OFF_W{shorts[1]}});
 
-  // Reserve the SLOT words of a held request against the admission room. A
-  // NACK holds the request through eight slot beats, each of which takes four
-  // words less from the buffer, so a frame admitted at the full room would
-  // wait up to two beats longer. The MAC cannot tell a NACK from a one-beat
-  // request, so every request reserves 32 words, less four a cycle after each
-  // slot beat.
+  // Reserve the SLOT words of a NACK against the admission room. A NACK holds
+  // the request through eight slot beats, each of which takes four words less
+  // from the buffer, so a frame admitted at the full room would wait up to two
+  // beats longer. The PCS gives notice of a NACK some cycles before its
+  // request rises, and the full 32 words are reserved from then on, so frames
+  // taken just before the request do not wait behind its slot beats. The MAC
+  // cannot tell a NACK from a one-beat request, so every request reserves 32
+  // words, less four a cycle after each slot beat.
   reg [BD_MTX_OFF_W-1:0] slot_left;
-  assign bd_mtx_slot_room = slot_left & {BD_MTX_OFF_W{bd_pcs_slot_req}};
+  assign bd_mtx_slot_room = bd_pcs_slot_req ? slot_left :
+      (SLOT_ROOM_FULL & {BD_MTX_OFF_W{bd_pcs_slot_notice}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) slot_left <= SLOT_ROOM_FULL;
