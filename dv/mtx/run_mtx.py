@@ -101,6 +101,10 @@ CASES = {
     'idle_debt': dict(count=0, sizes=sizes_uniform(60, 60), valid=0, mk=4, cycles=20000,
                       idle=dict(burst_at=1000, burst_len=9, burst_every=2500, wait_from=3000,
                                 wait_to=5000, until=7000)),
+    # Two whole 60-byte frames a beat at full rate, and link falls of 90 cycles that the MAC
+    # first sees 1, 2 or 3 cycles after it took the beat held at its input
+    'link_fall_held': dict(count=40000, sizes=sizes_uniform(60, 60), valid=100, mk=4,
+                           cycles=80000, falls=dict(at=2000, gap=400, length=90, count=15)),
 }
 
 # Cases that run alone under their own target (make test-mtx-nack_latency)
@@ -108,9 +112,9 @@ ALONE_CASES = {
     # Full rate while messages wait and a NACK forces eight slot beats every 234 cycles, as on a
     # line that keeps losing codewords
     'nack_latency': dict(count=20000, sizes=sizes_uniform(60, 60), valid=100, wait=100, mk=4,
-                         cycles=60000, bursts=dict(at=500, every=234)),
+                         cycles=60000, bursts=dict(at=500, every=234), seed=1018),
     'nack_latency_mixed': dict(count=4000, sizes=sizes_mixed_1518, valid=100, wait=100, mk=4,
-                               cycles=80000, bursts=dict(at=500, every=234)),
+                               cycles=80000, bursts=dict(at=500, every=234), seed=1019),
 }
 
 
@@ -148,6 +152,10 @@ def run_case(name, cfg, simv, workdir, seed, lat_out=None):
         args += ['+reset_at=%d' % reset_at, '+resume=%d' % resume]
     if cfg.get('down'):
         args += ['+down_from=%d' % DOWN_FROM, '+down_to=%d' % DOWN_TO]
+    falls = cfg.get('falls')
+    if falls:
+        args += ['+falls=%d' % falls['count'], '+fall_from=%d' % falls['at'],
+                 '+fall_gap=%d' % falls['gap'], '+fall_len=%d' % falls['length']]
     if cfg.get('abort'):
         args += ['+abort_at=3000']
     if cfg.get('replay'):
@@ -244,6 +252,9 @@ def run_case(name, cfg, simv, workdir, seed, lat_out=None):
             if len(got) != len(frames) + resent:
                 errors.append('%d frames with the aborted one, expected %d' %
                               (len(got), len(frames) + resent))
+    elif falls:
+        pairs = []
+        fall_info = link_fall_check(rec, frames, falls, got, errors)
     elif cfg.get('down'):
         # Frames cut or dropped while down must not appear as good frames
         pairs = []
@@ -311,7 +322,7 @@ def run_case(name, cfg, simv, workdir, seed, lat_out=None):
 
     # Time stamps: tags in order, the counter of the cycle in which the START leaves the lanes
     ts_info = ''
-    if not (cfg.get('reset') or cfg.get('down') or cfg.get('repeat') or cfg.get('abort')):
+    if not (cfg.get('reset') or cfg.get('down') or cfg.get('repeat') or cfg.get('abort') or falls):
         ts_frames = [f for f in frames if f.ts]
         counter = TimeCounter(rec)
         exp_ts = []
@@ -340,7 +351,7 @@ def run_case(name, cfg, simv, workdir, seed, lat_out=None):
                            exp_ts[first:first + 1]))
 
     # Statistics events
-    if not (cfg.get('reset') or cfg.get('down') or cfg.get('repeat') or cfg.get('abort')):
+    if not (cfg.get('reset') or cfg.get('down') or cfg.get('repeat') or cfg.get('abort') or falls):
         ev = [sum(int(s[1]) for s in rec['S']), sum(int(s[2]) for s in rec['S']),
               sum(int(s[3]) for s in rec['S']), sum(int(s[4]) for s in rec['S'])]
         good = [f for f in frames if f.end_kind() == ref.T_TERM0]
@@ -360,11 +371,11 @@ def run_case(name, cfg, simv, workdir, seed, lat_out=None):
     for a in rec['A']:
         acc.setdefault(int(a[1]), int(a[0]))
     lat = []
-    if not (cfg.get('reset') or cfg.get('down') or cfg.get('repeat') or cfg.get('abort')):
+    if not (cfg.get('reset') or cfg.get('down') or cfg.get('repeat') or cfg.get('abort') or falls):
         for g, f in pairs:
             if f.beat in acc:
                 lat.append(g['cycle'] - acc[f.beat])
-    info = ts_info
+    info = ts_info + (fall_info if falls else '')
     if lat:
         info += ' START latency min %d max %d' % (min(lat), max(lat))
         if min(lat) < ref_lat_floor():
@@ -548,6 +559,60 @@ class TimeCounter:
                 value = (value + self.incr(c)) % (1 << 80)
             changed |= self.incr(c + 1) != self.incr(c)
         return value, changed
+
+
+def link_fall_check(rec, frames, falls, got, errors):
+    """Frames taken before each link fall are sent whole, and frames that start after it dropped.
+
+    The MAC registers its link input, so a beat taken in cycle k is judged by the link input
+    sampled in cycle k - 1. Every frame of a beat taken while that input was up must be on the
+    line, whole and in order. Every frame that starts in a beat taken while it was down must be
+    missing and counted in the drop events.
+    """
+    changes = sorted((int(n[0]), int(n[1])) for n in rec['N'])
+    edges = [c for c, _ in changes]
+
+    def up(cycle):
+        i = bisect.bisect_right(edges, cycle)
+        return True if i == 0 else bool(changes[i - 1][1])
+
+    taken = {}
+    for a in rec['A']:
+        taken.setdefault(int(a[1]), int(a[0]))
+    missing = [f for f in frames if f.beat not in taken]
+    if missing:
+        errors.append('%d frames never taken' % len(missing))
+    sent = [f for f in frames if f.beat in taken and up(taken[f.beat] - 1)]
+    dropped = len(frames) - len(missing) - len(sent)
+    if len(got) != len(sent):
+        errors.append('%d frames on the line, expected %d' % (len(got), len(sent)))
+    for g, f in zip(got, sent):
+        if g['end'] < ref.T_TERM0 or g['bytes'] != ref.line_frame(f.data):
+            errors.append('frame at cycle %d is not the frame of the beat taken in cycle %d' %
+                          (g['cycle'], taken[f.beat]))
+            break
+    counted = sum(int(s[5]) for s in rec['S'])
+    if counted != dropped:
+        errors.append('%d frames counted as dropped, expected %d' % (counted, dropped))
+
+    # Phase of each fall against the take of the beat still held when the MAC first sees it
+    held = {int(h[0]) for h in rec['H']}
+    takes = sorted(taken.values())
+    phases = collections.Counter()
+    for cycle, value in changes:
+        judged = cycle + 1
+        i = bisect.bisect_left(takes, judged)
+        if not value and judged in held and i:
+            phases[judged - takes[i - 1]] += 1
+    made = len([c for c, value in changes if not value])
+    if made != falls['count']:
+        errors.append('%d link falls made, expected %d' % (made, falls['count']))
+    absent = [d for d in (1, 2, 3) if not phases[d]]
+    if absent:
+        errors.append('no link fall with a beat held %s cycles after its take' %
+                      ' or '.join(str(d) for d in absent))
+    return ' %d falls, %d frames dropped, held beats at phases %s' % (
+        made, dropped, ', '.join('%d: %d' % (d, phases[d]) for d in sorted(phases)))
 
 
 def slot_latency_check(rec, lat, quiet, errors):

@@ -23,6 +23,17 @@ module tb_mtx;
   integer resume_beat;
   integer down_from;
   integer down_to;
+  integer falls;
+  integer fall_from;
+  integer fall_gap;
+  integer fall_len;
+  integer fall_phase;
+  integer falls_made;
+  integer fall_next;
+  integer fall_end;
+  integer last_take;
+  reg fall_down;
+  reg link_logged;
   integer slot_notice;
   integer time_events;
   integer slot_burst_at;
@@ -50,6 +61,7 @@ module tb_mtx;
   reg bd_pcs_msg_wait;
   wire slot_owed;
   reg link_up;
+  wire link_in = link_up && !fall_down;
   reg [79:0] time_now;
   reg [31:0] time_incr;
   reg [95:0] time_draw;
@@ -103,7 +115,7 @@ module tb_mtx;
       .bd_lane_mk_debt    (bd_lane_mk_debt),
       .bd_pcs_msg_wait    (bd_pcs_msg_wait),
       .bd_mtx_slot_owed   (slot_owed),
-      .link_up            (link_up),
+      .link_up            (link_in),
       .bd_cdc_remote_fault(1'b0),
       .bd_llr_seq         (cur[1335:1240]),
       .bd_llr_replay      (cur[1351:1336]),
@@ -160,6 +172,10 @@ module tb_mtx;
     if (!$value$plusargs("resume=%d", resume_beat)) resume_beat = 0;
     if (!$value$plusargs("down_from=%d", down_from)) down_from = -1;
     if (!$value$plusargs("down_to=%d", down_to)) down_to = -1;
+    if (!$value$plusargs("falls=%d", falls)) falls = 0;
+    if (!$value$plusargs("fall_from=%d", fall_from)) fall_from = 2000;
+    if (!$value$plusargs("fall_gap=%d", fall_gap)) fall_gap = 500;
+    if (!$value$plusargs("fall_len=%d", fall_len)) fall_len = 90;
     if (!$value$plusargs("slot_notice=%d", slot_notice)) slot_notice = 0;
     if (!$value$plusargs("repeat=%d", repeat_on)) repeat_on = 0;
     if (!$value$plusargs("abort_at=%d", abort_at)) abort_at = -1;
@@ -341,6 +357,31 @@ module tb_mtx;
       );
     if (ev_debt_paid != 0) $fwrite(fd, "P %0d %0d\n", cycle, ev_debt_paid);
     if (bd_lane_mk_debt && rst_n) $fwrite(fd, "M %0d\n", cycle);
+    // Note the link input where it changes and the cycles with a beat held at the input
+    if (falls > 0 && link_in != link_logged) $fwrite(fd, "N %0d %0d\n", cycle, link_in);
+    if (falls > 0 && rst_n && dut.u_in.buf_full) $fwrite(fd, "H %0d\n", cycle);
+    link_logged <= link_in;
+    if (tx_valid && tx_ready && rst_n) last_take <= cycle;
+  end
+
+  // Drop the link against a beat held at the input, so that the MAC first sees the fall
+  // fall_phase cycles after the take of that beat, for phases 1 to 3 in turn. The fall is
+  // placed at the falling edge so that it can follow the admission of the same cycle.
+  always @(negedge clk) begin
+    if (fall_down && cycle >= fall_end) begin
+      fall_down <= 1'b0;
+      fall_next <= cycle + fall_gap;
+      fall_phase <= fall_phase % 3 + 1;
+    end else if (!fall_down && falls_made < falls && cycle >= fall_from && cycle >= fall_next &&
+                 rst_n) begin
+      if (fall_phase == 1 ? (tx_valid && tx_ready && !dut.u_in.buf_full && !dut.bd_mtx_space_ok) :
+          (dut.u_in.buf_full && !dut.bd_mtx_space_ok && cycle - last_take == fall_phase - 1)) begin
+        fall_down <= 1'b1;
+        fall_end <= cycle + fall_len;
+        falls_made <= falls_made + 1;
+        $fwrite(fd, "G %0d %0d\n", cycle, fall_phase);
+      end
+    end
   end
 
   // Log the debt and the message wait where they change
@@ -370,6 +411,13 @@ module tb_mtx;
     bd_lane_mk_debt = 1'b0;
     bd_pcs_msg_wait = 1'b0;
     link_up = 1'b1;
+    fall_down = 1'b0;
+    fall_phase = 1;
+    falls_made = 0;
+    fall_next = 0;
+    fall_end = 0;
+    last_take = 0;
+    link_logged = 1'b1;
     time_now = 80'h1234_0000_0000_0000_0000;
     time_incr = 32'h0002_5A5A;
     bd_fenc_ts_fire = 2'd0;

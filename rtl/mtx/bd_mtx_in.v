@@ -98,8 +98,11 @@ module bd_mtx_in (
 
   // Skid buffer of one beat. Ready drops for a cycle whenever a beat is held,
   // so the buffer empties after every stall instead of adding a cycle to each
-  // beat for as long as the client keeps sending.
+  // beat for as long as the client keeps sending. The link state of the take
+  // is held with the beat, because a frame is judged by the link as it was
+  // when the client handed it over, not when it leaves the buffer.
   reg                      buf_full;
+  reg                      buf_link;
   reg  [BD_MTX_BEAT_W-1:0] buf_beat;
   wire [BD_MTX_BEAT_W-1:0] live_beat;
   wire [BD_MTX_BEAT_W-1:0] sel_beat;
@@ -159,6 +162,7 @@ module bd_mtx_in (
 
   // Track link state and client frame position
   reg     link_ok;
+  wire    sel_link = buf_full ? buf_link : link_ok;
   reg     client_in_frame;
   reg     client_in_frame_next;
   integer c;
@@ -181,12 +185,14 @@ module bd_mtx_in (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       buf_full        <= 1'b0;
+      buf_link        <= 1'b0;
       tx_ready        <= 1'b0;
       link_ok         <= 1'b0;
       client_in_frame <= 1'b0;
       finish_open     <= 1'b0;
     end else begin
       buf_full        <= buf_full_next;
+      buf_link        <= push ? link_ok : buf_link;
       link_ok         <= link_up & ~bd_cdc_remote_fault;
       client_in_frame <= client_in_frame_next;
       finish_open     <= finish_open_next;
@@ -276,8 +282,8 @@ module bd_mtx_in (
         over_seen  = over_seen | over[j];
       end
       if (end_seen || (!drop_init && !f_in)) begin
-        in_at[s]   = start_seen & link_ok;
-        drop_at[s] = start_seen & ~link_ok;
+        in_at[s]   = start_seen & sel_link;
+        drop_at[s] = start_seen & ~sel_link;
       end else if (drop_init) begin
         in_at[s]   = 1'b0;
         drop_at[s] = 1'b1;
@@ -288,7 +294,7 @@ module bd_mtx_in (
     end
 
     for (s = 0; s < BD_MTX_SEGS; s = s + 1) begin
-      start[s] = sel_valid & ~in_at[s] & ~drop_at[s] & sel_sop[s] & link_ok;
+      start[s] = sel_valid & ~in_at[s] & ~drop_at[s] & sel_sop[s] & sel_link;
     end
   end
 
@@ -332,7 +338,7 @@ module bd_mtx_in (
       end
 
       // Discard a frame that starts while the link is down
-      if (sel_valid && !in_at[s] && !drop_at[s] && sel_sop[s] && !link_ok) ev_drop_c[s] = 1'b1;
+      if (sel_valid && !in_at[s] && !drop_at[s] && sel_sop[s] && !sel_link) ev_drop_c[s] = 1'b1;
 
       if (sel_valid && (in_at[s] || start[s])) begin
         sop_c[s] = start[s];
