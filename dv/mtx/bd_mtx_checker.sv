@@ -17,6 +17,8 @@ module bd_mtx_checker (
     input logic [6:0] tag_fill,
     input logic [1:0] fire,
     input logic       link_ok,
+    input logic       link_next,
+    input logic       client_in_frame,
     input logic       client_in_frame_next,
     input logic       mk_debt,
     input logic       slot_debt,
@@ -47,7 +49,12 @@ module bd_mtx_checker (
   assert property (@(posedge clk) !rst_n |-> !tx_ready);
   a_ready_link_down :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (!link_ok && !client_in_frame_next) |=> !tx_ready);
+      (!link_next && !client_in_frame_next) |=> !tx_ready);
+
+  // A beat with no frame open is taken only while the link flag that judges it is up
+  a_take_link_up :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (tx_valid && tx_ready && !client_in_frame) |-> link_ok);
 
   // Word buffer and lists stay inside their bounds
   a_fifo_bound :
@@ -109,6 +116,8 @@ bind bd_mtx bd_mtx_checker u_checker (
     .tag_fill            (u_ts.tag_fill),
     .fire                (bd_fenc_ts_fire),
     .link_ok             (u_in.link_ok),
+    .link_next           (u_in.link_next),
+    .client_in_frame     (u_in.client_in_frame),
     .client_in_frame_next(u_in.client_in_frame_next),
     .mk_debt             (bd_lane_mk_debt),
     .slot_debt           (u_group.bd_mtx_slot_debt),

@@ -102,9 +102,10 @@ CASES = {
                       idle=dict(burst_at=1000, burst_len=9, burst_every=2500, wait_from=3000,
                                 wait_to=5000, until=7000)),
     # Two whole 60-byte frames a beat at full rate, and link falls of 90 cycles that the MAC
-    # first sees 1, 2 or 3 cycles after it took the beat held at its input
+    # first sees just after it passed a beat on, or 1, 2 or 3 cycles after it took the beat
+    # held at its input
     'link_fall_held': dict(count=40000, sizes=sizes_uniform(60, 60), valid=100, mk=4,
-                           cycles=80000, falls=dict(at=2000, gap=400, length=90, count=15)),
+                           cycles=80000, falls=dict(at=2000, gap=400, length=90, count=16)),
 }
 
 # Cases that run alone under their own target (make test-mtx-nack_latency)
@@ -254,7 +255,7 @@ def run_case(name, cfg, simv, workdir, seed, lat_out=None):
                               (len(got), len(frames) + resent))
     elif falls:
         pairs = []
-        fall_info = link_fall_check(rec, frames, falls, got, errors)
+        fall_info = link_fall_check(rec, frames, beats, falls, got, errors)
     elif cfg.get('down'):
         # Frames cut or dropped while down must not appear as good frames
         pairs = []
@@ -561,13 +562,14 @@ class TimeCounter:
         return value, changed
 
 
-def link_fall_check(rec, frames, falls, got, errors):
+def link_fall_check(rec, frames, beats, falls, got, errors):
     """Frames taken before each link fall are sent whole, and frames that start after it dropped.
 
-    The MAC registers its link input, so a beat taken in cycle k is judged by the link input
-    sampled in cycle k - 1. Every frame of a beat taken while that input was up must be on the
-    line, whole and in order. Every frame that starts in a beat taken while it was down must be
-    missing and counted in the drop events.
+    Every frame of a beat taken while no client frame was open must be on the line, whole and
+    in order, because tx_ready is high then only while the link is up. A frame that starts in
+    a beat that ends an open frame is sent if the link was up at its take and dropped and
+    counted otherwise. The MAC registers its link input, so a beat taken in cycle k is judged
+    by the link input sampled in cycle k - 1.
     """
     changes = sorted((int(n[0]), int(n[1])) for n in rec['N'])
     edges = [c for c, _ in changes]
@@ -576,13 +578,25 @@ def link_fall_check(rec, frames, falls, got, errors):
         i = bisect.bisect_right(edges, cycle)
         return True if i == 0 else bool(changes[i - 1][1])
 
+    # Client frame open ahead of each beat
+    open_before = []
+    is_open = False
+    for b in beats:
+        open_before.append(is_open)
+        for s in range(8):
+            if b['sop'] >> s & 1:
+                is_open = True
+            if b['eop'] >> s & 1:
+                is_open = False
+
     taken = {}
     for a in rec['A']:
         taken.setdefault(int(a[1]), int(a[0]))
     missing = [f for f in frames if f.beat not in taken]
     if missing:
         errors.append('%d frames never taken' % len(missing))
-    sent = [f for f in frames if f.beat in taken and up(taken[f.beat] - 1)]
+    sent = [f for f in frames if f.beat in taken and
+            (not open_before[f.beat] or up(taken[f.beat] - 1))]
     dropped = len(frames) - len(missing) - len(sent)
     if len(got) != len(sent):
         errors.append('%d frames on the line, expected %d' % (len(got), len(sent)))
@@ -595,23 +609,27 @@ def link_fall_check(rec, frames, falls, got, errors):
     if counted != dropped:
         errors.append('%d frames counted as dropped, expected %d' % (counted, dropped))
 
-    # Phase of each fall against the take of the beat still held when the MAC first sees it
+    # Phase of each fall against the last take before the MAC first sees it: 0 for a beat
+    # passed straight on in the cycle before, else the cycles since the take of the beat held
     held = {int(h[0]) for h in rec['H']}
     takes = sorted(taken.values())
     phases = collections.Counter()
     for cycle, value in changes:
         judged = cycle + 1
         i = bisect.bisect_left(takes, judged)
-        if not value and judged in held and i:
+        if value or not i:
+            continue
+        if judged in held:
             phases[judged - takes[i - 1]] += 1
+        elif takes[i - 1] == cycle and cycle + 1 not in held:
+            phases[0] += 1
     made = len([c for c, value in changes if not value])
     if made != falls['count']:
         errors.append('%d link falls made, expected %d' % (made, falls['count']))
-    absent = [d for d in (1, 2, 3) if not phases[d]]
+    absent = [d for d in range(4) if not phases[d]]
     if absent:
-        errors.append('no link fall with a beat held %s cycles after its take' %
-                      ' or '.join(str(d) for d in absent))
-    return ' %d falls, %d frames dropped, held beats at phases %s' % (
+        errors.append('no link fall at phase %s' % ' or '.join(str(d) for d in absent))
+    return ' %d falls, %d frames dropped, falls at phases %s' % (
         made, dropped, ', '.join('%d: %d' % (d, phases[d]) for d in sorted(phases)))
 
 

@@ -364,17 +364,19 @@ module tb_mtx;
     if (tx_valid && tx_ready && rst_n) last_take <= cycle;
   end
 
-  // Drop the link against a beat held at the input, so that the MAC first sees the fall
-  // fall_phase cycles after the take of that beat, for phases 1 to 3 in turn. The fall is
-  // placed at the falling edge so that it can follow the admission of the same cycle.
+  // Drop the link against the beats at the input, for phases 0 to 3 in turn. At phase 0 the
+  // MAC sees the fall in the cycle after it passed a beat straight on, and at phases 1 to 3
+  // the given number of cycles after it took a beat that it still holds. The fall is placed
+  // at the falling edge so that it can follow the admission of the same cycle.
   always @(negedge clk) begin
     if (fall_down && cycle >= fall_end) begin
       fall_down <= 1'b0;
       fall_next <= cycle + fall_gap;
-      fall_phase <= fall_phase % 3 + 1;
+      fall_phase <= (fall_phase + 1) % 4;
     end else if (!fall_down && falls_made < falls && cycle >= fall_from && cycle >= fall_next &&
                  rst_n) begin
-      if (fall_phase == 1 ? (tx_valid && tx_ready && !dut.u_in.buf_full && !dut.bd_mtx_space_ok) :
+      if (fall_phase == 0 ? (tx_valid && tx_ready && !dut.u_in.buf_full && dut.bd_mtx_space_ok) :
+          fall_phase == 1 ? (tx_valid && tx_ready && !dut.u_in.buf_full && !dut.bd_mtx_space_ok) :
           (dut.u_in.buf_full && !dut.bd_mtx_space_ok && cycle - last_take == fall_phase - 1)) begin
         fall_down <= 1'b1;
         fall_end <= cycle + fall_len;
@@ -412,7 +414,7 @@ module tb_mtx;
     bd_pcs_msg_wait = 1'b0;
     link_up = 1'b1;
     fall_down = 1'b0;
-    fall_phase = 1;
+    fall_phase = 0;
     falls_made = 0;
     fall_next = 0;
     fall_end = 0;

@@ -160,8 +160,11 @@ module bd_mtx_in (
   } = sel_beat;
   wire    sel_valid = (buf_full | accept) & bd_mtx_space_ok & ~abort_block;
 
-  // Track link state and client frame position
+  // Track link state and client frame position. Ready follows the link flag
+  // of the cycle it opens, so a beat with no frame open is taken only while
+  // the flag that judges it is up.
   reg     link_ok;
+  wire    link_next = link_up & ~bd_cdc_remote_fault;
   wire    sel_link = buf_full ? buf_link : link_ok;
   reg     client_in_frame;
   reg     client_in_frame_next;
@@ -193,10 +196,10 @@ module bd_mtx_in (
     end else begin
       buf_full        <= buf_full_next;
       buf_link        <= push ? link_ok : buf_link;
-      link_ok         <= link_up & ~bd_cdc_remote_fault;
+      link_ok         <= link_next;
       client_in_frame <= client_in_frame_next;
       finish_open     <= finish_open_next;
-      tx_ready        <= ~buf_full_next & (link_ok | finish_open_next);
+      tx_ready        <= ~buf_full_next & (link_next | finish_open_next);
     end
   end
 
