@@ -67,6 +67,7 @@ module tb_mrx;
       .tx_ts_tag          (cur[1239:1112]),
       .bd_pcs_req         (bd_pcs_req),
       .bd_pcs_slot_req    (bd_pcs_slot_req),
+      .bd_pcs_slot_notice (1'b0),
       .bd_lane_mk_debt    (bd_lane_mk_debt),
       .bd_pcs_msg_wait    (1'b0),
       .bd_mtx_slot_owed   (),
