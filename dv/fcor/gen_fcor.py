@@ -200,7 +200,7 @@ def main():
     ap.add_argument("--count", type=int, default=300)
     ap.add_argument("--seed", type=int, default=1)
     ap.add_argument("--mk-period", type=int, default=8)
-    ap.add_argument("--profile", default="mix", choices=["mix", "alarm", "relock", "tail"])
+    ap.add_argument("--profile", default="mix", choices=["mix", "alarm", "relock", "tail", "stamp"])
     ap.add_argument("--out", required=True)
     args = ap.parse_args()
     rng = random.Random(args.seed)
@@ -220,6 +220,9 @@ def main():
                 kind = "none" if j < 4 else f"count{1 + (j - 4) % T}"
             elif args.profile == "tail":
                 kind = "tail" if marker and j % (2 * args.mk_period) == args.mk_period else "none"
+            elif args.profile == "stamp":
+                # Keep the raw markers clean, so the lanes lock on the first ones
+                kind = "none" if marker else rng.choice(["none", "rand", "max", "burst", "lane", "edges"])
             elif j < 4:
                 kind = "none"
             elif j < 4 + T + 1:
@@ -231,7 +234,7 @@ def main():
             msg = [rng.randrange(1024) for _ in range(MSG)]
             if marker:
                 bad = (-1, "", 0)
-                roll = rng.random()
+                roll = rng.random() if args.profile != "stamp" else 1.0
                 if roll < 0.2:
                     bad = (rng.randrange(LANES), "lane", 0)
                 elif roll < 0.4:

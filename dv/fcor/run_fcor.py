@@ -9,7 +9,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 from bd_top_run import start_server, stop_server  # noqa: E402
 
 CASES = [
-    ("mix", "s100", ["+stim={b}/mix.txt", "+late_shift=60"]),
+    ("mix", "s100", ["+stim={b}/mix.txt", "+stamp_seed=21"]),
     ("alarm", "s100", ["+stim={b}/alarm.txt", "+deg_window=100", "+deg_set=100", "+deg_clr=20",
                        "+alarm_sets=1", "+alarm_clears=1"]),
     ("switch", "s100", ["+stim={b}/switch.txt", "+byp_on=300", "+byp_off=700", "+late_shift=1"]),
@@ -24,13 +24,23 @@ CASES = [
     ("tail", "s100", ["+stim={b}/tail.txt", "+cuts=3"]),
     ("chain-tail", "s100", ["+stim={b}/tail.txt", "+cuts=3", "+chain"]),
     ("syms20-tail", "s20", ["+stim={b}/tail.txt", "+max_cw=60", "+cuts=3", "+chain"]),
+    ("stamp-inphase", "stamp", ["+stim={b}/stamp.txt", "+lanes=inphase", "+first=3", "+seed=1"]),
+    ("stamp-inphase-mid", "stamp", ["+stim={b}/stamp.txt", "+lanes=inphase", "+first=70", "+seed=2"]),
+    ("stamp-own", "stamp", ["+stim={b}/stamp.txt", "+lanes=own", "+first=40", "+seed=3"]),
+    ("stamp-skew", "stamp", ["+stim={b}/stamp.txt", "+lanes=inphase", "+skew=8", "+first=17", "+seed=4"]),
+    ("stamp-own-skew", "stamp", ["+stim={b}/stamp.txt", "+lanes=own", "+skew=8", "+first=100", "+seed=5"]),
+    ("stamp-phase", "stamp", ["+stim={b}/stamp.txt", "+lanes=phase", "+skew=6", "+first=9", "+seed=6"]),
 ]
 
-SHOWN = ("FAIL", "tb_fcor: mode", "tb_fcor: alarm", "tb_fcor: rs check", "%Error", "%Warning")
+# Testbench of each build
+BINARIES = {"s100": "Vtb_fcor", "s20": "Vtb_fcor", "stamp": "Vtb_fcor_stamp"}
+
+SHOWN = ("FAIL", "tb_fcor: mode", "tb_fcor: alarm", "tb_fcor: rs check", "tb_fcor_stamp: lanes",
+         "tb_fcor_stamp: checked", "%Error", "%Warning")
 
 
 def run_case(build, name, model, args):
-    cmd = [f"{build}/{model}/Vtb_fcor"] + [a.format(b=build) for a in args]
+    cmd = [f"{build}/{model}/{BINARIES[model]}"] + [a.format(b=build) for a in args]
     print(f"run_fcor: case {name}", flush=True)
     proc = subprocess.run(cmd, capture_output=True, text=True, timeout=600)
     out = proc.stdout + proc.stderr

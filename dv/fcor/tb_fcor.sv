@@ -168,47 +168,47 @@ module tb_fcor;
   bd_fcor #(
       .SYMS(SYMS)
   ) dut (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .bd_fkes_valid        (kes_valid),
-      .bd_fkes_lambda       (kes_lambda),
-      .bd_fkes_omega        (kes_omega),
-      .bd_fkes_deg          (kes_deg),
-      .bd_fkes_fail         (kes_fail),
-      .bd_fsyn_syn_valid    (f_syn_valid),
-      .bd_fsyn_syn_nz       (f_syn_nz),
-      .bd_fsyn_dly_sym      (f_dly_sym),
-      .bd_fsyn_dly_valid    (f_dly_valid),
-      .bd_fsyn_dly_cw_start (f_dly_start),
-      .bd_fsyn_dly_cw_off   (f_dly_off),
-      .bd_fsyn_dly_cw_marker(f_dly_marker),
-      .bd_fsyn_raw_sym      (f_raw_sym),
-      .bd_fsyn_raw_valid    (f_raw_valid),
-      .bd_fsyn_raw_cw_start (f_raw_start),
-      .bd_fsyn_raw_cw_off   (f_raw_off),
-      .bd_fsyn_raw_cw_marker(raw_marker),
-      .bd_lane_rx_late_shift(late_shift),
-      .cfg_bypass           (cfg_bypass),
-      .cfg_deg_window       (cfg_deg_window),
-      .cfg_deg_set          (cfg_deg_set),
-      .cfg_deg_clr          (cfg_deg_clr),
-      .bd_fcor_beat         (beat),
-      .bd_fcor_beat_valid   (beat_valid),
-      .bd_fcor_beat_poison  (beat_poison),
-      .bd_fcor_beat_first   (beat_first),
-      .bd_fcor_beat_reseed  (beat_reseed),
-      .bd_fcor_beat_byp     (beat_byp),
-      .bd_fcor_beat_age     (beat_age),
-      .bd_fcor_mk_valid     (mk_valid),
-      .bd_fcor_mk_good      (mk_good),
-      .bd_fcor_uncorr       (uncorr),
-      .bd_fcor_byp_valid    (byp_valid),
-      .bd_fcor_byp_bad      (byp_bad),
-      .bd_fcor_ev_corr_cw   (ev_corr_cw),
-      .bd_fcor_ev_uncorr_cw (ev_uncorr_cw),
-      .bd_fcor_ev_corr_sym  (ev_corr_sym),
-      .bd_fcor_ev_lane_sym  (ev_lane_sym),
-      .bd_fcor_deg_alarm    (deg_alarm)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .bd_fkes_valid         (kes_valid),
+      .bd_fkes_lambda        (kes_lambda),
+      .bd_fkes_omega         (kes_omega),
+      .bd_fkes_deg           (kes_deg),
+      .bd_fkes_fail          (kes_fail),
+      .bd_fsyn_syn_valid     (f_syn_valid),
+      .bd_fsyn_syn_nz        (f_syn_nz),
+      .bd_fsyn_dly_sym       (f_dly_sym),
+      .bd_fsyn_dly_valid     (f_dly_valid),
+      .bd_fsyn_dly_cw_start  (f_dly_start),
+      .bd_fsyn_dly_cw_off    (f_dly_off),
+      .bd_fsyn_dly_cw_marker (f_dly_marker),
+      .bd_fsyn_raw_sym       (f_raw_sym),
+      .bd_fsyn_raw_valid     (f_raw_valid),
+      .bd_fsyn_raw_cw_start  (f_raw_start),
+      .bd_fsyn_raw_cw_off    (f_raw_off),
+      .bd_fsyn_raw_cw_marker (raw_marker),
+      .bd_lane_rx_stamp_shift(stamp_shift),
+      .cfg_bypass            (cfg_bypass),
+      .cfg_deg_window        (cfg_deg_window),
+      .cfg_deg_set           (cfg_deg_set),
+      .cfg_deg_clr           (cfg_deg_clr),
+      .bd_fcor_beat          (beat),
+      .bd_fcor_beat_valid    (beat_valid),
+      .bd_fcor_beat_poison   (beat_poison),
+      .bd_fcor_beat_first    (beat_first),
+      .bd_fcor_beat_reseed   (beat_reseed),
+      .bd_fcor_beat_byp      (beat_byp),
+      .bd_fcor_beat_age      (beat_age),
+      .bd_fcor_mk_valid      (mk_valid),
+      .bd_fcor_mk_good       (mk_good),
+      .bd_fcor_uncorr        (uncorr),
+      .bd_fcor_byp_valid     (byp_valid),
+      .bd_fcor_byp_bad       (byp_bad),
+      .bd_fcor_ev_corr_cw    (ev_corr_cw),
+      .bd_fcor_ev_uncorr_cw  (ev_uncorr_cw),
+      .bd_fcor_ev_corr_sym   (ev_corr_sym),
+      .bd_fcor_ev_lane_sym   (ev_lane_sym),
+      .bd_fcor_deg_alarm     (deg_alarm)
   );
 
   // Stimulus from the generator
@@ -263,7 +263,7 @@ module tb_fcor;
   bit             x_cut        [   ];
 
   int             byp_on;
-  bit    [   6:0] late_shift;
+  bit    [  71:0] stamp_shift;
   int             byp_off;
   int             passed;
   int             failed;
@@ -284,14 +284,14 @@ module tb_fcor;
 
   // Cycles of age added by the arrival of the first bit of a header symbol. Lines place 8 lanes of
   // 12.5 symbols after four symbols whose first half came at bit 120 of the lane word before, and
-  // the upper four lane offsets start 5 bits into the word. A bit below 125 less the latest
-  // lane's shift reached the lanes a cycle earlier than the rest of its word.
+  // the upper four lane offsets start 5 bits into the word. The lane of the symbol gives a count
+  // of cycles and a shift, and a bit below 125 less the shift adds one more cycle.
   function automatic int early_of(int j, int s);
     int pos = (cw_pos[j] + s) % SYMS;
     int lane_offset = (pos - 4) % 8;
-    int first_bit = 10 * ((pos - 4) / 8) + (lane_offset >= 4 ? 5 : 0);
-    if (pos < 4) return 1 + (120 + int'(late_shift) < 125 ? 1 : 0);
-    return first_bit + int'(late_shift) < 125 ? 1 : 0;
+    int first_bit = pos < 4 ? 120 : 10 * ((pos - 4) / 8) + (lane_offset >= 4 ? 5 : 0);
+    bit [8:0] stamp = stamp_shift[9*(s%8)+:9];
+    return (pos < 4 ? 1 : 0) + int'(stamp[8:7]) + (first_bit + int'(stamp[6:0]) < 125 ? 1 : 0);
   endfunction
 
   task automatic fail_msg(string what);
@@ -805,6 +805,8 @@ module tb_fcor;
     int rs_port;
     int want_sets;
     int want_clears;
+    int shift_all;
+    int shift_seed;
     if (!$value$plusargs("stim=%s", stim)) $fatal(1, "missing +stim=");
     if (!$value$plusargs("rs_port=%d", rs_port))
       $fatal(1, "missing +rs_port=, the reedsolo check cannot run");
@@ -812,7 +814,14 @@ module tb_fcor;
       $fatal(1, "cannot reach the reedsolo server on port %0d", rs_port);
     chain = $test$plusargs("chain");
     if (!$value$plusargs("byp_on=%d", byp_on)) byp_on = 1 << 30;
-    if (!$value$plusargs("late_shift=%d", late_shift)) late_shift = 7'd125;
+    if (!$value$plusargs("late_shift=%d", shift_all)) shift_all = 125;
+    for (int l = 0; l < 8; l++) stamp_shift[9*l+:9] = {2'd1, 7'(shift_all)};
+    if ($value$plusargs("stamp_seed=%d", shift_seed)) begin
+      void'($urandom(shift_seed));
+      for (int l = 0; l < 8; l++)
+      stamp_shift[9*l+:9] = {2'($urandom_range(2)), 7'($urandom_range(125, 1))};
+    end
+    $display("tb_fcor: lane stamp shifts %h", stamp_shift);
     if (!$value$plusargs("byp_off=%d", byp_off)) byp_off = 1 << 30;
     if (!$value$plusargs("deg_window=%d", cfg_deg_window)) cfg_deg_window = 0;
     if (!$value$plusargs("deg_set=%d", cfg_deg_set)) cfg_deg_set = 16'hFFFF;

@@ -42,7 +42,7 @@ GATE_CONTROL_mtx := tx_ready bd_mtx_slot_owed bd_mtx_beat_valid bd_mtx_beat_ctrl
   bd_mtx_ev_debt_paid bd_mtx_ev_filler bd_mtx_ev_ts_lost
 GATE_CONTROL_lane := bd_lane_req bd_lane_req_reseed bd_lane_mk_debt bd_lane_tx_beat_valid bd_lane_tx_beat_marker \
   bd_lane_tx_beat_mark bd_lane_ev_inj_sym bd_lane_rx_valid bd_lane_rx_cw_start bd_lane_rx_cw_off bd_lane_rx_cw_marker \
-  bd_lane_rx_late_shift bd_lane_rx_lock bd_lane_rx_align bd_lane_rx_skew_err bd_lane_ev_bad_mk bd_lane_ev_bip_err \
+  bd_lane_rx_stamp_shift bd_lane_rx_lock bd_lane_rx_align bd_lane_rx_skew_err bd_lane_ev_bad_mk bd_lane_ev_bip_err \
   bd_lane_ev_prbs_err bd_lane_prbs_lock
 GATE_CONTROL_cbf := tx_ready tx_credit_ok bd_cbf_tx_valid bd_cbf_tx_sop bd_cbf_tx_eop bd_cbf_tx_err bd_cbf_cr_due \
   bd_cbf_cr_urgent bd_cbf_hold_init_ack bd_cbf_ev_drop bd_cbf_ev_overflow bd_cbf_alarm_overflow

@@ -1,23 +1,24 @@
 // Lane unit assertions
 
 module bd_lane_checker (
-    input logic       clk_core,
-    input logic       rst_core_n,
-    input logic       clk_rx,
-    input logic       rst_rx_n,
-    input logic       bd_lane_req,
-    input logic       bd_lane_req_reseed,
-    input logic       bd_lane_mk_debt,
-    input logic       bd_lane_tx_beat_valid,
-    input logic       bd_lane_tx_beat_marker,
-    input logic [4:0] bd_lane_ev_inj_sym,
-    input logic       bd_lane_rx_valid,
-    input logic       bd_lane_rx_cw_start,
-    input logic [6:0] bd_lane_rx_cw_off,
-    input logic       bd_lane_rx_cw_marker,
-    input logic [7:0] bd_lane_rx_lock,
-    input logic       bd_lane_rx_align,
-    input logic [5:0] bd_lane_rx_skew
+    input logic        clk_core,
+    input logic        rst_core_n,
+    input logic        clk_rx,
+    input logic        rst_rx_n,
+    input logic        bd_lane_req,
+    input logic        bd_lane_req_reseed,
+    input logic        bd_lane_mk_debt,
+    input logic        bd_lane_tx_beat_valid,
+    input logic        bd_lane_tx_beat_marker,
+    input logic [ 4:0] bd_lane_ev_inj_sym,
+    input logic        bd_lane_rx_valid,
+    input logic        bd_lane_rx_cw_start,
+    input logic [ 6:0] bd_lane_rx_cw_off,
+    input logic        bd_lane_rx_cw_marker,
+    input logic [ 7:0] bd_lane_rx_lock,
+    input logic        bd_lane_rx_align,
+    input logic [ 5:0] bd_lane_rx_skew,
+    input logic [71:0] bd_lane_rx_stamp_shift
 );
 
   // Every request or marker beat returns as a beat six cycles later
@@ -61,6 +62,17 @@ module bd_lane_checker (
   assert property (@(posedge clk_rx) disable iff (!rst_rx_n)
       bd_lane_rx_align |-> (bd_lane_rx_skew <= 6'd32));
 
+  // Stamp cycles stay within the three that the fcor age counts, and shifts within a word
+  genvar lane;
+  generate
+    for (lane = 0; lane < 8; lane = lane + 1) begin : g_stamp
+      a_stamp_range :
+      assert property (@(posedge clk_rx) disable iff (!rst_rx_n)
+          bd_lane_rx_valid |-> (bd_lane_rx_stamp_shift[9*lane+7+:2] <= 2'd2) &&
+          (bd_lane_rx_stamp_shift[9*lane+:7] >= 7'd1) && (bd_lane_rx_stamp_shift[9*lane+:7] <= 7'd125));
+    end
+  endgenerate
+
 endmodule
 
 bind bd_lane bd_lane_checker u_lane_checker (
@@ -80,7 +92,8 @@ bind bd_lane bd_lane_checker u_lane_checker (
     .bd_lane_rx_cw_marker  (bd_lane_rx_cw_marker),
     .bd_lane_rx_lock       (bd_lane_rx_lock),
     .bd_lane_rx_align      (bd_lane_rx_align),
-    .bd_lane_rx_skew       (bd_lane_rx_skew)
+    .bd_lane_rx_skew       (bd_lane_rx_skew),
+    .bd_lane_rx_stamp_shift(bd_lane_rx_stamp_shift)
 );
 
 // Lock state machine assertions, the same properties as the formal proof

@@ -22,7 +22,7 @@ module bd_fcor #(
     bd_fsyn_raw_cw_start,
     bd_fsyn_raw_cw_off,
     bd_fsyn_raw_cw_marker,
-    bd_lane_rx_late_shift,
+    bd_lane_rx_stamp_shift,
     cfg_bypass,
     cfg_deg_window,
     cfg_deg_set,
@@ -78,7 +78,7 @@ module bd_fcor #(
   input wire bd_fsyn_raw_cw_start;
   input wire [BD_FCOR_OFF_W-1:0] bd_fsyn_raw_cw_off;
   input wire bd_fsyn_raw_cw_marker;
-  input wire [BD_FCOR_SHIFT_W-1:0] bd_lane_rx_late_shift;
+  input wire [BD_LANES * BD_FCOR_STAMP_W-1:0] bd_lane_rx_stamp_shift;
   input wire cfg_bypass;
   input wire [BD_FCOR_WINDOW_W-1:0] cfg_deg_window;
   input wire [BD_FCOR_LEVEL_W-1:0] cfg_deg_set;
@@ -330,37 +330,37 @@ module bd_fcor #(
   bd_fcor_asm #(
       .SYMS(SYMS)
   ) u_asm (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .bd_fsyn_dly_sym      (bd_fsyn_dly_sym),
-      .bd_fsyn_dly_valid    (bd_fsyn_dly_valid),
-      .bd_fsyn_dly_cw_start (bd_fsyn_dly_cw_start),
-      .bd_fsyn_dly_cw_off   (bd_fsyn_dly_cw_off),
-      .bd_fsyn_dly_cw_marker(bd_fsyn_dly_cw_marker),
-      .bd_fsyn_raw_sym      (bd_fsyn_raw_sym),
-      .bd_fsyn_raw_valid    (bd_fsyn_raw_valid),
-      .bd_fsyn_raw_cw_start (bd_fsyn_raw_cw_start),
-      .bd_fsyn_raw_cw_off   (bd_fsyn_raw_cw_off),
-      .bd_fsyn_raw_cw_marker(bd_fsyn_raw_cw_marker),
-      .bd_fcor_st_err       (st_err),
-      .bd_fcor_st_bad       (st_bad),
-      .bd_fcor_md_src_raw   (md_src_raw),
-      .bd_fcor_md_kill      (md_kill),
-      .bd_fcor_md_nostart   (md_nostart),
-      .bd_fcor_md_hold      (md_hold),
-      .bd_fcor_md_switch    (md_switch),
-      .bd_lane_rx_late_shift(bd_lane_rx_late_shift),
-      .bd_fcor_as_window    (as_window),
-      .bd_fcor_as_shift     (as_shift),
-      .bd_fcor_as_standin   (as_standin),
-      .bd_fcor_beat_valid   (bd_fcor_beat_valid),
-      .bd_fcor_beat_poison  (bd_fcor_beat_poison),
-      .bd_fcor_beat_first   (bd_fcor_beat_first),
-      .bd_fcor_beat_reseed  (bd_fcor_beat_reseed),
-      .bd_fcor_beat_byp     (bd_fcor_beat_byp),
-      .bd_fcor_beat_age     (bd_fcor_beat_age),
-      .bd_fcor_bt_mk_fire   (bt_mk_fire),
-      .bd_fcor_bt_mk_bad    (bt_mk_bad)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .bd_fsyn_dly_sym       (bd_fsyn_dly_sym),
+      .bd_fsyn_dly_valid     (bd_fsyn_dly_valid),
+      .bd_fsyn_dly_cw_start  (bd_fsyn_dly_cw_start),
+      .bd_fsyn_dly_cw_off    (bd_fsyn_dly_cw_off),
+      .bd_fsyn_dly_cw_marker (bd_fsyn_dly_cw_marker),
+      .bd_fsyn_raw_sym       (bd_fsyn_raw_sym),
+      .bd_fsyn_raw_valid     (bd_fsyn_raw_valid),
+      .bd_fsyn_raw_cw_start  (bd_fsyn_raw_cw_start),
+      .bd_fsyn_raw_cw_off    (bd_fsyn_raw_cw_off),
+      .bd_fsyn_raw_cw_marker (bd_fsyn_raw_cw_marker),
+      .bd_fcor_st_err        (st_err),
+      .bd_fcor_st_bad        (st_bad),
+      .bd_fcor_md_src_raw    (md_src_raw),
+      .bd_fcor_md_kill       (md_kill),
+      .bd_fcor_md_nostart    (md_nostart),
+      .bd_fcor_md_hold       (md_hold),
+      .bd_fcor_md_switch     (md_switch),
+      .bd_lane_rx_stamp_shift(bd_lane_rx_stamp_shift),
+      .bd_fcor_as_window     (as_window),
+      .bd_fcor_as_shift      (as_shift),
+      .bd_fcor_as_standin    (as_standin),
+      .bd_fcor_beat_valid    (bd_fcor_beat_valid),
+      .bd_fcor_beat_poison   (bd_fcor_beat_poison),
+      .bd_fcor_beat_first    (bd_fcor_beat_first),
+      .bd_fcor_beat_reseed   (bd_fcor_beat_reseed),
+      .bd_fcor_beat_byp      (bd_fcor_beat_byp),
+      .bd_fcor_beat_age      (bd_fcor_beat_age),
+      .bd_fcor_bt_mk_fire    (bt_mk_fire),
+      .bd_fcor_bt_mk_bad     (bt_mk_bad)
   );
 
   bd_fcor_cut #(

@@ -22,7 +22,7 @@ module bd_fcor_asm #(
     bd_fcor_md_nostart,
     bd_fcor_md_hold,
     bd_fcor_md_switch,
-    bd_lane_rx_late_shift,
+    bd_lane_rx_stamp_shift,
     bd_fcor_as_window,
     bd_fcor_as_shift,
     bd_fcor_as_standin,
@@ -68,7 +68,7 @@ module bd_fcor_asm #(
   input wire bd_fcor_md_nostart;
   input wire bd_fcor_md_hold;
   input wire bd_fcor_md_switch;
-  input wire [BD_FCOR_SHIFT_W-1:0] bd_lane_rx_late_shift;
+  input wire [BD_LANES * BD_FCOR_STAMP_W-1:0] bd_lane_rx_stamp_shift;
   output wire [WIN_W-1:0] bd_fcor_as_window;
   output wire [SH_W-1:0] bd_fcor_as_shift;
   output wire bd_fcor_as_standin;
@@ -92,6 +92,9 @@ module bd_fcor_asm #(
   localparam [BD_BEATS_PER_CW*IDX_W-1:0] LAST_TAB = last_table(0);
   localparam [HEADS*IDX_W-1:0] HEAD_TAB = head_table(0);
   localparam [(1<<POS_W)*7-1:0] LANE_BIT_TAB = lane_bit_table(0);
+  localparam integer LANE_W = 3;
+  localparam integer STAMP_W = BD_FCOR_STAMP_W;
+  localparam [BD_BEATS_PER_CW*BD_BLOCKS_PER_BEAT*LANE_W-1:0] HEAD_LANE_TAB = head_lane_table(0);
 
   // Index tables are built in 32-bit integers and only their low bits are kept
   /* verilator lint_off UNUSEDSIGNAL */
@@ -143,6 +146,23 @@ module bd_fcor_asm #(
         if (p < 4) v = 120;
         else v = 10 * ((p - 4) / 8) + (((p - 4) % 8) >= 4 ? 5 : 0) + unused;
         lane_bit_table[7*p+:7] = v[6:0];
+      end
+    end
+  endfunction
+
+  // Lane of each block header symbol
+  function automatic [BD_BEATS_PER_CW*BD_BLOCKS_PER_BEAT*LANE_W-1:0] head_lane_table;
+    input integer unused;
+    integer b;
+    integer q;
+    integer v;
+    begin
+      head_lane_table = {BD_BEATS_PER_CW * BD_BLOCKS_PER_BEAT * LANE_W{1'b0}};
+      for (b = 0; b < BD_BEATS_PER_CW; b = b + 1) begin
+        for (q = 0; q < BD_BLOCKS_PER_BEAT; q = q + 1) begin
+          v = ((BD_BEAT_W * b + BD_BLOCK_W * q) / BD_SYM_W) % BD_LANES + unused;
+          head_lane_table[LANE_W*(b*BD_BLOCKS_PER_BEAT+q)+:LANE_W] = v[LANE_W-1:0];
+        end
       end
     end
   endfunction
@@ -309,18 +329,35 @@ module bd_fcor_asm #(
     end
   end
 
+  // Register the lane stamp shifts
+  // They stay put while the lanes are aligned, and the register keeps the unit's input delay off
+  // the age path.
+  reg [BD_LANES*STAMP_W-1:0] lane_stamp;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lane_stamp <= {BD_LANES{2'd1, 7'd125}};
+    else lane_stamp <= bd_lane_rx_stamp_shift;
+  end
+
   // Age a header by the arrival of the first bit of its symbol
-  // The latest lane's word holds the end of its older lane word below 125 minus its shift, and
-  // those bits reached the lanes a cycle earlier than the rest of the line. Positions 0 to 3
-  // start in the lane word before their line, so they are a cycle older again.
+  // The lane unit gives each lane a bit shift and a count of cycles. The age counts from the cycle
+  // after the line's newer word on the latest lane and adds the count of the header's lane, one
+  // cycle more when the first bit at lane bit b has b plus the shift under 125, and one more for
+  // positions 0 to 3, which start in the lane word before their line.
   always @(*) begin : l_late
     integer q;
     reg [POS_W-1:0] pos;
+    reg [4:0] head;
+    reg [LANE_W-1:0] lane;
+    reg [STAMP_W-1:0] stamp;
     reg [7:0] sum;
     for (q = 0; q < BD_BLOCKS_PER_BEAT; q = q + 1) begin
       pos = pos_s1[POS_W*q+:POS_W];
-      sum = {1'b0, LANE_BIT_TAB[7*pos+:7]} + {1'b0, bd_lane_rx_late_shift};
-      age_late[AGE_W*q+:AGE_W] = age_s1[AGE_W*q+:AGE_W] + {2'd0, sum < 8'd125} + {2'd0, pos < 7'd4};
+      head = {2'd0, beat_s1} * BD_BLOCKS_PER_BEAT[4:0] + q[4:0];
+      lane = HEAD_LANE_TAB[LANE_W*head+:LANE_W];
+      stamp = lane_stamp[STAMP_W*lane+:STAMP_W];
+      sum = {1'b0, LANE_BIT_TAB[7*pos+:7]} + {1'b0, stamp[6:0]};
+      age_late[AGE_W*q+:AGE_W] = age_s1[AGE_W*q+:AGE_W] + {1'b0, stamp[8:7]} +
+          {2'd0, sum < 8'd125} + {2'd0, pos < 7'd4};
     end
   end
 

@@ -6,7 +6,7 @@ localparam integer BD_FCOR_OMEGA_W = BD_RS_T * BD_SYM_W;
 localparam integer BD_FCOR_DEG_W = 5;
 localparam integer BD_FCOR_OFF_W = 7;
 localparam integer BD_FCOR_LINE_IDX_W = 5;
-localparam integer BD_FCOR_SHIFT_W = 7;
+localparam integer BD_FCOR_STAMP_W = 9;
 localparam integer BD_FCOR_AGE_W = 12;
 localparam integer BD_FCOR_CORR_W = 5;
 localparam integer BD_FCOR_LANE_CNT_W = 5;
@@ -36,8 +36,10 @@ localparam integer BD_FCOR_BEAT_LAT = 2;
 localparam integer BD_FCOR_MK_LAT = 3;
 
 // Beat age bases, normal path from the buffer and bypass path from the raw tap
-localparam integer BD_FCOR_AGE_BASE = BD_CWBUF_D + BD_FCOR_BEAT_LAT;
-localparam integer BD_FCOR_AGE_BASE_BYP = 1 + BD_FCOR_BEAT_LAT;
+// Both are one cycle short of the beat latency, because a lane whose skew is rounded up is
+// stamped up to a cycle after the raw words of its line, and an age cannot be negative.
+localparam integer BD_FCOR_AGE_BASE = BD_CWBUF_D + BD_FCOR_BEAT_LAT - 1;
+localparam integer BD_FCOR_AGE_BASE_BYP = BD_FCOR_BEAT_LAT;
 
 // Beat window of the assembly, and the bit shift that cuts a beat out of it
 localparam integer BD_FCOR_CUT_SHIFT_W = 12;

@@ -20,6 +20,7 @@ localparam integer BD_LANE_OFF_W = 7;
 localparam integer BD_LANE_CW_OFF_W = 7;
 localparam integer BD_LANE_CW_SYM_W = 10;
 localparam integer BD_LANE_SKEW_W = 6;
+localparam integer BD_LANE_STAMP_W = 9;
 localparam integer BD_LANE_BIP_W = 8;
 localparam integer BD_LANE_PRBS_EV_W = 8;
 localparam integer BD_LANE_PERIOD_LOG2_W = 4;

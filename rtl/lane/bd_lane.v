@@ -38,7 +38,7 @@ module bd_lane (
     bd_lane_rx_cw_start,
     bd_lane_rx_cw_off,
     bd_lane_rx_cw_marker,
-    bd_lane_rx_late_shift,
+    bd_lane_rx_stamp_shift,
     bd_lane_rx_lock,
     bd_lane_rx_align,
     bd_lane_rx_map,
@@ -109,7 +109,7 @@ module bd_lane (
   output wire bd_lane_rx_cw_start;
   output wire [BD_LANE_CW_OFF_W-1:0] bd_lane_rx_cw_off;
   output wire bd_lane_rx_cw_marker;
-  output wire [BD_LANE_OFF_W-1:0] bd_lane_rx_late_shift;
+  output wire [BD_LANES * BD_LANE_STAMP_W-1:0] bd_lane_rx_stamp_shift;
 
   // RX status and events
   output wire [BD_LANES-1:0] bd_lane_rx_lock;
@@ -304,7 +304,7 @@ module bd_lane (
       .aligned              (bd_lane_rx_align),
       .delay                (delay),
       .shift                (shift),
-      .late_shift           (bd_lane_rx_late_shift),
+      .stamp_shift          (bd_lane_rx_stamp_shift),
       .inverse_map          (inverse_map),
       .skew                 (bd_lane_rx_skew),
       .skew_err             (bd_lane_rx_skew_err),

@@ -11,7 +11,7 @@ module bd_lane_rx_deskew (
     aligned,
     delay,
     shift,
-    late_shift,
+    stamp_shift,
     inverse_map,
     skew,
     skew_err,
@@ -36,7 +36,7 @@ module bd_lane_rx_deskew (
   output reg aligned;
   output reg [BD_LANES * BD_LANE_SKEW_W-1:0] delay;
   output reg [BD_LANES * BD_LANE_OFF_W-1:0] shift;
-  output reg [BD_LANE_OFF_W-1:0] late_shift;
+  output reg [BD_LANES * BD_LANE_STAMP_W-1:0] stamp_shift;
   output reg [BD_LANES * BD_LANE_ID_W-1:0] inverse_map;
   output reg [BD_LANE_SKEW_W-1:0] skew;
   output reg skew_err;
@@ -79,35 +79,26 @@ module bd_lane_rx_deskew (
     end
   end
 
-  // Find the spread of the last markers and the bit shift of the latest lane
-  // Shifts run from 1 to 125 and a word of delay is worth 125 bits, so the latest lane is the
-  // undelayed lane with the largest shift. The lanes are reduced in a pairwise tree, because a
-  // scan over the lanes was the longest path of the unit. Node n combines nodes 2n+1 and 2n+2,
-  // and the lanes are the leaves.
+  // Find the spread of the last markers
+  // The lanes are reduced in a pairwise tree, because a scan over the lanes was the longest path
+  // of the unit. Node n combines nodes 2n+1 and 2n+2, and the lanes are the leaves.
   localparam integer NODES = 2 * BD_LANES - 1;
   reg [BD_LANE_AGE_W-1:0] node_min[0:NODES-1];
   reg [BD_LANE_AGE_W-1:0] node_max[0:NODES-1];
-  reg [BD_LANE_OFF_W-1:0] node_shift[0:NODES-1];
   integer n;
   always @(*) begin
     for (n = 0; n < BD_LANES; n = n + 1) begin
       node_min[BD_LANES-1+n] = age[BD_LANE_AGE_W*n+:BD_LANE_AGE_W];
       node_max[BD_LANES-1+n] = age[BD_LANE_AGE_W*n+:BD_LANE_AGE_W];
-      node_shift[BD_LANES-1+n] = shift_cand[BD_LANE_OFF_W*n+:BD_LANE_OFF_W];
     end
     for (n = BD_LANES - 2; n >= 0; n = n - 1) begin
       node_min[n] = (node_min[2*n+2] < node_min[2*n+1]) ? node_min[2*n+2] : node_min[2*n+1];
       node_max[n] = (node_max[2*n+2] > node_max[2*n+1]) ? node_max[2*n+2] : node_max[2*n+1];
-      if (node_min[2*n+1] < node_min[2*n+2]) node_shift[n] = node_shift[2*n+1];
-      else if (node_min[2*n+2] < node_min[2*n+1]) node_shift[n] = node_shift[2*n+2];
-      else if (node_shift[2*n+2] > node_shift[2*n+1]) node_shift[n] = node_shift[2*n+2];
-      else node_shift[n] = node_shift[2*n+1];
     end
   end
   wire [BD_LANE_AGE_W-1:0] age_min = node_min[0];
   wire [BD_LANE_AGE_W-1:0] age_max = node_max[0];
   wire [BD_LANE_AGE_W-1:0] spread = age_max - age_min;
-  wire [BD_LANE_OFF_W-1:0] late_shift_next = node_shift[0];
 
   // Check that the lane numbers form a permutation
   reg [BD_LANES-1:0] id_seen;
@@ -168,7 +159,6 @@ module bd_lane_rx_deskew (
       skew <= 6'd0;
       delay <= 48'd0;
       shift <= {8{7'd125}};
-      late_shift <= 7'd125;
       inverse_map <= 24'd0;
     end else begin
       force_relock <= 1'b0;
@@ -197,7 +187,6 @@ module bd_lane_rx_deskew (
             frame_age <= age_min[0];
             delay <= delay_next;
             shift <= shift_cand;
-            late_shift <= late_shift_next;
             inverse_map <= inverse_map_next;
           end else if (give_up) begin
             state <= BD_DSK_WAIT;
@@ -213,6 +202,75 @@ module bd_lane_rx_deskew (
         end
       endcase
     end
+  end
+
+  // Place the codeword share of each logical lane on the raw lanes
+  // The share of a lane starts at bit shift + 5 (lanes 4 to 7) of the older raw word of its
+  // pair, and each word of delay puts it 125 bits earlier. Only a lane with no delay, or with
+  // one word of delay and a start past bit 125, can start last.
+  reg [BD_LANES*BD_LANE_OFF_W-1:0] lane_shift;
+  reg [BD_LANES*8-1:0] lane_start;
+  reg [BD_LANES*8-1:0] last_cand;
+  reg [BD_LANE_ID_W-1:0] phys;
+  reg [BD_LANE_SKEW_W-1:0] lane_delay;
+  integer m;
+  always @(*) begin
+    for (m = 0; m < BD_LANES; m = m + 1) begin
+      phys = inverse_map[BD_LANE_ID_W*m+:BD_LANE_ID_W];
+      lane_shift[BD_LANE_OFF_W*m+:BD_LANE_OFF_W] = shift[BD_LANE_OFF_W*phys+:BD_LANE_OFF_W];
+      lane_delay = delay[BD_LANE_SKEW_W*phys+:BD_LANE_SKEW_W];
+      lane_start[8*m+:8] = {1'b0, lane_shift[BD_LANE_OFF_W*m+:BD_LANE_OFF_W]} +
+          (m >= BD_LANES / 2 ? 8'd5 : 8'd0);
+      if (lane_delay == 6'd0) last_cand[8*m+:8] = lane_start[8*m+:8];
+      else if (lane_delay == 6'd1 && lane_start[8*m+:8] > 8'd125)
+        last_cand[8*m+:8] = lane_start[8*m+:8] - 8'd125;
+      else last_cand[8*m+:8] = 8'd0;
+    end
+  end
+
+  // Find the last start in a pairwise tree
+  reg [7:0] node_last[0:NODES-1];
+  integer v;
+  always @(*) begin
+    for (v = 0; v < BD_LANES; v = v + 1) node_last[BD_LANES-1+v] = last_cand[8*v+:8];
+    for (v = BD_LANES - 2; v >= 0; v = v - 1) begin
+      node_last[v] = (node_last[2*v+2] > node_last[2*v+1]) ? node_last[2*v+2] : node_last[2*v+1];
+    end
+  end
+
+  reg [7:0] last_start;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) last_start <= 8'd125;
+    else last_start <= node_last[0];
+  end
+
+  // Give each lane its stamp shift and cycles
+  // A header symbol is stamped by the lane word that holds its first bit, moved on by the skew
+  // of its lane. A receiver cannot tell the bit phase that a sender gives a lane from skew on
+  // the line, so the lead of a lane on the last start is rounded to whole cycles, and up to 62
+  // bits count as phase. The delay FIFO already takes the whole words of the lead, and only the
+  // rest, of -130 to 130 bits, is rounded here. The count gives the cycles (0 to 2) by which a
+  // stamp is older than the cycle after the newer raw word of the latest lane, and a first bit at
+  // aligned bit b is a cycle older again when b + shift is under 125.
+  reg signed [8:0] lead_rest;
+  reg [BD_LANES*BD_LANE_STAMP_W-1:0] stamp_next;
+  reg [1:0] cycles;
+  integer w;
+  always @(*) begin
+    for (w = 0; w < BD_LANES; w = w + 1) begin
+      lead_rest = $signed({1'b0, last_start}) - $signed({1'b0, lane_start[8*w+:8]});
+      if (lead_rest >= 9'sd63) cycles = 2'd0;
+      else if (lead_rest <= -9'sd63) cycles = 2'd2;
+      else cycles = 2'd1;
+      stamp_next[BD_LANE_STAMP_W*w+:BD_LANE_STAMP_W] = {
+        cycles, lane_shift[BD_LANE_OFF_W*w+:BD_LANE_OFF_W]
+      };
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stamp_shift <= {BD_LANES{2'd1, 7'd125}};
+    else stamp_shift <= stamp_next;
   end
 
 endmodule
