@@ -20,7 +20,13 @@ module bd_pcs_tx_checker (
     input logic        nack_pend_urgent,
     input logic        link_down,
     input logic        valid_s1,
-    input logic        req_d2
+    input logic        req_d2,
+    input logic        bd_pcs_slot_req,
+    input logic        bd_pcs_slot_notice,
+    input logic        nack_start,
+    input logic        line_open,
+    input logic        cut_rest,
+    input logic        bd_pcs_ev_cut
 );
 
   `include "bd_pcs_model.svh"
@@ -35,6 +41,24 @@ module bd_pcs_tx_checker (
   // Beat timing through the MAC and stage 1
   a_beat_lat : assert property (bd_pcs_req |-> ##3 valid_s1);
   a_s1_only : assert property (valid_s1 |-> $past(req_d2));
+
+  // A NACK's slot request follows exactly eight cycles of notice, and the
+  // notice ends as the request rises
+  int notice_run = 0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) notice_run <= 0;
+    else if (!bd_pcs_slot_notice) notice_run <= 0;
+    else if (notice_run < 15) notice_run <= notice_run + 1;
+  end
+
+  a_notice_lead : assert property (nack_start |-> bd_pcs_slot_notice && notice_run == 7);
+  a_notice_fixed : assert property (notice_run <= 8);
+  a_notice_request : assert property (nack_start && !link_down |=> bd_pcs_slot_req && !bd_pcs_slot_notice);
+  a_notice_idle : assert property (bd_pcs_slot_notice |-> nack_left == 6'd0);
+
+  // A frame cut on the line is counted once and its rest is held back
+  a_cut_apart : assert property (!(line_open && cut_rest));
+  a_cut_rest : assert property (bd_pcs_ev_cut |-> cut_rest && !line_open);
 
   // Queue stays in range and never pops empty
   a_queue_range : assert property (queue_count <= 3'd4);

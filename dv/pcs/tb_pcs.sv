@@ -36,6 +36,8 @@ module tb_pcs;
   logic          remote_fault_in;
   wire           bd_pcs_req;
   wire           bd_pcs_slot_req;
+  wire           bd_pcs_slot_notice;
+  wire           bd_pcs_ev_cut;
   wire           bd_pcs_msg_ready;
   wire           bd_pcs_msg_wait;
   wire  [1027:0] bd_pcs_tx_beat;
@@ -101,11 +103,13 @@ module tb_pcs;
       .cfg_fault_en          (1'b1),
       .bd_pcs_req            (bd_pcs_req),
       .bd_pcs_slot_req       (bd_pcs_slot_req),
+      .bd_pcs_slot_notice    (bd_pcs_slot_notice),
       .bd_pcs_msg_ready      (bd_pcs_msg_ready),
       .bd_pcs_msg_wait       (bd_pcs_msg_wait),
       .bd_pcs_tx_beat        (bd_pcs_tx_beat),
       .bd_pcs_tx_beat_mark   (bd_pcs_tx_beat_mark),
       .bd_pcs_ev_msg_sent    (bd_pcs_ev_msg_sent),
+      .bd_pcs_ev_cut         (bd_pcs_ev_cut),
       .bd_fcor_beat          (fcor_beat),
       .bd_fcor_beat_valid    (fcor_valid),
       .bd_fcor_beat_poison   (fcor_poison),
@@ -157,6 +161,9 @@ module tb_pcs;
   bit owed_value = 0;
   bit fault_force = 0;
   bit fault_local_value = 0;
+  bit remote_force = 0;
+  bit fault_remote_value = 0;
+  bit long_frames = 0;
   bit tail_phase = 0;
   bit dir_rx = 0;
 
@@ -208,7 +215,7 @@ module tb_pcs;
   endfunction
 
   task automatic make_frame();
-    int len = $urandom_range(64, 400);
+    int len = long_frames ? $urandom_range(1200, 2000) : $urandom_range(64, 400);
     bit [47:0] st;
     int idles;
     st = {23'd0, 8'($urandom_range(0, 255)), 2'($urandom), 3'($urandom), 12'($urandom)};
@@ -483,6 +490,7 @@ module tb_pcs;
     end else begin
       fault_timer++;
       if (fault_force) local_fault_in <= fault_local_value;
+      if (remote_force) remote_fault_in <= fault_remote_value;
       if (fault_timer == 3000) local_fault_in <= 1;
       if (fault_timer == 3060) local_fault_in <= 0;
       if (fault_timer == 6000) remote_fault_in <= 1;
@@ -509,6 +517,65 @@ module tb_pcs;
     end
   end
 
+  // Frames in the words sent. A frame open when a beat goes out as fault or IDLE words is cut, and the
+  // words of it that the MAC still delivers, its data words and its closing word, leave as IDLE.
+  bit mac_open = 0;
+  bit mac_cut = 0;
+  bit line_frame = 0;
+  int line_start_at = -100;
+  int cuts_expected = 0;
+  int cut_pulses = 0;
+  int cut_words = 0;
+  int frames_whole = 0;
+
+  function automatic bit closes_frame(bit c, bit [63:0] w);
+    return c && (w[3:0] >= 4'h8 || w[3:0] == 4'h3 || w[3:0] == 4'h4);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && bd_pcs_ev_cut) cut_pulses++;
+  end
+
+  // Notice to the MAC ahead of every NACK slot request. A full notice ends as the request rises.
+  int notice_run = 0;
+  int notice_cycles = 0;
+  int notices = 0;
+  int down_at = -100;
+  bit notice_done = 0;
+  bit slot_req_d1 = 0;
+  int slot_rises = 0;
+  int slot_rises_noticed = 0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      notice_run = 0;
+      notice_done = 0;
+      slot_req_d1 = 0;
+    end else begin
+      if (local_fault_in || remote_fault_in) begin
+        down_at = cyc;
+        notice_done = 0;
+      end
+      if (bd_pcs_slot_req && !slot_req_d1) begin
+        slot_rises++;
+        if (notice_run >= 8) slot_rises_noticed++;
+      end
+      if (bd_pcs_slot_notice) begin
+        notice_run++;
+        notice_cycles++;
+      end else begin
+        if (notice_run > 0 && cyc - down_at > 2) begin
+          check(notice_run == 8 && bd_pcs_slot_req,
+                $sformatf("NACK notice held 8 cycles until the slot request rises (%0d cycles, request %0d)", notice_run,
+                          bd_pcs_slot_req));
+          notice_done = 1;
+          notices++;
+        end
+        notice_run = 0;
+      end
+      slot_req_d1 = bd_pcs_slot_req;
+    end
+  end
+
   // Check each transmitted beat against the model
   always @(posedge clk) begin
     if (tail_phase) tx_exp.delete();
@@ -518,7 +585,25 @@ module tb_pcs;
       automatic bit ok = 1;
       automatic int beat_msgs = 0;
       automatic int block_msgs[4] = '{0, 0, 0, 0};
+      automatic bit cut_exp[16];
+      automatic bit format_ok = 1;
       apply_flush(e.fill);
+      for (int w = 0; w < 16; w++) begin
+        automatic bit opens = e.c[w] && e.w[w][3:0] == 4'h2;
+        automatic bit closes = closes_frame(e.c[w], e.w[w]);
+        cut_exp[w] = !e.lf && !e.rf && mac_cut && !opens && (!e.c[w] || closes);
+        if (!e.lf && !e.rf) begin
+          if (opens || closes) mac_cut = 0;
+          if (opens) mac_open = 1;
+          else if (closes) mac_open = 0;
+        end
+      end
+      if (e.lf || e.rf) begin
+        if (mac_open) cuts_expected++;
+        mac_cut |= mac_open;
+        mac_open = 0;
+        line_frame = 0;
+      end
       tb.beat = bd_pcs_tx_beat;
       tb.role = e.role;
       tb.nack_blocks = 0;
@@ -536,10 +621,27 @@ module tb_pcs;
         for (int k = 0; k < 4; k++) begin
           automatic int w = 4 * q + k;
           automatic bit free = e.c[w] && (e.w[w][3:0] == 1 || e.w[w][3:0] == 7);
+
+          // Follow the frames on the line
+          if (!e.lf && !e.rf) begin
+            if (!d.c[k]) format_ok &= line_frame;
+            else if (d.w[k][3:0] == 4'h2) begin
+              format_ok &= !line_frame;
+              line_frame = 1;
+              line_start_at = cyc;
+            end else if (closes_frame(1, d.w[k])) begin
+              format_ok &= line_frame;
+              if (line_frame) frames_whole++;
+              line_frame = 0;
+            end
+          end
           if (e.lf) begin
             ok &= d.c[k] && d.w[k] == 64'h206;
           end else if (e.rf) begin
             ok &= d.c[k] && d.w[k] == 64'h1;
+          end else if (cut_exp[w]) begin
+            ok &= d.c[k] && d.w[k] == 64'h1;
+            cut_words++;
           end else if (!free) begin
             ok &= (d.c[k] == e.c[w]) && (d.w[k] == e.w[w]);
           end else if (d.c[k] && d.w[k] == 64'h1) begin
@@ -552,8 +654,11 @@ module tb_pcs;
               if (d.w[k][23:12] != ack_at[e.fill-1]) nacks_kept++;
 
               // Every copy after the first stands in the block after the one before
-              if (nack_copies == 0) nack_first_block = 4 * beats_out + q;
-              else begin
+              if (nack_copies == 0) begin
+                check(notice_done, "first NACK copy follows a full notice");
+                notice_done = 0;
+                nack_first_block = 4 * beats_out + q;
+              end else begin
                 check(4 * beats_out + q == nack_first_block + nack_copies,
                       $sformatf("NACK copy %0d in block %0d after the first copy, expected %0d", nack_copies + 1,
                                 4 * beats_out + q - nack_first_block, nack_copies));
@@ -598,6 +703,7 @@ module tb_pcs;
         end
       end
       check(ok, $sformatf("transmitted words match the MAC beat (lf %0d rf %0d)", e.lf, e.rf));
+      check(format_ok, "data and closing words only inside a frame, START only between frames");
       check(beat_msgs <= 3, "at most three queued messages a beat");
       for (int q = 0; q < 4; q++) begin
         check(block_msgs[q] <= 1, $sformatf("at most one message word in block %0d", q));
@@ -1243,6 +1349,121 @@ module tb_pcs;
     owed_force = 0;
   endtask
 
+  // A frame open on the line when local or remote fault starts. Its rest never leaves, it counts once as cut, and
+  // the next frame leaves whole.
+  task automatic phase_fault_cut(bit remote);
+    string kind = remote ? "remote" : "local";
+    int pulses_before;
+    int expected_before;
+    int words_before;
+    int whole_before;
+    int whole_after_fault;
+    bit found = 0;
+    $display("cycle %0d: %s fault with a frame open on the line", cyc, kind);
+    long_frames = 1;
+    repeat (200) @(negedge clk);
+
+    // Start the fault right after a START has left, so the long frame behind it is still open
+    for (int i = 0; i < 3000 && !found; i++) begin
+      @(negedge clk);
+      found = line_frame && cyc - line_start_at <= 1;
+    end
+    check(found, $sformatf("%s fault: a frame starts on the line", kind));
+    pulses_before = cut_pulses;
+    expected_before = cuts_expected;
+    words_before = cut_words;
+    whole_before = frames_whole;
+    if (remote) begin
+      remote_force = 1;
+      fault_remote_value = 1;
+    end else begin
+      fault_force = 1;
+      fault_local_value = 1;
+    end
+    repeat (40) @(negedge clk);
+    fault_local_value = 0;
+    fault_remote_value = 0;
+    repeat (2) @(negedge clk);
+    fault_force = 0;
+    remote_force = 0;
+    whole_after_fault = frames_whole;
+    repeat (400) @(negedge clk);
+    $display("cycle %0d: %s fault cut %0d frame, %0d cut events, %0d words of it held back, %0d frames whole after it",
+             cyc, kind, cuts_expected - expected_before, cut_pulses - pulses_before, cut_words - words_before,
+             frames_whole - whole_after_fault);
+    check(cuts_expected - expected_before == 1, $sformatf("%s fault: one frame open on the line as it starts", kind));
+    check(cut_pulses - pulses_before == 1, $sformatf("%s fault: the cut frame counted once", kind));
+    check(cut_words - words_before > 0, $sformatf("%s fault: the rest of the cut frame replaced by IDLE", kind));
+    check(frames_whole - whole_after_fault > 0 && whole_after_fault == whole_before,
+          $sformatf("%s fault: the frames after the cut one leave whole", kind));
+    long_frames = 0;
+    repeat (200) @(negedge clk);
+  endtask
+
+  task automatic offer_nack(bit urgent, int limit, string what);
+    bit taken;
+    offer(1, urgent, 4'h2, limit, taken);
+    check(taken, what);
+  endtask
+
+  task automatic phase_nack_notice();
+    int rises_before;
+    int noticed_before;
+    int sent_before;
+    int words_before;
+    int notices_before;
+    int cycles_before;
+    $display("cycle %0d: slot notice ahead of NACKs", cyc);
+    wait_sent(3000, "nothing queued before the notice phase");
+    repeat (20) @(negedge clk);
+    rises_before = slot_rises;
+    noticed_before = slot_rises_noticed;
+    sent_before = nacks_sent;
+    notices_before = notices;
+    words_before = nack_words_out;
+
+    // Two NACKs of new loss events back to back, the second taken while the first has its notice
+    offer_nack(1, 10, "first NACK taken");
+    offer_nack(1, 80, "second NACK taken after the first starts");
+    wait_sent(400, "both NACKs sent");
+    check(nacks_sent - sent_before == 2 && nack_words_out - words_before == 64, "both NACKs sent in 32 copies");
+
+    // A resend waits for the slot debt without notice
+    @(negedge clk);
+    owed_force = 1;
+    owed_value = 1;
+    repeat (5) @(negedge clk);
+    cycles_before = notice_cycles;
+    words_before = nack_words_out;
+    offer_nack(0, 10, "resend taken while slot debt is owed");
+    repeat (300) @(posedge clk);
+    check(notice_cycles == cycles_before && nack_words_out == words_before,
+          "no notice and no copy while a resend waits for the slot debt");
+    @(negedge clk);
+    owed_value = 0;
+    wait_sent(400, "resend sent once the slot debt is paid");
+    check(nack_words_out - words_before == 32, "resend sent in 32 copies after its notice");
+
+    // A new NACK taken during the notice of a resend takes its place
+    repeat (20) @(negedge clk);
+    words_before = nack_words_out;
+    sent_before = nacks_sent;
+    dir_replaces = 1;
+    offer_nack(0, 10, "resend taken");
+    offer_nack(1, 10, "new NACK taken during the notice of the resend");
+    dir_replaces = 0;
+    owed_force = 0;
+    wait_sent(400, "the new NACK sent");
+    check(nacks_sent - sent_before == 1 && nack_words_out - words_before == 32,
+          "only the newer NACK sent, in 32 copies");
+    repeat (20) @(negedge clk);
+    $display("cycle %0d: %0d notices, %0d of %0d slot request rises after a full notice", cyc,
+             notices - notices_before, slot_rises_noticed - noticed_before, slot_rises - rises_before);
+    check(notices - notices_before == 4, "one notice for each NACK sent");
+    check(slot_rises - rises_before > 0 && slot_rises_noticed - noticed_before == slot_rises - rises_before,
+          "every slot request of the phase follows a full notice");
+  endtask
+
   // Remote fault words in bypass codewords whose verdict is bad, then good
   task automatic phase_bypass_fault();
     int rises_before;
@@ -1381,6 +1602,9 @@ module tb_pcs;
     offers_on = 0;
     phase_link_drop();
     phase_resend();
+    phase_fault_cut(0);
+    phase_fault_cut(1);
+    phase_nack_notice();
     phase_bypass_fault();
     phase_bad_words();
     phase_snoop_newest();
@@ -1416,6 +1640,9 @@ module tb_pcs;
              flushed_nacks, down_offers);
     check(flushed_msgs >= 3 && down_offers > 0, "link drops emptied the queue and refused offers");
     check(block_checks > 1000, "one message a block checked");
+    $display("cut frames: %0d frames open at a fault, %0d cut events, %0d words held back, %0d NACK notices", cuts_expected,
+             cut_pulses, cut_words, notices);
+    check(cut_pulses == cuts_expected && cuts_expected >= 2, "every frame cut by fault words counted once");
     traffic_on = 1;
     phase_core_reset();
     $display("%0d passed, %0d failed", passed, failed);

@@ -42,6 +42,8 @@ module bd_pcs_tx (
   localparam integer NACK_CNT_W = BD_PCS_NACK_CNT_W;
   localparam integer PLACED_W = BD_PCS_PLACED_W;
   localparam integer NACK_PLACED_W = BD_PCS_NACK_PLACED_W;
+  localparam integer NOTICE_W = BD_PCS_NOTICE_CNT_W;
+  localparam [NOTICE_W-1:0] NOTICE_LAST = 1;
   localparam [QPTR_W-1:0] QUEUE_SECOND = 1;
   localparam [QPTR_W-1:0] QUEUE_THIRD = 2;
   localparam [PLACED_W-1:0] PLACED_NONE = 0;
@@ -81,7 +83,7 @@ module bd_pcs_tx (
   // requests to the MAC, message handshake
   output reg bd_pcs_req;
   output reg bd_pcs_slot_req;
-  output wire bd_pcs_slot_notice;
+  output reg bd_pcs_slot_notice;
   output wire bd_pcs_msg_ready;
   output reg bd_pcs_msg_wait;
 
@@ -89,10 +91,7 @@ module bd_pcs_tx (
   output reg [BD_BEAT_W-1:0] bd_pcs_tx_beat;
   output reg [BLOCKS-1:0] bd_pcs_tx_beat_mark;
   output reg [PLACED_W-1:0] bd_pcs_ev_msg_sent;
-  output wire bd_pcs_ev_cut;
-
-  assign bd_pcs_slot_notice = 1'b0;
-  assign bd_pcs_ev_cut = 1'b0;
+  output reg bd_pcs_ev_cut;
 
   // Fault words in place of the stream
   wire fault_local_now = cfg_fault_en && bd_cdc_local_fault;
@@ -158,6 +157,7 @@ module bd_pcs_tx (
   reg [WORD_W-1:0] nack_pend_word;
   reg [WORD_W-1:0] nack_word;
   reg [NACK_CNT_W-1:0] nack_left;
+  reg [NOTICE_W-1:0] notice_left;
   reg urgent_wait;
 
   // Link drop as the retry unit sees it
@@ -176,11 +176,17 @@ module bd_pcs_tx (
   // slots it forces never outrun what the IDLE words pay back
   wire slot_asked = msg_urgent && !(msg_credit && bd_mtx_slot_owed);
 
-  // A resent NACK comes without the urgent flag. It starts only while fewer
-  // than 16 slot words are owed, so resends on a one-way link cannot drive the
-  // slot debt up, and a new NACK may replace it while it waits.
-  wire nack_start = (nack_left == {NACK_CNT_W{1'b0}}) && nack_pend_valid && !link_down &&
-      (nack_pend_urgent || !bd_mtx_slot_owed);
+  // A resent NACK comes without the urgent flag. Its notice starts only while
+  // fewer than 16 slot words are owed, so resends on a one-way link cannot
+  // drive the slot debt up, and a new NACK may replace it while it waits.
+  wire notice_begin = (nack_left == {NACK_CNT_W{1'b0}}) && nack_pend_valid && !link_down &&
+      !bd_pcs_slot_notice && (nack_pend_urgent || !bd_mtx_slot_owed);
+
+  // Start the copies once the MAC has had its notice. The NACK that waits then
+  // is the one sent, so a newer one taken during the notice replaces the older.
+  wire nack_start = (notice_left == NOTICE_LAST);
+  wire [NOTICE_W-1:0] notice_next = notice_begin ? BD_PCS_NACK_NOTICE[NOTICE_W-1:0] :
+      (bd_pcs_slot_notice ? notice_left - 1'b1 : {NOTICE_W{1'b0}});
 
   // A NACK never waits behind the queue, which can stay full for a long time
   // when frames leave no IDLE words. An ACK_CREDIT waits in the retry unit
@@ -213,6 +219,53 @@ module bd_pcs_tx (
   integer w;
   integer q;
   integer k;
+
+  // Find the frame edges of the MAC beat
+  reg [WORDS-1:0] frame_start;
+  reg [WORDS-1:0] frame_close;
+  reg [BD_PCS_TYPE_W-1:0] edge_type;
+  integer x;
+
+  always @(*) begin
+    for (x = 0; x < WORDS; x = x + 1) begin
+      edge_type = bd_mtx_beat[WORD_W*x+:BD_PCS_TYPE_W];
+      frame_start[x] = bd_mtx_beat_ctrl[x] && (edge_type == BD_T_START);
+      frame_close[x] = bd_mtx_beat_ctrl[x] &&
+          (edge_type >= BD_T_TERM0 || edge_type == BD_T_ERROR || edge_type == BD_T_ABORT);
+    end
+  end
+
+  // Mark the rest of a cut frame, its data words up to and with its closing
+  // word. Free words are left to the messages, and a START ends the rest.
+  reg line_open;
+  reg cut_rest;
+  wire [WORDS-1:0] frame_edge = frame_start | frame_close;
+  wire [WORDS-1:0] edge_before;
+  wire [WORDS-1:0] cut_word;
+  genvar v;
+
+  generate
+    for (v = 0; v < WORDS; v = v + 1) begin : g_cut
+      if (v == 0) begin : g_first
+        assign edge_before[v] = 1'b0;
+      end else begin : g_later
+        assign edge_before[v] = |frame_edge[v-1:0];
+      end
+      assign cut_word[v] = cut_rest && !edge_before[v] && (!bd_mtx_beat_ctrl[v] || frame_close[v]);
+    end
+  endgenerate
+
+  // Follow the open frame to the end of the beat
+  reg open_after;
+  integer y;
+
+  always @(*) begin
+    open_after = line_open;
+    for (y = 0; y < WORDS; y = y + 1) begin
+      if (frame_start[y]) open_after = 1'b1;
+      else if (frame_close[y]) open_after = 1'b0;
+    end
+  end
 
   // Find the blocks whose word 1 is free up to the end of the beat
   reg [BLOCKS-1:0] nack_tail;
@@ -280,16 +333,38 @@ module bd_pcs_tx (
       end
     end
 
-    // Turn unused slots into idles
+    // Turn unused slots and the rest of a cut frame into idles
     if (!fault_local && !fault_remote) begin
+      fill_ctrl = fill_ctrl | cut_word;
       for (w = 0; w < WORDS; w = w + 1) begin
-        if (free[w] && !taken[w]) fill_words[WORD_W*w+:WORD_W] = IDLE_WORD;
+        if ((free[w] && !taken[w]) || cut_word[w]) fill_words[WORD_W*w+:WORD_W] = IDLE_WORD;
       end
     end
 
     if (!req_d2) begin
       nack_placed = {NACK_PLACED_W{1'b0}};
       msg_placed  = {PLACED_W{1'b0}};
+    end
+  end
+
+  // Cut the frame open on the line when a beat goes out as fault or IDLE
+  // words. The MAC still holds the rest of it, which must not follow.
+  wire fault_beat = req_d2 && (fault_local || fault_remote);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_open <= 1'b0;
+      cut_rest <= 1'b0;
+      bd_pcs_ev_cut <= 1'b0;
+    end else begin
+      bd_pcs_ev_cut <= fault_beat && line_open;
+      if (fault_beat) begin
+        line_open <= 1'b0;
+        cut_rest  <= cut_rest || line_open;
+      end else if (req_d2) begin
+        line_open <= open_after;
+        cut_rest  <= cut_rest && !(|frame_edge);
+      end
     end
   end
 
@@ -327,11 +402,13 @@ module bd_pcs_tx (
       nack_pend_valid <= 1'b0;
       nack_pend_urgent <= 1'b0;
       nack_left <= {NACK_CNT_W{1'b0}};
+      notice_left <= {NOTICE_W{1'b0}};
       urgent_wait <= 1'b0;
       urgent_pend <= 1'b0;
       urgent_seen <= 1'b0;
       queue_credit <= {BD_PCS_MSGQ_DEPTH{1'b0}};
       bd_pcs_slot_req <= 1'b0;
+      bd_pcs_slot_notice <= 1'b0;
       bd_pcs_msg_wait <= 1'b0;
     end else if (link_down) begin
       // Empty the queue and drop every NACK and slot request at a link drop, so
@@ -342,10 +419,12 @@ module bd_pcs_tx (
       nack_pend_valid <= 1'b0;
       nack_pend_urgent <= 1'b0;
       nack_left <= {NACK_CNT_W{1'b0}};
+      notice_left <= {NOTICE_W{1'b0}};
       urgent_wait <= 1'b0;
       urgent_pend <= 1'b0;
       urgent_seen <= 1'b0;
       bd_pcs_slot_req <= 1'b0;
+      bd_pcs_slot_notice <= 1'b0;
       bd_pcs_msg_wait <= 1'b0;
     end else begin
       if (queue_push) queue_wr <= queue_wr + 1'b1;
@@ -364,6 +443,10 @@ module bd_pcs_tx (
         nack_pend_valid <= 1'b0;
       end
       nack_left <= nack_left_next;
+
+      // Count down the notice ahead of the slot request
+      notice_left <= notice_next;
+      bd_pcs_slot_notice <= (notice_next != {NOTICE_W{1'b0}});
 
       // Hold the slot request until the formed beats cover every NACK copy,
       // and after an urgent message until the MAC has formed a slot beat with
