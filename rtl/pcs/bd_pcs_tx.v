@@ -241,6 +241,7 @@ module bd_pcs_tx (
   reg cut_rest;
   wire [WORDS-1:0] frame_edge = frame_start | frame_close;
   wire [WORDS-1:0] edge_before;
+  wire [WORDS-1:0] edge_after;
   wire [WORDS-1:0] cut_word;
   genvar v;
 
@@ -251,21 +252,17 @@ module bd_pcs_tx (
       end else begin : g_later
         assign edge_before[v] = |frame_edge[v-1:0];
       end
+      if (v == WORDS - 1) begin : g_last
+        assign edge_after[v] = 1'b0;
+      end else begin : g_earlier
+        assign edge_after[v] = |frame_edge[WORDS-1:v+1];
+      end
       assign cut_word[v] = cut_rest && !edge_before[v] && (!bd_mtx_beat_ctrl[v] || frame_close[v]);
     end
   endgenerate
 
-  // Follow the open frame to the end of the beat
-  reg open_after;
-  integer y;
-
-  always @(*) begin
-    open_after = line_open;
-    for (y = 0; y < WORDS; y = y + 1) begin
-      if (frame_start[y]) open_after = 1'b1;
-      else if (frame_close[y]) open_after = 1'b0;
-    end
-  end
+  // Leave the frame open when the last edge of the beat is a START
+  wire open_after = (|(frame_start & ~edge_after)) || (line_open && !(|frame_edge));
 
   // Find the blocks whose word 1 is free up to the end of the beat
   reg [BLOCKS-1:0] nack_tail;
