@@ -210,7 +210,10 @@ You send a frame of 1 to 9,212 bytes without its FCS. The port pads a frame unde
 on, while the sender has no session. With retry off, when the link goes down
 inside a client frame, ``tx_ready`` stays high until the last beat of that frame
 is taken, so that you can finish it. That frame, and every frame that the port
-took before the fault, is sent whole once the fault ends. A frame that starts
+took before the fault, is sent whole once the fault ends if it had not yet
+started on the line. In either retry mode, a frame that is already on the line
+when the port starts to send fault or IDLE words is cut there. The rest of it is
+dropped, and the frame is counted in TX DROP_LINK_DOWN. A frame that starts
 while the link is down is dropped whole and counted in TX DROP_LINK_DOWN. A frame marked with
 ``tx_err`` is ended on the line with an ERROR word, and the partner receives it
 with status 5. A frame longer than 9,212 bytes is ended with an ERROR word and
@@ -738,7 +741,8 @@ the next read.
      - Frames delivered with status 5.
    * - 12
      - DROP_LINK_DOWN
-     - Frames that the MAC dropped whole because the link was down. They were
+     - Frames that the MAC dropped whole because the link was down, and frames
+       cut on the line by fault or IDLE words (see `Client TX bus`_). They were
        handed over, so they are also counted above.
      - Frames ended or discarded because the link went down (see `Link-down
        drops`_).

@@ -145,7 +145,9 @@ cycle, so one count follows another after three cycles at the earliest.
 
 The PCS takes a NACK even while its queue is full, because back-to-back frames
 can leave no IDLE word for a long time. A NACK waits only for the copies of the
-previous NACK, which take at most eight beats. The PCS holds the slot request
+previous NACK, which take at most eight beats, and then for the 8 cycles of
+notice that the PCS gives the MAC before it raises the slot request (Messages in
+the line format specification). The PCS holds the slot request
 until the beats that the MAC has formed with slots cover every remaining NACK
 copy, so a NACK costs eight slot beats. A message that asked for a slot raises
 the request when it enters the queue, unless a request is already raised, and
@@ -234,10 +236,11 @@ The early path looks for copies in word 1 of each block only. Because the early
 path is faster, a copy of an older NACK can arrive after a copy of a newer one.
 
 A resent NACK, the one that the resend timer starts, is handed to the PCS
-without the urgent flag. The PCS starts its 32
-copies only while fewer than 16 slot words are owed (the credit slot limit of the
-line format specification) and keeps it until then, and a NACK of a new loss
-event or a later resend replaces it while it waits. On a one-way link whose NACK
+without the urgent flag. The PCS starts the notice
+for its 32 copies only while fewer than 16 slot words are owed (the credit slot
+limit of the line format specification) and keeps it until then, and a NACK of a
+new loss event or a later resend replaces it while it waits or during its
+notice. On a one-way link whose NACK
 stays outstanding, every resend therefore starts with less than 16 words owed,
 and resends alone never take the slot debt past 47 words. While the debt is
 repaid a resend can leave later than LLR_NACK.RESEND, which the sender's

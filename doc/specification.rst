@@ -287,7 +287,11 @@ for slots: the MAC places a SLOT word at word 1 of every block (words 1, 5, 9 an
 13) of each beat it forms while the request is held, inside a frame if need be.
 The PCS fills slots with messages and turns unused ones into IDLE. A NACK is sent
 in word 1 of 32 successive blocks, so that 15 symbol errors in a codeword cannot
-hit every copy, and the receiver acts on the first good copy.
+hit every copy, and the receiver acts on the first good copy. The PCS gives the
+MAC notice (``bd_pcs_slot_notice``) for exactly 8 cycles before the slot request
+of a NACK and raises the request as the notice ends, so that the MAC can keep
+room for the 32 SLOT words and a frame taken just before the request does not
+wait behind them. The copies of the NACK follow the notice.
 
 The MAC receiver takes the first MSG word of each block and drops and counts
 every later one in the same block, which gives it a capacity of four messages a
@@ -304,7 +308,7 @@ carries stay current while it waits in the retry unit. Each slot beat adds four
 words to the slot debt, so a forced slot costs no MAC rate once the debt is
 paid. While the slot debt is 16 words or more, an urgent ACK_CREDIT asks for no
 slot and waits for an IDLE word like the others, and a resent NACK waits in the
-PCS until the debt falls below 16 words. After a NACK this holds until its 32
+PCS, without notice, until the debt falls below 16 words. After a NACK this holds until its 32
 words are repaid (Debt under Message budget gives the time). The credit slots
 and the resent NACKs therefore never add debt faster than the IDLE words pay it
 back, and only the other NACKs, INIT and INIT_ACK can raise the
@@ -512,7 +516,13 @@ Faults
 While its receiver is not aligned a port sends FAULT words with the remote fault
 code in place of the whole stream. While it receives remote fault, it sends IDLE
 words only and holds the client TX bus. The MAC keeps the frames it holds while
-fault or IDLE words are sent, and sends them whole once the fault ends. A port raises local fault while its lanes
+fault or IDLE words are sent, and sends every frame that has not started on the
+line whole once the fault ends. A frame that is open on the line when the first
+beat of fault or IDLE words goes out is cut there and not continued. The MAC
+still delivers the rest of it, and the PCS sends IDLE words in place of its data
+words and its closing word (TERM, ERROR, or the ABORT that the retry unit adds at
+a link drop), so that no word of it follows the fault. The cut frame is counted
+in TX DROP_LINK_DOWN. A port raises local fault while its lanes
 are not locked, reordered and deskewed, and after that until its descrambler has
 been seeded by a marker codeword. Without the second condition the partner could
 send for up to one marker period before the receiver can decode anything.
