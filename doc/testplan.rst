@@ -144,14 +144,17 @@ damaged frame can end poisoned before the transmitter has sent its last word, so
 the model counts such a delivery against the frame still on the line, and a
 second part of the same frame is an error. While a test resets a domain or kills
 a line, frames on the line may be lost or end with any bad status, but no frame
-may be delivered as OK with wrong bytes. A transmitter that loses its link
-keeps the frames it has accepted and sends them after the fault. Only a frame
-that starts while the link is down is dropped, and it is counted in TX
-DROP_LINK_DOWN. A core reset stops the TX stream, but
-the lanes can still finish the codeword in flight, so the model reads on until
-the first word on the lanes that is not a codeword. A sender whose core was
-reset, or whose port receives fault words, owes no replay for a NACK until its
-next INIT, and a START it sends in that time belongs to no session.
+may be delivered as OK with wrong bytes. A transmitter that loses its link sends
+every accepted frame that has not yet started on the line whole after the fault.
+A frame that fault or IDLE words cut on the line is not continued. The rest of
+it is dropped, and it is counted once in TX DROP_LINK_DOWN. A frame that starts
+while the link is down is dropped whole and counted there too. A beat that waits
+at the MAC input is judged by the link state of the cycle in which the client
+bus took it. A core reset stops the TX stream, but the lanes can still finish
+the codeword in flight, so the model reads on until the first word on the lanes
+that is not a codeword. A sender whose core was reset, or whose port receives
+fault words, owes no replay for a NACK until its next INIT, and a START it sends
+in that time belongs to no session.
 
 A bypass switch is predicted exactly. The observer passes the first marker
 codeword that reaches B's decoder input after the bypass bit changes to the
@@ -171,6 +174,19 @@ line and every START it sees between fault words and the next INIT. With retry
 on each such frame counts once, and a cut frame that reaches the client must
 end with status 5. With retry off a cut frame counts if it is delivered with
 status 5.
+
+The tests ``cut_relock``, ``cut_relock_retry``, ``cut_relock_retry_off`` and
+``held_remote`` also have the model follow each TX line word by word, apart from
+its frame parse, together with the link state of the sending port as its
+registers show it. It finds each frame on the line among the client frames by
+its bytes and FCS, so that a frame sent again after a cut is found too. A line
+fails when a data, TERM, ERROR or ABORT word stands outside a frame, when a
+frame goes on after the FAULT or IDLE words that cut it, or when a frame matches
+no client frame. Where a test settles the account, every client frame must be
+whole on the line exactly once, cut there, or started while the link was down.
+TX DROP_LINK_DOWN must equal the sum of the last two. No fixed delay is given
+from the link state in the registers to the MAC, so a frame that starts within 8
+cycles of a change may be either sent or dropped.
 
 Reedsolo check
 --------------
@@ -380,6 +396,25 @@ until then.
        holds words at least once as the fault arrives, and every frame that A's
        client handed over reaches A's line or is counted once in A's TX
        DROP_LINK_DOWN
+   * - ``held_remote``
+     - N = 4, retry off, B locks on one good marker; A's client sends 60-byte
+       frames back to back, two whole frames a beat, while B's RX domain is
+       reset 16 times for 2 to 20 cycles at random moments, so that A receives
+       remote fault for about 60 to 120 cycles each time
+     - A sees remote fault and the link returns after every reset. A's line
+       passes the cut checks of the model with the account settled, no frame
+       is dropped at A's MAC input, and A's TX DROP_LINK_DOWN counts exactly
+       the frames cut on the line
+   * - ``cut_relock``
+     - N = 16, retry off, lock-bad count 2; both clients send frames of 60 to
+       2,060 bytes on random classes back to back. Six times the lane number in
+       B's markers on one lane is spoiled until A loses lock on that lane, so
+       that A sends FAULT words and B IDLE words, and good markers follow until
+       the link is back
+     - Both lines pass the cut checks of the model with the account settled.
+       Every frame whole on A's line reaches B's client exactly once, with
+       status OK, or with status 5 if it was open on B's client bus as B's link
+       fell
    * - ``relock_errors``
      - N = 16, lock-bad count 2; five rounds in which A's marker codewords are
        spoiled until every lane of B loses lock, then B relocks without an RX
@@ -426,6 +461,27 @@ until then.
      - TIME_NOW and every TX stamp exact against the counter model, RX stamps
        exact from t+8 for frames that arrived after the write, and within k
        changes of increment for the others
+   * - ``timestamps_phase``
+     - N = 16, retry off, every frame A to B stamped, 64 to 200 bytes on the
+       line. The link comes up with A's lanes in phase at B's receiver (the
+       model finds A's codeword shares while the line is dark, and the channel
+       moves each lane into line). B then relocks without a reset, after
+       spoiled markers, into eight other lane set-ups: in phase again, in phase
+       with up to 30 cycles of skew, lanes 0 to 3 five bits behind, the lanes
+       as A sends them, two sets of leads of 62, 63, 187 and 188 bits (either
+       side of the rounding to whole cycles), and two of random skew, bit
+       offsets and lane order
+     - Every RX stamp at B equals the counter of the cycle in which the lane
+       word holding the first bit of its header symbol arrived, later by that
+       lane's skew in whole cycles. Every frame delivered OK has its stamp
+       checked, header symbols of all eight lanes are stamped, split header
+       symbols are seen on lanes 4 to 7 (and on lanes 0 to 3 in phase), and the
+       leads measured at B equal those set
+   * - ``timestamps_phase_retry``
+     - As ``timestamps_phase`` with retry on, in phase and after one relock at
+       a random phase, with 16 to 24 random errors in every 47th codeword A to B
+     - The same stamp rule for replayed copies too, frames replayed, every
+       frame once and in order
 
 The throughput and credit rate tests decide the rate on the TX lanes of both
 ports, where the model counts whole frames between marker codewords. Each frame
@@ -587,6 +643,20 @@ port restarts its own counts at 0.
      - Retry off, four link drops, each cutting a frame open on the client RX bus
      - Every cut frame ends with status 5, never OK and never left open, and RX
        DROP_LINK_DOWN agrees
+   * - ``cut_relock_retry``
+     - As ``cut_relock`` with retry on, credits off and lock-bad count 1, and
+       new sessions after each relock
+     - Both lines pass the cut checks of the model, so neither a cut frame nor
+       the ABORT that ends it stands outside a frame ahead of the new INIT, and
+       every frame once and in order after the link returns
+   * - ``cut_relock_retry_off``
+     - N = 16, retry on and credits off until A first loses lock as in
+       ``cut_relock``. Once B receives remote fault, both ports clear
+       CTRL.RETRY_EN while the link is down, and two more rounds follow with
+       retry off
+     - Both lines pass the cut checks of the model, so no frame of the retry
+       session leaves in part, and every START after the link returns carries
+       no ACK (ACK valid and ACK field zero)
    * - ``reset_phases_rx``, ``reset_phases_core``
      - Retry off, B's RX or core reset at 20 moments of mixed traffic (in a
        frame, between frames, in a marker beat, in an idle beat), B's clock
@@ -724,13 +794,15 @@ on a lock.
        test-top-bypass_switch`` runs N = 4 to 256 in CI.
    * - ``make test-top-rx_latency``, ``make test-top-bypass_latency``,
        ``make test-top-bypass_switch``, ``make test-top-bypass_switch_retry``,
-       ``make test-top-timestamps``
+       ``make test-top-timestamps``, ``make test-top-timestamps_incr``,
+       ``make test-top-timestamps_phase``,
+       ``make test-top-timestamps_phase_retry``
      - One test each
      - Run in CI and listed in ``dv/known_issues.txt``, so that a known failure
        does not hide the result of ``make test-top``.
    * - ``make test-top-<test>`` for each retry, credit and counter test, and
-       for ``txlat_full``, ``txlat_nack``, ``drop_held``, ``relock_errors`` and
-       ``bypass_fault_word``
+       for ``txlat_full``, ``txlat_nack``, ``drop_held``, ``held_remote``,
+       ``cut_relock``, ``relock_errors`` and ``bypass_fault_word``
      - One test each
      - A test joins ``make test-top`` once it passes. Until then it is listed in
        ``dv/known_issues.txt``.
@@ -1451,8 +1523,10 @@ unit have testbenches of their own. You run them with ``make test-mtx``,
 a fixed seed and compare the logged outputs with the unit's Python reference
 model. The PCS testbench (``dv/pcs/tb_pcs.sv``) runs its directed phases one
 after another in one simulation. ``dv/fcor/run_fcor.py`` runs the fcor cases at
-100 and at 20 symbols a cycle against one reedsolo server. Among their cases
-are the following.
+100 and at 20 symbols a cycle against one reedsolo server, and the stamp cases
+on a third build, ``dv/fcor/tb_fcor_stamp.sv``, in which the real lane unit,
+syndrome unit and solver stand ahead of fcor. ``make test-fcor`` builds all
+three and runs every case. Among their cases are the following.
 
 .. list-table::
    :header-rows: 1
@@ -1475,9 +1549,19 @@ are the following.
      - ``nack_latency``, ``nack_latency_mixed`` (``make test-mtx-nack_latency``)
      - Full rate with 64-byte or 64- to 1,518-byte frames, messages waiting,
        a marker every 16 codewords, and the eight slot beats of a NACK every
-       234 cycles
+       234 cycles, each burst announced by the slot notice 8 cycles ahead, as
+       the PCS gives it
      - The START latency of every frame is no longer than in the same run
        without slot beats.
+   * - mtx
+     - ``link_fall_held``
+     - Two whole 60-byte frames a beat at full rate, and 16 link falls of 90
+       cycles, 400 cycles apart. The falls take phases 0 to 3 in turn: the MAC
+       sees the fall in the cycle after it passed a beat straight on (phase
+       0), or 1, 2 or 3 cycles after it took the beat that it still holds at
+       its input.
+     - Every frame of a beat taken with no frame open is on the line whole and
+       in order, none is counted as dropped, and every phase occurs.
    * - mrx
      - every case
      - Any stimulus
@@ -1514,24 +1598,48 @@ are the following.
      - Frames ended by the next START, empty-frame counts, messages, START
        ACKs and dropped message words equal the model.
    * - pcs
+     - Fault cutting a frame open on the line (``phase_fault_cut``)
+     - Long frames, and local fault, then remote fault in a second run, raised
+       for 40 cycles right after a START has left on the line
+     - The fault cuts exactly one frame. Its remaining words leave as IDLE,
+       ``bd_pcs_ev_cut`` pulses once for it, and the frames after it leave
+       whole.
+   * - pcs
+     - Slot notice ahead of NACKs (``phase_nack_notice``)
+     - Two NACKs of new loss events back to back, a resend while slot debt is
+       owed, and a resend that a new NACK replaces during its notice
+     - One notice for each NACK sent, every slot request of the phase after a
+       full notice, no notice while a resend waits for the slot debt, and only
+       the newer of the replaced pair sent
+   * - pcs
      - Remote fault words in bypass codewords with a bad verdict
+       (``phase_bypass_fault``)
      - Receive path held in bypass, a remote fault word in one block of each
        codeword for 400 cycles with every verdict bad, then for 40
        cycles with good verdicts
      - More than 20 fault words are placed, none of them raises remote fault
        while the verdict is bad, and remote fault rises once it is good.
    * - pcs
-     - Bad words ahead of the next START in one block
+     - Bad words ahead of the next START in one block (``phase_bad_words``)
      - FEC path, three beats whose every block holds a bad word, a data word, a
        TERM and the next START, then one beat of sixteen bad words
      - All 12 STARTs beside a bad word are delivered, and every bad word is
        counted (28, sixteen of them in one beat).
    * - pcs
-     - NACKs with different numbers in one line
+     - NACKs with different numbers in one line (``phase_snoop_newest``)
      - Sixteen beats whose four blocks carry NACKs in word 1 with four
        different loss-event numbers in random order
      - The early-path snoop reports the newest number of every line (the
        earlier block on a tie), and more than ten lines hold several NACKs.
+   * - pcs
+     - NACK pairs whose heads end in one raw line (``phase_snoop_straddle``)
+     - 60 codewords with NACKs in word 1 of two neighbouring blocks whose
+       heads (header bit and words 0 and 1) end in one line of 100 symbols,
+       the first head begun in the line before. The older and newer
+       loss-event numbers come in random order, and in both orders with fixed
+       numbers in blocks 0 and 1 of beat 3.
+     - More than 40 pairs, each judged in one line. The snoop reports the
+       newer NACK of every pair and never the older one.
    * - fcor
      - ``relock``
      - 240 codewords with a marker every 8, clean for 4 and then 1 to 15 errors
@@ -1559,6 +1667,27 @@ are the following.
        before marker codewords 16, 20 and 24
      - Every beat of such a codeword is poisoned and its marker is not taken,
        at 100 and 20 symbols a cycle
+   * - fcor
+     - ``stamp-inphase``, ``stamp-inphase-mid``, ``stamp-own``,
+       ``stamp-skew``, ``stamp-own-skew``, ``stamp-phase``
+     - 300 codewords with clean markers every 8 and up to 15 symbol errors in
+       the others, as raw bits on the eight lanes of ``bd_lane`` and on through
+       ``bd_fsyn``, ``bd_fkes`` and ``bd_fcor`` at 100 symbols a cycle. The
+       lanes start their shares in phase, in the port's own pattern (lanes 4
+       to 7 five bits later) or up to 120 bits apart, each case at its own
+       start bit, with up to 8 cycles of skew in some cases and a random lane
+       order.
+     - Every beat is exact and not poisoned, and the age of each of its four
+       blocks gives the cycle in which the lane word holding the first bit of
+       the block's header symbol arrived, later by that lane's skew in whole
+       cycles (line format specification, Time stamps). A case fails without
+       alignment, with fewer than 1,000 blocks checked, or when no header
+       symbol is split across two lane words.
 
 Throughout the PCS run the testbench also checks that each of the 32 copies of
-a NACK stands in word 1 of the block right after the block of the copy before.
+a NACK stands in word 1 of the block right after the block of the copy before,
+and that data and closing words stand on the line only inside a frame and
+START words only between frames. Every slot notice must last exactly
+``BD_PCS_NACK_NOTICE`` (8) cycles and end as the slot request rises, unless a
+fault came within 2 cycles, and the first copy of every NACK must follow a full
+notice.
