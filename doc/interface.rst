@@ -217,7 +217,8 @@ dropped, and the frame is counted in TX DROP_LINK_DOWN. A frame that starts
 while the link is down is dropped whole and counted in TX DROP_LINK_DOWN. Whether a
 frame started while the link was down is judged by ``tx_ready`` in the cycle in
 which you hand over its first segment, so a frame taken with ``tx_ready`` high and
-no frame open is never dropped for the link. A frame marked with
+no frame open is not dropped whole for the link (it can still be cut on the line
+as above). A frame marked with
 ``tx_err`` is ended on the line with an ERROR word, and the partner receives it
 with status 5. A frame longer than 9,212 bytes is ended with an ERROR word and
 counted as a length error.
