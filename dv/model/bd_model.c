@@ -75,6 +75,7 @@ struct line_frame {
     int first_cw;
     int64_t first_call;
     int64_t header_call;
+    int header_lane;
     int garbled;
     int delivered;
     int64_t cut_cw;
@@ -165,6 +166,7 @@ struct link {
     int frame_flipped;
     int frame_garbled;
     int64_t frame_header_call;
+    int frame_header_lane;
     int frame_len;
     int frame_cls;
     int frame_damaged;
@@ -1195,6 +1197,7 @@ static void finish_frame(struct link *lk, int dir, int end)
     lf->cut_cw = lk->frame_cut_cw;
     lf->first_call = lk->frame_first_call;
     lf->header_call = lk->frame_header_call;
+    lf->header_lane = lk->frame_header_lane;
     lf->delivered = 0;
     lf->seq = lk->frame_seq;
     lf->replay = lk->frame_replay;
@@ -1915,6 +1918,7 @@ static void parse_word(struct link *lk, int dir, struct codeword *cw, const uint
         lk->frame_fate = FATE_NONE;
         lk->frame_first_call = -1;
         lk->frame_header_call = bit_position(lk, cw->index, block_bit - block_bit % 10);
+        lk->frame_header_lane = (block_bit / 10) % LANES;
         lk->frame_seq = (int)((word >> 8) & 0xFFF);
         lk->frame_replay = (int)((word >> 23) & 3);
         lk->frame_start_fs = word_fs(lk, cw, bit);
@@ -2581,16 +2585,44 @@ void bd_model_latency_reset(int dir)
     lk->lat_spread = 0;
 }
 
-// RX stamp less the arrival cycle, in stamp units
-static void check_rx_time(struct link *lk, struct line_frame *lf);
+// Lane bit at which codeword 0 starts its share of a lane at the receiver
+static int64_t rx_share_start(struct link *lk, int lane)
+{
+    return lk->lane_base[lane] + lk->delay_bits[lane];
+}
 
-static void record_rx_stamp(struct link *lk, struct line_frame *lf)
+static int64_t rx_latest_start(struct link *lk)
+{
+    int64_t latest = rx_share_start(lk, 0);
+    for (int l = 1; l < LANES; l++)
+        if (rx_share_start(lk, l) > latest)
+            latest = rx_share_start(lk, l);
+    return latest;
+}
+
+// Lane bit of the latest lane that holds a bit of the header symbol after deskew. The receiver lines every lane up
+// with the latest one, so the bit keeps its place in its lane's codeword share, whichever lane and phase it came on.
+static int64_t rx_header_bit(struct link *lk, const struct line_frame *lf, int bit)
+{
+    return rx_latest_start(lk) + lf->header_call - lk->lane_base[lf->header_lane] + bit;
+}
+
+// Call after whose lane word that bit is on lane_rx
+static int64_t rx_header_call(struct link *lk, const struct line_frame *lf, int bit)
+{
+    return rx_header_bit(lk, lf, bit) / LANE_W + 1;
+}
+
+// RX stamp less the arrival cycle, in stamp units
+static void check_rx_time(struct link *lk, struct line_frame *lf, int status);
+
+static void record_rx_stamp(struct link *lk, struct line_frame *lf, int status)
 {
     if (!lk->rx_stamp_valid || lf->header_call < 0)
         return;
-    check_rx_time(lk, lf);
+    check_rx_time(lk, lf, status);
     for (int last = 0; last < 2; last++) {
-        int64_t value = lk->rx_stamp - (int64_t)TIME_INCR * arrival_call(lk, lf->header_call + 9 * last);
+        int64_t value = lk->rx_stamp - (int64_t)TIME_INCR * rx_header_call(lk, lf, 9 * last);
         if (!lk->stamp_rx_count || value < lk->stamp_rx_min[last])
             lk->stamp_rx_min[last] = value;
         if (!lk->stamp_rx_count || value > lk->stamp_rx_max[last])
@@ -2611,7 +2643,7 @@ static void delivered(struct link *lk, struct line_frame *lf, int len, int statu
     }
     if (len <= lf->len && !memcmp(bytes, lk->rx_buf, (size_t)len))
         measure_latency(lk, lk->rx_ptr, len, status, lf->cut_cw);
-    record_rx_stamp(lk, lf);
+    record_rx_stamp(lk, lf, status);
     lk->rx_ptr++;
 }
 
@@ -3146,19 +3178,74 @@ static int load_step(int port, int event, unsigned __int128 *step)
     return 1;
 }
 
+// Exact RX stamps by the lane of the header symbol, and those whose symbol the latest lane splits over two words
+struct rx_phase_tally {
+    int64_t checked[LANES];
+    int64_t bad[LANES];
+    int64_t split[LANES];
+    int64_t split_bad[LANES];
+};
+
+static struct rx_phase_tally rx_phase[2];
+
+static void rx_phase_count(int dir, struct link *lk, const struct line_frame *lf, int bad)
+{
+    struct rx_phase_tally *tally = &rx_phase[dir];
+    int lane = lf->header_lane;
+    int split = rx_header_call(lk, lf, 0) != rx_header_call(lk, lf, 9);
+    tally->checked[lane]++;
+    tally->bad[lane] += bad;
+    tally->split[lane] += split;
+    tally->split_bad[lane] += split && bad;
+}
+
+// Tally of one lane, or of all lanes for lane -1: 0 checked, 1 wrong, 2 split, 3 split and wrong
+long long bd_model_rx_phase(int dir, int kind, int lane)
+{
+    struct rx_phase_tally *tally = &rx_phase[dir & 1];
+    int64_t *counts[4] = {tally->checked, tally->bad, tally->split, tally->split_bad};
+    long long sum = 0;
+    if (kind < 0 || kind > 3)
+        return -1;
+    for (int l = 0; l < LANES; l++)
+        if (lane < 0 || lane == l)
+            sum += counts[kind][l];
+    return sum;
+}
+
+// Clear the tally and let the stamp reports start again, so that every run shows its own first cases
+void bd_model_rx_phase_clear(int dir)
+{
+    memset(&rx_phase[dir & 1], 0, sizeof(rx_phase[0]));
+    stamp_checks[dir & 1].reports = 0;
+}
+
+// Start of a lane's codeword share less that of lane 0 at the sender, in bits, or at the receiver with at_rx set.
+// Both are -1,000,000 until the model has found the codeword boundary.
+long long bd_model_share_start(int dir, int lane, int at_rx)
+{
+    struct link *lk = &links[dir & 1];
+    if (!lk->synced || lane < 0 || lane >= LANES)
+        return -1000000;
+    if (at_rx)
+        return rx_share_start(lk, lane) - rx_share_start(lk, 0);
+    return lk->lane_base[lane] - lk->lane_base[0];
+}
+
 // The RX stamp is the counter of the receiving port's cycle in which the header symbol arrived on the latest lane,
-// which is the core cycle that holds the RX clock edge that puts its lane word on lane_rx.
+// which is the core cycle that holds the RX clock edge that puts its lane word on lane_rx. With retry on only
+// frames delivered OK are checked, because a frame that ends with RETRY comes again.
 // A stamp given from cycle t+8 of a TIME_INCR write in cycle t, for a frame that arrived in or before cycle t, has no
 // exact value; it must differ from the exact value by k times the change of increment, with |k| at most the cycles
 // from arrival to the stamp. A stamp given after a load in cycle t, for a frame that arrived in or before cycle t, is
 // either exact or larger by the step of the load.
-static void check_rx_time(struct link *lk, struct line_frame *lf)
+static void check_rx_time(struct link *lk, struct line_frame *lf, int status)
 {
     int dir = (int)(lk - links);
     int port = 1 - dir;
     struct stamp_check *sc = &stamp_checks[dir];
     struct time_track *tt = &time_ports[port];
-    if (!time_checking || lk->retry)
+    if (!time_checking || (lk->retry && status != ST_OK))
         return;
     sc->rx_count++;
     unsigned __int128 stamp = (unsigned __int128)rx_stamp_high[dir] << 64 | (uint64_t)lk->rx_stamp;
@@ -3175,8 +3262,8 @@ static void check_rx_time(struct link *lk, struct line_frame *lf)
         int64_t call = pos / LANE_W;
         arrived[last] = -1;
         if (lk->calls - call < HIST)
-            arrived[last] =
-                time_cycle_after(port, lk->call_time[call % HIST] + (arrival_call(lk, pos) - 1 - call) * lk->tx_period);
+            arrived[last] = time_cycle_after(
+                port, lk->call_time[call % HIST] + (rx_header_call(lk, lf, 9 * last) - 1 - call) * lk->tx_period);
         if (given < 0 || !time_value(port, arrived[last], &expected[last])) {
             sc->unmapped++;
             sc->rx_bad[last]++;
@@ -3220,9 +3307,13 @@ static void check_rx_time(struct link *lk, struct line_frame *lf)
         sc->rx_load[last] += across_load[last];
         sc->rx_load_bad[last] += across_load[last] && exact_bad[last];
     }
+    if (straddle[0] < 0)
+        rx_phase_count(dir, lk, lf, exact_bad[0]);
     if (straddle[0] < 0 && exact_bad[0])
-        stamp_report(dir, "RX stamp of line frame %d, header symbol arrived in cycles %lld and %lld, given in cycle "
-                     "%lld%s: expected %04x_%016llx, seen %04x_%016llx, error %lld", (int)(lf - lk->frames),
+        stamp_report(dir, "RX stamp of line frame %d, header symbol on lane %d at bits %d to %d of the latest lane's "
+                     "words, arrived in cycles %lld and %lld, given in cycle %lld%s: expected %04x_%016llx, seen "
+                     "%04x_%016llx, error %lld", (int)(lf - lk->frames), lf->header_lane,
+                     (int)(rx_header_bit(lk, lf, 0) % LANE_W), (int)(rx_header_bit(lk, lf, 0) % LANE_W) + 9,
                      (long long)arrived[0], (long long)arrived[1], (long long)given,
                      across_load[0] || across_load[1] ? " across a load" : "", (unsigned)(expected[0] >> 64),
                      (unsigned long long)expected[0], (unsigned)(stamp >> 64), (unsigned long long)stamp,

@@ -497,6 +497,7 @@ module bd_top_tb;
     else if (txlat_test_known(test_name)) run_txlat_test(test_name);
     else if (fault_test_known(test_name)) run_fault_test(test_name);
     else if (drop_test_known(test_name)) run_drop_test(test_name);
+    else if (time_test_known(test_name)) run_time_test(test_name);
     else run_test(test_name);
     check(apb_a.errors == 0 && apb_b.errors == 0,
           $sformatf("register accesses completed (%0d errors)", apb_a.errors + apb_b.errors));

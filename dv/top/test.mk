@@ -24,6 +24,10 @@ TOP_LONG_TESTS ?= throughput_64 throughput_jumbo throughput_mixed bypass_switch@
 # Fixed-latency tests, each with its own target; those that fail are listed in dv/known_issues.txt
 TOP_KNOWN_TESTS ?= rx_latency bypass_latency bypass_switch bypass_switch_retry timestamps timestamps_incr
 
+# RX stamps with the lanes in phase at the receiver, then after a relock, with skew and other bit offsets, and with
+# retry on
+TOP_KNOWN_TESTS += timestamps_phase timestamps_phase_retry
+
 # Retry, credit and counter tests, one target each; they pass only with the retry and credit units in the port
 TOP_RETRY_TESTS ?= retry_uncorr dr01_nack_in_replay dr02_nack_errors nack_symbol lost_replay retry_stuck_zero \
 	retry_stamps credit_rate_64 credit_rate_mixed credit_rate_jumbo credit_gated dr03_lost_update \
