@@ -357,12 +357,14 @@ the symbol holding the header bit of the block that contains the frame's START w
 leaves on ``lane_tx``. Stamps are given in the order in which the frames were sent, at most
 one a cycle.
 
-The RX stamp is the time counter value of the core cycle in which the first bit of
-that symbol arrived on ``lane_rx`` of the latest lane. It is exact when both clocks have the same
-frequency and a fixed phase. Otherwise it is within one core cycle. A write to
-``TIME_INCR`` in sample cycle t reaches the RX stamps on ``rx_ts_time`` from cycle
-t+8 at the earliest, and a stamp given from then on is exact if the START symbol
-of its frame arrived after cycle t.
+The RX stamp is the time counter value of the core cycle in which the lane word
+holding the first bit of that symbol arrived on its lane of ``lane_rx``, taken
+as many cycles later as that lane's skew in whole cycles (see Time stamps in the
+specification). It is exact when both clocks have the same frequency and a fixed
+phase. Otherwise it is within one core cycle. A write to ``TIME_INCR`` in sample
+cycle t reaches the RX stamps on ``rx_ts_time`` from cycle t+8 at the earliest,
+and a stamp given from then on is exact if the START symbol of its frame arrived
+after cycle t.
 
 Credit ports
 ------------

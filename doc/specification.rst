@@ -696,11 +696,17 @@ Time stamps
 The TX stamp of a frame is the time counter value of the core cycle in which the
 first bit of the symbol holding the header bit of the block that contains its
 START word leaves on the TX lanes. The RX stamp is the time counter value of the
-core cycle in which the first bit of that symbol arrived on the RX lanes, taken
-on the latest lane after deskew. A symbol split across two lane words is stamped
-by the word that holds its first bit. The
-RX stamp is exact when both clocks are equal and in fixed phase. Otherwise the
-clock crossing makes it uncertain by one core cycle. The time counter section
-of the interface description gives the two cases in which the counter is
-reprogrammed while a frame is on its way (a ``TIME_INCR`` write and a load), and
-no other tolerance applies.
+core cycle that comes k cycles after the one in which the lane word holding the
+first bit of that symbol arrived on its own RX lane, where k is the skew of that
+lane in whole cycles. The skew of a lane is the number of bits by which its
+codeword share starts ahead of the share on the latest lane (the lane whose
+share starts last), rounded to the nearest whole cycle of 125 bits. A lead of up
+to 62 bits therefore counts as phase and adds nothing, because the receiver
+cannot tell the sender's lane phase from skew. With the lanes in phase, or with
+lanes 4 to 7 five bits behind lanes 0 to 3 as this port sends them, every lane
+has a skew of 0. A symbol split across two lane words is stamped by the word
+that holds its first bit. The RX stamp is exact when both clocks are equal and
+in fixed phase. Otherwise the clock crossing makes it uncertain by one core
+cycle. The time counter section of the interface description gives the two cases
+in which the counter is reprogrammed while a frame is on its way (a
+``TIME_INCR`` write and a load), and no other tolerance applies.

@@ -2600,17 +2600,29 @@ static int64_t rx_latest_start(struct link *lk)
     return latest;
 }
 
-// Lane bit of the latest lane that holds a bit of the header symbol after deskew. The receiver lines every lane up
-// with the latest one, so the bit keeps its place in its lane's codeword share, whichever lane and phase it came on.
+// Whole cycles by which a lane's codeword share starts ahead of the latest lane's share at the receiver. A lead of up
+// to 62 bits rounds to 0, because the receiver cannot tell the sender's lane phase from skew.
+static int64_t rx_lane_skew(struct link *lk, int lane)
+{
+    return (rx_latest_start(lk) - rx_share_start(lk, lane) + LANE_W / 2) / LANE_W;
+}
+
+// Lane bit of a bit of the header symbol on lane_rx of its own lane
 static int64_t rx_header_bit(struct link *lk, const struct line_frame *lf, int bit)
 {
-    return rx_latest_start(lk) + lf->header_call - lk->lane_base[lf->header_lane] + bit;
+    return lf->header_call + bit + lk->delay_bits[lf->header_lane];
 }
 
 // Call after whose lane word that bit is on lane_rx
-static int64_t rx_header_call(struct link *lk, const struct line_frame *lf, int bit)
+static int64_t rx_word_call(struct link *lk, const struct line_frame *lf, int bit)
 {
     return rx_header_bit(lk, lf, bit) / LANE_W + 1;
+}
+
+// Call whose counter the RX stamp takes: that of the lane word, later by the lane's skew
+static int64_t rx_header_call(struct link *lk, const struct line_frame *lf, int bit)
+{
+    return rx_word_call(lk, lf, bit) + rx_lane_skew(lk, lf->header_lane);
 }
 
 // RX stamp less the arrival cycle, in stamp units
@@ -3178,7 +3190,7 @@ static int load_step(int port, int event, unsigned __int128 *step)
     return 1;
 }
 
-// Exact RX stamps by the lane of the header symbol, and those whose symbol the latest lane splits over two words
+// Exact RX stamps by the lane of the header symbol, and those whose symbol its lane splits over two words
 struct rx_phase_tally {
     int64_t checked[LANES];
     int64_t bad[LANES];
@@ -3192,7 +3204,7 @@ static void rx_phase_count(int dir, struct link *lk, const struct line_frame *lf
 {
     struct rx_phase_tally *tally = &rx_phase[dir];
     int lane = lf->header_lane;
-    int split = rx_header_call(lk, lf, 0) != rx_header_call(lk, lf, 9);
+    int split = rx_word_call(lk, lf, 0) != rx_word_call(lk, lf, 9);
     tally->checked[lane]++;
     tally->bad[lane] += bad;
     tally->split[lane] += split;
@@ -3232,9 +3244,10 @@ long long bd_model_share_start(int dir, int lane, int at_rx)
     return lk->lane_base[lane] - lk->lane_base[0];
 }
 
-// The RX stamp is the counter of the receiving port's cycle in which the header symbol arrived on the latest lane,
-// which is the core cycle that holds the RX clock edge that puts its lane word on lane_rx. With retry on only
-// frames delivered OK are checked, because a frame that ends with RETRY comes again.
+// The RX stamp is the counter of the receiving port's cycle in which the lane word with the first bit of the header
+// symbol arrived on its own lane, later by that lane's skew in whole cycles. The arrival cycle is the core cycle that
+// holds the RX clock edge that puts the lane word on lane_rx. With retry on only frames delivered OK are checked,
+// because a frame that ends with RETRY comes again.
 // A stamp given from cycle t+8 of a TIME_INCR write in cycle t, for a frame that arrived in or before cycle t, has no
 // exact value; it must differ from the exact value by k times the change of increment, with |k| at most the cycles
 // from arrival to the stamp. A stamp given after a load in cycle t, for a frame that arrived in or before cycle t, is
@@ -3262,8 +3275,9 @@ static void check_rx_time(struct link *lk, struct line_frame *lf, int status)
         int64_t call = pos / LANE_W;
         arrived[last] = -1;
         if (lk->calls - call < HIST)
-            arrived[last] = time_cycle_after(
-                port, lk->call_time[call % HIST] + (rx_header_call(lk, lf, 9 * last) - 1 - call) * lk->tx_period);
+            arrived[last] = time_cycle_after(port, lk->call_time[call % HIST] +
+                                                       (rx_word_call(lk, lf, 9 * last) - 1 - call) * lk->tx_period) +
+                            rx_lane_skew(lk, lf->header_lane);
         if (given < 0 || !time_value(port, arrived[last], &expected[last])) {
             sc->unmapped++;
             sc->rx_bad[last]++;
@@ -3310,11 +3324,14 @@ static void check_rx_time(struct link *lk, struct line_frame *lf, int status)
     if (straddle[0] < 0)
         rx_phase_count(dir, lk, lf, exact_bad[0]);
     if (straddle[0] < 0 && exact_bad[0])
-        stamp_report(dir, "RX stamp of line frame %d, header symbol on lane %d at bits %d to %d of the latest lane's "
-                     "words, arrived in cycles %lld and %lld, given in cycle %lld%s: expected %04x_%016llx, seen "
-                     "%04x_%016llx, error %lld", (int)(lf - lk->frames), lf->header_lane,
-                     (int)(rx_header_bit(lk, lf, 0) % LANE_W), (int)(rx_header_bit(lk, lf, 0) % LANE_W) + 9,
-                     (long long)arrived[0], (long long)arrived[1], (long long)given,
+        stamp_report(dir, "RX stamp of line frame %d, header symbol on lane %d at bits %d to %d of its lane words, "
+                     "share %lld bits ahead of the latest lane (skew %lld cycles), stamp cycles %lld and %lld, given in "
+                     "cycle %lld%s: expected %04x_%016llx, seen %04x_%016llx, error %lld", (int)(lf - lk->frames),
+                     lf->header_lane, (int)(rx_header_bit(lk, lf, 0) % LANE_W),
+                     (int)(rx_header_bit(lk, lf, 0) % LANE_W) + 9,
+                     (long long)(rx_latest_start(lk) - rx_share_start(lk, lf->header_lane)),
+                     (long long)rx_lane_skew(lk, lf->header_lane), (long long)arrived[0], (long long)arrived[1],
+                     (long long)given,
                      across_load[0] || across_load[1] ? " across a load" : "", (unsigned)(expected[0] >> 64),
                      (unsigned long long)expected[0], (unsigned)(stamp >> 64), (unsigned long long)stamp,
                      (long long)error[0]);

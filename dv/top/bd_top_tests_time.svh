@@ -224,14 +224,15 @@
     end
   endfunction
 
-  // Send frames from A to B and hold every RX stamp to the cycle in which the first bit of its header symbol
-  // arrived on B's latest lane. Where the lanes are in phase, split header symbols must be seen on both groups of
-  // lanes.
+  // Send frames from A to B and hold every RX stamp to the cycle in which the lane word with the first bit of its
+  // header symbol arrived at B, later by that lane's skew in whole cycles. Where the lanes are in phase, split header
+  // symbols must be seen on both groups of lanes.
   task automatic phase_run(input string what, input int count, input bit in_phase, input bit retry);
     longint ok0 = bd_model_stat(0, STAT_RX_OK);
     longint stamps0 = monitor_b.stamps;
     longint frames0 = monitor_b.frames;
     longint ok, checked, wrong, split_low, split_high, split_wrong;
+    int lanes_seen;
     // Send the frames and let every one arrive
     show_phase(what);
     bd_model_rx_phase_clear(0);
@@ -241,7 +242,7 @@
 
     // Tally by the lane of the header symbol
     for (int l = 0; l < 8; l++)
-      $display("[%0d] %s: lane %0d, %0d stamps, %0d of them on a header symbol split over two words of the latest lane, %0d wrong (%0d split)",
+      $display("[%0d] %s: lane %0d, %0d stamps, %0d of them on a header symbol split over two lane words, %0d wrong (%0d split)",
                cycle, what, l, bd_model_rx_phase(0, PHASE_CHECKED, l), bd_model_rx_phase(0, PHASE_SPLIT, l),
                bd_model_rx_phase(0, PHASE_WRONG, l), bd_model_rx_phase(0, PHASE_SPLIT_WRONG, l));
     // Check that every stamp was checked and that the split symbols were reached
@@ -255,6 +256,8 @@
       split_low += bd_model_rx_phase(0, PHASE_SPLIT, l);
       split_high += bd_model_rx_phase(0, PHASE_SPLIT, l + 4);
     end
+    lanes_seen = 0;
+    for (int l = 0; l < 8; l++) lanes_seen += int'(bd_model_rx_phase(0, PHASE_CHECKED, l) > 0);
     check(ok >= longint'(count), $sformatf("%s: %0d frames delivered OK of %0d sent", what, ok, count));
     if (!retry)
       check(monitor_b.stamps - stamps0 == monitor_b.frames - frames0,
@@ -262,13 +265,15 @@
                       monitor_b.frames - frames0));
     check(checked == ok, $sformatf("%s: every frame delivered OK had its RX stamp checked (%0d of %0d)", what,
                                    checked, ok));
+    check(lanes_seen == 8, $sformatf("%s: stamps checked on header symbols of every lane (%0d lanes)", what,
+                                     lanes_seen));
     check(split_high > 0, $sformatf("%s: header symbols on lanes 4 to 7 split over two words (%0d)", what,
                                     split_high));
     if (in_phase)
       check(split_low > 0, $sformatf("%s: header symbols on lanes 0 to 3 split over two words (%0d)", what,
                                      split_low));
     check(wrong == 0,
-          $sformatf("%s: every RX stamp equals the counter of the cycle in which the first bit of the header symbol arrived on the latest lane (%0d of %0d differ, %0d of %0d split symbols)",
+          $sformatf("%s: every RX stamp equals the counter of the cycle in which the first bit of the header symbol arrived, plus its lane's skew in whole cycles (%0d of %0d differ, %0d of %0d split symbols)",
                     what, wrong, checked, split_wrong, split_low + split_high));
   endtask
 
@@ -308,11 +313,12 @@
   endtask
 
   // RX stamps with the eight lanes of A in phase at B's receiver, then after a relock, with skew in whole cycles, with
-  // lanes 0 to 3 five bits behind lanes 4 to 7, with the lanes as A sends them, and at random skew, bit offsets and
-  // lane order
+  // lanes 0 to 3 five bits behind lanes 4 to 7, with the lanes as A sends them, with leads either side of half a
+  // cycle, and at random skew, bit offsets and lane order
   task automatic test_timestamps_phase();
     bit up;
-    int offset[8], other[8], skew[8];
+    int offset[8], other[8], skew[8], seen[8];
+    int leads[2][8];
     int perm[8] = '{0, 1, 2, 3, 4, 5, 6, 7};
     int straight[8] = '{default: 0};
     phase_start(0, offset, up);
@@ -342,6 +348,22 @@
     phase_relock("lanes as sent", straight, straight, perm, 0, up);
     if (!up) return;
     phase_run("lanes as sent", 600, 0, 0);
+
+    // Lead lanes by 62 and 63 bits and by 187 and 188 bits, either side of the rounding to whole cycles
+    leads[0] = '{0, 62, 63, 187, 188, 62, 63, 187};
+    leads[1] = '{188, 62, 63, 187, 0, 62, 63, 187};
+    for (int round = 0; round < 2; round++) begin
+      string what = $sformatf("leads of %s bits", lane_list(leads[round]));
+      int latest = round == 0 ? 0 : 4;
+      foreach (other[l]) other[l] = offset[l] + 188 - leads[round][l];
+      phase_relock(what, straight, other, perm, 0, up);
+      if (!up) return;
+      foreach (seen[l])
+        seen[l] = int'(bd_model_share_start(0, latest, 1) - bd_model_share_start(0, l, 1));
+      check(seen == leads[round], $sformatf("%s: codeword shares at B lead the latest lane by %s bits", what,
+                                            lane_list(seen)));
+      phase_run(what, 400, 0, 0);
+    end
 
     // Draw skew, bit offsets and lane order
     for (int round = 0; round < 2; round++) begin
