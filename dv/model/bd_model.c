@@ -440,6 +440,7 @@ struct link {
 
     // Marker lane numbers spoiled by the partner, and FAULT words written into codewords ahead of their bits
     int spoil_period;
+    int spoil_lane;
     int64_t spoiled_markers;
     int lookahead;
     int fault_mode;
@@ -452,6 +453,9 @@ struct link {
 
 static struct link links[2];
 static void check_tx_time(int dir, int64_t index);
+static void cut_word(struct link *lk, int dir, struct codeword *cw, const uint16_t *msg, int ctrl, int first_ctrl,
+                     int bit, int block_bit);
+static void cut_frame_end(struct link *lk, int dir, int end);
 static uint64_t rng_state = 0x9E3779B97F4A7C15ull;
 
 static uint32_t rng(void)
@@ -729,7 +733,8 @@ static void make_damage(struct link *lk, int64_t k)
         uint16_t delta[BD_RS_K];
         memset(delta, 0, sizeof(delta));
         for (int lane = 0; lane < LANES; lane++)
-            delta[8 * (64 / 10) + lane] ^= (uint16_t)(1 << (64 % 10));
+            if (!lk->spoil_lane || lane == lk->spoil_lane - 1)
+                delta[8 * (64 / 10) + lane] ^= (uint16_t)(1 << (64 % 10));
         bd_rs_encode(delta, cw->err);
         cw->spoiled = 1;
         lk->spoiled_markers++;
@@ -1174,6 +1179,7 @@ static void check_tx_frame(struct link *lk, int dir, struct line_frame *lf)
 static void finish_frame(struct link *lk, int dir, int end)
 {
     struct line_frame *lf = &lk->frames[lk->nframes % MAX_FRAMES];
+    cut_frame_end(lk, dir, end);
     free(lf->bytes);
     free(lf->rx_bytes);
     lf->bytes = (unsigned char *)malloc((size_t)lk->frame_len + 1);
@@ -1837,6 +1843,7 @@ static void parse_word(struct link *lk, int dir, struct codeword *cw, const uint
     uint64_t word;
     lk->line_words++;
     lk->word_beat = 5 * cw->index + bit / 1028;
+    cut_word(lk, dir, cw, msg, ctrl, first_ctrl, bit, block_bit);
     if (lk->in_frame && cw->uncorrectable) {
         if (!lk->frame_damaged) {
             lk->frame_cut_cw = cw->index;
@@ -3958,6 +3965,443 @@ long long bd_model_reset_count(int dir, int which)
     if (which >= 32 && which < 40)
         return w->by_status[which - 32];
     return 0;
+}
+
+// Frames across a link fault, judged on the TX line whatever the garble setting. The watch keeps its own word
+// state, so the tail of a cut frame is seen even where the frame parse has already closed that frame. Client frames
+// are found by their length and FCS, which the line carries, so a frame sent again after a cut is found as well.
+#define CUT_HASH (1 << 18)
+#define CUT_WINDOWS 1024
+#define CUT_REPORTS 60
+
+enum {
+    CUT_CLIENTS, CUT_WHOLE_ONCE, CUT_WHOLE_REPEAT, CUT_MISSING, CUT_MISSING_CUT, CUT_MISSING_DOWN,
+    CUT_MISSING_EARLY, CUT_SENT_WHILE_DOWN, CUT_OUT_DATA, CUT_OUT_TERM, CUT_OUT_ERROR, CUT_OUT_ABORT,
+    CUT_CONT_FAULT, CUT_CONT_IDLE, CUT_BY_FAULT, CUT_BY_IDLE, CUT_BY_START, CUT_UNKNOWN, CUT_WHOLE_FRAMES,
+    CUT_WHOLE_UNKNOWN, CUT_ACK_STARTS, CUT_ACK_BAD, CUT_WINDOWS_SEEN, CUT_RX_OK, CUT_RX_REPEAT, CUT_RX_BAD_WHOLE,
+    CUT_RX_UNKNOWN_OK, CUT_RX_MISSING, CUT_IDLE_IN_FRAME, CUT_RX_CUT_OK, CUT_COUNT
+};
+
+struct cut_watch {
+    int on;
+    int ack_watch;
+    int64_t first_client;
+    int64_t indexed;
+    uint64_t *keys;
+    int64_t *slots;
+    char *whole;
+    char *cut;
+    char *rx_ok;
+    int in_frame;
+    int paused;
+    int broken;
+    int after_cut;
+    int outside_run;
+    int term_whole;
+    int64_t cut_call;
+    int64_t last_client;
+    int64_t count[CUT_COUNT];
+    int64_t down_fs[CUT_WINDOWS];
+    int64_t up_fs[CUT_WINDOWS];
+    int windows;
+    int down;
+    unsigned char rx_buf[FRAME_MAX + 64];
+    int rx_len;
+    int rx_active;
+    int64_t rx_first_fs;
+    int rx_seen;
+    int reports;
+};
+
+static struct cut_watch cuts[2];
+
+static void cut_report(int dir, const char *format, ...)
+{
+    struct cut_watch *w = &cuts[dir];
+    if (w->reports++ >= CUT_REPORTS)
+        return;
+    va_list args;
+    va_start(args, format);
+    printf("cut watch %d: ", dir);
+    vprintf(format, args);
+    printf("\n");
+    va_end(args);
+}
+
+static uint64_t cut_key(const unsigned char *bytes, int len)
+{
+    uint32_t fcs = len >= 4 ? (uint32_t)bytes[len - 4] | (uint32_t)bytes[len - 3] << 8 |
+                                  (uint32_t)bytes[len - 2] << 16 | (uint32_t)bytes[len - 1] << 24
+                            : 0;
+    return (uint64_t)len << 32 | fcs;
+}
+
+static int cut_hash(uint64_t key)
+{
+    return (int)((key * 0x9E3779B97F4A7C15ull) >> (64 - 18));
+}
+
+static int64_t cut_cycle(struct link *lk, int64_t fs)
+{
+    return lk->tx_period > 0 ? fs / lk->tx_period : 0;
+}
+
+// Enter the client frames handed over since the last call
+static void cut_index(struct link *lk, struct cut_watch *w)
+{
+    unsigned char want[FRAME_MAX + 64];
+    int bad;
+    for (; w->indexed < lk->nclient; w->indexed++) {
+        int64_t j = w->indexed;
+        if (j - w->first_client >= MAX_FRAMES)
+            return;
+        int len = client_want(&lk->client[j % MAX_FRAMES], want, &bad);
+        uint64_t key = cut_key(want, len);
+        int slot = cut_hash(key);
+        while (w->slots[slot])
+            slot = (slot + 1) & (CUT_HASH - 1);
+        w->keys[slot] = key;
+        w->slots[slot] = j + 1;
+        w->whole[j % MAX_FRAMES] = 0;
+        w->cut[j % MAX_FRAMES] = 0;
+        w->rx_ok[j % MAX_FRAMES] = 0;
+    }
+}
+
+// Client frame with exactly these line bytes, preferring one not yet seen on the line (or by the partner's client)
+static int64_t cut_find(struct link *lk, struct cut_watch *w, const unsigned char *bytes, int len, int rx)
+{
+    unsigned char want[FRAME_MAX + 64];
+    int bad;
+    int64_t found = -1;
+    uint64_t key = cut_key(bytes, len);
+    for (int slot = cut_hash(key); w->slots[slot]; slot = (slot + 1) & (CUT_HASH - 1)) {
+        int64_t j = w->slots[slot] - 1;
+        if (w->keys[slot] != key || client_want(&lk->client[j % MAX_FRAMES], want, &bad) != len ||
+            memcmp(want, bytes, (size_t)len))
+            continue;
+        if (found < 0 || !(rx ? w->rx_ok : w->whole)[j % MAX_FRAMES])
+            found = j;
+        if (!(rx ? w->rx_ok : w->whole)[j % MAX_FRAMES])
+            break;
+    }
+    return found;
+}
+
+// Client frame whose line bytes start with a cut frame, first after the last frame placed on the line and then
+// before it, because retry can send an older frame after a newer one
+static int64_t cut_prefix(struct link *lk, struct cut_watch *w, const unsigned char *bytes, int len)
+{
+    unsigned char want[FRAME_MAX + 64];
+    int bad;
+    int64_t first = w->last_client + 1 > w->first_client ? w->last_client + 1 : w->first_client;
+    for (int64_t j = first; j < lk->nclient && j < first + 256; j++) {
+        int full = client_want(&lk->client[j % MAX_FRAMES], want, &bad);
+        if (len <= full && !memcmp(want, bytes, (size_t)len))
+            return j;
+    }
+    for (int64_t j = first - 1; j >= w->first_client && j >= first - 256; j--) {
+        int full = client_want(&lk->client[j % MAX_FRAMES], want, &bad);
+        if (len <= full && !memcmp(want, bytes, (size_t)len))
+            return j;
+    }
+    return -1;
+}
+
+void bd_model_cut_watch(int dir, int on)
+{
+    struct cut_watch *w = &cuts[dir];
+    struct link *lk = &links[dir];
+    if (!w->keys) {
+        w->keys = (uint64_t *)calloc(CUT_HASH, sizeof(uint64_t));
+        w->slots = (int64_t *)calloc(CUT_HASH, sizeof(int64_t));
+        w->whole = (char *)calloc(MAX_FRAMES, 1);
+        w->cut = (char *)calloc(MAX_FRAMES, 1);
+        w->rx_ok = (char *)calloc(MAX_FRAMES, 1);
+    }
+    if (on && !w->on) {
+        memset(w->slots, 0, CUT_HASH * sizeof(int64_t));
+        memset(w->count, 0, sizeof(w->count));
+        w->first_client = lk->nclient;
+        w->indexed = lk->nclient;
+        w->last_client = lk->nclient - 1;
+        w->in_frame = 0;
+        w->after_cut = 0;
+        w->windows = 0;
+        w->down = 0;
+        w->rx_active = 0;
+        w->rx_seen = 0;
+        w->reports = 0;
+    }
+    w->on = on;
+}
+
+// START words from now on must carry no ACK, as with retry off
+void bd_model_cut_ack_watch(int dir, int on)
+{
+    cuts[dir].ack_watch = on;
+}
+
+// Link state of the sending port, given on every change
+void bd_model_cut_link(int dir, long long now, int down)
+{
+    struct cut_watch *w = &cuts[dir];
+    if (down == w->down)
+        return;
+    w->down = down;
+    if (down && w->windows < CUT_WINDOWS) {
+        w->down_fs[w->windows] = now;
+        w->up_fs[w->windows] = -1;
+        w->windows++;
+    } else if (!down && w->windows > 0) {
+        w->up_fs[w->windows - 1] = now;
+    }
+}
+
+// Spoil the lane number of one lane's marker in every marker codeword of a period, 0 to stop
+void bd_model_spoil_lane(int dir, int period, int lane)
+{
+    links[dir].spoil_period = period;
+    links[dir].spoil_lane = lane + 1;
+}
+
+// One word of the TX line, ahead of the frame parse
+static void cut_word(struct link *lk, int dir, struct codeword *cw, const uint16_t *msg, int ctrl, int first_ctrl,
+                     int bit, int block_bit)
+{
+    struct cut_watch *w = &cuts[dir];
+    static const char *names[4] = {"data", "TERM", "ERROR", "ABORT"};
+    if (!w->on)
+        return;
+    int64_t call = bit_call(lk, cw->index, bit);
+    int type = ctrl ? (int)msg_field(msg, bit, 4) : -1;
+    int slot = (bit - block_bit - 1) / 64 == 1;
+    int kind = type < 0 ? 0 : type >= T_TERM0 ? 1 : type == T_ERROR ? 2 : type == T_ABORT ? 3 : -1;
+
+    // Fault words cut an open frame at once
+    if (type == T_FAULT) {
+        if (w->in_frame) {
+            w->count[CUT_BY_FAULT]++;
+            w->after_cut = 1;
+            w->cut_call = call;
+        }
+        w->in_frame = 0;
+        return;
+    }
+
+    // IDLE words stand inside a frame only in the slot of word 1
+    if (type == T_IDLE) {
+        if (w->in_frame && !slot) {
+            w->count[CUT_IDLE_IN_FRAME] += !w->paused;
+            w->paused = 1;
+            w->cut_call = call;
+        }
+        return;
+    }
+    if (type == T_START) {
+        w->outside_run = 0;
+        if (w->in_frame)
+            w->count[w->paused ? CUT_BY_IDLE : CUT_BY_START]++;
+        w->in_frame = 1;
+        w->paused = 0;
+        w->broken = 0;
+        w->after_cut = 0;
+        if (w->ack_watch) {
+            uint64_t payload = msg_field(msg, first_ctrl ? bit + 4 : bit + 8, 56);
+            uint64_t word = payload << 8 | (uint64_t)type;
+            w->count[CUT_ACK_STARTS]++;
+            if ((word >> 25) & 0x1FFF) {
+                w->count[CUT_ACK_BAD]++;
+                cut_report(dir, "START in cycle %lld with ACK valid %d and ACK %d", (long long)call,
+                           (int)((word >> 37) & 1), (int)((word >> 25) & 0xFFF));
+            }
+        }
+        return;
+    }
+    if (kind < 0)
+        return;
+    if (!w->in_frame) {
+        w->count[CUT_OUT_DATA + kind]++;
+        if (w->after_cut) {
+            w->count[CUT_CONT_FAULT]++;
+            cut_report(dir, "%s word in cycle %lld continues the frame that FAULT words cut in cycle %lld",
+                       names[kind], (long long)call, (long long)w->cut_call);
+        } else if (!w->outside_run) {
+            cut_report(dir, "%s word outside a frame in cycle %lld", names[kind], (long long)call);
+        }
+        w->after_cut = 0;
+        w->outside_run = 1;
+        return;
+    }
+    if (w->paused && !w->broken) {
+        w->count[CUT_CONT_IDLE]++;
+        w->broken = 1;
+        cut_report(dir, "%s word in cycle %lld continues a frame after IDLE words from cycle %lld", names[kind],
+                   (long long)call, (long long)w->cut_call);
+    }
+    if (kind > 0) {
+        w->term_whole = kind == 1 && !w->broken;
+        w->in_frame = 0;
+    }
+}
+
+// A frame that the parse closes: whole, or cut on the line
+static void cut_frame_end(struct link *lk, int dir, int end)
+{
+    struct cut_watch *w = &cuts[dir];
+    int whole = end == END_TERM && w->term_whole;
+    if (!w->on)
+        return;
+    w->term_whole = 0;
+    cut_index(lk, w);
+    if (whole) {
+        int64_t j = cut_find(lk, w, lk->frame_buf, lk->frame_len, 0);
+        w->count[CUT_WHOLE_FRAMES]++;
+        if (j < 0) {
+            w->count[CUT_WHOLE_UNKNOWN]++;
+            cut_report(dir, "whole frame of %d bytes on the line that no client frame matches", lk->frame_len);
+            return;
+        }
+        w->whole[j % MAX_FRAMES] += w->whole[j % MAX_FRAMES] < 100;
+        w->last_client = j;
+        return;
+    }
+    if (end == END_CUT || end == END_TERM) {
+        int64_t j = cut_prefix(lk, w, lk->frame_buf, lk->frame_len);
+        if (j < 0) {
+            w->count[CUT_UNKNOWN]++;
+            cut_report(dir, "cut frame of %d bytes that no client frame starts with", lk->frame_len);
+            return;
+        }
+        w->cut[j % MAX_FRAMES] = 1;
+        w->last_client = j;
+    }
+}
+
+// Client RX segments of the partner, for the frames of this direction
+void bd_model_cut_rx_seg(int dir, int sop, int eop, int status, int nbytes, const svBitVecVal *data, long long now,
+                         int margin)
+{
+    struct cut_watch *w = &cuts[dir];
+    struct cut_watch *rx = &cuts[1 - dir];
+    struct link *lk = &links[dir];
+    if (!w->on)
+        return;
+    w->rx_seen = 1;
+    if (sop) {
+        w->rx_active = 1;
+        w->rx_len = 0;
+        w->rx_first_fs = now;
+    }
+    if (!w->rx_active)
+        return;
+    for (int i = 0; i < nbytes && w->rx_len < FRAME_MAX + 32; i++)
+        w->rx_buf[w->rx_len++] = (unsigned char)(data[i >> 2] >> (8 * (i & 3)));
+    if (!eop)
+        return;
+    w->rx_active = 0;
+    cut_index(lk, w);
+    int64_t j = cut_find(lk, w, w->rx_buf, w->rx_len, 1);
+    if (j < 0 || !w->whole[j % MAX_FRAMES]) {
+        if (status == ST_OK) {
+            w->count[CUT_RX_UNKNOWN_OK]++;
+            cut_report(dir, "frame of %d bytes delivered OK that was never whole on the line", w->rx_len);
+        }
+        return;
+    }
+    // A frame open on the client bus when the receiving port's link falls ends with status 5
+    if (status == ST_ERROR) {
+        int64_t slack = (int64_t)margin * links[1 - dir].tx_period;
+        for (int k = 0; k < rx->windows; k++)
+            if (rx->down_fs[k] >= w->rx_first_fs - slack && rx->down_fs[k] <= now) {
+                w->count[CUT_RX_CUT_OK]++;
+                w->rx_ok[j % MAX_FRAMES]++;
+                return;
+            }
+    }
+    if (status != ST_OK) {
+        w->count[CUT_RX_BAD_WHOLE]++;
+        cut_report(dir, "client frame %lld, whole on the line, delivered with status %d in cycle %lld", (long long)j,
+                   status, (long long)cut_cycle(&links[1 - dir], now));
+        return;
+    }
+    if (w->rx_ok[j % MAX_FRAMES]++)
+        w->count[CUT_RX_REPEAT]++;
+    w->count[CUT_RX_OK]++;
+}
+
+// Settle the account of every client frame. A frame missing from the line must have been cut there or have started
+// while the link was down; margin gives the cycles by which the MAC may see a link change late.
+void bd_model_cut_finish(int dir, int margin, int account)
+{
+    struct cut_watch *w = &cuts[dir];
+    struct link *lk = &links[dir];
+    int64_t slack = (int64_t)margin * lk->tx_period;
+    cut_index(lk, w);
+    if (lk->nclient - w->first_client > MAX_FRAMES)
+        cut_report(dir, "%lld client frames, more than the watch holds", (long long)(lk->nclient - w->first_client));
+    w->count[CUT_WINDOWS_SEEN] = w->windows;
+    w->count[CUT_CLIENTS] = w->indexed - w->first_client;
+    for (int64_t j = w->first_client; j < w->indexed; j++) {
+        struct client_frame *cf = &lk->client[j % MAX_FRAMES];
+        int inside = 0;
+        int deep = 0;
+        int64_t offset = 0;
+        for (int k = 0; k < w->windows; k++) {
+            int64_t up = w->up_fs[k] < 0 ? INT64_MAX / 2 : w->up_fs[k];
+            if (cf->time >= w->down_fs[k] && cf->time <= up + slack) {
+                inside = 1;
+                offset = cut_cycle(lk, cf->time - w->down_fs[k]);
+            }
+            deep |= cf->time >= w->down_fs[k] + slack && cf->time <= up - slack;
+        }
+        int copies = w->whole[j % MAX_FRAMES];
+        w->count[CUT_WHOLE_ONCE] += copies == 1;
+        w->count[CUT_WHOLE_REPEAT] += copies > 1;
+        w->count[CUT_RX_MISSING] += copies > 0 && !w->rx_ok[j % MAX_FRAMES];
+        if (copies > 0 && !w->rx_ok[j % MAX_FRAMES] && w->rx_seen && account)
+            cut_report(dir, "client frame %lld, whole on the line, never delivered OK", (long long)j);
+        if (copies > 1 && account)
+            cut_report(dir, "client frame %lld taken in cycle %lld is whole on the line %d times", (long long)j,
+                       (long long)cut_cycle(lk, cf->time), copies);
+        if (copies > 0) {
+            if (deep) {
+                w->count[CUT_SENT_WHILE_DOWN]++;
+                if (account)
+                        cut_report(dir, "client frame %lld started in cycle %lld, %lld cycles into a link fall, and was sent",
+                               (long long)j, (long long)cut_cycle(lk, cf->time), (long long)offset);
+            }
+            continue;
+        }
+        w->count[CUT_MISSING]++;
+        if (w->cut[j % MAX_FRAMES]) {
+            w->count[CUT_MISSING_CUT]++;
+            continue;
+        }
+        if (inside) {
+            w->count[CUT_MISSING_DOWN]++;
+            continue;
+        }
+
+        // Name the nearest link fall for the report
+        int64_t near = INT64_MAX;
+        for (int k = 0; k < w->windows; k++)
+            if (w->down_fs[k] > cf->time && w->down_fs[k] - cf->time < near)
+                near = w->down_fs[k] - cf->time;
+        w->count[CUT_MISSING_EARLY]++;
+        if (account)
+            cut_report(dir, "client frame %lld of %d bytes taken in cycle %lld, %lld cycles before the link fell, never on the line whole",
+                   (long long)j, cf->len, (long long)cut_cycle(lk, cf->time),
+                   near == INT64_MAX ? -1ll : (long long)cut_cycle(lk, near));
+    }
+    for (int k = 0; k < w->windows && k < 32; k++)
+        printf("cut watch %d: link down from cycle %lld to %lld\n", dir, (long long)cut_cycle(lk, w->down_fs[k]),
+               w->up_fs[k] < 0 ? -1ll : (long long)cut_cycle(lk, w->up_fs[k]));
+}
+
+long long bd_model_cut_stat(int dir, int which)
+{
+    return which >= 0 && which < CUT_COUNT ? cuts[dir].count[which] : 0;
 }
 
 #ifdef __cplusplus

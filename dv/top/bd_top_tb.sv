@@ -425,6 +425,7 @@ module bd_top_tb;
 `include "bd_top_tests_txlat.svh"
 `include "bd_top_tests_faults.svh"
 `include "bd_top_tests_drop.svh"
+`include "bd_top_tests_cut.svh"
 
   initial begin
     int port;
@@ -497,6 +498,7 @@ module bd_top_tb;
     else if (txlat_test_known(test_name)) run_txlat_test(test_name);
     else if (fault_test_known(test_name)) run_fault_test(test_name);
     else if (drop_test_known(test_name)) run_drop_test(test_name);
+    else if (cut_test_known(test_name)) run_cut_test(test_name);
     else run_test(test_name);
     check(apb_a.errors == 0 && apb_b.errors == 0,
           $sformatf("register accesses completed (%0d errors)", apb_a.errors + apb_b.errors));
