@@ -298,6 +298,7 @@ struct link {
     int ack_line;
     int64_t start_acks;
     int64_t client_skipped;
+    int64_t client_cut;
     int64_t msg_kind[8];
 
     // Credit counts of this direction's receiver as seen on the return line
@@ -1093,8 +1094,10 @@ static void check_tx_frame(struct link *lk, int dir, struct line_frame *lf)
         return;
     }
     if (lf->end == END_CUT) {
-        if (lk->client_checked < lk->nclient)
+        if (lk->client_checked < lk->nclient) {
             lk->client_checked++;
+            lk->client_cut++;
+        }
         return;
     }
     if (lk->client_checked >= lk->nclient) {
@@ -3565,6 +3568,7 @@ long long bd_model_stat(int dir, int which)
     case 217: return lk->msg_beat_most;
     case 218: return lk->msg_beats_three;
     case 219: return lk->client_skipped;
+    case 233: return lk->client_cut;
     case 220: return lk->msg_blocks_shared;
     case 221: case 222: case 223: case 224: case 225: case 226: case 227: case 228:
         return lk->msg_kind[which - 221];
@@ -3973,13 +3977,14 @@ long long bd_model_reset_count(int dir, int which)
 #define CUT_HASH (1 << 18)
 #define CUT_WINDOWS 1024
 #define CUT_REPORTS 60
+#define CUT_PENDING 64
 
 enum {
     CUT_CLIENTS, CUT_WHOLE_ONCE, CUT_WHOLE_REPEAT, CUT_MISSING, CUT_MISSING_CUT, CUT_MISSING_DOWN,
     CUT_MISSING_EARLY, CUT_SENT_WHILE_DOWN, CUT_OUT_DATA, CUT_OUT_TERM, CUT_OUT_ERROR, CUT_OUT_ABORT,
     CUT_CONT_FAULT, CUT_CONT_IDLE, CUT_BY_FAULT, CUT_BY_IDLE, CUT_BY_START, CUT_UNKNOWN, CUT_WHOLE_FRAMES,
     CUT_WHOLE_UNKNOWN, CUT_ACK_STARTS, CUT_ACK_BAD, CUT_WINDOWS_SEEN, CUT_RX_OK, CUT_RX_REPEAT, CUT_RX_BAD_WHOLE,
-    CUT_RX_UNKNOWN_OK, CUT_RX_MISSING, CUT_IDLE_IN_FRAME, CUT_RX_CUT_OK, CUT_COUNT
+    CUT_RX_UNKNOWN_OK, CUT_RX_MISSING, CUT_IDLE_IN_FRAME, CUT_RX_CUT_OK, CUT_SENT_AFTER_CUT, CUT_COUNT
 };
 
 struct cut_watch {
@@ -4000,6 +4005,11 @@ struct cut_watch {
     int term_whole;
     int64_t cut_call;
     int64_t last_client;
+    unsigned char *pending[CUT_PENDING];
+    int pending_len[CUT_PENDING];
+    int64_t pending_last[CUT_PENDING];
+    int64_t pending_start[CUT_PENDING];
+    int npending;
     int64_t count[CUT_COUNT];
     int64_t down_fs[CUT_WINDOWS];
     int64_t up_fs[CUT_WINDOWS];
@@ -4108,6 +4118,28 @@ static int64_t cut_prefix(struct link *lk, struct cut_watch *w, const unsigned c
     return -1;
 }
 
+// Client frame near the last one placed on the line that shares the longest first part with a frame, for reports
+static int64_t cut_nearest(struct link *lk, struct cut_watch *w, const unsigned char *bytes, int len, int *same)
+{
+    unsigned char want[FRAME_MAX + 64];
+    int bad;
+    int64_t found = -1;
+    *same = -1;
+    for (int64_t j = w->last_client - 16; j <= w->last_client + 16; j++) {
+        if (j < w->first_client || j >= lk->nclient)
+            continue;
+        int full = client_want(&lk->client[j % MAX_FRAMES], want, &bad);
+        int n = 0;
+        while (n < len && n < full && want[n] == bytes[n])
+            n++;
+        if (n > *same) {
+            *same = n;
+            found = j;
+        }
+    }
+    return found;
+}
+
 void bd_model_cut_watch(int dir, int on)
 {
     struct cut_watch *w = &cuts[dir];
@@ -4132,6 +4164,7 @@ void bd_model_cut_watch(int dir, int on)
         w->rx_active = 0;
         w->rx_seen = 0;
         w->reports = 0;
+        w->npending = 0;
     }
     w->on = on;
 }
@@ -4254,6 +4287,11 @@ static void cut_frame_end(struct link *lk, int dir, int end)
         return;
     w->term_whole = 0;
     cut_index(lk, w);
+
+    // A frame with IDLE words inside it that still ends in its own TERM with every byte is counted whole, and the
+    // IDLE words are reported as a continued frame
+    if (end == END_TERM && !whole && cut_find(lk, w, lk->frame_buf, lk->frame_len, 0) >= 0)
+        whole = 1;
     if (whole) {
         int64_t j = cut_find(lk, w, lk->frame_buf, lk->frame_len, 0);
         w->count[CUT_WHOLE_FRAMES]++;
@@ -4268,14 +4306,50 @@ static void cut_frame_end(struct link *lk, int dir, int end)
     }
     if (end == END_CUT || end == END_TERM) {
         int64_t j = cut_prefix(lk, w, lk->frame_buf, lk->frame_len);
+
+        // A frame can be cut on the line before the client bus has taken its last segment, so match it at the end
+        if (j < 0 && w->npending < CUT_PENDING) {
+            int k = w->npending++;
+            w->pending[k] = (unsigned char *)malloc((size_t)lk->frame_len + 1);
+            memcpy(w->pending[k], lk->frame_buf, (size_t)lk->frame_len);
+            w->pending_len[k] = lk->frame_len;
+            w->pending_last[k] = w->last_client;
+            w->pending_start[k] = lk->frame_start_fs;
+            w->last_client++;
+            return;
+        }
         if (j < 0) {
             w->count[CUT_UNKNOWN]++;
-            cut_report(dir, "cut frame of %d bytes that no client frame starts with", lk->frame_len);
+            cut_report(dir, "cut frame of %d bytes in cycle %lld, more than the watch holds", lk->frame_len,
+                       (long long)cut_cycle(lk, lk->frame_start_fs));
             return;
         }
         w->cut[j % MAX_FRAMES] = 1;
         w->last_client = j;
     }
+}
+
+// Match the cut frames that were on the line before their client frame was handed over
+static void cut_settle(struct link *lk, int dir, struct cut_watch *w)
+{
+    int64_t last = w->last_client;
+    for (int k = 0; k < w->npending; k++) {
+        int same;
+        w->last_client = w->pending_last[k];
+        int64_t j = cut_prefix(lk, w, w->pending[k], w->pending_len[k]);
+        if (j >= 0) {
+            w->cut[j % MAX_FRAMES] = 1;
+        } else {
+            int64_t near = cut_nearest(lk, w, w->pending[k], w->pending_len[k], &same);
+            w->count[CUT_UNKNOWN]++;
+            cut_report(dir, "cut frame of %d bytes that no client frame starts with, started in cycle %lld; client frame %lld (the last on the line %lld) shares its first %d bytes",
+                       w->pending_len[k], (long long)cut_cycle(lk, w->pending_start[k]), (long long)near,
+                       (long long)w->pending_last[k], same);
+        }
+        free(w->pending[k]);
+    }
+    w->npending = 0;
+    w->last_client = last;
 }
 
 // Client RX segments of the partner, for the frames of this direction
@@ -4338,6 +4412,7 @@ void bd_model_cut_finish(int dir, int margin, int account)
     struct link *lk = &links[dir];
     int64_t slack = (int64_t)margin * lk->tx_period;
     cut_index(lk, w);
+    cut_settle(lk, dir, w);
     if (lk->nclient - w->first_client > MAX_FRAMES)
         cut_report(dir, "%lld client frames, more than the watch holds", (long long)(lk->nclient - w->first_client));
     w->count[CUT_WINDOWS_SEEN] = w->windows;
@@ -4365,6 +4440,12 @@ void bd_model_cut_finish(int dir, int margin, int account)
             cut_report(dir, "client frame %lld taken in cycle %lld is whole on the line %d times", (long long)j,
                        (long long)cut_cycle(lk, cf->time), copies);
         if (copies > 0) {
+            if (w->cut[j % MAX_FRAMES]) {
+                w->count[CUT_SENT_AFTER_CUT]++;
+                if (account)
+                    cut_report(dir, "client frame %lld taken in cycle %lld was cut on the line and sent again whole",
+                               (long long)j, (long long)cut_cycle(lk, cf->time));
+            }
             if (deep) {
                 w->count[CUT_SENT_WHILE_DOWN]++;
                 if (account)

@@ -38,6 +38,7 @@
   localparam int CUT_RX_MISSING = 27;
   localparam int CUT_IDLE_IN_FRAME = 28;
   localparam int CUT_RX_CUT_OK = 29;
+  localparam int CUT_SENT_AFTER_CUT = 30;
 
   import "DPI-C" function void bd_model_cut_watch(
     input int dir,
@@ -174,8 +175,9 @@
   endtask
 
   // Judge one line against the client frames of its port. With account set, every client frame must be whole on
-  // the line exactly once or counted in TX DROP_LINK_DOWN, and each counted frame must have been cut on the line or
-  // have started while the link was down. With none_dropped set, no frame may be missing at all.
+  // the line exactly once, or cut on the line, or have started while the link was down, and TX DROP_LINK_DOWN must
+  // count exactly the last two. With none_dropped set, no frame may be dropped at the MAC input, so every frame that
+  // is not whole on the line must have been cut there.
   task automatic cut_judge(input int dir, input longint drop0, input bit account, input bit none_dropped,
                            input bit whole_rx);
     string port = dir == 0 ? "A" : "B";
@@ -205,32 +207,38 @@
           $sformatf("%s line: every frame on the line belongs to a client frame (%0d cut, %0d whole do not)", port,
                     bd_model_cut_stat(dir, CUT_UNKNOWN), bd_model_cut_stat(dir, CUT_WHOLE_UNKNOWN)));
     if (account) begin
-      $display("[%0d] %s: client handed over %0d frames, %0d whole on the line once, %0d more than once, %0d missing (%0d cut on the line, %0d started while the link was down, %0d taken before the link fell), %0d sent though they started while the link was down; TX DROP_LINK_DOWN up by %0d",
+      $display("[%0d] %s: client handed over %0d frames, %0d whole on the line once, %0d more than once, %0d missing (%0d cut on the line, %0d started while the link was down, %0d taken before the link fell), %0d sent though they started while the link was down, %0d sent whole after a cut; TX DROP_LINK_DOWN up by %0d",
                cycle, port, bd_model_cut_stat(dir, CUT_CLIENTS), bd_model_cut_stat(dir, CUT_WHOLE_ONCE),
                bd_model_cut_stat(dir, CUT_WHOLE_REPEAT), bd_model_cut_stat(dir, CUT_MISSING),
                bd_model_cut_stat(dir, CUT_MISSING_CUT), bd_model_cut_stat(dir, CUT_MISSING_DOWN),
-               bd_model_cut_stat(dir, CUT_MISSING_EARLY), bd_model_cut_stat(dir, CUT_SENT_WHILE_DOWN), drops);
+               bd_model_cut_stat(dir, CUT_MISSING_EARLY), bd_model_cut_stat(dir, CUT_SENT_WHILE_DOWN),
+               bd_model_cut_stat(dir, CUT_SENT_AFTER_CUT), drops);
       check(bd_model_cut_stat(dir, CUT_WHOLE_REPEAT) == 0,
             $sformatf("%s: no client frame whole on the line more than once (%0d were)", port,
                       bd_model_cut_stat(dir, CUT_WHOLE_REPEAT)));
+      check(bd_model_cut_stat(dir, CUT_SENT_AFTER_CUT) == 0,
+            $sformatf("%s: no frame cut on the line is sent again (%0d were)", port,
+                      bd_model_cut_stat(dir, CUT_SENT_AFTER_CUT)));
       check(bd_model_cut_stat(dir, CUT_MISSING_EARLY) == 0,
             $sformatf("%s: every frame taken before the link fell and not cut on the line is sent whole (%0d missing)",
                       port, bd_model_cut_stat(dir, CUT_MISSING_EARLY)));
       check(bd_model_cut_stat(dir, CUT_SENT_WHILE_DOWN) == 0,
             $sformatf("%s: every frame that started while the link was down is dropped (%0d were sent)", port,
                       bd_model_cut_stat(dir, CUT_SENT_WHILE_DOWN)));
-      check(drops == bd_model_cut_stat(dir, CUT_MISSING),
+      check(drops == bd_model_cut_stat(dir, CUT_MISSING_CUT) + bd_model_cut_stat(dir, CUT_MISSING_DOWN),
             $sformatf("%s TX DROP_LINK_DOWN %0d equals the frames cut on the line and those that started while the link was down (%0d)",
-                      port, drops, bd_model_cut_stat(dir, CUT_MISSING)));
+                      port, drops, bd_model_cut_stat(dir, CUT_MISSING_CUT) + bd_model_cut_stat(dir, CUT_MISSING_DOWN)));
       check(bd_model_cut_stat(dir, CUT_CLIENTS) == bd_model_cut_stat(dir, CUT_WHOLE_ONCE) + drops,
             $sformatf("%s: every client frame whole on the line once or counted (%0d handed over, %0d whole, %0d counted)",
                       port, bd_model_cut_stat(dir, CUT_CLIENTS), bd_model_cut_stat(dir, CUT_WHOLE_ONCE), drops));
     end
     if (none_dropped) begin
-      check(bd_model_cut_stat(dir, CUT_MISSING) == 0,
-            $sformatf("%s: every frame taken with tx_ready high and no frame open reaches the line whole (%0d do not)",
-                      port, bd_model_cut_stat(dir, CUT_MISSING)));
-      check(drops == 0, $sformatf("%s TX DROP_LINK_DOWN counts none of them (%0d)", port, drops));
+      check(bd_model_cut_stat(dir, CUT_MISSING) == bd_model_cut_stat(dir, CUT_MISSING_CUT),
+            $sformatf("%s: every frame taken with tx_ready high and no frame open reaches the line, whole or cut there (%0d dropped at the MAC input)",
+                      port, bd_model_cut_stat(dir, CUT_MISSING) - bd_model_cut_stat(dir, CUT_MISSING_CUT)));
+      check(drops == bd_model_cut_stat(dir, CUT_MISSING_CUT),
+            $sformatf("%s TX DROP_LINK_DOWN counts only the frames cut on the line (%0d counted, %0d cut)", port, drops,
+                      bd_model_cut_stat(dir, CUT_MISSING_CUT)));
     end
     if (whole_rx) begin
       $display("[%0d] %s to its partner: %0d whole frames delivered OK, %0d with status 5 as the link fell, %0d not delivered, %0d with a bad status, %0d more than once, %0d OK frames never whole on the line",
@@ -374,9 +382,10 @@
   endtask
 
   // Retry off: B's receive domain is reset 16 times at random phases, so that A receives remote fault while its
-  // client sends frames of 60 bytes back to back. Each beat holds two whole frames, so tx_ready is high only while
-  // no frame is open, and every frame taken must reach A's line whole. B locks on one good marker, so that its
-  // remote fault lasts about 60 to 120 cycles.
+  // client sends frames of 60 bytes back to back. Each client beat holds two whole frames, so tx_ready is high only
+  // while no frame is open, and no frame taken may be dropped at the MAC input. A frame of 60 bytes can still span
+  // two line beats, so the IDLE words can cut it on the line. B locks on one good marker, so that its remote fault
+  // lasts about 60 to 120 cycles.
   task automatic test_held_remote();
     bit up;
     int took;

@@ -35,8 +35,9 @@
 `endif
 
   // Short frames fill A's MAC whenever B's receive domain is reset, so A receives remote fault with frames held.
-  // Every client frame must reach A's line or be dropped whole and counted once. The model's skip count is only
-  // reported, because it takes the first frame of a gap for a cut frame.
+  // Every client frame must reach A's line whole, or be cut there by IDLE words, or be dropped whole, and each cut or
+  // dropped frame is counted once. The model's skip count is only reported, because it takes the first frame of a
+  // gap for a cut frame.
   task automatic test_drop_held();
     bit up;
     int took;
@@ -47,8 +48,10 @@
     longint skipped;
     longint client0;
     longint line0;
+    longint cut0;
     longint client;
     longint line;
+    longint cut;
     watchdog_limit = 400000;
     start_short(up);
     if (!up) return;
@@ -56,6 +59,7 @@
     skipped0 = bd_model_stat(0, STAT_CLIENT_SKIPPED);
     client0 = bd_model_stat(0, STAT_CLIENT_FRAMES);
     line0 = bd_model_stat(0, STAT_LINE_FRAMES);
+    cut0 = bd_model_stat(0, STAT_CLIENT_CUT);
     load(driver_a, "min64.pcap", 8);
     load(driver_b, "mixed.pcap", 1);
     cycles_a(300);
@@ -64,6 +68,7 @@
       bit fault_seen = 0;
       longint drop_before;
       longint skipped_before = bd_model_stat(0, STAT_CLIENT_SKIPPED);
+      longint cut_before = bd_model_stat(0, STAT_CLIENT_CUT);
       stat_read(regs_a, 0, STAT_DROP_LINK_DOWN, drop_before);
       if (driver_a.pending() < 1000) load(driver_a, "min64.pcap", 4);
       cycles_a(23 * d);
@@ -96,8 +101,9 @@
       garble(0, 0);
       garble(1, 0);
       stat_read(regs_a, 0, STAT_DROP_LINK_DOWN, drop1);
-      $display("[%0d] drop %0d: %0d client frames missing from A's line, A TX DROP_LINK_DOWN up by %0d", cycle, d,
-               bd_model_stat(0, STAT_CLIENT_SKIPPED) - skipped_before, drop1 - drop_before);
+      $display("[%0d] drop %0d: %0d client frames missing from A's line, %0d cut there, A TX DROP_LINK_DOWN up by %0d",
+               cycle, d, bd_model_stat(0, STAT_CLIENT_SKIPPED) - skipped_before,
+               bd_model_stat(0, STAT_CLIENT_CUT) - cut_before, drop1 - drop_before);
     end
     run_traffic(200000);
 
@@ -105,12 +111,15 @@
     skipped = bd_model_stat(0, STAT_CLIENT_SKIPPED) - skipped0;
     client = bd_model_stat(0, STAT_CLIENT_FRAMES) - client0;
     line = bd_model_stat(0, STAT_LINE_FRAMES) - line0;
-    $display("[%0d] %0d drops, %0d with words in A's MAC; A's client handed over %0d frames, %0d reached A's line, A TX DROP_LINK_DOWN %0d, model skipped %0d",
-             cycle, HELD_DROPS, held, client, line, drop1 - drop0, skipped);
+    cut = bd_model_stat(0, STAT_CLIENT_CUT) - cut0;
+    $display("[%0d] %0d drops, %0d with words in A's MAC; A's client handed over %0d frames, %0d reached A's line, %0d of them cut there, A TX DROP_LINK_DOWN %0d, model skipped %0d",
+             cycle, HELD_DROPS, held, client, line, cut, drop1 - drop0, skipped);
     check(held > 0, "A's MAC held words as remote fault reached it");
-    check(client == line + drop1 - drop0,
-          $sformatf("every client frame reaches A's line or is counted once in A TX DROP_LINK_DOWN (%0d handed over, %0d on the line, %0d counted)",
-                    client, line, drop1 - drop0));
+    check(client == line - cut + drop1 - drop0,
+          $sformatf("every client frame reaches A's line whole or is counted once in A TX DROP_LINK_DOWN (%0d handed over, %0d whole on the line, %0d counted)",
+                    client, line - cut, drop1 - drop0));
+    check(drop1 - drop0 >= cut, $sformatf("A TX DROP_LINK_DOWN %0d counts the %0d frames cut on A's line", drop1 - drop0,
+                                          cut));
     finish_both(1, 1);
   endtask
 

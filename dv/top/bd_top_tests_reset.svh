@@ -9,6 +9,7 @@
   localparam int STAT_GATE_QUEUED = 198;
   localparam int STAT_DROP_LINK_DOWN = 12;
   localparam int STAT_CLIENT_SKIPPED = 219;
+  localparam int STAT_CLIENT_CUT = 233;
   localparam int EV_CBF_DROP = 18;
   localparam longint MARKER_FIXED = 64'hA5F0_3C96_E14B_7D28;
   localparam int MARKER_FIXED2 = 32'h5A0F_C369;
@@ -1212,10 +1213,12 @@
     $display("[%0d] B TX DROP_LINK_DOWN %0d; B's client handed over %0d frames, the model skipped %0d of them that were not on B's line",
              cycle, tx_drop_b, driver_b.frames_sent, bd_model_stat(1, STAT_CLIENT_SKIPPED));
 
-    // The MAC may drop whole a frame that it holds when the link falls, and it counts every such frame
-    check(bd_model_stat(1, STAT_CLIENT_SKIPPED) == tx_drop_b,
-          $sformatf("every client frame missing from B's line is counted in B TX DROP_LINK_DOWN (%0d missing, %0d counted)",
-                    bd_model_stat(1, STAT_CLIENT_SKIPPED), tx_drop_b));
+    // The MAC drops whole a frame that starts while the link is down, and the IDLE words of B's remote fault cut the
+    // frame open on B's line. Both are counted.
+    $display("[%0d] B's line: %0d client frames cut by fault or IDLE words", cycle, bd_model_stat(1, STAT_CLIENT_CUT));
+    check(bd_model_stat(1, STAT_CLIENT_SKIPPED) + bd_model_stat(1, STAT_CLIENT_CUT) == tx_drop_b,
+          $sformatf("every client frame missing from B's line or cut there is counted in B TX DROP_LINK_DOWN (%0d missing, %0d cut, %0d counted)",
+                    bd_model_stat(1, STAT_CLIENT_SKIPPED), bd_model_stat(1, STAT_CLIENT_CUT), tx_drop_b));
     $display("[%0d] %0d drops: %0d frames cut by A's fault words, %0d of them delivered, %0d with status 5; %0d frames open on B's bus at a drop, %0d ended with status 5, %0d with another status; left open on B %0d, on A %0d; B RX DROP_LINK_DOWN %0d",
              cycle, LINK_DROPS, bd_model_stat(0, STAT_FAULT_CUT) - cut0,
              bd_model_stat(0, STAT_FAULT_CUT_DELIVERED) - delivered0, bd_model_stat(0, STAT_FAULT_CUT_ERROR) - error0,
