@@ -951,11 +951,62 @@ module tb_pcs;
     return mdl_encode(w, c);
   endfunction
 
+  // NACK pairs whose word-1 heads end in one line, the first head begun in the line before
+  int pair_codewords = 0;
+  int pairs_placed = 0;
+  int pair_case[2] = '{0, 0};
+  bit pair_older[bit [47:0]];
+  int pair_older_taken = 0;
+  localparam bit [47:0] BEAT3_OLDER = {24'd0, 8'd237, 12'd1533, 4'h2};
+  localparam bit [47:0] BEAT3_NEWER = {24'd0, 8'd238, 12'd1532, 4'h2};
+
+  // Tell whether block r begins its head in one line and block r + 1 ends its head in the next
+  function automatic bit head_pair_at(int base, int r);
+    int first = base + (257 * r) / 10;
+    int last = base + (257 * r + 128) / 10;
+    int next_last = base + (257 * (r + 1) + 128) / 10;
+    return first / 100 != last / 100 && next_last / 100 == last / 100;
+  endfunction
+
+  // Choose the two payloads of a pair, older first or newer first
+  function automatic void pair_messages(int base, int r, output bit [47:0] first, output bit [47:0] second);
+    bit [47:0] older = {24'd0, 8'($urandom), 12'($urandom), 4'h2};
+    bit [47:0] newer = older;
+    bit swap = $urandom_range(0, 1);
+    newer[23:16] = older[23:16] + 8'd1;
+    newer[15:4] = older[15:4] - 12'd1;
+
+    // Use fixed numbers in blocks 0 and 1 of beat 3 where block 0 ends 13 bits into a line, each order in turn
+    if (base % 100 == 80 && r == 12) begin
+      older = BEAT3_OLDER;
+      newer = BEAT3_NEWER;
+      swap = pair_case[0] > pair_case[1];
+      pair_case[int'(swap)]++;
+    end
+    first = swap ? newer : older;
+    second = swap ? older : newer;
+    pair_older[older] = 1;
+  endfunction
+
   task automatic build_codeword();
     bit [5139:0] bits;
     int base = stream_pos + sym_q.size();
     bit marker = (cw_made % MDL_MK_PERIOD) == 0;
     int nb = marker ? 4 : 5;
+    bit [47:0] pair_msg[20];
+    bit pair_on[20];
+    for (int r = 0; r < 20; r++) pair_on[r] = 0;
+    if (pair_codewords > 0) begin
+      for (int r = marker ? 4 : 0; r < 19; r++) begin
+        if (!pair_on[r] && head_pair_at(base, r)) begin
+          pair_messages(base, r, pair_msg[r], pair_msg[r+1]);
+          pair_on[r] = 1;
+          pair_on[r+1] = 1;
+          pairs_placed++;
+        end
+      end
+      pair_codewords--;
+    end
     for (int b = 0; b < 5; b++) begin
       bit [1027:0] beat;
       if (marker && b == 0) begin
@@ -989,6 +1040,19 @@ module tb_pcs;
             inj_known[data] = 1;
           end
           snoop_inject--;
+        end
+
+        // Put the NACK pairs into word 1 of their blocks
+        for (int q = 0; q < 4; q++) begin
+          automatic int r = 4 * b + q;
+          if (pair_on[r]) begin
+            automatic bit [63:0] w[4] = '{{$urandom, $urandom}, mdl_msg(pair_msg[r]), {$urandom, $urandom}, {$urandom, $urandom}};
+            automatic bit c[4] = '{0, 1, 0, 0};
+            t.nack_blocks[q] = 0;
+            beat[257*q+:257] = scrambled_block(w, c, t.ks[q]);
+            inj_line_msgs[(base + (257 * r + 128) / 10) / 100].push_back(pair_msg[r]);
+            inj_known[pair_msg[r]] = 1;
+          end
         end
         for (int q = 0; q < 4; q++) begin
           if (t.nack_blocks[q]) begin
@@ -1322,6 +1386,40 @@ module tb_pcs;
     dir_rx = 0;
   endtask
 
+  // Watch for the older NACK of a pair
+  always @(posedge clk) begin
+    if (rst_n && snoop_valid && pair_older.exists(snoop_msg)) begin
+      pair_older_taken++;
+      check(0, $sformatf("snoop takes only the newer NACK of a pair, took event %0d", snoop_msg[23:16]));
+    end
+  end
+
+  // NACK pairs that end in one line, the first word carried over from the line before
+  task automatic phase_snoop_straddle();
+    int lines_before;
+    int newest_before;
+    int pairs_before;
+    $display("cycle %0d: NACK pairs ending in one line, the first begun in the line before", cyc);
+    wait_sent(3000, "nothing queued before the straddle phase");
+    @(negedge clk);
+    dir_rx = 1;
+    lines_before = inj_lines;
+    newest_before = inj_newest;
+    pairs_before = pairs_placed;
+    pair_codewords = 60;
+    while (pair_codewords > 0) @(negedge clk);
+    repeat (100) @(negedge clk);
+    $display("cycle %0d: %0d pairs in %0d lines, newer taken in %0d, older taken %0d times, beat 3 pair %0d and %0d times",
+             cyc, pairs_placed - pairs_before, inj_lines - lines_before, inj_newest - newest_before,
+             pair_older_taken, pair_case[0], pair_case[1]);
+    check(pairs_placed - pairs_before > 40 && inj_lines - lines_before == pairs_placed - pairs_before,
+          "every pair judged in one line");
+    check(pair_case[0] > 0 && pair_case[1] > 0, "beat 3 pair placed in both orders");
+    check(inj_newest - newest_before == inj_lines - lines_before, "the newer NACK of every pair taken");
+    check(pair_older_taken == 0, "no older NACK of a pair taken");
+    dir_rx = 0;
+  endtask
+
   // Core reset with queued messages
   task automatic phase_core_reset();
     bit taken;
@@ -1384,6 +1482,7 @@ module tb_pcs;
     phase_bypass_fault();
     phase_bad_words();
     phase_snoop_newest();
+    phase_snoop_straddle();
     traffic_on = 0;
     repeat (DRAIN_CYCLES) @(posedge clk);
 
