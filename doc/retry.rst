@@ -265,12 +265,20 @@ then ignore every NACK up to that number. Before the first NACK of a session any
 n is new. The sender then sets L to n. If e < N it also ends the frame in
 progress on the line with ABORT and replays from e. Repeated copies, the second
 path's copy and every corrected copy of an older NACK are therefore ignored.
-When NACKs with different numbers arrive in one cycle, only the newest of those
-that pass is taken, and among copies with the same number the early copy goes
-first, then the corrected copies in block order. A NACK with e = N has nothing
-to replay, but its number is recorded all the same. Otherwise the numbers spent
-on losses that hit no frame, which are common on an idle link, would leave L
-behind until new numbers looked older than L.
+When NACKs with different numbers arrive together, only the newest of those that
+pass is taken, and among copies with the same number the early copy goes first,
+then the corrected copies in block order. Early copies arrive together when
+their words are complete on the lanes in the same cycle, which is the cycle of
+the lane word that holds the last bit of the check field on its own lane, plus
+that lane's skew in whole cycles. The early path waits until every raw line that
+can end a word of that cycle has arrived, which delays the copy by up to four
+cycles. It then hands the retry unit the newest early copy of the cycle that
+passes its check and differs from the last one it handed over. The corrected
+copies reach the retry unit by MAC receive beat, and those of one beat are
+judged together with the early copy that reaches it in the same cycle. A NACK
+with e = N has nothing to replay, but its number is recorded all the same.
+Otherwise the numbers spent on losses that hit no frame, which are common on an
+idle link, would leave L behind until new numbers looked older than L.
 
 A damaged early copy whose check passes and whose e happens to lie in [A, N]
 costs one needless replay. If its number is ahead of the receiver's, the

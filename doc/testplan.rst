@@ -1527,11 +1527,26 @@ are the following.
      - All 12 STARTs beside a bad word are delivered, and every bad word is
        counted (28, sixteen of them in one beat).
    * - pcs
-     - NACKs with different numbers in one line
+     - NACKs with different numbers in one lane cycle
      - Sixteen beats whose four blocks carry NACKs in word 1 with four
-       different loss-event numbers in random order
-     - The early-path snoop reports the newest number of every line (the
-       earlier block on a tie), and more than ten lines hold several NACKs.
+       different loss-event numbers in random order, lane shifts of 40 (lanes
+       0 to 3) and 45 (lanes 4 to 7) and a cycle count of 1 on every lane
+     - The early-path snoop reports the newest number of every lane cycle (the
+       earlier block on a tie) 4 cycles after the raw line that closes the
+       cycle, reports nothing else, and more than ten cycles hold several NACKs.
+   * - pcs
+     - NACK pairs split between lane cycles and raw lines
+     - NACKs with adjacent numbers, in either order, in word 1 of two adjacent
+       blocks. In 60 codewords the first head begins a line before the one in
+       which both heads end, at shifts of 40 and 45 and of 125. In 50 codewords
+       the two words end in one lane cycle and two raw lines, or in two lane
+       cycles and one raw line, at shifts of 125, 60, 3 and 8, and random shifts
+       and counts. At shift 60, NACK(1533, 237) and NACK(1532, 238) stand in
+       blocks 0 and 1 of beat 3, once in each order.
+     - Of a pair in one lane cycle only the newer NACK is reported, and of a
+       pair in two lane cycles both are, each when its cycle closes. The
+       testbench finds the lane cycle of each word from the shifts and counts
+       it drives, and the raw line is full throughout.
    * - fcor
      - ``relock``
      - 240 codewords with a marker every 8, clean for 4 and then 1 to 15 errors

@@ -781,6 +781,7 @@ module bd_port (
       .bd_fsyn_raw_cw_off    (bd_fsyn_raw_cw_off),
       .bd_lane_rx_cw_marker  (bd_fsyn_raw_cw_marker),
       .bd_lane_rx_align      (bd_lane_rx_align),
+      .bd_lane_rx_stamp_shift(bd_lane_rx_stamp_shift),
       .bd_pcs_rx_words       (bd_pcs_rx_words),
       .bd_pcs_rx_ctrl        (bd_pcs_rx_ctrl),
       .bd_pcs_rx_poison      (bd_pcs_rx_poison),

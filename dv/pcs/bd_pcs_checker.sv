@@ -124,25 +124,46 @@ module bd_pcs_rx_checker (
 endmodule
 
 module bd_pcs_snoop_checker (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       bd_lane_rx_align,
-    input logic       bd_pcs_snoop_valid,
-    input logic [3:0] pass_c
+    input logic        clk,
+    input logic        rst_n,
+    input logic        bd_lane_rx_align,
+    input logic [ 3:0] pass_c,
+    input logic [11:0] rel_c
 );
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
 
-  // Reports come only from a passing slot
-  a_report_pass : assert property (bd_pcs_snoop_valid |-> $past(pass_c) != 4'd0);
-
   // Nothing is found on an unaligned line
   a_no_align : assert property (!bd_lane_rx_align |-> ##3 pass_c == 4'd0);
+
+  // Every passing head closes its lane cycle within the held lines
+  for (genvar slot = 0; slot < 4; slot++) begin : g_rel
+    a_rel_range : assert property (pass_c[slot] |-> rel_c[3*slot+:3] <= 3'd4);
+  end
+
+endmodule
+
+module bd_pcs_snoop_pick_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        bd_pcs_snoop_valid,
+    input logic [19:0] member,
+    input logic [19:0] win
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Reports come only from a head of the closed lane cycle, and one at a time
+  a_report_member : assert property (bd_pcs_snoop_valid |-> $past(member) != 20'd0);
+  a_one_pick : assert property ($onehot0(win));
 
 endmodule
 
 bind bd_pcs_tx bd_pcs_tx_checker u_tx_checker (.*);
 bind bd_pcs_rx bd_pcs_rx_checker u_rx_checker (.*);
 bind bd_pcs_snoop bd_pcs_snoop_checker u_snoop_checker (.*);
+bind bd_pcs_snoop_pick bd_pcs_snoop_pick_checker u_pick_checker (.*);

@@ -58,6 +58,7 @@ module tb_pcs;
   logic [   6:0] raw_cw_off;
   logic          lane_cw_marker;
   logic          align;
+  logic [  71:0] stamp;
   bit            lf_expect = 1;
   int            raw_line_idx;
   logic          raw_line_marker;
@@ -125,6 +126,7 @@ module tb_pcs;
       .bd_fsyn_raw_cw_off    (raw_cw_off),
       .bd_lane_rx_cw_marker  (lane_cw_marker),
       .bd_lane_rx_align      (align),
+      .bd_lane_rx_stamp_shift(stamp),
       .bd_pcs_rx_words       (rx_words),
       .bd_pcs_rx_ctrl        (rx_ctrl),
       .bd_pcs_rx_poison      (rx_poison),
@@ -1012,35 +1014,125 @@ module tb_pcs;
   int stream_pos = 0;
   int cw_made = 0;
   bit line_on = 0;
-  int nack_first_line[int];
+  int copy_key[$];
   int copy_line[$];
   int copy_nack[$];
   bit line_seen[int];
   bit armed = 0;
   int armed_from = 0;
   bit nack_reported[int];
+  int nack_first_due[int];
   int nack_bad_total = 0;
   int snoop_reports = 0;
 
   int marker_nacks = 0;
 
-  // NACKs put straight into the raw line, by the line that completes their word 1
+  // Bit shift and whole cycles of skew of each lane, as the lane unit gives them
+  int lane_shift[8] = '{40, 40, 40, 40, 45, 45, 45, 45};
+  int lane_count[8] = '{1, 1, 1, 1, 1, 1, 1, 1};
+  int close_lines;
+
+  // Raw lines from a lane cycle to the last raw line that can hold one of its bits
+  // A bit of cycle k at aligned bit b is in the aligned word of line k plus its lane's count, one
+  // line later when b plus the shift is under 125, because the aligned word then took it from the
+  // older word of its pair. A lane word that ends 5 bits into a symbol finishes that symbol in the
+  // next raw line.
+  function automatic int lines_to_close();
+    int most = 0;
+    for (int lane = 0; lane < 8; lane++) begin
+      for (int b = 0; b < 125; b++) begin
+        for (int split = 0; split < 2; split++) begin
+          automatic int lines = lane_count[lane] + int'(b + lane_shift[lane] < 125) + int'(split == 1 && b >= 120);
+          if (lines > most) most = lines;
+        end
+      end
+    end
+    return most;
+  endfunction
+
+  task automatic set_lanes(int shift[8], int count[8]);
+    for (int lane = 0; lane < 8; lane++) begin
+      lane_shift[lane] = shift[lane];
+      lane_count[lane] = count[lane];
+      stamp[9*lane+:9] <= {2'(count[lane]), 7'(shift[lane])};
+    end
+    close_lines = lines_to_close();
+  endtask
+
+  initial begin
+    for (int lane = 0; lane < 8; lane++) stamp[9*lane+:9] = {2'(lane_count[lane]), 7'(lane_shift[lane])};
+    close_lines = lines_to_close();
+  end
+
+  // Lane cycle, counted in raw lines, in which bit t of stream symbol x arrived
+  // Codewords start at multiples of 8 stream symbols, so symbol x is symbol x / 8 of lane x mod 8.
+  // A raw line holds the symbols whose last bit is in the lane words of its cycle. A lane with 13
+  // symbols in the line has a word that ends with its last symbol, and one with 12 has a word that
+  // ends 5 bits into the next symbol.
+  function automatic int arrival_cycle(int x, int t);
+    int line = x / 100;
+    int lane = x % 8;
+    int in_line = 0;
+    int last_sym = 0;
+    int word_end;
+    int word_line = line;
+    int b;
+    for (int y = 100 * line; y < 100 * line + 100; y++) begin
+      if (y % 8 == lane) begin
+        in_line++;
+        last_sym = y / 8;
+      end
+    end
+    word_end = 10 * last_sym + (in_line == 13 ? 9 : 14);
+    b = 10 * (x / 8) + t - (word_end - 124);
+    if (b < 0) begin
+      word_line = line - 1;
+      b += 125;
+    end
+    return word_line - lane_count[lane] - int'(b + lane_shift[lane] < 125);
+  endfunction
+
+  // Arrival cycle and raw line of the last bit of word 1 of block r
+  function automatic int word1_cycle(int base, int r);
+    return arrival_cycle(base + (257 * r + 128) / 10, (257 * r + 128) % 10);
+  endfunction
+
+  function automatic int word1_line(int base, int r);
+    return (base + (257 * r + 128) / 10) / 100;
+  endfunction
+
+  // NACKs put straight into the raw line, by the lane cycle that completes their word 1
   int snoop_inject = 0;
-  bit [47:0] inj_line_msgs[int][$];
+  bit [47:0] inj_cycle_msgs[int][$];
+  int inj_cycle_lines[int][$];
   bit inj_known[bit [47:0]];
-  bit [47:0] inj_due[int];
-  int inj_lines = 0;
+  bit [47:0] inj_due[int][$];
+  int inj_cycles = 0;
   int inj_multi = 0;
   int inj_newest = 0;
+  int inj_empty = 0;
+  bit snoop_exact = 0;
+  int snoop_extra = 0;
+  bit [47:0] last_report = 0;
+  bit last_reported = 0;
 
-  // The newest of several loss-event numbers, the earlier block on a tie
-  function automatic bit [47:0] newest_nack(bit [47:0] msgs[$]);
-    bit [47:0] best = msgs[0];
-    for (int i = 1; i < msgs.size(); i++) begin
+  function automatic void note_injected(int base, int r, bit [47:0] data);
+    automatic int key = word1_cycle(base, r);
+    inj_cycle_msgs[key].push_back(data);
+    inj_cycle_lines[key].push_back(word1_line(base, r));
+    inj_known[data] = 1;
+  endfunction
+
+  // The newest of several loss-event numbers that is not the last expected report, the earlier block on a tie
+  function automatic bit newest_nack(bit [47:0] msgs[$], output bit [47:0] best);
+    bit found = 0;
+    for (int i = 0; i < msgs.size(); i++) begin
       automatic bit [7:0] ahead = msgs[i][23:16] - best[23:16];
-      if (ahead >= 1 && ahead <= 127) best = msgs[i];
+      if (last_reported && msgs[i] == last_report) continue;
+      if (!found || (ahead >= 1 && ahead <= 127)) best = msgs[i];
+      found = 1;
     end
-    return best;
+    return found;
   endfunction
 
   // Build an unscrambled block with a checked NACK in word 1
@@ -1057,21 +1149,49 @@ module tb_pcs;
     return mdl_encode(w, c);
   endfunction
 
-  // NACK pairs whose word-1 heads end in one line, the first head begun in the line before
+  // NACK pairs in word 1 of blocks r and r + 1
+  // Pairs are placed where both heads end in one line and the first begins in the line before,
+  // or, for lane cycles, where the two words end in one lane cycle and two raw lines or in two
+  // lane cycles and one raw line.
   int pair_codewords = 0;
+  bit pair_by_cycle = 0;
   int pairs_placed = 0;
   int pair_case[2] = '{0, 0};
-  bit pair_older[bit [47:0]];
-  int pair_older_taken = 0;
+  int pair_kind[4] = '{0, 0, 0, 0};
+  int pair_last_key = -1000;
+  int beat3_base = -10000;
   localparam bit [47:0] BEAT3_OLDER = {24'd0, 8'd237, 12'd1533, 4'h2};
   localparam bit [47:0] BEAT3_NEWER = {24'd0, 8'd238, 12'd1532, 4'h2};
 
-  // Tell whether block r begins its head in one line and block r + 1 ends its head in the next
+  typedef struct {
+    bit [47:0] older;
+    bit [47:0] newer;
+    bit one_cycle;
+    bit one_line;
+    int older_taken;
+    int newer_taken;
+  } pair_t;
+  pair_t pairs[$];
+  int pair_of[bit [47:0]];
+
+  // Tell whether block r begins its head in one line and block r + 1 ends its head in the next,
+  // apart from the lane cycles of the last pair
   function automatic bit head_pair_at(int base, int r);
     int first = base + (257 * r) / 10;
     int last = base + (257 * r + 128) / 10;
     int next_last = base + (257 * (r + 1) + 128) / 10;
-    return first / 100 != last / 100 && next_last / 100 == last / 100;
+    return first / 100 != last / 100 && next_last / 100 == last / 100 &&
+        word1_cycle(base, r) > pair_last_key + 1 && word1_cycle(base, r + 1) > pair_last_key + 1;
+  endfunction
+
+  // Tell whether the words of blocks r and r + 1 split one way between lane cycles and the other
+  // way between raw lines, apart from the lane cycles of the last pair
+  function automatic bit cycle_pair_at(int base, int r);
+    int key0 = word1_cycle(base, r);
+    int key1 = word1_cycle(base, r + 1);
+    bit one_cycle = key0 == key1;
+    bit one_line = word1_line(base, r) == word1_line(base, r + 1);
+    return one_cycle != one_line && key0 > pair_last_key + 1 && key1 > pair_last_key + 1;
   endfunction
 
   // Choose the two payloads of a pair, older first or newer first
@@ -1079,19 +1199,36 @@ module tb_pcs;
     bit [47:0] older = {24'd0, 8'($urandom), 12'($urandom), 4'h2};
     bit [47:0] newer = older;
     bit swap = $urandom_range(0, 1);
+    pair_t p;
+    int key0 = word1_cycle(base, r);
+    int key1 = word1_cycle(base, r + 1);
     newer[23:16] = older[23:16] + 8'd1;
     newer[15:4] = older[15:4] - 12'd1;
 
-    // Use fixed numbers in blocks 0 and 1 of beat 3 where block 0 ends 13 bits into a line, each order in turn
-    if (base % 100 == 80 && r == 12) begin
+    // Use fixed numbers in blocks 0 and 1 of beat 3 where they end in one lane cycle and two raw
+    // lines, or in the line mode where block 0 ends 13 bits into a line, once in each order. The
+    // second use waits 40 lines, so that the snoop no longer holds the first as its last report.
+    if (r == 12 && (pair_by_cycle ? key0 == key1 : base % 100 == 80) && (pair_case[0] == 0 || pair_case[1] == 0) &&
+        base - beat3_base >= 4000) begin
       older = BEAT3_OLDER;
       newer = BEAT3_NEWER;
       swap = pair_case[0] > pair_case[1];
       pair_case[int'(swap)]++;
+      beat3_base = base;
     end
     first = swap ? newer : older;
     second = swap ? older : newer;
-    pair_older[older] = 1;
+    p.older = older;
+    p.newer = newer;
+    p.one_cycle = key0 == key1;
+    p.one_line = word1_line(base, r) == word1_line(base, r + 1);
+    p.older_taken = 0;
+    p.newer_taken = 0;
+    pair_kind[2*int'(p.one_cycle)+int'(p.one_line)]++;
+    pair_of[older] = pairs.size();
+    pair_of[newer] = pairs.size();
+    pairs.push_back(p);
+    pair_last_key = key0 > key1 ? key0 : key1;
   endfunction
 
   task automatic build_codeword();
@@ -1104,7 +1241,7 @@ module tb_pcs;
     for (int r = 0; r < 20; r++) pair_on[r] = 0;
     if (pair_codewords > 0) begin
       for (int r = marker ? 4 : 0; r < 19; r++) begin
-        if (!pair_on[r] && head_pair_at(base, r)) begin
+        if (!pair_on[r] && (pair_by_cycle ? cycle_pair_at(base, r) : head_pair_at(base, r))) begin
           pair_messages(base, r, pair_msg[r], pair_msg[r+1]);
           pair_on[r] = 1;
           pair_on[r+1] = 1;
@@ -1142,8 +1279,7 @@ module tb_pcs;
             w = '{{$urandom, $urandom}, mdl_msg(data), {$urandom, $urandom}, {$urandom, $urandom}};
             t.nack_blocks[q] = 0;
             beat[257*q+:257] = scrambled_block(w, c, t.ks[q]);
-            inj_line_msgs[(base + (257 * r + 128) / 10) / 100].push_back(data);
-            inj_known[data] = 1;
+            note_injected(base, r, data);
           end
           snoop_inject--;
         end
@@ -1156,17 +1292,16 @@ module tb_pcs;
             automatic bit c[4] = '{0, 1, 0, 0};
             t.nack_blocks[q] = 0;
             beat[257*q+:257] = scrambled_block(w, c, t.ks[q]);
-            inj_line_msgs[(base + (257 * r + 128) / 10) / 100].push_back(pair_msg[r]);
-            inj_known[pair_msg[r]] = 1;
+            note_injected(base, r, pair_msg[r]);
           end
         end
         for (int q = 0; q < 4; q++) begin
           if (t.nack_blocks[q]) begin
             int r = 4 * b + q;
-            int last = base + (257 * r + 128) / 10;
             if (nack_corrupt[t.nack_index]) beat[257*q+121+$urandom_range(0, 7)] ^= 1;
             else begin
-              copy_line.push_back(last / 100);
+              copy_key.push_back(word1_cycle(base, r));
+              copy_line.push_back(word1_line(base, r));
               copy_nack.push_back(t.nack_index);
             end
           end
@@ -1192,6 +1327,7 @@ module tb_pcs;
     return 0;
   endfunction
 
+  int line_gaps = 0;
   always @(posedge clk) begin
     if (!rst_n) begin
       raw_valid <= 0;
@@ -1221,6 +1357,7 @@ module tb_pcs;
       end else begin
         raw_valid <= 0;
         raw_cw_start <= 0;
+        if (snoop_exact) line_gaps++;
         check(!line_on || !traffic_on || directed, "raw line kept full");
       end
     end
@@ -1230,6 +1367,7 @@ module tb_pcs;
   int raw_line_at[int];
   always @(posedge clk) begin
     if (rst_n && raw_valid) begin
+      automatic int closed = raw_line_idx - close_lines;
       raw_line_at[raw_line_idx] = cyc;
       if (!align) armed = 0;
       else if (!armed && raw_line_marker) begin
@@ -1238,29 +1376,55 @@ module tb_pcs;
       end
       line_seen[raw_line_idx] = armed && align && raw_line_idx >= armed_from;
 
-      // Expect the newest injected NACK of the line
-      if (inj_line_msgs.exists(raw_line_idx)) begin
-        if (line_seen[raw_line_idx]) begin
-          inj_due[cyc+SNOOP_LAT] = newest_nack(inj_line_msgs[raw_line_idx]);
-          inj_lines++;
-          if (inj_line_msgs[raw_line_idx].size() > 1) inj_multi++;
+      // Expect the injected NACKs of the lane cycle that this line closes
+      if (inj_cycle_msgs.exists(closed)) begin
+        automatic bit seen = 1;
+        foreach (inj_cycle_lines[closed][i]) seen &= line_seen.exists(inj_cycle_lines[closed][i]) &&
+            line_seen[inj_cycle_lines[closed][i]];
+        if (seen) begin
+          inj_due[cyc+SNOOP_LAT] = inj_cycle_msgs[closed];
+          inj_cycles++;
+          if (inj_cycle_msgs[closed].size() > 1) inj_multi++;
         end
-        inj_line_msgs.delete(raw_line_idx);
+        inj_cycle_msgs.delete(closed);
+        inj_cycle_lines.delete(closed);
       end
 
-      // Note the first clean copy the snoop can see
-      for (int i = 0; i < copy_line.size(); i++) begin
-        if (copy_line[i] == raw_line_idx && line_seen[raw_line_idx] &&
-            !nack_first_line.exists(copy_nack[i]))
-          nack_first_line[copy_nack[i]] = raw_line_idx;
+      // Note the first lane cycle that closes with a clean copy the snoop can see
+      for (int i = 0; i < copy_key.size(); i++) begin
+        if (copy_key[i] == closed && line_seen.exists(copy_line[i]) && line_seen[copy_line[i]] &&
+            !nack_first_due.exists(copy_nack[i]))
+          nack_first_due[copy_nack[i]] = cyc + SNOOP_LAT;
+      end
+      while (copy_key.size() > 0 && copy_key[0] < closed - 8) begin
+        void'(copy_key.pop_front());
+        void'(copy_line.pop_front());
+        void'(copy_nack.pop_front());
       end
     end
+
+    // Take the newest of the closed lane cycle that is not the last report
     if (rst_n && inj_due.exists(cyc)) begin
-      check(snoop_valid && snoop_msg == inj_due[cyc],
-            $sformatf("snoop takes the newest NACK of a line, event %0d (reported %0d, event %0d)", inj_due[cyc][23:16],
-                      snoop_valid, snoop_msg[23:16]));
-      if (snoop_valid && snoop_msg == inj_due[cyc]) inj_newest++;
-      inj_due.delete(cyc);
+      bit [47:0] best;
+      if (newest_nack(inj_due[cyc], best)) begin
+        check(snoop_valid && snoop_msg == best,
+              $sformatf("snoop takes the newest NACK of a lane cycle, event %0d (reported %0d, event %0d)", best[23:16],
+                        snoop_valid, snoop_msg[23:16]));
+        if (snoop_valid && snoop_msg == best) inj_newest++;
+        last_report = best;
+        last_reported = 1;
+      end else begin
+        check(!snoop_valid, "snoop takes no repeat of its last report");
+        inj_empty++;
+      end
+    end else if (rst_n && snoop_exact && snoop_valid) begin
+      snoop_extra++;
+      check(0, $sformatf("snoop reports only when a lane cycle closes, reported event %0d", snoop_msg[23:16]));
+    end
+    if (rst_n) inj_due.delete(cyc);
+    if (rst_n && snoop_valid && pair_of.exists(snoop_msg)) begin
+      if (pairs[pair_of[snoop_msg]].older == snoop_msg) pairs[pair_of[snoop_msg]].older_taken++;
+      else pairs[pair_of[snoop_msg]].newer_taken++;
     end
     if (rst_n && snoop_valid && !tail_phase) begin
       automatic bit known = inj_known.exists(snoop_msg);
@@ -1268,12 +1432,10 @@ module tb_pcs;
       for (int i = 0; i < nack_log.size(); i++) begin
         if (mdl_msg(snoop_msg) == nack_msg_of(i) && !nack_corrupt[i]) begin
           known = 1;
-          if (!nack_reported.exists(i) && nack_first_line.exists(i)) begin
-            check(raw_line_at.exists(nack_first_line[i]) &&
-                  cyc - raw_line_at[nack_first_line[i]] == SNOOP_LAT,
-                  $sformatf("snoop latency for NACK %0d (first clean copy in line %0d at cycle %0d, reported at %0d)",
-                            i, nack_first_line[i], raw_line_at.exists(nack_first_line[i]) ?
-                            raw_line_at[nack_first_line[i]] : -1, cyc));
+          if (!nack_reported.exists(i) && nack_first_due.exists(i)) begin
+            check(cyc == nack_first_due[i],
+                  $sformatf("snoop latency for NACK %0d (first clean copy due at cycle %0d, reported at %0d)", i,
+                            nack_first_due[i], cyc));
           end
           nack_reported[i] = 1;
         end
@@ -1586,59 +1748,150 @@ module tb_pcs;
     dir_rx = 0;
   endtask
 
-  // Lines that hold NACKs with different loss-event numbers
+  // Wait until every injected NACK is judged, then set the lanes for the next part
+  task automatic settle_lanes(int shift[8], int count[8]);
+    int i = 0;
+    while (i < 400 && (pair_codewords > 0 || snoop_inject > 0 || inj_cycle_msgs.size() > 0 || inj_due.size() > 0)) begin
+      @(negedge clk);
+      i++;
+    end
+    check(inj_cycle_msgs.size() == 0 && inj_due.size() == 0, "injected NACKs judged before the lanes change");
+    set_lanes(shift, count);
+    repeat (30) @(negedge clk);
+  endtask
+
+  // Lane cycles that hold NACKs with different loss-event numbers
   task automatic phase_snoop_newest();
-    int lines_before;
+    int cycles_before;
     int multi_before;
     int newest_before;
-    $display("cycle %0d: NACKs with different numbers in one line", cyc);
+    $display("cycle %0d: NACKs with different numbers in one lane cycle", cyc);
     wait_sent(3000, "nothing queued before the snoop phase");
     @(negedge clk);
     dir_rx = 1;
-    lines_before = inj_lines;
+    snoop_exact = 1;
+    cycles_before = inj_cycles;
     multi_before = inj_multi;
     newest_before = inj_newest;
     snoop_inject = 16;
     repeat (300) @(negedge clk);
-    $display("cycle %0d: %0d lines with injected NACKs, %0d with several, newest taken in %0d", cyc,
-             inj_lines - lines_before, inj_multi - multi_before, inj_newest - newest_before);
-    check(snoop_inject == 0 && inj_multi - multi_before > 10, "lines with several NACKs exercised");
-    check(inj_newest - newest_before == inj_lines - lines_before, "the newest NACK of every line taken");
+    $display("cycle %0d: %0d lane cycles with injected NACKs, %0d with several, newest taken in %0d", cyc,
+             inj_cycles - cycles_before, inj_multi - multi_before, inj_newest - newest_before);
+    check(snoop_inject == 0 && inj_multi - multi_before > 10, "lane cycles with several NACKs exercised");
+    check(inj_newest - newest_before == inj_cycles - cycles_before, "the newest NACK of every lane cycle taken");
+    snoop_exact = 0;
     dir_rx = 0;
   endtask
 
-  // Watch for the older NACK of a pair
-  always @(posedge clk) begin
-    if (rst_n && snoop_valid && pair_older.exists(snoop_msg)) begin
-      pair_older_taken++;
-      check(0, $sformatf("snoop takes only the newer NACK of a pair, took event %0d", snoop_msg[23:16]));
+  // Judge the pairs placed since a given one
+  task automatic judge_pairs(int first, string what);
+    int one_cycle = 0;
+    int one_cycle_ok = 0;
+    int two_cycles = 0;
+    int two_cycles_ok = 0;
+    int split_lines = 0;
+    int split_cycles = 0;
+    for (int i = first; i < pairs.size(); i++) begin
+      if (pairs[i].one_cycle) begin
+        one_cycle++;
+        if (!pairs[i].one_line) split_lines++;
+        if (pairs[i].newer_taken == 1 && pairs[i].older_taken == 0) one_cycle_ok++;
+      end else begin
+        two_cycles++;
+        if (pairs[i].one_line) split_cycles++;
+        if (pairs[i].newer_taken == 1 && pairs[i].older_taken == 1) two_cycles_ok++;
+      end
     end
-  end
+    $display("cycle %0d: %s: %0d pairs in one lane cycle (%0d of them in two raw lines), newer alone taken in %0d; %0d in two lane cycles (%0d of them in one raw line), both taken in %0d",
+             cyc, what, one_cycle, split_lines, one_cycle_ok, two_cycles, split_cycles, two_cycles_ok);
+    check(one_cycle_ok == one_cycle, $sformatf("%s: only the newer NACK taken from pairs in one lane cycle", what));
+    check(two_cycles_ok == two_cycles, $sformatf("%s: both NACKs taken from pairs in two lane cycles", what));
+  endtask
 
   // NACK pairs that end in one line, the first word carried over from the line before
-  task automatic phase_snoop_straddle();
-    int lines_before;
-    int newest_before;
-    int pairs_before;
-    $display("cycle %0d: NACK pairs ending in one line, the first begun in the line before", cyc);
+  task automatic phase_snoop_straddle(int shift[8], int count[8], string what);
+    int first;
+    $display("cycle %0d: NACK pairs ending in one line, the first begun in the line before, %s", cyc, what);
     wait_sent(3000, "nothing queued before the straddle phase");
     @(negedge clk);
     dir_rx = 1;
-    lines_before = inj_lines;
-    newest_before = inj_newest;
-    pairs_before = pairs_placed;
+    settle_lanes(shift, count);
+    snoop_exact = 1;
+    first = pairs.size();
+    pair_by_cycle = 0;
+    pair_case = '{0, 0};
     pair_codewords = 60;
     while (pair_codewords > 0) @(negedge clk);
     repeat (100) @(negedge clk);
-    $display("cycle %0d: %0d pairs in %0d lines, newer taken in %0d, older taken %0d times, beat 3 pair %0d and %0d times",
-             cyc, pairs_placed - pairs_before, inj_lines - lines_before, inj_newest - newest_before,
-             pair_older_taken, pair_case[0], pair_case[1]);
-    check(pairs_placed - pairs_before > 40 && inj_lines - lines_before == pairs_placed - pairs_before,
-          "every pair judged in one line");
-    check(pair_case[0] > 0 && pair_case[1] > 0, "beat 3 pair placed in both orders");
-    check(inj_newest - newest_before == inj_lines - lines_before, "the newer NACK of every pair taken");
-    check(pair_older_taken == 0, "no older NACK of a pair taken");
+    check(pairs.size() - first > 40, $sformatf("straddle, %s: pairs placed", what));
+    check(pair_case[0] > 0 && pair_case[1] > 0, $sformatf("straddle, %s: beat 3 pair placed in both orders", what));
+    judge_pairs(first, $sformatf("straddle, %s", what));
+    snoop_exact = 0;
     dir_rx = 0;
+  endtask
+
+  // NACK pairs that end in one lane cycle and two raw lines, or in two lane cycles and one raw line
+  task automatic phase_snoop_cycles(int shift[8], int count[8], string what, int one_cycle_min, int two_cycles_min,
+                                   bit beat3);
+    int first;
+    int kind_before[4] = pair_kind;
+    $display("cycle %0d: NACK pairs split between lane cycles and raw lines, %s", cyc, what);
+    wait_sent(3000, "nothing queued before the lane cycle phase");
+    @(negedge clk);
+    dir_rx = 1;
+    settle_lanes(shift, count);
+    snoop_exact = 1;
+    first = pairs.size();
+    pair_by_cycle = 1;
+    pair_case = '{0, 0};
+    pair_codewords = 50;
+    while (pair_codewords > 0) @(negedge clk);
+    repeat (100) @(negedge clk);
+    pair_by_cycle = 0;
+    $display("cycle %0d: lane cycles, %s: beat 3 pair in one lane cycle and two raw lines %0d and %0d times", cyc, what,
+             pair_case[0], pair_case[1]);
+    check(pair_kind[2] - kind_before[2] >= one_cycle_min,
+          $sformatf("lane cycles, %s: pairs in one lane cycle and two raw lines", what));
+    check(pair_kind[1] - kind_before[1] >= two_cycles_min,
+          $sformatf("lane cycles, %s: pairs in two lane cycles and one raw line", what));
+    if (beat3)
+      check(pair_case[0] > 0 && pair_case[1] > 0, $sformatf("lane cycles, %s: beat 3 pair placed in both orders", what));
+    judge_pairs(first, $sformatf("lane cycles, %s", what));
+    snoop_exact = 0;
+    dir_rx = 0;
+  endtask
+
+  // Run the snoop phases at several lane shifts and counts
+  task automatic phase_snoop_lanes();
+    int shift[8];
+    int count[8];
+    int own_shift[8] = lane_shift;
+    int own_count[8] = lane_count;
+    phase_snoop_newest();
+    phase_snoop_straddle(own_shift, own_count, "shifts 40 and 45");
+    for (int lane = 0; lane < 8; lane++) begin
+      shift[lane] = 125;
+      count[lane] = 1;
+    end
+    phase_snoop_straddle(shift, count, "shift 125");
+    phase_snoop_cycles(shift, count, "shift 125", 10, 0, 0);
+    for (int lane = 0; lane < 8; lane++) shift[lane] = 60;
+    phase_snoop_cycles(shift, count, "shift 60", 10, 10, 1);
+    for (int lane = 0; lane < 8; lane++) shift[lane] = lane < 4 ? 3 : 8;
+    phase_snoop_cycles(shift, count, "shifts 3 and 8", 3, 10, 0);
+    for (int lane = 0; lane < 8; lane++) begin
+      shift[lane] = $urandom_range(1, 125);
+      count[lane] = $urandom_range(0, 2);
+    end
+    begin
+      automatic string lanes = "";
+      for (int lane = 0; lane < 8; lane++) lanes = {lanes, $sformatf(" %0d/%0d", shift[lane], count[lane])};
+      $display("cycle %0d: random lane shifts and counts:%s", cyc, lanes);
+    end
+    phase_snoop_cycles(shift, count, "random shifts and counts", 5, 5, 0);
+    settle_lanes(own_shift, own_count);
+    $display("cycle %0d: %0d snoop reports outside a closing lane cycle, %0d raw line gaps", cyc, snoop_extra, line_gaps);
+    check(line_gaps == 0, "raw line kept full in the snoop phases");
   endtask
 
   // Core reset with queued messages
@@ -1705,8 +1958,7 @@ module tb_pcs;
     phase_nack_notice();
     phase_bypass_fault();
     phase_bad_words();
-    phase_snoop_newest();
-    phase_snoop_straddle();
+    phase_snoop_lanes();
     traffic_on = 0;
     repeat (DRAIN_CYCLES) @(posedge clk);
 
@@ -1727,14 +1979,14 @@ module tb_pcs;
     $display("bypass: %0d codewords, %0d with a bad verdict", byp_cws, byp_cws_bad);
     check(byp_cws > 100 && byp_cws_bad > 20, "bypass codewords with good and bad verdicts exercised");
     check(fault_beats > 0 && remote_seen > 0, "remote fault received and flagged");
-    foreach (nack_first_line[i]) begin
+    foreach (nack_first_due[i]) begin
       check(nack_reported.exists(i), $sformatf("clean NACK %0d snooped", i));
     end
     for (int i = 0; i < nack_corrupt.size(); i++) if (nack_corrupt[i]) nack_bad_total++;
     check(nack_bad_total > 0, "corrupted NACKs exercised");
     check(marker_nacks > 10, "plain NACK blocks in the marker area exercised");
     $display("snoop: %0d reports, %0d clean NACKs, %0d fully corrupted NACKs ignored",
-             snoop_reports, nack_first_line.size(), nack_bad_total);
+             snoop_reports, nack_first_due.size(), nack_bad_total);
     $display("link drops: %0d messages and %0d NACKs dropped, %0d cycles with an offer refused", flushed_msgs,
              flushed_nacks, down_offers);
     check(flushed_msgs >= 3 && down_offers > 0, "link drops emptied the queue and refused offers");

@@ -2,6 +2,7 @@
 
 // Published latencies
 localparam integer BD_PCS_RX_LAT = 2;
+// The snoop counts from the raw line that closes the lane cycle of a NACK word
 localparam integer BD_PCS_SNOOP_LAT = 4;
 
 // Message queue and NACK repetition
@@ -56,8 +57,12 @@ localparam integer BD_PCS_SNOOP_SLOTS = 4;
 localparam integer BD_PCS_SNOOP_PHASES = 136;
 localparam integer BD_PCS_SNOOP_CARRY = 13;
 localparam integer BD_PCS_SNOOP_HEAD = 129;
-localparam integer BD_PCS_SNOOP_SLOT_W = 18;
-localparam integer BD_PCS_SNOOP_ENTRY_W = 72;
+localparam integer BD_PCS_SNOOP_SLOT_W = 29;
+localparam integer BD_PCS_SNOOP_ENTRY_W = 116;
+
+// Raw lines after the first that can end words of one lane cycle
+localparam integer BD_PCS_SNOOP_SPAN = 4;
+localparam integer BD_PCS_SNOOP_REL_W = 3;
 
 // Keystream masks of one 256-bit block
 // Bit 58*j+i of the result is set when output o_(256*block+j) depends on
@@ -149,8 +154,11 @@ endfunction
 
 // Snoop schedule table
 // One entry per codeword phase (line position 0 at codeword symbol 4*phase),
-// four slots of {valid, new codeword, block, window symbol, bit offset} for
-// the blocks whose word-1 head (block bits 0..128) completes in that cycle.
+// four slots of {lane, lane word bit, prior word, valid, new codeword, block,
+// window symbol, bit offset} for the blocks whose word-1 head (block bits
+// 0..128) completes in that cycle. Lane and lane word bit locate the last head
+// bit in the aligned lane word, which is the word before the line's own when
+// the prior flag is set.
 function automatic [BD_PCS_SNOOP_PHASES*BD_PCS_SNOOP_ENTRY_W-1:0] bd_pcs_snoop_table;
   input integer unused;
   integer phase;
@@ -162,6 +170,7 @@ function automatic [BD_PCS_SNOOP_PHASES*BD_PCS_SNOOP_ENTRY_W-1:0] bd_pcs_snoop_t
   integer last;
   integer pos;
   integer slot;
+  integer bit_in_sym;
   reg [BD_PCS_SNOOP_SLOT_W-1:0] entry;
   // Only the low bits of each computed field are packed
   /* verilator lint_off UNUSEDSIGNAL */
@@ -189,6 +198,22 @@ function automatic [BD_PCS_SNOOP_PHASES*BD_PCS_SNOOP_ENTRY_W-1:0] bd_pcs_snoop_t
             entry[10:4] = field[6:0];
             field = (257 * r) % 10;
             entry[3:0] = field[3:0];
+
+            // Place the last head bit in its lane word
+            bit_in_sym = (257 * r + 128) % 10;
+            field = last % 8;
+            entry[28:26] = field[2:0];
+            if (pos >= 4) begin
+              field = 10 * ((pos - 4) / 8) + (((pos - 4) % 8) >= 4 ? 5 : 0) + bit_in_sym;
+              entry[18] = 1'b0;
+            end else if (bit_in_sym >= 5) begin
+              field = bit_in_sym - 5;
+              entry[18] = 1'b0;
+            end else begin
+              field = 120 + bit_in_sym;
+              entry[18] = 1'b1;
+            end
+            entry[25:19] = field[6:0];
             if (slot < BD_PCS_SNOOP_SLOTS)
               bd_pcs_snoop_table[phase*BD_PCS_SNOOP_ENTRY_W+slot*BD_PCS_SNOOP_SLOT_W+:BD_PCS_SNOOP_SLOT_W] = entry;
             slot = slot + 1;

@@ -43,6 +43,7 @@ module bd_pcs (
     bd_fsyn_raw_cw_off,
     bd_lane_rx_cw_marker,
     bd_lane_rx_align,
+    bd_lane_rx_stamp_shift,
     bd_pcs_rx_words,
     bd_pcs_rx_ctrl,
     bd_pcs_rx_poison,
@@ -109,6 +110,7 @@ module bd_pcs (
   input wire [BD_LANE_CW_OFF_W-1:0] bd_fsyn_raw_cw_off;
   input wire bd_lane_rx_cw_marker;
   input wire bd_lane_rx_align;
+  input wire [BD_LANES * BD_LANE_STAMP_W-1:0] bd_lane_rx_stamp_shift;
   output wire [BD_WORDS_W-1:0] bd_pcs_rx_words;
   output wire [BD_WORDS_PER_BEAT-1:0] bd_pcs_rx_ctrl;
   output wire [BD_BLOCKS_PER_BEAT-1:0] bd_pcs_rx_poison;
@@ -181,16 +183,17 @@ module bd_pcs (
 
   // Snoop NACKs on the raw line
   bd_pcs_snoop u_snoop (
-      .clk                 (clk_rx),
-      .rst_n               (rst_rx_n),
-      .bd_fsyn_raw_sym     (bd_fsyn_raw_sym),
-      .bd_fsyn_raw_valid   (bd_fsyn_raw_valid),
-      .bd_fsyn_raw_cw_start(bd_fsyn_raw_cw_start),
-      .bd_fsyn_raw_cw_off  (bd_fsyn_raw_cw_off),
-      .bd_lane_rx_cw_marker(bd_lane_rx_cw_marker),
-      .bd_lane_rx_align    (bd_lane_rx_align),
-      .bd_pcs_snoop_valid  (bd_pcs_snoop_valid),
-      .bd_pcs_snoop_msg    (bd_pcs_snoop_msg)
+      .clk                   (clk_rx),
+      .rst_n                 (rst_rx_n),
+      .bd_fsyn_raw_sym       (bd_fsyn_raw_sym),
+      .bd_fsyn_raw_valid     (bd_fsyn_raw_valid),
+      .bd_fsyn_raw_cw_start  (bd_fsyn_raw_cw_start),
+      .bd_fsyn_raw_cw_off    (bd_fsyn_raw_cw_off),
+      .bd_lane_rx_cw_marker  (bd_lane_rx_cw_marker),
+      .bd_lane_rx_align      (bd_lane_rx_align),
+      .bd_lane_rx_stamp_shift(bd_lane_rx_stamp_shift),
+      .bd_pcs_snoop_valid    (bd_pcs_snoop_valid),
+      .bd_pcs_snoop_msg      (bd_pcs_snoop_msg)
   );
 
 endmodule

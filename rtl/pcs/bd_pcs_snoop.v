@@ -9,6 +9,7 @@ module bd_pcs_snoop (
     bd_fsyn_raw_cw_off,
     bd_lane_rx_cw_marker,
     bd_lane_rx_align,
+    bd_lane_rx_stamp_shift,
     bd_pcs_snoop_valid,
     bd_pcs_snoop_msg
 );
@@ -28,8 +29,9 @@ module bd_pcs_snoop (
   input wire [BD_LANE_CW_OFF_W-1:0] bd_fsyn_raw_cw_off;
   input wire bd_lane_rx_cw_marker;
   input wire bd_lane_rx_align;
-  output reg bd_pcs_snoop_valid;
-  output reg [BD_MSG_W-1:0] bd_pcs_snoop_msg;
+  input wire [BD_LANES * BD_LANE_STAMP_W-1:0] bd_lane_rx_stamp_shift;
+  output wire bd_pcs_snoop_valid;
+  output wire [BD_MSG_W-1:0] bd_pcs_snoop_msg;
 
   localparam integer SLOTS = BD_PCS_SNOOP_SLOTS;
   localparam integer SLOT_W = BD_PCS_SNOOP_SLOT_W;
@@ -39,7 +41,9 @@ module bd_pcs_snoop (
   localparam integer PICK_W = 10 * (BD_PCS_SNOOP_CARRY + 1);
   localparam integer MK_DATA_FIRST = 4;
   localparam integer MK_DATA_BLOCKS = 16;
-  localparam integer AGE_W = 7;
+  localparam integer REL_W = BD_PCS_SNOOP_REL_W;
+  localparam integer STAMP_W = BD_LANE_STAMP_W;
+  localparam [REL_W-1:0] REACH_RESET = 2;
   localparam integer POS_W = BD_SYM_W;
   localparam integer OFF_W = 7;
   localparam [POS_W-1:0] CW_SYMS = BD_CW_SYMS[POS_W-1:0];
@@ -115,6 +119,38 @@ module bd_pcs_snoop (
     end
   end
 
+  // Register the lane stamp shifts
+  // They stay put while the lanes are aligned, and the register keeps the unit's input delay off
+  // the slot paths.
+  reg [BD_LANES*STAMP_W-1:0] lane_stamp;
+  reg [REL_W-1:0] reach;
+  reg [REL_W-1:0] reach_next;
+  reg [REL_W-1:0] lane_reach;
+  integer l;
+
+  // Find the last raw line that can end a word of a lane cycle
+  // A bit of lane cycle k lies in the aligned word of line k plus its lane's count, or of the line
+  // after when that word took it from the older raw word of its pair, which bits 120 to 124 only do
+  // below a shift of 5. Those bits can also finish their symbol in the raw line after their word.
+  always @(*) begin
+    reach_next = {REL_W{1'b0}};
+    for (l = 0; l < BD_LANES; l = l + 1) begin
+      lane_reach = {1'b0, lane_stamp[STAMP_W*l+7+:2]} + {{(REL_W - 1) {1'b0}}, 1'b1} +
+          {{(REL_W - 1) {1'b0}}, lane_stamp[STAMP_W*l+:7] < 7'd5};
+      if (lane_reach > reach_next) reach_next = lane_reach;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_stamp <= {BD_LANES{2'd1, 7'd125}};
+      reach <= REACH_RESET;
+    end else begin
+      lane_stamp <= bd_lane_rx_stamp_shift;
+      reach <= reach_next;
+    end
+  end
+
   // Register the line window and its slots
   reg [CARRY_W-1:0] carry;
   reg [WIN_W-1:0] window_a;
@@ -124,7 +160,6 @@ module bd_pcs_snoop (
   integer i;
   integer s;
   integer c;
-  integer p;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -191,8 +226,32 @@ module bd_pcs_snoop (
     end
   end
 
+  // Count the lines each head waits for the rest of its lane cycle
+  // A head's lane cycle is the line of its aligned word less the lane's count, and one less again
+  // when its last bit came from the older raw word of the pair.
+  reg [SLOTS*REL_W-1:0] rel;
+  reg [2:0] end_lane;
+  reg [6:0] end_bit;
+  reg [STAMP_W-1:0] end_stamp;
+  reg [7:0] end_sum;
+  reg [REL_W-1:0] back;
+  integer k;
+
+  always @(*) begin
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      end_lane = slots_a[SLOT_W*k+26+:3];
+      end_bit = slots_a[SLOT_W*k+19+:7];
+      end_stamp = lane_stamp[STAMP_W*end_lane+:STAMP_W];
+      end_sum = {1'b0, end_bit} + {1'b0, end_stamp[6:0]};
+      back = {1'b0, end_stamp[8:7]} + {{(REL_W - 1) {1'b0}}, slots_a[SLOT_W*k+18]} +
+          {{(REL_W - 1) {1'b0}}, end_sum < 8'd125};
+      rel[REL_W*k+:REL_W] = reach - back;
+    end
+  end
+
   reg [SLOTS*HEAD-1:0] head_b;
   reg [SLOTS*58-1:0] state_b;
+  reg [SLOTS*REL_W-1:0] rel_b;
   reg [SLOTS-1:0] ok_b;
 
   always @(posedge clk or negedge rst_n) begin
@@ -211,6 +270,7 @@ module bd_pcs_snoop (
   always @(posedge clk) begin
     head_b  <= head;
     state_b <= state;
+    rel_b   <= rel;
   end
 
   // Descramble and check word 1
@@ -248,6 +308,7 @@ module bd_pcs_snoop (
 
   reg [SLOTS-1:0] pass_c;
   reg [SLOTS*48-1:0] found_c;
+  reg [SLOTS*REL_W-1:0] rel_c;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -259,79 +320,18 @@ module bd_pcs_snoop (
 
   always @(posedge clk) begin
     found_c <= found;
+    rel_c   <= rel_b;
   end
 
-  // Pick the newest NACK that is not a repeat of the last one. A line can hold
-  // the last copy of one NACK ahead of the first copy of the next, and the new
-  // one must not wait for the next line.
-  localparam integer EVENT_LSB = BD_MSG_EVENT_LSB - BD_PCS_MSG_LSB;
-  localparam integer EVENT_W = BD_MSG_EVENT_W;
-  localparam [EVENT_W-1:0] NEWER_MAX = {1'b0, {(EVENT_W - 1) {1'b1}}};
-
-  // Loss-event numbers are newer when ahead by 1 to 127 mod 256
-  function automatic newer;
-    input [EVENT_W-1:0] a;
-    input [EVENT_W-1:0] b;
-    reg [EVENT_W-1:0] ahead;
-    begin
-      ahead = a - b;
-      newer = (ahead != {EVENT_W{1'b0}}) && (ahead <= NEWER_MAX);
-    end
-  endfunction
-
-  reg [47:0] pick_msg;
-  reg pick_valid;
-  reg [47:0] last_msg;
-  reg last_valid;
-  reg [AGE_W-1:0] last_age;
-  reg [SLOTS-1:0] cand;
-  reg [SLOTS*SLOTS-1:0] ahead_of;
-  reg [1:0] win_low;
-  reg [1:0] win_high;
-  reg [1:0] win;
-  integer o;
-
-  always @(*) begin
-    for (p = 0; p < SLOTS; p = p + 1) begin
-      cand[p] = pass_c[p] && !(last_valid && found_c[48*p+:48] == last_msg);
-    end
-
-    // Compare every pair of slots
-    for (p = 0; p < SLOTS; p = p + 1) begin
-      for (o = 0; o < SLOTS; o = o + 1) begin
-        ahead_of[SLOTS*p+o] =
-            newer(found_c[48*p+EVENT_LSB+:EVENT_W], found_c[48*o+EVENT_LSB+:EVENT_W]);
-      end
-    end
-
-    // Take the newest in two rounds, the earlier block on a tie
-    win_low = (cand[1] && (!cand[0] || ahead_of[SLOTS*1+0])) ? 2'd1 : 2'd0;
-    win_high = (cand[3] && (!cand[2] || ahead_of[SLOTS*3+2])) ? 2'd3 : 2'd2;
-    win = (cand[win_high] && (!cand[win_low] || ahead_of[{win_high, win_low}])) ? win_high : win_low;
-    pick_valid = cand != {SLOTS{1'b0}};
-    pick_msg = found_c[48*win+:48];
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_valid <= 1'b0;
-      last_msg <= 48'd0;
-      last_age <= {AGE_W{1'b0}};
-      bd_pcs_snoop_valid <= 1'b0;
-      bd_pcs_snoop_msg <= 48'd0;
-    end else begin
-      bd_pcs_snoop_valid <= pick_valid;
-      if (pick_valid) bd_pcs_snoop_msg <= pick_msg;
-      if (pick_valid) begin
-        last_valid <= 1'b1;
-        last_msg   <= pick_msg;
-        last_age   <= {AGE_W{1'b0}};
-      end else if (last_age == {AGE_W{1'b1}}) begin
-        last_valid <= 1'b0;
-      end else begin
-        last_age <= last_age + 1'b1;
-      end
-    end
-  end
+  // Pick the newest NACK of each lane cycle
+  bd_pcs_snoop_pick u_pick (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .pass_c            (pass_c),
+      .found_c           (found_c),
+      .rel_c             (rel_c),
+      .bd_pcs_snoop_valid(bd_pcs_snoop_valid),
+      .bd_pcs_snoop_msg  (bd_pcs_snoop_msg)
+  );
 
 endmodule
