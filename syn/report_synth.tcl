@@ -154,10 +154,12 @@ foreach corner {WC BC} {
   }
 
   # Worst crossing path of each direction, bounded by the constraints to one period
+  # Only data pins are timed, because the reset nets are not buffered before placement.
+  # The reset assertion of the crossing is reported on its own below.
   if {[lsearch -exact $clocks clk_core] >= 0 && [lsearch -exact $clocks clk_rx] >= 0} {
     foreach {from to} {clk_core clk_rx clk_rx clk_core} {
       set paths [find_timing_paths -path_delay max -corner $corner -group_path_count 1 \
-        -from [all_registers -clock $from] -to [all_registers -clock $to]]
+        -from [all_registers -clock $from] -to [all_registers -clock $to -data_pins]]
       # A unit with both clocks but no crossing of its own (pcs, lane) has none
       if {[llength $paths] == 0} {
         if {$top eq "bd_cdc" || $top eq "bd_port"} {
