@@ -338,10 +338,15 @@ module bd_cbf_tx #(
   // Hold a beat built before a session start until the classes of its starts
   // open. Its starts were promised under the old session, and the new one
   // knows the credit only from its first count.
+  // The class of every segment is looked up before the starts are ranked, to keep
+  // the client inputs off a lookup behind the ranking.
   wire [CLASSES-1:0] open_next = {CLASSES{~bd_llr_tx_init_done}} & (class_open_q | open_s2);
+  reg [SEGS-1:0] seg_closed;
+  always @(*) begin
+    for (s = 0; s < SEGS; s = s + 1) seg_closed[s] = ~open_next[tx_class[CLASS_W*s+:CLASS_W]];
+  end
   wire restart_hold = cfg_credit_en & tx_valid & ~tx_ready & (bd_llr_tx_init_done | restart_hold_q);
-  wire restart_stall = restart_hold & ((first_valid & ~open_next[first_class]) |
-      (second_valid & ~open_next[second_class]));
+  wire restart_stall = restart_hold & (|((first_at | second_at) & seg_closed));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
