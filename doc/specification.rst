@@ -245,6 +245,12 @@ A frame on the line is a START word, the frame from destination address through
 FCS (L = 64 to 9,216 bytes) in data words, and a TERM word with n = L mod 8
 carrying the last n bytes. Frames start only on a word boundary. MSG words can
 stand anywhere, inside a frame or between frames, and the receiver removes them.
+IDLE words can stand inside a frame as well. The transmitter sends them when its
+word buffer runs empty before the next word of an open frame has arrived, for
+example when the client drops ``tx_valid`` between beats of a frame, or when a
+frame starts part way through a client beat while the buffer is empty, as it is
+after a link fault. The receiver removes IDLE words inside a frame as it removes
+MSG words, and the frame goes on with its next data word.
 
 The transmitter keeps an average gap of 12 bytes with a deficit idle count D
 (0 to 7, reset 0). After each frame it adds 4 + (L mod 8) to D, sends
