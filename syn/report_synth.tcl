@@ -158,8 +158,18 @@ foreach corner {WC BC} {
   # The reset assertion of the crossing is reported on its own below.
   if {[lsearch -exact $clocks clk_core] >= 0 && [lsearch -exact $clocks clk_rx] >= 0} {
     foreach {from to} {clk_core clk_rx clk_rx clk_core} {
+      set async {}
+      foreach pin [all_registers -clock $to -async_pins] {
+        dict set async [get_full_name $pin] 1
+      }
+      set data_ends {}
+      foreach pin [all_registers -clock $to -data_pins] {
+        if {![dict exists $async [get_full_name $pin]]} {
+          lappend data_ends $pin
+        }
+      }
       set paths [find_timing_paths -path_delay max -corner $corner -group_path_count 1 \
-        -from [all_registers -clock $from] -to [all_registers -clock $to -data_pins]]
+        -from [all_registers -clock $from] -to $data_ends]
       # A unit with both clocks but no crossing of its own (pcs, lane) has none
       if {[llength $paths] == 0} {
         if {$top eq "bd_cdc" || $top eq "bd_port"} {
