@@ -4087,6 +4087,9 @@ long long bd_model_reset_count(int dir, int which)
 #define CUT_REPORTS 60
 #define CUT_PENDING 64
 
+// Remote fault reaches the lanes within the TX latency limit of 24 cycles
+#define CUT_REMOTE_LAG 24
+
 enum {
     CUT_CLIENTS, CUT_WHOLE_ONCE, CUT_WHOLE_REPEAT, CUT_MISSING, CUT_MISSING_CUT, CUT_MISSING_DOWN,
     CUT_MISSING_EARLY, CUT_SENT_WHILE_DOWN, CUT_OUT_DATA, CUT_OUT_TERM, CUT_OUT_ERROR, CUT_OUT_ABORT,
@@ -4107,6 +4110,7 @@ struct cut_watch {
     char *rx_ok;
     int in_frame;
     int paused;
+    int filler;
     int broken;
     int after_cut;
     int outside_run;
@@ -4123,6 +4127,12 @@ struct cut_watch {
     int64_t up_fs[CUT_WINDOWS];
     int windows;
     int down;
+    int64_t remote_on_fs[CUT_WINDOWS];
+    int64_t remote_off_fs[CUT_WINDOWS];
+    int remote_windows;
+    int remote;
+    int margin;
+    int64_t start_fs;
     unsigned char rx_buf[FRAME_MAX + 64];
     int rx_len;
     int rx_active;
@@ -4269,6 +4279,9 @@ void bd_model_cut_watch(int dir, int on)
         w->after_cut = 0;
         w->windows = 0;
         w->down = 0;
+        w->remote_windows = 0;
+        w->remote = 0;
+        w->paused = 0;
         w->rx_active = 0;
         w->rx_seen = 0;
         w->reports = 0;
@@ -4297,6 +4310,37 @@ void bd_model_cut_link(int dir, long long now, int down)
     } else if (!down && w->windows > 0) {
         w->up_fs[w->windows - 1] = now;
     }
+}
+
+// Remote fault state of the sending port, given on every change, with the cycles by which a change may show late
+void bd_model_cut_remote(int dir, long long now, int on, int margin)
+{
+    struct cut_watch *w = &cuts[dir];
+    w->margin = margin;
+    if (on == w->remote)
+        return;
+    w->remote = on;
+    if (on && w->remote_windows < CUT_WINDOWS) {
+        w->remote_on_fs[w->remote_windows] = now;
+        w->remote_off_fs[w->remote_windows] = -1;
+        w->remote_windows++;
+    } else if (!on && w->remote_windows > 0) {
+        w->remote_off_fs[w->remote_windows - 1] = now;
+    }
+}
+
+// IDLE words inside a frame cut it only while the sending port receives remote fault. The frame must have started
+// on the line before the fault ended, because the first frame after it can hold filler IDLE words at once.
+static int cut_by_remote(struct link *lk, struct cut_watch *w, int64_t t)
+{
+    int64_t slack = (int64_t)w->margin * lk->tx_period;
+    int64_t lag = (int64_t)CUT_REMOTE_LAG * lk->tx_period;
+    for (int k = 0; k < w->remote_windows; k++) {
+        int64_t off = w->remote_off_fs[k] < 0 ? INT64_MAX / 2 : w->remote_off_fs[k];
+        if (t >= w->remote_on_fs[k] - slack && t <= off + lag + slack && w->start_fs < off + slack)
+            return 1;
+    }
+    return 0;
 }
 
 // Spoil the lane number of one lane's marker in every marker codeword of a period, 0 to stop
@@ -4330,15 +4374,21 @@ static void cut_word(struct link *lk, int dir, struct codeword *cw, const uint16
         return;
     }
 
-    // IDLE words stand inside a frame only in the slot of word 1
+    // Skip IDLE words in the slot of word 1 and filler IDLE words, which the receiver removes from a frame. Only
+    // remote fault cuts a frame with IDLE words.
     if (type == T_IDLE) {
-        if (w->in_frame && !slot) {
-            w->count[CUT_IDLE_IN_FRAME] += !w->paused;
-            w->paused = 1;
-            w->cut_call = call;
+        if (w->in_frame && !slot && !w->paused) {
+            if (cut_by_remote(lk, w, word_fs(lk, cw, bit))) {
+                w->paused = 1;
+                w->cut_call = call;
+            } else if (!w->filler) {
+                w->count[CUT_IDLE_IN_FRAME]++;
+            }
+            w->filler = 1;
         }
         return;
     }
+    w->filler = 0;
     if (type == T_START) {
         w->outside_run = 0;
         if (w->in_frame)
@@ -4347,6 +4397,7 @@ static void cut_word(struct link *lk, int dir, struct codeword *cw, const uint16
         w->paused = 0;
         w->broken = 0;
         w->after_cut = 0;
+        w->start_fs = word_fs(lk, cw, bit);
         if (w->ack_watch) {
             uint64_t payload = msg_field(msg, first_ctrl ? bit + 4 : bit + 8, 56);
             uint64_t word = payload << 8 | (uint64_t)type;
@@ -4377,8 +4428,8 @@ static void cut_word(struct link *lk, int dir, struct codeword *cw, const uint16
     if (w->paused && !w->broken) {
         w->count[CUT_CONT_IDLE]++;
         w->broken = 1;
-        cut_report(dir, "%s word in cycle %lld continues a frame after IDLE words from cycle %lld", names[kind],
-                   (long long)call, (long long)w->cut_call);
+        cut_report(dir, "%s word in cycle %lld continues a frame after remote fault IDLE words from cycle %lld",
+                   names[kind], (long long)call, (long long)w->cut_call);
     }
     if (kind > 0) {
         w->term_whole = kind == 1 && !w->broken;
@@ -4586,6 +4637,10 @@ void bd_model_cut_finish(int dir, int margin, int account)
     for (int k = 0; k < w->windows && k < 32; k++)
         printf("cut watch %d: link down from cycle %lld to %lld\n", dir, (long long)cut_cycle(lk, w->down_fs[k]),
                w->up_fs[k] < 0 ? -1ll : (long long)cut_cycle(lk, w->up_fs[k]));
+    for (int k = 0; k < w->remote_windows && k < 32; k++)
+        printf("cut watch %d: remote fault from cycle %lld to %lld\n", dir,
+               (long long)cut_cycle(lk, w->remote_on_fs[k]),
+               w->remote_off_fs[k] < 0 ? -1ll : (long long)cut_cycle(lk, w->remote_off_fs[k]));
 }
 
 long long bd_model_cut_stat(int dir, int which)

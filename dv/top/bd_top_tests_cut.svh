@@ -53,6 +53,12 @@
     input longint now,
     input int down
   );
+  import "DPI-C" function void bd_model_cut_remote(
+    input int dir,
+    input longint now,
+    input int on,
+    input int margin
+  );
   import "DPI-C" function void bd_model_cut_rx_seg(
     input int dir,
     input int sop,
@@ -84,14 +90,18 @@
 
   // Give the model the link state of both ports, as the register block sees it
   always @(posedge clk_a)
-    if (cut_watching)
+    if (cut_watching) begin
       bd_model_cut_link(0, now_fs(), int'(u_port_a.bd_cdc_local_fault === 1'b1 ||
                                          u_port_a.bd_cdc_remote_fault === 1'b1));
+      bd_model_cut_remote(0, now_fs(), int'(u_port_a.bd_cdc_remote_fault === 1'b1), CUT_MARGIN);
+    end
 
   always @(posedge clk_b)
-    if (cut_watching)
+    if (cut_watching) begin
       bd_model_cut_link(1, now_fs(), int'(u_port_b.bd_cdc_local_fault === 1'b1 ||
                                          u_port_b.bd_cdc_remote_fault === 1'b1));
+      bd_model_cut_remote(1, now_fs(), int'(u_port_b.bd_cdc_remote_fault === 1'b1), CUT_MARGIN);
+    end
 
   // Pass the frames that B's client receives to the watch of A's line
   always @(posedge clk_b) begin
@@ -190,11 +200,11 @@
     drops = drop1 - drop0;
     outside = bd_model_cut_stat(dir, CUT_OUT_DATA) + bd_model_cut_stat(dir, CUT_OUT_TERM) +
         bd_model_cut_stat(dir, CUT_OUT_ERROR) + bd_model_cut_stat(dir, CUT_OUT_ABORT);
-    $display("[%0d] %s line: %0d link falls, %0d whole frames, frames cut by FAULT %0d, by IDLE %0d, by START %0d",
+    $display("[%0d] %s line: %0d link falls, %0d whole frames, frames cut by FAULT %0d, by IDLE %0d, by START %0d; %0d filler IDLE runs inside a frame",
              cycle, port, bd_model_cut_stat(dir, CUT_WINDOWS_SEEN), bd_model_cut_stat(dir, CUT_WHOLE_FRAMES),
              bd_model_cut_stat(dir, CUT_BY_FAULT), bd_model_cut_stat(dir, CUT_BY_IDLE),
-             bd_model_cut_stat(dir, CUT_BY_START));
-    $display("[%0d] %s line: words outside a frame: %0d data, %0d TERM, %0d ERROR, %0d ABORT; frames continued after FAULT words %0d, after IDLE words %0d",
+             bd_model_cut_stat(dir, CUT_BY_START), bd_model_cut_stat(dir, CUT_IDLE_IN_FRAME));
+    $display("[%0d] %s line: words outside a frame: %0d data, %0d TERM, %0d ERROR, %0d ABORT; frames continued after FAULT words %0d, after remote fault IDLE words %0d",
              cycle, port, bd_model_cut_stat(dir, CUT_OUT_DATA), bd_model_cut_stat(dir, CUT_OUT_TERM),
              bd_model_cut_stat(dir, CUT_OUT_ERROR), bd_model_cut_stat(dir, CUT_OUT_ABORT),
              bd_model_cut_stat(dir, CUT_CONT_FAULT), bd_model_cut_stat(dir, CUT_CONT_IDLE));
