@@ -514,6 +514,7 @@ module bd_port (
   wire [              BD_MTX_CLASSES_W-1:0] bd_llr_tx_class;
   wire [                   BD_MTX_SEGS-1:0] bd_llr_tx_ts_req;
   wire [                 BD_MTX_TAGS_W-1:0] bd_llr_tx_ts_tag;
+  wire                                      bd_llr_tx_link;
   wire [                 BD_MTX_SEQS_W-1:0] bd_llr_seq;
   wire [              BD_MTX_REPLAYS_W-1:0] bd_llr_replay;
   wire                                      bd_llr_abort;
@@ -711,6 +712,7 @@ module bd_port (
       .bd_cdc_remote_fault(bd_cdc_remote_fault),
       .bd_llr_seq         (bd_llr_seq),
       .bd_llr_replay      (bd_llr_replay),
+      .bd_llr_tx_link     (bd_llr_tx_link),
       .bd_llr_abort       (bd_llr_abort),
       .bd_llr_ack         (bd_llr_ack),
       .bd_llr_ack_valid   (bd_llr_ack_valid),
@@ -1141,6 +1143,10 @@ module bd_port (
       .cfg_llr_refresh       (cfg_llr_refresh),
       .link_up               (bd_cdc_link_up),
       .bd_cdc_remote_fault   (bd_cdc_remote_fault),
+      .tx_valid              (tx_valid),
+      .tx_ready              (tx_ready),
+      .tx_sop                (tx_sop),
+      .tx_eop                (tx_eop),
       .bd_cbf_tx_valid       (bd_cbf_tx_valid),
       .bd_cbf_tx_data        (bd_cbf_tx_data),
       .bd_cbf_tx_sop         (bd_cbf_tx_sop),
@@ -1160,6 +1166,7 @@ module bd_port (
       .bd_llr_tx_class       (bd_llr_tx_class),
       .bd_llr_tx_ts_req      (bd_llr_tx_ts_req),
       .bd_llr_tx_ts_tag      (bd_llr_tx_ts_tag),
+      .bd_llr_tx_link        (bd_llr_tx_link),
       .bd_llr_seq            (bd_llr_seq),
       .bd_llr_replay         (bd_llr_replay),
       .bd_llr_abort          (bd_llr_abort),

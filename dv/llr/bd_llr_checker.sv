@@ -9,6 +9,9 @@ module bd_llr_checker (
     // client TX handshake
     input logic bd_cbf_tx_valid,
     input logic bd_llr_tx_ready,
+    input logic client_hand,
+    input logic client_open,
+    input logic ready_link,
     // MAC TX handshake
     input logic bd_llr_tx_valid,
     input logic bd_mtx_tx_ready,
@@ -126,6 +129,11 @@ module bd_llr_checker (
 
   a_one_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(tx_store && tx_read));
+
+  // With retry off, a client beat with no frame open is taken only for the link
+  a_hand_link_up :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !retry_on && client_hand && !client_open |-> ready_link);
 
   a_no_client_in_replay :
   assert property (@(posedge clk) disable iff (!rst_n) tx_read |-> !bd_llr_tx_ready);

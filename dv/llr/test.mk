@@ -12,7 +12,7 @@ LLR_SOURCES := $(shell cat rtl/llr/llr.f 2>/dev/null) $(LLR_CHECKER) dv/llr/tb_l
 LLR_DEPS := $(LLR_SOURCES) dv/llr/bd_llr_model.svh dv/llr/tb_llr_tests.svh dv/llr/test.mk \
 	$(wildcard rtl/include/*.vh)
 
-.PHONY: test-llr $(addprefix test-llr-,$(LLR_CASES))
+.PHONY: test-llr $(addprefix test-llr-,$(LLR_CASES)) test-llr-link_fall_queue
 
 $(LLR_OUT)/obj/Vtb_llr: $(LLR_DEPS) dv/llr/bd_llr_cover.sv
 	@mkdir -p $(LLR_OUT)
@@ -35,10 +35,29 @@ $(addprefix test-llr-,$(LLR_CASES)): test-llr-%: $(LLR_OUT)/obj/Vtb_llr
 	fi; \
 	exit $$status
 
+# The link flag of each beat and the ready after a link fall, from the client bus
+# through a model of the credit unit output register to the MAC
+LLR_LINK_SOURCES := $(shell cat rtl/llr/llr.f 2>/dev/null) dv/llr/tb_llr_link.sv
+
+$(LLR_OUT)/link/Vtb_llr_link: $(LLR_LINK_SOURCES) dv/llr/test.mk $(wildcard rtl/include/*.vh)
+	@mkdir -p $(LLR_OUT)/link
+	@echo "test-llr-link_fall_queue: building with Verilator"
+	verilator --binary --timing --assert --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+	  -Irtl/include --timescale 1ns/1ps --top-module tb_llr_link -Mdir $(LLR_OUT)/link/obj \
+	  -o ../Vtb_llr_link --build-jobs 2 -MAKEFLAGS OPT_FAST=-O1 $(LLR_LINK_SOURCES) \
+	  > $(LLR_OUT)/link/build.log 2>&1 || \
+	  { tail -40 $(LLR_OUT)/link/build.log; echo "FAIL test-llr-link_fall_queue: build failed"; exit 1; }
+
+test-llr-link_fall_queue: $(LLR_OUT)/link/Vtb_llr_link
+	@echo "test-llr-link_fall_queue: $< +verilator+seed+$(LLR_SEED)"
+	@$< +verilator+rand+reset+2 +verilator+seed+$(LLR_SEED) > $(LLR_OUT)/link/run.log 2>&1; \
+	status=$$?; cat $(LLR_OUT)/link/run.log; \
+	grep -q '^PASS llr link_fall_queue' $(LLR_OUT)/link/run.log && [ $$status -eq 0 ]
+
 # A failing case listed in the known issues is reported and not counted
-test-llr: $(LLR_OUT)/obj/Vtb_llr
+test-llr: $(LLR_OUT)/obj/Vtb_llr $(LLR_OUT)/link/Vtb_llr_link
 	@pass=0; fail=0; known=0; \
-	for c in $(LLR_CASES); do \
+	for c in $(LLR_CASES) link_fall_queue; do \
 	  if $(MAKE) --no-print-directory test-llr-$$c > $(LLR_OUT)/$$c.out 2>&1; then pass=$$((pass+1)); \
 	  elif grep -q "^test-llr-$$c " dv/known_issues.txt; then known=$$((known+1)); \
 	    echo "KNOWN test-llr-$$c: $$(grep "^test-llr-$$c " dv/known_issues.txt | cut -d' ' -f2-)"; \

@@ -62,6 +62,9 @@ module tb_mtx;
   wire slot_owed;
   reg link_up;
   wire link_in = link_up && !fall_down;
+  // Flag each beat with the link as the retry unit does with retry on
+  reg link_flag;
+  always @(posedge clk) link_flag <= link_in;
   reg [79:0] time_now;
   reg [31:0] time_incr;
   reg [95:0] time_draw;
@@ -119,6 +122,7 @@ module tb_mtx;
       .bd_cdc_remote_fault(1'b0),
       .bd_llr_seq         (cur[1335:1240]),
       .bd_llr_replay      (cur[1351:1336]),
+      .bd_llr_tx_link     (link_flag),
       .bd_llr_abort       (llr_abort),
       .bd_llr_ack         (llr_ack),
       .bd_llr_ack_valid   (llr_ack_valid),

@@ -13,6 +13,9 @@ module bd_llr_tx_props (
     input logic [ 7:0] init_ack_epoch,
     input logic        init_sent,
     input logic        init_ack_sent,
+    input logic        tx_valid,
+    input logic [ 7:0] tx_sop,
+    input logic [ 7:0] tx_eop,
     input logic        bd_cbf_tx_valid,
     input logic [ 7:0] bd_cbf_tx_sop,
     input logic [ 7:0] bd_cbf_tx_eop,
@@ -85,6 +88,7 @@ module bd_llr_tx_props (
   logic [23:0] bd_llr_tx_class;
   logic [7:0] bd_llr_tx_ts_req;
   logic [127:0] bd_llr_tx_ts_tag;
+  logic bd_llr_tx_link;
   logic [95:0] bd_llr_seq;
   logic [15:0] bd_llr_replay;
   logic bd_llr_abort;
@@ -101,6 +105,10 @@ module bd_llr_tx_props (
       .session_start         (tx_start),
       .session_drop          (drop && retry_on),
       .cfg_llr_replay_timeout(cfg_llr_replay_timeout),
+      .tx_valid              (tx_valid),
+      .tx_ready              (bd_llr_tx_ready),
+      .tx_sop                (tx_sop),
+      .tx_eop                (tx_eop),
       .bd_cbf_tx_valid       (bd_cbf_tx_valid),
       .bd_cbf_tx_data        (1024'd0),
       .bd_cbf_tx_sop         (bd_cbf_tx_sop),
@@ -120,6 +128,7 @@ module bd_llr_tx_props (
       .bd_llr_tx_class       (bd_llr_tx_class),
       .bd_llr_tx_ts_req      (bd_llr_tx_ts_req),
       .bd_llr_tx_ts_tag      (bd_llr_tx_ts_tag),
+      .bd_llr_tx_link        (bd_llr_tx_link),
       .bd_llr_seq            (bd_llr_seq),
       .bd_llr_replay         (bd_llr_replay),
       .bd_llr_abort          (bd_llr_abort),

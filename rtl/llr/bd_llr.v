@@ -12,6 +12,10 @@ module bd_llr (
     cfg_llr_refresh,
     link_up,
     bd_cdc_remote_fault,
+    tx_valid,
+    tx_ready,
+    tx_sop,
+    tx_eop,
     bd_cbf_tx_valid,
     bd_cbf_tx_data,
     bd_cbf_tx_sop,
@@ -31,6 +35,7 @@ module bd_llr (
     bd_llr_tx_class,
     bd_llr_tx_ts_req,
     bd_llr_tx_ts_tag,
+    bd_llr_tx_link,
     bd_llr_seq,
     bd_llr_replay,
     bd_llr_abort,
@@ -120,6 +125,12 @@ module bd_llr (
   input wire link_up;
   input wire bd_cdc_remote_fault;
 
+  // Client TX hand-over, watched
+  input wire tx_valid;
+  input wire tx_ready;
+  input wire [BD_LLR_SEGS-1:0] tx_sop;
+  input wire [BD_LLR_SEGS-1:0] tx_eop;
+
   // TX from the credit unit
   input wire bd_cbf_tx_valid;
   input wire [BD_WORDS_W-1:0] bd_cbf_tx_data;
@@ -142,6 +153,7 @@ module bd_llr (
   output wire [BD_LLR_CLASS_BUS_W-1:0] bd_llr_tx_class;
   output wire [BD_LLR_SEGS-1:0] bd_llr_tx_ts_req;
   output wire [BD_LLR_TAG_BUS_W-1:0] bd_llr_tx_ts_tag;
+  output wire bd_llr_tx_link;
   output wire [BD_LLR_SEQ_BUS_W-1:0] bd_llr_seq;
   output wire [BD_LLR_REPLAY_BUS_W-1:0] bd_llr_replay;
   output wire bd_llr_abort;
@@ -411,6 +423,10 @@ module bd_llr (
       .session_start         (tx_start),
       .session_drop          (drop && retry_on),
       .cfg_llr_replay_timeout(cfg_llr_replay_timeout),
+      .tx_valid              (tx_valid),
+      .tx_ready              (tx_ready),
+      .tx_sop                (tx_sop),
+      .tx_eop                (tx_eop),
       .bd_cbf_tx_valid       (bd_cbf_tx_valid),
       .bd_cbf_tx_data        (bd_cbf_tx_data),
       .bd_cbf_tx_sop         (bd_cbf_tx_sop),
@@ -430,6 +446,7 @@ module bd_llr (
       .bd_llr_tx_class       (bd_llr_tx_class),
       .bd_llr_tx_ts_req      (bd_llr_tx_ts_req),
       .bd_llr_tx_ts_tag      (bd_llr_tx_ts_tag),
+      .bd_llr_tx_link        (bd_llr_tx_link),
       .bd_llr_seq            (bd_llr_seq),
       .bd_llr_replay         (bd_llr_replay),
       .bd_llr_abort          (bd_llr_abort),

@@ -9,6 +9,10 @@ module bd_llr_tx (
     session_start,
     session_drop,
     cfg_llr_replay_timeout,
+    tx_valid,
+    tx_ready,
+    tx_sop,
+    tx_eop,
     bd_cbf_tx_valid,
     bd_cbf_tx_data,
     bd_cbf_tx_sop,
@@ -28,6 +32,7 @@ module bd_llr_tx (
     bd_llr_tx_class,
     bd_llr_tx_ts_req,
     bd_llr_tx_ts_tag,
+    bd_llr_tx_link,
     bd_llr_seq,
     bd_llr_replay,
     bd_llr_abort,
@@ -52,7 +57,7 @@ module bd_llr_tx (
 
   localparam integer NACKS = BD_LLR_MSGS + 1;
   localparam integer Q_W = BD_WORDS_W + 3 * BD_LLR_SEGS + BD_LLR_EMPTY_BUS_W + BD_LLR_CLASS_BUS_W
-      + BD_LLR_SEGS + BD_LLR_TAG_BUS_W + BD_LLR_SEQ_BUS_W + BD_LLR_REPLAY_BUS_W;
+      + BD_LLR_SEGS + BD_LLR_TAG_BUS_W + BD_LLR_SEQ_BUS_W + BD_LLR_REPLAY_BUS_W + 1;
   localparam [BD_LLR_START_CNT_W-1:0] STARTS_NONE = 0;
   localparam [BD_LLR_START_CNT_W-1:0] STARTS_BOTH = BD_LLR_STARTS[BD_LLR_START_CNT_W-1:0];
   localparam [BD_LLR_QCNT_W:0] QUEUE_LAST = BD_LLR_QUEUE_DEPTH[BD_LLR_QCNT_W:0] - 1'b1;
@@ -65,6 +70,10 @@ module bd_llr_tx (
   input wire session_start;
   input wire session_drop;
   input wire [BD_LLR_TIMEOUT_W-1:0] cfg_llr_replay_timeout;
+  input wire tx_valid;
+  input wire tx_ready;
+  input wire [BD_LLR_SEGS-1:0] tx_sop;
+  input wire [BD_LLR_SEGS-1:0] tx_eop;
   input wire bd_cbf_tx_valid;
   input wire [BD_WORDS_W-1:0] bd_cbf_tx_data;
   input wire [BD_LLR_SEGS-1:0] bd_cbf_tx_sop;
@@ -84,6 +93,7 @@ module bd_llr_tx (
   output wire [BD_LLR_CLASS_BUS_W-1:0] bd_llr_tx_class;
   output wire [BD_LLR_SEGS-1:0] bd_llr_tx_ts_req;
   output wire [BD_LLR_TAG_BUS_W-1:0] bd_llr_tx_ts_tag;
+  output wire bd_llr_tx_link;
   output wire [BD_LLR_SEQ_BUS_W-1:0] bd_llr_seq;
   output wire [BD_LLR_REPLAY_BUS_W-1:0] bd_llr_replay;
   output reg bd_llr_abort;
@@ -115,6 +125,24 @@ module bd_llr_tx (
 
   // Client beat
   wire accept = bd_cbf_tx_valid && bd_llr_tx_ready;
+
+  // Client frame position at the hand-over, one cycle ahead of the credit unit
+  // output. With retry off, the frame open when the link falls may be finished,
+  // and ready falls in the cycle after its last beat is handed over. A beat that
+  // ends that frame can start the next, so the frame position alone would keep
+  // ready up for the whole drop.
+  reg hand_open;
+  reg finish_open;
+  wire hand = tx_valid && tx_ready;
+  wire hand_open_next = hand ? bd_llr_open_after(hand_open, tx_sop, tx_eop) : hand_open;
+  wire finish_open_next = link_ok ? hand_open_next : (finish_open && !(hand && (|tx_eop)));
+
+  // Link state behind the ready of this cycle, carried with each beat to the
+  // MAC. The credit unit output register loads whenever ready is up, so the
+  // flag of the beat it holds is loaded alongside.
+  reg ready_link;
+  reg cbf_link;
+
   // Segments of a client frame whose head was discarded at a drop stay discarded
   // up to its end, even when the session is back up by then
   reg client_drop;
@@ -371,8 +399,9 @@ module bd_llr_tx (
   wire [Q_W-1:0] head;
   wire [BD_LLR_SEGS-1:0] head_sop = head[BD_WORDS_W+:BD_LLR_SEGS];
   wire [BD_LLR_SEGS-1:0] head_eop = head[BD_WORDS_W+BD_LLR_SEGS+:BD_LLR_SEGS];
-  wire [BD_LLR_SEQ_BUS_W-1:0] head_seq = head[Q_W-BD_LLR_REPLAY_BUS_W-BD_LLR_SEQ_BUS_W+:BD_LLR_SEQ_BUS_W];
-  wire [BD_LLR_REPLAY_BUS_W-1:0] head_replay = head[Q_W-BD_LLR_REPLAY_BUS_W+:BD_LLR_REPLAY_BUS_W];
+  wire [BD_LLR_SEQ_BUS_W-1:0] head_seq = head[Q_W-1-BD_LLR_REPLAY_BUS_W-BD_LLR_SEQ_BUS_W+:BD_LLR_SEQ_BUS_W];
+  wire [BD_LLR_REPLAY_BUS_W-1:0] head_replay = head[Q_W-1-BD_LLR_REPLAY_BUS_W+:BD_LLR_REPLAY_BUS_W];
+  wire head_link = head[Q_W-1];
   reg [BD_LLR_SEG_W-1:0] head_start_seg[0:1];
   reg [BD_LLR_START_CNT_W-1:0] head_start_count;
 
@@ -416,6 +445,7 @@ module bd_llr_tx (
 
   // Output queue
   wire [Q_W-1:0] live_entry = {
+    cbf_link,
     {BD_LLR_REPLAY_BUS_W{1'b0}},
     live_seq,
     bd_cbf_tx_ts_tag,
@@ -428,6 +458,7 @@ module bd_llr_tx (
     bd_cbf_tx_data
   };
   wire [Q_W-1:0] replay_beat = {
+    1'b1,
     rp_replay,
     rp_seq,
     rp_tag,
@@ -471,6 +502,10 @@ module bd_llr_tx (
   assign bd_llr_seq = head_seq;
   assign bd_llr_replay = head_replay;
 
+  // With retry on, the MAC judges a beat by the link as it takes it, because a
+  // link fall ends the session and flushes the queue
+  assign bd_llr_tx_link = retry_on ? link_ok : head_link;
+
   // Frame open toward the MAC, closed by ABORT on a replay or a drop
   wire line_open_taken = take ? bd_llr_open_after(line_open, head_sop, head_eop) : line_open;
 
@@ -495,7 +530,7 @@ module bd_llr_tx (
   reg ready_next;
 
   always @(*) begin
-    if (!retry_on) ready_next = (queue_after <= QUEUE_LAST) && (link_ok || client_open_next);
+    if (!retry_on) ready_next = (queue_after <= QUEUE_LAST) && (link_ok || finish_open_next);
     else if (!session_up || session_drop) ready_next = 1'b0;
     else
       ready_next = !trigger && !replay_table && !run_next && window_room && buffer_room && queue_room;
@@ -519,6 +554,10 @@ module bd_llr_tx (
       timeout_count <= {BD_LLR_TIMEOUT_W{1'b0}};
       client_open <= 1'b0;
       client_drop <= 1'b0;
+      hand_open <= 1'b0;
+      finish_open <= 1'b0;
+      ready_link <= 1'b0;
+      cbf_link <= 1'b0;
       line_open <= 1'b0;
       replay_table <= 1'b0;
       replay_table_bank <= 1'b0;
@@ -534,7 +573,11 @@ module bd_llr_tx (
       bd_llr_tx_ready <= ready_next;
       client_open <= client_open_next;
       client_drop <= client_drop_next;
-      seq_next <= seq_after;
+      hand_open <= hand_open_next;
+      finish_open <= finish_open_next;
+      ready_link <= link_ok;
+      if (bd_llr_tx_ready) cbf_link <= ready_link;
+      seq_next  <= seq_after;
       write_ptr <= write_ptr_after;
 
       // ACK and timeout

@@ -23,6 +23,7 @@ module bd_mtx (
     bd_cdc_remote_fault,
     bd_llr_seq,
     bd_llr_replay,
+    bd_llr_tx_link,
     bd_llr_abort,
     bd_llr_ack,
     bd_llr_ack_valid,
@@ -85,6 +86,7 @@ module bd_mtx (
   // retry unit
   input wire [BD_MTX_SEQS_W-1:0] bd_llr_seq;
   input wire [BD_MTX_REPLAYS_W-1:0] bd_llr_replay;
+  input wire bd_llr_tx_link;
   input wire bd_llr_abort;
   input wire [BD_SEQ_W-1:0] bd_llr_ack;
   input wire bd_llr_ack_valid;
@@ -157,6 +159,7 @@ module bd_mtx (
       .tx_ts_tag            (tx_ts_tag),
       .bd_llr_seq           (bd_llr_seq),
       .bd_llr_replay        (bd_llr_replay),
+      .bd_llr_tx_link       (bd_llr_tx_link),
       .link_up              (link_up),
       .bd_cdc_remote_fault  (bd_cdc_remote_fault),
       .bd_llr_abort         (bd_llr_abort),

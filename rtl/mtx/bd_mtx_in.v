@@ -15,6 +15,7 @@ module bd_mtx_in (
     tx_ts_tag,
     bd_llr_seq,
     bd_llr_replay,
+    bd_llr_tx_link,
     link_up,
     bd_cdc_remote_fault,
     bd_llr_abort,
@@ -64,6 +65,7 @@ module bd_mtx_in (
   input wire [BD_MTX_TAGS_W-1:0] tx_ts_tag;
   input wire [BD_MTX_SEQS_W-1:0] bd_llr_seq;
   input wire [BD_MTX_REPLAYS_W-1:0] bd_llr_replay;
+  input wire bd_llr_tx_link;
 
   // link state and requests
   input wire link_up;
@@ -98,9 +100,9 @@ module bd_mtx_in (
 
   // Skid buffer of one beat. Ready drops for a cycle whenever a beat is held,
   // so the buffer empties after every stall instead of adding a cycle to each
-  // beat for as long as the client keeps sending. The link state of the take
-  // is held with the beat, because a frame is judged by the link as it was
-  // when the client handed it over, not when it leaves the buffer.
+  // beat for as long as the client keeps sending. The link flag of the beat is
+  // held with it, because a frame is judged by the link as it was when the
+  // client handed it over, not when it leaves the buffer.
   reg                      buf_full;
   reg                      buf_link;
   reg  [BD_MTX_BEAT_W-1:0] buf_beat;
@@ -161,11 +163,12 @@ module bd_mtx_in (
   wire    sel_valid = (buf_full | accept) & bd_mtx_space_ok & ~abort_block;
 
   // Track link state and client frame position. Ready follows the link flag
-  // of the cycle it opens, so a beat with no frame open is taken only while
-  // the flag that judges it is up.
+  // of the cycle it opens, so beats wait upstream while the link is down. A
+  // frame start is judged by the flag that comes with its beat, which holds
+  // the link state of the cycle in which the client handed the beat over.
   reg     link_ok;
   wire    link_next = link_up & ~bd_cdc_remote_fault;
-  wire    sel_link = buf_full ? buf_link : link_ok;
+  wire    sel_link = buf_full ? buf_link : bd_llr_tx_link;
   reg     client_in_frame;
   reg     client_in_frame_next;
   integer c;
@@ -195,7 +198,7 @@ module bd_mtx_in (
       finish_open     <= 1'b0;
     end else begin
       buf_full        <= buf_full_next;
-      buf_link        <= push ? link_ok : buf_link;
+      buf_link        <= push ? bd_llr_tx_link : buf_link;
       link_ok         <= link_next;
       client_in_frame <= client_in_frame_next;
       finish_open     <= finish_open_next;
