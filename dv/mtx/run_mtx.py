@@ -27,7 +27,7 @@ NACK_SLOT_BEATS = 8
 # Slot beats further apart than this belong to separate bursts
 SLOT_GAP = 12
 # Cycles of notice that the PCS gives before the slot request of a NACK rises
-SLOT_NOTICE = 8
+SLOT_NOTICE = ref.include_constants('bd_pcs.vh')['BD_PCS_NACK_NOTICE']
 
 
 def sizes_uniform(lo, hi):

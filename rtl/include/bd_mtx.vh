@@ -97,6 +97,11 @@ localparam integer BD_MTX_SHARE_W = 2;
 // From this slot debt on, a credit count no longer forces a slot beat
 localparam [7:0] BD_MTX_SLOT_OWED = 8'd16;
 
+// SLOT words held back from admission: added in each cycle of a NACK notice,
+// and the most held at any time
+localparam integer BD_MTX_SLOT_RAMP = 4;
+localparam integer BD_MTX_SLOT_CAP = 24;
+
 // Start word payload from word bit 8: sequence, class, replay count, check
 localparam integer BD_MTX_START_BITS_W = 48;
 localparam integer BD_MTX_START_USED_W = 17;

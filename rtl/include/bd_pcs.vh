@@ -14,7 +14,7 @@ localparam integer BD_PCS_NACK_PLACED_W = 3;
 localparam integer BD_PCS_FAULT_HOLD = 8;
 
 // Cycles of notice to the MAC before the slot request of a NACK
-localparam integer BD_PCS_NACK_NOTICE = 8;
+localparam integer BD_PCS_NACK_NOTICE = 12;
 localparam integer BD_PCS_NOTICE_CNT_W = 4;
 
 // A bypass verdict comes 2 to 4 cycles after the first beat of its codeword

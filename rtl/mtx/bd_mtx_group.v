@@ -296,21 +296,35 @@ module bd_mtx_group (
 
   // Reserve the SLOT words of a NACK against the admission room. A NACK holds
   // the request through eight slot beats, each of which takes four words less
-  // from the buffer, so a frame admitted at the full room would wait up to two
-  // beats longer. The PCS gives notice of a NACK some cycles before its
-  // request rises, and the full 32 words are reserved from then on, so frames
-  // taken just before the request do not wait behind its slot beats. The MAC
-  // cannot tell a NACK from a one-beat request, so every request reserves 32
-  // words, less four a cycle after each slot beat.
-  reg [BD_MTX_OFF_W-1:0] slot_left;
-  assign bd_mtx_slot_room = bd_pcs_slot_req ? slot_left :
-      (SLOT_ROOM_FULL & {BD_MTX_OFF_W{bd_pcs_slot_notice}});
+  // from the buffer, so a frame admitted at the full room would wait longer.
+  // Only the slot beats ahead of a frame's START delay it, and at most six of
+  // them pass before a START admitted at the full room leaves, so no more than
+  // 24 words are held back. The reservation rises by four words in each cycle
+  // of the notice that the PCS gives before the request. Holding back more, or
+  // all of it at once, left the word buffer too short to cover the three stages
+  // in front of it, so it sent filler IDLE words while the client's frames
+  // waited upstream. The MAC cannot tell a NACK from a one-beat request, so
+  // every request reserves its words, less four a cycle after each slot beat.
+  localparam [BD_MTX_OFF_W-1:0] SLOT_RAMP = BD_MTX_SLOT_RAMP[BD_MTX_OFF_W-1:0];
+  localparam [BD_MTX_OFF_W-1:0] SLOT_CAP = BD_MTX_SLOT_CAP[BD_MTX_OFF_W-1:0];
+  reg  [BD_MTX_OFF_W-1:0] slot_left;
+  reg  [BD_MTX_OFF_W-1:0] notice_room;
+  wire [BD_MTX_OFF_W-1:0] request_room = (slot_left > SLOT_CAP) ? SLOT_CAP : slot_left;
+  assign bd_mtx_slot_room = bd_pcs_slot_req ? request_room :
+      (notice_room & {BD_MTX_OFF_W{bd_pcs_slot_notice}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) slot_left <= SLOT_ROOM_FULL;
     else if (!bd_pcs_slot_req) slot_left <= SLOT_ROOM_FULL;
     else if (bd_mtx_slot_debt && (slot_left != {BD_MTX_OFF_W{1'b0}}))
       slot_left <= slot_left - SLOT_BEAT_WORDS;
+  end
+
+  // Raise the notice reservation step by step up to the cap
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) notice_room <= SLOT_RAMP;
+    else if (!bd_pcs_slot_notice) notice_room <= SLOT_RAMP;
+    else if (notice_room < SLOT_CAP) notice_room <= notice_room + SLOT_RAMP;
   end
 
   // Pick the two frame ends of the beat. The client bus carries at most two
