@@ -42,17 +42,17 @@ module bd_pcs_tx_checker (
   a_beat_lat : assert property (bd_pcs_req |-> ##3 valid_s1);
   a_s1_only : assert property (valid_s1 |-> $past(req_d2));
 
-  // A NACK's slot request follows exactly eight cycles of notice, and the
+  // A NACK's slot request follows exactly NACK_NOTICE cycles of notice, and the
   // notice ends as the request rises
   int notice_run = 0;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) notice_run <= 0;
     else if (!bd_pcs_slot_notice) notice_run <= 0;
-    else if (notice_run < 15) notice_run <= notice_run + 1;
+    else if (notice_run < 31) notice_run <= notice_run + 1;
   end
 
-  a_notice_lead : assert property (nack_start |-> bd_pcs_slot_notice && notice_run == 7);
-  a_notice_fixed : assert property (notice_run <= 8);
+  a_notice_lead : assert property (nack_start |-> bd_pcs_slot_notice && notice_run == NACK_NOTICE - 1);
+  a_notice_fixed : assert property (notice_run <= NACK_NOTICE);
   a_notice_request : assert property (nack_start && !link_down |=> bd_pcs_slot_req && !bd_pcs_slot_notice);
   a_notice_idle : assert property (bd_pcs_slot_notice |-> nack_left == 6'd0);
 

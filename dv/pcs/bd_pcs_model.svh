@@ -1,5 +1,8 @@
 // Reference model of the block code
 
+// Cycles of slot notice before a NACK's slot request, from the line format specification
+localparam int NACK_NOTICE = 12;
+
 localparam int MDL_MK_PERIOD = 4;
 localparam bit [63:0] MDL_POISON_WORD = 64'h103;
 

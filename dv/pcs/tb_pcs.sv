@@ -559,15 +559,15 @@ module tb_pcs;
       end
       if (bd_pcs_slot_req && !slot_req_d1) begin
         slot_rises++;
-        if (notice_run >= 8) slot_rises_noticed++;
+        if (notice_run >= NACK_NOTICE) slot_rises_noticed++;
       end
       if (bd_pcs_slot_notice) begin
         notice_run++;
         notice_cycles++;
       end else begin
         if (notice_run > 0 && cyc - down_at > 2) begin
-          check(notice_run == 8 && bd_pcs_slot_req,
-                $sformatf("NACK notice held 8 cycles until the slot request rises (%0d cycles, request %0d)", notice_run,
+          check(notice_run == NACK_NOTICE && bd_pcs_slot_req,
+                $sformatf("NACK notice held %0d cycles until the slot request rises (%0d cycles, request %0d)", NACK_NOTICE, notice_run,
                           bd_pcs_slot_req));
           notice_done = 1;
           notices++;
@@ -1103,6 +1103,7 @@ module tb_pcs;
 
   // NACKs put straight into the raw line, by the lane cycle that completes their word 1
   int snoop_inject = 0;
+  bit [7:0] snoop_event_base = 8'd200;
   bit [47:0] inj_cycle_msgs[int][$];
   int inj_cycle_lines[int][$];
   bit inj_known[bit [47:0]];
@@ -1266,7 +1267,9 @@ module tb_pcs;
 
         // Put NACKs with different loss-event numbers into word 1 of the four blocks
         if (snoop_inject > 0) begin
-          automatic bit [7:0] event_base = 8'($urandom);
+          // Keep the numbers of neighbouring beats within 127 of each other, because a lane
+          // cycle can take words of two beats and numbers further apart have no newest
+          automatic bit [7:0] event_base = snoop_event_base + 8'($urandom_range(0, 40));
           automatic int order[4] = '{1, 3, 2, 4};
           order.shuffle();
           for (int q = 0; q < 4; q++) begin
@@ -1281,6 +1284,7 @@ module tb_pcs;
             beat[257*q+:257] = scrambled_block(w, c, t.ks[q]);
             note_injected(base, r, data);
           end
+          snoop_event_base = snoop_event_base + 8'd8;
           snoop_inject--;
         end
 
