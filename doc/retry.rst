@@ -145,7 +145,7 @@ cycle, so one count follows another after three cycles at the earliest.
 
 The PCS takes a NACK even while its queue is full, because back-to-back frames
 can leave no IDLE word for a long time. A NACK waits only for the copies of the
-previous NACK, which take at most eight beats, and then for the 8 cycles of
+previous NACK, which take at most eight beats, and then for the 12 cycles of
 notice that the PCS gives the MAC before it raises the slot request (Messages in
 the line format specification). The PCS holds the slot request
 until the beats that the MAC has formed with slots cover every remaining NACK

@@ -294,10 +294,13 @@ for slots: the MAC places a SLOT word at word 1 of every block (words 1, 5, 9 an
 The PCS fills slots with messages and turns unused ones into IDLE. A NACK is sent
 in word 1 of 32 successive blocks, so that 15 symbol errors in a codeword cannot
 hit every copy, and the receiver acts on the first good copy. The PCS gives the
-MAC notice (``bd_pcs_slot_notice``) for exactly 8 cycles before the slot request
-of a NACK and raises the request as the notice ends, so that the MAC can keep
-room for the 32 SLOT words and a frame taken just before the request does not
-wait behind them. The copies of the NACK follow the notice.
+MAC notice (``bd_pcs_slot_notice``) for exactly 12 cycles before the slot request
+of a NACK and raises the request as the notice ends. The MAC holds back admission
+room for the SLOT words from the start of the notice, 4 words more in each cycle
+up to 24, so that a frame taken just before the request does not wait behind
+them. 24 words cover the slot beats that can pass ahead of a START admitted at
+the full room, and a larger step would drain the MAC's word buffer into filler
+IDLE words. The copies of the NACK follow the notice.
 
 The MAC receiver takes the first MSG word of each block and drops and counts
 every later one in the same block, which gives it a capacity of four messages a
