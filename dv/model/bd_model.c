@@ -1156,13 +1156,14 @@ static void check_tx_frame(struct link *lk, int dir, struct line_frame *lf)
             if (memcmp(lf->bytes, later->bytes, (size_t)(later->len < later_len ? later->len : later_len)))
                 continue;
             later->header_call = lf->header_call;
-            if (j > lk->client_checked && lk->tx_period > 0) {
-                struct client_frame *gone = &lk->client[lk->client_checked % MAX_FRAMES];
+            // The line holds client frame j, so frames index to j - 1 are missing from it
+            if (lk->tx_period > 0) {
+                struct client_frame *gone = &lk->client[index % MAX_FRAMES];
                 printf("model dir %d: client frames %d to %d not on the line, handed over from cycle %lld to %lld\n",
-                       dir, lk->client_checked, j - 1, (long long)(gone->time / lk->tx_period),
+                       dir, index, j - 1, (long long)(gone->time / lk->tx_period),
                        (long long)(lk->client[(j - 1) % MAX_FRAMES].time / lk->tx_period));
             }
-            lk->client_skipped += j - lk->client_checked;
+            lk->client_skipped += j - index;
             lk->client_checked = j + 1;
             break;
         }

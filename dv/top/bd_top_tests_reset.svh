@@ -1134,6 +1134,7 @@
     bit lf, rf, deg, cdc;
     int status, waited;
     longint drop0, drop1;
+    longint tx_drop_a;
     longint tx_drop_b;
     longint cut0, delivered0, error0, status5_0;
     int open_at_drop = 0;
@@ -1210,12 +1211,15 @@
     // Summary
     stat_read(regs_b, 1, STAT_DROP_LINK_DOWN, drop1);
     stat_read(regs_b, 0, STAT_DROP_LINK_DOWN, tx_drop_b);
+    stat_read(regs_a, 0, STAT_DROP_LINK_DOWN, tx_drop_a);
     $display("[%0d] B TX DROP_LINK_DOWN %0d; B's client handed over %0d frames, the model skipped %0d of them that were not on B's line",
              cycle, tx_drop_b, driver_b.frames_sent, bd_model_stat(1, STAT_CLIENT_SKIPPED));
 
     // The MAC drops whole a frame that starts while the link is down, and the IDLE words of B's remote fault cut the
     // frame open on B's line. Both are counted.
     $display("[%0d] B's line: %0d client frames cut by fault or IDLE words", cycle, bd_model_stat(1, STAT_CLIENT_CUT));
+    $display("[%0d] A TX DROP_LINK_DOWN %0d; on A's line the model skipped %0d client frames and saw %0d cut", cycle,
+             tx_drop_a, bd_model_stat(0, STAT_CLIENT_SKIPPED), bd_model_stat(0, STAT_CLIENT_CUT));
     check(bd_model_stat(1, STAT_CLIENT_SKIPPED) + bd_model_stat(1, STAT_CLIENT_CUT) == tx_drop_b,
           $sformatf("every client frame missing from B's line or cut there is counted in B TX DROP_LINK_DOWN (%0d missing, %0d cut, %0d counted)",
                     bd_model_stat(1, STAT_CLIENT_SKIPPED), bd_model_stat(1, STAT_CLIENT_CUT), tx_drop_b));
