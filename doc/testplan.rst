@@ -816,238 +816,26 @@ counts as failed. ``TOP_CI_TARGETS`` lists the targets that CI runs.
 Results
 -------
 
-The latest run used the port as integrated at the time, five or six tests in
-parallel on a shared eight-core machine. The build took 5 to 12 minutes,
-depending on the load, ``make test-top`` 80 to 110 seconds, each known-issue
-target 8 to 30 seconds and ``make test-top-long`` 12 minutes. The simulation
-runs at 130 to 380 cycles a second, at ``-O1`` as fast as the earlier ``-O2``
-build.
+Each test prints its checks and measured figures as it runs and ends with its
+pass or fail line. The figures of the release, each with the target that
+measured it, are in the measured results of the README, and the targets that
+fail for a known reason are listed in ``dv/known_issues.txt`` with the reason.
+
+Test limits
+-----------
 
 .. list-table::
    :header-rows: 1
 
    * - Test
-     - Status
-     - Measured
-   * - ``throughput_64@period=4,window=8000``
-     - pass
-     - Both TX lines at N = 16 over 92 whole marker periods with the marker
-       debt back at its start value: 11,215 frames, 942,064 (A) and 942,056 (B)
-       MAC bytes in 117,758 and 117,757 line words, no earlier debt added, no
-       byte short, 400.000000 Gb/s exactly, limit 400 Gb/s. Client buses
-       399.944 to 400.044 Gb/s (resolution 0.109 Gb/s, printed only). Every
-       frame delivered OK
-   * - ``bringup@ppm=200``
-     - pass
-     - Link up 240 cycles after reset. Lane map and skew register (32 cycles)
-       match the channel, and 128 frames each way arrive through 0 to 15
-       errors a codeword
-   * - ``ppm@ppm=-200``
-     - pass
-     - 4,096 minimum-size frames each way at minimum gap, none lost, crossing
-       error flags clear
-   * - ``reset_core_a``, ``reset_rx_a``, ``reset_core_b``, ``reset_rx_b``
-     - pass
-     - ``tx_ready`` low in reset, ID register read in the first cycle after
-       reset, link back up 60 to 180 cycles after release, traffic intact
-   * - ``fault``
-     - pass
-     - B local fault, A remote fault, A holds ``tx_ready`` low for 200 of 200
-       cycles, link recovers
-   * - ``uncorrectable``
-     - pass
-     - 92 uncorrectable codewords A to B and 62 B to A, counters equal the
-       model, no damaged frame delivered as OK
-   * - ``prbs``
-     - pass
-     - PRBS lock on all lanes, error count equal to the flipped bits on every
-       lane (9 to 20 a lane)
-   * - ``marker_max_skew``
-     - pass
-     - 128 frames each way with one lane 32 cycles late
-   * - ``inject``
-     - pass
-     - 139 injected codewords with exactly 8 symbols each, 1,112 corrected
-       symbols counted by B
-   * - ``tx_latency``
-     - pass
-     - TX latency 19 cycles (A) and 17 cycles (B), limit 24
-   * - ``skew_over``
-     - pass
-     - Skew error and no alignment at 34 cycles, link up 420 cycles after the
-       skew drops to 32
-   * - ``markers_15``
-     - pass
-     - 551 codewords with 15 errors corrected, 8,265 symbols, lock kept
-   * - ``fcs_pair``
-     - pass
-     - 113 frames with FCS errors predicted exactly, 21 cycles with two
-       FCS-error ends
-   * - ``stuck_zero``
-     - pass
-     - Zeroed codewords found uncorrectable, the jumbo frame not delivered as OK
-   * - ``rx_latency``
-     - pass
-     - RX latency 46 to 53 cycles (limit 56) for 0 to 15 errors and
-       uncorrectable (17 samples), spread 0 in every group at equal clocks; with
-       B 200 ppm slow spread 1 (limit 1)
-   * - ``bypass_latency``
-     - pass
-     - Bypass latency 24 cycles (limit 24), spread 0. Every frame over a
-       detected error is poisoned, and the decoder verdicts agree with reedsolo
-   * - ``bypass_switch``
-     - pass
-     - 14 switches at N = 4 to 256. Each switch into bypass dropped 29 or 30
-       beats, poisoned the frame open before them and lost exactly the frames
-       whose START lay in them (one at 3 of the 7 switches). Each switch back to
-       FEC lost and poisoned nothing. The latency stepped at the switch marker
-       codeword every time, by 24 to 34 cycles. Reedsolo agrees through the
-       switches
-   * - ``bypass_switch_retry``
-     - pass
-     - The same 14 switches with retry on. 272 frames delivered once and in
-       order, 7 RETRY ends, 6 future frames dropped, 15 frames replayed, and
-       the latency step as above
-   * - ``timestamps``
-     - pass
-     - RX and TX stamp error 0 cycles over 128 frames each (limit 0)
-   * - ``throughput_64``, ``throughput_jumbo``, ``throughput_mixed`` at N = 8,192
-     - 64 bytes pass, jumbo and mixed fail (``make test-top-long``, run on the
-       RTL before this release's retry, credit and statistics changes)
-     - MAC rate counted exactly over one whole marker period: 400.000 Gb/s on
-       both lines with 64-byte frames, 399.834 Gb/s with jumbo frames (2,176
-       bytes short), 399.954 (A) and 399.944 (B) Gb/s with mixed frames
-
-In every passing test the reedsolo check agreed with the decoder on every
-codeword, with at most one codeword realigned.
-
-The retry, credit and counter rows are from one ``.ci/run`` of this release, each
-test through its own target. The ``bypass_switch``, ``bypass_switch_retry``,
-``credit_reset_core``, ``link_down`` and ``link_down_retry`` rows are from one
-later run of those five tests together, on the port with the RX DROP_LINK_DOWN
-counter.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Status
-     - Measured
-   * - ``retry_uncorr``
-     - pass
-     - 4,736 frames A to B and 256 B to A delivered once and in order through
-       248 and 82 loss events, sequence numbers wrapped. NACK latency 15 cycles
-       (limit 40) and replay latency 35 cycles (limit 48) both ways
-   * - ``dr01_nack_in_replay``
-     - pass
-     - 2 loss events, the second inside a replayed frame, 2 rewinds, 24 frames
-       delivered once and in order. NACK latency 13 cycles, replay latency 33
-   * - ``dr02_nack_errors``
-     - pass
-     - 45 loss events, the first NACK copy hit in 39, 41 rewinds, 128 frames
-       each way delivered once and in order. NACK latency 15 cycles, replay
-       latency 34 (35 from the first copy)
-   * - ``nack_symbol``
-     - pass
-     - 45 loss events, 37 rewinds, 128 frames each way once and in order. NACK
-       latency 15 cycles, replay latency 33
-   * - ``lost_replay``, ``retry_stuck_zero``
-     - pass
-     - Every frame delivered once and in order. NACK latency 14 cycles, replay
-       latency 32 and 31
-   * - ``retry_stamps``
-     - pass
-     - Every stamp pairs by replay count, 256 frames delivered. NACK latency 14
-       cycles, replay latency 33
-   * - ``dr03_lost_update``
-     - pass
-     - 2 credit or ACK words lost, credit reopened from a refresh, no replay,
-       credit invariant every cycle
-   * - ``credit_rate_64``
-     - pass
-     - 400.000 Gb/s on both lines over whole marker periods, no class gated
-   * - ``credit_rate_mixed``, ``credit_rate_jumbo``
-     - fail (known issue)
-     - 399.077 (A) and 399.094 (B) Gb/s mixed, 399.347 Gb/s jumbo. The line
-       count puts the whole shortfall in SLOT words of forced slot beats
-   * - ``credit_gated``
-     - fail (known issue)
-     - Class 3 gated 39,548 cycles, the other seven never. Lines 399.051 and
-       399.094 Gb/s, short by the forced slot beats
-   * - ``credit_reset_core``
-     - pass
-     - End mark, rebased invariant and credit probe pass. The frame whose
-       codeword B's lanes finished after the reset is delivered whole, and the
-       loss events that reach B before its next INIT owe no replay
-   * - ``credit_reset_rx``
-     - pass
-     - Link back, clients rebased, invariant held, reedsolo agrees
-   * - ``link_down``, ``link_down_retry``
-     - pass
-     - One frame from A cut by A's fault words in each, delivered to B with
-       status 5; RX DROP_LINK_DOWN 1 at B and 0 at A, as the model counts
-   * - ``link_down_cut``
-     - fail (known issue)
-     - 4 of 4 cut frames end with status 5 and the counter agrees, but 38 of
-       B's client frames are missing from B's line while the link is down
-   * - ``reset_phases_rx``
-     - pass
-     - 217 checks. 162 frames from before a reset ended at edge 2 or later (45
-       of them starting there), 134 of them in the random rounds (37 starting
-       there), all with status 5
-   * - ``reset_phases_rx_retry``
-     - pass
-     - 168 checks. 27 frames ended at edge 2 or later (9 of them in the 12
-       random rounds), all with status 5. None started there, because the
-       retry receiver takes no start after the link falls
-   * - ``reset_phases_core``
-     - pass
-     - 113 checks. No tail delivered, 680 frames after a core reset, none bad,
-       and A ended 19 of B's cut frames poisoned
-   * - ``reset_phases_core_retry``
-     - pass
-     - 142 checks. No tail delivered, 688 frames after a core reset, none bad,
-       and every frame once and in order after the link returns
-   * - ``ack_round_trip``
-     - fail (known issue)
-     - ACK age 313 and 326 cycles against 342 (9,216 bytes), 128 and 173
-       against 216 (mixed); the replay buffer fills, 347.7 and 351.3 Gb/s
-       (9,216 bytes), 399.5 and 396.9 Gb/s (mixed)
-   * - ``credit_low_three``
-     - pass
-     - Longest wait 5,026 cycles for a full-rate class against 5,387 and 2,107
-       for a low class against 2,237; 400.000 Gb/s each way
-   * - ``counters``
-     - pass
-     - Every TX and RX bank counter of both ports and the unit event counters
-       equal the model (143 checks). NACK latency 15 cycles, replay latency 33
-   * - ``poison_no_retry``
-     - pass (in ``make test-top``)
-     - Retry off: frames hit by uncorrectable codewords delivered poisoned,
-       nothing replayed
-
-Known issues
-------------
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Issue
+     - Limit
    * - ``bypass_switch``
      - Periods from N = 512 up run only in ``make test-top-long``.
    * - ``credit_reset_core``
      - The test writes B's RETRY_EN only after B's link is back, so B sends
        seven client frames with retry off, which A drops while its receive
        session is down, and the test allows that loss.
-   * - ``credit_rate_mixed``, ``credit_rate_jumbo``, ``credit_gated``
-     - Messages that wait CBF_DEADLINE force slot beats inside frames, and the
-       MAC does not pay their SLOT words back from later IDLE words.
-   * - all tests at N = 16 and above
-     - A receiver has no descrambler state until its first marker after lock,
-       but local fault clears at alignment, so frames that arrive in between are
-       lost. The tests wait one marker period after link-up. At N = 8,192 that
-       window is up to 44,565 cycles.
+
 
 Retry unit testbench
 --------------------
@@ -1269,38 +1057,8 @@ when it is not zero.
 Results
 ~~~~~~~
 
-The latest ``make test-llr`` ran the retry unit as merged at the time, with its
-bound checker, on a shared eight-core machine. The build took 1 to 5 minutes,
-depending on the load, and the 27 tests 45 seconds together. Every test passed.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Figure
-     - Measured
-   * - Replay start after a NACK at the unit's input, without back-pressure
-     - 4 cycles in every test with NACKs, 5 to 9 with MAC back-pressure (the
-       plan gives the retry unit 4 cycles of the 48-cycle replay budget)
-   * - Replay start after the model's timeout
-     - within 14 cycles of the model's count, which starts 3 cycles early
-   * - NACK offered after an uncorrectable pulse
-     - 2 cycles (the plan gives the retry unit 2 cycles of the 40-cycle budget)
-   * - Window and buffer peaks
-     - 2,046 frames in 1,023 beats (``wrap_full``), 2,043 frames and 1,024
-       beats (``window``)
-   * - Sequence wrap
-     - 12 wraps of new frames over all tests, 8 in ``wrap`` alone
-   * - RX beats compared with the model
-     - about 560,000 over all tests
-
-Over all tests the cover line counted 447 NACKs acted on from the early path
-and 122 from the corrected path, 2,293 ignored copies, 206 NACKs during a
-replay, 74 cycles with an ACK and a NACK together, 447 ABORTs, 3,584 frames sent
-a third time, 58 ACK_CREDIT messages asking for a slot, one START exactly 2,048
-behind and one 2,047 ahead of E, and every MAC end status 0 to 5 on frames taken
-in sequence. No ABORT was seen without an open frame, as the unit ends only open
-frames.
+``make test-llr`` prints each test's checks, its cover line and a pass or fail
+line. The unit figures of the release are in the measured results of the README.
 
 Credit unit testbench
 ---------------------
@@ -1455,58 +1213,8 @@ and ends with a ``PASS`` or ``FAIL`` line. The main loop prints progress every
 Credit unit results
 ~~~~~~~~~~~~~~~~~~~
 
-The latest ``make test-cbf`` ran all 13 runs against the unit as merged at the
-time. The build took 4 to 11 minutes on the loaded shared machine and the runs
-took 1 to 4 seconds each, about 70,000 cycles a second.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Status
-     - Measured
-   * - ``obey``
-     - pass
-     - About 8,150 frames forwarded, none dropped, about 9,500 RX frames and
-       one message in five lost, each seed
-   * - ``disobey``
-     - pass
-     - 13 and 35 frames dropped and counted. A further 251 and 665 frames
-       started against a low ``tx_credit_ok`` with credit held were forwarded
-   * - ``charge``
-     - pass
-     - The class opens at 72 units held. With 73 units held and no starts,
-       ``tx_credit_ok`` alternated every cycle. Refunds exact for all 15
-       lengths
-   * - ``gated``
-     - pass
-     - Classes 1 to 7 carried 430.3 Gb/s of client bytes (the bus carries
-       435.2 Gb/s at 425 MHz) with no stall cycle, while class 0 was gated
-       98,687 of 100,000 cycles and sent 34 frames
-   * - ``lost``
-     - pass
-     - Every class opened from a later count, and the drained class from the
-       refresh after its update was lost
-   * - ``rxcount``
-     - pass
-     - Count urgent 42 cycles after the release with a 40-cycle deadline
-   * - ``reset``
-     - pass
-     - Four core resets each, with 137 and 169 frames dropped
-   * - ``drop``
-     - pass
-     - Four link drops
-   * - ``nocredit``
-     - pass
-     - 4,322 frames, none dropped
-   * - ``wrap``
-     - pass
-     - 73,260 units charged in one class and 70,380 released in another, so
-       both 16-bit counts wrapped
-
-Two faults were found and fixed on the way: ``tx_ready`` followed
-``bd_llr_tx_ready`` during reset, and counts stayed due while releases were
-ignored during the drain hold.
+``make test-cbf`` prints each run's checks and a pass or fail line. The unit
+figures of the release are in the measured results of the README.
 
 What the testbench does not cover: frames that end on the RX bus within
 3 cycles of an INIT (the tests keep the RX bus idle around it, because no
@@ -1694,6 +1402,6 @@ Throughout the PCS run the testbench also checks that each of the 32 copies of
 a NACK stands in word 1 of the block right after the block of the copy before,
 and that data and closing words stand on the line only inside a frame and
 START words only between frames. Every slot notice must last exactly
-``BD_PCS_NACK_NOTICE`` (8) cycles and end as the slot request rises, unless a
+``BD_PCS_NACK_NOTICE`` (12) cycles and end as the slot request rises, unless a
 fault came within 2 cycles, and the first copy of every NACK must follow a full
 notice.

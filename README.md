@@ -133,6 +133,7 @@ make target that measured it.
 | RX latency with FEC, last codeword bit at the lanes to its last byte on the client bus | at most 56 cycles, identical for 0 to 15 errors and uncorrectable | at most 53 cycles; spread 0 for one codeword phase and byte position at equal clocks, 1 with a 200 ppm offset | `make test-top-rx_latency` |
 | RX latency in bypass | at most 24 cycles | at most 24 cycles, spread 0 | `make test-top-bypass_latency` |
 | RX and TX time stamps against the lane arrival and departure cycles of the first bit of the header symbol | exact at equal clocks | 0 cycles of error for every frame | `make test-top-timestamps` |
+| RX stamps with the partner's lanes in phase, with whole-cycle skew, at lane leads of 0 to 188 bits, at random bit phases and after relocks, retry off and on | exact at equal clocks, by the stamp rule of the specification (own lane word plus the lane's skew in whole cycles) | 0 cycles of error for every frame, split header symbols on all eight lanes | `make test-top-timestamps_phase`, `make test-top-timestamps_phase_retry` |
 | Time stamps while `TIME_INCR` is written and the counter loaded in traffic | exact, with the interface description's rules for RX stamps across a change | every TX stamp exact; RX stamps exact under the `TIME_INCR` rule, and exact or larger by the step across a load, at seeds 1 to 3 | `make test-top-timestamps_incr` |
 | TX latency, client to lanes | at most 24 cycles | at most 23 (A) and 19 (B) cycles; 16 to 24 under back-to-back minimum frames (14,155 frames a port); 17 to 24 with both clients at full rate, 64-byte then mixed frames (8,448 frames a port); with NACK slot beats on the line up to 27 cycles (see the known issues) | `make test-top` (tx_latency, throughput_64), `make test-top-txlat_full`, `make test-top-txlat_nack` |
 | MAC rate at minimum gap, marker period 16, 64-byte frames | 400 Gb/s each way | exactly 400.000 Gb/s on both lines over 92 whole marker periods | `make test-top` (throughput_64) |
@@ -156,7 +157,8 @@ make target that measured it.
 | Bypass switch in traffic, 14 switches at marker periods 4 to 256 | latency step at the switch marker, losses only in the dropped lines | every frame end after the switch marker in the new mode; exactly the 3 frames whose START lay in the dropped lines lost and counted, none delivered as OK | `make test-top-bypass_switch` |
 | Bypass switch with retry on | nothing lost, repeated or reordered | every frame once and in order, 15 frames replayed over 14 switches | `make test-top-bypass_switch_retry` |
 | Link cut with a frame open on the client RX bus, retry off and on | RX DROP_LINK_DOWN as the model | 1 at B and 0 at A, as predicted | `make test-top-link_down`, `make test-top-link_down_retry` |
-| Frame cut by a link drop, retry off | ends with status 5, counted; a frame the sender drops while the link is down is counted in TX DROP_LINK_DOWN | 4 of 4 cut frames end with status 5, RX DROP_LINK_DOWN 4; none of B's 128 client frames missing from B's line, because the MAC keeps the frames it holds through the fault | `make test-top-link_down_cut` |
+| Frame cut by a link drop, retry off | ends with status 5, counted; a frame the sender drops while the link is down is counted in TX DROP_LINK_DOWN | 4 of 4 cut frames end with status 5, RX DROP_LINK_DOWN 4; B's TX DROP_LINK_DOWN 4, the 3 frames cut on B's line by its IDLE words and the 1 frame started while the link was down, and every other client frame whole on B's line | `make test-top-link_down_cut` |
+| Frames across a loss of lock and a remote fault in traffic, retry off and on, and retry switched off while the link is down | no data, TERM, ERROR or ABORT word outside a frame; a frame cut on the line never continued, and counted in TX DROP_LINK_DOWN; every frame taken with `tx_ready` high and not cut on the line sent whole; START words without ACK after retry is off | all hold in six losses of lock at A (A sends FAULT words, B IDLE words), and in 16 remote faults of 101 to 119 cycles with 60-byte frames (15 frames cut on the line and counted, none dropped at the MAC input) | `make test-top-cut_relock`, `make test-top-cut_relock_retry`, `make test-top-cut_relock_retry_off`, `make test-top-held_remote` |
 | Frames across RX and core resets at 20 phases each, retry off and on | every OK frame whole and exact, every frame ended, once and in order with retry on | every OK frame whole and exact and every frame ended in all four tests, once and in order with retry on, and every status across each reset as the interface description gives it; 100 RX resets at random points of back-to-back frames (12 with retry on) end every frame that crossed whole and reached the client bus from core edge 2 with status 5 | `make test-top-reset_phases_rx`, `make test-top-reset_phases_core`, `make test-top-reset_phases_rx_retry`, `make test-top-reset_phases_core_retry` |
 | Counts with three classes low throughout and five at full rate, 9,216-byte frames the other way | a changed count on the lanes within 17G + 72 cycles, a low class within 7G + 42; the test checks the older, tighter 5,387 and 2,237 cycles | longest 5,036 cycles for a full-rate class and 2,166 for a low class; 400.000 Gb/s each way | `make test-top-credit_low_three` |
 | ACK age and rate at the 850-cycle round trip of the budget (322 cycles of line each way), retry and credits on | ACK within F + 20 cycles while frames flow (106 with the model's decoding), 400 Gb/s each way, the sender never held by the replay buffer | ACK age 26 cycles with 9,216-byte frames and 93 with mixed frames; at most 803 and 836 of 1,024 beats in the replay buffer; 400.000 Gb/s each way | `make test-top-ack_round_trip_budget` |
@@ -190,7 +192,7 @@ make target that measured it.
 | A START held in the MAC receive path behind the partner's new INIT (sequence number 509, then 0) | the frame judged in the old session and dropped, no future frame, no NACK, nothing of it delivered in the new session | pass, 255,263 checks | `make test-llr-init_behind_start` |
 | Old-session frames at B across a retry switch and twelve link drops | B delivers what the model expects, drops what starts while its receive session is down and counts each in RX DROP_LINK_DOWN, no future frame, no NACK | pass, 36 checks | `make test-top-drop_init` |
 | Credit unit: bad frames of 18 lengths, CREDIT_EN set in traffic, a beat held across a session start, 30 lower CBF_TX_BUF writes, a beat taken just before a drop with retry on and with retry off | both ends count the same units, no start of an obeying client dropped, nothing sent uncharged, and with retry off the beat sent whole | pass, seed 1 | `make test-cbf` (badcharge, creditset, restart, lowbuf, dropbeat, dropkeep) |
-| PCS receiver and transmitter: FAULT words in bypass codewords, bad words beside a START, several NACKs in a line, NACK copy placement | as the line format specification | remote fault 0 times from 75 FAULT words of bad codewords and once from good ones; 12 STARTs delivered beside bad words, each of 28 bad words counted; the newest NACK taken in 18 of 18 lines; 62 NACKs with every copy in the block after the one before | `make test-pcs` |
+| PCS receiver and transmitter: FAULT words in bypass codewords, bad words beside a START, several NACKs whose words complete in one lane cycle, NACK copy placement, frames cut by fault words, the NACK notice | as the line format specification and the retry description | remote fault 0 times from 75 FAULT words of bad codewords and once from good ones; 12 STARTs delivered beside bad words, each of 28 bad words counted; the newest NACK of every lane cycle taken, also for pairs that end in two raw lines (103 of 103 at shift 60); every cut frame stopped and counted once; every NACK slot request after 12 cycles of notice | `make test-pcs` |
 | MAC receiver: bursts of runts, empty and 64-byte frames at minimum gaps (up to eight starts a beat), frames of 9,217 to 9,516 bytes, beats of empty frames and MSG words | whole frames lost at overflow, nothing repeated or reordered; oversize cut at 9,216 bytes; each event counted in full | 1,760 frames exact, 4 cut with status 2 and 161 lost whole in 71 overflow cycles (1,093, 2 and 73 with poisoned codewords); every oversize frame cut at 9,216 bytes; empty-frame and message-drop counts as the model | `make test-mrx` (burst, burstpoison, oversize, dense) |
 | Decoder after a codeword cut mid-way (a relock without an RX reset) and after marker codewords zeroed from one symbol on, 1 to 15 errors in every codeword | every codeword exact or poisoned, never corrected with another codeword's values | every beat as the reference and every codeword as reedsolo, at 100 and 20 symbols a cycle (relock 1,639, tail 828 checks at 100) | `make test-fcor` (relock, chain-relock, syms20-relock, tail, chain-tail, syms20-tail) |
 | Clock crossing latency | constant within one cycle | 3.0 to 4.0 core cycles at +-200 ppm | `make test-cdc` |
@@ -295,7 +297,4 @@ which run in CI and are reported without failing it.
 | RX stamps across a counter load (`timestamps_incr`) | The RX stamp is counted back from the counter of a later cycle, so a frame that arrived before a load and is stamped after it can carry the loaded time base, larger than the counter of its arrival cycle by the step of the load. This is stated as a rule in the time counter section of `doc/interface.rst` and checked by `timestamps_incr`, but it is a weaker promise than a stamp exact to the cycle. TX stamps are taken in the departure cycle and are exact across loads and `TIME_INCR` writes at seeds 1 to 3. |
 | Crossing reset paths | Every path between the two clocks has a maximum datapath delay of one period in `syn/constraints.sdc`, and the `cdc` synthesis run times it (worst crossing slack +1,755.7 ps into `clk_core` and +2,184.4 ps into `clk_rx` at WC). The `cdc` run also times the assertion of each reset at every register output of both sides, bounded to one period after the reset input. Into `clk_core` it fails at WC by 882.9 ps (`rst_rx_n`) and 779.2 ps (`rst_core_n`) after synthesis, because one unbuffered AND gate drives 1,364 clear pins, so these paths must be read again after the reset nets are buffered, and `cdc` has not been laid out. The port run does not time them. |
 | CI processor time | `make ci` is within 6,000 s of processor time only by a small margin: 5,888 s on two cores beside a layout, and 6,160 s and 6,653 s in the two 8-core runs, which shared the machine with a layout. No run of this release was made on an idle machine. |
-| Frames held at the MAC input across a link fall (`make test-top-drop_held`) | With retry off, at 4 of the 8 drops of `drop_held` the MAC drops and counts two frames in TX DROP_LINK_DOWN that its input stage took into its one-beat buffer while the link was up and passed on after its link flag fell. A trace put their client hand-over about 5 cycles before remote fault reached the MAC, so the interface description, which sends every frame taken before the fault, would have them sent. The test passes, because it checks only that every frame is sent or counted. Judging a held beat by the link state of the cycle it was taken in was tried, but no check was found that tells those frames from the ones taken after the fault, so it was not made. |
-| TX latency while NACKs are sent (`make test-top-txlat_nack`, `make test-mtx-nack_latency`) | The MAC admission room reserves the SLOT words of a held slot request, so frames taken while a NACK's slot beats are placed stay within the specification's 24 cycles. A frame taken in the few cycles before the request rises can still wait behind the 32 SLOT words, up to 27 cycles (159 of about 28,500 frames over 24), because the PCS gives the MAC no notice before it asks for slots. Notice of about 8 cycles would close it (a trial in the unit testbench passed) but would lengthen the NACK latency from 15 to 17 cycles to about 23 to 25, within its limit of 40, and was not made. |
-| Timing of this release's mends | At `d38e3cd` the new logic of this release times at WC: the `pcs` bypass verdict wait +847.7 ps, the `fcor` codeword numbers +209.4 ps, the `llr` ACK pick +1,020.2 ps, and the `mtx` filler debt payment -217.9 ps on a path from `bd_pcs_msg_wait`, which leaves a `pcs` register, and the port was not timed whole. The `mrx` buffer write is in the row above. The INIT hold of `llr` and `mrx`, the NACK slot reserve of `mtx` and the retry mode input of `cbf` came after that commit, and of them only the `cbf` change was synthesized, in its layout. |
 | Proof depths | The crossing proof with resets is bounded at 100 steps at each of its four clock ratios, and the credit balance proof at 7 steps (9 before this release), because no solver closed its induction step and, with CREDIT_EN free and the new session start and buffer holds, depth 8 ran past two minutes. |
