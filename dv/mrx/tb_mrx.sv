@@ -72,6 +72,7 @@ module tb_mrx;
       .bd_pcs_msg_wait    (1'b0),
       .bd_mtx_slot_owed   (),
       .link_up            (1'b1),
+      .bd_llr_tx_link     (1'b1),
       .bd_cdc_remote_fault(1'b0),
       .bd_llr_seq         (96'd0),
       .bd_llr_replay      (16'd0),
