@@ -253,27 +253,24 @@ reports failed.
 
 Synthesis and layout at 425 MHz in ASAP7 are in `syn/README.rst`, with the
 commit of the RTL behind each figure. Slack is the worst setup slack in
-picoseconds. The full-size synthesis and the gate-level runs of this release
-took the RTL of commit `d38e3cd`. After it, `cbf` keeps a waiting beat at a
-session start with retry off, `llr` and `mrx` hold a received INIT behind the
-frames ahead of it, `mtx` reserves room for NACK slot words, and the `mrx`
-buffer write and stamp aging were restructured for timing. Those four units
-were not synthesized again. The port timing is from the previous release.
+picoseconds. Every unit netlist of the port timing below is from the RTL of
+this release: `pcs` and `mtx` at commit `808d441`, `llr` and the glue at
+`b2e5f2b`, `cbf` at `29979d9`, `lane`, `fcor` and `mrx` at `eb37f14`, and
+the units that this release did not change at `5817bd3`.
 
 | Unit or run | Result | Target |
 |---|---|---|
-| Every unit at full size | fits the machine; largest peak 2.41 GB (`lane`, 528,389 cells, previous release), `mrx` 396,399 cells with 48 minutes of processor time; unit figures and failing paths in `syn/README.rst` | `make -C syn synth-<unit>` |
-| Whole port from the twelve unit netlists and the glue, previous release | 2,180,913 cells, 338,852 um2; setup +58.5 ps on `clk_core` and +222.7 ps on `clk_rx` at WC, +480.2 and +884.9 ps at BC; no failing path | `make -C syn synth-port` |
-| csr layout, from this release's `csr` sources and constraints (commit `9fc923d`) | passes: every net routed, no router violation, setup +5.7 ps (WC) and +102.2 ps (BC), hold +45.2 ps (WC) and +2.1 ps (BC), 46,803 cells; the layout before it failed setup at WC by 16.6 ps after global routing on the `cfg_cbf_tx_buf` output, which now has 20 % of the period in `csr` | `make pnr UNITS=csr` |
-| cbf layout, from this release's `cbf` sources (commit `d1043cd`) | passes: every net routed, no router violation, setup +35.6 ps (WC) and +405.6 ps (BC), hold +28.1 ps (WC) and +3.6 ps (BC), 30,673 cells. The constraints of the release give `cfg_cbf_tx_buf` and `cfg_credit_en` 80 % outside `cbf` where this layout had 90 %; on it those paths have +621.7 and +771.7 ps at WC, so 235 ps less still leaves them positive, but the layout was not made again | `make pnr UNITS=cbf` |
-| fcor parts at 20 symbols (commit `d38e3cd`) | `bd_fcor_seq`, `bd_fcor_forney` and `bd_fcor_asm` pass (setup at WC +286.1, +22.4 and +58.3 ps, hold at BC +6.2, +6.9 and +4.9 ps, 0 DRC, 0 open); `bd_fcor_store` fails setup (-736.8 ps at WC) only on paths from inputs through gates to outputs, every register endpoint passing | `make pnr UNITS=fcor PART=<module>` |
-| fsyn layout at 20 symbols, hold margin 20 ps | passes: every net routed, no router violation, setup +45.7 ps (WC) and +476.3 ps (BC), hold +51.6 ps (WC) and +9.4 ps (BC), 22,590 cells; the first layout, with the 10 ps margin of the other units, failed hold at BC by 1.2 ps on one address pin of a codeword buffer macro | `make pnr UNITS=fsyn` |
-| Reset from X at gate level in Icarus | every control output known from cycle 16 to 400 for each of the eight unit netlists of this release's synthesis (`csr` 14 outputs, `cbf` 12, `pcs` 14, `llr` 30, `cdc` 18, `fcor` 14, `mtx` 16, `mrx` 20; 11 to 70 s, at most 1.05 GB), and for the whole port as netlists of the previous release (2,180,855 cells and 58 RAM macros, 328 s, 5.9 GB) | `make gate-reset-<unit>`, `make gate-reset` (`dv/gate/README.md`) |
-| Top-level test on netlists | `throughput_64` at marker period 4 passes (25 checks; 400.4 and 400.3 Gb/s TX, 400.0 Gb/s RX, 5,751 frames a pcap clean) with the glue and the `cbf`, `csr`, `cdc`, `pcs` and `llr` netlists of this release's synthesis (315,870 cells and 36 RAM macros; 46 min, 4.84 GB peak), and with the glue and the `fcor` netlist of the previous release, RTL for the other units | `make gate-test GATE_UNITS="port cbf csr cdc pcs llr"`, `make gate-test GATE_UNITS="port fcor"` |
+| Every unit at full size | fits the machine; largest `lane` 533,389 cells; `mrx` 246,570 cells; unit figures in `syn/README.rst` | `make -C syn synth-<unit>` |
+| Whole port from the twelve unit netlists and the glue | 2,089,455 cells, 332,583 um2; setup +2.7 ps on `clk_core` (client input `tx_sop` into `cbf` at the 60 % input delay) and +185.3 ps on `clk_rx` at WC, +462.6 and +884.9 ps at BC; crossing paths +2,184.4 ps into `clk_rx` and +1,755.7 ps into `clk_core` at WC; no failing path | `make -C syn synth-port` |
+| cbf layout (commit `29979d9`) | passes: every net routed, no router violation, setup +21.9 ps (WC) and +404.9 ps (BC), hold +54.1 ps (WC) and +3.1 ps (BC), 31,507 cells | `make pnr UNITS=cbf` |
+| csr layout (commit `9fc923d`, unchanged since) | passes: setup +5.7 ps (WC) and +102.2 ps (BC), hold +45.2 ps (WC) and +2.1 ps (BC), 46,803 cells | `make pnr UNITS=csr` |
+| fcor parts at 20 symbols | `bd_fcor_asm` at `eb37f14` passes (setup +23.7 and +465.5 ps, hold +41.3 and +6.3 ps, 10,744 cells); `bd_fcor_seq` and `bd_fcor_forney` at `d38e3cd`, unchanged since, pass (+286.1 and +22.4 ps at WC, hold at BC +6.2 and +6.9 ps); `bd_fcor_store` fails setup (-736.8 ps at WC) only on paths from inputs through gates to outputs, every register endpoint passing; all 0 DRC, 0 open | `make pnr UNITS=fcor PART=<module>` |
+| fsyn layout at 20 symbols, hold margin 20 ps | passes: setup +45.7 ps (WC) and +476.3 ps (BC), hold +51.6 ps (WC) and +9.4 ps (BC), 22,590 cells | `make pnr UNITS=fsyn` |
+| Reset from X at gate level in Icarus | every control output known from cycle 16 to 400 for the netlists of this release of `pcs`, `mtx`, `llr`, `cbf`, `fcor`, `mrx` and `lane`, and of `csr` and `cdc` from the previous synthesis of the same RTL | `make gate-reset-<unit>` (`dv/gate/README.md`) |
+| Top-level test on netlists | not run on this release's netlists (see the known issues); the previous release passed `throughput_64` with the glue and the `cbf`, `csr`, `cdc`, `pcs` and `llr` netlists | `make gate-test GATE_UNITS="port cbf csr cdc pcs llr"` |
 
-The gate-level runs of this release took the netlists of commit `d38e3cd`.
-`cbf`, `llr`, `mtx` and `mrx` changed after it, so their gate-level figures are
-from the RTL before the last mends of this release.
+The layouts of `cbf` and `bd_fcor_asm` are of the RTL of this release. `pcs`, `mtx`, `mrx`, `llr`, `lane`,
+`cdc`, `fenc` and `fkes` were not laid out.
 
 ## Known issues
 
@@ -287,14 +284,14 @@ which run in CI and are reported without failing it.
 | `make test-top-retry-long` | Its link-up limit now follows the marker period (four periods and 20,000 cycles). On the previous release's RTL at N = 8,192 the link came up after 178,320 cycles, and the target was not run on this release. `sched_ack_age` measured 347 cycles from a frame's delivery at B to its ACK on B's line (662 in the release before) and fails, because it still checks the 264 cycles of the old budget, not the specification's LLR_ACK.TIME + G + 20. `credit_rate_mixed` had not finished when this release was cut, so no rate is given. Not in CI. |
 | `make test-lane-lock_n4_skew32_ambiguous` and `make test-lane-lock_n8_skew32_ambiguous` fail | 32 cycles of skew cannot be resolved at marker periods 4 and 8, because markers closer than twice the skew make the lane pairing ambiguous. The specification limits the range there. |
 | Lane search limits | A lane follows at most 64 candidate positions, and only the first two offsets of a lane word that pass the six-piece screen get the full error count. A line with more than 64 false good markers in one marker distance, or with two offsets ahead of the marker that pass the screen, can still delay lock. In `lock_marker_flood` at seed 1 one lane's list was full for 19 cycles and dropped 6 of 2,059 hits, and every start still aligned in time. |
-| Unit timing and synthesis time | Timed alone at `d38e3cd`, `pcs`, `fcor`, `mtx`, `mrx` and `llr` fail on paths that start or end at another unit (`syn/README.rst`), and the port, which passed these paths in the previous release, was not timed again. Two `mrx` paths inside the unit failed at that commit: the segment buffer write behind delineation (-720 ps at 9,962 endpoints) and the stamp aging product (-80 ps). Both were restructured after it, with the ports unchanged cycle for cycle in the `mrx` testbench, and a synthesis of the buffer alone shortened its path by about 700 ps, but `mrx` was not synthesized again, so whether they pass is not known. The port timing run needs about 9 GB, so it cannot run beside a detailed route. |
-| Layout (`make pnr`) | This release lays out `csr` and `cbf` whole, and they pass, as does `fsyn` at 20 symbols from the previous release. Of `fcor` at 20 symbols only the parts this release changed were laid out: three pass and `bd_fcor_store` fails on input-to-output paths, which cannot pass with 60 % outside on both sides, and `bd_fcor_chien` and the unchanged parts were not laid out. `bd_llr_rx` failed setup at WC by 214.1 ps after global routing, from the `bd_mrx_rx_seq` inputs at the 60 % budget, and was stopped. `pcs` and `llr` cannot be laid out by parts, because `bd_pcs_snoop` (67,726 cells) and `bd_llr_tx` (75,935 cells, its count table alone 41,137) are past 40,000 cells with no smaller module. `mtx` (239,884 cells) and `mrx` (396,399) have no reduced-size build and were not laid out, nor were `cdc`, `lane`, `fenc` and `fkes`. A detailed route of 20,000 to 47,000 cells needs 10.5 to 13.2 GB, so one layout runs at a time. |
+| Unit timing at unit level | Timed alone, each unit gives its inputs and outputs 60 % of the period outside it, so `pcs` (-846 ps from `bd_mtx_beat` into the message queue count), `mtx` (-416 ps from `bd_pcs_slot_req` into the admission), `llr` (-741 ps from `bd_cbf_tx_sop` into the replay count table), `cbf`, `fcor` and `mrx` fail on paths that start or end at another unit. The same paths pass in the port timing, where they start at the other unit's registers (`syn/README.rst`). Every path inside a unit passes at both corners. `mrx` needs 43 minutes of synthesis on this machine when it is loaded, and the port timing run about 9 GB, so it cannot run beside a detailed route. |
+| Layout (`make pnr`) | `cbf`, `csr` and `fsyn` at 20 symbols pass laid out whole. Of `fcor` at 20 symbols `bd_fcor_asm`, `bd_fcor_seq` and `bd_fcor_forney` pass, and `bd_fcor_store` fails on input-to-output paths, which cannot pass with 60 % outside on both sides; `bd_fcor_chien` and the other parts were not laid out. `pcs` and `llr` cannot be laid out by parts, because `bd_pcs_snoop` and `bd_llr_tx` are past 40,000 cells with no smaller module, and `bd_llr_rx` was not laid out again after it failed setup by 214.1 ps in the previous release. `mtx` (239,384 cells) and `mrx` (246,570) have no reduced-size build and were not laid out, nor were `cdc`, `lane`, `fenc` and `fkes`. A detailed route of 20,000 to 47,000 cells needs 10 to 13 GB, so one layout runs at a time. |
 | Statistics gaps | Crossing insertions are counted in every core cycle without a beat between frames, parity gaps included, so only a bound is checked. |
 | Resets at the top level | The four reset-phase tests check the statuses that the interface description gives across each reset, and pass. Without the retry receiver's mend for a start after a link fall, 3 of the frames that crossed whole end with status 0 in `reset_phases_rx`, so that check can fail. The core-reset checks have not been shown to fail on faulty RTL, because the crossing reset rework that mended the poisoned ends no longer reverses cleanly. |
-| Synthesis size | At 100 symbols a cycle `lane` is 528,389 cells (previous release), `mrx` 396,399, `fcor` 332,774, `mtx` 239,884 and `fkes` 194,135 (previous release). |
-| Inputs through `llr` | `bd_pcs_msg_ready`, the `bd_cbf_cr_*` inputs and `bd_cbf_hold_init_ack` end at registers in `llr`, and the sent report to `cbf` leaves `llr` registers with a 10 % input budget at `cbf`. The NACK leaves 15 to 17 cycles after the uncorrectable flag. At `d38e3cd`, `llr` alone still fails on `bd_cbf_tx_sop` into the replay count table (-865 ps, between units) and on `u_rx.expected` to `bd_llr_msg_data` (-358 ps), an output register behind a chain of 10 buffers on a fanout of about 100 that misses its 15 % share before placement. |
-| Gate-level top-level test | `make gate-test` has passed only with some units as netlists (the glue with `cbf`, `csr`, `cdc`, `pcs` and `llr`, and the glue with `fcor`) and RTL for the rest. The whole port has not run a top-level test as netlists, because its Verilator step would need far more memory than the machine leaves beside other jobs, and more than an hour (1,027 s and 4.6 GB for the Verilator step of 311,558 cells). The reset check from X passes on the whole port as netlists. |
+| Synthesis size | At 100 symbols a cycle `lane` is 533,389 cells, `fcor` 334,871, `mrx` 246,570, `mtx` 239,384 and `fkes` 194,135. |
+| Inputs through `llr` | `bd_pcs_msg_ready`, the `bd_cbf_cr_*` inputs and `bd_cbf_hold_init_ack` end at registers in `llr`, and the sent report to `cbf` leaves `llr` registers with a 10 % input budget at `cbf`. The client TX bus reaches `llr` at the port too, because it records the link state of each hand-over; the port timing passes with it. |
+| Gate-level top-level test | No top-level test ran on this release's netlists. A run with the glue and the `cbf`, `csr`, `cdc`, `fcor` and `llr` netlists was started but had not finished when the release was cut. The previous release passed `throughput_64` with the glue and the `cbf`, `csr`, `cdc`, `pcs` and `llr` netlists, and with the glue and `fcor`. The whole port has not run a top-level test as netlists, because its Verilator step needs far more memory than the machine leaves beside other jobs. The reset check from X passes on every unit netlist. |
 | RX stamps across a counter load (`timestamps_incr`) | The RX stamp is counted back from the counter of a later cycle, so a frame that arrived before a load and is stamped after it can carry the loaded time base, larger than the counter of its arrival cycle by the step of the load. This is stated as a rule in the time counter section of `doc/interface.rst` and checked by `timestamps_incr`, but it is a weaker promise than a stamp exact to the cycle. TX stamps are taken in the departure cycle and are exact across loads and `TIME_INCR` writes at seeds 1 to 3. |
-| Crossing reset paths | Every path between the two clocks has a maximum datapath delay of one period in `syn/constraints.sdc`, and the `cdc` synthesis run times it (worst crossing slack +1,755.7 ps into `clk_core` and +2,184.4 ps into `clk_rx` at WC). The `cdc` run also times the assertion of each reset at every register output of both sides, bounded to one period after the reset input. Into `clk_core` it fails at WC by 882.9 ps (`rst_rx_n`) and 779.2 ps (`rst_core_n`) after synthesis, because one unbuffered AND gate drives 1,364 clear pins, so these paths must be read again after the reset nets are buffered, and `cdc` has not been laid out. The port run does not time them. |
+| Crossing reset paths | Every path between the two clocks has a maximum datapath delay of one period in `syn/constraints.sdc`, and the `cdc` synthesis run times it (worst crossing slack +1,755.7 ps into `clk_core` and +2,184.4 ps into `clk_rx` at WC). The `cdc` run also times the assertion of each reset at every register output of both sides, bounded to one period after the reset input. Into `clk_core` it fails at WC by 882.9 ps (`rst_rx_n`) and 779.2 ps (`rst_core_n`) after synthesis, because one unbuffered AND gate drives 1,364 clear pins, so these paths must be read again after the reset nets are buffered, and `cdc` has not been laid out. The port run does not time them, and its crossing figures cover data pins only. |
 | CI processor time | `make ci` is within 6,000 s of processor time only by a small margin: 5,888 s on two cores beside a layout, and 6,160 s and 6,653 s in the two 8-core runs, which shared the machine with a layout. No run of this release was made on an idle machine. |
 | Proof depths | The crossing proof with resets is bounded at 100 steps at each of its four clock ratios, and the credit balance proof at 7 steps (9 before this release), because no solver closed its induction step and, with CREDIT_EN free and the new session start and buffer holds, depth 8 ran past two minutes. |
