@@ -135,7 +135,7 @@ make target that measured it.
 | RX and TX time stamps against the lane arrival and departure cycles of the first bit of the header symbol | exact at equal clocks | 0 cycles of error for every frame | `make test-top-timestamps` |
 | RX stamps with the partner's lanes in phase, with whole-cycle skew, at lane leads of 0 to 188 bits, at random bit phases and after relocks, retry off and on | exact at equal clocks, by the stamp rule of the specification (own lane word plus the lane's skew in whole cycles) | 0 cycles of error for every frame, split header symbols on all eight lanes | `make test-top-timestamps_phase`, `make test-top-timestamps_phase_retry` |
 | Time stamps while `TIME_INCR` is written and the counter loaded in traffic | exact, with the interface description's rules for RX stamps across a change | every TX stamp exact; RX stamps exact under the `TIME_INCR` rule, and exact or larger by the step across a load, at seeds 1 to 3 | `make test-top-timestamps_incr` |
-| TX latency, client to lanes | at most 24 cycles | at most 23 (A) and 19 (B) cycles; 16 to 24 under back-to-back minimum frames (14,155 frames a port); 17 to 24 with both clients at full rate, 64-byte then mixed frames (8,448 frames a port); with NACK slot beats on the line up to 27 cycles (see the known issues) | `make test-top` (tx_latency, throughput_64), `make test-top-txlat_full`, `make test-top-txlat_nack` |
+| TX latency, client to lanes | at most 24 cycles | at most 23 (A) and 19 (B) cycles; 16 to 24 under back-to-back minimum frames (14,155 frames a port); at most 24 with both clients at full rate, 64-byte then mixed frames, and at most 24 with B's client at full rate while B sends NACK slot beats (about 28,000 frames) | `make test-top` (tx_latency, throughput_64), `make test-top-txlat_full`, `make test-top-txlat_nack` |
 | MAC rate at minimum gap, marker period 16, 64-byte frames | 400 Gb/s each way | exactly 400.000 Gb/s on both lines over 92 whole marker periods | `make test-top` (throughput_64) |
 | MAC rate with credits on over eight classes, 64-byte frames | 400 Gb/s each way | exactly 400.000 Gb/s on both lines; no class sent without credit, the credit invariant held every cycle | `make test-top-credit_rate_64` |
 | MAC rate with credits on, mixed and 9,216-byte frames, marker period 1,024 | 400 Gb/s each way | exactly 400.000 Gb/s on both lines for both, counted in line words over two whole marker periods | `make test-top-credit_rate_mixed`, `make test-top-credit_rate_jumbo` |
@@ -152,7 +152,7 @@ make target that measured it.
 | Retry with the window full across a sequence wrap and a lost codeword | every frame once and in order | 2,046 frames in the window at the wrap, the replay crossed the wrap, every frame once and in order; NACK 14 cycles, replay 33 cycles | `make test-top-sched_wrap_full` |
 | MAC rate at the product marker period of 8,192 codewords | 400 Gb/s | 400.000 Gb/s each way with 64-byte and with 9,216-byte frames, run on the RTL of an earlier release, before its crossing, retry and decoder changes, and not run on this release; the mixed-frame and bypass cases of the target were stopped unfinished, and the target is not in CI | `make test-top-long` (throughput_64, throughput_jumbo) |
 | Retry delivery through uncorrectable codewords, lost ACKs and sequence wrap | every frame exactly once and in order | every frame once and in order, sequence numbers wrapped, 185 uncorrectable codewords A to B and 71 B to A | `make test-top-retry_uncorr` |
-| NACK latency, uncorrectable flag to NACK on the lanes | at most 40 cycles | 15 to 17 cycles, also in bursts of uncorrectable codewords and with slot debt owed | `make test-top-retry_uncorr`, `make test-top-sched_nack_burst`, `make test-top-sched_nack_debt` |
+| NACK latency, uncorrectable flag to NACK on the lanes | at most 40 cycles | 26 to 29 cycles, 12 of them the slot notice to the MAC, also in bursts of uncorrectable codewords and with slot debt owed | `make test-top-retry_uncorr`, `make test-top-sched_nack_burst`, `make test-top-sched_nack_debt` |
 | Replay latency, NACK at the lanes to replay on the lanes | at most 48 cycles | 32 to 36 cycles | `make test-top-retry_uncorr`, `make test-top-dr02_nack_errors`, `make test-top-sched_nack_burst` |
 | Bypass switch in traffic, 14 switches at marker periods 4 to 256 | latency step at the switch marker, losses only in the dropped lines | every frame end after the switch marker in the new mode; exactly the 3 frames whose START lay in the dropped lines lost and counted, none delivered as OK | `make test-top-bypass_switch` |
 | Bypass switch with retry on | nothing lost, repeated or reordered | every frame once and in order, 15 frames replayed over 14 switches | `make test-top-bypass_switch_retry` |
