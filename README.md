@@ -287,7 +287,7 @@ which run in CI and are reported without failing it.
 | Unit timing at unit level | Timed alone, each unit gives its inputs and outputs 60 % of the period outside it, so `pcs` (-846 ps from `bd_mtx_beat` into the message queue count), `mtx` (-416 ps from `bd_pcs_slot_req` into the admission), `llr` (-741 ps from `bd_cbf_tx_sop` into the replay count table), `cbf`, `fcor` and `mrx` fail on paths that start or end at another unit. The same paths pass in the port timing, where they start at the other unit's registers (`syn/README.rst`). Every path inside a unit passes at both corners. `mrx` needs 43 minutes of synthesis on this machine when it is loaded, and the port timing run about 9 GB, so it cannot run beside a detailed route. |
 | Layout (`make pnr`) | `cbf`, `csr` and `fsyn` at 20 symbols pass laid out whole. Of `fcor` at 20 symbols `bd_fcor_asm`, `bd_fcor_seq` and `bd_fcor_forney` pass, and `bd_fcor_store` fails on input-to-output paths, which cannot pass with 60 % outside on both sides; `bd_fcor_chien` and the other parts were not laid out. `pcs` and `llr` cannot be laid out by parts, because `bd_pcs_snoop` and `bd_llr_tx` are past 40,000 cells with no smaller module, and `bd_llr_rx` was not laid out again after it failed setup by 214.1 ps in the previous release. `mtx` (239,384 cells) and `mrx` (246,570) have no reduced-size build and were not laid out, nor were `cdc`, `lane`, `fenc` and `fkes`. A detailed route of 20,000 to 47,000 cells needs 10 to 13 GB, so one layout runs at a time. |
 | Statistics gaps | Crossing insertions are counted in every core cycle without a beat between frames, parity gaps included, so only a bound is checked. |
-| Resets at the top level | The four reset-phase tests check the statuses that the interface description gives across each reset, and pass. Without the retry receiver's mend for a start after a link fall, 3 of the frames that crossed whole end with status 0 in `reset_phases_rx`, so that check can fail. The core-reset checks have not been shown to fail on faulty RTL, because the crossing reset rework that mended the poisoned ends no longer reverses cleanly. |
+| Resets at the top level (`make test-top-reset_phases_core`) | `reset_phases_core` passed in the previous release and fails in this one. After B's core resets one frame that A sent whole reached B's client with status 2 (3,144 bytes, at phase 18), and two of B's frames cut by a reset ended at A with status 2, where the interface description gives poisoned or status 5. Every frame delivered as OK was whole and exact. The cause among this release's changes (the cut of a frame on the line, the hand-over link flag, the lane stamp shift) was not traced. The other three reset-phase tests pass and check the statuses of the interface description. Without the retry receiver's mend for a start after a link fall, 3 of the frames that crossed whole end with status 0 in `reset_phases_rx`, so that check can fail. |
 | Synthesis size | At 100 symbols a cycle `lane` is 533,389 cells, `fcor` 334,871, `mrx` 246,570, `mtx` 239,384 and `fkes` 194,135. |
 | Inputs through `llr` | `bd_pcs_msg_ready`, the `bd_cbf_cr_*` inputs and `bd_cbf_hold_init_ack` end at registers in `llr`, and the sent report to `cbf` leaves `llr` registers with a 10 % input budget at `cbf`. The client TX bus reaches `llr` at the port too, because it records the link state of each hand-over; the port timing passes with it. |
 | Gate-level top-level test | No top-level test ran on this release's netlists. A run with the glue and the `cbf`, `csr`, `cdc`, `fcor` and `llr` netlists was started but had not finished when the release was cut. The previous release passed `throughput_64` with the glue and the `cbf`, `csr`, `cdc`, `pcs` and `llr` netlists, and with the glue and `fcor`. The whole port has not run a top-level test as netlists, because its Verilator step needs far more memory than the machine leaves beside other jobs. The reset check from X passes on every unit netlist. |
