@@ -159,7 +159,7 @@ make target that measured it.
 | Link cut with a frame open on the client RX bus, retry off and on | RX DROP_LINK_DOWN as the model | 1 at B and 0 at A, as predicted | `make test-top-link_down`, `make test-top-link_down_retry` |
 | Frame cut by a link drop, retry off | ends with status 5, counted; a frame the sender drops while the link is down is counted in TX DROP_LINK_DOWN | 4 of 4 cut frames end with status 5, RX DROP_LINK_DOWN 4; B's TX DROP_LINK_DOWN 4, the 3 frames cut on B's line by its IDLE words and the 1 frame started while the link was down, and every other client frame whole on B's line | `make test-top-link_down_cut` |
 | Frames across a loss of lock and a remote fault in traffic, retry off and on, and retry switched off while the link is down | no data, TERM, ERROR or ABORT word outside a frame; a frame cut on the line never continued, and counted in TX DROP_LINK_DOWN; every frame taken with `tx_ready` high and not cut on the line sent whole; START words without ACK after retry is off | all hold in six losses of lock at A (A sends FAULT words, B IDLE words), and in 16 remote faults of 101 to 119 cycles with 60-byte frames (15 frames cut on the line and counted, none dropped at the MAC input) | `make test-top-cut_relock`, `make test-top-cut_relock_retry`, `make test-top-cut_relock_retry_off`, `make test-top-held_remote` |
-| Frames across RX and core resets at 20 phases each, retry off and on | every OK frame whole and exact, every frame ended, once and in order with retry on | every OK frame whole and exact and every frame ended in all four tests, once and in order with retry on, and every status across each reset as the interface description gives it; 100 RX resets at random points of back-to-back frames (12 with retry on) end every frame that crossed whole and reached the client bus from core edge 2 with status 5 | `make test-top-reset_phases_rx`, `make test-top-reset_phases_core`, `make test-top-reset_phases_rx_retry`, `make test-top-reset_phases_core_retry` |
+| Frames across RX and core resets at 20 phases each, retry off and on | every OK frame whole and exact, every frame ended, once and in order with retry on | every OK frame whole and exact and every frame ended in all four tests, once and in order with retry on, and every status across each reset as the interface description gives it in three of them (`reset_phases_core` fails on three status-2 ends, see the known issues); 100 RX resets at random points of back-to-back frames (12 with retry on) end every frame that crossed whole and reached the client bus from core edge 2 with status 5 | `make test-top-reset_phases_rx`, `make test-top-reset_phases_core`, `make test-top-reset_phases_rx_retry`, `make test-top-reset_phases_core_retry` |
 | Counts with three classes low throughout and five at full rate, 9,216-byte frames the other way | a changed count on the lanes within 17G + 72 cycles, a low class within 7G + 42; the test checks the older, tighter 5,387 and 2,237 cycles | longest 5,036 cycles for a full-rate class and 2,166 for a low class; 400.000 Gb/s each way | `make test-top-credit_low_three` |
 | ACK age and rate at the 850-cycle round trip of the budget (322 cycles of line each way), retry and credits on | ACK within F + 20 cycles while frames flow (106 with the model's decoding), 400 Gb/s each way, the sender never held by the replay buffer | ACK age 26 cycles with 9,216-byte frames and 93 with mixed frames; at most 803 and 836 of 1,024 beats in the replay buffer; 400.000 Gb/s each way | `make test-top-ack_round_trip_budget` |
 | The same with 425 cycles of line each way | as above | fails with 9,216-byte frames; the figures and their conditions are in the known issues | `make test-top-ack_round_trip` |
