@@ -253,8 +253,8 @@ reports failed.
 
 Synthesis and layout at 425 MHz in ASAP7 are in `syn/README.rst`, with the
 commit of the RTL behind each figure. Slack is the worst setup slack in
-picoseconds. Every unit netlist of the port timing below is from the RTL of
-this release: `mtx` at commit `808d441`, `pcs` at `1e172f7` (the release differs only in the NACK notice constant), `llr` and the glue at
+picoseconds. The unit netlists of the port timing below are from these
+commits: `mtx` at commit `808d441`, `pcs` at `1e172f7` (the release differs only in the NACK notice constant), `llr` and the glue at
 `b2e5f2b`, `cbf` at `29979d9`, `lane`, `fcor` and `mrx` at `eb37f14`, and
 the units that this release did not change at `5817bd3`.
 
