@@ -290,7 +290,7 @@ which run in CI and are reported without failing it.
 | Resets at the top level (`make test-top-reset_phases_core`) | `reset_phases_core` passed in the previous release and fails in this one. After B's core resets one frame that A sent whole reached B's client with status 2 (3,144 bytes, at phase 18), and two of B's frames cut by a reset ended at A with status 2, where the interface description gives poisoned or status 5. Every frame delivered as OK was whole and exact. The cause among this release's changes (the cut of a frame on the line, the hand-over link flag, the lane stamp shift) was not traced. The other three reset-phase tests pass and check the statuses of the interface description. Without the retry receiver's mend for a start after a link fall, 3 of the frames that crossed whole end with status 0 in `reset_phases_rx`, so that check can fail. |
 | Synthesis size | At 100 symbols a cycle `lane` is 533,389 cells, `fcor` 334,871, `mrx` 246,570, `mtx` 239,384 and `fkes` 194,135. |
 | Inputs through `llr` | `bd_pcs_msg_ready`, the `bd_cbf_cr_*` inputs and `bd_cbf_hold_init_ack` end at registers in `llr`, and the sent report to `cbf` leaves `llr` registers with a 10 % input budget at `cbf`. The client TX bus reaches `llr` at the port too, because it records the link state of each hand-over; the port timing passes with it. |
-| Gate-level top-level test | No top-level test ran on this release's netlists. A run with the glue and the `cbf`, `csr`, `cdc`, `fcor` and `llr` netlists was started but had not finished when the release was cut. The previous release passed `throughput_64` with the glue and the `cbf`, `csr`, `cdc`, `pcs` and `llr` netlists, and with the glue and `fcor`. The whole port has not run a top-level test as netlists, because its Verilator step needs far more memory than the machine leaves beside other jobs. The reset check from X passes on every unit netlist. |
+| Gate-level top-level test | No top-level test ran on this release's netlists. A run with the glue and the `cbf`, `csr`, `cdc`, `fcor` and `llr` netlists was started and stopped unfinished, to leave the machine to the CI run. The previous release passed `throughput_64` with the glue and the `cbf`, `csr`, `cdc`, `pcs` and `llr` netlists, and with the glue and `fcor`. The whole port has not run a top-level test as netlists, because its Verilator step needs far more memory than the machine leaves beside other jobs. The reset check from X passes on every unit netlist. |
 | RX stamps across a counter load (`timestamps_incr`) | The RX stamp is counted back from the counter of a later cycle, so a frame that arrived before a load and is stamped after it can carry the loaded time base, larger than the counter of its arrival cycle by the step of the load. This is stated as a rule in the time counter section of `doc/interface.rst` and checked by `timestamps_incr`, but it is a weaker promise than a stamp exact to the cycle. TX stamps are taken in the departure cycle and are exact across loads and `TIME_INCR` writes at seeds 1 to 3. |
 | Crossing reset paths | Every path between the two clocks has a maximum datapath delay of one period in `syn/constraints.sdc`, and the `cdc` synthesis run times it (worst crossing slack +1,755.7 ps into `clk_core` and +2,184.4 ps into `clk_rx` at WC). The `cdc` run also times the assertion of each reset at every register output of both sides, bounded to one period after the reset input. Into `clk_core` it fails at WC by 882.9 ps (`rst_rx_n`) and 779.2 ps (`rst_core_n`) after synthesis, because one unbuffered AND gate drives 1,364 clear pins, so these paths must be read again after the reset nets are buffered, and `cdc` has not been laid out. The port run does not time them, and its crossing figures cover data pins only. |
 | CI processor time | `make ci` is within 6,000 s of processor time only by a small margin: 5,888 s on two cores beside a layout, and 6,160 s and 6,653 s in the two 8-core runs, which shared the machine with a layout. No run of this release was made on an idle machine. |
