@@ -475,8 +475,8 @@ CBF_TX_BUF[c] value on in the cycle after the sample cycle of the write.
 
 A lower CBF_TX_BUF[c] value closes the flag at once, and it reaches the gate
 only when no beat built under the old value can still be taken. In the table, u
-is the first cycle from t on in which bit c of ``tx_credit_ok`` is low and no
-beat is held on the bus. A class whose flag was high in cycle t therefore sees
+is the first cycle from t-1 on in which bit c of ``tx_credit_ok`` is low in that
+cycle and in the next and no beat is held on the bus. A class whose flag was high in cycle t therefore sees
 the lower value at its gate in cycle t+4 at the earliest. While credit flow
 control is off, a lower value is taken at once, like a higher one.
 
@@ -784,7 +784,8 @@ which lags the RX domain by a few cycles.
      - Counts
    * - 0 to 7
      - BAD_MK
-     - Bad markers on physical lane i while locked.
+     - Bad markers on physical lane i while locked, judged on the raw line until
+       the lanes are aligned and after correction from then on.
    * - 8 to 15
      - BIP_ERR
      - Markers on physical lane i-8 whose BIP-8 does not match, one count a

@@ -144,13 +144,15 @@ distance for the lanes to be paired without ambiguity. The full 32 cycles are
 available from N = 16 upward. At N = 4 the range is 9 cycles and at N = 8 it is
 20 cycles, which matters only for the short marker periods that simulation uses.
 
-Once a lane is locked its markers are judged after correction, not on the raw
-line. For each marker codeword the FEC compares every lane's corrected marker with
-the expected fixed pattern and lane number. The marker is bad when it does not
-match or its codeword is uncorrectable. A lane loses lock after the number of bad
-markers in a row in the lock-bad register (reset 4). A single bad marker is only
-counted. This keeps a lane whose errors the FEC corrects in lock, because such a
-lane puts errors into most raw markers.
+Until the lanes are aligned a locked lane's markers are judged on the raw line,
+as during the search, because the decoder has no aligned codewords before that.
+From alignment on they are judged after correction. For each marker codeword the
+FEC compares every lane's corrected marker with the expected fixed pattern and
+lane number. The marker is bad when it does not match or its codeword is
+uncorrectable. A lane loses lock after the number of bad markers in a row in the
+lock-bad register (reset 4). A single bad marker is only counted. This keeps a
+lane whose errors the FEC corrects in lock, because such a lane puts errors into
+most raw markers.
 
 Scrambler
 ---------

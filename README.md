@@ -269,7 +269,7 @@ which run in CI and are reported without failing it.
 
 | Issue | Reason or state |
 |---|---|
-| ACK delay on a 2 us link (`make test-top-ack_round_trip`) | Every START word carries the receiver's E, so while frames flow an ACK is at most F + 20 cycles old, and `test-top-ack_round_trip_budget` passes at the 850-cycle round trip of the budget (322 cycles of line each way). With 425 cycles of line each way (marker period 1,024, credit buffers of 1,024 units a class, LLR_ACK.FRAMES 1, a 6,000-cycle window) the round trip with both port paths and the frame is about 1,058 cycles, past the budget. In this release's run the replay buffer then wanted 1,037 of its 1,024 beats with 9,216-byte frames, and that rate window ended with 166 words of marker debt owed, so no rate was measured for them. The ACK ages (82 and 83 cycles, 94 and 85 with mixed frames) meet the bound of 106. The mix of `mixed.pcap` (96 frames of twelve sizes from 60 to 9,212 bytes and 32 of random length, most of them short) ran at 400.000 Gb/s each way. 400 Gb/s at 425 cycles of line each way is missed with 9,216-byte frames and with mixes that carry more long frames, such as half 9,212-byte frames. Two attempts were made. |
+| ACK delay on a 2 us link (`make test-top-ack_round_trip`) | Every START word carries the receiver's E, so while frames flow an ACK is at most F + 20 cycles old, and `test-top-ack_round_trip_budget` passes at the 850-cycle round trip of the budget (322 cycles of line each way). With 425 cycles of line each way (marker period 1,024, credit buffers of 1,024 units a class, LLR_ACK.FRAMES 1, a 6,000-cycle window) the round trip with both port paths and the frame is about 1,058 cycles, past the budget. In this release's run the replay buffer then wanted 1,037 of its 1,024 beats with 9,216-byte frames, and that rate window ended with 166 words of marker debt owed, so no rate was measured for them. The ACK ages (82 and 83 cycles, 94 and 85 with mixed frames) meet the bound of 106. The test's one window of mixed frames ran at 400.000 Gb/s each way, under its own conditions only: the frames of `mixed.pcap` (96 frames of twelve sizes from 60 to 9,212 bytes and 32 of random length) in file order behind the 9,216-byte frames still queued, classes 0 to 7 in turn, each frame released 8 cycles after delivery, and one window of 6,000 cycles. The rate of a mix depends on its order, classes, release delay and window, and no other case of it was measured, so 400 Gb/s at 425 cycles of line each way is listed as missed for mixed frames too, as it is for 9,216-byte frames and for mixes with more long frames. Two attempts were made. |
 | Message scheduling review | The review of the ACK rule and the class order (design review, ACK placement and class order) left three findings without a test. The replay buffer figures assume full client beats, and no budget is given for frames that leave most of a beat empty (A2). The ACK_CREDIT bound of an idle line leaves out the slot words formed during its wait (A3). The slot debt after a NACK is given by arithmetic and not measured (A10). |
 | `make test-top-retry-long` | Its link-up limit now follows the marker period (four periods and 20,000 cycles). On the previous release's RTL at N = 8,192 the link came up after 178,320 cycles, and the target was not run on this release. `sched_ack_age` measured 347 cycles from a frame's delivery at B to its ACK on B's line (662 in the release before) and fails, because it still checks the 264 cycles of the old budget, not the specification's LLR_ACK.TIME + G + 20. `credit_rate_mixed` had not finished when this release was cut, so no rate is given. Not in CI. |
 | `make test-lane-lock_n4_skew32_ambiguous` and `make test-lane-lock_n8_skew32_ambiguous` fail | 32 cycles of skew cannot be resolved at marker periods 4 and 8, because markers closer than twice the skew make the lane pairing ambiguous. The specification limits the range there. |
