@@ -61,7 +61,9 @@ transfer is answered with an error (see `APB4 port`_).
 **Core reset alone.** Every register returns to its reset value, and the time
 counter and every statistics counter other than ``RX_CNT`` return to zero.
 ``RX_CNT`` reads zero until the next snapshot brings the running RX counts. The
-TX stream stops, so the link partner loses lock. The RX domain keeps running,
+TX stream stops, and when it starts again it carries remote fault words until
+the clock crossing runs, so the link partner loses lock or receives remote
+fault, and its link goes down either way. The RX domain keeps running,
 but the clock crossing stops both of its sides at once and drops the beats and
 messages in flight. The crossing then restarts from empty. Beats offered to it
 in the first three RX cycles after the core domain leaves reset are dropped, and

@@ -464,8 +464,8 @@ Resets
        progress with error status. Core state survives, and the next INIT rebases
        the counts.
    * - Core domain, sending end
-     - Replay buffer and counts are lost. The partner loses lock, so both ends
-       see a drop, and the session restarts with INIT.
+     - Replay buffer and counts are lost. The partner loses lock or receives
+       remote fault, so both ends see a drop, and the session restarts with INIT.
    * - Core domain, receiving end
      - Counts are lost. The RX client bus first sends an end mark with error
        status, so your client discards any frame it holds open. Only after that
