@@ -151,6 +151,7 @@ module tb_pcs;
   // Controls of the directed phases
   bit offers_on = 0;
   bit reqs_hold = 0;
+  int req_budget = -1;
   bit directed = 0;
   int dir_asked = 0;
   int dir_done = 0;
@@ -334,11 +335,13 @@ module tb_pcs;
       bit go;
 
       // Issue requests ahead of the line
-      go = traffic_on && !reqs_hold && (tail_phase || req_issued - line_beats_used < 24) && ($urandom_range(0, 9) != 0);
+      go = traffic_on && !reqs_hold && req_budget != 0 && (tail_phase || req_issued - line_beats_used < 24) &&
+          ($urandom_range(0, 9) != 0);
       r = role_of(req_issued);
       bd_lane_req <= go;
       bd_lane_req_reseed <= go && r.reseed;
       if (go) req_issued++;
+      if (go && req_budget > 0) req_budget--;
 
       // Form a beat one cycle after each request, as the MAC does
       if (pipe_valid && pipe_mac) begin
@@ -519,8 +522,9 @@ module tb_pcs;
     end
   end
 
-  // Frames in the words sent. A frame open when a beat goes out as fault or IDLE words is cut, and the
-  // words of it that the MAC still delivers, its data words and its closing word, leave as IDLE.
+  // Frames in the words sent. A frame open when a beat goes out as fault or IDLE words is cut, the first
+  // word of that beat is an ERROR word that ends it, and the words of it that the MAC still delivers, its
+  // data words and its closing word, leave as IDLE.
   bit mac_open = 0;
   bit mac_cut = 0;
   bit line_frame = 0;
@@ -529,6 +533,13 @@ module tb_pcs;
   int cut_pulses = 0;
   int cut_words = 0;
   int frames_whole = 0;
+  int cut_errors = 0;
+
+  // Frames as the partner's receiver delimits them, where FAULT words end a frame as well
+  bit view_open = 0;
+  int view_left_open = 0;
+  int view_start_inside = 0;
+  int view_outside = 0;
 
   function automatic bit closes_frame(bit c, bit [63:0] w);
     return c && (w[3:0] >= 4'h8 || w[3:0] == 4'h3 || w[3:0] == 4'h4);
@@ -589,6 +600,7 @@ module tb_pcs;
       automatic int block_msgs[4] = '{0, 0, 0, 0};
       automatic bit cut_exp[16];
       automatic bit format_ok = 1;
+      automatic bit cut_first = (e.lf || e.rf) && mac_open;
       apply_flush(e.fill);
       for (int w = 0; w < 16; w++) begin
         automatic bit opens = e.c[w] && e.w[w][3:0] == 4'h2;
@@ -637,7 +649,21 @@ module tb_pcs;
               line_frame = 0;
             end
           end
-          if (e.lf) begin
+
+          // Follow the frames at the receiver
+          if (!d.c[k]) begin
+            if (!view_open) view_outside++;
+          end else if (d.w[k][3:0] == 4'h2) begin
+            if (view_open) view_start_inside++;
+            view_open = 1;
+          end else if (closes_frame(1, d.w[k]) || d.w[k][3:0] == 4'h6) begin
+            view_open = 0;
+          end
+
+          if (cut_first && w == 0) begin
+            ok &= d.c[k] && d.w[k] == 64'h3;
+            if (d.c[k] && d.w[k] == 64'h3) cut_errors++;
+          end else if (e.lf) begin
             ok &= d.c[k] && d.w[k] == 64'h206;
           end else if (e.rf) begin
             ok &= d.c[k] && d.w[k] == 64'h1;
@@ -704,7 +730,9 @@ module tb_pcs;
           end else ok = 0;
         end
       end
-      check(ok, $sformatf("transmitted words match the MAC beat (lf %0d rf %0d)", e.lf, e.rf));
+      check(ok, $sformatf("transmitted words match the MAC beat (lf %0d rf %0d cut %0d)", e.lf, e.rf, cut_first));
+      if ((e.lf || e.rf) && view_open) view_left_open++;
+      check(!((e.lf || e.rf) && view_open), "no frame open at the receiver after a beat of fault or IDLE words");
       check(format_ok, "data and closing words only inside a frame, START only between frames");
       check(beat_msgs <= 3, "at most three queued messages a beat");
       for (int q = 0; q < 4; q++) begin
@@ -1630,6 +1658,131 @@ module tb_pcs;
     repeat (200) @(negedge clk);
   endtask
 
+  // One directed cut. The MAC stream is rebuilt at a beat edge so that a frame starts at word `at` of a beat and
+  // the fault starts `later` beats after that one. With `closed` set, the frame ends in word 15 of the last beat
+  // before the fault instead.
+  task automatic cut_case(bit remote, int at, int later, bit closed);
+    string name;
+    word_t words[$];
+    int keep = 0;
+    int data_words;
+    int beats;
+    int sent_data;
+    int pulses_before = cut_pulses;
+    int errors_before = cut_errors;
+    int words_before = cut_words;
+    int left_before = view_left_open;
+    int inside_before = view_start_inside;
+    int outside_before = view_outside;
+    int whole_before;
+    int whole_after_fault;
+    int rest;
+    bit [47:0] st;
+    bit [55:0] tail;
+    int failed_before = failed;
+    name = remote ? "remote fault" : "local fault";
+    if (later == 0) name = $sformatf("%s, START in word %0d of the beat before it", name, at);
+    else name = $sformatf("%s, START in word %0d, %0d beats before it", name, at, later + 1);
+    if (closed) name = {name, ", frame closed"};
+
+    // Stop at a beat edge with the pipeline empty
+    reqs_hold = 1;
+    repeat (30) @(negedge clk);
+
+    // Keep the rest of a frame that is open or cut on the line, then pad to the beat edge and to word `at`
+    if (mac_open || mac_cut) begin
+      while (keep < stream.size() && !(stream[keep].c && closes_frame(1, stream[keep].w))) keep++;
+      keep++;
+    end
+    for (int i = 0; i < keep; i++) words.push_back(stream[i]);
+    while (words.size() % 16 != 0) words.push_back(mk_ctrl(64'h1));
+    for (int i = 0; i < at; i++) words.push_back(mk_ctrl(64'h1));
+    beats = words.size() / 16 + 1 + later;
+
+    // The frame under test: with `closed` its TERM is the last word before the fault
+    data_words = closed ? 16 * (later + 1) - at - 2 : 150;
+    st = {23'd0, 8'($urandom_range(0, 255)), 2'd0, 3'($urandom), 12'($urandom)};
+    words.push_back(mk_ctrl({mdl_check(st), st, 8'h02}));
+    for (int i = 0; i < data_words; i++) begin
+      word_t d;
+      d.w = {$urandom, $urandom};
+      d.c = 0;
+      words.push_back(d);
+    end
+    tail = {$urandom, $urandom};
+    for (int k = 4; k < 7; k++) tail[8*k+:8] = 0;
+    words.push_back(mk_ctrl({tail, 4'h0, 4'hC}));
+
+    // A short frame behind it, which must leave whole
+    for (int i = 0; i < 3; i++) words.push_back(mk_ctrl(64'h1));
+    words.push_back(mk_ctrl({mdl_check(48'h5), 48'h5, 8'h02}));
+    for (int i = 0; i < 8; i++) begin
+      word_t d;
+      d.w = {$urandom, $urandom};
+      d.c = 0;
+      words.push_back(d);
+    end
+    words.push_back(mk_ctrl(64'h8));
+    for (int i = 0; i < 3; i++) words.push_back(mk_ctrl(64'h1));
+    stream = words;
+
+    // Send the beats up to the fault, then let the fault take the next requests
+    req_budget = beats;
+    reqs_hold = 0;
+    while (req_budget != 0) @(negedge clk);
+    repeat (30) @(negedge clk);
+    whole_before = frames_whole;
+    if (remote) begin
+      remote_force = 1;
+      fault_remote_value = 1;
+    end else begin
+      fault_force = 1;
+      fault_local_value = 1;
+    end
+    @(negedge clk);
+    req_budget = -1;
+    repeat (40) @(negedge clk);
+    fault_local_value = 0;
+    fault_remote_value = 0;
+    repeat (2) @(negedge clk);
+    fault_force = 0;
+    remote_force = 0;
+    whole_after_fault = frames_whole;
+    repeat (300) @(negedge clk);
+
+    // Data words of the frame that left ahead of the fault, and the words of it held back after
+    sent_data = 15 - at + 16 * later;
+    rest = closed ? 0 : data_words - sent_data + 1;
+    $display("cycle %0d: %s: %0d cut events, %0d ERROR words, %0d words held back (%0d expected), %0d frames whole after",
+             cyc, name, cut_pulses - pulses_before, cut_errors - errors_before, cut_words - words_before, rest,
+             frames_whole - whole_after_fault);
+    check(cut_pulses - pulses_before == (closed ? 0 : 1), $sformatf("%s: cut counted %0d times", name,
+                                                                   cut_pulses - pulses_before));
+    check(cut_errors - errors_before == (closed ? 0 : 1),
+          $sformatf("%s: %0d ERROR words in the first beat of the cut", name, cut_errors - errors_before));
+    check(cut_words - words_before == rest, $sformatf("%s: %0d words of the frame held back, expected %0d", name,
+                                                      cut_words - words_before, rest));
+    check(view_left_open == left_before && view_start_inside == inside_before && view_outside == outside_before,
+          $sformatf("%s: the receiver holds no frame open through the fault (%0d beats open, %0d STARTs inside)", name,
+                    view_left_open - left_before, view_start_inside - inside_before));
+    check(whole_after_fault == whole_before && frames_whole - whole_after_fault > 0,
+          $sformatf("%s: the frame behind it leaves whole", name));
+    $display("cycle %0d: %s: %0d checks failed", cyc, name, failed - failed_before);
+  endtask
+
+  // Cuts by IDLE and FAULT words at several beat phases
+  task automatic phase_cut_phases();
+    $display("cycle %0d: directed cuts at several beat phases", cyc);
+    wait_sent(3000, "nothing queued before the cut phases");
+    for (int remote = 1; remote >= 0; remote--) begin
+      cut_case(remote, 0, 0, 0);
+      cut_case(remote, 12, 0, 0);
+      cut_case(remote, 15, 0, 0);
+      cut_case(remote, 5, 2, 0);
+      cut_case(remote, 9, 1, 1);
+    end
+  endtask
+
   task automatic offer_nack(bit urgent, int limit, string what);
     bit taken;
     offer(1, urgent, 4'h2, limit, taken);
@@ -1959,6 +2112,7 @@ module tb_pcs;
     phase_resend();
     phase_fault_cut(0);
     phase_fault_cut(1);
+    phase_cut_phases();
     phase_nack_notice();
     phase_bypass_fault();
     phase_bad_words();
@@ -1998,6 +2152,11 @@ module tb_pcs;
     $display("cut frames: %0d frames open at a fault, %0d cut events, %0d words held back, %0d NACK notices", cuts_expected,
              cut_pulses, cut_words, notices);
     check(cut_pulses == cuts_expected && cuts_expected >= 2, "every frame cut by fault words counted once");
+    check(cut_errors == cuts_expected, $sformatf("every cut frame ended by one ERROR word (%0d of %0d)", cut_errors,
+                                                 cuts_expected));
+    $display("receiver view: %0d beats of fault or IDLE words with a frame open, %0d STARTs inside a frame, %0d data words outside",
+             view_left_open, view_start_inside, view_outside);
+    check(view_start_inside == 0 && view_outside == 0, "every frame ends at the receiver before the next START");
     traffic_on = 1;
     phase_core_reset();
     $display("%0d passed, %0d failed", passed, failed);

@@ -50,6 +50,7 @@ module bd_pcs_tx (
   localparam [PLACED_W-1:0] PLACED_ONE = 1;
   localparam [PLACED_W-1:0] PLACED_TWO = 2;
   localparam [WORD_W-1:0] IDLE_WORD = {{(WORD_W - BD_PCS_TYPE_W) {1'b0}}, BD_T_IDLE};
+  localparam [WORD_W-1:0] ERROR_WORD = {{(WORD_W - BD_PCS_TYPE_W) {1'b0}}, BD_T_ERROR};
   localparam [WORD_W-1:0] FAULT_WORD = {
     {(WORD_W - BD_PCS_FAULT_CODE_LSB - BD_PCS_FAULT_CODE_W) {1'b0}},
     BD_FAULT_REMOTE,
@@ -205,6 +206,7 @@ module bd_pcs_tx (
   // Place messages into free words
   wire fault_local = local_d2;
   wire fault_remote = remote_d2;
+  wire fault_beat = req_d2 && (fault_local || fault_remote);
 
   reg [BD_WORDS_W-1:0] fill_words;
   reg [WORDS-1:0] fill_ctrl;
@@ -338,6 +340,11 @@ module bd_pcs_tx (
       end
     end
 
+    // End the cut frame with an ERROR word in the first beat of the cut. The
+    // receiver and the clock crossing keep a frame open through IDLE words,
+    // and the crossing through FAULT words as well.
+    if (fault_beat && line_open) fill_words[0+:WORD_W] = ERROR_WORD;
+
     if (!req_d2) begin
       nack_placed = {NACK_PLACED_W{1'b0}};
       msg_placed  = {PLACED_W{1'b0}};
@@ -346,7 +353,6 @@ module bd_pcs_tx (
 
   // Cut the frame open on the line when a beat goes out as fault or IDLE
   // words. The MAC still holds the rest of it, which must not follow.
-  wire fault_beat = req_d2 && (fault_local || fault_remote);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
