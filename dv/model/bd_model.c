@@ -1842,6 +1842,37 @@ static void count_slot(struct link *lk, struct codeword *cw, int msg, int bit, i
     lk->rate_slot_last_beat = beat;
 }
 
+// A frame cut on the line ends with an ERROR word in word 0 of the first beat of FAULT or IDLE words. Returns 2
+// for a cut by FAULT words, 1 for a cut by IDLE words and 0 for a frame's own ERROR end. A frame that the client
+// marked bad can end with its own ERROR in the same place, so its client frame decides when IDLE words follow.
+static int cut_error(struct link *lk, const uint16_t *msg, int bit, int block_bit)
+{
+    unsigned char want[FRAME_MAX + 64];
+    int bad;
+    if (block_bit % 1028 || bit != block_bit + 5 || msg_field(msg, block_bit + 1, 4) != 0xF)
+        return 0;
+    int next = (int)msg_field(msg, bit + 60, 4);
+    if (next == T_FAULT)
+        return 2;
+    if (next != T_IDLE)
+        return 0;
+    int64_t index = lk->retry ? lk->frame_client : lk->client_checked;
+    if (index < 0 || index >= lk->nclient || index < lk->nclient - MAX_FRAMES)
+        return lk->frame_len < FRAME_MAX - 4;
+    client_want(&lk->client[index % MAX_FRAMES], want, &bad);
+    return !bad;
+}
+
+// A frame cut by FAULT words takes the receiver's link down with the frame open
+static void fault_cut_frame(struct link *lk, int dir)
+{
+    finish_frame(lk, dir, END_CUT);
+    if (lk->frames[(lk->nframes - 1) % MAX_FRAMES].len > 0) {
+        lk->frames[(lk->nframes - 1) % MAX_FRAMES].fault_cut = 1;
+        lk->fault_cut_frames++;
+    }
+}
+
 // Walk one word of the line stream
 static void parse_word(struct link *lk, int dir, struct codeword *cw, const uint16_t *msg, int ctrl, int first_ctrl,
                        int bit, int block_bit)
@@ -1901,7 +1932,15 @@ static void parse_word(struct link *lk, int dir, struct codeword *cw, const uint
             parse_error(lk, dir, "ERROR or ABORT outside a frame");
             break;
         }
-        finish_frame(lk, dir, type == T_ERROR ? END_ERROR : END_ABORT);
+        if (type == T_ERROR) {
+            int cut = cut_error(lk, msg, bit, block_bit);
+            if (cut == 2)
+                fault_cut_frame(lk, dir);
+            else
+                finish_frame(lk, dir, cut ? END_CUT : END_ERROR);
+            break;
+        }
+        finish_frame(lk, dir, END_ABORT);
         break;
     case T_START:
         if (check8(word) != (uint8_t)(word >> 56))
@@ -1961,7 +2000,7 @@ static void parse_word(struct link *lk, int dir, struct codeword *cw, const uint
             handle_msg(lk, dir, cw, word, bit, first_ctrl ? 60 : 64);
         break;
     case T_FAULT:
-        // A fault replaces the stream at once, so it can cut a frame
+        // FAULT words replace the stream
         lk->line_down = 1;
         if (!lk->fault_run)
             printf("model dir %d: fault words from cycle %lld\n", dir, (long long)bit_call(lk, cw->index, bit));
@@ -1973,11 +2012,8 @@ static void parse_word(struct link *lk, int dir, struct codeword *cw, const uint
         }
         lk->fault_run = 1;
         if (lk->in_frame) {
-            finish_frame(lk, dir, END_CUT);
-            if (lk->frames[(lk->nframes - 1) % MAX_FRAMES].len > 0) {
-                lk->frames[(lk->nframes - 1) % MAX_FRAMES].fault_cut = 1;
-                lk->fault_cut_frames++;
-            }
+            parse_error(lk, dir, "FAULT word inside a frame that no ERROR word ended");
+            fault_cut_frame(lk, dir);
         }
         break;
     default:
@@ -4096,7 +4132,8 @@ enum {
     CUT_MISSING_EARLY, CUT_SENT_WHILE_DOWN, CUT_OUT_DATA, CUT_OUT_TERM, CUT_OUT_ERROR, CUT_OUT_ABORT,
     CUT_CONT_FAULT, CUT_CONT_IDLE, CUT_BY_FAULT, CUT_BY_IDLE, CUT_BY_START, CUT_UNKNOWN, CUT_WHOLE_FRAMES,
     CUT_WHOLE_UNKNOWN, CUT_ACK_STARTS, CUT_ACK_BAD, CUT_WINDOWS_SEEN, CUT_RX_OK, CUT_RX_REPEAT, CUT_RX_BAD_WHOLE,
-    CUT_RX_UNKNOWN_OK, CUT_RX_MISSING, CUT_IDLE_IN_FRAME, CUT_RX_CUT_OK, CUT_SENT_AFTER_CUT, CUT_COUNT
+    CUT_RX_UNKNOWN_OK, CUT_RX_MISSING, CUT_IDLE_IN_FRAME, CUT_RX_CUT_OK, CUT_SENT_AFTER_CUT, CUT_OPEN_FAULT,
+    CUT_OPEN_IDLE, CUT_COUNT
 };
 
 struct cut_watch {
@@ -4114,6 +4151,7 @@ struct cut_watch {
     int filler;
     int broken;
     int after_cut;
+    int cut_by_idle;
     int outside_run;
     int term_whole;
     int64_t cut_call;
@@ -4364,11 +4402,28 @@ static void cut_word(struct link *lk, int dir, struct codeword *cw, const uint16
     int slot = (bit - block_bit - 1) / 64 == 1;
     int kind = type < 0 ? 0 : type >= T_TERM0 ? 1 : type == T_ERROR ? 2 : type == T_ABORT ? 3 : -1;
 
-    // Fault words cut an open frame at once
+    // An ERROR word in word 0 of the first beat of FAULT or IDLE words ends the frame that they cut
+    if (type == T_ERROR && w->in_frame && !w->paused) {
+        int cut = cut_error(lk, msg, bit, block_bit);
+        if (cut) {
+            w->count[cut == 2 ? CUT_BY_FAULT : CUT_BY_IDLE]++;
+            w->in_frame = 0;
+            w->after_cut = 1;
+            w->cut_by_idle = cut == 1;
+            w->cut_call = call;
+            w->term_whole = 0;
+            w->filler = 0;
+            return;
+        }
+    }
+
+    // FAULT words must find no frame open
     if (type == T_FAULT) {
         if (w->in_frame) {
-            w->count[CUT_BY_FAULT]++;
+            w->count[CUT_OPEN_FAULT]++;
+            cut_report(dir, "FAULT word in cycle %lld inside a frame that no ERROR word ended", (long long)call);
             w->after_cut = 1;
+            w->cut_by_idle = 0;
             w->cut_call = call;
         }
         w->in_frame = 0;
@@ -4392,8 +4447,13 @@ static void cut_word(struct link *lk, int dir, struct codeword *cw, const uint16
     w->filler = 0;
     if (type == T_START) {
         w->outside_run = 0;
-        if (w->in_frame)
-            w->count[w->paused ? CUT_BY_IDLE : CUT_BY_START]++;
+        if (w->in_frame && w->paused) {
+            w->count[CUT_OPEN_IDLE]++;
+            cut_report(dir, "START in cycle %lld inside a frame that remote fault IDLE words cut in cycle %lld and no word ended",
+                       (long long)call, (long long)w->cut_call);
+        } else if (w->in_frame) {
+            w->count[CUT_BY_START]++;
+        }
         w->in_frame = 1;
         w->paused = 0;
         w->broken = 0;
@@ -4416,9 +4476,9 @@ static void cut_word(struct link *lk, int dir, struct codeword *cw, const uint16
     if (!w->in_frame) {
         w->count[CUT_OUT_DATA + kind]++;
         if (w->after_cut) {
-            w->count[CUT_CONT_FAULT]++;
-            cut_report(dir, "%s word in cycle %lld continues the frame that FAULT words cut in cycle %lld",
-                       names[kind], (long long)call, (long long)w->cut_call);
+            w->count[w->cut_by_idle ? CUT_CONT_IDLE : CUT_CONT_FAULT]++;
+            cut_report(dir, "%s word in cycle %lld continues the frame that %s words cut in cycle %lld",
+                       names[kind], (long long)call, w->cut_by_idle ? "IDLE" : "FAULT", (long long)w->cut_call);
         } else if (!w->outside_run) {
             cut_report(dir, "%s word outside a frame in cycle %lld", names[kind], (long long)call);
         }

@@ -39,6 +39,8 @@
   localparam int CUT_IDLE_IN_FRAME = 28;
   localparam int CUT_RX_CUT_OK = 29;
   localparam int CUT_SENT_AFTER_CUT = 30;
+  localparam int CUT_OPEN_FAULT = 31;
+  localparam int CUT_OPEN_IDLE = 32;
 
   import "DPI-C" function void bd_model_cut_watch(
     input int dir,
@@ -200,16 +202,21 @@
     drops = drop1 - drop0;
     outside = bd_model_cut_stat(dir, CUT_OUT_DATA) + bd_model_cut_stat(dir, CUT_OUT_TERM) +
         bd_model_cut_stat(dir, CUT_OUT_ERROR) + bd_model_cut_stat(dir, CUT_OUT_ABORT);
-    $display("[%0d] %s line: %0d link falls, %0d whole frames, frames cut by FAULT %0d, by IDLE %0d, by START %0d; %0d filler IDLE runs inside a frame",
+    $display("[%0d] %s line: %0d link falls, %0d whole frames, frames ended by the ERROR word of a cut by FAULT %0d, by IDLE %0d, cut by START %0d; %0d filler IDLE runs inside a frame",
              cycle, port, bd_model_cut_stat(dir, CUT_WINDOWS_SEEN), bd_model_cut_stat(dir, CUT_WHOLE_FRAMES),
              bd_model_cut_stat(dir, CUT_BY_FAULT), bd_model_cut_stat(dir, CUT_BY_IDLE),
              bd_model_cut_stat(dir, CUT_BY_START), bd_model_cut_stat(dir, CUT_IDLE_IN_FRAME));
+    $display("[%0d] %s line: frames left open by a cut, at FAULT words %0d, at the START after remote fault IDLE words %0d",
+             cycle, port, bd_model_cut_stat(dir, CUT_OPEN_FAULT), bd_model_cut_stat(dir, CUT_OPEN_IDLE));
     $display("[%0d] %s line: words outside a frame: %0d data, %0d TERM, %0d ERROR, %0d ABORT; frames continued after FAULT words %0d, after remote fault IDLE words %0d",
              cycle, port, bd_model_cut_stat(dir, CUT_OUT_DATA), bd_model_cut_stat(dir, CUT_OUT_TERM),
              bd_model_cut_stat(dir, CUT_OUT_ERROR), bd_model_cut_stat(dir, CUT_OUT_ABORT),
              bd_model_cut_stat(dir, CUT_CONT_FAULT), bd_model_cut_stat(dir, CUT_CONT_IDLE));
     check(bd_model_cut_stat(dir, CUT_WINDOWS_SEEN) > 0, $sformatf("%s's link went down", port));
     check(outside == 0, $sformatf("%s line: no data, TERM, ERROR or ABORT word outside a frame (%0d)", port, outside));
+    check(bd_model_cut_stat(dir, CUT_OPEN_FAULT) == 0 && bd_model_cut_stat(dir, CUT_OPEN_IDLE) == 0,
+          $sformatf("%s line: every frame cut by FAULT or IDLE words ends with an ERROR word in the first beat of the cut (%0d open at FAULT words, %0d open at the next START)",
+                    port, bd_model_cut_stat(dir, CUT_OPEN_FAULT), bd_model_cut_stat(dir, CUT_OPEN_IDLE)));
     check(bd_model_cut_stat(dir, CUT_CONT_FAULT) == 0 && bd_model_cut_stat(dir, CUT_CONT_IDLE) == 0,
           $sformatf("%s line: no frame continued after the FAULT or IDLE words that cut it (%0d after FAULT, %0d after IDLE)",
                     port, bd_model_cut_stat(dir, CUT_CONT_FAULT), bd_model_cut_stat(dir, CUT_CONT_IDLE)));
