@@ -303,6 +303,8 @@ discarded. RX_OVERFLOW counts every cycle in which a segment is refused.
    * - 5
      - Error
      - The frame was ended by an ERROR word, or the link went down during it.
+       The sender ends a frame with an ERROR word when it was marked with
+       ``tx_err``, was too long, or was cut on the line by fault or IDLE words.
 
 Time stamps
 -----------
@@ -967,7 +969,8 @@ each once:
 Frames lost before the MAC while the link is down, for example while the lanes
 are not locked or the clock crossing has stopped, are not seen as frames and are
 not counted. With retry off, a frame that starts while the link is down and is
-ended by the partner's FAULT words is delivered with status 5 and not counted
+ended by the ERROR word with which the partner cuts it (see the faults section of
+the line format specification) is delivered with status 5 and not counted
 either. A port with retry on whose partner has retry off never brings its
 receive session up, so it counts every frame that reaches its MAC and delivers
 none. A frame open on the client RX bus when the RX domain is reset counts once

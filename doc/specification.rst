@@ -211,7 +211,8 @@ bits [63:8].
        ACK valid [37], zero [55:38], check [63:56]
    * - 0x3
      - ERROR
-     - zero; ends a frame the sender knows is bad
+     - zero; ends a frame the sender knows is bad or has cut on the line (see
+       `Faults`_)
    * - 0x4
      - ABORT
      - zero; ends a frame cut short for a replay
@@ -526,15 +527,21 @@ While its receiver is not aligned a port sends FAULT words with the remote fault
 code in place of the whole stream. While it receives remote fault, it sends IDLE
 words only and holds the client TX bus. The MAC keeps the frames it holds while
 fault or IDLE words are sent, and sends every frame that has not started on the
-line whole once the fault ends. A frame that is open on the line when the first
-beat of fault or IDLE words goes out is cut there and not continued. The MAC
-still delivers the rest of it, and the PCS sends IDLE words in place of its data
-words and its closing word (TERM, ERROR, or the ABORT that the retry unit adds at
-a link drop), so that no word of it follows the fault. The cut frame is counted
-in TX DROP_LINK_DOWN. A port raises local fault while its lanes
-are not locked, reordered and deskewed, and after that until its descrambler has
+line whole once the fault ends. A port raises local fault while its lanes are
+not locked, reordered and deskewed, and after that until its descrambler has
 been seeded by a marker codeword. Without the second condition the partner could
 send for up to one marker period before the receiver can decode anything.
+
+A frame that is open on the line when the first beat of fault or IDLE words goes
+out is cut there and not continued. Word 0 of that beat is an ERROR word in place
+of its first FAULT or IDLE word, and the partner's receiver ends the frame there.
+The ERROR word is needed because a receiver keeps a frame open through IDLE
+words, and its clock crossing through FAULT words too, so without it the frame
+would stay open until the next START. A receiver that has no frame open ignores
+the ERROR word. The MAC still delivers the rest of the cut frame, and the PCS
+sends IDLE words in place of its data words and its closing word (TERM, ERROR,
+or the ABORT that the retry unit adds at a link drop), so that no word of it
+follows the fault. The cut frame is counted in TX DROP_LINK_DOWN.
 
 Fixed latencies
 ---------------
