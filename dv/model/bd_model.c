@@ -441,6 +441,9 @@ struct link {
     int gate_tail;
     int64_t gate_drops;
 
+    // Words that the channel cuts off never reach the partner
+    int line_cut;
+
     // Marker lane numbers spoiled by the partner, and FAULT words written into codewords ahead of their bits
     int spoil_period;
     int spoil_lane;
@@ -605,6 +608,12 @@ void bd_model_damage_next(int dir, int mode, int min, int max, int codewords)
 void bd_model_stuck(int dir, int codewords)
 {
     links[dir].stuck_left = codewords;
+}
+
+// The channel cuts the line off after the lanes, so no message on it reaches the partner
+void bd_model_line_cut(int dir, int on)
+{
+    links[dir].line_cut = on;
 }
 
 // A bypass change also starts watching for its latency step
@@ -1453,7 +1462,7 @@ static void handle_msg(struct link *lk, int dir, struct codeword *cw, uint64_t w
 {
     struct link *data = &links[1 - dir];
     int kind = (int)((word >> 8) & 15);
-    int usable = !cw->uncorrectable;
+    int usable = !cw->uncorrectable && !lk->line_cut;
 
     // Count messages sent; the copies of one NACK stand in successive blocks and count once
     if (kind != MSG_NACK) {
@@ -1487,7 +1496,8 @@ static void handle_msg(struct link *lk, int dir, struct codeword *cw, uint64_t w
         break;
     }
     case MSG_NACK:
-        nack_word(data, lk, cw, word, bit, width, clean);
+        if (!lk->line_cut)
+            nack_word(data, lk, cw, word, bit, width, clean);
         break;
     case MSG_INIT:
         lk->init_words++;
@@ -1547,8 +1557,8 @@ static void start_ack(struct link *lk, int dir, struct codeword *cw, uint64_t wo
     }
     lk->start_acks++;
 
-    // The receiver never sees a START in an uncorrectable codeword
-    if (cw->uncorrectable)
+    // The receiver never sees a START in an uncorrectable codeword or on a cut line
+    if (cw->uncorrectable || lk->line_cut)
         return;
     if (data->ack_line != ack)
         trace(1 - dir, word_arrival_fs(lk, cw, bit), "ACK %d in a START word", ack);
@@ -4096,7 +4106,9 @@ enum {
     CUT_MISSING_EARLY, CUT_SENT_WHILE_DOWN, CUT_OUT_DATA, CUT_OUT_TERM, CUT_OUT_ERROR, CUT_OUT_ABORT,
     CUT_CONT_FAULT, CUT_CONT_IDLE, CUT_BY_FAULT, CUT_BY_IDLE, CUT_BY_START, CUT_UNKNOWN, CUT_WHOLE_FRAMES,
     CUT_WHOLE_UNKNOWN, CUT_ACK_STARTS, CUT_ACK_BAD, CUT_WINDOWS_SEEN, CUT_RX_OK, CUT_RX_REPEAT, CUT_RX_BAD_WHOLE,
-    CUT_RX_UNKNOWN_OK, CUT_RX_MISSING, CUT_IDLE_IN_FRAME, CUT_RX_CUT_OK, CUT_SENT_AFTER_CUT, CUT_COUNT
+    CUT_RX_UNKNOWN_OK, CUT_RX_MISSING, CUT_IDLE_IN_FRAME, CUT_RX_CUT_OK, CUT_SENT_AFTER_CUT, CUT_OPEN_AT_INIT,
+    CUT_OPEN_AT_FINISH, CUT_CONT_IDLE_DATA, CUT_INITS, CUT_INIT_ACKED, CUT_MODE_ABORTS, CUT_MODE_PARTS, CUT_MODE_CUT,
+    CUT_MODE_WHOLE, CUT_MODE_RX_OK, CUT_MODE_RX_MISSING, CUT_MODE_RX_BAD, CUT_MODE_RX_REPEAT, CUT_COUNT
 };
 
 struct cut_watch {
@@ -4140,6 +4152,22 @@ struct cut_watch {
     int64_t rx_first_fs;
     int rx_seen;
     int reports;
+
+    // Open frame at the next INIT, and the INIT epoch that the partner's INIT_ACK must carry
+    int64_t start_call;
+    int start_seq;
+    int init_counted;
+    int data_after_pause;
+    int init_epoch;
+    int init_epoch_valid;
+
+    // Frames that start after a retry mode change while the link was down, and their delivery
+    int mode_armed;
+    int start_mode;
+    int64_t mode_fs;
+    char *whole_mode;
+    int64_t *whole_fs;
+    char *rx_mode;
 };
 
 static struct cut_watch cuts[2];
@@ -4194,6 +4222,9 @@ static void cut_index(struct link *lk, struct cut_watch *w)
         w->whole[j % MAX_FRAMES] = 0;
         w->cut[j % MAX_FRAMES] = 0;
         w->rx_ok[j % MAX_FRAMES] = 0;
+        w->whole_mode[j % MAX_FRAMES] = 0;
+        w->whole_fs[j % MAX_FRAMES] = 0;
+        w->rx_mode[j % MAX_FRAMES] = 0;
     }
 }
 
@@ -4269,6 +4300,9 @@ void bd_model_cut_watch(int dir, int on)
         w->whole = (char *)calloc(MAX_FRAMES, 1);
         w->cut = (char *)calloc(MAX_FRAMES, 1);
         w->rx_ok = (char *)calloc(MAX_FRAMES, 1);
+        w->whole_mode = (char *)calloc(MAX_FRAMES, 1);
+        w->whole_fs = (int64_t *)calloc(MAX_FRAMES, sizeof(int64_t));
+        w->rx_mode = (char *)calloc(MAX_FRAMES, 1);
     }
     if (on && !w->on) {
         memset(w->slots, 0, CUT_HASH * sizeof(int64_t));
@@ -4287,8 +4321,24 @@ void bd_model_cut_watch(int dir, int on)
         w->rx_seen = 0;
         w->reports = 0;
         w->npending = 0;
+        w->init_counted = 0;
+        w->init_epoch_valid = 0;
+        w->start_mode = 0;
+        w->mode_armed = 0;
     }
     w->on = on;
+}
+
+// Open a window after a retry mode change while the link is down, from the first word after the next run of FAULT
+// words on the line. START words in it must carry no ACK, no ABORT may stand in it, no part of a frame taken before
+// the change (at time mark) may start in it, and every frame sent whole in it must reach the partner's client whole.
+void bd_model_cut_mode(int dir, int on, long long mark)
+{
+    struct cut_watch *w = &cuts[dir];
+    w->mode_armed = on;
+    w->mode_fs = mark;
+    if (!on)
+        w->ack_watch = 0;
 }
 
 // START words from now on must carry no ACK, as with retry off
@@ -4364,6 +4414,38 @@ static void cut_word(struct link *lk, int dir, struct codeword *cw, const uint16
     int slot = (bit - block_bit - 1) / 64 == 1;
     int kind = type < 0 ? 0 : type >= T_TERM0 ? 1 : type == T_ERROR ? 2 : type == T_ABORT ? 3 : -1;
 
+    // Open the mode window where the FAULT words of the drop end
+    if (w->mode_armed == 1 && type == T_FAULT)
+        w->mode_armed = 2;
+    if (w->mode_armed == 2 && type != T_FAULT) {
+        w->mode_armed = 0;
+        w->ack_watch = 1;
+        cut_report(dir, "retry mode window opens in cycle %lld", (long long)call);
+    }
+
+    // Note every INIT, an open frame ahead of it, and an INIT_ACK with the epoch of the partner's last INIT
+    if (type == T_MSG) {
+        uint64_t payload = msg_field(msg, first_ctrl ? bit + 4 : bit + 8, 56);
+        int msg_kind = (int)(payload & 15);
+        int epoch = (int)((payload >> 4) & 0xFF);
+        struct cut_watch *partner = &cuts[1 - dir];
+        if (msg_kind == MSG_INIT) {
+            w->count[CUT_INITS]++;
+            w->init_epoch = epoch;
+            w->init_epoch_valid = 1;
+            if (w->in_frame && !w->init_counted) {
+                w->init_counted = 1;
+                w->count[CUT_OPEN_AT_INIT]++;
+                cut_report(dir, "START in cycle %lld (sequence number %d) has no end when INIT epoch %d goes out in cycle %lld",
+                           (long long)w->start_call, w->start_seq, epoch, (long long)call);
+            }
+        } else if (msg_kind == MSG_INIT_ACK && partner->on && partner->init_epoch_valid && epoch == partner->init_epoch) {
+            partner->count[CUT_INIT_ACKED]++;
+        }
+        w->filler = 0;
+        return;
+    }
+
     // Fault words cut an open frame at once
     if (type == T_FAULT) {
         if (w->in_frame) {
@@ -4392,12 +4474,21 @@ static void cut_word(struct link *lk, int dir, struct codeword *cw, const uint16
     w->filler = 0;
     if (type == T_START) {
         w->outside_run = 0;
-        if (w->in_frame)
+        if (w->in_frame) {
             w->count[w->paused ? CUT_BY_IDLE : CUT_BY_START]++;
+            cut_report(dir, "START in cycle %lld while the frame of the START in cycle %lld (sequence number %d) has no end%s",
+                       (long long)call, (long long)w->start_call, w->start_seq,
+                       w->paused ? ", after remote fault IDLE words" : "");
+        }
         w->in_frame = 1;
         w->paused = 0;
         w->broken = 0;
         w->after_cut = 0;
+        w->init_counted = 0;
+        w->data_after_pause = 0;
+        w->start_mode = w->ack_watch;
+        w->start_call = call;
+        w->start_seq = (int)(msg_field(msg, first_ctrl ? bit + 4 : bit + 8, 12));
         w->start_fs = word_fs(lk, cw, bit);
         if (w->ack_watch) {
             uint64_t payload = msg_field(msg, first_ctrl ? bit + 4 : bit + 8, 56);
@@ -4413,6 +4504,10 @@ static void cut_word(struct link *lk, int dir, struct codeword *cw, const uint16
     }
     if (kind < 0)
         return;
+    if (kind == 3 && w->ack_watch) {
+        w->count[CUT_MODE_ABORTS]++;
+        cut_report(dir, "ABORT word in cycle %lld after the retry mode change", (long long)call);
+    }
     if (!w->in_frame) {
         w->count[CUT_OUT_DATA + kind]++;
         if (w->after_cut) {
@@ -4425,6 +4520,10 @@ static void cut_word(struct link *lk, int dir, struct codeword *cw, const uint16
         w->after_cut = 0;
         w->outside_run = 1;
         return;
+    }
+    if (w->paused && kind == 0 && !w->data_after_pause) {
+        w->data_after_pause = 1;
+        w->count[CUT_CONT_IDLE_DATA]++;
     }
     if (w->paused && !w->broken) {
         w->count[CUT_CONT_IDLE]++;
@@ -4462,7 +4561,33 @@ static void cut_frame_end(struct link *lk, int dir, int end)
         }
         w->whole[j % MAX_FRAMES] += w->whole[j % MAX_FRAMES] < 100;
         w->last_client = j;
+        if (w->start_mode) {
+            w->count[CUT_MODE_WHOLE]++;
+            w->whole_mode[j % MAX_FRAMES] = 1;
+            w->whole_fs[j % MAX_FRAMES] = lk->frame_start_fs;
+            w->rx_mode[j % MAX_FRAMES] = 0;
+        }
         return;
+    }
+
+    // A part of a frame in the mode window must belong to a frame taken after the change
+    if (w->start_mode) {
+        int64_t last = w->last_client;
+        int64_t j = cut_prefix(lk, w, lk->frame_buf, lk->frame_len);
+        w->last_client = last;
+        if (j >= 0 && lk->client[j % MAX_FRAMES].time < w->mode_fs) {
+            w->count[CUT_MODE_PARTS]++;
+            cut_report(dir, "%d bytes of client frame %lld, taken in cycle %lld before the mode change, start in cycle %lld and end %s",
+                       lk->frame_len, (long long)j, (long long)cut_cycle(lk, lk->client[j % MAX_FRAMES].time),
+                       (long long)cut_cycle(lk, lk->frame_start_fs),
+                       end == END_ABORT ? "with ABORT" : end == END_ERROR ? "with ERROR" : end == END_TERM ? "with TERM" : "cut");
+        } else {
+            w->count[CUT_MODE_CUT]++;
+            cut_report(dir, "frame of %d bytes in the mode window starts in cycle %lld and ends %s, client frame %lld",
+                       lk->frame_len, (long long)cut_cycle(lk, lk->frame_start_fs),
+                       end == END_ABORT ? "with ABORT" : end == END_ERROR ? "with ERROR" : end == END_TERM ? "with TERM" : "cut",
+                       (long long)j);
+        }
     }
     if (end == END_CUT || end == END_TERM) {
         int64_t j = cut_prefix(lk, w, lk->frame_buf, lk->frame_len);
@@ -4543,6 +4668,15 @@ void bd_model_cut_rx_seg(int dir, int sop, int eop, int status, int nbytes, cons
         }
         return;
     }
+    if (w->whole_mode[j % MAX_FRAMES] && w->rx_first_fs > w->whole_fs[j % MAX_FRAMES]) {
+        if (status == ST_OK) {
+            w->rx_mode[j % MAX_FRAMES] += w->rx_mode[j % MAX_FRAMES] < 100;
+        } else {
+            w->count[CUT_MODE_RX_BAD]++;
+            cut_report(dir, "client frame %lld, sent whole after the mode change, delivered with status %d in cycle %lld",
+                       (long long)j, status, (long long)cut_cycle(&links[1 - dir], now));
+        }
+    }
     // A frame open on the client bus when the receiving port's link falls ends with status 5
     if (status == ST_ERROR) {
         int64_t slack = (int64_t)margin * links[1 - dir].tx_period;
@@ -4577,6 +4711,13 @@ void bd_model_cut_finish(int dir, int margin, int account)
         cut_report(dir, "%lld client frames, more than the watch holds", (long long)(lk->nclient - w->first_client));
     w->count[CUT_WINDOWS_SEEN] = w->windows;
     w->count[CUT_CLIENTS] = w->indexed - w->first_client;
+    w->count[CUT_OPEN_AT_FINISH] = w->in_frame;
+    if (w->in_frame)
+        cut_report(dir, "START in cycle %lld (sequence number %d) still has no end", (long long)w->start_call,
+                   w->start_seq);
+    w->count[CUT_MODE_RX_OK] = 0;
+    w->count[CUT_MODE_RX_MISSING] = 0;
+    w->count[CUT_MODE_RX_REPEAT] = 0;
     for (int64_t j = w->first_client; j < w->indexed; j++) {
         struct client_frame *cf = &lk->client[j % MAX_FRAMES];
         int inside = 0;
@@ -4591,6 +4732,15 @@ void bd_model_cut_finish(int dir, int margin, int account)
             deep |= cf->time >= w->down_fs[k] + slack && cf->time <= up - slack;
         }
         int copies = w->whole[j % MAX_FRAMES];
+        if (w->whole_mode[j % MAX_FRAMES]) {
+            int got = w->rx_mode[j % MAX_FRAMES];
+            w->count[CUT_MODE_RX_OK] += got > 0;
+            w->count[CUT_MODE_RX_MISSING] += got == 0;
+            w->count[CUT_MODE_RX_REPEAT] += got > 1;
+            if (got != 1)
+                cut_report(dir, "client frame %lld, sent whole after the mode change, delivered OK %d times", (long long)j,
+                           got);
+        }
         w->count[CUT_WHOLE_ONCE] += copies == 1;
         w->count[CUT_WHOLE_REPEAT] += copies > 1;
         w->count[CUT_RX_MISSING] += copies > 0 && !w->rx_ok[j % MAX_FRAMES];

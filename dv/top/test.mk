@@ -9,7 +9,8 @@ TOP_SV := dv/top/bd_top_if.sv dv/top/bd_top_pkg.sv dv/top/bd_top_channel.sv dv/t
 TOP_COVER := dv/top/bd_top_cover.sv dv/fcor/bd_fcor_cover.sv dv/llr/bd_llr_cover.sv
 TOP_C := dv/model/bd_model.c dv/model/bd_rs.c dv/model/bd_obs.c
 TOP_DEPS := $(TOP_SV) $(TOP_C) dv/top/bd_top_regs.svh dv/top/bd_top_tests.svh dv/top/bd_top_tests_retry.svh dv/top/bd_top_tests_sched.svh dv/top/bd_top_tests_time.svh dv/top/bd_top_tests_reset.svh dv/top/bd_top_tests_txlat.svh dv/top/bd_top_tests_drop.svh \
-	dv/top/bd_top_tests_faults.svh dv/top/bd_top_tests_cut.svh dv/top/bd_top_credit.svh dv/top/bd_top.vlt \
+	dv/top/bd_top_tests_faults.svh dv/top/bd_top_tests_cut.svh dv/top/bd_top_tests_link.svh dv/top/bd_top_credit.svh \
+	dv/top/bd_top.vlt \
 	$(wildcard rtl/*.f rtl/*/*.f rtl/*.v rtl/*/*.v rtl/include/*.vh)
 
 # Short marker periods, run in CI; the longest tests are listed first
@@ -44,6 +45,10 @@ TOP_RETRY_TESTS += drop_held drop_init
 # Frames across a loss of lock with retry off, on and switched off while the link is down, and frames held in
 # the MAC as remote fault arrives
 TOP_RETRY_TESTS += cut_relock cut_relock_retry cut_relock_retry_off held_remote
+
+# Both lines cut in traffic until both ports show local fault: the sessions must return with retry on, and no part
+# of a retry frame may follow when retry is switched off while the lines are cut
+TOP_RETRY_TESTS += drop_both_retry retry_off_down
 
 # B's core clock runs 150 ppm fast, so that the resets meet the crossing at every phase of the two clocks
 TOP_OPTS_reset_phases_rx := @ppm=-150
