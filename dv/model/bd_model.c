@@ -462,6 +462,9 @@ static void check_tx_time(int dir, int64_t index);
 static void cut_word(struct link *lk, int dir, struct codeword *cw, const uint16_t *msg, int ctrl, int first_ctrl,
                      int bit, int block_bit);
 static void cut_frame_end(struct link *lk, int dir, int end);
+static void link_word(struct link *lk, int dir, struct codeword *cw, const uint16_t *msg, int ctrl, int first_ctrl,
+                      int bit);
+static void link_frame_end(struct link *lk, int dir, int end);
 static uint64_t rng_state = 0x9E3779B97F4A7C15ull;
 
 static uint32_t rng(void)
@@ -1195,6 +1198,7 @@ static void finish_frame(struct link *lk, int dir, int end)
 {
     struct line_frame *lf = &lk->frames[lk->nframes % MAX_FRAMES];
     cut_frame_end(lk, dir, end);
+    link_frame_end(lk, dir, end);
     free(lf->bytes);
     free(lf->rx_bytes);
     lf->bytes = (unsigned char *)malloc((size_t)lk->frame_len + 1);
@@ -1861,6 +1865,7 @@ static void parse_word(struct link *lk, int dir, struct codeword *cw, const uint
     lk->line_words++;
     lk->word_beat = 5 * cw->index + bit / 1028;
     cut_word(lk, dir, cw, msg, ctrl, first_ctrl, bit, block_bit);
+    link_word(lk, dir, cw, msg, ctrl, first_ctrl, bit);
     if (lk->in_frame && cw->uncorrectable) {
         if (!lk->frame_damaged) {
             lk->frame_cut_cw = cw->index;
@@ -4106,9 +4111,7 @@ enum {
     CUT_MISSING_EARLY, CUT_SENT_WHILE_DOWN, CUT_OUT_DATA, CUT_OUT_TERM, CUT_OUT_ERROR, CUT_OUT_ABORT,
     CUT_CONT_FAULT, CUT_CONT_IDLE, CUT_BY_FAULT, CUT_BY_IDLE, CUT_BY_START, CUT_UNKNOWN, CUT_WHOLE_FRAMES,
     CUT_WHOLE_UNKNOWN, CUT_ACK_STARTS, CUT_ACK_BAD, CUT_WINDOWS_SEEN, CUT_RX_OK, CUT_RX_REPEAT, CUT_RX_BAD_WHOLE,
-    CUT_RX_UNKNOWN_OK, CUT_RX_MISSING, CUT_IDLE_IN_FRAME, CUT_RX_CUT_OK, CUT_SENT_AFTER_CUT, CUT_OPEN_AT_INIT,
-    CUT_OPEN_AT_FINISH, CUT_CONT_IDLE_DATA, CUT_INITS, CUT_INIT_ACKED, CUT_MODE_ABORTS, CUT_MODE_PARTS, CUT_MODE_CUT,
-    CUT_MODE_WHOLE, CUT_MODE_RX_OK, CUT_MODE_RX_MISSING, CUT_MODE_RX_BAD, CUT_MODE_RX_REPEAT, CUT_COUNT
+    CUT_RX_UNKNOWN_OK, CUT_RX_MISSING, CUT_IDLE_IN_FRAME, CUT_RX_CUT_OK, CUT_SENT_AFTER_CUT, CUT_COUNT
 };
 
 struct cut_watch {
@@ -4152,22 +4155,6 @@ struct cut_watch {
     int64_t rx_first_fs;
     int rx_seen;
     int reports;
-
-    // Open frame at the next INIT, and the INIT epoch that the partner's INIT_ACK must carry
-    int64_t start_call;
-    int start_seq;
-    int init_counted;
-    int data_after_pause;
-    int init_epoch;
-    int init_epoch_valid;
-
-    // Frames that start after a retry mode change while the link was down, and their delivery
-    int mode_armed;
-    int start_mode;
-    int64_t mode_fs;
-    char *whole_mode;
-    int64_t *whole_fs;
-    char *rx_mode;
 };
 
 static struct cut_watch cuts[2];
@@ -4222,9 +4209,6 @@ static void cut_index(struct link *lk, struct cut_watch *w)
         w->whole[j % MAX_FRAMES] = 0;
         w->cut[j % MAX_FRAMES] = 0;
         w->rx_ok[j % MAX_FRAMES] = 0;
-        w->whole_mode[j % MAX_FRAMES] = 0;
-        w->whole_fs[j % MAX_FRAMES] = 0;
-        w->rx_mode[j % MAX_FRAMES] = 0;
     }
 }
 
@@ -4300,9 +4284,6 @@ void bd_model_cut_watch(int dir, int on)
         w->whole = (char *)calloc(MAX_FRAMES, 1);
         w->cut = (char *)calloc(MAX_FRAMES, 1);
         w->rx_ok = (char *)calloc(MAX_FRAMES, 1);
-        w->whole_mode = (char *)calloc(MAX_FRAMES, 1);
-        w->whole_fs = (int64_t *)calloc(MAX_FRAMES, sizeof(int64_t));
-        w->rx_mode = (char *)calloc(MAX_FRAMES, 1);
     }
     if (on && !w->on) {
         memset(w->slots, 0, CUT_HASH * sizeof(int64_t));
@@ -4321,24 +4302,8 @@ void bd_model_cut_watch(int dir, int on)
         w->rx_seen = 0;
         w->reports = 0;
         w->npending = 0;
-        w->init_counted = 0;
-        w->init_epoch_valid = 0;
-        w->start_mode = 0;
-        w->mode_armed = 0;
     }
     w->on = on;
-}
-
-// Open a window after a retry mode change while the link is down, from the first word after the next run of FAULT
-// words on the line. START words in it must carry no ACK, no ABORT may stand in it, no part of a frame taken before
-// the change (at time mark) may start in it, and every frame sent whole in it must reach the partner's client whole.
-void bd_model_cut_mode(int dir, int on, long long mark)
-{
-    struct cut_watch *w = &cuts[dir];
-    w->mode_armed = on;
-    w->mode_fs = mark;
-    if (!on)
-        w->ack_watch = 0;
 }
 
 // START words from now on must carry no ACK, as with retry off
@@ -4414,38 +4379,6 @@ static void cut_word(struct link *lk, int dir, struct codeword *cw, const uint16
     int slot = (bit - block_bit - 1) / 64 == 1;
     int kind = type < 0 ? 0 : type >= T_TERM0 ? 1 : type == T_ERROR ? 2 : type == T_ABORT ? 3 : -1;
 
-    // Open the mode window where the FAULT words of the drop end
-    if (w->mode_armed == 1 && type == T_FAULT)
-        w->mode_armed = 2;
-    if (w->mode_armed == 2 && type != T_FAULT) {
-        w->mode_armed = 0;
-        w->ack_watch = 1;
-        cut_report(dir, "retry mode window opens in cycle %lld", (long long)call);
-    }
-
-    // Note every INIT, an open frame ahead of it, and an INIT_ACK with the epoch of the partner's last INIT
-    if (type == T_MSG) {
-        uint64_t payload = msg_field(msg, first_ctrl ? bit + 4 : bit + 8, 56);
-        int msg_kind = (int)(payload & 15);
-        int epoch = (int)((payload >> 4) & 0xFF);
-        struct cut_watch *partner = &cuts[1 - dir];
-        if (msg_kind == MSG_INIT) {
-            w->count[CUT_INITS]++;
-            w->init_epoch = epoch;
-            w->init_epoch_valid = 1;
-            if (w->in_frame && !w->init_counted) {
-                w->init_counted = 1;
-                w->count[CUT_OPEN_AT_INIT]++;
-                cut_report(dir, "START in cycle %lld (sequence number %d) has no end when INIT epoch %d goes out in cycle %lld",
-                           (long long)w->start_call, w->start_seq, epoch, (long long)call);
-            }
-        } else if (msg_kind == MSG_INIT_ACK && partner->on && partner->init_epoch_valid && epoch == partner->init_epoch) {
-            partner->count[CUT_INIT_ACKED]++;
-        }
-        w->filler = 0;
-        return;
-    }
-
     // Fault words cut an open frame at once
     if (type == T_FAULT) {
         if (w->in_frame) {
@@ -4474,21 +4407,12 @@ static void cut_word(struct link *lk, int dir, struct codeword *cw, const uint16
     w->filler = 0;
     if (type == T_START) {
         w->outside_run = 0;
-        if (w->in_frame) {
+        if (w->in_frame)
             w->count[w->paused ? CUT_BY_IDLE : CUT_BY_START]++;
-            cut_report(dir, "START in cycle %lld while the frame of the START in cycle %lld (sequence number %d) has no end%s",
-                       (long long)call, (long long)w->start_call, w->start_seq,
-                       w->paused ? ", after remote fault IDLE words" : "");
-        }
         w->in_frame = 1;
         w->paused = 0;
         w->broken = 0;
         w->after_cut = 0;
-        w->init_counted = 0;
-        w->data_after_pause = 0;
-        w->start_mode = w->ack_watch;
-        w->start_call = call;
-        w->start_seq = (int)(msg_field(msg, first_ctrl ? bit + 4 : bit + 8, 12));
         w->start_fs = word_fs(lk, cw, bit);
         if (w->ack_watch) {
             uint64_t payload = msg_field(msg, first_ctrl ? bit + 4 : bit + 8, 56);
@@ -4504,10 +4428,6 @@ static void cut_word(struct link *lk, int dir, struct codeword *cw, const uint16
     }
     if (kind < 0)
         return;
-    if (kind == 3 && w->ack_watch) {
-        w->count[CUT_MODE_ABORTS]++;
-        cut_report(dir, "ABORT word in cycle %lld after the retry mode change", (long long)call);
-    }
     if (!w->in_frame) {
         w->count[CUT_OUT_DATA + kind]++;
         if (w->after_cut) {
@@ -4520,10 +4440,6 @@ static void cut_word(struct link *lk, int dir, struct codeword *cw, const uint16
         w->after_cut = 0;
         w->outside_run = 1;
         return;
-    }
-    if (w->paused && kind == 0 && !w->data_after_pause) {
-        w->data_after_pause = 1;
-        w->count[CUT_CONT_IDLE_DATA]++;
     }
     if (w->paused && !w->broken) {
         w->count[CUT_CONT_IDLE]++;
@@ -4561,33 +4477,7 @@ static void cut_frame_end(struct link *lk, int dir, int end)
         }
         w->whole[j % MAX_FRAMES] += w->whole[j % MAX_FRAMES] < 100;
         w->last_client = j;
-        if (w->start_mode) {
-            w->count[CUT_MODE_WHOLE]++;
-            w->whole_mode[j % MAX_FRAMES] = 1;
-            w->whole_fs[j % MAX_FRAMES] = lk->frame_start_fs;
-            w->rx_mode[j % MAX_FRAMES] = 0;
-        }
         return;
-    }
-
-    // A part of a frame in the mode window must belong to a frame taken after the change
-    if (w->start_mode) {
-        int64_t last = w->last_client;
-        int64_t j = cut_prefix(lk, w, lk->frame_buf, lk->frame_len);
-        w->last_client = last;
-        if (j >= 0 && lk->client[j % MAX_FRAMES].time < w->mode_fs) {
-            w->count[CUT_MODE_PARTS]++;
-            cut_report(dir, "%d bytes of client frame %lld, taken in cycle %lld before the mode change, start in cycle %lld and end %s",
-                       lk->frame_len, (long long)j, (long long)cut_cycle(lk, lk->client[j % MAX_FRAMES].time),
-                       (long long)cut_cycle(lk, lk->frame_start_fs),
-                       end == END_ABORT ? "with ABORT" : end == END_ERROR ? "with ERROR" : end == END_TERM ? "with TERM" : "cut");
-        } else {
-            w->count[CUT_MODE_CUT]++;
-            cut_report(dir, "frame of %d bytes in the mode window starts in cycle %lld and ends %s, client frame %lld",
-                       lk->frame_len, (long long)cut_cycle(lk, lk->frame_start_fs),
-                       end == END_ABORT ? "with ABORT" : end == END_ERROR ? "with ERROR" : end == END_TERM ? "with TERM" : "cut",
-                       (long long)j);
-        }
     }
     if (end == END_CUT || end == END_TERM) {
         int64_t j = cut_prefix(lk, w, lk->frame_buf, lk->frame_len);
@@ -4668,15 +4558,6 @@ void bd_model_cut_rx_seg(int dir, int sop, int eop, int status, int nbytes, cons
         }
         return;
     }
-    if (w->whole_mode[j % MAX_FRAMES] && w->rx_first_fs > w->whole_fs[j % MAX_FRAMES]) {
-        if (status == ST_OK) {
-            w->rx_mode[j % MAX_FRAMES] += w->rx_mode[j % MAX_FRAMES] < 100;
-        } else {
-            w->count[CUT_MODE_RX_BAD]++;
-            cut_report(dir, "client frame %lld, sent whole after the mode change, delivered with status %d in cycle %lld",
-                       (long long)j, status, (long long)cut_cycle(&links[1 - dir], now));
-        }
-    }
     // A frame open on the client bus when the receiving port's link falls ends with status 5
     if (status == ST_ERROR) {
         int64_t slack = (int64_t)margin * links[1 - dir].tx_period;
@@ -4711,13 +4592,6 @@ void bd_model_cut_finish(int dir, int margin, int account)
         cut_report(dir, "%lld client frames, more than the watch holds", (long long)(lk->nclient - w->first_client));
     w->count[CUT_WINDOWS_SEEN] = w->windows;
     w->count[CUT_CLIENTS] = w->indexed - w->first_client;
-    w->count[CUT_OPEN_AT_FINISH] = w->in_frame;
-    if (w->in_frame)
-        cut_report(dir, "START in cycle %lld (sequence number %d) still has no end", (long long)w->start_call,
-                   w->start_seq);
-    w->count[CUT_MODE_RX_OK] = 0;
-    w->count[CUT_MODE_RX_MISSING] = 0;
-    w->count[CUT_MODE_RX_REPEAT] = 0;
     for (int64_t j = w->first_client; j < w->indexed; j++) {
         struct client_frame *cf = &lk->client[j % MAX_FRAMES];
         int inside = 0;
@@ -4732,15 +4606,6 @@ void bd_model_cut_finish(int dir, int margin, int account)
             deep |= cf->time >= w->down_fs[k] + slack && cf->time <= up - slack;
         }
         int copies = w->whole[j % MAX_FRAMES];
-        if (w->whole_mode[j % MAX_FRAMES]) {
-            int got = w->rx_mode[j % MAX_FRAMES];
-            w->count[CUT_MODE_RX_OK] += got > 0;
-            w->count[CUT_MODE_RX_MISSING] += got == 0;
-            w->count[CUT_MODE_RX_REPEAT] += got > 1;
-            if (got != 1)
-                cut_report(dir, "client frame %lld, sent whole after the mode change, delivered OK %d times", (long long)j,
-                           got);
-        }
         w->count[CUT_WHOLE_ONCE] += copies == 1;
         w->count[CUT_WHOLE_REPEAT] += copies > 1;
         w->count[CUT_RX_MISSING] += copies > 0 && !w->rx_ok[j % MAX_FRAMES];
@@ -4797,6 +4662,256 @@ void bd_model_cut_finish(int dir, int margin, int account)
 long long bd_model_cut_stat(int dir, int which)
 {
     return which >= 0 && which < CUT_COUNT ? cuts[dir].count[which] : 0;
+}
+
+// Link watch of one line, for drops of both lines. It follows frames by their own words: a START opens a frame, and
+// TERM, ERROR, ABORT or FAULT words end it. It needs the cut watch of both lines, whose client frame index it uses.
+enum {
+    LINK_OPEN_AT_START, LINK_OPEN_AT_INIT, LINK_OPEN_AT_FINISH, LINK_INITS, LINK_INIT_ACKED, LINK_MODE_STARTS,
+    LINK_MODE_ACK_BAD, LINK_MODE_ABORTS, LINK_MODE_PARTS, LINK_MODE_CUT, LINK_MODE_WHOLE, LINK_MODE_RX_OK,
+    LINK_MODE_RX_MISSING, LINK_MODE_RX_BAD, LINK_MODE_RX_REPEAT, LINK_COUNT
+};
+
+struct link_watch {
+    int on;
+    int open;
+    int64_t start_call;
+    int start_seq;
+    int init_counted;
+    int init_epoch;
+    int init_epoch_valid;
+    int mode_armed;
+    int mode_on;
+    int start_mode;
+    int cut_mode;
+    int cut_pending;
+    int64_t mode_fs;
+    char *whole_mode;
+    int64_t *whole_fs;
+    char *rx_mode;
+    unsigned char rx_buf[FRAME_MAX + 64];
+    int rx_len;
+    int rx_active;
+    int64_t rx_first_fs;
+    int64_t count[LINK_COUNT];
+};
+
+static struct link_watch link_watches[2];
+
+void bd_model_link_watch(int dir, int on)
+{
+    struct link_watch *v = &link_watches[dir];
+    if (!v->whole_mode) {
+        v->whole_mode = (char *)calloc(MAX_FRAMES, 1);
+        v->whole_fs = (int64_t *)calloc(MAX_FRAMES, sizeof(int64_t));
+        v->rx_mode = (char *)calloc(MAX_FRAMES, 1);
+    }
+    if (on && !v->on) {
+        memset(v->count, 0, sizeof(v->count));
+        memset(v->whole_mode, 0, MAX_FRAMES);
+        v->open = 0;
+        v->init_epoch_valid = 0;
+        v->mode_armed = 0;
+        v->mode_on = 0;
+        v->start_mode = 0;
+        v->cut_pending = 0;
+        v->rx_active = 0;
+    }
+    v->on = on;
+}
+
+// Open a window after a retry mode change while the link is down, from the first word after the next run of FAULT
+// words on the line. START words in it must carry no ACK, no ABORT may stand in it, no part of a frame taken before
+// the change (at time mark) may start in it, and every frame sent whole in it must reach the partner's client whole.
+void bd_model_link_mode(int dir, int on, long long mark)
+{
+    struct link_watch *v = &link_watches[dir];
+    v->mode_armed = on;
+    v->mode_fs = mark;
+    if (!on)
+        v->mode_on = 0;
+}
+
+static void link_word(struct link *lk, int dir, struct codeword *cw, const uint16_t *msg, int ctrl, int first_ctrl,
+                      int bit)
+{
+    struct link_watch *v = &link_watches[dir];
+    struct cut_watch *w = &cuts[dir];
+    if (!v->on || !ctrl)
+        return;
+    int64_t call = bit_call(lk, cw->index, bit);
+    int type = (int)msg_field(msg, bit, 4);
+    uint64_t payload = msg_field(msg, first_ctrl ? bit + 4 : bit + 8, 56);
+
+    // Open the mode window where the FAULT words of the drop end
+    if (v->mode_armed == 1 && type == T_FAULT)
+        v->mode_armed = 2;
+    if (v->mode_armed == 2 && type != T_FAULT) {
+        v->mode_armed = 0;
+        v->mode_on = 1;
+        cut_report(dir, "retry mode window opens in cycle %lld", (long long)call);
+    }
+    switch (type) {
+    case T_START:
+        // The parse ends the open frame right after this word, so keep its window flag for that end
+        v->cut_pending = v->open;
+        v->cut_mode = v->open && v->start_mode;
+        if (v->open) {
+            v->count[LINK_OPEN_AT_START]++;
+            cut_report(dir, "START in cycle %lld while the frame of the START in cycle %lld (sequence number %d) has no end",
+                       (long long)call, (long long)v->start_call, v->start_seq);
+        }
+        v->open = 1;
+        v->start_call = call;
+        v->start_seq = (int)(payload & 0xFFF);
+        v->init_counted = 0;
+        v->start_mode = v->mode_on;
+        if (v->mode_on) {
+            v->count[LINK_MODE_STARTS]++;
+            if ((payload >> 17) & 0x1FFF) {
+                v->count[LINK_MODE_ACK_BAD]++;
+                cut_report(dir, "START in cycle %lld with ACK valid %d and ACK %d after the retry mode change",
+                           (long long)call, (int)((payload >> 29) & 1), (int)((payload >> 17) & 0xFFF));
+            }
+        }
+        break;
+    case T_MSG: {
+        int kind = (int)(payload & 15);
+        int epoch = (int)((payload >> 4) & 0xFF);
+        struct link_watch *partner = &link_watches[1 - dir];
+        if (kind == MSG_INIT) {
+            v->count[LINK_INITS]++;
+            v->init_epoch = epoch;
+            v->init_epoch_valid = 1;
+            if (v->open && !v->init_counted) {
+                v->init_counted = 1;
+                v->count[LINK_OPEN_AT_INIT]++;
+                cut_report(dir, "START in cycle %lld (sequence number %d) has no end when INIT epoch %d goes out in cycle %lld",
+                           (long long)v->start_call, v->start_seq, epoch, (long long)call);
+            }
+        } else if (kind == MSG_INIT_ACK && partner->on && partner->init_epoch_valid && epoch == partner->init_epoch) {
+            partner->count[LINK_INIT_ACKED]++;
+        }
+        break;
+    }
+    case T_ABORT:
+        if (v->mode_on) {
+            v->count[LINK_MODE_ABORTS]++;
+            cut_report(dir, "ABORT word in cycle %lld after the retry mode change", (long long)call);
+        }
+        v->open = 0;
+        break;
+    case T_ERROR:
+    case T_FAULT:
+        v->open = 0;
+        break;
+    default:
+        if (type >= T_TERM0)
+            v->open = 0;
+    }
+    (void)w;
+}
+
+// A frame that the parse closes inside the mode window: whole, or a part that must not belong to the retry session
+static void link_frame_end(struct link *lk, int dir, int end)
+{
+    struct link_watch *v = &link_watches[dir];
+    struct cut_watch *w = &cuts[dir];
+    static const char *ends[4] = {"with TERM", "with ERROR", "with ABORT", "cut"};
+    int mode = v->cut_pending ? v->cut_mode : v->start_mode;
+    if (v->cut_pending)
+        v->cut_pending = 0;
+    else
+        v->start_mode = 0;
+    if (!v->on || !w->on || !mode)
+        return;
+    cut_index(lk, w);
+    int64_t j = end == END_TERM ? cut_find(lk, w, lk->frame_buf, lk->frame_len, 0) : -1;
+    if (j >= 0) {
+        v->count[LINK_MODE_WHOLE]++;
+        v->whole_mode[j % MAX_FRAMES] = 1;
+        v->whole_fs[j % MAX_FRAMES] = lk->frame_start_fs;
+        v->rx_mode[j % MAX_FRAMES] = 0;
+        return;
+    }
+    int64_t last = w->last_client;
+    j = cut_prefix(lk, w, lk->frame_buf, lk->frame_len);
+    w->last_client = last;
+    if (j >= 0 && lk->client[j % MAX_FRAMES].time < v->mode_fs) {
+        v->count[LINK_MODE_PARTS]++;
+        cut_report(dir, "%d bytes of client frame %lld, taken in cycle %lld before the mode change, start in cycle %lld and end %s",
+                   lk->frame_len, (long long)j, (long long)cut_cycle(lk, lk->client[j % MAX_FRAMES].time),
+                   (long long)cut_cycle(lk, lk->frame_start_fs), ends[end & 3]);
+    } else {
+        v->count[LINK_MODE_CUT]++;
+        cut_report(dir, "frame of %d bytes in the mode window starts in cycle %lld and ends %s, client frame %lld",
+                   lk->frame_len, (long long)cut_cycle(lk, lk->frame_start_fs), ends[end & 3], (long long)j);
+    }
+}
+
+// Client RX segments of the partner, for the frames sent whole in the mode window
+void bd_model_link_rx_seg(int dir, int sop, int eop, int status, int nbytes, const svBitVecVal *data, long long now)
+{
+    struct link_watch *v = &link_watches[dir];
+    struct cut_watch *w = &cuts[dir];
+    struct link *lk = &links[dir];
+    if (!v->on || !w->on)
+        return;
+    if (sop) {
+        v->rx_active = 1;
+        v->rx_len = 0;
+        v->rx_first_fs = now;
+    }
+    if (!v->rx_active)
+        return;
+    for (int i = 0; i < nbytes && v->rx_len < FRAME_MAX + 32; i++)
+        v->rx_buf[v->rx_len++] = (unsigned char)(data[i >> 2] >> (8 * (i & 3)));
+    if (!eop)
+        return;
+    v->rx_active = 0;
+    cut_index(lk, w);
+    int64_t j = cut_find(lk, w, v->rx_buf, v->rx_len, 1);
+    if (j < 0 || !v->whole_mode[j % MAX_FRAMES] || v->rx_first_fs <= v->whole_fs[j % MAX_FRAMES])
+        return;
+    if (status == ST_OK) {
+        v->rx_mode[j % MAX_FRAMES] += v->rx_mode[j % MAX_FRAMES] < 100;
+    } else {
+        v->count[LINK_MODE_RX_BAD]++;
+        cut_report(dir, "client frame %lld, sent whole after the mode change, delivered with status %d in cycle %lld",
+                   (long long)j, status, (long long)cut_cycle(&links[1 - dir], now));
+    }
+}
+
+// Settle the frames sent whole in the mode window, and a frame still open at the end
+void bd_model_link_finish(int dir)
+{
+    struct link_watch *v = &link_watches[dir];
+    struct cut_watch *w = &cuts[dir];
+    struct link *lk = &links[dir];
+    v->count[LINK_OPEN_AT_FINISH] = v->open;
+    if (v->open)
+        cut_report(dir, "START in cycle %lld (sequence number %d) still has no end", (long long)v->start_call,
+                   v->start_seq);
+    v->count[LINK_MODE_RX_OK] = 0;
+    v->count[LINK_MODE_RX_MISSING] = 0;
+    v->count[LINK_MODE_RX_REPEAT] = 0;
+    cut_index(lk, w);
+    for (int64_t j = w->first_client; j < w->indexed; j++) {
+        if (!v->whole_mode[j % MAX_FRAMES])
+            continue;
+        int got = v->rx_mode[j % MAX_FRAMES];
+        v->count[LINK_MODE_RX_OK] += got > 0;
+        v->count[LINK_MODE_RX_MISSING] += got == 0;
+        v->count[LINK_MODE_RX_REPEAT] += got > 1;
+        if (got != 1)
+            cut_report(dir, "client frame %lld, sent whole after the mode change, delivered OK %d times", (long long)j,
+                       got);
+    }
+}
+
+long long bd_model_link_stat(int dir, int which)
+{
+    return which >= 0 && which < LINK_COUNT ? link_watches[dir].count[which] : 0;
 }
 
 #ifdef __cplusplus

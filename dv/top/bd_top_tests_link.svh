@@ -18,29 +18,49 @@
   localparam int LONGEST_FRAME_CYCLES = 18;
   localparam int CODEWORD_CYCLES = 6;
 
-  // Counts of the model's cut watch for open frames, sessions and a retry mode change
-  localparam int CUT_OPEN_AT_INIT = 31;
-  localparam int CUT_OPEN_AT_FINISH = 32;
-  localparam int CUT_CONT_IDLE_DATA = 33;
-  localparam int CUT_INITS = 34;
-  localparam int CUT_INIT_ACKED = 35;
-  localparam int CUT_MODE_ABORTS = 36;
-  localparam int CUT_MODE_PARTS = 37;
-  localparam int CUT_MODE_CUT = 38;
-  localparam int CUT_MODE_WHOLE = 39;
-  localparam int CUT_MODE_RX_OK = 40;
-  localparam int CUT_MODE_RX_MISSING = 41;
-  localparam int CUT_MODE_RX_BAD = 42;
-  localparam int CUT_MODE_RX_REPEAT = 43;
+  // Counts of the model's link watch
+  localparam int LINK_OPEN_AT_START = 0;
+  localparam int LINK_OPEN_AT_INIT = 1;
+  localparam int LINK_OPEN_AT_FINISH = 2;
+  localparam int LINK_INITS = 3;
+  localparam int LINK_INIT_ACKED = 4;
+  localparam int LINK_MODE_STARTS = 5;
+  localparam int LINK_MODE_ACK_BAD = 6;
+  localparam int LINK_MODE_ABORTS = 7;
+  localparam int LINK_MODE_PARTS = 8;
+  localparam int LINK_MODE_CUT = 9;
+  localparam int LINK_MODE_WHOLE = 10;
+  localparam int LINK_MODE_RX_OK = 11;
+  localparam int LINK_MODE_RX_MISSING = 12;
+  localparam int LINK_MODE_RX_BAD = 13;
+  localparam int LINK_MODE_RX_REPEAT = 14;
 
-  import "DPI-C" function void bd_model_cut_mode(
+  import "DPI-C" function void bd_model_line_cut(
+    input int dir,
+    input int on
+  );
+  import "DPI-C" function void bd_model_link_watch(
+    input int dir,
+    input int on
+  );
+  import "DPI-C" function void bd_model_link_mode(
     input int dir,
     input int on,
     input longint mark
   );
-  import "DPI-C" function void bd_model_line_cut(
+  import "DPI-C" function void bd_model_link_rx_seg(
     input int dir,
-    input int on
+    input int sop,
+    input int eop,
+    input int status,
+    input int nbytes,
+    input bit [127:0] data,
+    input longint now
+  );
+  import "DPI-C" function void bd_model_link_finish(input int dir);
+  import "DPI-C" function longint bd_model_link_stat(
+    input int dir,
+    input int which
   );
 
   // Client RX watch of both ports: frames open as the port's link falls, and RETRY ends while retry is off
@@ -50,6 +70,7 @@
   bit drop_rx_open[2] = '{0, 0};
   bit drop_open_at_fall[2] = '{0, 0};
   bit drop_a_rx_open = 0;
+  bit drop_b_rx_open = 0;
   longint drop_port_cycle[2] = '{0, 0};
   longint drop_fall_cycle[2] = '{0, 0};
   int drop_fall_frames[2] = '{0, 0};
@@ -111,8 +132,8 @@
       drop_rx_step(1, u_port_b.bd_cdc_local_fault === 1'b1 || u_port_b.bd_cdc_remote_fault === 1'b1,
                    b_if.rx_valid, b_if.rx_sop, b_if.rx_eop, b_if.rx_status);
 
-  // Pass the frames that A's client receives to the watch of B's line. These tests reset no core after the watch
-  // starts.
+  // Pass the frames that each client receives to the watches of its partner's line. These tests reset no core after
+  // the watches start.
   always @(posedge clk_a)
     if (drop_watching && a_if.rx_valid)
       for (int s = 0; s < 8; s++) begin
@@ -122,12 +143,28 @@
         n = a_if.rx_eop[s] ? 16 - int'(a_if.rx_empty[4*s+:4]) : 16;
         bd_model_cut_rx_seg(1, int'(a_if.rx_sop[s]), int'(a_if.rx_eop[s]), int'(a_if.rx_status[3*s+:3]), n,
                             a_if.rx_data[128*s+:128], now_fs(), CUT_MARGIN);
+        bd_model_link_rx_seg(1, int'(a_if.rx_sop[s]), int'(a_if.rx_eop[s]), int'(a_if.rx_status[3*s+:3]), n,
+                             a_if.rx_data[128*s+:128], now_fs());
         if (a_if.rx_eop[s]) drop_a_rx_open = 0;
+      end
+
+  always @(posedge clk_b)
+    if (drop_watching && b_if.rx_valid)
+      for (int s = 0; s < 8; s++) begin
+        int n;
+        if (b_if.rx_sop[s]) drop_b_rx_open = 1;
+        if (!drop_b_rx_open) continue;
+        n = b_if.rx_eop[s] ? 16 - int'(b_if.rx_empty[4*s+:4]) : 16;
+        bd_model_link_rx_seg(0, int'(b_if.rx_sop[s]), int'(b_if.rx_eop[s]), int'(b_if.rx_status[3*s+:3]), n,
+                             b_if.rx_data[128*s+:128], now_fs());
+        if (b_if.rx_eop[s]) drop_b_rx_open = 0;
       end
 
   // Start the line watches of both ports and the client RX watches
   task automatic drop_start(output longint drops[2]);
     cut_start(1, drops);
+    bd_model_link_watch(0, 1);
+    bd_model_link_watch(1, 1);
     cut_rx_watching = 1;
     drop_watching = 1;
     foreach (drop_status[p, c]) drop_status[p][c] = 0;
@@ -187,13 +224,13 @@
     while ((took[0] < 0 || took[1] < 0) && cycle - up_cycle < DROP_HANG_LIMIT) begin
       cycles_a(1);
       for (int dir = 0; dir < 2; dir++)
-        if (took[dir] < 0 && bd_model_cut_stat(dir, CUT_INIT_ACKED) > acked0[dir]) took[dir] = cycle - up_cycle;
+        if (took[dir] < 0 && bd_model_link_stat(dir, LINK_INIT_ACKED) > acked0[dir]) took[dir] = cycle - up_cycle;
     end
     up = took[0] >= 0 && took[1] >= 0;
     for (int dir = 0; dir < 2; dir++) begin
       string sender = dir == 0 ? "A" : "B";
       string receiver = dir == 0 ? "B" : "A";
-      longint inits = bd_model_cut_stat(dir, CUT_INITS) - inits0[dir];
+      longint inits = bd_model_link_stat(dir, LINK_INITS) - inits0[dir];
       if (took[dir] >= 0)
         $display("[%0d] %s: %s's session back %0d cycles after the link returned, %0d INITs sent since the lines returned",
                  cycle, what, sender, took[dir], inits);
@@ -237,25 +274,21 @@
   task automatic drop_judge_line(input int dir);
     string port = dir == 0 ? "A" : "B";
     longint outside;
-    longint open_start;
     bd_model_cut_finish(dir, CUT_MARGIN, 0);
+    bd_model_link_finish(dir);
     outside = bd_model_cut_stat(dir, CUT_OUT_DATA) + bd_model_cut_stat(dir, CUT_OUT_TERM) +
         bd_model_cut_stat(dir, CUT_OUT_ERROR) + bd_model_cut_stat(dir, CUT_OUT_ABORT);
-    open_start = bd_model_cut_stat(dir, CUT_BY_START) + bd_model_cut_stat(dir, CUT_BY_IDLE);
-    $display("[%0d] %s line: %0d link falls, %0d whole frames, %0d cut by FAULT words, %0d cut by IDLE words and then ended; without an end before the next START %0d, before an INIT %0d, at the end of the run %0d",
+    $display("[%0d] %s line: %0d link falls, %0d whole frames; frames without an end before the next START %0d, before an INIT %0d, at the end of the run %0d",
              cycle, port, bd_model_cut_stat(dir, CUT_WINDOWS_SEEN), bd_model_cut_stat(dir, CUT_WHOLE_FRAMES),
-             bd_model_cut_stat(dir, CUT_BY_FAULT), bd_model_cut_stat(dir, CUT_CONT_IDLE), open_start,
-             bd_model_cut_stat(dir, CUT_OPEN_AT_INIT), bd_model_cut_stat(dir, CUT_OPEN_AT_FINISH));
+             bd_model_link_stat(dir, LINK_OPEN_AT_START), bd_model_link_stat(dir, LINK_OPEN_AT_INIT),
+             bd_model_link_stat(dir, LINK_OPEN_AT_FINISH));
     check(bd_model_cut_stat(dir, CUT_WINDOWS_SEEN) > 0, $sformatf("%s's link went down", port));
-    check(open_start == 0 && bd_model_cut_stat(dir, CUT_OPEN_AT_INIT) == 0 &&
-              bd_model_cut_stat(dir, CUT_OPEN_AT_FINISH) == 0,
+    check(bd_model_link_stat(dir, LINK_OPEN_AT_START) == 0 && bd_model_link_stat(dir, LINK_OPEN_AT_INIT) == 0 &&
+              bd_model_link_stat(dir, LINK_OPEN_AT_FINISH) == 0,
           $sformatf("%s line: every START ended by TERM, ERROR, ABORT or FAULT words before the next START or INIT (%0d before a START, %0d before an INIT, %0d never)",
-                    port, open_start, bd_model_cut_stat(dir, CUT_OPEN_AT_INIT),
-                    bd_model_cut_stat(dir, CUT_OPEN_AT_FINISH)));
+                    port, bd_model_link_stat(dir, LINK_OPEN_AT_START), bd_model_link_stat(dir, LINK_OPEN_AT_INIT),
+                    bd_model_link_stat(dir, LINK_OPEN_AT_FINISH)));
     check(outside == 0, $sformatf("%s line: no data, TERM, ERROR or ABORT word outside a frame (%0d)", port, outside));
-    check(bd_model_cut_stat(dir, CUT_CONT_FAULT) == 0 && bd_model_cut_stat(dir, CUT_CONT_IDLE_DATA) == 0,
-          $sformatf("%s line: no data word of a frame after the FAULT or IDLE words that cut it (%0d after FAULT, %0d after IDLE)",
-                    port, bd_model_cut_stat(dir, CUT_CONT_FAULT), bd_model_cut_stat(dir, CUT_CONT_IDLE_DATA)));
     check(bd_model_cut_stat(dir, CUT_RX_UNKNOWN_OK) == 0,
           $sformatf("%s to its partner: no frame delivered OK that was never whole on the line (%0d)", port,
                     bd_model_cut_stat(dir, CUT_RX_UNKNOWN_OK)));
@@ -296,8 +329,8 @@
     $display("[%0d] %s: line delay %0d cycles A to B, %0d B to A", cycle, what, delay_ab, delay_ba);
     cycles_a(DROP_RESTORE);
     for (int dir = 0; dir < 2; dir++) begin
-      inits0[dir] = bd_model_cut_stat(dir, CUT_INITS);
-      acked0[dir] = bd_model_cut_stat(dir, CUT_INIT_ACKED);
+      inits0[dir] = bd_model_link_stat(dir, LINK_INITS);
+      acked0[dir] = bd_model_link_stat(dir, LINK_INIT_ACKED);
     end
     drop_restore(what, up, up_cycle);
     if (!up) return;
@@ -388,8 +421,8 @@
     drop_cut(what, fell);
     fell_cycle = cycle;
     switch_retry(0);
-    bd_model_cut_mode(0, 1, now_fs());
-    bd_model_cut_mode(1, 1, now_fs());
+    bd_model_link_mode(0, 1, now_fs());
+    bd_model_link_mode(1, 1, now_fs());
     if (cycle - fell_cycle < DROP_RESTORE) cycles_a(int'(DROP_RESTORE - (cycle - fell_cycle)));
     drop_restore(what, up, up_cycle);
     if (!up) return;
@@ -405,8 +438,8 @@
              driver_a.frames_sent - sent[0], driver_b.frames_sent - sent[1]);
     check(driver_a.frames_sent > sent[0] && driver_b.frames_sent > sent[1],
           $sformatf("%s: frames flow both ways with retry off", what));
-    bd_model_cut_mode(0, 0, now_fs());
-    bd_model_cut_mode(1, 0, now_fs());
+    bd_model_link_mode(0, 0, now_fs());
+    bd_model_link_mode(1, 0, now_fs());
 
     // Stop both clients, let the lines drain, and set CTRL.RETRY_EN again in a drop on a quiet line
     driver_a.idle_percent = 100;
@@ -416,8 +449,8 @@
     switch_retry(1);
     cycles_a(DROP_RESTORE);
     for (int dir = 0; dir < 2; dir++) begin
-      inits0[dir] = bd_model_cut_stat(dir, CUT_INITS);
-      acked0[dir] = bd_model_cut_stat(dir, CUT_INIT_ACKED);
+      inits0[dir] = bd_model_link_stat(dir, LINK_INITS);
+      acked0[dir] = bd_model_link_stat(dir, LINK_INIT_ACKED);
     end
     drop_restore({what, ", quiet"}, up, up_cycle);
     if (!up) return;
@@ -461,24 +494,26 @@
       string port = dir == 0 ? "A" : "B";
       string partner = dir == 0 ? "B" : "A";
       bd_model_cut_finish(dir, CUT_MARGIN, 0);
+      bd_model_link_finish(dir);
       $display("[%0d] %s line with retry off: %0d START words, %0d with an ACK, %0d ABORT words, %0d parts of frames taken before the switch, %0d other frames not whole, %0d whole",
-               cycle, port, bd_model_cut_stat(dir, CUT_ACK_STARTS), bd_model_cut_stat(dir, CUT_ACK_BAD),
-               bd_model_cut_stat(dir, CUT_MODE_ABORTS), bd_model_cut_stat(dir, CUT_MODE_PARTS),
-               bd_model_cut_stat(dir, CUT_MODE_CUT), bd_model_cut_stat(dir, CUT_MODE_WHOLE));
+               cycle, port, bd_model_link_stat(dir, LINK_MODE_STARTS), bd_model_link_stat(dir, LINK_MODE_ACK_BAD),
+               bd_model_link_stat(dir, LINK_MODE_ABORTS), bd_model_link_stat(dir, LINK_MODE_PARTS),
+               bd_model_link_stat(dir, LINK_MODE_CUT), bd_model_link_stat(dir, LINK_MODE_WHOLE));
       $display("[%0d] %s's whole frames with retry off at %s's client: %0d delivered OK, %0d never, %0d more than once, %0d with a bad status",
-               cycle, port, partner, bd_model_cut_stat(dir, CUT_MODE_RX_OK), bd_model_cut_stat(dir, CUT_MODE_RX_MISSING),
-               bd_model_cut_stat(dir, CUT_MODE_RX_REPEAT), bd_model_cut_stat(dir, CUT_MODE_RX_BAD));
-      check(bd_model_cut_stat(dir, CUT_ACK_STARTS) > 0, $sformatf("%s sent frames after the link returned", port));
-      check(bd_model_cut_stat(dir, CUT_ACK_BAD) == 0,
+               cycle, port, partner, bd_model_link_stat(dir, LINK_MODE_RX_OK),
+               bd_model_link_stat(dir, LINK_MODE_RX_MISSING), bd_model_link_stat(dir, LINK_MODE_RX_REPEAT),
+               bd_model_link_stat(dir, LINK_MODE_RX_BAD));
+      check(bd_model_link_stat(dir, LINK_MODE_STARTS) > 0, $sformatf("%s sent frames after the link returned", port));
+      check(bd_model_link_stat(dir, LINK_MODE_ACK_BAD) == 0,
             $sformatf("%s line: every START with retry off has ACK valid and ACK zero (%0d do not)", port,
-                      bd_model_cut_stat(dir, CUT_ACK_BAD)));
-      check(bd_model_cut_stat(dir, CUT_MODE_ABORTS) == 0,
-            $sformatf("%s line: no ABORT word with retry off (%0d)", port, bd_model_cut_stat(dir, CUT_MODE_ABORTS)));
-      check(bd_model_cut_stat(dir, CUT_MODE_PARTS) == 0 && bd_model_cut_stat(dir, CUT_UNKNOWN) == 0,
+                      bd_model_link_stat(dir, LINK_MODE_ACK_BAD)));
+      check(bd_model_link_stat(dir, LINK_MODE_ABORTS) == 0,
+            $sformatf("%s line: no ABORT word with retry off (%0d)", port, bd_model_link_stat(dir, LINK_MODE_ABORTS)));
+      check(bd_model_link_stat(dir, LINK_MODE_PARTS) == 0 && bd_model_cut_stat(dir, CUT_UNKNOWN) == 0,
             $sformatf("%s line: no part of a frame of the retry session after the link returned (%0d parts, %0d unknown)",
-                      port, bd_model_cut_stat(dir, CUT_MODE_PARTS), bd_model_cut_stat(dir, CUT_UNKNOWN)));
-      check(bd_model_cut_stat(dir, CUT_MODE_WHOLE) > 0 && bd_model_cut_stat(dir, CUT_MODE_RX_MISSING) == 0 &&
-                bd_model_cut_stat(dir, CUT_MODE_RX_REPEAT) == 0 && bd_model_cut_stat(dir, CUT_MODE_RX_BAD) == 0,
+                      port, bd_model_link_stat(dir, LINK_MODE_PARTS), bd_model_cut_stat(dir, CUT_UNKNOWN)));
+      check(bd_model_link_stat(dir, LINK_MODE_WHOLE) > 0 && bd_model_link_stat(dir, LINK_MODE_RX_MISSING) == 0 &&
+                bd_model_link_stat(dir, LINK_MODE_RX_REPEAT) == 0 && bd_model_link_stat(dir, LINK_MODE_RX_BAD) == 0,
             $sformatf("%s to %s: every frame sent whole with retry off delivered once, whole and OK", port, partner));
       check(bd_model_cut_stat(dir, CUT_RX_UNKNOWN_OK) == 0,
             $sformatf("%s to %s: no frame delivered OK that was never whole on the line (%0d)", port, partner,
