@@ -353,7 +353,6 @@ module bd_pcs_tx (
 
   // Cut the frame open on the line when a beat goes out as fault or IDLE
   // words. The MAC still holds the rest of it, which must not follow.
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line_open <= 1'b0;
