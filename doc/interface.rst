@@ -302,7 +302,8 @@ discarded. RX_OVERFLOW counts every cycle in which a segment is refused.
        given only while ``CTRL.RETRY_EN`` is set.
    * - 5
      - Error
-     - The frame was ended by an ERROR word, or the link went down during it.
+     - The frame was ended by an ERROR word, or by an ABORT word while
+       ``CTRL.RETRY_EN`` is clear, or the link went down during it.
 
 Time stamps
 -----------
@@ -1236,7 +1237,9 @@ Register fields
    * - 4
      - RETRY_EN
      - 0
-     - Link-level retry.
+     - Link-level retry. Change it only while the link is down. A change then
+       discards the frames that the port holds for the line (see Changing the
+       mode in the retry and credit protocol).
    * - 5
      - CREDIT_EN
      - 0

@@ -545,7 +545,8 @@ are zero. When the first of two stamps in a beat is dropped, the second moves to
 stamp position 0. ``rx_ts_replay`` is the replay count of the START word of the
 stamped frame.
 
-The status that the MAC gives a delivered frame's end is mapped as follows.
+The status that the MAC gives a delivered frame's end is mapped as follows while
+retry is on (see `Retry off`_ for the other mode).
 
 .. list-table::
    :header-rows: 1
@@ -608,7 +609,9 @@ Retry off
 With ``CTRL.RETRY_EN`` clear, which is the reset value, the TX side still numbers
 every frame but keeps nothing for replay. ``tx_ready`` then follows the MAC: it is
 low while the output queue is full, and while the link is down or remote fault is
-received, except to let the client finish a frame it has started. The RX side delivers every frame with the MAC's status, and no
+received, except to let the client finish a frame it has started. The RX side delivers every frame with the MAC's status,
+except that a frame ended by ABORT is delivered with status 5 (error), because
+nothing will send it again. Status 4 (RETRY) is never given with retry off. No
 NACK, ACK or INIT is sent. START words leave with the ACK valid bit and the ACK
 field zero. A received START word whose valid bit is set is still accepted and
 its frame delivered, but the sender ignores its ACK, because it takes ACKs only
@@ -619,8 +622,29 @@ link: the session is up while the link is up, and it starts when the link comes
 up. Such a session start keeps the beat that waits in the credit unit for the
 retry unit, and the MAC sends it whole. Only a retry session start discards the
 starts of that beat. ACK_CREDIT messages still carry the credit counts, when the credit unit asks
-and on the refresh timer. Changing ``CTRL.RETRY_EN`` in traffic drops the session
-and can lose frames, so you should change it only while the link is down.
+and on the refresh timer.
+
+Changing the mode
+~~~~~~~~~~~~~~~~~
+
+You should change ``CTRL.RETRY_EN`` only while the link is down. A frame of one
+mode is never continued by beats of the other. At every change the retry unit
+discards the beats it holds for the MAC and the rest of the client frame that is
+open at the change, and it ends a frame that is open toward the MAC with ABORT,
+as at a drop. If the link is down at the change, the MAC also discards every
+frame and word that it holds, the ABORT included. It sends IDLE words in their
+place once the link returns, so no part of a frame taken before the change
+reaches the line, and every frame on the line after them is a whole frame that
+the retry unit took after the change. A discarded frame that asked for a TX
+time stamp still returns its tag, with the time at which the IDLE block that
+took the place of its START word left the lanes, so that the stamps of later
+frames keep their tags. The frames that the MAC discards are not counted in TX
+DROP_LINK_DOWN.
+
+A change while the link is up drops the session and can lose frames. The frames
+that the MAC holds then leave as they are, and a frame that has already started
+on the line ends with ABORT, which the partner delivers with status 5 if its
+retry is off.
 
 Protocol models
 ---------------

@@ -518,6 +518,7 @@ module bd_port (
   wire [                 BD_MTX_SEQS_W-1:0] bd_llr_seq;
   wire [              BD_MTX_REPLAYS_W-1:0] bd_llr_replay;
   wire                                      bd_llr_abort;
+  wire                                      bd_llr_purge;
   wire                                      bd_llr_msg_valid;
   wire [                      BD_MSG_W-1:0] bd_llr_msg_data;
   wire                                      bd_llr_msg_urgent;
@@ -714,6 +715,7 @@ module bd_port (
       .bd_llr_replay      (bd_llr_replay),
       .bd_llr_tx_link     (bd_llr_tx_link),
       .bd_llr_abort       (bd_llr_abort),
+      .bd_llr_purge       (bd_llr_purge),
       .bd_llr_ack         (bd_llr_ack),
       .bd_llr_ack_valid   (bd_llr_ack_valid),
       .time_now           (time_now),
@@ -1170,6 +1172,7 @@ module bd_port (
       .bd_llr_seq            (bd_llr_seq),
       .bd_llr_replay         (bd_llr_replay),
       .bd_llr_abort          (bd_llr_abort),
+      .bd_llr_purge          (bd_llr_purge),
       .bd_mtx_tx_ready       (bd_mtx_tx_ready),
       .bd_mtx_tx_empty       (bd_mtx_tx_empty),
       .bd_mrx_rx_valid       (bd_mrx_rx_valid),

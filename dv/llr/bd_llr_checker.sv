@@ -278,7 +278,8 @@ module bd_llr_checker (
       bd_mrx_rx_sop
   ) : 8'd0));
 
-  // except that a frame open when the link fell, or started after it, ends with error status
+  // except that a frame open when the link fell, started after it or ended by ABORT ends with
+  // error status
   for (genvar s = 0; s < 8; s++) begin : g_pass
     wire first_end = (rx_eop & ((8'd1 << s) - 8'd1)) == 8'd0;
     a_rx_pass_status :
@@ -288,7 +289,9 @@ module bd_llr_checker (
         rx_cut_open
     ) && first_end || $past(
         rx_link_down
-    )) ? 3'd5 : $past(
+    ) || $past(
+        bd_mrx_rx_status[3*s+:3]
+    ) == 3'd4) ? 3'd5 : $past(
         bd_mrx_rx_status[3*s+:3]
     )));
   end

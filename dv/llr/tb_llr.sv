@@ -180,6 +180,7 @@ module tb_llr;
       .bd_llr_seq            (out_seq),
       .bd_llr_replay         (out_replay),
       .bd_llr_abort          (out_abort),
+      .bd_llr_purge          (),
       .bd_mtx_tx_ready       (mtx_ready),
       .bd_mtx_tx_empty       (mtx_empty),
       .bd_mrx_rx_valid       (in_valid),
@@ -294,6 +295,7 @@ module tb_llr;
   int k_rx_fcs = 0;
   int k_rx_length = 0;
   int k_rx_lost = 0;
+  int k_rx_abort = 0;
   int k_rx_err = 30;
   int k_rx_pulse = 0;
   int k_back_loss = 0;
@@ -1322,6 +1324,7 @@ module tb_llr;
             1: nx_in_status[3*s+:3] = 3'(LM_ST_POISON);
             2: nx_in_status[3*s+:3] = 3'(LM_ST_FCS);
             3: nx_in_status[3*s+:3] = 3'(LM_ST_LENGTH);
+            5: nx_in_status[3*s+:3] = 3'(LM_ST_RETRY);
             default: nx_in_status[3*s+:3] = frames[id].err ? 3'(LM_ST_ERROR) : 3'(LM_ST_OK);
           endcase
           eops++;
@@ -1350,6 +1353,7 @@ module tb_llr;
         else if (chance(k_rx_fcs)) ps_fault = 2;
         else if (chance(k_rx_length)) ps_fault = 3;
         else if (chance(k_rx_lost)) ps_fault = 4;
+        else if (chance(k_rx_abort)) ps_fault = 5;
         foreach (ps_fault_plan[i]) if (ps_fault_plan[i] == key) ps_fault = ps_fault_kind[i];
         // A lost START takes the whole frame with it
         if (ps_fault == 4) begin
@@ -1482,6 +1486,8 @@ module tb_llr;
   int n_rx_starts = 0;
   int n_rx_error = 0;
   int n_rx_retry = 0;
+  int n_off_abort = 0;
+  int n_off_retry = 0;
   int n_rx_ts = 0;
   int n_rx_ts_replayed = 0;
 
@@ -1585,6 +1591,10 @@ module tb_llr;
               end
               if (nack_due) oblig_add(OB_NACK, 0, MSG_BUDGET, !rm_drop_next, "corrupted end");
               else if (uncorr && st == LM_ST_RETRY && int'(in_status[3*s+:3]) != LM_ST_RETRY) nack_permits++;
+            end else if (st == LM_ST_RETRY) begin
+              // Retry off: a frame ended by ABORT is delivered as an error
+              st = LM_ST_ERROR;
+              n_off_abort++;
             end
             e.status[3*s+:3] = 3'(st);
             if (cfg_retry_en) cov[$sformatf("rx_line_status_%0d", in_status[3*s+:3])]++;
@@ -1693,6 +1703,7 @@ module tb_llr;
       if (!crx_open) continue;
       if (!cfg_retry_en || crx_abs >= ps_ids.size()) begin
         if (rx_eop[s]) begin
+          if (!cfg_retry_en && int'(rx_status[3*s+:3]) == LM_ST_RETRY) n_off_retry++;
           // With retry off a frame open well before the link fell still ends with error status
           if (!cfg_retry_en && crx_cut && cyc - link_down_at > 4) begin
             check(int'(rx_status[3*s+:3]) == LM_ST_ERROR, $sformatf(

@@ -919,6 +919,20 @@
         check(n_valid_checked > 10000, $sformatf("ACK valid bit checked in %0d cycles with retry off", n_valid_checked));
       end
 
+      // Retry off: partner frames ended by ABORT reach the client with error status
+      "retry_off_abort": begin
+        watchdog = 30000;
+        cfg_retry_en = 0;
+        k_rx_abort = 40;
+        bring_up();
+        traffic(8000);
+        drain(4000);
+        $display("MEASURED retry_off_abort: %0d frames ended by ABORT, %0d delivered with RETRY status",
+                 n_off_abort, n_off_retry);
+        check(n_off_abort > 10, $sformatf("only %0d frames ended by ABORT with retry off", n_off_abort));
+        check(n_off_retry == 0, $sformatf("%0d frames delivered with RETRY status with retry off", n_off_retry));
+      end
+
       // One beat of four one-segment frames 0 to 3, each ended by ERROR, taken with E = 0
       "short_error_frames": begin
         watchdog = 30000;

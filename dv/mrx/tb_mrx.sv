@@ -77,6 +77,7 @@ module tb_mrx;
       .bd_llr_seq         (96'd0),
       .bd_llr_replay      (16'd0),
       .bd_llr_abort       (1'b0),
+      .bd_llr_purge       (1'b0),
       .bd_llr_ack         (loop_ack),
       .bd_llr_ack_valid   (loop_ack_valid),
       .time_now           (time_now),

@@ -124,6 +124,7 @@ module tb_mtx;
       .bd_llr_replay      (cur[1351:1336]),
       .bd_llr_tx_link     (link_flag),
       .bd_llr_abort       (llr_abort),
+      .bd_llr_purge       (1'b0),
       .bd_llr_ack         (llr_ack),
       .bd_llr_ack_valid   (llr_ack_valid),
       .time_now           (time_now),

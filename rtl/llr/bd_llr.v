@@ -39,6 +39,7 @@ module bd_llr (
     bd_llr_seq,
     bd_llr_replay,
     bd_llr_abort,
+    bd_llr_purge,
     bd_mtx_tx_ready,
     bd_mtx_tx_empty,
     bd_mrx_rx_valid,
@@ -157,6 +158,7 @@ module bd_llr (
   output wire [BD_LLR_SEQ_BUS_W-1:0] bd_llr_seq;
   output wire [BD_LLR_REPLAY_BUS_W-1:0] bd_llr_replay;
   output wire bd_llr_abort;
+  output reg bd_llr_purge;
   input wire bd_mtx_tx_ready;
   input wire bd_mtx_tx_empty;
 
@@ -240,6 +242,7 @@ module bd_llr (
   // Register the mode, the link state and the received messages. The mode
   // resets to off, which is also the reset value of its control bit.
   reg retry_on;
+  reg retry_was;
   reg link_ok;
   reg uncorr;
   reg [NACKS-1:0] msg_valid;
@@ -250,12 +253,14 @@ module bd_llr (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       retry_on <= 1'b0;
+      retry_was <= 1'b0;
       link_ok <= 1'b0;
       uncorr <= 1'b0;
       msg_valid <= {NACKS{1'b0}};
       start_ack_valid <= 1'b0;
     end else begin
       retry_on <= cfg_retry_en;
+      retry_was <= retry_on;
       link_ok <= link_up && !bd_cdc_remote_fault;
       uncorr <= bd_cdc_uncorr;
       msg_valid <= {bd_mrx_msg_valid, bd_cdc_nack_valid};
@@ -413,6 +418,18 @@ module bd_llr (
     end
   end
 
+  // Treat every change of mode like a drop of the send session. The queue and the rest of the
+  // client frame are discarded and the frame open toward the MAC is ended, so that no frame of
+  // one mode is continued by beats of the other.
+  wire mode_change = (retry_on != retry_was);
+
+  // Have the MAC discard what it holds when the mode changes while the link is down. None of
+  // it has started on the line, and none of it may leave under the new mode.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bd_llr_purge <= 1'b0;
+    else bd_llr_purge <= mode_change && !link_ok;
+  end
+
   // Transmit
   bd_llr_tx u_tx (
       .clk                   (clk),
@@ -421,7 +438,7 @@ module bd_llr (
       .link_ok               (link_ok),
       .session_up            (tx_up),
       .session_start         (tx_start),
-      .session_drop          (drop && retry_on),
+      .session_drop          ((drop && retry_on) || mode_change),
       .cfg_llr_replay_timeout(cfg_llr_replay_timeout),
       .tx_valid              (tx_valid),
       .tx_ready              (tx_ready),
@@ -540,7 +557,7 @@ module bd_llr (
     if (!rst_n) begin
       drain_count <= 2'd0;
       drain_wait  <= 1'b0;
-    end else if (drop) begin
+    end else if (drop || mode_change) begin
       drain_count <= DRAIN_CYCLES;
       drain_wait  <= 1'b1;
     end else if (drain_count != 2'd0) begin

@@ -213,6 +213,9 @@ module bd_llr_rx (
           end else if (keep_n && retry_on && status_in != BD_ST_OK && status_in != BD_ST_ERROR) begin
             status_out = BD_ST_RETRY;
             corrupt_n  = corrupt_n || (status_in != BD_ST_RETRY);
+          end else if (!retry_on && status_in == BD_ST_RETRY) begin
+            // Nothing is replayed with retry off, so a frame ended by ABORT is an error
+            status_out = BD_ST_ERROR;
           end
           status_n[BD_LLR_STATUS_W*s+:BD_LLR_STATUS_W] = status_out;
           if (keep_n && lost_n && (status_out == BD_ST_ERROR)) lost_seg[s] = 1'b1;

@@ -611,7 +611,7 @@ module bd_llr_tx (
       arrive_seg <= replay_table ? replay_entry[0+:BD_LLR_SEG_W] : {BD_LLR_SEG_W{1'b0}};
 
       // End the open frame on the line
-      bd_llr_abort <= flush && line_open_taken && retry_on;
+      bd_llr_abort <= flush && line_open_taken && (retry_on || session_drop);
       line_open <= flush ? 1'b0 : line_open_taken;
 
       ev_nack_taken <= nack_ok;

@@ -25,6 +25,7 @@ module bd_mtx (
     bd_llr_replay,
     bd_llr_tx_link,
     bd_llr_abort,
+    bd_llr_purge,
     bd_llr_ack,
     bd_llr_ack_valid,
     time_now,
@@ -88,6 +89,7 @@ module bd_mtx (
   input wire [BD_MTX_REPLAYS_W-1:0] bd_llr_replay;
   input wire bd_llr_tx_link;
   input wire bd_llr_abort;
+  input wire bd_llr_purge;
   input wire [BD_SEQ_W-1:0] bd_llr_ack;
   input wire bd_llr_ack_valid;
 
@@ -119,6 +121,17 @@ module bd_mtx (
   output wire [BD_MTX_PAID_W-1:0] bd_mtx_ev_debt_paid;
   output wire [BD_MTX_FILLER_W-1:0] bd_mtx_ev_filler;
   output wire bd_mtx_ev_ts_lost;
+
+  // Discard window of a mode change. The input stage drops what it holds at
+  // once, and the beats already past it reach the word buffer within the two
+  // cycles after, so the buffer marks every word it takes over three cycles.
+  reg  [1:0] purge_delay;
+  wire       purge_now = bd_llr_purge | (|purge_delay);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) purge_delay <= 2'b00;
+    else purge_delay <= {purge_delay[0], bd_llr_purge};
+  end
 
   // Input stage
   wire                                  bd_mtx_space_ok;
@@ -163,6 +176,7 @@ module bd_mtx (
       .link_up              (link_up),
       .bd_cdc_remote_fault  (bd_cdc_remote_fault),
       .bd_llr_abort         (bd_llr_abort),
+      .bd_llr_purge         (bd_llr_purge),
       .bd_mtx_space_ok      (bd_mtx_space_ok),
       .bd_mtx_in_busy       (bd_mtx_in_busy),
       .bd_mtx_in_valid_s1   (bd_mtx_in_valid_s1),
@@ -336,6 +350,7 @@ module bd_mtx (
       .bd_mtx_merge_fcs_s3      (bd_mtx_merge_fcs_s3),
       .bd_pcs_req               (bd_pcs_req),
       .bd_pcs_slot_req          (bd_pcs_slot_req),
+      .bd_mtx_purge             (purge_now),
       .bd_llr_ack               (bd_llr_ack),
       .bd_llr_ack_valid         (bd_llr_ack_valid),
       .bd_mtx_fifo_fill         (bd_mtx_fifo_fill),

@@ -12,6 +12,7 @@ module bd_mtx_fifo (
     bd_mtx_merge_fcs_s3,
     bd_pcs_req,
     bd_pcs_slot_req,
+    bd_mtx_purge,
     bd_llr_ack,
     bd_llr_ack_valid,
     bd_mtx_fifo_fill,
@@ -63,6 +64,9 @@ module bd_mtx_fifo (
   input wire bd_pcs_req;
   input wire bd_pcs_slot_req;
 
+  // discard of the words held at a mode change
+  input wire bd_mtx_purge;
+
   // cumulative ACK of the retry receiver
   input wire [BD_SEQ_W-1:0] bd_llr_ack;
   input wire bd_llr_ack_valid;
@@ -87,6 +91,7 @@ module bd_mtx_fifo (
   reg [AW-1:0] wr_ptr;
   reg [AW-1:0] rd_ptr;
   reg [AW:0] fill;
+  reg [AW:0] dead;
   reg req_s1;
 
   assign bd_mtx_fifo_fill = fill;
@@ -195,6 +200,13 @@ module bd_mtx_fifo (
       if (bd_pcs_slot_req && (q % BD_MTX_BLOCK_WORDS == BD_MTX_SLOT_WORD)) begin
         beat_c[BD_WORD_W*q+:BD_WORD_W] = SLOT_WORD;
         ctrl_c[q] = 1'b1;
+      end else if (({{FILL_PAD{1'b0}}, index} < fill) && (bd_mtx_purge || ({{FILL_PAD{1'b0}}, index} < dead))) begin
+        // Send a discarded word as IDLE. Its time stamp mark stays, so that the
+        // stamps of the frames behind it keep their tags.
+        pick = front[IW*index+:IW];
+        beat_c[BD_WORD_W*q+:BD_WORD_W] = IDLE_WORD;
+        ctrl_c[q] = 1'b1;
+        if (pick[BD_MTX_IW_TS]) mark_c[q/BD_MTX_BLOCK_WORDS] = 1'b1;
       end else if ({{FILL_PAD{1'b0}}, index} < fill) begin
         pick = front[IW*index+:IW];
         if (pick[BD_MTX_IW_CTRL])
@@ -218,6 +230,17 @@ module bd_mtx_fifo (
   wire [BD_MTX_OFF_W-1:0] popped = req_s1 ? {1'b0, taken} : {BD_MTX_OFF_W{1'b0}};
   assign bd_mtx_fifo_popped = popped;
   wire [BD_MTX_OFF_W-1:0] pushed = bd_mtx_merge_valid_s3 ? bd_mtx_merge_count_s3 : {BD_MTX_OFF_W{1'b0}};
+  wire [AW:0] popped_wide = {{(AW + 1 - BD_MTX_OFF_W) {1'b0}}, popped};
+  wire [AW:0] fill_next = fill + {{(AW + 1 - BD_MTX_OFF_W) {1'b0}}, pushed} - popped_wide;
+
+  // Count the discarded words at the front of the buffer. A purge covers every
+  // word held after this cycle, and the count then falls as the words leave.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) dead <= {(AW + 1) {1'b0}};
+    else if (bd_mtx_purge) dead <= fill_next;
+    else if (dead > popped_wide) dead <= dead - popped_wide;
+    else dead <= {(AW + 1) {1'b0}};
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -231,16 +254,15 @@ module bd_mtx_fifo (
       bd_mtx_slot_debt  <= 1'b0;
       bd_mtx_ev_filler  <= {BD_MTX_FILLER_W{1'b0}};
     end else begin
-      req_s1 <= bd_pcs_req;
-      wr_ptr <= wr_ptr + {1'b0, pushed};
-      rd_ptr <= rd_ptr + {1'b0, popped};
-      fill              <= fill + {{(AW + 1 - BD_MTX_OFF_W) {1'b0}}, pushed} -
-          {{(AW + 1 - BD_MTX_OFF_W) {1'b0}}, popped};
+      req_s1            <= bd_pcs_req;
+      wr_ptr            <= wr_ptr + {1'b0, pushed};
+      rd_ptr            <= rd_ptr + {1'b0, popped};
+      fill              <= fill_next;
       bd_mtx_beat_valid <= req_s1;
-      bd_mtx_beat_ctrl <= req_s1 ? ctrl_c : {WORDS{1'b0}};
-      bd_mtx_beat_mark <= req_s1 ? mark_c : {BD_BLOCKS_PER_BEAT{1'b0}};
-      bd_mtx_slot_debt <= req_s1 && bd_pcs_slot_req;
-      bd_mtx_ev_filler <= req_s1 ? filler : {BD_MTX_FILLER_W{1'b0}};
+      bd_mtx_beat_ctrl  <= req_s1 ? ctrl_c : {WORDS{1'b0}};
+      bd_mtx_beat_mark  <= req_s1 ? mark_c : {BD_BLOCKS_PER_BEAT{1'b0}};
+      bd_mtx_slot_debt  <= req_s1 && bd_pcs_slot_req;
+      bd_mtx_ev_filler  <= req_s1 ? filler : {BD_MTX_FILLER_W{1'b0}};
     end
   end
 

@@ -19,6 +19,7 @@ module bd_mtx_in (
     link_up,
     bd_cdc_remote_fault,
     bd_llr_abort,
+    bd_llr_purge,
     bd_mtx_space_ok,
     bd_mtx_in_busy,
     bd_mtx_in_valid_s1,
@@ -71,6 +72,7 @@ module bd_mtx_in (
   input wire link_up;
   input wire bd_cdc_remote_fault;
   input wire bd_llr_abort;
+  input wire bd_llr_purge;
   input wire bd_mtx_space_ok;
   output wire bd_mtx_in_busy;
 
@@ -135,16 +137,18 @@ module bd_mtx_in (
   wire abort_due = f_abort | bd_llr_abort;
   wire abort_ahead = bd_llr_abort ? buf_full : abort_wait;
   wire abort_block = abort_due & ~abort_ahead & f_in;
-  wire abort_go = abort_block & bd_mtx_space_ok;
+  wire abort_go = abort_block & bd_mtx_space_ok & ~bd_llr_purge;
 
   // Beat or abort still to pass
   assign bd_mtx_in_busy = buf_full | f_abort | abort_wait;
 
+  // A purge drops the held beat, the pending abort and the open frame, and
+  // passes nothing on in that cycle
   assign accept = tx_valid & tx_ready;
   assign sel_beat = buf_full ? buf_beat : live_beat;
   assign pop = buf_full & bd_mtx_space_ok & ~abort_block;
   assign push = accept & ~(~buf_full & bd_mtx_space_ok & ~abort_block);
-  assign buf_full_next = push | (buf_full & ~pop);
+  assign buf_full_next = ~bd_llr_purge & (push | (buf_full & ~pop));
 
   // Unpack the selected beat
   wire [BD_MTX_DATA_W-1:0] sel_data;
@@ -160,7 +164,7 @@ module bd_mtx_in (
   assign {
     sel_replay, sel_seq, sel_tag, sel_ts, sel_class, sel_empty, sel_err, sel_eop, sel_sop, sel_data
   } = sel_beat;
-  wire    sel_valid = (buf_full | accept) & bd_mtx_space_ok & ~abort_block;
+  wire    sel_valid = (buf_full | accept) & bd_mtx_space_ok & ~abort_block & ~bd_llr_purge;
 
   // Track link state and client frame position. Ready follows the link flag
   // of the cycle it opens, so beats wait upstream while the link is down. A
@@ -185,8 +189,9 @@ module bd_mtx_in (
   // Keep the client going while the link is down only up to the end of the frame it had open
   // when the link fell. Following the client's frame position instead kept tx_ready high for
   // the whole drop, because a beat that ends one frame can start the next.
-  reg  finish_open;
-  wire finish_open_next = link_ok ? client_in_frame_next : (finish_open & ~(accept & (|tx_eop)));
+  reg finish_open;
+  wire finish_open_next = ~bd_llr_purge &
+      (link_ok ? client_in_frame_next : (finish_open & ~(accept & (|tx_eop))));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -200,7 +205,7 @@ module bd_mtx_in (
       buf_full        <= buf_full_next;
       buf_link        <= push ? bd_llr_tx_link : buf_link;
       link_ok         <= link_next;
-      client_in_frame <= client_in_frame_next;
+      client_in_frame <= client_in_frame_next & ~bd_llr_purge;
       finish_open     <= finish_open_next;
       tx_ready        <= ~buf_full_next & (link_next | finish_open_next);
     end
@@ -445,11 +450,11 @@ module bd_mtx_in (
       bd_mtx_in_ev_abort_s1 <= {BD_MTX_SEGS{1'b0}};
     end else begin
       f_cnt                 <= cnt_n;
-      f_in                  <= in_n;
-      f_drop                <= drop_n;
+      f_in                  <= in_n & ~bd_llr_purge;
+      f_drop                <= drop_n & ~bd_llr_purge;
       f_err                 <= err_n;
-      f_abort               <= abort_due & ~abort_go & ~(~abort_ahead & ~f_in);
-      abort_wait            <= abort_ahead & ~pop;
+      f_abort               <= abort_due & ~abort_go & ~(~abort_ahead & ~f_in) & ~bd_llr_purge;
+      abort_wait            <= abort_ahead & ~pop & ~bd_llr_purge;
       bd_mtx_in_valid_s1    <= sel_valid | abort_go;
       bd_mtx_in_use_s1      <= use_c;
       bd_mtx_in_sop_s1      <= sop_c;
