@@ -111,6 +111,9 @@ module tb_llr;
   wire           msg_nack;
   logic          pcs_ready;
 
+  // The PCS takes no message while the link is down
+  wire           pcs_take = pcs_ready && link_up && !remote_fault;
+
   // Credit unit side
   logic          cr_due;
   logic          cr_urgent;
@@ -220,7 +223,7 @@ module tb_llr;
       .bd_llr_msg_nack       (msg_nack),
       .bd_llr_ack            (dut_ack),
       .bd_llr_ack_valid      (dut_ack_valid),
-      .bd_pcs_msg_ready      (pcs_ready),
+      .bd_pcs_msg_ready      (pcs_take),
       .bd_cbf_cr_due         (cr_due),
       .bd_cbf_cr_urgent      (cr_urgent),
       .bd_cbf_cr_class       (cr_class),
@@ -1984,8 +1987,8 @@ module tb_llr;
 
   function automatic void msg_cycle();
     logic [47:0] m = msg_data;
-    bit stall = msg_valid && !pcs_ready;
-    bit take = msg_valid && pcs_ready;
+    bit stall = msg_valid && !pcs_take;
+    bit take = msg_valid && pcs_take;
 
     // Every ACK_CREDIT taken is reported to the credit unit a cycle later, in either mode
     if (take && !in_reset && m[3:0] == 4'(LM_KIND_ACK)) begin
@@ -2082,7 +2085,7 @@ module tb_llr;
     cr_count_prev = cr_count;
     cr_ahead_prev = cr_ahead;
     if (offer_quiet > 0) offer_quiet--;
-    if ((msg_valid && pcs_ready) || refresh) offer_quiet = 2;
+    if ((msg_valid && pcs_take) || refresh) offer_quiet = 2;
     if (in_reset) sent_pending = 0;
   endfunction
 
@@ -2128,7 +2131,7 @@ module tb_llr;
   // pcs takes messages at random, and urgent ones within a few cycles
   int pcs_wait = 0;
   function automatic void pcs_cycle();
-    pcs_wait = msg_valid && !pcs_ready ? pcs_wait + 1 : 0;
+    pcs_wait = msg_valid && !pcs_take ? pcs_wait + 1 : 0;
     nx_pcs_ready = $urandom_range(0, 99) < k_pcs_ready_pct;
     if ((msg_valid && (msg_urgent || msg_nack) && pcs_wait >= k_pcs_wait_urgent) || pcs_wait >= k_pcs_wait)
       nx_pcs_ready = 1;
@@ -2257,7 +2260,7 @@ module tb_llr;
   always @(posedge clk) begin
     if (in_reset) mac_busy_until = 0;
     else if ((out_valid && mtx_ready) || out_abort) mac_busy_until = cyc + k_mac_depth;
-    if (msg_valid && pcs_ready && msg_data[3:0] == 4'(LM_KIND_INIT)) begin
+    if (msg_valid && pcs_take && msg_data[3:0] == 4'(LM_KIND_INIT)) begin
       if (cyc < mac_busy_until) n_init_mac_busy++;
       if (cyc < mac_busy_until + 20) n_init_after_beats++;
     end
