@@ -338,7 +338,7 @@ module tb_llr_mode;
   // Line words. The PCS sends IDLE words in place of the rest of a frame that was
   // open on the line at the drop, up to and with its closing word, so the parser
   // skips those. From the first beat after each return every frame must be whole,
-  // a frame of the new mode and taken after the return.
+  // a frame of the new mode and taken after the change.
   bit checking = 0;
   bit gap_seen = 0;
   bit line_open = 0;
@@ -593,8 +593,8 @@ module tb_llr_mode;
     wait_cycles(800);
     client_on = 0;
     wait_cycles(400);
-    $display("llr mode: %0d frames checked after the returns, %0d INITs, %0d sessions", n_checked, n_inits,
-             n_sessions);
+    $display("llr mode: %0d frames checked after the returns, %0d words of cut frames skipped, %0d INITs, %0d sessions",
+             n_checked, n_cut_skipped, n_inits, n_sessions);
     $display("MEASURED llr mode_change: %0d frames of the old mode and %0d frames in part after a return",
              n_old, n_parts);
     check(n_checked > ROUNDS * 20, $sformatf("only %0d frames checked after the returns", n_checked));
