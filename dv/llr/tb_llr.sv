@@ -111,6 +111,9 @@ module tb_llr;
   wire           msg_nack;
   logic          pcs_ready;
 
+  // The PCS takes no message while the link is down
+  wire           pcs_take = pcs_ready && link_up && !remote_fault;
+
   // Credit unit side
   logic          cr_due;
   logic          cr_urgent;
@@ -180,6 +183,7 @@ module tb_llr;
       .bd_llr_seq            (out_seq),
       .bd_llr_replay         (out_replay),
       .bd_llr_abort          (out_abort),
+      .bd_llr_purge          (),
       .bd_mtx_tx_ready       (mtx_ready),
       .bd_mtx_tx_empty       (mtx_empty),
       .bd_mrx_rx_valid       (in_valid),
@@ -219,7 +223,7 @@ module tb_llr;
       .bd_llr_msg_nack       (msg_nack),
       .bd_llr_ack            (dut_ack),
       .bd_llr_ack_valid      (dut_ack_valid),
-      .bd_pcs_msg_ready      (pcs_ready),
+      .bd_pcs_msg_ready      (pcs_take),
       .bd_cbf_cr_due         (cr_due),
       .bd_cbf_cr_urgent      (cr_urgent),
       .bd_cbf_cr_class       (cr_class),
@@ -294,6 +298,7 @@ module tb_llr;
   int k_rx_fcs = 0;
   int k_rx_length = 0;
   int k_rx_lost = 0;
+  int k_rx_abort = 0;
   int k_rx_err = 30;
   int k_rx_pulse = 0;
   int k_back_loss = 0;
@@ -1322,6 +1327,7 @@ module tb_llr;
             1: nx_in_status[3*s+:3] = 3'(LM_ST_POISON);
             2: nx_in_status[3*s+:3] = 3'(LM_ST_FCS);
             3: nx_in_status[3*s+:3] = 3'(LM_ST_LENGTH);
+            5: nx_in_status[3*s+:3] = 3'(LM_ST_RETRY);
             default: nx_in_status[3*s+:3] = frames[id].err ? 3'(LM_ST_ERROR) : 3'(LM_ST_OK);
           endcase
           eops++;
@@ -1350,6 +1356,7 @@ module tb_llr;
         else if (chance(k_rx_fcs)) ps_fault = 2;
         else if (chance(k_rx_length)) ps_fault = 3;
         else if (chance(k_rx_lost)) ps_fault = 4;
+        else if (chance(k_rx_abort)) ps_fault = 5;
         foreach (ps_fault_plan[i]) if (ps_fault_plan[i] == key) ps_fault = ps_fault_kind[i];
         // A lost START takes the whole frame with it
         if (ps_fault == 4) begin
@@ -1482,6 +1489,8 @@ module tb_llr;
   int n_rx_starts = 0;
   int n_rx_error = 0;
   int n_rx_retry = 0;
+  int n_off_abort = 0;
+  int n_off_retry = 0;
   int n_rx_ts = 0;
   int n_rx_ts_replayed = 0;
 
@@ -1585,6 +1594,10 @@ module tb_llr;
               end
               if (nack_due) oblig_add(OB_NACK, 0, MSG_BUDGET, !rm_drop_next, "corrupted end");
               else if (uncorr && st == LM_ST_RETRY && int'(in_status[3*s+:3]) != LM_ST_RETRY) nack_permits++;
+            end else if (st == LM_ST_RETRY) begin
+              // Retry off: a frame ended by ABORT is delivered as an error
+              st = LM_ST_ERROR;
+              n_off_abort++;
             end
             e.status[3*s+:3] = 3'(st);
             if (cfg_retry_en) cov[$sformatf("rx_line_status_%0d", in_status[3*s+:3])]++;
@@ -1693,6 +1706,7 @@ module tb_llr;
       if (!crx_open) continue;
       if (!cfg_retry_en || crx_abs >= ps_ids.size()) begin
         if (rx_eop[s]) begin
+          if (!cfg_retry_en && int'(rx_status[3*s+:3]) == LM_ST_RETRY) n_off_retry++;
           // With retry off a frame open well before the link fell still ends with error status
           if (!cfg_retry_en && crx_cut && cyc - link_down_at > 4) begin
             check(int'(rx_status[3*s+:3]) == LM_ST_ERROR, $sformatf(
@@ -1973,8 +1987,8 @@ module tb_llr;
 
   function automatic void msg_cycle();
     logic [47:0] m = msg_data;
-    bit stall = msg_valid && !pcs_ready;
-    bit take = msg_valid && pcs_ready;
+    bit stall = msg_valid && !pcs_take;
+    bit take = msg_valid && pcs_take;
 
     // Every ACK_CREDIT taken is reported to the credit unit a cycle later, in either mode
     if (take && !in_reset && m[3:0] == 4'(LM_KIND_ACK)) begin
@@ -2071,7 +2085,7 @@ module tb_llr;
     cr_count_prev = cr_count;
     cr_ahead_prev = cr_ahead;
     if (offer_quiet > 0) offer_quiet--;
-    if ((msg_valid && pcs_ready) || refresh) offer_quiet = 2;
+    if ((msg_valid && pcs_take) || refresh) offer_quiet = 2;
     if (in_reset) sent_pending = 0;
   endfunction
 
@@ -2117,7 +2131,7 @@ module tb_llr;
   // pcs takes messages at random, and urgent ones within a few cycles
   int pcs_wait = 0;
   function automatic void pcs_cycle();
-    pcs_wait = msg_valid && !pcs_ready ? pcs_wait + 1 : 0;
+    pcs_wait = msg_valid && !pcs_take ? pcs_wait + 1 : 0;
     nx_pcs_ready = $urandom_range(0, 99) < k_pcs_ready_pct;
     if ((msg_valid && (msg_urgent || msg_nack) && pcs_wait >= k_pcs_wait_urgent) || pcs_wait >= k_pcs_wait)
       nx_pcs_ready = 1;
@@ -2246,7 +2260,7 @@ module tb_llr;
   always @(posedge clk) begin
     if (in_reset) mac_busy_until = 0;
     else if ((out_valid && mtx_ready) || out_abort) mac_busy_until = cyc + k_mac_depth;
-    if (msg_valid && pcs_ready && msg_data[3:0] == 4'(LM_KIND_INIT)) begin
+    if (msg_valid && pcs_take && msg_data[3:0] == 4'(LM_KIND_INIT)) begin
       if (cyc < mac_busy_until) n_init_mac_busy++;
       if (cyc < mac_busy_until + 20) n_init_after_beats++;
     end
