@@ -213,9 +213,11 @@ on, while the sender has no session. With retry off, when the link goes down
 inside a client frame, ``tx_ready`` stays high until the last beat of that frame
 is taken, so that you can finish it. That frame, and every frame that the port
 took before the fault, is sent whole once the fault ends if it had not yet
-started on the line. In either retry mode, a frame that is already on the line
-when the port starts to send fault or IDLE words is cut there. The rest of it is
-dropped, and the frame is counted in TX DROP_LINK_DOWN. A frame that starts
+started on the line, unless ``CTRL.RETRY_EN`` changed while the link was down
+(see Changing the mode in the retry and credit protocol). In either retry mode,
+a frame that is already on the line when the port starts to send fault or IDLE
+words is cut there and ended with an ERROR word. The rest of it is dropped, and
+the frame is counted in TX DROP_LINK_DOWN. A frame that starts
 while the link is down is dropped whole and counted in TX DROP_LINK_DOWN. Whether a
 frame started while the link was down is judged by ``tx_ready`` in the cycle in
 which you hand over its first segment, so a frame taken with ``tx_ready`` high and

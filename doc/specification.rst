@@ -529,7 +529,8 @@ While its receiver is not aligned a port sends FAULT words with the remote fault
 code in place of the whole stream. While it receives remote fault, it sends IDLE
 words only and holds the client TX bus. The MAC keeps the frames it holds while
 fault or IDLE words are sent, and sends every frame that has not started on the
-line whole once the fault ends. A port raises local fault while its lanes are
+line whole once the fault ends, unless the retry mode changed while the link was
+down (retry and credit protocol, Changing the mode). A port raises local fault while its lanes are
 not locked, reordered and deskewed, and after that until its descrambler has
 been seeded by a marker codeword. Without the second condition the partner could
 send for up to one marker period before the receiver can decode anything.
