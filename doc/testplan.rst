@@ -657,6 +657,23 @@ port restarts its own counts at 0.
      - Both lines pass the cut checks of the model, so no frame of the retry
        session leaves in part, and every START after the link returns carries
        no ACK (ACK valid and ACK field zero)
+   * - ``drop_both_retry``
+     - Retry on, credits off, N = 16, frames of 60 to 2,059 bytes back to back
+       both ways. Twelve rounds, each with its own seed, cut point and line
+       delay of 0 to 90 cycles each way: both lines cut until both ports show
+       local fault and restored 200 cycles later
+     - Every START on a line ends with TERM, ERROR or ABORT or at FAULT words
+       before the next START, both sessions return within the bound from
+       LLR_NACK.RESEND and the line delay, traffic resumes, and every frame
+       reaches the client at most once and in order, with every frame after
+       the last drop delivered
+   * - ``retry_off_down``
+     - Retry on, frames of 60 to 1,560 bytes both ways, three rounds of both
+       lines cut, CTRL.RETRY_EN cleared at both ports while they are cut, and
+       the lines restored
+     - After the return no ABORT and no part of a frame of the retry session
+       is on either line, every START carries no ACK, no frame is delivered
+       with RETRY status, and every frame sent in the new mode arrives whole
    * - ``reset_phases_rx``, ``reset_phases_core``
      - Retry off, B's RX or core reset at 20 moments of mixed traffic (in a
        frame, between frames, in a marker beat, in an idle beat), B's clock
@@ -945,6 +962,16 @@ see every message, START, ABORT and due message.
      - The held frame is judged in the old session and dropped as a frame lost
        to the link drop, with no future frame, no NACK and nothing delivered
        from it in the new session
+   * - ``retry_off_abort``
+     - Retry off, the partner ends about 4 % of its frames with ABORT
+     - Every frame ended by ABORT is delivered with status 5, never RETRY
+   * - ``mode_change`` (``make test-llr-mode_change``, ``dv/llr/tb_llr_mode.sv``)
+     - The retry unit and the MAC transmitter from the client bus to the line
+       words, 16 link drops with CTRL.RETRY_EN toggled while the link is down,
+       frames in flight at each drop
+     - After each return every frame on the line is whole, of the new mode and
+       in order, no ABORT or fragment of a frame taken before the change
+       leaves, and the TX stamps stay with their frames
    * - ``rx_reset_short``, ``rx_reset_short_retry``
      - Back-to-back frames of one to three segments, the link flag falling at
        40 random cycles, retry off and on
@@ -1309,9 +1336,18 @@ three and runs every case. Among their cases are the following.
      - Fault cutting a frame open on the line (``phase_fault_cut``)
      - Long frames, and local fault, then remote fault in a second run, raised
        for 40 cycles right after a START has left on the line
-     - The fault cuts exactly one frame. Its remaining words leave as IDLE,
+     - The fault cuts exactly one frame. Word 0 of the first fault beat is an
+       ERROR word that ends it, its remaining words leave as IDLE,
        ``bd_pcs_ev_cut`` pulses once for it, and the frames after it leave
        whole.
+   * - pcs
+     - Cuts at several beat phases (``phase_cut_phases``)
+     - Remote fault and then local fault raised with a START in word 0, 12 or
+       15 of the beat before the fault or three beats before it, and with a
+       frame closed in the last word before the fault
+     - Every open frame ends with the ERROR word in word 0 of the first fault
+       beat and nothing of it follows. A frame closed before the fault gets no
+       ERROR word.
    * - pcs
      - Slot notice ahead of NACKs (``phase_nack_notice``)
      - Two NACKs of new loss events back to back, a resend while slot debt is
