@@ -148,8 +148,11 @@ make target that measured it.
 | Bypass switch with retry on | nothing lost, repeated or reordered | every frame once and in order, 15 frames replayed over 14 switches | `make test-top-bypass_switch_retry` |
 | Link cut with a frame open on the client RX bus, retry off and on | RX DROP_LINK_DOWN as the model | 1 at B and 0 at A, as predicted | `make test-top-link_down`, `make test-top-link_down_retry` |
 | Frame cut by a link drop, retry off | ends with status 5, counted; a frame the sender drops while the link is down is counted in TX DROP_LINK_DOWN | 4 of 4 cut frames end with status 5, RX DROP_LINK_DOWN 4; B's TX DROP_LINK_DOWN 4, the 3 frames cut on B's line by its IDLE words and the 1 frame started while the link was down, and every other client frame whole on B's line | `make test-top-link_down_cut` |
-| Frames across a loss of lock and a remote fault in traffic, retry off and on, and retry switched off while the link is down | no data, TERM, ERROR or ABORT word outside a frame; a frame cut on the line never continued, and counted in TX DROP_LINK_DOWN; every frame taken with `tx_ready` high and not cut on the line sent whole; START words without ACK after retry is off | all hold in six losses of lock at A (A sends FAULT words, B IDLE words), and in 16 remote faults of 101 to 119 cycles with 60-byte frames (15 frames cut on the line and counted, none dropped at the MAC input) | `make test-top-cut_relock`, `make test-top-cut_relock_retry`, `make test-top-cut_relock_retry_off`, `make test-top-held_remote` |
-| Frames across RX and core resets at 20 phases each, retry off and on | every OK frame whole and exact, every frame ended, once and in order with retry on | every OK frame whole and exact and every frame ended in all four tests, once and in order with retry on, and every status across each reset as the interface description gives it in three of them (`reset_phases_core` fails on three status-2 ends, see the known issues); 100 RX resets at random points of back-to-back frames (12 with retry on) end every frame that crossed whole and reached the client bus from core edge 2 with status 5 | `make test-top-reset_phases_rx`, `make test-top-reset_phases_core`, `make test-top-reset_phases_rx_retry`, `make test-top-reset_phases_core_retry` |
+| Frames across a loss of lock and a remote fault in traffic, retry off and on, and retry switched off while the link is down | no data, TERM, ERROR or ABORT word outside a frame; a frame cut on the line never continued, and counted in TX DROP_LINK_DOWN; every frame taken with `tx_ready` high and not cut on the line sent whole; START words without ACK after retry is off | all hold in six losses of lock at A (A sends FAULT words, B IDLE words), and in 16 remote faults of 101 to 119 cycles with 60-byte frames (15 frames cut on the line, each ended by the ERROR word of the cut and counted, none dropped at the MAC input) | `make test-top-cut_relock`, `make test-top-cut_relock_retry`, `make test-top-cut_relock_retry_off`, `make test-top-held_remote` |
+| Both lines cut in traffic until both ports show local fault, retry on, twelve rounds at their own seeds, cut points and line delays | sessions back after every drop, no frame left open on the line | both sessions back in every round with one INIT each; every START on both lines ended by TERM, ERROR, ABORT or FAULT words before the next START; every frame at most once and in order, all frames after the last drop delivered | `make test-top-drop_both_retry` |
+| Retry switched off at both ports while the link is down, three rounds | no part of a frame of the retry session on the line after the return, no RETRY status with retry off | no ABORT and no fragment on either line after the return, every START without ACK, no RETRY status, 48 of 48 checks | `make test-top-retry_off_down` |
+| Retry unit and MAC transmitter, 16 drops with the retry mode toggled while the link is down; ABORT-ended frames with retry off | every frame on the line whole and of the new mode; an ABORT-ended frame with retry off ends with status 5 | 18,591 checks pass; 77 of 77 ABORT-ended frames delivered with status 5 | `make test-llr-mode_change`, `make test-llr` (retry_off_abort) |
+| Frames across RX and core resets at 20 phases each, retry off and on | every OK frame whole and exact, every frame ended, once and in order with retry on | every OK frame whole and exact and every frame ended in all four tests, once and in order with retry on, and every status across each reset as the interface description gives it; 100 RX resets at random points of back-to-back frames (12 with retry on) end every frame that crossed whole and reached the client bus from core edge 2 with status 5 | `make test-top-reset_phases_rx`, `make test-top-reset_phases_core`, `make test-top-reset_phases_rx_retry`, `make test-top-reset_phases_core_retry` |
 | Counts with three classes low throughout and five at full rate, 9,216-byte frames the other way | a changed count on the lanes within 17G + 72 cycles, a low class within 7G + 42; the test checks the older, tighter 5,387 and 2,237 cycles | longest 5,036 cycles for a full-rate class and 2,166 for a low class; 400.000 Gb/s each way | `make test-top-credit_low_three` |
 | ACK age and rate at the 850-cycle round trip of the budget (322 cycles of line each way), retry and credits on | ACK within F + 20 cycles while frames flow (106 with the model's decoding), 400 Gb/s each way, the sender never held by the replay buffer | ACK age 26 cycles with 9,216-byte frames and 93 with mixed frames; at most 803 and 836 of 1,024 beats in the replay buffer; 400.000 Gb/s each way | `make test-top-ack_round_trip_budget` |
 | The same with 425 cycles of line each way | as above | fails with 9,216-byte frames; the figures and their conditions are in the known issues | `make test-top-ack_round_trip` |
@@ -277,7 +280,6 @@ which run in CI and are reported without failing it.
 | Unit timing at unit level | Timed alone, each unit gives its inputs and outputs 60 % of the period outside it, so `pcs` (-846 ps from `bd_mtx_beat` into the message queue count), `mtx` (-416 ps from `bd_pcs_slot_req` into the admission), `llr` (-741 ps from `bd_cbf_tx_sop` into the replay count table), `cbf`, `fcor` and `mrx` fail on paths that start or end at another unit. The same paths pass in the port timing, where they start at the other unit's registers (`syn/README.rst`). Every path inside a unit passes at both corners. `mrx` needs 43 minutes of synthesis on this machine when it is loaded, and the port timing run about 9 GB, so it cannot run beside a detailed route. |
 | Layout (`make pnr`) | `cbf`, `csr` and `fsyn` at 20 symbols pass laid out whole. Of `fcor` at 20 symbols `bd_fcor_asm`, `bd_fcor_seq` and `bd_fcor_forney` pass, and `bd_fcor_store` fails on input-to-output paths, which cannot pass with 60 % outside on both sides; `bd_fcor_chien` and the other parts were not laid out. `pcs` and `llr` cannot be laid out by parts, because `bd_pcs_snoop` and `bd_llr_tx` are past 40,000 cells with no smaller module, and `bd_llr_rx` was not laid out again after it failed setup by 214.1 ps in the previous release. `mtx` (239,384 cells) and `mrx` (246,570) have no reduced-size build and were not laid out, nor were `cdc`, `lane`, `fenc` and `fkes`. A detailed route of 20,000 to 47,000 cells needs 10 to 13 GB, so one layout runs at a time. |
 | Statistics gaps | Crossing insertions are counted in every core cycle without a beat between frames, parity gaps included, so only a bound is checked. |
-| Resets at the top level (`make test-top-reset_phases_core`) | `reset_phases_core` passed in the previous release and fails in this one. After B's core resets one frame that A sent whole reached B's client with status 2 (3,144 bytes, at phase 18), and two of B's frames cut by a reset ended at A with status 2, where the interface description gives poisoned or status 5. Every frame delivered as OK was whole and exact. The cause among this release's changes (the cut of a frame on the line, the hand-over link flag, the lane stamp shift) was not traced. The other three reset-phase tests pass and check the statuses of the interface description. Without the retry receiver's mend for a start after a link fall, 3 of the frames that crossed whole end with status 0 in `reset_phases_rx`, so that check can fail. |
 | Synthesis size | At 100 symbols a cycle `lane` is 533,389 cells, `fcor` 334,871, `mrx` 246,570, `mtx` 239,384 and `fkes` 194,135. |
 | Inputs through `llr` | `bd_pcs_msg_ready`, the `bd_cbf_cr_*` inputs and `bd_cbf_hold_init_ack` end at registers in `llr`, and the sent report to `cbf` leaves `llr` registers with a 10 % input budget at `cbf`. The client TX bus reaches `llr` at the port too, because it records the link state of each hand-over; the port timing passes with it. |
 | Gate-level top-level test | No top-level test ran on this release's netlists. A run with the glue and the `cbf`, `csr`, `cdc`, `fcor` and `llr` netlists was started and stopped unfinished, to leave the machine to the CI run. The previous release passed `throughput_64` with the glue and the `cbf`, `csr`, `cdc`, `pcs` and `llr` netlists, and with the glue and `fcor`. The whole port has not run a top-level test as netlists, because its Verilator step needs far more memory than the machine leaves beside other jobs. The reset check from X passes on every unit netlist. |
