@@ -149,7 +149,7 @@ make target that measured it.
 | Link cut with a frame open on the client RX bus, retry off and on | RX DROP_LINK_DOWN as the model | 1 at B and 0 at A, as predicted | `make test-top-link_down`, `make test-top-link_down_retry` |
 | Frame cut by a link drop, retry off | ends with status 5, counted; a frame the sender drops while the link is down is counted in TX DROP_LINK_DOWN | 4 of 4 cut frames end with status 5, RX DROP_LINK_DOWN 4; B's TX DROP_LINK_DOWN 4, the 3 frames cut on B's line by its IDLE words and the 1 frame started while the link was down, and every other client frame whole on B's line | `make test-top-link_down_cut` |
 | Frames across a loss of lock and a remote fault in traffic, retry off and on, and retry switched off while the link is down | no data, TERM, ERROR or ABORT word outside a frame; a frame cut on the line never continued, and counted in TX DROP_LINK_DOWN; every frame taken with `tx_ready` high and not cut on the line sent whole; START words without ACK after retry is off | all hold in six losses of lock at A (A sends FAULT words, B IDLE words), and in 16 remote faults of 101 to 119 cycles with 60-byte frames (15 frames cut on the line, each ended by the ERROR word of the cut and counted, none dropped at the MAC input) | `make test-top-cut_relock`, `make test-top-cut_relock_retry`, `make test-top-cut_relock_retry_off`, `make test-top-held_remote` |
-| Both lines cut in traffic until both ports show local fault, retry on, twelve rounds at their own seeds, cut points and line delays | sessions back after every drop, no frame left open on the line | both sessions back in every round with one INIT each; every START on both lines ended by TERM, ERROR, ABORT or FAULT words before the next START; every frame at most once and in order, all frames after the last drop delivered | `make test-top-drop_both_retry` |
+| Both lines cut in traffic until both ports show local fault, retry on, twelve rounds at their own seeds, cut points and line delays | sessions back after every drop, no frame left open on the line | both sessions back in every round, 84 to 168 cycles after the link returned, with one INIT each; every START on both lines ended by TERM, ERROR, ABORT or FAULT words before the next START; every frame at most once and in order, all frames after the last drop delivered | `make test-top-drop_both_retry` |
 | Retry switched off at both ports while the link is down, three rounds | no part of a frame of the retry session on the line after the return, no RETRY status with retry off | no ABORT and no fragment on either line after the return, every START without ACK, no RETRY status, 48 of 48 checks | `make test-top-retry_off_down` |
 | Retry unit and MAC transmitter, 16 drops with the retry mode toggled while the link is down; ABORT-ended frames with retry off | every frame on the line whole and of the new mode; an ABORT-ended frame with retry off ends with status 5 | 18,591 checks pass; 77 of 77 ABORT-ended frames delivered with status 5 | `make test-llr-mode_change`, `make test-llr` (retry_off_abort) |
 | Frames across RX and core resets at 20 phases each, retry off and on | every OK frame whole and exact, every frame ended, once and in order with retry on | every OK frame whole and exact and every frame ended in all four tests, once and in order with retry on, and every status across each reset as the interface description gives it; 100 RX resets at random points of back-to-back frames (12 with retry on) end every frame that crossed whole and reached the client bus from core edge 2 with status 5 | `make test-top-reset_phases_rx`, `make test-top-reset_phases_core`, `make test-top-reset_phases_rx_retry`, `make test-top-reset_phases_core_retry` |
