@@ -116,6 +116,14 @@ ALONE_CASES = {
                          cycles=60000, bursts=dict(at=500, every=234), seed=1018),
     'nack_latency_mixed': dict(count=4000, sizes=sizes_mixed_1518, valid=100, wait=100, mk=4,
                                cycles=80000, bursts=dict(at=500, every=234), seed=1019),
+    # Frames back to back at marker period 1,024 over eight classes, and a NACK resent every
+    # 604 cycles with its notice, while no message waits: 60-byte frames, then 60 to 1,514
+    # bytes. The slot words are paid back, so the line between notices carries only the words
+    # of the frames and their deficit IDLE words.
+    'nack_rate': dict(count=4, sizes=sizes_uniform(60, 60), valid=100, mk=10, cycles=72000,
+                      repeat=True, bursts=dict(at=1000, every=604), rate=True, seed=1020),
+    'nack_rate_mixed': dict(count=600, sizes=sizes_mixed_1518, valid=100, mk=10, cycles=72000,
+                            repeat=True, bursts=dict(at=1000, every=604), rate=True, seed=1021),
 }
 
 
@@ -194,7 +202,7 @@ def run_case(name, cfg, simv, workdir, seed, lat_out=None):
         beat_list.append((cycle, ws, mark))
         for q, (w, c) in enumerate(ws):
             is_slot = c and (w & 0xF) == ref.T_SLOT
-            if slot and q % 4 == 1 and cfg.get('slot_mille'):
+            if slot and q % 4 == 1 and (cfg.get('slot_mille') or cfg.get('rate')):
                 if not is_slot or w >> 4:
                     errors.append('missing SLOT at cycle %d word %d' % (cycle, q))
                 slot_words += 1
@@ -450,6 +458,8 @@ def run_case(name, cfg, simv, workdir, seed, lat_out=None):
         if got:
             errors.append('%d frames on a line without client frames' % len(got))
         info += idle_debt_check(rec, errors)
+    if cfg.get('rate'):
+        info += notice_rate_check(rec, pairs, bursts, errors)
     return errors, '%d frames, %d with an ACK%s' % (len(got), acks_valid, info)
 
 
@@ -657,6 +667,71 @@ def slot_latency_check(rec, lat, quiet, errors):
         errors.append('%d frames waited up to %d cycles with slot bursts, at most %d without' %
                       (len(late), max(late), bound))
     return ', %d slot bursts, max %d cycles without them' % (bursts, bound)
+
+
+# Cycles after a marker pulse within which its debt may still be owed
+MARKER_CLEAR = 150
+
+
+def notice_rate_check(rec, pairs, bursts, errors):
+    """Line words between notices against the words of the frames sent and their gaps.
+
+    Each window runs from the START word of the last frame sent before one notice to that of
+    the last frame sent before the next one. The line carries 16 words in every beat, marker
+    beats included. By the debt rule every marker and slot word is repaid from the IDLE words
+    of the deficit idle count. At minimum gap 60-byte frames leave an IDLE word every 1.4
+    cycles and the mix one about every 6 cycles, so the 32 words of a NACK are repaid long
+    before the next notice, 592 cycles on, and a marker's 16 words within MARKER_CLEAR cycles. A window therefore holds exactly the
+    words of its frames and their deficit IDLE words, and every word more is MAC rate lost.
+    """
+    # Line position of each beat, with a marker beat in the request slot of each pulse
+    slots = sorted([int(b[0]) for b in rec['B']] + [int(m[0]) + 2 for m in rec['M']])
+    if len(set(slots)) != len(slots):
+        errors.append('a marker pulse and a beat share a line slot')
+        return ''
+    slot_of = {c: i for i, c in enumerate(slots)}
+    markers = sorted(int(m[0]) for m in rec['M'])
+
+    # Words of each frame and its deficit IDLE words, from the start of the run
+    dic = 0
+    before = [0]
+    for _, f in pairs:
+        n = len(ref.line_frame(f.data))
+        total = dic + 4 + n % 8
+        dic = total % 8
+        before.append(before[-1] + n // 8 + 2 + total // 8)
+    starts = [g['cycle'] for g, _ in pairs]
+
+    def position(i):
+        g = pairs[i][0]
+        return 16 * slot_of[g['cycle']] + g['pos']
+
+    # Window ends ahead of each notice and clear of a marker debt, from the second notice on
+    ends = []
+    notice = bursts['at'] - SLOT_NOTICE + bursts['every']
+    last = int(rec['E'][0][0]) - 100
+    while notice < last:
+        i = bisect.bisect_left(starts, notice) - 1
+        m = bisect.bisect_right(markers, notice) - 1
+        if i > 0 and (m < 0 or notice - markers[m] > MARKER_CLEAR):
+            ends.append(i)
+        notice += bursts['every']
+    if len(ends) < 2:
+        errors.append('no two window ends between notices')
+        return ''
+    lost = []
+    for a, b in zip(ends, ends[1:]):
+        lost.append(position(b) - position(a) - (before[b] - before[a]))
+    a, b = ends[0], ends[-1]
+    words = position(b) - position(a)
+    rate = 400.0 * (before[b] - before[a]) / words
+    worse = [n for n in lost if n]
+    if worse:
+        errors.append('%d of %d windows carried %d line words more than their frames and gaps, '
+                      'most %d; MAC rate %.3f Gb/s' % (len(worse), len(lost), sum(worse),
+                                                       max(worse, key=abs), rate))
+    return ', %d windows between notices over %d frames and %d line words: MAC rate %.3f Gb/s, ' \
+           '%d words lost' % (len(lost), b - a, words, rate, sum(lost))
 
 
 def size_bins(lengths):

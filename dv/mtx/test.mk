@@ -20,8 +20,10 @@ test-mtx:
 	@echo "mtx: running cases"
 	python3 -B dv/mtx/run_mtx.py $(BUILD)/mtx/obj/simv $(BUILD)/mtx
 
-# Full rate with the eight slot beats of a NACK every 234 cycles, against the same run without them
+# Full rate with the eight slot beats of a NACK every 234 cycles, against the same run without them,
+# and the MAC rate with a NACK every 604 cycles
 test-mtx-nack_latency:
 	$(mtx_build)
-	@echo "mtx: running the NACK slot latency cases"
-	python3 -B dv/mtx/run_mtx.py $(BUILD)/mtx/obj/simv $(BUILD)/mtx nack_latency nack_latency_mixed
+	@echo "mtx: running the NACK slot latency and rate cases"
+	python3 -B dv/mtx/run_mtx.py $(BUILD)/mtx/obj/simv $(BUILD)/mtx nack_latency nack_latency_mixed \
+		nack_rate nack_rate_mixed
