@@ -331,6 +331,15 @@ struct link {
     int64_t owed;
     int64_t rate_owed_start;
     int64_t rate_owed_end;
+    int rate_debt_free;
+    int64_t rate_edge_beat;
+    int64_t rate_marker_owed_start;
+    int64_t rate_marker_owed_end;
+
+    // Deficit IDLE words kept in a row since the last debt grew, and the first beat whose IDLE words can pay the
+    // debt of the last marker
+    int64_t kept_idles;
+    int64_t marker_pay_beat;
     int64_t rewinds;
 
     // Words inside frames that came from SLOT beats, over the run and inside the rate window
@@ -1667,20 +1676,51 @@ static void start_retry(struct link *lk, int dir, struct codeword *cw)
 // beyond that is added back to the words, so the rate needs no resolution.
 static void rate_start(struct link *lk)
 {
-    if (lk->rate_state == 2) {
+    int debt_free = lk->kept_idles >= 4 && lk->word_beat > lk->marker_pay_beat;
+    if (lk->rate_state == 2 && (!lk->rate_debt_free || debt_free)) {
         lk->rate_start_word = lk->line_words;
         lk->rate_bytes = 0;
         lk->rate_frames = 0;
         lk->rate_dic_start = lk->dic;
-        lk->rate_owed_start = lk->owed;
+        lk->rate_owed_start = lk->rate_debt_free ? 0 : lk->owed;
+        lk->rate_marker_owed_start = lk->owed;
+        lk->rate_edge_beat = lk->word_beat;
         lk->rate_state = 3;
-    } else if (lk->rate_state == 4 && lk->owed <= lk->rate_owed_start) {
+    } else if (lk->rate_state == 4 && (lk->rate_debt_free ? debt_free : lk->owed <= lk->rate_owed_start)) {
         lk->rate_end_word = lk->line_words;
         lk->rate_dic_end = lk->dic;
-        lk->rate_owed_end = lk->owed;
+        lk->rate_owed_end = lk->rate_debt_free ? 0 : lk->owed;
+        lk->rate_marker_owed_end = lk->owed;
+        lk->rate_edge_beat = lk->word_beat;
         lk->rate_state = 5;
     }
     lk->rate_counting = lk->rate_state == 3 || lk->rate_state == 4;
+}
+
+// A slot beat that holds the START at an end of a debt-free window added debt after that START, so the window
+// end moves to the next debt-free START. The slot words of such a beat follow its START inside the same frame.
+static void rate_slot_edge(struct link *lk, int64_t beat)
+{
+    if (!lk->rate_debt_free || beat != lk->rate_edge_beat)
+        return;
+    if (lk->rate_state == 3) {
+        lk->rate_state = 2;
+        lk->rate_counting = 0;
+    } else if (lk->rate_state == 5) {
+        lk->rate_state = 4;
+        lk->rate_counting = 1;
+    }
+}
+
+// Follow the deficit IDLE words kept at the START that ends a gap. While any debt is owed at least one in four
+// of them is deleted, so four kept in a row since the debt last grew show that none is owed.
+static void kept_gap(struct link *lk)
+{
+    int64_t kept = lk->gap_idles - lk->gap_slot_words;
+    if (lk->gap_expected < 0 || kept < lk->gap_expected || lk->word_beat <= lk->marker_pay_beat)
+        lk->kept_idles = 0;
+    else
+        lk->kept_idles += lk->gap_expected;
 }
 
 static void rate_marker(struct link *lk)
@@ -1698,6 +1738,15 @@ void bd_model_rate(int dir, int markers)
     struct link *lk = &links[dir];
     lk->rate_state = 1;
     lk->rate_from_marker = markers;
+    lk->rate_debt_free = 0;
+}
+
+// The same window from a START at which no debt is owed to the first such START after the last marker, so every
+// word of the line between them counts and none is added back
+void bd_model_rate_debt_free(int dir, int markers)
+{
+    bd_model_rate(dir, markers);
+    links[dir].rate_debt_free = 1;
 }
 
 void bd_model_retry(int dir, int on)
@@ -1752,6 +1801,7 @@ static void pay_words(struct link *lk, int64_t words)
 
 static void add_slot_debt(struct link *lk, int words)
 {
+    lk->kept_idles = 0;
     lk->slot_debt = lk->slot_debt + words > 255 ? 255 : lk->slot_debt + words;
 }
 
@@ -1763,6 +1813,7 @@ static void slot_beat_debt(struct link *lk, int64_t beat)
         return;
     lk->debt_beat = beat;
     add_slot_debt(lk, 4);
+    rate_slot_edge(lk, beat);
     if (beat != lk->debt_open_beat)
         return;
     int64_t before = lk->debt_open_missing > 0 ? lk->debt_open_missing : 0;
@@ -1941,6 +1992,7 @@ static void parse_word(struct link *lk, int dir, struct codeword *cw, const uint
         pay_debt(lk);
         if (lk->gap_expected >= 0 && lk->gap_idles > lk->gap_expected && (lk->rate_state == 3 || lk->rate_state == 4))
             lk->rate_gap_extra += lk->gap_idles - lk->gap_expected;
+        kept_gap(lk);
         lk->gap_expected = -1;
         rate_start(lk);
         break;
@@ -2037,6 +2089,8 @@ static void parse_codeword(struct link *lk, int dir, struct codeword *cw, uint16
         lk->scr_valid = 1;
         lk->line_words += 16;
         lk->owed += 16;
+        lk->kept_idles = 0;
+        lk->marker_pay_beat = 5 * cw->index + 6;
         lk->marker_debt = lk->marker_debt > 255 - 16 ? 255 : lk->marker_debt + 16;
         lk->marker_ring[lk->markers_seen % 64] = cw->index;
         lk->markers_seen++;
@@ -3702,6 +3756,7 @@ long long bd_model_stat(int dir, int which)
     case 94: return lk->init_words;
     case 95: return lk->rate_owed_start - lk->rate_owed_end;
     case 96: return lk->owed;
+    case 400: return lk->rate_marker_owed_start - lk->rate_marker_owed_end;
     case 97: return lk->slot_debt;
     case 98: return lk->tx_next_new;
     case 99: return lk->seq_wraps;

@@ -426,6 +426,7 @@ module bd_top_tb;
 `include "bd_top_tests_faults.svh"
 `include "bd_top_tests_drop.svh"
 `include "bd_top_tests_cut.svh"
+`include "bd_top_tests_rate.svh"
 
   initial begin
     int port;
@@ -500,6 +501,7 @@ module bd_top_tb;
     else if (drop_test_known(test_name)) run_drop_test(test_name);
     else if (time_test_known(test_name)) run_time_test(test_name);
     else if (cut_test_known(test_name)) run_cut_test(test_name);
+    else if (rate_test_known(test_name)) run_rate_test(test_name);
     else run_test(test_name);
     check(apb_a.errors == 0 && apb_b.errors == 0,
           $sformatf("register accesses completed (%0d errors)", apb_a.errors + apb_b.errors));

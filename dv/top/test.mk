@@ -9,7 +9,7 @@ TOP_SV := dv/top/bd_top_if.sv dv/top/bd_top_pkg.sv dv/top/bd_top_channel.sv dv/t
 TOP_COVER := dv/top/bd_top_cover.sv dv/fcor/bd_fcor_cover.sv dv/llr/bd_llr_cover.sv
 TOP_C := dv/model/bd_model.c dv/model/bd_rs.c dv/model/bd_obs.c
 TOP_DEPS := $(TOP_SV) $(TOP_C) dv/top/bd_top_regs.svh dv/top/bd_top_tests.svh dv/top/bd_top_tests_retry.svh dv/top/bd_top_tests_sched.svh dv/top/bd_top_tests_time.svh dv/top/bd_top_tests_reset.svh dv/top/bd_top_tests_txlat.svh dv/top/bd_top_tests_drop.svh \
-	dv/top/bd_top_tests_faults.svh dv/top/bd_top_tests_cut.svh dv/top/bd_top_credit.svh dv/top/bd_top.vlt \
+	dv/top/bd_top_tests_faults.svh dv/top/bd_top_tests_cut.svh dv/top/bd_top_tests_rate.svh dv/top/bd_top_credit.svh dv/top/bd_top.vlt \
 	$(wildcard rtl/*.f rtl/*/*.f rtl/*.v rtl/*/*.v rtl/include/*.vh)
 
 # Short marker periods, run in CI; the longest tests are listed first
@@ -73,6 +73,10 @@ TOP_OPTS_msg_three := @period=10,window=12000
 
 # TX latency with both clients at full rate, and with B's client at full rate while B sends NACKs
 TOP_RETRY_TESTS += txlat_full txlat_nack
+
+# MAC rate at N = 1,024 with short frames while an outstanding NACK is resent every 604 cycles
+TOP_RETRY_TESTS += nack_rate_short
+TOP_OPTS_nack_rate_short := @period=10
 
 # Relock with symbol errors, FAULT words in bypass, credit of bad frames and credit switched on in traffic
 TOP_RETRY_TESTS += relock_errors bypass_fault_word credit_bad_frames credit_enable_running
