@@ -303,7 +303,11 @@ room for the SLOT words from the start of the notice, 4 words more in each cycle
 up to 24, so that a frame taken just before the request does not wait behind
 them. 24 words cover the slot beats that can pass ahead of a START admitted at
 the full room, and a larger step would drain the MAC's word buffer into filler
-IDLE words. The copies of the NACK follow the notice.
+IDLE words. The copies of the NACK follow the notice. Note that the held room
+can still leave the word buffer short of what the stages in front of it need
+while the line takes whole beats. The filler IDLE words sent then are not owed
+back, so a NACK can cost a few words of MAC rate, most with short frames at
+full rate.
 
 The MAC receiver takes the first MSG word of each block and drops and counts
 every later one in the same block, which gives it a capacity of four messages a
@@ -317,8 +321,8 @@ for slots. A class is urgent when its credit at the partner may run out before
 an IDLE word carries its count, as the retry and credit protocol description
 defines. Every other ACK_CREDIT waits for an IDLE word, and the ACK and count it
 carries stay current while it waits in the retry unit. Each slot beat adds four
-words to the slot debt, so a forced slot costs no MAC rate once the debt is
-paid. While the slot debt is 16 words or more, an urgent ACK_CREDIT asks for no
+words to the slot debt, so the SLOT words themselves cost no MAC rate once the
+debt is paid. While the slot debt is 16 words or more, an urgent ACK_CREDIT asks for no
 slot and waits for an IDLE word like the others, and a resent NACK waits in the
 PCS, without notice, until the debt falls below 16 words. After a NACK this holds until its 32
 words are repaid (Debt under Message budget gives the time). The credit slots
