@@ -674,6 +674,16 @@ port restarts its own counts at 0.
      - After the return no ABORT and no part of a frame of the retry session
        is on either line, every START carries no ACK, no frame is delivered
        with RETRY status, and every frame sent in the new mode arrives whole
+   * - ``nack_rate_short``
+     - Retry on, credits off, N = 1,024, LLR_REPLAY.TIMEOUT at its maximum,
+       LLR_NACK.RESEND 604. One uncorrectable codeword on A's idle line leaves
+       B's NACK outstanding, so B resends it every 604 cycles, while B's client
+       sends 60-byte frames over eight classes, then 61-byte frames, then 60 to
+       67 bytes in turn
+     - The MAC rate is 400 Gb/s in each phase, counted between STARTs at which
+       no debt is owed (after four kept IDLE words in a row with no marker or
+       slot beat since), the TX latency to the START header is at most 24
+       cycles, and every frame arrives once and in order
    * - ``reset_phases_rx``, ``reset_phases_core``
      - Retry off, B's RX or core reset at 20 moments of mixed traffic (in a
        frame, between frames, in a marker beat, in an idle beat), B's clock
@@ -1284,10 +1294,19 @@ three and runs every case. Among their cases are the following.
      - ``nack_latency``, ``nack_latency_mixed`` (``make test-mtx-nack_latency``)
      - Full rate with 64-byte or 64- to 1,518-byte frames, messages waiting,
        a marker every 16 codewords, and the eight slot beats of a NACK every
-       234 cycles, each burst announced by the slot notice 8 cycles ahead, as
+       234 cycles, each burst announced by the slot notice 12 cycles ahead, as
        the PCS gives it
      - The START latency of every frame is no longer than in the same run
        without slot beats.
+   * - mtx
+     - ``nack_rate``, ``nack_rate_mixed`` (``make test-mtx-nack_rate``)
+     - Full rate over eight classes at N = 1,024 with 60-byte or 60- to
+       1,514-byte frames, no message waiting, and a NACK notice and its eight
+       slot beats every 604 cycles
+     - Each stretch of line from the last START before one notice to that
+       before the next holds exactly the words of its frames and their deficit
+       IDLE words, because by the debt rule every slot and marker word has been
+       paid back by then.
    * - mtx
      - ``link_fall_held``
      - Two whole 60-byte frames a beat at full rate, and 16 link falls of 90
