@@ -281,6 +281,7 @@ which run in CI and are reported without failing it.
 | Unit timing at unit level | Timed alone, each unit gives its inputs and outputs 60 % of the period outside it, so `pcs` (-846 ps from `bd_mtx_beat` into the message queue count), `mtx` (-416 ps from `bd_pcs_slot_req` into the admission), `llr` (-741 ps from `bd_cbf_tx_sop` into the replay count table), `cbf`, `fcor` and `mrx` fail on paths that start or end at another unit. The same paths pass in the port timing, where they start at the other unit's registers (`syn/README.rst`). Every path inside a unit passes at both corners. `mrx` needs 43 minutes of synthesis on this machine when it is loaded, and the port timing run about 9 GB, so it cannot run beside a detailed route. |
 | Layout (`make pnr`) | `cbf`, `csr` and `fsyn` at 20 symbols pass laid out whole. Of `fcor` at 20 symbols `bd_fcor_asm`, `bd_fcor_seq` and `bd_fcor_forney` pass, and `bd_fcor_store` fails on input-to-output paths, which cannot pass with 60 % outside on both sides; `bd_fcor_chien` and the other parts were not laid out. `pcs` and `llr` cannot be laid out by parts, because `bd_pcs_snoop` and `bd_llr_tx` are past 40,000 cells with no smaller module, and `bd_llr_rx` was not laid out again after it failed setup by 214.1 ps in the previous release. `mtx` (239,384 cells) and `mrx` (246,570) have no reduced-size build and were not laid out, nor were `cdc`, `lane`, `fenc` and `fkes`. A detailed route of 20,000 to 47,000 cells needs 10 to 13 GB, so one layout runs at a time. |
 | MAC rate with NACKs resent (`make test-top-nack_rate_short`, `make test-mtx-nack_rate`) | From the start of the 12-cycle NACK notice the MAC holds back admission room for the SLOT words, 4 words more a cycle up to 24, so that the TX latency stays within 24 cycles while NACKs are sent. At full rate that hold can leave the word buffer short of what the three stages in front of it need, and the filler IDLE words sent then are not owed back. With a NACK resent every 604 cycles at N = 1,024 the MAC rate is 399.925 Gb/s with 64-byte frames and 399.812 Gb/s with 64- to 71-byte frames, against 400 Gb/s. Two attempts were made. Holding at most 16 words until the last four notice cycles gave 400.000 Gb/s with 64- and 65-byte frames and 399.988 Gb/s with 64- to 71-byte frames, but 25 cycles of TX latency for 3 of 28,491 frames in `txlat_nack`, and counting the stage in front of the buffer at its real words did not remove that conflict in the unit test. The hold that keeps the latency was kept. Owing back the filler words that the hold forces, as SLOT words are owed, would change the debt rule and was not tried. |
+| Link drops and mode changes, cases not tested | A frame whose START reached the receiver's delineation before its lanes lost lock, and whose first segment had not yet reached the client bus, is not covered by the link-down rule, so the next START would end it with status 2 (found by reading, no test shows it). In `drop_both_retry` the check that a frame open on the client RX bus at the fall ends with status 5 never ran, because with no signal the open frame is poisoned and ends with RETRY before local fault rises. Not examined: a frame open on the client RX bus when retry is switched off with the link up, old-session messages in the PCS queue after such a change, and a CTRL write within about 2 cycles of the link's return, where the MAC's discard follows the registered link state. With retry on, frames not acknowledged at a drop are discarded (at most once across a drop, as the retry and credit protocol states), so `drop_both_retry` checks delivery at most once and in order and that every frame after the last drop arrives. |
 | Statistics gaps | Crossing insertions are counted in every core cycle without a beat between frames, parity gaps included, so only a bound is checked. |
 | Synthesis size | At 100 symbols a cycle `lane` is 533,389 cells, `fcor` 334,871, `mrx` 246,570, `mtx` 239,384 and `fkes` 194,135. |
 | Inputs through `llr` | `bd_pcs_msg_ready`, the `bd_cbf_cr_*` inputs and `bd_cbf_hold_init_ack` end at registers in `llr`, and the sent report to `cbf` leaves `llr` registers with a 10 % input budget at `cbf`. The client TX bus reaches `llr` at the port too, because it records the link state of each hand-over; the port timing passes with it. |
