@@ -257,7 +257,7 @@ unchanged in the release.
 | Whole port from the twelve unit netlists and the glue | 2,095,677 cells, 332,996 um2; setup +2.7 ps on `clk_core` (client input `tx_sop` into `cbf` at the 60 % input delay) and +185.3 ps on `clk_rx` at WC, +462.6 and +884.9 ps at BC; crossing paths +2,184.4 ps into `clk_rx` and +1,755.7 ps into `clk_core` at WC; no failing path | `make -C syn synth-port` |
 | cbf layout (commit `29979d9`) | passes: every net routed, no router violation, setup +21.9 ps (WC) and +404.9 ps (BC), hold +54.1 ps (WC) and +3.1 ps (BC), 31,507 cells | `make pnr UNITS=cbf` |
 | csr layout (commit `9fc923d`, unchanged since) | passes: setup +5.7 ps (WC) and +102.2 ps (BC), hold +45.2 ps (WC) and +2.1 ps (BC), 46,803 cells | `make pnr UNITS=csr` |
-| fcor parts at 20 symbols | `bd_fcor_asm` at `eb37f14` passes (setup +23.7 and +465.5 ps, hold +41.3 and +6.3 ps, 10,744 cells); `bd_fcor_seq` and `bd_fcor_forney` at `d38e3cd`, unchanged since, pass (+286.1 and +22.4 ps at WC, hold at BC +6.2 and +6.9 ps); `bd_fcor_chien` at `51fab2b` passes (setup +335.9 and +608.5 ps, hold +74.5 and +8.6 ps, 24,686 cells); `bd_fcor_store` fails setup (-736.8 ps at WC) only on paths from inputs through gates to outputs, every register endpoint passing, and `bd_fcor_mode` (259 cells) fails setup by 680.7 ps at WC on such a path; all 0 DRC, 0 open | `make pnr UNITS=fcor PART=<module>` |
+| fcor parts at 20 symbols | `bd_fcor_asm` at `eb37f14` passes (setup +23.7 and +465.5 ps, hold +41.3 and +6.3 ps, 10,744 cells); `bd_fcor_seq` and `bd_fcor_forney` at `d38e3cd`, unchanged since, pass (+286.1 and +22.4 ps at WC, hold at BC +6.2 and +6.9 ps); `bd_fcor_chien` at `51fab2b` passes (setup +335.9 and +608.5 ps, hold +74.5 and +8.6 ps, 24,686 cells); `bd_fcor_store` fails setup (-736.8 ps at WC) only on paths from inputs through gates to outputs, every register endpoint passing, and `bd_fcor_mode` (259 cells) fails setup by 680.7 ps at WC on such a path; `bd_fcor_mk` and `bd_fcor_deg` at `51fab2b` pass (+44.0 and +138.4 ps at WC, hold at BC +65.4 and +6.4 ps); `bd_fcor_cut` (26,523 cells) fails setup by 70.9 ps at WC on a path from its input `bd_fcor_as_shift` at the 60 % budget, which starts at a register of `bd_fcor_asm` in the port; all 0 DRC, 0 open | `make pnr UNITS=fcor PART=<module>` |
 | fsyn layout at 20 symbols, hold margin 20 ps | passes: setup +45.7 ps (WC) and +476.3 ps (BC), hold +51.6 ps (WC) and +9.4 ps (BC), 22,590 cells | `make pnr UNITS=fsyn` |
 | Reset from X at gate level in Icarus | every control output known from cycle 16 to 400 for the netlists of this release of `pcs`, `mtx` and `llr`; `cbf`, `fcor`, `mrx`, `lane`, `csr` and `cdc` passed it on netlists of the same RTL from an earlier synthesis, and their netlists of this run were not checked | `make gate-reset-<unit>` (`dv/gate/README.md`) |
 | Top-level test on netlists | not run on this release's netlists (see the known issues); the previous release passed `throughput_64` with the glue and the `cbf`, `csr`, `cdc`, `pcs` and `llr` netlists | `make gate-test GATE_UNITS="port cbf csr cdc pcs llr"` |
@@ -280,7 +280,7 @@ which run in CI and are reported without failing it.
 | `make test-lane-lock_n4_skew32_ambiguous` and `make test-lane-lock_n8_skew32_ambiguous` fail | 32 cycles of skew cannot be resolved at marker periods 4 and 8, because markers closer than twice the skew make the lane pairing ambiguous. The specification limits the range there. |
 | Lane search limits | A lane follows at most 64 candidate positions, and only the first two offsets of a lane word that pass the six-piece screen get the full error count. A line with more than 64 false good markers in one marker distance, or with two offsets ahead of the marker that pass the screen, can still delay lock. In `lock_marker_flood` at seed 1 one lane's list was full for 19 cycles and dropped 6 of 2,059 hits, and every start still aligned in time. |
 | Unit timing at unit level | Timed alone, each unit gives its inputs and outputs 60 % of the period outside it, so `pcs` (-812.1 ps from `bd_mtx_beat` into the message queue count), `mtx` (-315.4 ps from `bd_pcs_slot_req` into the admission), `llr` (-804.5 ps from `bd_cbf_tx_sop` into the replay count table), `fcor` and `mrx` fail on paths that start or end at another unit. The same paths pass in the port timing, where they start at the other unit's registers (`syn/README.rst`). Every path inside a unit passes at both corners. `mrx` needs 38 to 47 minutes of synthesis on this machine, and the port timing run about 9 GB, so it cannot run beside a detailed route. |
-| Layout (`make pnr`) | `cbf`, `csr` and `fsyn` at 20 symbols pass laid out whole. Of `fcor` at 20 symbols `bd_fcor_asm`, `bd_fcor_seq`, `bd_fcor_forney` and `bd_fcor_chien` pass, and `bd_fcor_store` and `bd_fcor_mode` fail on input-to-output paths, which cannot pass with 60 % outside on both sides; the other parts were not laid out. `pcs` and `llr` cannot be laid out by parts, because `bd_pcs_snoop` and `bd_llr_tx` are past 40,000 cells with no smaller module, and `bd_llr_rx` was not laid out again after it failed setup by 214.1 ps in the previous release. `mtx` (242,183 cells) and `mrx` (246,473) have no reduced-size build and were not laid out, nor were `cdc`, `lane`, `fenc` and `fkes`. A detailed route of 20,000 to 47,000 cells needs 10 to 13 GB, so one layout runs at a time. |
+| Layout (`make pnr`) | `cbf`, `csr` and `fsyn` at 20 symbols pass laid out whole. Of `fcor` at 20 symbols `bd_fcor_asm`, `bd_fcor_seq`, `bd_fcor_forney`, `bd_fcor_chien`, `bd_fcor_mk` and `bd_fcor_deg` pass, `bd_fcor_store` and `bd_fcor_mode` fail on input-to-output paths, which cannot pass with 60 % outside on both sides, and `bd_fcor_cut` fails by 70.9 ps on a path from an input at the 60 % budget; `bd_fcor_value` and `bd_fcor_bank` were not laid out. `pcs` and `llr` cannot be laid out by parts, because `bd_pcs_snoop` and `bd_llr_tx` are past 40,000 cells with no smaller module, and `bd_llr_rx` was not laid out again after it failed setup by 214.1 ps in the previous release. `mtx` (242,183 cells) and `mrx` (246,473) have no reduced-size build and were not laid out, nor were `cdc`, `lane`, `fenc` and `fkes`. A detailed route of 20,000 to 47,000 cells needs 10 to 13 GB, so one layout runs at a time. |
 | MAC rate with NACKs resent (`make test-top-nack_rate_short`, `make test-mtx-nack_rate`) | From the start of the 12-cycle NACK notice the MAC holds back admission room for the SLOT words, 4 words more a cycle up to 24, so that the TX latency stays within 24 cycles while NACKs are sent. At full rate that hold can leave the word buffer short of what the three stages in front of it need, and the filler IDLE words sent then are not owed back. With a NACK resent every 604 cycles at N = 1,024 the MAC rate is 399.925 Gb/s with 64-byte frames and 399.812 Gb/s with 64- to 71-byte frames, against 400 Gb/s. Two attempts were made. Holding at most 16 words until the last four notice cycles gave 400.000 Gb/s with 64- and 65-byte frames and 399.988 Gb/s with 64- to 71-byte frames, but 25 cycles of TX latency for 3 of 28,491 frames in `txlat_nack`, and counting the stage in front of the buffer at its real words did not remove that conflict in the unit test. The hold that keeps the latency was kept. Owing back the filler words that the hold forces, as SLOT words are owed, would change the debt rule and was not tried. |
 | Link drops and mode changes, cases not tested | A frame whose START reached the receiver's delineation before its lanes lost lock, and whose first segment had not yet reached the client bus, is not covered by the link-down rule, so the next START would end it with status 2 (found by reading, no test shows it). In `drop_both_retry` the check that a frame open on the client RX bus at the fall ends with status 5 never ran, because with no signal the open frame is poisoned and ends with RETRY before local fault rises. Not examined: a frame open on the client RX bus when retry is switched off with the link up, old-session messages in the PCS queue after such a change, and a CTRL write within about 2 cycles of the link's return, where the MAC's discard follows the registered link state. With retry on, frames not acknowledged at a drop are discarded (at most once across a drop, as the retry and credit protocol states), so `drop_both_retry` checks delivery at most once and in order and that every frame after the last drop arrives. |
 | Statistics gaps | Crossing insertions are counted in every core cycle without a beat between frames, parity gaps included, so only a bound is checked. |
