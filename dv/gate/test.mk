@@ -183,7 +183,7 @@ $(GATE_SIM): $(foreach unit,$(GATE_UNITS),$(GATE_OUT)/plain/$(unit).v) dv/gate/b
 	ulimit -v $(GATE_MEMORY) && verilator --cc --exe --main --timing --assert --x-initial unique --timescale 1ps/1fs \
 	  -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND -j $(GATE_JOBS) --output-groups 0 \
 	  --output-split $(GATE_SPLIT) --output-split-cfuncs $(GATE_SPLIT) --output-split-ctrace $(GATE_SPLIT) --top-module bd_top_tb -Mdir $(GATE_SIM_DIR)/obj -o ../Vbd_gate_tb \
-	  -Irtl/include -Idv/top $(if $(filter pcs,$(GATE_UNITS)),+define+BD_GATE_PCS) dv/top/bd_top.vlt $(GATE_RTL) \
+	  -Irtl/include -Idv/top $(if $(filter pcs,$(GATE_UNITS)),+define+BD_GATE_PCS) $(if $(filter mtx,$(GATE_UNITS)),+define+BD_GATE_MTX) dv/top/bd_top.vlt $(GATE_RTL) \
 	  $(foreach unit,$(GATE_UNITS),$(GATE_OUT)/plain/$(unit).v) dv/gate/bd_gate_macros.v \
 	  $(GATE_SV) $(abspath $(TOP_C)) -CFLAGS "-I$(abspath dv/model)" -LDFLAGS "-lz -lpthread"
 	ulimit -v $(GATE_MEMORY) && $(MAKE) -C $(GATE_SIM_DIR)/obj -f Vbd_top_tb.mk -j $(GATE_JOBS) \

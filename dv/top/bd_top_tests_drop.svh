@@ -88,12 +88,16 @@
         @(posedge clk_a);
         if (u_port_a.bd_cdc_remote_fault === 1'b1) begin
           fault_seen = 1;
+`ifndef BD_GATE_MTX
           if (u_port_a.u_mtx.bd_mtx_fifo_fill != 0) held++;
+`endif
         end
       end
       check(fault_seen, $sformatf("drop %0d: A receives remote fault", d));
+`ifndef BD_GATE_MTX
       $display("[%0d] drop %0d: A receives remote fault, A's client has handed over %0d frames, %0d words in A's MAC",
                cycle, d, driver_a.frames_sent, u_port_a.u_mtx.bd_mtx_fifo_fill);
+`endif
       wait_link(30000, up, took);
       check(up, $sformatf("drop %0d: link back up", d));
       if (!up) return;
@@ -114,7 +118,12 @@
     cut = bd_model_stat(0, STAT_CLIENT_CUT) - cut0;
     $display("[%0d] %0d drops, %0d with words in A's MAC; A's client handed over %0d frames, %0d reached A's line, %0d of them cut there, A TX DROP_LINK_DOWN %0d, model skipped %0d",
              cycle, HELD_DROPS, held, client, line, cut, drop1 - drop0, skipped);
+    // A gate-level build with an mtx netlist has no RTL names inside mtx
+`ifdef BD_GATE_MTX
+    $display("[%0d] not checked in a build with the mtx netlist: A's MAC held words as remote fault reached it", cycle);
+`else
     check(held > 0, "A's MAC held words as remote fault reached it");
+`endif
     check(client == line - cut + drop1 - drop0,
           $sformatf("every client frame reaches A's line whole or is counted once in A TX DROP_LINK_DOWN (%0d handed over, %0d whole on the line, %0d counted)",
                     client, line - cut, drop1 - drop0));
