@@ -92,12 +92,12 @@ runner at two jobs, and a per-target time-out of 7,000 s instead of 3,600 s.
 The scheduler prints the processor time of each target and writes all of them
 to `build/logs/times.txt`.
 
-`.ci/run` on a clean clone of commit `12fe2be` with an empty HOME and a cold
-compile cache passed on this 8-core machine in 20 minutes 41 s, while a unit
-synthesis and a layout shared the machine: 7,130 s of processor time in
-`build/logs/times.txt`. By group: top-level tests 2,800 s, unit tests 1,629 s,
-mutant rows 1,165 s, the two-port testbench build 998 s, proofs 346 s, `make
-elab` 118 s, `make lint` 71 s and `make coverage` 3 s. 122 targets passed and 5
+`.ci/run` on a clean clone of commit `1dcd6ab` with an empty HOME and a cold
+compile cache passed on this 8-core machine in 17 minutes 38 s, while a
+gate-level testbench build shared the machine: 6,507 s of processor time in
+`build/logs/times.txt`. By group: top-level tests 2,713 s, unit tests 1,435 s,
+mutant rows 1,092 s, the two-port testbench build 787 s, proofs 307 s, `make
+elab` 101 s, `make lint` 69 s and `make coverage` 3 s. 122 targets passed and 5
 ran as known issues. Coverage was 99.78 % of lines and 98.81 % of branches,
 with 96 of 96 cover points hit. Only documents changed after that run. No `make
 ci JOBS=2` run of this release was made.
@@ -289,5 +289,5 @@ which run in CI and are reported without failing it.
 | Gate-level top-level test | No top-level test ran on this release's netlists. A run with the glue and the `cbf`, `csr`, `cdc`, `fcor` and `llr` netlists was started and stopped unfinished, to leave the machine to the CI run. The previous release passed `throughput_64` with the glue and the `cbf`, `csr`, `cdc`, `pcs` and `llr` netlists, and with the glue and `fcor`. The whole port has not run a top-level test as netlists, because its Verilator step needs far more memory than the machine leaves beside other jobs. The reset check from X passes on every unit netlist. |
 | RX stamps across a counter load (`timestamps_incr`) | The RX stamp is counted back from the counter of a later cycle, so a frame that arrived before a load and is stamped after it can carry the loaded time base, larger than the counter of its arrival cycle by the step of the load. This is stated as a rule in the time counter section of `doc/interface.rst` and checked by `timestamps_incr`, but it is a weaker promise than a stamp exact to the cycle. TX stamps are taken in the departure cycle and are exact across loads and `TIME_INCR` writes at seeds 1 to 3. |
 | Crossing reset paths | Every path between the two clocks has a maximum datapath delay of one period in `syn/constraints.sdc`, and the `cdc` synthesis run times it (worst crossing slack +1,755.7 ps into `clk_core` and +2,184.4 ps into `clk_rx` at WC). The `cdc` run also times the assertion of each reset at every register output of both sides, bounded to one period after the reset input. Into `clk_core` it fails at WC by 882.9 ps (`rst_rx_n`) and 779.2 ps (`rst_core_n`) after synthesis, because one unbuffered AND gate drives 1,364 clear pins, so these paths must be read again after the reset nets are buffered, and `cdc` has not been laid out. The port run does not time them, and its crossing figures cover data pins only. |
-| CI processor time | `make ci` used 7,130 s of processor time in the last `.ci/run`, past the 6,000 s aim, on a machine shared with a unit synthesis and a layout. No run of this release was made on an idle machine or on two cores, so whether `make ci` fits two cores within 120 minutes is not known; at 7,130 s of processor time on two cores it would need about an hour. |
+| CI processor time | `make ci` used 6,507 s of processor time in the last `.ci/run`, past the 6,000 s aim, on a machine shared with a gate-level testbench build. No run of this release was made on an idle machine or on two cores, so whether `make ci` fits two cores within 120 minutes is not known; at 6,507 s of processor time on two cores it would need about an hour. |
 | Proof depths | The crossing proof with resets is bounded at 100 steps at each of its four clock ratios, and the credit balance proof at 7 steps (9 before this release), because no solver closed its induction step and, with CREDIT_EN free and the new session start and buffer holds, depth 8 ran past two minutes. |
