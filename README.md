@@ -260,7 +260,7 @@ unchanged in the release.
 | fcor parts at 20 symbols | `bd_fcor_asm` at `eb37f14` passes (setup +23.7 and +465.5 ps, hold +41.3 and +6.3 ps, 10,744 cells); `bd_fcor_seq` and `bd_fcor_forney` at `d38e3cd`, unchanged since, pass (+286.1 and +22.4 ps at WC, hold at BC +6.2 and +6.9 ps); `bd_fcor_chien` at `51fab2b` passes (setup +335.9 and +608.5 ps, hold +74.5 and +8.6 ps, 24,686 cells); `bd_fcor_store` fails setup (-736.8 ps at WC) only on paths from inputs through gates to outputs, every register endpoint passing, and `bd_fcor_mode` (259 cells) fails setup by 680.7 ps at WC on such a path; `bd_fcor_mk` and `bd_fcor_deg` at `51fab2b` pass (+44.0 and +138.4 ps at WC, hold at BC +65.4 and +6.4 ps); `bd_fcor_cut` (26,523 cells) fails setup by 70.9 ps at WC on a path from its input `bd_fcor_as_shift` at the 60 % budget, which starts at a register of `bd_fcor_asm` in the port; all 0 DRC, 0 open | `make pnr UNITS=fcor PART=<module>` |
 | fsyn layout at 20 symbols, hold margin 20 ps | passes: setup +45.7 ps (WC) and +476.3 ps (BC), hold +51.6 ps (WC) and +9.4 ps (BC), 22,590 cells | `make pnr UNITS=fsyn` |
 | Reset from X at gate level in Icarus | every control output known from cycle 16 to 400 for the netlists of this release of `pcs`, `mtx` and `llr`; `cbf`, `fcor`, `mrx`, `lane`, `csr` and `cdc` passed it on netlists of the same RTL from an earlier synthesis, and their netlists of this run were not checked | `make gate-reset-<unit>` (`dv/gate/README.md`) |
-| Top-level test on netlists | not run on this release's netlists (see the known issues); the previous release passed `throughput_64` with the glue and the `cbf`, `csr`, `cdc`, `pcs` and `llr` netlists | `make gate-test GATE_UNITS="port cbf csr cdc pcs llr"` |
+| Top-level test on netlists | `throughput_64` (N = 16, 2,000-cycle window) passes, 25 checks, with the glue, `pcs` and `llr` netlists of this release, and again with the glue and the `mtx` netlist; the other units ran as RTL | `make gate-test GATE_UNITS="port pcs llr"`, `make gate-test GATE_UNITS="port mtx"` |
 
 Every layout in the table is of logic that the release does not change,
 because this release changes only `pcs`, `llr`, `mtx` and the glue, none of
@@ -286,7 +286,7 @@ which run in CI and are reported without failing it.
 | Statistics gaps | Crossing insertions are counted in every core cycle without a beat between frames, parity gaps included, so only a bound is checked. |
 | Synthesis size | At 100 symbols a cycle `lane` is 533,389 cells, `fcor` 334,871, `mrx` 246,473, `mtx` 242,183 and `fkes` 194,135. |
 | Inputs through `llr` | `bd_pcs_msg_ready`, the `bd_cbf_cr_*` inputs and `bd_cbf_hold_init_ack` end at registers in `llr`, and the sent report to `cbf` leaves `llr` registers with a 10 % input budget at `cbf`. The client TX bus reaches `llr` at the port too, because it records the link state of each hand-over; the port timing passes with it. |
-| Gate-level top-level test | No top-level test ran on this release's netlists. A run with the glue and the `cbf`, `csr`, `cdc`, `fcor` and `llr` netlists was started and stopped unfinished, to leave the machine to the CI run. The previous release passed `throughput_64` with the glue and the `cbf`, `csr`, `cdc`, `pcs` and `llr` netlists, and with the glue and `fcor`. The whole port has not run a top-level test as netlists, because its Verilator step needs far more memory than the machine leaves beside other jobs. The reset check from X passes on every unit netlist. |
+| Gate-level top-level test | Only `throughput_64` ran on this release's netlists, once with the glue, `pcs` and `llr` and once with the glue and `mtx`, the other units as RTL. The whole port has not run a top-level test as netlists, because its Verilator step needs far more memory than the machine leaves beside other jobs. In a build with the `mtx` netlist, `drop_held` cannot check that A's MAC held words at the remote fault, because that probe reads a signal inside `mtx`. |
 | RX stamps across a counter load (`timestamps_incr`) | The RX stamp is counted back from the counter of a later cycle, so a frame that arrived before a load and is stamped after it can carry the loaded time base, larger than the counter of its arrival cycle by the step of the load. This is stated as a rule in the time counter section of `doc/interface.rst` and checked by `timestamps_incr`, but it is a weaker promise than a stamp exact to the cycle. TX stamps are taken in the departure cycle and are exact across loads and `TIME_INCR` writes at seeds 1 to 3. |
 | Crossing reset paths | Every path between the two clocks has a maximum datapath delay of one period in `syn/constraints.sdc`, and the `cdc` synthesis run times it (worst crossing slack +1,755.7 ps into `clk_core` and +2,184.4 ps into `clk_rx` at WC). The `cdc` run also times the assertion of each reset at every register output of both sides, bounded to one period after the reset input. Into `clk_core` it fails at WC by 882.9 ps (`rst_rx_n`) and 779.2 ps (`rst_core_n`) after synthesis, because one unbuffered AND gate drives 1,364 clear pins, so these paths must be read again after the reset nets are buffered, and `cdc` has not been laid out. The port run does not time them, and its crossing figures cover data pins only. |
 | CI processor time | `make ci` used 6,507 s of processor time in the last `.ci/run`, past the 6,000 s aim, on a machine shared with a gate-level testbench build. No run of this release was made on an idle machine or on two cores, so whether `make ci` fits two cores within 120 minutes is not known; at 6,507 s of processor time on two cores it would need about an hour. |
