@@ -17,7 +17,7 @@ flow = $(MAKE) -C $(call home,$(1)) -f $(FLOW_HOME)/Makefile FLOW_HOME=$(FLOW_HO
   DESIGN_CONFIG=$(REPO)/syn/config.mk REPO=$(REPO) WORK_HOME=$(call home,$(1)) UNIT=$(1) \
   $(if $(PART),DESIGN_NAME=$(PART))
 
-.PHONY: synth synth-glue synth-port pnr pnr-report time
+.PHONY: synth synth-glue synth-port pnr pnr-one pnr-report time
 
 # Synthesize every unit at full size in a Yosys process of its own, then time the
 # port from the unit netlists in OpenSTA. A unit past the memory or time limit
@@ -74,18 +74,57 @@ synth_timing = $(call full_flow,$(1)) DESIGN_NAME=$(2) VERILOG_LIST= \
   OPENROAD_EXE=$$(command -v sta) SYNTH_NETLISTS="$(3)" \
   RUN_SCRIPT=$(REPO)/syn/report_synth.tcl RUN_LOG_NAME_STEM=synth_timing run
 
-# Lay out each unit to route and check its figures, or stop early with STAGE=floorplan
-pnr:
-	@$(foreach unit,$(UNITS),mkdir -p $(call home,$(unit)) && \
-	  echo "pnr $(unit) $(PART) $(STAGE)" && \
-	  $(call flow,$(unit)) VERILOG_LIST="$(call sources,$(unit)/$(unit).f)" $(STAGE) && \
-	  $(if $(filter finish,$(STAGE)),$(MAKE) pnr-report UNITS=$(unit) PART=$(PART) &&)) true
+# Layout plan
+# A unit named here is laid out by the modules listed, one at a time, because it is
+# past 40,000 cells after synthesis. Every other unit is laid out whole.
+layout_parts_fcor =
+layout_parts_fenc =
+layout_parts_fkes =
+layout_parts_lane =
+layout_parts_llr =
+layout_parts_pcs =
+layout_parts_mtx =
+layout_parts_mrx =
 
-# Report cells, slack at both corners, router violations and open nets of a finished unit
+# One layout per unit, or per part of a unit (unit.part), or the part given in PART
+layouts = $(foreach unit,$(1),$(if $(PART),$(unit).$(PART),$(if $(strip $(layout_parts_$(unit))),\
+  $(addprefix $(unit).,$(layout_parts_$(unit))),$(unit))))
+LAYOUTS = $(call layouts,$(UNITS))
+layout_unit = $(word 1,$(subst ., ,$(1)))
+layout_part = $(word 2,$(subst ., ,$(1)))
+RESULTS = $(BUILD)/results
+
+# Lay out each unit or part to route and check its figures, or stop early with STAGE=grt
+# A failing layout does not stop the others, so one run shows every failure. Each
+# layout leaves its exit status in $(RESULTS), and the summary fails on any failure.
+# Layouts are independent, so make -j2 runs two at a time where memory allows.
+pnr: $(addprefix layout-,$(LAYOUTS))
+	@echo "pnr summary, stage $(STAGE)"; failed=; \
+	for layout in $(LAYOUTS); do \
+	  status=$$(cat $(RESULTS)/$$layout.$(STAGE) 2>/dev/null || echo missing); \
+	  echo "  $$layout: $$status"; \
+	  [ "$$status" = pass ] || failed="$$failed $$layout"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr failed:$$failed"; exit 1; fi
+
+layout-%:
+	@mkdir -p $(RESULTS) && rm -f $(RESULTS)/$*.$(STAGE)
+	@echo "pnr $(call layout_unit,$*) $(call layout_part,$*) $(STAGE)"
+	@if $(MAKE) pnr-one UNITS=$(call layout_unit,$*) PART=$(call layout_part,$*); \
+	then echo pass > $(RESULTS)/$*.$(STAGE); else echo fail > $(RESULTS)/$*.$(STAGE); fi
+
+# Run the flow of one unit or part, then its checks
+pnr-one:
+	mkdir -p $(call home,$(UNITS))
+	$(call flow,$(UNITS)) VERILOG_LIST="$(call sources,$(UNITS)/$(UNITS).f)" $(STAGE)
+	$(if $(filter finish grt,$(STAGE)),$(MAKE) pnr-report)
+
+# Report cells, slack at both corners, router violations and open nets of a finished
+# unit, or the slack after global routing with STAGE=grt
 pnr-report:
 	@$(foreach unit,$(UNITS),echo "pnr-report $(unit) $(PART)" && \
 	  $(call flow,$(unit)) VERILOG_LIST="$(call sources,$(unit)/$(unit).f)" \
-	  RUN_SCRIPT=$(REPO)/syn/report_unit.tcl RUN_LOG_NAME_STEM=6_unit run &&) true
+	  RUN_SCRIPT=$(REPO)/syn/report_unit.tcl RUN_LOG_NAME_STEM=$(if $(filter grt,$(STAGE)),5,6)_unit run &&) true
 
 # Time each unit after synthesis
 time:

@@ -24,6 +24,10 @@ if {$stage eq "finish"} {
 } else {
   error "report_unit: no report for stage $stage"
 }
+
+# Read the constraints again, because the SDC that the flow writes after synthesis
+# drops the preset and clear arcs and the reset assertion bounds of the cdc run
+read_sdc $::env(SDC_FILE)
 set_propagated_clock [all_clocks]
 
 set out [open $report w]
@@ -72,6 +76,24 @@ foreach corner {WC BC} {
     emit [format "%s %s worst slack %.1f ps" $check $corner $slack]
     if {$slack < 0} {
       lappend failures "$check at $corner"
+    }
+  }
+}
+
+# Check the reset assertion into each side of the crossing
+if {[info exists sta_preset_clear_arcs_enabled] && $sta_preset_clear_arcs_enabled} {
+  foreach reset {rst_core_n rst_rx_n} {
+    foreach corner {WC BC} {
+      set path [find_timing_paths -fall_from [get_ports $reset] -path_delay max -corner $corner \
+        -group_path_count 1 -sort_by_slack]
+      if {[llength $path] == 0} {
+        error "report_unit: no assertion path from $reset"
+      }
+      set slack [get_property [lindex $path 0] slack]
+      emit [format "reset %s assertion %s worst slack %.1f ps" $reset $corner $slack]
+      if {$slack < 0} {
+        lappend failures "$reset assertion at $corner"
+      }
     }
   }
 }
