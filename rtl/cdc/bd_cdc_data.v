@@ -193,8 +193,14 @@ module bd_cdc_data (
     end
   endfunction
 
+  // Write the slot at the write pointer for every beat while there is room. The slot
+  // stays outside the reader's window until the pointer moves, so a deleted idle beat
+  // is simply overwritten by the next one. This keeps the wide idle compare off the
+  // write enable of every entry.
+  wire wr_store = bd_pcs_rx_valid && !wr_full;
+
   always @(posedge clk_rx) begin
-    if (wr_en) begin
+    if (wr_store) begin
       mem0[wr_addr] <= pack_block(0);
       mem1[wr_addr] <= pack_block(1);
       mem2[wr_addr] <= pack_block(2);
