@@ -321,6 +321,7 @@ module bd_port (
   wire                                        bd_pcs_rx_valid;
   wire                                        bd_pcs_rx_first;
   wire                                        bd_pcs_rx_byp;
+  wire                                        bd_pcs_rx_idle;
   wire [ BD_BLOCKS_PER_BEAT*BD_MRX_AGE_W-1:0] bd_pcs_rx_age;
   wire                                        bd_pcs_rx_local_fault;
   wire                                        bd_pcs_rx_remote_fault;
@@ -792,6 +793,7 @@ module bd_port (
       .bd_pcs_rx_valid       (bd_pcs_rx_valid),
       .bd_pcs_rx_first       (bd_pcs_rx_first),
       .bd_pcs_rx_byp         (bd_pcs_rx_byp),
+      .bd_pcs_rx_idle        (bd_pcs_rx_idle),
       .bd_pcs_rx_age         (bd_pcs_rx_age),
       .bd_pcs_rx_local_fault (bd_pcs_rx_local_fault),
       .bd_pcs_rx_remote_fault(bd_pcs_rx_remote_fault),
@@ -980,6 +982,7 @@ module bd_port (
       .bd_pcs_rx_valid       (bd_pcs_rx_valid),
       .bd_pcs_rx_first       (bd_pcs_rx_first),
       .bd_pcs_rx_byp         (bd_pcs_rx_byp),
+      .bd_pcs_rx_idle        (bd_pcs_rx_idle),
       .bd_pcs_rx_age         (bd_pcs_rx_age),
       .bd_pcs_rx_local_fault (bd_pcs_rx_local_fault),
       .bd_pcs_rx_remote_fault(bd_pcs_rx_remote_fault),

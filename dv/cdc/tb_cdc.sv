@@ -36,6 +36,7 @@ module tb_cdc;
   logic rx_valid;
   logic rx_first;
   logic rx_byp;
+  logic rx_idle;
   logic [11:0] rx_age;
   logic rx_local;
   logic rx_remote;
@@ -89,6 +90,7 @@ module tb_cdc;
       .bd_pcs_rx_valid       (rx_valid),
       .bd_pcs_rx_first       (rx_first),
       .bd_pcs_rx_byp         (rx_byp),
+      .bd_pcs_rx_idle        (rx_idle),
       .bd_pcs_rx_age         (rx_age),
       .bd_pcs_rx_local_fault (rx_local),
       .bd_pcs_rx_remote_fault(rx_remote),
@@ -286,6 +288,14 @@ module tb_cdc;
   int lat_samples = 0;
 
   // Frame state after a beat, from its last delimiter
+  // Flag a beat of IDLE control words alone, as the PCS does with its beat
+  function automatic bit idle_beat(bit [1023:0] words, bit [15:0] ctrl, bit [3:0] poison, bit first, bit byp);
+    idle_beat = ctrl == '1 && poison == 0 && !first && !byp;
+    for (int w = 0; w < 16; w++) if (words[64*w+:64] != 64'h1) idle_beat = 0;
+  endfunction
+
+  assign rx_idle = idle_beat(rx_words, rx_ctrl, rx_poison, rx_first, rx_byp);
+
   function automatic bit frame_after(bit in_frame, bit [1023:0] words, bit [15:0] ctrl);
     for (int w = 0; w < 16; w++) begin
       if (ctrl[w]) begin

@@ -52,7 +52,7 @@ GATE_CONTROL_cdc := bd_cdc_cfg_rx bd_cdc_valid bd_cdc_first bd_cdc_byp bd_cdc_ve
   bd_cdc_nack_valid bd_cdc_uncorr bd_cdc_status bd_cdc_local_fault bd_cdc_remote_fault bd_cdc_link_up \
   bd_cdc_rxcnt_fresh bd_cdc_ovf bd_cdc_unf bd_cdc_msg_ovf bd_cdc_ev_delete bd_cdc_ev_insert
 GATE_CONTROL_pcs := bd_pcs_req bd_pcs_slot_req bd_pcs_slot_notice bd_pcs_ev_cut bd_pcs_msg_ready bd_pcs_msg_wait bd_pcs_tx_beat_mark \
-  bd_pcs_ev_msg_sent bd_pcs_rx_valid bd_pcs_rx_first bd_pcs_rx_byp bd_pcs_rx_local_fault bd_pcs_rx_remote_fault \
+  bd_pcs_ev_msg_sent bd_pcs_rx_valid bd_pcs_rx_first bd_pcs_rx_byp bd_pcs_rx_idle bd_pcs_rx_local_fault bd_pcs_rx_remote_fault \
   bd_pcs_snoop_valid bd_pcs_ev_bad_block bd_pcs_ev_msg_drop
 GATE_CONTROL_fenc := bd_fenc_req bd_fenc_req_first bd_fenc_cw_start bd_fenc_cw_marker bd_fenc_ts_fire
 GATE_CONTROL_fsyn := bd_fsyn_syn_valid bd_fsyn_syn_marker bd_fsyn_raw_valid bd_fsyn_raw_cw_start \

@@ -68,6 +68,7 @@ module tb_pcs;
   wire           rx_valid;
   wire           rx_first;
   wire           rx_byp;
+  wire           rx_idle;
   wire  [  11:0] rx_age;
   wire           rx_local_fault;
   wire           rx_remote_fault;
@@ -133,6 +134,7 @@ module tb_pcs;
       .bd_pcs_rx_valid       (rx_valid),
       .bd_pcs_rx_first       (rx_first),
       .bd_pcs_rx_byp         (rx_byp),
+      .bd_pcs_rx_idle        (rx_idle),
       .bd_pcs_rx_age         (rx_age),
       .bd_pcs_rx_local_fault (rx_local_fault),
       .bd_pcs_rx_remote_fault(rx_remote_fault),
@@ -772,6 +774,7 @@ module tb_pcs;
   bit remote_d1 = 0;
   int align_low_at = -1000;
   int rx_beats = 0;
+  int idle_beats = 0;
   int fault_beats = 0;
   int remote_seen = 0;
 
@@ -984,6 +987,16 @@ module tb_pcs;
         fcor_valid <= 0;
         fcor_reseed <= 0;
       end
+    end
+  end
+
+  // Check the idle flag against the beat it comes with
+  always @(posedge clk) begin
+    if (rst_n) begin
+      automatic bit idle = rx_ctrl == '1 && rx_poison == 0 && !rx_first && !rx_byp;
+      for (int w = 0; w < 16; w++) idle &= rx_words[64*w+:64] == 64'h1;
+      check(rx_idle == idle, "idle flag marks exactly the beats of IDLE words alone");
+      if (idle) idle_beats++;
     end
   end
 
@@ -2149,6 +2162,8 @@ module tb_pcs;
              flushed_nacks, down_offers);
     check(flushed_msgs >= 3 && down_offers > 0, "link drops emptied the queue and refused offers");
     check(block_checks > 1000, "one message a block checked");
+    $display("idle flag: %0d beats of IDLE words alone", idle_beats);
+    check(idle_beats > 100, "beats of IDLE words alone flagged");
     $display("cut frames: %0d frames open at a fault, %0d cut events, %0d words held back, %0d NACK notices", cuts_expected,
              cut_pulses, cut_words, notices);
     check(cut_pulses == cuts_expected && cuts_expected >= 2, "every frame cut by fault words counted once");

@@ -9,6 +9,7 @@ module bd_cdc (
     bd_pcs_rx_valid,
     bd_pcs_rx_first,
     bd_pcs_rx_byp,
+    bd_pcs_rx_idle,
     bd_pcs_rx_age,
     bd_pcs_rx_local_fault,
     bd_pcs_rx_remote_fault,
@@ -79,6 +80,7 @@ module bd_cdc (
   input wire bd_pcs_rx_valid;
   input wire bd_pcs_rx_first;
   input wire bd_pcs_rx_byp;
+  input wire bd_pcs_rx_idle;
   input wire [AGE_W-1:0] bd_pcs_rx_age;
   input wire bd_pcs_rx_local_fault;
   input wire bd_pcs_rx_remote_fault;
@@ -150,6 +152,7 @@ module bd_cdc (
       .bd_pcs_rx_valid (bd_pcs_rx_valid),
       .bd_pcs_rx_first (bd_pcs_rx_first),
       .bd_pcs_rx_byp   (bd_pcs_rx_byp),
+      .bd_pcs_rx_idle  (bd_pcs_rx_idle),
       .bd_pcs_rx_age   (bd_pcs_rx_age),
       .ovf_rx          (ovf_rx),
       .bd_cdc_ev_delete(bd_cdc_ev_delete),

@@ -11,6 +11,7 @@ module bd_cdc_data (
     bd_pcs_rx_valid,
     bd_pcs_rx_first,
     bd_pcs_rx_byp,
+    bd_pcs_rx_idle,
     bd_pcs_rx_age,
     ovf_rx,
     bd_cdc_ev_delete,
@@ -46,7 +47,6 @@ module bd_cdc_data (
   localparam integer BLK_W = DATA_W + CTRL_W + 1 + AGE_W;
   localparam integer SIDE_W = 3;
   localparam integer STALL_W = BD_CDC_STALL_W;
-  localparam [BD_WORD_W-1:0] IDLE_WORD = {{(BD_WORD_W - TYPE_W) {1'b0}}, BD_T_IDLE};
   localparam [BD_WORD_W-1:0] ERROR_WORD = {{(BD_WORD_W - TYPE_W) {1'b0}}, BD_T_ERROR};
 
   // Frame delimiters of a beat
@@ -66,6 +66,7 @@ module bd_cdc_data (
   input wire bd_pcs_rx_valid;
   input wire bd_pcs_rx_first;
   input wire bd_pcs_rx_byp;
+  input wire bd_pcs_rx_idle;
   input wire [BLOCKS*AGE_W-1:0] bd_pcs_rx_age;
   output reg ovf_rx;
   output reg bd_cdc_ev_delete;
@@ -129,24 +130,12 @@ module bd_cdc_data (
       .rd_fill (rd_fill)
   );
 
-  // Classify the incoming beat
-  reg in_idle;
-  integer w;
-
-  always @(*) begin
-    in_idle = (bd_pcs_rx_ctrl == {WORDS{1'b1}}) && (bd_pcs_rx_poison == {BLOCKS{1'b0}}) && !bd_pcs_rx_first
-        && !bd_pcs_rx_byp;
-    for (w = 0; w < WORDS; w = w + 1) begin
-      if (bd_pcs_rx_words[BD_WORD_W*w+:BD_WORD_W] != IDLE_WORD) in_idle = 1'b0;
-    end
-  end
-
   // Delete idle beats between frames while the fill is above its window
   reg wr_frame;
   reg drop_mark;
   wire [1:0] in_delim = delimit(bd_pcs_rx_words, bd_pcs_rx_ctrl);
   wire wr_beat = wr_run && bd_pcs_rx_valid;
-  wire wr_delete = wr_beat && in_idle && !wr_frame && (wr_level >= BD_CDC_HIGH[AW:0]);
+  wire wr_delete = wr_beat && bd_pcs_rx_idle && !wr_frame && (wr_level >= BD_CDC_HIGH[AW:0]);
 
   assign wr_en = wr_beat && !wr_delete && !wr_full;
 
@@ -193,11 +182,11 @@ module bd_cdc_data (
     end
   endfunction
 
-  // Write the slot at the write pointer for every beat while there is room. The slot
-  // stays outside the reader's window until the pointer moves, so a deleted idle beat
-  // is simply overwritten by the next one. This keeps the wide idle compare off the
-  // write enable of every entry.
-  wire wr_store = bd_pcs_rx_valid && !wr_full;
+  // Write the slot at the write pointer in every cycle with room. The slot stays outside
+  // the reader's window until the pointer moves, so a deleted beat or a cycle without a
+  // beat is overwritten by the next beat. The enable of every entry then depends only on
+  // the pointers, not on the late inputs.
+  wire wr_store = !wr_full;
 
   always @(posedge clk_rx) begin
     if (wr_store) begin

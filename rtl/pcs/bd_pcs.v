@@ -50,6 +50,7 @@ module bd_pcs (
     bd_pcs_rx_valid,
     bd_pcs_rx_first,
     bd_pcs_rx_byp,
+    bd_pcs_rx_idle,
     bd_pcs_rx_age,
     bd_pcs_rx_local_fault,
     bd_pcs_rx_remote_fault,
@@ -117,6 +118,7 @@ module bd_pcs (
   output wire bd_pcs_rx_valid;
   output wire bd_pcs_rx_first;
   output wire bd_pcs_rx_byp;
+  output wire bd_pcs_rx_idle;
   output wire [BD_BLOCKS_PER_BEAT * BD_MRX_AGE_W-1:0] bd_pcs_rx_age;
   output wire bd_pcs_rx_local_fault;
   output wire bd_pcs_rx_remote_fault;
@@ -174,6 +176,7 @@ module bd_pcs (
       .bd_pcs_rx_valid       (bd_pcs_rx_valid),
       .bd_pcs_rx_first       (bd_pcs_rx_first),
       .bd_pcs_rx_byp         (bd_pcs_rx_byp),
+      .bd_pcs_rx_idle        (bd_pcs_rx_idle),
       .bd_pcs_rx_age         (bd_pcs_rx_age),
       .bd_pcs_rx_local_fault (bd_pcs_rx_local_fault),
       .bd_pcs_rx_remote_fault(bd_pcs_rx_remote_fault),

@@ -19,6 +19,7 @@ module bd_pcs_rx (
     bd_pcs_rx_valid,
     bd_pcs_rx_first,
     bd_pcs_rx_byp,
+    bd_pcs_rx_idle,
     bd_pcs_rx_age,
     bd_pcs_rx_local_fault,
     bd_pcs_rx_remote_fault,
@@ -45,6 +46,7 @@ module bd_pcs_rx (
   localparam integer HOLD_W = 4;
   localparam integer WAIT = BD_PCS_VERDICT_WAIT;
   localparam [BD_WORD_W-1:0] ERROR_WORD = {{(BD_WORD_W - BD_PCS_TYPE_W) {1'b0}}, BD_T_ERROR};
+  localparam [BD_WORD_W-1:0] IDLE_WORD = {{(BD_WORD_W - BD_PCS_TYPE_W) {1'b0}}, BD_T_IDLE};
 
   input wire clk;
   input wire rst_n;
@@ -68,6 +70,7 @@ module bd_pcs_rx (
   output reg bd_pcs_rx_valid;
   output reg bd_pcs_rx_first;
   output reg bd_pcs_rx_byp;
+  output reg bd_pcs_rx_idle;
   output reg [AGE_W-1:0] bd_pcs_rx_age;
 
   // fault state and events
@@ -244,6 +247,20 @@ module bd_pcs_rx (
   wire [DROPS_W-1:0] act_drop = now_valid ? beat_drop :
       byp_act ? wait_drop[(WAIT-1)*DROPS_W+:DROPS_W] : {DROPS_W{1'b0}};
 
+  // Flag a beat of IDLE words alone
+  // The crossing deletes such beats between frames. It gets the flag with the beat,
+  // because a compare of the whole beat behind its input delay does not fit the cycle.
+  reg dec_idle;
+  integer i;
+
+  always @(*) begin
+    dec_idle = known_s1 && !poison_s1 && !first_s1 && !byp_s1 && (dec_ctrl == {WORDS{1'b1}}) &&
+        (dec_invalid == {BLOCKS{1'b0}});
+    for (i = 0; i < WORDS; i = i + 1) begin
+      if (dec_words[BD_WORD_W*i+:BD_WORD_W] != IDLE_WORD) dec_idle = 1'b0;
+    end
+  end
+
   // Register the decoded beat
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -252,6 +269,7 @@ module bd_pcs_rx (
       bd_pcs_rx_valid <= 1'b0;
       bd_pcs_rx_first <= 1'b0;
       bd_pcs_rx_byp <= 1'b0;
+      bd_pcs_rx_idle <= 1'b0;
       bd_pcs_rx_age <= {AGE_W{1'b0}};
       bd_pcs_ev_bad_block <= {BAD_W{1'b0}};
       bd_pcs_ev_msg_drop <= {DROPS_W{1'b0}};
@@ -259,6 +277,7 @@ module bd_pcs_rx (
       bd_pcs_rx_valid <= valid_s1;
       bd_pcs_rx_first <= first_s1;
       bd_pcs_rx_byp   <= byp_s1;
+      bd_pcs_rx_idle  <= dec_idle;
       bd_pcs_rx_age   <= age_s1;
       if (known_s1) begin
         bd_pcs_rx_ctrl   <= dec_ctrl;
