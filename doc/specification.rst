@@ -661,7 +661,9 @@ The RX beats cross from ``clk_rx`` to ``clk_core`` through a FIFO of eight beats
 with Gray-coded pointers, and NACKs, uncorrectable flags and bypass verdicts cross
 in order through a message FIFO of eight entries with the same pointer pair. The
 read side takes a beat whenever the FIFO holds one. While the write side sees six
-or more beats in the FIFO, it deletes idle beats between frames. Status levels
+or more beats in the FIFO, it deletes idle beats between frames. The PCS marks a
+beat of IDLE words alone with a flag in its output register, and the write side
+deletes by that flag rather than by comparing the beat. Status levels
 cross through two-flop synchronizers, the RX counters through a request and
 acknowledge snapshot, and the RX-domain configuration the same way in the other
 direction.
