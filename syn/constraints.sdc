@@ -33,8 +33,11 @@ proc port_reference {clock} {
 # register of the other therefore gets a maximum datapath delay of one period, with
 # the clock trees left out, and no hold check. The first flop of a level synchronizer
 # (status bits, run and ready flags, request and acknowledge toggles) samples a lone
-# bit, so only it stays cut. A port is timed against both clocks, and against the
-# other clock the one-period bound is looser than the port delay of its own domain.
+# bit, so only it stays cut. A port is timed against both clocks. Against the other
+# clock the one-period bound is looser than the port delay of its own domain before
+# clock tree synthesis. After it, an input delay also carries the tree delay of its
+# reference register, which the bound does not take off, so an input path is then
+# held tighter against the other clock than against its own.
 if {[llength $clocks] > 1} {
   foreach {from to} {clk_core clk_rx clk_rx clk_core} {
     set_max_delay -ignore_clock_latency $period -from [get_clocks $from] -to [get_clocks $to]
