@@ -49,11 +49,6 @@ module bd_cdc_data (
   localparam integer STALL_W = BD_CDC_STALL_W;
   localparam [BD_WORD_W-1:0] ERROR_WORD = {{(BD_WORD_W - TYPE_W) {1'b0}}, BD_T_ERROR};
 
-  // Frame delimiters of a beat
-  localparam [1:0] DELIM_NONE = 2'b00;
-  localparam [1:0] DELIM_START = 2'b01;
-  localparam [1:0] DELIM_END = 2'b10;
-
   input wire clk_rx;
   input wire rst_rx_n;
   input wire rst_rx_cross_n;
@@ -86,22 +81,29 @@ module bd_cdc_data (
   output reg bd_cdc_unf;
   output reg bd_cdc_ev_insert;
 
-  // Find the last frame delimiter of a beat
+  // Find the last frame delimiter of a beat, START in bit 0 and an end in bit 1
+  // A word decides when no later word holds a delimiter. The later words are found
+  // in log steps, because a chain across the beat is too slow behind the input delay.
   function automatic [1:0] delimit;
     input [BD_WORDS_W-1:0] words;
     input [WORDS-1:0] ctrl;
     reg [TYPE_W-1:0] kind;
+    reg [WORDS-1:0] start;
+    reg [WORDS-1:0] stop;
+    reg [WORDS-1:0] later;
     integer w;
+    integer step;
     begin
-      delimit = DELIM_NONE;
       for (w = 0; w < WORDS; w = w + 1) begin
         kind = words[BD_WORD_W*w+:TYPE_W];
-        if (ctrl[w]) begin
-          if (kind == BD_T_START) delimit = DELIM_START;
-          else if (kind == BD_T_ERROR || kind == BD_T_ABORT || kind >= BD_T_TERM0)
-            delimit = DELIM_END;
-        end
+        start[w] = ctrl[w] && (kind == BD_T_START);
+        stop[w] = ctrl[w] && (kind == BD_T_ERROR || kind == BD_T_ABORT || kind >= BD_T_TERM0);
       end
+
+      later = (start | stop) >> 1;
+      for (step = 1; step < WORDS; step = step * 2) later = later | (later >> step);
+
+      delimit = {|(stop & ~later), |(start & ~later)};
     end
   endfunction
 
