@@ -210,7 +210,7 @@ module bd_pcs_snoop (
       symbol = slots_a[SLOT_W*i+4+:7];
       shift = slots_a[SLOT_W*i+:4];
       mk_index = block[3:0] - MK_DATA_FIRST[3:0];
-      pick = window_ext[symbol*10+:PICK_W];
+      pick = cut_window(window_ext, symbol);
       head[HEAD*i+:HEAD] = pick[{4'd0, shift}+:HEAD];
 
       // Skip the marker group and step the state per data block
@@ -225,6 +225,24 @@ module bd_pcs_snoop (
       end
     end
   end
+
+  // Move the window by whole symbols, the largest step first
+  // Each step shifts by a constant on one symbol bit, so no product of the
+  // symbol is formed, and each step keeps only the bits that the smaller steps
+  // can still reach.
+  function automatic [PICK_W-1:0] cut_window;
+    input [WIN_W+PICK_W-1:0] window;
+    input [6:0] at;
+    reg [WIN_W+PICK_W-1:0] moved;
+    integer m;
+    begin
+      moved = window;
+      for (m = 6; m >= 0; m = m - 1) begin
+        if (at[m]) moved = moved >> (10 << m);
+      end
+      cut_window = moved[PICK_W-1:0];
+    end
+  endfunction
 
   // Count the lines each head waits for the rest of its lane cycle
   // A head's lane cycle is the line of its aligned word less the lane's count, and one less again

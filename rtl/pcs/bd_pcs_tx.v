@@ -211,8 +211,6 @@ module bd_pcs_tx (
   reg [BD_WORDS_W-1:0] fill_words;
   reg [WORDS-1:0] fill_ctrl;
   reg [WORDS-1:0] free;
-  reg [WORDS-1:0] taken;
-  reg [BLOCKS-1:0] block_used;
   reg [NACK_PLACED_W-1:0] nack_placed;
   reg [PLACED_W-1:0] msg_placed;
   wire nack_first = (nack_left == BD_NACK_COPIES[NACK_CNT_W-1:0]);
@@ -266,6 +264,14 @@ module bd_pcs_tx (
   // Leave the frame open when the last edge of the beat is a START
   wire open_after = (|(frame_start & ~edge_after)) || (line_open && !(|frame_edge));
 
+  // Mark idle and slot words
+  always @(*) begin
+    for (w = 0; w < WORDS; w = w + 1) begin
+      fill_type = bd_mtx_beat[WORD_W*w+:BD_PCS_TYPE_W];
+      free[w]   = bd_mtx_beat_ctrl[w] && (fill_type == BD_T_IDLE || fill_type == BD_T_SLOT);
+    end
+  end
+
   // Find the blocks whose word 1 is free up to the end of the beat
   reg [BLOCKS-1:0] nack_tail;
   integer t;
@@ -277,20 +283,78 @@ module bd_pcs_tx (
     end
   end
 
+  // Compare the copies left and the queue entries with each block count
+  // ahead of the beat, so that the beat only selects among the results
+  wire place_on = !fault_local && !fault_remote && !link_down;
+  wire [PLACED_W-1:0] msg_limit = ({1'b0, place_max} < queue_count) ? place_max :
+      queue_count[PLACED_W-1:0];
+  reg [BLOCKS-1:0] nack_room;
+  reg [BLOCKS-1:0] msg_room;
+  integer r;
+
+  always @(*) begin
+    for (r = 0; r < BLOCKS; r = r + 1) begin
+      nack_room[r] = (nack_left > r[NACK_CNT_W-1:0]);
+      msg_room[r]  = ({1'b0, msg_limit} > r[PLACED_W:0]);
+    end
+  end
+
+  // Give each block a NACK copy or a queue entry
+  // A block takes a copy while copies are left. Every other block with a free
+  // word takes the next queue entry while entries are left. The counts are
+  // taken over the candidate blocks ahead, which keeps the beat off a chain
+  // through the placements.
+  reg [BLOCKS-1:0] nack_in;
+  reg [BLOCKS-1:0] msg_in;
+  reg [BLOCKS*PLACED_W-1:0] msg_at;
+  reg [PLACED_W-1:0] nack_before;
+  reg [PLACED_W-1:0] msg_before;
+  reg nack_cand;
+  reg msg_cand;
+
+  always @(*) begin
+    nack_before = {PLACED_W{1'b0}};
+    msg_before  = {PLACED_W{1'b0}};
+    for (q = 0; q < BLOCKS; q = q + 1) begin
+      nack_cand = place_on && free[BD_PCS_BLOCK_WORDS*q+BD_PCS_NACK_WORD] &&
+          (nack_tail[q] || !nack_first);
+      nack_in[q] = nack_cand && nack_room[nack_before];
+      nack_before = nack_before + {{(PLACED_W - 1) {1'b0}}, nack_cand};
+      msg_cand = place_on && !nack_in[q] && (|free[BD_PCS_BLOCK_WORDS*q+:BD_PCS_BLOCK_WORDS]);
+      msg_in[q] = msg_cand && msg_room[msg_before];
+      msg_at[PLACED_W*q+:PLACED_W] = msg_before;
+      msg_before = msg_before + {{(PLACED_W - 1) {1'b0}}, msg_cand};
+    end
+  end
+
+  // Count the placements of a beat that leaves
+  integer n;
+
+  always @(*) begin
+    nack_placed = {NACK_PLACED_W{1'b0}};
+    msg_placed  = {PLACED_W{1'b0}};
+    if (req_d2) begin
+      for (n = 0; n < BLOCKS; n = n + 1) begin
+        nack_placed = nack_placed + {{(NACK_PLACED_W - 1) {1'b0}}, nack_in[n]};
+        msg_placed  = msg_placed + {{(PLACED_W - 1) {1'b0}}, msg_in[n]};
+      end
+    end
+  end
+
+  // Fill the words
+  // A queue entry goes into the first free word of its block. The MAC receiver
+  // takes only the first message word of a block, so a block carries one at
+  // most. Only two go in a beat that starts a NACK, so the message event fits
+  // its two bits.
+  reg seen_free;
+  reg lead_free;
+  integer f;
+
   always @(*) begin
     fill_words = bd_mtx_beat;
-    fill_ctrl = bd_mtx_beat_ctrl;
-    q = 0;
-    taken = {WORDS{1'b0}};
-    block_used = {BLOCKS{1'b0}};
-    nack_placed = {NACK_PLACED_W{1'b0}};
-    msg_placed = {PLACED_W{1'b0}};
-
-    // Mark idle and slot words
-    for (w = 0; w < WORDS; w = w + 1) begin
-      fill_type = bd_mtx_beat[WORD_W*w+:BD_PCS_TYPE_W];
-      free[w]   = bd_mtx_beat_ctrl[w] && (fill_type == BD_T_IDLE || fill_type == BD_T_SLOT);
-    end
+    fill_ctrl  = bd_mtx_beat_ctrl;
+    seen_free  = 1'b0;
+    lead_free  = 1'b0;
 
     if (fault_local) begin
       fill_words = {WORDS{FAULT_WORD}};
@@ -298,45 +362,25 @@ module bd_pcs_tx (
     end else if (fault_remote) begin
       fill_words = {WORDS{IDLE_WORD}};
       fill_ctrl  = {WORDS{1'b1}};
-    end else if (!link_down) begin
-
-      // Copy the NACK into word 1 of each block. The first copies go only into
-      // blocks that have free word 1 up to the end of the beat, because the
-      // slot beats that carry the rest follow it.
-      for (q = 0; q < BLOCKS; q = q + 1) begin
-        if (free[BD_PCS_BLOCK_WORDS*q+BD_PCS_NACK_WORD] && (nack_tail[q] || !nack_first) &&
-            ({{(NACK_CNT_W - NACK_PLACED_W) {1'b0}}, nack_placed} < nack_left)) begin
-          taken[BD_PCS_BLOCK_WORDS*q+BD_PCS_NACK_WORD] = 1'b1;
-          block_used[q] = 1'b1;
-          fill_words[WORD_W*(BD_PCS_BLOCK_WORDS*q+BD_PCS_NACK_WORD)+:WORD_W] = nack_word;
-          nack_placed = nack_placed + 1'b1;
-        end
-      end
-
-      // Put up to three queue entries in order in the blocks without a NACK
-      // copy. The MAC receiver takes only the first message word of a block,
-      // so a block carries one at most. Only two go in a beat that starts a
-      // NACK, so the message event fits its two bits.
-      for (w = 0; w < WORDS; w = w + 1) begin
-        if (free[w] && !taken[w] && !block_used[w/BD_PCS_BLOCK_WORDS] &&
-            ({{(QCNT_W - PLACED_W) {1'b0}}, msg_placed} < queue_count) && (msg_placed != place_max)) begin
-          taken[w] = 1'b1;
-          block_used[w/BD_PCS_BLOCK_WORDS] = 1'b1;
-          case (msg_placed)
-            PLACED_NONE: fill_words[WORD_W*w+:WORD_W] = queue_head;
-            PLACED_ONE: fill_words[WORD_W*w+:WORD_W] = queue_second;
-            default: fill_words[WORD_W*w+:WORD_W] = queue_third;
-          endcase
-          msg_placed = msg_placed + 1'b1;
-        end
-      end
-    end
-
-    // Turn unused slots and the rest of a cut frame into idles
-    if (!fault_local && !fault_remote) begin
+    end else begin
       fill_ctrl = fill_ctrl | cut_word;
-      for (w = 0; w < WORDS; w = w + 1) begin
-        if ((free[w] && !taken[w]) || cut_word[w]) fill_words[WORD_W*w+:WORD_W] = IDLE_WORD;
+      for (f = 0; f < WORDS; f = f + 1) begin
+        if (f % BD_PCS_BLOCK_WORDS == 0) seen_free = 1'b0;
+        lead_free = free[f] && !seen_free;
+        seen_free = seen_free || free[f];
+
+        // Place a NACK copy, a queue entry or an IDLE word
+        if (nack_in[f/BD_PCS_BLOCK_WORDS] && (f % BD_PCS_BLOCK_WORDS == BD_PCS_NACK_WORD)) begin
+          fill_words[WORD_W*f+:WORD_W] = nack_word;
+        end else if (msg_in[f/BD_PCS_BLOCK_WORDS] && lead_free) begin
+          case (msg_at[PLACED_W*(f/BD_PCS_BLOCK_WORDS)+:PLACED_W])
+            PLACED_NONE: fill_words[WORD_W*f+:WORD_W] = queue_head;
+            PLACED_ONE: fill_words[WORD_W*f+:WORD_W] = queue_second;
+            default: fill_words[WORD_W*f+:WORD_W] = queue_third;
+          endcase
+        end else if (free[f] || cut_word[f]) begin
+          fill_words[WORD_W*f+:WORD_W] = IDLE_WORD;
+        end
       end
     end
 
@@ -344,11 +388,6 @@ module bd_pcs_tx (
     // receiver and the clock crossing keep a frame open through IDLE words,
     // and the crossing through FAULT words as well.
     if (fault_beat && line_open) fill_words[0+:WORD_W] = ERROR_WORD;
-
-    if (!req_d2) begin
-      nack_placed = {NACK_PLACED_W{1'b0}};
-      msg_placed  = {PLACED_W{1'b0}};
-    end
   end
 
   // Cut the frame open on the line when a beat goes out as fault or IDLE
