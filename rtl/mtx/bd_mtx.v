@@ -102,7 +102,7 @@ module bd_mtx (
   output wire [BD_WORDS_W-1:0] bd_mtx_beat;
   output wire [BD_WORDS_PER_BEAT-1:0] bd_mtx_beat_ctrl;
   output wire [BD_BLOCKS_PER_BEAT-1:0] bd_mtx_beat_mark;
-  output reg bd_mtx_tx_empty;
+  output wire bd_mtx_tx_empty;
 
   // TX time stamps
   output wire txts_valid;
@@ -122,20 +122,7 @@ module bd_mtx (
   output wire [BD_MTX_FILLER_W-1:0] bd_mtx_ev_filler;
   output wire bd_mtx_ev_ts_lost;
 
-  // Discard window of a mode change. The input stage drops what it holds at
-  // once, and the beats already past it reach the word buffer within the two
-  // cycles after, so the buffer marks every word it takes over three cycles.
-  reg  [1:0] purge_delay;
-  wire       purge_now = bd_llr_purge | (|purge_delay);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) purge_delay <= 2'b00;
-    else purge_delay <= {purge_delay[0], bd_llr_purge};
-  end
-
-  // Input stage
-  wire                                  bd_mtx_space_ok;
-  wire                                  bd_mtx_in_busy;
+  // Beat from the input stage
   wire                                  bd_mtx_in_valid_s1;
   wire [             BD_MTX_DATA_W-1:0] bd_mtx_in_data_s1;
   wire [               BD_MTX_SEGS-1:0] bd_mtx_in_use_s1;
@@ -157,68 +144,19 @@ module bd_mtx (
   wire [               BD_MTX_SEGS-1:0] bd_mtx_in_ev_abort_s1;
   wire [             BD_MTX_DATA_W-1:0] bd_mtx_in_crc_data_s1;
 
-  bd_mtx_in u_in (
+  // CRC state at segment ends, alongside the grouped beat
+  wire [  BD_MTX_SEGS*BD_MTX_FCS_W-1:0] bd_mtx_crc_state;
+
+  bd_mtx_crc u_crc (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .tx_valid             (tx_valid),
-      .tx_ready             (tx_ready),
-      .tx_data              (tx_data),
-      .tx_sop               (tx_sop),
-      .tx_eop               (tx_eop),
-      .tx_err               (tx_err),
-      .tx_empty             (tx_empty),
-      .tx_class             (tx_class),
-      .tx_ts_req            (tx_ts_req),
-      .tx_ts_tag            (tx_ts_tag),
-      .bd_llr_seq           (bd_llr_seq),
-      .bd_llr_replay        (bd_llr_replay),
-      .bd_llr_tx_link       (bd_llr_tx_link),
-      .link_up              (link_up),
-      .bd_cdc_remote_fault  (bd_cdc_remote_fault),
-      .bd_llr_abort         (bd_llr_abort),
-      .bd_llr_purge         (bd_llr_purge),
-      .bd_mtx_space_ok      (bd_mtx_space_ok),
-      .bd_mtx_in_busy       (bd_mtx_in_busy),
       .bd_mtx_in_valid_s1   (bd_mtx_in_valid_s1),
-      .bd_mtx_in_data_s1    (bd_mtx_in_data_s1),
-      .bd_mtx_in_use_s1     (bd_mtx_in_use_s1),
       .bd_mtx_in_sop_s1     (bd_mtx_in_sop_s1),
-      .bd_mtx_in_end_s1     (bd_mtx_in_end_s1),
-      .bd_mtx_in_kind_s1    (bd_mtx_in_kind_s1),
-      .bd_mtx_in_bytes_s1   (bd_mtx_in_bytes_s1),
-      .bd_mtx_in_short_s1   (bd_mtx_in_short_s1),
-      .bd_mtx_in_k_s1       (bd_mtx_in_k_s1),
-      .bd_mtx_in_len_s1     (bd_mtx_in_len_s1),
-      .bd_mtx_in_class_s1   (bd_mtx_in_class_s1),
-      .bd_mtx_in_seq_s1     (bd_mtx_in_seq_s1),
-      .bd_mtx_in_replay_s1  (bd_mtx_in_replay_s1),
-      .bd_mtx_in_ts_s1      (bd_mtx_in_ts_s1),
-      .bd_mtx_in_tag_s1     (bd_mtx_in_tag_s1),
-      .bd_mtx_in_ev_err_s1  (bd_mtx_in_ev_err_s1),
-      .bd_mtx_in_ev_over_s1 (bd_mtx_in_ev_over_s1),
-      .bd_mtx_in_ev_drop_s1 (bd_mtx_in_ev_drop_s1),
-      .bd_mtx_in_ev_abort_s1(bd_mtx_in_ev_abort_s1),
-      .bd_mtx_in_crc_data_s1(bd_mtx_in_crc_data_s1)
-  );
-
-  // CRC state at segment ends, alongside the grouped beat
-  wire [BD_MTX_SEGS*BD_MTX_FCS_W-1:0] bd_mtx_crc_state;
-
-  bd_crc32_beat #(
-      .SEGS     (BD_MTX_SEGS),
-      .SEG_BYTES(BD_MTX_SEG_BYTES),
-      .OUT_REG  (0)
-  ) u_crc (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (bd_mtx_in_valid_s1),
-      .in_data  (bd_mtx_in_crc_data_s1),
-      .in_sop   (bd_mtx_in_sop_s1),
-      .out_state(bd_mtx_crc_state)
+      .bd_mtx_in_crc_data_s1(bd_mtx_in_crc_data_s1),
+      .bd_mtx_crc_state     (bd_mtx_crc_state)
   );
 
   // Word counts and offsets
-  wire [                   BD_MTX_OFF_W-1:0] bd_mtx_group_bound;
   wire                                       bd_mtx_group_valid_s2;
   wire [                  BD_MTX_DATA_W-1:0] bd_mtx_group_data_s2;
   wire [                    BD_MTX_SEGS-1:0] bd_mtx_group_first_s2;
@@ -237,7 +175,6 @@ module bd_mtx (
   wire [                   BD_MTX_FIXES-1:0] bd_mtx_group_tag_push;
   wire [BD_MTX_FIXES*BD_MTX_TAG_ENTRY_W-1:0] bd_mtx_group_tag;
   wire                                       bd_mtx_slot_debt;
-  wire [                   BD_MTX_OFF_W-1:0] bd_mtx_slot_room;
 
   bd_mtx_group u_group (
       .clk                      (clk),
@@ -263,13 +200,9 @@ module bd_mtx (
       .bd_mtx_in_ev_abort_s1    (bd_mtx_in_ev_abort_s1),
       .bd_lane_mk_debt          (bd_lane_mk_debt),
       .bd_mtx_slot_debt         (bd_mtx_slot_debt),
-      .bd_pcs_slot_req          (bd_pcs_slot_req),
-      .bd_pcs_slot_notice       (bd_pcs_slot_notice),
       .bd_pcs_msg_wait          (bd_pcs_msg_wait),
       .bd_mtx_ev_filler         (bd_mtx_ev_filler),
       .bd_mtx_slot_owed         (bd_mtx_slot_owed),
-      .bd_mtx_group_bound       (bd_mtx_group_bound),
-      .bd_mtx_slot_room         (bd_mtx_slot_room),
       .bd_mtx_group_valid_s2    (bd_mtx_group_valid_s2),
       .bd_mtx_group_data_s2     (bd_mtx_group_data_s2),
       .bd_mtx_group_first_s2    (bd_mtx_group_first_s2),
@@ -297,46 +230,90 @@ module bd_mtx (
       .bd_mtx_ev_debt_paid      (bd_mtx_ev_debt_paid)
   );
 
-  // Merge and FCS
-  wire                                      bd_mtx_merge_valid_s3;
-  wire [     BD_MTX_IW*BD_MTX_LIST_MAX-1:0] bd_mtx_merge_word_s3;
-  wire [                  BD_MTX_OFF_W-1:0] bd_mtx_merge_count_s3;
-  wire [                  BD_MTX_FIXES-1:0] bd_mtx_merge_fix_valid_s3;
-  wire [     BD_MTX_FIXES*BD_MTX_OFF_W-1:0] bd_mtx_merge_fix_word_s3;
-  wire [BD_MTX_FIXES*BD_MTX_FIX_BYTE_W-1:0] bd_mtx_merge_fix_byte_s3;
-  wire [     BD_MTX_FIXES*BD_MTX_FCS_W-1:0] bd_mtx_merge_fcs_s3;
+  // Word placement, a third of the list in each block
+  localparam integer PLACE_W = BD_MTX_IW * BD_MTX_LIST_MAX / 3;
+
+  wire [BD_MTX_IW*BD_MTX_LIST_MAX-1:0] bd_mtx_merge_word_s3;
+
+  bd_mtx_place_low u_place_low (
+      .clk                  (clk),
+      .bd_mtx_group_data_s2 (bd_mtx_group_data_s2),
+      .bd_mtx_group_first_s2(bd_mtx_group_first_s2),
+      .bd_mtx_group_start_s2(bd_mtx_group_start_s2),
+      .bd_mtx_group_mark_s2 (bd_mtx_group_mark_s2),
+      .bd_mtx_group_nd_s2   (bd_mtx_group_nd_s2),
+      .bd_mtx_group_end_s2  (bd_mtx_group_end_s2),
+      .bd_mtx_group_type_s2 (bd_mtx_group_type_s2),
+      .bd_mtx_group_off_s2  (bd_mtx_group_off_s2),
+      .bd_mtx_group_total_s2(bd_mtx_group_total_s2),
+      .bd_mtx_place_word_s3 (bd_mtx_merge_word_s3[PLACE_W*0+:PLACE_W])
+  );
+
+  bd_mtx_place_mid u_place_mid (
+      .clk                  (clk),
+      .bd_mtx_group_data_s2 (bd_mtx_group_data_s2),
+      .bd_mtx_group_first_s2(bd_mtx_group_first_s2),
+      .bd_mtx_group_start_s2(bd_mtx_group_start_s2),
+      .bd_mtx_group_mark_s2 (bd_mtx_group_mark_s2),
+      .bd_mtx_group_nd_s2   (bd_mtx_group_nd_s2),
+      .bd_mtx_group_end_s2  (bd_mtx_group_end_s2),
+      .bd_mtx_group_type_s2 (bd_mtx_group_type_s2),
+      .bd_mtx_group_off_s2  (bd_mtx_group_off_s2),
+      .bd_mtx_group_total_s2(bd_mtx_group_total_s2),
+      .bd_mtx_place_word_s3 (bd_mtx_merge_word_s3[PLACE_W*1+:PLACE_W])
+  );
+
+  bd_mtx_place_high u_place_high (
+      .clk                  (clk),
+      .bd_mtx_group_data_s2 (bd_mtx_group_data_s2),
+      .bd_mtx_group_first_s2(bd_mtx_group_first_s2),
+      .bd_mtx_group_start_s2(bd_mtx_group_start_s2),
+      .bd_mtx_group_mark_s2 (bd_mtx_group_mark_s2),
+      .bd_mtx_group_nd_s2   (bd_mtx_group_nd_s2),
+      .bd_mtx_group_end_s2  (bd_mtx_group_end_s2),
+      .bd_mtx_group_type_s2 (bd_mtx_group_type_s2),
+      .bd_mtx_group_off_s2  (bd_mtx_group_off_s2),
+      .bd_mtx_group_total_s2(bd_mtx_group_total_s2),
+      .bd_mtx_place_word_s3 (bd_mtx_merge_word_s3[PLACE_W*2+:PLACE_W])
+  );
+
+  // List size and fix-up words
+  wire                                 bd_mtx_merge_valid_s3;
+  wire [             BD_MTX_OFF_W-1:0] bd_mtx_merge_count_s3;
+  wire [             BD_MTX_FIXES-1:0] bd_mtx_merge_fix_valid_s3;
+  wire [BD_MTX_FIXES*BD_MTX_OFF_W-1:0] bd_mtx_merge_fix_word_s3;
 
   bd_mtx_merge u_merge (
       .clk                      (clk),
       .rst_n                    (rst_n),
       .bd_mtx_group_valid_s2    (bd_mtx_group_valid_s2),
-      .bd_mtx_group_data_s2     (bd_mtx_group_data_s2),
-      .bd_mtx_group_first_s2    (bd_mtx_group_first_s2),
-      .bd_mtx_group_start_s2    (bd_mtx_group_start_s2),
-      .bd_mtx_group_mark_s2     (bd_mtx_group_mark_s2),
-      .bd_mtx_group_nd_s2       (bd_mtx_group_nd_s2),
-      .bd_mtx_group_end_s2      (bd_mtx_group_end_s2),
-      .bd_mtx_group_type_s2     (bd_mtx_group_type_s2),
       .bd_mtx_group_off_s2      (bd_mtx_group_off_s2),
       .bd_mtx_group_total_s2    (bd_mtx_group_total_s2),
       .bd_mtx_group_fix_valid_s2(bd_mtx_group_fix_valid_s2),
       .bd_mtx_group_fix_seg_s2  (bd_mtx_group_fix_seg_s2),
-      .bd_mtx_group_fix_sel_s2  (bd_mtx_group_fix_sel_s2),
       .bd_mtx_group_fix_word_s2 (bd_mtx_group_fix_word_s2),
-      .bd_mtx_group_fix_byte_s2 (bd_mtx_group_fix_byte_s2),
-      .bd_mtx_crc_state         (bd_mtx_crc_state),
       .bd_mtx_merge_valid_s3    (bd_mtx_merge_valid_s3),
-      .bd_mtx_merge_word_s3     (bd_mtx_merge_word_s3),
       .bd_mtx_merge_count_s3    (bd_mtx_merge_count_s3),
       .bd_mtx_merge_fix_valid_s3(bd_mtx_merge_fix_valid_s3),
-      .bd_mtx_merge_fix_word_s3 (bd_mtx_merge_fix_word_s3),
-      .bd_mtx_merge_fix_byte_s3 (bd_mtx_merge_fix_byte_s3),
-      .bd_mtx_merge_fcs_s3      (bd_mtx_merge_fcs_s3)
+      .bd_mtx_merge_fix_word_s3 (bd_mtx_merge_fix_word_s3)
+  );
+
+  // FCS of the frame ends
+  wire [BD_MTX_FIXES*2*BD_WORD_W-1:0] bd_mtx_fcs_wide_s3;
+
+  bd_mtx_fcs u_fcs (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .bd_mtx_group_fix_seg_s2 (bd_mtx_group_fix_seg_s2),
+      .bd_mtx_group_fix_sel_s2 (bd_mtx_group_fix_sel_s2),
+      .bd_mtx_group_fix_byte_s2(bd_mtx_group_fix_byte_s2),
+      .bd_mtx_crc_state        (bd_mtx_crc_state),
+      .bd_mtx_fcs_wide_s3      (bd_mtx_fcs_wide_s3)
   );
 
   // Word buffer and beats
   wire [BD_MTX_FIFO_AW+1-1:0] bd_mtx_fifo_fill;
-  wire [    BD_MTX_OFF_W-1:0] bd_mtx_fifo_popped;
+  wire                        bd_mtx_fifo_req;
 
   bd_mtx_fifo u_fifo (
       .clk                      (clk),
@@ -346,15 +323,14 @@ module bd_mtx (
       .bd_mtx_merge_count_s3    (bd_mtx_merge_count_s3),
       .bd_mtx_merge_fix_valid_s3(bd_mtx_merge_fix_valid_s3),
       .bd_mtx_merge_fix_word_s3 (bd_mtx_merge_fix_word_s3),
-      .bd_mtx_merge_fix_byte_s3 (bd_mtx_merge_fix_byte_s3),
-      .bd_mtx_merge_fcs_s3      (bd_mtx_merge_fcs_s3),
+      .bd_mtx_fcs_wide_s3       (bd_mtx_fcs_wide_s3),
       .bd_pcs_req               (bd_pcs_req),
       .bd_pcs_slot_req          (bd_pcs_slot_req),
-      .bd_mtx_purge             (purge_now),
+      .bd_llr_purge             (bd_llr_purge),
       .bd_llr_ack               (bd_llr_ack),
       .bd_llr_ack_valid         (bd_llr_ack_valid),
       .bd_mtx_fifo_fill         (bd_mtx_fifo_fill),
-      .bd_mtx_fifo_popped       (bd_mtx_fifo_popped),
+      .bd_mtx_fifo_req          (bd_mtx_fifo_req),
       .bd_mtx_beat_valid        (bd_mtx_beat_valid),
       .bd_mtx_beat              (bd_mtx_beat),
       .bd_mtx_beat_ctrl         (bd_mtx_beat_ctrl),
@@ -363,33 +339,58 @@ module bd_mtx (
       .bd_mtx_ev_filler         (bd_mtx_ev_filler)
   );
 
-  // Admit a beat only when its worst case fits behind the words in flight.
-  // The beat in the count stage enters with a bound on its words, so that no
-  // count logic sits in front of the admission decision. The words that the
-  // line takes in this cycle are left out, because they are gone before the
-  // beat reaches the buffer. Counting them too held the client back with the
-  // buffer half empty, so runs of short frames drained it into filler words.
-  // The limit stays eight words under the buffer room because every word in
-  // flight adds to the TX latency. With the full room, a START that waited
-  // behind a full buffer through a marker beat reached the lanes after 25
-  // cycles, and sixteen words less let runs of short frames drain it.
-  localparam integer FLIGHT_W = BD_MTX_FIFO_AW + 2;
-  localparam integer FLIGHT_PAD = FLIGHT_W - BD_MTX_OFF_W;
-  localparam integer LATENCY_ROOM = 8;
-  localparam integer SPACE = BD_MTX_FIFO_DEPTH - BD_MTX_LIST_MAX - LATENCY_ROOM;
-  wire [FLIGHT_W-1:0] in_flight = {1'b0, bd_mtx_fifo_fill} + {{FLIGHT_PAD{1'b0}}, bd_mtx_group_bound} +
-                         {{FLIGHT_PAD{1'b0}}, bd_mtx_group_total_s2} + {{FLIGHT_PAD{1'b0}}, bd_mtx_merge_count_s3} -
-                         {{FLIGHT_PAD{1'b0}}, bd_mtx_fifo_popped};
-  wire [FLIGHT_W-1:0] space_left = SPACE[FLIGHT_W-1:0] - {{FLIGHT_PAD{1'b0}}, bd_mtx_slot_room};
-  assign bd_mtx_space_ok = (in_flight <= space_left);
-
-  // Flag that no beat or word is left in any stage
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) bd_mtx_tx_empty <= 1'b0;
-    else
-      bd_mtx_tx_empty <= !bd_mtx_in_busy && !bd_mtx_in_valid_s1 && !bd_mtx_group_valid_s2 &&
-          !bd_mtx_merge_valid_s3 && (bd_mtx_fifo_fill == {(BD_MTX_FIFO_AW + 1) {1'b0}});
-  end
+  // Input stage and admission
+  bd_mtx_admit u_admit (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .tx_valid             (tx_valid),
+      .tx_ready             (tx_ready),
+      .tx_data              (tx_data),
+      .tx_sop               (tx_sop),
+      .tx_eop               (tx_eop),
+      .tx_err               (tx_err),
+      .tx_empty             (tx_empty),
+      .tx_class             (tx_class),
+      .tx_ts_req            (tx_ts_req),
+      .tx_ts_tag            (tx_ts_tag),
+      .bd_llr_seq           (bd_llr_seq),
+      .bd_llr_replay        (bd_llr_replay),
+      .bd_llr_tx_link       (bd_llr_tx_link),
+      .link_up              (link_up),
+      .bd_cdc_remote_fault  (bd_cdc_remote_fault),
+      .bd_llr_abort         (bd_llr_abort),
+      .bd_llr_purge         (bd_llr_purge),
+      .bd_pcs_slot_req      (bd_pcs_slot_req),
+      .bd_pcs_slot_notice   (bd_pcs_slot_notice),
+      .bd_mtx_slot_debt     (bd_mtx_slot_debt),
+      .bd_mtx_group_valid_s2(bd_mtx_group_valid_s2),
+      .bd_mtx_group_total_s2(bd_mtx_group_total_s2),
+      .bd_mtx_merge_valid_s3(bd_mtx_merge_valid_s3),
+      .bd_mtx_merge_count_s3(bd_mtx_merge_count_s3),
+      .bd_mtx_fifo_fill     (bd_mtx_fifo_fill),
+      .bd_mtx_fifo_req      (bd_mtx_fifo_req),
+      .bd_mtx_in_valid_s1   (bd_mtx_in_valid_s1),
+      .bd_mtx_in_data_s1    (bd_mtx_in_data_s1),
+      .bd_mtx_in_use_s1     (bd_mtx_in_use_s1),
+      .bd_mtx_in_sop_s1     (bd_mtx_in_sop_s1),
+      .bd_mtx_in_end_s1     (bd_mtx_in_end_s1),
+      .bd_mtx_in_kind_s1    (bd_mtx_in_kind_s1),
+      .bd_mtx_in_bytes_s1   (bd_mtx_in_bytes_s1),
+      .bd_mtx_in_short_s1   (bd_mtx_in_short_s1),
+      .bd_mtx_in_k_s1       (bd_mtx_in_k_s1),
+      .bd_mtx_in_len_s1     (bd_mtx_in_len_s1),
+      .bd_mtx_in_class_s1   (bd_mtx_in_class_s1),
+      .bd_mtx_in_seq_s1     (bd_mtx_in_seq_s1),
+      .bd_mtx_in_replay_s1  (bd_mtx_in_replay_s1),
+      .bd_mtx_in_ts_s1      (bd_mtx_in_ts_s1),
+      .bd_mtx_in_tag_s1     (bd_mtx_in_tag_s1),
+      .bd_mtx_in_ev_err_s1  (bd_mtx_in_ev_err_s1),
+      .bd_mtx_in_ev_over_s1 (bd_mtx_in_ev_over_s1),
+      .bd_mtx_in_ev_drop_s1 (bd_mtx_in_ev_drop_s1),
+      .bd_mtx_in_ev_abort_s1(bd_mtx_in_ev_abort_s1),
+      .bd_mtx_in_crc_data_s1(bd_mtx_in_crc_data_s1),
+      .bd_mtx_tx_empty      (bd_mtx_tx_empty)
+  );
 
   // Time stamps
   bd_mtx_ts u_ts (

@@ -8,15 +8,14 @@ module bd_mtx_fifo (
     bd_mtx_merge_count_s3,
     bd_mtx_merge_fix_valid_s3,
     bd_mtx_merge_fix_word_s3,
-    bd_mtx_merge_fix_byte_s3,
-    bd_mtx_merge_fcs_s3,
+    bd_mtx_fcs_wide_s3,
     bd_pcs_req,
     bd_pcs_slot_req,
-    bd_mtx_purge,
+    bd_llr_purge,
     bd_llr_ack,
     bd_llr_ack_valid,
     bd_mtx_fifo_fill,
-    bd_mtx_fifo_popped,
+    bd_mtx_fifo_req,
     bd_mtx_beat_valid,
     bd_mtx_beat,
     bd_mtx_beat_ctrl,
@@ -31,22 +30,15 @@ module bd_mtx_fifo (
   `include "bd_mtx.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam integer DEPTH = BD_MTX_FIFO_DEPTH;
   localparam integer AW = BD_MTX_FIFO_AW;
   localparam integer IW = BD_MTX_IW;
   localparam integer LIST = BD_MTX_LIST_MAX;
   localparam integer WORDS = BD_WORDS_PER_BEAT;
-  localparam integer INDEX_W = BD_MTX_OFF_W - 1;
-  localparam integer FILL_PAD = AW + 1 - INDEX_W;
   localparam integer PATCH_W = 2 * BD_WORD_W;
-  localparam integer BODY_W = BD_WORD_W - 2 * BD_MTX_TYPE_W;
-  localparam integer SLOT_DATA = WORDS - BD_BLOCKS_PER_BEAT;
-  localparam [INDEX_W-1:0] NEED_FULL = WORDS[INDEX_W-1:0];
-  localparam [INDEX_W-1:0] NEED_SLOT = SLOT_DATA[INDEX_W-1:0];
-  localparam integer SLOT_LEAD = BD_MTX_BLOCK_WORDS - 1 - BD_MTX_SLOT_WORD;
-  localparam [INDEX_W-1:0] SLOT_ROUND = SLOT_LEAD[INDEX_W-1:0];
-  localparam [BD_WORD_W-1:0] SLOT_WORD = {{(BD_WORD_W - BD_MTX_TYPE_W) {1'b0}}, BD_T_SLOT};
-  localparam [BD_WORD_W-1:0] IDLE_WORD = {{(BD_WORD_W - BD_MTX_TYPE_W) {1'b0}}, BD_T_IDLE};
+
+  // Every bank holds seven bits of each word, so that all banks are alike
+  localparam integer BANK_W = 7;
+  localparam integer BANKS = IW / BANK_W;
 
   input wire clk;
   input wire rst_n;
@@ -57,222 +49,107 @@ module bd_mtx_fifo (
   input wire [BD_MTX_OFF_W-1:0] bd_mtx_merge_count_s3;
   input wire [BD_MTX_FIXES-1:0] bd_mtx_merge_fix_valid_s3;
   input wire [BD_MTX_FIXES*BD_MTX_OFF_W-1:0] bd_mtx_merge_fix_word_s3;
-  input wire [BD_MTX_FIXES*BD_MTX_FIX_BYTE_W-1:0] bd_mtx_merge_fix_byte_s3;
-  input wire [BD_MTX_FIXES*BD_MTX_FCS_W-1:0] bd_mtx_merge_fcs_s3;
+  input wire [BD_MTX_FIXES*PATCH_W-1:0] bd_mtx_fcs_wide_s3;
 
   // request pacing
   input wire bd_pcs_req;
   input wire bd_pcs_slot_req;
 
   // discard of the words held at a mode change
-  input wire bd_mtx_purge;
+  input wire bd_llr_purge;
 
   // cumulative ACK of the retry receiver
   input wire [BD_SEQ_W-1:0] bd_llr_ack;
   input wire bd_llr_ack_valid;
 
-  // fill for admission
+  // fill for admission, and the request that takes words in this cycle
   output wire [AW:0] bd_mtx_fifo_fill;
-  output wire [BD_MTX_OFF_W-1:0] bd_mtx_fifo_popped;
+  output wire bd_mtx_fifo_req;
 
   // beat out
-  output reg bd_mtx_beat_valid;
-  output reg [BD_WORDS_W-1:0] bd_mtx_beat;
-  output reg [WORDS-1:0] bd_mtx_beat_ctrl;
-  output reg [BD_BLOCKS_PER_BEAT-1:0] bd_mtx_beat_mark;
+  output wire bd_mtx_beat_valid;
+  output wire [BD_WORDS_W-1:0] bd_mtx_beat;
+  output wire [WORDS-1:0] bd_mtx_beat_ctrl;
+  output wire [BD_BLOCKS_PER_BEAT-1:0] bd_mtx_beat_mark;
 
   // slot beat formed, owed back from later IDLE words
-  output reg bd_mtx_slot_debt;
-  output reg [BD_MTX_FILLER_W-1:0] bd_mtx_ev_filler;
+  output wire bd_mtx_slot_debt;
+  output wire [BD_MTX_FILLER_W-1:0] bd_mtx_ev_filler;
 
-  // Words are held in flops, because the buffer writes up to a whole list
-  // and reads a whole beat every cycle.
-  reg [IW*DEPTH-1:0] store;
-  reg [AW-1:0] wr_ptr;
-  reg [AW-1:0] rd_ptr;
-  reg [AW:0] fill;
-  reg [AW:0] dead;
-  reg req_s1;
+  // Spread the FCS over word bits, zero above the data field
+  wire [IW-1:0] patch_lo[0:BD_MTX_FIXES-1];
+  wire [IW-1:0] patch_hi[0:BD_MTX_FIXES-1];
 
-  assign bd_mtx_fifo_fill = fill;
-
-  // Patch the FCS bytes into the list. The CRC finishes beside the merge, so
-  // its bytes arrive one stage after the words they belong to.
-  reg [IW*LIST-1:0] patched;
-  reg [PATCH_W-1:0] fcs_wide;
-  reg [BD_MTX_OFF_W-1:0] at;
-  integer f;
-  integer p;
-  always @(*) begin
-    patched = bd_mtx_merge_word_s3;
-    for (f = 0; f < BD_MTX_FIXES; f = f + 1) begin
-      fcs_wide = {{(PATCH_W - BD_MTX_FCS_W) {1'b0}}, bd_mtx_merge_fcs_s3[BD_MTX_FCS_W*f+:BD_MTX_FCS_W]} <<
-          (8 * bd_mtx_merge_fix_byte_s3[BD_MTX_FIX_BYTE_W*f+:BD_MTX_FIX_BYTE_W]);
-      at = bd_mtx_merge_fix_word_s3[BD_MTX_OFF_W*f+:BD_MTX_OFF_W];
-      for (p = 0; p < LIST; p = p + 1) begin
-        if (bd_mtx_merge_fix_valid_s3[f] && (at == p[BD_MTX_OFF_W-1:0]))
-          patched[IW*p+:BD_WORD_W] = patched[IW*p+:BD_WORD_W] ^ fcs_wide[BD_WORD_W-1:0];
-        if (bd_mtx_merge_fix_valid_s3[f] && (at + 1'b1 == p[BD_MTX_OFF_W-1:0]))
-          patched[IW*p+:BD_WORD_W] = patched[IW*p+:BD_WORD_W] ^ fcs_wide[PATCH_W-1:BD_WORD_W];
-      end
-    end
-  end
-
-  // Rotate the list and its write mask onto the write pointer, smallest
-  // shift first so that each stage is only as wide as the words it can hold
-  reg [DEPTH-1:0] list_mask;
-  integer e;
-  always @(*) begin
-    list_mask = {DEPTH{1'b0}};
-    for (e = 0; e < LIST; e = e + 1) begin
-      list_mask[e] = bd_mtx_merge_valid_s3 && (e < bd_mtx_merge_count_s3);
-    end
-  end
-
-  wire [IW*DEPTH-1:0] rot_stage[0:AW];
-  wire [DEPTH-1:0] mask_stage[0:AW];
-  assign rot_stage[0]  = {{(IW * (DEPTH - LIST)) {1'b0}}, patched};
-  assign mask_stage[0] = list_mask;
-
-  // Bring the oldest words to the front, largest shift first so that only the
-  // words a beat can use survive the last stages
-  wire [IW*DEPTH-1:0] front_stage[0:AW];
-  assign front_stage[AW] = store;
-
-  genvar k;
+  genvar f;
   generate
-    for (k = 0; k < AW; k = k + 1) begin : g_shift
-      localparam integer N = 1 << k;
-      assign rot_stage[k+1] = wr_ptr[k] ? {rot_stage[k][IW*(DEPTH-N)-1:0], rot_stage[k][IW*DEPTH-1-:IW*N]}
-                                        : rot_stage[k];
-      assign mask_stage[k+1] = wr_ptr[k] ? {mask_stage[k][DEPTH-N-1:0], mask_stage[k][DEPTH-1-:N]}
-                                         : mask_stage[k];
-      assign front_stage[k] = rd_ptr[k] ? {front_stage[k+1][IW*N-1:0], front_stage[k+1][IW*DEPTH-1:IW*N]}
-                                        : front_stage[k+1];
+    for (f = 0; f < BD_MTX_FIXES; f = f + 1) begin : g_patch
+      assign patch_lo[f] = {{(IW - BD_WORD_W) {1'b0}}, bd_mtx_fcs_wide_s3[PATCH_W*f+:BD_WORD_W]};
+      assign patch_hi[f] = {
+        {(IW - BD_WORD_W) {1'b0}}, bd_mtx_fcs_wide_s3[PATCH_W*f+BD_WORD_W+:BD_WORD_W]
+      };
     end
   endgenerate
 
-  wire [IW*DEPTH-1:0] rot = rot_stage[AW];
-  wire [DEPTH-1:0] mask = mask_stage[AW];
-  wire [IW*DEPTH-1:0] front = front_stage[0];
+  // Word banks
+  wire [IW*WORDS-1:0] front;
 
-  // Patch for every START word of the beat: the ACK field, its valid bit and the
-  // share of the check that they add. The check is linear in the payload, so the
-  // check that the group stage worked out with a zero field stays valid once this
-  // share is XORed in, and only the START words leaving now get the current E.
-  localparam integer ACK_FIELD_W = BD_SEQ_W + 1;
-  localparam integer ACK_PAYLOAD_LSB = BD_ST_ACK_LSB - BD_ST_SEQ_LSB;
-  wire [ACK_FIELD_W-1:0] ack_field = {bd_llr_ack_valid, bd_llr_ack & {BD_SEQ_W{bd_llr_ack_valid}}};
-  wire [BD_MTX_START_BITS_W-1:0] ack_payload = {
-    {(BD_MTX_START_BITS_W - ACK_PAYLOAD_LSB - ACK_FIELD_W) {1'b0}},
-    ack_field,
-    {ACK_PAYLOAD_LSB{1'b0}}
-  };
-  wire [BD_MTX_START_BITS_W-1:0] zero_payload = {BD_MTX_START_BITS_W{1'b0}};
-  wire [BD_CHECK_W-1:0] ack_check = bd_mtx_check(ack_payload) ^ bd_mtx_check(zero_payload);
-  wire [BD_WORD_W-1:0] ack_patch = {ack_check, ack_payload, {BD_ST_SEQ_LSB{1'b0}}};
+  genvar b;
+  genvar w;
+  generate
+    for (b = 0; b < BANKS; b = b + 1) begin : g_bank
+      wire [ BANK_W*LIST-1:0] list;
+      wire [BANK_W*WORDS-1:0] bank_front;
 
-  // Pick the words of the next beat
-  reg [IW-1:0] pick;
-  reg [BD_WORDS_W-1:0] beat_c;
-  reg [WORDS-1:0] ctrl_c;
-  reg [BD_BLOCKS_PER_BEAT-1:0] mark_c;
-  reg [INDEX_W-1:0] taken;
-  reg [BD_MTX_FILLER_W-1:0] filler;
-  reg [INDEX_W-1:0] index;
-  reg [INDEX_W-1:0] need;
-  integer q;
+      // Take this bank's bits of every list word
+      for (w = 0; w < LIST; w = w + 1) begin : g_list
+        assign list[BANK_W*w+:BANK_W] = bd_mtx_merge_word_s3[IW*w+BANK_W*b+:BANK_W];
+      end
 
-  // Word q takes buffer word q, less the slots ahead of it, so every
-  // position has a fixed index and no count runs along the beat
-  always @(*) begin
-    beat_c = {BD_WORDS_W{1'b0}};
-    ctrl_c = {WORDS{1'b0}};
-    mark_c = {BD_BLOCKS_PER_BEAT{1'b0}};
-    filler = {BD_MTX_FILLER_W{1'b0}};
-    index  = {INDEX_W{1'b0}};
-    pick   = {IW{1'b0}};
-    need   = bd_pcs_slot_req ? NEED_SLOT : NEED_FULL;
-    taken  = ({{FILL_PAD{1'b0}}, need} <= fill) ? need : fill[INDEX_W-1:0];
-    for (q = 0; q < WORDS; q = q + 1) begin
-      index = bd_pcs_slot_req ? q[INDEX_W-1:0] - ((q[INDEX_W-1:0] + SLOT_ROUND) >> BD_MTX_BLOCK_WORDS_LOG2) :
-          q[INDEX_W-1:0];
-      if (bd_pcs_slot_req && (q % BD_MTX_BLOCK_WORDS == BD_MTX_SLOT_WORD)) begin
-        beat_c[BD_WORD_W*q+:BD_WORD_W] = SLOT_WORD;
-        ctrl_c[q] = 1'b1;
-      end else if (({{FILL_PAD{1'b0}}, index} < fill) && (bd_mtx_purge || ({{FILL_PAD{1'b0}}, index} < dead))) begin
-        // Send a discarded word as IDLE. Its time stamp mark stays, so that the
-        // stamps of the frames behind it keep their tags.
-        pick = front[IW*index+:IW];
-        beat_c[BD_WORD_W*q+:BD_WORD_W] = IDLE_WORD;
-        ctrl_c[q] = 1'b1;
-        if (pick[BD_MTX_IW_TS]) mark_c[q/BD_MTX_BLOCK_WORDS] = 1'b1;
-      end else if ({{FILL_PAD{1'b0}}, index} < fill) begin
-        pick = front[IW*index+:IW];
-        if (pick[BD_MTX_IW_CTRL])
-          beat_c[BD_WORD_W*q+:BD_WORD_W] = {
-            pick[BODY_W-1:0], {BD_MTX_TYPE_W{1'b0}}, pick[BD_MTX_IW_TYPE+:BD_MTX_TYPE_W]
-          };
-        else beat_c[BD_WORD_W*q+:BD_WORD_W] = pick[BD_WORD_W-1:0];
-        if (pick[BD_MTX_IW_CTRL] && (pick[BD_MTX_IW_TYPE+:BD_MTX_TYPE_W] == BD_T_START))
-          beat_c[BD_WORD_W*q+:BD_WORD_W] = beat_c[BD_WORD_W*q+:BD_WORD_W] ^ ack_patch;
-        ctrl_c[q] = pick[BD_MTX_IW_CTRL];
-        if (pick[BD_MTX_IW_TS]) mark_c[q/BD_MTX_BLOCK_WORDS] = 1'b1;
-      end else begin
-        // Fill an empty buffer with idle words, which the receiver drops
-        beat_c[BD_WORD_W*q+:BD_WORD_W] = IDLE_WORD;
-        ctrl_c[q] = 1'b1;
-        filler = filler + 1'b1;
+      bd_mtx_bank #(
+          .WIDTH(BANK_W)
+      ) u_bank (
+          .clk(clk),
+          .rst_n(rst_n),
+          .bd_mtx_merge_valid_s3(bd_mtx_merge_valid_s3),
+          .bd_mtx_merge_count_s3(bd_mtx_merge_count_s3),
+          .bd_mtx_merge_fix_valid_s3(bd_mtx_merge_fix_valid_s3),
+          .bd_mtx_merge_fix_word_s3(bd_mtx_merge_fix_word_s3),
+          .bd_mtx_bank_list(list),
+          .bd_mtx_bank_patch_lo({patch_lo[1][BANK_W*b+:BANK_W], patch_lo[0][BANK_W*b+:BANK_W]}),
+          .bd_mtx_bank_patch_hi({patch_hi[1][BANK_W*b+:BANK_W], patch_hi[0][BANK_W*b+:BANK_W]}),
+          .bd_pcs_slot_req(bd_pcs_slot_req),
+          .bd_mtx_fifo_req(bd_mtx_fifo_req),
+          .bd_mtx_fifo_fill(bd_mtx_fifo_fill),
+          .bd_mtx_bank_front(bank_front)
+      );
+
+      // Put the bank's bits back into the oldest words
+      for (w = 0; w < WORDS; w = w + 1) begin : g_front
+        assign front[IW*w+BANK_W*b+:BANK_W] = bank_front[BANK_W*w+:BANK_W];
       end
     end
-  end
+  endgenerate
 
-  wire [BD_MTX_OFF_W-1:0] popped = req_s1 ? {1'b0, taken} : {BD_MTX_OFF_W{1'b0}};
-  assign bd_mtx_fifo_popped = popped;
-  wire [BD_MTX_OFF_W-1:0] pushed = bd_mtx_merge_valid_s3 ? bd_mtx_merge_count_s3 : {BD_MTX_OFF_W{1'b0}};
-  wire [AW:0] popped_wide = {{(AW + 1 - BD_MTX_OFF_W) {1'b0}}, popped};
-  wire [AW:0] fill_next = fill + {{(AW + 1 - BD_MTX_OFF_W) {1'b0}}, pushed} - popped_wide;
-
-  // Count the discarded words at the front of the buffer. A purge covers every
-  // word held after this cycle, and the count then falls as the words leave.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) dead <= {(AW + 1) {1'b0}};
-    else if (bd_mtx_purge) dead <= fill_next;
-    else if (dead > popped_wide) dead <= dead - popped_wide;
-    else dead <= {(AW + 1) {1'b0}};
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_ptr            <= {AW{1'b0}};
-      rd_ptr            <= {AW{1'b0}};
-      fill              <= {(AW + 1) {1'b0}};
-      req_s1            <= 1'b0;
-      bd_mtx_beat_valid <= 1'b0;
-      bd_mtx_beat_ctrl  <= {WORDS{1'b0}};
-      bd_mtx_beat_mark  <= {BD_BLOCKS_PER_BEAT{1'b0}};
-      bd_mtx_slot_debt  <= 1'b0;
-      bd_mtx_ev_filler  <= {BD_MTX_FILLER_W{1'b0}};
-    end else begin
-      req_s1            <= bd_pcs_req;
-      wr_ptr            <= wr_ptr + {1'b0, pushed};
-      rd_ptr            <= rd_ptr + {1'b0, popped};
-      fill              <= fill_next;
-      bd_mtx_beat_valid <= req_s1;
-      bd_mtx_beat_ctrl  <= req_s1 ? ctrl_c : {WORDS{1'b0}};
-      bd_mtx_beat_mark  <= req_s1 ? mark_c : {BD_BLOCKS_PER_BEAT{1'b0}};
-      bd_mtx_slot_debt  <= req_s1 && bd_pcs_slot_req;
-      bd_mtx_ev_filler  <= req_s1 ? filler : {BD_MTX_FILLER_W{1'b0}};
-    end
-  end
-
-  // Word storage and beat data need no reset
-  integer i;
-  always @(posedge clk) begin
-    for (i = 0; i < DEPTH; i = i + 1) begin
-      if (mask[i]) store[IW*i+:IW] <= rot[IW*i+:IW];
-    end
-    if (req_s1) bd_mtx_beat <= beat_c;
-  end
+  // Beat former
+  bd_mtx_pick u_pick (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .bd_mtx_merge_valid_s3(bd_mtx_merge_valid_s3),
+      .bd_mtx_merge_count_s3(bd_mtx_merge_count_s3),
+      .bd_mtx_fifo_front    (front),
+      .bd_pcs_req           (bd_pcs_req),
+      .bd_pcs_slot_req      (bd_pcs_slot_req),
+      .bd_llr_purge         (bd_llr_purge),
+      .bd_llr_ack           (bd_llr_ack),
+      .bd_llr_ack_valid     (bd_llr_ack_valid),
+      .bd_mtx_fifo_fill     (bd_mtx_fifo_fill),
+      .bd_mtx_fifo_req      (bd_mtx_fifo_req),
+      .bd_mtx_beat_valid    (bd_mtx_beat_valid),
+      .bd_mtx_beat          (bd_mtx_beat),
+      .bd_mtx_beat_ctrl     (bd_mtx_beat_ctrl),
+      .bd_mtx_beat_mark     (bd_mtx_beat_mark),
+      .bd_mtx_slot_debt     (bd_mtx_slot_debt),
+      .bd_mtx_ev_filler     (bd_mtx_ev_filler)
+  );
 
 endmodule

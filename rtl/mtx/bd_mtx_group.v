@@ -24,12 +24,8 @@ module bd_mtx_group (
     bd_mtx_in_ev_abort_s1,
     bd_lane_mk_debt,
     bd_mtx_slot_debt,
-    bd_pcs_slot_req,
-    bd_pcs_slot_notice,
     bd_pcs_msg_wait,
     bd_mtx_ev_filler,
-    bd_mtx_group_bound,
-    bd_mtx_slot_room,
     bd_mtx_slot_owed,
     bd_mtx_group_valid_s2,
     bd_mtx_group_data_s2,
@@ -84,16 +80,6 @@ module bd_mtx_group (
   localparam integer EV_PAD = BD_MTX_EV_W - 1;
   localparam integer FIX_PAD = BD_MTX_OFF_W - BD_MTX_FPOS_W + BD_MTX_FIX_BYTE_W;
 
-  // Words a beat can add for each frame edge: a start word, an end word and
-  // two idles, and six pad words for a short frame
-  localparam [BD_MTX_OFF_W-1:0] BOUND_START = 1;
-  localparam [BD_MTX_OFF_W-1:0] BOUND_END = 3;
-  localparam [BD_MTX_OFF_W-1:0] BOUND_SHORT = 6;
-
-  // SLOT words of a NACK, and of one slot beat
-  localparam [BD_MTX_OFF_W-1:0] SLOT_ROOM_FULL = BD_NACK_COPIES[BD_MTX_OFF_W-1:0];
-  localparam [BD_MTX_OFF_W-1:0] SLOT_BEAT_WORDS = BD_BLOCKS_PER_BEAT[BD_MTX_OFF_W-1:0];
-
   input wire clk;
   input wire rst_n;
 
@@ -118,23 +104,13 @@ module bd_mtx_group (
   input wire [SEGS-1:0] bd_mtx_in_ev_drop_s1;
   input wire [SEGS-1:0] bd_mtx_in_ev_abort_s1;
 
-  // marker and slot debt, slot request and its notice, and messages waiting
-  // for IDLE words
+  // marker and slot debt, and messages waiting for IDLE words
   input wire bd_lane_mk_debt;
   input wire bd_mtx_slot_debt;
-  input wire bd_pcs_slot_req;
-  input wire bd_pcs_slot_notice;
   input wire bd_pcs_msg_wait;
 
   // filler IDLE words of the beat just sent
   input wire [BD_MTX_FILLER_W-1:0] bd_mtx_ev_filler;
-
-  // most words the beat in this stage can take, for admission
-  output wire [BD_MTX_OFF_W-1:0] bd_mtx_group_bound;
-
-  // SLOT words the slot request can still place, or will place after its
-  // notice, for admission
-  output wire [BD_MTX_OFF_W-1:0] bd_mtx_slot_room;
 
   // slot debt high enough to hold back credit slots
   output reg bd_mtx_slot_owed;
@@ -273,58 +249,6 @@ module bd_mtx_group (
         flen == BD_MTX_BIN_64
       };
     end
-  end
-
-  // Bound the words of the beat without counting them: two words a segment
-  // plus the edge words. A beat has at most two of each edge.
-  wire [SEGS-1:0] short_end = end_c & bd_mtx_in_short_s1;
-  wire [1:0] starts = {
-    (first_c & (first_c - {{(SEGS - 1) {1'b0}}, 1'b1})) != {SEGS{1'b0}}, first_c != {SEGS{1'b0}}
-  };
-  wire [1:0] ends = {
-    (end_c & (end_c - {{(SEGS - 1) {1'b0}}, 1'b1})) != {SEGS{1'b0}}, end_c != {SEGS{1'b0}}
-  };
-  wire [1:0] shorts = {
-    (short_end & (short_end - {{(SEGS - 1) {1'b0}}, 1'b1})) != {SEGS{1'b0}},
-    short_end != {SEGS{1'b0}}
-  };
-  assign bd_mtx_group_bound = !bd_mtx_in_valid_s1 ? {BD_MTX_OFF_W{1'b0}} :
-      BD_WORDS_PER_BEAT[BD_MTX_OFF_W-1:0] +
-      (BOUND_START & {BD_MTX_OFF_W{starts[0]}}) + (BOUND_START & {BD_MTX_OFF_W{starts[1]}}) +
-      (BOUND_END & {BD_MTX_OFF_W{ends[0]}}) + (BOUND_END & {BD_MTX_OFF_W{ends[1]}}) +
-      (BOUND_SHORT & {BD_MTX_OFF_W{shorts[0]}}) + (BOUND_SHORT & {BD_MTX_OFF_W{shorts[1]}});
-
-  // Reserve the SLOT words of a NACK against the admission room. A NACK holds
-  // the request through eight slot beats, each of which takes four words less
-  // from the buffer, so a frame admitted at the full room would wait longer.
-  // Only the slot beats ahead of a frame's START delay it, and at most six of
-  // them pass before a START admitted at the full room leaves, so no more than
-  // 24 words are held back. The reservation rises by four words in each cycle
-  // of the notice that the PCS gives before the request. Holding back more, or
-  // all of it at once, left the word buffer too short to cover the three stages
-  // in front of it, so it sent filler IDLE words while the client's frames
-  // waited upstream. The MAC cannot tell a NACK from a one-beat request, so
-  // every request reserves its words, less four a cycle after each slot beat.
-  localparam [BD_MTX_OFF_W-1:0] SLOT_RAMP = BD_MTX_SLOT_RAMP[BD_MTX_OFF_W-1:0];
-  localparam [BD_MTX_OFF_W-1:0] SLOT_CAP = BD_MTX_SLOT_CAP[BD_MTX_OFF_W-1:0];
-  reg  [BD_MTX_OFF_W-1:0] slot_left;
-  reg  [BD_MTX_OFF_W-1:0] notice_room;
-  wire [BD_MTX_OFF_W-1:0] request_room = (slot_left > SLOT_CAP) ? SLOT_CAP : slot_left;
-  assign bd_mtx_slot_room = bd_pcs_slot_req ? request_room :
-      (notice_room & {BD_MTX_OFF_W{bd_pcs_slot_notice}});
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) slot_left <= SLOT_ROOM_FULL;
-    else if (!bd_pcs_slot_req) slot_left <= SLOT_ROOM_FULL;
-    else if (bd_mtx_slot_debt && (slot_left != {BD_MTX_OFF_W{1'b0}}))
-      slot_left <= slot_left - SLOT_BEAT_WORDS;
-  end
-
-  // Raise the notice reservation step by step up to the cap
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) notice_room <= SLOT_RAMP;
-    else if (!bd_pcs_slot_notice) notice_room <= SLOT_RAMP;
-    else if (notice_room < SLOT_CAP) notice_room <= notice_room + SLOT_RAMP;
   end
 
   // Pick the two frame ends of the beat. The client bus carries at most two
