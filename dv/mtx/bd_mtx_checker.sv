@@ -27,6 +27,8 @@ module bd_mtx_checker (
     input logic [7:0] debt_slot,
     input logic [1:0] share,
     input logic [4:0] filler,
+    input logic       slot_debt_copy,
+    input logic [4:0] filler_copy,
     input logic       slot_owed
 );
 
@@ -93,6 +95,10 @@ module bd_mtx_checker (
   a_slot_owed :
   assert property (@(posedge clk) disable iff (!rst_n) slot_owed == (debt_slot >= 8'd16));
 
+  // The count stage keeps exact copies of the slot beat and filler words
+  a_debt_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_debt_copy == slot_debt && filler_copy == filler);
+
   // The share count moves only while a message waits
   a_share_holds :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(msg_wait) |-> (share == $past(share)));
@@ -111,20 +117,22 @@ bind bd_mtx bd_mtx_checker u_checker (
     .fifo_fill           (bd_mtx_fifo_fill),
     .merge_count         (bd_mtx_merge_count_s3),
     .group_total         (bd_mtx_group_total_s2),
-    .group_end           (bd_mtx_in_end_s1),
-    .group_valid         (bd_mtx_in_valid_s1),
+    .group_end           (u_head.bd_mtx_in_end_s1),
+    .group_valid         (u_head.bd_mtx_in_valid_s1),
     .tag_fill            (u_ts.tag_fill),
     .fire                (bd_fenc_ts_fire),
-    .link_ok             (u_admit.u_in.link_ok),
-    .link_next           (u_admit.u_in.link_next),
-    .client_in_frame     (u_admit.u_in.client_in_frame),
-    .client_in_frame_next(u_admit.u_in.client_in_frame_next),
+    .link_ok             (u_head.u_admit.u_in.link_ok),
+    .link_next           (u_head.u_admit.u_in.link_next),
+    .client_in_frame     (u_head.u_admit.u_in.client_in_frame),
+    .client_in_frame_next(u_head.u_admit.u_in.client_in_frame_next),
     .mk_debt             (bd_lane_mk_debt),
-    .slot_debt           (u_group.bd_mtx_slot_debt),
+    .slot_debt           (bd_mtx_slot_debt),
     .msg_wait            (bd_pcs_msg_wait),
-    .debt_mk             (u_group.debt_mk),
-    .debt_slot           (u_group.debt_slot),
-    .share               (u_group.share),
+    .debt_mk             (u_head.u_group.debt_mk),
+    .debt_slot           (u_head.u_group.debt_slot),
+    .share               (u_head.u_group.share),
     .filler              (bd_mtx_ev_filler),
+    .slot_debt_copy      (u_head.u_group.slot_debt),
+    .filler_copy         (u_head.u_group.filler_words),
     .slot_owed           (bd_mtx_slot_owed)
 );

@@ -364,7 +364,7 @@ module tb_mtx;
     if (bd_lane_mk_debt && rst_n) $fwrite(fd, "M %0d\n", cycle);
     // Note the link input where it changes and the cycles with a beat held at the input
     if (falls > 0 && link_in != link_logged) $fwrite(fd, "N %0d %0d\n", cycle, link_in);
-    if (falls > 0 && rst_n && dut.u_admit.u_in.buf_full) $fwrite(fd, "H %0d\n", cycle);
+    if (falls > 0 && rst_n && dut.u_head.u_admit.u_in.buf_full) $fwrite(fd, "H %0d\n", cycle);
     link_logged <= link_in;
     if (tx_valid && tx_ready && rst_n) last_take <= cycle;
   end
@@ -380,9 +380,9 @@ module tb_mtx;
       fall_phase <= (fall_phase + 1) % 4;
     end else if (!fall_down && falls_made < falls && cycle >= fall_from && cycle >= fall_next &&
                  rst_n) begin
-      if (fall_phase == 0 ? (tx_valid && tx_ready && !dut.u_admit.u_in.buf_full && dut.u_admit.bd_mtx_space_ok) :
-          fall_phase == 1 ? (tx_valid && tx_ready && !dut.u_admit.u_in.buf_full && !dut.u_admit.bd_mtx_space_ok) :
-          (dut.u_admit.u_in.buf_full && !dut.u_admit.bd_mtx_space_ok && cycle - last_take == fall_phase - 1)) begin
+      if (fall_phase == 0 ? (tx_valid && tx_ready && !dut.u_head.u_admit.u_in.buf_full && dut.u_head.u_admit.bd_mtx_space_ok) :
+          fall_phase == 1 ? (tx_valid && tx_ready && !dut.u_head.u_admit.u_in.buf_full && !dut.u_head.u_admit.bd_mtx_space_ok) :
+          (dut.u_head.u_admit.u_in.buf_full && !dut.u_head.u_admit.bd_mtx_space_ok && cycle - last_take == fall_phase - 1)) begin
         fall_down <= 1'b1;
         fall_end <= cycle + fall_len;
         falls_made <= falls_made + 1;

@@ -122,41 +122,14 @@ module bd_mtx (
   output wire [BD_MTX_FILLER_W-1:0] bd_mtx_ev_filler;
   output wire bd_mtx_ev_ts_lost;
 
-  // Beat from the input stage
-  wire                                  bd_mtx_in_valid_s1;
-  wire [             BD_MTX_DATA_W-1:0] bd_mtx_in_data_s1;
-  wire [               BD_MTX_SEGS-1:0] bd_mtx_in_use_s1;
-  wire [               BD_MTX_SEGS-1:0] bd_mtx_in_sop_s1;
-  wire [               BD_MTX_SEGS-1:0] bd_mtx_in_end_s1;
-  wire [ BD_MTX_SEGS*BD_MTX_KIND_W-1:0] bd_mtx_in_kind_s1;
-  wire [BD_MTX_SEGS*BD_MTX_BYTES_W-1:0] bd_mtx_in_bytes_s1;
-  wire [               BD_MTX_SEGS-1:0] bd_mtx_in_short_s1;
-  wire [    BD_MTX_SEGS*BD_MTX_K_W-1:0] bd_mtx_in_k_s1;
-  wire [             BD_MTX_LENS_W-1:0] bd_mtx_in_len_s1;
-  wire [          BD_MTX_CLASSES_W-1:0] bd_mtx_in_class_s1;
-  wire [             BD_MTX_SEQS_W-1:0] bd_mtx_in_seq_s1;
-  wire [          BD_MTX_REPLAYS_W-1:0] bd_mtx_in_replay_s1;
-  wire [               BD_MTX_SEGS-1:0] bd_mtx_in_ts_s1;
-  wire [             BD_MTX_TAGS_W-1:0] bd_mtx_in_tag_s1;
-  wire [               BD_MTX_SEGS-1:0] bd_mtx_in_ev_err_s1;
-  wire [               BD_MTX_SEGS-1:0] bd_mtx_in_ev_over_s1;
-  wire [               BD_MTX_SEGS-1:0] bd_mtx_in_ev_drop_s1;
-  wire [               BD_MTX_SEGS-1:0] bd_mtx_in_ev_abort_s1;
-  wire [             BD_MTX_DATA_W-1:0] bd_mtx_in_crc_data_s1;
+  // Words in the later stages, for admission
+  wire                                       bd_mtx_merge_valid_s3;
+  wire [                   BD_MTX_OFF_W-1:0] bd_mtx_merge_count_s3;
+  wire [               BD_MTX_FIFO_AW+1-1:0] bd_mtx_fifo_fill;
+  wire                                       bd_mtx_fifo_req;
+  wire                                       bd_mtx_slot_debt;
 
-  // CRC state at segment ends, alongside the grouped beat
-  wire [  BD_MTX_SEGS*BD_MTX_FCS_W-1:0] bd_mtx_crc_state;
-
-  bd_mtx_crc u_crc (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .bd_mtx_in_valid_s1   (bd_mtx_in_valid_s1),
-      .bd_mtx_in_sop_s1     (bd_mtx_in_sop_s1),
-      .bd_mtx_in_crc_data_s1(bd_mtx_in_crc_data_s1),
-      .bd_mtx_crc_state     (bd_mtx_crc_state)
-  );
-
-  // Word counts and offsets
+  // Input stage, CRC and word counts
   wire                                       bd_mtx_group_valid_s2;
   wire [                  BD_MTX_DATA_W-1:0] bd_mtx_group_data_s2;
   wire [                    BD_MTX_SEGS-1:0] bd_mtx_group_first_s2;
@@ -174,34 +147,38 @@ module bd_mtx (
   wire [ BD_MTX_FIXES*BD_MTX_FIX_BYTE_W-1:0] bd_mtx_group_fix_byte_s2;
   wire [                   BD_MTX_FIXES-1:0] bd_mtx_group_tag_push;
   wire [BD_MTX_FIXES*BD_MTX_TAG_ENTRY_W-1:0] bd_mtx_group_tag;
-  wire                                       bd_mtx_slot_debt;
+  wire [       BD_MTX_SEGS*BD_MTX_FCS_W-1:0] bd_mtx_crc_state;
 
-  bd_mtx_group u_group (
+  bd_mtx_head u_head (
       .clk                      (clk),
       .rst_n                    (rst_n),
-      .bd_mtx_in_valid_s1       (bd_mtx_in_valid_s1),
-      .bd_mtx_in_data_s1        (bd_mtx_in_data_s1),
-      .bd_mtx_in_use_s1         (bd_mtx_in_use_s1),
-      .bd_mtx_in_sop_s1         (bd_mtx_in_sop_s1),
-      .bd_mtx_in_end_s1         (bd_mtx_in_end_s1),
-      .bd_mtx_in_kind_s1        (bd_mtx_in_kind_s1),
-      .bd_mtx_in_bytes_s1       (bd_mtx_in_bytes_s1),
-      .bd_mtx_in_short_s1       (bd_mtx_in_short_s1),
-      .bd_mtx_in_k_s1           (bd_mtx_in_k_s1),
-      .bd_mtx_in_len_s1         (bd_mtx_in_len_s1),
-      .bd_mtx_in_class_s1       (bd_mtx_in_class_s1),
-      .bd_mtx_in_seq_s1         (bd_mtx_in_seq_s1),
-      .bd_mtx_in_replay_s1      (bd_mtx_in_replay_s1),
-      .bd_mtx_in_ts_s1          (bd_mtx_in_ts_s1),
-      .bd_mtx_in_tag_s1         (bd_mtx_in_tag_s1),
-      .bd_mtx_in_ev_err_s1      (bd_mtx_in_ev_err_s1),
-      .bd_mtx_in_ev_over_s1     (bd_mtx_in_ev_over_s1),
-      .bd_mtx_in_ev_drop_s1     (bd_mtx_in_ev_drop_s1),
-      .bd_mtx_in_ev_abort_s1    (bd_mtx_in_ev_abort_s1),
-      .bd_lane_mk_debt          (bd_lane_mk_debt),
+      .tx_valid                 (tx_valid),
+      .tx_data                  (tx_data),
+      .tx_sop                   (tx_sop),
+      .tx_eop                   (tx_eop),
+      .tx_err                   (tx_err),
+      .tx_empty                 (tx_empty),
+      .tx_class                 (tx_class),
+      .tx_ts_req                (tx_ts_req),
+      .tx_ts_tag                (tx_ts_tag),
+      .bd_llr_seq               (bd_llr_seq),
+      .bd_llr_replay            (bd_llr_replay),
+      .bd_llr_tx_link           (bd_llr_tx_link),
+      .link_up                  (link_up),
+      .bd_cdc_remote_fault      (bd_cdc_remote_fault),
+      .bd_llr_abort             (bd_llr_abort),
+      .bd_llr_purge             (bd_llr_purge),
+      .bd_pcs_slot_req          (bd_pcs_slot_req),
+      .bd_pcs_slot_notice       (bd_pcs_slot_notice),
       .bd_mtx_slot_debt         (bd_mtx_slot_debt),
+      .bd_mtx_merge_valid_s3    (bd_mtx_merge_valid_s3),
+      .bd_mtx_merge_count_s3    (bd_mtx_merge_count_s3),
+      .bd_mtx_fifo_fill         (bd_mtx_fifo_fill),
+      .bd_mtx_fifo_req          (bd_mtx_fifo_req),
+      .bd_lane_mk_debt          (bd_lane_mk_debt),
       .bd_pcs_msg_wait          (bd_pcs_msg_wait),
-      .bd_mtx_ev_filler         (bd_mtx_ev_filler),
+      .tx_ready                 (tx_ready),
+      .bd_mtx_tx_empty          (bd_mtx_tx_empty),
       .bd_mtx_slot_owed         (bd_mtx_slot_owed),
       .bd_mtx_group_valid_s2    (bd_mtx_group_valid_s2),
       .bd_mtx_group_data_s2     (bd_mtx_group_data_s2),
@@ -227,7 +204,8 @@ module bd_mtx (
       .bd_mtx_ev_drop           (bd_mtx_ev_drop),
       .bd_mtx_ev_abort          (bd_mtx_ev_abort),
       .bd_mtx_ev_bins           (bd_mtx_ev_bins),
-      .bd_mtx_ev_debt_paid      (bd_mtx_ev_debt_paid)
+      .bd_mtx_ev_debt_paid      (bd_mtx_ev_debt_paid),
+      .bd_mtx_crc_state         (bd_mtx_crc_state)
   );
 
   // Word placement, a third of the list in each block
@@ -278,8 +256,6 @@ module bd_mtx (
   );
 
   // List size and fix-up words
-  wire                                 bd_mtx_merge_valid_s3;
-  wire [             BD_MTX_OFF_W-1:0] bd_mtx_merge_count_s3;
   wire [             BD_MTX_FIXES-1:0] bd_mtx_merge_fix_valid_s3;
   wire [BD_MTX_FIXES*BD_MTX_OFF_W-1:0] bd_mtx_merge_fix_word_s3;
 
@@ -312,9 +288,6 @@ module bd_mtx (
   );
 
   // Word buffer and beats
-  wire [BD_MTX_FIFO_AW+1-1:0] bd_mtx_fifo_fill;
-  wire                        bd_mtx_fifo_req;
-
   bd_mtx_fifo u_fifo (
       .clk                      (clk),
       .rst_n                    (rst_n),
@@ -337,59 +310,6 @@ module bd_mtx (
       .bd_mtx_beat_mark         (bd_mtx_beat_mark),
       .bd_mtx_slot_debt         (bd_mtx_slot_debt),
       .bd_mtx_ev_filler         (bd_mtx_ev_filler)
-  );
-
-  // Input stage and admission
-  bd_mtx_admit u_admit (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .tx_valid             (tx_valid),
-      .tx_ready             (tx_ready),
-      .tx_data              (tx_data),
-      .tx_sop               (tx_sop),
-      .tx_eop               (tx_eop),
-      .tx_err               (tx_err),
-      .tx_empty             (tx_empty),
-      .tx_class             (tx_class),
-      .tx_ts_req            (tx_ts_req),
-      .tx_ts_tag            (tx_ts_tag),
-      .bd_llr_seq           (bd_llr_seq),
-      .bd_llr_replay        (bd_llr_replay),
-      .bd_llr_tx_link       (bd_llr_tx_link),
-      .link_up              (link_up),
-      .bd_cdc_remote_fault  (bd_cdc_remote_fault),
-      .bd_llr_abort         (bd_llr_abort),
-      .bd_llr_purge         (bd_llr_purge),
-      .bd_pcs_slot_req      (bd_pcs_slot_req),
-      .bd_pcs_slot_notice   (bd_pcs_slot_notice),
-      .bd_mtx_slot_debt     (bd_mtx_slot_debt),
-      .bd_mtx_group_valid_s2(bd_mtx_group_valid_s2),
-      .bd_mtx_group_total_s2(bd_mtx_group_total_s2),
-      .bd_mtx_merge_valid_s3(bd_mtx_merge_valid_s3),
-      .bd_mtx_merge_count_s3(bd_mtx_merge_count_s3),
-      .bd_mtx_fifo_fill     (bd_mtx_fifo_fill),
-      .bd_mtx_fifo_req      (bd_mtx_fifo_req),
-      .bd_mtx_in_valid_s1   (bd_mtx_in_valid_s1),
-      .bd_mtx_in_data_s1    (bd_mtx_in_data_s1),
-      .bd_mtx_in_use_s1     (bd_mtx_in_use_s1),
-      .bd_mtx_in_sop_s1     (bd_mtx_in_sop_s1),
-      .bd_mtx_in_end_s1     (bd_mtx_in_end_s1),
-      .bd_mtx_in_kind_s1    (bd_mtx_in_kind_s1),
-      .bd_mtx_in_bytes_s1   (bd_mtx_in_bytes_s1),
-      .bd_mtx_in_short_s1   (bd_mtx_in_short_s1),
-      .bd_mtx_in_k_s1       (bd_mtx_in_k_s1),
-      .bd_mtx_in_len_s1     (bd_mtx_in_len_s1),
-      .bd_mtx_in_class_s1   (bd_mtx_in_class_s1),
-      .bd_mtx_in_seq_s1     (bd_mtx_in_seq_s1),
-      .bd_mtx_in_replay_s1  (bd_mtx_in_replay_s1),
-      .bd_mtx_in_ts_s1      (bd_mtx_in_ts_s1),
-      .bd_mtx_in_tag_s1     (bd_mtx_in_tag_s1),
-      .bd_mtx_in_ev_err_s1  (bd_mtx_in_ev_err_s1),
-      .bd_mtx_in_ev_over_s1 (bd_mtx_in_ev_over_s1),
-      .bd_mtx_in_ev_drop_s1 (bd_mtx_in_ev_drop_s1),
-      .bd_mtx_in_ev_abort_s1(bd_mtx_in_ev_abort_s1),
-      .bd_mtx_in_crc_data_s1(bd_mtx_in_crc_data_s1),
-      .bd_mtx_tx_empty      (bd_mtx_tx_empty)
   );
 
   // Time stamps

@@ -23,9 +23,10 @@ module bd_mtx_group (
     bd_mtx_in_ev_drop_s1,
     bd_mtx_in_ev_abort_s1,
     bd_lane_mk_debt,
-    bd_mtx_slot_debt,
+    bd_pcs_slot_req,
     bd_pcs_msg_wait,
-    bd_mtx_ev_filler,
+    bd_mtx_fifo_fill,
+    bd_mtx_fifo_req,
     bd_mtx_slot_owed,
     bd_mtx_group_valid_s2,
     bd_mtx_group_data_s2,
@@ -104,13 +105,14 @@ module bd_mtx_group (
   input wire [SEGS-1:0] bd_mtx_in_ev_drop_s1;
   input wire [SEGS-1:0] bd_mtx_in_ev_abort_s1;
 
-  // marker and slot debt, and messages waiting for IDLE words
+  // marker debt, slot request, and messages waiting for IDLE words
   input wire bd_lane_mk_debt;
-  input wire bd_mtx_slot_debt;
+  input wire bd_pcs_slot_req;
   input wire bd_pcs_msg_wait;
 
-  // filler IDLE words of the beat just sent
-  input wire [BD_MTX_FILLER_W-1:0] bd_mtx_ev_filler;
+  // word buffer fill, and the request that takes words in this cycle
+  input wire [BD_MTX_FIFO_AW:0] bd_mtx_fifo_fill;
+  input wire bd_mtx_fifo_req;
 
   // slot debt high enough to hold back credit slots
   output reg bd_mtx_slot_owed;
@@ -147,6 +149,43 @@ module bd_mtx_group (
   output reg [BD_MTX_EV_W-1:0] bd_mtx_ev_abort;
   output reg [BD_MTX_EV_BINS_W-1:0] bd_mtx_ev_bins;
   output reg [BD_MTX_PAID_W-1:0] bd_mtx_ev_debt_paid;
+
+  // Count the filler IDLE words and the slot beat that the beat former sends
+  // in this cycle, as it does. The debt logic takes them from these copies,
+  // because the copies in the beat former arrive too late for its long chain.
+  localparam integer WORDS = BD_WORDS_PER_BEAT;
+  localparam integer INDEX_W = BD_MTX_OFF_W - 1;
+  localparam integer FILL_W = BD_MTX_FIFO_AW + 1;
+  localparam integer SLOT_LEAD = BD_MTX_BLOCK_WORDS - 1 - BD_MTX_SLOT_WORD;
+  localparam [INDEX_W-1:0] SLOT_ROUND = SLOT_LEAD[INDEX_W-1:0];
+
+  reg slot_debt;
+  reg [BD_MTX_FILLER_W-1:0] filler_words;
+  reg [BD_MTX_FILLER_W-1:0] filler_c;
+  reg [INDEX_W-1:0] index;
+  integer q;
+
+  always @(*) begin
+    filler_c = {BD_MTX_FILLER_W{1'b0}};
+    index = {INDEX_W{1'b0}};
+    for (q = 0; q < WORDS; q = q + 1) begin
+      index = bd_pcs_slot_req ? q[INDEX_W-1:0] - ((q[INDEX_W-1:0] + SLOT_ROUND) >> BD_MTX_BLOCK_WORDS_LOG2) :
+          q[INDEX_W-1:0];
+      if (!(bd_pcs_slot_req && (q % BD_MTX_BLOCK_WORDS == BD_MTX_SLOT_WORD)) &&
+          !({{(FILL_W - INDEX_W) {1'b0}}, index} < bd_mtx_fifo_fill))
+        filler_c = filler_c + 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_debt    <= 1'b0;
+      filler_words <= {BD_MTX_FILLER_W{1'b0}};
+    end else begin
+      slot_debt    <= bd_mtx_fifo_req && bd_pcs_slot_req;
+      filler_words <= bd_mtx_fifo_req ? filler_c : {BD_MTX_FILLER_W{1'b0}};
+    end
+  end
 
   // Deficit idle count, marker and slot debt, IDLE word share count
   reg [BD_MTX_DIC_W-1:0] dic;
@@ -300,7 +339,7 @@ module bd_mtx_group (
   // The filler words of the beat just sent are counted first.
   wire [BD_MTX_DEBT_W:0] debt_all = {1'b0, debt_mk} + {1'b0, debt_slot};
   wire share_half = debt_all > {1'b0, BD_MTX_DEBT_SHARE};
-  wire [BD_MTX_SHARE_W-1:0] share_fill = share + bd_mtx_ev_filler[BD_MTX_SHARE_W-1:0];
+  wire [BD_MTX_SHARE_W-1:0] share_fill = share + filler_words[BD_MTX_SHARE_W-1:0];
   wire [BD_MTX_SHARE_W-1:0] share_lo1 = share_fill + 1'b1;
   wire [BD_MTX_SHARE_W-1:0] share_mid = share_fill + idles_lo_all;
   wire [BD_MTX_SHARE_W-1:0] share_hi1 = share_mid + 1'b1;
@@ -316,8 +355,8 @@ module bd_mtx_group (
 
   // Count the paying filler words. Words at share counts 3 pay one in four and
   // words at odd counts one in two, as for the words above.
-  wire [BD_MTX_FILLER_W-1:0] fill_quarter = bd_mtx_ev_filler + {{FILL_SHARE_PAD{1'b0}}, share};
-  wire [BD_MTX_FILLER_W-1:0] fill_half = bd_mtx_ev_filler + {{(BD_MTX_FILLER_W - 1) {1'b0}}, share[0]};
+  wire [BD_MTX_FILLER_W-1:0] fill_quarter = filler_words + {{FILL_SHARE_PAD{1'b0}}, share};
+  wire [BD_MTX_FILLER_W-1:0] fill_half = filler_words + {{(BD_MTX_FILLER_W - 1) {1'b0}}, share[0]};
   wire [BD_MTX_FILLER_W-1:0] share_fill_words = share_half ? (fill_half >> 1) : (fill_quarter >> 2);
 
   // Pay the debt for both values of the message wait, which leaves a PCS
@@ -328,7 +367,7 @@ module bd_mtx_group (
       wire waiting = w != 0;
       wire [BD_MTX_IDLE_W-1:0] offer_lo = waiting ? share_lo : idles_lo_all;
       wire [BD_MTX_IDLE_W-1:0] offer_hi = waiting ? share_hi : idles_hi_all;
-      wire [BD_MTX_FILLER_W-1:0] offer_fill = waiting ? share_fill_words : bd_mtx_ev_filler;
+      wire [BD_MTX_FILLER_W-1:0] offer_fill = waiting ? share_fill_words : filler_words;
 
       // Pay the offered IDLE words up to the debt, deleting words of the gaps first
       wire [BD_MTX_IDLE_W-1:0] paid_lo = (debt_all >= {{DEBT_PAD{1'b0}}, offer_lo}) ? offer_lo :
@@ -352,7 +391,7 @@ module bd_mtx_group (
       wire [BD_MTX_DEBT_W:0] mk_sum = {1'b0, debt_mk - {{MARK_PAD{1'b0}}, paid_mk}} +
           (bd_lane_mk_debt ? {1'b0, BD_MTX_DEBT_STEP} : {(BD_MTX_DEBT_W + 1) {1'b0}});
       wire [BD_MTX_DEBT_W:0] slot_sum = {1'b0, debt_slot - {{MARK_PAD{1'b0}}, paid_slot}} +
-          (bd_mtx_slot_debt ? {1'b0, BD_MTX_DEBT_SLOT} : {(BD_MTX_DEBT_W + 1) {1'b0}});
+          (slot_debt ? {1'b0, BD_MTX_DEBT_SLOT} : {(BD_MTX_DEBT_W + 1) {1'b0}});
       wire [BD_MTX_DEBT_W-1:0] debt_mk_n = mk_sum[BD_MTX_DEBT_W] ? BD_MTX_DEBT_MAX : mk_sum[BD_MTX_DEBT_W-1:0];
       wire [BD_MTX_DEBT_W-1:0] debt_slot_n = slot_sum[BD_MTX_DEBT_W] ? BD_MTX_DEBT_MAX :
           slot_sum[BD_MTX_DEBT_W-1:0];

@@ -137,7 +137,7 @@ module bd_mtx_in (
   wire abort_due = f_abort | bd_llr_abort;
   wire abort_ahead = bd_llr_abort ? buf_full : abort_wait;
   wire abort_block = abort_due & ~abort_ahead & f_in;
-  wire abort_go = abort_block & bd_mtx_space_ok & ~bd_llr_purge;
+  wire abort_go = abort_block & ~bd_llr_purge;
 
   // Beat or abort still to pass
   assign bd_mtx_in_busy = buf_full | f_abort | abort_wait;
@@ -164,7 +164,7 @@ module bd_mtx_in (
   assign {
     sel_replay, sel_seq, sel_tag, sel_ts, sel_class, sel_empty, sel_err, sel_eop, sel_sop, sel_data
   } = sel_beat;
-  wire    sel_valid = (buf_full | accept) & bd_mtx_space_ok & ~abort_block & ~bd_llr_purge;
+  wire    sel_valid = (buf_full | accept) & ~abort_block & ~bd_llr_purge;
 
   // Track link state and client frame position. Ready follows the link flag
   // of the cycle it opens, so beats wait upstream while the link is down. A
@@ -203,7 +203,7 @@ module bd_mtx_in (
       finish_open     <= 1'b0;
     end else begin
       buf_full        <= buf_full_next;
-      buf_link        <= push ? bd_llr_tx_link : buf_link;
+      buf_link        <= accept ? bd_llr_tx_link : buf_link;
       link_ok         <= link_next;
       client_in_frame <= client_in_frame_next & ~bd_llr_purge;
       finish_open     <= finish_open_next;
@@ -211,9 +211,9 @@ module bd_mtx_in (
     end
   end
 
-  // Buffer data needs no reset
+  // Take every accepted beat, because the copy is read only while the buffer is full
   always @(posedge clk) begin
-    if (push) buf_beat <= live_beat;
+    if (accept) buf_beat <= live_beat;
   end
 
   // Frame state
@@ -422,6 +422,11 @@ module bd_mtx_in (
     end
   end
 
+  // Apply the admission decision only at the registers. The stage works out
+  // its results as if the beat fits, because the room is known late in the
+  // cycle, and a beat that does not fit leaves the frame state as it was.
+  wire room = bd_mtx_space_ok;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       f_cnt                 <= {BD_MTX_SEG_CNT_W{1'b0}};
@@ -449,34 +454,35 @@ module bd_mtx_in (
       bd_mtx_in_ev_drop_s1  <= {BD_MTX_SEGS{1'b0}};
       bd_mtx_in_ev_abort_s1 <= {BD_MTX_SEGS{1'b0}};
     end else begin
-      f_cnt                 <= cnt_n;
-      f_in                  <= in_n & ~bd_llr_purge;
-      f_drop                <= drop_n & ~bd_llr_purge;
-      f_err                 <= err_n;
-      f_abort               <= abort_due & ~abort_go & ~(~abort_ahead & ~f_in) & ~bd_llr_purge;
-      abort_wait            <= abort_ahead & ~pop & ~bd_llr_purge;
-      bd_mtx_in_valid_s1    <= sel_valid | abort_go;
-      bd_mtx_in_use_s1      <= use_c;
-      bd_mtx_in_sop_s1      <= sop_c;
-      bd_mtx_in_end_s1      <= end_c;
-      bd_mtx_in_kind_s1     <= kind_c;
-      bd_mtx_in_bytes_s1    <= bytes_c;
-      bd_mtx_in_short_s1    <= short_c;
-      bd_mtx_in_k_s1        <= k_c;
-      bd_mtx_in_len_s1      <= len_c;
-      bd_mtx_in_class_s1    <= sel_class;
-      bd_mtx_in_seq_s1      <= sel_seq;
-      bd_mtx_in_replay_s1   <= sel_replay;
-      bd_mtx_in_ts_s1       <= sel_ts & sop_c;
-      bd_mtx_in_tag_s1      <= sel_tag;
-      bd_mtx_in_ev_err_s1   <= ev_err_c;
-      bd_mtx_in_ev_over_s1  <= ev_over_c;
-      bd_mtx_in_ev_drop_s1  <= ev_drop_c;
-      bd_mtx_in_ev_abort_s1 <= ev_abort_c;
+      f_cnt <= room ? cnt_n : f_cnt;
+      f_in <= (room ? in_n : f_in) & ~bd_llr_purge;
+      f_drop <= (room ? drop_n : drop_init) & ~bd_llr_purge;
+      f_err <= room ? err_n : f_err;
+      f_abort <= abort_due & ~(abort_go & room) & ~(~abort_ahead & ~f_in) & ~bd_llr_purge;
+      abort_wait <= abort_ahead & ~pop & ~bd_llr_purge;
+      bd_mtx_in_valid_s1 <= room & (sel_valid | abort_go);
+      bd_mtx_in_use_s1 <= use_c & {BD_MTX_SEGS{room}};
+      bd_mtx_in_sop_s1 <= sop_c & {BD_MTX_SEGS{room}};
+      bd_mtx_in_end_s1 <= end_c & {BD_MTX_SEGS{room}};
+      bd_mtx_in_kind_s1 <= kind_c & {(BD_MTX_SEGS * BD_MTX_KIND_W) {room}};
+      bd_mtx_in_bytes_s1 <= bytes_c & {(BD_MTX_SEGS * BD_MTX_BYTES_W) {room}};
+      bd_mtx_in_short_s1 <= short_c & {BD_MTX_SEGS{room}};
+      bd_mtx_in_k_s1 <= k_c & {(BD_MTX_SEGS * BD_MTX_K_W) {room}};
+      bd_mtx_in_len_s1 <= len_c & {BD_MTX_LENS_W{room}};
+      bd_mtx_in_class_s1 <= sel_class;
+      bd_mtx_in_seq_s1 <= sel_seq;
+      bd_mtx_in_replay_s1 <= sel_replay;
+      bd_mtx_in_ts_s1 <= sel_ts & sop_c & {BD_MTX_SEGS{room}};
+      bd_mtx_in_tag_s1 <= sel_tag;
+      bd_mtx_in_ev_err_s1 <= ev_err_c & {BD_MTX_SEGS{room}};
+      bd_mtx_in_ev_over_s1 <= ev_over_c & {BD_MTX_SEGS{room}};
+      bd_mtx_in_ev_drop_s1 <= ev_drop_c & {BD_MTX_SEGS{room}};
+      bd_mtx_in_ev_abort_s1 <= ev_abort_c & {BD_MTX_SEGS{room}};
     end
   end
 
-  // Beat data needs no reset
+  // Register the beat data whether or not it fits. It is used only with a valid
+  // beat, and a select by the room would put the late decision on every bit.
   always @(posedge clk) begin
     bd_mtx_in_data_s1 <= data_c;
   end

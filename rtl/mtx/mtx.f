@@ -5,6 +5,7 @@ rtl/mtx/bd_mtx_in.v
 rtl/mtx/bd_mtx_admit.v
 rtl/mtx/bd_mtx_crc.v
 rtl/mtx/bd_mtx_group.v
+rtl/mtx/bd_mtx_head.v
 rtl/mtx/bd_mtx_place.v
 rtl/mtx/bd_mtx_place_low.v
 rtl/mtx/bd_mtx_place_mid.v
