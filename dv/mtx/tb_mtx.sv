@@ -394,7 +394,7 @@ module tb_mtx;
   // Log the debt and the message wait where they change
   reg [8:0] debt_logged = 9'd0;
   reg wait_logged = 1'b0;
-  wire [8:0] debt_now = {1'b0, dut.u_group.debt_mk} + {1'b0, dut.u_group.debt_slot};
+  wire [8:0] debt_now = {1'b0, dut.u_head.u_group.debt_mk} + {1'b0, dut.u_head.u_group.debt_slot};
   always @(posedge clk) begin
     if (rst_n && debt_now != debt_logged) $fwrite(fd, "D %0d %0d\n", cycle, debt_now);
     if (rst_n && bd_pcs_msg_wait != wait_logged) $fwrite(fd, "Q %0d %0d\n", cycle, bd_pcs_msg_wait);
