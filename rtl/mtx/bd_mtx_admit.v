@@ -59,11 +59,7 @@ module bd_mtx_admit (
   // verilator lint_on UNUSEDPARAM
 
   localparam integer SEGS = BD_MTX_SEGS;
-  localparam integer INDEX_W = BD_MTX_OFF_W - 1;
-  localparam integer FILL_PAD = BD_MTX_FIFO_AW + 1 - INDEX_W;
   localparam integer SLOT_DATA = BD_WORDS_PER_BEAT - BD_BLOCKS_PER_BEAT;
-  localparam [INDEX_W-1:0] NEED_FULL = BD_WORDS_PER_BEAT[INDEX_W-1:0];
-  localparam [INDEX_W-1:0] NEED_SLOT = SLOT_DATA[INDEX_W-1:0];
 
   // Words a beat can add for each frame edge: a start word, an end word and
   // two idles, and six pad words for a short frame
@@ -222,8 +218,6 @@ module bd_mtx_admit (
   reg [BD_MTX_OFF_W-1:0] slot_left;
   reg [BD_MTX_OFF_W-1:0] notice_room;
   wire [BD_MTX_OFF_W-1:0] request_room = (slot_left > SLOT_CAP) ? SLOT_CAP : slot_left;
-  wire [BD_MTX_OFF_W-1:0] slot_room = bd_pcs_slot_req ? request_room :
-      (notice_room & {BD_MTX_OFF_W{bd_pcs_slot_notice}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) slot_left <= SLOT_ROOM_FULL;
@@ -239,14 +233,6 @@ module bd_mtx_admit (
     else if (notice_room < SLOT_CAP) notice_room <= notice_room + SLOT_RAMP;
   end
 
-  // Words the line takes from the buffer in this cycle. The word buffer works
-  // out the same count for its own pointers, and it is repeated here so that
-  // the slot request reaches the admission decision without leaving this block.
-  wire [INDEX_W-1:0] need = bd_pcs_slot_req ? NEED_SLOT : NEED_FULL;
-  wire [INDEX_W-1:0] taken = ({{FILL_PAD{1'b0}}, need} <= bd_mtx_fifo_fill) ? need :
-      bd_mtx_fifo_fill[INDEX_W-1:0];
-  wire [BD_MTX_OFF_W-1:0] popped = bd_mtx_fifo_req ? {1'b0, taken} : {BD_MTX_OFF_W{1'b0}};
-
   // Admit a beat only when its worst case fits behind the words in flight.
   // The beat in the count stage enters with a bound on its words, so that no
   // count logic sits in front of the admission decision. The words that the
@@ -257,15 +243,37 @@ module bd_mtx_admit (
   // flight adds to the TX latency. With the full room, a START that waited
   // behind a full buffer through a marker beat reached the lanes after 25
   // cycles, and sixteen words less let runs of short frames drain it.
-  localparam integer FLIGHT_W = BD_MTX_FIFO_AW + 2;
-  localparam integer FLIGHT_PAD = FLIGHT_W - BD_MTX_OFF_W;
+  localparam integer SUM_W = BD_MTX_FIFO_AW + 2;
+  localparam integer OFF_PAD = SUM_W - BD_MTX_OFF_W;
   localparam integer LATENCY_ROOM = 8;
   localparam integer SPACE = BD_MTX_FIFO_DEPTH - BD_MTX_LIST_MAX - LATENCY_ROOM;
-  wire [FLIGHT_W-1:0] in_flight = {1'b0, bd_mtx_fifo_fill} + {{FLIGHT_PAD{1'b0}}, group_bound} +
-                         {{FLIGHT_PAD{1'b0}}, bd_mtx_group_total_s2} + {{FLIGHT_PAD{1'b0}}, bd_mtx_merge_count_s3} -
-                         {{FLIGHT_PAD{1'b0}}, popped};
-  wire [FLIGHT_W-1:0] space_left = SPACE[FLIGHT_W-1:0] - {{FLIGHT_PAD{1'b0}}, slot_room};
-  assign bd_mtx_space_ok = (in_flight <= space_left);
+  localparam [SUM_W-1:0] LIMIT = SPACE[SUM_W-1:0];
+  localparam integer SPACE_FULL = SPACE + BD_WORDS_PER_BEAT;
+  localparam integer SPACE_SLOT = SPACE + SLOT_DATA;
+  localparam [SUM_W-1:0] LIMIT_FULL = SPACE_FULL[SUM_W-1:0];
+  localparam [SUM_W-1:0] LIMIT_SLOT = SPACE_SLOT[SUM_W-1:0];
+
+  // The line takes up to sixteen words, twelve with a slot request, and the
+  // fill minus that count must fit. The test is split into one on the other
+  // words alone and one on the fill with the words the line can take added to
+  // the limit, and it is worked out for both values of the slot request. The
+  // fill, the counts and the request all arrive late in the cycle, and this
+  // form puts the fill into a single sum with no saturating subtract before it.
+  wire [SUM_W-1:0] bound = {{OFF_PAD{1'b0}}, group_bound};
+  wire [SUM_W-1:0] total = {{OFF_PAD{1'b0}}, bd_mtx_group_total_s2};
+  wire [SUM_W-1:0] count = {{OFF_PAD{1'b0}}, bd_mtx_merge_count_s3};
+  wire [SUM_W-1:0] fill = {1'b0, bd_mtx_fifo_fill};
+  wire [SUM_W-1:0] room_full = {{OFF_PAD{1'b0}}, notice_room & {BD_MTX_OFF_W{bd_pcs_slot_notice}}};
+  wire [SUM_W-1:0] room_slot = {{OFF_PAD{1'b0}}, request_room};
+
+  // Write each sum out whole, so that every one becomes a single adder tree
+  wire [SUM_W-1:0] others_full = bound + total + count + room_full;
+  wire [SUM_W-1:0] others_slot = bound + total + count + room_slot;
+  wire [SUM_W-1:0] all_full = fill + bound + total + count + room_full;
+  wire [SUM_W-1:0] all_slot = fill + bound + total + count + room_slot;
+  wire fits_full = bd_mtx_fifo_req ? (others_full <= LIMIT) && (all_full <= LIMIT_FULL) : (all_full <= LIMIT);
+  wire fits_slot = bd_mtx_fifo_req ? (others_slot <= LIMIT) && (all_slot <= LIMIT_SLOT) : (all_slot <= LIMIT);
+  assign bd_mtx_space_ok = bd_pcs_slot_req ? fits_slot : fits_full;
 
   // Flag that no beat or word is left in any stage
   always @(posedge clk or negedge rst_n) begin
