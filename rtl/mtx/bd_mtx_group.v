@@ -23,13 +23,10 @@ module bd_mtx_group (
     bd_mtx_in_ev_drop_s1,
     bd_mtx_in_ev_abort_s1,
     bd_lane_mk_debt,
-    bd_mtx_slot_debt,
     bd_pcs_slot_req,
-    bd_pcs_slot_notice,
     bd_pcs_msg_wait,
-    bd_mtx_ev_filler,
-    bd_mtx_group_bound,
-    bd_mtx_slot_room,
+    bd_mtx_fifo_fill,
+    bd_mtx_fifo_req,
     bd_mtx_slot_owed,
     bd_mtx_group_valid_s2,
     bd_mtx_group_data_s2,
@@ -84,16 +81,6 @@ module bd_mtx_group (
   localparam integer EV_PAD = BD_MTX_EV_W - 1;
   localparam integer FIX_PAD = BD_MTX_OFF_W - BD_MTX_FPOS_W + BD_MTX_FIX_BYTE_W;
 
-  // Words a beat can add for each frame edge: a start word, an end word and
-  // two idles, and six pad words for a short frame
-  localparam [BD_MTX_OFF_W-1:0] BOUND_START = 1;
-  localparam [BD_MTX_OFF_W-1:0] BOUND_END = 3;
-  localparam [BD_MTX_OFF_W-1:0] BOUND_SHORT = 6;
-
-  // SLOT words of a NACK, and of one slot beat
-  localparam [BD_MTX_OFF_W-1:0] SLOT_ROOM_FULL = BD_NACK_COPIES[BD_MTX_OFF_W-1:0];
-  localparam [BD_MTX_OFF_W-1:0] SLOT_BEAT_WORDS = BD_BLOCKS_PER_BEAT[BD_MTX_OFF_W-1:0];
-
   input wire clk;
   input wire rst_n;
 
@@ -118,23 +105,14 @@ module bd_mtx_group (
   input wire [SEGS-1:0] bd_mtx_in_ev_drop_s1;
   input wire [SEGS-1:0] bd_mtx_in_ev_abort_s1;
 
-  // marker and slot debt, slot request and its notice, and messages waiting
-  // for IDLE words
+  // marker debt, slot request, and messages waiting for IDLE words
   input wire bd_lane_mk_debt;
-  input wire bd_mtx_slot_debt;
   input wire bd_pcs_slot_req;
-  input wire bd_pcs_slot_notice;
   input wire bd_pcs_msg_wait;
 
-  // filler IDLE words of the beat just sent
-  input wire [BD_MTX_FILLER_W-1:0] bd_mtx_ev_filler;
-
-  // most words the beat in this stage can take, for admission
-  output wire [BD_MTX_OFF_W-1:0] bd_mtx_group_bound;
-
-  // SLOT words the slot request can still place, or will place after its
-  // notice, for admission
-  output wire [BD_MTX_OFF_W-1:0] bd_mtx_slot_room;
+  // word buffer fill, and the request that takes words in this cycle
+  input wire [BD_MTX_FIFO_AW:0] bd_mtx_fifo_fill;
+  input wire bd_mtx_fifo_req;
 
   // slot debt high enough to hold back credit slots
   output reg bd_mtx_slot_owed;
@@ -171,6 +149,43 @@ module bd_mtx_group (
   output reg [BD_MTX_EV_W-1:0] bd_mtx_ev_abort;
   output reg [BD_MTX_EV_BINS_W-1:0] bd_mtx_ev_bins;
   output reg [BD_MTX_PAID_W-1:0] bd_mtx_ev_debt_paid;
+
+  // Count the filler IDLE words and the slot beat that the beat former sends
+  // in this cycle, as it does. The debt logic takes them from these copies,
+  // because the copies in the beat former arrive too late for its long chain.
+  localparam integer WORDS = BD_WORDS_PER_BEAT;
+  localparam integer INDEX_W = BD_MTX_OFF_W - 1;
+  localparam integer FILL_W = BD_MTX_FIFO_AW + 1;
+  localparam integer SLOT_LEAD = BD_MTX_BLOCK_WORDS - 1 - BD_MTX_SLOT_WORD;
+  localparam [INDEX_W-1:0] SLOT_ROUND = SLOT_LEAD[INDEX_W-1:0];
+
+  reg slot_debt;
+  reg [BD_MTX_FILLER_W-1:0] filler_words;
+  reg [BD_MTX_FILLER_W-1:0] filler_c;
+  reg [INDEX_W-1:0] index;
+  integer q;
+
+  always @(*) begin
+    filler_c = {BD_MTX_FILLER_W{1'b0}};
+    index = {INDEX_W{1'b0}};
+    for (q = 0; q < WORDS; q = q + 1) begin
+      index = bd_pcs_slot_req ? q[INDEX_W-1:0] - ((q[INDEX_W-1:0] + SLOT_ROUND) >> BD_MTX_BLOCK_WORDS_LOG2) :
+          q[INDEX_W-1:0];
+      if (!(bd_pcs_slot_req && (q % BD_MTX_BLOCK_WORDS == BD_MTX_SLOT_WORD)) &&
+          !({{(FILL_W - INDEX_W) {1'b0}}, index} < bd_mtx_fifo_fill))
+        filler_c = filler_c + 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_debt    <= 1'b0;
+      filler_words <= {BD_MTX_FILLER_W{1'b0}};
+    end else begin
+      slot_debt    <= bd_mtx_fifo_req && bd_pcs_slot_req;
+      filler_words <= bd_mtx_fifo_req ? filler_c : {BD_MTX_FILLER_W{1'b0}};
+    end
+  end
 
   // Deficit idle count, marker and slot debt, IDLE word share count
   reg [BD_MTX_DIC_W-1:0] dic;
@@ -275,58 +290,6 @@ module bd_mtx_group (
     end
   end
 
-  // Bound the words of the beat without counting them: two words a segment
-  // plus the edge words. A beat has at most two of each edge.
-  wire [SEGS-1:0] short_end = end_c & bd_mtx_in_short_s1;
-  wire [1:0] starts = {
-    (first_c & (first_c - {{(SEGS - 1) {1'b0}}, 1'b1})) != {SEGS{1'b0}}, first_c != {SEGS{1'b0}}
-  };
-  wire [1:0] ends = {
-    (end_c & (end_c - {{(SEGS - 1) {1'b0}}, 1'b1})) != {SEGS{1'b0}}, end_c != {SEGS{1'b0}}
-  };
-  wire [1:0] shorts = {
-    (short_end & (short_end - {{(SEGS - 1) {1'b0}}, 1'b1})) != {SEGS{1'b0}},
-    short_end != {SEGS{1'b0}}
-  };
-  assign bd_mtx_group_bound = !bd_mtx_in_valid_s1 ? {BD_MTX_OFF_W{1'b0}} :
-      BD_WORDS_PER_BEAT[BD_MTX_OFF_W-1:0] +
-      (BOUND_START & {BD_MTX_OFF_W{starts[0]}}) + (BOUND_START & {BD_MTX_OFF_W{starts[1]}}) +
-      (BOUND_END & {BD_MTX_OFF_W{ends[0]}}) + (BOUND_END & {BD_MTX_OFF_W{ends[1]}}) +
-      (BOUND_SHORT & {BD_MTX_OFF_W{shorts[0]}}) + (BOUND_SHORT & {BD_MTX_OFF_W{shorts[1]}});
-
-  // Reserve the SLOT words of a NACK against the admission room. A NACK holds
-  // the request through eight slot beats, each of which takes four words less
-  // from the buffer, so a frame admitted at the full room would wait longer.
-  // Only the slot beats ahead of a frame's START delay it, and at most six of
-  // them pass before a START admitted at the full room leaves, so no more than
-  // 24 words are held back. The reservation rises by four words in each cycle
-  // of the notice that the PCS gives before the request. Holding back more, or
-  // all of it at once, left the word buffer too short to cover the three stages
-  // in front of it, so it sent filler IDLE words while the client's frames
-  // waited upstream. The MAC cannot tell a NACK from a one-beat request, so
-  // every request reserves its words, less four a cycle after each slot beat.
-  localparam [BD_MTX_OFF_W-1:0] SLOT_RAMP = BD_MTX_SLOT_RAMP[BD_MTX_OFF_W-1:0];
-  localparam [BD_MTX_OFF_W-1:0] SLOT_CAP = BD_MTX_SLOT_CAP[BD_MTX_OFF_W-1:0];
-  reg  [BD_MTX_OFF_W-1:0] slot_left;
-  reg  [BD_MTX_OFF_W-1:0] notice_room;
-  wire [BD_MTX_OFF_W-1:0] request_room = (slot_left > SLOT_CAP) ? SLOT_CAP : slot_left;
-  assign bd_mtx_slot_room = bd_pcs_slot_req ? request_room :
-      (notice_room & {BD_MTX_OFF_W{bd_pcs_slot_notice}});
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) slot_left <= SLOT_ROOM_FULL;
-    else if (!bd_pcs_slot_req) slot_left <= SLOT_ROOM_FULL;
-    else if (bd_mtx_slot_debt && (slot_left != {BD_MTX_OFF_W{1'b0}}))
-      slot_left <= slot_left - SLOT_BEAT_WORDS;
-  end
-
-  // Raise the notice reservation step by step up to the cap
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) notice_room <= SLOT_RAMP;
-    else if (!bd_pcs_slot_notice) notice_room <= SLOT_RAMP;
-    else if (notice_room < SLOT_CAP) notice_room <= notice_room + SLOT_RAMP;
-  end
-
   // Pick the two frame ends of the beat. The client bus carries at most two
   // ends a beat, and a cut frame ends in place of its own end mark, so the
   // lowest and the remaining end are all there is.
@@ -376,7 +339,7 @@ module bd_mtx_group (
   // The filler words of the beat just sent are counted first.
   wire [BD_MTX_DEBT_W:0] debt_all = {1'b0, debt_mk} + {1'b0, debt_slot};
   wire share_half = debt_all > {1'b0, BD_MTX_DEBT_SHARE};
-  wire [BD_MTX_SHARE_W-1:0] share_fill = share + bd_mtx_ev_filler[BD_MTX_SHARE_W-1:0];
+  wire [BD_MTX_SHARE_W-1:0] share_fill = share + filler_words[BD_MTX_SHARE_W-1:0];
   wire [BD_MTX_SHARE_W-1:0] share_lo1 = share_fill + 1'b1;
   wire [BD_MTX_SHARE_W-1:0] share_mid = share_fill + idles_lo_all;
   wire [BD_MTX_SHARE_W-1:0] share_hi1 = share_mid + 1'b1;
@@ -392,8 +355,8 @@ module bd_mtx_group (
 
   // Count the paying filler words. Words at share counts 3 pay one in four and
   // words at odd counts one in two, as for the words above.
-  wire [BD_MTX_FILLER_W-1:0] fill_quarter = bd_mtx_ev_filler + {{FILL_SHARE_PAD{1'b0}}, share};
-  wire [BD_MTX_FILLER_W-1:0] fill_half = bd_mtx_ev_filler + {{(BD_MTX_FILLER_W - 1) {1'b0}}, share[0]};
+  wire [BD_MTX_FILLER_W-1:0] fill_quarter = filler_words + {{FILL_SHARE_PAD{1'b0}}, share};
+  wire [BD_MTX_FILLER_W-1:0] fill_half = filler_words + {{(BD_MTX_FILLER_W - 1) {1'b0}}, share[0]};
   wire [BD_MTX_FILLER_W-1:0] share_fill_words = share_half ? (fill_half >> 1) : (fill_quarter >> 2);
 
   // Pay the debt for both values of the message wait, which leaves a PCS
@@ -404,7 +367,7 @@ module bd_mtx_group (
       wire waiting = w != 0;
       wire [BD_MTX_IDLE_W-1:0] offer_lo = waiting ? share_lo : idles_lo_all;
       wire [BD_MTX_IDLE_W-1:0] offer_hi = waiting ? share_hi : idles_hi_all;
-      wire [BD_MTX_FILLER_W-1:0] offer_fill = waiting ? share_fill_words : bd_mtx_ev_filler;
+      wire [BD_MTX_FILLER_W-1:0] offer_fill = waiting ? share_fill_words : filler_words;
 
       // Pay the offered IDLE words up to the debt, deleting words of the gaps first
       wire [BD_MTX_IDLE_W-1:0] paid_lo = (debt_all >= {{DEBT_PAD{1'b0}}, offer_lo}) ? offer_lo :
@@ -428,7 +391,7 @@ module bd_mtx_group (
       wire [BD_MTX_DEBT_W:0] mk_sum = {1'b0, debt_mk - {{MARK_PAD{1'b0}}, paid_mk}} +
           (bd_lane_mk_debt ? {1'b0, BD_MTX_DEBT_STEP} : {(BD_MTX_DEBT_W + 1) {1'b0}});
       wire [BD_MTX_DEBT_W:0] slot_sum = {1'b0, debt_slot - {{MARK_PAD{1'b0}}, paid_slot}} +
-          (bd_mtx_slot_debt ? {1'b0, BD_MTX_DEBT_SLOT} : {(BD_MTX_DEBT_W + 1) {1'b0}});
+          (slot_debt ? {1'b0, BD_MTX_DEBT_SLOT} : {(BD_MTX_DEBT_W + 1) {1'b0}});
       wire [BD_MTX_DEBT_W-1:0] debt_mk_n = mk_sum[BD_MTX_DEBT_W] ? BD_MTX_DEBT_MAX : mk_sum[BD_MTX_DEBT_W-1:0];
       wire [BD_MTX_DEBT_W-1:0] debt_slot_n = slot_sum[BD_MTX_DEBT_W] ? BD_MTX_DEBT_MAX :
           slot_sum[BD_MTX_DEBT_W-1:0];
