@@ -98,16 +98,16 @@ bind bd_mrx bd_mrx_checker u_checker (
     .bd_cdc_verdict_valid(bd_cdc_verdict_valid),
     .verdict_fill        (u_delin.u_verdict.verdict_fill),
     .delin_count         (bd_mrx_delin_count),
-    .fifo_fill           (u_fifo.fill),
-    .fifo_cut            (u_fifo.cut),
-    .fifo_cut_open       (u_fifo.cut_open),
-    .fifo_ptrs_agree     (u_fifo.wr_ptr == u_fifo.rd_ptr + u_fifo.fill[5:0]),
-    .fifo_carry_refused  (u_fifo.carry_refused),
-    .fifo_carried_drop   (u_fifo.carried_drop),
-    .fifo_ts_full        (u_fifo.ts_room == 7'd0),
-    .fifo_carry_miss     (u_fifo.carried & ~u_fifo.carry_drop & ~u_fifo.fits[0] &
-                          u_fifo.bd_mrx_delin_seg[BD_MRX_SE_SOP] &
-                          u_fifo.bd_mrx_delin_seg[BD_MRX_SE_TS]),
+    .fifo_fill           (u_fifo.u_ctrl.fill),
+    .fifo_cut            (u_fifo.u_ctrl.cut),
+    .fifo_cut_open       (u_fifo.u_ctrl.cut_open),
+    .fifo_ptrs_agree     (u_fifo.u_ctrl.wr_ptr == u_fifo.u_ctrl.rd_ptr + u_fifo.u_ctrl.fill[5:0]),
+    .fifo_carry_refused  (u_fifo.u_ctrl.carry_refused),
+    .fifo_carried_drop   (u_fifo.u_ctrl.carried_drop),
+    .fifo_ts_full        (u_fifo.u_ctrl.ts_room == 7'd0),
+    .fifo_carry_miss     (u_fifo.u_ctrl.carried & ~u_fifo.u_ctrl.carry_drop &
+                          ~u_fifo.u_ctrl.fits[0] & u_fifo.u_ctrl.in_seg[BD_MRX_SE_SOP] &
+                          u_fifo.u_ctrl.in_seg[BD_MRX_SE_TS]),
     .ts_fill             (u_ts.fill),
     .ts_pop              (bd_mrx_ts_pop),
     .rx_valid            (rx_valid),

@@ -110,43 +110,6 @@ module bd_mrx (
   output wire bd_mrx_ev_verdict_bad;
   output wire bd_mrx_ev_overflow;
 
-  // Hold bypass beats until their codeword's verdict has crossed, less the cycle that
-  // delineation takes before it applies the verdict. A beat that follows a held beat is held as
-  // well, so a mode switch never reorders the stream.
-  localparam integer HOLD_DEPTH = BD_MRX_BYP_DELAY - 1;
-  reg [HOLD_DEPTH-1:0] hold_valid;
-  reg [BD_MRX_HOLD_W-1:0] hold_beat[0:HOLD_DEPTH-1];
-  reg [BD_TIME_W-1:0] hold_time[0:HOLD_DEPTH-1];
-  localparam integer AT_CTRL = BD_WORDS_W;
-  localparam integer AT_POISON = AT_CTRL + BD_WORDS_PER_BEAT;
-  localparam integer AT_FIRST = AT_POISON + BD_BLOCKS_PER_BEAT;
-  localparam integer AT_BYP = AT_FIRST + 1;
-  localparam integer AT_AGE = AT_BYP + 1;
-  wire [BD_MRX_HOLD_W-1:0] in_beat = {
-    bd_cdc_age, bd_cdc_byp, bd_cdc_first, bd_cdc_poison, bd_cdc_ctrl, bd_cdc_words
-  };
-  wire hold_in = bd_cdc_valid & (bd_cdc_byp | (|hold_valid));
-  wire hold_out = hold_valid[HOLD_DEPTH-1];
-  wire [BD_MRX_HOLD_W-1:0] beat_s0 = hold_out ? hold_beat[HOLD_DEPTH-1] : in_beat;
-  wire valid_s0 = hold_out | (bd_cdc_valid & ~hold_in);
-  wire [BD_TIME_W-1:0] time_s0 = hold_out ? hold_time[HOLD_DEPTH-1] : time_now;
-  integer h;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) hold_valid <= {HOLD_DEPTH{1'b0}};
-    else hold_valid <= {hold_valid[HOLD_DEPTH-2:0], hold_in};
-  end
-
-  // Held beats keep their arrival time for the stamp, and need no reset
-  always @(posedge clk) begin
-    hold_beat[0] <= in_beat;
-    hold_time[0] <= time_now;
-    for (h = 1; h < HOLD_DEPTH; h = h + 1) begin
-      hold_beat[h] <= hold_beat[h-1];
-      hold_time[h] <= hold_time[h-1];
-    end
-  end
-
   // Delineation
   wire [BD_MRX_SE_W*BD_MRX_BEAT_SEGS-1:0] bd_mrx_delin_seg;
   wire [BD_MRX_COUNT_W-1:0] bd_mrx_delin_count;
@@ -164,13 +127,13 @@ module bd_mrx (
   bd_mrx_delin u_delin (
       .clk                      (clk),
       .rst_n                    (rst_n),
-      .bd_cdc_valid             (valid_s0),
-      .bd_cdc_words             (beat_s0[0+:BD_WORDS_W]),
-      .bd_cdc_ctrl              (beat_s0[AT_CTRL+:BD_WORDS_PER_BEAT]),
-      .bd_cdc_poison            (beat_s0[AT_POISON+:BD_BLOCKS_PER_BEAT]),
-      .bd_cdc_first             (beat_s0[AT_FIRST]),
-      .bd_cdc_byp               (beat_s0[AT_BYP]),
-      .bd_cdc_age               (beat_s0[AT_AGE+:BD_BLOCKS_PER_BEAT*BD_MRX_AGE_W]),
+      .bd_cdc_valid             (bd_cdc_valid),
+      .bd_cdc_words             (bd_cdc_words),
+      .bd_cdc_ctrl              (bd_cdc_ctrl),
+      .bd_cdc_poison            (bd_cdc_poison),
+      .bd_cdc_first             (bd_cdc_first),
+      .bd_cdc_byp               (bd_cdc_byp),
+      .bd_cdc_age               (bd_cdc_age),
       .bd_cdc_verdict_valid     (bd_cdc_verdict_valid),
       .bd_cdc_verdict_bad       (bd_cdc_verdict_bad),
       .bd_mrx_delin_seg         (bd_mrx_delin_seg),
@@ -181,7 +144,7 @@ module bd_mrx (
       .bd_mrx_delin_pend        (bd_mrx_delin_pend),
       .bd_mrx_delin_carry_ts    (bd_mrx_delin_carry_ts),
       .bd_mrx_delin_pend_start  (bd_mrx_delin_pend_start),
-      .time_now                 (time_s0),
+      .time_now                 (time_now),
       .bd_mrx_delin_sof_s1      (bd_mrx_delin_sof_s1),
       .bd_mrx_delin_sof_time_s1 (bd_mrx_delin_sof_time_s1),
       .bd_mrx_delin_sof_age_s1  (bd_mrx_delin_sof_age_s1),
@@ -199,7 +162,6 @@ module bd_mrx (
   wire                               bd_mrx_fifo_valid_s2;
   wire [BD_MRX_SE_W*BD_MRX_SEGS-1:0] bd_mrx_fifo_seg_s2;
   wire [          BD_MRX_STAMPS-1:0] bd_mrx_fifo_ts_keep_s1;
-  wire [           BD_MRX_FIFO_AW:0] bd_mrx_fifo_starts;
 
   bd_mrx_fifo u_fifo (
       .clk                      (clk),
@@ -211,41 +173,13 @@ module bd_mrx (
       .bd_mrx_delin_tail_open   (bd_mrx_delin_tail_open),
       .bd_mrx_delin_pend        (bd_mrx_delin_pend),
       .bd_mrx_delin_carry_ts    (bd_mrx_delin_carry_ts),
+      .bd_mrx_delin_pend_start  (bd_mrx_delin_pend_start),
       .bd_mrx_fifo_valid_s2     (bd_mrx_fifo_valid_s2),
       .bd_mrx_fifo_seg_s2       (bd_mrx_fifo_seg_s2),
       .bd_mrx_fifo_ts_keep_s1   (bd_mrx_fifo_ts_keep_s1),
-      .bd_mrx_fifo_starts       (bd_mrx_fifo_starts),
+      .bd_mrx_held_starts       (bd_mrx_held_starts),
       .bd_mrx_ev_overflow       (bd_mrx_ev_overflow)
   );
-
-  // Count the starts of the two beats in the FCS stages, so that the retry unit can tell which
-  // starts were on the line ahead of a message
-  reg [1:0] starts_s2;
-  reg [1:0] starts_s3;
-  reg [1:0] starts_s4;
-  integer k;
-
-  always @(*) begin
-    starts_s2 = 2'd0;
-    for (k = 0; k < BD_MRX_SEGS; k = k + 1) begin
-      if (bd_mrx_fifo_valid_s2 && bd_mrx_fifo_seg_s2[BD_MRX_SE_W*k+BD_MRX_SE_SOP])
-        starts_s2 = starts_s2 + 2'd1;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      starts_s3 <= 2'd0;
-      starts_s4 <= 2'd0;
-    end else begin
-      starts_s3 <= starts_s2;
-      starts_s4 <= starts_s3;
-    end
-  end
-
-  assign bd_mrx_held_starts = {{(BD_MRX_HELD_W - BD_MRX_FIFO_AW - 1) {1'b0}}, bd_mrx_fifo_starts} +
-      {{(BD_MRX_HELD_W - 2) {1'b0}}, starts_s3} + {{(BD_MRX_HELD_W - 2) {1'b0}}, starts_s4} +
-      {{(BD_MRX_HELD_W - 1) {1'b0}}, bd_mrx_delin_pend_start};
 
   // Time stamps
   wire [BD_MRX_STAMPS-1:0] bd_mrx_ts_pop;

@@ -70,7 +70,7 @@ module bd_mrx_delin (
   output wire bd_mrx_delin_pend;
   output wire bd_mrx_delin_carry_ts;
 
-  // the half segment kept for the next beat holds a frame start
+  // the half segment kept for the next beat holds a frame start, given a cycle ahead
   output wire bd_mrx_delin_pend_start;
   input wire [BD_TIME_W-1:0] time_now;
 
@@ -125,38 +125,69 @@ module bd_mrx_delin (
   localparam [BYTES_W-1:0] WORD_BYTES = BD_MRX_WORD_BYTES[BYTES_W-1:0];
   localparam [CNT_W:0] MIN_HALVES = BD_MRX_MIN_HALVES[CNT_W:0];
 
-  integer                       w;
-  integer                       s;
-  integer                       step;
+  integer                    w;
+  integer                    s;
+  integer                    step;
+
+  // Hold bypass beats for their verdicts
+  wire                       hold_valid;
+  wire    [  BD_WORDS_W-1:0] hold_words;
+  wire    [       WORDS-1:0] hold_ctrl;
+  wire    [      BLOCKS-1:0] hold_poison;
+  wire                       hold_first;
+  wire                       hold_byp;
+  wire    [BLOCKS*AGE_W-1:0] hold_age;
+  wire    [   BD_TIME_W-1:0] hold_time;
+
+  bd_mrx_hold u_hold (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .bd_cdc_valid      (bd_cdc_valid),
+      .bd_cdc_words      (bd_cdc_words),
+      .bd_cdc_ctrl       (bd_cdc_ctrl),
+      .bd_cdc_poison     (bd_cdc_poison),
+      .bd_cdc_first      (bd_cdc_first),
+      .bd_cdc_byp        (bd_cdc_byp),
+      .bd_cdc_age        (bd_cdc_age),
+      .time_now          (time_now),
+      .bd_mrx_hold_valid (hold_valid),
+      .bd_mrx_hold_words (hold_words),
+      .bd_mrx_hold_ctrl  (hold_ctrl),
+      .bd_mrx_hold_poison(hold_poison),
+      .bd_mrx_hold_first (hold_first),
+      .bd_mrx_hold_byp   (hold_byp),
+      .bd_mrx_hold_age   (hold_age),
+      .bd_mrx_hold_time  (hold_time)
+  );
 
   // Classify every word of the beat
-  wire                          valid_s1;
-  wire                          first_s1;
-  wire                          byp_s1;
-  wire    [          WORDS-1:0] start_s1;
-  wire    [          WORDS-1:0] end_s1;
-  wire    [          WORDS-1:0] half_s1;
-  wire    [          WORDS-1:0] msg_first_s1;
-  wire    [BD_MRX_EV_MSG_W-1:0] msg_drop_s1;
-  wire                          ack_valid_s1;
-  wire    [       BD_SEQ_W-1:0] ack_s1;
-  wire    [     ST_W*WORDS-1:0] status_s1;
-  wire    [  BYTES_W*WORDS-1:0] bytes_s1;
-  wire    [   HALF_W*WORDS-1:0] data_s1;
-  wire    [     FA_W*WORDS-1:0] fields_s1;
-  wire    [      BD_TIME_W-1:0] time_s1;
+  wire                       valid_s1;
+  wire                       first_s1;
+  wire                       byp_s1;
+  wire [          WORDS-1:0] start_s1;
+  wire [          WORDS-1:0] end_s1;
+  wire [          WORDS-1:0] half_s1;
+  wire [          WORDS-1:0] msg_first_s1;
+  wire [BD_MRX_EV_MSG_W-1:0] msg_drop_s1;
+  wire                       ack_valid_s1;
+  wire [       BD_SEQ_W-1:0] ack_s1;
+  wire [     ST_W*WORDS-1:0] status_s1;
+  wire [  BYTES_W*WORDS-1:0] bytes_s1;
+  wire [   HALF_W*WORDS-1:0] data_s1;
+  wire [     FA_W*WORDS-1:0] fields_s1;
+  wire [      BD_TIME_W-1:0] time_s1;
 
   bd_mrx_delin_word u_word (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .bd_cdc_valid            (bd_cdc_valid),
-      .bd_cdc_words            (bd_cdc_words),
-      .bd_cdc_ctrl             (bd_cdc_ctrl),
-      .bd_cdc_poison           (bd_cdc_poison),
-      .bd_cdc_first            (bd_cdc_first),
-      .bd_cdc_byp              (bd_cdc_byp),
-      .bd_cdc_age              (bd_cdc_age),
-      .time_now                (time_now),
+      .bd_cdc_valid            (hold_valid),
+      .bd_cdc_words            (hold_words),
+      .bd_cdc_ctrl             (hold_ctrl),
+      .bd_cdc_poison           (hold_poison),
+      .bd_cdc_first            (hold_first),
+      .bd_cdc_byp              (hold_byp),
+      .bd_cdc_age              (hold_age),
+      .time_now                (hold_time),
       .bd_mrx_word_valid_s1    (valid_s1),
       .bd_mrx_word_first_s1    (first_s1),
       .bd_mrx_word_byp_s1      (byp_s1),
@@ -555,7 +586,7 @@ module bd_mrx_delin (
   assign bd_mrx_delin_carry_ts = pend_next & (~pend | (count_c != {SEG_IDX_W{1'b0}})) &
       pend_seg_c[BD_MRX_SE_SOP] & pend_seg_c[BD_MRX_SE_TS];
 
-  assign bd_mrx_delin_pend_start = pend & pend_seg[BD_MRX_SE_SOP];
+  assign bd_mrx_delin_pend_start = pend_next & pend_seg_c[BD_MRX_SE_SOP];
 
   // Payload registers need no reset
   always @(posedge clk) begin

@@ -145,10 +145,10 @@ module bd_mrx_delin_word (
       end
 
       // Poison ends a frame and hides every other meaning of the word
-      k_start[w] = bd_cdc_valid & ~blocked & k_start[w];
-      k_end[w]   = bd_cdc_valid & (blocked | k_end[w]);
-      k_half[w]  = bd_cdc_valid & ~blocked & k_half[w];
-      k_msg[w]   = bd_cdc_valid & ~blocked & k_msg[w];
+      k_start[w] = ~blocked & k_start[w];
+      k_end[w]   = blocked | k_end[w];
+      k_half[w]  = ~blocked & k_half[w];
+      k_msg[w]   = ~blocked & k_msg[w];
     end
   end
 
@@ -167,21 +167,27 @@ module bd_mrx_delin_word (
     end
   end
 
-  // Keep the ACK of the last accepted START word whose valid bit is set
-  reg                k_ack_valid;
-  reg [BD_SEQ_W-1:0] k_ack;
+  // Keep the ACK of the last accepted START word whose valid bit is set, picked in a tree of
+  // word pairs rather than a chain over the beat
+  reg     [         WORDS-1:0] ack_hit;
+  reg     [BD_SEQ_W*WORDS-1:0] ack_pick;
+  integer                      span;
   always @(*) begin
-    k_ack_valid = 1'b0;
-    k_ack       = {BD_SEQ_W{1'b0}};
     for (w = 0; w < WORDS; w = w + 1) begin
-      if (k_start[w] && bd_cdc_words[HALF_W*w+BD_ST_ACK_VALID]) begin
-        k_ack_valid = 1'b1;
-        k_ack       = bd_cdc_words[HALF_W*w+BD_ST_ACK_LSB+:BD_SEQ_W];
+      ack_hit[w] = k_start[w] & bd_cdc_words[HALF_W*w+BD_ST_ACK_VALID];
+      ack_pick[BD_SEQ_W*w+:BD_SEQ_W] = {BD_SEQ_W{ack_hit[w]}} &
+          bd_cdc_words[HALF_W*w+BD_ST_ACK_LSB+:BD_SEQ_W];
+    end
+    for (span = 1; span < WORDS; span = span * 2) begin
+      for (w = 0; w < WORDS; w = w + 2 * span) begin
+        if (ack_hit[w+span]) ack_pick[BD_SEQ_W*w+:BD_SEQ_W] = ack_pick[BD_SEQ_W*(w+span)+:BD_SEQ_W];
+        ack_hit[w] = ack_hit[w] | ack_hit[w+span];
       end
     end
   end
 
   // Register the classes with the beat
+  // The beat valid is applied only here, because it comes late through the bypass hold.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bd_mrx_word_valid_s1     <= 1'b0;
@@ -197,12 +203,12 @@ module bd_mrx_delin_word (
       bd_mrx_word_valid_s1     <= bd_cdc_valid;
       bd_mrx_word_first_s1     <= bd_cdc_first;
       bd_mrx_word_byp_s1       <= bd_cdc_byp;
-      bd_mrx_word_start_s1     <= k_start;
-      bd_mrx_word_end_s1       <= k_end;
-      bd_mrx_word_half_s1      <= k_half;
-      bd_mrx_word_msg_first_s1 <= k_msg_first;
-      bd_mrx_word_msg_drop_s1  <= k_msg_drop;
-      bd_mrx_word_ack_valid_s1 <= k_ack_valid;
+      bd_mrx_word_start_s1     <= {WORDS{bd_cdc_valid}} & k_start;
+      bd_mrx_word_end_s1       <= {WORDS{bd_cdc_valid}} & k_end;
+      bd_mrx_word_half_s1      <= {WORDS{bd_cdc_valid}} & k_half;
+      bd_mrx_word_msg_first_s1 <= {WORDS{bd_cdc_valid}} & k_msg_first;
+      bd_mrx_word_msg_drop_s1  <= {BD_MRX_EV_MSG_W{bd_cdc_valid}} & k_msg_drop;
+      bd_mrx_word_ack_valid_s1 <= bd_cdc_valid & ack_hit[0];
     end
   end
 
@@ -213,7 +219,7 @@ module bd_mrx_delin_word (
     bd_mrx_word_bytes_s1  <= k_bytes;
     bd_mrx_word_data_s1   <= k_data;
     bd_mrx_word_fields_s1 <= k_fields;
-    bd_mrx_word_ack_s1    <= k_ack;
+    bd_mrx_word_ack_s1    <= {BD_SEQ_W{bd_cdc_valid}} & ack_pick[0+:BD_SEQ_W];
   end
 
 endmodule
