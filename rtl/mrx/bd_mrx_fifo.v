@@ -81,7 +81,9 @@ module bd_mrx_fifo (
   wire               bd_mrx_fifo_skip;
   wire               bd_mrx_fifo_carry_drop;
   wire [     AW-1:0] bd_mrx_fifo_rd_ptr;
-  wire [   SEGS-1:0] bd_mrx_fifo_keep;
+  wire [ FILL_W-1:0] bd_mrx_fifo_avail;
+  wire [   SEGS-1:0] bd_mrx_fifo_read_sop;
+  wire [   SEGS-1:0] bd_mrx_fifo_read_eop;
   wire [CW*SEGS-1:0] bd_mrx_fifo_side_s2;
 
   bd_mrx_fifo_ctrl u_ctrl (
@@ -100,7 +102,9 @@ module bd_mrx_fifo (
       .bd_mrx_fifo_skip         (bd_mrx_fifo_skip),
       .bd_mrx_fifo_carry_drop   (bd_mrx_fifo_carry_drop),
       .bd_mrx_fifo_rd_ptr       (bd_mrx_fifo_rd_ptr),
-      .bd_mrx_fifo_keep         (bd_mrx_fifo_keep),
+      .bd_mrx_fifo_avail        (bd_mrx_fifo_avail),
+      .bd_mrx_fifo_read_sop     (bd_mrx_fifo_read_sop),
+      .bd_mrx_fifo_read_eop     (bd_mrx_fifo_read_eop),
       .bd_mrx_fifo_valid_s2     (bd_mrx_fifo_valid_s2),
       .bd_mrx_fifo_side_s2      (bd_mrx_fifo_side_s2),
       .bd_mrx_fifo_ts_keep_s1   (bd_mrx_fifo_ts_keep_s1),
@@ -126,7 +130,9 @@ module bd_mrx_fifo (
           .bd_mrx_fifo_skip      (bd_mrx_fifo_skip),
           .bd_mrx_fifo_carry_drop(bd_mrx_fifo_carry_drop),
           .bd_mrx_fifo_rd_ptr    (bd_mrx_fifo_rd_ptr),
-          .bd_mrx_fifo_keep      (bd_mrx_fifo_keep),
+          .bd_mrx_fifo_avail     (bd_mrx_fifo_avail),
+          .bd_mrx_fifo_read_sop  (bd_mrx_fifo_read_sop),
+          .bd_mrx_fifo_read_eop  (bd_mrx_fifo_read_eop),
           .bd_mrx_fifo_data_s2   (bd_mrx_fifo_data_s2[SLICE_W*SEGS*slice+:SLICE_W*SEGS])
       );
     end

@@ -16,7 +16,9 @@ module bd_mrx_fifo_ctrl (
     bd_mrx_fifo_skip,
     bd_mrx_fifo_carry_drop,
     bd_mrx_fifo_rd_ptr,
-    bd_mrx_fifo_keep,
+    bd_mrx_fifo_avail,
+    bd_mrx_fifo_read_sop,
+    bd_mrx_fifo_read_eop,
     bd_mrx_fifo_valid_s2,
     bd_mrx_fifo_side_s2,
     bd_mrx_fifo_ts_keep_s1,
@@ -66,7 +68,9 @@ module bd_mrx_fifo_ctrl (
   output wire bd_mrx_fifo_skip;
   output wire bd_mrx_fifo_carry_drop;
   output wire [AW-1:0] bd_mrx_fifo_rd_ptr;
-  output wire [BD_MRX_SEGS-1:0] bd_mrx_fifo_keep;
+  output wire [FILL_W-1:0] bd_mrx_fifo_avail;
+  output reg [BD_MRX_SEGS-1:0] bd_mrx_fifo_read_sop;
+  output reg [BD_MRX_SEGS-1:0] bd_mrx_fifo_read_eop;
 
   // beat of segments, without their payload
   output reg bd_mrx_fifo_valid_s2;
@@ -120,7 +124,6 @@ module bd_mrx_fifo_ctrl (
   // The last segment of an open frame stays behind, because an end word in a
   // later beat must still be able to set its end mark and status.
   reg [CW*BD_MRX_SEGS-1:0] take_c;
-  reg [BD_MRX_SEGS-1:0] keep_c;
   reg [SW-1:0] entry;
   reg [BD_MRX_FIFO_AW-1:0] read_at;
   reg [BD_MRX_FIFO_AW:0] avail;
@@ -133,25 +136,27 @@ module bd_mrx_fifo_ctrl (
   reg stop;
   integer i;
   always @(*) begin
-    take_c          = {(CW * BD_MRX_SEGS) {1'b0}};
-    keep_c          = {BD_MRX_SEGS{1'b0}};
-    avail           = fill - {{BD_MRX_FIFO_AW{1'b0}}, tail_open | cut_open};
-    n               = 4'd0;
-    upto_eop        = 4'd0;
-    sops            = 2'd0;
-    eops            = 2'd0;
-    stamps_read     = 3'd0;
-    stamps_upto_eop = 3'd0;
-    stop            = 1'b0;
-    read_at         = rd_ptr;
-    entry           = {SW{1'b0}};
+    take_c               = {(CW * BD_MRX_SEGS) {1'b0}};
+    bd_mrx_fifo_read_sop = {BD_MRX_SEGS{1'b0}};
+    bd_mrx_fifo_read_eop = {BD_MRX_SEGS{1'b0}};
+    avail                = fill - {{BD_MRX_FIFO_AW{1'b0}}, tail_open | cut_open};
+    n                    = 4'd0;
+    upto_eop             = 4'd0;
+    sops                 = 2'd0;
+    eops                 = 2'd0;
+    stamps_read          = 3'd0;
+    stamps_upto_eop      = 3'd0;
+    stop                 = 1'b0;
+    read_at              = rd_ptr;
+    entry                = {SW{1'b0}};
     for (i = 0; i < BD_MRX_SEGS; i = i + 1) begin
       read_at = rd_ptr + i[BD_MRX_FIFO_AW-1:0];
-      entry   = {side_flat[CW*read_at+:CW], {SEG_W{1'b0}}};
+      entry = {side_flat[CW*read_at+:CW], {SEG_W{1'b0}}};
+      bd_mrx_fifo_read_sop[i] = entry[BD_MRX_SE_SOP];
+      bd_mrx_fifo_read_eop[i] = entry[BD_MRX_SE_EOP];
       if ((i >= avail) || (entry[BD_MRX_SE_SOP] && (sops == 2'd2))) stop = 1'b1;
       if (!stop) begin
         take_c[CW*i+:CW] = entry[SEG_W+:CW];
-        keep_c[i] = 1'b1;
         n = n + 4'd1;
         if (entry[BD_MRX_SE_SOP]) sops = sops + 2'd1;
         if (entry[BD_MRX_SE_SOP] && entry[BD_MRX_SE_TS]) stamps_read = stamps_read + 3'd1;
@@ -168,10 +173,7 @@ module bd_mrx_fifo_ctrl (
       n = upto_eop;
       stamps_read = stamps_upto_eop;
       for (i = 0; i < BD_MRX_SEGS; i = i + 1) begin
-        if (i >= upto_eop) begin
-          take_c[CW*i+:CW] = {CW{1'b0}};
-          keep_c[i] = 1'b0;
-        end
+        if (i >= upto_eop) take_c[CW*i+:CW] = {CW{1'b0}};
       end
     end
   end
@@ -446,7 +448,7 @@ module bd_mrx_fifo_ctrl (
   assign bd_mrx_fifo_skip = skip;
   assign bd_mrx_fifo_carry_drop = carry_drop;
   assign bd_mrx_fifo_rd_ptr = rd_ptr;
-  assign bd_mrx_fifo_keep = keep_c;
+  assign bd_mrx_fifo_avail = avail;
 
   // Count the starts of the two beats in the FCS stages, so that the retry unit can tell which
   // starts were on the line ahead of a message. The start in the half segment of delineation is

@@ -10,7 +10,9 @@ module bd_mrx_fifo_data (
     bd_mrx_fifo_skip,
     bd_mrx_fifo_carry_drop,
     bd_mrx_fifo_rd_ptr,
-    bd_mrx_fifo_keep,
+    bd_mrx_fifo_avail,
+    bd_mrx_fifo_read_sop,
+    bd_mrx_fifo_read_eop,
     bd_mrx_fifo_data_s2
 );
 
@@ -39,7 +41,9 @@ module bd_mrx_fifo_data (
   input wire bd_mrx_fifo_skip;
   input wire bd_mrx_fifo_carry_drop;
   input wire [AW-1:0] bd_mrx_fifo_rd_ptr;
-  input wire [BD_MRX_SEGS-1:0] bd_mrx_fifo_keep;
+  input wire [FILL_W-1:0] bd_mrx_fifo_avail;
+  input wire [BD_MRX_SEGS-1:0] bd_mrx_fifo_read_sop;
+  input wire [BD_MRX_SEGS-1:0] bd_mrx_fifo_read_eop;
 
   // payload bits of the beat of segments
   output reg [WIDTH*BD_MRX_SEGS-1:0] bd_mrx_fifo_data_s2;
@@ -99,6 +103,43 @@ module bd_mrx_fifo_data (
     end
   endgenerate
 
+  // Take whole frames, or eight segments, with at most two starts and two ends, as the control
+  // does. The choice is made again here from the marks at the read pointer, because it settles
+  // too late in the control to leave it.
+  reg [BD_MRX_SEGS-1:0] keep;
+  reg [3:0] n;
+  reg [3:0] upto_eop;
+  reg [1:0] sops;
+  reg [1:0] eops;
+  reg stop;
+  integer t;
+  always @(*) begin
+    keep     = {BD_MRX_SEGS{1'b0}};
+    n        = 4'd0;
+    upto_eop = 4'd0;
+    sops     = 2'd0;
+    eops     = 2'd0;
+    stop     = 1'b0;
+    for (t = 0; t < BD_MRX_SEGS; t = t + 1) begin
+      if ((t >= bd_mrx_fifo_avail) || (bd_mrx_fifo_read_sop[t] && (sops == 2'd2))) stop = 1'b1;
+      if (!stop) begin
+        keep[t] = 1'b1;
+        n = n + 4'd1;
+        if (bd_mrx_fifo_read_sop[t]) sops = sops + 2'd1;
+        if (bd_mrx_fifo_read_eop[t]) begin
+          eops = eops + 2'd1;
+          upto_eop = n;
+          if (eops == 2'd2) stop = 1'b1;
+        end
+      end
+    end
+    if (n != 4'd8) begin
+      for (t = 0; t < BD_MRX_SEGS; t = t + 1) begin
+        if (t >= upto_eop) keep[t] = 1'b0;
+      end
+    end
+  end
+
   // Read the segments of the beat from the read pointer
   reg [WIDTH*BD_MRX_SEGS-1:0] take_c;
   reg [AW-1:0] read_at;
@@ -107,7 +148,7 @@ module bd_mrx_fifo_data (
     read_at = bd_mrx_fifo_rd_ptr;
     for (i = 0; i < BD_MRX_SEGS; i = i + 1) begin
       read_at = bd_mrx_fifo_rd_ptr + i[AW-1:0];
-      take_c[WIDTH*i+:WIDTH] = {WIDTH{bd_mrx_fifo_keep[i]}} & data_flat[WIDTH*read_at+:WIDTH];
+      take_c[WIDTH*i+:WIDTH] = {WIDTH{keep[i]}} & data_flat[WIDTH*read_at+:WIDTH];
     end
   end
 
