@@ -12,8 +12,18 @@ rtl/common/bd_crc32_data.v
 rtl/common/bd_crc32_shift.v
 rtl/common/bd_crc32_beat.v
 rtl/mtx/bd_mtx_in.v
+rtl/mtx/bd_mtx_admit.v
+rtl/mtx/bd_mtx_crc.v
 rtl/mtx/bd_mtx_group.v
+rtl/mtx/bd_mtx_head.v
+rtl/mtx/bd_mtx_place.v
+rtl/mtx/bd_mtx_place_low.v
+rtl/mtx/bd_mtx_place_mid.v
+rtl/mtx/bd_mtx_place_high.v
 rtl/mtx/bd_mtx_merge.v
+rtl/mtx/bd_mtx_fcs.v
+rtl/mtx/bd_mtx_bank.v
+rtl/mtx/bd_mtx_pick.v
 rtl/mtx/bd_mtx_fifo.v
 rtl/mtx/bd_mtx_ts.v
 rtl/mtx/bd_mtx.v
@@ -73,9 +83,12 @@ rtl/cdc/bd_cdc_msg.v
 rtl/cdc/bd_cdc_rxcnt.v
 rtl/cdc/bd_cdc_cfg.v
 rtl/cdc/bd_cdc.v
+rtl/mrx/bd_mrx_hold.v
 rtl/mrx/bd_mrx_delin_word.v
 rtl/mrx/bd_mrx_delin_verdict.v
 rtl/mrx/bd_mrx_delin.v
+rtl/mrx/bd_mrx_fifo_ctrl.v
+rtl/mrx/bd_mrx_fifo_data.v
 rtl/mrx/bd_mrx_fifo.v
 rtl/mrx/bd_mrx_ts.v
 rtl/mrx/bd_mrx_out.v
